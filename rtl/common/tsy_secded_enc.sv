@@ -1,0 +1,31 @@
+// =============================================================================
+// tsy_secded_enc.sv : SECDED check-bit encoder
+// =============================================================================
+
+module tsy_secded_enc #(
+  parameter int unsigned DATA_W = 64,
+  localparam int unsigned HAM_W = tsy_secded_pkg::hamming_bits(DATA_W),
+  localparam int unsigned CHK_W = HAM_W + 1
+) (
+  input  logic [DATA_W-1:0] data_i,
+  output logic [CHK_W-1:0]  check_o
+);
+
+  logic [HAM_W-1:0] hamming;
+
+  // Hamming bits over the data positions
+  always_comb begin
+    hamming = '0;
+    for (int unsigned i = 0; i < DATA_W; i++) begin
+      for (int unsigned j = 0; j < HAM_W; j++) begin
+        if (((tsy_secded_pkg::data_position(i) >> j) & 1) != 0) begin
+          hamming[j] ^= data_i[i];
+        end
+      end
+    end
+  end
+
+  // Overall parity over data and Hamming bits
+  assign check_o = {^{data_i, hamming}, hamming};
+
+endmodule
