@@ -1,0 +1,22 @@
+# =============================================================================
+# tools.mk : commands of the simulator, synthesis and open tools
+# =============================================================================
+
+POPPY     ?= poppy
+GATESYN   ?= gatesyn
+VERILATOR ?= verilator
+SLANG     ?= slang
+RUMUR     ?= rumur
+MODEL_CC  ?= cc
+
+# One test in one simulator, several seeds
+SIM_RUN    = tools/run_sim
+
+# Whole-design elaboration check: no latch, loop, undriven or doubly driven net
+ELAB_RUN   = $(GATESYN) lint --rules chip --no-latches --top
+
+# Lint on every shipped build
+LINT_VERILATOR = $(VERILATOR) --lint-only -Wall -Wno-fatal --assert rtl/lint/verilator.vlt
+LINT_SLANG     = $(SLANG) --quiet --error-limit=50
+
+export SIM_RUN POPPY VERILATOR
