@@ -1,0 +1,84 @@
+// =============================================================================
+// tsy_rxb_credits.sv : class credits owed to the peer
+// =============================================================================
+
+`include "tsy_assert.svh"
+
+module tsy_rxb_credits
+  import tsy_pkg::*;
+  import tsy_rxb_pkg::*;
+(
+    input logic clk_i,
+    input logic rst_ni,
+
+    input logic link_en_i,
+
+    input tsy_rxb_owe_t [OWE_EVENTS-1:0] owe_i,
+
+    output tsy_crd_cnt_t owed_o,
+    input  tsy_crd_cnt_t taken_i
+);
+
+  tsy_crd_cnt_t owed_d, owed_q;
+
+  always_comb begin
+    owed_d = owed_q;
+
+    for (int unsigned q = 0; q < NUM_CQ; q++) begin
+      owed_d.hdr[q] -= taken_i.hdr[q];
+    end
+    for (int unsigned b = 0; b < RXB_HDR_BANKS; b++) begin
+      owed_d.bank[b] -= taken_i.bank[b];
+    end
+    for (int unsigned d = 0; d < NUM_DQ; d++) begin
+      owed_d.data[d] -= taken_i.data[d];
+    end
+
+    for (int unsigned e = 0; e < OWE_EVENTS; e++) begin
+      if (owe_i[e].valid) begin
+        for (int unsigned q = 0; q < NUM_CQ; q++) begin
+          if (owe_i[e].cq == tsy_cq_e'(q)) begin
+            owed_d.hdr[q] += CRD_CNT_W'(1);
+          end
+        end
+        owed_d.bank[owe_i[e].bank] += CRD_CNT_W'(1);
+        if (owe_i[e].has_data) begin
+          owed_d.data[dq_of(owe_i[e].cq)] += CRD_CNT_W'(1);
+        end
+      end
+    end
+
+    // A disabled link owes nothing; the peer starts again from the link-up values
+    if (!link_en_i) begin
+      owed_d = '0;
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      owed_q <= '0;
+    end else begin
+      owed_q <= owed_d;
+    end
+  end
+
+  assign owed_o = owed_q;
+
+  // ===========================================================================
+  // Assertions
+  // ===========================================================================
+
+  for (genvar q = 0; q < NUM_CQ; q++) begin : g_hdr
+    `TSY_ASSERT(a_hdr_taken, taken_i.hdr[q] <= owed_q.hdr[q], clk_i, rst_ni)
+    `TSY_ASSERT(a_hdr_bound, owed_q.hdr[q] <= CRD_CNT_W'(RXB_HDR_SLOTS), clk_i, rst_ni)
+  end
+  for (genvar b = 0; b < RXB_HDR_BANKS; b++) begin : g_bank
+    `TSY_ASSERT(a_bank_taken, taken_i.bank[b] <= owed_q.bank[b], clk_i, rst_ni)
+    `TSY_ASSERT(a_bank_bound, owed_q.bank[b] <= CRD_CNT_W'(RXB_HDR_PER_BANK), clk_i, rst_ni)
+  end
+  for (genvar d = 0; d < NUM_DQ; d++) begin : g_data
+    `TSY_ASSERT(a_data_taken, taken_i.data[d] <= owed_q.data[d], clk_i, rst_ni)
+    `TSY_ASSERT(a_data_bound, owed_q.data[d] <= CRD_CNT_W'(RXB_DATA_SLOTS), clk_i, rst_ni)
+  end
+
+endmodule
