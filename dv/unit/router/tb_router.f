@@ -1,0 +1,3 @@
+-f rtl/common.f
+-f rtl/router.f
+dv/unit/router/tb_router.sv

@@ -1,0 +1,1 @@
+rtl/router/tsy_router.sv
