@@ -1,0 +1,1115 @@
+..
+   ============================================================================
+   interface.rst : ports, link, mesh, protocol and registers
+   ============================================================================
+
+###################################
+Tansy-SCB Interface Specification
+###################################
+
+The identifiers in this document (types, constants, enum values and struct
+fields) are those of the shared package ``tsy_pkg``. Where a width or an
+encoding is given here, it is the package value.
+
+============================================================================
+1 Design
+============================================================================
+
+``tsy_scb`` is a socket coherence bridge for eight-socket servers. It joins
+one address plane of a socket's on-chip mesh to the same plane of the other
+seven sockets. A socket holds four instances, one per plane, and a line
+belongs to plane ``plane_of(addr)``, an XOR fold of the line address in
+two-bit groups that every socket and the mesh compute alike. The eight
+instances of one plane form a 3-cube, in which CXS port ``d`` (0, 1, 2) of
+socket ``s`` is wired to port ``d`` of socket ``s ^ (1 << d)``.
+
+Coherence between sockets counts tokens. A 64-byte line has eight tokens,
+one of which is the owner token. A socket may read a line while it holds at
+least one token and valid data, and may write it only while it holds all
+eight. The owner token travels with the data and carries the dirty flag.
+Requests are broadcast on the links, every holder answers the requester
+directly, and a request that has failed twice becomes persistent.
+
+Inside its socket the bridge is the home, for the clusters, of every line of
+its plane that is homed at another socket (home proxy). For lines homed at
+its own socket it answers remote requests by reading through the local home
+node, and it grants the local home global permission when the local home
+snoops it (request proxy). A link agent packs all of this into packets on the
+three CXS ports.
+
+The sizes below are seen from outside and are used throughout this document.
+
+============================  ==========  ===================================
+Constant                      Value       Meaning
+============================  ==========  ===================================
+``NUM_SOCKETS``               8           Sockets in the domain
+``NUM_CLUSTERS``              16          Caching clusters per socket
+``NUM_TOKENS``                8           Tokens per line, one owner token
+``TRK_ENTRIES``               192         Outstanding local misses
+``RQE_ENTRIES``               96          Remote requests served at once
+``TC_LINES``, ``TC_WAYS``     32,768, 16  Token cache lines and ways
+``HF_LINES``, ``HF_WAYS``     32,768, 16  Home filter lines and ways
+``PT_SLOTS``                  4           Persistent slots for misses
+``PT_ENTRIES``                5           Slots plus the recall entry
+``TIMEOUT_RST``               1,000       Default request timeout (cycles)
+``ATTEMPTS_PERSIST``          2           Failed attempts before persistent
+============================  ==========  ===================================
+
+============================================================================
+2 Ports
+============================================================================
+
+All ports are synchronous to ``clk_i`` except ``cxs_rx_activereq_i`` and
+``cxs_rx_activereqchk_i``, which are asynchronous and pass together through
+one synchronizer of two stages. Port arrays are indexed by CXS port (link)
+number ``d``.
+
+2.1 Clock, reset, straps and interrupt
+--------------------------------------
+
+The straps must be stable while ``rst_ni`` is high.
+
+=================  ===  =====  ==============================================
+Port               Dir  Width  Description
+=================  ===  =====  ==============================================
+``clk_i``          in   1      Clock for the whole instance (450 MHz)
+``rst_ni``         in   1      Active-low asynchronous reset, released
+                               synchronously to ``clk_i``
+``socket_id_i``    in   3      Socket number of this instance
+``plane_id_i``     in   2      Address plane served by this instance
+``irq_o``          out  1      Level interrupt, see section 8.6
+=================  ===  =====  ==============================================
+
+2.2 Mesh channels
+-----------------
+
+Each of the four mesh channels (request, response, snoop, data) has a
+receive side (``mesh_rx_*``, mesh to bridge) and a transmit side
+(``mesh_tx_*``, bridge to mesh). Every side has a valid, a flit and a
+credit-return signal. The flow control is given in section 4.1.
+
+========================  ===  ====  =========================================
+Port                      Dir  Bits  Description
+========================  ===  ====  =========================================
+``mesh_rx_req_valid_i``   in   1     Request flit valid
+``mesh_rx_req_flit_i``    in   72    ``tsy_mreq_t``
+``mesh_rx_req_crd_o``     out  1     Request credit returned to the mesh
+``mesh_rx_rsp_valid_i``   in   1     Response flit valid
+``mesh_rx_rsp_flit_i``    in   30    ``tsy_mrsp_t``
+``mesh_rx_rsp_crd_o``     out  1     Response credit returned to the mesh
+``mesh_rx_snp_valid_i``   in   1     Snoop flit valid (home snoops only)
+``mesh_rx_snp_flit_i``    in   72    ``tsy_msnp_t``
+``mesh_rx_snp_crd_o``     out  1     Snoop credit returned to the mesh
+``mesh_rx_dat_valid_i``   in   1     Data flit valid
+``mesh_rx_dat_flit_i``    in   543   ``tsy_mdat_t``
+``mesh_rx_dat_crd_o``     out  1     Data credit returned to the mesh
+``mesh_tx_req_valid_o``   out  1     Request flit valid
+``mesh_tx_req_flit_o``    out  72    ``tsy_mreq_t``
+``mesh_tx_req_crd_i``     in   1     Request credit from the mesh
+``mesh_tx_rsp_valid_o``   out  1     Response flit valid
+``mesh_tx_rsp_flit_o``    out  30    ``tsy_mrsp_t``
+``mesh_tx_rsp_crd_i``     in   1     Response credit from the mesh
+``mesh_tx_snp_valid_o``   out  1     Snoop flit valid
+``mesh_tx_snp_flit_o``    out  72    ``tsy_msnp_t``
+``mesh_tx_snp_crd_i``     in   1     Snoop credit from the mesh
+``mesh_tx_dat_valid_o``   out  1     Data flit valid
+``mesh_tx_dat_flit_o``    out  543   ``tsy_mdat_t``
+``mesh_tx_dat_crd_i``     in   1     Data credit from the mesh
+========================  ===  ====  =========================================
+
+2.3 CXS ports
+-------------
+
+Each of the three ports has one transmit and one receive CXS interface. The
+names follow the AMBA CXS Protocol Specification, Issue B, section 2.1, with
+the side (TX or RX) after the prefix. Widths are per port.
+
+===========================  ===  ====  =====================================
+Port                         Dir  Bits  CXS signal
+===========================  ===  ====  =====================================
+``cxs_tx_valid_o``           out  1     CXSTXVALID
+``cxs_tx_validchk_o``        out  1     CXSTXVALIDCHK
+``cxs_tx_data_o``            out  512   CXSTXDATA
+``cxs_tx_datachk_o``         out  64    CXSTXDATACHK
+``cxs_tx_cntl_o``            out  18    CXSTXCNTL
+``cxs_tx_cntlchk_o``         out  3     CXSTXCNTLCHK
+``cxs_tx_crdgnt_i``          in   1     CXSTXCRDGNT
+``cxs_tx_crdgntchk_i``       in   1     CXSTXCRDGNTCHK
+``cxs_tx_crdrtn_o``          out  1     CXSTXCRDRTN
+``cxs_tx_crdrtnchk_o``       out  1     CXSTXCRDRTNCHK
+``cxs_tx_activereq_o``       out  1     CXSTXACTIVEREQ
+``cxs_tx_activereqchk_o``    out  1     CXSTXACTIVEREQCHK
+``cxs_tx_activeack_i``       in   1     CXSTXACTIVEACK
+``cxs_tx_activeackchk_i``    in   1     CXSTXACTIVEACKCHK
+``cxs_tx_deacthint_i``       in   1     CXSTXDEACTHINT
+``cxs_rx_valid_i``           in   1     CXSRXVALID
+``cxs_rx_validchk_i``        in   1     CXSRXVALIDCHK
+``cxs_rx_data_i``            in   512   CXSRXDATA
+``cxs_rx_datachk_i``         in   64    CXSRXDATACHK
+``cxs_rx_cntl_i``            in   18    CXSRXCNTL
+``cxs_rx_cntlchk_i``         in   3     CXSRXCNTLCHK
+``cxs_rx_crdgnt_o``          out  1     CXSRXCRDGNT
+``cxs_rx_crdgntchk_o``       out  1     CXSRXCRDGNTCHK
+``cxs_rx_crdrtn_i``          in   1     CXSRXCRDRTN
+``cxs_rx_crdrtnchk_i``       in   1     CXSRXCRDRTNCHK
+``cxs_rx_activereq_i``       in   1     CXSRXACTIVEREQ (asynchronous)
+``cxs_rx_activereqchk_i``    in   1     CXSRXACTIVEREQCHK (asynchronous)
+``cxs_rx_activeack_o``       out  1     CXSRXACTIVEACK
+``cxs_rx_activeackchk_o``    out  1     CXSRXACTIVEACKCHK
+``cxs_rx_deacthint_o``       out  1     CXSRXDEACTHINT
+===========================  ===  ====  =====================================
+
+2.4 APB completer
+-----------------
+
+The register file is an APB4 completer with 32-bit data and a 4 KB window.
+
+===============  ===  =====  ================================================
+Port             Dir  Width  Description
+===============  ===  =====  ================================================
+``psel_i``       in   1      Select
+``penable_i``    in   1      Access phase
+``pwrite_i``     in   1      Write
+``paddr_i``      in   12     Byte address, bits [1:0] ignored
+``pwdata_i``     in   32     Write data
+``pstrb_i``      in   4      Write byte strobes
+``pprot_i``      in   3      Ignored
+``pready_o``     out  1      High in every access phase out of reset
+``prdata_o``     out  32     Read data
+``pslverr_o``    out  1      Error, see section 8.1
+===============  ===  =====  ================================================
+
+============================================================================
+3 CXS Link
+============================================================================
+
+3.1 Properties
+--------------
+
+The ports implement the following subset of the AMBA CXS Protocol
+Specification, Issue B. Both ends of a link are instances of this block, so
+the compatibility rules of that specification (section 2.2) hold by
+construction.
+
+========================  =========================  ========================
+Property                  Value                      Notes
+========================  =========================  ========================
+CXSDATAFLITWIDTH          512                        ``FLIT_W``
+CXSMAXPKTPERFLIT          2                          ``MAX_PKT_PER_FLIT``
+CXSCNTL width             18                         ``tsy_cxs_cntl_t``
+CXSLINKCONTROL            Explicit_Credit_Return
+CXSCHECKTYPE              Odd_Byte_Parity
+CXS_MAX_CREDIT            15                         ``CXS_MAX_CREDIT``
+CXSCONTINUOUSDATA         True
+CXSERRORFULLPKT           True
+CXS_PROTOCOL_TYPE         Not present
+CXS_LAST                  Not present
+========================  =========================  ========================
+
+CXSCNTL uses the layout of the AMBA CXS Protocol Specification, Issue B,
+section 4.2.1, for two packets per flit.
+
+=========  ===============  ===============================================
+Bits       Field            Use
+=========  ===============  ===============================================
+[1:0]      START[1:0]       Packet starts in this flit, filled from bit 0
+[3:2]      START0PTR        Chunk (16-byte unit) of the first start
+[5:4]      START1PTR        Chunk of the second start
+[7:6]      END[1:0]         Packet ends in this flit, filled from bit 0
+[9:8]      ENDERROR[1:0]    Packet ``n`` ends with an error (needs END[n])
+[13:10]    END0PTR          Last 4-byte word of the first end
+[17:14]    END1PTR          Last 4-byte word of the second end
+=========  ===============  ===============================================
+
+3.2 Activation and deactivation
+-------------------------------
+
+Each direction of a link moves through the four states of the AMBA CXS
+Protocol Specification, Issue B, section 5.2, set by CXSACTIVEREQ and
+CXSACTIVEACK. The transmitter starts both activation and deactivation. The
+behavior of this block in each state is given below. ``LINK_EN`` and
+``LINK_REQ`` are fields of the link control register (section 8.3).
+
+.. list-table:: CXS states
+   :header-rows: 1
+   :widths: 14 43 43
+
+   * - State
+     - Transmitter
+     - Receiver
+   * - STOP
+     - REQ low. No VALID and no CRDRTN. Leaves for ACTIVATE when
+       ``LINK_EN`` and ``LINK_REQ`` are set.
+     - ACK low. No credit granted. REQ is ignored while ``LINK_EN`` is low.
+       Leaves for ACTIVATE when the synchronized REQ is high.
+   * - ACTIVATE
+     - REQ high. Counts every CRDGNT, up to 15. Never drives VALID.
+     - Raises ACK once the landing buffer is empty. Grants the first
+       credits only with ACK high.
+   * - RUN
+     - Drives VALID only while it holds a credit. A credit received in
+       cycle ``t`` is usable from ``t + 1``. Leaves when ``LINK_REQ`` is
+       cleared, after the packet in progress has ended.
+     - Grants one credit per free landing slot, never more than 15
+       outstanding. Accepts a flit in every VALID cycle.
+   * - DEACTIVATE
+     - REQ low. No VALID. Returns every credit it holds on CRDRTN, one a
+       cycle and never in a VALID cycle, including credits that arrive
+       late. Enters STOP when ACK falls.
+     - Grants no credit, because the synchronized REQ is low. Lowers ACK
+       once every granted credit has come back as a flit or on CRDRTN.
+
+CXSRXDEACTHINT follows ``LINK_CTL.DEACT_HINT`` in every state.
+
+Credits can arrive before ACK because CXSCRDGNT and CXSACTIVEACK may be
+delayed by different amounts (section 5.4 of the CXS specification). The
+transmitter counts them in ACTIVATE and uses them in RUN, so the order in
+which a first credit and ACK arrive is free.
+
+A peer that breaks the sequence takes the link down. The block records an
+``out_of_sequence`` error and forces both directions of the port to STOP
+with every credit counter cleared when any of the following is seen:
+
+- ACK falls while the transmitter is in ACTIVATE or RUN, or rises in STOP.
+- ACK falls in DEACTIVATE while the transmitter still holds credits.
+- CRDGNT while the transmitter is in STOP, or a sixteenth credit.
+- VALID while the receiver has no credit outstanding, or in STOP.
+- CRDRTN while the receiver has no credit outstanding.
+- The synchronized REQ rises in DEACTIVATE before ACK has fallen.
+
+A DEACTIVATE that lasts longer than ``DEACT_TIMEOUT`` cycles (section 8.2)
+records ``deact_timeout`` and forces STOP the same way. A port forced to
+STOP stays there with REQ and ACK low until software clears ``LINK_EN``.
+Clearing ``LINK_EN`` at any time forces both directions to STOP at once and
+clears the CXS credit counters, the class credits and the credits owed.
+
+3.3 Parity
+----------
+
+Every output that has a check signal carries odd parity per byte (one bit
+for a one-bit signal, three bits for CXSCNTL, where the third covers bits
+[17:16]), in every cycle, reset included. The receiver checks
+CXSDATACHK and CXSCNTLCHK only in VALID cycles, and the control check
+signals (VALIDCHK, CRDGNTCHK, CRDRTNCHK, ACTIVEACKCHK) in every cycle out of
+reset. CXSACTIVEREQ and its check bit are compared after the synchronizer,
+and a disagreement is an error only when it lasts two cycles in a row.
+CXSDEACTHINT has no check bit. The action on each error is in section 9.
+
+3.4 Packets in flits
+--------------------
+
+A flit is four 16-byte chunks, chunk ``i`` being ``CXSDATA[i*128 +: 128]``.
+A packet is one header chunk (``tsy_hdr_t``, struct bit 0 on chunk bit 0),
+followed when ``has_data`` is set by four line chunks carrying line bits
+[127:0], [255:128], [383:256] and [511:384] in that order. A packet is
+therefore 16 or 80 bytes and may straddle two flits.
+
+The transmitter keeps these rules, and the receiver relies on them:
+
+- A packet starts on a chunk boundary, and END\ *n*\ PTR of its end names
+  the last word of its last chunk (``chunk * 4 + 3``).
+- At most two packets start and two end in one flit, and pointers rise
+  with ``n``.
+- Once started, a packet is sent in consecutive chunks of consecutive
+  flits, with no idle chunk inside it (CXSCONTINUOUSDATA).
+- Chunks after the last packet end of a flit, with no new start, are idle
+  and carry zero.
+- A packet is started only when the whole packet is ready and every credit
+  it needs (section 3.7) is held.
+
+On one link carrying a 1:1 stream of 16- and 80-byte packets, with credits
+never limiting, a valid flit carries at least 56 packet bytes on average.
+
+3.5 Packet header
+-----------------
+
+Every packet begins with a 128-bit ``tsy_hdr_t``. Fields that an opcode does
+not use are zero.
+
+=========  ===============  ===============================================
+Bits       Field            Meaning
+=========  ===============  ===============================================
+[2:0]      ``cls``          ``tsy_cls_e``: ``CLS_REQ``, ``CLS_PER``,
+                            ``CLS_RSP``, ``CLS_WB`` or ``CLS_LINK``
+[4:3]      ``lane``         Request lane, ``lane_of(addr)``, requests only
+[8:5]      ``opcode``       ``tsy_op_e``
+[11:9]     ``src``          Socket that created the packet
+[14:12]    ``dst``          Destination socket of a unicast
+[15]       ``bcast``        Broadcast to every other socket
+[16]       ``bank``         Receive header bank on the next hop
+[17]       ``has_data``     Four line chunks follow
+[25:18]    ``tag``          Requester tag, echoed in responses
+[71:26]    ``addr``         Line address (``LINE_ADDR_W`` = 46)
+[75:72]    ``tokens``       Tokens carried, 1 to 8
+[76]       ``owner``        The owner token is among them
+[77]       ``dirty``        Line is newer than memory (with ``owner``)
+[78]       ``poison``       Line data is poisoned
+[81:79]    ``pslot``        Persistent entry, 0 to 4 (4 is the recall)
+[82]       ``pwrite``       Persistent request is a write
+[84:83]    ``crd.data[0]``  Data credits returned for ``DQ_RSP``
+[86:85]    ``crd.data[1]``  Data credits returned for ``DQ_WB``
+[88:87]    ``crd.bank[0]``  Bank credits returned for bank 0
+[90:89]    ``crd.bank[1]``  Bank credits returned for bank 1
+[102:91]   ``crd.hdr[q]``   Header credits returned for queue ``q``
+                            (``tsy_cq_e``), bits ``[92+2q:91+2q]``
+[127:103]  ``rsvd``         Zero
+=========  ===============  ===============================================
+
+The opcodes, their classes and the fields they use are listed below.
+
+=================  ============  ========  ===================================
+Opcode             Class         Routing   Fields used
+=================  ============  ========  ===================================
+``OP_GETS``        ``CLS_REQ``   bcast     ``lane``, ``tag``, ``addr``
+``OP_GETM``        ``CLS_REQ``   bcast     ``lane``, ``tag``, ``addr``
+``OP_PACT``        ``CLS_PER``   bcast     ``addr``, ``pslot``, ``pwrite``
+``OP_PDEACT``      ``CLS_PER``   bcast     ``addr``, ``pslot``
+``OP_TOKENS``      ``CLS_RSP``,  unicast   ``tag``, ``addr``, ``tokens``,
+                   ``CLS_WB``              ``owner``, ``dirty``, ``poison``,
+                                           ``has_data``
+``OP_LC_CREDIT``   ``CLS_LINK``  one hop   ``crd``
+``OP_LC_UP``       ``CLS_LINK``  one hop   ``addr``, ``tag``, ``crd``
+=================  ============  ========  ===================================
+
+Every packet carries ``src``, ``dst`` (zero for a broadcast), ``bcast``,
+``bank`` and ``crd``. An ``OP_TOKENS`` packet has ``owner`` set only with
+``has_data``, and ``dirty`` only with ``owner``. ``OP_TOKENS`` goes on
+``CLS_RSP`` to a requester and on ``CLS_WB`` to the home socket of the
+line. The tag of a response is a hint, and the line address decides which
+agent receives it.
+
+3.6 Link-control packets
+------------------------
+
+Link-control packets (``CLS_LINK``) travel one hop. The receiving front end
+consumes them, never stores them, and owes no credit for them. They use no
+class, bank or data credit, but they take their place in a flit and need a
+CXS credit like any other chunk. ``src`` is the sender and ``dst`` its
+neighbor on that port.
+
+``OP_LC_UP`` is sent once each time the transmitter reaches RUN with
+``LINK_REQ`` set. Its ``addr`` carries the sender's initial receive
+credits as ``tsy_crd_init_t``, and ``tag`` carries the header slots per
+bank minus one (127).
+
+=========  ===================  ========================================
+Bits       Field                Value sent
+=========  ===================  ========================================
+[23:0]     ``hdr_rsv[q]``       Reserved header slots of queue ``q``,
+                                bits ``[4q+3:4q]``
+[31:24]    ``hdr_shared``       ``RXB_HDR_SHARED`` (192)
+[35:32]    ``data_rsv[0]``      ``RXB_DATA_RSV_RSP`` (8)
+[39:36]    ``data_rsv[1]``      ``RXB_DATA_RSV_WB`` (8)
+[45:40]    ``data_shared``      ``RXB_DATA_SHARED`` (48)
+=========  ===================  ========================================
+
+The reserved header slots are ``RXB_HDR_RSV_REQ`` (8) for each request lane,
+``RXB_HDR_RSV_PER`` (8), ``RXB_HDR_RSV_RSP`` (16) and ``RXB_HDR_RSV_WB``
+(16).
+
+``OP_LC_CREDIT`` carries only credit returns in ``crd``. It is sent when
+credits are owed and no packet has gone out on that port for ``CRD_IDLE``
+cycles (section 8.2).
+
+3.7 Class credits
+-----------------
+
+Every packet that the next hop stores needs three kinds of credit, all held
+by the sender and returned by the receiver of the same link.
+
+=============  =====================  =========================================
+Credit         Held per               Used by
+=============  =====================  =========================================
+Header         Credit queue           Every stored packet, for the queue
+               (``tsy_cq_e``)         ``cq_of(cls, lane)``
+Bank           Header bank (2)        Every stored packet, for the bank named
+                                      in ``hdr.bank``
+Data           Data queue             Every stored packet with ``has_data``
+               (``tsy_dq_e``)         (response and writeback only)
+=============  =====================  =========================================
+
+Header and data credits are held as a reserved count per queue and one
+shared pool. A sender uses the reserved count of a queue first and then the
+shared pool. A returned credit refills the queue's reserved count up to its
+initial value, and the rest goes to the shared pool. Bank credits are a plain
+count per bank, ``RXB_HDR_PER_BANK`` (128) at link-up. The sender chooses a
+bank for which it holds a credit and writes it in ``hdr.bank``, and two
+stored packets that start in one flit name different banks.
+
+A sender may use class credits only while ``LINK_UP`` is set and after the
+peer's ``OP_LC_UP`` has arrived, whose contents set the initial counts.
+
+A receiver owes credits for a packet when every copy of it has left the
+receive buffer, or at once when the packet is discarded (ENDERROR, header
+parity, uncorrectable stored header). It owes one header credit for the
+packet's queue, one bank credit for the bank it used, and one data credit
+when the packet had a line. Owed credits are returned in ``hdr.crd`` of any
+packet going the other way on the same link, up to ``CRD_RTN_MAX`` (3) per
+field and packet, or in ``OP_LC_CREDIT``. The receiver takes ``hdr.crd``
+from every arriving packet, link-control packets included.
+
+The reserved shares keep every credit queue moving on its own. Each request
+lane and the persistent, response and writeback classes can always make
+progress on their reserved credits, and the response and writeback classes
+are always sunk at their destination (section 5.2, rule 5), so no class
+waits on another.
+
+3.8 Routing
+-----------
+
+A unicast for socket ``t`` at socket ``s`` is delivered locally when
+``s == t`` and otherwise leaves on port ``d``, the lowest set bit of
+``s ^ t``. A broadcast of request lane ``r`` uses the dimension order
+``r, r+1, r+2`` (mod 3), and persistent broadcasts use 0, 1, 2. A broadcast
+injected locally leaves on all three ports. One that arrived on port ``d``
+is delivered locally and forwarded on every port that comes after ``d`` in
+its order, so every other socket receives exactly one copy. A forwarded
+packet keeps its credit queue and its fields, except ``bank`` and ``crd``,
+which belong to each hop. Packets of one credit queue from one input to one
+output keep their order, so persistent messages between two sockets are
+delivered in the order sent. Packets passing through never reach the mesh.
+
+============================================================================
+4 Mesh Channels
+============================================================================
+
+4.1 Flow control
+----------------
+
+Every channel is credited. A sender drives ``valid`` with a flit only while
+it holds a credit, and each valid cycle uses one. The receiver returns one
+credit per cycle in which it drives ``crd`` high. After reset the bridge
+returns 15 credits on each receive channel, one a cycle starting in the
+first cycle after reset, and the mesh may grant the bridge at most 15
+outstanding credits on each transmit channel. The bridge never holds a
+credit that the mesh has not granted.
+
+Snoop credits are the reserve for home snoops. The snoop receive channel
+carries only home snoops, and its 15 credits never exceed the
+``TRK_SNOOP_RSV`` (16) tracker entries reserved for them, so every home snoop
+is accepted and answered.
+
+The bridge accepts every response and data flit without waiting on any
+transmit channel. The clusters and the local home must do the same
+(section 4.5).
+
+4.2 Flit fields
+---------------
+
+The fields of each flit type are listed from bit 0 upwards. ``src`` and
+``tgt`` are mesh node IDs (``NODE_ID_W`` = 7). ``txn`` is chosen by the
+node that starts a transaction and echoed in every flit that answers it.
+
+=================  ========  ==========  ==========  ==========  ===========
+Field              mreq      mrsp        msnp        mdat        Meaning
+=================  ========  ==========  ==========  ==========  ===========
+``src``            [6:0]     [6:0]       [6:0]       [6:0]       Sender node
+``tgt``            [13:7]    [13:7]      [13:7]      [13:7]      Target node
+``txn``            [21:14]   [21:14]     [21:14]     [21:14]     Transaction
+``opcode``         [25:22]   [25:22]     [25:22]     [25:22]     Opcode
+``addr``           [71:26]               [71:26]                 Line address
+``state``                    [28:26]                 [28:26]     Cache state
+``dirty``                    [29]                    [29]        Dirty data
+``poison``                                           [30]        Poisoned
+``data``                                             [542:31]    Line
+=================  ========  ==========  ==========  ==========  ===========
+
+The cache states (``tsy_mstate_e``) that the bridge grants and that clusters
+report are defined below. A copy with write-back responsibility must return
+the line when it leaves the cluster.
+
+==========  ================================================================
+State       Meaning
+==========  ================================================================
+``MST_I``   No copy
+``MST_SC``  Shared copy without write-back responsibility
+``MST_SO``  Shared copy with write-back responsibility, clean or dirty
+``MST_UC``  Unique copy, clean, with write-back responsibility
+``MST_UD``  Unique copy, dirty, with write-back responsibility
+==========  ================================================================
+
+4.3 Node IDs and addresses
+--------------------------
+
+Cluster ``c`` (0 to 15) has node ID ``c``, and its bit in the token cache
+presence vector is bit ``c``. The node IDs of the local home and of the
+bridge itself are programmed in the ``MESH_NODE`` register before the
+domain join. The home socket of a line is
+``addr[HOME_LSB - 6 +: 3]`` of its physical address, which is
+``PA[HOME_LSB + 2 : HOME_LSB]``, with ``HOME_LSB`` from the same register. A
+line homed at this socket is a local line, and any other line is remote.
+
+4.4 Transactions
+----------------
+
+Clusters send requests for remote lines of this plane to the bridge. The
+bridge answers them as its home, snoops clusters for the tokens and data
+that remote sockets ask for, and reads and writes local lines through the
+local home. The local home snoops the bridge for global permission on local
+lines. The transactions are listed below.
+
+==========================  ============  ==================================
+Request                     From, to      Answers
+==========================  ============  ==================================
+``MREQ_READ_SHARED``        cluster,      ``MDAT_COMP_DATA`` with ``MST_SC``
+                            bridge        or ``MST_SO``, then ``MRSP_COMP_ACK``
+                                          from the cluster
+``MREQ_READ_UNIQUE``        cluster,      ``MDAT_COMP_DATA`` with ``MST_UC``
+                            bridge        or ``MST_UD``, then
+                                          ``MRSP_COMP_ACK``
+``MREQ_CLEAN_UNIQUE``       cluster,      ``MRSP_COMP`` with ``MST_UC`` or
+                            bridge        ``MST_UD`` while the cluster's copy
+                                          is still present, else as
+                                          ``MREQ_READ_UNIQUE``
+``MREQ_WRITE_BACK``         cluster,      ``MDAT_WRITE_DATA`` from the
+                            bridge        cluster with the same ``txn``, then
+                                          ``MRSP_COMP``
+``MREQ_EVICT``              cluster,      ``MRSP_COMP``
+                            bridge
+``MREQ_READ_SHARED``        bridge,       ``MDAT_COMP_DATA``, then
+                            home          ``MRSP_COMP_ACK`` from the bridge
+``MREQ_READ_UNIQUE``        bridge,       ``MDAT_COMP_DATA`` (``dirty`` set
+                            home          when memory is stale), then
+                                          ``MRSP_COMP_ACK``
+``MREQ_WRITE_LINE``         bridge,       ``MDAT_WRITE_DATA`` from the bridge
+                            home          with the same ``txn``, then
+                                          ``MRSP_WRITE_ACK``
+``MSNP_SHARED``             bridge,       ``MDAT_SNP_RESP_DATA`` from a copy
+                            cluster       with write-back responsibility, which
+                                          becomes ``MST_SO``, else
+                                          ``MRSP_SNP_RESP``
+``MSNP_UNIQUE``,            bridge,       Copy invalidated. ``MDAT_SNP_RESP_DATA``
+``MSNP_CLEAN_INV``          cluster       from a copy with write-back
+                                          responsibility, else
+                                          ``MRSP_SNP_RESP``
+``MSNP_HOME_SHARED``,       home,         Section 5.4
+``MSNP_HOME_UNIQUE``        bridge
+==========================  ============  ==================================
+
+The bridge uses ``MSNP_CLEAN_INV`` when a line leaves the socket (eviction,
+recall, a last token sent away) and ``MSNP_UNIQUE`` when another requester
+takes it. Clusters treat the two alike. Snoop answers carry the state left
+in the cluster in ``state`` and, with data, the dirty flag in ``dirty``.
+
+A read of a remote line is granted ``MST_SO`` or ``MST_UC``/``MST_UD`` when
+the socket holds the owner token and no cluster holds a copy with
+write-back responsibility, whether the line is clean or dirty. Otherwise it
+is granted ``MST_SC``. A unique grant always holds all eight tokens, so it
+always carries the responsibility. The copy with responsibility is the
+socket's only copy of the data, because the token cache stores none.
+
+Requests that the bridge cannot serve are answered with ``MRSP_ERROR``
+(section 9). While quiesce is requested (section 8.4) the bridge answers
+``MREQ_READ_SHARED``, ``MREQ_READ_UNIQUE`` and ``MREQ_CLEAN_UNIQUE`` with
+``MRSP_RETRY``, and the cluster sends the request again later.
+``MREQ_WRITE_BACK`` and ``MREQ_EVICT`` are always accepted.
+
+4.5 Rules for the clusters and the local home
+---------------------------------------------
+
+The bridge is correct only when the mesh agents keep these rules, and the
+testbench models check them.
+
+1. A cluster never drops a copy silently. An ``MST_SC`` copy leaves with
+   ``MREQ_EVICT``, and a copy in ``MST_SO``, ``MST_UC`` or ``MST_UD`` leaves
+   with ``MREQ_WRITE_BACK`` and its data.
+2. A cluster that receives a line performs at least one access to it before
+   it answers a snoop of that line.
+3. A cluster that has sent ``MREQ_WRITE_BACK`` or ``MREQ_EVICT`` answers a
+   snoop of that line, until its ``MRSP_COMP`` arrives, with
+   ``MRSP_SNP_RESP`` and ``MST_I``. The bridge takes the data from the
+   write.
+4. Clusters and the local home answer snoops, and accept responses and
+   data, without waiting for any request of their own.
+5. The local home handles the requests of one line one at a time, in
+   arrival order.
+6. The local home serves the bridge's own reads and writes without snooping
+   the bridge.
+7. A home snoop answered with ``MRSP_RETRY`` releases the line. The local
+   home then handles every request of that line that it has received, the
+   bridge's included, before it sends the same snoop again. It sends it
+   again until it gets another answer.
+8. ``MRSP_WRITE_ACK`` is sent only once every later request of the line at
+   the local home sees the written data.
+
+============================================================================
+5 Token Protocol
+============================================================================
+
+5.1 Holders
+-----------
+
+Every line of the plane has exactly eight tokens, one of them the owner
+token, held by sockets or carried in ``OP_TOKENS`` packets. A remote line's
+tokens in a socket are held in its token cache entry and its agents, and a
+local line's tokens at home are counted by the home filter, where a miss
+means that all eight are at home. Tokens are never created or dropped.
+
+The invariants below hold at every cycle, and the reference model checks
+them from the packets that the link monitors see.
+
+- Per line, the tokens held plus the tokens in flight equal eight, with
+  exactly one owner token.
+- A socket that writes a line holds all eight tokens.
+- Every load returns the value of the latest store to the line.
+- A persistent request completes within a bounded time (section 5.5).
+
+5.2 Rules
+---------
+
+The rules below govern every socket. "Local copies" are the clusters'
+copies of a remote line, or the local home's copies of a local line.
+
+1. A socket that holds the owner token answers a transient ``OP_GETS`` with
+   the data and one token. It sends a non-owner token (``owner`` and
+   ``dirty`` clear) when it holds two or more. When the owner token is its
+   only token, it sends the owner token with the data and the dirty flag
+   after invalidating its local copies. A socket without the owner token
+   sends nothing.
+2. A socket that holds tokens answers a transient ``OP_GETM`` with all of
+   them, with the data when the owner token is among them, after
+   invalidating its local copies.
+3. A transient request that finds an active local agent on its line waits
+   behind that agent and is answered by rules 1 and 2 when the agent
+   finishes. It is dropped when it has waited longer than ``REQ_TIMEOUT``,
+   because its requester has sent it again by then. A transient request is
+   ignored when another socket's persistent request is active for the
+   line, or when no unreserved request-engine entry is free.
+4. A socket sends its last token of a line away only after all its local
+   copies are invalid.
+5. Tokens that arrive in ``OP_TOKENS`` go to the first of these that
+   applies:
+
+   a. at the line's home socket only, another socket's active persistent
+      request for the line, through the home filter (rule 7);
+   b. the socket's own active tracker for the line;
+   c. the home, by the home filter when this socket is the home, and
+      otherwise on ``CLS_WB`` to the home socket.
+
+   A socket that is not the home therefore sends every token that it cannot
+   use home, never to another requester, and the home sinks every
+   writeback.
+6. A transient request that gets no answer within ``REQ_TIMEOUT`` cycles is
+   sent again. After ``ATTEMPTS_PERSIST`` (2) failed attempts it becomes
+   persistent. It skips the transient attempts, or stops them at once, while
+   the socket's own table holds a valid entry of any socket for the line,
+   because every transient request is ignored then (rule 3).
+7. While another socket's persistent write is active for a line, a socket
+   sends all the tokens it holds for that line, with the data when the
+   owner token is among them, to that requester. While another socket's
+   persistent read is active, the holder of the owner token sends it with
+   the data, and other holders keep their tokens. Tokens that arrive later
+   follow rule 5, so the home forwards those that reach it.
+
+5.3 Persistent requests
+-----------------------
+
+Every socket has ``PT_SLOTS`` (4) persistent slots for misses and one recall
+entry (``PT_RECALL_SLOT``, ``pslot`` 4) used only by home filter recalls.
+Every instance keeps a table of eight sockets by ``PT_ENTRIES`` (5)
+entries, each holding valid, line address, read or write, and marked. A
+socket holds at most one entry per line.
+
+- ``OP_PACT`` sets the sender's entry ``pslot`` in every table. The sender
+  sets its own at once.
+- For each line the active entry is the valid entry of the lowest socket
+  number.
+- ``OP_PDEACT`` clears the sender's entry and marks every other valid entry
+  for that line. The sender clears and marks in its own table at once.
+- A socket does not send ``OP_PACT`` for a line while its own table holds a
+  marked entry for that line.
+- A persistent request that has what it needs serves every local request
+  queued on its line at that moment, in order, and sends ``OP_PDEACT`` once
+  the last of them has been acknowledged. Local requests that join a line
+  whose own persistent request is pending or active skip the transient
+  attempts.
+- A recall takes a line that has no local agent, evicting it from the home
+  filter with a persistent write in the recall entry. It depends only on
+  token caches, never on another home filter.
+
+5.4 The local home and the bridge
+---------------------------------
+
+The bridge answers a home snoop with one of these responses.
+
+========================  ==========  =======  ============================
+Answer                    ``state``   Dirty    Meaning for the local home
+========================  ==========  =======  ============================
+``MRSP_SNP_RESP``         ``MST_SC``  0        Shared permission, memory is
+                                               current
+``MRSP_SNP_RESP``         ``MST_UC``  0        All eight tokens home, memory
+                                               is current
+``MDAT_SNP_RESP_DATA``    ``MST_SC``  0        Shared permission, use the
+                                               data for reading only
+``MDAT_SNP_RESP_DATA``    ``MST_SC``  1        Shared permission, the data
+                                               is newer than memory
+``MDAT_SNP_RESP_DATA``    ``MST_UD``  1        All eight tokens home, the
+                                               data is newer than memory
+``MRSP_RETRY``            ``MST_I``   0        Release the line and send
+                                               again (section 4.5, rule 7)
+========================  ==========  =======  ============================
+
+Data newer than memory must be written by the local home, or handed on with
+the write-back responsibility.
+
+A home snoop is answered at once when the home filter shows what it needs
+(``MSNP_HOME_SHARED`` needs the owner token home, ``MSNP_HOME_UNIQUE`` all
+eight). Otherwise a tracker from the snoop reserve collects the tokens by
+the rules of section 5.2 and answers. The following rules keep the local home
+and the request engine from waiting on each other.
+
+1. A request-engine entry takes its tokens off the home count when it is
+   allocated, before it sends its read to the local home.
+2. A home snoop that meets an entry serving a transient request cancels it
+   (the transient request fails) and takes its tokens back. An entry whose
+   read was ``MREQ_READ_SHARED`` discards its data, and the snoop proceeds.
+   An entry whose read was ``MREQ_READ_UNIQUE`` is kept until that read
+   returns and then writes the data to the local home with
+   ``MREQ_WRITE_LINE``. Until ``MRSP_WRITE_ACK`` arrives, every home snoop
+   of the line, the cancelling one included, is answered with
+   ``MRSP_RETRY``.
+3. A home snoop that meets an entry serving another socket's persistent
+   request, or whose tracker is waiting for tokens when another socket's
+   persistent request becomes active, is answered with ``MRSP_RETRY``.
+4. The tracker of a retried home snoop keeps its attempt count, tokens and
+   persistent slot, and the snoop sent again binds to it.
+5. A writeback that the home sinks with dirty data is written to the local
+   home with ``MREQ_WRITE_LINE``, and its filter entry is write-pending
+   until ``MRSP_WRITE_ACK``. A home snoop that finds write-pending is
+   answered with ``MRSP_RETRY``, never with the written data. The request
+   engine sends no read of the line while the flag is set.
+6. Tokens that the home forwards to a persistent requester leave with the
+   data read through the local home by a request-engine entry from the
+   persistent reserve (``RQE_PERSIST_RSV``, 8 entries).
+
+5.5 Contention bound
+--------------------
+
+Under contention a line passes between sockets in turns. A turn costs a
+handoff of about 300 cycles (a deactivation, a local snoop and up to three
+hops) and about 40 cycles for each further local request served. With
+``S`` = 8 sockets and ``n`` writers per socket, a turn takes about
+``300 + 40n`` cycles, 460 at ``n = 4``.
+
+A socket's new persistent request first waits until no marked entry for the
+line remains, which takes at most the ``S - 1`` turns of the sockets marked
+at the last deactivation. It then waits at most ``S`` turns, its own
+included. A local request that arrives just after its socket's turn has
+started waits for the rest of that turn as well. The longest wait is
+therefore about ``2S(300 + 40n)``, which is 7,360 cycles at ``n = 4``,
+within the 8,000-cycle target. The transient attempts add nothing under
+contention because rule 6 of section 5.2 skips them. Without that rule the
+bound would be ``2T + (2S - 1)(300 + 40n)``, 8,900 cycles at the default
+``T``, over the target.
+
+============================================================================
+6 Where Requests Meet
+============================================================================
+
+The outcome of each meeting on one line or one resource is given below.
+Where the order is free, every order gives the stated outcome.
+
+.. list-table:: Meetings and outcomes
+   :header-rows: 1
+   :widths: 30 70
+
+   * - Meeting
+     - Outcome
+   * - Two sockets request a line
+     - Order free. Holders answer each request by rules 1 and 2. Either
+       request may collect what it needs, or both may fail, time out and
+       escalate, after which the lower socket number is served first and
+       both complete.
+   * - A remote request and a busy local agent
+     - The request waits behind the agent (rule 3), or is dropped after
+       ``REQ_TIMEOUT``.
+   * - A home snoop and a request-engine entry
+     - Rules 1 to 3 of section 5.4. Against a transient request the snoop
+       wins and the transient request fails. Against another socket's
+       persistent request the snoop is retried.
+   * - The home's snoop and the bridge's own read of the line
+     - The local home queues the bridge's read behind the snoop (rule 5 of
+       section 4.5). The entry is cancelled or the snoop retried by section
+       5.4, so the line is released and neither waits on the other.
+   * - A writeback and a home snoop
+     - Writeback first: the writeback is sunk, write-pending is set, and the
+       snoop is retried until ``MRSP_WRITE_ACK``. Snoop first: the snoop's
+       tracker is the active tracker, takes the writeback's tokens and data
+       by rule 5, and answers with them (``dirty`` as received). No write is
+       sent in that case.
+   * - A cancelled ownership read and a home snoop
+     - The snoop and any later home snoop of the line are retried until the
+       entry's write is acknowledged.
+   * - Two persistent requests on a line
+     - The lower socket number is active. The other waits, is marked at the
+       first deactivation, and is served before the first socket can
+       activate again.
+   * - A persistent request and a transient response in flight
+     - The response follows rule 5. At a socket that is not the home it goes
+       to the socket's active tracker, which forwards by rule 7, or home on
+       ``CLS_WB``. At the home it is sunk and forwarded by the filter.
+   * - An eviction under another socket's persistent request
+     - Under a persistent write the evicted tokens and data go to the
+       requester. Under a persistent read the owner token and data go to
+       the requester and the other tokens go home.
+   * - A cluster eviction and a bridge snoop
+     - Order free. The cluster answers the snoop with ``MST_I`` (rule 3 of
+       section 4.5) and the bridge uses the written data.
+   * - Two local requests on a line
+     - The second waits behind the first in arrival order and is served
+       from its result where the tokens allow.
+   * - A late response with no tracker
+     - Sent home on ``CLS_WB``, or sunk when this socket is the home.
+   * - Credits and CXSACTIVEACK during ACTIVATE
+     - Order free. Credits are counted and used only from RUN.
+   * - Two starts in one flit
+     - They name different receive header banks.
+   * - A clean owner token in the socket
+     - The first copy granted carries write-back responsibility, so the
+       data can always follow the owner token.
+   * - Responses and writebacks redirected
+     - Only towards the home on ``CLS_WB``, so the two classes never wait on
+       each other.
+   * - Four contended lines at one socket
+     - Each takes one of the four slots, and recalls use the separate
+       entry.
+
+============================================================================
+7 Reset
+============================================================================
+
+``rst_ni`` resets the whole instance, which is one clock domain. While it is
+low every valid, credit and ready output is low, including all mesh
+``valid`` and ``crd`` outputs, CXSVALID, CXSCRDGNT, CXSCRDRTN,
+CXSACTIVEREQ, CXSACTIVEACK, CXSDEACTHINT and ``pready_o``, so no port
+accepts or offers a transfer. Check outputs carry the odd parity of their
+signals. Reset clears all control state, leaves every CXS port in STOP and
+every register at its reset value, and empties the token cache, home filter
+and persistent table.
+
+The first cycle after reset accepts an APB access and starts the mesh credit
+returns. The links stay in STOP until software brings them up (section 8.5).
+
+A reset of one instance while its plane runs loses the tokens that the
+instance held and that were in flight through it. The plane's coherence is
+not restored until every instance of the plane has been reset, because token
+recreation is outside this block. The links recover without a reset of the
+peers. Each peer sees ACK fall in RUN, records ``out_of_sequence`` and
+forces the port to STOP. Its receiver sees REQ fall, waits in DEACTIVATE
+for credits that the reset instance no longer holds, and forces STOP after
+``DEACT_TIMEOUT`` with ``deact_timeout`` recorded. The reset instance ignores
+the peer's REQ because its ``LINK_EN`` is clear. Software then clears and
+sets ``LINK_EN`` on both sides and runs the link-up sequence again.
+
+============================================================================
+8 Registers
+============================================================================
+
+8.1 Access
+----------
+
+Every access completes with ``pready_o`` high in its access phase. Writes
+honor ``pstrb_i`` per byte. An access to an offset not listed below reads
+zero, ignores a write and asserts ``pslverr_o``. Reserved fields read zero.
+RO fields ignore writes, and W1C fields clear where a one is written.
+
+8.2 Map
+-------
+
+The register map is listed below. The link registers and link counters
+repeat per port ``d`` at a stride of 0x10.
+
+=============  ===================  ======  ===========  =================================
+Offset         Register             Access  Reset        Content
+=============  ===================  ======  ===========  =================================
+0x000          ``ID``               RO      0x5343_0100  Block and version
+0x004          ``CONFIG``           RO      straps       Socket, plane and sizes
+0x008          ``MESH_NODE``        RW      0x0031_2010  Node IDs and home map
+0x010          ``DOMAIN_CTL``       RW      0x0000_0000  Join and quiesce requests
+0x014          ``DOMAIN_STATUS``    RO      0x0000_0000  Join acknowledge and idle
+0x018          ``REQ_TIMEOUT``      RW      0x0000_03E8  Transient request timeout
+0x01C          ``TC_WAY_LIMIT``     RW      0x0000_0008  Token cache ways in use
+0x020          ``LINK_CFG``         RW      0x0000_1020  Credit idle, request starvation
+0x024          ``DEACT_TIMEOUT``    RW      0x0000_1000  DEACTIVATE limit in cycles
+0x100 + 0x10d  ``LINK_CTL[d]``      RW      0x0000_0000  Link control
+0x104 + 0x10d  ``LINK_STATUS[d]``   RO      0x0000_0002  Link status
+0x200          ``ERR0_STATUS``      mixed   0x0000_0000  Uncorrected error record
+0x204          ``ERR0_INFO``        RO      0x0000_0000  Location of the first error
+0x208          ``ERR0_ADDR_LO``     RO      0x0000_0000  Line address [31:0]
+0x20C          ``ERR0_ADDR_HI``     RO      0x0000_0000  Line address [45:32]
+0x210          ``ERR0_COUNT``       RW      0x0000_0000  Errors since cleared
+0x220          ``ERR1_STATUS``      mixed   0x0000_0000  Corrected error record
+0x224          ``ERR1_INFO``        RO      0x0000_0000  As ERR0_INFO
+0x228          ``ERR1_ADDR_LO``     RO      0x0000_0000  As ERR0_ADDR_LO
+0x22C          ``ERR1_ADDR_HI``     RO      0x0000_0000  As ERR0_ADDR_HI
+0x230          ``ERR1_COUNT``       RW      0x0000_0000  As ERR0_COUNT
+0x240          ``IRQ_ENABLE``       RW      0x0000_0000  Interrupt enables
+0x244          ``IRQ_STATUS``       RO      0x0000_0000  Interrupt sources
+0x300 + 0x10d  ``CNT_FLITS[d]``     RW      0x0000_0000  Flits sent on port d
+0x304 + 0x10d  ``CNT_BYTES[d]``     RW      0x0000_0000  Packet bytes in those flits
+0x308 + 0x10d  ``CNT_STALLS[d]``    RW      0x0000_0000  Cycles a packet waited for credit
+0x340          ``CNT_RETRIES``      RW      0x0000_0000  Transient requests sent again
+0x344          ``CNT_ESCALATIONS``  RW      0x0000_0000  Requests made persistent
+0x348          ``CNT_RECALLS``      RW      0x0000_0000  Home filter recalls
+0x34C          ``CNT_CTL``          RW      0x0000_0000  Counter enable
+=============  ===================  ======  ===========  =================================
+
+Offsets 0x028 to 0x0FC, 0x130 to 0x1FC, 0x250 to 0x2FC and 0x350 to 0x3FC
+are reserved for further controls, error records and counters.
+
+8.3 Fields
+----------
+
+The fields of each register are listed below. Counters are 32 bits, wrap,
+count only while ``CNT_CTL.ENABLE`` is set, and take the value written.
+
+===============================  =======  ======  ===============
+Field                            Bits     Access  Reset
+===============================  =======  ======  ===============
+``ID.MINOR``                     [7:0]    RO      0x00
+``ID.MAJOR``                     [15:8]   RO      0x01
+``ID.PART``                      [31:16]  RO      0x5343
+``CONFIG.SOCKET``                [2:0]    RO      ``socket_id_i``
+``CONFIG.PLANE``                 [5:4]    RO      ``plane_id_i``
+``CONFIG.TC_LINES_LOG2``         [20:16]  RO      15
+``CONFIG.HF_LINES_LOG2``         [28:24]  RO      15
+``MESH_NODE.HOME_NODE``          [6:0]    RW      0x10
+``MESH_NODE.BRIDGE_NODE``        [14:8]   RW      0x20
+``MESH_NODE.HOME_LSB``           [21:16]  RW      49
+``DOMAIN_CTL.JOIN_REQ``          [0]      RW      0
+``DOMAIN_CTL.QUIESCE_REQ``       [1]      RW      0
+``DOMAIN_STATUS.JOIN_ACK``       [0]      RO      0
+``DOMAIN_STATUS.IDLE``           [1]      RO      0
+``REQ_TIMEOUT.CYCLES``           [15:0]   RW      1,000
+``TC_WAY_LIMIT.WAYS``            [4:0]    RW      8 (1 to 16)
+``LINK_CFG.CRD_IDLE``            [7:0]    RW      32
+``LINK_CFG.REQ_STARVE``          [15:8]   RW      16
+``DEACT_TIMEOUT.CYCLES``         [15:0]   RW      4,096
+``LINK_CTL.LINK_EN``             [0]      RW      0
+``LINK_CTL.LINK_REQ``            [1]      RW      0
+``LINK_CTL.LINK_UP``             [2]      RW      0
+``LINK_CTL.DEACT_HINT``          [3]      RW      0
+``LINK_STATUS.LINK_ACK``         [0]      RO      0
+``LINK_STATUS.LINK_DOWN``        [1]      RO      1
+``LINK_STATUS.TX_STATE``         [5:4]    RO      0 (STOP)
+``LINK_STATUS.RX_STATE``         [7:6]    RO      0 (STOP)
+``LINK_STATUS.PEER_DEACT_HINT``  [8]      RO      0
+``ERRn_STATUS.VALID``            [0]      W1C     0
+``ERRn_STATUS.OVERFLOW``         [1]      W1C     0
+``ERRn_STATUS.FATAL``            [2]      RO      0
+``ERRn_STATUS.CODE``             [12:8]   RO      0
+``ERRn_INFO.PORT``               [1:0]    RO      0
+``ERRn_INFO.WAY``                [7:4]    RO      0
+``ERRn_INFO.SET``                [18:8]   RO      0
+``ERRn_INFO.BANK``               [23:20]  RO      0
+``ERRn_ADDR_LO.ADDR``            [31:0]   RO      0
+``ERRn_ADDR_HI.ADDR``            [13:0]   RO      0
+``ERRn_COUNT.COUNT``             [15:0]   RW      0 (saturates)
+``IRQ_ENABLE.ERR0``              [0]      RW      0
+``IRQ_ENABLE.ERR1``              [1]      RW      0
+``IRQ_STATUS.ERR0``              [0]      RO      0
+``IRQ_STATUS.ERR1``              [1]      RO      0
+``CNT_CTL.ENABLE``               [0]      RW      0
+===============================  =======  ======  ===============
+
+``LINK_STATUS.TX_STATE`` and ``RX_STATE`` use ``tsy_cxs_state_e``.
+``LINK_ACK`` is set while both directions of the port are in RUN and the
+peer's ``OP_LC_UP`` has arrived since ``LINK_EN`` was set. ``LINK_DOWN`` is
+set out of reset, clears when ``LINK_ACK`` is first set, and is set again
+when both directions are back in STOP or ``LINK_EN`` is cleared.
+``DEACT_HINT`` drives CXSRXDEACTHINT, and ``PEER_DEACT_HINT`` shows
+CXSTXDEACTHINT as received.
+
+``JOIN_ACK`` is set when ``JOIN_REQ`` is set and all three links have
+``LINK_ACK`` and ``LINK_UP``. It stays set until reset, because leaving the
+domain is not supported. ``IDLE`` is set while ``QUIESCE_REQ`` is set and no
+tracker, request-engine entry or own persistent entry is busy and no
+packet is staged. ``MESH_NODE`` must not change while ``JOIN_ACK`` is set.
+
+8.4 Domain join and quiesce
+---------------------------
+
+Before ``JOIN_ACK`` the bridge answers every cluster request with
+``MRSP_ERROR``, and after it the bridge serves them. Home snoops are served
+out of reset, because an empty home filter means all tokens are home.
+Quiesce stops new local requests as described in section 4.4 and drains the
+trackers. A link may be taken down only while every instance of the plane
+reports ``IDLE``.
+
+8.5 Link-up sequence
+--------------------
+
+The link registers follow the protocol link-up and link-down sequences of the
+Arm Neoverse CMN-700 Coherent Mesh Network Technical Reference Manual,
+sections 4.4.7.5 to 4.4.7.7, with the bit positions of its link control and
+status registers. Software brings up port ``d`` on both sockets of a link as
+follows.
+
+1. Set ``LINK_EN``. The receiver now answers the peer's CXSACTIVEREQ.
+2. Set ``LINK_REQ``. The transmitter activates and sends ``OP_LC_UP`` in
+   RUN.
+3. Wait until ``LINK_ACK`` is 1 and ``LINK_DOWN`` is 0, in either order.
+4. Set ``LINK_UP``. Class credits may now be used.
+
+Once all three links are up, software sets ``JOIN_REQ`` and waits for
+``JOIN_ACK``. To take a quiesced link down, software clears ``LINK_UP`` and
+``LINK_REQ``, waits for ``LINK_DOWN``, and clears ``LINK_EN``.
+
+8.6 Error records and interrupt
+-------------------------------
+
+Record 0 holds uncorrected errors (fatal, deferred and protocol errors) and
+record 1 corrected errors. A record captures the code, location and line
+address of the first error while ``VALID`` is clear. A later error sets
+``OVERFLOW``, and every error adds one to ``COUNT``. ``irq_o`` is high while
+``IRQ_STATUS`` is nonzero, where ``IRQ_STATUS.ERRn`` is
+``ERRn_STATUS.VALID`` and ``IRQ_ENABLE.ERRn``. Writing one to ``VALID``
+lowers the interrupt.
+
+============================================================================
+9 Errors
+============================================================================
+
+Every error below is recorded with its code. Lost tokens cannot be
+recovered, so any error that may lose tokens is fatal.
+
+====  ================================  =====  ==============================
+Code  Condition                         Class  Action
+====  ================================  =====  ==============================
+0x01  Parity error on CXSCNTL or        Fatal  Packets of the flit and the
+      CXSVALID                                 rest of a straddling packet
+                                               discarded. Link taken down.
+0x02  Parity error on CRDGNT, CRDRTN,   Fatal  Port forced to STOP
+      ACTIVEACK, or on ACTIVEREQ for
+      two cycles
+0x03  Parity error in a header chunk    Fatal  As code 0x01
+0x04  Parity error in line chunks only  Defer  Packet delivered with
+                                               ``poison`` set
+0x05  Packet ends with ENDERROR         Fatal  Packet discarded, credits
+                                               owed at once
+0x06  Link out of sequence              Fatal  Port forced to STOP
+0x07  DEACTIVATE timeout                Fatal  Port forced to STOP
+0x08  Single-bit error in a stored      Corr.  Corrected and counted
+      header or line
+0x09  Double-bit error in a stored      Fatal  Packet discarded, credits
+      header                                   owed at once
+0x0A  Double-bit error in a stored      Defer  Line delivered with poison
+      line
+0x0B  Single-bit error in the token     Corr.  Set written back, lookup
+      cache or home filter                     replayed
+0x0C  Double-bit error in the token     Fatal  Set fenced. Every later
+      cache                                    request to a line of that set
+                                               completes with poison.
+0x0D  Double-bit error in the home      Fatal  As code 0x0C
+      filter
+0x10  ``OP_TOKENS`` with an unknown     Prot.  Tokens handled by rule 5
+      tag, or a token count over eight
+0x11  Cluster request for another       Prot.  ``MRSP_ERROR`` to the
+      plane, a local line, or with                requester
+      ``MREQ_WRITE_LINE``
+0x12  Cluster request before            Prot.  ``MRSP_ERROR`` to the
+      ``JOIN_ACK``                             requester
+====  ================================  =====  ==============================
+
+Poison that arrives in a packet or a mesh data flit is carried with the line
+and is not an error of this block.
