@@ -1,0 +1,319 @@
+// =============================================================================
+// tsy_link_agent.sv : three CXS links around the router
+// =============================================================================
+
+`include "tsy_assert.svh"
+
+module tsy_link_agent
+  import tsy_pkg::*;
+(
+  input logic clk_i,
+  input logic rst_ni,
+
+  input logic [SOCKET_W-1:0] socket_id_i,
+
+  // Per-link control and status
+  input  logic           [      NUM_PORTS-1:0]      link_en_i,
+  input  logic           [      NUM_PORTS-1:0]      link_req_i,
+  input  logic           [      NUM_PORTS-1:0]      link_up_i,
+  input  logic           [      NUM_PORTS-1:0]      link_deact_hint_i,
+  input  logic           [DEACT_TIMEOUT_W-1:0]      deact_timeout_i,
+  input  logic           [                7:0]      crd_idle_i,
+  input  logic           [                7:0]      req_starve_i,
+  output logic           [      NUM_PORTS-1:0]      link_ack_o,
+  output logic           [      NUM_PORTS-1:0]      link_down_o,
+  output tsy_cxs_state_e [      NUM_PORTS-1:0]      tx_state_o,
+  output tsy_cxs_state_e [      NUM_PORTS-1:0]      rx_state_o,
+  output tsy_link_err_t  [      NUM_PORTS-1:0]      err_o,
+  output logic           [      NUM_PORTS-1:0]      stat_flit_o,
+  output logic           [      NUM_PORTS-1:0][6:0] stat_bytes_o,
+  output logic           [      NUM_PORTS-1:0]      stat_crd_stall_o,
+
+  // Local injection and delivery
+  input  logic     [NUM_CLS-1:0] inj_valid_i,
+  output logic     [NUM_CLS-1:0] inj_ready_o,
+  input  tsy_pkt_t [NUM_CLS-1:0] inj_pkt_i,
+  output logic     [NUM_CLS-1:0] dlv_valid_o,
+  input  logic     [NUM_CLS-1:0] dlv_ready_i,
+  output tsy_pkt_t [NUM_CLS-1:0] dlv_pkt_o,
+
+  // CXS interfaces, one element per port
+  output logic [NUM_PORTS-1:0]                    cxs_tx_valid_o,
+  output logic [NUM_PORTS-1:0]                    cxs_tx_validchk_o,
+  output logic [NUM_PORTS-1:0][       FLIT_W-1:0] cxs_tx_data_o,
+  output logic [NUM_PORTS-1:0][CXS_DATACHK_W-1:0] cxs_tx_datachk_o,
+  output logic [NUM_PORTS-1:0][   CXS_CNTL_W-1:0] cxs_tx_cntl_o,
+  output logic [NUM_PORTS-1:0][CXS_CNTLCHK_W-1:0] cxs_tx_cntlchk_o,
+  input  logic [NUM_PORTS-1:0]                    cxs_tx_crdgnt_i,
+  input  logic [NUM_PORTS-1:0]                    cxs_tx_crdgntchk_i,
+  output logic [NUM_PORTS-1:0]                    cxs_tx_crdrtn_o,
+  output logic [NUM_PORTS-1:0]                    cxs_tx_crdrtnchk_o,
+  output logic [NUM_PORTS-1:0]                    cxs_tx_activereq_o,
+  output logic [NUM_PORTS-1:0]                    cxs_tx_activereqchk_o,
+  input  logic [NUM_PORTS-1:0]                    cxs_tx_activeack_i,
+  input  logic [NUM_PORTS-1:0]                    cxs_tx_activeackchk_i,
+  input  logic [NUM_PORTS-1:0]                    cxs_tx_deacthint_i,
+  input  logic [NUM_PORTS-1:0]                    cxs_rx_valid_i,
+  input  logic [NUM_PORTS-1:0]                    cxs_rx_validchk_i,
+  input  logic [NUM_PORTS-1:0][       FLIT_W-1:0] cxs_rx_data_i,
+  input  logic [NUM_PORTS-1:0][CXS_DATACHK_W-1:0] cxs_rx_datachk_i,
+  input  logic [NUM_PORTS-1:0][   CXS_CNTL_W-1:0] cxs_rx_cntl_i,
+  input  logic [NUM_PORTS-1:0][CXS_CNTLCHK_W-1:0] cxs_rx_cntlchk_i,
+  output logic [NUM_PORTS-1:0]                    cxs_rx_crdgnt_o,
+  output logic [NUM_PORTS-1:0]                    cxs_rx_crdgntchk_o,
+  input  logic [NUM_PORTS-1:0]                    cxs_rx_crdrtn_i,
+  input  logic [NUM_PORTS-1:0]                    cxs_rx_crdrtnchk_i,
+  input  logic [NUM_PORTS-1:0]                    cxs_rx_activereq_i,
+  input  logic [NUM_PORTS-1:0]                    cxs_rx_activereqchk_i,
+  output logic [NUM_PORTS-1:0]                    cxs_rx_activeack_o,
+  output logic [NUM_PORTS-1:0]                    cxs_rx_activeackchk_o,
+  output logic [NUM_PORTS-1:0]                    cxs_rx_deacthint_o
+);
+
+  // ===========================================================================
+  // Between the units
+  // ===========================================================================
+
+  // Router and receive buffers
+  logic     [NUM_PORTS-1:0][NUM_CQ-1:0] rx_valid;
+  tsy_pkt_t [NUM_PORTS-1:0][NUM_CQ-1:0] rx_pkt;
+  logic     [NUM_PORTS-1:0][NUM_CQ-1:0] rx_pop;
+
+  // Router and packers
+  logic     [NUM_PORTS-1:0][NUM_CQ-1:0] tx_valid;
+  tsy_pkt_t [NUM_PORTS-1:0][NUM_CQ-1:0] tx_pkt;
+  logic     [NUM_PORTS-1:0][NUM_CQ-1:0] tx_ready;
+
+  // ===========================================================================
+  // Router
+  // ===========================================================================
+
+  tsy_router u_router (
+    .clk_i      (clk_i),
+    .rst_ni     (rst_ni),
+    .socket_id_i(socket_id_i),
+    .rx_valid_i (rx_valid),
+    .rx_pkt_i   (rx_pkt),
+    .rx_pop_o   (rx_pop),
+    .tx_valid_o (tx_valid),
+    .tx_pkt_o   (tx_pkt),
+    .tx_ready_i (tx_ready),
+    .inj_valid_i(inj_valid_i),
+    .inj_ready_o(inj_ready_o),
+    .inj_pkt_i  (inj_pkt_i),
+    .dlv_valid_o(dlv_valid_o),
+    .dlv_ready_i(dlv_ready_i),
+    .dlv_pkt_o  (dlv_pkt_o)
+  );
+
+  // ===========================================================================
+  // Ports
+  // ===========================================================================
+
+  for (genvar p = 0; p < NUM_PORTS; p++) begin : g_port
+    // CXS port and packer
+    logic                                tx_flit_valid;
+    logic                                tx_flit_ready;
+    logic          [         FLIT_W-1:0] tx_flit_data;
+    tsy_cxs_cntl_t                       tx_flit_cntl;
+
+    // CXS port and receive buffer
+    logic                                rx_flit_valid;
+    logic          [         FLIT_W-1:0] rx_flit_data;
+    tsy_cxs_cntl_t                       rx_flit_cntl;
+    logic          [CHUNKS_PER_FLIT-1:0] rx_flit_chunk_perr;
+    logic                                rx_flit_cntl_perr;
+    logic                                rx_slot_free;
+
+    // Receive buffer and packer
+    tsy_crd_cnt_t                        rtn_owed;
+    tsy_crd_cnt_t                        rtn_taken;
+    logic                                peer_crd_valid;
+    tsy_crd_cnt_t                        peer_crd;
+    logic                                peer_init_valid;
+    tsy_crd_init_t                       peer_init;
+    logic                                peer_up;
+
+    // Status
+    tsy_link_err_t                       cxs_err;
+    tsy_link_err_t                       rxb_err;
+    logic                                link_down_req;
+    logic                                unused_tx_deact_hint;
+
+    // Link control
+    logic fault_d, fault_q;
+    logic link_en;
+    logic both_run;
+    logic lc_up_req;
+    logic link_down_d, link_down_q;
+
+    // ---------------------------------------------------------------------------
+    // Link control
+    // ---------------------------------------------------------------------------
+
+    // A fatal receive error holds the link off until software clears link_en
+    always_comb begin
+      fault_d = fault_q;
+      if (!link_en_i[p]) begin
+        fault_d = 1'b0;
+      end else if (link_down_req) begin
+        fault_d = 1'b1;
+      end
+    end
+
+    assign link_en       = link_en_i[p] && !fault_q;
+    assign both_run      = (tx_state_o[p] == CXS_RUN) && (rx_state_o[p] == CXS_RUN);
+    assign lc_up_req     = link_req_i[p] && both_run;
+
+    assign link_ack_o[p] = both_run && peer_up;
+
+    always_comb begin
+      link_down_d = link_down_q;
+      if (!link_en || !both_run) begin
+        link_down_d = 1'b1;
+      end else if (link_ack_o[p]) begin
+        link_down_d = 1'b0;
+      end
+    end
+
+    always_ff @(posedge clk_i or negedge rst_ni) begin
+      if (!rst_ni) begin
+        fault_q     <= 1'b0;
+        link_down_q <= 1'b1;
+      end else begin
+        fault_q     <= fault_d;
+        link_down_q <= link_down_d;
+      end
+    end
+
+    assign link_down_o[p] = link_down_q;
+    assign err_o[p]       = cxs_err | rxb_err;
+
+    // ---------------------------------------------------------------------------
+    // CXS port
+    // ---------------------------------------------------------------------------
+
+    tsy_cxs_port u_cxs_port (
+      .clk_i                (clk_i),
+      .rst_ni               (rst_ni),
+      .link_en_i            (link_en),
+      .tx_active_req_i      (link_req_i[p]),
+      .rx_deact_hint_i      (link_deact_hint_i[p]),
+      .deact_timeout_i      (deact_timeout_i),
+      .tx_state_o           (tx_state_o[p]),
+      .rx_state_o           (rx_state_o[p]),
+      .tx_deact_hint_o      (unused_tx_deact_hint),
+      .err_o                (cxs_err),
+      .tx_flit_valid_i      (tx_flit_valid),
+      .tx_flit_ready_o      (tx_flit_ready),
+      .tx_flit_data_i       (tx_flit_data),
+      .tx_flit_cntl_i       (tx_flit_cntl),
+      .rx_flit_valid_o      (rx_flit_valid),
+      .rx_flit_data_o       (rx_flit_data),
+      .rx_flit_cntl_o       (rx_flit_cntl),
+      .rx_flit_chunk_perr_o (rx_flit_chunk_perr),
+      .rx_flit_cntl_perr_o  (rx_flit_cntl_perr),
+      .rx_slot_free_i       (rx_slot_free),
+      .cxs_tx_valid_o       (cxs_tx_valid_o[p]),
+      .cxs_tx_validchk_o    (cxs_tx_validchk_o[p]),
+      .cxs_tx_data_o        (cxs_tx_data_o[p]),
+      .cxs_tx_datachk_o     (cxs_tx_datachk_o[p]),
+      .cxs_tx_cntl_o        (cxs_tx_cntl_o[p]),
+      .cxs_tx_cntlchk_o     (cxs_tx_cntlchk_o[p]),
+      .cxs_tx_crdgnt_i      (cxs_tx_crdgnt_i[p]),
+      .cxs_tx_crdgntchk_i   (cxs_tx_crdgntchk_i[p]),
+      .cxs_tx_crdrtn_o      (cxs_tx_crdrtn_o[p]),
+      .cxs_tx_crdrtnchk_o   (cxs_tx_crdrtnchk_o[p]),
+      .cxs_tx_activereq_o   (cxs_tx_activereq_o[p]),
+      .cxs_tx_activereqchk_o(cxs_tx_activereqchk_o[p]),
+      .cxs_tx_activeack_i   (cxs_tx_activeack_i[p]),
+      .cxs_tx_activeackchk_i(cxs_tx_activeackchk_i[p]),
+      .cxs_tx_deacthint_i   (cxs_tx_deacthint_i[p]),
+      .cxs_rx_valid_i       (cxs_rx_valid_i[p]),
+      .cxs_rx_validchk_i    (cxs_rx_validchk_i[p]),
+      .cxs_rx_data_i        (cxs_rx_data_i[p]),
+      .cxs_rx_datachk_i     (cxs_rx_datachk_i[p]),
+      .cxs_rx_cntl_i        (cxs_rx_cntl_i[p]),
+      .cxs_rx_cntlchk_i     (cxs_rx_cntlchk_i[p]),
+      .cxs_rx_crdgnt_o      (cxs_rx_crdgnt_o[p]),
+      .cxs_rx_crdgntchk_o   (cxs_rx_crdgntchk_o[p]),
+      .cxs_rx_crdrtn_i      (cxs_rx_crdrtn_i[p]),
+      .cxs_rx_crdrtnchk_i   (cxs_rx_crdrtnchk_i[p]),
+      .cxs_rx_activereq_i   (cxs_rx_activereq_i[p]),
+      .cxs_rx_activereqchk_i(cxs_rx_activereqchk_i[p]),
+      .cxs_rx_activeack_o   (cxs_rx_activeack_o[p]),
+      .cxs_rx_activeackchk_o(cxs_rx_activeackchk_o[p]),
+      .cxs_rx_deacthint_o   (cxs_rx_deacthint_o[p])
+    );
+
+    // ---------------------------------------------------------------------------
+    // Flit packer
+    // ---------------------------------------------------------------------------
+
+    tsy_flit_packer u_packer (
+      .clk_i            (clk_i),
+      .rst_ni           (rst_ni),
+      .socket_id_i      (socket_id_i),
+      .link_en_i        (link_en),
+      .lc_up_req_i      (lc_up_req),
+      .link_up_i        (link_up_i[p]),
+      .crd_idle_i       (crd_idle_i),
+      .req_starve_i     (req_starve_i),
+      .pkt_valid_i      (tx_valid[p]),
+      .pkt_ready_o      (tx_ready[p]),
+      .pkt_i            (tx_pkt[p]),
+      .rtn_owed_i       (rtn_owed),
+      .rtn_taken_o      (rtn_taken),
+      .peer_crd_valid_i (peer_crd_valid),
+      .peer_crd_i       (peer_crd),
+      .peer_init_valid_i(peer_init_valid),
+      .peer_init_i      (peer_init),
+      .tx_flit_valid_o  (tx_flit_valid),
+      .tx_flit_ready_i  (tx_flit_ready),
+      .tx_flit_data_o   (tx_flit_data),
+      .tx_flit_cntl_o   (tx_flit_cntl),
+      .stat_flit_o      (stat_flit_o[p]),
+      .stat_bytes_o     (stat_bytes_o[p]),
+      .stat_crd_stall_o (stat_crd_stall_o[p])
+    );
+
+    // ---------------------------------------------------------------------------
+    // Receive buffer
+    // ---------------------------------------------------------------------------
+
+    tsy_rx_buffer u_rx_buffer (
+      .clk_i               (clk_i),
+      .rst_ni              (rst_ni),
+      .link_en_i           (link_en),
+      .rx_flit_valid_i     (rx_flit_valid),
+      .rx_flit_data_i      (rx_flit_data),
+      .rx_flit_cntl_i      (rx_flit_cntl),
+      .rx_flit_chunk_perr_i(rx_flit_chunk_perr),
+      .rx_flit_cntl_perr_i (rx_flit_cntl_perr),
+      .rx_slot_free_o      (rx_slot_free),
+      .pkt_valid_o         (rx_valid[p]),
+      .pkt_o               (rx_pkt[p]),
+      .pkt_pop_i           (rx_pop[p]),
+      .rtn_owed_o          (rtn_owed),
+      .rtn_taken_i         (rtn_taken),
+      .peer_crd_valid_o    (peer_crd_valid),
+      .peer_crd_o          (peer_crd),
+      .peer_init_valid_o   (peer_init_valid),
+      .peer_init_o         (peer_init),
+      .peer_up_o           (peer_up),
+      .err_o               (rxb_err),
+      .link_down_req_o     (link_down_req)
+    );
+
+    // ---------------------------------------------------------------------------
+    // Checks
+    // ---------------------------------------------------------------------------
+
+    `TSY_ASSERT(a_ack_needs_enable, !link_ack_o[p] || link_en, clk_i, rst_ni)
+    `TSY_ASSERT(a_ack_clears_down, link_ack_o[p] |=> !link_down_o[p] || !link_ack_o[p], clk_i,
+                rst_ni)
+    `TSY_ASSERT(a_down_when_disabled, !link_en |=> link_down_o[p], clk_i, rst_ni)
+    `TSY_ASSERT(a_fault_takes_down, (link_down_req && link_en_i[p]) |=> !link_en, clk_i, rst_ni)
+  end
+
+endmodule
