@@ -1,0 +1,3 @@
+-f rtl/common.f
+-f rtl/ptable.f
+dv/unit/ptable/tb_ptable.sv

@@ -1,0 +1,1134 @@
+// =============================================================================
+// tb_ptable.sv : persistent-request table against a table model
+// =============================================================================
+
+module tb_ptable;
+
+  import tsy_pkg::*;
+  import tsy_ptable_pkg::*;
+
+  localparam int unsigned LOOKUP_LATENCY = 3;
+  localparam int unsigned RANDOM_CYCLES = 12000;
+  localparam int unsigned WATCHDOG = 60000;
+  localparam int unsigned HOLD_LIMIT = 3000;
+  localparam int unsigned DRAIN_LIMIT = 400;
+  localparam int unsigned RANDOM_LINES = 4;
+
+  typedef logic [LINE_ADDR_W-1:0] line_t;
+
+  typedef struct {
+    bit found;
+    int socket;
+    int slot;
+    bit write;
+  } active_t;
+
+  typedef struct {
+    int      due;
+    line_t   addr;
+    active_t active;
+    bit      marked;
+  } lookup_expect_t;
+
+  // ===========================================================================
+  // Device under test
+  // ===========================================================================
+
+  logic                              clk;
+  logic                              rst_n;
+  logic               [SOCKET_W-1:0] socket_id;
+
+  logic                              persist_valid;
+  logic                              persist_ready;
+  tsy_pkt_t                          persist_pkt;
+  logic                              inject_valid;
+  logic                              inject_ready;
+  tsy_pkt_t                          inject_pkt;
+
+  logic                              miss_valid;
+  logic                              miss_ready;
+  logic                              miss_deactivate;
+  logic               [ PSLOT_W-1:0] miss_slot;
+  logic                              miss_write;
+  line_t                             miss_addr;
+
+  logic                              recall_valid;
+  logic                              recall_ready;
+  logic                              recall_deactivate;
+  line_t                             recall_addr;
+
+  logic                              lookup_valid;
+  line_t                             lookup_addr;
+  logic                              lookup_result_valid;
+  logic                              lookup_active;
+  logic               [SOCKET_W-1:0] lookup_socket;
+  logic               [ PSLOT_W-1:0] lookup_slot;
+  logic                              lookup_write;
+
+  logic                              query_valid;
+  line_t                             query_addr;
+  logic                              query_result_valid;
+  logic                              query_marked;
+
+  logic                              action_valid;
+  logic                              action_ready;
+  tsy_ptable_action_t                action;
+
+  tsy_ptable dut (
+      .clk_i                (clk),
+      .rst_ni               (rst_n),
+      .socket_id_i          (socket_id),
+      .persist_valid_i      (persist_valid),
+      .persist_ready_o      (persist_ready),
+      .persist_pkt_i        (persist_pkt),
+      .inject_valid_o       (inject_valid),
+      .inject_ready_i       (inject_ready),
+      .inject_pkt_o         (inject_pkt),
+      .miss_valid_i         (miss_valid),
+      .miss_ready_o         (miss_ready),
+      .miss_deactivate_i    (miss_deactivate),
+      .miss_slot_i          (miss_slot),
+      .miss_write_i         (miss_write),
+      .miss_addr_i          (miss_addr),
+      .recall_valid_i       (recall_valid),
+      .recall_ready_o       (recall_ready),
+      .recall_deactivate_i  (recall_deactivate),
+      .recall_addr_i        (recall_addr),
+      .lookup_valid_i       (lookup_valid),
+      .lookup_addr_i        (lookup_addr),
+      .lookup_result_valid_o(lookup_result_valid),
+      .lookup_active_o      (lookup_active),
+      .lookup_socket_o      (lookup_socket),
+      .lookup_slot_o        (lookup_slot),
+      .lookup_write_o       (lookup_write),
+      .query_valid_i        (query_valid),
+      .query_addr_i         (query_addr),
+      .query_result_valid_o (query_result_valid),
+      .query_marked_o       (query_marked),
+      .action_valid_o       (action_valid),
+      .action_ready_i       (action_ready),
+      .action_o             (action)
+  );
+
+  initial clk = 1'b0;
+  always #5 clk = ~clk;
+
+  // ===========================================================================
+  // Table model
+  // ===========================================================================
+
+  bit                 model_valid     [NUM_SOCKETS] [PT_ENTRIES];
+  bit                 model_write     [NUM_SOCKETS] [PT_ENTRIES];
+  bit                 model_marked    [NUM_SOCKETS] [PT_ENTRIES];
+  line_t              model_addr      [NUM_SOCKETS] [PT_ENTRIES];
+
+  tsy_ptable_action_t expected_actions[          $];
+  tsy_pkt_t           expected_injects[          $];
+  lookup_expect_t     expected_lookups[          $];
+  lookup_expect_t     expected_queries[          $];
+  tsy_ptable_action_t seen_actions    [          $];
+
+  int unsigned        checks;
+  int unsigned        errors;
+  int unsigned        seed;
+  int                 cycle;
+  string              test_name;
+  int                 stall_option;
+
+  function automatic void model_clear();
+    for (int s = 0; s < NUM_SOCKETS; s++) begin
+      for (int k = 0; k < PT_ENTRIES; k++) begin
+        model_valid[s][k]  = 1'b0;
+        model_write[s][k]  = 1'b0;
+        model_marked[s][k] = 1'b0;
+        model_addr[s][k]   = '0;
+      end
+    end
+    expected_actions.delete();
+    expected_injects.delete();
+    expected_lookups.delete();
+    expected_queries.delete();
+    seen_actions.delete();
+  endfunction
+
+  // Lowest socket wins, then the lowest slot of that socket
+  function automatic active_t model_active(line_t addr);
+    active_t result;
+    result = '{found: 1'b0, socket: 0, slot: 0, write: 1'b0};
+    for (int s = 0; s < NUM_SOCKETS; s++) begin
+      for (int k = 0; k < PT_ENTRIES; k++) begin
+        if (!result.found && model_valid[s][k] && model_addr[s][k] == addr) begin
+          result = '{found: 1'b1, socket: s, slot: k, write: model_write[s][k]};
+        end
+      end
+    end
+    return result;
+  endfunction
+
+  function automatic bit model_line_marked(line_t addr);
+    for (int s = 0; s < NUM_SOCKETS; s++) begin
+      for (int k = 0; k < PT_ENTRIES; k++) begin
+        if (model_valid[s][k] && model_marked[s][k] && model_addr[s][k] == addr) begin
+          return 1'b1;
+        end
+      end
+    end
+    return 1'b0;
+  endfunction
+
+  function automatic bit model_socket_holds(int s, line_t addr, int first_slot, int last_slot);
+    for (int k = first_slot; k <= last_slot; k++) begin
+      if (model_valid[s][k] && model_addr[s][k] == addr) begin
+        return 1'b1;
+      end
+    end
+    return 1'b0;
+  endfunction
+
+  function automatic tsy_pkt_t make_packet(bit deactivate, int s, int k, bit write, line_t addr);
+    tsy_pkt_t packet;
+    packet            = '0;
+    packet.hdr.cls    = CLS_PER;
+    packet.hdr.opcode = deactivate ? OP_PDEACT : OP_PACT;
+    packet.hdr.src    = SOCKET_W'(s);
+    packet.hdr.bcast  = 1'b1;
+    packet.hdr.addr   = addr;
+    packet.hdr.pslot  = PSLOT_W'(k);
+    packet.hdr.pwrite = write;
+    return packet;
+  endfunction
+
+  // One accepted activate or deactivate
+  function automatic void model_apply(bit deactivate, int s, int k, bit write, line_t addr_in,
+                                      bit own);
+    line_t              addr;
+    active_t            old_active;
+    active_t            new_active;
+    tsy_ptable_action_t expected;
+
+    addr = deactivate ? model_addr[s][k] : addr_in;
+    if (deactivate && !model_valid[s][k]) begin
+      $error("cycle %0d: testbench deactivated free entry %0d.%0d", cycle, s, k);
+      errors++;
+    end
+    if (!deactivate && model_valid[s][k]) begin
+      $error("cycle %0d: testbench activated held entry %0d.%0d", cycle, s, k);
+      errors++;
+    end
+    if (own) begin
+      expected_injects.push_back(make_packet(
+                                 deactivate, s, k, deactivate ? model_write[s][k] : write, addr));
+    end
+
+    old_active = model_active(addr);
+    if (deactivate) begin
+      model_valid[s][k]  = 1'b0;
+      model_marked[s][k] = 1'b0;
+      for (int t = 0; t < NUM_SOCKETS; t++) begin
+        for (int j = 0; j < PT_ENTRIES; j++) begin
+          if (model_valid[t][j] && model_addr[t][j] == addr) begin
+            model_marked[t][j] = 1'b1;
+          end
+        end
+      end
+    end else begin
+      model_valid[s][k]  = 1'b1;
+      model_write[s][k]  = write;
+      model_marked[s][k] = 1'b0;
+      model_addr[s][k]   = addr;
+    end
+    new_active = model_active(addr);
+
+    if (old_active.found != new_active.found || old_active.socket != new_active.socket
+        || old_active.slot != new_active.slot) begin
+      expected        = '0;
+      expected.addr   = addr;
+      expected.active = new_active.found;
+      expected.socket = SOCKET_W'(new_active.socket);
+      expected.slot   = PSLOT_W'(new_active.slot);
+      expected.write  = new_active.write;
+      expected_actions.push_back(expected);
+    end
+  endfunction
+
+  // ===========================================================================
+  // Monitor: checks sample old_active the edge, the model moves with it
+  // ===========================================================================
+
+  int unsigned persist_hold;
+  int unsigned miss_hold;
+  int unsigned recall_hold;
+
+  task automatic check_reset_outputs();
+    if (persist_ready || miss_ready || recall_ready || action_valid || inject_valid
+        || lookup_result_valid || query_result_valid) begin
+      $error("cycle %0d: handshake output high in reset", cycle);
+      errors++;
+    end
+    checks++;
+  endtask
+
+  task automatic check_results();
+    lookup_expect_t head;
+    bit             lookup_due;
+    bit             query_due;
+
+    lookup_due = expected_lookups.size() != 0 && expected_lookups[0].due == cycle;
+    if (lookup_result_valid != lookup_due) begin
+      $error("cycle %0d: lookup result valid %0b, expected %0b", cycle, lookup_result_valid,
+             lookup_due);
+      errors++;
+    end else if (lookup_due) begin
+      head = expected_lookups.pop_front();
+      if (lookup_active !== head.active.found
+          || lookup_socket !== SOCKET_W'(head.active.socket)
+          || lookup_slot !== PSLOT_W'(head.active.slot)
+          || lookup_write !== head.active.write) begin
+        $error(
+            "cycle %0d: lookup %h gave active %0b socket %0d slot %0d write %0b, expected %0b %0d %0d %0b",
+            cycle, head.addr, lookup_active, lookup_socket, lookup_slot, lookup_write,
+            head.active.found, head.active.socket, head.active.slot, head.active.write);
+        errors++;
+      end
+      checks++;
+    end
+
+    query_due = expected_queries.size() != 0 && expected_queries[0].due == cycle;
+    if (query_result_valid != query_due) begin
+      $error("cycle %0d: query result valid %0b, expected %0b", cycle, query_result_valid,
+             query_due);
+      errors++;
+    end else if (query_due) begin
+      head = expected_queries.pop_front();
+      if (query_marked !== head.marked) begin
+        $error("cycle %0d: query %h gave marked %0b, expected %0b", cycle, head.addr, query_marked,
+               head.marked);
+        errors++;
+      end
+      checks++;
+    end
+  endtask
+
+  task automatic check_outputs();
+    tsy_ptable_action_t expected_action;
+    tsy_pkt_t           expected_packet;
+
+    if (action_valid && action_ready) begin
+      seen_actions.push_back(action);
+      if (expected_actions.size() == 0) begin
+        $error("cycle %0d: unexpected action line %h active %0b socket %0d slot %0d", cycle,
+               action.addr, action.active, action.socket, action.slot);
+        errors++;
+      end else begin
+        expected_action = expected_actions.pop_front();
+        if (action !== expected_action) begin
+          $error("cycle %0d: action %p, expected %p", cycle, action, expected_action);
+          errors++;
+        end
+      end
+      checks++;
+    end
+
+    if (inject_valid && inject_ready) begin
+      if (expected_injects.size() == 0) begin
+        $error("cycle %0d: unexpected broadcast %p", cycle, inject_pkt.hdr);
+        errors++;
+      end else begin
+        expected_packet = expected_injects.pop_front();
+        if (inject_pkt !== expected_packet) begin
+          $error("cycle %0d: broadcast %p, expected %p", cycle, inject_pkt.hdr,
+                 expected_packet.hdr);
+          errors++;
+        end
+      end
+      checks++;
+    end
+  endtask
+
+  // Lookups and queries see every update accepted in an earlier cycle
+  task automatic accept_searches();
+    lookup_expect_t entry;
+    if (lookup_valid) begin
+      entry.due    = cycle + LOOKUP_LATENCY;
+      entry.addr   = lookup_addr;
+      entry.active = model_active(lookup_addr);
+      entry.marked = 1'b0;
+      expected_lookups.push_back(entry);
+    end
+    if (query_valid) begin
+      entry.due    = cycle + LOOKUP_LATENCY;
+      entry.addr   = query_addr;
+      entry.active = '{found: 1'b0, socket: 0, slot: 0, write: 1'b0};
+      entry.marked = model_line_marked(query_addr);
+      expected_queries.push_back(entry);
+    end
+  endtask
+
+  task automatic accept_updates();
+    int accepted;
+    accepted = 0;
+    if (persist_valid && persist_ready) begin
+      model_apply(persist_pkt.hdr.opcode == OP_PDEACT, int'(persist_pkt.hdr.src),
+                  int'(persist_pkt.hdr.pslot), persist_pkt.hdr.pwrite, persist_pkt.hdr.addr, 1'b0);
+      accepted++;
+    end
+    if (miss_valid && miss_ready) begin
+      model_apply(miss_deactivate, int'(socket_id), int'(miss_slot), miss_write, miss_addr, 1'b1);
+      accepted++;
+    end
+    if (recall_valid && recall_ready) begin
+      model_apply(recall_deactivate, int'(socket_id), PT_RECALL_SLOT, 1'b1, recall_addr, 1'b1);
+      accepted++;
+    end
+    if (accepted > 1) begin
+      $error("cycle %0d: %0d updates accepted in one cycle", cycle, accepted);
+      errors++;
+    end
+
+    // No source waits for ever
+    persist_hold = (persist_valid && !persist_ready) ? persist_hold + 1 : 0;
+    miss_hold    = (miss_valid && !miss_ready) ? miss_hold + 1 : 0;
+    recall_hold  = (recall_valid && !recall_ready) ? recall_hold + 1 : 0;
+    if (persist_hold > HOLD_LIMIT || miss_hold > HOLD_LIMIT || recall_hold > HOLD_LIMIT) begin
+      $error("cycle %0d: a source waited over %0d cycles", cycle, HOLD_LIMIT);
+      errors++;
+      persist_hold = 0;
+      miss_hold    = 0;
+      recall_hold  = 0;
+    end
+  endtask
+
+  // Flops see the reset level at the first edge, not at time zero
+  int unsigned edges_in_reset;
+
+  always @(posedge clk) begin
+    edges_in_reset = rst_n ? 0 : edges_in_reset + 1;
+  end
+
+  always @(negedge clk) begin
+    if (!rst_n) begin
+      model_clear();
+      persist_hold = 0;
+      miss_hold    = 0;
+      recall_hold  = 0;
+      if (edges_in_reset > 0) begin
+        check_reset_outputs();
+      end
+    end else begin
+      check_results();
+      check_outputs();
+      accept_searches();
+      accept_updates();
+    end
+    cycle++;
+  end
+
+  // ===========================================================================
+  // Drivers
+  // ===========================================================================
+
+  line_t lines[$];
+  bit    stall_mode;
+  int    action_stall;
+  int    inject_stall;
+
+  task automatic idle_inputs();
+    persist_valid     = 1'b0;
+    persist_pkt       = '0;
+    miss_valid        = 1'b0;
+    miss_deactivate   = 1'b0;
+    miss_slot         = '0;
+    miss_write        = 1'b0;
+    miss_addr         = '0;
+    recall_valid      = 1'b0;
+    recall_deactivate = 1'b0;
+    recall_addr       = '0;
+    lookup_valid      = 1'b0;
+    lookup_addr       = '0;
+    query_valid       = 1'b0;
+    query_addr        = '0;
+  endtask
+
+  // Output backpressure, in bursts when stalling
+  task automatic drive_readies();
+    if (stall_mode) begin
+      if (action_stall > 0) begin
+        action_stall--;
+        action_ready = 1'b0;
+      end else begin
+        action_ready = 1'b1;
+        if ($urandom_range(0, 99) < 3) begin
+          action_stall = $urandom_range(10, 120);
+        end
+      end
+      if (inject_stall > 0) begin
+        inject_stall--;
+        inject_ready = 1'b0;
+      end else begin
+        inject_ready = 1'b1;
+        if ($urandom_range(0, 99) < 3) begin
+          inject_stall = $urandom_range(10, 80);
+        end
+      end
+    end else begin
+      action_ready = ($urandom_range(0, 3) != 0);
+      inject_ready = ($urandom_range(0, 3) != 0);
+    end
+  endtask
+
+  task automatic step();
+    @(posedge clk);
+    #1;
+    drive_readies();
+  endtask
+
+  task automatic reset_for(int cycles);
+    #1 rst_n = 1'b0;
+    idle_inputs();
+    repeat (cycles) @(posedge clk);
+    #1 rst_n = 1'b1;
+  endtask
+
+  function automatic line_t random_line();
+    return lines[$urandom_range(0, lines.size()-1)];
+  endfunction
+
+  function automatic int random_remote();
+    int s;
+    do begin
+      s = $urandom_range(0, NUM_SOCKETS - 1);
+    end while (s == int'(socket_id));
+    return s;
+  endfunction
+
+  // Next remote message, obeying the protocol as seen from this table
+  function automatic bit pick_remote(output tsy_pkt_t packet);
+    int    s;
+    int    k;
+    line_t addr;
+    for (int attempt = 0; attempt < 8; attempt++) begin
+      s = random_remote();
+      k = $urandom_range(0, PT_ENTRIES - 1);
+      if (model_valid[s][k]) begin
+        packet = make_packet(1'b1, s, k, model_write[s][k], model_addr[s][k]);
+        return 1'b1;
+      end
+      addr = random_line();
+      if (!model_line_marked(
+              addr
+          ) && !(k < PT_SLOTS && model_socket_holds(
+              s, addr, 0, PT_SLOTS - 1
+          ))) begin
+        packet = make_packet(1'b0, s, k, 1'($urandom_range(0, 1)), addr);
+        return 1'b1;
+      end
+    end
+    return 1'b0;
+  endfunction
+
+  task automatic drive_random_miss();
+    int    k;
+    int    s;
+    line_t addr;
+    s = int'(socket_id);
+    k = $urandom_range(0, PT_SLOTS - 1);
+    if (model_valid[s][k]) begin
+      miss_valid      = 1'b1;
+      miss_deactivate = 1'b1;
+      miss_slot       = PSLOT_W'(k);
+      miss_write      = 1'($urandom_range(0, 1));
+      miss_addr       = '0;
+    end else begin
+      addr = random_line();
+      if (!model_line_marked(addr) && !model_socket_holds(s, addr, 0, PT_SLOTS - 1)) begin
+        miss_valid      = 1'b1;
+        miss_deactivate = 1'b0;
+        miss_slot       = PSLOT_W'(k);
+        miss_write      = 1'($urandom_range(0, 1));
+        miss_addr       = addr;
+      end
+    end
+  endtask
+
+  task automatic drive_random_recall();
+    int    s;
+    line_t addr;
+    s = int'(socket_id);
+    if (model_valid[s][PT_RECALL_SLOT]) begin
+      recall_valid      = 1'b1;
+      recall_deactivate = 1'b1;
+      recall_addr       = '0;
+    end else begin
+      addr = random_line();
+      if (!model_line_marked(addr)) begin
+        recall_valid      = 1'b1;
+        recall_deactivate = 1'b0;
+        recall_addr       = addr;
+      end
+    end
+  endtask
+
+  // A source offers a new message only new_active the last one was taken, so each
+  // message is chosen from the model as it stands when it is offered.
+  bit persist_taken;
+  bit miss_taken;
+  bit recall_taken;
+
+  task automatic drive_random(bit first_after_reset);
+    tsy_pkt_t packet;
+    int       rate;
+    rate = first_after_reset ? 100 : 60;
+
+    if (persist_taken || !persist_valid) begin
+      persist_valid = 1'b0;
+      if ($urandom_range(1, 100) <= rate && pick_remote(packet)) begin
+        persist_valid = 1'b1;
+        persist_pkt = packet;
+        persist_pkt.data = {(LINE_W / 32) {$urandom}};
+      end
+    end
+    if (miss_taken || !miss_valid) begin
+      miss_valid = 1'b0;
+      if ($urandom_range(1, 100) <= rate / 4 || first_after_reset) begin
+        drive_random_miss();
+      end
+    end
+    if (recall_taken || !recall_valid) begin
+      recall_valid = 1'b0;
+      if ($urandom_range(1, 100) <= rate / 10 || first_after_reset) begin
+        drive_random_recall();
+      end
+    end
+
+    lookup_valid = first_after_reset || ($urandom_range(0, 3) != 0);
+    lookup_addr  = ($urandom_range(0, 9) == 0) ? line_t'({$urandom, $urandom}) : random_line();
+    query_valid  = first_after_reset || ($urandom_range(0, 1) != 0);
+    query_addr   = random_line();
+  endtask
+
+  always @(negedge clk) begin
+    persist_taken = persist_valid && persist_ready;
+    miss_taken    = miss_valid && miss_ready;
+    recall_taken  = recall_valid && recall_ready;
+  end
+
+  // Lines one bit apart catch a compare that ignores a bit
+  task automatic choose_lines();
+    line_t base;
+    base = line_t'({$urandom, $urandom});
+    lines.push_back(base);
+    for (int i = 1; i < RANDOM_LINES; i++) begin
+      lines.push_back(base ^ (line_t'(1) << $urandom_range(0, LINE_ADDR_W - 1)));
+    end
+  endtask
+
+  task automatic run_random();
+    for (int i = 0; i < RANDOM_CYCLES; i++) begin
+      // Reset in mid-traffic, then traffic in the first cycle new_active it
+      if (i == RANDOM_CYCLES / 3 || i == 2 * RANDOM_CYCLES / 3) begin
+        reset_for($urandom_range(1, 4));
+        drive_readies();
+        drive_random(1'b1);
+      end else begin
+        drive_random(1'b0);
+      end
+      step();
+    end
+  endtask
+
+  // ===========================================================================
+  // Directed steps
+  // ===========================================================================
+
+  task automatic send_remote(bit deactivate, int s, int k, bit write, line_t addr);
+    bit accepted;
+    persist_valid = 1'b1;
+    persist_pkt = make_packet(deactivate, s, k, write, addr);
+    accepted = 1'b0;
+    while (!accepted) begin
+      @(negedge clk);
+      accepted = persist_valid && persist_ready;
+      step();
+    end
+    persist_valid = 1'b0;
+  endtask
+
+  task automatic send_miss(bit deactivate, int k, bit write, line_t addr);
+    bit accepted;
+    miss_valid      = 1'b1;
+    miss_deactivate = deactivate;
+    miss_slot       = PSLOT_W'(k);
+    miss_write      = write;
+    miss_addr       = addr;
+    accepted        = 1'b0;
+    while (!accepted) begin
+      @(negedge clk);
+      accepted = miss_valid && miss_ready;
+      step();
+    end
+    miss_valid = 1'b0;
+  endtask
+
+  task automatic send_recall(bit deactivate, line_t addr);
+    bit accepted;
+    recall_valid      = 1'b1;
+    recall_deactivate = deactivate;
+    recall_addr       = addr;
+    accepted          = 1'b0;
+    while (!accepted) begin
+      @(negedge clk);
+      accepted = recall_valid && recall_ready;
+      step();
+    end
+    recall_valid = 1'b0;
+  endtask
+
+  // Active entry of a line, against values written into the test
+  task automatic check_active(line_t addr, bit found, int s, int k, bit write);
+    lookup_valid = 1'b1;
+    lookup_addr  = addr;
+    step();
+    lookup_valid = 1'b0;
+    repeat (LOOKUP_LATENCY) @(negedge clk);
+    if (!lookup_result_valid || lookup_active !== found
+        || (found && (lookup_socket !== SOCKET_W'(s) || lookup_slot !== PSLOT_W'(k)
+                      || lookup_write !== write))) begin
+      $error(
+          "cycle %0d: line %h active %0b socket %0d slot %0d write %0b, test expects %0b %0d %0d %0b",
+          cycle, addr, lookup_active, lookup_socket, lookup_slot, lookup_write, found, s, k, write);
+      errors++;
+    end
+    checks++;
+    step();
+  endtask
+
+  task automatic check_marked(line_t addr, bit marked);
+    query_valid = 1'b1;
+    query_addr  = addr;
+    step();
+    query_valid = 1'b0;
+    repeat (LOOKUP_LATENCY) @(negedge clk);
+    if (!query_result_valid || query_marked !== marked) begin
+      $error("cycle %0d: line %h marked %0b, test expects %0b", cycle, addr, query_marked, marked);
+      errors++;
+    end
+    checks++;
+    step();
+  endtask
+
+  // Next forwarding action, against values written into the test
+  task automatic take_action(line_t addr, bit found, int s, int k, bit write);
+    tsy_ptable_action_t seen;
+    int                 waited;
+    waited = 0;
+    while (seen_actions.size() == 0 && waited < DRAIN_LIMIT) begin
+      step();
+      waited++;
+    end
+    if (seen_actions.size() == 0) begin
+      $error("cycle %0d: no action for line %h", cycle, addr);
+      errors++;
+    end else begin
+      seen = seen_actions.pop_front();
+      if (seen.addr !== addr || seen.active !== found
+          || (found && (seen.socket !== SOCKET_W'(s) || seen.slot !== PSLOT_W'(k)
+                        || seen.write !== write))) begin
+        $error(
+            "cycle %0d: action %p, test expects line %h active %0b socket %0d slot %0d write %0b",
+            cycle, seen, addr, found, s, k, write);
+        errors++;
+      end
+    end
+    checks++;
+  endtask
+
+  task automatic expect_no_action(int cycles);
+    repeat (cycles) step();
+    if (seen_actions.size() != 0) begin
+      $error("cycle %0d: unexpected action %p", cycle, seen_actions[0]);
+      errors++;
+      seen_actions.delete();
+    end
+    checks++;
+  endtask
+
+  // ===========================================================================
+  // Directed tests
+  // ===========================================================================
+
+  // The lower socket is served first, and its next request waits for the mark
+  task automatic run_two_requests();
+    line_t line_a;
+    line_a    = line_t'({$urandom, $urandom});
+    socket_id = 3'd1;
+    step();
+
+    send_miss(1'b0, 0, 1'b1, line_a);
+    take_action(line_a, 1'b1, 1, 0, 1'b1);
+    send_remote(1'b0, 5, 2, 1'b0, line_a);
+    expect_no_action(10);
+    check_active(line_a, 1'b1, 1, 0, 1'b1);
+    check_marked(line_a, 1'b0);
+
+    send_miss(1'b1, 0, 1'b0, '0);
+    take_action(line_a, 1'b1, 5, 2, 1'b0);
+    check_marked(line_a, 1'b1);
+
+    // The tracker holds its next request while the query shows the mark
+    for (int i = 0; i < 4; i++) begin
+      check_marked(line_a, 1'b1);
+      check_active(line_a, 1'b1, 5, 2, 1'b0);
+    end
+
+    send_remote(1'b1, 5, 2, 1'b0, line_a);
+    take_action(line_a, 1'b0, 0, 0, 1'b0);
+    check_marked(line_a, 1'b0);
+
+    send_miss(1'b0, 1, 1'b1, line_a);
+    take_action(line_a, 1'b1, 1, 1, 1'b1);
+    send_miss(1'b1, 1, 1'b0, '0);
+    take_action(line_a, 1'b0, 0, 0, 1'b0);
+  endtask
+
+  // Marks from successive deactivates with three sockets
+  task automatic run_marking_order();
+    line_t line_a;
+    line_t line_b;
+    line_a    = line_t'({$urandom, $urandom});
+    line_b    = line_a ^ line_t'(1);
+    socket_id = 3'd4;
+    step();
+
+    send_remote(1'b0, 6, 0, 1'b0, line_a);
+    take_action(line_a, 1'b1, 6, 0, 1'b0);
+    send_miss(1'b0, 3, 1'b1, line_a);
+    take_action(line_a, 1'b1, 4, 3, 1'b1);
+    send_remote(1'b0, 2, 1, 1'b1, line_a);
+    take_action(line_a, 1'b1, 2, 1, 1'b1);
+    send_remote(1'b0, 3, 0, 1'b0, line_b);
+    take_action(line_b, 1'b1, 3, 0, 1'b0);
+    check_marked(line_a, 1'b0);
+
+    send_remote(1'b1, 2, 1, 1'b1, line_a);
+    take_action(line_a, 1'b1, 4, 3, 1'b1);
+    check_marked(line_a, 1'b1);
+    check_marked(line_b, 1'b0);
+
+    send_miss(1'b1, 3, 1'b0, '0);
+    take_action(line_a, 1'b1, 6, 0, 1'b0);
+    check_marked(line_a, 1'b1);
+
+    send_remote(1'b1, 6, 0, 1'b0, line_a);
+    take_action(line_a, 1'b0, 0, 0, 1'b0);
+    check_marked(line_a, 1'b0);
+
+    // A request that arrives new_active the marks is not marked itself
+    send_remote(1'b0, 5, 1, 1'b0, line_a);
+    take_action(line_a, 1'b1, 5, 1, 1'b0);
+    send_remote(1'b0, 7, 2, 1'b0, line_a);
+    check_marked(line_a, 1'b0);
+    send_remote(1'b1, 5, 1, 1'b0, line_a);
+    take_action(line_a, 1'b1, 7, 2, 1'b0);
+    check_marked(line_a, 1'b1);
+    send_remote(1'b1, 7, 2, 1'b0, line_a);
+    take_action(line_a, 1'b0, 0, 0, 1'b0);
+    send_remote(1'b1, 3, 0, 1'b0, line_b);
+    take_action(line_b, 1'b0, 0, 0, 1'b0);
+  endtask
+
+  // Read and write requests on one line
+  task automatic run_read_write();
+    line_t line_a;
+    line_a    = line_t'({$urandom, $urandom});
+    socket_id = 3'd0;
+    step();
+
+    send_remote(1'b0, 3, 1, 1'b0, line_a);
+    take_action(line_a, 1'b1, 3, 1, 1'b0);
+    send_remote(1'b0, 1, 0, 1'b1, line_a);
+    take_action(line_a, 1'b1, 1, 0, 1'b1);
+    check_active(line_a, 1'b1, 1, 0, 1'b1);
+    send_remote(1'b1, 1, 0, 1'b1, line_a);
+    take_action(line_a, 1'b1, 3, 1, 1'b0);
+    check_active(line_a, 1'b1, 3, 1, 1'b0);
+    send_remote(1'b1, 3, 1, 1'b0, line_a);
+    take_action(line_a, 1'b0, 0, 0, 1'b0);
+
+    // One slot reused for a write new_active a read
+    send_remote(1'b0, 3, 1, 1'b0, line_a);
+    take_action(line_a, 1'b1, 3, 1, 1'b0);
+    send_remote(1'b1, 3, 1, 1'b0, line_a);
+    take_action(line_a, 1'b0, 0, 0, 1'b0);
+    send_remote(1'b0, 3, 1, 1'b1, line_a);
+    take_action(line_a, 1'b1, 3, 1, 1'b1);
+    send_remote(1'b1, 3, 1, 1'b1, line_a);
+    take_action(line_a, 1'b0, 0, 0, 1'b0);
+
+    // Own read then write, back to back
+    send_miss(1'b0, 2, 1'b0, line_a);
+    send_miss(1'b1, 2, 1'b0, '0);
+    send_miss(1'b0, 2, 1'b1, line_a);
+    take_action(line_a, 1'b1, 0, 2, 1'b0);
+    take_action(line_a, 1'b0, 0, 0, 1'b0);
+    take_action(line_a, 1'b1, 0, 2, 1'b1);
+    check_active(line_a, 1'b1, 0, 2, 1'b1);
+    send_miss(1'b1, 2, 1'b0, '0);
+    take_action(line_a, 1'b0, 0, 0, 1'b0);
+  endtask
+
+  // The recall entry beside the miss slots
+  task automatic run_recall();
+    line_t line_a;
+    line_a    = line_t'({$urandom, $urandom});
+    socket_id = 3'd2;
+    step();
+
+    send_recall(1'b0, line_a);
+    take_action(line_a, 1'b1, 2, PT_RECALL_SLOT, 1'b1);
+    send_miss(1'b0, 1, 1'b0, line_a);
+    take_action(line_a, 1'b1, 2, 1, 1'b0);
+    send_remote(1'b0, 6, PT_RECALL_SLOT, 1'b1, line_a);
+    expect_no_action(10);
+    send_remote(1'b0, 0, PT_RECALL_SLOT, 1'b1, line_a);
+    take_action(line_a, 1'b1, 0, PT_RECALL_SLOT, 1'b1);
+    check_marked(line_a, 1'b0);
+
+    send_remote(1'b1, 0, PT_RECALL_SLOT, 1'b1, line_a);
+    take_action(line_a, 1'b1, 2, 1, 1'b0);
+    check_marked(line_a, 1'b1);
+    send_miss(1'b1, 1, 1'b0, '0);
+    take_action(line_a, 1'b1, 2, PT_RECALL_SLOT, 1'b1);
+    send_recall(1'b1, '0);
+    take_action(line_a, 1'b1, 6, PT_RECALL_SLOT, 1'b1);
+    check_marked(line_a, 1'b1);
+    send_remote(1'b1, 6, PT_RECALL_SLOT, 1'b1, line_a);
+    take_action(line_a, 1'b0, 0, 0, 1'b0);
+    check_marked(line_a, 1'b0);
+  endtask
+
+  // All 40 entries valid, with the action stream stalled while they fill
+  task automatic run_full_table();
+    line_t base;
+    line_t line_of[NUM_SOCKETS][PT_ENTRIES];
+    base      = line_t'({$urandom, $urandom});
+    socket_id = 3'($urandom_range(0, NUM_SOCKETS - 1));
+    step();
+
+    // Every entry on a line of its own
+    for (int s = 0; s < NUM_SOCKETS; s++) begin
+      for (int k = 0; k < PT_ENTRIES; k++) begin
+        line_of[s][k] = base + line_t'(s * PT_ENTRIES + k);
+      end
+    end
+    stall_mode   = 1'b1;
+    action_stall = 200;
+    for (int s = 0; s < NUM_SOCKETS; s++) begin
+      for (int k = 0; k < PT_ENTRIES; k++) begin
+        if (s != int'(socket_id)) begin
+          send_remote(1'b0, s, k, 1'(k), line_of[s][k]);
+        end else if (k == PT_RECALL_SLOT) begin
+          send_recall(1'b0, line_of[s][k]);
+        end else begin
+          send_miss(1'b0, k, 1'(k), line_of[s][k]);
+        end
+      end
+    end
+    for (int s = 0; s < NUM_SOCKETS; s++) begin
+      for (int k = 0; k < PT_ENTRIES; k++) begin
+        take_action(line_of[s][k], 1'b1, s, k,
+                    (s == int'(socket_id) && k == PT_RECALL_SLOT) ? 1'b1 : 1'(k));
+      end
+    end
+    for (int s = 0; s < NUM_SOCKETS; s++) begin
+      for (int k = 0; k < PT_ENTRIES; k++) begin
+        check_active(line_of[s][k], 1'b1, s, k,
+                     (s == int'(socket_id) && k == PT_RECALL_SLOT) ? 1'b1 : 1'(k));
+      end
+    end
+    check_active(base + line_t'(NUM_SOCKETS * PT_ENTRIES), 1'b0, 0, 0, 1'b0);
+
+    // Empty it, highest socket first
+    for (int s = NUM_SOCKETS - 1; s >= 0; s--) begin
+      for (int k = 0; k < PT_ENTRIES; k++) begin
+        if (s != int'(socket_id)) begin
+          send_remote(1'b1, s, k, 1'(k), line_of[s][k]);
+        end else if (k == PT_RECALL_SLOT) begin
+          send_recall(1'b1, '0);
+        end else begin
+          send_miss(1'b1, k, 1'b0, '0);
+        end
+        take_action(line_of[s][k], 1'b0, 0, 0, 1'b0);
+      end
+    end
+
+    // Every socket on the five lines, slot k on line k
+    action_stall = 100;
+    for (int s = NUM_SOCKETS - 1; s >= 0; s--) begin
+      for (int k = 0; k < PT_ENTRIES; k++) begin
+        if (s != int'(socket_id)) begin
+          send_remote(1'b0, s, k, 1'b1, line_of[0][k]);
+        end else if (k == PT_RECALL_SLOT) begin
+          send_recall(1'b0, line_of[0][k]);
+        end else begin
+          send_miss(1'b0, k, 1'b1, line_of[0][k]);
+        end
+      end
+    end
+    for (int k = 0; k < PT_ENTRIES; k++) begin
+      check_active(line_of[0][k], 1'b1, 0, k, 1'b1);
+      check_marked(line_of[0][k], 1'b0);
+    end
+
+    // Socket 0 leaves every line, which marks the 35 others
+    for (int k = 0; k < PT_ENTRIES; k++) begin
+      if (int'(socket_id) != 0) begin
+        send_remote(1'b1, 0, k, 1'b1, line_of[0][k]);
+      end else if (k == PT_RECALL_SLOT) begin
+        send_recall(1'b1, '0);
+      end else begin
+        send_miss(1'b1, k, 1'b0, '0);
+      end
+    end
+    for (int k = 0; k < PT_ENTRIES; k++) begin
+      check_active(line_of[0][k], 1'b1, 1, k, 1'b1);
+      check_marked(line_of[0][k], 1'b1);
+    end
+
+    // The rest leave in a random order
+    for (int i = 0; i < 200; i++) begin
+      int s;
+      int k;
+      s = $urandom_range(1, NUM_SOCKETS - 1);
+      k = $urandom_range(0, PT_ENTRIES - 1);
+      if (model_valid[s][k]) begin
+        if (s != int'(socket_id)) begin
+          send_remote(1'b1, s, k, 1'b1, line_of[0][k]);
+        end else if (k == PT_RECALL_SLOT) begin
+          send_recall(1'b1, '0);
+        end else begin
+          send_miss(1'b1, k, 1'b0, '0);
+        end
+      end
+    end
+    for (int s = 1; s < NUM_SOCKETS; s++) begin
+      for (int k = 0; k < PT_ENTRIES; k++) begin
+        if (model_valid[s][k]) begin
+          if (s != int'(socket_id)) begin
+            send_remote(1'b1, s, k, 1'b1, line_of[0][k]);
+          end else if (k == PT_RECALL_SLOT) begin
+            send_recall(1'b1, '0);
+          end else begin
+            send_miss(1'b1, k, 1'b0, '0);
+          end
+        end
+      end
+    end
+    for (int k = 0; k < PT_ENTRIES; k++) begin
+      check_active(line_of[0][k], 1'b0, 0, 0, 1'b0);
+      check_marked(line_of[0][k], 1'b0);
+    end
+  endtask
+
+  // ===========================================================================
+  // Sequence
+  // ===========================================================================
+
+  initial begin
+    if (!$value$plusargs("seed=%d", seed)) begin
+      seed = 1;
+    end
+    if (!$value$plusargs("test=%s", test_name)) begin
+      test_name = "random";
+    end
+    if (!$value$plusargs("stall=%d", stall_option)) begin
+      stall_option = 0;
+    end
+    stall_mode = (stall_option != 0);
+    void'($urandom(seed));
+    checks         = 0;
+    edges_in_reset = 0;
+    errors         = 0;
+    cycle          = 0;
+    action_stall   = 0;
+    inject_stall   = 0;
+    socket_id      = 3'($urandom_range(0, NUM_SOCKETS - 1));
+    rst_n          = 1'b0;
+    idle_inputs();
+    drive_readies();
+    repeat (3) @(posedge clk);
+    #1 rst_n = 1'b1;
+
+    // An access in the first cycle new_active reset
+    if (test_name == "random") begin
+      choose_lines();
+      drive_random(1'b1);
+      step();
+      run_random();
+    end else begin
+      lookup_valid = 1'b1;
+      lookup_addr  = line_t'({$urandom, $urandom});
+      query_valid  = 1'b1;
+      query_addr   = lookup_addr;
+      step();
+      idle_inputs();
+      case (test_name)
+        "two_requests":  run_two_requests();
+        "marking_order": run_marking_order();
+        "read_write":    run_read_write();
+        "recall":        run_recall();
+        "full_table":    run_full_table();
+        default: begin
+          $error("unknown test %s", test_name);
+          errors++;
+        end
+      endcase
+    end
+
+    // Drain, then every expected output must have been seen
+    stall_mode   = 1'b0;
+    lookup_valid = 1'b0;
+    query_valid  = 1'b0;
+    for (int i = 0; i < DRAIN_LIMIT; i++) begin
+      if (persist_taken) begin
+        persist_valid = 1'b0;
+      end
+      if (miss_taken) begin
+        miss_valid = 1'b0;
+      end
+      if (recall_taken) begin
+        recall_valid = 1'b0;
+      end
+      step();
+      action_ready = 1'b1;
+      inject_ready = 1'b1;
+    end
+    if (persist_valid || miss_valid || recall_valid) begin
+      $error("new_active drain: a source still waits");
+      errors++;
+    end
+    if (expected_actions.size() != 0 || expected_injects.size() != 0
+        || expected_lookups.size() != 0 || expected_queries.size() != 0) begin
+      $error("new_active drain: %0d actions, %0d broadcasts, %0d lookups, %0d queries missing",
+             expected_actions.size(), expected_injects.size(), expected_lookups.size(),
+             expected_queries.size());
+      errors++;
+    end
+    checks++;
+
+    if (errors == 0 && checks > 0) begin
+      $display("TEST PASSED checks=%0d", checks);
+    end else begin
+      $display("TEST FAILED errors=%0d checks=%0d", errors, checks);
+    end
+    $finish;
+  end
+
+  // Cycle watchdog
+  initial begin
+    repeat (WATCHDOG) @(posedge clk);
+    $error("watchdog: %0d cycles", WATCHDOG);
+    $display("TEST FAILED watchdog");
+    $finish;
+  end
+
+endmodule
