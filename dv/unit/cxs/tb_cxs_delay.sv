@@ -3,17 +3,17 @@
 // =============================================================================
 
 module tb_cxs_delay #(
-  parameter int unsigned WIDTH = 1,
-  parameter int unsigned DEPTH = 16
+    parameter int unsigned WIDTH = 1,
+    parameter int unsigned DEPTH = 16
 ) (
-  input  logic             clk_i,
-  input  int unsigned      delay_i,
-  input  logic [WIDTH-1:0] in_i,
-  output logic [WIDTH-1:0] out_o,
-  output logic             stable_o
+    input  logic                    clk_i,
+    input  int unsigned             delay_i,
+    input  logic        [WIDTH-1:0] in_i,
+    output logic        [WIDTH-1:0] out_o,
+    output logic                    stable_o
 );
 
-  logic [WIDTH-1:0] line_q [DEPTH];
+  logic [WIDTH-1:0] line_q[DEPTH];
 
   always_ff @(posedge clk_i) begin
     line_q[0] <= in_i;

@@ -5,23 +5,23 @@
 module tb_cxs_link;
   import tsy_pkg::*;
 
-  localparam int unsigned DELAY_DEPTH   = 16;
-  localparam int unsigned GROUP_W       = 2 + FLIT_W + CXS_DATACHK_W + CXS_CNTL_W + CXS_CNTLCHK_W + 2;
-  localparam int unsigned DEACT_CYCLES  = 300;
-  localparam int unsigned WATCHDOG      = 200000;
+  localparam int unsigned DELAY_DEPTH = 16;
+  localparam int unsigned GROUP_W = 2 + FLIT_W + CXS_DATACHK_W + CXS_CNTL_W + CXS_CNTLCHK_W + 2;
+  localparam int unsigned DEACT_CYCLES = 300;
+  localparam int unsigned WATCHDOG = 200000;
   localparam int unsigned STATE_TIMEOUT = 2000;
-  localparam int unsigned DOWN_CYCLES   = 80;
+  localparam int unsigned DOWN_CYCLES = 80;
 
   // ===========================================================================
   // Clock, resets and software controls
   // ===========================================================================
 
   logic clk;
-  logic rst_n [2];
-  logic link_en [2];
-  logic active_req [2];
-  logic deact_hint [2];
-  logic [DEACT_TIMEOUT_W-1:0] deact_timeout;
+  logic rst_n[2];
+  logic link_en[2];
+  logic active_req[2];
+  logic deact_hint[2];
+  logic [DEACT_TIMEOUT_W-1:0] deact_timeout[2];
 
   initial clk = 1'b0;
   always #5 clk = ~clk;
@@ -30,10 +30,10 @@ module tb_cxs_link;
   // Port signals, one element a side
   // ===========================================================================
 
-  tsy_cxs_state_e tx_state [2];
-  tsy_cxs_state_e rx_state [2];
+  tsy_cxs_state_e tx_state[2];
+  tsy_cxs_state_e rx_state[2];
   wire [1:0] tx_hint_seen;
-  tsy_link_err_t err [2];
+  tsy_link_err_t err[2];
 
   logic [1:0] snd_valid;
   wire [1:0] snd_ready;
@@ -42,7 +42,7 @@ module tb_cxs_link;
 
   wire [1:0] dlv_valid;
   wire [1:0][FLIT_W-1:0] dlv_data;
-  tsy_cxs_cntl_t dlv_cntl [2];
+  tsy_cxs_cntl_t dlv_cntl[2];
   wire [1:0][CHUNKS_PER_FLIT-1:0] dlv_chunk_perr;
   wire [1:0] dlv_cntl_perr;
   logic [1:0] slot_free;
@@ -83,56 +83,56 @@ module tb_cxs_link;
 
   for (genvar s = 0; s < 2; s++) begin : g_port
     tsy_cxs_port dut (
-      .clk_i                (clk),
-      .rst_ni               (rst_n[s]),
-      .link_en_i            (link_en[s]),
-      .tx_active_req_i      (active_req[s]),
-      .rx_deact_hint_i      (deact_hint[s]),
-      .deact_timeout_i      (deact_timeout),
-      .tx_state_o           (tx_state[s]),
-      .rx_state_o           (rx_state[s]),
-      .tx_deact_hint_o      (tx_hint_seen[s]),
-      .err_o                (err[s]),
-      .tx_flit_valid_i      (snd_valid[s]),
-      .tx_flit_ready_o      (snd_ready[s]),
-      .tx_flit_data_i       (snd_data[s]),
-      .tx_flit_cntl_i       (snd_cntl[s]),
-      .rx_flit_valid_o      (dlv_valid[s]),
-      .rx_flit_data_o       (dlv_data[s]),
-      .rx_flit_cntl_o       (dlv_cntl[s]),
-      .rx_flit_chunk_perr_o (dlv_chunk_perr[s]),
-      .rx_flit_cntl_perr_o  (dlv_cntl_perr[s]),
-      .rx_slot_free_i       (slot_free[s]),
-      .cxs_tx_valid_o       (tx_valid[s]),
-      .cxs_tx_validchk_o    (tx_validchk[s]),
-      .cxs_tx_data_o        (tx_data[s]),
-      .cxs_tx_datachk_o     (tx_datachk[s]),
-      .cxs_tx_cntl_o        (tx_cntl[s]),
-      .cxs_tx_cntlchk_o     (tx_cntlchk[s]),
-      .cxs_tx_crdgnt_i      (tx_crdgnt[s]),
-      .cxs_tx_crdgntchk_i   (tx_crdgntchk[s]),
-      .cxs_tx_crdrtn_o      (tx_crdrtn[s]),
-      .cxs_tx_crdrtnchk_o   (tx_crdrtnchk[s]),
-      .cxs_tx_activereq_o   (tx_req[s]),
-      .cxs_tx_activereqchk_o(tx_reqchk[s]),
-      .cxs_tx_activeack_i   (tx_ack[s]),
-      .cxs_tx_activeackchk_i(tx_ackchk[s]),
-      .cxs_tx_deacthint_i   (tx_hint[s]),
-      .cxs_rx_valid_i       (rx_valid[s]),
-      .cxs_rx_validchk_i    (rx_validchk[s]),
-      .cxs_rx_data_i        (rx_data[s]),
-      .cxs_rx_datachk_i     (rx_datachk[s]),
-      .cxs_rx_cntl_i        (rx_cntl[s]),
-      .cxs_rx_cntlchk_i     (rx_cntlchk[s]),
-      .cxs_rx_crdgnt_o      (rx_crdgnt[s]),
-      .cxs_rx_crdgntchk_o   (rx_crdgntchk[s]),
-      .cxs_rx_crdrtn_i      (rx_crdrtn[s]),
-      .cxs_rx_crdrtnchk_i   (rx_crdrtnchk[s]),
-      .cxs_rx_activereq_i   (rx_req[s]),
-      .cxs_rx_activereqchk_i(rx_reqchk[s]),
-      .cxs_rx_activeack_o   (rx_ack[s]),
-      .cxs_rx_activeackchk_o(rx_ackchk[s]),
-      .cxs_rx_deacthint_o   (rx_hint[s])
+        .clk_i                (clk),
+        .rst_ni               (rst_n[s]),
+        .link_en_i            (link_en[s]),
+        .tx_active_req_i      (active_req[s]),
+        .rx_deact_hint_i      (deact_hint[s]),
+        .deact_timeout_i      (deact_timeout[s]),
+        .tx_state_o           (tx_state[s]),
+        .rx_state_o           (rx_state[s]),
+        .tx_deact_hint_o      (tx_hint_seen[s]),
+        .err_o                (err[s]),
+        .tx_flit_valid_i      (snd_valid[s]),
+        .tx_flit_ready_o      (snd_ready[s]),
+        .tx_flit_data_i       (snd_data[s]),
+        .tx_flit_cntl_i       (snd_cntl[s]),
+        .rx_flit_valid_o      (dlv_valid[s]),
+        .rx_flit_data_o       (dlv_data[s]),
+        .rx_flit_cntl_o       (dlv_cntl[s]),
+        .rx_flit_chunk_perr_o (dlv_chunk_perr[s]),
+        .rx_flit_cntl_perr_o  (dlv_cntl_perr[s]),
+        .rx_slot_free_i       (slot_free[s]),
+        .cxs_tx_valid_o       (tx_valid[s]),
+        .cxs_tx_validchk_o    (tx_validchk[s]),
+        .cxs_tx_data_o        (tx_data[s]),
+        .cxs_tx_datachk_o     (tx_datachk[s]),
+        .cxs_tx_cntl_o        (tx_cntl[s]),
+        .cxs_tx_cntlchk_o     (tx_cntlchk[s]),
+        .cxs_tx_crdgnt_i      (tx_crdgnt[s]),
+        .cxs_tx_crdgntchk_i   (tx_crdgntchk[s]),
+        .cxs_tx_crdrtn_o      (tx_crdrtn[s]),
+        .cxs_tx_crdrtnchk_o   (tx_crdrtnchk[s]),
+        .cxs_tx_activereq_o   (tx_req[s]),
+        .cxs_tx_activereqchk_o(tx_reqchk[s]),
+        .cxs_tx_activeack_i   (tx_ack[s]),
+        .cxs_tx_activeackchk_i(tx_ackchk[s]),
+        .cxs_tx_deacthint_i   (tx_hint[s]),
+        .cxs_rx_valid_i       (rx_valid[s]),
+        .cxs_rx_validchk_i    (rx_validchk[s]),
+        .cxs_rx_data_i        (rx_data[s]),
+        .cxs_rx_datachk_i     (rx_datachk[s]),
+        .cxs_rx_cntl_i        (rx_cntl[s]),
+        .cxs_rx_cntlchk_i     (rx_cntlchk[s]),
+        .cxs_rx_crdgnt_o      (rx_crdgnt[s]),
+        .cxs_rx_crdgntchk_o   (rx_crdgntchk[s]),
+        .cxs_rx_crdrtn_i      (rx_crdrtn[s]),
+        .cxs_rx_crdrtnchk_i   (rx_crdrtnchk[s]),
+        .cxs_rx_activereq_i   (rx_req[s]),
+        .cxs_rx_activereqchk_i(rx_reqchk[s]),
+        .cxs_rx_activeack_o   (rx_ack[s]),
+        .cxs_rx_activeackchk_o(rx_ackchk[s]),
+        .cxs_rx_deacthint_o   (rx_hint[s])
     );
   end
 
@@ -141,12 +141,12 @@ module tb_cxs_link;
   // ===========================================================================
 
   // Latencies a direction; direction d runs from side d to side 1-d
-  int unsigned lat_data [2];
-  int unsigned lat_grant [2];
-  int unsigned lat_ack [2];
-  int unsigned lat_hint [2];
-  int unsigned lat_req [2];
-  int unsigned lat_reqchk [2];
+  int unsigned lat_data[2];
+  int unsigned lat_grant[2];
+  int unsigned lat_ack[2];
+  int unsigned lat_hint[2];
+  int unsigned lat_req[2];
+  int unsigned lat_reqchk[2];
 
   // Faults driven by the scenarios
   logic [1:0] cut_crdrtn;
@@ -178,24 +178,32 @@ module tb_cxs_link;
 
     logic                     valid_w;
     logic                     validchk_w;
-    logic [FLIT_W-1:0]        data_w;
+    logic [       FLIT_W-1:0] data_w;
     logic [CXS_DATACHK_W-1:0] datachk_w;
-    logic [CXS_CNTL_W-1:0]    cntl_w;
+    logic [   CXS_CNTL_W-1:0] cntl_w;
     logic [CXS_CNTLCHK_W-1:0] cntlchk_w;
     logic                     crdrtn_w;
     logic                     crdrtnchk_w;
 
     // VALID, DATA, CNTL and CRDRTN share one latency
     tb_cxs_delay #(
-      .WIDTH(GROUP_W),
-      .DEPTH(DELAY_DEPTH)
+        .WIDTH(GROUP_W),
+        .DEPTH(DELAY_DEPTH)
     ) u_group (
-      .clk_i   (clk),
-      .delay_i (lat_data[d]),
-      .in_i    ({tx_valid[d], tx_validchk[d], tx_data[d], tx_datachk[d], tx_cntl[d], tx_cntlchk[d],
-                 tx_crdrtn[d], tx_crdrtnchk[d]}),
-      .out_o   (group_out[d]),
-      .stable_o()
+        .clk_i(clk),
+        .delay_i(lat_data[d]),
+        .in_i({
+          tx_valid[d],
+          tx_validchk[d],
+          tx_data[d],
+          tx_datachk[d],
+          tx_cntl[d],
+          tx_cntlchk[d],
+          tx_crdrtn[d],
+          tx_crdrtnchk[d]
+        }),
+        .out_o(group_out[d]),
+        .stable_o()
     );
 
     assign {valid_w, validchk_w, data_w, datachk_w, cntl_w, cntlchk_w, crdrtn_w, crdrtnchk_w} = group_out[d];
@@ -218,36 +226,36 @@ module tb_cxs_link;
 
     // Grants, ACK and the hint run back from side R to side d
     tb_cxs_delay #(
-      .WIDTH(2),
-      .DEPTH(DELAY_DEPTH)
+        .WIDTH(2),
+        .DEPTH(DELAY_DEPTH)
     ) u_grant (
-      .clk_i   (clk),
-      .delay_i (lat_grant[d]),
-      .in_i    ({rx_crdgnt[R], rx_crdgntchk[R]}),
-      .out_o   ({grant_out[d], grantchk_out[d]}),
-      .stable_o()
+        .clk_i   (clk),
+        .delay_i (lat_grant[d]),
+        .in_i    ({rx_crdgnt[R], rx_crdgntchk[R]}),
+        .out_o   ({grant_out[d], grantchk_out[d]}),
+        .stable_o()
     );
 
     tb_cxs_delay #(
-      .WIDTH(2),
-      .DEPTH(DELAY_DEPTH)
+        .WIDTH(2),
+        .DEPTH(DELAY_DEPTH)
     ) u_ack (
-      .clk_i   (clk),
-      .delay_i (lat_ack[d]),
-      .in_i    ({rx_ack[R], rx_ackchk[R]}),
-      .out_o   ({ack_out[d], ackchk_out[d]}),
-      .stable_o()
+        .clk_i   (clk),
+        .delay_i (lat_ack[d]),
+        .in_i    ({rx_ack[R], rx_ackchk[R]}),
+        .out_o   ({ack_out[d], ackchk_out[d]}),
+        .stable_o()
     );
 
     tb_cxs_delay #(
-      .WIDTH(1),
-      .DEPTH(DELAY_DEPTH)
+        .WIDTH(1),
+        .DEPTH(DELAY_DEPTH)
     ) u_hint (
-      .clk_i   (clk),
-      .delay_i (lat_hint[d]),
-      .in_i    (rx_hint[R]),
-      .out_o   (hint_out[d]),
-      .stable_o(unused_stable[d])
+        .clk_i   (clk),
+        .delay_i (lat_hint[d]),
+        .in_i    (rx_hint[R]),
+        .out_o   (hint_out[d]),
+        .stable_o(unused_stable[d])
     );
 
     always_comb begin
@@ -260,25 +268,25 @@ module tb_cxs_link;
 
     // REQ and REQCHK are asynchronous: each bit has its own latency, changed only while quiet
     tb_cxs_delay #(
-      .WIDTH(1),
-      .DEPTH(DELAY_DEPTH)
+        .WIDTH(1),
+        .DEPTH(DELAY_DEPTH)
     ) u_req (
-      .clk_i   (clk),
-      .delay_i (lat_req[d]),
-      .in_i    (tx_req[d]),
-      .out_o   (req_out[d]),
-      .stable_o(req_stable[d])
+        .clk_i   (clk),
+        .delay_i (lat_req[d]),
+        .in_i    (tx_req[d]),
+        .out_o   (req_out[d]),
+        .stable_o(req_stable[d])
     );
 
     tb_cxs_delay #(
-      .WIDTH(1),
-      .DEPTH(DELAY_DEPTH)
+        .WIDTH(1),
+        .DEPTH(DELAY_DEPTH)
     ) u_reqchk (
-      .clk_i   (clk),
-      .delay_i (lat_reqchk[d]),
-      .in_i    (tx_reqchk[d] ^ flip_reqchk[d]),
-      .out_o   (reqchk_out[d]),
-      .stable_o(reqchk_stable[d])
+        .clk_i   (clk),
+        .delay_i (lat_reqchk[d]),
+        .in_i    (tx_reqchk[d] ^ flip_reqchk[d]),
+        .out_o   (reqchk_out[d]),
+        .stable_o(reqchk_stable[d])
     );
 
     assign rx_req[R]    = req_out[d];
@@ -321,19 +329,20 @@ module tb_cxs_link;
     logic                       cntl_perr;
   } fault_t;
 
-  flit_t       expect_q0[$];
-  flit_t       expect_q1[$];
-  fault_t      fault_map [2][int unsigned];
-  int unsigned seq [2];
-  int unsigned delivered [2];
-  int unsigned checks;
-  int unsigned errors;
-  int unsigned cycle;
-  logic        sender_en;
-  int unsigned send_rate;
-  int unsigned drain_rate;
-  int unsigned landing [2];
-  logic [1:0]  flush;
+  flit_t             expect_q0  [$];
+  flit_t             expect_q1  [$];
+  fault_t            fault_map  [2] [int unsigned];
+  int unsigned       seq        [2];
+  int unsigned       delivered  [2];
+  int unsigned       checks;
+  int unsigned       errors;
+  int unsigned       cycle;
+  logic              sender_en;
+  int unsigned       send_rate;
+  int unsigned       drain_rate;
+  int unsigned       landing    [2];
+  logic              ack_last   [2];
+  logic        [1:0] flush;
 
   task automatic fail(string what);
     $error("cycle %0d: %s", cycle, what);
@@ -384,9 +393,11 @@ module tb_cxs_link;
       begin
         if (snd_valid[s] && snd_ready[s]) begin
           if (s == 0) expect_q0.push_back({snd_data[s], snd_cntl[s]});
-          else        expect_q1.push_back({snd_data[s], snd_cntl[s]});
+          else expect_q1.push_back({snd_data[s], snd_cntl[s]});
         end
-        if ((!snd_valid[s] || snd_ready[s]) && sender_en && ($urandom_range(0, 99) < send_rate)) begin
+        if ((!snd_valid[s] || snd_ready[s]) && sender_en && ($urandom_range(
+                0, 99
+            ) < send_rate)) begin
           snd_valid[s] <= 1'b1;
           snd_data[s]  <= random_data(s, seq[s]);
           snd_cntl[s]  <= random_cntl();
@@ -404,6 +415,7 @@ module tb_cxs_link;
       if (!rst_n[s]) begin
         landing[s]   <= 0;
         slot_free[s] <= 1'b0;
+        ack_last[s]  <= 1'b0;
       end else begin
         int unsigned next;
         next = landing[s] + (dlv_valid[s] ? 1 : 0);
@@ -413,8 +425,14 @@ module tb_cxs_link;
         if (next != 0 && $urandom_range(0, 99) < drain_rate) begin
           slot_free[s] <= 1'b1;
         end
-        if (next > CXS_MAX_CREDIT) fail($sformatf("side %0d landing buffer holds %0d flits", s, next));
-        landing[s] <= next;
+        if (next > CXS_MAX_CREDIT)
+          fail($sformatf("side %0d landing buffer holds %0d flits", s, next));
+        if (rx_ack[s] && !ack_last[s] && landing[s] != 0) begin
+          fail($sformatf("side %0d raised ACK with %0d flits in the landing buffer", s, landing[s]
+               ));
+        end
+        ack_last[s] <= rx_ack[s];
+        landing[s]  <= next;
       end
     end
   end
@@ -426,7 +444,7 @@ module tb_cxs_link;
     always @(posedge clk) begin
       if (flush[D]) begin
         if (D == 0) expect_q0.delete();
-        else        expect_q1.delete();
+        else expect_q1.delete();
         fault_map[D].delete();
       end else if (rst_n[s] && dlv_valid[s]) begin
         flit_t       want;
@@ -445,19 +463,36 @@ module tb_cxs_link;
             fault_map[D].delete(number);
           end
           if (dlv_data[s] !== (want.data ^ fault.data_mask)) begin
-            fail($sformatf("side %0d flit %0d data: seen %h, expected %h", s, number,
-                           dlv_data[s][63:0], want.data[63:0]));
+            fail($sformatf(
+                 "side %0d flit %0d data: seen %h, expected %h",
+                 s,
+                 number,
+                 dlv_data[s][63:0],
+                 want.data[63:0]
+                 ));
           end
           if (dlv_cntl[s] !== want.cntl) begin
-            fail($sformatf("side %0d flit %0d cntl: seen %h, expected %h", s, number, dlv_cntl[s], want.cntl));
+            fail($sformatf(
+                 "side %0d flit %0d cntl: seen %h, expected %h", s, number, dlv_cntl[s], want.cntl
+                 ));
           end
           if (dlv_chunk_perr[s] !== fault.chunk_perr) begin
-            fail($sformatf("side %0d flit %0d chunk parity flags: seen %b, expected %b", s, number,
-                           dlv_chunk_perr[s], fault.chunk_perr));
+            fail($sformatf(
+                 "side %0d flit %0d chunk parity flags: seen %b, expected %b",
+                 s,
+                 number,
+                 dlv_chunk_perr[s],
+                 fault.chunk_perr
+                 ));
           end
           if (dlv_cntl_perr[s] !== fault.cntl_perr) begin
-            fail($sformatf("side %0d flit %0d cntl parity flag: seen %b, expected %b", s, number,
-                           dlv_cntl_perr[s], fault.cntl_perr));
+            fail($sformatf(
+                 "side %0d flit %0d cntl parity flag: seen %b, expected %b",
+                 s,
+                 number,
+                 dlv_cntl_perr[s],
+                 fault.cntl_perr
+                 ));
           end
           delivered[s] <= delivered[s] + 1;
           checks++;
@@ -472,9 +507,9 @@ module tb_cxs_link;
       if (arm_data[d] && rx_valid[1-d]) begin
         fault_t      fault;
         int unsigned number;
-        number           = g_dir[d].data_w[31:0];
-        fault.data_mask  = arm_data_mask[d];
-        fault.cntl_perr  = (arm_cntlchk_mask[d] != '0);
+        number          = g_dir[d].data_w[31:0];
+        fault.data_mask = arm_data_mask[d];
+        fault.cntl_perr = (arm_cntlchk_mask[d] != '0);
         for (int c = 0; c < CHUNKS_PER_FLIT; c++) begin
           fault.chunk_perr[c] = 1'b0;
           for (int b = 0; b < 16; b++) begin
@@ -493,37 +528,37 @@ module tb_cxs_link;
   // Protocol monitors and error bookkeeping
   // ===========================================================================
 
-  logic [1:0]        monitor_en;
-  int                mon_credits [2];
-  int                mon_outstanding [2];
-  int unsigned       mon_race [2];
-  int unsigned       mon_checks [2];
-  int unsigned       mon_errors [2];
-  tsy_link_err_t     err_allowed [2];
-  int unsigned       err_count [2][9];
+  logic          [1:0] monitor_en;
+  int                  mon_credits    [2];
+  int                  mon_outstanding[2];
+  int unsigned         mon_race       [2];
+  int unsigned         mon_checks     [2];
+  int unsigned         mon_errors     [2];
+  tsy_link_err_t       err_allowed    [2];
+  int unsigned         err_count      [2] [9];
 
   for (genvar d = 0; d < 2; d++) begin : g_monitor
     tb_cxs_monitor #(
-      .NAME(d == 0 ? "A to B" : "B to A")
+        .NAME(d == 0 ? "A to B" : "B to A")
     ) u_monitor (
-      .clk_i           (clk),
-      .enable_i        (monitor_en[d]),
-      .tx_state_i      (tx_state[d]),
-      .tx_valid_i      (tx_valid[d]),
-      .tx_crdrtn_i     (tx_crdrtn[d]),
-      .tx_req_i        (tx_req[d]),
-      .tx_ack_i        (tx_ack[d]),
-      .tx_grant_i      (tx_crdgnt[d]),
-      .rx_state_i      (rx_state[1-d]),
-      .rx_valid_i      (rx_valid[1-d]),
-      .rx_crdrtn_i     (rx_crdrtn[1-d]),
-      .rx_ack_i        (rx_ack[1-d]),
-      .rx_grant_i      (rx_crdgnt[1-d]),
-      .tx_credits_o    (mon_credits[d]),
-      .rx_outstanding_o(mon_outstanding[d]),
-      .race_grants_o   (mon_race[d]),
-      .checks_o        (mon_checks[d]),
-      .errors_o        (mon_errors[d])
+        .clk_i           (clk),
+        .enable_i        (monitor_en[d]),
+        .tx_state_i      (tx_state[d]),
+        .tx_valid_i      (tx_valid[d]),
+        .tx_crdrtn_i     (tx_crdrtn[d]),
+        .tx_req_i        (tx_req[d]),
+        .tx_ack_i        (tx_ack[d]),
+        .tx_grant_i      (tx_crdgnt[d]),
+        .rx_state_i      (rx_state[1-d]),
+        .rx_valid_i      (rx_valid[1-d]),
+        .rx_crdrtn_i     (rx_crdrtn[1-d]),
+        .rx_ack_i        (rx_ack[1-d]),
+        .rx_grant_i      (rx_crdgnt[1-d]),
+        .tx_credits_o    (mon_credits[d]),
+        .rx_outstanding_o(mon_outstanding[d]),
+        .race_grants_o   (mon_race[d]),
+        .checks_o        (mon_checks[d]),
+        .errors_o        (mon_errors[d])
     );
   end
 
@@ -544,9 +579,9 @@ module tb_cxs_link;
 
   // Bit positions of tsy_link_err_t
   localparam int ERR_DEACT_TIMEOUT = 0;
-  localparam int ERR_OUT_OF_SEQ    = 1;
-  localparam int ERR_CTRL_PARITY   = 2;
-  localparam int ERR_CNTL_PARITY   = 3;
+  localparam int ERR_OUT_OF_SEQ = 1;
+  localparam int ERR_CTRL_PARITY = 2;
+  localparam int ERR_CNTL_PARITY = 3;
 
   // ===========================================================================
   // Scenario steps
@@ -566,8 +601,15 @@ module tb_cxs_link;
       step();
       waited++;
       if (waited > STATE_TIMEOUT) begin
-        fail($sformatf("%s: states %s %s %s %s after %0d cycles", what, tx_state[0].name(), rx_state[0].name(),
-                       tx_state[1].name(), rx_state[1].name(), waited));
+        fail($sformatf(
+             "%s: states %s %s %s %s after %0d cycles",
+             what,
+             tx_state[0].name(),
+             rx_state[0].name(),
+             tx_state[1].name(),
+             rx_state[1].name(),
+             waited
+             ));
         return;
       end
     end
@@ -594,7 +636,8 @@ module tb_cxs_link;
       step();
       waited++;
       if (waited > STATE_TIMEOUT) begin
-        fail($sformatf("%s: %0d and %0d flits never arrived", what, expect_q0.size(), expect_q1.size()));
+        fail($sformatf(
+             "%s: %0d and %0d flits never arrived", what, expect_q0.size(), expect_q1.size()));
         return;
       end
     end
@@ -609,13 +652,15 @@ module tb_cxs_link;
     while (!(tx_state[s] == CXS_STOP && rx_state[1-s] == CXS_STOP)) begin
       step();
       waited++;
-      if (tx_state[s] == CXS_RUN && waited > 2) fail("transmitter stayed in RUN after the request fell");
+      if (tx_state[s] == CXS_RUN && waited > 2)
+        fail("transmitter stayed in RUN after the request fell");
       if (waited > STATE_TIMEOUT) begin
         fail($sformatf("side %0d deactivation did not reach STOP", s));
         return;
       end
     end
-    if (mon_credits[s] != 0) fail($sformatf("side %0d kept %0d credits in STOP", s, mon_credits[s]));
+    if (mon_credits[s] != 0)
+      fail($sformatf("side %0d kept %0d credits in STOP", s, mon_credits[s]));
     checks++;
     step($urandom_range(0, 30));
     active_req[s] <= 1'b1;
@@ -625,9 +670,9 @@ module tb_cxs_link;
 
   // Software takes both ends down at once and brings them up again
   task automatic link_cycle(string what, logic expect_quiet);
-    link_en[0]    <= 1'b0;
-    link_en[1]    <= 1'b0;
-    monitor_en    <= 2'b00;
+    link_en[0] <= 1'b0;
+    link_en[1] <= 1'b0;
+    monitor_en <= 2'b00;
     step(2);
     if (tx_state[0] != CXS_STOP || tx_state[1] != CXS_STOP || rx_state[0] != CXS_STOP || rx_state[1] != CXS_STOP) begin
       fail($sformatf("%s: link enable cleared but not every direction is in STOP", what));
@@ -678,7 +723,8 @@ module tb_cxs_link;
     end
     drain("race");
     if (mon_race[0] == 0 || mon_race[1] == 0) begin
-      fail($sformatf("no credit overtook ACK (%0d, %0d grants during ACTIVATE)", mon_race[0], mon_race[1]));
+      fail($sformatf(
+           "no credit overtook ACK (%0d, %0d grants during ACTIVATE)", mon_race[0], mon_race[1]));
     end
     checks++;
   endtask
@@ -704,15 +750,17 @@ module tb_cxs_link;
       err_count[0][ERR_DEACT_TIMEOUT] = 0;
       err_count[1][ERR_DEACT_TIMEOUT] = 0;
       if (i == 0) begin
-        // Returns lost: the receiver on side 1-s waits for credits
-        cut_crdrtn[s] <= 1'b1;
+        // Returns lost: the receiver on side 1-s waits for credits. The transmitter on side s
+        // gets a longer limit, or it would time out first while it waits for ACK to fall.
+        cut_crdrtn[s]    <= 1'b1;
+        deact_timeout[s] <= DEACT_TIMEOUT_W'(4 * DEACT_CYCLES);
       end else begin
         // ACK stuck high: the transmitter on side s waits for it to fall
         stuck_ack[s] <= 1'b1;
       end
       active_req[s] <= 1'b0;
       waited = 0;
-      while (err_count[(i == 0) ? 1 - s : s][ERR_DEACT_TIMEOUT] == 0) begin
+      while (err_count[(i==0)?1-s : s][ERR_DEACT_TIMEOUT] == 0) begin
         step();
         waited++;
         if (waited > DEACT_CYCLES + STATE_TIMEOUT) begin
@@ -720,14 +768,16 @@ module tb_cxs_link;
           break;
         end
       end
-      if (waited < DEACT_CYCLES) fail($sformatf("time-out after %0d cycles, allowed %0d", waited, DEACT_CYCLES));
+      if (waited < DEACT_CYCLES)
+        fail($sformatf("time-out after %0d cycles, allowed %0d", waited, DEACT_CYCLES));
       step(4);
-      if (tx_state[(i == 0) ? 1 - s : s] != CXS_STOP || rx_state[(i == 0) ? 1 - s : s] != CXS_STOP) begin
+      if (tx_state[(i==0)?1-s : s] != CXS_STOP || rx_state[(i==0)?1-s : s] != CXS_STOP) begin
         fail("port did not stop after its DEACTIVATE time-out");
       end
       checks++;
-      cut_crdrtn[s] <= 1'b0;
-      stuck_ack[s]  <= 1'b0;
+      cut_crdrtn[s]    <= 1'b0;
+      stuck_ack[s]     <= 1'b0;
+      deact_timeout[s] <= DEACT_TIMEOUT_W'(DEACT_CYCLES);
       step(DEACT_CYCLES + 100);
       link_cycle("after a time-out", 1'b1);
     end
@@ -736,8 +786,8 @@ module tb_cxs_link;
   endtask
 
   task automatic run_parity();
-    int unsigned want_ctrl [2];
-    int unsigned want_cntl [2];
+    int unsigned want_ctrl[2];
+    int unsigned want_cntl[2];
     want_ctrl = '{0, 0};
     want_cntl = '{0, 0};
     err_allowed[0] <= '{ctrl_parity: 1'b1, cntl_parity: 1'b1, default: 1'b0};
@@ -747,8 +797,8 @@ module tb_cxs_link;
       err_count[0][b] = 0;
       err_count[1][b] = 0;
     end
-    sender_en <= 1'b1;
-    send_rate <= 60;
+    sender_en  <= 1'b1;
+    send_rate  <= 60;
     drain_rate <= 60;
     for (int i = 0; i < 120; i++) begin
       int unsigned d;
@@ -763,8 +813,9 @@ module tb_cxs_link;
           logic [CXS_DATACHK_W-1:0] chk;
           mask = '0;
           chk  = '0;
-          if (kind == 0) mask[$urandom_range(0, FLIT_W - 1)] = 1'b1;
-          if (kind == 1 || $urandom_range(0, 1) == 1) chk[$urandom_range(0, CXS_DATACHK_W - 1)] = 1'b1;
+          if (kind == 0) mask[$urandom_range(0, FLIT_W-1)] = 1'b1;
+          if (kind == 1 || $urandom_range(0, 1) == 1)
+            chk[$urandom_range(0, CXS_DATACHK_W-1)] = 1'b1;
           arm_data_mask[d]    <= mask;
           arm_datachk_mask[d] <= chk;
           arm_cntlchk_mask[d] <= '0;
@@ -814,12 +865,20 @@ module tb_cxs_link;
     step(20);
     for (int s = 0; s < 2; s++) begin
       if (err_count[s][ERR_CTRL_PARITY] != want_ctrl[s]) begin
-        fail($sformatf("side %0d control parity events: seen %0d, expected %0d", s, err_count[s][ERR_CTRL_PARITY],
-                       want_ctrl[s]));
+        fail($sformatf(
+             "side %0d control parity events: seen %0d, expected %0d",
+             s,
+             err_count[s][ERR_CTRL_PARITY],
+             want_ctrl[s]
+             ));
       end
       if (err_count[s][ERR_CNTL_PARITY] != want_cntl[s]) begin
-        fail($sformatf("side %0d CNTL/VALID parity events: seen %0d, expected %0d", s,
-                       err_count[s][ERR_CNTL_PARITY], want_cntl[s]));
+        fail($sformatf(
+             "side %0d CNTL/VALID parity events: seen %0d, expected %0d",
+             s,
+             err_count[s][ERR_CNTL_PARITY],
+             want_cntl[s]
+             ));
       end
       checks += 2;
     end
@@ -855,7 +914,8 @@ module tb_cxs_link;
       active_req[s] <= 1'b1;
       step();
       if (snd_ready[s]) fail("flit taken in the first cycle after reset");
-      if (tx_req[s] || rx_ack[s] || rx_crdgnt[s] || tx_valid[s]) fail("CXS output active in the first cycle after reset");
+      if (tx_req[s] || rx_ack[s] || rx_crdgnt[s] || tx_valid[s])
+        fail("CXS output active in the first cycle after reset");
       checks++;
 
       // The other side must record the error and stop
@@ -899,34 +959,35 @@ module tb_cxs_link;
     rst_n[1] = 1'b1;
     #1;
     for (int s = 0; s < 2; s++) begin
-      rst_n[s]          = 1'b0;
-      link_en[s]        = 1'b0;
-      active_req[s]     = 1'b0;
-      deact_hint[s]     = 1'b0;
-      err_allowed[s]    = '0;
+      rst_n[s]       = 1'b0;
+      link_en[s]     = 1'b0;
+      active_req[s]  = 1'b0;
+      deact_hint[s]  = 1'b0;
+      err_allowed[s] = '0;
       for (int b = 0; b < 9; b++) err_count[s][b] = 0;
     end
-    deact_timeout     = DEACT_TIMEOUT_W'(DEACT_CYCLES);
-    sender_en         = 1'b1;
-    send_rate         = 50;
-    drain_rate        = 50;
-    monitor_en        = 2'b00;
-    flush             = 2'b00;
-    jitter_en         = 1'b1;
-    cut_crdrtn        = '0;
-    stuck_ack         = '0;
-    flip_grantchk     = '0;
-    flip_ackchk       = '0;
-    flip_crdrtnchk    = '0;
-    flip_validchk     = '0;
-    flip_reqchk       = '0;
-    arm_data          = '0;
-    arm_data_mask     = '0;
-    arm_datachk_mask  = '0;
-    arm_cntlchk_mask  = '0;
-    snd_valid         = '0;
-    snd_data          = '0;
-    snd_cntl          = '0;
+    deact_timeout[0] = DEACT_TIMEOUT_W'(DEACT_CYCLES);
+    deact_timeout[1] = DEACT_TIMEOUT_W'(DEACT_CYCLES);
+    sender_en        = 1'b1;
+    send_rate        = 50;
+    drain_rate       = 50;
+    monitor_en       = 2'b00;
+    flush            = 2'b00;
+    jitter_en        = 1'b1;
+    cut_crdrtn       = '0;
+    stuck_ack        = '0;
+    flip_grantchk    = '0;
+    flip_ackchk      = '0;
+    flip_crdrtnchk   = '0;
+    flip_validchk    = '0;
+    flip_reqchk      = '0;
+    arm_data         = '0;
+    arm_data_mask    = '0;
+    arm_datachk_mask = '0;
+    arm_cntlchk_mask = '0;
+    snd_valid        = '0;
+    snd_data         = '0;
+    snd_cntl         = '0;
 
     for (int d = 0; d < 2; d++) begin
       lat_data[d]   = $urandom_range(0, 12);
@@ -940,8 +1001,8 @@ module tb_cxs_link;
         lat_grant[d] = $urandom_range(0, 2);
       end
     end
-    $display("test %s seed %0d latencies data %0d/%0d grant %0d/%0d ack %0d/%0d", test_name, seed, lat_data[0],
-             lat_data[1], lat_grant[0], lat_grant[1], lat_ack[0], lat_ack[1]);
+    $display("test %s seed %0d latencies data %0d/%0d grant %0d/%0d ack %0d/%0d", test_name, seed,
+             lat_data[0], lat_data[1], lat_grant[0], lat_grant[1], lat_ack[0], lat_ack[1]);
 
     // Long enough for the link delay lines to fill with reset values
     repeat (DELAY_DEPTH + 4) @(posedge clk);
@@ -974,12 +1035,13 @@ module tb_cxs_link;
     active_req[1] <= 1'b0;
     step();
     wait_for_states(CXS_STOP, "final deactivation");
-    if (mon_credits[0] != 0 || mon_credits[1] != 0) fail("credits left after the final deactivation");
+    if (mon_credits[0] != 0 || mon_credits[1] != 0)
+      fail("credits left after the final deactivation");
 
     checks += mon_checks[0] + mon_checks[1];
     errors += mon_errors[0] + mon_errors[1];
-    $display("delivered %0d and %0d flits, %0d and %0d grants raced ACK", delivered[0], delivered[1], mon_race[0],
-             mon_race[1]);
+    $display("delivered %0d and %0d flits, %0d and %0d grants raced ACK", delivered[0],
+             delivered[1], mon_race[0], mon_race[1]);
     if (errors == 0 && checks > 0) begin
       $display("TEST PASSED checks=%0d", checks);
     end else begin

@@ -5,31 +5,31 @@
 module tb_cxs_monitor
   import tsy_pkg::*;
 #(
-  parameter string NAME = "link"
+    parameter string NAME = "link"
 ) (
-  input  logic           clk_i,
-  input  logic           enable_i,
+    input logic clk_i,
+    input logic enable_i,
 
-  // Transmitter end
-  input  tsy_cxs_state_e tx_state_i,
-  input  logic           tx_valid_i,
-  input  logic           tx_crdrtn_i,
-  input  logic           tx_req_i,
-  input  logic           tx_ack_i,
-  input  logic           tx_grant_i,
+    // Transmitter end
+    input tsy_cxs_state_e tx_state_i,
+    input logic           tx_valid_i,
+    input logic           tx_crdrtn_i,
+    input logic           tx_req_i,
+    input logic           tx_ack_i,
+    input logic           tx_grant_i,
 
-  // Receiver end
-  input  tsy_cxs_state_e rx_state_i,
-  input  logic           rx_valid_i,
-  input  logic           rx_crdrtn_i,
-  input  logic           rx_ack_i,
-  input  logic           rx_grant_i,
+    // Receiver end
+    input tsy_cxs_state_e rx_state_i,
+    input logic           rx_valid_i,
+    input logic           rx_crdrtn_i,
+    input logic           rx_ack_i,
+    input logic           rx_grant_i,
 
-  output int             tx_credits_o,
-  output int             rx_outstanding_o,
-  output int unsigned    race_grants_o,
-  output int unsigned    checks_o,
-  output int unsigned    errors_o
+    output int          tx_credits_o,
+    output int          rx_outstanding_o,
+    output int unsigned race_grants_o,
+    output int unsigned checks_o,
+    output int unsigned errors_o
 );
 
   int          tx_credits;
@@ -68,7 +68,8 @@ module tb_cxs_monitor
       if ((tx_valid_i || tx_crdrtn_i) && tx_credits <= 0) fail("flit or return without a credit");
       if (tx_valid_i && !(tx_req_i && ack_seen)) fail("VALID outside RUN");
       if (tx_crdrtn_i && tx_req_i) fail("CRDRTN while REQ is high");
-      if ((tx_state_i == CXS_ACTIVATE || tx_state_i == CXS_RUN) != tx_req_i) fail("TX state and REQ disagree");
+      if ((tx_state_i == CXS_ACTIVATE || tx_state_i == CXS_RUN) != tx_req_i)
+        fail("TX state and REQ disagree");
       if (tx_grant_i && tx_state_i == CXS_ACTIVATE) race_grants <= race_grants + 1;
       tx_credits <= tx_credits + int'(tx_grant_i) - int'(tx_valid_i) - int'(tx_crdrtn_i);
       if (tx_credits > int'(CXS_MAX_CREDIT)) fail("more than the maximum credits");
@@ -78,9 +79,12 @@ module tb_cxs_monitor
 
       // Receiver: grants only under ACK, ACK falls only with every credit back
       if (rx_grant_i && !rx_ack_i) fail("grant without ACK");
-      if ((rx_state_i == CXS_RUN || rx_state_i == CXS_DEACTIVATE) != rx_ack_i) fail("RX state and ACK disagree");
-      if (rx_ack_last && !rx_ack_i && rx_outstanding != 0) fail("ACK fell with credits outstanding");
-      if ((rx_valid_i || rx_crdrtn_i) && rx_outstanding <= 0) fail("flit or return arrived without a grant");
+      if ((rx_state_i == CXS_RUN || rx_state_i == CXS_DEACTIVATE) != rx_ack_i)
+        fail("RX state and ACK disagree");
+      if (rx_ack_last && !rx_ack_i && rx_outstanding != 0)
+        fail("ACK fell with credits outstanding");
+      if ((rx_valid_i || rx_crdrtn_i) && rx_outstanding <= 0)
+        fail("flit or return arrived without a grant");
       rx_outstanding <= rx_outstanding + int'(rx_grant_i) - int'(rx_valid_i) - int'(rx_crdrtn_i);
       if (rx_outstanding > int'(CXS_MAX_CREDIT)) fail("more than the maximum outstanding");
       rx_ack_last <= rx_ack_i;
