@@ -888,7 +888,10 @@ every register at its reset value, and empties the token cache, home filter
 and persistent table.
 
 The first cycle after reset accepts an APB access and starts the mesh credit
-returns. The links stay in STOP until software brings them up (section 8.5).
+returns. The token cache and home filter clear their arrays in the first 512
+cycles after reset, and requests and home snoops accepted in that time are
+served after it. The links stay in STOP until software brings them up
+(section 8.5).
 
 A reset of one instance while its plane runs loses the tokens that the
 instance held and that were in flight through it. The plane's coherence is
