@@ -288,10 +288,10 @@ clears the CXS credit counters, the class credits and the credits owed.
 
 Every output that has a check signal carries odd parity per byte (one bit
 for a one-bit signal, three bits for CXSCNTL, where the third covers bits
-[17:16]), in every cycle, reset included. The receiver checks
-CXSDATACHK and CXSCNTLCHK only in VALID cycles, and the control check
-signals (VALIDCHK, CRDGNTCHK, CRDRTNCHK, ACTIVEACKCHK) in every cycle out of
-reset. CXSACTIVEREQ and its check bit are compared after the synchronizer,
+[17:16]), in every cycle, reset included. Every input with a check signal
+is checked. CXSDATACHK and CXSCNTLCHK are checked only in VALID cycles, and
+the check bits of CXSVALID, CXSCRDGNT, CXSCRDRTN and CXSACTIVEACK in every
+cycle out of reset. CXSACTIVEREQ and its check bit are compared after the synchronizer,
 and a disagreement is an error only when it lasts two cycles in a row.
 CXSDEACTHINT has no check bit. The action on each error is in section 9.
 
@@ -557,9 +557,10 @@ Request                     From, to      Answers
 ``MREQ_READ_UNIQUE``        cluster,      ``MDAT_COMP_DATA`` with ``MST_UC``
                             bridge        or ``MST_UD``, then
                                           ``MRSP_COMP_ACK``
-``MREQ_CLEAN_UNIQUE``       cluster,      ``MRSP_COMP`` with ``MST_UC`` or
-                            bridge        ``MST_UD`` while the cluster's copy
-                                          is still present, else as
+``MREQ_CLEAN_UNIQUE``       cluster,      ``MRSP_COMP`` with ``MST_UC``, or
+                            bridge        ``MST_UD`` when the line is dirty,
+                                          while the cluster's copy is still
+                                          present, else as
                                           ``MREQ_READ_UNIQUE``
 ``MREQ_WRITE_BACK``         cluster,      ``MDAT_WRITE_DATA`` from the
                             bridge        cluster with the same ``txn``, then
