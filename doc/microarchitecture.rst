@@ -46,6 +46,8 @@ Socket token cache       ``tsy_token_cache``    Tokens of remote lines held in
                                                 the socket
 Home token filter        ``tsy_home_filter``    Tokens of local lines that are
                                                 away, writeback sink
+Token arrival            ``tsy_token_arrival``  Receiver of ``CLS_RSP`` and
+                                                ``CLS_WB`` packets by rule 5
 Persistent table         ``tsy_ptable``         8 x 5 entries, activation,
                                                 marking, forwarding actions
 Mesh interface           ``tsy_mesh_if``        Four channels each way,
@@ -537,6 +539,9 @@ present cluster, with the data taken from the responsible copy.
      - ``O``, ``t`` = 1
      - ``O`` with data and dirty home, copies invalidated
      - No entry
+
+The token cache is inclusive of the clusters, so an entry left with tokens
+and no cluster copy sends its tokens home as in the last-copy row.
 
 5.2 Local lines at the home
 ---------------------------
