@@ -270,12 +270,15 @@ A peer that breaks the sequence takes the link down. The block records an
 ``out_of_sequence`` error and forces both directions of the port to STOP
 with every credit counter cleared when any of the following is seen:
 
-- ACK falls while the transmitter is in ACTIVATE or RUN, or rises in STOP.
-- ACK falls in DEACTIVATE while the transmitter still holds credits.
-- CRDGNT while the transmitter is in STOP, or a sixteenth credit.
-- VALID while the receiver has no credit outstanding, or in STOP.
-- CRDRTN while the receiver has no credit outstanding.
-- The synchronized REQ rises in DEACTIVATE before ACK has fallen.
+- ACK falls while the transmitter is in RUN.
+- ACK falls in DEACTIVATE while the transmitter still holds a credit or
+  receives one.
+- CRDGNT while the transmitter is in STOP, or while it holds 15 credits.
+- VALID or CRDRTN while the receiver has no credit outstanding.
+- The synchronized REQ falls in ACTIVATE, before ACK has risen, or rises in
+  DEACTIVATE, before ACK has fallen.
+
+The transmitter leaves STOP only while ACK is low.
 
 A DEACTIVATE that lasts longer than ``DEACT_TIMEOUT`` cycles (section 8.2)
 records ``deact_timeout`` and forces STOP the same way. A port forced to
