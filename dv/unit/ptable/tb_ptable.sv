@@ -482,11 +482,18 @@ module tb_ptable;
     drive_readies();
   endtask
 
+  // Sources keep offering during reset, and no port may take them
   task automatic reset_for(int cycles);
     #1 rst_n = 1'b0;
-    idle_inputs();
+    persist_valid = 1'b1;
+    persist_pkt   = make_packet(1'b0, random_remote(), 0, 1'b1, line_t'({$urandom, $urandom}));
+    miss_valid    = 1'b1;
+    recall_valid  = 1'b1;
+    lookup_valid  = 1'b1;
+    query_valid   = 1'b1;
     repeat (cycles) @(posedge clk);
     #1 rst_n = 1'b1;
+    idle_inputs();
   endtask
 
   function automatic line_t random_line();

@@ -241,21 +241,22 @@ module tsy_ptable
   assign s1_activate   = s1_valid_q && !s1_q.deactivate;
   assign s1_deactivate = s1_valid_q && s1_q.deactivate;
 
-  // Hits after the update, and the kind of every hit entry
+  // Hits after the update, and the kind of every entry
   always_comb begin
     s1_new_hit = s1_q.deactivate ? (s1_match & ~s1_select_q) : (s1_match | s1_select_q);
     s1_write   = s1_q.deactivate ? write_q
                                  : ((write_q & ~s1_select_q) | (s1_q.write ? s1_select_q : '0));
   end
 
-  // A deactivate marks every other valid entry of its line
+  // Valid and marked bits
   always_comb begin
     valid_d  = valid_q;
     marked_d = marked_q;
     if (s1_activate) begin
-      valid_d  = valid_q | s1_select_q;
-      marked_d = marked_q & ~s1_select_q;
+      valid_d = valid_q | s1_select_q;
     end else if (s1_deactivate) begin
+      // Every other valid entry of the line is marked. A free entry is never
+      // marked, so an activate leaves the marks alone.
       valid_d  = valid_q & ~s1_select_q;
       marked_d = (marked_q | s1_match) & ~s1_select_q;
     end
@@ -320,7 +321,7 @@ module tsy_ptable
       s2_addr_q    <= s1_q.addr;
       s2_old_hit_q <= s1_match;
       s2_new_hit_q <= s1_new_hit;
-      s2_write_q   <= s1_write & s1_new_hit;
+      s2_write_q   <= s1_write;
     end
   end
 
@@ -474,7 +475,7 @@ module tsy_ptable
   always_ff @(posedge clk_i) begin
     if (lookup_valid_q) begin
       lookup_hit_q   <= lookup_match;
-      lookup_write_q <= lookup_match & write_q;
+      lookup_write_q <= write_q;
     end
     if (query_valid_q) begin
       query_hit_q <= query_match;
