@@ -49,7 +49,7 @@ module tsy_flit_packer
   // Reset and flush
   // ===========================================================================
 
-  // Ready is held low in reset and in the first cycle after it
+  // Ready and scheduling stay off in reset and in the first cycle after it
   logic active_q;
   logic flush_q;
   logic flushing;
@@ -160,7 +160,7 @@ module tsy_flit_packer
       .rst_ni          (rst_ni),
       .socket_id_i     (socket_id_i),
       .link_en_i       (link_en_i),
-      .enable_i        (!flushing),
+      .enable_i        (active_q && !flushing),
       .space_i         (space),
       .lc_up_req_i     (lc_up_req_i),
       .crd_idle_i      (crd_idle_i),

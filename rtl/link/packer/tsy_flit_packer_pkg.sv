@@ -13,7 +13,6 @@ package tsy_flit_packer_pkg;
   // Header FIFO plus the two-entry window at its head
   localparam int unsigned STAGE_FIFO_DEPTH = 4;
   localparam int unsigned STAGE_WINDOW = 2;
-  localparam int unsigned STAGE_DEPTH = STAGE_FIFO_DEPTH + STAGE_WINDOW;
 
   // At least one line slot per staged packet, so a line write never waits
   localparam int unsigned LINE_DEPTH = 8;

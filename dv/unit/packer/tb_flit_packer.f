@@ -1,0 +1,3 @@
+-f rtl/common.f
+-f rtl/flit_packer.f
+dv/unit/packer/tb_flit_packer.sv
