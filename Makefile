@@ -9,9 +9,10 @@ TESTS  ?= .
 
 include tools/tools.mk
 
-# Shipped builds: top module and file list
-SHIPPED      = tsy_link_agent:rtl/tsy_link_agent.f
-LINT_FILES   = $(foreach b,$(SHIPPED),$(word 2,$(subst :, ,$(b))))
+# Shipped builds: top module and its file lists, comma-separated
+SHIPPED = tsy_link_agent:rtl/tsy_link_agent.f \
+          tsy_ptable:rtl/common.f,rtl/ptable.f
+
 
 .PHONY: all lint test elab model sim clean
 
@@ -22,12 +23,12 @@ all: lint test elab
 # -----------------------------------------------------------------------------
 lint:
 	@set -e; for b in $(SHIPPED); do \
-	  top=$${b%%:*}; list=$${b#*:}; \
+	  top=$${b%%:*}; lists=$$(echo $${b#*:} | sed 's/^/-f /; s/,/ -f /g'); \
 	  echo "lint $$top (verilator)"; \
-	  $(LINT_VERILATOR) -f $$list --top-module $$top > $(BUILD)/lint.$$top.verilator.log 2>&1 || true; \
+	  $(LINT_VERILATOR) $$lists --top-module $$top > $(BUILD)/lint.$$top.verilator.log 2>&1 || true; \
 	  if grep -E '^%(Warning|Error)' $(BUILD)/lint.$$top.verilator.log; then exit 1; fi; \
 	  echo "lint $$top (slang)"; \
-	  $(LINT_SLANG) -f $$list --top $$top; \
+	  $(LINT_SLANG) $$lists --top $$top; \
 	done
 lint: | $(BUILD)
 
@@ -46,9 +47,9 @@ sim: | $(BUILD)
 # -----------------------------------------------------------------------------
 elab: | $(BUILD)
 	@set -e; for b in $(SHIPPED); do \
-	  top=$${b%%:*}; list=$${b#*:}; \
+	  top=$${b%%:*}; lists=$$(echo $${b#*:} | sed 's/^/-f /; s/,/ -f /g'); \
 	  echo "elab $$top"; \
-	  $(ELAB_RUN) $$top -f $$list; \
+	  $(ELAB_RUN) $$top $$lists; \
 	done
 
 # -----------------------------------------------------------------------------

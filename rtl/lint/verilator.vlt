@@ -1,8 +1,14 @@
 // =============================================================================
-// verilator.vlt : lint waivers, each with its reason
+// rtl/lint/verilator.vlt : lint waivers, each with its reason
 // =============================================================================
 
 `verilator_config
 
-// Package constants are shared by units that are not all built in every file list
-lint_off -rule UNUSEDPARAM -file "*/rtl/pkg/tsy_pkg.sv"
+// The package holds the sizes of every unit, and a shipped build uses only some
+lint_off -rule UNUSEDPARAM -file "*tsy_pkg.sv"
+
+// Address hashes take the whole line address and read only some of its bits
+lint_off -rule UNUSEDSIGNAL -file "*tsy_pkg.sv" -match "*function variable*addr*"
+
+// Assertions disable on the asynchronous reset, which is counted as a synchronous use
+lint_off -rule SYNCASYNCNET
