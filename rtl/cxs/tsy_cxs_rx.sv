@@ -407,6 +407,8 @@ module tsy_cxs_rx
   `TSY_ASSERT_IF(a_rx_peer_flit_needs_credit,
                  !force_stop_i && !forced_q && (cxs_valid_i || cxs_crdrtn_i),
                  wire_outstanding_q != '0, clk_i, rst_ni)
+  `TSY_ASSERT_IF(a_rx_peer_valid_under_ack, !force_stop_i && !forced_q && (state_q != CXS_STOP),
+                 !cxs_valid_i || cxs_activeack_o, clk_i, rst_ni)
   `TSY_ASSERT_IF(a_rx_peer_start_packed, cxs_valid_i && cntl_in_good, cntl_in.start != 2'b10,
                  clk_i, rst_ni)
   `TSY_ASSERT_IF(a_rx_peer_end_packed, cxs_valid_i && cntl_in_good, cntl_in.end_ != 2'b10, clk_i,
@@ -425,6 +427,13 @@ module tsy_cxs_rx
   a_rx_reset_low :
   assert property (@(posedge clk_i) !rst_ni |-> !(cxs_crdgnt_o || cxs_activeack_o || cxs_deacthint_o || flit_valid_o))
   else $error("%m: assertion a_rx_reset_low failed");
+
+  // Nothing rises before the first edge with reset released
+  a_rx_reset_edge :
+  assert property (@(posedge clk_i) rst_ni && !$past(
+      rst_ni
+  ) |-> !(cxs_crdgnt_o || cxs_activeack_o || cxs_deacthint_o))
+  else $error("%m: assertion a_rx_reset_edge failed");
 
   // Coverage
   `TSY_COVER(c_rx_single_mismatch, req_mismatch && (mismatch_run_q == 2'd0), clk_i, rst_ni)

@@ -309,6 +309,11 @@ module tsy_cxs_tx
   `TSY_ASSERT(a_tx_stop_empty, ((state_q == CXS_STOP) && !forced_q) |-> (credit_q == '0), clk_i,
               rst_ni)
 
+  // Peer as receiver: ACK falls only once every credit is back
+  `TSY_ASSERT_IF(a_tx_peer_ack_fall_empty,
+                 !force_stop_i && (state_q == CXS_DEACTIVATE) && !cxs_activeack_i,
+                 (credit_q == '0) && !cxs_crdgnt_i, clk_i, rst_ni)
+
   // CXSCNTL format
   `TSY_ASSERT_IF(a_tx_start_packed, cxs_valid_o, cntl_view.start != 2'b10, clk_i, rst_ni)
   `TSY_ASSERT_IF(a_tx_end_packed, cxs_valid_o, cntl_view.end_ != 2'b10, clk_i, rst_ni)
@@ -335,6 +340,13 @@ module tsy_cxs_tx
   a_tx_reset_low :
   assert property (@(posedge clk_i) !rst_ni |-> !(cxs_valid_o || cxs_crdrtn_o || cxs_activereq_o || flit_ready_o))
   else $error("%m: assertion a_tx_reset_low failed");
+
+  // Nothing rises before the first edge with reset released
+  a_tx_reset_edge :
+  assert property (@(posedge clk_i) rst_ni && !$past(
+      rst_ni
+  ) |-> !(cxs_valid_o || cxs_crdrtn_o || cxs_activereq_o))
+  else $error("%m: assertion a_tx_reset_edge failed");
 
   function automatic logic [CXS_DATACHK_W-1:0] datachk_of(logic [FLIT_W-1:0] data);
     for (int unsigned b = 0; b < CXS_DATACHK_W; b++) begin
