@@ -128,6 +128,8 @@ module tb_ptable;
   lookup_expect_t     expected_queries[          $];
   tsy_ptable_action_t seen_actions    [          $];
 
+  line_t              updated_line;
+  int                 updated_cycle;
   int unsigned        checks;
   int unsigned        errors;
   int unsigned        seed;
@@ -207,6 +209,8 @@ module tb_ptable;
     tsy_ptable_action_t expected;
 
     addr = deactivate ? model_addr[s][k] : addr_in;
+    updated_line = addr;
+    updated_cycle = cycle;
     if (deactivate && !model_valid[s][k]) begin
       $error("cycle %0d: testbench deactivated free entry %0d.%0d", cycle, s, k);
       errors++;
@@ -607,10 +611,16 @@ module tb_ptable;
       end
     end
 
-    lookup_valid = first_after_reset || ($urandom_range(0, 3) != 0);
-    lookup_addr  = ($urandom_range(0, 9) == 0) ? line_t'({$urandom, $urandom}) : random_line();
-    query_valid  = first_after_reset || ($urandom_range(0, 1) != 0);
-    query_addr   = random_line();
+    // Every update is followed by a lookup and a query of its line
+    lookup_valid = 1'b1;
+    query_valid  = 1'b1;
+    if (updated_cycle == cycle - 1) begin
+      lookup_addr = updated_line;
+      query_addr  = updated_line;
+    end else begin
+      lookup_addr = ($urandom_range(0, 9) == 0) ? line_t'({$urandom, $urandom}) : random_line();
+      query_addr  = random_line();
+    end
   endtask
 
   always @(negedge clk) begin
@@ -1053,6 +1063,7 @@ module tb_ptable;
     stall_mode = (stall_option != 0);
     void'($urandom(seed));
     checks         = 0;
+    updated_cycle  = -2;
     edges_in_reset = 0;
     errors         = 0;
     cycle          = 0;
