@@ -194,7 +194,7 @@ module tsy_cxs_rx
   // Credits
   // ===========================================================================
 
-  // Flits and returns count against outstanding credits; without one they are dropped
+  // A flit or return with no credit outstanding is dropped and reported
   assign credit_error = !force_stop_i && (in_valid_q || in_crdrtn_q) &&
                         ((outstanding_q == '0) || (in_valid_q && in_crdrtn_q));
   assign deliver = in_valid_q && !force_stop_i && !credit_error;

@@ -206,7 +206,7 @@ module tsy_cxs_tx
       .check_o(cntlchk_d)
   );
 
-  // Payload is held between flits; its check bits are only meaningful with VALID
+  // Payload is held between flits, and its check bits count only with VALID
   always_ff @(posedge clk_i) begin
     if (accept) begin
       data_q    <= flit_data_i;

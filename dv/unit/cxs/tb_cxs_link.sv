@@ -140,7 +140,7 @@ module tb_cxs_link;
   // Link model
   // ===========================================================================
 
-  // Latencies a direction; direction d runs from side d to side 1-d
+  // Latencies per direction (direction d runs from side d to side 1-d)
   int unsigned lat_data[2];
   int unsigned lat_grant[2];
   int unsigned lat_ack[2];
@@ -709,8 +709,21 @@ module tb_cxs_link;
     for (int i = 0; i < 6; i++) begin
       traffic($urandom_range(50, 400));
       cycle_direction($urandom_range(0, 1));
-      deact_hint[0] <= $urandom_range(0, 1);
-      deact_hint[1] <= $urandom_range(0, 1);
+      deact_hint[0] <= 1'($urandom_range(0, 1));
+      deact_hint[1] <= 1'($urandom_range(0, 1));
+      step(DELAY_DEPTH + 4);
+      for (int s = 0; s < 2; s++) begin
+        if (tx_hint_seen[1-s] !== deact_hint[s]) begin
+          fail($sformatf(
+               "side %0d sees DEACTHINT %b, side %0d drives %b",
+               1 - s,
+               tx_hint_seen[1-s],
+               s,
+               deact_hint[s]
+               ));
+        end
+        checks++;
+      end
     end
     traffic(1000);
     drain("traffic");
@@ -933,6 +946,23 @@ module tb_cxs_link;
       step(DEACT_CYCLES + 100);
       link_cycle("after a reset", 1'b1);
     end
+
+    // Both sides reset at once in mid-traffic, enabled again in the first cycle after it
+    traffic($urandom_range(200, 800));
+    monitor_en <= 2'b00;
+    rst_n[0]   <= 1'b0;
+    rst_n[1]   <= 1'b0;
+    link_en[0] <= 1'b0;
+    link_en[1] <= 1'b0;
+    step(DELAY_DEPTH + 4);
+    flush <= 2'b11;
+    step();
+    flush          <= 2'b00;
+    rst_n[0]       <= 1'b1;
+    rst_n[1]       <= 1'b1;
+    err_allowed[0] <= '0;
+    err_allowed[1] <= '0;
+    bring_up("after a reset of both sides");
     traffic(1000);
     drain("reset");
   endtask
