@@ -290,7 +290,7 @@ module tsy_rx_buffer
       head_entry[b].meta        = read_meta_q[b];
       head_entry[b].meta.poison = read_meta_q[b].poison || (read_line[b] && line_uncorrected);
       head_entry[b].hdr         = hdr_read_data[b];
-      head_entry[b].line        = line_read_data;
+      head_entry[b].line        = read_line[b] ? line_read_data : '0;
     end
   end
 

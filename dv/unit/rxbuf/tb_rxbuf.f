@@ -1,0 +1,3 @@
+-f rtl/common.f
+-f rtl/rx_buffer.f
+dv/unit/rxbuf/tb_rxbuf.sv
