@@ -433,6 +433,7 @@ module tb_ptable;
 
   line_t lines[$];
   bit    stall_mode;
+  bit    full_rate;
   int    action_stall;
   int    inject_stall;
 
@@ -455,7 +456,10 @@ module tb_ptable;
 
   // Output backpressure, in bursts when stalling
   task automatic drive_readies();
-    if (stall_mode) begin
+    if (full_rate) begin
+      action_ready = 1'b1;
+      inject_ready = 1'b1;
+    end else if (stall_mode) begin
       if (action_stall > 0) begin
         action_stall--;
         action_ready = 1'b0;
@@ -1046,6 +1050,34 @@ module tb_ptable;
     end
   endtask
 
+  // Back-to-back remote messages are taken one a cycle
+  task automatic run_sink_rate();
+    line_t base;
+    int    first_cycle;
+    int    messages;
+    base      = line_t'({$urandom, $urandom});
+    socket_id = 3'd7;
+    full_rate = 1'b1;
+    step();
+
+    for (int pass = 0; pass < 2; pass++) begin
+      first_cycle = cycle;
+      messages    = 0;
+      for (int s = 0; s < NUM_SOCKETS - 1; s++) begin
+        for (int k = 0; k < PT_ENTRIES; k++) begin
+          send_remote(pass == 1, s, k, 1'b1, base + line_t'(s * PT_ENTRIES + k));
+          messages++;
+        end
+      end
+      if (cycle - first_cycle != messages) begin
+        $error("cycle %0d: %0d messages took %0d cycles", cycle, messages, cycle - first_cycle);
+        errors++;
+      end
+      checks++;
+    end
+    full_rate = 1'b0;
+  endtask
+
   // ===========================================================================
   // Sequence
   // ===========================================================================
@@ -1063,6 +1095,7 @@ module tb_ptable;
     stall_mode = (stall_option != 0);
     void'($urandom(seed));
     checks         = 0;
+    full_rate      = 1'b0;
     updated_cycle  = -2;
     edges_in_reset = 0;
     errors         = 0;
@@ -1095,6 +1128,7 @@ module tb_ptable;
         "read_write":    run_read_write();
         "recall":        run_recall();
         "full_table":    run_full_table();
+        "sink_rate":     run_sink_rate();
         default: begin
           $error("unknown test %s", test_name);
           errors++;

@@ -549,10 +549,13 @@ module tsy_ptable
                              (inject_pkt_o), clk_i, rst_ni)
 
   // Delivered messages are remote persistent activates and deactivates
-  `TSY_ASSERT_IF(
-      a_persist_kind, persist_valid_i,
-      (persist_pkt_i.hdr.opcode == OP_PACT || persist_pkt_i.hdr.opcode == OP_PDEACT) && persist_pkt_i.hdr.src != socket_id_i && persist_pkt_i.hdr.pslot <= PSLOT_W'(PT_RECALL_SLOT),
-      clk_i, rst_ni)
+  `TSY_ASSERT_IF(a_persist_opcode, persist_valid_i,
+                 persist_pkt_i.hdr.opcode == OP_PACT || persist_pkt_i.hdr.opcode == OP_PDEACT,
+                 clk_i, rst_ni)
+  `TSY_ASSERT_IF(a_persist_remote, persist_valid_i, persist_pkt_i.hdr.src != socket_id_i, clk_i,
+                 rst_ni)
+  `TSY_ASSERT_IF(a_persist_slot, persist_valid_i,
+                 persist_pkt_i.hdr.pslot <= PSLOT_W'(PT_RECALL_SLOT), clk_i, rst_ni)
   `TSY_ASSERT_IF(a_miss_slot, miss_valid_i, miss_slot_i < PSLOT_W'(PT_SLOTS), clk_i, rst_ni)
 
   // A remote deactivate names the line of its entry
@@ -569,6 +572,12 @@ module tsy_ptable
   `TSY_ASSERT(a_action_room, action_push |-> action_push_ready, clk_i, rst_ni)
   `TSY_ASSERT(a_inject_room, inject_push |-> inject_push_ready, clk_i, rst_ni)
   `TSY_ASSERT(a_one_accept, $onehot0(source_grant), clk_i, rst_ni)
+
+  // Cases the tests must reach
+  `TSY_COVER(c_deactivate_bypass, source_any && s0_update.deactivate && s0_bypass, clk_i, rst_ni)
+  `TSY_COVER(c_sink_blocked, persist_valid_i && !action_room, clk_i, rst_ni)
+  `TSY_COVER(c_local_blocked, miss_valid_i && action_room && !inject_room, clk_i, rst_ni)
+  `TSY_COVER(c_table_full, &valid_q, clk_i, rst_ni)
 
   `TSY_ASSERT_KNOWN(a_ready_known, {persist_ready_o, miss_ready_o, recall_ready_o}, clk_i, rst_ni)
   `TSY_ASSERT_KNOWN(a_valid_known, {action_valid_o, inject_valid_o, lookup_result_valid_o,
