@@ -66,6 +66,8 @@ module tsy_ptable
 
   localparam int unsigned ACTION_CNT_W = $clog2(ACTION_DEPTH + 1);
   localparam int unsigned INJECT_CNT_W = $clog2(INJECT_DEPTH + 1);
+  localparam int unsigned ACTION_ROOM_W = ACTION_CNT_W + 1;
+  localparam int unsigned INJECT_ROOM_W = INJECT_CNT_W + 1;
   localparam int unsigned ACTION_W = $bits(tsy_ptable_action_t);
   localparam int unsigned BCAST_W = $bits(tsy_ptable_bcast_t);
 
@@ -118,11 +120,11 @@ module tsy_ptable
 
   // Every accepted message may push one action and one broadcast later, so
   // room is counted for all messages still in the pipeline.
-  assign action_room = (ACTION_CNT_W'(action_count) + ACTION_CNT_W'(s1_valid_q)
-                        + ACTION_CNT_W'(s2_valid_q)) < ACTION_CNT_W'(ACTION_DEPTH);
-  assign inject_room = (INJECT_CNT_W'(inject_count)
-                        + INJECT_CNT_W'(s1_valid_q && s1_q.broadcast))
-                       < INJECT_CNT_W'(INJECT_DEPTH);
+  assign action_room = (ACTION_ROOM_W'(action_count) + ACTION_ROOM_W'(s1_valid_q)
+                        + ACTION_ROOM_W'(s2_valid_q)) < ACTION_ROOM_W'(ACTION_DEPTH);
+  assign inject_room = (INJECT_ROOM_W'(inject_count)
+                        + INJECT_ROOM_W'(s1_valid_q && s1_q.broadcast))
+                       < INJECT_ROOM_W'(INJECT_DEPTH);
 
   assign source_request[PT_SRC_PERSIST] = run_q && persist_valid_i && action_room;
   assign source_request[PT_SRC_MISS] = run_q && miss_valid_i && action_room && inject_room;
@@ -175,7 +177,7 @@ module tsy_ptable
     endcase
   end
 
-  // Entry named by the message; a slot past the recall entry selects nothing
+  // Entry named by the message, none for a slot past the recall entry
   always_comb begin
     for (int unsigned socket = 0; socket < NUM_SOCKETS; socket++) begin
       for (int unsigned slot = 0; slot < PT_ENTRIES; slot++) begin
