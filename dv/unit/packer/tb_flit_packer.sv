@@ -75,23 +75,33 @@ module tb_flit_packer;
   // Run settings
   // ===========================================================================
 
-  string       mode;
-  int unsigned seed;
-  int unsigned cycles;
-  int unsigned checks;
-  int unsigned errors;
-  int unsigned cycle;
+  string                    mode;
+  int unsigned              seed;
+  int unsigned              cycles;
+  int unsigned              checks;
+  int unsigned              errors;
+  int unsigned              cycle;
 
   // Traffic knobs, drawn per run
-  int unsigned offer_pct     [NUM_CQ];
-  int unsigned line_pct;
-  int unsigned end_error_pct;
-  int unsigned ready_pct;
-  int unsigned release_pct;
-  int unsigned owe_pct;
-  bit          hold_banks;
-  bit          traffic_on;
-  bit          all_queues;
+  int unsigned              offer_pct         [NUM_CQ];
+  int unsigned              line_pct;
+  int unsigned              end_error_pct;
+  int unsigned              ready_pct;
+  int unsigned              release_pct;
+  int unsigned              owe_pct;
+  bit                       hold_banks;
+  bit                       traffic_on;
+  bit                       all_queues;
+
+  // Progress and timing kept across the checkers
+  int unsigned              stall_seen;
+  int unsigned              port_wait;
+  logic        [NUM_CQ-1:0] accepted;
+  int unsigned              last_start_cycle;
+  bit                       ready_since_start;
+  int unsigned              high_run;
+  int unsigned              high_run_max;
+  bit                       check_starve;
 
   task automatic fail(string message);
     $error("cycle %0d: %s", cycle, message);
@@ -145,6 +155,7 @@ module tb_flit_packer;
     bit          expect_error;
     bit          droppable;
     int unsigned id;
+    int unsigned cycle_in;
   } expect_t;
 
   expect_t     expected        [NUM_CQ] [$];
@@ -416,6 +427,15 @@ module tb_flit_packer;
       clean.tag    = TAG_W'(RXB_HDR_PER_BANK - 1);
     end else if (hdr.opcode == OP_LC_CREDIT) begin
       lc_credit_seen++;
+
+      // Only a few queued flits can close the gap that the idle count opened
+      if (ready_since_start && cycle + 6 < last_start_cycle + crd_idle) begin
+        fail($sformatf(
+             "credit packet %0d cycles after a packet, idle limit %0d",
+             cycle - last_start_cycle,
+             crd_idle
+             ));
+      end
       clean.opcode = OP_LC_CREDIT;
       any = 1'b0;
       for (int f = 0; f < FIELDS; f++) any |= (rtn_get(hdr.crd, f) != 0);
@@ -426,6 +446,34 @@ module tb_flit_packer;
     clean.crd = hdr.crd;
     if (hdr != clean) fail($sformatf("link-control header %h, expected %h", hdr, clean));
     checks++;
+  endtask
+
+  // ===========================================================================
+  // Arbitration: a waiting request lane is not passed over for long
+  // ===========================================================================
+
+
+  // Counted only while a request packet has been staged long enough to be
+  // offered, and only where class credits never run short.
+  task automatic check_starvation(int unsigned q);
+    bit waiting;
+    if (q <= CQ_REQ2) begin
+      high_run = 0;
+      return;
+    end
+    waiting = 1'b0;
+    for (int r = 0; r <= CQ_REQ2; r++) begin
+      if (expected[r].size() != 0 && expected[r][0].cycle_in + 10 < cycle) waiting = 1'b1;
+    end
+    if (!waiting) begin
+      high_run = 0;
+      return;
+    end
+    high_run++;
+    if (high_run > high_run_max) high_run_max = high_run;
+    if (check_starve && high_run > req_starve + 4) begin
+      fail($sformatf("request lane passed over by %0d starts, limit %0d", high_run, req_starve));
+    end
   endtask
 
   // ===========================================================================
@@ -455,6 +503,9 @@ module tb_flit_packer;
     end
     peer_store(hdr);
     q = cq_of(hdr.cls, hdr.lane);
+    last_start_cycle = cycle;
+    ready_since_start = 1'b1;
+    check_starvation(q);
 
     // Packets flushed by a link drop may be missing at the front only
     while (expected[q].size() != 0 && expected[q][0].droppable && !same_packet(
@@ -619,10 +670,8 @@ module tb_flit_packer;
   // Cycle: drive after the edge, check before the next one
   // ===========================================================================
 
-  int unsigned              stall_seen;
-  logic        [NUM_CQ-1:0] accepted;
-  int unsigned              init_delay;
-  int unsigned              lc_up_delay;
+  int unsigned init_delay;
+  int unsigned lc_up_delay;
 
   task automatic models_clear();
     for (int q = 0; q < NUM_CQ; q++) expected[q].delete();
@@ -638,7 +687,10 @@ module tb_flit_packer;
     drive_sources();
     drive_returns();
     drive_owed();
+    // The port takes no flit while the link is off or coming up
     tx_ready = (mode == "efficiency") ? 1'b1 : ($urandom_range(0, 99) < ready_pct);
+    if (!link_en || port_wait != 0) tx_ready = 1'b0;
+    if (port_wait != 0) port_wait--;
 
     // Peer link-up packet some cycles after the link is enabled
     peer_init_valid = 1'b0;
@@ -687,6 +739,8 @@ module tb_flit_packer;
       return;
     end
 
+    if (!tx_ready) ready_since_start = 1'b0;
+
     // Continuous data: an open packet goes on in the next cycle the port takes a flit
     if (continue_next && tx_ready && !tx_valid && link_en) fail("gap inside a packet");
     if (tx_valid && tx_ready) continue_next = 1'b0;
@@ -706,6 +760,7 @@ module tb_flit_packer;
         entry.pkt          = pkt[q];
         entry.expect_error = poison_next[q] && pkt[q].hdr.has_data;
         entry.droppable    = 1'b0;
+        entry.cycle_in     = cycle;
         entry.id           = pkt[q].hdr.addr[LINE_ADDR_W-1-:24];
         expected[q].push_back(entry);
         accepted_count++;
@@ -765,6 +820,7 @@ module tb_flit_packer;
       unpack_clear();
     end
     link_en     = 1'b1;
+    port_wait   = $urandom_range(0, 30);
     init_delay  = $urandom_range(0, 40);
     lc_up_delay = $urandom_range(0, 20);
   endtask
@@ -916,7 +972,13 @@ module tb_flit_packer;
     measured_bytes  = 0;
     measuring       = 1'b0;
     for (int q = 0; q < NUM_CQ; q++) poison_next[q] = 1'b0;
-    accepted = '0;
+    accepted          = '0;
+    port_wait         = 0;
+    last_start_cycle  = 0;
+    ready_since_start = 1'b0;
+    high_run          = 0;
+    high_run_max      = 0;
+    check_starve      = (mode == "efficiency");
     draw_knobs();
 
     socket_id       = SOCKET_W'($urandom);
@@ -939,7 +1001,7 @@ module tb_flit_packer;
 
     if (mode == "efficiency") begin
       owe_pct    = 10;
-      req_starve = 8'd8;
+      req_starve = 8'd6;
       build_stream(16000);
     end
 
@@ -982,6 +1044,8 @@ module tb_flit_packer;
 
     $display("accepted %0d delivered %0d link-up %0d credit packets %0d stalls %0d",
              accepted_count, delivered_count, lc_up_seen, lc_credit_seen, stall_seen);
+    $display("longest run of other classes past a waiting request: %0d (limit %0d)", high_run_max,
+             req_starve);
     if (errors == 0 && checks > 0) begin
       $display("TEST PASSED checks=%0d", checks);
     end else begin
