@@ -757,6 +757,21 @@ module tb_cxs_link;
       int unsigned waited;
       s = $urandom_range(0, 1);
       traffic($urandom_range(200, 600));
+
+      // Lost returns only hold the receiver up while the transmitter keeps credits
+      sender_en  <= 1'b0;
+      drain_rate <= 100;
+      waited = 0;
+      while (mon_credits[s] == 0) begin
+        step();
+        waited++;
+        if (waited > STATE_TIMEOUT) begin
+          fail($sformatf("side %0d never held a credit", s));
+          break;
+        end
+      end
+      sender_en <= 1'b1;
+
       err_allowed[0] <= '{out_of_sequence: 1'b1, deact_timeout: 1'b1, default: 1'b0};
       err_allowed[1] <= '{out_of_sequence: 1'b1, deact_timeout: 1'b1, default: 1'b0};
       monitor_en <= 2'b00;
