@@ -324,24 +324,25 @@ Stage   Work
 ======  ===================================================================
 T0      Arbitration among replay, agent updates, persistent forwarding
         actions, remote requests and cluster requests, in that priority,
-        with round-robin between the last two. No read issues in a cycle in
-        which T5 writes.
+        with round-robin between the last two. Nothing issues whose RAM
+        read would fall in a cycle in which T5 writes.
 T1      RAM read of the 16 ways of the set.
 T2      Raw tag compare of every way, in parallel with the SECDED syndrome
         of every way.
-T3      Hit way select and state decode. Victim choice among the invalid
-        ways below ``TC_WAY_LIMIT``, else a valid way without an agent,
-        taken round-robin per bank. Error summary.
+T3      Hit way select and state decode. Victim choice among the ways
+        below ``TC_WAY_LIMIT``, an invalid one first, else a valid one
+        without an agent, taken round-robin per bank. Error summary.
 T4      Action by the token tables of section 5. On a correctable error the
-        action is dropped and the corrected set is written back, and the
-        operation re-enters at T0 as a replay. On an uncorrectable error
-        the set is written as fenced.
+        action is dropped and the corrected set is written back. The
+        operation and every younger operation of the same set in T1 to T3
+        are dropped and re-enter at T0 as replays, in their original order.
+        On an uncorrectable error the set is written as fenced.
 T5      Write of the changed way, and the result to the requesting unit.
 ======  ===================================================================
 
 A write in T5 is bypassed to every younger operation of the same set in T2
 to T4, which replaces its copy of the written way. Operations of one line
-therefore see every earlier decision without stalling. A replay enters ahead
+therefore see every earlier decision without stalling. Replays enter ahead
 of everything else, so a line's order is kept across a corrected error.
 
 A miss that allocates writes the way as pending and names the new tracker.
