@@ -88,6 +88,7 @@ module tb_router;
   // Traffic knobs of the current phase
   int unsigned     rx_rate;
   int unsigned     inj_rate;
+  int unsigned     ready_max;
   int unsigned     ready_rate     [NUM_DEST_KEYS];
   bit              generate_on;
 
@@ -477,12 +478,24 @@ module tb_router;
     update_inputs();
   endtask
 
+  // Injections wait through the reset, so they are taken in the first cycles after it
   task automatic reset_now(int unsigned cycles);
     rst_n = 1'b0;
     clear_model();
-    tx_ready  = '0;
-    dlv_ready = '0;
-    repeat (cycles) @(posedge clk);
+    tx_ready  = '1;
+    dlv_ready = '1;
+    for (int c = 0; c < NUM_CLS; c++) begin
+      present_inj(c);
+    end
+    repeat (cycles) begin
+      @(negedge clk);
+      checks++;
+      if (inj_ready != '0 || tx_valid != '0 || dlv_valid != '0 || rx_pop != '0) begin
+        $error("cycle %0d: handshake output high in reset", cycle);
+        errors++;
+      end
+      @(posedge clk);
+    end
     #1;
   endtask
 
@@ -493,6 +506,9 @@ module tb_router;
   initial begin
     if (!$value$plusargs("seed=%d", seed)) begin
       seed = 1;
+    end
+    if (!$value$plusargs("ready_max=%d", ready_max)) begin
+      ready_max = 100;
     end
     void'($urandom(seed));
     checks         = 0;
@@ -560,16 +576,13 @@ module tb_router;
     for (int unsigned phase = 0; phase < LOADED_CYCLES / 1000; phase++) begin
       rx_rate  = $urandom_range(20, 100);
       inj_rate = $urandom_range(20, 100);
-      set_ready_rates(0, 100);
+      set_ready_rates(0, ready_max);
       if (phase == LOADED_CYCLES / 2000) begin
         // Reset in mid-traffic, then an access in the first cycle after it
         reset_now($urandom_range(1, 4));
         rst_n = 1'b1;
         for (int q = 0; q < NUM_CQ; q++) begin
           present_rx($urandom_range(0, NUM_PORTS - 1), q);
-        end
-        for (int c = 0; c < NUM_CLS; c++) begin
-          present_inj(c);
         end
       end
       repeat (1000) step();
