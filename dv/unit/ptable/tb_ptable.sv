@@ -256,7 +256,7 @@ module tb_ptable;
   endfunction
 
   // ===========================================================================
-  // Monitor: checks sample old_active the edge, the model moves with it
+  // Monitor: checks sample before the edge, the model moves with it
   // ===========================================================================
 
   int unsigned persist_hold;
@@ -583,7 +583,7 @@ module tb_ptable;
     end
   endtask
 
-  // A source offers a new message only new_active the last one was taken, so each
+  // A source offers a new message only after the last one was taken, so each
   // message is chosen from the model as it stands when it is offered.
   bit persist_taken;
   bit miss_taken;
@@ -645,7 +645,7 @@ module tb_ptable;
 
   task automatic run_random();
     for (int i = 0; i < RANDOM_CYCLES; i++) begin
-      // Reset in mid-traffic, then traffic in the first cycle new_active it
+      // Reset in mid-traffic, then traffic in the first cycle after it
       if (i == RANDOM_CYCLES / 3 || i == 2 * RANDOM_CYCLES / 3) begin
         reset_for($urandom_range(1, 4));
         drive_readies();
@@ -843,7 +843,7 @@ module tb_ptable;
     take_action(line_a, 1'b0, 0, 0, 1'b0);
     check_marked(line_a, 1'b0);
 
-    // A request that arrives new_active the marks is not marked itself
+    // A request that arrives after the marks is not marked itself
     send_remote(1'b0, 5, 1, 1'b0, line_a);
     take_action(line_a, 1'b1, 5, 1, 1'b0);
     send_remote(1'b0, 7, 2, 1'b0, line_a);
@@ -875,7 +875,7 @@ module tb_ptable;
     send_remote(1'b1, 3, 1, 1'b0, line_a);
     take_action(line_a, 1'b0, 0, 0, 1'b0);
 
-    // One slot reused for a write new_active a read
+    // One slot reused for a write after a read
     send_remote(1'b0, 3, 1, 1'b0, line_a);
     take_action(line_a, 1'b1, 3, 1, 1'b0);
     send_remote(1'b1, 3, 1, 1'b0, line_a);
@@ -1109,7 +1109,7 @@ module tb_ptable;
     repeat (3) @(posedge clk);
     #1 rst_n = 1'b1;
 
-    // An access in the first cycle new_active reset
+    // An access in the first cycle after reset
     if (test_name == "random") begin
       choose_lines();
       drive_random(1'b1);
