@@ -35,6 +35,7 @@ module tb_rxbuf;
     bit                data_perr;
     int                hdr_flips;
     int                line_flips;
+    int unsigned       end_cycle;
   } tb_pkt_t;
 
   typedef struct {
@@ -168,6 +169,8 @@ module tb_rxbuf;
   int unsigned exp_uncorrected;
   int unsigned seen_uncorrected;
   int unsigned inits_seen;
+  int unsigned latency_min;
+  logic [NUM_CQ-1:0] valid_before;
 
   // Bit flips waiting for their write
   tb_pkt_t flip_wait[$];
@@ -390,6 +393,7 @@ module tb_rxbuf;
     if (p.data_perr) begin
       exp_data_parity++;
     end
+    p.end_cycle = cycle;
     exp_corrected += int'(p.hdr_flips == 1) + int'(p.line_flips == 1);
     exp_uncorrected += int'(p.hdr_flips == 2) + int'(p.line_flips == 2);
     expect_q[p.cq].push_back(p);
@@ -602,6 +606,21 @@ module tb_rxbuf;
     end
     check(cxs_crd <= int'(CXS_CRD), "landing buffer released more slots than it was given");
     check(cxs_crd + 2 >= int'(CXS_CRD), "landing buffer is not draining");
+
+    // Landing to head, from the cycle the last flit of a packet is offered
+    for (int q = 0; q < NUM_CQ; q++) begin
+      if (pkt_valid[q] && !valid_before[q]) begin
+        for (int i = 0; i < expect_q[q].size(); i++) begin
+          if (expect_q[q][i].hdr_flips != 2) begin
+            if (cycle - expect_q[q][i].end_cycle < latency_min) begin
+              latency_min = cycle - expect_q[q][i].end_cycle;
+            end
+            break;
+          end
+        end
+      end
+    end
+    valid_before = pkt_valid & ~pkt_pop;
 
     for (int q = 0; q < NUM_CQ; q++) begin
       if (pkt_valid[q] && pkt_pop[q]) begin
@@ -1068,6 +1087,8 @@ module tb_rxbuf;
     exp_uncorrected  = 0;
     seen_uncorrected = 0;
     inits_seen       = 0;
+    latency_min      = '1;
+    valid_before     = '0;
     foreach (crd_sent[f]) begin
       crd_sent[f] = 0;
       crd_seen[f] = 0;
@@ -1102,6 +1123,8 @@ module tb_rxbuf;
     check(delivered > 0, "nothing delivered");
     $display("%s: %0d flits, %0d starts, %0d delivered, %0d dropped, %0d credit stalls, %0d cycles",
              test_name, flits_sent, starts_sent, delivered, dropped_seen, credit_stalls, cycle);
+    $display("%s: landing to head in %0d cycles at the least", test_name, latency_min);
+    check(latency_min <= 8, $sformatf("landing to head takes %0d cycles", latency_min));
 
     if (errors == 0 && checks > 0) begin
       $display("TEST PASSED checks=%0d", checks);
