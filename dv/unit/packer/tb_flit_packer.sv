@@ -8,7 +8,7 @@ module tb_flit_packer;
 
   localparam int unsigned FIELDS = NUM_CQ + RXB_HDR_BANKS + NUM_DQ;
   localparam int unsigned CHUNK_W = CHUNK_BYTES * 8;
-  localparam int unsigned LINE_RAM_N = 8;
+  localparam int unsigned LINE_RAM_N = 6;
   localparam int unsigned WATCHDOG = 400000;
   localparam int unsigned DRAIN_LIMIT = 20000;
 
@@ -102,6 +102,7 @@ module tb_flit_packer;
   int unsigned              high_run;
   int unsigned              high_run_max;
   bit                       check_starve;
+  bit                       running;
 
   task automatic fail(string message);
     $error("cycle %0d: %s", cycle, message);
@@ -775,15 +776,27 @@ module tb_flit_packer;
     accepted = '0;
   endtask
 
+  // Checks sample before the edge, stimulus changes just after it
+  always @(negedge clk) begin
+    if (running) begin
+      monitor();
+      peer_release();
+    end
+  end
+
+  always @(posedge clk) begin
+    if (running) begin
+      #1;
+      cycle++;
+      retire_accepted();
+      drive();
+    end
+  end
+
+  // Control flow resumes after the stimulus of the cycle is in place
   task automatic step();
-    @(negedge clk);
-    monitor();
-    peer_release();
     @(posedge clk);
-    #1;
-    cycle++;
-    retire_accepted();
-    drive();
+    #2;
   endtask
 
   // ===========================================================================
@@ -973,6 +986,7 @@ module tb_flit_packer;
     measuring       = 1'b0;
     for (int q = 0; q < NUM_CQ; q++) poison_next[q] = 1'b0;
     accepted          = '0;
+    running           = 1'b0;
     port_wait         = 0;
     last_start_cycle  = 0;
     ready_since_start = 1'b0;
@@ -1005,10 +1019,10 @@ module tb_flit_packer;
       build_stream(16000);
     end
 
-    rst_n = 1'b0;
-    repeat (3) @(posedge clk);
-    #1 rst_n = 1'b1;
-    drive();
+    rst_n   = 1'b0;
+    running = 1'b1;
+    repeat (3) step();
+    rst_n = 1'b1;
 
     if (mode == "efficiency") begin
       repeat (200) step();

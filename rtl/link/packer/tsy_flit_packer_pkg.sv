@@ -14,8 +14,9 @@ package tsy_flit_packer_pkg;
   localparam int unsigned STAGE_FIFO_DEPTH = 4;
   localparam int unsigned STAGE_WINDOW = 2;
 
-  // At least one line slot per staged packet, so a line write never waits
-  localparam int unsigned LINE_DEPTH = 8;
+  // One line slot per staged packet, so a line write never waits. Six slots
+  // keep the array under the 4,096 bits that would need a macro.
+  localparam int unsigned LINE_DEPTH = STAGE_FIFO_DEPTH + STAGE_WINDOW;
   localparam int unsigned LINE_PTR_W = $clog2(LINE_DEPTH);
   localparam int unsigned LINE_CNT_W = $clog2(LINE_DEPTH + 1);
 

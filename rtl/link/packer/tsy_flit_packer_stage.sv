@@ -144,10 +144,10 @@ module tsy_flit_packer_stage
         line_count_q <= '0;
       end else begin
         if (line_write) begin
-          write_ptr_q <= write_ptr_q + 1'b1;
+          write_ptr_q <= (write_ptr_q == LINE_PTR_W'(LINE_DEPTH - 1)) ? '0 : write_ptr_q + 1'b1;
         end
         if (line_pop_i) begin
-          read_ptr_q <= read_ptr_q + 1'b1;
+          read_ptr_q <= (read_ptr_q == LINE_PTR_W'(LINE_DEPTH - 1)) ? '0 : read_ptr_q + 1'b1;
         end
         line_count_q <= line_count_q + LINE_CNT_W'(line_write) - LINE_CNT_W'(line_pop_i);
       end
