@@ -285,6 +285,11 @@ records ``deact_timeout`` and forces STOP the same way. A port forced to
 STOP stays there with REQ and ACK low until software clears ``LINK_EN``.
 Clearing ``LINK_EN`` at any time forces both directions to STOP at once and
 clears the CXS credit counters, the class credits and the credits owed.
+Flits already in the landing buffer drain as usual. ``LINK_EN`` must stay
+low for longer than the link's latency plus the two synchronizer stages, so
+that both ends see the link stopped before either enables it again. A
+``DEACT_TIMEOUT`` of zero ends DEACTIVATE in its first cycle with the
+error.
 
 3.3 Parity
 ----------
@@ -1029,7 +1034,8 @@ CXSTXDEACTHINT as received.
 
 ``JOIN_ACK`` is set when ``JOIN_REQ`` is set and all three links have
 ``LINK_ACK`` and ``LINK_UP``. It stays set until reset, because leaving the
-domain is not supported. ``IDLE`` is set while ``QUIESCE_REQ`` is set and no
+domain is not supported. A write to ``TC_WAY_LIMIT`` below 1 or above 16
+is clamped to that range. ``IDLE`` is set while ``QUIESCE_REQ`` is set and no
 tracker, request-engine entry or own persistent entry is busy and no
 packet is staged. ``MESH_NODE`` must not change while ``JOIN_ACK`` is set.
 
@@ -1072,6 +1078,13 @@ address of the first error while ``VALID`` is clear. A later error sets
 ``IRQ_STATUS`` is nonzero, where ``IRQ_STATUS.ERRn`` is
 ``ERRn_STATUS.VALID`` and ``IRQ_ENABLE.ERRn``. Writing one to ``VALID``
 lowers the interrupt.
+
+Errors of one cycle are captured in this order: link errors by port, the
+lowest port first and within a port the lowest code first, then errors of
+the coherence units. The others of that cycle set ``OVERFLOW`` and are
+counted. A write that clears ``VALID`` takes effect before an error of the
+same cycle, which is then captured as a new first error. A write to
+``COUNT`` takes precedence over the errors of the same cycle.
 
 ============================================================================
 9 Errors
