@@ -814,8 +814,45 @@ module tb_ctrl_regs;
   // Event stimulus
   // ===========================================================================
 
-  int unsigned error_rate;
-  bit          status_noise;
+  int unsigned   error_rate;
+  bit            status_noise;
+  bit            inject_valid;
+  tsy_link_err_t inject_link  [      PORTS];
+  tsy_coh_err_t  inject_coh   [COH_SOURCES];
+
+  function automatic tsy_coh_err_t random_coh_error(int unsigned code);
+    tsy_coh_err_t err;
+    err.valid = 1'b1;
+    err.code  = 5'(code);
+    err.set   = 11'($urandom);
+    err.way   = 4'($urandom);
+    err.bank  = 4'($urandom);
+    err.addr  = {14'($urandom), 32'($urandom)};
+    return err;
+  endfunction
+
+  // Several errors of one record in a single cycle
+  function automatic void plan_burst(int unsigned record, int unsigned errors_wanted);
+    for (int d = 0; d < PORTS; d++) inject_link[d] = '0;
+    for (int c = 0; c < COH_SOURCES; c++) inject_coh[c] = '0;
+    for (int n = 0; n < errors_wanted; n++) begin
+      int unsigned pick;
+      pick = $urandom_range(0, PORTS + COH_SOURCES - 1);
+      if (pick < PORTS) begin
+        if (record == 1) begin
+          inject_link[pick].ecc_corrected = 1'b1;
+        end else begin
+          inject_link[pick] = inject_link[pick] | tsy_link_err_t'(9'(1) << $urandom_range(0, 6));
+          if ($urandom_range(0, 2) == 0) inject_link[pick].ecc_uncorrected = 1'b1;
+        end
+      end else if (record == 1) begin
+        inject_coh[pick-PORTS] = random_coh_error(coh_codes[0]);
+      end else begin
+        inject_coh[pick-PORTS] = random_coh_error(coh_codes[$urandom_range(1, coh_codes.size()-1)]);
+      end
+    end
+    inject_valid = 1'b1;
+  endfunction
 
   task automatic drive_events();
     for (int d = 0; d < PORTS; d++) begin
@@ -843,13 +880,13 @@ module tb_ctrl_regs;
     for (int c = 0; c < COH_SOURCES; c++) begin
       coh_err[c] = '0;
       if ($urandom_range(0, 999) < error_rate) begin
-        coh_err[c].valid = 1'b1;
-        coh_err[c].code  = 5'(coh_codes[$urandom_range(0, coh_codes.size()-1)]);
-        coh_err[c].set   = 11'($urandom);
-        coh_err[c].way   = 4'($urandom);
-        coh_err[c].bank  = 4'($urandom);
-        coh_err[c].addr  = {14'($urandom), 32'($urandom)};
+        coh_err[c] = random_coh_error(coh_codes[$urandom_range(0, coh_codes.size()-1)]);
       end
+    end
+    if (inject_valid) begin
+      for (int d = 0; d < PORTS; d++) link_err[d] = inject_link[d];
+      for (int c = 0; c < COH_SOURCES; c++) coh_err[c] = inject_coh[c];
+      inject_valid = 1'b0;
     end
     retry        = 1'($urandom);
     escalation   = ($urandom_range(0, 3) == 0);
@@ -979,6 +1016,7 @@ module tb_ctrl_regs;
     back_to_back = 0;
     error_rate = 0;
     status_noise = 1'b0;
+    inject_valid = 1'b0;
     rst_n = 1'b0;
     socket_id = 3'($urandom);
     plane_id = 2'($urandom);
@@ -1027,6 +1065,23 @@ module tb_ctrl_regs;
       end
     end
     while (ops.size() != 0 || rq_state != RQ_IDLE) run_cycle();
+
+    // Bursts of errors in one cycle into a cleared record, then its registers
+    for (int n = 0; n < 60; n++) begin
+      int unsigned record;
+      record = n % RECORDS;
+      queue_op(1, hdr("ERR_STATUS_OFFSET", record), mask_err_valid | mask_err_overflow);
+      while (ops.size() != 0 || rq_state != RQ_IDLE) run_cycle();
+      plan_burst(record, (n < 20) ? 1 : $urandom_range(1, 4));
+      repeat (4) run_cycle();
+      queue_op(0, hdr("ERR_STATUS_OFFSET", record));
+      queue_op(0, hdr("ERR_INFO_OFFSET", record));
+      queue_op(0, hdr("ERR_ADDR_LO_OFFSET", record));
+      queue_op(0, hdr("ERR_ADDR_HI_OFFSET", record));
+      queue_op(0, hdr("ERR_COUNT_OFFSET", record));
+      queue_op(0, hdr("IRQ_STATUS_OFFSET"));
+      while (ops.size() != 0 || rq_state != RQ_IDLE) run_cycle();
+    end
 
     // Random traffic with events and two resets
     error_rate  = 30;
