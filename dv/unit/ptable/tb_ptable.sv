@@ -178,13 +178,20 @@ module tb_ptable;
     return 1'b0;
   endfunction
 
-  function automatic bit model_socket_holds(int s, line_t addr, int first_slot, int last_slot);
-    for (int k = first_slot; k <= last_slot; k++) begin
+  // A socket holds at most one entry per line
+  function automatic bit model_socket_holds(int s, line_t addr);
+    for (int k = 0; k < PT_ENTRIES; k++) begin
       if (model_valid[s][k] && model_addr[s][k] == addr) begin
         return 1'b1;
       end
     end
     return 1'b0;
+  endfunction
+
+  // Own activates offered but not yet taken
+  function automatic bit own_offered(line_t addr);
+    return (miss_valid && !miss_deactivate && miss_addr == addr)
+        || (recall_valid && !recall_deactivate && recall_addr == addr);
   endfunction
 
   function automatic tsy_pkt_t make_packet(bit deactivate, int s, int k, bit write, line_t addr);
@@ -529,11 +536,7 @@ module tb_ptable;
         return 1'b1;
       end
       addr = random_line();
-      if (!model_line_marked(
-              addr
-          ) && !(k < PT_SLOTS && model_socket_holds(
-              s, addr, 0, PT_SLOTS - 1
-          ))) begin
+      if (!model_line_marked(addr) && !model_socket_holds(s, addr)) begin
         packet = make_packet(1'b0, s, k, 1'($urandom_range(0, 1)), addr);
         return 1'b1;
       end
@@ -555,7 +558,7 @@ module tb_ptable;
       miss_addr       = '0;
     end else begin
       addr = random_line();
-      if (!model_line_marked(addr) && !model_socket_holds(s, addr, 0, PT_SLOTS - 1)) begin
+      if (!model_line_marked(addr) && !model_socket_holds(s, addr) && !own_offered(addr)) begin
         miss_valid      = 1'b1;
         miss_deactivate = 1'b0;
         miss_slot       = PSLOT_W'(k);
@@ -575,7 +578,7 @@ module tb_ptable;
       recall_addr       = '0;
     end else begin
       addr = random_line();
-      if (!model_line_marked(addr)) begin
+      if (!model_line_marked(addr) && !model_socket_holds(s, addr) && !own_offered(addr)) begin
         recall_valid      = 1'b1;
         recall_deactivate = 1'b0;
         recall_addr       = addr;
