@@ -516,6 +516,7 @@ module tb_rxbuf;
   // ===========================================================================
 
   bit          force_flit;
+  bit          hold_flits;
   bit          fatal_pending;
   int unsigned fatal_kind;
   bit          dropping;
@@ -562,7 +563,7 @@ module tb_rxbuf;
     rx_flit_cntl       = '0;
     rx_flit_chunk_perr = '0;
     rx_flit_cntl_perr  = 1'b0;
-    if (link_en && cxs_crd > 0 && (carry_valid || force_flit || pct(flit_pct))) begin
+    if (link_en && !hold_flits && cxs_crd > 0 && (carry_valid || force_flit || pct(flit_pct))) begin
       if (build_flit(data, cntl, perr, starts)) begin
         rx_flit_valid      = 1'b1;
         rx_flit_data       = data;
@@ -855,7 +856,7 @@ module tb_rxbuf;
           ));
     check(cxs_crd == int'(CXS_CRD), $sformatf(
           "%s: %0d of %0d flit credits back", where, cxs_crd, CXS_CRD));
-    if (!dropping) begin
+    if (!dropping && link_en) begin
       check(credits_full(), $sformatf(
             "%s: class credits lost: shared %0d/%0d data %0d/%0d banks %0d %0d",
             where,
@@ -948,6 +949,23 @@ module tb_rxbuf;
     data_pct     = 40;
     pops_held    = 1'b1;
     idle         = 0;
+
+    // Link disabled with a line packet half sent: its slot must come back
+    pops_held    = 1'b0;
+    run_traffic(200);
+    while (!carry_valid) begin
+      step();
+    end
+    hold_flits = 1'b1;
+    repeat (4) step();
+    link_en     = 1'b0;
+    carry_valid = 1'b0;
+    hold_flits  = 1'b0;
+    drain("link cut");
+    link_en = 1'b1;
+    session_start();
+    pops_held = 1'b1;
+
     while (idle < 200 && cycle < run_cycles) begin
       int unsigned stalls_before;
       stalls_before = credit_stalls;
@@ -1069,6 +1087,7 @@ module tb_rxbuf;
     prefer_bank0     = 1'b0;
     pops_held        = 1'b0;
     force_flit       = 1'b0;
+    hold_flits       = 1'b0;
     fatal_pending    = 1'b0;
     fatal_kind       = 0;
     flits_sent       = 0;
