@@ -15,11 +15,11 @@ case, its severity, the fix (or the reason for none) and the test or run that
 covers it. Section numbers refer to the interface specification unless the
 microarchitecture is named.
 
-Status today: the link-side unit tests and the link-side plane test are being
-written and have not been run for this table. The coherence units other than
-the persistent table, the plane testbench with clusters and a local home, and
-the full-size synthesis run do not exist yet. Every row is therefore
-"not yet run".
+The link-side unit tests and the link-side plane test are being written, and
+no test or run has yet been made for this table. The request tracker,
+request engine, token cache, home filter and mesh interface, the plane
+testbench with clusters and a local home, and the full-size synthesis run do
+not exist yet. Every row is therefore "not yet run".
 
 ============================================================================
 1 First Review

@@ -841,10 +841,11 @@ Where the order is free, every order gives the stated outcome.
        section 4.5). The entry is cancelled or the snoop retried by section
        5.4, so the line is released and neither waits on the other.
    * - A writeback and a home snoop
-     - Writeback first: the writeback is sunk, write-pending is set, and the
-       snoop is retried until ``MRSP_WRITE_ACK``. Snoop first: the snoop's
-       tracker is the active tracker, takes the writeback's tokens and data
-       by rule 5, and answers with them (``dirty`` as received). No write is
+     - When the writeback comes first, it is sunk, write-pending is set,
+       and the snoop is retried until ``MRSP_WRITE_ACK``. When the snoop
+       comes first, its tracker is the active tracker, takes the writeback's
+       tokens and data by rule 5, and answers with them (``dirty`` as
+       received). No write is
        sent in that case.
    * - A cancelled ownership read and a home snoop
      - The snoop and any later home snoop of the line are retried until the
