@@ -12,10 +12,7 @@ module tsy_ptable
     parameter int unsigned INJECT_DEPTH = 4
 ) (
     input logic clk_i,
-    // Assertions sample the reset in their disable clause
-    /* verilator lint_off SYNCASYNCNET */
     input logic rst_ni,
-    /* verilator lint_on SYNCASYNCNET */
 
     input logic [SOCKET_W-1:0] socket_id_i,
 
