@@ -11,7 +11,8 @@ include tools/tools.mk
 
 # Shipped builds: top module and its file lists, comma-separated
 SHIPPED = tsy_link_agent:rtl/tsy_link_agent.f \
-          tsy_ptable:rtl/common.f,rtl/ptable.f
+          tsy_ptable:rtl/common.f,rtl/ptable.f \
+          tsy_ctrl:rtl/common.f,rtl/ctrl.f
 
 
 .PHONY: all lint test elab model sim clean
