@@ -27,25 +27,25 @@ module tsy_flit_packer_build
 
   logic [LINE_CODE_W-1:0] code;
   logic [     LINE_W-1:0] line;
-  logic [LINE_CHUNKS-1:0] chunk_uncorrected;
-  logic [LINE_CHUNKS-1:0] unused_chunk_corrected;
+  logic [ LINE_WORDS-1:0] word_uncorrected;
+  logic [ LINE_WORDS-1:0] unused_word_corrected;
   logic                   line_error;
 
   assign code = line_code_i[flit_i.line_queue];
 
-  for (genvar c = 0; c < LINE_CHUNKS; c++) begin : gen_decode
+  for (genvar w = 0; w < LINE_WORDS; w++) begin : gen_decode
     tsy_secded_dec #(
-        .DATA_W(CHUNK_W)
+        .DATA_W(WORD_W)
     ) u_decode (
-        .data_i       (code[c*CHUNK_CODE_W+:CHUNK_W]),
-        .check_i      (code[c*CHUNK_CODE_W+CHUNK_W+:CHUNK_CHK_W]),
-        .data_o       (line[c*CHUNK_W+:CHUNK_W]),
-        .corrected_o  (unused_chunk_corrected[c]),
-        .uncorrected_o(chunk_uncorrected[c])
+        .data_i       (code[w*WORD_CODE_W+:WORD_W]),
+        .check_i      (code[w*WORD_CODE_W+WORD_W+:WORD_CHK_W]),
+        .data_o       (line[w*WORD_W+:WORD_W]),
+        .corrected_o  (unused_word_corrected[w]),
+        .uncorrected_o(word_uncorrected[w])
     );
   end
 
-  assign line_error = (chunk_uncorrected != '0);
+  assign line_error = (word_uncorrected != '0);
 
   // ===========================================================================
   // Carried line
@@ -82,7 +82,7 @@ module tsy_flit_packer_build
   logic [          POS_W-1:0]              second;
   logic [CHUNKS_PER_FLIT-1:0][CHUNK_W-1:0] chunk;
   logic [CHUNKS_PER_FLIT-1:0][CHUNK_W-1:0] carry_chunks;
-  logic [    LINE_CHUNKS-1:0][CHUNK_W-1:0] line_chunks;
+  logic [CHUNKS_PER_FLIT-1:0][CHUNK_W-1:0] line_chunks;
 
   assign carry        = flit_i.carry;
   assign first        = carry;

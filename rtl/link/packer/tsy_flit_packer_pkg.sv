@@ -20,12 +20,13 @@ package tsy_flit_packer_pkg;
   localparam int unsigned LINE_PTR_W = $clog2(LINE_DEPTH);
   localparam int unsigned LINE_CNT_W = $clog2(LINE_DEPTH + 1);
 
-  // Lines are protected per 16-byte chunk
+  // Lines are protected as eight 72/64 SECDED words
+  localparam int unsigned WORD_W = 64;
+  localparam int unsigned WORD_CHK_W = tsy_secded_pkg::check_bits(WORD_W);
+  localparam int unsigned WORD_CODE_W = WORD_W + WORD_CHK_W;
+  localparam int unsigned LINE_WORDS = LINE_W / WORD_W;
+  localparam int unsigned LINE_CODE_W = LINE_WORDS * WORD_CODE_W;
   localparam int unsigned CHUNK_W = CHUNK_BYTES * 8;
-  localparam int unsigned CHUNK_CHK_W = tsy_secded_pkg::check_bits(CHUNK_W);
-  localparam int unsigned CHUNK_CODE_W = CHUNK_W + CHUNK_CHK_W;
-  localparam int unsigned LINE_CHUNKS = LINE_W / CHUNK_W;
-  localparam int unsigned LINE_CODE_W = LINE_CHUNKS * CHUNK_CODE_W;
 
   // ===========================================================================
   // Flit building

@@ -117,23 +117,41 @@ module tsy_flit_packer_stage
     logic [ LINE_PTR_W-1:0] write_ptr_q;
     logic [ LINE_PTR_W-1:0] read_ptr_q;
     logic [ LINE_CNT_W-1:0] line_count_q;
-    logic                   line_write;
+    logic                   line_push;
+    logic                   line_write_q;
+    logic [     LINE_W-1:0] line_data_q;
     logic [LINE_CODE_W-1:0] line_code;
 
-    assign line_write = push_valid_i && push_ready_o && push_pkt_i.hdr.has_data;
+    assign line_push = push_valid_i && push_ready_o && push_pkt_i.hdr.has_data;
 
-    // Encode per chunk
-    for (genvar c = 0; c < LINE_CHUNKS; c++) begin : gen_encode
-      logic [CHUNK_CHK_W-1:0] check;
+    // The line is written a cycle after the push, still a cycle before its
+    // packet reaches the window, which keeps the encoders off the input path.
+    always_ff @(posedge clk_i or negedge rst_ni) begin
+      if (!rst_ni) begin
+        line_write_q <= 1'b0;
+      end else begin
+        line_write_q <= line_push;
+      end
+    end
+
+    always_ff @(posedge clk_i) begin
+      if (line_push) begin
+        line_data_q <= push_pkt_i.data;
+      end
+    end
+
+    // Encode per word
+    for (genvar w = 0; w < LINE_WORDS; w++) begin : gen_encode
+      logic [WORD_CHK_W-1:0] check;
 
       tsy_secded_enc #(
-          .DATA_W(CHUNK_W)
+          .DATA_W(WORD_W)
       ) u_encode (
-          .data_i (push_pkt_i.data[c*CHUNK_W+:CHUNK_W]),
+          .data_i (line_data_q[w*WORD_W+:WORD_W]),
           .check_o(check)
       );
 
-      assign line_code[c*CHUNK_CODE_W+:CHUNK_CODE_W] = {check, push_pkt_i.data[c*CHUNK_W+:CHUNK_W]};
+      assign line_code[w*WORD_CODE_W+:WORD_CODE_W] = {check, line_data_q[w*WORD_W+:WORD_W]};
     end
 
     // Pointers
@@ -143,13 +161,13 @@ module tsy_flit_packer_stage
         read_ptr_q   <= '0;
         line_count_q <= '0;
       end else begin
-        if (line_write) begin
+        if (line_write_q) begin
           write_ptr_q <= (write_ptr_q == LINE_PTR_W'(LINE_DEPTH - 1)) ? '0 : write_ptr_q + 1'b1;
         end
         if (line_pop_i) begin
           read_ptr_q <= (read_ptr_q == LINE_PTR_W'(LINE_DEPTH - 1)) ? '0 : read_ptr_q + 1'b1;
         end
-        line_count_q <= line_count_q + LINE_CNT_W'(line_write) - LINE_CNT_W'(line_pop_i);
+        line_count_q <= line_count_q + LINE_CNT_W'(line_write_q) - LINE_CNT_W'(line_pop_i);
       end
     end
 
@@ -160,7 +178,7 @@ module tsy_flit_packer_stage
     ) u_line_ram (
         .clk_i       (clk_i),
         .rst_ni      (rst_ni),
-        .write_en_i  (line_write),
+        .write_en_i  (line_write_q),
         .write_addr_i(write_ptr_q),
         .write_data_i(line_code),
         .read_en_i   (line_count_q != '0),
