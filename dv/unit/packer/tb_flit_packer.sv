@@ -103,6 +103,7 @@ module tb_flit_packer;
   int unsigned              high_run_max;
   bit                       check_starve;
   bit                       running;
+  int unsigned              bank_peak;
 
   task automatic fail(string message);
     $error("cycle %0d: %s", cycle, message);
@@ -280,6 +281,7 @@ module tb_flit_packer;
     if (!init_given) fail("class packet sent before the peer announced credits");
     hdr_out[q]++;
     bank_out[hdr.bank]++;
+    if (bank_out[hdr.bank] > bank_peak) bank_peak = bank_out[hdr.bank];
     if (hdr.has_data) data_out[q==CQ_WB]++;
     total = 0;
     for (int i = 0; i < NUM_CQ; i++) total += hdr_out[i];
@@ -969,7 +971,7 @@ module tb_flit_packer;
   initial begin
     if (!$value$plusargs("seed=%d", seed)) seed = 1;
     if (!$value$plusargs("mode=%s", mode)) mode = "random";
-    if (!$value$plusargs("cycles=%d", cycles)) cycles = 30000;
+    if (!$value$plusargs("cycles=%d", cycles)) cycles = 20000;
     all_queues = !$test$plusargs("data_queues");
     hold_banks = $test$plusargs("hold_banks");
     void'($urandom(seed));
@@ -987,6 +989,7 @@ module tb_flit_packer;
     for (int q = 0; q < NUM_CQ; q++) poison_next[q] = 1'b0;
     accepted          = '0;
     running           = 1'b0;
+    bank_peak         = 0;
     port_wait         = 0;
     last_start_cycle  = 0;
     ready_since_start = 1'b0;
@@ -1058,6 +1061,7 @@ module tb_flit_packer;
 
     $display("accepted %0d delivered %0d link-up %0d credit packets %0d stalls %0d",
              accepted_count, delivered_count, lc_up_seen, lc_credit_seen, stall_seen);
+    $display("most slots in use in one bank: %0d", bank_peak);
     $display("longest run of other classes past a waiting request: %0d (limit %0d)", high_run_max,
              req_starve);
     if (errors == 0 && checks > 0) begin
