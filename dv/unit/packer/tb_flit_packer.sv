@@ -103,6 +103,7 @@ module tb_flit_packer;
   int unsigned              high_run_max;
   bit                       check_starve;
   bit                       running;
+  int unsigned              flits_since_down;
   int unsigned              bank_peak;
 
   task automatic fail(string message);
@@ -630,6 +631,10 @@ module tb_flit_packer;
         open_chunks[0] = chunk;
         open_count     = 1;
         open_length    = hdr.has_data ? PKT_CHUNKS_LINE : PKT_CHUNKS_HDR;
+        // Flits queued before link_up fell are the only ones that may start stored packets
+        if (hdr.cls != CLS_LINK && !link_up && flits_since_down >= 5) begin
+          fail($sformatf("stored packet started %0d flits after link_up fell", flits_since_down));
+        end
         if (hdr.cls != CLS_LINK) begin
           if (class_starts < 2) banks[class_starts] = hdr.bank;
           class_starts++;
@@ -754,7 +759,11 @@ module tb_flit_packer;
     if (stat_crd_stall) stall_seen++;
 
     check_taken();
-    if (tx_valid && tx_ready) unpack_flit(tx_data, tx_cntl, stat_bytes);
+    if (tx_valid && tx_ready) begin
+      unpack_flit(tx_data, tx_cntl, stat_bytes);
+      flits_since_down++;
+    end
+    if (link_up) flits_since_down = 0;
 
     for (int q = 0; q < NUM_CQ; q++) begin
       if (pkt_valid[q] && pkt_ready[q]) begin
