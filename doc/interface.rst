@@ -678,12 +678,13 @@ copies of a remote line, or the local home's copies of a local line.
 2. A socket that holds tokens answers a transient ``OP_GETM`` with all of
    them, with the data when the owner token is among them, after
    invalidating its local copies.
-3. A transient request that finds an active local agent on its line waits
-   behind that agent and is answered by rules 1 and 2 when the agent
-   finishes. It is dropped when it has waited longer than ``REQ_TIMEOUT``,
-   because its requester has sent it again by then. A transient request is
-   ignored when another socket's persistent request is active for the
-   line, or when no unreserved request-engine entry is free.
+3. A transient request that finds a tracker of the socket active on its
+   line waits behind that tracker and is answered by rules 1 and 2 when the
+   tracker finishes. It is dropped when it has waited longer than
+   ``REQ_TIMEOUT``, because its requester has sent it again by then. A
+   transient request is ignored when a request-engine entry holds the line,
+   when another socket's persistent request is active for the line, or when
+   no unreserved request-engine entry is free.
 4. A socket sends its last token of a line away only after all its local
    copies are invalid.
 5. Tokens that arrive in ``OP_TOKENS`` go to the first of these that
@@ -741,25 +742,22 @@ socket holds at most one entry per line.
 
 The bridge answers a home snoop with one of these responses.
 
-========================  ==========  =======  ============================
-Answer                    ``state``   Dirty    Meaning for the local home
-========================  ==========  =======  ============================
-``MRSP_SNP_RESP``         ``MST_SC``  0        Shared permission, memory is
-                                               current
-``MRSP_SNP_RESP``         ``MST_UC``  0        All eight tokens home, memory
-                                               is current
-``MDAT_SNP_RESP_DATA``    ``MST_SC``  0        Shared permission, use the
-                                               data for reading only
-``MDAT_SNP_RESP_DATA``    ``MST_SC``  1        Shared permission, the data
-                                               is newer than memory
-``MDAT_SNP_RESP_DATA``    ``MST_UD``  1        All eight tokens home, the
-                                               data is newer than memory
-``MRSP_RETRY``            ``MST_I``   0        Release the line and send
-                                               again (section 4.5, rule 7)
-========================  ==========  =======  ============================
+========================  ==========  =====================================
+Answer                    ``state``   Meaning for the local home
+========================  ==========  =====================================
+``MRSP_SNP_RESP``         ``MST_SC``  Shared permission, memory is current
+``MRSP_SNP_RESP``         ``MST_UC``  All eight tokens home, memory is
+                                      current
+``MDAT_SNP_RESP_DATA``    ``MST_SC``  Shared permission with a copy of the
+                                      line, which the home may give for
+                                      reading and must not write
+``MRSP_RETRY``            ``MST_I``   Release the line and send again
+                                      (section 4.5, rule 7)
+========================  ==========  =====================================
 
-Data newer than memory must be written by the local home, or handed on with
-the write-back responsibility.
+Dirty data never reaches the local home in a snoop answer. It is always
+written first (rule 5 below), so memory is current whenever the bridge
+grants all eight tokens.
 
 A home snoop is answered at once when the home filter shows what it needs
 (``MSNP_HOME_SHARED`` needs the owner token home, ``MSNP_HOME_UNIQUE`` all
@@ -770,23 +768,24 @@ and the request engine from waiting on each other.
 1. A request-engine entry takes its tokens off the home count when it is
    allocated, before it sends its read to the local home.
 2. A home snoop that meets an entry serving a transient request cancels it
-   (the transient request fails) and takes its tokens back. An entry whose
-   read was ``MREQ_READ_SHARED`` discards its data, and the snoop proceeds.
-   An entry whose read was ``MREQ_READ_UNIQUE`` is kept until that read
-   returns and then writes the data to the local home with
-   ``MREQ_WRITE_LINE``. Until ``MRSP_WRITE_ACK`` arrives, every home snoop
-   of the line, the cancelling one included, is answered with
-   ``MRSP_RETRY``.
-3. A home snoop that meets an entry serving another socket's persistent
-   request, or whose tracker is waiting for tokens when another socket's
-   persistent request becomes active, is answered with ``MRSP_RETRY``.
+   (the transient request fails) and takes its tokens back. The cancelled
+   entry is kept until its read returns, and until then that snoop and
+   every later home snoop of the line are answered with ``MRSP_RETRY``.
+   Dirty data returned by the read is written to the local home by rule 5,
+   and clean data is discarded.
+3. A home snoop is answered with ``MRSP_RETRY`` when it meets an entry
+   serving another socket's persistent request, and when its tracker still
+   lacks tokens while another socket's persistent request becomes active
+   or while a request-engine entry of the line waits for the local home.
 4. The tracker of a retried home snoop keeps its attempt count, tokens and
    persistent slot, and the snoop sent again binds to it.
-5. A writeback that the home sinks with dirty data is written to the local
-   home with ``MREQ_WRITE_LINE``, and its filter entry is write-pending
-   until ``MRSP_WRITE_ACK``. A home snoop that finds write-pending is
-   answered with ``MRSP_RETRY``, never with the written data. The request
-   engine sends no read of the line while the flag is set.
+5. Dirty data that reaches the home socket with the owner token is always
+   written to the local home with ``MREQ_WRITE_LINE``, whichever agent
+   takes the tokens, and the line is write-pending until
+   ``MRSP_WRITE_ACK``. A home snoop that finds write-pending, whether or
+   not a tracker holds it, is answered with ``MRSP_RETRY``, and a tracker
+   answers its snoop only once write-pending is clear. The request engine
+   sends no read of the line while the flag is set.
 6. Tokens that the home forwards to a persistent requester leave with the
    data read through the local home by a request-engine entry from the
    persistent reserve (``RQE_PERSIST_RSV``, 8 entries).
@@ -811,6 +810,11 @@ contention because rule 6 of section 5.2 skips them. Without that rule the
 bound would be ``2T + (2S - 1)(300 + 40n)``, 8,900 cycles at the default
 ``T``, over the target.
 
+The count of turns holds from the moment an activation is known in every
+table. It becomes a bound in cycles because the persistent class has
+reserved credits and one fixed tree, so every persistent message is
+delivered within a bounded time.
+
 ============================================================================
 6 Where Requests Meet
 ============================================================================
@@ -829,9 +833,13 @@ Where the order is free, every order gives the stated outcome.
        request may collect what it needs, or both may fail, time out and
        escalate, after which the lower socket number is served first and
        both complete.
-   * - A remote request and a busy local agent
-     - The request waits behind the agent (rule 3), or is dropped after
+   * - A remote request and a busy tracker
+     - The request waits behind the tracker (rule 3), or is dropped after
        ``REQ_TIMEOUT``.
+   * - A remote request and a request-engine entry
+     - The request is ignored (rule 3), and its requester sends it again.
+   * - A local request and a request-engine entry on a remote line
+     - The local request waits until the entry has finished.
    * - A home snoop and a request-engine entry
      - Rules 1 to 3 of section 5.4. Against a transient request the snoop
        wins and the transient request fails. Against another socket's
@@ -840,16 +848,17 @@ Where the order is free, every order gives the stated outcome.
      - The local home queues the bridge's read behind the snoop (rule 5 of
        section 4.5). The entry is cancelled or the snoop retried by section
        5.4, so the line is released and neither waits on the other.
-   * - A writeback and a home snoop
-     - When the writeback comes first, it is sunk, write-pending is set,
-       and the snoop is retried until ``MRSP_WRITE_ACK``. When the snoop
-       comes first, its tracker is the active tracker, takes the writeback's
-       tokens and data by rule 5, and answers with them (``dirty`` as
-       received). No write is
-       sent in that case.
-   * - A cancelled ownership read and a home snoop
+   * - A dirty writeback and a home snoop
+     - Order free. The data is written to the local home and the snoop is
+       retried until ``MRSP_WRITE_ACK``, whether the writeback was sunk in
+       the filter or taken by the snoop's own tracker. The snoop sent again
+       is answered from memory.
+   * - A cancelled request-engine entry and a home snoop
      - The snoop and any later home snoop of the line are retried until the
-       entry's write is acknowledged.
+       entry's read has returned and any dirty data has been written.
+   * - The home's own persistent request and a request-engine read
+     - The home snoop bound to that request is retried while the entry
+       waits for the local home, so the local home can serve the read.
    * - Two persistent requests on a line
      - The lower socket number is active. The other waits, is marked at the
        first deactivation, and is served before the first socket can
