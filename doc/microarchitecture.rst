@@ -332,22 +332,34 @@ T2      Raw tag compare of every way, in parallel with the SECDED syndrome
 T3      Hit way select and state decode. Victim choice among the ways
         below ``TC_WAY_LIMIT``, an invalid one first, else a valid one
         without an agent, taken round-robin per bank. Error summary.
-T4      Action by the token tables of section 5. On a correctable error the
-        action is dropped and the corrected set is written back. The
-        operation and every younger operation of the same set in T1 to T3
-        are dropped and re-enter at T0 as replays, in their original order.
-        On an uncorrectable error the set is written as fenced.
+T4      Action by the token tables of section 5. Tracker and engine
+        entries are allocated here. On a correctable error the action is
+        dropped and the corrected set is written back. The operation and
+        every younger operation of the same set in T1 to T3 are dropped and
+        re-enter at T0 as replays, in their original order. On an
+        uncorrectable error the set is written as fenced.
 T5      Write of the changed way, and the result to the requesting unit.
+        Entries released by the operation are freed with this write.
 ======  ===================================================================
 
 A write in T5 is bypassed to every younger operation of the same set in T2
-to T4, which replaces its copy of the written way. Operations of one line
-therefore see every earlier decision without stalling. Replays enter ahead
-of everything else, so a line's order is kept across a corrected error.
+to T4, which replaces its copy of the written way. The written tags are also
+compared with the line of each of those operations in the same cycle, and
+the result replaces its hit vector, so a line allocated one cycle after a
+younger lookup was compared is still found (and never allocated twice). The
+written set is registered at T5, which leaves that compare a full cycle.
+Operations of one line therefore see every earlier decision without
+stalling. Replays enter ahead of everything else, so a line's order is kept
+across a corrected error. The write-back of a corrected set carries the set
+as bypassed, never the older corrected read, so it cannot undo a newer
+write.
 
 A miss that allocates writes the way as pending and names the new tracker.
-A remote request that meets a pending or agent-held line is passed to the
-agent (rule 3 of section I-5.2). When the victim chosen for a fill is held by
+A remote request that meets a line pending on a tracker or held by one is
+deferred behind it, and one that meets a line held by a request-engine
+entry, or finds no free entry, is ignored (rule 3 of section I-5.2). A
+local miss that meets a line held by a request-engine entry, or finds no
+free tracker or victim, replays. When the victim chosen for a fill is held by
 a cluster, the bank starts its eviction through a tracker before the fill
 completes.
 
@@ -592,7 +604,8 @@ local copies must be invalidated and ``MREQ_READ_SHARED`` otherwise.
    * - ``OP_TOKENS`` arrives, no persistent request of another socket
      - Any
      - Nothing. Dirty data is written with ``MREQ_WRITE_LINE`` and the way
-       is write-pending until acknowledged.
+       is write-pending until acknowledged, also when a tracker takes the
+       tokens.
      - ``h`` plus the tokens, with ``O`` if carried
 
 5.3 Requester
