@@ -45,8 +45,9 @@ The findings of the first review are listed below.
      - Requests use three lanes that rotate the tree order by a hash of the
        line address, each lane with its own reserved credits. Persistent
        messages keep the fixed order (section 3.8).
-     - Plane throughput test, packets per cycle per link. Link plane test
-       ``reserved`` runs requests on reserved credits only. Not yet run.
+     - Plane throughput test, packets per cycle per link, not yet run. Link
+       plane test ``reserved`` (requests held at their sinks) has run and
+       fails at present, with every class stalled on every link.
    * - DR-02
      - Each link writes and reads about 1.6 headers a cycle. Two single-port
        header banks allow two accesses a cycle, and a single-port landing
@@ -98,8 +99,10 @@ The findings of the first review are listed below.
      - Critical
      - The entry takes its tokens when allocated. A home snoop cancels an
        entry serving a transient request and retries against one serving a
-       persistent request (section 5.4, rules 1 to 3, as amended by R2-2).
-     - Directed plane test of the sequence. Message model. Not yet run.
+       persistent request (section 5.4, rules 1 to 3, as amended by R2-2
+       and M-4).
+     - Directed plane test of the sequence, not yet run. The message model
+       found a second path to this deadlock (M-4).
    * - DR-08
      - A dirty writeback is sunk and its filter entry freed while its write
        waits behind a home snoop, which then misses and lets a local read
@@ -107,9 +110,10 @@ The findings of the first review are listed below.
      - Critical
      - The filter entry stays write-pending until the write is
        acknowledged. The plan answered such a snoop with the written data,
-       which R2-1 replaced by a retry.
-     - Directed plane test checked against the shadow memory. Message
-       model. Not yet run.
+       which R2-1 replaced by a retry, and M-3 extends the write to dirty
+       data taken by a tracker.
+     - Directed plane test checked against the shadow memory, not yet run.
+       Message model, which holds with the fixes.
    * - DR-09
      - A home snoop answered with a retry retires its tracker, and the home
        socket's persistent entry later becomes active with no agent to
@@ -193,18 +197,21 @@ The cases of the second review are listed below.
      - Such a snoop is answered with a retry. The local home releases the
        line, the pending write completes, and the snoop is sent again
        (section 5.4, rule 5).
-     - Directed plane test of the sequence against the shadow memory.
-       Message model. Not yet run.
+     - Directed plane test of the sequence against the shadow memory, not
+       yet run. The message model did not reach the case with the old rule
+       within five minutes. It holds with the new rule, which M-3 also
+       needs.
    * - R2-2
      - A cancelled request-engine entry discards the data of its ownership
        read, which is then the only current copy, and memory keeps an old
        value.
      - Critical
-     - The entry is kept until its ownership read returns and writes the
-       data to the local home. Home snoops of the line are retried until
-       the write is acknowledged (section 5.4, rule 2).
-     - Directed plane test of both orders at the local home. Message model.
-       Not yet run.
+     - The entry is kept until its read returns, and home snoops of the
+       line are retried meanwhile. Dirty data is written to the local home
+       under write-pending, and clean data discarded (section 5.4, rule 2).
+       The model settled the detail.
+     - Confirmed by the message model (M-2), which holds with the fix.
+       Directed plane test, not yet run.
    * - R2-3
      - With one packet start per flit, every header goes to bank 0, which
        fills while the sender still holds credits. The landing buffer then
@@ -213,7 +220,8 @@ The cases of the second review are listed below.
      - The sender holds credits per bank, names the bank in ``hdr.bank``,
        and puts two starts of one flit in different banks (section 3.7).
      - Receive-buffer unit test ``rxbuf_stall`` (single starts preferring
-       bank 0, outputs stalled). Not yet run.
+       bank 0, outputs stalled), not yet run. Below the level of the
+       message model.
    * - R2-4
      - A clean owner token reaches a socket whose only cluster copy is
        evicted without data, so the socket holds the owner token with no
@@ -223,8 +231,8 @@ The cases of the second review are listed below.
        carries write-back responsibility, clean or dirty (``MST_SO``,
        ``MST_UC``, ``MST_UD``), and returns the line on eviction (section
        4.4).
-     - Directed plane test, persistent read then eviction then a second
-       persistent read. Message model. Not yet run.
+     - Confirmed by the message model (M-1), which holds with the fix.
+       Directed plane test, not yet run.
    * - R2-5
      - Responses redirected to a persistent requester and writebacks
        redirected home wait on each other's full queues across one link.
@@ -232,8 +240,9 @@ The cases of the second review are listed below.
      - A socket that is not the home redirects only to the home on
        ``CLS_WB``. The home sinks every writeback and forwards to a
        persistent requester from its filter (section 5.2, rule 5).
-     - Link plane test ``reserved`` with response and writeback queues
-       full. Plane contention test. Not yet run.
+     - Not modelled, because the message model has unbounded unordered
+       classes and a bounded credit model did not fit in the time. Plane
+       contention test, not yet run. Open.
    * - R2-6
      - With one slot kept for recalls, a socket contending on four lines
        waits for a slot and then for its turn, 9,360 cycles.
@@ -244,16 +253,113 @@ The cases of the second review are listed below.
        the transient attempts while the table holds a valid entry for the
        line (section 5.5).
      - Persistent-table unit tests ``ptable_full_table`` and
-       ``ptable_marking_order``. Plane contention test. Not yet run.
+       ``ptable_marking_order``, and the plane contention test, not yet
+       run. A timing budget, outside the untimed model. Open.
 
 ============================================================================
 3 Protocol Models
 ============================================================================
 
-The message model checks the token protocol at three sockets and two lines,
-and the pipeline model checks the token-cache bank pipeline with the tracker
-and request engine cycle by cycle. Both check ownership, data, order and
-deadlock. Their findings will be entered here with their counterexamples,
-each of which becomes a directed test. The model run has not finished, so
-the rows above that name a model await it, and the protocol sections of the
-interface specification follow the plan and the fixes above until then.
+Two Murphi models were checked before the coherence RTL. The message model
+has three sockets and one line with the home at socket 0. It checks token
+conservation with one owner, a single writer, that every copy and load holds
+the latest store, that a remote copy holds a token, and deadlock freedom,
+and it counts the deactivations that bypass an activated persistent request
+(at most two) besides a liveness property. The pipeline model has one token
+cache bank, one set of two ways, two lines, two trackers and one
+request-engine entry, cycle by cycle with single-bit errors at any time. It
+checks every operation against a shadow set, that pending and engine ways
+name live agents, that a line is held in one way, and deadlock freedom.
+
+Each finding below was first a counterexample with the plan as written. The
+rule was changed in the model and the model run again, and each
+counterexample is a directed test in ``dv/tests/cases``.
+
+.. list-table:: Model findings
+   :header-rows: 1
+   :widths: 7 33 8 30 22
+
+   * - ID
+     - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - M-1
+     - A persistent read brings a clean owner token, the only cluster copy
+       is evicted without data, and the socket holds the owner token with
+       no line.
+     - Critical
+     - As R2-4.
+     - ``model_owner_token_without_data``. Holds with the fix.
+   * - M-2
+     - A dirty home line is read for ownership by an engine entry. A home
+       snoop cancels the entry and proceeds, the local home reads memory,
+       and a load returns a stale value.
+     - Critical
+     - As R2-2, with snoops retried while the cancelled entry's read is
+       outstanding.
+     - ``model_cancel_discards_dirty``. Holds with the fix.
+   * - M-3
+     - A dirty writeback reaches the home while its tracker is active and
+       goes to the tracker, so no write is sent. A persistent write then
+       becomes active, the home forwards by reading memory, and the next
+       load returns an old value.
+     - Critical
+     - Dirty data reaching the home is always written under write-pending,
+       whichever agent takes the tokens, and a tracker answers its snoop
+       only when write-pending is clear (section 5.4, rule 5).
+     - ``model_home_tracker_dirty_data``. Holds with the fix.
+   * - M-4
+     - An engine entry serving a persistent read queues its read behind the
+       home snoop of the home's own persistent request, which wins the
+       priority, so no retry is sent and all three wait.
+     - Critical
+     - A bound home snoop that lacks tokens is also retried while an engine
+       entry of the line waits for the local home (section 5.4, rule 3).
+     - ``model_engine_read_behind_home_snoop``. Holds with the fix.
+   * - M-5
+     - A lookup compared one cycle before an older miss allocates the line
+       gets the new set by bypass but keeps its old miss, so it ignores a
+       pending line or allocates a second way.
+     - Major
+     - The bypassed tags are compared again with each younger lookup
+       (microarchitecture, section 3.1).
+     - ``model_pipe_bypass_stale_hit``. Holds with the fix.
+   * - M-6
+     - The write-back of a corrected set carries the read data, older than
+       a set write that was bypassed to the same lookup, and loses a
+       pending way.
+     - Major
+     - The write-back carries the set as bypassed (microarchitecture,
+       section 3.1).
+     - ``model_pipe_corrected_writeback``. Holds with the fix.
+
+The model writer settled these points where the plan was silent, and the
+specification follows them.
+
+- A set write blocks the RAM read of the same cycle, which is the only stall
+  of the bank pipeline.
+- Replays enter ahead of new work in order, together with the younger
+  lookups that read the same erroneous set.
+- Tracker and engine entries are allocated at the state update and freed
+  with the set write.
+- A remote request that meets a line held by a request-engine entry is
+  ignored, and a local miss that meets one replays.
+
+Three counterexamples came from the models'
+own limits and were not faults of the design: a persistent queue of fixed
+depth that the class credits rule out, a message store smaller than the
+token count, and a local home that took its own cluster's writeback after
+later requests of the line.
+
+To finish within five minutes the message model keeps one line, four tokens
+(which reach every distinction that eight do with three sockets), one
+message slot per token, requests from two sockets only, and one local
+request at a time. It leaves out several clusters per socket, home filter
+capacity and recalls, slot limits, engine and tracker capacity, timing,
+credits of the unordered classes, errors and poison. The pipeline model
+leaves out a third line on the set, more sets, banks and ways, token counts
+and presence vectors, double-bit errors and fencing, and the home filter
+pipeline. The message model counts bounded completion in turns from the
+moment an activation is known everywhere, which section 5.5 of the interface
+specification turns into cycles. The final run times and state counts are still to be entered.
