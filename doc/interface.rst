@@ -542,7 +542,8 @@ State       Meaning
 Cluster ``c`` (0 to 15) has node ID ``c``, and its bit in the token cache
 presence vector is bit ``c``. The node IDs of the local home and of the
 bridge itself are programmed in the ``MESH_NODE`` register before the
-domain join. The home socket of a line is
+domain join, and software must not change them while joined. The home
+socket of a line is
 ``addr[HOME_LSB - 6 +: 3]`` of its physical address, which is
 ``PA[HOME_LSB + 2 : HOME_LSB]``, with ``HOME_LSB`` from the same register. A
 line homed at this socket is a local line, and any other line is remote.
@@ -930,7 +931,8 @@ sets ``LINK_EN`` on both sides and runs the link-up sequence again.
 8.1 Access
 ----------
 
-Every access completes with ``pready_o`` high in its access phase. Writes
+Every access completes with ``pready_o`` high in its access phase, except
+that an access whose setup phase falls in reset gets one wait state. Writes
 honor ``pstrb_i`` per byte. An access to an offset not listed below reads
 zero, ignores a write and asserts ``pslverr_o``. Reserved fields read zero.
 RO fields ignore writes, and W1C fields clear where a one is written.
@@ -1047,7 +1049,7 @@ CXSTXDEACTHINT as received.
 domain is not supported. A write to ``TC_WAY_LIMIT`` below 1 or above 16
 is clamped to that range. ``IDLE`` is set while ``QUIESCE_REQ`` is set and no
 tracker, request-engine entry or own persistent entry is busy and no
-packet is staged. ``MESH_NODE`` must not change while ``JOIN_ACK`` is set.
+packet is staged.
 
 8.4 Domain join and quiesce
 ---------------------------
