@@ -174,7 +174,7 @@ Port             Dir  Width  Description
 ``pwdata_i``     in   32     Write data
 ``pstrb_i``      in   4      Write byte strobes
 ``pprot_i``      in   3      Ignored
-``pready_o``     out  1      High in every access phase out of reset
+``pready_o``     out  1      Access complete, see section 8.1
 ``prdata_o``     out  32     Read data
 ``pslverr_o``    out  1      Error, see section 8.1
 ===============  ===  =====  ================================================
