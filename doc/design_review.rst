@@ -15,11 +15,12 @@ case, its severity, the fix (or the reason for none) and the test or run that
 covers it. Section numbers refer to the interface specification unless the
 microarchitecture is named.
 
-The link-side unit tests and the link-side plane test are being written, and
-no test or run has yet been made for this table. The request tracker,
-request engine, token cache, home filter and mesh interface, the plane
-testbench with clusters and a local home, and the full-size synthesis run do
-not exist yet. Every row is therefore "not yet run".
+The protocol models have run, and their results are in section 3. The
+link-side unit tests and the link-side plane test are being written, and no
+other run has yet been made for this table. The request tracker, request
+engine, token cache and home filter, the plane testbench with clusters and a
+local home, and the full-size synthesis run do not exist yet, so every test
+named below is "not yet run" unless the row says otherwise.
 
 ============================================================================
 1 First Review
