@@ -114,7 +114,7 @@ The findings of the first review are listed below.
        which R2-1 replaced by a retry, and M-3 extends the write to dirty
        data taken by a tracker.
      - Directed plane test checked against the shadow memory, not yet run.
-       Message model, which holds with the fixes.
+       Message model, with no counterexample in the part explored.
    * - DR-09
      - A home snoop answered with a retry retires its tracker, and the home
        socket's persistent entry later becomes active with no agent to
@@ -200,8 +200,8 @@ The cases of the second review are listed below.
        (section 5.4, rule 5).
      - Directed plane test of the sequence against the shadow memory, not
        yet run. The message model did not reach the case with the old rule
-       within five minutes. It holds with the new rule, which M-3 also
-       needs.
+       within five minutes. The new rule, which M-3 also needs, is in the
+       final model.
    * - R2-2
      - A cancelled request-engine entry discards the data of its ownership
        read, which is then the only current copy, and memory keeps an old
@@ -211,7 +211,8 @@ The cases of the second review are listed below.
        line are retried meanwhile. Dirty data is written to the local home
        under write-pending, and clean data discarded (section 5.4, rule 2).
        The model settled the detail.
-     - Confirmed by the message model (M-2), which holds with the fix.
+     - Confirmed by the message model (M-2), with no counterexample after
+       the fix in the part explored.
        Directed plane test, not yet run.
    * - R2-3
      - With one packet start per flit, every header goes to bank 0, which
@@ -232,7 +233,8 @@ The cases of the second review are listed below.
        carries write-back responsibility, clean or dirty (``MST_SO``,
        ``MST_UC``, ``MST_UD``), and returns the line on eviction (section
        4.4).
-     - Confirmed by the message model (M-1), which holds with the fix.
+     - Confirmed by the message model (M-1), with no counterexample after
+       the fix in the part explored.
        Directed plane test, not yet run.
    * - R2-5
      - Responses redirected to a persistent requester and writebacks
@@ -291,7 +293,7 @@ counterexample is a directed test in ``dv/tests/cases``.
        no line.
      - Critical
      - As R2-4.
-     - ``model_owner_token_without_data``. Holds with the fix.
+     - ``model_owner_token_without_data``. No counterexample with the fix in the part explored.
    * - M-2
      - A dirty home line is read for ownership by an engine entry. A home
        snoop cancels the entry and proceeds, the local home reads memory,
@@ -299,7 +301,7 @@ counterexample is a directed test in ``dv/tests/cases``.
      - Critical
      - As R2-2, with snoops retried while the cancelled entry's read is
        outstanding.
-     - ``model_cancel_discards_dirty``. Holds with the fix.
+     - ``model_cancel_discards_dirty``. No counterexample with the fix in the part explored.
    * - M-3
      - A dirty writeback reaches the home while its tracker is active and
        goes to the tracker, so no write is sent. A persistent write then
@@ -309,7 +311,7 @@ counterexample is a directed test in ``dv/tests/cases``.
      - Dirty data reaching the home is always written under write-pending,
        whichever agent takes the tokens, and a tracker answers its snoop
        only when write-pending is clear (section 5.4, rule 5).
-     - ``model_home_tracker_dirty_data``. Holds with the fix.
+     - ``model_home_tracker_dirty_data``. No counterexample with the fix in the part explored.
    * - M-4
      - An engine entry serving a persistent read queues its read behind the
        home snoop of the home's own persistent request, which wins the
@@ -317,7 +319,7 @@ counterexample is a directed test in ``dv/tests/cases``.
      - Critical
      - A bound home snoop that lacks tokens is also retried while an engine
        entry of the line waits for the local home (section 5.4, rule 3).
-     - ``model_engine_read_behind_home_snoop``. Holds with the fix.
+     - ``model_engine_read_behind_home_snoop``. No counterexample with the fix in the part explored.
    * - M-5
      - A lookup compared one cycle before an older miss allocates the line
        gets the new set by bypass but keeps its old miss, so it ignores a
@@ -325,7 +327,7 @@ counterexample is a directed test in ``dv/tests/cases``.
      - Major
      - The bypassed tags are compared again with each younger lookup
        (microarchitecture, section 3.1).
-     - ``model_pipe_bypass_stale_hit``. Holds with the fix.
+     - ``model_pipe_bypass_stale_hit``. Holds with the fix (full run).
    * - M-6
      - The write-back of a corrected set carries the read data, older than
        a set write that was bypassed to the same lookup, and loses a
@@ -333,7 +335,7 @@ counterexample is a directed test in ``dv/tests/cases``.
      - Major
      - The write-back carries the set as bypassed (microarchitecture,
        section 3.1).
-     - ``model_pipe_corrected_writeback``. Holds with the fix.
+     - ``model_pipe_corrected_writeback``. Holds with the fix (full run).
 
 The model writer settled these points where the plan was silent, and the
 specification follows them.
@@ -363,4 +365,22 @@ leaves out a third line on the set, more sets, banks and ways, token counts
 and presence vectors, double-bit errors and fencing, and the home filter
 pipeline. The message model counts bounded completion in turns from the
 moment an activation is known everywhere, which section 5.5 of the interface
-specification turns into cycles. The final run times and state counts are still to be entered.
+specification turns into cycles.
+
+The final runs of the committed models are listed below, made on a shared
+machine under load.
+
+==================  ========================================  ============  ========
+Model               Result                                    States        Time
+==================  ========================================  ============  ========
+Pipeline model      No error (invariants, assertions,         4,727,496     85 s
+                    deadlock)
+Message model       Stopped at the five-minute limit, no      over 4.8      300 s
+                    error in the part explored                million
+==================  ========================================  ============  ========
+
+The message model does not finish within five minutes even after the cuts
+above, so it fails the model check today and its findings rest on the part
+explored. Splitting it into two configurations (contention between the home
+cluster and a remote requester, and between two persistent requests) is the
+next cut to try.
