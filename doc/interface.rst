@@ -285,9 +285,12 @@ records ``deact_timeout`` and forces STOP the same way. A port forced to
 STOP stays there with REQ and ACK low until software clears ``LINK_EN``.
 Clearing ``LINK_EN`` at any time forces both directions to STOP at once and
 clears the CXS credit counters, the class credits and the credits owed.
-Flits already in the landing buffer drain as usual. ``LINK_EN`` must stay
-low for longer than the link's latency plus the two synchronizer stages, so
-that both ends see the link stopped before either enables it again. A
+Flits already in the landing buffer drain as usual, and packets already
+stored are still delivered. ``LINK_EN`` must stay low for longer than the
+link's latency plus the two synchronizer stages, so that both ends see the
+link stopped before either enables it again, and until the port's stored
+packets have left, because the peer restarts with the full initial
+credits. A
 ``DEACT_TIMEOUT`` of zero ends DEACTIVATE in its first cycle with the
 error.
 
@@ -448,8 +451,10 @@ A sender may use class credits only while ``LINK_UP`` is set and after the
 peer's ``OP_LC_UP`` has arrived, whose contents set the initial counts.
 
 A receiver owes credits for a packet when every copy of it has left the
-receive buffer, or at once when the packet is discarded (ENDERROR, header
-parity, uncorrectable stored header). It owes one header credit for the
+receive buffer, or at once when the packet is discarded for ENDERROR or an
+uncorrectable stored header. Packets discarded for a header or control
+parity error owe nothing, and their ``hdr.crd`` is not taken, because the
+link goes down and credits are set again at the next link-up. It owes one header credit for the
 packet's queue, one bank credit for the bank it used, and one data credit
 when the packet had a line. Owed credits are returned in ``hdr.crd`` of any
 packet going the other way on the same link, up to ``CRD_RTN_MAX`` (3) per
