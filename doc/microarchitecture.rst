@@ -646,8 +646,7 @@ Query              None                         Whether a marked entry of the
 =================  ===========================  =============================
 
 Lookups and queries answer after a fixed three cycles and cannot be refused.
-An own activation that races a deactivation still in flight is resolved as
-if the deactivation had arrived after it. The active entry of a line is the
+The active entry of a line is the
 valid entry of the lowest socket number. A
 forwarding action goes to the agent holding the line's state, found through
 the token cache or home filter entry, or to the bank pipeline when no agent
