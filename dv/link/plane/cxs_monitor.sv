@@ -128,34 +128,34 @@ module cxs_monitor
     else fail($sformatf("link %0d: end pointers %0d, %0d", link_i, cntl.end0_ptr, cntl.end1_ptr));
 
   // ---------------------------------------------------------------------------
-  // Parity at the pins that drive it
+  // Parity at the pins that drive it, reset included
   // ---------------------------------------------------------------------------
 
-  a_validchk: assert property (@(posedge clk_i) disable iff (!tx_rst_ni)
+  a_validchk: assert property (@(posedge clk_i)
     tx_validchk_i == !tx_valid_i)
     else fail($sformatf("link %0d: CXSVALIDCHK", link_i));
 
-  a_datachk: assert property (@(posedge clk_i) disable iff (!tx_rst_ni)
+  a_datachk: assert property (@(posedge clk_i)
     tx_valid_i |-> tx_datachk_i == odd_byte_parity(tx_data_i))
     else fail($sformatf("link %0d: CXSDATACHK", link_i));
 
-  a_cntlchk: assert property (@(posedge clk_i) disable iff (!tx_rst_ni)
+  a_cntlchk: assert property (@(posedge clk_i)
     tx_valid_i |-> tx_cntlchk_i == cntl_parity(tx_cntl_i))
     else fail($sformatf("link %0d: CXSCNTLCHK", link_i));
 
-  a_crdrtnchk: assert property (@(posedge clk_i) disable iff (!tx_rst_ni)
+  a_crdrtnchk: assert property (@(posedge clk_i)
     tx_crdrtnchk_i == !tx_crdrtn_i)
     else fail($sformatf("link %0d: CXSCRDRTNCHK", link_i));
 
-  a_activereqchk: assert property (@(posedge clk_i) disable iff (!tx_rst_ni)
+  a_activereqchk: assert property (@(posedge clk_i)
     tx_activereqchk_i == !tx_activereq_i)
     else fail($sformatf("link %0d: CXSACTIVEREQCHK", link_i));
 
-  a_crdgntchk: assert property (@(posedge clk_i) disable iff (!rx_rst_ni)
+  a_crdgntchk: assert property (@(posedge clk_i)
     rx_crdgntchk_i == !rx_crdgnt_i)
     else fail($sformatf("link %0d: CXSCRDGNTCHK", link_i));
 
-  a_activeackchk: assert property (@(posedge clk_i) disable iff (!rx_rst_ni)
+  a_activeackchk: assert property (@(posedge clk_i)
     rx_activeackchk_i == !rx_activeack_i)
     else fail($sformatf("link %0d: CXSACTIVEACKCHK", link_i));
 

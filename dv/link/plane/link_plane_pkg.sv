@@ -31,6 +31,8 @@ package link_plane_pkg;
   // Per directed link, from the monitors and the agents' counters
   longint unsigned link_flits     [NUM_LINKS];
   longint unsigned link_bytes     [NUM_LINKS];
+  longint unsigned link_control   [NUM_LINKS];
+  longint unsigned link_class     [NUM_LINKS][NUM_CLS];
   longint unsigned stat_flits     [NUM_LINKS];
   longint unsigned stat_bytes     [NUM_LINKS];
 
@@ -560,13 +562,20 @@ package link_plane_pkg;
       end
     endfunction
 
-    // A link taken down or a socket reset: every pair routed over one of the
-    // links and still undelivered may be lost.
-    function int unsigned excuse_links(link_mask_t links);
+    // A link taken down or a socket reset: every delivery routed over one of
+    // the links and still undelivered may be lost. The testbench calls this
+    // when the links go down and again just before software sets LINK_EN,
+    // so the window ends there. Packets that the socket kept_src accepted
+    // from cycle kept_from on are kept out of the window.
+    function int unsigned excuse_links(link_mask_t links, int kept_src = -1,
+                                       longint unsigned kept_from = 0);
       int unsigned count;
       socket_mask_t mask;
       count = 0;
       foreach (by_id[id]) begin
+        if (int'(by_id[id].src) == kept_src && by_id[id].inject_cycle >= kept_from) begin
+          continue;
+        end
         if ((by_id[id].link_mask & links) != '0) begin
           mask = '0;
           for (int unsigned k = 0; k < NUM_LINKS; k++) begin
@@ -583,6 +592,19 @@ package link_plane_pkg;
         end
       end
       return count;
+    endfunction
+
+    // One line on where a packet has got to
+    function void describe(int unsigned id);
+      pkt_record rec;
+      if (!by_id.exists(id)) begin
+        $display("  packet %0d: not yet taken at its injection port", id);
+        return;
+      end
+      rec = by_id[id];
+      $display("  packet %0d: class %0d src %0d dst %0d bcast %0b line %0b, taken at cycle %0d, delivered at %b of %b, links crossed %h of %h",
+               id, rec.pkt.hdr.cls, rec.src, rec.pkt.hdr.dst, rec.pkt.hdr.bcast, rec.pkt.hdr.has_data,
+               rec.inject_cycle, rec.got_mask, rec.dst_mask, rec.seen_mask, rec.link_mask);
     endfunction
 
     // -------------------------------------------------------------------------
@@ -604,6 +626,7 @@ package link_plane_pkg;
           if (missing <= 20) begin
             fail($sformatf("packet %0d (class %0d) from %0d, injected at cycle %0d, never delivered at sockets %b",
                            id, by_id[id].pkt.hdr.cls, by_id[id].src, by_id[id].inject_cycle, lost));
+            describe(id);
           end
         end else begin
           passed_check();

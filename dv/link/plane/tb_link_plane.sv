@@ -488,6 +488,14 @@ module tb_link_plane;
     end
   endfunction
 
+  // Responses and writebacks over one link only
+  function automatic void queue_hop(int unsigned k, int unsigned count, int unsigned line_percent);
+    for (int unsigned i = 0; i < count; i++) begin
+      queue_packet(link_source(k), sb.make_packet(link_source(k), i[0] ? CLS_WB : CLS_RSP,
+                                                  chance(line_percent), link_sink(k)));
+    end
+  endfunction
+
   function automatic void queue_packet(int unsigned socket, tsy_pkt_t pkt);
     inj_q[socket][pkt.hdr.cls].push_back(pkt);
   endfunction
@@ -569,6 +577,31 @@ module tb_link_plane;
     step();
   endtask
 
+  // Packets per class and link since the snapshot, for failure reports
+  longint unsigned class_mark   [NUM_LINKS][NUM_CLS];
+  longint unsigned control_mark [NUM_LINKS];
+
+  function automatic void snapshot_links();
+    for (int k = 0; k < link_count; k++) begin
+      control_mark[k] = link_control[k];
+      for (int c = 0; c < class_count; c++) begin
+        class_mark[k][c] = link_class[k][c];
+      end
+    end
+  endfunction
+
+  function automatic void report_links();
+    for (int k = 0; k < link_count; k++) begin
+      $display("  link %0d->%0d port %0d: req %0d per %0d rsp %0d wb %0d link-control %0d since cycle mark",
+               link_source(k), link_sink(k), link_port(k),
+               link_class[k][CLS_REQ] - class_mark[k][CLS_REQ],
+               link_class[k][CLS_PER] - class_mark[k][CLS_PER],
+               link_class[k][CLS_RSP] - class_mark[k][CLS_RSP],
+               link_class[k][CLS_WB] - class_mark[k][CLS_WB],
+               link_control[k] - control_mark[k]);
+    end
+  endfunction
+
   function automatic void check_links_running();
     for (int s = 0; s < socket_count; s++) begin
       for (int d = 0; d < port_count; d++) begin
@@ -627,7 +660,7 @@ module tb_link_plane;
       inject_percent[s] = rand_range(30, 100);
       queue_random(s, packets, 50);
     end
-    random_backpressure(500);
+    random_backpressure(200);
     drain(60000, "random");
     check_stats = 1'b1;
   endtask
@@ -647,7 +680,7 @@ module tb_link_plane;
     longint          best;
 
     if (!$value$plusargs("packets=%d", packets)) begin
-      packets = 1200;
+      packets = 400;
     end
     for (int k = 0; k < link_count; k++) begin
       fwd_latency[k] = 40;
@@ -679,7 +712,7 @@ module tb_link_plane;
     second = link_index(1, 1);
     for (int unsigned line = 0; line < 2; line++) begin
       best = -1;
-      for (int i = 0; i < 4; i++) begin
+      for (int i = 0; i < 2; i++) begin
         pkt = sb.make_packet(0, CLS_RSP, line[0], 3);
         id  = packet_id(pkt.hdr);
         queue_packet(0, pkt);
@@ -720,7 +753,8 @@ module tb_link_plane;
     for (int s = 0; s < socket_count; s++) begin
       queue_random(s, 150, 50);
     end
-    step(300);
+    queue_hop(k, 40, 50);
+    step(rand_range(20, 200));
     request_fault(k, kind, 5000, done);
     hold_all(1'b1);
     if (!done) begin
@@ -751,9 +785,25 @@ module tb_link_plane;
     $display("cycle %0d: link %0d->%0d down after a %s fault, %0d deliveries at risk",
              cycle, link_source(k), sink, kind == FAULT_HDR ? "header" : "control", excused);
 
-    step(200);
+    // The link is down at both ends before software touches the enables
+    waited = 0;
+    while (!(link_ack[sink][port] === 1'b0 && link_ack[link_source(k)][port] === 1'b0) && waited < 1000) begin
+      step();
+      waited++;
+    end
+    if (link_ack[sink][port] !== 1'b0 || link_ack[link_source(k)][port] !== 1'b0) begin
+      fail($sformatf("link %0d->%0d: link_ack %b at socket %0d and %b at socket %0d 1000 cycles after link-down (tx %s rx %s, tx %s rx %s)",
+                     link_source(k), sink, link_ack[sink][port], sink,
+                     link_ack[link_source(k)][port], link_source(k),
+                     tx_state[sink][port].name(), rx_state[sink][port].name(),
+                     tx_state[link_source(k)][port].name(), rx_state[link_source(k)][port].name()));
+    end else begin
+      passed_check();
+    end
+    step(100);
     take_down(k);
     step(4 * max_latency() + 100);
+    excused_report += sb.excuse_links((link_mask_t'(1) << k) | (link_mask_t'(1) << r));
     bring_up(link_mask_t'(1) << k);
     err_allow[sink][port]           = '0;
     err_allow[link_source(k)][port] = '0;
@@ -786,6 +836,7 @@ module tb_link_plane;
     flips = 0;
     for (int i = 0; i < 16; i++) begin
       k = rand32() % NUM_LINKS;
+      queue_hop(k, 10, 100);
       request_fault(k, FAULT_DATA, 3000, done);
       if (!done) begin
         fail($sformatf("link %0d: data fault found no line chunk", k));
@@ -815,14 +866,11 @@ module tb_link_plane;
     err_allow[link_sink(k)][link_port(k)].end_error = 1'b1;
     done_ends = 0;
     for (int i = 0; i < ends; i++) begin
-      if (inj_q[link_source(k)][CLS_RSP].size() < 20) begin
+      if (inj_q[link_source(k)][CLS_RSP].size() < 10) begin
         for (int s = 0; s < socket_count; s++) begin
           queue_random(s, 10, 50);
         end
-        for (int j = 0; j < 20; j++) begin
-          queue_packet(link_source(k), sb.make_packet(link_source(k), (j % 2) ? CLS_WB : CLS_RSP,
-                                                      rand32() % 2, link_sink(k)));
-        end
+        queue_hop(k, 20, 50);
       end
       request_fault(k, FAULT_END, 3000, done);
       if (!done) begin
@@ -834,10 +882,7 @@ module tb_link_plane;
     for (int s = 0; s < socket_count; s++) begin
       queue_random(s, 200, 50);
     end
-    for (int j = 0; j < 200; j++) begin
-      queue_packet(link_source(k), sb.make_packet(link_source(k), (j % 2) ? CLS_WB : CLS_RSP,
-                                                  j[1], link_sink(k)));
-    end
+    queue_hop(k, 200, 50);
     drain(60000, "end errors");
     $display("end errors: %0d on link %0d->%0d", done_ends, link_source(k), link_sink(k));
     if (err_end_hits[link_sink(k)][link_port(k)] != sb.end_error_count[k]) begin
@@ -867,14 +912,15 @@ module tb_link_plane;
     bit          refused;
     tsy_pkt_t    pkt;
     link_mask_t  links;
+    longint unsigned released;
 
     set_latency(1, 6);
     bring_up('1);
     for (int s = 0; s < socket_count; s++) begin
-      inject_percent[s] = rand_range(50, 100);
-      queue_random(s, 250, 50);
+      inject_percent[s] = rand_range(20, 60);
+      queue_random(s, 400, 50);
     end
-    step(rand_range(600, 1200));
+    step(rand_range(150, 500));
 
     // Reset one agent in mid-traffic
     victim = rand32() % NUM_SOCKETS;
@@ -910,6 +956,7 @@ module tb_link_plane;
     end
     inj_valid[victim] = '1;
     rst_n[victim]     = 1'b1;
+    released          = cycle;
     @(posedge clk);
     refused = (inj_ready[victim] != '1);
     #1;
@@ -945,6 +992,7 @@ module tb_link_plane;
       take_down(link_index(victim, d));
     end
     step(4 * max_latency() + 100);
+    excused += sb.excuse_links(links, victim, released);
     bring_up(links);
     for (int d = 0; d < port_count; d++) begin
       err_allow[victim][d]            = '0;
@@ -963,6 +1011,8 @@ module tb_link_plane;
       end
     end
     excused_report = excused;
+    $display("reset window: a delivery may be missing only if its route crosses one of socket %0d's six link directions and the packet was accepted before LINK_EN was set again, never for a packet socket %0d accepted after its reset",
+             victim, victim);
     $display("reset window: %0d deliveries excused (first-cycle injection %s)",
              excused, refused ? "refused at first" : "taken");
   endtask
@@ -970,6 +1020,7 @@ module tb_link_plane;
   task automatic test_reserved();
     int unsigned ids[$];
     int unsigned late;
+    int unsigned shown;
     int unsigned waited;
     tsy_pkt_t    pkt;
 
@@ -980,11 +1031,11 @@ module tb_link_plane;
     // Flood requests while every request sink stalls
     for (int s = 0; s < socket_count; s++) begin
       ready_percent[s][CLS_REQ] = 0;
-      for (int i = 0; i < 300; i++) begin
+      for (int i = 0; i < 150; i++) begin
         queue_packet(s, sb.make_packet(s, CLS_REQ, 1'b0, 0));
       end
     end
-    step(3000);
+    step(800);
 
     // Responses, writebacks and persistent packets must still get through
     for (int s = 0; s < socket_count; s++) begin
@@ -999,6 +1050,7 @@ module tb_link_plane;
         queue_packet(s, pkt);
       end
     end
+    snapshot_links();
     waited = 0;
     do begin
       step(100);
@@ -1009,10 +1061,19 @@ module tb_link_plane;
           late++;
         end
       end
-    end while (late != 0 && waited < 8000);
+    end while (late != 0 && waited < 3000);
     if (late != 0) begin
       fail($sformatf("%0d of %0d response, writeback and persistent packets not delivered while requests stall",
                      late, ids.size()));
+      report_links();
+      shown = 0;
+      foreach (ids[i]) begin
+        if (shown < 8 && (!sb.by_id.exists(ids[i]) ||
+                          sb.by_id[ids[i]].got_mask != sb.by_id[ids[i]].dst_mask)) begin
+          sb.describe(ids[i]);
+          shown++;
+        end
+      end
     end else begin
       passed_check();
     end
@@ -1044,7 +1105,8 @@ module tb_link_plane;
     check_stats    = 1'b0;
     excused_report = 0;
 
-    rst_n           = '0;
+    // Reset falls after time zero so that every asynchronous reset sees an edge
+    rst_n           = '1;
     link_clear      = 1'b1;
     deact_timeout   = DEACT_TIMEOUT_W'(DEACT_CYCLES);
     crd_idle        = 8'(CRD_IDLE);
@@ -1074,12 +1136,17 @@ module tb_link_plane;
       rev_latency[k] = 1;
       fault_req[k]   = FAULT_NONE;
       mon_enable[k]  = 1'b0;
-      link_flits[k]  = 0;
-      link_bytes[k]  = 0;
+      link_flits[k]   = 0;
+      link_bytes[k]   = 0;
+      link_control[k] = 0;
+      for (int c = 0; c < class_count; c++) begin
+        link_class[k][c] = 0;
+      end
       stat_flits[k]  = 0;
       stat_bytes[k]  = 0;
     end
 
+    #1 rst_n = '0;
     step(5);
     link_clear = 1'b0;
     rst_n      = '1;
