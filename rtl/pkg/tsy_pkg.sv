@@ -105,11 +105,12 @@ package tsy_pkg;
   localparam int unsigned LANE_W           = 2;
   localparam int unsigned NUM_DQ           = 2;
 
-  // Header slots reserved per credit queue, and the shared pool
+  // Header slots reserved per credit queue, and the shared pool. A reserve
+  // must fit the four-bit field of the link-up packet, so 15 at most.
   localparam int unsigned RXB_HDR_RSV_REQ  = 8;
   localparam int unsigned RXB_HDR_RSV_PER  = 8;
-  localparam int unsigned RXB_HDR_RSV_RSP  = 16;
-  localparam int unsigned RXB_HDR_RSV_WB   = 16;
+  localparam int unsigned RXB_HDR_RSV_RSP  = 15;
+  localparam int unsigned RXB_HDR_RSV_WB   = 15;
   localparam int unsigned RXB_HDR_SHARED   = RXB_HDR_SLOTS - 3 * RXB_HDR_RSV_REQ
                                              - RXB_HDR_RSV_PER - RXB_HDR_RSV_RSP
                                              - RXB_HDR_RSV_WB;
