@@ -14,18 +14,36 @@ module tsy_secded_dec #(
   output logic              uncorrected_o
 );
 
+  // Code geometry, fixed at elaboration
+  function automatic logic [HAM_W-1:0][DATA_W-1:0] build_masks();
+    logic [HAM_W-1:0][DATA_W-1:0] masks;
+    masks = '0;
+    for (int unsigned i = 0; i < DATA_W; i++) begin
+      for (int unsigned j = 0; j < HAM_W; j++) begin
+        masks[j][i] = ((tsy_secded_pkg::data_position(i) >> j) & 1) != 0;
+      end
+    end
+    return masks;
+  endfunction
+
+  function automatic logic [DATA_W-1:0][HAM_W-1:0] build_positions();
+    logic [DATA_W-1:0][HAM_W-1:0] positions;
+    for (int unsigned i = 0; i < DATA_W; i++) begin
+      positions[i] = HAM_W'(tsy_secded_pkg::data_position(i));
+    end
+    return positions;
+  endfunction
+
+  localparam logic [HAM_W-1:0][DATA_W-1:0] MASKS     = build_masks();
+  localparam logic [DATA_W-1:0][HAM_W-1:0] POSITIONS = build_positions();
+
   logic [HAM_W-1:0] syndrome;
   logic             parity_error;
 
   // Syndrome
   always_comb begin
-    syndrome = check_i[HAM_W-1:0];
-    for (int unsigned i = 0; i < DATA_W; i++) begin
-      for (int unsigned j = 0; j < HAM_W; j++) begin
-        if (((tsy_secded_pkg::data_position(i) >> j) & 1) != 0) begin
-          syndrome[j] ^= data_i[i];
-        end
-      end
+    for (int unsigned j = 0; j < HAM_W; j++) begin
+      syndrome[j] = check_i[j] ^ (^(data_i & MASKS[j]));
     end
   end
 
@@ -33,11 +51,8 @@ module tsy_secded_dec #(
 
   // Single-bit correction
   always_comb begin
-    data_o = data_i;
     for (int unsigned i = 0; i < DATA_W; i++) begin
-      if (parity_error && (syndrome == HAM_W'(tsy_secded_pkg::data_position(i)))) begin
-        data_o[i] = ~data_i[i];
-      end
+      data_o[i] = data_i[i] ^ (parity_error && (syndrome == POSITIONS[i]));
     end
   end
 

@@ -11,17 +11,25 @@ module tsy_secded_enc #(
   output logic [CHK_W-1:0]  check_o
 );
 
-  logic [HAM_W-1:0] hamming;
-
-  // Hamming bits over the data positions
-  always_comb begin
-    hamming = '0;
+  // Data bits covered by each Hamming bit, fixed at elaboration
+  function automatic logic [HAM_W-1:0][DATA_W-1:0] build_masks();
+    logic [HAM_W-1:0][DATA_W-1:0] masks;
+    masks = '0;
     for (int unsigned i = 0; i < DATA_W; i++) begin
       for (int unsigned j = 0; j < HAM_W; j++) begin
-        if (((tsy_secded_pkg::data_position(i) >> j) & 1) != 0) begin
-          hamming[j] ^= data_i[i];
-        end
+        masks[j][i] = ((tsy_secded_pkg::data_position(i) >> j) & 1) != 0;
       end
+    end
+    return masks;
+  endfunction
+
+  localparam logic [HAM_W-1:0][DATA_W-1:0] MASKS = build_masks();
+
+  logic [HAM_W-1:0] hamming;
+
+  always_comb begin
+    for (int unsigned j = 0; j < HAM_W; j++) begin
+      hamming[j] = ^(data_i & MASKS[j]);
     end
   end
 
