@@ -17,10 +17,13 @@ module tsy_secded_dec #(
   // Code geometry, fixed at elaboration
   function automatic logic [HAM_W-1:0][DATA_W-1:0] build_masks();
     logic [HAM_W-1:0][DATA_W-1:0] masks;
-    masks = '0;
+    int unsigned position;
+    masks    = '0;
+    position = 2;
     for (int unsigned i = 0; i < DATA_W; i++) begin
+      position = tsy_secded_pkg::next_data_position(position);
       for (int unsigned j = 0; j < HAM_W; j++) begin
-        masks[j][i] = ((tsy_secded_pkg::data_position(i) >> j) & 1) != 0;
+        masks[j][i] = ((position >> j) & 1) != 0;
       end
     end
     return masks;
@@ -28,8 +31,11 @@ module tsy_secded_dec #(
 
   function automatic logic [DATA_W-1:0][HAM_W-1:0] build_positions();
     logic [DATA_W-1:0][HAM_W-1:0] positions;
+    int unsigned position;
+    position = 2;
     for (int unsigned i = 0; i < DATA_W; i++) begin
-      positions[i] = HAM_W'(tsy_secded_pkg::data_position(i));
+      position     = tsy_secded_pkg::next_data_position(position);
+      positions[i] = HAM_W'(position);
     end
     return positions;
   endfunction

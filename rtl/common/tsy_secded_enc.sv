@@ -14,10 +14,13 @@ module tsy_secded_enc #(
   // Data bits covered by each Hamming bit, fixed at elaboration
   function automatic logic [HAM_W-1:0][DATA_W-1:0] build_masks();
     logic [HAM_W-1:0][DATA_W-1:0] masks;
-    masks = '0;
+    int unsigned position;
+    masks    = '0;
+    position = 2;
     for (int unsigned i = 0; i < DATA_W; i++) begin
+      position = tsy_secded_pkg::next_data_position(position);
       for (int unsigned j = 0; j < HAM_W; j++) begin
-        masks[j][i] = ((tsy_secded_pkg::data_position(i) >> j) & 1) != 0;
+        masks[j][i] = ((position >> j) & 1) != 0;
       end
     end
     return masks;

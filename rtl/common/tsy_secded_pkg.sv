@@ -19,21 +19,15 @@ package tsy_secded_pkg;
     return hamming_bits(data_w) + 1;
   endfunction
 
-  // Codeword position of data bit i, skipping powers of two
-  function automatic int unsigned data_position(int unsigned i);
-    int unsigned position;
-    int unsigned placed;
-    position = 2;
-    placed   = 0;
-    while (1) begin
-      position++;
-      if ((position & (position - 1)) != 0) begin
-        if (placed == i) begin
-          return position;
-        end
-        placed++;
-      end
+  // Codeword position of the data bit after the one at the given position,
+  // skipping the powers of two that hold the Hamming bits
+  function automatic int unsigned next_data_position(int unsigned position);
+    int unsigned next;
+    next = position + 1;
+    if ((next & (next - 1)) == 0) begin
+      next++;
     end
+    return next;
   endfunction
 
 endpackage
