@@ -213,11 +213,13 @@ package tsy_ctrl_pkg;
     codes[6] = ERR_DEACT_TIMEOUT;
     codes[7] = ERR_RXB_CORR;
     codes[8] = ERR_RXB_HDR_UNCORR;
+    codes[9] = ERR_RXB_LINE_UNCORR;
     return codes;
   endfunction
 
   function automatic logic [LINK_ERR_KINDS-1:0] link_err_bits(tsy_link_err_t err);
     return {
+      err.ecc_line_uncorrected,
       err.ecc_uncorrected,
       err.ecc_corrected,
       err.deact_timeout,

@@ -238,6 +238,7 @@ package tsy_pkg;
 
   // Link error events, one-cycle pulses
   typedef struct packed {
+    logic ecc_line_uncorrected;
     logic ecc_uncorrected;
     logic ecc_corrected;
     logic end_error;

@@ -215,7 +215,7 @@ module tb_ctrl_regs;
   int unsigned mask_socket;
   int unsigned mask_plane;
   int unsigned window_bytes;
-  int unsigned link_err_code      [      9];
+  int unsigned link_err_code      [     10];
   int unsigned coh_codes          [      $];
   int unsigned fatal_codes        [      $];
   int unsigned corrected_codes    [      $];
@@ -399,6 +399,7 @@ module tb_ctrl_regs;
     link_err_code[6] = hdr("ERR_CODE_DEACT_TIMEOUT");
     link_err_code[7] = hdr("ERR_CODE_STORE_CORRECTED");
     link_err_code[8] = hdr("ERR_CODE_STORE_HDR_UNCORRECTED");
+    link_err_code[9] = hdr("ERR_CODE_STORE_LINE_UNCORRECTED");
     coh_codes = '{
         hdr("ERR_CODE_ARRAY_CORRECTED"),
         hdr("ERR_CODE_TC_UNCORRECTED"),
@@ -550,8 +551,9 @@ module tb_ctrl_regs;
       events[i] = '{count: 0, first: '{default: 0}};
     end
     for (int p = 0; p < PORTS; p++) begin
-      logic [8:0] bits;
+      logic [9:0] bits;
       bits = {
+        m_link_err_q[p].ecc_line_uncorrected,
         m_link_err_q[p].ecc_uncorrected,
         m_link_err_q[p].ecc_corrected,
         m_link_err_q[p].deact_timeout,
@@ -562,7 +564,7 @@ module tb_ctrl_regs;
         m_link_err_q[p].ctrl_parity,
         m_link_err_q[p].cntl_parity
       };
-      for (int k = 0; k < 9; k++) begin
+      for (int k = 0; k < 10; k++) begin
         if (bits[k]) begin
           d = '{default: 0};
           d.code = link_err_code[k];
@@ -844,6 +846,7 @@ module tb_ctrl_regs;
         end else begin
           inject_link[pick] = inject_link[pick] | tsy_link_err_t'(9'(1) << $urandom_range(0, 6));
           if ($urandom_range(0, 2) == 0) inject_link[pick].ecc_uncorrected = 1'b1;
+          if ($urandom_range(0, 2) == 0) inject_link[pick].ecc_line_uncorrected = 1'b1;
         end
       end else if (record == 1) begin
         inject_coh[pick-PORTS] = random_coh_error(coh_codes[0]);

@@ -688,7 +688,7 @@ module tb_rxbuf;
     seen_end_error += int'(err.end_error);
     seen_fatal += int'(err.hdr_parity) + int'(err.cntl_parity);
     seen_corrected += int'(err.ecc_corrected);
-    seen_uncorrected += int'(err.ecc_uncorrected);
+    seen_uncorrected += int'(err.ecc_uncorrected) + int'(err.ecc_line_uncorrected);
 
     if (!dropping && exp_fatal == seen_fatal) begin
       check(!link_down_req, "link down requested without a fatal error");

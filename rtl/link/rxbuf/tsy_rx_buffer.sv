@@ -392,7 +392,8 @@ module tsy_rx_buffer
     err_d.end_error = commit_end_error;
     err_d.ecc_corrected   = ((read_valid_q & hdr_corrected) != '0)
                             || ((read_line != '0) && line_corrected);
-    err_d.ecc_uncorrected = (read_drop != '0) || ((read_line != '0) && line_uncorrected);
+    err_d.ecc_uncorrected = (read_drop != '0);
+    err_d.ecc_line_uncorrected = (read_line != '0) && line_uncorrected;
   end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
