@@ -1,0 +1,1004 @@
+// =============================================================================
+// tb_tag_env.sv : token cache or home filter against a cache model
+// =============================================================================
+
+module tb_tag_env
+  import tsy_pkg::*;
+  import tsy_tag_pkg::*;
+#(
+    parameter bit          HF      = 1'b0,
+    parameter int unsigned LINES   = 1024,
+    parameter int unsigned NUM_REQ = 6
+);
+
+  import tsy_tcache_pkg::*;
+  import tsy_hfilter_pkg::*;
+
+  // ===========================================================================
+  // Geometry, as the specification gives it
+  // ===========================================================================
+
+  localparam int unsigned WAYS = 16;
+  localparam int unsigned BANKS = HF ? HF_BANKS : TC_BANKS;
+  localparam int unsigned SETS = LINES / WAYS / BANKS;
+  localparam int unsigned BANK_W = $clog2(BANKS);
+  localparam int unsigned SET_W = $clog2(SETS);
+  localparam int unsigned TAG_BITS = LINE_ADDR_W - BANK_W - SET_W;
+  localparam int unsigned FW = HF ? HF_FIELDS_W : TC_FIELDS_W;
+  localparam int unsigned ENTRY_W = TAG_BITS + 2 + 2 + AGENT_IDX_W + FW;
+  localparam int unsigned CHECK_W = tsy_secded_pkg::check_bits(ENTRY_W);
+  localparam int unsigned WORD_W = ENTRY_W + CHECK_W;
+  localparam int unsigned LATENCY = 6;
+  localparam int unsigned WATCHDOG = 400000;
+  localparam int unsigned STUCK_LIMIT = 2000;
+  localparam int unsigned FOOT_TAGS = 24;
+
+  typedef logic [LINE_ADDR_W-1:0] addr_t;
+  typedef logic [26:0] fields_t;
+
+  typedef struct {
+    logic [63:0] tag;
+    int          state;
+    int          kind;
+    int          index;
+    fields_t     fields;
+  } mentry_t;
+
+  typedef struct {
+    int      op;
+    int      port;
+    int      status;
+    addr_t   addr;
+    int      way;
+    int      state;
+    int      kind;
+    int      index;
+    fields_t fields;
+    int      req_kind;
+    int      req_index;
+    addr_t   req_addr;
+  } expect_t;
+
+  typedef struct {
+    addr_t addr;
+    int    kind;
+    int    index;
+  } bound_t;
+
+  // ===========================================================================
+  // Device under test
+  // ===========================================================================
+
+  logic                                                clk;
+  logic                                                rst_n;
+  logic                                                ready;
+  logic            [TC_WAY_LIMIT_W-1:0]                way_limit;
+  logic            [       NUM_REQ-1:0]                req_valid;
+  logic            [       NUM_REQ-1:0]                req_ready;
+  tsy_tag_op_e     [       NUM_REQ-1:0]                req_op;
+  addr_t           [       NUM_REQ-1:0]                req_addr;
+  logic            [       NUM_REQ-1:0][ TAG_ID_W-1:0] req_id;
+  tsy_agent_t      [       NUM_REQ-1:0]                req_agent;
+  fields_t         [       NUM_REQ-1:0]                req_fields;
+  logic            [       NUM_REQ-1:0]                rsp_valid;
+  logic            [       NUM_REQ-1:0]                rsp_ready;
+  tsy_tag_status_e [       NUM_REQ-1:0]                rsp_status;
+  logic            [       NUM_REQ-1:0][ TAG_ID_W-1:0] rsp_id;
+  addr_t           [       NUM_REQ-1:0]                rsp_addr;
+  logic            [       NUM_REQ-1:0][TAG_WAY_W-1:0] rsp_way;
+  tsy_tag_state_e  [       NUM_REQ-1:0]                rsp_state;
+  tsy_agent_t      [       NUM_REQ-1:0]                rsp_agent;
+  fields_t         [       NUM_REQ-1:0]                rsp_fields;
+  tsy_tag_err_t                                        err;
+
+  if (HF) begin : g_dut
+    tsy_hf_req_t [NUM_REQ-1:0] req;
+    tsy_hf_rsp_t [NUM_REQ-1:0] rsp;
+
+    for (genvar p = 0; p < NUM_REQ; p++) begin : g_port
+      assign req[p].op     = req_op[p];
+      assign req[p].addr   = req_addr[p];
+      assign req[p].id     = req_id[p];
+      assign req[p].agent  = req_agent[p];
+      assign req[p].fields = tsy_hf_fields_t'(req_fields[p][FW-1:0]);
+      assign rsp_status[p] = rsp[p].status;
+      assign rsp_id[p]     = rsp[p].id;
+      assign rsp_addr[p]   = rsp[p].addr;
+      assign rsp_way[p]    = rsp[p].way;
+      assign rsp_state[p]  = rsp[p].state;
+      assign rsp_agent[p]  = rsp[p].agent;
+      assign rsp_fields[p] = fields_t'(rsp[p].fields);
+    end
+
+    tsy_hfilter #(
+        .LINES  (LINES),
+        .NUM_REQ(NUM_REQ)
+    ) u_dut (
+        .clk_i      (clk),
+        .rst_ni     (rst_n),
+        .ready_o    (ready),
+        .req_valid_i(req_valid),
+        .req_ready_o(req_ready),
+        .req_i      (req),
+        .rsp_valid_o(rsp_valid),
+        .rsp_ready_i(rsp_ready),
+        .rsp_o      (rsp),
+        .err_o      (err)
+    );
+  end else begin : g_dut
+    tsy_tc_req_t [NUM_REQ-1:0] req;
+    tsy_tc_rsp_t [NUM_REQ-1:0] rsp;
+
+    for (genvar p = 0; p < NUM_REQ; p++) begin : g_port
+      assign req[p].op     = req_op[p];
+      assign req[p].addr   = req_addr[p];
+      assign req[p].id     = req_id[p];
+      assign req[p].agent  = req_agent[p];
+      assign req[p].fields = tsy_tc_fields_t'(req_fields[p][FW-1:0]);
+      assign rsp_status[p] = rsp[p].status;
+      assign rsp_id[p]     = rsp[p].id;
+      assign rsp_addr[p]   = rsp[p].addr;
+      assign rsp_way[p]    = rsp[p].way;
+      assign rsp_state[p]  = rsp[p].state;
+      assign rsp_agent[p]  = rsp[p].agent;
+      assign rsp_fields[p] = fields_t'(rsp[p].fields);
+    end
+
+    tsy_tcache #(
+        .LINES  (LINES),
+        .NUM_REQ(NUM_REQ)
+    ) u_dut (
+        .clk_i      (clk),
+        .rst_ni     (rst_n),
+        .ready_o    (ready),
+        .way_limit_i(way_limit),
+        .req_valid_i(req_valid),
+        .req_ready_o(req_ready),
+        .req_i      (req),
+        .rsp_valid_o(rsp_valid),
+        .rsp_ready_i(rsp_ready),
+        .rsp_o      (rsp),
+        .err_o      (err)
+    );
+  end
+
+  initial clk = 1'b0;
+  always #5 clk = ~clk;
+
+  // ===========================================================================
+  // Array access from the testbench: bit flips and the final contents
+  // ===========================================================================
+
+  logic              flip_request;
+  int                flip_bank;
+  int                flip_way;
+  int                flip_set;
+  logic [WORD_W-1:0] flip_mask;
+  logic              snap_request;
+  logic [WORD_W-1:0] snap         [BANKS][WAYS][SETS];
+
+  for (genvar b = 0; b < BANKS; b++) begin : g_mem_bank
+    for (genvar w = 0; w < WAYS; w++) begin : g_mem_way
+      always @(posedge flip_request) begin
+        if (flip_bank == b && flip_way == w) begin
+          g_dut.u_dut.u_array.g_bank[b].u_bank.g_way[w].u_ram.memory_q[flip_set] =
+              g_dut.u_dut.u_array.g_bank[b].u_bank.g_way[w].u_ram.memory_q[flip_set] ^ flip_mask;
+        end
+      end
+      always @(posedge snap_request) begin
+        for (int s = 0; s < SETS; s++) begin
+          snap[b][w][s] = g_dut.u_dut.u_array.g_bank[b].u_bank.g_way[w].u_ram.memory_q[s];
+        end
+      end
+    end
+  end
+
+  // ===========================================================================
+  // Reference model
+  // ===========================================================================
+
+  mentry_t     model            [  BANKS] [SETS] [WAYS];
+  int          rr               [  BANKS];
+  bit          fenced           [  BANKS] [SETS];
+  bit          fence_pending    [  BANKS] [SETS];
+  int          fence_way        [  BANKS] [SETS];
+  expect_t     expected         [NUM_REQ] [int];
+  expect_t     unc_expected     [      $];
+  bound_t      bound            [NUM_REQ] [   $];
+  int unsigned checks;
+  int unsigned errors;
+  int unsigned cycle;
+  int unsigned accepted;
+  int unsigned corrected_seen;
+  int unsigned status_seen      [     16];
+  int unsigned uncorrected_seen;
+  int          limit_value;
+  bit          errors_allowed;
+
+  function automatic int bank_of(addr_t addr);
+    return int'(addr[BANK_W-1:0] ^ addr[BANK_W+SET_W+:BANK_W]);
+  endfunction
+
+  function automatic int set_of(addr_t addr);
+    return int'(addr[BANK_W+:SET_W]);
+  endfunction
+
+  function automatic logic [63:0] tag_of(addr_t addr);
+    return 64'(addr >> (BANK_W + SET_W));
+  endfunction
+
+  function automatic addr_t make_addr(int bank, int set, logic [63:0] tag);
+    addr_t addr;
+    addr = addr_t'(tag) << (BANK_W + SET_W);
+    addr[BANK_W+:SET_W] = SET_W'(set);
+    addr[BANK_W-1:0] = BANK_W'(bank) ^ BANK_W'(tag);
+    return addr;
+  endfunction
+
+  function automatic bit is_live(int state);
+    return state == TST_PENDING || state == TST_VALID;
+  endfunction
+
+  function automatic bit frees(fields_t fields);
+    if (HF) begin
+      return fields[5:2] == 4'd8 && !fields[0];
+    end
+    return fields[26:23] == 4'd0 && fields[20:5] == 16'd0;
+  endfunction
+
+  function automatic fields_t alloc_fields();
+    return HF ? fields_t'(6'b1000_1_0) : '0;
+  endfunction
+
+  function automatic int effective_limit();
+    if (HF) return WAYS;
+    if (limit_value < 1) return 1;
+    if (limit_value > WAYS) return WAYS;
+    return limit_value;
+  endfunction
+
+  task automatic model_clear();
+    for (int b = 0; b < BANKS; b++) begin
+      rr[b] = 0;
+      for (int s = 0; s < SETS; s++) begin
+        fenced[b][s] = 0;
+        fence_pending[b][s] = 0;
+        for (int w = 0; w < WAYS; w++) begin
+          model[b][s][w] = '{tag: '0, state: TST_INVALID, kind: 0, index: 0, fields: '0};
+        end
+      end
+    end
+    for (int p = 0; p < NUM_REQ; p++) begin
+      expected[p].delete();
+      bound[p].delete();
+    end
+    unc_expected.delete();
+  endtask
+
+  function automatic void take_entry(ref expect_t e, input mentry_t m, input int way);
+    e.way    = way;
+    e.state  = m.state;
+    e.kind   = m.kind;
+    e.index  = m.index;
+    e.fields = m.fields;
+  endfunction
+
+  // One operation at the moment it is accepted, in acceptance order per set
+  function automatic expect_t model_apply(int port, int op, addr_t addr, int kind, int index,
+                                          fields_t fields);
+    expect_t        e;
+    int             b;
+    int             s;
+    logic    [63:0] t;
+    int             hit;
+    int             limit;
+    int             free;
+    int             victim;
+    b = bank_of(addr);
+    s = set_of(addr);
+    t = tag_of(addr);
+    e = '{
+        op: op,
+        port: port,
+        status: TRS_MISS,
+        addr: addr,
+        way: 0,
+        state: TST_INVALID,
+        kind: 0,
+        index: 0,
+        fields: '0,
+        req_kind: kind,
+        req_index: index,
+        req_addr: addr
+    };
+
+    if (fence_pending[b][s]) begin
+      expect_t u;
+      fence_pending[b][s] = 0;
+      fenced[b][s] = 1;
+      u = e;
+      u.way = fence_way[b][s];
+      u.state = b;
+      u.index = s;
+      unc_expected.push_back(u);
+    end
+    if (fenced[b][s]) begin
+      e.status = TRS_POISON;
+      return e;
+    end
+
+    hit = -1;
+    for (int w = 0; w < WAYS; w++) begin
+      if (is_live(model[b][s][w].state) && model[b][s][w].tag == t) begin
+        hit = w;
+      end
+    end
+    limit = effective_limit();
+
+    case (op)
+      TOP_LOOKUP: begin
+        if (hit >= 0) begin
+          e.status = TRS_OK;
+          take_entry(e, model[b][s][hit], hit);
+        end
+      end
+      TOP_ACQUIRE: begin
+        if (hit >= 0 && model[b][s][hit].kind != AGK_NONE) begin
+          e.status = TRS_BUSY;
+          take_entry(e, model[b][s][hit], hit);
+        end else if (hit >= 0) begin
+          model[b][s][hit].kind = kind;
+          model[b][s][hit].index = index;
+          e.status = TRS_ACQUIRED;
+          take_entry(e, model[b][s][hit], hit);
+        end else begin
+          free = -1;
+          for (int w = limit - 1; w >= 0; w--) begin
+            if (model[b][s][w].state == TST_INVALID) free = w;
+          end
+          victim = -1;
+          for (int k = 0; k < WAYS; k++) begin
+            int w;
+            w = (rr[b] + k) % WAYS;
+            if (victim < 0 && w < limit && model[b][s][w].state == TST_VALID
+                && model[b][s][w].kind == AGK_NONE) begin
+              victim = w;
+            end
+          end
+          if (free >= 0) begin
+            model[b][s][free] = '{
+                tag: t,
+                state: HF ? TST_VALID : TST_PENDING,
+                kind: kind,
+                index: index,
+                fields: alloc_fields()
+            };
+            e.status = TRS_ALLOCATED;
+            take_entry(e, model[b][s][free], free);
+          end else if (victim >= 0) begin
+            e.status = TRS_SET_FULL;
+            e.addr   = make_addr(b, s, model[b][s][victim].tag);
+            take_entry(e, model[b][s][victim], victim);
+            rr[b] = (victim + 1) % WAYS;
+          end else begin
+            e.status = TRS_SET_BUSY;
+          end
+        end
+      end
+      default: begin
+        if (hit >= 0 && model[b][s][hit].kind != AGK_NONE && model[b][s][hit].kind == kind
+            && model[b][s][hit].index == index) begin
+          if (op == TOP_WRITE) begin
+            model[b][s][hit].fields = fields;
+            e.status = TRS_OK;
+          end else if (frees(fields)) begin
+            model[b][s][hit] = '{tag: '0, state: TST_INVALID, kind: 0, index: 0, fields: '0};
+            e.status = TRS_FREED;
+          end else begin
+            model[b][s][hit].fields = fields;
+            model[b][s][hit].state = TST_VALID;
+            model[b][s][hit].kind = AGK_NONE;
+            model[b][s][hit].index = 0;
+            e.status = TRS_OK;
+          end
+          take_entry(e, model[b][s][hit], hit);
+        end else begin
+          e.status = TRS_NOT_BOUND;
+          if (hit >= 0) take_entry(e, model[b][s][hit], hit);
+        end
+      end
+    endcase
+    return e;
+  endfunction
+
+  // ===========================================================================
+  // Stimulus
+  // ===========================================================================
+
+  string              test_name;
+  int unsigned        seed;
+  int                 load_pct;
+  int                 lookup_pct;
+  int                 ready_pct;
+  int                 foot_banks;
+  int                 foot_sets;
+  int                 set_stride;
+  bit                 spread;
+  bit                 paused;
+  logic        [63:0] tag_base;
+  int unsigned        next_id    [NUM_REQ];
+
+  function automatic addr_t pick_addr();
+    int b;
+    int s;
+    if (spread) begin
+      b = $urandom_range(0, BANKS - 1);
+      s = $urandom_range(0, SETS - 1);
+      return make_addr(b, s, tag_base + 64'($urandom_range(0, 4095)));
+    end
+    b = $urandom_range(0, foot_banks - 1);
+    s = ($urandom_range(0, foot_sets - 1) * set_stride) % SETS;
+    return make_addr(b, s, tag_base + 64'($urandom_range(0, FOOT_TAGS - 1)));
+  endfunction
+
+  function automatic fields_t pick_fields(bit free_bias);
+    fields_t f;
+    f = fields_t'({$urandom, $urandom});
+    if (HF) begin
+      f[26:6] = '0;
+      f[5:2]  = 4'($urandom_range(0, 8));
+      if (free_bias) begin
+        f[5:2] = 4'd8;
+        f[0]   = 1'b0;
+      end
+    end else begin
+      f[26:23] = 4'($urandom_range(0, 8));
+      if ($urandom_range(0, 3) == 0) f[20:5] = '0;
+      if (free_bias) begin
+        f[26:23] = '0;
+        f[20:5]  = '0;
+      end
+    end
+    return f;
+  endfunction
+
+  task automatic drive_port(int p);
+    int     choice;
+    int     acquire_end;
+    int     agent_slot;
+    bound_t pick;
+    if (paused || $urandom_range(0, 99) >= load_pct) begin
+      req_valid[p] = 1'b0;
+      return;
+    end
+    agent_slot   = $urandom_range(0, 3);
+    req_valid[p] = 1'b1;
+    req_id[p]    = TAG_ID_W'(next_id[p]);
+    next_id[p]++;
+    req_agent[p] = '{
+        kind: tsy_agent_kind_e'((p % 3) + 1),
+        index: AGENT_IDX_W'(p * 8 + agent_slot)
+    };
+    req_addr[p] = pick_addr();
+    req_fields[p] = pick_fields(1'b0);
+    choice = $urandom_range(0, 99);
+    acquire_end = lookup_pct + (100 - lookup_pct) * 35 / 75;
+    if (choice < lookup_pct) begin
+      req_op[p] = TOP_LOOKUP;
+    end else if (choice < acquire_end) begin
+      req_op[p] = TOP_ACQUIRE;
+    end else begin
+      req_op[p] = (choice < acquire_end + (100 - acquire_end) * 15 / 40) ? TOP_WRITE : TOP_RELEASE;
+      if (bound[p].size() != 0 && $urandom_range(0, 9) < 8) begin
+        pick = bound[p][$urandom_range(0, bound[p].size()-1)];
+        req_addr[p] = pick.addr;
+        req_agent[p] = '{kind: tsy_agent_kind_e'(pick.kind), index: AGENT_IDX_W'(pick.index)};
+      end
+      if (req_op[p] == TOP_RELEASE) begin
+        req_fields[p] = pick_fields($urandom_range(0, 9) < 4);
+      end
+    end
+  endtask
+
+  // ===========================================================================
+  // Checks
+  // ===========================================================================
+
+  task automatic fail(string what);
+    $error("cycle %0d: %s", cycle, what);
+    errors++;
+  endtask
+
+  task automatic check_response(int p);
+    expect_t e;
+    int      id;
+    id = int'(rsp_id[p]);
+    if (!expected[p].exists(id)) begin
+      fail($sformatf("port %0d: response with id %0d not expected", p, id));
+      return;
+    end
+    e = expected[p][id];
+    expected[p].delete(id);
+    checks++;
+    status_seen[e.status]++;
+    if (int'(rsp_status[p]) != e.status || rsp_addr[p] != e.addr || int'(rsp_way[p]) != e.way
+        || int'(rsp_state[p]) != e.state || int'(rsp_agent[p].kind) != e.kind
+        || int'(rsp_agent[p].index) != e.index || rsp_fields[p][FW-1:0] != e.fields[FW-1:0]) begin
+      fail($sformatf(
+           {
+             "port %0d id %0d op %0d addr %h: expected status %0d addr %h way %0d ",
+             "state %0d agent %0d/%0d fields %h, seen status %0d addr %h way %0d ",
+             "state %0d agent %0d/%0d fields %h"
+           },
+           p,
+           id,
+           e.op,
+           e.req_addr,
+           e.status,
+           e.addr,
+           e.way,
+           e.state,
+           e.kind,
+           e.index,
+           e.fields[FW-1:0],
+           rsp_status[p],
+           rsp_addr[p],
+           rsp_way[p],
+           rsp_state[p],
+           rsp_agent[p].kind,
+           rsp_agent[p].index,
+           rsp_fields[p][FW-1:0]
+           ));
+    end
+
+    // Bindings as the agents see them
+    if (e.status == TRS_ACQUIRED || e.status == TRS_ALLOCATED) begin
+      bound[p].push_back('{addr: e.req_addr, kind: e.req_kind, index: e.req_index});
+    end else if (e.op == TOP_RELEASE && (e.status == TRS_FREED || e.status == TRS_OK)) begin
+      for (int i = bound[p].size() - 1; i >= 0; i--) begin
+        if (bound[p][i].addr == e.req_addr) bound[p].delete(i);
+      end
+    end
+  endtask
+
+  task automatic check_error_event();
+    expect_t u;
+    if (!err.valid) return;
+    checks++;
+    if (err.code == ERR_CODE_TAG_CORRECTED) begin
+      corrected_seen += 1 + err.extra;
+      if (!errors_allowed) fail("corrected error event without an injected error");
+      return;
+    end
+    uncorrected_seen++;
+    if (unc_expected.size() == 0) begin
+      fail($sformatf("uncorrected error event bank %0d set %0d not expected", err.bank, err.set));
+      return;
+    end
+    u = unc_expected.pop_front();
+    if (err.code != (HF ? 5'h0D : 5'h0C) || int'(err.bank) != u.state || int'(err.set) != u.index
+        || int'(err.way) != u.way || err.addr != u.req_addr) begin
+      fail($sformatf(
+           "uncorrected event code %h bank %0d set %0d way %0d addr %h, expected bank %0d set %0d way %0d addr %h",
+           err.code,
+           err.bank,
+           err.set,
+           err.way,
+           err.addr,
+           u.state,
+           u.index,
+           u.way,
+           u.req_addr
+           ));
+    end
+  endtask
+
+  function automatic logic [CHECK_W-1:0] check_bits(logic [ENTRY_W-1:0] data);
+    localparam int unsigned HAM = CHECK_W - 1;
+    logic [HAM-1:0] ham;
+    int unsigned position;
+    ham = '0;
+    position = 3;
+    for (int i = 0; i < ENTRY_W; i++) begin
+      for (int j = 0; j < HAM; j++) begin
+        if (((position >> j) & 1) != 0) ham[j] ^= data[i];
+      end
+      position = tsy_secded_pkg::next_data_position(position);
+    end
+    return {^{data, ham}, ham};
+  endfunction
+
+  // Every stored way against the model, with a clean check code
+  task automatic check_contents();
+    snap_request = 1'b1;
+    #1;
+    snap_request = 1'b0;
+    for (int b = 0; b < BANKS; b++) begin
+      for (int s = 0; s < SETS; s++) begin
+        for (int w = 0; w < WAYS; w++) begin
+          logic    [ WORD_W-1:0] word;
+          logic    [ENTRY_W-1:0] entry;
+          mentry_t               m;
+          logic    [ENTRY_W-1:0] want;
+          word  = snap[b][w][s];
+          entry = word[ENTRY_W-1:0];
+          m     = model[b][s][w];
+          checks++;
+          if (word[WORD_W-1:ENTRY_W] != check_bits(entry)) begin
+            fail($sformatf(
+                 "bank %0d set %0d way %0d: check bits %h do not match",
+                 b,
+                 s,
+                 w,
+                 word[WORD_W-1:ENTRY_W]
+                 ));
+          end
+          if (fenced[b][s]) begin
+            if (w == fence_way[b][s] && entry[ENTRY_W-TAG_BITS-1-:2] != TST_FENCED) begin
+              fail($sformatf("bank %0d set %0d way %0d: not fenced", b, s, w));
+            end
+            continue;
+          end
+          want = {TAG_BITS'(m.tag), 2'(m.state), 2'(m.kind), AGENT_IDX_W'(m.index), FW'(m.fields)};
+          if (entry != want) begin
+            fail($sformatf("bank %0d set %0d way %0d: stored %h, model %h", b, s, w, entry, want));
+          end
+        end
+      end
+    end
+  endtask
+
+  // ===========================================================================
+  // Cycle loop, entered and left at a rising edge
+  // ===========================================================================
+
+  logic        [NUM_REQ-1:0] taken;
+  int unsigned               stuck;
+
+  function automatic int outstanding();
+    int n;
+    n = 0;
+    for (int p = 0; p < NUM_REQ; p++) n += expected[p].num();
+    return n;
+  endfunction
+
+  task automatic accept_port(int p);
+    if (expected[p].exists(int'(req_id[p])))
+      fail($sformatf("port %0d reuses id %0d", p, req_id[p]));
+    expected[p][int'(req_id[p])] = model_apply(p, req_op[p], req_addr[p], req_agent[p].kind,
+                                               req_agent[p].index, req_fields[p]);
+    taken[p] = 1'b1;
+    accepted++;
+  endtask
+
+  task automatic observe();
+    for (int p = 0; p < NUM_REQ; p++) begin
+      if (req_valid[p] && req_ready[p]) accept_port(p);
+    end
+    stuck++;
+    for (int p = 0; p < NUM_REQ; p++) begin
+      if (rsp_valid[p] && rsp_ready[p]) begin
+        check_response(p);
+        stuck = 0;
+      end
+    end
+    check_error_event();
+    if (outstanding() == 0) stuck = 0;
+    if (stuck > STUCK_LIMIT) begin
+      fail("no response for too long");
+      stuck = 0;
+    end
+  endtask
+
+  task automatic one_cycle();
+    #1;
+    cycle++;
+    for (int p = 0; p < NUM_REQ; p++) begin
+      if (taken[p]) req_valid[p] = 1'b0;
+      taken[p] = 1'b0;
+      if (!req_valid[p]) drive_port(p);
+      rsp_ready[p] = ($urandom_range(0, 99) < ready_pct);
+    end
+    @(negedge clk);
+    observe();
+    @(posedge clk);
+  endtask
+
+  task automatic run_cycles(int n);
+    for (int i = 0; i < n; i++) one_cycle();
+  endtask
+
+  // Stop new requests and wait for every response
+  task automatic drain();
+    int saved;
+    paused = 1'b1;
+    saved = ready_pct;
+    ready_pct = 100;
+    for (int i = 0; i < 5000; i++) begin
+      if (outstanding() == 0 && (req_valid & ~taken) == '0) break;
+      one_cycle();
+    end
+    one_cycle();
+    if (outstanding() != 0) fail("drain did not finish");
+    ready_pct = saved;
+    paused = 1'b0;
+  endtask
+
+  task automatic apply_reset(int hold);
+    #1;
+    rst_n = 1'b0;
+    req_valid = '0;
+    taken = '0;
+    model_clear();
+    repeat (hold) @(posedge clk);
+    #1 rst_n = 1'b1;
+  endtask
+
+  // Count the cycles until ready, offering a lookup from the first one
+  task automatic sweep_after_reset();
+    int waited;
+    waited       = 0;
+    req_valid[0] = 1'b1;
+    req_op[0]    = TOP_LOOKUP;
+    req_id[0]    = TAG_ID_W'(next_id[0]);
+    next_id[0]++;
+    req_addr[0]   = pick_addr();
+    req_agent[0]  = '0;
+    req_fields[0] = '0;
+    forever begin
+      @(negedge clk);
+      if (ready) break;
+      if (req_ready != '0) fail("request accepted during the sweep");
+      waited++;
+      @(posedge clk);
+      #1;
+    end
+    checks++;
+    if (waited != SETS) fail($sformatf("sweep took %0d cycles, expected %0d", waited, SETS));
+    if (!req_ready[0]) fail("first request after the sweep not accepted");
+    observe();
+    @(posedge clk);
+  endtask
+
+  // Bit flips in one stored way, between two edges
+  task automatic flip_bits(int b, int s, int w, int count);
+    int first;
+    int second;
+    first = $urandom_range(0, WORD_W - 1);
+    second = (first + $urandom_range(1, WORD_W - 1)) % WORD_W;
+    flip_bank = b;
+    flip_set = s;
+    flip_way = w;
+    flip_mask = '0;
+    flip_mask[first] = 1'b1;
+    if (count > 1) flip_mask[second] = 1'b1;
+    #2;
+    flip_request = 1'b1;
+    #1 flip_request = 1'b0;
+  endtask
+
+  // A lookup of every set repairs any single-bit error not yet read
+  task automatic scrub();
+    drain();
+    paused = 1'b1;
+    for (int b = 0; b < BANKS; b++) begin
+      for (int s = 0; s < SETS; s++) begin
+        #1;
+        if (taken[0]) req_valid[0] = 1'b0;
+        taken = '0;
+        req_valid[0] = 1'b1;
+        req_op[0]    = TOP_LOOKUP;
+        req_id[0]    = TAG_ID_W'(next_id[0]);
+        next_id[0]++;
+        req_addr[0] = make_addr(b, s, '1);
+        rsp_ready   = '1;
+        forever begin
+          @(negedge clk);
+          observe();
+          @(posedge clk);
+          if (taken[0]) break;
+          #1;
+        end
+      end
+    end
+    drain();
+  endtask
+
+  // ===========================================================================
+  // Tests
+  // ===========================================================================
+
+  task automatic test_random(int cycles, bit with_resets);
+    for (int phase = 0; phase < 4; phase++) begin
+      run_cycles(cycles / 4);
+      drain();
+      if (!HF) begin
+        limit_value = $urandom_range(0, 20);
+        way_limit   = TC_WAY_LIMIT_W'(limit_value);
+        run_cycles(2);
+      end
+      if (with_resets && phase == 1) begin
+        // Reset in mid-traffic, then a request in the first cycle after it
+        run_cycles($urandom_range(10, 200));
+        apply_reset($urandom_range(1, 4));
+        sweep_after_reset();
+      end
+    end
+    drain();
+  endtask
+
+  task automatic test_ecc_single(int cycles);
+    errors_allowed = 1'b1;
+    for (int i = 0; i < cycles / 20; i++) begin
+      run_cycles(20);
+      flip_bits($urandom_range(0, foot_banks - 1), 0, $urandom_range(0, WAYS - 1), 1);
+    end
+    drain();
+    scrub();
+    if (corrected_seen == 0) fail("no corrected error was reported");
+  endtask
+
+  task automatic test_ecc_double(int cycles);
+    int b;
+    int s;
+    for (int i = 0; i < 3; i++) begin
+      run_cycles(cycles / 4);
+      drain();
+      b = $urandom_range(0, foot_banks - 1);
+      s = ($urandom_range(0, foot_sets - 1) * set_stride) % SETS;
+      if (fenced[b][s] || fence_pending[b][s]) continue;
+      fence_way[b][s] = $urandom_range(0, WAYS - 1);
+      flip_bits(b, s, fence_way[b][s], 2);
+      fence_pending[b][s] = 1'b1;
+    end
+    run_cycles(cycles / 4);
+    drain();
+    // Touch every set so that each pending fence is found
+    scrub();
+    if (unc_expected.size() != 0) fail("an expected uncorrected error event was not seen");
+    if (uncorrected_seen == 0) fail("no uncorrected error was reported");
+  endtask
+
+  task automatic test_throughput(int cycles);
+    int unsigned start;
+    int          latency;
+    real         rate;
+    real         budget;
+
+    // Unloaded latency of one lookup
+    drain();
+    paused = 1'b1;
+    #1;
+    taken = '0;
+    req_valid[0] = 1'b1;
+    req_op[0] = TOP_LOOKUP;
+    req_id[0] = TAG_ID_W'(next_id[0]);
+    next_id[0]++;
+    req_addr[0] = pick_addr();
+    rsp_ready   = '1;
+    @(negedge clk);
+    if (!req_ready[0]) fail("idle cache refused a lookup");
+    observe();
+    latency = 0;
+    forever begin
+      @(posedge clk);
+      #1 req_valid[0] = 1'b0;
+      taken = '0;
+      latency++;
+      @(negedge clk);
+      if (rsp_valid[0] || latency > 50) break;
+    end
+    observe();
+    @(posedge clk);
+    checks++;
+    if (latency != LATENCY)
+      fail($sformatf("unloaded latency %0d cycles, expected %0d", latency, LATENCY));
+    paused = 1'b0;
+    drain();
+
+    // Every port offering an operation every cycle, responses always taken,
+    // with mostly lookups as in the remote-read budget
+    load_pct   = 100;
+    lookup_pct = 65;
+    ready_pct  = 100;
+    spread     = 1'b1;
+    start      = accepted;
+    run_cycles(cycles);
+    rate   = real'(accepted - start) / real'(cycles) / real'(BANKS);
+    budget = HF ? 0.35 : 0.53;
+    $display("throughput: %0.3f operations per cycle per bank (budget %0.2f)", rate, budget);
+    checks++;
+    if (rate < budget) fail($sformatf("throughput %0.3f below %0.2f", rate, budget));
+    drain();
+  endtask
+
+  initial begin
+    rst_n = 1'b0;
+    if (!$value$plusargs("seed=%d", seed)) seed = 1;
+    if (!$value$plusargs("test=%s", test_name)) test_name = "random";
+    void'($urandom(seed));
+    checks = 0;
+    errors = 0;
+    cycle = 0;
+    accepted = 0;
+    corrected_seen = 0;
+    uncorrected_seen = 0;
+    errors_allowed = 1'b0;
+    flip_request = 1'b0;
+    snap_request = 1'b0;
+    paused = 1'b0;
+    spread = 1'b0;
+    load_pct = 60;
+    lookup_pct = 25;
+    ready_pct = 75;
+    foot_banks = 2;
+    foot_sets = 2;
+    set_stride = (SETS > 2) ? SETS / 2 + 1 : 1;
+    tag_base = {$urandom, $urandom} & ((64'd1 << (TAG_BITS - 6)) - 1);
+    tag_base = tag_base << 5;
+    limit_value = TC_WAY_LIMIT_RST;
+    way_limit = TC_WAY_LIMIT_W'(limit_value);
+    for (int p = 0; p < NUM_REQ; p++) next_id[p] = $urandom;
+    req_valid = '0;
+    rsp_ready = '0;
+    req_op = '{default: TOP_LOOKUP};
+    req_addr = '0;
+    req_id = '0;
+    req_agent = '0;
+    req_fields = '0;
+
+    taken = '0;
+    stuck = 0;
+    @(posedge clk);
+    apply_reset(3);
+    sweep_after_reset();
+
+    case (test_name)
+      "random": test_random(8000, 1'b1);
+      "stall": begin
+        ready_pct = 20;
+        load_pct  = 90;
+        test_random(6000, 1'b1);
+      end
+      "full": begin
+        foot_sets  = 3;
+        set_stride = SETS / 3 + 7;
+        test_random(4000, 1'b1);
+      end
+      "ecc_single": begin
+        foot_banks = BANKS;
+        foot_sets  = 1;
+        test_ecc_single(6000);
+      end
+      "ecc_double": test_ecc_double(6000);
+      "throughput": test_throughput(3000);
+      default: fail($sformatf("unknown test %s", test_name));
+    endcase
+
+    drain();
+    check_contents();
+    $display(
+        "responses: ok %0d miss %0d acquired %0d allocated %0d busy %0d set_full %0d set_busy %0d not_bound %0d freed %0d poison %0d",
+        status_seen[TRS_OK], status_seen[TRS_MISS], status_seen[TRS_ACQUIRED],
+        status_seen[TRS_ALLOCATED], status_seen[TRS_BUSY], status_seen[TRS_SET_FULL],
+        status_seen[TRS_SET_BUSY], status_seen[TRS_NOT_BOUND], status_seen[TRS_FREED],
+        status_seen[TRS_POISON]);
+    $display("array errors: corrected %0d uncorrected %0d", corrected_seen, uncorrected_seen);
+
+    if (errors == 0 && checks > 0) begin
+      $display("TEST PASSED checks=%0d", checks);
+    end else begin
+      $display("TEST FAILED errors=%0d checks=%0d", errors, checks);
+    end
+    $finish;
+  end
+
+  // Cycle watchdog
+  initial begin
+    repeat (WATCHDOG) @(posedge clk);
+    $error("watchdog: %0d cycles", WATCHDOG);
+    $display("TEST FAILED watchdog");
+    $finish;
+  end
+
+endmodule
