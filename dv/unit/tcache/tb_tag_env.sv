@@ -211,6 +211,7 @@ module tb_tag_env
   int unsigned accepted;
   int unsigned corrected_seen;
   int unsigned status_seen      [     16];
+  int          status_of        [NUM_REQ] [int];
   int unsigned uncorrected_seen;
   int          limit_value;
   bit          errors_allowed;
@@ -521,6 +522,7 @@ module tb_tag_env
     expected[p].delete(id);
     checks++;
     status_seen[e.status]++;
+    status_of[p][id] = int'(rsp_status[p]);
     if (int'(rsp_status[p]) != e.status || rsp_addr[p] != e.addr || int'(rsp_way[p]) != e.way
         || int'(rsp_state[p]) != e.state || int'(rsp_agent[p].kind) != e.kind
         || int'(rsp_agent[p].index) != e.index || rsp_fields[p][FW-1:0] != e.fields[FW-1:0]) begin
@@ -912,6 +914,92 @@ module tb_tag_env
     drain();
   endtask
 
+  // One operation on port 0 from this cycle until it is taken
+  task automatic issue_now(int op, addr_t addr, int agent_index, output int id);
+    #1;
+    if (taken[0]) req_valid[0] = 1'b0;
+    taken = '0;
+    id = int'(TAG_ID_W'(next_id[0]));
+    next_id[0]++;
+    req_valid[0]  = 1'b1;
+    req_op[0]     = tsy_tag_op_e'(op);
+    req_id[0]     = TAG_ID_W'(id);
+    req_addr[0]   = addr;
+    req_agent[0]  = '{kind: AGK_TRACKER, index: AGENT_IDX_W'(agent_index)};
+    req_fields[0] = '0;
+    rsp_ready     = '1;
+    // A set write in stage 5 holds the read in stage 1 for one cycle
+    forever begin
+      @(negedge clk);
+      observe();
+      @(posedge clk);
+      if (taken[0]) break;
+      #1;
+    end
+  endtask
+
+  task automatic expect_status(int id, int status, string what);
+    checks++;
+    if (!status_of[0].exists(id) || status_of[0][id] != status) begin
+      fail($sformatf(
+           "%s: status %0d, expected %0d",
+           what,
+           status_of[0].exists(
+               id
+           ) ? status_of[0][id] : -1,
+           status
+           ));
+    end
+  endtask
+
+  // The two pipeline counterexamples of the protocol model, cycle by cycle
+  task automatic test_pipe_cases();
+    addr_t a;
+    addr_t b;
+    int    id[6];
+    int    bank;
+    int    set;
+
+    // A younger lookup compared before an older allocation of its line
+    bank = $urandom_range(0, BANKS - 1);
+    set  = $urandom_range(0, SETS - 1);
+    a    = make_addr(bank, set, tag_base + 1);
+    b    = make_addr(bank, set, tag_base + 2);
+    paused = 1'b1;
+    issue_now(TOP_ACQUIRE, a, 1, id[0]);
+    issue_now(TOP_ACQUIRE, b, 2, id[1]);
+    issue_now(TOP_ACQUIRE, b, 3, id[2]);
+    issue_now(TOP_ACQUIRE, b, 4, id[3]);
+    issue_now(TOP_LOOKUP, b, 0, id[4]);
+    drain();
+    paused = 1'b1;
+    expect_status(id[0], TRS_ALLOCATED, "stale hit: miss for A");
+    expect_status(id[1], TRS_ALLOCATED, "stale hit: miss for B");
+    expect_status(id[2], TRS_BUSY, "stale hit: request for B behind the allocation");
+    expect_status(id[3], TRS_BUSY, "stale hit: second request for B");
+    expect_status(id[4], TRS_OK, "stale hit: lookup of B");
+
+    // A corrected read taken before an older write must not undo that write
+    errors_allowed = 1'b1;
+    set = (set + 1) % SETS;
+    a = make_addr(bank, set, tag_base + 1);
+    b = make_addr(bank, set, tag_base + 2);
+    issue_now(TOP_ACQUIRE, a, 1, id[0]);
+    issue_now(TOP_ACQUIRE, b, 2, id[1]);
+    issue_now(TOP_ACQUIRE, a, 3, id[2]);
+    flip_bits(bank, set, WAYS - 1, 1);
+    issue_now(TOP_ACQUIRE, a, 4, id[3]);
+    issue_now(TOP_LOOKUP, b, 0, id[4]);
+    drain();
+    expect_status(id[0], TRS_ALLOCATED, "write-back: miss for A");
+    expect_status(id[1], TRS_ALLOCATED, "write-back: miss for B");
+    expect_status(id[2], TRS_BUSY, "write-back: request for A");
+    expect_status(id[3], TRS_BUSY, "write-back: replayed request for A");
+    expect_status(id[4], TRS_OK, "write-back: lookup of B");
+    checks++;
+    if (corrected_seen != 1) fail($sformatf("%0d corrected errors, expected 1", corrected_seen));
+  endtask
+
   initial begin
     rst_n = 1'b0;
     if (!$value$plusargs("seed=%d", seed)) seed = 1;
@@ -972,6 +1060,7 @@ module tb_tag_env
       end
       "ecc_double": test_ecc_double(6000);
       "throughput": test_throughput(3000);
+      "pipe_cases": test_pipe_cases();
       default: fail($sformatf("unknown test %s", test_name));
     endcase
 
