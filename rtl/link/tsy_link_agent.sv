@@ -165,7 +165,9 @@ module tsy_link_agent
     assign both_run      = (tx_state_o[p] == CXS_RUN) && (rx_state_o[p] == CXS_RUN);
     assign lc_up_req     = link_req_i[p] && both_run;
 
-    assign link_ack_o[p] = both_run && peer_up;
+    // The port states lag the enable by a cycle, so the acknowledge is gated
+    // with it. A fault or a cleared LINK_EN then drops LINK_ACK at once.
+    assign link_ack_o[p] = link_en && both_run && peer_up;
 
     always_comb begin
       link_down_d = link_down_q;
