@@ -1,0 +1,572 @@
+// =============================================================================
+// plane_pkg.sv : plane testbench types, checks and reference model
+// =============================================================================
+
+package plane_pkg;
+
+  import tsy_pkg::*;
+
+  // ===========================================================================
+  // Mesh geometry at reset values of MESH_NODE
+  // ===========================================================================
+
+  localparam int unsigned HOME_NODE   = 'h10;
+  localparam int unsigned BRIDGE_NODE = 'h20;
+  localparam int unsigned HOME_LSB    = 49;
+  localparam int unsigned MESH_CREDITS = 15;
+
+  // Channel numbers, in the order of section 4 of the specification
+  localparam int unsigned CH_REQ = 0;
+  localparam int unsigned CH_RSP = 1;
+  localparam int unsigned CH_SNP = 2;
+  localparam int unsigned CH_DAT = 3;
+  localparam int unsigned NUM_CH = 4;
+
+  localparam int unsigned MFLIT_W = $bits(tsy_mdat_t);
+  typedef logic [MFLIT_W-1:0] mflit_t;
+
+  // Where a mesh flit travels, seen from the bridge port
+  typedef enum int {
+    DIR_TO_BRIDGE,
+    DIR_FROM_BRIDGE,
+    DIR_LOCAL
+  } mesh_dir_e;
+
+  // Source of a reported error, so a planted-fault test can ask who saw it
+  typedef enum int {
+    SRC_TB,
+    SRC_AGENT,
+    SRC_REF
+  } err_src_e;
+
+  // ===========================================================================
+  // Shared counters
+  // ===========================================================================
+
+  int unsigned     error_count;
+  int unsigned     check_count;
+  int unsigned     ref_detections;
+  int unsigned     agent_detections;
+  longint unsigned cycle;
+
+  // Errors become notes and are counted when a planted fault is expected
+  bit              expect_fault;
+
+  // Line whose every event is printed, from +trace=<hex line address>
+  logic [LINE_ADDR_W-1:0] trace_addr = '1;
+
+  function automatic void trace(logic [LINE_ADDR_W-1:0] addr, string msg);
+    if (addr == trace_addr) begin
+      $display("cycle %0d: %h: %s", cycle, addr, msg);
+    end
+  endfunction
+
+  function automatic void fail(err_src_e source, string msg);
+    if (expect_fault) begin
+      $display("cycle %0d: detected: %s", cycle, msg);
+      if (source == SRC_REF) begin
+        ref_detections++;
+      end else begin
+        agent_detections++;
+      end
+    end else begin
+      $error("cycle %0d: %s", cycle, msg);
+      error_count++;
+    end
+  endfunction
+
+  function automatic void check(bit condition, err_src_e source, string msg);
+    check_count++;
+    if (!condition) begin
+      fail(source, msg);
+    end
+  endfunction
+
+  // ===========================================================================
+  // Random numbers
+  // ===========================================================================
+
+  // One xorshift stream seeded from +seed, the same in both simulators
+  longint unsigned rng_state;
+
+  function automatic int unsigned rand32();
+    rng_state ^= rng_state << 13;
+    rng_state ^= rng_state >> 7;
+    rng_state ^= rng_state << 17;
+    return rng_state[63:32];
+  endfunction
+
+  function automatic void rng_seed(int unsigned seed);
+    rng_state = 64'h2545_f491_4f6c_dd1d ^ ({32'd0, seed} << 24) ^ {32'd0, seed};
+    if (rng_state == 0) begin
+      rng_state = 1;
+    end
+    repeat (8) void'(rand32());
+  endfunction
+
+  function automatic int unsigned rand_range(int unsigned low, int unsigned high);
+    return low + rand32() % (high - low + 1);
+  endfunction
+
+  function automatic bit chance(int unsigned percent);
+    return (rand32() % 100) < percent;
+  endfunction
+
+  // ===========================================================================
+  // Addresses and data
+  // ===========================================================================
+
+  function automatic int unsigned home_of(logic [LINE_ADDR_W-1:0] addr);
+    return addr[HOME_LSB - LINE_OFFSET_W +: SOCKET_W];
+  endfunction
+
+  // Line of plane `plane` homed at `home`, with an index below the home bits
+  function automatic logic [LINE_ADDR_W-1:0] make_addr(int unsigned home, int unsigned index,
+                                                       int unsigned plane);
+    logic [LINE_ADDR_W-1:0] addr;
+    addr = '0;
+    addr[HOME_LSB - LINE_OFFSET_W +: SOCKET_W] = SOCKET_W'(home);
+    addr[2 +: 30] = 30'(index);
+    addr[1:0] = plane_of(addr) ^ PLANE_W'(plane);
+    return addr;
+  endfunction
+
+  // Memory contents before any store
+  function automatic logic [LINE_W-1:0] initial_value(logic [LINE_ADDR_W-1:0] addr);
+    logic [LINE_W-1:0] value;
+    for (int i = 0; i < LINE_W / 64; i++) begin
+      value[i*64 +: 64] = {16'hC0DE, 2'(0), addr} ^ 64'(i);
+    end
+    return value;
+  endfunction
+
+  // Value of one store by one cluster
+  function automatic logic [LINE_W-1:0] store_value(int unsigned socket, int unsigned cluster,
+                                                    int unsigned number);
+    logic [LINE_W-1:0] value;
+    for (int i = 0; i < LINE_W / 64; i++) begin
+      value[i*64 +: 64] = {8'h5A, 8'(socket), 8'(cluster), 8'(i), 32'(number)};
+    end
+    return value;
+  endfunction
+
+  function automatic string state_name(tsy_mstate_e state);
+    case (state)
+      MST_I:   return "I";
+      MST_SC:  return "SC";
+      MST_SO:  return "SO";
+      MST_UC:  return "UC";
+      MST_UD:  return "UD";
+      default: return "?";
+    endcase
+  endfunction
+
+  function automatic bit has_responsibility(tsy_mstate_e state);
+    return state inside {MST_SO, MST_UC, MST_UD};
+  endfunction
+
+  // ===========================================================================
+  // Reference model
+  // ===========================================================================
+
+  // Per line: tokens held by each socket and in flight, the owner token,
+  // every cluster copy seen on the meshes, and the latest stored value.
+  class plane_line;
+    int              held       [NUM_SOCKETS];
+    int              flight;
+    int              owner_socket;
+    bit              owner_flight;
+    tsy_mstate_e     copy       [NUM_SOCKETS][NUM_CLUSTERS];
+    logic [LINE_W-1:0] value;
+    longint unsigned pact_cycle [NUM_SOCKETS];
+    bit              pact_valid [NUM_SOCKETS];
+
+    function new(logic [LINE_ADDR_W-1:0] addr);
+      for (int s = 0; s < NUM_SOCKETS; s++) begin
+        held[s]       = 0;
+        pact_valid[s] = 0;
+        for (int c = 0; c < NUM_CLUSTERS; c++) begin
+          copy[s][c] = MST_I;
+        end
+      end
+      held[home_of(addr)] = NUM_TOKENS;
+      owner_socket        = home_of(addr);
+      owner_flight        = 0;
+      flight              = 0;
+      value               = initial_value(addr);
+    endfunction
+  endclass
+
+  class plane_ref_model;
+
+    plane_line       lines [logic [LINE_ADDR_W-1:0]];
+
+    // Bound on a persistent request and on any cluster wait, in cycles
+    longint unsigned wait_bound;
+    bit              check_bound;
+    longint unsigned longest_wait;
+    longint unsigned request_start [NUM_SOCKETS][NUM_CLUSTERS];
+    bit              request_open  [NUM_SOCKETS][NUM_CLUSTERS];
+
+    // Statistics
+    longint unsigned packets_seen;
+    longint unsigned loads_checked;
+    longint unsigned stores_seen;
+    longint unsigned escalations;
+
+    function new();
+      wait_bound  = 8000;
+      check_bound = 0;
+      for (int s = 0; s < NUM_SOCKETS; s++) begin
+        for (int c = 0; c < NUM_CLUSTERS; c++) begin
+          request_open[s][c] = 0;
+        end
+      end
+    endfunction
+
+    function plane_line line_of(logic [LINE_ADDR_W-1:0] addr);
+      if (!lines.exists(addr)) begin
+        lines[addr] = new(addr);
+      end
+      return lines[addr];
+    endfunction
+
+    // -------------------------------------------------------------------------
+    // Token conservation
+    // -------------------------------------------------------------------------
+
+    function void check_conservation(logic [LINE_ADDR_W-1:0] addr, plane_line line);
+      int total;
+      int owners;
+      total  = line.flight;
+      owners = line.owner_flight ? 1 : 0;
+      for (int s = 0; s < NUM_SOCKETS; s++) begin
+        total += line.held[s];
+        if (line.held[s] < 0 || line.held[s] > NUM_TOKENS) begin
+          fail(SRC_REF, $sformatf("line %h: socket %0d holds %0d tokens", addr, s, line.held[s]));
+        end
+      end
+      if (line.owner_socket >= 0) begin
+        owners++;
+      end
+      check(total == NUM_TOKENS && owners == 1, SRC_REF,
+            $sformatf("line %h: %0d tokens and %0d owner tokens in the plane", addr, total, owners));
+      if (line.owner_socket >= 0) begin
+        check(line.held[line.owner_socket] >= 1, SRC_REF,
+              $sformatf("line %h: socket %0d has the owner token but no token count",
+                        addr, line.owner_socket));
+      end
+    endfunction
+
+    // -------------------------------------------------------------------------
+    // Link packets
+    // -------------------------------------------------------------------------
+
+    // A packet seen on port `port` of `socket`. Tokens leave a socket when it
+    // sends the packet it created and arrive when the destination takes it.
+    function void observe_packet(int unsigned socket, int unsigned port, bit outbound, tsy_pkt_t pkt);
+      tsy_hdr_t  hdr;
+      plane_line line;
+      hdr = pkt.hdr;
+      packets_seen++;
+      if (hdr.cls == CLS_LINK) begin
+        return;
+      end
+      line = line_of(hdr.addr);
+
+      case (hdr.opcode)
+        OP_TOKENS: begin
+          check(hdr.tokens >= 1 && hdr.tokens <= NUM_TOKENS, SRC_REF,
+                $sformatf("line %h: packet with %0d tokens", hdr.addr, hdr.tokens));
+          check(!hdr.owner || hdr.has_data, SRC_REF,
+                $sformatf("line %h: owner token from socket %0d without data", hdr.addr, hdr.src));
+          check(!hdr.dirty || hdr.owner, SRC_REF,
+                $sformatf("line %h: dirty flag without the owner token", hdr.addr));
+          check(hdr.cls != CLS_WB || hdr.dst == home_of(hdr.addr), SRC_REF,
+                $sformatf("line %h: writeback to socket %0d, not the home", hdr.addr, hdr.dst));
+          if (hdr.has_data && !hdr.poison) begin
+            check(pkt.data == line.value, SRC_REF,
+                  $sformatf("line %h: socket %0d sends data that is not the latest store",
+                            hdr.addr, hdr.src));
+          end
+          if (outbound && socket == hdr.src) begin
+            trace(hdr.addr, $sformatf("tokens %0d owner %0d dirty %0d data %0d from %0d to %0d",
+                                      hdr.tokens, hdr.owner, hdr.dirty, hdr.has_data, hdr.src, hdr.dst));
+            if (hdr.tokens > line.held[socket]) begin
+              fail(SRC_REF, $sformatf("line %h: socket %0d sends %0d tokens and holds %0d",
+                                      hdr.addr, socket, hdr.tokens, line.held[socket]));
+            end
+            if (hdr.owner) begin
+              check(line.owner_socket == int'(socket), SRC_REF,
+                    $sformatf("line %h: socket %0d sends the owner token it does not hold",
+                              hdr.addr, socket));
+              line.owner_socket = -1;
+              line.owner_flight = 1;
+            end else if (line.owner_socket == int'(socket)) begin
+              check(line.held[socket] > int'(hdr.tokens), SRC_REF,
+                    $sformatf("line %h: socket %0d sends its last token and keeps the owner",
+                              hdr.addr, socket));
+            end
+            line.held[socket] -= hdr.tokens;
+            line.flight       += hdr.tokens;
+            if (line.held[socket] == 0) begin
+              for (int c = 0; c < NUM_CLUSTERS; c++) begin
+                check(line.copy[socket][c] == MST_I, SRC_REF,
+                      $sformatf("line %h: socket %0d sends its last token while cluster %0d holds %s",
+                                hdr.addr, socket, c, state_name(line.copy[socket][c])));
+              end
+            end
+            check_conservation(hdr.addr, line);
+          end else if (!outbound && socket == hdr.dst) begin
+            check(line.flight >= int'(hdr.tokens), SRC_REF,
+                  $sformatf("line %h: socket %0d receives %0d tokens, %0d in flight",
+                            hdr.addr, socket, hdr.tokens, line.flight));
+            line.flight       -= hdr.tokens;
+            line.held[socket] += hdr.tokens;
+            if (hdr.owner) begin
+              check(line.owner_flight, SRC_REF,
+                    $sformatf("line %h: a second owner token arrives at socket %0d", hdr.addr, socket));
+              line.owner_flight = 0;
+              line.owner_socket = socket;
+            end
+            check_conservation(hdr.addr, line);
+          end
+        end
+
+        OP_PACT: begin
+          if (outbound && socket == hdr.src) begin
+            line.pact_valid[socket] = 1;
+            line.pact_cycle[socket] = cycle;
+            escalations++;
+          end
+        end
+
+        OP_PDEACT: begin
+          if (outbound && socket == hdr.src) begin
+            check(line.pact_valid[socket], SRC_REF,
+                  $sformatf("line %h: socket %0d deactivates with no active request", hdr.addr, socket));
+            if (check_bound && line.pact_valid[socket]) begin
+              check(cycle - line.pact_cycle[socket] <= wait_bound, SRC_REF,
+                    $sformatf("line %h: persistent request of socket %0d took %0d cycles",
+                              hdr.addr, socket, cycle - line.pact_cycle[socket]));
+            end
+            line.pact_valid[socket] = 0;
+          end
+        end
+
+        default: ;
+      endcase
+    endfunction
+
+    // -------------------------------------------------------------------------
+    // Mesh flits
+    // -------------------------------------------------------------------------
+
+    function int unsigned held_by(logic [LINE_ADDR_W-1:0] addr, int unsigned socket);
+      return line_of(addr).held[socket];
+    endfunction
+
+    function void grant_checks(int unsigned socket, int unsigned cluster,
+                               logic [LINE_ADDR_W-1:0] addr, tsy_mstate_e state);
+      plane_line line;
+      line = line_of(addr);
+      trace(addr, $sformatf("grant %s to %0d.%0d", state_name(state), socket, cluster));
+      case (state)
+        MST_UC, MST_UD: begin
+          check(line.held[socket] == NUM_TOKENS, SRC_REF,
+                $sformatf("line %h: unique grant to socket %0d cluster %0d with %0d tokens",
+                          addr, socket, cluster, line.held[socket]));
+          for (int s = 0; s < NUM_SOCKETS; s++) begin
+            for (int c = 0; c < NUM_CLUSTERS; c++) begin
+              if (!(s == int'(socket) && c == int'(cluster))) begin
+                check(line.copy[s][c] == MST_I, SRC_REF,
+                      $sformatf("line %h: unique grant to socket %0d cluster %0d while socket %0d cluster %0d holds %s",
+                                addr, socket, cluster, s, c, state_name(line.copy[s][c])));
+              end
+            end
+          end
+        end
+        MST_SO: begin
+          check(line.owner_socket == int'(socket), SRC_REF,
+                $sformatf("line %h: responsible grant to socket %0d without the owner token",
+                          addr, socket));
+        end
+        MST_SC: begin
+          check(line.held[socket] >= 1, SRC_REF,
+                $sformatf("line %h: shared grant to socket %0d with no token", addr, socket));
+        end
+        default: ;
+      endcase
+      if (has_responsibility(state)) begin
+        for (int c = 0; c < NUM_CLUSTERS; c++) begin
+          if (c != int'(cluster)) begin
+            check(!has_responsibility(line.copy[socket][c]), SRC_REF,
+                  $sformatf("line %h: second responsible copy in socket %0d (clusters %0d and %0d)",
+                            addr, socket, c, cluster));
+          end
+        end
+      end
+      line.copy[socket][cluster] = state;
+    endfunction
+
+    // A flit on the mesh of `socket`, with the node IDs it carries
+    function void observe_mesh(int unsigned socket, int unsigned channel, mesh_dir_e dir, mflit_t flit);
+      tsy_mreq_t req;
+      tsy_mrsp_t rsp;
+      tsy_msnp_t snp;
+      tsy_mdat_t dat;
+      case (channel)
+        CH_REQ: begin
+          req = tsy_mreq_t'(flit[$bits(tsy_mreq_t)-1:0]);
+          if (req.src < NUM_CLUSTERS) begin
+            if (req.opcode inside {MREQ_WRITE_BACK, MREQ_EVICT}) begin
+              plane_line line;
+              line = line_of(req.addr);
+              line.copy[socket][req.src] = MST_I;
+              trace(req.addr, $sformatf("%0d.%0d evicts", socket, req.src));
+            end else begin
+              request_open[socket][req.src]  = 1;
+              request_start[socket][req.src] = cycle;
+            end
+          end
+        end
+        CH_RSP: begin
+          rsp = tsy_mrsp_t'(flit[$bits(tsy_mrsp_t)-1:0]);
+          if (rsp.tgt < NUM_CLUSTERS && rsp.opcode == MRSP_COMP && rsp.state != MST_I) begin
+            request_done(socket, rsp.tgt);
+          end
+        end
+        default: ;
+      endcase
+      if (channel == CH_DAT) begin
+        dat = tsy_mdat_t'(flit);
+        if (dat.tgt < NUM_CLUSTERS && dat.opcode == MDAT_COMP_DATA) begin
+          request_done(socket, dat.tgt);
+        end
+      end
+    endfunction
+
+    // Copy states need the line address, which answers and grants do not
+    // carry, so the agents report them with the address they know.
+    function void copy_granted(int unsigned socket, int unsigned cluster, logic [LINE_ADDR_W-1:0] addr,
+                               tsy_mstate_e state, bit with_data, logic [LINE_W-1:0] data);
+      grant_checks(socket, cluster, addr, state);
+      if (with_data) begin
+        check(data == line_of(addr).value, SRC_REF,
+              $sformatf("line %h: grant to socket %0d cluster %0d carries stale data",
+                        addr, socket, cluster));
+      end
+    endfunction
+
+    function void copy_left(int unsigned socket, int unsigned cluster, logic [LINE_ADDR_W-1:0] addr,
+                            tsy_mstate_e state);
+      plane_line line;
+      line = line_of(addr);
+      line.copy[socket][cluster] = state;
+      trace(addr, $sformatf("snoop leaves %s at %0d.%0d", state_name(state), socket, cluster));
+    endfunction
+
+    // Data that the local home sends to the bridge
+    function void home_data(int unsigned socket, logic [LINE_ADDR_W-1:0] addr, logic [LINE_W-1:0] data);
+      // Memory may be stale while the owner token is away, and the bridge
+      // then drops the data
+      if (line_of(addr).owner_socket != int'(socket)) begin
+        return;
+      end
+      check(data == line_of(addr).value, SRC_REF,
+            $sformatf("line %h: local home of socket %0d gives the bridge stale data", addr, socket));
+    endfunction
+
+    function void request_done(int unsigned socket, int unsigned cluster);
+      longint unsigned waited;
+      if (!request_open[socket][cluster]) begin
+        return;
+      end
+      request_open[socket][cluster] = 0;
+      waited = cycle - request_start[socket][cluster];
+      if (waited > longest_wait) begin
+        longest_wait = waited;
+      end
+      if (check_bound) begin
+        check(waited <= wait_bound, SRC_REF,
+              $sformatf("socket %0d cluster %0d waited %0d cycles", socket, cluster, waited));
+      end
+    endfunction
+
+    // -------------------------------------------------------------------------
+    // Loads and stores
+    // -------------------------------------------------------------------------
+
+    function void load_completed(int unsigned socket, int unsigned cluster,
+                                 logic [LINE_ADDR_W-1:0] addr, logic [LINE_W-1:0] value);
+      plane_line line;
+      line = line_of(addr);
+      loads_checked++;
+      trace(addr, $sformatf("load by %0d.%0d", socket, cluster));
+      check(line.copy[socket][cluster] != MST_I, SRC_REF,
+            $sformatf("line %h: socket %0d cluster %0d loads without a copy", addr, socket, cluster));
+      check(line.held[socket] >= 1, SRC_REF,
+            $sformatf("line %h: socket %0d cluster %0d loads while the socket holds no token",
+                      addr, socket, cluster));
+      check(value == line.value, SRC_REF,
+            $sformatf("line %h: socket %0d cluster %0d loads %h, latest store %h",
+                      addr, socket, cluster, value[63:0], line.value[63:0]));
+    endfunction
+
+    function void store_performed(int unsigned socket, int unsigned cluster,
+                                  logic [LINE_ADDR_W-1:0] addr, logic [LINE_W-1:0] value);
+      plane_line line;
+      line = line_of(addr);
+      stores_seen++;
+      check(line.held[socket] == NUM_TOKENS && line.owner_socket == int'(socket), SRC_REF,
+            $sformatf("line %h: socket %0d cluster %0d stores while the socket holds %0d tokens",
+                      addr, socket, cluster, line.held[socket]));
+      check(line.copy[socket][cluster] inside {MST_UC, MST_UD}, SRC_REF,
+            $sformatf("line %h: socket %0d cluster %0d stores in state %s",
+                      addr, socket, cluster, state_name(line.copy[socket][cluster])));
+      for (int s = 0; s < NUM_SOCKETS; s++) begin
+        for (int c = 0; c < NUM_CLUSTERS; c++) begin
+          if (!(s == int'(socket) && c == int'(cluster)) && line.copy[s][c] != MST_I) begin
+            fail(SRC_REF, $sformatf("line %h: store by socket %0d cluster %0d while socket %0d cluster %0d holds %s",
+                                    addr, socket, cluster, s, c, state_name(line.copy[s][c])));
+          end
+        end
+      end
+      line.value                 = value;
+      line.copy[socket][cluster] = MST_UD;
+      trace(addr, $sformatf("store by %0d.%0d", socket, cluster));
+    endfunction
+
+    // -------------------------------------------------------------------------
+    // End of test
+    // -------------------------------------------------------------------------
+
+    function void drain_check();
+      foreach (lines[addr]) begin
+        plane_line line;
+        line = lines[addr];
+        check(line.flight == 0 && !line.owner_flight, SRC_REF,
+              $sformatf("line %h: %0d tokens still in flight at the end", addr, line.flight));
+        check_conservation(addr, line);
+        for (int s = 0; s < NUM_SOCKETS; s++) begin
+          bit any_copy;
+          any_copy = 0;
+          for (int c = 0; c < NUM_CLUSTERS; c++) begin
+            if (line.copy[s][c] != MST_I) begin
+              any_copy = 1;
+            end
+          end
+          if (s != int'(home_of(addr))) begin
+            check(line.held[s] == 0 || any_copy, SRC_REF,
+                  $sformatf("line %h: socket %0d holds %0d tokens and no copy at the end",
+                            addr, s, line.held[s]));
+          end
+          check(!line.pact_valid[s], SRC_REF,
+                $sformatf("line %h: persistent request of socket %0d still active", addr, s));
+        end
+      end
+    endfunction
+
+  endclass
+
+endpackage
