@@ -116,6 +116,7 @@ module tsy_link_agent
     logic                                tx_flit_ready;
     logic          [         FLIT_W-1:0] tx_flit_data;
     tsy_cxs_cntl_t                       tx_flit_cntl;
+    logic                                tx_packet_open;
 
     // CXS port and receive buffer
     logic                                rx_flit_valid;
@@ -143,6 +144,7 @@ module tsy_link_agent
     // Link control
     logic fault_d, fault_q;
     logic link_en;
+    logic tx_active_req;
     logic both_run;
     logic lc_up_req;
     logic link_down_d, link_down_q;
@@ -164,6 +166,9 @@ module tsy_link_agent
     assign link_en       = link_en_i[p] && !fault_q;
     assign both_run      = (tx_state_o[p] == CXS_RUN) && (rx_state_o[p] == CXS_RUN);
     assign lc_up_req     = link_req_i[p] && both_run;
+
+    // Deactivation waits for the end of a packet that straddles into the next flit
+    assign tx_active_req = link_req_i[p] || tx_packet_open;
 
     // The port states lag the enable by a cycle, so the acknowledge is gated
     // with it. A fault or a cleared LINK_EN then drops LINK_ACK at once.
@@ -199,7 +204,7 @@ module tsy_link_agent
         .clk_i                (clk_i),
         .rst_ni               (rst_ni),
         .link_en_i            (link_en),
-        .tx_active_req_i      (link_req_i[p]),
+        .tx_active_req_i      (tx_active_req),
         .rx_deact_hint_i      (link_deact_hint_i[p]),
         .deact_timeout_i      (deact_timeout_i),
         .tx_state_o           (tx_state_o[p]),
@@ -274,6 +279,7 @@ module tsy_link_agent
         .tx_flit_ready_i  (tx_flit_ready),
         .tx_flit_data_o   (tx_flit_data),
         .tx_flit_cntl_o   (tx_flit_cntl),
+        .tx_packet_open_o (tx_packet_open),
         .stat_flit_o      (stat_flit_o[p]),
         .stat_bytes_o     (stat_bytes_o[p]),
         .stat_crd_stall_o (stat_crd_stall_o[p])
@@ -316,6 +322,8 @@ module tsy_link_agent
                 rst_ni)
     `TSY_ASSERT(a_down_when_disabled, !link_en |=> link_down_o[p], clk_i, rst_ni)
     `TSY_ASSERT(a_fault_takes_down, (link_down_req && link_en_i[p]) |=> !link_en, clk_i, rst_ni)
+    `TSY_ASSERT(a_deactivate_between_packets, tx_packet_open |-> tx_state_o[p] != CXS_DEACTIVATE,
+                clk_i, rst_ni)
   end
 
 endmodule

@@ -37,6 +37,7 @@ module tb_flit_packer;
   logic                         tx_ready;
   logic          [  FLIT_W-1:0] tx_data;
   tsy_cxs_cntl_t                tx_cntl;
+  logic                         tx_packet_open;
   logic                         stat_flit;
   logic          [         6:0] stat_bytes;
   logic                         stat_crd_stall;
@@ -63,6 +64,7 @@ module tb_flit_packer;
       .tx_flit_ready_i  (tx_ready),
       .tx_flit_data_o   (tx_data),
       .tx_flit_cntl_o   (tx_cntl),
+      .tx_packet_open_o (tx_packet_open),
       .stat_flit_o      (stat_flit),
       .stat_bytes_o     (stat_bytes),
       .stat_crd_stall_o (stat_crd_stall)
@@ -92,6 +94,7 @@ module tb_flit_packer;
   bit                       hold_banks;
   bit                       traffic_on;
   bit                       all_queues;
+  bit                       hold_ready;
 
   // Progress and timing kept across the checkers
   int unsigned              stall_seen;
@@ -697,7 +700,7 @@ module tb_flit_packer;
     drive_owed();
     // The port takes no flit while the link is off or coming up
     tx_ready = (mode == "efficiency") ? 1'b1 : ($urandom_range(0, 99) < ready_pct);
-    if (!link_en || port_wait != 0) tx_ready = 1'b0;
+    if (!link_en || port_wait != 0 || hold_ready) tx_ready = 1'b0;
     if (port_wait != 0) port_wait--;
 
     // Peer link-up packet some cycles after the link is enabled
@@ -759,6 +762,16 @@ module tb_flit_packer;
     if (stat_crd_stall) stall_seen++;
 
     check_taken();
+
+    // Open packet as the unpacker has seen it, up to the previous flit
+    if (tx_packet_open !== open_packet) begin
+      fail($sformatf(
+           "tx_packet_open_o %b, unpacker has a packet %s",
+           tx_packet_open,
+           open_packet ? "open" : "closed"
+           ));
+    end
+
     if (tx_valid && tx_ready) begin
       unpack_flit(tx_data, tx_cntl, stat_bytes);
       flits_since_down++;
@@ -940,6 +953,51 @@ module tb_flit_packer;
     checks++;
   endtask
 
+  // A line packet always straddles two flits. The port stalls between them
+  // and the packer must report the packet open until its last flit is taken.
+  task automatic open_round(int unsigned shorts);
+    int unsigned waited;
+    int unsigned gap;
+
+    for (int n = 0; n < int'(shorts); n++) begin
+      pkt[CQ_PER]           = make_pkt(CQ_PER, 1'b0);
+      pkt[CQ_PER].end_error = 1'b0;
+      pkt_valid[CQ_PER]     = 1'b1;
+      do step(); while (pkt_valid[CQ_PER]);
+    end
+    pkt[CQ_RSP]           = make_pkt(CQ_RSP, 1'b1);
+    pkt[CQ_RSP].end_error = 1'b0;
+    pkt_valid[CQ_RSP]     = 1'b1;
+
+    waited                = 0;
+    while (!open_packet && waited < DRAIN_LIMIT) begin
+      step();
+      waited++;
+    end
+    if (!open_packet) fail("line packet never left a flit open");
+
+    // The stimulus of this cycle is already driven, so the port is held here too
+    hold_ready = 1'b1;
+    tx_ready   = 1'b0;
+    gap        = $urandom_range(1, 20);
+    for (int unsigned n = 0; n < gap; n++) begin
+      if (!tx_packet_open) fail($sformatf("packet reported closed %0d cycles into the stall", n));
+      checks++;
+      step();
+    end
+    hold_ready = 1'b0;
+
+    waited = 0;
+    while (open_packet && waited < DRAIN_LIMIT) begin
+      step();
+      waited++;
+    end
+    step();
+    if (tx_packet_open) fail("packet reported open after its last flit");
+    checks++;
+    repeat ($urandom_range(0, 10)) step();
+  endtask
+
   // ===========================================================================
   // Main
   // ===========================================================================
@@ -982,6 +1040,7 @@ module tb_flit_packer;
     if (!$value$plusargs("mode=%s", mode)) mode = "random";
     if (!$value$plusargs("cycles=%d", cycles)) cycles = 20000;
     all_queues = !$test$plusargs("data_queues");
+    hold_ready = 1'b0;
     hold_banks = $test$plusargs("hold_banks");
     void'($urandom(seed));
 
@@ -1050,6 +1109,14 @@ module tb_flit_packer;
         if (efficiency < 56.0) fail($sformatf("packing efficiency %0.2f below 56", efficiency));
         checks++;
       end
+    end else if (mode == "open") begin
+      // No credit packets, whose idle check counts from the end of a packet
+      traffic_on = 1'b0;
+      owing      = 1'b0;
+      ready_pct  = 100;
+      repeat (200) step();
+      for (int round = 0; round < 40; round++) open_round($urandom_range(0, 3));
+      drain();
     end else if (mode == "ecc") begin
       repeat (500) step();
       for (int round = 0; round < 6; round++) begin

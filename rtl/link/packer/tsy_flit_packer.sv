@@ -38,6 +38,7 @@ module tsy_flit_packer
     input  logic                       tx_flit_ready_i,
     output logic          [FLIT_W-1:0] tx_flit_data_o,
     output tsy_cxs_cntl_t              tx_flit_cntl_o,
+    output logic                       tx_packet_open_o,
 
     // Counter events
     output logic       stat_flit_o,
@@ -233,6 +234,38 @@ module tsy_flit_packer
   assign stat_bytes_o    = stat_flit_o ? out_head.bytes : '0;
 
   // ===========================================================================
+  // Packet open on the link
+  // ===========================================================================
+
+  // Set once a sent flit leaves a packet unfinished, cleared by the flit that ends it
+  logic       packet_open_d;
+  logic       packet_open_q;
+  logic [1:0] head_starts;
+  logic [1:0] head_ends;
+
+  assign head_starts = 2'(out_head.cntl.start[0]) + 2'(out_head.cntl.start[1]);
+  assign head_ends   = 2'(out_head.cntl.end_[0]) + 2'(out_head.cntl.end_[1]);
+
+  always_comb begin
+    packet_open_d = packet_open_q;
+    if (flushing) begin
+      packet_open_d = 1'b0;
+    end else if (stat_flit_o) begin
+      packet_open_d = (2'(packet_open_q) + head_starts) > head_ends;
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      packet_open_q <= 1'b0;
+    end else begin
+      packet_open_q <= packet_open_d;
+    end
+  end
+
+  assign tx_packet_open_o = packet_open_q;
+
+  // ===========================================================================
   // Assertions
   // ===========================================================================
 
@@ -248,6 +281,8 @@ module tsy_flit_packer
                  tx_flit_cntl_o.start1_ptr > tx_flit_cntl_o.start0_ptr, clk_i, rst_ni)
   `TSY_ASSERT_IF(a_cntl_end_order, tx_flit_valid_o && tx_flit_cntl_o.end_[1],
                  tx_flit_cntl_o.end1_ptr > tx_flit_cntl_o.end0_ptr, clk_i, rst_ni)
+  `TSY_ASSERT_IF(a_open_needs_end, tx_flit_valid_o && packet_open_q, tx_flit_cntl_o.end_[0], clk_i,
+                 rst_ni)
   `TSY_ASSERT_KNOWN(a_tx_valid_known, tx_flit_valid_o, clk_i, rst_ni)
   `TSY_ASSERT_IF(a_tx_cntl_known, tx_flit_valid_o, !$isunknown(tx_flit_cntl_o), clk_i, rst_ni)
   `TSY_ASSERT_KNOWN(a_ready_known, pkt_ready_o, clk_i, rst_ni)
