@@ -110,6 +110,12 @@ class ideal_line;
   pending_writeback      leaving     [NUM_SOCKETS][$];
   bit                    locked;
   bit                    home_waiting;
+  int unsigned           waiters;
+  semaphore              turn;
+
+  function new();
+    turn = new(1);
+  endfunction
   bit                    write_pending;
 endclass
 
@@ -182,11 +188,7 @@ class ideal_bridge;
 
   task wait_answer(int unsigned socket, int unsigned node, int unsigned txn, answer_kind_e kind,
                    output mesh_msg msg);
-    msg = answers[socket].take(node, txn, kind);
-    while (msg == null) begin
-      tick();
-      msg = answers[socket].take(node, txn, kind);
-    end
+    answers[socket].get(node, txn, kind, msg);
   endtask
 
   task run();
@@ -371,19 +373,35 @@ class ideal_bridge;
     end
   endtask
 
+  // The semaphore queues waiters in arrival order, so waits stay bounded on
+  // a hot line
   task lock(logic [LINE_ADDR_W-1:0] addr, bit yield_to_home);
     ideal_line line;
     line = line_of(addr);
-    while (line.locked || (yield_to_home && line.home_waiting)) begin
+    while (yield_to_home && line.home_waiting) begin
       tick();
     end
+    line.waiters++;
+    line.turn.get(1);
+    line.waiters--;
     line.locked = 1;
   endtask
+
+  // A home snoop never queues, because the holder may be waiting on the
+  // local home, which is holding the line for this snoop
+  function bit try_lock(ideal_line line);
+    if (line.locked || line.waiters > 0 || !line.turn.try_get(1)) begin
+      return 0;
+    end
+    line.locked = 1;
+    return 1;
+  endfunction
 
   function void unlock(logic [LINE_ADDR_W-1:0] addr);
     ideal_line line;
     line        = line_of(addr);
     line.locked = 0;
+    line.turn.put(1);
   endfunction
 
   // Writes dirty data home; the line is write-pending until the ack
@@ -789,13 +807,12 @@ class ideal_bridge;
           snp.opcode inside {MSNP_HOME_SHARED, MSNP_HOME_UNIQUE}, SRC_TB,
           $sformatf("ideal bridge %0d: snoop %0d of %h from node %0d", socket, snp.opcode, snp.addr, snp.src));
 
-    if (line.locked || line.write_pending) begin
-      line.home_waiting = line.locked;
+    if (line.write_pending || !try_lock(line)) begin
+      line.home_waiting = !line.write_pending;
       home_retries++;
       ports[socket].send(CH_RSP, rsp_flit(BRIDGE_NODE, HOME_NODE, snp.txn, MRSP_RETRY, MST_I, 0));
       return;
     end
-    line.locked       = 1;
     line.home_waiting = 0;
     transactions++;
     trace(snp.addr, $sformatf("bridge %0d home snoop %0d", socket, snp.opcode));
@@ -837,7 +854,7 @@ class ideal_bridge;
         ports[socket].send(CH_RSP, rsp_flit(BRIDGE_NODE, HOME_NODE, snp.txn, MRSP_SNP_RESP, MST_UC, 0));
       end
     end
-    line.locked = 0;
+    unlock(snp.addr);
   endtask
 
 endclass

@@ -84,7 +84,7 @@ function automatic mflit_t dat_flit(int unsigned src, int unsigned tgt, int unsi
   return mflit_t'(dat);
 endfunction
 
-// Answers waited for by transaction, keyed by sender node and txn. The kind
+// Answers waited for by transaction, keyed by sender node, txn and kind. The kind
 // keeps apart the answers to a node's own transactions from the flits that
 // continue a transaction the other side started with the same txn.
 typedef enum int {
@@ -108,36 +108,41 @@ function automatic bit answer_is(mesh_msg msg, answer_kind_e kind);
 endfunction
 
 class answer_board;
-  mesh_msg board [int unsigned][$];
+  mailbox #(mesh_msg) boxes [int unsigned];
 
-  function int unsigned key(int unsigned node, int unsigned txn);
-    return (node << 8) | txn;
+  // A retry answers a home snoop at the local home and a request elsewhere
+  bit                 retry_is_snoop;
+
+  function int unsigned key(int unsigned node, int unsigned txn, answer_kind_e kind);
+    return (int'(kind) << 16) | (node << 8) | txn;
+  endfunction
+
+  function mailbox #(mesh_msg) box(int unsigned k);
+    if (!boxes.exists(k)) begin
+      boxes[k] = new();
+    end
+    return boxes[k];
   endfunction
 
   function void post(mesh_msg msg);
-    board[key(src_of(msg.flit), txn_of(msg.flit))].push_back(msg);
+    answer_kind_e kind;
+    kind = ANS_COMPLETION;
+    if (answer_is(msg, ANS_ACK)) begin
+      kind = ANS_ACK;
+    end else if (answer_is(msg, ANS_WRITE_DATA)) begin
+      kind = ANS_WRITE_DATA;
+    end else if (answer_is(msg, ANS_SNOOP) &&
+                 (retry_is_snoop || !(msg.channel == CH_RSP && opcode_of(msg.flit) == MRSP_RETRY))) begin
+      kind = ANS_SNOOP;
+    end
+    void'(box(key(src_of(msg.flit), txn_of(msg.flit), kind)).try_put(msg));
   endfunction
 
-  // Takes the first answer of `kind` from `node` for `txn`
-  function mesh_msg take(int unsigned node, int unsigned txn, answer_kind_e kind);
-    int unsigned k;
-    k = key(node, txn);
-    if (!board.exists(k)) begin
-      return null;
-    end
-    for (int i = 0; i < board[k].size(); i++) begin
-      if (answer_is(board[k][i], kind)) begin
-        mesh_msg msg;
-        msg = board[k][i];
-        board[k].delete(i);
-        if (board[k].size() == 0) begin
-          board.delete(k);
-        end
-        return msg;
-      end
-    end
-    return null;
-  endfunction
+  task get(int unsigned node, int unsigned txn, answer_kind_e kind, output mesh_msg msg);
+    mailbox #(mesh_msg) waiting;
+    waiting = box(key(node, txn, kind));
+    waiting.get(msg);
+  endtask
 endclass
 
 // =============================================================================
@@ -360,11 +365,7 @@ class plane_cluster;
   endtask
 
   task wait_answer(int unsigned node, int unsigned txn, answer_kind_e kind, output mesh_msg msg);
-    msg = answers.take(node, txn, kind);
-    while (msg == null) begin
-      tick();
-      msg = answers.take(node, txn, kind);
-    end
+    answers.get(node, txn, kind, msg);
   endtask
 
   // ---------------------------------------------------------------------------
@@ -656,6 +657,7 @@ class plane_home;
     this.mesh      = mesh;
     this.ref_model = ref_model;
     answers        = new();
+    answers.retry_is_snoop = 1;
     memory_latency = 80;
   endfunction
 
@@ -682,11 +684,7 @@ class plane_home;
   endtask
 
   task wait_answer(int unsigned node, int unsigned txn, answer_kind_e kind, output mesh_msg msg);
-    msg = answers.take(node, txn, kind);
-    while (msg == null) begin
-      tick();
-      msg = answers.take(node, txn, kind);
-    end
+    answers.get(node, txn, kind, msg);
   endtask
 
   function void report();

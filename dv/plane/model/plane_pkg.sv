@@ -208,6 +208,9 @@ package plane_pkg;
     longint unsigned request_start [NUM_SOCKETS][NUM_CLUSTERS];
     bit              request_open  [NUM_SOCKETS][NUM_CLUSTERS];
 
+    // Cover points, counted by name and reported at the end
+    int unsigned     cover_count [string];
+
     // Statistics
     longint unsigned packets_seen;
     longint unsigned loads_checked;
@@ -215,12 +218,43 @@ package plane_pkg;
     longint unsigned escalations;
 
     function new();
+      declare_cover();
       wait_bound  = 8000;
       check_bound = 0;
       for (int s = 0; s < NUM_SOCKETS; s++) begin
         for (int c = 0; c < NUM_CLUSTERS; c++) begin
           request_open[s][c] = 0;
         end
+      end
+    endfunction
+
+    function void hit(string name);
+      if (cover_count.exists(name)) begin
+        cover_count[name]++;
+      end else begin
+        cover_count[name] = 1;
+      end
+    endfunction
+
+    // Every cover point named in the test plan, zero until hit
+    function void declare_cover();
+      string names [$];
+      names = '{"cp_tokens_owner_dirty", "cp_tokens_owner_clean", "cp_tokens_shared_data",
+                "cp_tokens_without_data", "cp_tokens_writeback", "cp_tokens_last_token",
+                "cp_grant_sc", "cp_grant_so", "cp_grant_uc", "cp_grant_ud", "cp_clean_unique_kept",
+                "cp_home_shared", "cp_home_unique", "cp_home_data", "cp_home_retry",
+                "cp_request_gets", "cp_request_getm", "cp_persistent_active",
+                "cp_persistent_two_active", "cp_store_remote", "cp_store_home"};
+      foreach (names[i]) begin
+        if (!cover_count.exists(names[i])) begin
+          cover_count[names[i]] = 0;
+        end
+      end
+    endfunction
+
+    function void report_cover();
+      foreach (cover_count[name]) begin
+        $display("cover %s %0d", name, cover_count[name]);
       end
     endfunction
 
@@ -290,6 +324,12 @@ package plane_pkg;
                             hdr.addr, hdr.src));
           end
           if (outbound && socket == hdr.src) begin
+            if (hdr.owner && hdr.dirty) hit("cp_tokens_owner_dirty");
+            if (hdr.owner && !hdr.dirty) hit("cp_tokens_owner_clean");
+            if (!hdr.owner && hdr.has_data) hit("cp_tokens_shared_data");
+            if (!hdr.has_data) hit("cp_tokens_without_data");
+            if (hdr.cls == CLS_WB) hit("cp_tokens_writeback");
+            if (int'(hdr.tokens) == line.held[socket]) hit("cp_tokens_last_token");
             trace(hdr.addr, $sformatf("tokens %0d owner %0d dirty %0d data %0d from %0d to %0d",
                                       hdr.tokens, hdr.owner, hdr.dirty, hdr.has_data, hdr.src, hdr.dst));
             if (hdr.tokens > line.held[socket]) begin
@@ -335,6 +375,12 @@ package plane_pkg;
 
         OP_PACT: begin
           if (outbound && socket == hdr.src) begin
+            hit("cp_persistent_active");
+            for (int t = 0; t < NUM_SOCKETS; t++) begin
+              if (line.pact_valid[t]) begin
+                hit("cp_persistent_two_active");
+              end
+            end
             line.pact_valid[socket] = 1;
             line.pact_cycle[socket] = cycle;
             escalations++;
@@ -354,6 +400,9 @@ package plane_pkg;
           end
         end
 
+        OP_GETS: if (outbound && socket == hdr.src && port == 0) hit("cp_request_gets");
+        OP_GETM: if (outbound && socket == hdr.src && port == 0) hit("cp_request_getm");
+
         default: ;
       endcase
     endfunction
@@ -371,6 +420,13 @@ package plane_pkg;
       plane_line line;
       line = line_of(addr);
       trace(addr, $sformatf("grant %s to %0d.%0d", state_name(state), socket, cluster));
+      case (state)
+        MST_SC:  hit("cp_grant_sc");
+        MST_SO:  hit("cp_grant_so");
+        MST_UC:  hit("cp_grant_uc");
+        MST_UD:  hit("cp_grant_ud");
+        default: ;
+      endcase
       case (state)
         MST_UC, MST_UD: begin
           check(line.held[socket] == NUM_TOKENS, SRC_REF,
@@ -432,6 +488,14 @@ package plane_pkg;
         end
         CH_RSP: begin
           rsp = tsy_mrsp_t'(flit[$bits(tsy_mrsp_t)-1:0]);
+          if (dir == DIR_FROM_BRIDGE && rsp.tgt == HOME_NODE) begin
+            if (rsp.opcode == MRSP_RETRY) hit("cp_home_retry");
+            if (rsp.opcode == MRSP_SNP_RESP && rsp.state == MST_SC) hit("cp_home_shared");
+            if (rsp.opcode == MRSP_SNP_RESP && rsp.state == MST_UC) hit("cp_home_unique");
+          end
+          if (rsp.tgt < NUM_CLUSTERS && rsp.opcode == MRSP_COMP && rsp.state != MST_I) begin
+            hit("cp_clean_unique_kept");
+          end
           if (rsp.tgt < NUM_CLUSTERS && rsp.opcode == MRSP_COMP && rsp.state != MST_I) begin
             request_done(socket, rsp.tgt);
           end
@@ -440,6 +504,9 @@ package plane_pkg;
       endcase
       if (channel == CH_DAT) begin
         dat = tsy_mdat_t'(flit);
+        if (dir == DIR_FROM_BRIDGE && dat.tgt == HOME_NODE && dat.opcode == MDAT_SNP_RESP_DATA) begin
+          hit("cp_home_data");
+        end
         if (dat.tgt < NUM_CLUSTERS && dat.opcode == MDAT_COMP_DATA) begin
           request_done(socket, dat.tgt);
         end
@@ -518,6 +585,7 @@ package plane_pkg;
       plane_line line;
       line = line_of(addr);
       stores_seen++;
+      hit(socket == home_of(addr) ? "cp_store_home" : "cp_store_remote");
       check(line.held[socket] == NUM_TOKENS && line.owner_socket == int'(socket), SRC_REF,
             $sformatf("line %h: socket %0d cluster %0d stores while the socket holds %0d tokens",
                       addr, socket, cluster, line.held[socket]));

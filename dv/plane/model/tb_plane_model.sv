@@ -64,6 +64,7 @@ module tb_plane_model;
   int unsigned     hop_latency;
   int unsigned     local_latency;
   longint unsigned watchdog;
+  bit              directed;
 
   plane_ref_model  ref_model;
   ideal_bridge     bridge;
@@ -96,6 +97,7 @@ module tb_plane_model;
     hop_latency    = 0;
     local_latency  = 3;
     watchdog       = 400_000;
+    directed       = 0;
 
     case (test_name)
       "small": ;
@@ -123,6 +125,22 @@ module tb_plane_model;
         hop_latency = 40;
         operations  = 20;
       end
+      "contention": begin
+        lines_per_home = 0;
+        clusters_used  = 4;
+        store_percent  = 100;
+        operations     = 25;
+        idle_max       = 40;
+      end
+      "escalation": begin
+        lines_per_home = 256;
+        cache_lines    = 32;
+        operations     = 40;
+      end
+      "remote_read", "remote_write", "writeback_crossing", "engine_vs_home",
+      "two_writers_home", "flag_spin": begin
+        directed = 1;
+      end
       default: begin
         fail(SRC_TB, $sformatf("unknown test %s", test_name));
       end
@@ -148,8 +166,14 @@ module tb_plane_model;
       default:        fail(SRC_TB, $sformatf("unknown fault %s", fault_name));
     endcase
 
-    // Footprint: the same number of lines at every home, or one hot line
-    if (lines_per_home == 0) begin
+    // Footprint: the same number of lines at every home, four contended
+    // lines, or one hot line
+    if (test_name == "contention") begin
+      for (int i = 0; i < 4; i++) begin
+        footprint.push_back(make_addr(i * 2 + 1, 300 + i, 0));
+      end
+      ref_model.check_bound = 1;
+    end else if (lines_per_home == 0) begin
       footprint.push_back(make_addr(3, 77, 0));
     end else begin
       for (int h = 0; h < NUM_SOCKETS; h++) begin
@@ -248,6 +272,7 @@ module tb_plane_model;
 
   // Every line is read once more somewhere, then every cache is emptied
   task drain();
+    footprint = footprint.unique();
     foreach (footprint[i]) begin
       int unsigned s;
       int unsigned c;
@@ -275,6 +300,167 @@ module tb_plane_model;
   endtask
 
   // ===========================================================================
+  // Directed scenarios
+  // ===========================================================================
+
+  typedef enum int {
+    STEP_LOAD,
+    STEP_STORE,
+    STEP_EVICT
+  } step_op_e;
+
+  typedef struct {
+    longint unsigned        at;
+    step_op_e               op;
+    logic [LINE_ADDR_W-1:0] addr;
+  } step_t;
+
+  step_t steps [NUM_SOCKETS][NUM_CLUSTERS][$];
+
+  function void add_step(longint unsigned at, int unsigned socket, int unsigned cluster, step_op_e op,
+                         logic [LINE_ADDR_W-1:0] addr);
+    step_t step;
+    step.at   = at;
+    step.op   = op;
+    step.addr = addr;
+    steps[socket][cluster].push_back(step);
+    footprint.push_back(addr);
+  endfunction
+
+  task automatic run_steps(int unsigned socket, int unsigned cluster, longint unsigned start);
+    plane_cluster agent;
+    agent = clusters[socket][cluster];
+    for (int i = 0; i < steps[socket][cluster].size(); i++) begin
+      step_t step;
+      step = steps[socket][cluster][i];
+      while (cycle < start + step.at) begin
+        @(posedge clk);
+      end
+      case (step.op)
+        STEP_LOAD:  agent.load(step.addr);
+        STEP_STORE: agent.store(step.addr);
+        default:    agent.evict(step.addr);
+      endcase
+    end
+    agent.busy = 0;
+  endtask
+
+  task automatic start_steps(int unsigned socket, int unsigned cluster, longint unsigned start);
+    fork
+      run_steps(socket, cluster, start);
+    join_none
+  endtask
+
+  function void plan_scenario();
+    logic [LINE_ADDR_W-1:0] line;
+    int unsigned            offset;
+    case (test_name)
+      "remote_read": begin
+        add_step(0, 1, 0, STEP_LOAD, make_addr(0, 100, 0));
+      end
+
+      "remote_write": begin
+        line = make_addr(5, 101, 0);
+        add_step(0,   2, 3, STEP_STORE, line);
+        add_step(300, 5, 1, STEP_LOAD,  line);
+        add_step(600, 7, 2, STEP_LOAD,  line);
+        add_step(900, 2, 3, STEP_STORE, line);
+        add_step(1200, 5, 1, STEP_STORE, line);
+        add_step(1500, 2, 4, STEP_LOAD, line);
+      end
+
+      // A dirty write-back home meets a home snoop of the same line
+      "writeback_crossing": begin
+        for (int k = 0; k < 16; k++) begin
+          line   = make_addr(0, 110 + k, 0);
+          offset = rand_range(0, 12);
+          add_step(0,            3, 2, STEP_STORE, line);
+          add_step(400,          3, 2, STEP_EVICT, line);
+          add_step(400 + offset, 0, 5, STEP_LOAD,  line);
+          add_step(400 + offset, 0, 6, STEP_STORE, line);
+          add_step(700,          0, 6, STEP_EVICT, line);
+          add_step(800,          0, 5, STEP_LOAD,  line);
+        end
+      end
+
+      // A remote ownership read of a dirty home line meets a home snoop
+      "engine_vs_home": begin
+        for (int k = 0; k < 16; k++) begin
+          line   = make_addr(0, 140 + k, 0);
+          offset = rand_range(0, 20);
+          add_step(0,            0, 1, STEP_STORE, line);
+          add_step(400,          2, 0, STEP_STORE, line);
+          add_step(400 + offset, 0, 3, STEP_LOAD,  line);
+          add_step(900,          2, 0, STEP_LOAD,  line);
+        end
+      end
+
+      // Two writers of one line, one of them at the home
+      "two_writers_home": begin
+        line = make_addr(5, 170, 0);
+        for (int k = 0; k < 20; k++) begin
+          add_step(k * 150, 2, 0, STEP_STORE, line);
+          add_step(k * 150, 5, 0, STEP_STORE, line);
+        end
+      end
+
+      // Readers spin on a flag that one socket writes
+      "flag_spin": begin
+        line = make_addr(6, 180, 0);
+        for (int k = 0; k < 20; k++) begin
+          add_step(k * 200, 4, 0, STEP_STORE, line);
+        end
+        for (int reader = 0; reader < NUM_SOCKETS; reader++) begin
+          if (reader != 4 && reader != 7) begin
+            for (int k = 0; k < 100; k++) begin
+              add_step(k * 40, reader, 0, STEP_LOAD, line);
+            end
+          end
+        end
+      end
+
+      default: ;
+    endcase
+  endfunction
+
+  task run_scenario();
+    longint unsigned start;
+    start = cycle;
+    for (int s = 0; s < NUM_SOCKETS; s++) begin
+      for (int c = 0; c < NUM_CLUSTERS; c++) begin
+        if (steps[s][c].size() > 0) begin
+          clusters[s][c].busy = 1;
+          start_steps(s, c, start);
+        end
+      end
+    end
+    while (clusters_busy_all()) begin
+      @(posedge clk);
+    end
+
+    // Expected token positions after one remote read
+    if (test_name == "remote_read") begin
+      logic [LINE_ADDR_W-1:0] line;
+      line = make_addr(0, 100, 0);
+      check(ref_model.held_by(line, 1) == 1 && ref_model.held_by(line, 0) == NUM_TOKENS - 1, SRC_TB,
+            $sformatf("remote read: socket 1 holds %0d tokens and the home %0d",
+                      ref_model.held_by(line, 1), ref_model.held_by(line, 0)));
+      $display("remote read: %0d cycles from request to data", ref_model.longest_wait);
+    end
+  endtask
+
+  function bit clusters_busy_all();
+    for (int s = 0; s < NUM_SOCKETS; s++) begin
+      for (int c = 0; c < NUM_CLUSTERS; c++) begin
+        if (clusters[s][c].busy) begin
+          return 1;
+        end
+      end
+    end
+    return 0;
+  endfunction
+
+  // ===========================================================================
   // Verdict
   // ===========================================================================
 
@@ -298,6 +484,9 @@ module tb_plane_model;
     $display("test %s seed %0d: %0d cycles, %0d loads, %0d stores, %0d cluster snoops, %0d home retries, %0d packets, %0d transactions, longest wait %0d",
              test_name, seed, cycle, loads, stores, snoops, retries, bridge.packets,
              bridge.transactions, ref_model.longest_wait);
+    if ($test$plusargs("cover")) begin
+      ref_model.report_cover();
+    end
     if (expect_fault) begin
       $display("planted fault %s applied %0d times, seen %0d times by the reference model and %0d by the agents",
                fault_name, bridge.faults_applied, ref_detections, agent_detections);
@@ -331,8 +520,24 @@ module tb_plane_model;
 
     fork
       begin
-        run_traffic();
+        if (directed) begin
+          plan_scenario();
+          run_scenario();
+        end else begin
+          run_traffic();
+        end
         drain();
+        if (test_name == "escalation") begin
+          longint unsigned requests;
+          requests = ref_model.cover_count["cp_request_gets"] + ref_model.cover_count["cp_request_getm"];
+          check(ref_model.escalations * 100 < requests, SRC_TB,
+                $sformatf("%0d escalations in %0d requests", ref_model.escalations, requests));
+          $display("escalations: %0d of %0d requests", ref_model.escalations, requests);
+        end
+        if (test_name == "contention") begin
+          $display("contention: longest wait %0d cycles, bound %0d", ref_model.longest_wait,
+                   ref_model.wait_bound);
+        end
         finish_test("");
       end
       begin
