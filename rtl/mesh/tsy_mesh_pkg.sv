@@ -189,16 +189,16 @@ package tsy_mesh_pkg;
   // Checks of a cluster request
   // ===========================================================================
 
-  // Home socket of a line, from HOME_LSB of the physical address
+  // Home socket of a line, PA[HOME_LSB+2:HOME_LSB] with the offset bits zero
   function automatic logic [SOCKET_W-1:0] home_of(logic [LINE_ADDR_W-1:0] addr,
                                                   logic [HOME_LSB_BITS-1:0] home_lsb);
-    logic [HOME_LSB_BITS-1:0] shift;
-    logic [     SOCKET_W-1:0] home;
-    shift = (home_lsb > HOME_LSB_BITS'(LINE_OFFSET_W)) ? home_lsb - HOME_LSB_BITS'(LINE_OFFSET_W) : '0;
+    logic        [SOCKET_W-1:0] home;
+    int unsigned                bit_pos;
     home = '0;
     for (int unsigned b = 0; b < SOCKET_W; b++) begin
-      if (32'(shift) + b < LINE_ADDR_W) begin
-        home[b] = addr[32'(shift)+b];
+      bit_pos = 32'(home_lsb) + b;
+      if ((bit_pos >= LINE_OFFSET_W) && (bit_pos < PA_W)) begin
+        home[b] = addr[bit_pos-LINE_OFFSET_W];
       end
     end
     return home;
