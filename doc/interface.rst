@@ -961,7 +961,7 @@ Offset         Register             Access  Reset        Content
 0x020          ``LINK_CFG``         RW      0x0000_1020  Credit idle, request starvation
 0x024          ``DEACT_TIMEOUT``    RW      0x0000_1000  DEACTIVATE limit in cycles
 0x100 + 0x10d  ``LINK_CTL[d]``      RW      0x0000_0000  Link control
-0x104 + 0x10d  ``LINK_STATUS[d]``   RO      0x0000_0002  Link status
+0x104 + 0x10d  ``LINK_STATUS[d]``   RO      0x0000_0202  Link status
 0x200          ``ERR0_STATUS``      mixed   0x0000_0000  Uncorrected error record
 0x204          ``ERR0_INFO``        RO      0x0000_0000  Location of the first error
 0x208          ``ERR0_ADDR_LO``     RO      0x0000_0000  Line address [31:0]
@@ -1023,6 +1023,7 @@ Field                            Bits     Access  Reset
 ``LINK_STATUS.TX_STATE``         [5:4]    RO      0 (STOP)
 ``LINK_STATUS.RX_STATE``         [7:6]    RO      0 (STOP)
 ``LINK_STATUS.PEER_DEACT_HINT``  [8]      RO      0
+``LINK_STATUS.RX_EMPTY``         [9]      RO      1
 ``ERRn_STATUS.VALID``            [0]      W1C     0
 ``ERRn_STATUS.OVERFLOW``         [1]      W1C     0
 ``ERRn_STATUS.FATAL``            [2]      RO      0
@@ -1047,7 +1048,9 @@ peer's ``OP_LC_UP`` has arrived since ``LINK_EN`` was set. ``LINK_DOWN`` is
 set out of reset, clears when ``LINK_ACK`` is first set, and is set again
 when both directions are back in STOP or ``LINK_EN`` is cleared.
 ``DEACT_HINT`` drives CXSRXDEACTHINT, and ``PEER_DEACT_HINT`` shows
-CXSTXDEACTHINT as received.
+CXSTXDEACTHINT as received. ``RX_EMPTY`` is set while the receive buffer of
+the port holds no stored packet and no part of one, counting flits still in
+its landing buffer.
 
 ``JOIN_ACK`` is set when ``JOIN_REQ`` is set and all three links have
 ``LINK_ACK`` and ``LINK_UP``. It stays set until reset, because leaving the
@@ -1083,7 +1086,11 @@ follows.
 
 Once all three links are up, software sets ``JOIN_REQ`` and waits for
 ``JOIN_ACK``. To take a quiesced link down, software clears ``LINK_UP`` and
-``LINK_REQ``, waits for ``LINK_DOWN``, and clears ``LINK_EN``.
+``LINK_REQ``, waits for ``LINK_DOWN``, and clears ``LINK_EN``. The same
+steps from step 1 bring the link up again, once ``LINK_EN`` has been low
+for the time given in section 3.2 and ``RX_EMPTY`` reads 1 on both sockets.
+Software must wait for ``RX_EMPTY`` because the peer restarts with the full
+initial credits, and stored packets still hold some of them.
 
 8.6 Error records and interrupt
 -------------------------------

@@ -50,6 +50,7 @@ module tsy_ctrl
     input tsy_cxs_state_e [NUM_PORTS-1:0] tx_state_i,
     input tsy_cxs_state_e [NUM_PORTS-1:0] rx_state_i,
     input logic           [NUM_PORTS-1:0] peer_deact_hint_i,
+    input logic           [NUM_PORTS-1:0] rx_empty_i,
 
     // Error events
     input tsy_link_err_t [      NUM_PORTS-1:0] link_err_i,
@@ -209,6 +210,7 @@ module tsy_ctrl
         link_status_q[d].link_down <= 1'b1;
         link_status_q[d].tx_state  <= CXS_STOP;
         link_status_q[d].rx_state  <= CXS_STOP;
+        link_status_q[d].rx_empty  <= 1'b1;
       end
     end else begin
       for (int unsigned d = 0; d < NUM_PORTS; d++) begin
@@ -218,6 +220,7 @@ module tsy_ctrl
         link_status_q[d].tx_state        <= tx_state_i[d];
         link_status_q[d].rx_state        <= rx_state_i[d];
         link_status_q[d].peer_deact_hint <= peer_deact_hint_i[d];
+        link_status_q[d].rx_empty        <= rx_empty_i[d];
       end
     end
   end

@@ -128,6 +128,7 @@ package tsy_ctrl_pkg;
   } tsy_ctrl_link_ctl_t;
 
   typedef struct packed {
+    logic           rx_empty;
     logic           peer_deact_hint;
     tsy_cxs_state_e rx_state;
     tsy_cxs_state_e tx_state;

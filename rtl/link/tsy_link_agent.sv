@@ -22,6 +22,7 @@ module tsy_link_agent
     input  logic           [                7:0]      req_starve_i,
     output logic           [      NUM_PORTS-1:0]      link_ack_o,
     output logic           [      NUM_PORTS-1:0]      link_down_o,
+    output logic           [      NUM_PORTS-1:0]      rx_empty_o,
     output tsy_cxs_state_e [      NUM_PORTS-1:0]      tx_state_o,
     output tsy_cxs_state_e [      NUM_PORTS-1:0]      rx_state_o,
     output tsy_link_err_t  [      NUM_PORTS-1:0]      err_o,
@@ -310,7 +311,8 @@ module tsy_link_agent
         .peer_init_o         (peer_init),
         .peer_up_o           (peer_up),
         .err_o               (rxb_err),
-        .link_down_req_o     (link_down_req)
+        .link_down_req_o     (link_down_req),
+        .rx_empty_o          (rx_empty_o[p])
     );
 
     // ---------------------------------------------------------------------------

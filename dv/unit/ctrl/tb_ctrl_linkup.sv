@@ -41,6 +41,7 @@ module tb_ctrl_linkup;
   tsy_cxs_state_e [          PORTS-1:0]      tx_state;
   tsy_cxs_state_e [          PORTS-1:0]      rx_state;
   logic           [          PORTS-1:0]      peer_deact_hint;
+  logic           [          PORTS-1:0]      rx_empty;
   tsy_link_err_t  [          PORTS-1:0]      link_err;
   tsy_coh_err_t   [    COH_SOURCES-1:0]      coh_err;
   logic           [          PORTS-1:0]      stat_flit;
@@ -92,6 +93,7 @@ module tb_ctrl_linkup;
       .tx_state_i       (tx_state),
       .rx_state_i       (rx_state),
       .peer_deact_hint_i(peer_deact_hint),
+      .rx_empty_i       (rx_empty),
       .link_err_i       (link_err),
       .coh_err_i        (coh_err),
       .stat_flit_i      (stat_flit),
@@ -165,6 +167,7 @@ module tb_ctrl_linkup;
   int unsigned mask_tx_state;
   int unsigned mask_rx_state;
   int unsigned mask_peer_hint;
+  int unsigned mask_rx_empty;
   int unsigned state_stop;
   int unsigned state_run;
   int unsigned link_status_reset;
@@ -188,6 +191,7 @@ module tb_ctrl_linkup;
     mask_tx_state     = hdr("LINK_STATUS_TX_STATE_MASK");
     mask_rx_state     = hdr("LINK_STATUS_RX_STATE_MASK");
     mask_peer_hint    = hdr("LINK_STATUS_PEER_DEACT_HINT_MASK");
+    mask_rx_empty     = hdr("LINK_STATUS_RX_EMPTY_MASK");
     state_stop        = hdr("CXS_STOP");
     state_run         = hdr("CXS_RUN");
     link_status_reset = hdr("LINK_STATUS_RESET");
@@ -305,6 +309,28 @@ module tb_ctrl_linkup;
   assign tx_state  = m_tx;
   assign rx_state  = m_rx;
 
+  // Receive buffer: packets land while the receiver runs and drain at random,
+  // also after the link enable is cleared
+  int unsigned m_held[PORTS];
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      for (int d = 0; d < PORTS; d++) m_held[d] <= 0;
+    end else begin
+      for (int d = 0; d < PORTS; d++) begin
+        if (m_rx[d] == CXS_RUN && m_held[d] < 40 && draw(0, 3) == 0) begin
+          m_held[d] <= m_held[d] + 1;
+        end else if (m_held[d] != 0 && draw(0, 7) == 0) begin
+          m_held[d] <= m_held[d] - 1;
+        end
+      end
+    end
+  end
+
+  always_comb begin
+    for (int d = 0; d < PORTS; d++) rx_empty[d] = (m_held[d] == 0);
+  end
+
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       peer_deact_hint <= '0;
@@ -341,6 +367,7 @@ module tb_ctrl_linkup;
         word = mput(word, mask_tx_state, m_tx[d]);
         word = mput(word, mask_rx_state, m_rx[d]);
         word = mput(word, mask_peer_hint, peer_deact_hint[d]);
+        word = mput(word, mask_rx_empty, rx_empty[d]);
         prev_status[d] <= word;
         if (!ack_seen[d] || (shadow_link_ctl[d] & mask_link_up) == 0) all_up = 1'b0;
       end
@@ -565,6 +592,14 @@ module tb_ctrl_linkup;
     modify(off_link_ctl[d], mask_link_en, 1'b0);
     read(off_link_status[d], word);
     expect_eq("LINK_ACK after link enable cleared", mget(word, mask_link_ack), 0);
+
+    // Stored packets leave before the link may be enabled again
+    polls = 0;
+    while ((word & mask_rx_empty) == 0 && polls < POLL_LIMIT) begin
+      read(off_link_status[d], word);
+      polls++;
+    end
+    expect_eq("RX_EMPTY after link enable cleared", mget(word, mask_rx_empty), 1);
   endtask
 
   task automatic reset_pulse();

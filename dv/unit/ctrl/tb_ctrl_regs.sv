@@ -46,6 +46,7 @@ module tb_ctrl_regs;
   tsy_cxs_state_e [          PORTS-1:0]      tx_state;
   tsy_cxs_state_e [          PORTS-1:0]      rx_state;
   logic           [          PORTS-1:0]      peer_deact_hint;
+  logic           [          PORTS-1:0]      rx_empty;
   tsy_link_err_t  [          PORTS-1:0]      link_err;
   tsy_coh_err_t   [    COH_SOURCES-1:0]      coh_err;
   logic           [          PORTS-1:0]      stat_flit;
@@ -94,6 +95,7 @@ module tb_ctrl_regs;
       .tx_state_i       (tx_state),
       .rx_state_i       (rx_state),
       .peer_deact_hint_i(peer_deact_hint),
+      .rx_empty_i       (rx_empty),
       .link_err_i       (link_err),
       .coh_err_i        (coh_err),
       .stat_flit_i      (stat_flit),
@@ -192,6 +194,7 @@ module tb_ctrl_regs;
   int unsigned mask_tx_state;
   int unsigned mask_rx_state;
   int unsigned mask_peer_hint;
+  int unsigned mask_rx_empty;
   int unsigned mask_err_valid;
   int unsigned mask_err_overflow;
   int unsigned mask_err_fatal;
@@ -268,6 +271,7 @@ module tb_ctrl_regs;
     mask_tx_state      = field("LINK_STATUS_TX_STATE");
     mask_rx_state      = field("LINK_STATUS_RX_STATE");
     mask_peer_hint     = field("LINK_STATUS_PEER_DEACT_HINT");
+    mask_rx_empty      = field("LINK_STATUS_RX_EMPTY");
     mask_err_valid     = field("ERR_STATUS_VALID");
     mask_err_overflow  = field("ERR_STATUS_OVERFLOW");
     mask_err_fatal     = field("ERR_STATUS_FATAL");
@@ -325,7 +329,13 @@ module tb_ctrl_regs;
                   "LINK_CFG_REQ_STARVE_RESET")
               ), hdr("LINK_CFG_RESET"));
     expect_eq("LINK_STATUS reset from fields", mput(
-              0, mask_link_down, hdr("LINK_STATUS_LINK_DOWN_RESET")), hdr("LINK_STATUS_RESET"));
+              mput(
+                  0, mask_link_down, hdr("LINK_STATUS_LINK_DOWN_RESET")
+              ),
+              mask_rx_empty,
+              hdr(
+                  "LINK_STATUS_RX_EMPTY_RESET")
+              ), hdr("LINK_STATUS_RESET"));
 
     // Registers
     add_reg("ID", hdr("ID_OFFSET"), RK_ID, 0, hdr("ID_RESET"));
@@ -685,6 +695,7 @@ module tb_ctrl_regs;
       link_status_next[d] = mput(link_status_next[d], mask_tx_state, tx_state[d]);
       link_status_next[d] = mput(link_status_next[d], mask_rx_state, rx_state[d]);
       link_status_next[d] = mput(link_status_next[d], mask_peer_hint, peer_deact_hint[d]);
+      link_status_next[d] = mput(link_status_next[d], mask_rx_empty, rx_empty[d]);
       m_link_status[d] = link_status_next[d];
     end
 
@@ -878,6 +889,7 @@ module tb_ctrl_regs;
         tx_state[d]        = tsy_cxs_state_e'($urandom);
         rx_state[d]        = tsy_cxs_state_e'($urandom);
         peer_deact_hint[d] = 1'($urandom);
+        rx_empty[d]        = 1'($urandom);
       end
     end
     for (int c = 0; c < COH_SOURCES; c++) begin
@@ -1028,6 +1040,7 @@ module tb_ctrl_regs;
     tx_state = {PORTS{CXS_STOP}};
     rx_state = {PORTS{CXS_STOP}};
     peer_deact_hint = '0;
+    rx_empty = '1;
     rq_state = RQ_IDLE;
     rq_gap = 0;
     current = '{0, 0, 0, 0, 0, 0};

@@ -74,6 +74,7 @@ module tb_rxbuf;
   logic                                peer_up;
   tsy_link_err_t                       err;
   logic                                link_down_req;
+  logic                                rx_empty;
 
   tsy_rx_buffer dut (
       .clk_i               (clk),
@@ -96,7 +97,8 @@ module tb_rxbuf;
       .peer_init_o         (peer_init),
       .peer_up_o           (peer_up),
       .err_o               (err),
-      .link_down_req_o     (link_down_req)
+      .link_down_req_o     (link_down_req),
+      .rx_empty_o          (rx_empty)
   );
 
   initial clk = 1'b0;
@@ -171,6 +173,7 @@ module tb_rxbuf;
   int unsigned inits_seen;
   int unsigned latency_min;
   logic [NUM_CQ-1:0] valid_before;
+  bit carry_before;
 
   // Bit flips waiting for their write
   tb_pkt_t flip_wait[$];
@@ -601,7 +604,26 @@ module tb_rxbuf;
   // Sample, before each rising edge
   // ===========================================================================
 
+  // A packet is held from the cycle after its last flit was sent until its pop,
+  // and a partial one from the cycle after its first flit
+  function automatic void check_empty();
+    bit held;
+    held = carry_before && carry_valid && link_en && !dropping;
+    for (int q = 0; q < NUM_CQ; q++) begin
+      foreach (expect_q[q][i]) begin
+        if (expect_q[q][i].hdr_flips != 2 && expect_q[q][i].end_cycle < cycle) begin
+          held = 1'b1;
+        end
+      end
+    end
+    if (held) begin
+      check(!rx_empty, "rx_empty_o high while a packet is held");
+    end
+    carry_before = carry_valid;
+  endfunction
+
   function automatic void sample ();
+    check_empty();
     if (rx_slot_free) begin
       cxs_crd++;
     end
@@ -856,6 +878,7 @@ module tb_rxbuf;
           ));
     check(cxs_crd == int'(CXS_CRD), $sformatf(
           "%s: %0d of %0d flit credits back", where, cxs_crd, CXS_CRD));
+    check(rx_empty, $sformatf("%s: rx_empty_o low after every packet left", where));
     if (!dropping && link_en) begin
       check(credits_full(), $sformatf(
             "%s: class credits lost: shared %0d/%0d data %0d/%0d banks %0d %0d",
@@ -899,6 +922,7 @@ module tb_rxbuf;
       @(negedge clk);
       check(pkt_valid == '0 && !rx_slot_free && rtn_owed == '0 && !peer_up && !peer_crd_valid,
             "outputs active in reset");
+      check(rx_empty, "rx_empty_o low in reset");
     end
     @(posedge clk);
     #1 rst_n = 1'b1;
@@ -1108,6 +1132,7 @@ module tb_rxbuf;
     inits_seen       = 0;
     latency_min      = '1;
     valid_before     = '0;
+    carry_before     = 1'b0;
     foreach (crd_sent[f]) begin
       crd_sent[f] = 0;
       crd_seen[f] = 0;

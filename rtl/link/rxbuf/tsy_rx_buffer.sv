@@ -39,7 +39,10 @@ module tsy_rx_buffer
 
     // Errors
     output tsy_link_err_t err_o,
-    output logic          link_down_req_o
+    output logic          link_down_req_o,
+
+    // No stored or partial packet held
+    output logic rx_empty_o
 );
 
   localparam int unsigned PAIR = MAX_PKT_PER_FLIT;
@@ -81,6 +84,7 @@ module tsy_rx_buffer
   logic                        ext_open_valid;
   logic                        ext_open_start;
   logic                        ext_kill_open;
+  logic                        ext_busy;
   logic                        ext_hdr_parity;
   logic                        ext_cntl_parity;
   logic                        ext_data_parity;
@@ -100,6 +104,7 @@ module tsy_rx_buffer
       .open_valid_o   (ext_open_valid),
       .open_start_o   (ext_open_start),
       .kill_open_o    (ext_kill_open),
+      .busy_o         (ext_busy),
       .hdr_parity_o   (ext_hdr_parity),
       .cntl_parity_o  (ext_cntl_parity),
       .data_parity_o  (ext_data_parity),
@@ -170,7 +175,9 @@ module tsy_rx_buffer
   tsy_hdr_t [         BANKS-1:0]                       hdr_read_data;
   logic     [         BANKS-1:0]                       hdr_corrected;
   logic     [         BANKS-1:0]                       hdr_uncorrected;
+  logic     [         BANKS-1:0]                       hdr_all_free;
   logic     [RXB_DATA_SLOTS-1:0]                       line_free_mask;
+  logic                                                unused_line_all_free;
   logic                                                line_read_en;
   logic     [RXB_DATA_IDX_W-1:0]                       line_read_idx;
   logic     [        LINE_W-1:0]                       line_read_data;
@@ -189,6 +196,7 @@ module tsy_rx_buffer
         .alloc_avail_o     (hdr_avail[b]),
         .alloc_idx_o       (hdr_idx[b]),
         .free_mask_i       (hdr_free_mask[b]),
+        .all_free_o        (hdr_all_free[b]),
         .read_en_i         (hdr_read_en[b]),
         .read_idx_i        (hdr_read_idx[b]),
         .read_data_o       (hdr_read_data[b]),
@@ -208,6 +216,7 @@ module tsy_rx_buffer
       .alloc_avail_o     (line_avail),
       .alloc_idx_o       (line_idx),
       .free_mask_i       (line_free_mask),
+      .all_free_o        (unused_line_all_free),
       .read_en_i         (line_read_en),
       .read_idx_i        (line_read_idx),
       .read_data_o       (line_read_data),
@@ -379,6 +388,14 @@ module tsy_rx_buffer
   );
 
   // ===========================================================================
+  // Empty
+  // ===========================================================================
+
+  // Every stored packet and every partial one holds a header slot, and a line
+  // slot is only taken together with a header slot
+  assign rx_empty_o = !land_valid && !ext_busy && (hdr_all_free == '1);
+
+  // ===========================================================================
   // Error pulses
   // ===========================================================================
 
@@ -412,5 +429,6 @@ module tsy_rx_buffer
   `TSY_ASSERT_KNOWN(a_owed_known, rtn_owed_o, clk_i, rst_ni)
   `TSY_ASSERT_IF(a_pop_known, pkt_pop_i != '0, !$isunknown(pkt_pop_i), clk_i, rst_ni)
   `TSY_ASSERT(a_one_line_pair, !(read_line[0] && read_line[1]), clk_i, rst_ni)
+  `TSY_ASSERT_IF(a_empty_no_head, rx_empty_o, pkt_valid_o == '0, clk_i, rst_ni)
 
 endmodule

@@ -27,6 +27,7 @@ module tsy_rxb_extract
     output logic                                  open_valid_o,
     output logic                                  open_start_o,
     output logic                                  kill_open_o,
+    output logic                                  busy_o,
 
     // Errors
     output logic hdr_parity_o,
@@ -208,6 +209,14 @@ module tsy_rxb_extract
   end
 
   assign link_down_req_o = drop_q;
+
+  // A packet is open, or the packets of the last flit are on their way to the stores
+  always_comb begin
+    busy_o = open_q;
+    for (int unsigned k = 0; k < PAIR; k++) begin
+      busy_o |= start_o[k].valid || end_o[k].valid;
+    end
+  end
 
   // ===========================================================================
   // Assertions on the incoming control word

@@ -20,7 +20,8 @@ module tsy_rxb_slot_store #(
     output logic [ IDX_W-1:0] alloc_idx_o,
 
     // Slots released this cycle
-    input logic [SLOTS-1:0] free_mask_i,
+    input  logic [SLOTS-1:0] free_mask_i,
+    output logic             all_free_o,
 
     // Read, data the next cycle
     input  logic              read_en_i,
@@ -47,6 +48,7 @@ module tsy_rxb_slot_store #(
   end
 
   assign alloc_avail_o = (free_q != '0);
+  assign all_free_o    = (free_q == '1);
   assign alloc_mask    = (alloc_i && alloc_avail_o) ? (SLOTS'(1) << alloc_idx_o) : '0;
   assign free_d        = (free_q & ~alloc_mask) | free_mask_i;
 
