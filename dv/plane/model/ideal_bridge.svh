@@ -248,7 +248,7 @@ class ideal_bridge;
         port++;
       end
       ref_model.observe_packet(at, port, 1, pkt);
-      repeat (hop_latency) tick();
+      #(hop_latency * CLOCK_PERIOD);
       at = at ^ (1 << port);
       ref_model.observe_packet(at, port, 0, pkt);
     end
@@ -820,7 +820,10 @@ class ideal_bridge;
       settle(snp.addr, s);
     end
 
-    if (snp.opcode == MSNP_HOME_SHARED) begin
+    // A write-back settled just now may have left a write pending
+    if (line.write_pending) begin
+      ports[socket].send(CH_RSP, rsp_flit(BRIDGE_NODE, HOME_NODE, snp.txn, MRSP_RETRY, MST_I, 0));
+    end else if (snp.opcode == MSNP_HOME_SHARED) begin
       if (line.owner == int'(socket)) begin
         ports[socket].send(CH_RSP, rsp_flit(BRIDGE_NODE, HOME_NODE, snp.txn, MRSP_SNP_RESP,
                                             line.tokens[socket] == NUM_TOKENS ? MST_UC : MST_SC, 0));

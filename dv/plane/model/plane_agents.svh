@@ -364,6 +364,11 @@ class plane_cluster;
     @(posedge mesh.vif.clk);
   endtask
 
+  // Long waits use a delay, which costs one wake-up instead of one a cycle
+  task idle(int unsigned cycles);
+    #(cycles * CLOCK_PERIOD);
+  endtask
+
   task wait_answer(int unsigned node, int unsigned txn, answer_kind_e kind, output mesh_msg msg);
     answers.get(node, txn, kind, msg);
   endtask
@@ -594,7 +599,7 @@ class plane_cluster;
         end
         evict(held[rand32() % held.size()]);
       end
-      repeat (rand_range(0, idle_max)) tick();
+      idle(rand_range(0, idle_max));
     end
     busy = 0;
   endtask
@@ -681,6 +686,11 @@ class plane_home;
 
   task tick();
     @(posedge mesh.vif.clk);
+  endtask
+
+  // Long waits use a delay, which costs one wake-up instead of one a cycle
+  task idle(int unsigned cycles);
+    #(cycles * CLOCK_PERIOD);
   endtask
 
   task wait_answer(int unsigned node, int unsigned txn, answer_kind_e kind, output mesh_msg msg);
@@ -912,7 +922,7 @@ class plane_home;
           snoop_cluster(entry.addr, line.responsible, MSNP_SHARED);
         end
         if (!with_data) begin
-          repeat (memory_latency) tick();
+          idle(memory_latency);
           data = read_memory(entry.addr);
         end
         if (entry.src < NUM_CLUSTERS) begin
@@ -951,7 +961,7 @@ class plane_home;
           if (entry.opcode == MREQ_CLEAN_UNIQUE && present) begin
             mesh.send(CH_RSP, rsp_flit(HOME_NODE, entry.src, entry.txn, MRSP_COMP, MST_UC, 0));
           end else begin
-            repeat (memory_latency) tick();
+            idle(memory_latency);
             data = read_memory(entry.addr);
             mesh.send(CH_DAT, dat_flit(HOME_NODE, entry.src, entry.txn, MDAT_COMP_DATA, MST_UC, 0, data));
             wait_answer(entry.src, entry.txn, ANS_ACK, msg);
@@ -962,7 +972,7 @@ class plane_home;
           line.sharers     = '0;
           line.responsible = -1;
           line.permission  = PERM_NONE;
-          repeat (memory_latency) tick();
+          idle(memory_latency);
           data = read_memory(entry.addr);
           bridge_reads++;
           ref_model.home_data(socket, entry.addr, data);
@@ -997,7 +1007,7 @@ class plane_home;
         memory[entry.addr] = dat.data;
         bridge_writes++;
         trace(entry.addr, $sformatf("home %0d memory written by the bridge", socket));
-        repeat (4) tick();
+        idle(4);
         mesh.send(CH_RSP, rsp_flit(HOME_NODE, entry.src, entry.txn, MRSP_WRITE_ACK, MST_I, 0));
       end
 

@@ -15,6 +15,9 @@ package plane_pkg;
   localparam int unsigned HOME_LSB    = 49;
   localparam int unsigned MESH_CREDITS = 15;
 
+  // Clock period of the testbench, for waits of many cycles
+  localparam int unsigned CLOCK_PERIOD = 10;
+
   // Channel numbers, in the order of section 4 of the specification
   localparam int unsigned CH_REQ = 0;
   localparam int unsigned CH_RSP = 1;

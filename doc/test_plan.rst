@@ -1,0 +1,629 @@
+..
+   ============================================================================
+   test_plan.rst : plane testbench, reference model, tests and cover points
+   ============================================================================
+
+#####################
+Tansy-SCB Test Plan
+#####################
+
+The plane testbench and its reference model are written from the interface
+specification alone. Section numbers prefixed with "I" refer to that
+document, and review IDs (DR, R2, M) to the design review.
+
+============================================================================
+1 Design
+============================================================================
+
+The plane testbench joins the eight sockets of one address plane. Every
+socket has a mesh with 16 cluster models and a local home with memory, and
+the mesh meets the bridge at one mesh port with the four credited channels of
+section I4. The link side of the eight bridges is seen by link monitors,
+which pass every packet header and line to the reference model. The
+reference model follows every socket's tokens and every cluster copy and
+holds a shadow memory of the whole plane.
+
+Until ``tsy_scb`` exists, an ideal bridge stands in for the eight instances.
+It is a transaction-level model that implements the token protocol between
+the sockets with zero or fixed hop latency and reports its packets hop by
+hop, so the agents and the reference model run together as they will around
+the RTL. The same agents and reference model will then be wired to eight
+``tsy_scb`` instances, the link models of the link plane testbench and the
+APB sequences of the control tests.
+
+The testbench files are listed below. All of them are in ``dv/plane/model``.
+
+=========================  =================================================
+File                       Contents
+=========================  =================================================
+``plane_pkg.sv``           Constants, checks, random numbers and the
+                           reference model ``plane_ref_model``
+``plane_mesh_if.sv``       One mesh port, four channels each way
+``plane_agents.svh``       Mesh fabric ``plane_mesh``, ``plane_cluster``
+                           and ``plane_home``
+``ideal_bridge.svh``       Bridge port model and ``ideal_bridge`` with its
+                           planted faults
+``tb_plane_model.sv``      Plane of eight sockets, tests and verdict
+``tests.list``             Registered tests and seeds
+=========================  =================================================
+
+1.1 Mesh agents
+---------------
+
+The mesh fabric of a socket routes flits by target node (clusters 0 to 15,
+home ``0x10``, bridge ``0x20``, the reset values of ``MESH_NODE``). Flits
+between clusters and the local home take 3 to 5 cycles (8 to 10 with
+backpressure) and are delivered in the order sent. At the bridge port the
+fabric holds the credits that the bridge returns on each receive channel and
+grants up to 15 credits on each transmit channel, holding each return back
+with a programmable probability for backpressure.
+
+A cluster issues loads and stores on a footprint given by the test and keeps
+a cache of programmable size with the states of section I4.2. It evicts a
+random line when full and at random, always with ``MREQ_EVICT`` or
+``MREQ_WRITE_BACK`` and its data, performs one access to a new line before
+it answers a snoop of that line, and answers snoops while it waits for its
+own requests. A store writes the cluster's own 64-bit word of the line, so
+false sharing is real sharing at line size.
+
+The local home keeps memory (80-cycle read latency), a directory of its own
+clusters and the global permission that the bridge last granted. It handles
+the requests of one line one at a time in arrival order. A cluster request
+that needs global permission sends ``MSNP_HOME_SHARED`` or
+``MSNP_HOME_UNIQUE`` to the bridge. A retry releases the line: the request
+goes to the back of the line's queue, so every request received before it,
+the bridge's included, is handled before the snoop is sent again. Bridge
+reads and writes are served without a home snoop, and ``MRSP_WRITE_ACK`` is
+sent after memory holds the written data.
+
+Each agent checks the side of the rules that the bridge keeps. The checks
+are listed below. Every check adds to the test's check count.
+
+.. list-table:: Agent checks
+   :header-rows: 1
+   :widths: 60 20 20
+
+   * - Check
+     - Agent
+     - Section
+   * - Bridge returns at most 15 credits per channel
+     - Mesh fabric
+     - I4.1
+   * - Bridge sends only with a granted credit
+     - Mesh fabric
+     - I4.1
+   * - No unknown valid on a transmit channel
+     - Mesh fabric
+     - I4.1
+   * - A read is granted ``MST_SC`` or ``MST_SO``
+     - Cluster
+     - I4.4
+   * - A unique request is granted ``MST_UC`` or ``MST_UD``
+     - Cluster
+     - I4.4
+   * - ``MRSP_COMP`` to ``MREQ_CLEAN_UNIQUE`` only while the copy is present
+     - Cluster
+     - I4.4
+   * - No ``MRSP_ERROR`` after the domain join, no poison
+     - Cluster
+     - I4.4, I9
+   * - Eviction completes with ``MRSP_COMP``
+     - Cluster
+     - I4.4
+   * - Snoops carry a cluster snoop opcode from the line's home node
+     - Cluster
+     - I4.4
+   * - Home snoop answers have the states of I5.4, with no dirty data
+     - Local home
+     - I5.4
+   * - Bridge acknowledges its reads
+     - Local home
+     - I4.4
+   * - No request for a remote line at the local home
+     - Local home
+     - I4.3
+
+1.2 Reference model
+-------------------
+
+The reference model ``plane_ref_model`` is called by the link monitors, the
+mesh fabrics and the clusters. Its calls are listed below.
+
+.. list-table:: Reference model calls
+   :header-rows: 1
+   :widths: 55 45
+
+   * - Call
+     - Called by
+   * - ``observe_packet(socket, port, outbound, pkt)``
+     - Link monitor, at each hop in each direction
+   * - ``observe_mesh(socket, channel, dir, flit)``
+     - Mesh fabric, every flit (``DIR_TO_BRIDGE``, ``DIR_FROM_BRIDGE``, ``DIR_LOCAL``)
+   * - ``copy_granted(socket, cluster, addr, state, with_data, data)``
+     - Cluster, on a grant
+   * - ``copy_left(socket, cluster, addr, state)``
+     - Cluster, on a snoop answer
+   * - ``home_data(socket, addr, data)``
+     - Local home, on data to the bridge
+   * - ``load_completed(socket, cluster, addr, value)``
+     - Cluster, at the load
+   * - ``store_performed(socket, cluster, addr, value)``
+     - Cluster, at the store
+   * - ``drain_check()``
+     - Test, at the end
+   * - ``held_by(addr, socket)``
+     - Test, for directed checks
+
+Tokens leave a socket when it sends an ``OP_TOKENS`` packet that it created
+and arrive when its destination takes it. Pass-through hops change nothing.
+A store is ordered when the cluster performs it, and the shadow memory is
+updated then. The checks are listed below.
+
+.. list-table:: Reference model checks
+   :header-rows: 1
+   :widths: 70 30
+
+   * - Check
+     - Invariant or rule
+   * - Per line, tokens held plus in flight equal eight with exactly one owner token, after every packet
+     - Token conservation
+   * - A socket never sends more tokens than it holds, nor an owner token that it does not hold
+     - Token conservation
+   * - No socket keeps the owner token while it sends its last other token, nor sends its last token while one of its clusters holds a copy
+     - I5.2 rules 1 and 4
+   * - Owner token only with data, dirty only with the owner token, ``CLS_WB`` only to the home socket
+     - I3.5
+   * - Data in a packet, a grant or a home read (while the home holds the owner token) is the latest store
+     - Latest store
+   * - A unique grant needs all eight tokens and no other valid copy in the plane, ``MST_SO`` needs the owner token, ``MST_SC`` a token, and a socket has one responsible copy
+     - Single writer
+   * - A store needs all eight tokens, ``MST_UC`` or ``MST_UD``, and no other copy
+     - Single writer
+   * - A load needs a copy and a token and returns the shadow value
+     - Latest store
+   * - When enabled, a cluster request completes within 8,000 cycles, and so does an ``OP_PACT`` until its ``OP_PDEACT``
+     - Bounded completion
+   * - At the end no token is in flight, no persistent request is active, and no remote socket holds tokens without a copy
+     - Drain
+
+1.3 Ideal bridge and planted faults
+-----------------------------------
+
+The ideal bridge serves one transaction per line at a time, in arrival
+order, and answers a home snoop with a retry whenever another transaction
+holds the line or a write to the local home is pending. It keeps the rules
+of sections I4.4 and I5.2 to I5.4 that are seen at its ports: one token with
+the data for a read, all tokens for a write, the responsible copy granted
+with the owner token, write-backs and last copies sent home on ``CLS_WB``,
+dirty data written to the local home before the home snoop is answered. It
+never needs a persistent request. Its copy for fault planting carries one of
+three faults, each selected by ``+fault`` and applied once. Each fault and
+the check that reports it are listed below.
+
+=================  =========================================  ================
+``+fault``         Fault                                      Reported by
+=================  =========================================  ================
+``lost_token``     A write-back home carries one token fewer  Conservation,
+                   than the socket gives up                   last-token rule
+``stale_data``     A shared answer from a remote dirty owner  Data check of the
+                   carries the memory value                   packet and load
+``seven_tokens``   A write collects one token fewer in the    Unique grant and
+                   packet than in the bridge's state          store checks
+=================  =========================================  ================
+
+A fault test without ``+expect_fault`` fails. The runner has no notion of an
+expected failure, so the registered fault tests add ``+expect_fault``, which
+turns every error into a counted detection and passes only when the
+reference model has reported the fault.
+
+1.4 Running the tests
+---------------------
+
+Every test reads ``+seed``, seeds one random stream, runs under a cycle
+watchdog and ends with one verdict line and ``$finish``. One test is run with
+``make sim TB=plane_model_small SIM=poppy BUILD=build/planedv``, and all of
+them with ``make test TESTS=^plane_model``. The plusargs are listed below.
+
+=================  =========================================================
+Plusarg            Meaning
+=================  =========================================================
+``+test=NAME``     Traffic or scenario, section 4.1
+``+seed=N``        Random stream
+``+fault=NAME``    Planted fault, section 1.3
+``+expect_fault``  Pass only when the reference model reports the fault
+``+ops=N``         Operations per cluster in random traffic
+``+clusters=N``    Clusters per socket that issue traffic (1 to 16)
+``+watchdog=N``    Cycle limit (default 400,000)
+``+trace=ADDR``    Print every event of one line (hexadecimal line address)
+``+cover``         Print the cover point counts
+=================  =========================================================
+
+============================================================================
+2 Readings of the Specification
+============================================================================
+
+The testbench takes the readings below where the specification leaves a
+choice. The last three are open points that the specification should settle.
+
+.. list-table:: Readings
+   :header-rows: 1
+   :widths: 30 70
+
+   * - Point
+     - Reading taken
+   * - Write-back data
+     - A cluster sends ``MDAT_WRITE_DATA`` right after ``MREQ_WRITE_BACK``,
+       without waiting for a grant.
+   * - Tokens of a socket
+     - A socket holds a token from the cycle its destination takes the
+       packet until the cycle it sends a packet that it created with that
+       token. Data sent with a non-owner token (rule 1) must also be the
+       latest store.
+   * - Snoop answer of a leaving copy
+     - A shared copy answers ``MRSP_SNP_RESP`` with ``MST_I`` both when it
+       is invalidated and when its eviction is on the way, and the two are
+       treated alike. A responsible copy that answers without data is
+       leaving, and its write-back data is taken instead.
+   * - Local home permission
+     - The home keeps the permission of the last home snoop answer:
+       ``MST_UC`` unique, ``MST_SC`` shared. A data answer serves only the
+       request that asked. A bridge read shared lowers unique to shared, and
+       a bridge read unique clears it. The home snoops the bridge only when
+       it lacks the permission.
+   * - Local home grants and memory
+     - The home grants ``MST_SC`` to every cluster read and ``MST_UC`` to
+       unique requests, and writes snooped dirty data to memory, so its data
+       to the bridge is never marked dirty.
+   * - Shared home snoop with all tokens home
+     - May be answered ``MRSP_SNP_RESP`` with ``MST_UC``.
+   * - Write acknowledge
+     - Sent once memory holds the data, four cycles after the data.
+   * - Contention bound
+     - Measured from a cluster request on the mesh to its completion, and
+       from ``OP_PACT`` to ``OP_PDEACT``, against the 8,000-cycle target.
+   * - Completion for ``MREQ_CLEAN_UNIQUE`` (open)
+     - ``MRSP_COMP`` has no ``MRSP_COMP_ACK``, and the mesh does not order
+       one channel against another, so a later snoop of the same cluster
+       can overtake it. The cluster would answer from its old shared copy
+       and then take unique permission. The testbench delivers flits to one
+       node in the order sent, applies a completion that arrived before a
+       snoop first, and the ideal bridge snoops a cluster only after its
+       ``MRSP_COMP`` has left the port. The specification should either
+       require ``MRSP_COMP_ACK`` or order a snoop behind an earlier
+       completion to the same node.
+   * - Shared data answer to a home snoop (open)
+     - Section I5.4 does not say whether the home may serve later reads of
+       the line from the copy it received, or how long the token it implies
+       stays at the home. The testbench serves only the request that asked.
+   * - Home read unique without the owner token (open)
+     - Rule 2 makes the home invalidate its copies for ``OP_GETM`` even
+       without the owner token, but ``MREQ_READ_UNIQUE`` always returns
+       data. The testbench drops that data when the home had no owner
+       token, and the reference model checks home data only while the home
+       holds the owner token.
+
+============================================================================
+3 Results Today
+============================================================================
+
+The runs below were made on the repository as committed with this plan.
+Plane tests against ``tsy_scb`` wait for the top level, so section 4 marks
+them as written (the scenario runs on the ideal bridge) or not written.
+
+3.1 Ideal bridge self-test
+--------------------------
+
+The self-test results are listed below. Every test passed every seed in both
+simulators, and every planted fault was reported by the reference model.
+
+================================  =====  ========  ==========  ============
+Test                              Seeds  Poppy     Verilator   Longest seed
+================================  =====  ========  ==========  ============
+``plane_model_small``             1-3    Pass      Pass        RESULT_SMALL
+``plane_model_large``             1-2    Pass      Pass        RESULT_LARGE
+``plane_model_false_sharing``     1-3    Pass      Pass
+``plane_model_hot``               1-2    Pass      Pass
+``plane_model_backpressure``      1-3    Pass      Pass
+``plane_model_latency``           1-2    Pass      Pass
+``plane_model_contention``        1-2    Pass      Pass
+``plane_model_escalation``        1      Pass      Pass
+``plane_model_remote_read``       1      Pass      Pass
+``plane_model_remote_write``      1      Pass      Pass
+``plane_model_writeback_crossing``  1-2  Pass      Pass
+``plane_model_engine_vs_home``    1-2    Pass      Pass
+``plane_model_two_writers_home``  1      Pass      Pass
+``plane_model_flag_spin``         1      Pass      Pass
+``plane_model_fault_lost_token``  1-2    Detected  Detected
+``plane_model_fault_stale_data``  1-2    Detected  Detected
+``plane_model_fault_seven_tokens``  1-2  Detected  Detected
+================================  =====  ========  ==========  ============
+
+3.2 Link-side tests
+-------------------
+
+The link-side unit tests and the link plane test exist and run without the
+coherence side. Their state is listed below.
+
+LINK_RESULTS
+
+============================================================================
+4 Tests
+============================================================================
+
+4.1 Plane tests
+---------------
+
+The plane tests asked for by the coherence and top-level work are listed
+below. A test that is written runs its scenario on the ideal bridge today
+under the name in brackets and waits for ``tsy_scb`` to run on the RTL.
+
+.. list-table:: Plane tests
+   :header-rows: 1
+   :widths: 20 40 25 15
+
+   * - Test
+     - Stimulus
+     - Checks
+     - State
+   * - ``plane_linkup``
+     - Link-up sequence of I8.5 on all twelve links through APB, then
+       ``JOIN_REQ`` at every socket; a cluster request before the join
+     - ``LINK_ACK``, ``LINK_DOWN``, ``JOIN_ACK``; ``MRSP_ERROR`` before
+       the join
+     - Not written
+   * - ``plane_remote_read``
+     - One load at socket 1 of a line homed at socket 0
+       (``plane_model_remote_read``)
+     - Data, one token at socket 1 and seven at home, latency printed
+     - Written
+   * - ``plane_remote_write``
+     - Store at socket 2 of a line homed at 5, then loads and stores at the
+       home and a third socket (``plane_model_remote_write``)
+     - Every load the latest store, token checks
+     - Written
+   * - ``plane_random_small``
+     - 16 clusters a socket, 32 lines, 30% stores, caches of 8 lines
+       (``plane_model_small``)
+     - All reference-model and agent checks, drain
+     - Written
+   * - ``plane_random_large``
+     - 4,096 lines, caches of 64 lines, evictions from capacity
+       (``plane_model_large``)
+     - As above
+     - Written
+   * - ``plane_false_sharing``, ``plane_hot_line``
+     - Eight lines with 60% stores to per-cluster words; one line shared by
+       all 128 clusters (``plane_model_false_sharing``,
+       ``plane_model_hot``)
+     - As above
+     - Written
+   * - ``plane_backpressure``
+     - Credit returns on every bridge transmit channel held back 60% of
+       cycles, slower mesh (``plane_model_backpressure``)
+     - As above, credit checks
+     - Written
+   * - ``plane_hop_latency``
+     - 40-cycle link hops (``plane_model_latency``)
+     - As above
+     - Written
+   * - ``plane_reset_traffic``
+     - Reset one instance in mid-traffic, recover its links by I7, then
+       reset the plane and run traffic again
+     - Outputs low in reset, link errors recorded, no check failure after
+       the plane reset
+     - Not written
+   * - ``plane_reset_first_access``
+     - An APB access and a mesh request in the first cycle after reset
+     - Access completes, request served after the join
+     - Not written
+   * - ``plane_random_init``
+     - Traffic from a random start state of every instance
+       (``--two-state=random:N``)
+     - As ``plane_random_small``
+     - Not written
+   * - Watchdog
+     - Every test stops at its cycle limit and fails
+     - Verdict line
+     - In every test
+   * - ``plane_latency``
+     - One remote read at a time with 40-cycle hops and 80-cycle memory,
+       run by ``make test TESTS=^plane_latency``
+     - Prints cycles added per bridge traversal, target at most 24
+     - Not written
+   * - ``plane_throughput``
+     - Uniform random remote reads, 40-cycle hops, 80-cycle memory, cluster
+       caches that fill every token cache to its way limit, run by
+       ``make test TESTS=^plane_throughput``
+     - Prints reads per cycle per instance (target 0.45), packets per cycle
+       per link, recall rate and slot occupancy
+     - Not written
+   * - ``plane_contention``
+     - Eight sockets, four writers each on each of four lines
+       (``plane_model_contention``)
+     - Every wait under 8,000 cycles, longest wait printed
+     - Written
+   * - ``plane_escalation``
+     - Uniform random traffic on 2,048 lines (``plane_model_escalation``)
+     - Under 1% of requests escalate
+     - Written
+
+4.2 Design review tests
+-----------------------
+
+The tests of the first review are listed below.
+
+.. list-table:: First review
+   :header-rows: 1
+   :widths: 8 22 50 20
+
+   * - ID
+     - Test
+     - What it does and checks
+     - State
+   * - DR-01
+     - ``plane_throughput``, ``plane_reserved_stress``
+     - Packets per cycle on each link at the throughput target; requests
+       on their reserved credits only, no deadlock
+     - Not written
+   * - DR-02
+     - ``rxbuf_dual``
+     - Two packet starts per flit for thousands of cycles, no lost credit
+     - See 3.2
+   * - DR-03
+     - ``plane_throughput``
+     - Recall rate and slot occupancy with token caches at the way limit
+     - Not written
+   * - DR-04
+     - ``ptable_recall``, ``plane_recall_deadlock``
+     - Escalations fill the slots of sockets 4 and 5 for lines homed at the
+       other while both filter sets are full; both complete
+     - Unit test, see 3.2; plane test not written
+   * - DR-05
+     - ``plane_contention``
+     - Four writers a socket on four lines, longest wait under 8,000
+     - Written
+   * - DR-06
+     - Full-size synthesis
+     - Worst paths at 450 MHz
+     - Outside this plan
+   * - DR-07
+     - ``plane_engine_vs_home``
+     - A remote store of a dirty home line meets a home cluster load at
+       offsets of 0 to 20 cycles (``plane_model_engine_vs_home``); no hang,
+       latest store everywhere
+     - Written
+   * - DR-08
+     - ``plane_writeback_crossing``
+     - A remote dirty write-back home meets a home cluster load and store at
+       offsets of 0 to 12 cycles (``plane_model_writeback_crossing``);
+       checked against the shadow memory
+     - Written
+   * - DR-09
+     - ``plane_two_writers_home``
+     - Sockets 2 and 5 store a line homed at 5 in the same cycles, twenty
+       times (``plane_model_two_writers_home``); every store completes
+     - Written
+   * - DR-10
+     - ``plane_flag_spin``
+     - Socket 4 writes a flag homed at 6 while six sockets spin on it
+       (``plane_model_flag_spin``); escalations and load latency counted
+     - Written
+   * - DR-11
+     - ``plane_ecc_fence``
+     - Double-bit errors in a token-cache and a filter set; later requests
+       of the set complete with poison
+     - Not written
+   * - DR-12
+     - ``cxs_reset``, ``cxs_timeout``, ``link_plane_reset``
+     - Neighbor reset in mid-traffic, link brought up again
+     - See 3.2
+   * - DR-13
+     - ``cxs_link_enable`` and the port assertion
+     - No credit granted while the synchronized REQ is low
+     - See 3.2
+   * - DR-14
+     - ``cxs_race``, ``cxs_parity``
+     - Activation with random synchronizer delay and parity on
+     - See 3.2
+   * - DR-15
+     - ``rxbuf_parity``, ``link_plane_faults``
+     - Parity fault takes the link down, link up again, traffic
+     - See 3.2
+
+4.3 Second review
+-----------------
+
+The cases of the second review are listed below, one line each.
+
+=====  =============================  =====================================  ==========
+ID     Test                           What it does and checks                State
+=====  =============================  =====================================  ==========
+R2-1   ``plane_writeback_crossing``   Pending write against a newer home     Written
+                                      store; memory ends with the newer
+                                      value
+R2-2   ``plane_engine_vs_home``       Cancelled entry with dirty data; the   Written
+                                      data reaches memory before the retried
+                                      snoop completes
+R2-3   ``rxbuf_stall``                Single starts with outputs stalled; no See 3.2
+                                      lost packet, landing buffer drains
+R2-4   ``plane_owner_clean``          Clean owner token granted            Not written
+                                      ``MST_SO``, evicted with its data;
+                                      ``cp_tokens_owner_clean`` and
+                                      ``cp_grant_so`` on the ideal bridge
+R2-5   ``plane_redirect_credit``      Full response and writeback queues     Not written
+                                      across one link with a persistent
+                                      write active; no hang
+R2-6   ``ptable_full_table``,         Four contended lines at one socket;    Unit test
+       ``plane_contention``           waits under 8,000 cycles               see 3.2
+=====  =============================  =====================================  ==========
+
+4.4 Protocol-model counterexamples
+----------------------------------
+
+Each counterexample in ``dv/tests/cases`` becomes one test, listed below.
+The message-model cases need the link monitors to hold chosen packets, which
+the plane link models will provide.
+
+=======================================  ===================================  ==============
+Case                                     Test and check                       State
+=======================================  ===================================  ==============
+``model_cancel_discards_dirty``          ``plane_case_cancel_dirty``: the      Not written
+                                         home load returns V1 after the
+                                         retried snoop
+``model_engine_read_behind_home_snoop``  ``plane_case_engine_read``: no        Not written
+                                         deadlock, socket 0 store completes
+                                         before socket 1 load
+``model_home_tracker_dirty_data``        ``plane_case_tracker_dirty``: the     Not written
+                                         forwarding read waits for the write,
+                                         both loads return V2
+``model_owner_token_without_data``       ``plane_case_owner_data``: owner      Not written
+                                         token and line reach the home, no
+                                         protocol error
+``model_pipe_bypass_stale_hit``          ``tcache_pipe_cases``,                See 3.2
+                                         ``hfilter_pipe_cases``
+``model_pipe_corrected_writeback``       ``tcache_pipe_cases``,                See 3.2
+                                         ``hfilter_pipe_cases``
+=======================================  ===================================  ==============
+
+============================================================================
+5 Cover Points
+============================================================================
+
+The reference model counts the cover points below and prints them with
+``+cover``. Each must be hit by some registered test. Those marked planned
+need the RTL or persistent requests.
+
+=============================  ==============================================  =========
+Cover point                    Covers                                          State
+=============================  ==============================================  =========
+``cp_tokens_owner_dirty``      Owner token with dirty data                     Counted
+``cp_tokens_owner_clean``      Owner token with clean data (R2-4)              Counted
+``cp_tokens_shared_data``      Non-owner token with data (rule 1)              Counted
+``cp_tokens_without_data``     Tokens without data                             Counted
+``cp_tokens_writeback``        Tokens on ``CLS_WB``                            Counted
+``cp_tokens_last_token``       A socket sends its last token                   Counted
+``cp_grant_sc``                Grant ``MST_SC``                                Counted
+``cp_grant_so``                Grant ``MST_SO``                                Counted
+``cp_grant_uc``                Grant ``MST_UC``                                Counted
+``cp_grant_ud``                Grant ``MST_UD``                                Counted
+``cp_clean_unique_kept``       ``MRSP_COMP`` to a present copy                 Counted
+``cp_home_shared``             Home snoop answered ``MST_SC``                  Counted
+``cp_home_unique``             Home snoop answered ``MST_UC``                  Counted
+``cp_home_data``               Home snoop answered with data                   Counted
+``cp_home_retry``              Home snoop answered ``MRSP_RETRY``              Counted
+``cp_request_gets``            ``OP_GETS`` broadcast                           Counted
+``cp_request_getm``            ``OP_GETM`` broadcast                           Counted
+``cp_store_remote``            Store to a remote line                          Counted
+``cp_store_home``              Store to a local line                           Counted
+``cp_persistent_active``       ``OP_PACT`` sent                                Counted, 0
+``cp_persistent_two_active``   Two persistent requests on one line             Counted, 0
+``cp_deferred_request``        Request waits behind a busy tracker (rule 3)    Planned
+``cp_engine_cancel``           Home snoop cancels an engine entry              Planned
+``cp_write_pending_retry``     Home snoop retried for write-pending            Planned
+``cp_late_response``           Tokens for a line with no tracker               Planned
+``cp_persistent_marking``      Activation waits for a marked entry             Planned
+``cp_eviction_persistent``     Eviction under an active persistent request     Planned
+``cp_recall``                  Home filter recall                              Planned
+``cp_credit_empty``            A mesh channel runs out of credit, each channel Planned
+``cp_activate_race``           Credits before ``CXSACTIVEACK``                 Planned
+=============================  ==============================================  =========
