@@ -979,6 +979,30 @@ module tb_mesh_if;
       end
     end
 
+    // Items offered through the reset are taken in the first cycle after it
+    if (since_reset == 1) begin
+      for (int ch = 0; ch < NUM_CH; ch++) begin
+        bit offered;
+        bit taken;
+        offered = 1'b0;
+        taken   = 1'b0;
+        for (int s = 0; s < NUM_DRIVEN; s++) begin
+          if (channel_of(s) == ch) begin
+            offered |= src_valid[s];
+            taken |= src_valid[s] && src_ready[s];
+          end
+        end
+        checks++;
+        if (offered && !taken) begin
+          fail($sformatf("channel %0d: nothing taken in the first cycle after reset", ch));
+        end
+      end
+      checks++;
+      if (snoop_valid != '0 && (snoop_valid & snoop_ready) == '0) begin
+        fail("no snoop request taken in the first cycle after reset");
+      end
+    end
+
     // Flits from the bridge, each on a credit granted in an earlier cycle
     for (int ch = 0; ch < NUM_CH; ch++) begin
       if (tx_valid[ch]) begin
