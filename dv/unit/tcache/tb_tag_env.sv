@@ -179,13 +179,13 @@ module tb_tag_env
 
   for (genvar b = 0; b < BANKS; b++) begin : g_mem_bank
     for (genvar w = 0; w < WAYS; w++) begin : g_mem_way
-      always @(posedge flip_request) begin
+      always @(flip_request) begin
         if (flip_bank == b && flip_way == w) begin
           g_dut.u_dut.u_array.g_bank[b].u_bank.g_way[w].u_ram.memory_q[flip_set] =
               g_dut.u_dut.u_array.g_bank[b].u_bank.g_way[w].u_ram.memory_q[flip_set] ^ flip_mask;
         end
       end
-      always @(posedge snap_request) begin
+      always @(snap_request) begin
         for (int s = 0; s < SETS; s++) begin
           snap[b][w][s] = g_dut.u_dut.u_array.g_bank[b].u_bank.g_way[w].u_ram.memory_q[s];
         end
@@ -258,7 +258,7 @@ module tb_tag_env
     return limit_value;
   endfunction
 
-  task automatic model_clear();
+  function automatic void model_clear();
     for (int b = 0; b < BANKS; b++) begin
       rr[b] = 0;
       for (int s = 0; s < SETS; s++) begin
@@ -274,7 +274,7 @@ module tb_tag_env
       bound[p].delete();
     end
     unc_expected.delete();
-  endtask
+  endfunction
 
   function automatic void take_entry(ref expect_t e, input mentry_t m, input int way);
     e.way    = way;
@@ -463,11 +463,15 @@ module tb_tag_env
     return f;
   endfunction
 
-  task automatic drive_port(int p);
+  function automatic void drive_port(int p);
     int     choice;
     int     acquire_end;
     int     agent_slot;
     bound_t pick;
+    if (p == 0 && directed_q.size() != 0) begin
+      drive_directed();
+      return;
+    end
     if (paused || $urandom_range(0, 99) >= load_pct) begin
       req_valid[p] = 1'b0;
       return;
@@ -499,18 +503,18 @@ module tb_tag_env
         req_fields[p] = pick_fields($urandom_range(0, 9) < 4);
       end
     end
-  endtask
+  endfunction
 
   // ===========================================================================
   // Checks
   // ===========================================================================
 
-  task automatic fail(string what);
+  function automatic void fail(string what);
     $error("cycle %0d: %s", cycle, what);
     errors++;
-  endtask
+  endfunction
 
-  task automatic check_response(int p);
+  function automatic void check_response(int p);
     expect_t e;
     int      id;
     id = int'(rsp_id[p]);
@@ -561,9 +565,9 @@ module tb_tag_env
         if (bound[p][i].addr == e.req_addr) bound[p].delete(i);
       end
     end
-  endtask
+  endfunction
 
-  task automatic check_error_event();
+  function automatic void check_error_event();
     expect_t u;
     if (!err.valid) return;
     checks++;
@@ -593,7 +597,7 @@ module tb_tag_env
            u.req_addr
            ));
     end
-  endtask
+  endfunction
 
   function automatic logic [CHECK_W-1:0] check_bits(logic [ENTRY_W-1:0] data);
     localparam int unsigned HAM = CHECK_W - 1;
@@ -612,9 +616,8 @@ module tb_tag_env
 
   // Every stored way against the model, with a clean check code
   task automatic check_contents();
-    snap_request = 1'b1;
+    snap_request = !snap_request;
     #1;
-    snap_request = 1'b0;
     for (int b = 0; b < BANKS; b++) begin
       for (int s = 0; s < SETS; s++) begin
         for (int w = 0; w < WAYS; w++) begin
@@ -651,119 +654,38 @@ module tb_tag_env
   endtask
 
   // ===========================================================================
-  // Cycle loop, entered and left at a rising edge
+  // Directed operations, taken by port 0 ahead of its random traffic
   // ===========================================================================
 
-  logic        [NUM_REQ-1:0] taken;
-  int unsigned               stuck;
+  typedef struct {
+    int    op;
+    addr_t addr;
+    int    agent_index;
+    int    id;
+    int    flip_bits;
+  } directed_t;
 
-  function automatic int outstanding();
-    int n;
-    n = 0;
-    for (int p = 0; p < NUM_REQ; p++) n += expected[p].num();
-    return n;
+  directed_t directed_q         [$];
+  int        directed_flip_bank;
+  int        directed_flip_set;
+  int        directed_flip_way;
+
+  function automatic int push_directed(int op, addr_t addr, int agent_index, int flip = 0);
+    directed_t d;
+    d = '{
+        op: op,
+        addr: addr,
+        agent_index: agent_index,
+        id: int'(TAG_ID_W'(next_id[0])),
+        flip_bits: flip
+    };
+    next_id[0]++;
+    directed_q.push_back(d);
+    return d.id;
   endfunction
 
-  task automatic accept_port(int p);
-    if (expected[p].exists(int'(req_id[p])))
-      fail($sformatf("port %0d reuses id %0d", p, req_id[p]));
-    expected[p][int'(req_id[p])] = model_apply(p, req_op[p], req_addr[p], req_agent[p].kind,
-                                               req_agent[p].index, req_fields[p]);
-    taken[p] = 1'b1;
-    accepted++;
-  endtask
-
-  task automatic observe();
-    for (int p = 0; p < NUM_REQ; p++) begin
-      if (req_valid[p] && req_ready[p]) accept_port(p);
-    end
-    stuck++;
-    for (int p = 0; p < NUM_REQ; p++) begin
-      if (rsp_valid[p] && rsp_ready[p]) begin
-        check_response(p);
-        stuck = 0;
-      end
-    end
-    check_error_event();
-    if (outstanding() == 0) stuck = 0;
-    if (stuck > STUCK_LIMIT) begin
-      fail("no response for too long");
-      stuck = 0;
-    end
-  endtask
-
-  task automatic one_cycle();
-    #1;
-    cycle++;
-    for (int p = 0; p < NUM_REQ; p++) begin
-      if (taken[p]) req_valid[p] = 1'b0;
-      taken[p] = 1'b0;
-      if (!req_valid[p]) drive_port(p);
-      rsp_ready[p] = ($urandom_range(0, 99) < ready_pct);
-    end
-    @(negedge clk);
-    observe();
-    @(posedge clk);
-  endtask
-
-  task automatic run_cycles(int n);
-    for (int i = 0; i < n; i++) one_cycle();
-  endtask
-
-  // Stop new requests and wait for every response
-  task automatic drain();
-    int saved;
-    paused = 1'b1;
-    saved = ready_pct;
-    ready_pct = 100;
-    for (int i = 0; i < 5000; i++) begin
-      if (outstanding() == 0 && (req_valid & ~taken) == '0) break;
-      one_cycle();
-    end
-    one_cycle();
-    if (outstanding() != 0) fail("drain did not finish");
-    ready_pct = saved;
-    paused = 1'b0;
-  endtask
-
-  task automatic apply_reset(int hold);
-    #1;
-    rst_n = 1'b0;
-    req_valid = '0;
-    taken = '0;
-    model_clear();
-    repeat (hold) @(posedge clk);
-    #1 rst_n = 1'b1;
-  endtask
-
-  // Count the cycles until ready, offering a lookup from the first one
-  task automatic sweep_after_reset();
-    int waited;
-    waited       = 0;
-    req_valid[0] = 1'b1;
-    req_op[0]    = TOP_LOOKUP;
-    req_id[0]    = TAG_ID_W'(next_id[0]);
-    next_id[0]++;
-    req_addr[0]   = pick_addr();
-    req_agent[0]  = '0;
-    req_fields[0] = '0;
-    forever begin
-      @(negedge clk);
-      if (ready) break;
-      if (req_ready != '0) fail("request accepted during the sweep");
-      waited++;
-      @(posedge clk);
-      #1;
-    end
-    checks++;
-    if (waited != SETS) fail($sformatf("sweep took %0d cycles, expected %0d", waited, SETS));
-    if (!req_ready[0]) fail("first request after the sweep not accepted");
-    observe();
-    @(posedge clk);
-  endtask
-
-  // Bit flips in one stored way, between two edges
-  task automatic flip_bits(int b, int s, int w, int count);
+  // Bit flips in one stored way, applied between two clock edges
+  function automatic void flip_now(int b, int s, int w, int count);
     int first;
     int second;
     first = $urandom_range(0, WORD_W - 1);
@@ -774,9 +696,163 @@ module tb_tag_env
     flip_mask = '0;
     flip_mask[first] = 1'b1;
     if (count > 1) flip_mask[second] = 1'b1;
+    flip_request = !flip_request;
+  endfunction
+
+  function automatic void drive_directed();
+    directed_t d;
+    d = directed_q.pop_front();
+    if (d.flip_bits != 0) begin
+      flip_now(directed_flip_bank, directed_flip_set, directed_flip_way, d.flip_bits);
+    end
+    req_valid[0]  = 1'b1;
+    req_op[0]     = tsy_tag_op_e'(d.op);
+    req_id[0]     = TAG_ID_W'(d.id);
+    req_addr[0]   = d.addr;
+    req_agent[0]  = '{kind: AGK_TRACKER, index: AGENT_IDX_W'(d.agent_index)};
+    req_fields[0] = '0;
+  endfunction
+
+  // ===========================================================================
+  // Cycle engine: drive after the rising edge, observe at the falling edge
+  // ===========================================================================
+
+  logic        [NUM_REQ-1:0] taken;
+  int unsigned               stuck;
+  bit                        engine_on;
+  int                        accept_cycle  [int];
+  int                        response_cycle[int];
+
+  function automatic int outstanding();
+    int n;
+    n = 0;
+    for (int p = 0; p < NUM_REQ; p++) n += expected[p].num();
+    return n;
+  endfunction
+
+  function automatic void accept_port(int p);
+    if (expected[p].exists(int'(req_id[p]))) begin
+      fail($sformatf("port %0d reuses id %0d", p, req_id[p]));
+    end
+    expected[p][int'(req_id[p])] = model_apply(p, req_op[p], req_addr[p], req_agent[p].kind,
+                                               req_agent[p].index, req_fields[p]);
+    if (p == 0) accept_cycle[int'(req_id[p])] = cycle;
+    taken[p] = 1'b1;
+    accepted++;
+  endfunction
+
+  function automatic void observe();
+    for (int p = 0; p < NUM_REQ; p++) begin
+      if (req_valid[p] && req_ready[p]) accept_port(p);
+    end
+    stuck++;
+    for (int p = 0; p < NUM_REQ; p++) begin
+      if (rsp_valid[p] && rsp_ready[p]) begin
+        if (p == 0) response_cycle[int'(rsp_id[p])] = cycle;
+        check_response(p);
+        stuck = 0;
+      end
+    end
+    check_error_event();
+    if (outstanding() == 0) stuck = 0;
+    if (stuck > STUCK_LIMIT) begin
+      fail("no response for too long");
+      stuck = 0;
+    end
+  endfunction
+
+  function automatic void drive_cycle();
+    cycle++;
+    for (int p = 0; p < NUM_REQ; p++) begin
+      if (taken[p]) req_valid[p] = 1'b0;
+      taken[p] = 1'b0;
+      if (!req_valid[p]) drive_port(p);
+      rsp_ready[p] = ($urandom_range(0, 99) < ready_pct);
+    end
+  endfunction
+
+  always begin
+    @(posedge clk);
+    #1;
+    if (engine_on && rst_n) drive_cycle();
+    @(negedge clk);
+    if (engine_on && rst_n) observe();
+  end
+
+  // ===========================================================================
+  // Sequencing, entered and left just after a rising edge
+  // ===========================================================================
+
+  task automatic wait_cycles(int n);
+    repeat (n) @(posedge clk);
     #2;
-    flip_request = 1'b1;
-    #1 flip_request = 1'b0;
+  endtask
+
+  // Stop new requests and wait for every response
+  task automatic drain();
+    int saved;
+    int quiet;
+    paused = 1'b1;
+    saved = ready_pct;
+    ready_pct = 100;
+    quiet = 0;
+    for (int i = 0; i < 20000 && quiet < 3; i++) begin
+      @(posedge clk);
+      #2;
+      if (outstanding() == 0 && (req_valid & ~taken) == '0 && directed_q.size() == 0) begin
+        quiet++;
+      end else begin
+        quiet = 0;
+      end
+    end
+    if (quiet < 3) fail("drain did not finish");
+    ready_pct = saved;
+    paused = 1'b0;
+  endtask
+
+  // Reset, then a lookup offered from the first cycle after it, refused
+  // until the sweep has ended
+  task automatic reset_and_sweep(int hold);
+    int waited;
+    engine_on = 1'b0;
+    @(posedge clk);
+    #1;
+    rst_n = 1'b0;
+    req_valid = '0;
+    taken = '0;
+    directed_q.delete();
+    model_clear();
+    repeat (hold) @(posedge clk);
+    #1 rst_n = 1'b1;
+    waited       = 0;
+    req_valid[0] = 1'b1;
+    req_op[0]    = TOP_LOOKUP;
+    req_id[0]    = TAG_ID_W'(next_id[0]);
+    next_id[0]++;
+    req_addr[0]   = pick_addr();
+    req_agent[0]  = '0;
+    req_fields[0] = '0;
+    for (int i = 0; i < 2 * SETS + 10; i++) begin
+      @(negedge clk);
+      if (ready) break;
+      if (req_ready != '0) fail("request accepted during the sweep");
+      waited++;
+    end
+    checks++;
+    if (waited != SETS) fail($sformatf("sweep took %0d cycles, expected %0d", waited, SETS));
+    if (!req_ready[0]) fail("first request after the sweep not accepted");
+    observe();
+    @(posedge clk);
+    engine_on = 1'b1;
+    #2;
+  endtask
+
+  task automatic set_way_limit();
+    if (HF) return;
+    drain();
+    limit_value = $urandom_range(0, 20);
+    way_limit   = TC_WAY_LIMIT_W'(limit_value);
+    wait_cycles(2);
   endtask
 
   // A lookup of every set repairs any single-bit error not yet read
@@ -785,160 +861,13 @@ module tb_tag_env
     paused = 1'b1;
     for (int b = 0; b < BANKS; b++) begin
       for (int s = 0; s < SETS; s++) begin
-        #1;
-        if (taken[0]) req_valid[0] = 1'b0;
-        taken = '0;
-        req_valid[0] = 1'b1;
-        req_op[0]    = TOP_LOOKUP;
-        req_id[0]    = TAG_ID_W'(next_id[0]);
-        next_id[0]++;
-        req_addr[0] = make_addr(b, s, '1);
-        rsp_ready   = '1;
-        forever begin
-          @(negedge clk);
-          observe();
-          @(posedge clk);
-          if (taken[0]) break;
-          #1;
-        end
+        void'(push_directed(TOP_LOOKUP, make_addr(b, s, '1), 0));
       end
     end
     drain();
   endtask
 
-  // ===========================================================================
-  // Tests
-  // ===========================================================================
-
-  task automatic test_random(int cycles, bit with_resets);
-    for (int phase = 0; phase < 4; phase++) begin
-      run_cycles(cycles / 4);
-      drain();
-      if (!HF) begin
-        limit_value = $urandom_range(0, 20);
-        way_limit   = TC_WAY_LIMIT_W'(limit_value);
-        run_cycles(2);
-      end
-      if (with_resets && phase == 1) begin
-        // Reset in mid-traffic, then a request in the first cycle after it
-        run_cycles($urandom_range(10, 200));
-        apply_reset($urandom_range(1, 4));
-        sweep_after_reset();
-      end
-    end
-    drain();
-  endtask
-
-  task automatic test_ecc_single(int cycles);
-    errors_allowed = 1'b1;
-    for (int i = 0; i < cycles / 20; i++) begin
-      run_cycles(20);
-      flip_bits($urandom_range(0, foot_banks - 1), 0, $urandom_range(0, WAYS - 1), 1);
-    end
-    drain();
-    scrub();
-    if (corrected_seen == 0) fail("no corrected error was reported");
-  endtask
-
-  task automatic test_ecc_double(int cycles);
-    int b;
-    int s;
-    for (int i = 0; i < 3; i++) begin
-      run_cycles(cycles / 4);
-      drain();
-      b = $urandom_range(0, foot_banks - 1);
-      s = ($urandom_range(0, foot_sets - 1) * set_stride) % SETS;
-      if (fenced[b][s] || fence_pending[b][s]) continue;
-      fence_way[b][s] = $urandom_range(0, WAYS - 1);
-      flip_bits(b, s, fence_way[b][s], 2);
-      fence_pending[b][s] = 1'b1;
-    end
-    run_cycles(cycles / 4);
-    drain();
-    // Touch every set so that each pending fence is found
-    scrub();
-    if (unc_expected.size() != 0) fail("an expected uncorrected error event was not seen");
-    if (uncorrected_seen == 0) fail("no uncorrected error was reported");
-  endtask
-
-  task automatic test_throughput(int cycles);
-    int unsigned start;
-    int          latency;
-    real         rate;
-    real         budget;
-
-    // Unloaded latency of one lookup
-    drain();
-    paused = 1'b1;
-    #1;
-    taken = '0;
-    req_valid[0] = 1'b1;
-    req_op[0] = TOP_LOOKUP;
-    req_id[0] = TAG_ID_W'(next_id[0]);
-    next_id[0]++;
-    req_addr[0] = pick_addr();
-    rsp_ready   = '1;
-    @(negedge clk);
-    if (!req_ready[0]) fail("idle cache refused a lookup");
-    observe();
-    latency = 0;
-    forever begin
-      @(posedge clk);
-      #1 req_valid[0] = 1'b0;
-      taken = '0;
-      latency++;
-      @(negedge clk);
-      if (rsp_valid[0] || latency > 50) break;
-    end
-    observe();
-    @(posedge clk);
-    checks++;
-    if (latency != LATENCY)
-      fail($sformatf("unloaded latency %0d cycles, expected %0d", latency, LATENCY));
-    paused = 1'b0;
-    drain();
-
-    // Every port offering an operation every cycle, responses always taken,
-    // with mostly lookups as in the remote-read budget
-    load_pct   = 100;
-    lookup_pct = 65;
-    ready_pct  = 100;
-    spread     = 1'b1;
-    start      = accepted;
-    run_cycles(cycles);
-    rate   = real'(accepted - start) / real'(cycles) / real'(BANKS);
-    budget = HF ? 0.35 : 0.53;
-    $display("throughput: %0.3f operations per cycle per bank (budget %0.2f)", rate, budget);
-    checks++;
-    if (rate < budget) fail($sformatf("throughput %0.3f below %0.2f", rate, budget));
-    drain();
-  endtask
-
-  // One operation on port 0 from this cycle until it is taken
-  task automatic issue_now(int op, addr_t addr, int agent_index, output int id);
-    #1;
-    if (taken[0]) req_valid[0] = 1'b0;
-    taken = '0;
-    id = int'(TAG_ID_W'(next_id[0]));
-    next_id[0]++;
-    req_valid[0]  = 1'b1;
-    req_op[0]     = tsy_tag_op_e'(op);
-    req_id[0]     = TAG_ID_W'(id);
-    req_addr[0]   = addr;
-    req_agent[0]  = '{kind: AGK_TRACKER, index: AGENT_IDX_W'(agent_index)};
-    req_fields[0] = '0;
-    rsp_ready     = '1;
-    // A set write in stage 5 holds the read in stage 1 for one cycle
-    forever begin
-      @(negedge clk);
-      observe();
-      @(posedge clk);
-      if (taken[0]) break;
-      #1;
-    end
-  endtask
-
-  task automatic expect_status(int id, int status, string what);
+  function automatic void expect_status(int id, int status, string what);
     checks++;
     if (!status_of[0].exists(id) || status_of[0][id] != status) begin
       fail($sformatf(
@@ -950,29 +879,116 @@ module tb_tag_env
            status
            ));
     end
+  endfunction
+
+  // ===========================================================================
+  // Tests
+  // ===========================================================================
+
+  task automatic test_random(int cycles, bit with_resets);
+    for (int phase = 0; phase < 4; phase++) begin
+      wait_cycles(cycles / 4);
+      set_way_limit();
+      if (with_resets && phase == 1) begin
+        // Reset in mid-traffic
+        wait_cycles($urandom_range(10, 200));
+        reset_and_sweep($urandom_range(1, 4));
+      end
+    end
+  endtask
+
+  task automatic test_ecc_single(int cycles);
+    errors_allowed = 1'b1;
+    for (int i = 0; i < cycles / 20; i++) begin
+      wait_cycles(20);
+      flip_now($urandom_range(0, foot_banks - 1), 0, $urandom_range(0, WAYS - 1), 1);
+    end
+    scrub();
+    checks++;
+    if (corrected_seen == 0) fail("no corrected error was reported");
+  endtask
+
+  task automatic test_ecc_double(int cycles);
+    int b;
+    int s;
+    for (int i = 0; i < 3; i++) begin
+      wait_cycles(cycles / 4);
+      drain();
+      b = $urandom_range(0, foot_banks - 1);
+      s = ($urandom_range(0, foot_sets - 1) * set_stride) % SETS;
+      if (fenced[b][s] || fence_pending[b][s]) continue;
+      fence_way[b][s] = $urandom_range(0, WAYS - 1);
+      flip_now(b, s, fence_way[b][s], 2);
+      fence_pending[b][s] = 1'b1;
+    end
+    wait_cycles(cycles / 4);
+    // Touch every set so that each pending fence is found
+    scrub();
+    checks++;
+    if (unc_expected.size() != 0) fail("an expected uncorrected error event was not seen");
+    if (uncorrected_seen == 0) fail("no uncorrected error was reported");
+  endtask
+
+  task automatic test_throughput(int cycles);
+    int unsigned start;
+    int          id;
+    real         rate;
+    real         budget;
+
+    // Unloaded latency of one lookup
+    drain();
+    paused = 1'b1;
+    id = push_directed(TOP_LOOKUP, pick_addr(), 0);
+    drain();
+    checks++;
+    if (!accept_cycle.exists(
+            id
+        ) || !response_cycle.exists(
+            id
+        ) || response_cycle[id] - accept_cycle[id] != LATENCY) begin
+      fail($sformatf(
+           "unloaded latency %0d cycles, expected %0d",
+           response_cycle[id] - accept_cycle[id],
+           LATENCY
+           ));
+    end
+
+    // Every port offering an operation every cycle, responses always taken,
+    // with mostly lookups as in the remote-read budget
+    load_pct   = 100;
+    ready_pct  = 100;
+    lookup_pct = 65;
+    spread     = 1'b1;
+    start      = accepted;
+    wait_cycles(cycles);
+    rate   = real'(accepted - start) / real'(cycles) / real'(BANKS);
+    budget = HF ? 0.35 : 0.53;
+    $display("throughput: %0.3f operations per cycle per bank (budget %0.2f)", rate, budget);
+    checks++;
+    if (rate < budget) fail($sformatf("throughput %0.3f below %0.2f", rate, budget));
   endtask
 
   // The two pipeline counterexamples of the protocol model, cycle by cycle
   task automatic test_pipe_cases();
     addr_t a;
     addr_t b;
-    int    id[6];
+    int    id[5];
     int    bank;
     int    set;
 
-    // A younger lookup compared before an older allocation of its line
+    // A younger request compared before an older allocation of its line
+    drain();
+    paused = 1'b1;
     bank = $urandom_range(0, BANKS - 1);
     set  = $urandom_range(0, SETS - 1);
     a    = make_addr(bank, set, tag_base + 1);
     b    = make_addr(bank, set, tag_base + 2);
-    paused = 1'b1;
-    issue_now(TOP_ACQUIRE, a, 1, id[0]);
-    issue_now(TOP_ACQUIRE, b, 2, id[1]);
-    issue_now(TOP_ACQUIRE, b, 3, id[2]);
-    issue_now(TOP_ACQUIRE, b, 4, id[3]);
-    issue_now(TOP_LOOKUP, b, 0, id[4]);
+    id[0] = push_directed(TOP_ACQUIRE, a, 1);
+    id[1] = push_directed(TOP_ACQUIRE, b, 2);
+    id[2] = push_directed(TOP_ACQUIRE, b, 3);
+    id[3] = push_directed(TOP_ACQUIRE, b, 4);
+    id[4] = push_directed(TOP_LOOKUP, b, 0);
     drain();
-    paused = 1'b1;
     expect_status(id[0], TRS_ALLOCATED, "stale hit: miss for A");
     expect_status(id[1], TRS_ALLOCATED, "stale hit: miss for B");
     expect_status(id[2], TRS_BUSY, "stale hit: request for B behind the allocation");
@@ -981,15 +997,18 @@ module tb_tag_env
 
     // A corrected read taken before an older write must not undo that write
     errors_allowed = 1'b1;
+    paused = 1'b1;
     set = (set + 1) % SETS;
     a = make_addr(bank, set, tag_base + 1);
     b = make_addr(bank, set, tag_base + 2);
-    issue_now(TOP_ACQUIRE, a, 1, id[0]);
-    issue_now(TOP_ACQUIRE, b, 2, id[1]);
-    issue_now(TOP_ACQUIRE, a, 3, id[2]);
-    flip_bits(bank, set, WAYS - 1, 1);
-    issue_now(TOP_ACQUIRE, a, 4, id[3]);
-    issue_now(TOP_LOOKUP, b, 0, id[4]);
+    directed_flip_bank = bank;
+    directed_flip_set = set;
+    directed_flip_way = WAYS - 1;
+    id[0] = push_directed(TOP_ACQUIRE, a, 1);
+    id[1] = push_directed(TOP_ACQUIRE, b, 2);
+    id[2] = push_directed(TOP_ACQUIRE, a, 3);
+    id[3] = push_directed(TOP_ACQUIRE, a, 4, 1);
+    id[4] = push_directed(TOP_LOOKUP, b, 0);
     drain();
     expect_status(id[0], TRS_ALLOCATED, "write-back: miss for A");
     expect_status(id[1], TRS_ALLOCATED, "write-back: miss for B");
@@ -1037,9 +1056,8 @@ module tb_tag_env
 
     taken = '0;
     stuck = 0;
-    @(posedge clk);
-    apply_reset(3);
-    sweep_after_reset();
+    engine_on = 1'b0;
+    reset_and_sweep(3);
 
     case (test_name)
       "random": test_random(8000, 1'b1);
