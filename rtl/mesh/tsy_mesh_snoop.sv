@@ -95,7 +95,20 @@ module tsy_mesh_snoop
   logic              [SNOOP_SLOT_W-1:0]                   free_slot;
   logic                                                   alloc;
 
-  assign request_valid = {engine_snoop_valid_i, tracker_snoop_valid_i};
+  // Each requester may hold all slots but the other's reserve, so a requester
+  // that leaves its completions waiting never blocks the other one.
+  localparam int unsigned SLOT_RESERVE = 8;
+  localparam int unsigned SLOT_LIMIT = SNOOP_SLOTS - SLOT_RESERVE;
+  localparam int unsigned SLOT_CNT_W = $clog2(SNOOP_SLOTS + 1);
+
+  logic [REQUESTERS-1:0][SLOT_CNT_W-1:0] held_d, held_q;
+  logic [REQUESTERS-1:0] below_limit;
+
+  for (genvar r = 0; r < REQUESTERS; r++) begin : g_limit
+    assign below_limit[r] = (held_q[r] < SLOT_CNT_W'(SLOT_LIMIT));
+  end
+
+  assign request_valid = {engine_snoop_valid_i, tracker_snoop_valid_i} & below_limit;
 
   tsy_rr_arb #(
       .N(REQUESTERS)
@@ -308,14 +321,26 @@ module tsy_mesh_snoop
   // Slot state
   // ===========================================================================
 
+  always_comb begin
+    held_d = held_q;
+    if (alloc) begin
+      held_d[request_grant_idx] = held_d[request_grant_idx] + 1'b1;
+    end
+    if (pick) begin
+      held_d[engine_q[pick_slot]] = held_d[engine_q[pick_slot]] - 1'b1;
+    end
+  end
+
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       run_q  <= 1'b0;
       busy_q <= '0;
       sent_q <= '0;
+      held_q <= '0;
     end else begin
       run_q  <= 1'b1;
       sent_q <= sent_d;
+      held_q <= held_d;
       for (int s = 0; s < SNOOP_SLOTS; s++) begin
         if (alloc && (free_slot == SNOOP_SLOT_W'(s))) begin
           busy_q[s] <= 1'b1;
@@ -361,6 +386,10 @@ module tsy_mesh_snoop
   // ===========================================================================
 
   `TSY_ASSERT_IF(a_issue_push_room, issue_push, issue_push_ready, clk_i, rst_ni)
+  `TSY_ASSERT(a_held_tracker, 32'(held_q[REQ_TRACKER]) == $countones(busy_q & ~engine_q), clk_i,
+              rst_ni)
+  `TSY_ASSERT(a_held_engine, 32'(held_q[REQ_ENGINE]) == $countones(busy_q & engine_q), clk_i,
+              rst_ni)
   `TSY_ASSERT(a_issue_count, 32'(issue_count) <= 32'($countones(busy_q)), clk_i, rst_ni)
   `TSY_ASSERT_IF(a_issue_head_busy, issue_head_valid, busy_q[issue_head] && (remaining != '0),
                  clk_i, rst_ni)

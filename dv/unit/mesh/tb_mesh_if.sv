@@ -263,28 +263,29 @@ module tb_mesh_if;
     logic [LINE_ADDR_W-1:0] addr;
   } err_expect_t;
 
-  item_t       expect_out       [       NUM_SRC] [  $];
-  item_t       expect_in        [       NUM_DST] [  $];
-  err_expect_t expect_err       [             $];
-  send_t       send_q           [        NUM_CH] [  $];
-  send_t       answer_q         [        NUM_CH] [  $];
-  snoop_t      snoops           [             2] [256];
+  item_t       expect_out         [       NUM_SRC] [  $];
+  item_t       expect_in          [       NUM_DST] [  $];
+  err_expect_t expect_err         [             $];
+  send_t       send_q             [        NUM_CH] [  $];
+  send_t       answer_q           [        NUM_CH] [  $];
+  snoop_t      snoops             [             2] [256];
   int unsigned snoops_live;
 
-  int unsigned mesh_held        [        NUM_CH];
-  int unsigned bridge_held      [        NUM_CH];
-  int unsigned crd_rate         [        NUM_CH];
-  int unsigned send_rate        [        NUM_CH];
-  int unsigned ready_rate       [       NUM_DST];
+  int unsigned mesh_held          [        NUM_CH];
+  int unsigned bridge_held        [        NUM_CH];
+  int unsigned crd_rate           [        NUM_CH];
+  int unsigned send_rate          [        NUM_CH];
+  int unsigned ready_rate         [       NUM_DST];
   int unsigned src_rate;
   int unsigned snoop_rate;
   int unsigned req_rate;
-  int unsigned wait_cycles      [NUM_DRIVEN + 2];
+  int unsigned wait_cycles        [NUM_DRIVEN + 2];
   bit          generate_on;
   bit          requests_on;
   bit          in_reset;
   int unsigned since_reset;
   int unsigned completions;
+  int unsigned engine_completions;
   int unsigned data_completions;
   int unsigned refusals;
 
@@ -935,6 +936,7 @@ module tb_mesh_if;
       data_completions++;
     end
     completions++;
+    if (rq == RQ_ENGINE) engine_completions++;
     snoops[rq][id].live = 1'b0;
     snoops_live--;
   endfunction
@@ -1091,6 +1093,9 @@ module tb_mesh_if;
         wait_cycles[NUM_DRIVEN+r]++;
       end
     end
+    // A snoop requester that takes no completions waits by its own choice
+    if (ready_rate[DST_TRACKER_DONE] == 0) wait_cycles[NUM_DRIVEN+RQ_TRACKER] = 0;
+    if (ready_rate[DST_ENGINE_DONE] == 0) wait_cycles[NUM_DRIVEN+RQ_ENGINE] = 0;
     for (int s = 0; s < NUM_DRIVEN + 2; s++) begin
       checks++;
       if (wait_cycles[s] > WAIT_LIMIT) begin
@@ -1245,6 +1250,11 @@ module tb_mesh_if;
     for (int d = 0; d < NUM_DST; d++) begin
       ready_rate[d] = $urandom_range(ready_min, slow ? 40 : 100);
     end
+    // Answer sinks may be slow but never stop, because their flits share the
+    // channel credits with the snoop answers.
+    for (int d = DST_TRACKER_ACK; d < NUM_DST; d++) begin
+      ready_rate[d] = $urandom_range(2, slow ? 40 : 100);
+    end
     src_rate   = $urandom_range(10, 60);
     snoop_rate = $urandom_range(10, 60);
     req_rate   = $urandom_range(10, 60);
@@ -1299,26 +1309,27 @@ module tb_mesh_if;
     slow = $test$plusargs("slow");
     void'($urandom(seed));
 
-    checks           = 0;
-    errors           = 0;
-    cycle            = 0;
-    since_reset      = 0;
-    completions      = 0;
-    data_completions = 0;
-    refusals         = 0;
-    generate_on      = 1'b0;
-    requests_on      = 1'b1;
-    in_reset         = 1'b1;
-    rst_n            = 1'b0;
+    checks             = 0;
+    errors             = 0;
+    cycle              = 0;
+    since_reset        = 0;
+    completions        = 0;
+    engine_completions = 0;
+    data_completions   = 0;
+    refusals           = 0;
+    generate_on        = 1'b0;
+    requests_on        = 1'b1;
+    in_reset           = 1'b1;
+    rst_n              = 1'b0;
 
     // Configuration of this run
-    socket_id        = SOCKET_W'($urandom_range(0, NUM_SOCKETS - 1));
-    plane_id         = PLANE_W'($urandom_range(0, NUM_PLANES - 1));
-    home_node        = NODE_ID_W'($urandom_range(NUM_CLUSTERS, 63));
-    bridge_node      = NODE_ID_W'($urandom_range(64, 127));
-    home_lsb         = HOME_LSB_BITS'($urandom_range(12, 49));
-    join_ack         = 1'b0;
-    quiesce_req      = 1'b0;
+    socket_id          = SOCKET_W'($urandom_range(0, NUM_SOCKETS - 1));
+    plane_id           = PLANE_W'($urandom_range(0, NUM_PLANES - 1));
+    home_node          = NODE_ID_W'($urandom_range(NUM_CLUSTERS, 63));
+    bridge_node        = NODE_ID_W'($urandom_range(64, 127));
+    home_lsb           = HOME_LSB_BITS'($urandom_range(12, 49));
+    join_ack           = 1'b0;
+    quiesce_req        = 1'b0;
     $display("socket %0d plane %0d home node %0d bridge node %0d home lsb %0d", socket_id,
              plane_id, home_node, bridge_node, home_lsb);
 
@@ -1370,11 +1381,24 @@ module tb_mesh_if;
     ready_rate[DST_TRACKER_DONE] = 100;
     ready_rate[DST_ENGINE_DONE] = 100;
     stall_done = completions;
-    repeat (phase_cycles) step();
+    repeat (phase_cycles / 2) step();
     checks++;
     if (completions - stall_done < 4) begin
       fail($sformatf(
-           "only %0d snoop completions while the other units stalled", completions - stall_done));
+           "only %0d snoop completions while the request sinks stalled", completions - stall_done));
+    end
+
+    // The tracker leaves its completions waiting, and the engine's snoops go on
+    ready_rate[DST_TRACKER_DONE] = 0;
+    repeat (phase_cycles / 4) step();
+    stall_done = engine_completions;
+    repeat (phase_cycles / 2) step();
+    checks++;
+    if (engine_completions - stall_done < 4) begin
+      fail($sformatf(
+           "only %0d engine snoop completions while the tracker held its own",
+           engine_completions - stall_done
+           ));
     end
 
     // Reset in mid-traffic, then more traffic
