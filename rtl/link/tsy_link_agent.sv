@@ -319,13 +319,30 @@ module tsy_link_agent
     // Checks
     // ---------------------------------------------------------------------------
 
+`ifndef SYNTHESIS
+    // The simulator can evaluate a |=> antecedent on signals local to this
+    // block with another port's copy, so the previous cycle is registered here.
+    logic disabled_q;
+    logic fault_seen_q;
+
+    always_ff @(posedge clk_i or negedge rst_ni) begin
+      if (!rst_ni) begin
+        disabled_q   <= 1'b0;
+        fault_seen_q <= 1'b0;
+      end else begin
+        disabled_q   <= !link_en;
+        fault_seen_q <= link_down_req && link_en_i[p];
+      end
+    end
+
     `TSY_ASSERT(a_ack_needs_enable, !link_ack_o[p] || link_en, clk_i, rst_ni)
     `TSY_ASSERT(a_ack_clears_down, link_ack_o[p] |=> !link_down_o[p] || !link_ack_o[p], clk_i,
                 rst_ni)
-    `TSY_ASSERT(a_down_when_disabled, !link_en |=> link_down_o[p], clk_i, rst_ni)
-    `TSY_ASSERT(a_fault_takes_down, (link_down_req && link_en_i[p]) |=> !link_en, clk_i, rst_ni)
+    `TSY_ASSERT(a_down_when_disabled, disabled_q |-> link_down_o[p], clk_i, rst_ni)
+    `TSY_ASSERT(a_fault_takes_down, fault_seen_q |-> !link_en, clk_i, rst_ni)
     `TSY_ASSERT(a_deactivate_between_packets, tx_packet_open |-> tx_state_o[p] != CXS_DEACTIVATE,
                 clk_i, rst_ni)
+`endif
   end
 
 endmodule
