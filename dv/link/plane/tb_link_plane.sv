@@ -180,13 +180,26 @@ module tb_link_plane;
       logic     valid;
       logic     ready;
       tsy_pkt_t pkt;
+      logic     held_q;
+      tsy_pkt_t held_pkt_q;
 
       assign valid = dlv_valid[s][c];
       assign ready = dlv_ready[s][c];
       assign pkt   = dlv_pkt[s][c];
 
+      // The simulator can evaluate a |=> antecedent on signals local to this
+      // block with another class's copy, so the previous cycle is registered here.
+      always @(posedge clk or negedge rst_n[s]) begin
+        if (!rst_n[s]) begin
+          held_q <= 1'b0;
+        end else begin
+          held_q     <= valid && !ready;
+          held_pkt_q <= pkt;
+        end
+      end
+
       a_dlv_hold: assert property (@(posedge clk) disable iff (!rst_n[s])
-        valid && !ready |=> valid && $stable(pkt))
+        held_q |-> valid && pkt === held_pkt_q)
         else fail($sformatf("socket %0d: delivery %0d dropped or changed before it was taken", s, c));
     end
 
