@@ -12,7 +12,10 @@ include tools/tools.mk
 # Shipped builds: top module and its file lists, comma-separated
 SHIPPED = tsy_link_agent:rtl/tsy_link_agent.f \
           tsy_ptable:rtl/common.f,rtl/ptable.f \
-          tsy_ctrl:rtl/common.f,rtl/ctrl.f
+          tsy_ctrl:rtl/common.f,rtl/ctrl.f \
+          tsy_mesh_if:rtl/common.f,rtl/mesh_if.f \
+          tsy_tcache:rtl/common.f,rtl/tcache.f \
+          tsy_hfilter:rtl/common.f,rtl/hfilter.f
 
 
 .PHONY: all lint test elab model sim clean
