@@ -341,10 +341,73 @@ Test                              Seeds  Poppy     Verilator   Longest seed
 3.2 Link-side tests
 -------------------
 
-The link-side unit tests and the link plane test exist and run without the
-coherence side. Their state is listed below.
+The link-side unit tests, the link plane test and the unit tests of the
+units that have landed run without the plane top. Their state in Poppy is
+listed below (144 runs, all passing). They were not run in Verilator for this
+plan. An earlier Verilator run of ``link_plane_random`` failed on all three
+seeds (a delivery dropped or changed before it was taken) on a commit since
+superseded, and ``link_plane_smoke`` passed.
 
-LINK_RESULTS
+.. list-table:: Unit and link tests
+   :header-rows: 1
+   :widths: 40 12 36 12
+
+   * - Test
+     - Seeds
+     - Covers
+     - Poppy
+   * - ``fifo``, ``secded``
+     - 1-3
+     - Common FIFO and SECDED wrappers
+     - Pass
+   * - ``cxs_traffic``, ``cxs_race``, ``cxs_link_enable``
+     - 1-3
+     - CXS port credits, activation race (DR-14), no grant with REQ low (DR-13)
+     - Pass
+   * - ``cxs_timeout``, ``cxs_parity``, ``cxs_reset``
+     - 1-3
+     - DEACTIVATE timeout and neighbor reset (DR-12), parity (DR-14)
+     - Pass
+   * - ``packer_random``, ``packer_banks``, ``packer_ecc``, ``packer_efficiency``, ``packer_open``
+     - 1-3 or 1-4
+     - Flit packing, bank choice (R2-3), packing efficiency
+     - Pass
+   * - ``rxbuf_dual``, ``rxbuf_stall``
+     - 1-3
+     - Two starts per flit (DR-02), single starts with stalled outputs (R2-3)
+     - Pass
+   * - ``rxbuf_parity``, ``rxbuf_enderror``, ``rxbuf_ecc``, ``rxbuf_reset``
+     - 1-3
+     - Parity (DR-15), ENDERROR, stored-array errors, reset
+     - Pass
+   * - ``router``, ``router_stall``
+     - 1-9
+     - Unicast, tree broadcast, pass-through
+     - Pass
+   * - ``link_plane_smoke``, ``link_plane_random``, ``link_plane_faults``, ``link_plane_reset``
+     - 1-3
+     - Eight link agents in a cube, faults (DR-15), reset (DR-12)
+     - Pass
+   * - ``link_plane_perf``, ``link_plane_reserved``
+     - 1-2
+     - Link throughput, requests on reserved credits (DR-01)
+     - Pass
+   * - ``ctrl_regs``, ``ctrl_linkup``
+     - 1-3
+     - Registers and the link-up sequence
+     - Pass
+   * - ``mesh_random``, ``mesh_backpressure``, ``mesh_resets``
+     - 3 to 4 each
+     - Mesh interface unit
+     - Pass
+   * - ``ptable_random``, ``ptable_random_stall``, ``ptable_two_requests``, ``ptable_marking_order``, ``ptable_read_write``, ``ptable_recall``, ``ptable_full_table``, ``ptable_sink_rate``
+     - 1 to 5 each
+     - Persistent table, recall entry (DR-04), four slots (R2-6)
+     - Pass
+   * - ``tcache_*``, ``hfilter_*`` (13 tests)
+     - 1 to 3 each
+     - Token cache and home filter banks, pipeline cases (M-5, M-6)
+     - Pass
 
 ============================================================================
 4 Tests

@@ -138,6 +138,7 @@ class ideal_bridge;
   plane_ref_model  ref_model;
   ideal_line       lines   [logic [LINE_ADDR_W-1:0]];
   int unsigned     next_txn[NUM_SOCKETS];
+  bit              txn_busy[NUM_SOCKETS][256];
   int unsigned     tag_count;
 
   // Cycles each packet spends on one link hop
@@ -177,9 +178,17 @@ class ideal_bridge;
     return lines[addr];
   endfunction
 
+  // A txn stays taken until its answer is in
   function int unsigned new_txn(int unsigned socket);
-    next_txn[socket] = (next_txn[socket] + 1) % 256;
+    do begin
+      next_txn[socket] = (next_txn[socket] + 1) % 256;
+    end while (txn_busy[socket][next_txn[socket]]);
+    txn_busy[socket][next_txn[socket]] = 1;
     return next_txn[socket];
+  endfunction
+
+  function void free_txn(int unsigned socket, int unsigned txn);
+    txn_busy[socket][txn] = 0;
   endfunction
 
   task tick();
@@ -425,6 +434,7 @@ class ideal_bridge;
     ideal_line line;
     line = line_of(addr);
     wait_answer(home_of(addr), HOME_NODE, txn, ANS_COMPLETION, msg);
+    free_txn(home_of(addr), txn);
     check(opcode_of(msg.flit) == MRSP_WRITE_ACK, SRC_TB,
           $sformatf("ideal bridge: write of %h answered with opcode %0d", addr, opcode_of(msg.flit)));
     line.write_pending = 0;
@@ -471,6 +481,7 @@ class ideal_bridge;
               txn = new_txn(socket);
               ports[socket].send(CH_SNP, snp_flit(BRIDGE_NODE, c, txn, MSNP_CLEAN_INV, addr));
               wait_answer(socket, c, txn, ANS_SNOOP, msg);
+              free_txn(socket, txn);
               line.presence[socket][c] = 0;
             end
           end
@@ -512,6 +523,7 @@ class ideal_bridge;
     ports[socket].send(CH_SNP, snp_flit(BRIDGE_NODE, cluster, txn, opcode, addr));
     trace(addr, $sformatf("bridge %0d snoops cluster %0d with %0d", socket, cluster, opcode));
     wait_answer(socket, cluster, txn, ANS_SNOOP, msg);
+    free_txn(socket, txn);
     trace(addr, $sformatf("bridge %0d snoop answer channel %0d opcode %0d", socket, msg.channel, opcode_of(msg.flit)));
     if (msg.channel == CH_DAT) begin
       tsy_mdat_t dat;
@@ -596,6 +608,7 @@ class ideal_bridge;
       line.dirty = 1;
     end
     ports[h].send(CH_RSP, rsp_flit(BRIDGE_NODE, HOME_NODE, txn, MRSP_COMP_ACK, MST_I, 0));
+    free_txn(h, txn);
   endtask
 
   // ---------------------------------------------------------------------------

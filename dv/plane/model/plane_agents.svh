@@ -84,9 +84,9 @@ function automatic mflit_t dat_flit(int unsigned src, int unsigned tgt, int unsi
   return mflit_t'(dat);
 endfunction
 
-// Answers waited for by transaction, keyed by sender node, txn and kind. The kind
-// keeps apart the answers to a node's own transactions from the flits that
-// continue a transaction the other side started with the same txn.
+// Answers waited for by transaction, keyed by sender node, txn and kind. The
+// kind keeps the answers to a node's own transactions apart from the flits
+// that continue a transaction the other side started with the same txn.
 typedef enum int {
   ANS_SNOOP,
   ANS_ACK,
@@ -403,8 +403,8 @@ class plane_cluster;
     snp = tsy_msnp_t'(msg.flit[$bits(tsy_msnp_t)-1:0]);
     snoops++;
 
-    // Completions are taken from the board one cycle after they arrive, so
-    // wait two cycles to apply any completion that came before this snoop
+    // The request that takes a completion may run after this snoop in the
+    // same cycle, so wait two cycles to apply a completion that came first
     repeat (2) tick();
     check(snp.opcode inside {MSNP_SHARED, MSNP_UNIQUE, MSNP_CLEAN_INV}, SRC_AGENT,
           $sformatf("socket %0d cluster %0d: snoop opcode %0d", socket, id, snp.opcode));
@@ -650,6 +650,7 @@ class plane_home;
   home_line           lines  [logic [LINE_ADDR_W-1:0]];
   answer_board        answers;
   int unsigned        next_txn;
+  bit                 txn_busy [256];
   int unsigned        memory_latency;
 
   longint unsigned    home_snoops;
@@ -679,9 +680,18 @@ class plane_home;
     return memory.exists(addr) ? memory[addr] : initial_value(addr);
   endfunction
 
+  // Snoops of many lines are outstanding at once, so a txn stays taken
+  // until its answer is in
   function int unsigned new_txn();
-    next_txn = (next_txn + 1) % 256;
+    do begin
+      next_txn = (next_txn + 1) % 256;
+    end while (txn_busy[next_txn]);
+    txn_busy[next_txn] = 1;
     return next_txn;
+  endfunction
+
+  function void free_txn(int unsigned txn);
+    txn_busy[txn] = 0;
   endfunction
 
   task tick();
@@ -814,6 +824,7 @@ class plane_home;
     mesh.send(CH_SNP, snp_flit(HOME_NODE, cluster, txn, opcode, addr));
     trace(addr, $sformatf("home %0d snoops cluster %0d with %0d", socket, cluster, opcode));
     wait_answer(cluster, txn, ANS_SNOOP, msg);
+    free_txn(txn);
     trace(addr, $sformatf("home %0d snoop answer channel %0d opcode %0d", socket, msg.channel, opcode_of(msg.flit)));
     if (msg.channel == CH_DAT) begin
       tsy_mdat_t dat;
@@ -860,6 +871,7 @@ class plane_home;
     mesh.send(CH_SNP, snp_flit(HOME_NODE, BRIDGE_NODE, txn,
                                unique_copy ? MSNP_HOME_UNIQUE : MSNP_HOME_SHARED, addr));
     wait_answer(BRIDGE_NODE, txn, ANS_SNOOP, msg);
+    free_txn(txn);
     trace(addr, $sformatf("home %0d snoop %0d answered channel %0d opcode %0d", socket, unique_copy,
                           msg.channel, opcode_of(msg.flit)));
     if (msg.channel == CH_DAT) begin
@@ -967,7 +979,7 @@ class plane_home;
             wait_answer(entry.src, entry.txn, ANS_ACK, msg);
           end
         end else begin
-          // The bridge takes the line away, so dirty data goes with it
+          // Every copy goes, and snooped dirty data reaches memory first
           invalidate_clusters(entry.addr, -1);
           line.sharers     = '0;
           line.responsible = -1;

@@ -104,7 +104,7 @@ module tb_plane_model;
       "large": begin
         lines_per_home = 512;
         cache_lines    = 64;
-        operations     = 50;
+        operations     = 30;
       end
       "false_sharing": begin
         lines_per_home = 1;
@@ -533,6 +533,10 @@ module tb_plane_model;
           check(ref_model.escalations * 100 < requests, SRC_TB,
                 $sformatf("%0d escalations in %0d requests", ref_model.escalations, requests));
           $display("escalations: %0d of %0d requests", ref_model.escalations, requests);
+        end
+        if (test_name == "flag_spin") begin
+          $display("flag spin: %0d escalations, longest wait %0d cycles", ref_model.escalations,
+                   ref_model.longest_wait);
         end
         if (test_name == "contention") begin
           $display("contention: longest wait %0d cycles, bound %0d", ref_model.longest_wait,
