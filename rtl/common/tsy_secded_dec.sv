@@ -43,8 +43,9 @@ module tsy_secded_dec #(
   localparam logic [HAM_W-1:0][DATA_W-1:0] MASKS     = build_masks();
   localparam logic [DATA_W-1:0][HAM_W-1:0] POSITIONS = build_positions();
 
-  logic [HAM_W-1:0] syndrome;
-  logic             parity_error;
+  logic [   HAM_W-1:0] syndrome;
+  logic                parity_error;
+  logic [2**HAM_W-1:0] flip;
 
   // Syndrome
   always_comb begin
@@ -56,9 +57,13 @@ module tsy_secded_dec #(
   assign parity_error = ^{data_i, check_i};
 
   // Single-bit correction
+  // The syndrome is decoded once into a flip per codeword position. Comparing
+  // it per data bit made the simulator rebuild the syndrome for every bit.
+  assign flip = (2 ** HAM_W)'(parity_error) << syndrome;
+
   always_comb begin
     for (int unsigned i = 0; i < DATA_W; i++) begin
-      data_o[i] = data_i[i] ^ (parity_error && (syndrome == POSITIONS[i]));
+      data_o[i] = data_i[i] ^ flip[POSITIONS[i]];
     end
   end
 
