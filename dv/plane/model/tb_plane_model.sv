@@ -103,18 +103,19 @@ module tb_plane_model;
       "small": ;
       "large": begin
         lines_per_home = 512;
-        cache_lines    = 64;
-        operations     = 30;
+        cache_lines    = 32;
+        operations     = 80;
       end
       "false_sharing": begin
         lines_per_home = 1;
         store_percent  = 60;
         cache_lines    = 4;
+        operations     = 40;
       end
       "hot": begin
         lines_per_home = 0;
         store_percent  = 50;
-        operations     = 30;
+        operations     = 20;
       end
       "backpressure": begin
         backpressure  = 60;
@@ -249,6 +250,20 @@ module tb_plane_model;
     join_none
   endtask
 
+  // Lines each cluster reads once more at the end
+  logic [LINE_ADDR_W-1:0] sweep [NUM_SOCKETS][NUM_CLUSTERS][$];
+
+  task automatic start_sweep(int unsigned socket, int unsigned cluster);
+    fork
+      begin
+        foreach (sweep[socket][cluster][i]) begin
+          clusters[socket][cluster].load(sweep[socket][cluster][i]);
+        end
+        clusters[socket][cluster].busy = 0;
+      end
+    join_none
+  endtask
+
   task automatic start_flush(int unsigned socket, int unsigned cluster);
     fork
       begin
@@ -274,11 +289,16 @@ module tb_plane_model;
   task drain();
     footprint = footprint.unique();
     foreach (footprint[i]) begin
-      int unsigned s;
-      int unsigned c;
-      s = rand32() % NUM_SOCKETS;
-      c = rand32() % clusters_used;
-      clusters[s][c].load(footprint[i]);
+      sweep[rand32() % NUM_SOCKETS][rand32() % clusters_used].push_back(footprint[i]);
+    end
+    for (int s = 0; s < NUM_SOCKETS; s++) begin
+      for (int c = 0; c < NUM_CLUSTERS; c++) begin
+        clusters[s][c].busy = 1;
+        start_sweep(s, c);
+      end
+    end
+    while (clusters_busy_all()) begin
+      @(posedge clk);
     end
     for (int s = 0; s < NUM_SOCKETS; s++) begin
       for (int c = 0; c < NUM_CLUSTERS; c++) begin
@@ -286,7 +306,7 @@ module tb_plane_model;
         start_flush(s, c);
       end
     end
-    while (clusters_busy()) begin
+    while (clusters_busy_all()) begin
       @(posedge clk);
     end
     repeat (200) @(posedge clk);
