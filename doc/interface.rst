@@ -159,6 +159,9 @@ Port                         Dir  Bits  CXS signal
 ``cxs_rx_deacthint_o``       out  1     CXSRXDEACTHINT
 ===========================  ===  ====  =====================================
 
+Every CXS output is driven from a flop, and received flits are registered
+once before use.
+
 2.4 APB completer
 -----------------
 
@@ -244,14 +247,15 @@ behavior of this block in each state is given below. ``LINK_EN`` and
        Leaves for ACTIVATE when the synchronized REQ is high.
    * - ACTIVATE
      - REQ high. Counts every CRDGNT, up to 15. Never drives VALID.
-     - Raises ACK once the landing buffer is empty. Grants the first
-       credits only with ACK high.
+     - Raises ACK once the landing buffer is empty. May grant from the
+       cycle in which ACK rises.
    * - RUN
      - Drives VALID only while it holds a credit. A credit received in
        cycle ``t`` is usable from ``t + 1``. Leaves when ``LINK_REQ`` is
        cleared, after the packet in progress has ended.
-     - Grants one credit per free landing slot, never more than 15
-       outstanding. Accepts a flit in every VALID cycle.
+     - Grants a credit in any cycle in which the flits held in the
+       landing buffer plus the credits outstanding are fewer than 15.
+       Accepts a flit in every VALID cycle.
    * - DEACTIVATE
      - REQ low. No VALID. Returns every credit it holds on CRDRTN, one a
        cycle and never in a VALID cycle, including credits that arrive
@@ -275,24 +279,41 @@ with every credit counter cleared when any of the following is seen:
   receives one.
 - CRDGNT while the transmitter is in STOP, or while it holds 15 credits.
 - VALID or CRDRTN while the receiver has no credit outstanding.
+- VALID and CRDRTN in the same cycle. The flit is discarded.
 - The synchronized REQ falls in ACTIVATE, before ACK has risen, or rises in
   DEACTIVATE, before ACK has fallen.
 
 The transmitter leaves STOP only while ACK is low.
 
 A DEACTIVATE that lasts longer than ``DEACT_TIMEOUT`` cycles (section 8.2)
-records ``deact_timeout`` and forces STOP the same way. A port forced to
-STOP stays there with REQ and ACK low until software clears ``LINK_EN``.
+records ``deact_timeout`` and forces STOP the same way. A ``DEACT_TIMEOUT``
+of zero ends DEACTIVATE in its first cycle with the error, and no value
+disables the time-out. A port forced to STOP stays there with REQ and ACK
+low until software clears ``LINK_EN``.
+
+A header or control parity error in a received flit (codes 0x01 and 0x03)
+takes the port down as well. The port then behaves as if ``LINK_EN`` were
+clear, so ``LINK_ACK`` falls at once and ``LINK_DOWN`` is set, until
+software clears ``LINK_EN``. Every flit received after the error is
+discarded.
+
 Clearing ``LINK_EN`` at any time forces both directions to STOP at once and
-clears the CXS credit counters, the class credits and the credits owed.
-Flits already in the landing buffer drain as usual, and packets already
-stored are still delivered. ``LINK_EN`` must stay low for longer than the
-link's latency plus the two synchronizer stages, so that both ends see the
-link stopped before either enables it again, and until the port's stored
-packets have left, because the peer restarts with the full initial
-credits. A
-``DEACT_TIMEOUT`` of zero ends DEACTIVATE in its first cycle with the
-error.
+clears the CXS credit counters, the class credits and the credits owed. On
+the transmit side, packets not yet placed in a flit stay staged for the next
+link-up, but packets already placed in flits are discarded together with the
+credit returns they carry. On the receive side, the flits still in the
+landing buffer drain and count against new grants until they have left, but
+their packets are discarded, as is a packet half received. Packets already
+stored are still delivered and owe no credit when they leave. Because
+packets are lost, ``LINK_EN`` is cleared under traffic only after a quiesce
+(section 8.4) or a fatal link error.
+
+``LINK_EN`` must then stay low for at least four cycles and for longer than
+the link's latency plus the two synchronizer stages, so that both ends see
+the link stopped before either enables it again. It must also stay low until
+``LINK_STATUS.RX_EMPTY`` reads 1 on both sockets of the link, because the
+peer restarts with the full initial credits while stored packets still hold
+some of them.
 
 3.3 Parity
 ----------
@@ -302,9 +323,14 @@ for a one-bit signal, three bits for CXSCNTL, where the third covers bits
 [17:16]), in every cycle, reset included. Every input with a check signal
 is checked. CXSDATACHK and CXSCNTLCHK are checked only in VALID cycles, and
 the check bits of CXSVALID, CXSCRDGNT, CXSCRDRTN and CXSACTIVEACK in every
-cycle out of reset. CXSACTIVEREQ and its check bit are compared after the synchronizer,
-and a disagreement is an error only when it lasts two cycles in a row.
-CXSDEACTHINT has no check bit. The action on each error is in section 9.
+cycle out of reset. CXSACTIVEREQ and its check bit are compared after the
+synchronizer, and a disagreement is an error only when it lasts two cycles in
+a row. A longer disagreement is one error. CXSDEACTHINT has no check bit.
+
+Errors on CXSCNTLCHK and CXSVALIDCHK are reported as code 0x01, and errors
+on the check bits of CXSCRDGNT, CXSCRDRTN, CXSACTIVEACK and CXSACTIVEREQ as
+code 0x02. Data parity errors in idle chunks are ignored. The action on each
+error is in section 9.
 
 3.4 Packets in flits
 --------------------
@@ -327,6 +353,24 @@ The transmitter keeps these rules, and the receiver relies on them:
   and carry zero.
 - A packet is started only when the whole packet is ready and every credit
   it needs (section 3.7) is held.
+
+The transmitter of this block also keeps these limits, which a receiver
+must not rely on:
+
+- A second packet starts in a flit only after a first start of 16 bytes.
+- At most one 80-byte packet starts in a flit.
+- In a flit where a packet from the previous flit ends, a second start is
+  an 80-byte packet, so the flit holds no more than two ends.
+
+The transmitter starts packets in this priority: ``OP_LC_UP``, then the
+persistent, response and writeback classes in round-robin, then the request
+lanes, then ``OP_LC_CREDIT``. A request lane whose head packet holds its
+credits wins the next start once ``REQ_STARVE`` starts of the other classes
+have gone ahead of it, and a ``REQ_STARVE`` of zero puts requests first.
+
+A packet whose staged line is found uncorrectable in the transmitter is sent
+with ENDERROR. Correctable errors in staged lines are corrected and not
+recorded.
 
 On one link carrying a 1:1 stream of 16- and 80-byte packets, with credits
 never limiting, a valid flit carries at least 56 packet bytes on average.
@@ -398,29 +442,36 @@ class, bank or data credit, but they take their place in a flit and need a
 CXS credit like any other chunk. ``src`` is the sender and ``dst`` its
 neighbor on that port.
 
-``OP_LC_UP`` is sent once each time the transmitter reaches RUN with
-``LINK_REQ`` set. Its ``addr`` carries the sender's initial receive
-credits as ``tsy_crd_init_t``, and ``tag`` carries the header slots per
-bank minus one (127).
+``OP_LC_UP`` is sent once each time both directions of the port reach RUN
+with ``LINK_REQ`` set. It is not sent if ``LINK_REQ`` or ``LINK_EN`` falls,
+or a direction leaves RUN, before it is scheduled. Its ``addr`` carries the
+sender's initial receive credits as ``tsy_crd_init_t``, and ``tag`` carries
+the header slots per bank minus one (127).
 
 =========  ===================  ========================================
 Bits       Field                Value sent
 =========  ===================  ========================================
 [23:0]     ``hdr_rsv[q]``       Reserved header slots of queue ``q``,
                                 bits ``[4q+3:4q]``
-[31:24]    ``hdr_shared``       ``RXB_HDR_SHARED`` (192)
+[31:24]    ``hdr_shared``       ``RXB_HDR_SHARED`` (194)
 [35:32]    ``data_rsv[0]``      ``RXB_DATA_RSV_RSP`` (8)
 [39:36]    ``data_rsv[1]``      ``RXB_DATA_RSV_WB`` (8)
 [45:40]    ``data_shared``      ``RXB_DATA_SHARED`` (48)
 =========  ===================  ========================================
 
 The reserved header slots are ``RXB_HDR_RSV_REQ`` (8) for each request lane,
-``RXB_HDR_RSV_PER`` (8), ``RXB_HDR_RSV_RSP`` (16) and ``RXB_HDR_RSV_WB``
-(16).
+``RXB_HDR_RSV_PER`` (8), ``RXB_HDR_RSV_RSP`` (15) and ``RXB_HDR_RSV_WB``
+(15). No reserve may exceed 15, the largest value of its field.
 
-``OP_LC_CREDIT`` carries only credit returns in ``crd``. It is sent when
-credits are owed and no packet has gone out on that port for ``CRD_IDLE``
-cycles (section 8.2).
+The receiver takes the initial credits from ``addr[45:0]`` and does not
+check ``tag``. Of two ``OP_LC_UP`` in one flit the second is used, and an
+``OP_LC_UP`` that ends with ENDERROR is ignored.
+
+``OP_LC_CREDIT`` carries only credit returns in ``crd``. It is sent once
+credits have been owed for ``CRD_IDLE`` cycles (section 8.2) in which no
+packet start was scheduled on that port. The cycles are counted where flits
+are scheduled, so cycles in which built flits wait for a CXS credit count as
+idle.
 
 3.7 Class credits
 -----------------
@@ -445,17 +496,22 @@ shared pool. A returned credit refills the queue's reserved count up to its
 initial value, and the rest goes to the shared pool. Bank credits are a plain
 count per bank, ``RXB_HDR_PER_BANK`` (128) at link-up. The sender chooses a
 bank for which it holds a credit and writes it in ``hdr.bank``, and two
-stored packets that start in one flit name different banks.
+stored packets that start in one flit name different banks. This block gives
+the first stored start of a flit the bank with more credits and the second
+start the other bank.
 
 A sender may use class credits only while ``LINK_UP`` is set and after the
-peer's ``OP_LC_UP`` has arrived, whose contents set the initial counts.
+peer's ``OP_LC_UP`` has arrived. Every ``OP_LC_UP`` that arrives while
+``LINK_EN`` is set loads all class credit counts afresh, and credit returns
+that arrive before the first one are ignored.
 
 A receiver owes credits for a packet when every copy of it has left the
 receive buffer, or at once when the packet is discarded for ENDERROR or an
 uncorrectable stored header. Packets discarded for a header or control
 parity error owe nothing, and their ``hdr.crd`` is not taken, because the
-link goes down and credits are set again at the next link-up. It owes one header credit for the
-packet's queue, one bank credit for the bank it used, and one data credit
+link goes down and credits are set again at the next link-up. The
+``hdr.crd`` of a packet that ends with ENDERROR is still taken. A receiver
+owes one header credit for the packet's queue, one bank credit for the bank it used, and one data credit
 when the packet had a line. Owed credits are returned in ``hdr.crd`` of any
 packet going the other way on the same link, up to ``CRD_RTN_MAX`` (3) per
 field and packet, or in ``OP_LC_CREDIT``. The receiver takes ``hdr.crd``
@@ -504,7 +560,8 @@ is accepted and answered.
 
 The bridge accepts every response and data flit without waiting on any
 transmit channel. The clusters and the local home must do the same
-(section 4.5).
+(section 4.5). A response or data flit that matches no transaction of the
+bridge is discarded and its credit returned, and no error is recorded.
 
 4.2 Flit fields
 ---------------
@@ -527,6 +584,20 @@ Field              mreq      mrsp        msnp        mdat        Meaning
 ``data``                                             [542:31]    Line
 =================  ========  ==========  ==========  ==========  ===========
 
+The bridge numbers the transactions that it starts as listed below.
+Answers to transactions that a cluster or the local home starts keep that
+``txn``.
+
+=========  ===============================================================
+``txn``    Transactions started by the bridge
+=========  ===============================================================
+0-95       Reads and writes of request-engine entry ``txn`` to the local
+           home, and their ``MRSP_COMP_ACK``
+96-127     Home filter writes to the local home, one per write buffer (32)
+128-159    Cluster snoops, one per snoop slot (32)
+160-255    Not used
+=========  ===============================================================
+
 The cache states (``tsy_mstate_e``) that the bridge grants and that clusters
 report are defined below. A copy with write-back responsibility must return
 the line when it leaves the cluster.
@@ -547,11 +618,11 @@ State       Meaning
 Cluster ``c`` (0 to 15) has node ID ``c``, and its bit in the token cache
 presence vector is bit ``c``. The node IDs of the local home and of the
 bridge itself are programmed in the ``MESH_NODE`` register before the
-domain join, and software must not change them while joined. The home
-socket of a line is
-``addr[HOME_LSB - 6 +: 3]`` of its physical address, which is
-``PA[HOME_LSB + 2 : HOME_LSB]``, with ``HOME_LSB`` from the same register. A
-line homed at this socket is a local line, and any other line is remote.
+domain join. The block does not lock the register, and software must not
+change it while joined. The home socket of a line is
+``PA[HOME_LSB + 2 : HOME_LSB]`` of its physical address, with ``HOME_LSB``
+from the same register, where bits below bit 6 or above bit 51 read as zero.
+A line homed at this socket is a local line, and any other line is remote.
 
 4.4 Transactions
 ----------------
@@ -613,11 +684,21 @@ is granted ``MST_SC``. A unique grant always holds all eight tokens, so it
 always carries the responsibility. The copy with responsibility is the
 socket's only copy of the data, because the token cache stores none.
 
-Requests that the bridge cannot serve are answered with ``MRSP_ERROR``
-(section 9). While quiesce is requested (section 8.4) the bridge answers
-``MREQ_READ_SHARED``, ``MREQ_READ_UNIQUE`` and ``MREQ_CLEAN_UNIQUE`` with
-``MRSP_RETRY``, and the cluster sends the request again later.
-``MREQ_WRITE_BACK`` and ``MREQ_EVICT`` are always accepted.
+Every request on the request channel is checked in the order below, and
+the first check that applies decides the answer.
+
+1. Before ``JOIN_ACK`` every request, write-backs and evicts included, is
+   answered with ``MRSP_ERROR`` and recorded with code 0x12.
+2. A request for a line of another plane or for a local line, with
+   ``MREQ_WRITE_LINE`` or an opcode above 5, or from a node that is not a
+   cluster, is answered with ``MRSP_ERROR`` and recorded with code 0x11.
+3. While ``QUIESCE_REQ`` is set, ``MREQ_READ_SHARED``, ``MREQ_READ_UNIQUE``
+   and ``MREQ_CLEAN_UNIQUE`` are answered with ``MRSP_RETRY``, and the
+   cluster sends the request again later. No error is recorded.
+
+``MREQ_WRITE_BACK`` and ``MREQ_EVICT`` that pass the first two checks are
+always accepted. A cluster whose ``MREQ_WRITE_BACK`` was refused may still
+send its ``MDAT_WRITE_DATA``, which the bridge discards.
 
 4.5 Rules for the clusters and the local home
 ---------------------------------------------
@@ -838,7 +919,8 @@ Where the order is free, every order gives the stated outcome.
      - Order free. Holders answer each request by rules 1 and 2. Either
        request may collect what it needs, or both may fail, time out and
        escalate, after which the lower socket number is served first and
-       both complete.
+       both complete. When both sockets already have a tracker active on
+       the line, each defers the other's request (rule 3), so both escalate.
    * - A remote request and a busy tracker
      - The request waits behind the tracker (rule 3), or is dropped after
        ``REQ_TIMEOUT``.
@@ -990,7 +1072,9 @@ are reserved for further controls, error records and counters.
 ----------
 
 The fields of each register are listed below. Counters are 32 bits, wrap,
-count only while ``CNT_CTL.ENABLE`` is set, and take the value written.
+and count only while ``CNT_CTL.ENABLE`` is set. A value written to a counter
+replaces the events of the same cycle. ``CNT_BYTES`` adds the packet bytes of
+a flit in the cycle the flit is sent.
 
 ===============================  =======  ======  ===============
 Field                            Bits     Access  Reset
@@ -1043,10 +1127,12 @@ Field                            Bits     Access  Reset
 ===============================  =======  ======  ===============
 
 ``LINK_STATUS.TX_STATE`` and ``RX_STATE`` use ``tsy_cxs_state_e``.
-``LINK_ACK`` is set while both directions of the port are in RUN and the
-peer's ``OP_LC_UP`` has arrived since ``LINK_EN`` was set. ``LINK_DOWN`` is
-set out of reset, clears when ``LINK_ACK`` is first set, and is set again
-when both directions are back in STOP or ``LINK_EN`` is cleared.
+``LINK_ACK`` is set while ``LINK_EN`` is set, no fatal receive error holds
+the port down (section 3.2), both directions are in RUN and the peer's
+``OP_LC_UP`` has arrived since ``LINK_EN`` was set. ``LINK_DOWN`` is set out
+of reset, clears one cycle after ``LINK_ACK`` is set, and is set again when
+either direction leaves RUN or the port is disabled by ``LINK_EN`` or a
+fatal receive error.
 ``DEACT_HINT`` drives CXSRXDEACTHINT, and ``PEER_DEACT_HINT`` shows
 CXSTXDEACTHINT as received. ``RX_EMPTY`` is set while the receive buffer of
 the port holds no stored packet and no part of one, counting flits still in
@@ -1059,12 +1145,26 @@ is clamped to that range. ``IDLE`` is set while ``QUIESCE_REQ`` is set and no
 tracker, request-engine entry or own persistent entry is busy and no
 packet is staged.
 
+Status and records follow the events inside the block with the delays below.
+
+=================================  ==========================================
+Field                              Delay
+=================================  ==========================================
+Error record                       Captured at the third clock edge after
+                                   the unit reports the error
+Counter                            Updated at the second clock edge after
+                                   the event
+``LINK_STATUS``                    One cycle after the link agent
+``DOMAIN_STATUS.IDLE``             One cycle after the idle condition
+``DOMAIN_STATUS.JOIN_ACK``         Two cycles after the link agent
+                                   acknowledges the last link
+=================================  ==========================================
+
 8.4 Domain join and quiesce
 ---------------------------
 
-Before ``JOIN_ACK`` the bridge answers every cluster request with
-``MRSP_ERROR``, and after it the bridge serves them. Home snoops are served
-out of reset, because an empty home filter means all tokens are home.
+Cluster requests are refused before ``JOIN_ACK`` and served after it
+(section 4.4). Home snoops are served out of reset, because an empty home filter means all tokens are home.
 Quiesce stops new local requests as described in section 4.4 and drains the
 trackers. A link may be taken down only while every instance of the plane
 reports ``IDLE``.
@@ -1086,11 +1186,12 @@ follows.
 
 Once all three links are up, software sets ``JOIN_REQ`` and waits for
 ``JOIN_ACK``. To take a quiesced link down, software clears ``LINK_UP`` and
-``LINK_REQ``, waits for ``LINK_DOWN``, and clears ``LINK_EN``. The same
-steps from step 1 bring the link up again, once ``LINK_EN`` has been low
-for the time given in section 3.2 and ``RX_EMPTY`` reads 1 on both sockets.
-Software must wait for ``RX_EMPTY`` because the peer restarts with the full
-initial credits, and stored packets still hold some of them.
+``LINK_REQ`` on both sockets, waits until ``TX_STATE`` and ``RX_STATE`` read
+STOP, and clears ``LINK_EN``. ``LINK_DOWN`` is set as soon as a direction
+leaves RUN, so it does not show that the deactivation has finished, and
+clearing ``LINK_EN`` before STOP cuts the credit returns and records an
+error at the peer. The same steps from step 1 bring the link up again once
+the conditions of section 3.2 are met.
 
 8.6 Error records and interrupt
 -------------------------------
@@ -1105,7 +1206,8 @@ lowers the interrupt.
 
 Errors of one cycle are captured in this order: link errors by port, the
 lowest port first and within a port the lowest code first, then errors of
-the coherence units. The others of that cycle set ``OVERFLOW`` and are
+the coherence units in the order request tracker, token cache, request
+engine, home filter. The others of that cycle set ``OVERFLOW`` and are
 counted. A write that clears ``VALID`` takes effect before an error of the
 same cycle, which is then captured as a new first error. A write to
 ``COUNT`` takes precedence over the errors of the same cycle.
@@ -1123,8 +1225,8 @@ Code  Condition                         Class  Action
 0x01  Parity error on CXSCNTL or        Fatal  Packets of the flit and the
       CXSVALID                                 rest of a straddling packet
                                                discarded. Link taken down.
-0x02  Parity error on CRDGNT, CRDRTN,   Fatal  Port forced to STOP
-      ACTIVEACK, or on ACTIVEREQ for
+0x02  Parity error on CRDGNT, CRDRTN,   Fatal  Recorded only. The port keeps
+      ACTIVEACK, or on ACTIVEREQ for           running.
       two cycles
 0x03  Parity error in a header chunk    Fatal  As code 0x01
 0x04  Parity error in line chunks only  Defer  Packet delivered with
@@ -1148,9 +1250,8 @@ Code  Condition                         Class  Action
       filter
 0x10  ``OP_TOKENS`` with an unknown     Prot.  Tokens handled by rule 5
       tag, or a token count over eight
-0x11  Cluster request for another       Prot.  ``MRSP_ERROR`` to the
-      plane, a local line, or with                requester
-      ``MREQ_WRITE_LINE``
+0x11  Cluster request refused by check  Prot.  ``MRSP_ERROR`` to the
+      2 of section 4.4                         requester
 0x12  Cluster request before            Prot.  ``MRSP_ERROR`` to the
       ``JOIN_ACK``                             requester
 ====  ================================  =====  ==============================
