@@ -20,35 +20,32 @@ module tsy_rxb_credits
 );
 
   tsy_crd_cnt_t owed_d, owed_q;
-  tsy_crd_cnt_t owe_count;
-
-  // Events per counter, each compared against a fixed index so the loops
-  // stay small in simulation
-  always_comb begin
-    owe_count = '0;
-    for (int unsigned e = 0; e < OWE_EVENTS; e++) begin
-      for (int unsigned q = 0; q < NUM_CQ; q++) begin
-        owe_count.hdr[q] += CRD_CNT_W'(owe_i[e].valid && (owe_i[e].cq == tsy_cq_e'(q)));
-      end
-      for (int unsigned b = 0; b < RXB_HDR_BANKS; b++) begin
-        owe_count.bank[b] += CRD_CNT_W'(owe_i[e].valid && (owe_i[e].bank == 1'(b)));
-      end
-      for (int unsigned d = 0; d < NUM_DQ; d++) begin
-        owe_count.data[d] += CRD_CNT_W'(owe_i[e].valid && owe_i[e].has_data
-                                        && (dq_of(owe_i[e].cq) == tsy_dq_e'(d)));
-      end
-    end
-  end
 
   always_comb begin
+    owed_d = owed_q;
+
     for (int unsigned q = 0; q < NUM_CQ; q++) begin
-      owed_d.hdr[q] = owed_q.hdr[q] - taken_i.hdr[q] + owe_count.hdr[q];
+      owed_d.hdr[q] -= taken_i.hdr[q];
     end
     for (int unsigned b = 0; b < RXB_HDR_BANKS; b++) begin
-      owed_d.bank[b] = owed_q.bank[b] - taken_i.bank[b] + owe_count.bank[b];
+      owed_d.bank[b] -= taken_i.bank[b];
     end
     for (int unsigned d = 0; d < NUM_DQ; d++) begin
-      owed_d.data[d] = owed_q.data[d] - taken_i.data[d] + owe_count.data[d];
+      owed_d.data[d] -= taken_i.data[d];
+    end
+
+    for (int unsigned e = 0; e < OWE_EVENTS; e++) begin
+      if (owe_i[e].valid) begin
+        for (int unsigned q = 0; q < NUM_CQ; q++) begin
+          if (owe_i[e].cq == tsy_cq_e'(q)) begin
+            owed_d.hdr[q] += CRD_CNT_W'(1);
+          end
+        end
+        owed_d.bank[owe_i[e].bank] += CRD_CNT_W'(1);
+        if (owe_i[e].has_data) begin
+          owed_d.data[dq_of(owe_i[e].cq)] += CRD_CNT_W'(1);
+        end
+      end
     end
 
     // A disabled link owes nothing; the peer starts again from the link-up values
