@@ -42,9 +42,9 @@ Request tracker          ``tsy_req_tracker``    192 local misses, home snoops
                                                 and recalls
 Incoming request engine  ``tsy_req_engine``     96 remote requests, reads
                                                 through the local home
-Socket token cache       ``tsy_token_cache``    Tokens of remote lines held in
+Socket token cache       ``tsy_tcache``         Tokens of remote lines held in
                                                 the socket
-Home token filter        ``tsy_home_filter``    Tokens of local lines that are
+Home token filter        ``tsy_hfilter``        Tokens of local lines that are
                                                 away, writeback sink
 Token arrival            ``tsy_token_arrival``  Receiver of ``CLS_RSP`` and
                                                 ``CLS_WB`` packets by rule 5
@@ -56,9 +56,13 @@ Control                  ``tsy_ctrl``           APB registers, link and
                                                 domain sequencing, errors
 =======================  =====================  =============================
 
+The request tracker, the request engine and the token arrival logic are not
+yet built, and their module names are planned ones.
+
 A remote read takes this path. The mesh interface passes a cluster's
-``MREQ_READ_SHARED`` to the token cache bank of its line, which misses and
-allocates a way in a pending state naming a new tracker. The tracker
+``MREQ_READ_SHARED`` to the tracker, which acquires the line in the token
+cache. The bank misses and allocates a way, pending and bound to the
+tracker. The tracker
 broadcasts ``OP_GETS`` through the router. At the home socket the router
 delivers it to the request engine, which looks it up in the home filter,
 takes a token off the home count, reads the line through the local home and
@@ -150,6 +154,8 @@ Port                        Dir  Type                     Meaning
 ``tx_flit_ready_i``         in   logic                    Port takes it
 ``tx_flit_data_o``          out  [511:0]                  Flit data
 ``tx_flit_cntl_o``          out  ``tsy_cxs_cntl_t``       Flit control
+``tx_packet_open_o``        out  logic                    A sent flit left a
+                                                          packet unfinished
 ``stat_flit_o``             out  logic                    Flit sent
 ``stat_bytes_o``            out  [6:0]                    Packet bytes in it
 ``stat_crd_stall_o``        out  logic                    A packet waited for
@@ -186,7 +192,9 @@ Port                        Dir  Type                     Meaning
                                                           the link enable
 ``err_o``                   out  ``tsy_link_err_t``       Error pulses
 ``link_down_req_o``         out  logic                    Fatal error, take
-                                                          the link down
+                                                          the link down (level)
+``rx_empty_o``              out  logic                    No stored or partial
+                                                          packet, 1 in reset
 ==========================  ===  =======================  ===================
 
 2.4 Router
@@ -234,6 +242,7 @@ Port                        Dir  Type                     Meaning
 ``req_starve_i``            in   [7:0]                    ``REQ_STARVE``
 ``link_ack_o``              out  [2:0]                    ``LINK_ACK``
 ``link_down_o``             out  [2:0]                    ``LINK_DOWN``
+``rx_empty_o``              out  [2:0]                    ``RX_EMPTY``
 ``tx_state_o``              out  ``tsy_cxs_state_e`` x 3  ``TX_STATE``
 ``rx_state_o``              out  ``tsy_cxs_state_e`` x 3  ``RX_STATE``
 ``err_o``                   out  ``tsy_link_err_t`` x 3   Error pulses
@@ -242,31 +251,215 @@ Port                        Dir  Type                     Meaning
 ``stat_crd_stall_o``        out  [2:0]                    Counter events
 ==========================  ===  =======================  ===================
 
-2.6 Coherence units
--------------------
+The link agent holds a port's CXS activation request while
+``tx_packet_open_o`` is high, so an orderly link-down never cuts a packet.
+A ``link_down_req_o`` from a receive buffer sets a fault that keeps the
+port's internal link enable low until software clears ``LINK_EN``.
+``link_ack_o`` is the internal link enable with both directions in RUN and
+``peer_up_o``. ``link_down_o`` is a register that is 1 out of reset, clears
+in the cycle after ``link_ack_o`` and is set again when either direction
+leaves RUN or the internal link enable falls.
 
-The coherence units talk over valid and ready channels named by what they
-carry. Their main interfaces are listed below.
+2.6 Persistent table
+--------------------
 
-.. list-table:: Coherence unit interfaces
+``tsy_ptable`` takes updates from three sources, in priority order, and
+answers lookups and queries. Its ports are listed below.
+
+===========================  ===  ===========================  ==============
+Port group                   Dir  Peer                         Content
+===========================  ===  ===========================  ==============
+``persist_*``                in   Router delivery of           Remote
+                                  ``CLS_PER``                  ``OP_PACT`` and
+                                                               ``OP_PDEACT``
+``inject_*``                 out  Router injection of          Own broadcasts,
+                                  ``CLS_PER``                  4 deep
+``miss_*``                   in   Request tracker              Activate or
+                                                               deactivate of
+                                                               slots 0 to 3
+``recall_*``                 in   Home filter                  Activate or
+                                                               deactivate of
+                                                               slot 4, always
+                                                               a write
+``lookup_*``                 in,  Agents                       Active entry
+                             out                               of a line
+``query_*``                  in,  Request tracker              Marked entry
+                             out                               of a line
+``action_*``                 out  Agents                       Forwarding
+                                                               actions, 8 deep
+===========================  ===  ===========================  ==============
+
+An action (``tsy_ptable_action_t``) carries the line, whether it has an
+active entry, and that entry's socket, slot and write flag. Section 6 gives
+the timing.
+
+2.7 Mesh interface
+------------------
+
+``tsy_mesh_if`` decodes the four receive channels into streams for the
+coherence units and merges their streams onto the four transmit channels.
+Every stream is a valid and ready pair with a payload type from
+``tsy_mesh_pkg``. The streams are listed below.
+
+.. list-table:: Mesh interface streams
+   :header-rows: 1
+   :widths: 28 22 18 32
+
+   * - Stream
+     - Payload
+     - Peer
+     - Content
+   * - ``tracker_req``
+     - ``tsy_mesh_creq_t``
+     - Tracker (in)
+     - Cluster requests that passed the checks
+   * - ``tracker_home_snoop``
+     - ``tsy_mesh_hsnp_t``
+     - Tracker (in)
+     - Home snoops
+   * - ``tracker_ack``
+     - ``tsy_mesh_cack_t``
+     - Tracker (in)
+     - Cluster ``MRSP_COMP_ACK``
+   * - ``tracker_write_data``
+     - ``tsy_mesh_cwdat_t``
+     - Tracker (in)
+     - Cluster write-back data
+   * - ``engine_read_data``
+     - ``tsy_mesh_erdat_t``
+     - Engine (in)
+     - ``MDAT_COMP_DATA`` of an engine read
+   * - ``engine_write_ack``
+     - entry index
+     - Engine (in)
+     - ``MRSP_WRITE_ACK`` of an engine write
+   * - ``filter_write_ack``
+     - write buffer index
+     - Home filter (in)
+     - ``MRSP_WRITE_ACK`` of a filter write
+   * - ``engine_req``
+     - ``tsy_mesh_ereq_t``
+     - Engine (out)
+     - Reads and writes to the local home
+   * - ``filter_req``
+     - ``tsy_mesh_freq_t``
+     - Home filter (out)
+     - ``MREQ_WRITE_LINE`` to the local home
+   * - ``tracker_rsp``
+     - ``tsy_mesh_crsp_t``
+     - Tracker (out)
+     - ``MRSP_COMP``, ``MRSP_RETRY``, ``MRSP_ERROR`` to a cluster
+   * - ``tracker_home_rsp``
+     - ``tsy_mesh_hrsp_t``
+     - Tracker (out)
+     - Home snoop answers without data
+   * - ``engine_ack``
+     - entry index
+     - Engine (out)
+     - ``MRSP_COMP_ACK`` to the local home
+   * - ``tracker_data``
+     - ``tsy_mesh_cdat_t``
+     - Tracker (out)
+     - ``MDAT_COMP_DATA`` to a cluster
+   * - ``tracker_home_data``
+     - ``tsy_mesh_hdat_t``
+     - Tracker (out)
+     - Home snoop answers with data
+   * - ``engine_write_data``
+     - ``tsy_mesh_ewdat_t``
+     - Engine (out)
+     - Write data of an engine write
+   * - ``filter_write_data``
+     - ``tsy_mesh_fwdat_t``
+     - Home filter (out)
+     - Write data of a filter write
+   * - ``tracker_snoop``, ``engine_snoop``
+     - ``tsy_mesh_snp_req_t``
+     - Tracker, engine (out)
+     - One snoop of every cluster in a presence vector
+   * - ``tracker_snoop_done``, ``engine_snoop_done``
+     - ``tsy_mesh_snp_done_t``
+     - Tracker, engine (in)
+     - Merged answers of one snoop request
+   * - ``err_o``
+     - ``tsy_mesh_err_t``
+     - Control (pulse)
+     - Refused cluster request, code 0x11 or 0x12
+
+The sinks of ``tracker_ack``, ``tracker_write_data``, ``engine_read_data``,
+``engine_write_ack`` and ``filter_write_ack`` may stall but must never stop
+for good, because these flits share channel credits with snoop answers. The
+tracker must discard write-back data that matches no entry, which follows a
+refused write-back.
+
+The snoop fan-out has 32 slots (``SNOOP_SLOTS``), of which the tracker and
+the engine may each hold at most 24, so neither blocks the other. Snoops
+leave one a cycle, oldest first. A request with an empty presence vector
+completes at once. A completion carries the line, the dirty and poison flags
+from the data answer, and the state of every cluster, with ``MST_I`` for
+clusters that were not snooped.
+
+The control unit has no error input for the mesh interface yet, so
+``err_o`` is not recorded.
+
+2.8 Token cache and home filter
+-------------------------------
+
+``tsy_tcache`` and ``tsy_hfilter`` share one banked tag array. Each has a set
+of requester ports (8 for the token cache, 4 for the home filter), each a
+request stream and a response stream, plus ``ready_o``, which is low while
+the sets are cleared after reset, and ``err_o``. A request carries an
+operation, the line, an 8-bit ``id`` returned with the response, the agent
+(``tsy_agent_t``) and the fields to write. The agent kinds are none, tracker,
+request-engine entry, and port, which is a requester port bound for a short
+read-modify-write. The operations are listed below.
+
+================  ============================================================
+Operation         Effect
+================  ============================================================
+``TOP_LOOKUP``    Reads the line's way. No change.
+``TOP_ACQUIRE``   Binds the agent to the line's way, or allocates a free way
+                  below the way limit for it. The token cache allocates a
+                  way as pending with empty fields, the home filter as valid
+                  with all eight tokens and the owner token home.
+``TOP_WRITE``     Writes the fields of a way bound to the same agent.
+``TOP_RELEASE``   Writes the fields and unbinds the agent. The way is freed
+                  instead when the fields show nothing left (no tokens and no
+                  cluster copy in the token cache, all eight tokens home and
+                  no write pending in the home filter).
+================  ============================================================
+
+Every response carries a status, the line, the way, and its state, agent
+and fields. The statuses are listed below.
+
+=================  ===========================================================
+Status             Meaning
+=================  ===========================================================
+``TRS_OK``         Lookup hit, or write or release done
+``TRS_MISS``       Lookup found no way
+``TRS_ACQUIRED``   A valid way is now bound to the agent
+``TRS_ALLOCATED``  A new way was allocated and bound
+``TRS_BUSY``       The way is bound to another agent, which is returned
+``TRS_SET_FULL``   No free way. The victim's line and fields are returned for
+                   the requester to evict, and nothing changes.
+``TRS_SET_BUSY``   No free way and every way below the limit has an agent
+``TRS_NOT_BOUND``  Write or release by an agent that does not hold the way
+``TRS_FREED``      Release freed the way
+``TRS_POISON``     The set is fenced after an uncorrectable error
+=================  ===========================================================
+
+2.9 Other coherence units
+-------------------------
+
+The planned interfaces of the units not yet built are listed below.
+
+.. list-table:: Planned coherence unit interfaces
    :header-rows: 1
    :widths: 22 22 56
 
    * - Unit
      - Connects to
      - Content
-   * - Mesh interface
-     - Mesh ports, tracker, engine, token cache, home filter
-     - Decoded cluster requests and home snoops by line, responses and data
-       by ``txn``, outbound flits with credit counters per channel
-   * - Token cache
-     - Tracker, engine, token arrival, persistent table
-     - Lookups and updates of remote lines, with results naming the line's
-       agent, the tokens held and the presence vector
-   * - Home filter
-     - Tracker, engine, token arrival, persistent table
-     - Lookups and updates of local lines, writeback sink, write-pending,
-       recall requests
    * - Request tracker
      - Token cache, mesh interface, router injection, persistent table
      - Miss allocation, broadcasts, token and data collection, cluster
@@ -280,14 +473,10 @@ carry. Their main interfaces are listed below.
      - Router delivery of ``CLS_RSP`` and ``CLS_WB``
      - Rule 5 of section I-5.2, using the persistent table's lookup and the
        token cache or home filter entry to find the receiver
-   * - Persistent table
-     - Router persistent port, tracker miss slots, home filter recall,
-       agents
-     - Activations and deactivations, active-entry lookup, marked query,
-       forwarding actions
-   * - Control
-     - APB, link agent, every unit's error and counter events
-     - Register file, error records, interrupt
+
+The control unit (``tsy_ctrl``) is built. It takes link errors per port and
+four coherence error sources (``tsy_coh_err_t``), in the order tracker,
+token cache, request engine, home filter.
 
 ============================================================================
 3 Pipelines
@@ -296,10 +485,12 @@ carry. Their main interfaces are listed below.
 3.1 Token cache bank
 --------------------
 
-The token cache has eight banks of 256 sets by 16 ways. The bank is chosen by
-three bits of a hash of the line address, and the set by eight more. Each way
-is its own single-port RAM behind ``tsy_ram_1rw``, so one way can be written
-without a mask. A way holds the fields below, protected by SECDED per way.
+The token cache has eight banks of 256 sets by 16 ways. The bank is the low
+three bits of the line address XORed with the low three bits of the tag, so
+strided lines spread over the banks, and the set is the next eight bits.
+Each way is its own single-port RAM behind ``tsy_ram_1rw``, so one way can be
+written without a mask. A way holds the fields below, protected by SECDED
+per way.
 
 ==============  ====  =======================================================
 Field           Bits  Meaning
@@ -312,34 +503,35 @@ dirty           1     Line newer than memory
 presence        16    Clusters with a copy
 responsible     4     Cluster with write-back responsibility
 resp_valid      1     Such a cluster exists
-agent_kind      2     None, tracker or request-engine entry
-agent           8     Tracker or entry index
+agent_kind      2     None, tracker, request-engine entry or port
+agent           8     Tracker, entry or port index
 ==============  ====  =======================================================
 
-Every operation on a remote line's socket state passes through the bank
-pipeline of its line, which serializes them. The stages are listed below.
+Every operation on a line passes through the pipeline of its bank, which
+serializes them. The stages are listed below.
 
 ======  ===================================================================
 Stage   Work
 ======  ===================================================================
-T0      Arbitration among replay, agent updates, persistent forwarding
-        actions, remote requests and cluster requests, in that priority,
-        with round-robin between the last two. Nothing issues whose RAM
-        read would fall in a cycle in which T5 writes.
-T1      RAM read of the 16 ways of the set.
+T0      Issue. Replays first, then the requester ports in fixed priority,
+        the lowest port first and the last two ports in round-robin. A
+        port issues only while it holds a response credit for the bank.
+T1      RAM read of the 16 ways of the set. The single RAM port serves the
+        T5 write first, and a read that meets it waits in T1, which is the
+        only stall.
 T2      Raw tag compare of every way, in parallel with the SECDED syndrome
         of every way.
-T3      Hit way select and state decode. Victim choice among the ways
-        below ``TC_WAY_LIMIT``, an invalid one first, else a valid one
-        without an agent, taken round-robin per bank. Error summary.
-T4      Action by the token tables of section 5. Tracker and engine
-        entries are allocated here. On a correctable error the action is
-        dropped and the corrected set is written back. The operation and
-        every younger operation of the same set in T1 to T3 are dropped and
-        re-enter at T0 as replays, in their original order. On an
-        uncorrectable error the set is written as fenced.
-T5      Write of the changed way, and the result to the requesting unit.
-        Entries released by the operation are freed with this write.
+T3      Hit select, the masks of free ways (invalid) and evictable ways
+        (valid with no agent), both limited to the ways below
+        ``TC_WAY_LIMIT``, and the error summary.
+T4      The operation of section 2.8. The free way is the lowest one, and
+        the victim is taken round-robin per bank. On a correctable error
+        the set is written back and the operation, with every younger
+        operation of the same set in T1 to T3, re-enters at T0 in order
+        (replay queue of four). On an uncorrectable error the bad ways are
+        written as fenced, the rest corrected, and the operation gets
+        ``TRS_POISON``.
+T5      Write of the changed way or the whole set, and the response.
 ======  ===================================================================
 
 A write in T5 is bypassed to every younger operation of the same set in T2
@@ -354,82 +546,125 @@ across a corrected error. The write-back of a corrected set carries the set
 as bypassed, never the older corrected read, so it cannot undo a newer
 write.
 
-A miss that allocates writes the way as pending and names the new tracker.
-A remote request that meets a line pending on a tracker or held by one is
-deferred behind it, and one that meets a line held by a request-engine
-entry, or finds no free entry, is ignored (rule 3 of section I-5.2). A
-local miss that meets a line held by a request-engine entry, or finds no
-free tracker or victim, replays. When the victim chosen for a fill is held by
-a cluster, the bank starts its eviction through a tracker before the fill
-completes.
+Each port has a response queue of four (``TC_RSP_DEPTH``) per bank and one
+credit per entry, so a response never waits on the pipeline. The responses
+of the banks are merged per port in round-robin, so a port sees its
+responses in order per bank but not across banks, and matches them by
+``id``. The array reports one error event a cycle, uncorrectable first and
+then the lowest bank, with a count of the other banks' events of that
+cycle.
+
+The agents apply the token tables of section 5 between an acquire and a
+release. A tracker acquires a remote line for a local miss, which allocates
+a pending way bound to it. A remote request that finds the way bound to a
+tracker is deferred behind it, and one that finds it bound to a
+request-engine entry, or finds no free entry, is ignored (rule 3 of section
+I-5.2). A local miss that finds the way bound to an engine entry, or gets
+``TRS_SET_BUSY``, retries. On ``TRS_SET_FULL`` the tracker evicts the
+returned victim before it acquires again.
 
 3.2 Home filter bank
 --------------------
 
-The home filter has four banks of 512 sets by 16 ways, in the same pipeline
-as the token cache (stages H0 to H5 matching T0 to T5). A way holds the tag,
-a state (invalid, valid, fenced), the tokens at home (0 to 8, where eight
-is held only while write-pending), the owner token at home, write-pending,
-and the local agent. A miss means all eight
-tokens are at home. An allocation that finds its set full evicts a way without an agent,
-taken round-robin, by a recall in the recall entry of the
-persistent table. ``OP_TOKENS`` that bring the count to eight free the way,
-once any write-pending has been acknowledged.
+The home filter has four banks of 512 sets by 16 ways in the same pipeline
+as the token cache, with all 16 ways open to allocation. A way holds the
+tag, a state (invalid, valid, fenced), the tokens at home (0 to 8, where
+eight is held only while write-pending), the owner token at home,
+write-pending, and the agent. A miss means all eight tokens are at home, so
+an allocated way starts with eight tokens and the owner token. An acquire
+that gets ``TRS_SET_FULL`` starts a recall of the returned victim in the
+recall entry of the persistent table. A release that leaves eight tokens
+home and no write pending frees the way. The home filter has four requester
+ports and 32 write buffers for its writes to the local home.
 
 3.3 Receive buffer
 ------------------
 
 A received flit passes through these stages, one flit per cycle without
-stalling.
+stalling. A packet reaches the head of its queue five cycles after its last
+flit lands.
 
 =======  ===================================================================
 Stage    Work
 =======  ===================================================================
 Land     The flit and its parity flags are written into the 16-flit landing
          buffer of flops.
-Extract  Starts and ends are split by CXSCNTL, header chunks are decoded,
-         and the line of a straddling packet is assembled across flits.
-Commit   Header slots are taken from the free list of the bank named in
-         ``hdr.bank``, line slots from the line free list, and the slot
-         indices are pushed on the queue ``cq_of(cls, lane)``. Link-control
+Extract  Starts and ends are split by CXSCNTL and header chunks decoded.
+         Flits extracted while the link enable is low are dropped.
+Commit   A header is written to the bank named in ``hdr.bank`` when its
+         chunk arrives. The line is written, and the packet pushed on
+         queue ``cq_of(cls, lane)``, at the packet end. Link-control
          packets and every ``hdr.crd`` are consumed here.
-Queue    The head of each queue is read from the header banks (one read per
-         bank per cycle) and the line array (one read per cycle).
-Head     Decoded head packets with their lines are held in registers for the
-         router, and a pop frees the slots and owes the credits.
+Queue    Queues are linked lists over the 256 header slots, kept in flops,
+         with two pushes a cycle. Each header bank has one read a cycle,
+         shared by the queues in round-robin, and the response and
+         writeback queues share the one line read port.
+Head     Up to four decoded packets per queue are prefetched into
+         registers for the router, and a pop frees the slots and owes the
+         credits.
 =======  ===================================================================
+
+A fatal parity error drops the flit's packets and any straddling packet,
+and every later flit until the link enable falls, and raises
+``link_down_req_o`` until then. A low link enable clears the credits owed
+and holds them at zero, clears ``peer_up_o``, and drops and frees a packet
+half received. Stored packets stay and may be popped.
 
 3.4 Router and packer
 ---------------------
 
-The router keeps a copy mask per receive-buffer head, set from the routing
-rules of section I-3.8, and pops the head when every copy has been accepted.
-Each credit queue has its own path from every input to every packer queue and
-local sink, so no queue waits on another. Injection is staged per class. The
-router writes ``lane`` of an injected request from ``lane_of(addr)``.
+The router stores no packets. Each receive-buffer head gets a copy mask over
+the three ports and the local sink, set from the routing rules of section
+I-3.8, and the router tracks which copies have been accepted. The head is
+popped in the cycle its last copy is accepted. A copy is never routed back
+to the port it arrived on. Every packer queue takes copies of its credit
+queue from the three arrival ports and local injection, and a copy on offer
+stays until it is accepted, so no credit queue waits on another. ``bcast``
+decides broadcast for every class. Requests follow the tree of their lane
+and every other class the order 0, 1, 2.
 
-The packer keeps a staging queue per credit queue. Its scheduler picks at
-most two starts per flit among queues whose head packet is complete and whose
-credits are held, with round-robin among persistent, response and writeback
-ahead of the request lanes, and a request lane that has waited
-``REQ_STARVE`` grants winning the next start. The build stage places chunks,
-fills ``bank`` and ``crd``, and forms CXSCNTL. A header or line found
-uncorrectable in staging ends its packet with ENDERROR.
+Injection is staged in a two-entry FIFO per credit queue, which adds one
+cycle. The router writes ``lane`` of an injected request from
+``lane_of(addr)``, and a request is taken when the FIFO of its lane has
+room. An injected broadcast goes to the three ports only, and an injected
+unicast to the own socket is delivered locally. Requests and persistent
+messages carry only their header. Each class has one local sink, and the
+request sink takes one packet a cycle from the lanes of all arrival ports.
+Every valid, ready and pop is low in reset and in the first cycle after it.
+
+The packer keeps, per credit queue, a four-entry header queue and a
+two-entry head window, so two starts of one flit may come from one queue.
+Response and writeback lines are held in a line store of six entries of
+576 bits, each line as eight 72/64 SECDED words. The packer has two
+pipeline stages and a four-flit output queue. The schedule stage picks up
+to two starts whose packets are complete and whose credits are held, by the
+priority of section I-3.4, and the build stage places the chunks, fills
+``bank`` and ``crd`` and forms CXSCNTL. The starvation count counts starts
+of the persistent, response and writeback classes while a request head holds
+its credits. A low link enable drops the flits in the pipeline and the
+output queue, with their packets and credit returns, while the staging
+queues keep theirs.
 
 3.5 Latency
 -----------
 
-The budget of an unloaded traversal is listed below. Each figure includes the
-SECDED stages and the split compare of the pipelines above.
+The budget of an unloaded traversal is listed below with what has been
+measured. Each figure includes the SECDED stages and the split compare of
+the pipelines above. The link-to-link figure is measured by
+``link_plane_perf`` from the receive pins to the transmit pins of the next
+hop, and the router itself adds no cycle.
 
-=================================  ===========
-Traversal                          Cycles
-=================================  ===========
-Mesh to link                       14
-Link to link (pass-through)        10
-Link to mesh                       14
+=================================  ======  ================================
+Traversal                          Budget  Measured
+=================================  ======  ================================
+Mesh to link                       14      Not yet measured
+Link to link (pass-through)        10      11 (16-byte), 12 (80-byte)
+Link to mesh                       14      Not yet measured
 Limit for any traversal            24
-=================================  ===========
+=================================  ======  ================================
+
+The pass-through is one cycle over its budget. It is within the limit of
+24, which applies to a whole bridge traversal.
 
 ============================================================================
 4 Credit Loops
@@ -623,9 +858,11 @@ queued on its line, then deactivates.
 
 ``tsy_ptable`` holds 40 entries (eight sockets by ``PT_ENTRIES``), each with
 valid, marked, write and a line address, and compares a line against all of
-them in one stage. Updates pass through one pipeline in order, so messages
-from the router, the tracker's slots and the filter's recall entry are
-applied one at a time. The operations are listed below.
+them in one stage. Updates pass through one pipeline in order, one a cycle.
+Stage 0 picks a source, in the priority router, tracker slots, recall entry.
+Stage 1 compares the line and writes the table, and stage 2 finds the active
+entry before and after the update and forms the action. The operations are
+listed below.
 
 =================  ===========================  =============================
 Operation          Table change                 Result
@@ -645,14 +882,19 @@ Query              None                         Whether a marked entry of the
                                                 an own activate.
 =================  ===========================  =============================
 
-Lookups and queries answer after a fixed three cycles and cannot be refused.
-The active entry of a line is the
-valid entry of the lowest socket number. A
-forwarding action goes to the agent holding the line's state, found through
-the token cache or home filter entry, or to the bank pipeline when no agent
-holds it. Actions are queued in order. The table stops accepting updates while the
-action queue is full, which holds back only the persistent class, because
-it has its own credits.
+Lookups and queries answer after a fixed three cycles, cannot be refused,
+and see every update accepted before them. The active entry of a line is the
+valid entry of the lowest socket number, and among one socket's entries the
+lowest slot, although a socket holds at most one entry per line. A
+deactivate takes its line from the table entry, not from the message.
+An action is sent when the line's active socket or slot changes, or the line
+gains or loses its active entry. It goes to the agent holding the line's
+state, found through the token cache or home filter entry, or to the bank
+pipeline when no agent holds it. Actions are queued in order. The table
+stops accepting updates while the action or broadcast queue lacks room for
+every update in its pipeline, which holds back only the persistent class,
+because it has its own credits. Its ports stay closed until the first edge
+after reset.
 
 ============================================================================
 7 Reset
@@ -662,7 +904,7 @@ Reset clears every control register, counter, free list, queue pointer,
 credit counter and table entry, and leaves the CXS ports in STOP. RAM
 contents are not reset. After reset each token cache and home filter bank
 writes every set as invalid with a valid check code, which takes 256 cycles
-for the token cache and 512 for the home filter. Lookups wait until the sweep
-has finished, while the mesh interface already accepts flits on the credits
+for the token cache and 512 for the home filter, with ``ready_o`` low.
+Operations wait until the sweep has finished, while the mesh interface already accepts flits on the credits
 it has returned. The receive stores need no sweep, because their free lists
 are reset and a slot is written before it is read.
