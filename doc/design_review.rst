@@ -15,12 +15,13 @@ case, its severity, the fix (or the reason for none) and the test or run that
 covers it. Section numbers refer to the interface specification unless the
 microarchitecture is named.
 
-The protocol models have run, and their results are in section 3. The
-link-side unit tests and the link-side plane test are being written, and no
-other run has yet been made for this table. The request tracker, request
-engine, token cache and home filter, the plane testbench with clusters and a
-local home, and the full-size synthesis run do not exist yet, so every test
-named below is "not yet run" unless the row says otherwise.
+The unit tests named below run in ``make test``. A test that passes has
+passed on every seed in both simulators, unless its row says otherwise. The link plane test runs eight
+link agents as a 3-cube. The request tracker, request engine and plane top
+do not exist yet, so the plane scenarios run only on the testbench's ideal
+bridge and cover no RTL, and every plane test below is not yet run. The
+full-size synthesis has not been run. The protocol models run in
+``make model``, outside CI, and their results are in section 3.
 
 ============================================================================
 1 First Review
@@ -46,9 +47,10 @@ The findings of the first review are listed below.
      - Requests use three lanes that rotate the tree order by a hash of the
        line address, each lane with its own reserved credits. Persistent
        messages keep the fixed order (section 3.8).
-     - Plane throughput test, packets per cycle per link, not yet run. Link
-       plane test ``reserved`` (requests held at their sinks) has run and
-       fails at present, with every class stalled on every link.
+     - ``link_plane_reserved`` (requests held at their sinks) passes in
+       one simulator, with Verilator runs still being fixed, after the
+       response and writeback reserves were cut to 15 to fit the link-up
+       packet. Plane throughput test not yet run.
    * - DR-02
      - Each link writes and reads about 1.6 headers a cycle. Two single-port
        header banks allow two accesses a cycle, and a single-port landing
@@ -56,8 +58,8 @@ The findings of the first review are listed below.
      - Critical
      - Landing buffer in flops. Headers in two 1R1W banks with a free list
        each, lines in a 1R1W array.
-     - Receive-buffer unit test ``rxbuf_dual`` (two starts per flit,
-       sustained). Not yet run.
+     - ``rxbuf_dual`` passes: two starts per flit for 4,000 cycles at 1.7
+       packets a cycle, every credit returned.
    * - DR-03
      - Home filters cover exactly the lines in other sockets' token caches.
        With every token cache full, a filter set is full for about 17.5% of
@@ -74,8 +76,8 @@ The findings of the first review are listed below.
      - Critical
      - Recalls have their own entry (see R2-6) and wait only on token
        caches.
-     - Directed plane test with full slots and full filter sets at two
-       homes. Persistent-table unit test ``ptable_recall``. Not yet run.
+     - ``ptable_recall`` passes. Directed plane test with full slots and
+       full filter sets at two homes not yet run.
    * - DR-05
      - Two writers in one socket each need their own persistent turn, which
        doubles the wait to about 10,200 cycles.
@@ -102,8 +104,8 @@ The findings of the first review are listed below.
        entry serving a transient request and retries against one serving a
        persistent request (section 5.4, rules 1 to 3, as amended by R2-2
        and M-4).
-     - Directed plane test of the sequence, not yet run. The message model
-       found a second path to this deadlock (M-4).
+     - Directed plane test not yet run. The persistent message model holds
+       with the fix and deadlocks without it (M-4).
    * - DR-08
      - A dirty writeback is sunk and its filter entry freed while its write
        waits behind a home snoop, which then misses and lets a local read
@@ -113,8 +115,9 @@ The findings of the first review are listed below.
        acknowledged. The plan answered such a snoop with the written data,
        which R2-1 replaced by a retry, and M-3 extends the write to dirty
        data taken by a tracker.
-     - Directed plane test checked against the shadow memory, not yet run.
-       Message model, with no counterexample in the part explored.
+     - Directed plane test not yet run. The transient message model holds,
+       and returns a stale load when a write-pending snoop is not
+       retried.
    * - DR-09
      - A home snoop answered with a retry retires its tracker, and the home
        socket's persistent entry later becomes active with no agent to
@@ -140,7 +143,8 @@ The findings of the first review are listed below.
      - Critical
      - Uncorrectable errors in token-cache and filter sets are fatal, and
        the set is fenced so later requests complete with poison.
-     - Plane error-injection test on both arrays. Not yet run.
+     - ``tcache_ecc_double`` and ``hfilter_ecc_double`` pass. Plane
+       error-injection test not yet run.
    * - DR-12
      - After a neighbor's reset, one side waits in DEACTIVATE for ever with
        ACK high, and the other grants credits to a dead transmitter on a
@@ -149,31 +153,31 @@ The findings of the first review are listed below.
      - REQ is ignored until the link is enabled, clearing the enable forces
        STOP and clears counters, and a DEACTIVATE timeout forces STOP
        (section 7).
-     - CXS unit tests ``cxs_reset`` and ``cxs_timeout``. Link plane test
-       ``reset``. Not yet run.
+     - ``cxs_reset`` and ``cxs_timeout`` pass. ``link_plane_reset`` passes
+       in one simulator, with Verilator runs still being fixed.
    * - DR-13
      - During deactivation the receiver grants again every credit returned
        on CRDRTN, so its count never reaches zero.
      - Critical
      - No credit is granted while the synchronized REQ is low, checked by an
        assertion in the port.
-     - CXS unit test ``cxs_link_enable`` and the assertion. Not yet run.
+     - ``cxs_link_enable`` passes with the assertion on. The bounded proof
+       of the port (depth 36, outside CI) passes.
    * - DR-14
      - REQ passes the synchronizer while its check bit does not, so every
        activation shows a parity error.
      - Major
      - REQ and its check bit pass through one synchronizer, and an error
        needs two cycles of disagreement.
-     - CXS unit tests ``cxs_race`` and ``cxs_parity`` with random delay.
-       Not yet run.
+     - ``cxs_race`` and ``cxs_parity`` pass.
    * - DR-15
      - After a CXSCNTL parity error the receiver cannot tell which classes
        the discarded packets used, so their credits never return.
      - Minor
      - Such errors take the link down, and credits are set again at the
        next link-up.
-     - Receive-buffer unit test ``rxbuf_parity``. Link plane test
-       ``faults``. Not yet run.
+     - ``rxbuf_parity`` passes. ``link_plane_faults`` passes in one
+       simulator, with Verilator runs still being fixed.
 
 ============================================================================
 2 Second Review
@@ -198,10 +202,9 @@ The cases of the second review are listed below.
      - Such a snoop is answered with a retry. The local home releases the
        line, the pending write completes, and the snoop is sent again
        (section 5.4, rule 5).
-     - Directed plane test of the sequence against the shadow memory, not
-       yet run. The message model did not reach the case with the old rule
-       within five minutes. The new rule, which M-3 also needs, is in the
-       final model.
+     - Confirmed by the transient message model, which returns a stale
+       load with the old rule and holds with the new one. Directed plane
+       test not yet run.
    * - R2-2
      - A cancelled request-engine entry discards the data of its ownership
        read, which is then the only current copy, and memory keeps an old
@@ -211,9 +214,8 @@ The cases of the second review are listed below.
        line are retried meanwhile. Dirty data is written to the local home
        under write-pending, and clean data discarded (section 5.4, rule 2).
        The model settled the detail.
-     - Confirmed by the message model (M-2), with no counterexample after
-       the fix in the part explored.
-       Directed plane test, not yet run.
+     - Confirmed by the message model (M-2). The transient model holds
+       with the fix. Directed plane test not yet run.
    * - R2-3
      - With one packet start per flit, every header goes to bank 0, which
        fills while the sender still holds credits. The landing buffer then
@@ -221,9 +223,8 @@ The cases of the second review are listed below.
      - Critical
      - The sender holds credits per bank, names the bank in ``hdr.bank``,
        and puts two starts of one flit in different banks (section 3.7).
-     - Receive-buffer unit test ``rxbuf_stall`` (single starts preferring
-       bank 0, outputs stalled), not yet run. Below the level of the
-       message model.
+     - ``rxbuf_stall`` (single starts preferring bank 0, outputs stalled)
+       and ``packer_banks`` pass.
    * - R2-4
      - A clean owner token reaches a socket whose only cluster copy is
        evicted without data, so the socket holds the owner token with no
@@ -233,9 +234,8 @@ The cases of the second review are listed below.
        carries write-back responsibility, clean or dirty (``MST_SO``,
        ``MST_UC``, ``MST_UD``), and returns the line on eviction (section
        4.4).
-     - Confirmed by the message model (M-1), with no counterexample after
-       the fix in the part explored.
-       Directed plane test, not yet run.
+     - Confirmed by the message model (M-1). The persistent model holds
+       with the fix. Directed plane test not yet run.
    * - R2-5
      - Responses redirected to a persistent requester and writebacks
        redirected home wait on each other's full queues across one link.
@@ -243,9 +243,9 @@ The cases of the second review are listed below.
      - A socket that is not the home redirects only to the home on
        ``CLS_WB``. The home sinks every writeback and forwards to a
        persistent requester from its filter (section 5.2, rule 5).
-     - Not modelled, because the message model has unbounded unordered
-       classes and a bounded credit model did not fit in the time. Plane
-       contention test, not yet run. Open.
+     - Not modelled, because no message model has finite response and
+       writeback credits. The persistent model holds with the amended rule
+       for ownership, data and deadlock. Plane test not yet run. Open.
    * - R2-6
      - With one slot kept for recalls, a socket contending on four lines
        waits for a slot and then for its turn, 9,360 cycles.
@@ -255,28 +255,35 @@ The cases of the second review are listed below.
        marked entries, is about 7,360 cycles only because requests skip
        the transient attempts while the table holds a valid entry for the
        line (section 5.5).
-     - Persistent-table unit tests ``ptable_full_table`` and
-       ``ptable_marking_order``, and the plane contention test, not yet
-       run. A timing budget, outside the untimed model. Open.
+     - ``ptable_full_table`` and ``ptable_marking_order`` pass. The marking
+       model bounds a request at two others served. The plane contention
+       test, which measures the cycles, is not yet run. Open.
 
 ============================================================================
 3 Protocol Models
 ============================================================================
 
-Two Murphi models were checked before the coherence RTL. The message model
-has three sockets and one line with the home at socket 0. It checks token
+The protocol was model-checked before the coherence RTL. The message model
+was first one model and is now split into three, each with three sockets and
+one line homed at socket 0. The transient model covers transient requests,
+deferral, evictions, home snoops with cancel and retry, and write-pending.
+The persistent model covers escalation, activation, forwarding, eviction
+under a persistent request and the home-snoop retry rules. Both check token
 conservation with one owner, a single writer, that every copy and load holds
 the latest store, that a remote copy holds a token, and deadlock freedom,
-and it counts the deactivations that bypass an activated persistent request
-(at most two) besides a liveness property. The pipeline model has one token
-cache bank, one set of two ways, two lines, two trackers and one
-request-engine entry, cycle by cycle with single-bit errors at any time. It
-checks every operation against a shadow set, that pending and engine ways
-name live agents, that a line is held in one way, and deadlock freedom.
+and the transient model also checks that the local home can always finish.
+The marking model has the persistent tables of three contending sockets and
+no tokens, and checks that at most two other requests are served after an
+activation has reached every table, and that every request can complete.
+The pipeline model has one token cache bank, one set of two ways, two lines,
+two trackers and one request-engine entry, cycle by cycle with single-bit
+errors at any time. It checks every operation against a shadow set, that
+pending and engine ways name live agents, that a line is held in one way,
+and deadlock freedom.
 
 Each finding below was first a counterexample with the plan as written. The
 rule was changed in the model and the model run again, and each
-counterexample is a directed test in ``dv/tests/cases``.
+counterexample is kept as a directed case in ``dv/tests/cases``.
 
 .. list-table:: Model findings
    :header-rows: 1
@@ -293,7 +300,8 @@ counterexample is a directed test in ``dv/tests/cases``.
        no line.
      - Critical
      - As R2-4.
-     - ``model_owner_token_without_data``. No counterexample with the fix in the part explored.
+     - ``model_owner_token_without_data``. The persistent model holds
+       with the fix (full run).
    * - M-2
      - A dirty home line is read for ownership by an engine entry. A home
        snoop cancels the entry and proceeds, the local home reads memory,
@@ -301,7 +309,8 @@ counterexample is a directed test in ``dv/tests/cases``.
      - Critical
      - As R2-2, with snoops retried while the cancelled entry's read is
        outstanding.
-     - ``model_cancel_discards_dirty``. No counterexample with the fix in the part explored.
+     - ``model_cancel_discards_dirty``. The transient model holds with the
+       fix and returns a stale load without it (full runs).
    * - M-3
      - A dirty writeback reaches the home while its tracker is active and
        goes to the tracker, so no write is sent. A persistent write then
@@ -311,7 +320,8 @@ counterexample is a directed test in ``dv/tests/cases``.
      - Dirty data reaching the home is always written under write-pending,
        whichever agent takes the tokens, and a tracker answers its snoop
        only when write-pending is clear (section 5.4, rule 5).
-     - ``model_home_tracker_dirty_data``. No counterexample with the fix in the part explored.
+     - ``model_home_tracker_dirty_data``. The persistent model holds with
+       the fix and returns a stale load without it (full runs).
    * - M-4
      - An engine entry serving a persistent read queues its read behind the
        home snoop of the home's own persistent request, which wins the
@@ -319,7 +329,10 @@ counterexample is a directed test in ``dv/tests/cases``.
      - Critical
      - A bound home snoop that lacks tokens is also retried while an engine
        entry of the line waits for the local home (section 5.4, rule 3).
-     - ``model_engine_read_behind_home_snoop``. No counterexample with the fix in the part explored.
+     - ``model_engine_read_behind_home_snoop``. The persistent model holds
+       with the fix and deadlocks without it (full runs). The transient
+       model does not catch its removal, because its escalation retry
+       stands in for the rule.
    * - M-5
      - A lookup compared one cycle before an older miss allocates the line
        gets the new set by bypass but keeps its old miss, so it ignores a
@@ -328,6 +341,7 @@ counterexample is a directed test in ``dv/tests/cases``.
      - The bypassed tags are compared again with each younger lookup
        (microarchitecture, section 3.1).
      - ``model_pipe_bypass_stale_hit``. Holds with the fix (full run).
+       ``tcache_pipe_cases`` and ``hfilter_pipe_cases`` pass.
    * - M-6
      - The write-back of a corrected set carries the read data, older than
        a set write that was bypassed to the same lookup, and loses a
@@ -336,6 +350,7 @@ counterexample is a directed test in ``dv/tests/cases``.
      - The write-back carries the set as bypassed (microarchitecture,
        section 3.1).
      - ``model_pipe_corrected_writeback``. Holds with the fix (full run).
+       ``tcache_pipe_cases`` and ``hfilter_pipe_cases`` pass.
 
 The model writer settled these points where the plan was silent, and the
 specification follows them.
@@ -355,32 +370,69 @@ depth that the class credits rule out, a message store smaller than the
 token count, and a local home that took its own cluster's writeback after
 later requests of the line.
 
-To finish within five minutes the message model keeps one line, four tokens
-(which reach every distinction that eight do with three sockets), one
-message slot per token, requests from two sockets only, and one local
-request at a time. It leaves out several clusters per socket, home filter
-capacity and recalls, slot limits, engine and tracker capacity, timing,
-credits of the unordered classes, errors and poison. The pipeline model
-leaves out a third line on the set, more sets, banks and ways, token counts
-and presence vectors, double-bit errors and fencing, and the home filter
-pipeline. The message model counts bounded completion in turns from the
-moment an activation is known everywhere, which section 5.5 of the interface
+All three message models have socket 2 issuing no requests and one request
+at a time per socket. In the two token models socket 2 holds no tokens, so
+they are two active sockets and a bystander, and three contending sockets are
+checked only in the marking model. The transient model has three tokens,
+three message slots and no persistent requests. The persistent model has two
+tokens, two message slots and one transient attempt, and ignores a transient
+request that finds a busy agent instead of deferring it. The marking model
+has no tokens, data or home side. None of the models has finite response and
+writeback credits, slot limits, home filter recalls, several clusters per
+socket, engine or tracker capacity, timing, link errors or poison. The
+pipeline model leaves out a third line on the set, more sets, banks and ways,
+token counts and presence vectors, double-bit errors and fencing, and the
+home filter pipeline. Bounded completion is counted in turns from the moment
+an activation is known everywhere, which section 5.5 of the interface
 specification turns into cycles.
 
-The final runs of the committed models are listed below, made on a shared
-machine under load.
+Planted faults were run against scratch copies of the models. Each model
+caught the faults in its own checks, with the exceptions noted in the rows
+above and these: a remote holder that never forwards all its tokens to a
+persistent write is not caught, because a voluntary cluster eviction always
+moves the tokens, and receiving tables that do not mark on a deactivate are
+not caught, because the bound holds with the deactivating socket's own
+marking. The specification keeps both markings. The deadlock checks are weak
+where an eviction offers a way out, and a completion check that does not rely
+on voluntary evictions has not been written.
 
-==================  ========================================  ============  ========
-Model               Result                                    States        Time
-==================  ========================================  ============  ========
-Pipeline model      No error (invariants, assertions,         4,727,496     85 s
-                    deadlock)
-Message model       Stopped at the five-minute limit, no      over 4.8      300 s
-                    error in the part explored                million
-==================  ========================================  ============  ========
+The transient model also shows that two sockets whose trackers are both
+active on a line defer each other's requests, so both must escalate. This is
+how the protocol works, and every such collision costs two timeouts.
 
-The message model does not finish within five minutes even after the cuts
-above, so it fails the model check today and its findings rest on the part
-explored. Splitting it into two configurations (contention between the home
-cluster and a remote requester, and between two persistent requests) is the
-next cut to try.
+The runs of the committed models by ``make model`` are listed below. Every
+model finishes well within five minutes.
+
+===================  ===========  ============  ==========  ========
+Model                Result       States        Rules       Time
+===================  ===========  ============  ==========  ========
+Pipeline             No error     4,727,496     11,729,827  17 s
+Marking              No error     20,534        79,885      1 s
+Persistent           No error     2,730,183     15,222,158  21 s
+Transient            No error     1,269,194     8,059,826   30 s
+===================  ===========  ============  ==========  ========
+
+============================================================================
+4 Findings During Design
+============================================================================
+
+The findings made while the units were designed are listed below.
+
+.. list-table:: Design findings
+   :header-rows: 1
+   :widths: 7 33 8 30 22
+
+   * - ID
+     - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - A-1
+     - Under uniform remote reads at 0.45 per cycle, each instance receives
+       about 3.2 broadcast requests a cycle from the other seven sockets.
+       The router delivers all of them through one local request sink that
+       takes one packet a cycle, so requests back up into the receive
+       buffers and the throughput target cannot be met.
+     - Critical
+     - Open. Needs a port change, one local request sink per lane.
+     - Plane throughput test, not yet run.
