@@ -70,11 +70,11 @@ The local home keeps memory (80-cycle read latency), a directory of its own
 clusters and the global permission that the bridge last granted. It handles
 the requests of one line one at a time in arrival order. A cluster request
 that needs global permission sends ``MSNP_HOME_SHARED`` or
-``MSNP_HOME_UNIQUE`` to the bridge. A retry releases the line: the request
-goes to the back of the line's queue, so every request received before it,
-the bridge's included, is handled before the snoop is sent again. Bridge
-reads and writes are served without a home snoop, and ``MRSP_WRITE_ACK`` is
-sent after memory holds the written data.
+``MSNP_HOME_UNIQUE`` to the bridge. A retry releases the line, and the
+request goes to the back of the line's queue, so every request received
+before it, the bridge's included, is handled before the snoop is sent
+again. Bridge reads and writes are served without a home snoop, and
+``MRSP_WRITE_ACK`` is sent after memory holds the written data.
 
 Each agent checks the side of the rules that the bridge keeps. The checks
 are listed below. Every check adds to the test's check count.
@@ -138,7 +138,8 @@ mesh fabrics and the clusters. Its calls are listed below.
    * - ``observe_packet(socket, port, outbound, pkt)``
      - Link monitor, at each hop in each direction
    * - ``observe_mesh(socket, channel, dir, flit)``
-     - Mesh fabric, every flit (``DIR_TO_BRIDGE``, ``DIR_FROM_BRIDGE``, ``DIR_LOCAL``)
+     - Mesh fabric, every flit (``DIR_TO_BRIDGE``, ``DIR_FROM_BRIDGE``,
+       ``DIR_LOCAL``)
    * - ``copy_granted(socket, cluster, addr, state, with_data, data)``
      - Cluster, on a grant
    * - ``copy_left(socket, cluster, addr, state)``
@@ -165,25 +166,35 @@ updated then. The checks are listed below.
 
    * - Check
      - Invariant or rule
-   * - Per line, tokens held plus in flight equal eight with exactly one owner token, after every packet
+   * - Per line, tokens held plus in flight equal eight with exactly one owner
+       token, after every packet
      - Token conservation
-   * - A socket never sends more tokens than it holds, nor an owner token that it does not hold
+   * - A socket never sends more tokens than it holds, nor an owner token that
+       it does not hold
      - Token conservation
-   * - No socket keeps the owner token while it sends its last other token, nor sends its last token while one of its clusters holds a copy
+   * - No socket keeps the owner token while it sends its last other token, nor
+       sends its last token while one of its clusters holds a copy
      - I5.2 rules 1 and 4
-   * - Owner token only with data, dirty only with the owner token, ``CLS_WB`` only to the home socket
+   * - Owner token only with data, dirty only with the owner token, ``CLS_WB``
+       only to the home socket
      - I3.5
-   * - Data in a packet, a grant or a home read (while the home holds the owner token) is the latest store
+   * - Data in a packet, a grant or a home read (while the home holds the owner
+       token) is the latest store
      - Latest store
-   * - A unique grant needs all eight tokens and no other valid copy in the plane, ``MST_SO`` needs the owner token, ``MST_SC`` a token, and a socket has one responsible copy
+   * - A unique grant needs all eight tokens and no other valid copy in the
+       plane, ``MST_SO`` needs the owner token, ``MST_SC`` a token, and a
+       socket has one responsible copy
      - Single writer
-   * - A store needs all eight tokens, ``MST_UC`` or ``MST_UD``, and no other copy
+   * - A store needs all eight tokens, ``MST_UC`` or ``MST_UD``, and no other
+       copy
      - Single writer
    * - A load needs a copy and a token and returns the shadow value
      - Latest store
-   * - When enabled, a cluster request completes within 8,000 cycles, and so does an ``OP_PACT`` until its ``OP_PDEACT``
+   * - When enabled, a cluster request completes within 8,000 cycles, and so
+       does an ``OP_PACT`` until its ``OP_PDEACT``
      - Bounded completion
-   * - At the end no token is in flight, no persistent request is active, and no remote socket holds tokens without a copy
+   * - At the end no token is in flight, no persistent request is active, and
+       no remote socket holds tokens without a copy
      - Drain
 
 1.3 Ideal bridge and planted faults
@@ -192,13 +203,13 @@ updated then. The checks are listed below.
 The ideal bridge serves one transaction per line at a time, in arrival
 order, and answers a home snoop with a retry whenever another transaction
 holds the line or a write to the local home is pending. It keeps the rules
-of sections I4.4 and I5.2 to I5.4 that are seen at its ports: one token with
-the data for a read, all tokens for a write, the responsible copy granted
-with the owner token, write-backs and last copies sent home on ``CLS_WB``,
-dirty data written to the local home before the home snoop is answered. It
-never needs a persistent request. Its copy for fault planting carries one of
-three faults, each selected by ``+fault`` and applied once. Each fault and
-the check that reports it are listed below.
+of sections I4.4 and I5.2 to I5.4 that are seen at its ports. A read gets
+one token with the data and a write gets every token. The responsible copy
+is granted with the owner token, write-backs and last copies go home on
+``CLS_WB``, and dirty data is written to the local home before the home
+snoop is answered. It never needs a persistent request. Its copy for fault
+planting carries one of three faults, each selected by ``+fault`` and
+applied once. Each fault and the check that reports it are listed below.
 
 =================  =========================================  ================
 ``+fault``         Fault                                      Reported by
@@ -211,10 +222,10 @@ the check that reports it are listed below.
                    packet than in the bridge's state          store checks
 =================  =========================================  ================
 
-A fault test without ``+expect_fault`` fails. The runner has no notion of an
-expected failure, so the registered fault tests add ``+expect_fault``, which
-turns every error into a counted detection and passes only when the
-reference model has reported the fault.
+A fault test without ``+expect_fault`` fails. The runner's known-issue list
+accepts a failure but does not require one, so the registered fault tests
+add ``+expect_fault``, which turns every error into a counted detection and
+passes only when the reference model has reported the fault.
 
 1.4 Running the tests
 ---------------------
@@ -276,6 +287,14 @@ choice. The last three are open points that the specification should settle.
        to the bridge is never marked dirty.
    * - Shared home snoop with all tokens home
      - May be answered ``MRSP_SNP_RESP`` with ``MST_UC``.
+   * - Tokens after a cluster write-back
+     - Section I5 does not say what a socket sends when a copy leaves.
+       The testbench follows the microarchitecture (section 5.1): the last
+       copy sends every token home, with the data when it holds the owner
+       token, and a responsible copy that leaves while shared copies stay
+       sends the owner token and data home, or everything after
+       invalidating the shared copies when the owner token is the socket's
+       only token.
    * - Write acknowledge
      - Sent once memory holds the data, four cycles after the data.
    * - Contention bound
@@ -313,101 +332,216 @@ them as written (the scenario runs on the ideal bridge) or not written.
 3.1 Ideal bridge self-test
 --------------------------
 
-The self-test results are listed below. Every test passed every seed in both
-simulators, and every planted fault was reported by the reference model.
+The self-test results are listed below, with the cycles and the Verilator
+wall-clock seconds of the longest seed on a shared two-core machine. Every
+test passed every seed in both simulators, and every planted fault was
+reported by the reference model. A further five seeds of the random and
+directed tests passed in Poppy. The remote read took 84 cycles from request
+to data with zero hop latency and 80-cycle memory, the longest contention
+wait was 5,626 cycles, and no request escalated, because the ideal bridge
+never fails a request.
 
-================================  =====  ========  ==========  ============
-Test                              Seeds  Poppy     Verilator   Longest seed
-================================  =====  ========  ==========  ============
-``plane_model_small``             1-3    Pass      Pass        RESULT_SMALL
-``plane_model_large``             1-2    Pass      Pass        RESULT_LARGE
-``plane_model_false_sharing``     1-3    Pass      Pass
-``plane_model_hot``               1-2    Pass      Pass
-``plane_model_backpressure``      1-3    Pass      Pass
-``plane_model_latency``           1-2    Pass      Pass
-``plane_model_contention``        1-2    Pass      Pass
-``plane_model_escalation``        1      Pass      Pass
-``plane_model_remote_read``       1      Pass      Pass
-``plane_model_remote_write``      1      Pass      Pass
-``plane_model_writeback_crossing``  1-2  Pass      Pass
-``plane_model_engine_vs_home``    1-2    Pass      Pass
-``plane_model_two_writers_home``  1      Pass      Pass
-``plane_model_flag_spin``         1      Pass      Pass
-``plane_model_fault_lost_token``  1-2    Detected  Detected
-``plane_model_fault_stale_data``  1-2    Detected  Detected
-``plane_model_fault_seven_tokens``  1-2  Detected  Detected
-================================  =====  ========  ==========  ============
+.. list-table:: Ideal bridge self-test
+   :header-rows: 1
+   :widths: 40 10 12 12 13 13
+
+   * - Test
+     - Seeds
+     - Poppy
+     - Verilator
+     - Cycles
+     - Verilator s
+   * - ``plane_model_small``
+     - 1-3
+     - Pass
+     - Pass
+     - 14,627
+     - 11
+   * - ``plane_model_large``
+     - 1-2
+     - Pass
+     - Pass
+     - 11,749
+     - 9
+   * - ``plane_model_false_sharing``
+     - 1-3
+     - Pass
+     - Pass
+     - 31,351
+     - 17
+   * - ``plane_model_hot``
+     - 1-2
+     - Pass
+     - Pass
+     - 50,514
+     - 16
+   * - ``plane_model_backpressure``
+     - 1-3
+     - Pass
+     - Pass
+     - 14,932
+     - 12
+   * - ``plane_model_latency``
+     - 1-2
+     - Pass
+     - Pass
+     - 17,245
+     - 8
+   * - ``plane_model_contention``
+     - 1-2
+     - Pass
+     - Pass
+     - 10,835
+     - 2
+   * - ``plane_model_escalation``
+     - 1
+     - Pass
+     - Pass
+     - 6,089
+     - 6
+   * - ``plane_model_remote_read``
+     - 1
+     - Pass
+     - Pass
+     - 504
+     - 0
+   * - ``plane_model_remote_write``
+     - 1
+     - Pass
+     - Pass
+     - 2,007
+     - 0
+   * - ``plane_model_writeback_crossing``
+     - 1-2
+     - Pass
+     - Pass
+     - 2,760
+     - 0
+   * - ``plane_model_engine_vs_home``
+     - 1-2
+     - Pass
+     - Pass
+     - 2,888
+     - 1
+   * - ``plane_model_two_writers_home``
+     - 1
+     - Pass
+     - Pass
+     - 3,365
+     - 1
+   * - ``plane_model_flag_spin``
+     - 1
+     - Pass
+     - Pass
+     - 4,456
+     - 1
+   * - ``plane_model_fault_lost_token``
+     - 1-2
+     - Detected
+     - Detected
+     - 764
+     - 1
+   * - ``plane_model_fault_stale_data``
+     - 1-2
+     - Detected
+     - Detected
+     - 138
+     - 0
+   * - ``plane_model_fault_seven_tokens``
+     - 1-2
+     - Detected
+     - Detected
+     - 124
+     - 0
 
 3.2 Link-side tests
 -------------------
 
 The link-side unit tests, the link plane test and the unit tests of the
 units that have landed run without the plane top. Their state in Poppy is
-listed below (144 runs, all passing). They were not run in Verilator for this
-plan. An earlier Verilator run of ``link_plane_random`` failed on all three
-seeds (a delivery dropped or changed before it was taken) on a commit since
-superseded, and ``link_plane_smoke`` passed.
+listed below (144 runs, all passing). In Verilator only the link plane test
+was run for this plan, and its 16 runs passed. An earlier Verilator run of
+``link_plane_random`` had failed on all three seeds (a delivery dropped or
+changed before it was taken) on a commit since superseded.
 
 .. list-table:: Unit and link tests
    :header-rows: 1
-   :widths: 40 12 36 12
+   :widths: 36 12 30 11 11
 
    * - Test
      - Seeds
      - Covers
      - Poppy
+     - Verilator
    * - ``fifo``, ``secded``
      - 1-3
      - Common FIFO and SECDED wrappers
      - Pass
+     - Not run
    * - ``cxs_traffic``, ``cxs_race``, ``cxs_link_enable``
      - 1-3
      - CXS port credits, activation race (DR-14), no grant with REQ low (DR-13)
      - Pass
+     - Not run
    * - ``cxs_timeout``, ``cxs_parity``, ``cxs_reset``
      - 1-3
      - DEACTIVATE timeout and neighbor reset (DR-12), parity (DR-14)
      - Pass
-   * - ``packer_random``, ``packer_banks``, ``packer_ecc``, ``packer_efficiency``, ``packer_open``
+     - Not run
+   * - ``packer_random``, ``packer_banks``, ``packer_ecc``,
+       ``packer_efficiency``, ``packer_open``
      - 1-3 or 1-4
      - Flit packing, bank choice (R2-3), packing efficiency
      - Pass
+     - Not run
    * - ``rxbuf_dual``, ``rxbuf_stall``
      - 1-3
      - Two starts per flit (DR-02), single starts with stalled outputs (R2-3)
      - Pass
+     - Not run
    * - ``rxbuf_parity``, ``rxbuf_enderror``, ``rxbuf_ecc``, ``rxbuf_reset``
      - 1-3
      - Parity (DR-15), ENDERROR, stored-array errors, reset
      - Pass
+     - Not run
    * - ``router``, ``router_stall``
      - 1-9
      - Unicast, tree broadcast, pass-through
      - Pass
-   * - ``link_plane_smoke``, ``link_plane_random``, ``link_plane_faults``, ``link_plane_reset``
+     - Not run
+   * - ``link_plane_smoke``, ``link_plane_random``, ``link_plane_faults``,
+       ``link_plane_reset``
      - 1-3
      - Eight link agents in a cube, faults (DR-15), reset (DR-12)
+     - Pass
      - Pass
    * - ``link_plane_perf``, ``link_plane_reserved``
      - 1-2
      - Link throughput, requests on reserved credits (DR-01)
      - Pass
+     - Pass
    * - ``ctrl_regs``, ``ctrl_linkup``
      - 1-3
      - Registers and the link-up sequence
      - Pass
+     - Not run
    * - ``mesh_random``, ``mesh_backpressure``, ``mesh_resets``
      - 3 to 4 each
      - Mesh interface unit
      - Pass
-   * - ``ptable_random``, ``ptable_random_stall``, ``ptable_two_requests``, ``ptable_marking_order``, ``ptable_read_write``, ``ptable_recall``, ``ptable_full_table``, ``ptable_sink_rate``
+     - Not run
+   * - ``ptable_random``, ``ptable_random_stall``, ``ptable_two_requests``,
+       ``ptable_marking_order``, ``ptable_read_write``, ``ptable_recall``,
+       ``ptable_full_table``, ``ptable_sink_rate``
      - 1 to 5 each
      - Persistent table, recall entry (DR-04), four slots (R2-6)
      - Pass
+     - Not run
    * - ``tcache_*``, ``hfilter_*`` (13 tests)
      - 1 to 3 each
      - Token cache and home filter banks, pipeline cases (M-5, M-6)
      - Pass
+     - Not run
 
 ============================================================================
 4 Tests
@@ -418,7 +552,7 @@ superseded, and ``link_plane_smoke`` passed.
 
 The plane tests asked for by the coherence and top-level work are listed
 below. A test that is written runs its scenario on the ideal bridge today
-under the name in brackets and waits for ``tsy_scb`` to run on the RTL.
+under the name in parentheses and waits for ``tsy_scb`` to run on the RTL.
 
 .. list-table:: Plane tests
    :header-rows: 1
@@ -450,7 +584,7 @@ under the name in brackets and waits for ``tsy_scb`` to run on the RTL.
      - All reference-model and agent checks, drain
      - Written
    * - ``plane_random_large``
-     - 4,096 lines, caches of 64 lines, evictions from capacity
+     - 4,096 lines, caches of 32 lines, evictions from capacity
        (``plane_model_large``)
      - As above
      - Written
@@ -501,7 +635,7 @@ under the name in brackets and waits for ``tsy_scb`` to run on the RTL.
        per link, recall rate and slot occupancy
      - Not written
    * - ``plane_contention``
-     - Eight sockets, four writers each on each of four lines
+     - Eight sockets, four writers each storing to four lines at random
        (``plane_model_contention``)
      - Every wait under 8,000 cycles, longest wait printed
      - Written
@@ -598,27 +732,43 @@ The tests of the first review are listed below.
 
 The cases of the second review are listed below, one line each.
 
-=====  =============================  =====================================  ==========
-ID     Test                           What it does and checks                State
-=====  =============================  =====================================  ==========
-R2-1   ``plane_writeback_crossing``   Pending write against a newer home     Written
-                                      store; memory ends with the newer
-                                      value
-R2-2   ``plane_engine_vs_home``       Cancelled entry with dirty data; the   Written
-                                      data reaches memory before the retried
-                                      snoop completes
-R2-3   ``rxbuf_stall``                Single starts with outputs stalled; no See 3.2
-                                      lost packet, landing buffer drains
-R2-4   ``plane_owner_clean``          Clean owner token granted            Not written
-                                      ``MST_SO``, evicted with its data;
-                                      ``cp_tokens_owner_clean`` and
-                                      ``cp_grant_so`` on the ideal bridge
-R2-5   ``plane_redirect_credit``      Full response and writeback queues     Not written
-                                      across one link with a persistent
-                                      write active; no hang
-R2-6   ``ptable_full_table``,         Four contended lines at one socket;    Unit test
-       ``plane_contention``           waits under 8,000 cycles               see 3.2
-=====  =============================  =====================================  ==========
+.. list-table:: Second review
+   :header-rows: 1
+   :widths: 8 27 50 15
+
+   * - ID
+     - Test
+     - What it does and checks
+     - State
+   * - R2-1
+     - ``plane_writeback_crossing``
+     - A pending write meets a newer home store; memory ends with the newer
+       value
+     - Written
+   * - R2-2
+     - ``plane_engine_vs_home``
+     - A cancelled entry holds dirty data; the data reaches memory before the
+       retried snoop completes
+     - Written
+   * - R2-3
+     - ``rxbuf_stall``
+     - Single starts with outputs stalled; no lost packet, the landing buffer
+       drains
+     - See 3.2
+   * - R2-4
+     - ``plane_owner_clean``
+     - A clean owner token is granted ``MST_SO`` and evicted with its data
+       (``cp_tokens_owner_clean`` and ``cp_grant_so`` on the ideal bridge)
+     - Not written
+   * - R2-5
+     - ``plane_redirect_credit``
+     - Full response and writeback queues across one link with a persistent
+       write active; no hang
+     - Not written
+   * - R2-6
+     - ``ptable_full_table``, ``plane_contention``
+     - Four contended lines at one socket; waits under 8,000 cycles
+     - Unit test, see 3.2
 
 4.4 Protocol-model counterexamples
 ----------------------------------
@@ -627,66 +777,76 @@ Each counterexample in ``dv/tests/cases`` becomes one test, listed below.
 The message-model cases need the link monitors to hold chosen packets, which
 the plane link models will provide.
 
-=======================================  ===================================  ==============
-Case                                     Test and check                       State
-=======================================  ===================================  ==============
-``model_cancel_discards_dirty``          ``plane_case_cancel_dirty``: the      Not written
-                                         home load returns V1 after the
-                                         retried snoop
-``model_engine_read_behind_home_snoop``  ``plane_case_engine_read``: no        Not written
-                                         deadlock, socket 0 store completes
-                                         before socket 1 load
-``model_home_tracker_dirty_data``        ``plane_case_tracker_dirty``: the     Not written
-                                         forwarding read waits for the write,
-                                         both loads return V2
-``model_owner_token_without_data``       ``plane_case_owner_data``: owner      Not written
-                                         token and line reach the home, no
-                                         protocol error
-``model_pipe_bypass_stale_hit``          ``tcache_pipe_cases``,                See 3.2
-                                         ``hfilter_pipe_cases``
-``model_pipe_corrected_writeback``       ``tcache_pipe_cases``,                See 3.2
-                                         ``hfilter_pipe_cases``
-=======================================  ===================================  ==============
+.. list-table:: Model counterexamples
+   :header-rows: 1
+   :widths: 35 50 15
+
+   * - Case
+     - Test and check
+     - State
+   * - ``model_cancel_discards_dirty``
+     - ``plane_case_cancel_dirty``: the home load returns V1 after the retried
+       snoop
+     - Not written
+   * - ``model_engine_read_behind_home_snoop``
+     - ``plane_case_engine_read``: no deadlock, the socket 0 store completes
+       before the socket 1 load
+     - Not written
+   * - ``model_home_tracker_dirty_data``
+     - ``plane_case_tracker_dirty``: the forwarding read waits for the write,
+       both loads return V2
+     - Not written
+   * - ``model_owner_token_without_data``
+     - ``plane_case_owner_data``: owner token and line reach the home, no
+       protocol error
+     - Not written
+   * - ``model_pipe_bypass_stale_hit``
+     - ``tcache_pipe_cases``, ``hfilter_pipe_cases``
+     - See 3.2
+   * - ``model_pipe_corrected_writeback``
+     - ``tcache_pipe_cases``, ``hfilter_pipe_cases``
+     - See 3.2
 
 ============================================================================
 5 Cover Points
 ============================================================================
 
 The reference model counts the cover points below and prints them with
-``+cover``. Each must be hit by some registered test. Those marked planned
-need the RTL or persistent requests.
+``+cover``. Each must be hit by some registered test once the bridge RTL
+runs. The ideal bridge hits every counted point except the two persistent
+ones, because it never escalates. Those marked planned need the RTL.
 
-=============================  ==============================================  =========
-Cover point                    Covers                                          State
-=============================  ==============================================  =========
-``cp_tokens_owner_dirty``      Owner token with dirty data                     Counted
-``cp_tokens_owner_clean``      Owner token with clean data (R2-4)              Counted
-``cp_tokens_shared_data``      Non-owner token with data (rule 1)              Counted
-``cp_tokens_without_data``     Tokens without data                             Counted
-``cp_tokens_writeback``        Tokens on ``CLS_WB``                            Counted
-``cp_tokens_last_token``       A socket sends its last token                   Counted
-``cp_grant_sc``                Grant ``MST_SC``                                Counted
-``cp_grant_so``                Grant ``MST_SO``                                Counted
-``cp_grant_uc``                Grant ``MST_UC``                                Counted
-``cp_grant_ud``                Grant ``MST_UD``                                Counted
-``cp_clean_unique_kept``       ``MRSP_COMP`` to a present copy                 Counted
-``cp_home_shared``             Home snoop answered ``MST_SC``                  Counted
-``cp_home_unique``             Home snoop answered ``MST_UC``                  Counted
-``cp_home_data``               Home snoop answered with data                   Counted
-``cp_home_retry``              Home snoop answered ``MRSP_RETRY``              Counted
-``cp_request_gets``            ``OP_GETS`` broadcast                           Counted
-``cp_request_getm``            ``OP_GETM`` broadcast                           Counted
-``cp_store_remote``            Store to a remote line                          Counted
-``cp_store_home``              Store to a local line                           Counted
-``cp_persistent_active``       ``OP_PACT`` sent                                Counted, 0
-``cp_persistent_two_active``   Two persistent requests on one line             Counted, 0
-``cp_deferred_request``        Request waits behind a busy tracker (rule 3)    Planned
-``cp_engine_cancel``           Home snoop cancels an engine entry              Planned
-``cp_write_pending_retry``     Home snoop retried for write-pending            Planned
-``cp_late_response``           Tokens for a line with no tracker               Planned
-``cp_persistent_marking``      Activation waits for a marked entry             Planned
-``cp_eviction_persistent``     Eviction under an active persistent request     Planned
-``cp_recall``                  Home filter recall                              Planned
-``cp_credit_empty``            A mesh channel runs out of credit, each channel Planned
-``cp_activate_race``           Credits before ``CXSACTIVEACK``                 Planned
-=============================  ==============================================  =========
+=============================  ======================================  ========
+Cover point                    Covers                                  State
+=============================  ======================================  ========
+``cp_tokens_owner_dirty``      Owner token with dirty data             Counted
+``cp_tokens_owner_clean``      Owner token with clean data (R2-4)      Counted
+``cp_tokens_shared_data``      Non-owner token with data (rule 1)      Counted
+``cp_tokens_without_data``     Tokens without data                     Counted
+``cp_tokens_writeback``        Tokens on ``CLS_WB``                    Counted
+``cp_tokens_last_token``       A socket sends its last token           Counted
+``cp_grant_sc``                Grant ``MST_SC``                        Counted
+``cp_grant_so``                Grant ``MST_SO``                        Counted
+``cp_grant_uc``                Grant ``MST_UC``                        Counted
+``cp_grant_ud``                Grant ``MST_UD``                        Counted
+``cp_clean_unique_kept``       ``MRSP_COMP`` to a present copy         Counted
+``cp_home_shared``             Home snoop answered ``MST_SC``          Counted
+``cp_home_unique``             Home snoop answered ``MST_UC``          Counted
+``cp_home_data``               Home snoop answered with data           Counted
+``cp_home_retry``              Home snoop answered ``MRSP_RETRY``      Counted
+``cp_request_gets``            ``OP_GETS`` broadcast                   Counted
+``cp_request_getm``            ``OP_GETM`` broadcast                   Counted
+``cp_store_remote``            Store to a remote line                  Counted
+``cp_store_home``              Store to a local line                   Counted
+``cp_persistent_active``       ``OP_PACT`` sent                        Counted
+``cp_persistent_two_active``   Two persistent requests on one line     Counted
+``cp_deferred_request``        Request deferred behind a tracker       Planned
+``cp_engine_cancel``           Home snoop cancels an engine entry      Planned
+``cp_write_pending_retry``     Home snoop retried for write-pending    Planned
+``cp_late_response``           Tokens for a line with no tracker       Planned
+``cp_persistent_marking``      Activation waits for a marked entry     Planned
+``cp_eviction_persistent``     Eviction under a persistent request     Planned
+``cp_recall``                  Home filter recall                      Planned
+``cp_credit_empty``            Each mesh channel out of credit         Planned
+``cp_activate_race``           Credits before ``CXSACTIVEACK``         Planned
+=============================  ======================================  ========
