@@ -646,7 +646,10 @@ Request                     From, to      Answers
                             bridge        ``MST_UD`` when the line is dirty,
                                           while the cluster's copy is still
                                           present, else as
-                                          ``MREQ_READ_UNIQUE``
+                                          ``MREQ_READ_UNIQUE``. Either way
+                                          ``MRSP_COMP_ACK`` follows, and the
+                                          bridge sends no snoop of the line
+                                          to that cluster before it
 ``MREQ_WRITE_BACK``         cluster,      ``MDAT_WRITE_DATA`` from the
                             bridge        cluster with the same ``txn``, then
                                           ``MRSP_COMP``
@@ -797,6 +800,13 @@ copies of a remote line, or the local home's copies of a local line.
    persistent read is active, the holder of the owner token sends it with
    the data, and other holders keep their tokens. Tokens that arrive later
    follow rule 5, so the home forwards those that reach it.
+8. When the last local copy of a remote line leaves a socket, the socket
+   sends every token it holds home on ``CLS_WB``, with the data when the
+   owner token is among them. When the copy with write-back responsibility
+   leaves while other copies stay, the socket sends the owner token and the
+   data home and keeps its other tokens, unless the owner token is its only
+   token. Then it invalidates the other copies first and sends everything
+   home.
 
 5.3 Persistent requests
 -----------------------
