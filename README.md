@@ -77,7 +77,10 @@ CI runs `.ci/run`, which calls `make lint`, `make test` and `make elab`. On an e
 |---|---|
 | `rtl/` | RTL by unit, with a `.f` file list per unit and per shipped build |
 | `dv/unit/` | unit testbenches, each with its `tests.list` |
-| `dv/link/` | the link-side plane testbench |
+| `dv/link/` | the link-side plane testbench: eight link agents in a 3-cube |
+| `dv/plane/` | clusters, local homes and the reference token model of the plane testbench, run today against an ideal bridge |
+| `dv/formal/` | property files for SymbiYosys (the CXS port's bounded proof) |
+| `include/` | the register header for software |
 | `dv/model/` | Murphi models of the token protocol and of the token-cache bank pipeline |
 | `dv/tests/cases/` | directed cases written by the project |
 | `doc/` | specification (`interface.rst`), microarchitecture and the design review table |
