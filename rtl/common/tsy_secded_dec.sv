@@ -14,21 +14,7 @@ module tsy_secded_dec #(
   output logic              uncorrected_o
 );
 
-  // Code geometry, fixed at elaboration
-  function automatic logic [HAM_W-1:0][DATA_W-1:0] build_masks();
-    logic [HAM_W-1:0][DATA_W-1:0] masks;
-    int unsigned position;
-    masks    = '0;
-    position = 2;
-    for (int unsigned i = 0; i < DATA_W; i++) begin
-      position = tsy_secded_pkg::next_data_position(position);
-      for (int unsigned j = 0; j < HAM_W; j++) begin
-        masks[j][i] = ((position >> j) & 1) != 0;
-      end
-    end
-    return masks;
-  endfunction
-
+  // Codeword position of each data bit, fixed at elaboration
   function automatic logic [DATA_W-1:0][HAM_W-1:0] build_positions();
     logic [DATA_W-1:0][HAM_W-1:0] positions;
     int unsigned position;
@@ -40,21 +26,25 @@ module tsy_secded_dec #(
     return positions;
   endfunction
 
-  localparam logic [HAM_W-1:0][DATA_W-1:0] MASKS     = build_masks();
   localparam logic [DATA_W-1:0][HAM_W-1:0] POSITIONS = build_positions();
 
+  logic [   CHK_W-1:0] recomputed;
   logic [   HAM_W-1:0] syndrome;
   logic                parity_error;
   logic [2**HAM_W-1:0] flip;
 
-  // Syndrome
-  always_comb begin
-    for (int unsigned j = 0; j < HAM_W; j++) begin
-      syndrome[j] = check_i[j] ^ (^(data_i & MASKS[j]));
-    end
-  end
+  // Syndrome from the check bits of the data as read
+  tsy_secded_enc #(
+    .DATA_W(DATA_W)
+  ) u_recompute (
+    .data_i (data_i),
+    .check_o(recomputed)
+  );
 
-  assign parity_error = ^{data_i, check_i};
+  assign syndrome = check_i[HAM_W-1:0] ^ recomputed[HAM_W-1:0];
+
+  // Parity over data and every check bit, rebuilt from the recomputed word
+  assign parity_error = check_i[HAM_W] ^ recomputed[HAM_W] ^ (^syndrome);
 
   // Single-bit correction
   // The syndrome is decoded once into a flip per codeword position. Comparing
