@@ -856,6 +856,16 @@ Dirty data never reaches the local home in a snoop answer. It is always
 written first (rule 5 below), so memory is current whenever the bridge
 grants all eight tokens.
 
+The local home may keep the line of a ``MDAT_SNP_RESP_DATA`` answer and give
+it for reads, never writing it to memory, until it next serves a
+``MREQ_READ_UNIQUE`` of the bridge for that line. The copy stays valid that
+long because the bridge sends the home socket's last token away only after
+such a read has invalidated the local copies (rule 4 of section 5.2).
+
+A remote ``OP_GETM`` that finds tokens at home but not the owner token is
+served with ``MREQ_READ_UNIQUE``, so that the local copies are invalidated.
+The data returned is dropped, and the tokens leave without data.
+
 A home snoop is answered at once when the home filter shows what it needs
 (``MSNP_HOME_SHARED`` needs the owner token home, ``MSNP_HOME_UNIQUE`` all
 eight). Otherwise a tracker from the snoop reserve collects the tokens by
