@@ -1,0 +1,735 @@
+// =============================================================================
+// tsy_trk_home.sv : request tracker, home-snoop path
+// =============================================================================
+
+`include "tsy_assert.svh"
+
+module tsy_trk_home
+  import tsy_pkg::*;
+  import tsy_mesh_pkg::*;
+  import tsy_tag_pkg::*;
+  import tsy_hfilter_pkg::*;
+  import tsy_coh_pkg::*;
+  import tsy_trk_home_pkg::*;
+(
+    input logic clk_i,
+    input logic rst_ni,
+
+    input logic [ SOCKET_W-1:0] socket_id_i,
+    input logic [TIMEOUT_W-1:0] req_timeout_i,
+
+    // Home snoops and their answers
+    input  logic           home_snoop_valid_i,
+    output logic           home_snoop_ready_o,
+    input  tsy_mesh_hsnp_t home_snoop_i,
+
+    output logic           home_rsp_valid_o,
+    input  logic           home_rsp_ready_i,
+    output tsy_mesh_hrsp_t home_rsp_o,
+
+    output logic           home_data_valid_o,
+    input  logic           home_data_ready_i,
+    output tsy_mesh_hdat_t home_data_o,
+
+    // Home filter port
+    output logic        hf_req_valid_o,
+    input  logic        hf_req_ready_i,
+    output tsy_hf_req_t hf_req_o,
+
+    input  logic        hf_rsp_valid_i,
+    output logic        hf_rsp_ready_o,
+    input  tsy_hf_rsp_t hf_rsp_i,
+
+    // Broadcasts
+    output logic     inject_req_valid_o,
+    input  logic     inject_req_ready_i,
+    output tsy_pkt_t inject_req_o,
+
+    // Tokens for the home entries
+    input  logic            tokens_valid_i,
+    output logic            tokens_ready_o,
+    input  tsy_trk_tokens_t tokens_i,
+
+    // Request engine
+    output logic                            cancel_valid_o,
+    input  logic                            cancel_ready_i,
+    output tsy_rqe_cancel_t                 cancel_o,
+    output logic                            done_valid_o,
+    output logic            [TRK_IDX_W-1:0] done_entry_o,
+
+    // Dirty lines written through the sink
+    output logic            home_write_valid_o,
+    input  logic            home_write_ready_i,
+    output tsy_home_write_t home_write_o,
+
+    input logic                 home_write_done_valid_i,
+    input logic [TRK_IDX_W-1:0] home_write_done_entry_i,
+
+    output logic retry_o,
+    output logic idle_o
+);
+
+  localparam int unsigned N = HOME_ENTRIES;
+  localparam int unsigned QCNT_W = $clog2(HOME_QUEUE_DEPTH + 1);
+  localparam int unsigned ROOM_W = QCNT_W + 1;
+  localparam int unsigned HSNP_W = $bits(tsy_mesh_hsnp_t);
+  localparam int unsigned TOKENS_W = $bits(tsy_trk_tokens_t);
+  localparam int unsigned HF_REQ_W = $bits(tsy_hf_req_t);
+  localparam int unsigned HRSP_W = $bits(tsy_mesh_hrsp_t);
+  localparam int unsigned HDAT_W = $bits(tsy_mesh_hdat_t);
+  localparam int unsigned HWRITE_W = $bits(tsy_home_write_t);
+  localparam int unsigned BCAST_W = $bits(tsy_trk_home_bcast_t);
+  localparam int unsigned CANCEL_W = $bits(tsy_rqe_cancel_t);
+
+  // Ports stay closed until the first edge after reset
+  logic run_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      run_q <= 1'b0;
+    end else begin
+      run_q <= 1'b1;
+    end
+  end
+
+  // ===========================================================================
+  // Entry outputs
+  // ===========================================================================
+
+  logic                 [     N-1:0]                  entry_busy;
+  logic                 [     N-1:0]                  entry_bindable;
+  logic                 [     N-1:0][LINE_ADDR_W-1:0] entry_addr;
+  logic                 [     N-1:0]                  entry_hf_valid;
+  tsy_tag_op_e          [     N-1:0]                  entry_hf_op;
+  tsy_hf_fields_t       [     N-1:0]                  entry_hf_fields;
+  logic                 [     N-1:0]                  entry_answer_valid;
+  tsy_trk_home_answer_e [     N-1:0]                  entry_answer_kind;
+  logic                 [     N-1:0][   TXN_ID_W-1:0] entry_answer_txn;
+  logic                 [     N-1:0]                  entry_data_valid;
+  logic                 [     N-1:0]                  entry_data_write;
+  logic                 [     N-1:0]                  entry_data_poison;
+  logic                 [     N-1:0]                  entry_bcast_valid;
+  logic                 [     N-1:0]                  entry_bcast_write;
+  logic                 [     N-1:0]                  entry_bcast_resend;
+  logic                 [     N-1:0]                  entry_cancel_valid;
+  logic                 [     N-1:0][  RQE_IDX_W-1:0] entry_cancel_entry;
+  logic                 [     N-1:0]                  entry_released;
+
+  // Entry inputs
+  logic                 [     N-1:0]                  entry_alloc;
+  logic                 [     N-1:0]                  entry_bind;
+  logic                 [     N-1:0]                  entry_tokens;
+  logic                 [     N-1:0]                  entry_hf_rsp;
+  logic                 [     N-1:0]                  entry_write_done;
+  logic                 [     N-1:0]                  hf_grant;
+  logic                 [     N-1:0]                  answer_grant;
+  logic                 [     N-1:0]                  data_grant;
+  logic                 [     N-1:0]                  bcast_grant;
+  logic                 [     N-1:0]                  cancel_grant;
+
+  // ===========================================================================
+  // Snoop and token intake
+  // ===========================================================================
+
+  logic                                               snoop_push_ready;
+  logic                                               snoop_head_valid;
+  logic                                               snoop_pop;
+  tsy_mesh_hsnp_t                                     snoop_head;
+  logic                                               tokens_push_ready;
+  logic                                               tokens_head_valid;
+  logic                                               tokens_pop;
+  tsy_trk_tokens_t                                    tokens_head;
+  logic                 [QCNT_W-1:0]                  snoop_count;
+  logic                 [QCNT_W-1:0]                  tokens_count;
+
+  tsy_fifo #(
+      .WIDTH(HSNP_W),
+      .DEPTH(HOME_QUEUE_DEPTH)
+  ) u_snoop_queue (
+      .clk_i       (clk_i),
+      .rst_ni      (rst_ni),
+      .push_valid_i(home_snoop_valid_i && run_q),
+      .push_ready_o(snoop_push_ready),
+      .push_data_i (home_snoop_i),
+      .pop_valid_o (snoop_head_valid),
+      .pop_ready_i (snoop_pop),
+      .pop_data_o  (snoop_head),
+      .count_o     (snoop_count)
+  );
+
+  tsy_fifo #(
+      .WIDTH(TOKENS_W),
+      .DEPTH(HOME_QUEUE_DEPTH)
+  ) u_tokens_queue (
+      .clk_i       (clk_i),
+      .rst_ni      (rst_ni),
+      .push_valid_i(tokens_valid_i && run_q),
+      .push_ready_o(tokens_push_ready),
+      .push_data_i (tokens_i),
+      .pop_valid_o (tokens_head_valid),
+      .pop_ready_i (tokens_pop),
+      .pop_data_o  (tokens_head),
+      .count_o     (tokens_count)
+  );
+
+  assign home_snoop_ready_o = run_q && snoop_push_ready;
+  assign tokens_ready_o     = run_q && tokens_push_ready;
+
+  // Every line has at most one entry, found by its address
+  logic [N-1:0] snoop_match;
+  logic [N-1:0] tokens_match;
+  logic [N-1:0] free_first;
+  logic         free_any;
+  logic         snoop_hit;
+  logic         snoop_bind;
+  logic         snoop_alloc;
+  logic         tokens_hit;
+  logic         tokens_alloc;
+  logic [N-1:0] tokens_target;
+
+  for (genvar i = 0; i < N; i++) begin : g_match
+    assign snoop_match[i]  = entry_busy[i] && (entry_addr[i] == snoop_head.addr);
+    assign tokens_match[i] = entry_busy[i] && (entry_addr[i] == tokens_head.pkt.hdr.addr);
+  end
+
+  assign free_first    = ~entry_busy & (entry_busy + 1'b1);
+  assign free_any      = (entry_busy != '1);
+
+  // A snoop binds to the line's entry or takes a free one. Tokens take a
+  // free entry only when no snoop does in the same cycle, to keep one entry
+  // per line.
+  assign snoop_hit     = (snoop_match != '0);
+  assign snoop_bind    = snoop_head_valid && snoop_hit && ((snoop_match & entry_bindable) != '0);
+  assign snoop_alloc   = snoop_head_valid && !snoop_hit && free_any;
+  assign snoop_pop     = snoop_bind || snoop_alloc;
+
+  assign tokens_hit    = (tokens_match != '0);
+  assign tokens_alloc  = tokens_head_valid && !tokens_hit && free_any && !snoop_alloc;
+  assign tokens_pop    = (tokens_head_valid && tokens_hit) || tokens_alloc;
+  assign tokens_target = tokens_hit ? tokens_match : free_first;
+
+  tsy_trk_home_grant_t tokens_grant;
+
+  assign tokens_grant.count    = tokens_head.pkt.hdr.tokens;
+  assign tokens_grant.owner    = tokens_head.pkt.hdr.owner;
+  assign tokens_grant.dirty    = tokens_head.pkt.hdr.dirty;
+  assign tokens_grant.poison   = tokens_head.pkt.hdr.poison;
+  assign tokens_grant.has_data = tokens_head.pkt.hdr.has_data;
+
+  for (genvar i = 0; i < N; i++) begin : g_intake
+    assign entry_alloc[i]  = (snoop_alloc || tokens_alloc) && free_first[i];
+    assign entry_bind[i]   = (snoop_bind && snoop_match[i]) || (snoop_alloc && free_first[i]);
+    assign entry_tokens[i] = tokens_pop && tokens_target[i];
+  end
+
+  logic [LINE_ADDR_W-1:0] alloc_addr;
+  logic [ HOME_IDX_W-1:0] tokens_row;
+
+  assign alloc_addr = snoop_alloc ? snoop_head.addr : tokens_head.pkt.hdr.addr;
+
+  always_comb begin
+    tokens_row = '0;
+    for (int unsigned i = 0; i < N; i++) begin
+      if (tokens_target[i]) begin
+        tokens_row = HOME_IDX_W'(i);
+      end
+    end
+  end
+
+  // ===========================================================================
+  // Entries
+  // ===========================================================================
+
+  logic [HOME_IDX_W-1:0] rsp_row;
+  logic [HOME_IDX_W-1:0] write_done_row;
+
+  assign rsp_row        = hf_rsp_i.id[HOME_IDX_W-1:0];
+  assign write_done_row = home_write_done_entry_i[HOME_IDX_W-1:0];
+  assign hf_rsp_ready_o = run_q;
+
+  for (genvar i = 0; i < N; i++) begin : g_entry
+    assign entry_hf_rsp[i]     = hf_rsp_valid_i && run_q && (rsp_row == HOME_IDX_W'(i));
+    assign entry_write_done[i] = home_write_done_valid_i && (write_done_row == HOME_IDX_W'(i));
+
+    tsy_trk_home_entry u_entry (
+        .clk_i          (clk_i),
+        .rst_ni         (rst_ni),
+        .req_timeout_i  (req_timeout_i),
+        .alloc_i        (entry_alloc[i]),
+        .alloc_addr_i   (alloc_addr),
+        .bind_i         (entry_bind[i]),
+        .bind_txn_i     (snoop_head.txn),
+        .bind_unique_i  (snoop_head.opcode == MSNP_HOME_UNIQUE),
+        .tokens_valid_i (entry_tokens[i]),
+        .tokens_i       (tokens_grant),
+        .hf_rsp_valid_i (entry_hf_rsp[i]),
+        .hf_rsp_status_i(hf_rsp_i.status),
+        .hf_rsp_agent_i (hf_rsp_i.agent),
+        .hf_rsp_fields_i(hf_rsp_i.fields),
+        .write_done_i   (entry_write_done[i]),
+        .hf_grant_i     (hf_grant[i]),
+        .answer_grant_i (answer_grant[i]),
+        .data_grant_i   (data_grant[i]),
+        .bcast_grant_i  (bcast_grant[i]),
+        .cancel_grant_i (cancel_grant[i]),
+        .busy_o         (entry_busy[i]),
+        .bindable_o     (entry_bindable[i]),
+        .addr_o         (entry_addr[i]),
+        .hf_valid_o     (entry_hf_valid[i]),
+        .hf_op_o        (entry_hf_op[i]),
+        .hf_fields_o    (entry_hf_fields[i]),
+        .answer_valid_o (entry_answer_valid[i]),
+        .answer_kind_o  (entry_answer_kind[i]),
+        .answer_txn_o   (entry_answer_txn[i]),
+        .data_valid_o   (entry_data_valid[i]),
+        .data_write_o   (entry_data_write[i]),
+        .data_poison_o  (entry_data_poison[i]),
+        .bcast_valid_o  (entry_bcast_valid[i]),
+        .bcast_write_o  (entry_bcast_write[i]),
+        .bcast_resend_o (entry_bcast_resend[i]),
+        .cancel_valid_o (entry_cancel_valid[i]),
+        .cancel_entry_o (entry_cancel_entry[i]),
+        .released_o     (entry_released[i])
+    );
+  end
+
+  // ===========================================================================
+  // Line buffers
+  // ===========================================================================
+
+  logic                  read_en;
+  logic [HOME_IDX_W-1:0] read_row;
+  logic [    LINE_W-1:0] read_data;
+
+  tsy_ram_1r1w #(
+      .WIDTH(LINE_W),
+      .DEPTH(N)
+  ) u_lines (
+      .clk_i       (clk_i),
+      .rst_ni      (rst_ni),
+      .write_en_i  (tokens_pop && tokens_head.pkt.hdr.has_data),
+      .write_addr_i(tokens_row),
+      .write_data_i(tokens_head.pkt.data),
+      .read_en_i   (read_en),
+      .read_addr_i (read_row),
+      .read_data_o (read_data)
+  );
+
+  // ===========================================================================
+  // Home filter requests
+  // ===========================================================================
+
+  logic        [         N-1:0] hf_pick;
+  logic        [HOME_IDX_W-1:0] hf_pick_idx;
+  logic                         hf_pick_valid;
+  logic                         hf_push_ready;
+  logic                         hf_push;
+  tsy_hf_req_t                  hf_push_data;
+
+  tsy_rr_arb #(
+      .N(N)
+  ) u_hf_arb (
+      .clk_i      (clk_i),
+      .rst_ni     (rst_ni),
+      .req_i      (entry_hf_valid),
+      .advance_i  (hf_push),
+      .gnt_o      (hf_pick),
+      .gnt_idx_o  (hf_pick_idx),
+      .gnt_valid_o(hf_pick_valid)
+  );
+
+  assign hf_push  = hf_pick_valid && hf_push_ready;
+  assign hf_grant = hf_push ? hf_pick : '0;
+
+  always_comb begin
+    hf_push_data             = '0;
+    hf_push_data.op          = entry_hf_op[hf_pick_idx];
+    hf_push_data.addr        = entry_addr[hf_pick_idx];
+    hf_push_data.id          = TAG_ID_W'(TRK_HOME_BASE) + TAG_ID_W'(hf_pick_idx);
+    hf_push_data.agent.kind  = AGK_TRACKER;
+    hf_push_data.agent.index = AGENT_IDX_W'(TRK_HOME_BASE) + AGENT_IDX_W'(hf_pick_idx);
+    hf_push_data.fields      = entry_hf_fields[hf_pick_idx];
+  end
+
+  logic [QCNT_W-1:0] hf_count;
+
+  tsy_fifo #(
+      .WIDTH(HF_REQ_W),
+      .DEPTH(HOME_QUEUE_DEPTH)
+  ) u_hf_queue (
+      .clk_i       (clk_i),
+      .rst_ni      (rst_ni),
+      .push_valid_i(hf_push),
+      .push_ready_o(hf_push_ready),
+      .push_data_i (hf_push_data),
+      .pop_valid_o (hf_req_valid_o),
+      .pop_ready_i (hf_req_ready_i),
+      .pop_data_o  (hf_req_o),
+      .count_o     (hf_count)
+  );
+
+  // ===========================================================================
+  // Answers without data
+  // ===========================================================================
+
+  logic           [         N-1:0] answer_pick;
+  logic           [HOME_IDX_W-1:0] answer_pick_idx;
+  logic                            answer_pick_valid;
+  logic                            answer_push_ready;
+  logic                            answer_push;
+  tsy_mesh_hrsp_t                  answer_push_data;
+
+  tsy_rr_arb #(
+      .N(N)
+  ) u_answer_arb (
+      .clk_i      (clk_i),
+      .rst_ni     (rst_ni),
+      .req_i      (entry_answer_valid),
+      .advance_i  (answer_push),
+      .gnt_o      (answer_pick),
+      .gnt_idx_o  (answer_pick_idx),
+      .gnt_valid_o(answer_pick_valid)
+  );
+
+  assign answer_push  = answer_pick_valid && answer_push_ready;
+  assign answer_grant = answer_push ? answer_pick : '0;
+
+  always_comb begin
+    answer_push_data       = '0;
+    answer_push_data.txn   = entry_answer_txn[answer_pick_idx];
+    answer_push_data.dirty = 1'b0;
+    unique case (entry_answer_kind[answer_pick_idx])
+      ANS_SHARED: begin
+        answer_push_data.opcode = MRSP_SNP_RESP;
+        answer_push_data.state  = MST_SC;
+      end
+      ANS_UNIQUE: begin
+        answer_push_data.opcode = MRSP_SNP_RESP;
+        answer_push_data.state  = MST_UC;
+      end
+      default: begin
+        answer_push_data.opcode = MRSP_RETRY;
+        answer_push_data.state  = MST_I;
+      end
+    endcase
+  end
+
+  logic [QCNT_W-1:0] answer_count;
+
+  tsy_fifo #(
+      .WIDTH(HRSP_W),
+      .DEPTH(HOME_QUEUE_DEPTH)
+  ) u_answer_queue (
+      .clk_i       (clk_i),
+      .rst_ni      (rst_ni),
+      .push_valid_i(answer_push),
+      .push_ready_o(answer_push_ready),
+      .push_data_i (answer_push_data),
+      .pop_valid_o (home_rsp_valid_o),
+      .pop_ready_i (home_rsp_ready_i),
+      .pop_data_o  (home_rsp_o),
+      .count_o     (answer_count)
+  );
+
+  // ===========================================================================
+  // Line buffer reads: answers with data and home writes
+  // ===========================================================================
+
+  logic                            read_valid_q;
+  tsy_trk_home_read_t              read_q;
+  tsy_trk_home_read_t              read_d;
+  logic               [QCNT_W-1:0] home_data_count;
+  logic               [QCNT_W-1:0] home_write_count;
+  logic                            home_data_room;
+  logic                            home_write_room;
+
+  // Room is counted with the read in flight, so a read never waits for it
+  assign home_data_room  = (ROOM_W'(home_data_count) + ROOM_W'(read_valid_q && !read_q.write))
+                           < ROOM_W'(HOME_QUEUE_DEPTH);
+  assign home_write_room = (ROOM_W'(home_write_count) + ROOM_W'(read_valid_q && read_q.write))
+                           < ROOM_W'(HOME_QUEUE_DEPTH);
+
+  logic [         N-1:0] data_request;
+  logic [         N-1:0] data_pick;
+  logic [HOME_IDX_W-1:0] data_pick_idx;
+  logic                  data_pick_valid;
+
+  for (genvar i = 0; i < N; i++) begin : g_data_request
+    assign data_request[i] = entry_data_valid[i]
+                             && (entry_data_write[i] ? home_write_room : home_data_room);
+  end
+
+  tsy_rr_arb #(
+      .N(N)
+  ) u_data_arb (
+      .clk_i      (clk_i),
+      .rst_ni     (rst_ni),
+      .req_i      (data_request),
+      .advance_i  (read_en),
+      .gnt_o      (data_pick),
+      .gnt_idx_o  (data_pick_idx),
+      .gnt_valid_o(data_pick_valid)
+  );
+
+  assign read_en    = data_pick_valid;
+  assign read_row   = data_pick_idx;
+  assign data_grant = read_en ? data_pick : '0;
+
+  always_comb begin
+    read_d = '0;
+    read_d.write = entry_data_write[data_pick_idx];
+    read_d.zero   = !entry_data_write[data_pick_idx]
+                    && (entry_answer_kind[data_pick_idx] == ANS_POISON);
+    read_d.poison = entry_data_poison[data_pick_idx];
+    read_d.entry = data_pick_idx;
+    read_d.txn = entry_answer_txn[data_pick_idx];
+    read_d.addr = entry_addr[data_pick_idx];
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      read_valid_q <= 1'b0;
+      read_q       <= '0;
+    end else begin
+      read_valid_q <= read_en;
+      if (read_en) begin
+        read_q <= read_d;
+      end
+    end
+  end
+
+  // Line read lands one cycle later
+  tsy_mesh_hdat_t  home_data_push;
+  tsy_home_write_t home_write_push;
+  logic            home_data_push_ready;
+  logic            home_write_push_ready;
+
+  always_comb begin
+    home_data_push         = '0;
+    home_data_push.txn     = read_q.txn;
+    home_data_push.state   = MST_SC;
+    home_data_push.dirty   = 1'b0;
+    home_data_push.poison  = read_q.poison;
+    home_data_push.data    = read_q.zero ? '0 : read_data;
+
+    home_write_push        = '0;
+    home_write_push.entry  = TRK_IDX_W'(TRK_HOME_BASE) + TRK_IDX_W'(read_q.entry);
+    home_write_push.addr   = read_q.addr;
+    home_write_push.poison = read_q.poison;
+    home_write_push.data   = read_data;
+  end
+
+  tsy_fifo #(
+      .WIDTH(HDAT_W),
+      .DEPTH(HOME_QUEUE_DEPTH)
+  ) u_home_data_queue (
+      .clk_i       (clk_i),
+      .rst_ni      (rst_ni),
+      .push_valid_i(read_valid_q && !read_q.write),
+      .push_ready_o(home_data_push_ready),
+      .push_data_i (home_data_push),
+      .pop_valid_o (home_data_valid_o),
+      .pop_ready_i (home_data_ready_i),
+      .pop_data_o  (home_data_o),
+      .count_o     (home_data_count)
+  );
+
+  tsy_fifo #(
+      .WIDTH(HWRITE_W),
+      .DEPTH(HOME_QUEUE_DEPTH)
+  ) u_home_write_queue (
+      .clk_i       (clk_i),
+      .rst_ni      (rst_ni),
+      .push_valid_i(read_valid_q && read_q.write),
+      .push_ready_o(home_write_push_ready),
+      .push_data_i (home_write_push),
+      .pop_valid_o (home_write_valid_o),
+      .pop_ready_i (home_write_ready_i),
+      .pop_data_o  (home_write_o),
+      .count_o     (home_write_count)
+  );
+
+  // ===========================================================================
+  // Broadcasts
+  // ===========================================================================
+
+  logic                [         N-1:0] bcast_pick;
+  logic                [HOME_IDX_W-1:0] bcast_pick_idx;
+  logic                                 bcast_pick_valid;
+  logic                                 bcast_push_ready;
+  logic                                 bcast_push;
+  tsy_trk_home_bcast_t                  bcast_push_data;
+  tsy_trk_home_bcast_t                  bcast_head;
+  logic                [    QCNT_W-1:0] bcast_count;
+
+  tsy_rr_arb #(
+      .N(N)
+  ) u_bcast_arb (
+      .clk_i      (clk_i),
+      .rst_ni     (rst_ni),
+      .req_i      (entry_bcast_valid),
+      .advance_i  (bcast_push),
+      .gnt_o      (bcast_pick),
+      .gnt_idx_o  (bcast_pick_idx),
+      .gnt_valid_o(bcast_pick_valid)
+  );
+
+  assign bcast_push = bcast_pick_valid && bcast_push_ready;
+  assign bcast_grant = bcast_push ? bcast_pick : '0;
+
+  assign bcast_push_data.write = entry_bcast_write[bcast_pick_idx];
+  assign bcast_push_data.entry = bcast_pick_idx;
+  assign bcast_push_data.addr = entry_addr[bcast_pick_idx];
+
+  tsy_fifo #(
+      .WIDTH(BCAST_W),
+      .DEPTH(HOME_QUEUE_DEPTH)
+  ) u_bcast_queue (
+      .clk_i       (clk_i),
+      .rst_ni      (rst_ni),
+      .push_valid_i(bcast_push),
+      .push_ready_o(bcast_push_ready),
+      .push_data_i (bcast_push_data),
+      .pop_valid_o (inject_req_valid_o),
+      .pop_ready_i (inject_req_ready_i),
+      .pop_data_o  (bcast_head),
+      .count_o     (bcast_count)
+  );
+
+  assign inject_req_o = request_pkt(
+      bcast_head.write,
+      socket_id_i,
+      TAG_W'(TRK_HOME_BASE) + TAG_W'(bcast_head.entry),
+      bcast_head.addr
+  );
+
+  // ===========================================================================
+  // Cancels of request-engine entries
+  // ===========================================================================
+
+  logic            [         N-1:0] cancel_pick;
+  logic            [HOME_IDX_W-1:0] cancel_pick_idx;
+  logic                             cancel_pick_valid;
+  logic                             cancel_push_ready;
+  logic                             cancel_push;
+  tsy_rqe_cancel_t                  cancel_push_data;
+  logic            [    QCNT_W-1:0] cancel_count;
+
+  tsy_rr_arb #(
+      .N(N)
+  ) u_cancel_arb (
+      .clk_i      (clk_i),
+      .rst_ni     (rst_ni),
+      .req_i      (entry_cancel_valid),
+      .advance_i  (cancel_push),
+      .gnt_o      (cancel_pick),
+      .gnt_idx_o  (cancel_pick_idx),
+      .gnt_valid_o(cancel_pick_valid)
+  );
+
+  assign cancel_push = cancel_pick_valid && cancel_push_ready;
+  assign cancel_grant = cancel_push ? cancel_pick : '0;
+
+  assign cancel_push_data.entry = entry_cancel_entry[cancel_pick_idx];
+  assign cancel_push_data.addr = entry_addr[cancel_pick_idx];
+
+  tsy_fifo #(
+      .WIDTH(CANCEL_W),
+      .DEPTH(HOME_QUEUE_DEPTH)
+  ) u_cancel_queue (
+      .clk_i       (clk_i),
+      .rst_ni      (rst_ni),
+      .push_valid_i(cancel_push),
+      .push_ready_o(cancel_push_ready),
+      .push_data_i (cancel_push_data),
+      .pop_valid_o (cancel_valid_o),
+      .pop_ready_i (cancel_ready_i),
+      .pop_data_o  (cancel_o),
+      .count_o     (cancel_count)
+  );
+
+  // ===========================================================================
+  // Pulses and idle
+  // ===========================================================================
+
+  logic                 done_valid_q;
+  logic [TRK_IDX_W-1:0] done_entry_q;
+  logic                 retry_q;
+  logic                 idle_q;
+  logic                 idle_d;
+
+  assign idle_d = (entry_busy == '0) && (snoop_count == '0) && (tokens_count == '0)
+                  && (hf_count == '0) && (answer_count == '0) && !read_valid_q
+                  && (home_data_count == '0) && (home_write_count == '0)
+                  && (bcast_count == '0) && (cancel_count == '0);
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      done_valid_q <= 1'b0;
+      done_entry_q <= '0;
+      retry_q      <= 1'b0;
+      idle_q       <= 1'b0;
+    end else begin
+      done_valid_q <= (entry_released != '0);
+      done_entry_q <= TRK_IDX_W'(TRK_HOME_BASE) + TRK_IDX_W'(rsp_row);
+      retry_q      <= bcast_push && entry_bcast_resend[bcast_pick_idx];
+      idle_q       <= idle_d;
+    end
+  end
+
+  assign done_valid_o = done_valid_q;
+  assign done_entry_o = done_entry_q;
+  assign retry_o      = retry_q;
+  assign idle_o       = idle_q;
+
+  // The line address finds the entry, so the delivery hint is not needed
+  logic unused_tokens_entry;
+  logic unused_hf_rsp_fields;
+  assign unused_tokens_entry  = ^tokens_head.entry;
+  assign unused_hf_rsp_fields = ^{hf_rsp_i.id, hf_rsp_i.addr, hf_rsp_i.way, hf_rsp_i.state};
+
+  // ===========================================================================
+  // Assertions
+  // ===========================================================================
+
+  `TSY_ASSERT_IF(a_one_entry_per_snoop_line, snoop_head_valid, $onehot0(snoop_match), clk_i, rst_ni)
+  `TSY_ASSERT_IF(a_one_entry_per_tokens_line, tokens_head_valid, $onehot0(tokens_match), clk_i,
+                 rst_ni)
+  `TSY_ASSERT(a_one_release_a_cycle, $onehot0(entry_released), clk_i, rst_ni)
+  `TSY_ASSERT_IF(a_rsp_ours, hf_rsp_valid_i,
+                 (32'(hf_rsp_i.id) >= TRK_HOME_BASE) && (32'(hf_rsp_i.id) < TRK_HOME_BASE + N),
+                 clk_i, rst_ni)
+  `TSY_ASSERT_IF(a_rsp_line, hf_rsp_valid_i, hf_rsp_i.addr == entry_addr[rsp_row], clk_i, rst_ni)
+  `TSY_ASSERT_IF(
+      a_write_done_ours, home_write_done_valid_i,
+      (32'(home_write_done_entry_i) >= TRK_HOME_BASE) && (32'(home_write_done_entry_i) < TRK_HOME_BASE + N),
+      clk_i, rst_ni)
+  `TSY_ASSERT_IF(a_home_data_room, read_valid_q && !read_q.write, home_data_push_ready, clk_i,
+                 rst_ni)
+  `TSY_ASSERT_IF(a_home_write_room, read_valid_q && read_q.write, home_write_push_ready, clk_i,
+                 rst_ni)
+  `TSY_ASSERT_IF(a_snoop_opcode, snoop_head_valid,
+                 (snoop_head.opcode == MSNP_HOME_SHARED) || (snoop_head.opcode == MSNP_HOME_UNIQUE),
+                 clk_i, rst_ni)
+
+  // Streams hold until taken
+  `TSY_ASSERT_IF(a_hf_req_hold, hf_req_valid_o && !hf_req_ready_i, ##1 hf_req_valid_o && $stable
+                                                                   (hf_req_o), clk_i, rst_ni)
+  `TSY_ASSERT_IF(a_home_rsp_hold, home_rsp_valid_o && !home_rsp_ready_i,
+                 ##1 home_rsp_valid_o && $stable(home_rsp_o), clk_i, rst_ni)
+  `TSY_ASSERT_IF(a_home_data_hold, home_data_valid_o && !home_data_ready_i,
+                 ##1 home_data_valid_o && $stable(home_data_o), clk_i, rst_ni)
+  `TSY_ASSERT_IF(a_inject_hold, inject_req_valid_o && !inject_req_ready_i,
+                 ##1 inject_req_valid_o && $stable(inject_req_o), clk_i, rst_ni)
+  `TSY_ASSERT_IF(a_cancel_hold, cancel_valid_o && !cancel_ready_i, ##1 cancel_valid_o && $stable
+                                                                   (cancel_o), clk_i, rst_ni)
+  `TSY_ASSERT_IF(a_home_write_hold, home_write_valid_o && !home_write_ready_i,
+                 ##1 home_write_valid_o && $stable(home_write_o), clk_i, rst_ni)
+
+  `TSY_COVER(c_snoop_bind, snoop_bind, clk_i, rst_ni)
+  `TSY_COVER(c_tokens_alloc, tokens_alloc, clk_i, rst_ni)
+  `TSY_COVER(c_cancel, cancel_push, clk_i, rst_ni)
+  `TSY_COVER(c_home_write, read_valid_q && read_q.write, clk_i, rst_ni)
+  `TSY_COVER(c_data_answer, read_valid_q && !read_q.write, clk_i, rst_ni)
+
+endmodule

@@ -1,0 +1,501 @@
+// =============================================================================
+// tsy_trk_home_entry.sv : one home-snoop tracker entry
+// =============================================================================
+
+`include "tsy_assert.svh"
+
+module tsy_trk_home_entry
+  import tsy_pkg::*;
+  import tsy_tag_pkg::*;
+  import tsy_hfilter_pkg::*;
+  import tsy_trk_home_pkg::*;
+(
+    input logic clk_i,
+    input logic rst_ni,
+
+    input logic [TIMEOUT_W-1:0] req_timeout_i,
+
+    // Allocation for a snoop or for tokens of a line without an entry
+    input logic                   alloc_i,
+    input logic [LINE_ADDR_W-1:0] alloc_addr_i,
+
+    // Snoop bound to this entry
+    input logic                bind_i,
+    input logic [TXN_ID_W-1:0] bind_txn_i,
+    input logic                bind_unique_i,
+
+    // Tokens of this entry's line
+    input logic                tokens_valid_i,
+    input tsy_trk_home_grant_t tokens_i,
+
+    // Home filter answer to this entry's request
+    input logic            hf_rsp_valid_i,
+    input tsy_tag_status_e hf_rsp_status_i,
+    input tsy_agent_t      hf_rsp_agent_i,
+    input tsy_hf_fields_t  hf_rsp_fields_i,
+
+    input logic write_done_i,
+
+    // Grants of the shared outputs
+    input logic hf_grant_i,
+    input logic answer_grant_i,
+    input logic data_grant_i,
+    input logic bcast_grant_i,
+    input logic cancel_grant_i,
+
+    output logic                   busy_o,
+    output logic                   bindable_o,
+    output logic [LINE_ADDR_W-1:0] addr_o,
+
+    output logic           hf_valid_o,
+    output tsy_tag_op_e    hf_op_o,
+    output tsy_hf_fields_t hf_fields_o,
+
+    output logic                                answer_valid_o,
+    output tsy_trk_home_answer_e                answer_kind_o,
+    output logic                 [TXN_ID_W-1:0] answer_txn_o,
+
+    // Line buffer read: a data answer first, else a home write
+    output logic data_valid_o,
+    output logic data_write_o,
+    output logic data_poison_o,
+
+    output logic bcast_valid_o,
+    output logic bcast_write_o,
+    output logic bcast_resend_o,
+
+    output logic                 cancel_valid_o,
+    output logic [RQE_IDX_W-1:0] cancel_entry_o,
+
+    output logic released_o
+);
+
+  localparam int unsigned COUNT_W = TOKEN_W + 1;
+
+  // ===========================================================================
+  // Entry registers
+  // ===========================================================================
+
+  tsy_trk_home_state_e state_d, state_q;
+  logic [LINE_ADDR_W-1:0] addr_d, addr_q;
+
+  // Snoop of the local home and its answer
+  logic snoop_d, snoop_q;
+  logic [TXN_ID_W-1:0] txn_d, txn_q;
+  tsy_trk_home_need_e need_d, need_q;
+  logic answer_d, answer_q;
+  tsy_trk_home_answer_e answer_kind_d, answer_kind_q;
+
+  // Tokens the filter held at the acquire, and tokens collected since
+  logic [TOKEN_W-1:0] home_tokens_d, home_tokens_q;
+  logic home_owner_d, home_owner_q;
+  logic filter_wp_d, filter_wp_q;
+  logic [TOKEN_W-1:0] held_tokens_d, held_tokens_q;
+  logic held_owner_d, held_owner_q;
+
+  // Line buffer and its write to the local home
+  logic line_valid_d, line_valid_q;
+  logic poison_d, poison_q;
+  logic write_needed_d, write_needed_q;
+  logic write_busy_d, write_busy_q;
+
+  // Broadcasts and the timer, which also counts the backoff when unbound
+  logic bcast_d, bcast_q;
+  logic bcast_sent_d, bcast_sent_q;
+  logic bcast_write_d, bcast_write_q;
+  logic resend_d, resend_q;
+  logic [TIMEOUT_W-1:0] timer_d, timer_q;
+
+  logic cancel_d, cancel_q;
+  logic [RQE_IDX_W-1:0] cancel_entry_d, cancel_entry_q;
+
+  // ===========================================================================
+  // Derived state
+  // ===========================================================================
+
+  logic [COUNT_W-1:0] total_tokens;
+  logic               total_owner;
+  logic               all_home;
+  logic               writing;
+  logic               satisfied;
+  logic               collecting;
+  logic               timed_out;
+  logic               backoff_done;
+  logic               has_work;
+  logic               answer_data;
+
+  assign total_tokens = COUNT_W'(home_tokens_q) + COUNT_W'(held_tokens_q);
+  assign total_owner  = home_owner_q || held_owner_q;
+  assign all_home     = (total_tokens == COUNT_W'(NUM_TOKENS));
+  assign writing      = write_needed_q || write_busy_q;
+  assign timed_out    = (timer_q >= req_timeout_i);
+  assign backoff_done = (timer_q >= TIMEOUT_W'(HOME_BACKOFF));
+  assign answer_data  = answer_q && answer_has_data(answer_kind_q);
+
+  // A shared snoop is served by the owner token or by a copy of the line
+  always_comb begin
+    unique case (need_q)
+      NEED_SHARED: satisfied = total_owner || line_valid_q;
+      NEED_UNIQUE: satisfied = all_home;
+      default:     satisfied = 1'b1;
+    endcase
+  end
+
+  assign collecting = (state_q == HS_ACTIVE) && !satisfied && !filter_wp_q;
+
+  // Tokens or a snoop that still need the way
+  assign has_work   = snoop_d || (held_tokens_d != '0) || held_owner_d || write_needed_d;
+
+  // ===========================================================================
+  // Next state
+  // ===========================================================================
+
+  always_comb begin
+    state_d        = state_q;
+    addr_d         = addr_q;
+    snoop_d        = snoop_q;
+    txn_d          = txn_q;
+    need_d         = need_q;
+    answer_d       = answer_q;
+    answer_kind_d  = answer_kind_q;
+    home_tokens_d  = home_tokens_q;
+    home_owner_d   = home_owner_q;
+    filter_wp_d    = filter_wp_q;
+    held_tokens_d  = held_tokens_q;
+    held_owner_d   = held_owner_q;
+    line_valid_d   = line_valid_q;
+    poison_d       = poison_q;
+    write_needed_d = write_needed_q;
+    write_busy_d   = write_busy_q;
+    bcast_d        = bcast_q;
+    bcast_sent_d   = bcast_sent_q;
+    bcast_write_d  = bcast_write_q;
+    resend_d       = resend_q;
+    timer_d        = timer_q;
+    cancel_d       = cancel_q;
+    cancel_entry_d = cancel_entry_q;
+
+    // Grants
+    if (hf_grant_i && (state_q == HS_ACQUIRE)) begin
+      state_d = HS_ACQ_WAIT;
+    end
+    if (hf_grant_i && (state_q == HS_RELEASE)) begin
+      // Every token goes to the filter with the release
+      state_d       = HS_REL_WAIT;
+      home_tokens_d = '0;
+      home_owner_d  = 1'b0;
+      filter_wp_d   = 1'b0;
+      held_tokens_d = '0;
+      held_owner_d  = 1'b0;
+      line_valid_d  = 1'b0;
+    end
+    if (answer_grant_i) begin
+      answer_d = 1'b0;
+    end
+    if (data_grant_i && answer_data) begin
+      answer_d = 1'b0;
+    end else if (data_grant_i) begin
+      write_needed_d = 1'b0;
+      write_busy_d   = 1'b1;
+    end
+    if (bcast_grant_i) begin
+      bcast_d       = 1'b0;
+      bcast_sent_d  = 1'b1;
+      bcast_write_d = (need_q == NEED_UNIQUE);
+      timer_d       = '0;
+    end
+    if (cancel_grant_i) begin
+      cancel_d = 1'b0;
+    end
+
+    // Decisions on the registered state
+    unique case (state_q)
+      HS_FREE: begin
+        if (alloc_i) begin
+          state_d        = HS_ACQUIRE;
+          addr_d         = alloc_addr_i;
+          snoop_d        = 1'b0;
+          need_d         = NEED_NONE;
+          answer_d       = 1'b0;
+          home_tokens_d  = '0;
+          home_owner_d   = 1'b0;
+          filter_wp_d    = 1'b0;
+          held_tokens_d  = '0;
+          held_owner_d   = 1'b0;
+          line_valid_d   = 1'b0;
+          poison_d       = 1'b0;
+          write_needed_d = 1'b0;
+          write_busy_d   = 1'b0;
+          bcast_d        = 1'b0;
+          bcast_sent_d   = 1'b0;
+          cancel_d       = 1'b0;
+          timer_d        = '0;
+        end
+      end
+
+      HS_ACTIVE: begin
+        // Answer the snoop once the line is settled. Dirty data must reach
+        // memory first, so the home is told to retry while it is written.
+        if (snoop_q && !answer_q) begin
+          if (filter_wp_q || writing) begin
+            answer_d      = 1'b1;
+            answer_kind_d = ANS_RETRY;
+            snoop_d       = 1'b0;
+          end else if (satisfied) begin
+            answer_d = 1'b1;
+            snoop_d  = 1'b0;
+            if (need_q == NEED_UNIQUE) begin
+              answer_kind_d = ANS_UNIQUE;
+            end else if (total_owner) begin
+              answer_kind_d = all_home ? ANS_UNIQUE : ANS_SHARED;
+            end else begin
+              answer_kind_d = ANS_DATA;
+            end
+          end
+        end
+
+        // Release once nothing is left to answer, write or collect
+        if (!snoop_q && !writing && (satisfied || filter_wp_q)) begin
+          state_d = HS_RELEASE;
+        end
+
+        // Broadcasts: first, upgraded to unique, and again on timeout
+        if (!collecting) begin
+          bcast_d = 1'b0;
+        end else if (!bcast_q && !bcast_grant_i) begin
+          if (!bcast_sent_q) begin
+            bcast_d  = 1'b1;
+            resend_d = 1'b0;
+          end else if ((need_q == NEED_UNIQUE) && !bcast_write_q) begin
+            bcast_d  = 1'b1;
+            resend_d = 1'b0;
+          end else if (timed_out) begin
+            bcast_d  = 1'b1;
+            resend_d = 1'b1;
+          end
+        end
+        if (collecting && bcast_sent_q && !bcast_q && !bcast_grant_i && !timed_out) begin
+          timer_d = timer_q + 1'b1;
+        end
+      end
+
+      HS_RELEASE: begin
+        // A snoop or dirty data that came in meanwhile is handled bound
+        if (snoop_q || write_needed_q) begin
+          state_d = HS_ACTIVE;
+        end
+      end
+
+      HS_UNBOUND: begin
+        if (!backoff_done) begin
+          timer_d = timer_q + 1'b1;
+        end
+        if (snoop_q || (held_tokens_q != '0) || held_owner_q || write_needed_q) begin
+          if (backoff_done) begin
+            state_d = HS_ACQUIRE;
+          end
+        end else if (!answer_q && !cancel_q) begin
+          state_d = HS_FREE;
+        end
+      end
+
+      default: begin
+      end
+    endcase
+
+    // Snoop bound to the entry
+    if (bind_i) begin
+      snoop_d = 1'b1;
+      txn_d   = bind_txn_i;
+      need_d  = bind_unique_i ? NEED_UNIQUE : NEED_SHARED;
+    end
+
+    // Tokens of the line
+    if (tokens_valid_i) begin
+      held_tokens_d = held_tokens_d + tokens_i.count;
+      held_owner_d  = held_owner_d || tokens_i.owner;
+      if (tokens_i.has_data) begin
+        line_valid_d = 1'b1;
+        poison_d     = tokens_i.poison;
+      end
+      if (tokens_i.owner && tokens_i.dirty) begin
+        write_needed_d = 1'b1;
+      end
+    end
+
+    if (write_done_i) begin
+      write_busy_d = 1'b0;
+    end
+
+    // Home filter answers
+    if (hf_rsp_valid_i && (state_q == HS_ACQ_WAIT)) begin
+      state_d = HS_UNBOUND;
+      timer_d = '0;
+      unique case (hf_rsp_status_i)
+        TRS_ALLOCATED, TRS_ACQUIRED: begin
+          state_d       = HS_ACTIVE;
+          home_tokens_d = hf_rsp_fields_i.tokens;
+          home_owner_d  = hf_rsp_fields_i.owner;
+          filter_wp_d   = hf_rsp_fields_i.write_pending;
+          bcast_d       = 1'b0;
+          bcast_sent_d  = 1'b0;
+        end
+        TRS_BUSY: begin
+          // An engine entry gives the line back when cancelled. Any other
+          // agent holds it briefly, so the snoop waits and acquires again.
+          if (snoop_d && (hf_rsp_agent_i.kind == AGK_ENGINE)) begin
+            snoop_d        = 1'b0;
+            answer_d       = 1'b1;
+            answer_kind_d  = ANS_RETRY;
+            cancel_d       = 1'b1;
+            cancel_entry_d = hf_rsp_agent_i.index[RQE_IDX_W-1:0];
+          end
+        end
+        TRS_POISON: begin
+          // The set is fenced, so tokens for it cannot be kept
+          if (snoop_d) begin
+            snoop_d       = 1'b0;
+            answer_d      = 1'b1;
+            answer_kind_d = ANS_POISON;
+          end
+          held_tokens_d  = '0;
+          held_owner_d   = 1'b0;
+          write_needed_d = 1'b0;
+        end
+        default: begin
+          if (snoop_d) begin
+            snoop_d       = 1'b0;
+            answer_d      = 1'b1;
+            answer_kind_d = ANS_RETRY;
+          end
+        end
+      endcase
+    end
+
+    if (hf_rsp_valid_i && (state_q == HS_REL_WAIT)) begin
+      if (has_work) begin
+        state_d = HS_ACQUIRE;
+      end else if (answer_d || cancel_d) begin
+        state_d = HS_UNBOUND;
+        timer_d = '0;
+      end else begin
+        state_d = HS_FREE;
+      end
+    end
+
+    // An entry never goes free with tokens or a snoop in hand
+    if ((state_d == HS_FREE) && has_work) begin
+      state_d = HS_ACQUIRE;
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      state_q        <= HS_FREE;
+      addr_q         <= '0;
+      snoop_q        <= 1'b0;
+      txn_q          <= '0;
+      need_q         <= NEED_NONE;
+      answer_q       <= 1'b0;
+      answer_kind_q  <= ANS_RETRY;
+      home_tokens_q  <= '0;
+      home_owner_q   <= 1'b0;
+      filter_wp_q    <= 1'b0;
+      held_tokens_q  <= '0;
+      held_owner_q   <= 1'b0;
+      line_valid_q   <= 1'b0;
+      poison_q       <= 1'b0;
+      write_needed_q <= 1'b0;
+      write_busy_q   <= 1'b0;
+      bcast_q        <= 1'b0;
+      bcast_sent_q   <= 1'b0;
+      bcast_write_q  <= 1'b0;
+      resend_q       <= 1'b0;
+      timer_q        <= '0;
+      cancel_q       <= 1'b0;
+      cancel_entry_q <= '0;
+    end else begin
+      state_q        <= state_d;
+      addr_q         <= addr_d;
+      snoop_q        <= snoop_d;
+      txn_q          <= txn_d;
+      need_q         <= need_d;
+      answer_q       <= answer_d;
+      answer_kind_q  <= answer_kind_d;
+      home_tokens_q  <= home_tokens_d;
+      home_owner_q   <= home_owner_d;
+      filter_wp_q    <= filter_wp_d;
+      held_tokens_q  <= held_tokens_d;
+      held_owner_q   <= held_owner_d;
+      line_valid_q   <= line_valid_d;
+      poison_q       <= poison_d;
+      write_needed_q <= write_needed_d;
+      write_busy_q   <= write_busy_d;
+      bcast_q        <= bcast_d;
+      bcast_sent_q   <= bcast_sent_d;
+      bcast_write_q  <= bcast_write_d;
+      resend_q       <= resend_d;
+      timer_q        <= timer_d;
+      cancel_q       <= cancel_d;
+      cancel_entry_q <= cancel_entry_d;
+    end
+  end
+
+  // ===========================================================================
+  // Outputs
+  // ===========================================================================
+
+  assign busy_o = (state_q != HS_FREE);
+  assign bindable_o = busy_o && !snoop_q && !answer_q;
+  assign addr_o = addr_q;
+
+  assign hf_valid_o = (state_q == HS_ACQUIRE)
+                      || ((state_q == HS_RELEASE) && !snoop_q && !write_needed_q);
+  assign hf_op_o = (state_q == HS_ACQUIRE) ? TOP_ACQUIRE : TOP_RELEASE;
+
+  always_comb begin
+    hf_fields_o = '0;
+    hf_fields_o.tokens        = all_home || (total_tokens > COUNT_W'(NUM_TOKENS))
+                                ? TOKEN_W'(NUM_TOKENS) : total_tokens[TOKEN_W-1:0];
+    hf_fields_o.owner = total_owner;
+    hf_fields_o.write_pending = filter_wp_q;
+  end
+
+  assign answer_valid_o = answer_q && !answer_has_data(answer_kind_q);
+  assign answer_kind_o  = answer_kind_q;
+  assign answer_txn_o   = txn_q;
+
+  // A home write goes out only while the entry holds the way
+  assign data_valid_o   = answer_data || ((state_q == HS_ACTIVE) && write_needed_q);
+  assign data_write_o   = !answer_data;
+  assign data_poison_o  = poison_q || (answer_kind_q == ANS_POISON);
+
+  assign bcast_valid_o  = bcast_q;
+  assign bcast_write_o  = (need_q == NEED_UNIQUE);
+  assign bcast_resend_o = resend_q;
+
+  assign cancel_valid_o = cancel_q;
+  assign cancel_entry_o = cancel_entry_q;
+
+  assign released_o     = hf_rsp_valid_i && (state_q == HS_REL_WAIT);
+
+  // ===========================================================================
+  // Assertions
+  // ===========================================================================
+
+  `TSY_ASSERT_IF(a_alloc_free, alloc_i, state_q == HS_FREE, clk_i, rst_ni)
+  `TSY_ASSERT_IF(a_bind_open, bind_i, bindable_o || alloc_i, clk_i, rst_ni)
+  `TSY_ASSERT_IF(a_tokens_busy, tokens_valid_i, busy_o || alloc_i, clk_i, rst_ni)
+  `TSY_ASSERT_IF(a_rsp_expected, hf_rsp_valid_i,
+                 (state_q == HS_ACQ_WAIT) || (state_q == HS_REL_WAIT), clk_i, rst_ni)
+  `TSY_ASSERT_IF(a_release_done, hf_rsp_valid_i && (state_q == HS_REL_WAIT),
+                 (hf_rsp_status_i == TRS_OK) || (hf_rsp_status_i == TRS_FREED), clk_i, rst_ni)
+  `TSY_ASSERT_IF(a_acquire_status, hf_rsp_valid_i && (state_q == HS_ACQ_WAIT),
+                 !(hf_rsp_status_i inside {TRS_OK, TRS_MISS, TRS_NOT_BOUND, TRS_FREED}), clk_i,
+                 rst_ni)
+  `TSY_ASSERT(a_tokens_in_range, total_tokens <= COUNT_W'(NUM_TOKENS), clk_i, rst_ni)
+  `TSY_ASSERT_IF(a_write_done_expected, write_done_i, write_busy_q, clk_i, rst_ni)
+  `TSY_ASSERT_IF(a_one_owner, tokens_valid_i && tokens_i.owner, !total_owner, clk_i, rst_ni)
+  `TSY_ASSERT_IF(a_answer_txn_kept, answer_q, !bind_i, clk_i, rst_ni)
+
+endmodule

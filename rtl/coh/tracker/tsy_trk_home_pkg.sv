@@ -1,0 +1,87 @@
+// =============================================================================
+// tsy_trk_home_pkg.sv : home-snoop tracker entry types
+// =============================================================================
+
+package tsy_trk_home_pkg;
+
+  import tsy_pkg::*;
+
+  // ===========================================================================
+  // Sizes
+  // ===========================================================================
+
+  localparam int unsigned HOME_ENTRIES = TRK_SNOOP_RSV;
+  localparam int unsigned HOME_IDX_W = $clog2(HOME_ENTRIES);
+
+  // Cycles an entry waits before it acquires a busy or full line again
+  localparam int unsigned HOME_BACKOFF = 16;
+
+  // Depth of every intake and output queue
+  localparam int unsigned HOME_QUEUE_DEPTH = 2;
+
+  // ===========================================================================
+  // Entry state
+  // ===========================================================================
+
+  // Unbound holds an entry that has answers to send, or tokens waiting for
+  // the way, while it is not bound to the line
+  typedef enum logic [2:0] {
+    HS_FREE     = 3'd0,
+    HS_ACQUIRE  = 3'd1,
+    HS_ACQ_WAIT = 3'd2,
+    HS_ACTIVE   = 3'd3,
+    HS_RELEASE  = 3'd4,
+    HS_REL_WAIT = 3'd5,
+    HS_UNBOUND  = 3'd6
+  } tsy_trk_home_state_e;
+
+  // What the last snoop of the line asked for
+  typedef enum logic [1:0] {
+    NEED_NONE   = 2'd0,
+    NEED_SHARED = 2'd1,
+    NEED_UNIQUE = 2'd2
+  } tsy_trk_home_need_e;
+
+  typedef enum logic [2:0] {
+    ANS_RETRY  = 3'd0,
+    ANS_SHARED = 3'd1,
+    ANS_UNIQUE = 3'd2,
+    ANS_DATA   = 3'd3,
+    ANS_POISON = 3'd4
+  } tsy_trk_home_answer_e;
+
+  // ===========================================================================
+  // Tokens handed to an entry
+  // ===========================================================================
+
+  typedef struct packed {
+    logic [TOKEN_W-1:0] count;
+    logic               owner;
+    logic               dirty;
+    logic               poison;
+    logic               has_data;
+  } tsy_trk_home_grant_t;
+
+  // Line buffer read for a data answer or a home write
+  typedef struct packed {
+    logic                   write;
+    logic                   zero;
+    logic                   poison;
+    logic [HOME_IDX_W-1:0]  entry;
+    logic [TXN_ID_W-1:0]    txn;
+    logic [LINE_ADDR_W-1:0] addr;
+  } tsy_trk_home_read_t;
+
+  // Broadcast waiting for the router
+  typedef struct packed {
+    logic                   write;
+    logic [HOME_IDX_W-1:0]  entry;
+    logic [LINE_ADDR_W-1:0] addr;
+  } tsy_trk_home_bcast_t;
+
+  // A snoop answer is an answer with data when it carries the line
+  function automatic logic answer_has_data(tsy_trk_home_answer_e kind);
+    return (kind == ANS_DATA) || (kind == ANS_POISON);
+  endfunction
+
+endpackage
