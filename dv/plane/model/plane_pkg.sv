@@ -55,6 +55,10 @@ package plane_pkg;
   // Errors become notes and are counted when a planted fault is expected
   bit              expect_fault;
 
+  // First error, for the failure report
+  string           first_error;
+  longint unsigned first_error_cycle;
+
   // Line whose every event is printed, from +trace=<hex line address>
   logic [LINE_ADDR_W-1:0] trace_addr = '1;
 
@@ -74,6 +78,10 @@ package plane_pkg;
       end
     end else begin
       $error("cycle %0d: %s", cycle, msg);
+      if (error_count == 0) begin
+        first_error       = msg;
+        first_error_cycle = cycle;
+      end
       error_count++;
     end
   endfunction

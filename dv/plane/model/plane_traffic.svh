@@ -1,0 +1,254 @@
+// =============================================================================
+// plane_traffic.svh : random traffic, directed scenarios and the final drain
+// =============================================================================
+
+// =============================================================================
+// Traffic, drain and the final sweep
+// =============================================================================
+
+function bit clusters_busy();
+  for (int s = 0; s < NUM_SOCKETS; s++) begin
+    for (int c = 0; c < int'(clusters_used); c++) begin
+      if (clusters[s][c].busy) begin
+        return 1;
+      end
+    end
+  end
+  return 0;
+endfunction
+
+task automatic start_traffic(int unsigned socket, int unsigned cluster);
+  fork
+    clusters[socket][cluster].run(operations);
+  join_none
+endtask
+
+// Lines each cluster reads once more at the end
+logic [LINE_ADDR_W-1:0] sweep [NUM_SOCKETS][NUM_CLUSTERS][$];
+
+task automatic start_sweep(int unsigned socket, int unsigned cluster);
+  fork
+    begin
+      foreach (sweep[socket][cluster][i]) begin
+        clusters[socket][cluster].load(sweep[socket][cluster][i]);
+      end
+      clusters[socket][cluster].busy = 0;
+    end
+  join_none
+endtask
+
+task automatic start_flush(int unsigned socket, int unsigned cluster);
+  fork
+    begin
+      clusters[socket][cluster].flush();
+      clusters[socket][cluster].busy = 0;
+    end
+  join_none
+endtask
+
+task run_traffic();
+  for (int s = 0; s < NUM_SOCKETS; s++) begin
+    for (int c = 0; c < int'(clusters_used); c++) begin
+      clusters[s][c].busy = 1;
+      start_traffic(s, c);
+    end
+  end
+  while (clusters_busy()) begin
+    @(posedge clk);
+  end
+endtask
+
+// Every line is read once more somewhere, then every cache is emptied
+task drain();
+  footprint = footprint.unique();
+  foreach (footprint[i]) begin
+    sweep[rand32() % NUM_SOCKETS][rand32() % clusters_used].push_back(footprint[i]);
+  end
+  for (int s = 0; s < NUM_SOCKETS; s++) begin
+    for (int c = 0; c < NUM_CLUSTERS; c++) begin
+      clusters[s][c].busy = 1;
+      start_sweep(s, c);
+    end
+  end
+  while (clusters_busy_all()) begin
+    @(posedge clk);
+  end
+  for (int s = 0; s < NUM_SOCKETS; s++) begin
+    for (int c = 0; c < NUM_CLUSTERS; c++) begin
+      clusters[s][c].busy = 1;
+      start_flush(s, c);
+    end
+  end
+  while (clusters_busy_all()) begin
+    @(posedge clk);
+  end
+  drain_settle();
+  ref_model.drain_check();
+  for (int s = 0; s < NUM_SOCKETS; s++) begin
+    foreach (homes[s].lines[a]) begin
+      check(homes[s].lines[a].queue.size() == 0, SRC_AGENT,
+            $sformatf("socket %0d home: requests of %h left at the end", s, a));
+    end
+  end
+endtask
+
+// =============================================================================
+// Directed scenarios
+// =============================================================================
+
+typedef enum int {
+  STEP_LOAD,
+  STEP_STORE,
+  STEP_EVICT
+} step_op_e;
+
+typedef struct {
+  longint unsigned        at;
+  step_op_e               op;
+  logic [LINE_ADDR_W-1:0] addr;
+} step_t;
+
+step_t steps [NUM_SOCKETS][NUM_CLUSTERS][$];
+
+function void add_step(longint unsigned at, int unsigned socket, int unsigned cluster, step_op_e op,
+                       logic [LINE_ADDR_W-1:0] addr);
+  step_t step;
+  step.at   = at;
+  step.op   = op;
+  step.addr = addr;
+  steps[socket][cluster].push_back(step);
+  footprint.push_back(addr);
+endfunction
+
+task automatic run_steps(int unsigned socket, int unsigned cluster, longint unsigned start);
+  plane_cluster agent;
+  agent = clusters[socket][cluster];
+  for (int i = 0; i < steps[socket][cluster].size(); i++) begin
+    step_t step;
+    step = steps[socket][cluster][i];
+    while (cycle < start + step.at) begin
+      @(posedge clk);
+    end
+    case (step.op)
+      STEP_LOAD:  agent.load(step.addr);
+      STEP_STORE: agent.store(step.addr);
+      default:    agent.evict(step.addr);
+    endcase
+  end
+  agent.busy = 0;
+endtask
+
+task automatic start_steps(int unsigned socket, int unsigned cluster, longint unsigned start);
+  fork
+    run_steps(socket, cluster, start);
+  join_none
+endtask
+
+function void plan_scenario();
+  logic [LINE_ADDR_W-1:0] line;
+  int unsigned            offset;
+  case (test_name)
+    "remote_read": begin
+      add_step(0, 1, 0, STEP_LOAD, make_addr(0, 100, 0));
+    end
+
+    "remote_write": begin
+      line = make_addr(5, 101, 0);
+      add_step(0,   2, 3, STEP_STORE, line);
+      add_step(300, 5, 1, STEP_LOAD,  line);
+      add_step(600, 7, 2, STEP_LOAD,  line);
+      add_step(900, 2, 3, STEP_STORE, line);
+      add_step(1200, 5, 1, STEP_STORE, line);
+      add_step(1500, 2, 4, STEP_LOAD, line);
+    end
+
+    // A dirty write-back home meets a home snoop of the same line
+    "writeback_crossing": begin
+      for (int k = 0; k < 16; k++) begin
+        line   = make_addr(0, 110 + k, 0);
+        offset = rand_range(0, 12);
+        add_step(0,            3, 2, STEP_STORE, line);
+        add_step(400,          3, 2, STEP_EVICT, line);
+        add_step(400 + offset, 0, 5, STEP_LOAD,  line);
+        add_step(400 + offset, 0, 6, STEP_STORE, line);
+        add_step(700,          0, 6, STEP_EVICT, line);
+        add_step(800,          0, 5, STEP_LOAD,  line);
+      end
+    end
+
+    // A remote ownership read of a dirty home line meets a home snoop
+    "engine_vs_home": begin
+      for (int k = 0; k < 16; k++) begin
+        line   = make_addr(0, 140 + k, 0);
+        offset = rand_range(0, 20);
+        add_step(0,            0, 1, STEP_STORE, line);
+        add_step(400,          2, 0, STEP_STORE, line);
+        add_step(400 + offset, 0, 3, STEP_LOAD,  line);
+        add_step(900,          2, 0, STEP_LOAD,  line);
+      end
+    end
+
+    // Two writers of one line, one of them at the home
+    "two_writers_home": begin
+      line = make_addr(5, 170, 0);
+      for (int k = 0; k < 20; k++) begin
+        add_step(k * 150, 2, 0, STEP_STORE, line);
+        add_step(k * 150, 5, 0, STEP_STORE, line);
+      end
+    end
+
+    // Readers spin on a flag that one socket writes
+    "flag_spin": begin
+      line = make_addr(6, 180, 0);
+      for (int k = 0; k < 20; k++) begin
+        add_step(k * 200, 4, 0, STEP_STORE, line);
+      end
+      for (int reader = 0; reader < NUM_SOCKETS; reader++) begin
+        if (reader != 4 && reader != 7) begin
+          for (int k = 0; k < 100; k++) begin
+            add_step(k * 40, reader, 0, STEP_LOAD, line);
+          end
+        end
+      end
+    end
+
+    default: ;
+  endcase
+endfunction
+
+task run_scenario();
+  longint unsigned start;
+  start = cycle;
+  for (int s = 0; s < NUM_SOCKETS; s++) begin
+    for (int c = 0; c < NUM_CLUSTERS; c++) begin
+      if (steps[s][c].size() > 0) begin
+        clusters[s][c].busy = 1;
+        start_steps(s, c, start);
+      end
+    end
+  end
+  while (clusters_busy_all()) begin
+    @(posedge clk);
+  end
+
+  // Expected token positions after one remote read
+  if (test_name == "remote_read") begin
+    logic [LINE_ADDR_W-1:0] line;
+    line = make_addr(0, 100, 0);
+    check(ref_model.held_by(line, 1) == 1 && ref_model.held_by(line, 0) == NUM_TOKENS - 1, SRC_TB,
+          $sformatf("remote read: socket 1 holds %0d tokens and the home %0d",
+                    ref_model.held_by(line, 1), ref_model.held_by(line, 0)));
+    $display("remote read: %0d cycles from request to data", ref_model.longest_wait);
+  end
+endtask
+
+function bit clusters_busy_all();
+  for (int s = 0; s < NUM_SOCKETS; s++) begin
+    for (int c = 0; c < NUM_CLUSTERS; c++) begin
+      if (clusters[s][c].busy) begin
+        return 1;
+      end
+    end
+  end
+  return 0;
+endfunction
