@@ -185,7 +185,7 @@ module cxs_monitor
                        parser.problems.pop_front()));
       end
       for (int i = 0; i < CHUNKS_PER_FLIT; i++) begin
-        if (parser.role_hdr[i]) begin
+        if (parser.role_hdr[i] && sb != null) begin
           sb.saw_on_link(link_i, parser.owner[i]);
         end
       end

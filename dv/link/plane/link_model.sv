@@ -116,7 +116,9 @@ module link_model
           if (parser.role_line[i] && parser.owner[i].cls inside {CLS_RSP, CLS_WB}) begin
             bit_pos = i * HDR_W + rand_range(0, HDR_W - 1);
             flit.data[bit_pos] = ~flit.data[bit_pos];
-            sb.note_poison(link_i, parser.owner[i]);
+            if (sb != null) begin
+              sb.note_poison(link_i, parser.owner[i]);
+            end
             return 1'b1;
           end
         end
@@ -146,7 +148,9 @@ module link_model
             cntl.end_error[parser.end_slot[i]] = 1'b1;
             flit.cntl    = cntl;
             flit.cntlchk = cntl_parity(cntl);
-            sb.note_end_error(link_i, parser.owner[i]);
+            if (sb != null) begin
+              sb.note_end_error(link_i, parser.owner[i]);
+            end
             return 1'b1;
           end
         end
