@@ -1,0 +1,988 @@
+// =============================================================================
+// tsy_trk_miss.sv : local-miss path of the request tracker
+// =============================================================================
+
+`include "tsy_assert.svh"
+
+module tsy_trk_miss
+  import tsy_pkg::*;
+  import tsy_mesh_pkg::*;
+  import tsy_tag_pkg::*;
+  import tsy_tcache_pkg::*;
+  import tsy_coh_pkg::*;
+  import tsy_trk_miss_pkg::*;
+(
+    input logic clk_i,
+    input logic rst_ni,
+
+    input logic [     SOCKET_W-1:0] socket_id_i,
+    input logic [HOME_LSB_BITS-1:0] home_lsb_i,
+    input logic [    TIMEOUT_W-1:0] req_timeout_i,
+
+    // Cluster requests, acknowledges and write data
+    input  logic           req_valid_i,
+    output logic           req_ready_o,
+    input  tsy_mesh_creq_t req_i,
+
+    input  logic           ack_valid_i,
+    output logic           ack_ready_o,
+    input  tsy_mesh_cack_t ack_i,
+
+    input  logic            write_data_valid_i,
+    output logic            write_data_ready_o,
+    input  tsy_mesh_cwdat_t write_data_i,
+
+    // Answers to the clusters
+    output logic           rsp_valid_o,
+    input  logic           rsp_ready_i,
+    output tsy_mesh_crsp_t rsp_o,
+
+    output logic           data_valid_o,
+    input  logic           data_ready_i,
+    output tsy_mesh_cdat_t data_o,
+
+    // Cluster snoops
+    output logic              snoop_valid_o,
+    input  logic              snoop_ready_i,
+    output tsy_mesh_snp_req_t snoop_o,
+
+    input  logic               snoop_done_valid_i,
+    output logic               snoop_done_ready_o,
+    input  tsy_mesh_snp_done_t snoop_done_i,
+
+    // Token cache ports {TC_PORT_COPIES, TC_PORT_MISS}
+    output logic        [1:0] tc_req_valid_o,
+    input  logic        [1:0] tc_req_ready_i,
+    output tsy_tc_req_t [1:0] tc_req_o,
+    input  logic        [1:0] tc_rsp_valid_i,
+    output logic        [1:0] tc_rsp_ready_o,
+    input  tsy_tc_rsp_t [1:0] tc_rsp_i,
+
+    // Router injection
+    output logic     inject_req_valid_o,
+    input  logic     inject_req_ready_i,
+    output tsy_pkt_t inject_req_o,
+
+    output logic     inject_wb_valid_o,
+    input  logic     inject_wb_ready_i,
+    output tsy_pkt_t inject_wb_o,
+
+    // Tokens for entries below TRK_HOME_BASE
+    input  logic            tokens_valid_i,
+    output logic            tokens_ready_o,
+    input  tsy_trk_tokens_t tokens_i,
+
+    // Entries unbound from their lines, and engine entries that were
+    output logic                 done_valid_o,
+    output logic [TRK_IDX_W-1:0] done_entry_o,
+    input  logic                 engine_done_valid_i,
+    input  logic [RQE_IDX_W-1:0] engine_done_entry_i,
+
+    output logic retry_o,
+    output logic idle_o
+);
+
+  localparam int unsigned N = TRK_MISS_ENTRIES;
+  localparam int unsigned IDX_W = TRK_MISS_IDX_W;
+  localparam int unsigned MAP_W = CLUSTER_W + TXN_ID_W;
+  localparam int unsigned PKT_W = $bits(tsy_pkt_t);
+  localparam int unsigned SNOOP_W = $bits(tsy_mesh_snp_req_t);
+  localparam int unsigned CRSP_W = $bits(tsy_mesh_crsp_t);
+
+  // Lowest set bit of an entry vector
+  function automatic logic [IDX_W-1:0] lowest(logic [N-1:0] vec);
+    lowest = '0;
+    for (int i = N - 1; i >= 0; i--) begin
+      if (vec[i]) begin
+        lowest = IDX_W'(i);
+      end
+    end
+  endfunction
+
+  // ===========================================================================
+  // Entry events and status
+  // ===========================================================================
+
+  logic              [        N-1:0]                   alloc_vec;
+  logic              [        N-1:0]                   tag_take;
+  logic              [        N-1:0]                   acq_vec;
+  logic              [        N-1:0]                   rel_done_vec;
+  logic              [        N-1:0]                   wake_vec;
+  logic              [        N-1:0]                   bcast_take;
+  logic              [        N-1:0]                   token_vec;
+  logic              [        N-1:0]                   snoop_take;
+  logic              [        N-1:0]                   snoop_done_vec;
+  logic              [        N-1:0]                   leave_vec;
+  logic              [        N-1:0]                   grant_take;
+  logic              [        N-1:0]                   ack_vec;
+
+  logic              [        N-1:0]                   want_tag;
+  logic              [        N-1:0]                   tag_release;
+  logic              [        N-1:0]                   want_bcast;
+  logic              [        N-1:0]                   bcast_write;
+  logic              [        N-1:0]                   bcast_retry;
+  logic              [        N-1:0]                   want_snoop;
+  logic              [        N-1:0]                   want_grant;
+  logic              [        N-1:0]                   busy;
+  logic              [        N-1:0]                   accepting;
+  logic              [        N-1:0]                   linkable;
+  logic              [        N-1:0]                   rel_wait;
+
+  tsy_tc_fields_t    [        N-1:0]                   release_fields;
+  tsy_msnp_op_e      [        N-1:0]                   snoop_opcode;
+  logic              [        N-1:0][NUM_CLUSTERS-1:0] snoop_presence;
+  tsy_trk_grant_t    [        N-1:0]                   grant;
+  logic              [        N-1:0][ LINE_ADDR_W-1:0] addr;
+  logic              [        N-1:0][   ATTEMPT_W-1:0] attempts;
+
+  // Shared event payloads
+  tsy_mesh_creq_t                                      alloc_req;
+  tsy_trk_kind_e                                       alloc_kind;
+  tsy_trk_acq_e                                        acq_result;
+  tsy_tc_fields_t                                      acq_fields;
+  logic              [RQE_IDX_W-1:0]                   acq_engine;
+  tsy_trk_token_ev_t                                   token_ev;
+  logic                                                snoop_done_has_data;
+  logic                                                snoop_done_dirty;
+  logic                                                snoop_done_poison;
+  tsy_trk_leave_ev_t                                   leave_ev;
+
+  for (genvar e = 0; e < N; e++) begin : g_entry
+    tsy_trk_miss_entry u_entry (
+        .clk_i                (clk_i),
+        .rst_ni               (rst_ni),
+        .req_timeout_i        (req_timeout_i),
+        .alloc_i              (alloc_vec[e]),
+        .alloc_addr_i         (alloc_req.addr),
+        .alloc_cluster_i      (alloc_req.cluster),
+        .alloc_txn_i          (alloc_req.txn),
+        .alloc_kind_i         (alloc_kind),
+        .tag_issue_i          (tag_take[e]),
+        .acq_valid_i          (acq_vec[e]),
+        .acq_result_i         (acq_result),
+        .acq_fields_i         (acq_fields),
+        .acq_engine_i         (acq_engine),
+        .rel_done_i           (rel_done_vec[e]),
+        .wake_i               (wake_vec[e]),
+        .engine_done_valid_i  (engine_done_valid_i),
+        .engine_done_entry_i  (engine_done_entry_i),
+        .bcast_issue_i        (bcast_take[e]),
+        .token_valid_i        (token_vec[e]),
+        .token_i              (token_ev),
+        .snoop_issue_i        (snoop_take[e]),
+        .snoop_done_valid_i   (snoop_done_vec[e]),
+        .snoop_done_has_data_i(snoop_done_has_data),
+        .snoop_done_dirty_i   (snoop_done_dirty),
+        .snoop_done_poison_i  (snoop_done_poison),
+        .leave_valid_i        (leave_vec[e]),
+        .leave_i              (leave_ev),
+        .grant_issue_i        (grant_take[e]),
+        .ack_i                (ack_vec[e]),
+        .want_tag_o           (want_tag[e]),
+        .tag_release_o        (tag_release[e]),
+        .release_fields_o     (release_fields[e]),
+        .want_bcast_o         (want_bcast[e]),
+        .bcast_write_o        (bcast_write[e]),
+        .bcast_retry_o        (bcast_retry[e]),
+        .want_snoop_o         (want_snoop[e]),
+        .snoop_opcode_o       (snoop_opcode[e]),
+        .snoop_presence_o     (snoop_presence[e]),
+        .want_grant_o         (want_grant[e]),
+        .grant_o              (grant[e]),
+        .busy_o               (busy[e]),
+        .accepting_o          (accepting[e]),
+        .linkable_o           (linkable[e]),
+        .rel_wait_o           (rel_wait[e]),
+        .addr_o               (addr[e]),
+        .attempts_o           (attempts[e])
+    );
+  end
+
+  // ===========================================================================
+  // Intake
+  // ===========================================================================
+
+  logic             req_copy;
+  logic             req_miss;
+  logic             copy_alloc_ready;
+  logic             free_valid_q;
+  logic [IDX_W-1:0] free_idx_q;
+  logic [    N-1:0] free_avail;
+  logic             alloc;
+
+  assign req_copy    = (req_i.opcode == MREQ_WRITE_BACK) || (req_i.opcode == MREQ_EVICT);
+  assign req_miss    = !req_copy;
+  assign alloc       = req_valid_i && req_miss && free_valid_q;
+  assign alloc_req   = req_i;
+
+  assign req_ready_o = req_copy ? copy_alloc_ready : free_valid_q;
+
+  always_comb begin
+    unique case (req_i.opcode)
+      MREQ_READ_UNIQUE:  alloc_kind = MRK_UNIQUE;
+      MREQ_CLEAN_UNIQUE: alloc_kind = MRK_CLEAN;
+      default:           alloc_kind = MRK_SHARED;
+    endcase
+  end
+
+  assign alloc_vec  = alloc ? (N'(1) << free_idx_q) : '0;
+
+  // The next free entry is picked a cycle ahead, without the one taken now
+  assign free_avail = ~busy & ~alloc_vec;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      free_valid_q <= 1'b0;
+    end else begin
+      free_valid_q <= (free_avail != '0);
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    free_idx_q <= lowest(free_avail);
+  end
+
+  // Acknowledge map: cluster and txn of every request name its entry
+  logic             ack_read_q;
+  logic [IDX_W-1:0] ack_entry;
+
+  tsy_ram_1r1w #(
+      .WIDTH(IDX_W),
+      .DEPTH(1 << MAP_W)
+  ) u_ack_map (
+      .clk_i       (clk_i),
+      .rst_ni      (rst_ni),
+      .write_en_i  (alloc),
+      .write_addr_i({req_i.cluster, req_i.txn}),
+      .write_data_i(free_idx_q),
+      .read_en_i   (ack_valid_i),
+      .read_addr_i ({ack_i.cluster, ack_i.txn}),
+      .read_data_o (ack_entry)
+  );
+
+  assign ack_ready_o = 1'b1;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      ack_read_q <= 1'b0;
+    end else begin
+      ack_read_q <= ack_valid_i;
+    end
+  end
+
+  assign ack_vec = ack_read_q ? (N'(1) << ack_entry) : '0;
+
+  // ===========================================================================
+  // Token cache port TC_PORT_MISS
+  // ===========================================================================
+
+  logic                    tag_sel_valid;
+  logic        [IDX_W-1:0] tag_sel_idx;
+  logic                    tag_sel_advance;
+  logic                    tag_sel_release_q;
+  logic                    tag_out_valid_q;
+  tsy_tc_req_t             tag_out_q;
+
+  tsy_trk_miss_pick #(
+      .N(N)
+  ) u_tag_pick (
+      .clk_i        (clk_i),
+      .rst_ni       (rst_ni),
+      .want_i       (want_tag),
+      .take_o       (tag_take),
+      .sel_valid_o  (tag_sel_valid),
+      .sel_idx_o    (tag_sel_idx),
+      .sel_advance_i(tag_sel_advance)
+  );
+
+  // The phase moves on when taken, so the operation is kept with the pick
+  always_ff @(posedge clk_i) begin
+    if (tag_take != '0) begin
+      tag_sel_release_q <= ((tag_take & tag_release) != '0);
+    end
+  end
+
+  assign tag_sel_advance = tag_sel_valid && (!tag_out_valid_q || tc_req_ready_i[0]);
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      tag_out_valid_q <= 1'b0;
+    end else if (tag_sel_advance) begin
+      tag_out_valid_q <= 1'b1;
+    end else if (tc_req_ready_i[0]) begin
+      tag_out_valid_q <= 1'b0;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (tag_sel_advance) begin
+      tag_out_q.op          <= tag_sel_release_q ? TOP_RELEASE : TOP_ACQUIRE;
+      tag_out_q.addr        <= addr[tag_sel_idx];
+      tag_out_q.id          <= TAG_ID_W'(tag_sel_idx);
+      tag_out_q.agent.kind  <= AGK_TRACKER;
+      tag_out_q.agent.index <= AGENT_IDX_W'(tag_sel_idx);
+      tag_out_q.fields      <= tag_sel_release_q ? release_fields[tag_sel_idx] : '0;
+    end
+  end
+
+  assign tc_req_valid_o[0] = tag_out_valid_q;
+  assign tc_req_o[0]       = tag_out_q;
+  assign tc_rsp_ready_o[0] = 1'b1;
+
+  // Response stage 1: the outcome of an acquire
+  logic                     r1_valid_q;
+  tsy_tc_rsp_t              r1_q;
+  logic         [IDX_W-1:0] r1_entry;
+  logic         [IDX_W-1:0] r1_head;
+  logic                     r1_release;
+  logic                     r1_head_ok;
+  tsy_trk_acq_e             r1_result;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      r1_valid_q <= 1'b0;
+    end else begin
+      r1_valid_q <= tc_rsp_valid_i[0];
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (tc_rsp_valid_i[0]) begin
+      r1_q <= tc_rsp_i[0];
+    end
+  end
+
+  assign r1_entry = IDX_W'(r1_q.id);
+  assign r1_head = IDX_W'(r1_q.agent.index);
+  assign r1_release = rel_wait[r1_entry];
+
+  // A waiter joins the chain of an entry that still holds the line
+  assign r1_head_ok = (r1_q.agent.kind == AGK_TRACKER) && (32'(r1_q.agent.index) < N)
+                      && linkable[r1_head] && (addr[r1_head] == r1_q.addr);
+
+  always_comb begin
+    unique case (r1_q.status)
+      TRS_ACQUIRED, TRS_ALLOCATED: r1_result = ACQ_BOUND;
+      TRS_BUSY: begin
+        if (r1_head_ok) begin
+          r1_result = ACQ_CHAIN;
+        end else if (r1_q.agent.kind == AGK_ENGINE) begin
+          r1_result = ACQ_ENGINE;
+        end else begin
+          r1_result = ACQ_WAIT;
+        end
+      end
+      TRS_POISON: r1_result = ACQ_REFUSE;
+      default:    r1_result = ACQ_WAIT;
+    endcase
+  end
+
+  // Response stage 2: entry update and the per-line chains
+  logic                           r2_valid_q;
+  logic                           r2_release_q;
+  logic           [    IDX_W-1:0] r2_entry_q;
+  logic           [    IDX_W-1:0] r2_head_q;
+  tsy_trk_acq_e                   r2_result_q;
+  tsy_tc_fields_t                 r2_fields_q;
+  logic           [RQE_IDX_W-1:0] r2_engine_q;
+  logic                           r2_hand_on;
+  logic                           r2_link;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      r2_valid_q <= 1'b0;
+    end else begin
+      r2_valid_q <= r1_valid_q;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (r1_valid_q) begin
+      r2_release_q <= r1_release;
+      r2_entry_q   <= r1_entry;
+      r2_head_q    <= r1_head;
+      r2_result_q  <= r1_result;
+      r2_fields_q  <= r1_q.fields;
+      r2_engine_q  <= RQE_IDX_W'(r1_q.agent.index);
+    end
+  end
+
+  assign acq_result   = r2_result_q;
+  assign acq_fields   = r2_fields_q;
+  assign acq_engine   = r2_engine_q;
+  assign acq_vec      = (r2_valid_q && !r2_release_q) ? (N'(1) << r2_entry_q) : '0;
+  assign rel_done_vec = (r2_valid_q && r2_release_q) ? (N'(1) << r2_entry_q) : '0;
+
+  // A finished or refused head hands the line to its first waiter
+  assign r2_hand_on   = r2_valid_q && (r2_release_q || (r2_result_q == ACQ_REFUSE));
+  assign r2_link      = r2_valid_q && !r2_release_q && (r2_result_q == ACQ_CHAIN);
+
+  logic [    N-1:0][IDX_W-1:0] next_q;
+  logic [    N-1:0]            has_next_q;
+  logic [    N-1:0][IDX_W-1:0] tail_q;
+  logic [IDX_W-1:0]            hand_next;
+  logic [IDX_W-1:0]            link_tail;
+
+  assign hand_next = next_q[r2_entry_q];
+  assign link_tail = tail_q[r2_head_q];
+  assign wake_vec  = (r2_hand_on && has_next_q[r2_entry_q]) ? (N'(1) << hand_next) : '0;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      has_next_q <= '0;
+    end else begin
+      if (alloc) begin
+        has_next_q[free_idx_q] <= 1'b0;
+      end
+      if (r2_hand_on) begin
+        has_next_q[r2_entry_q] <= 1'b0;
+      end
+      if (r2_link) begin
+        has_next_q[link_tail] <= 1'b1;
+      end
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (alloc) begin
+      tail_q[free_idx_q] <= free_idx_q;
+    end
+    if (r2_hand_on && has_next_q[r2_entry_q]) begin
+      tail_q[hand_next] <= tail_q[r2_entry_q];
+    end
+    if (r2_link) begin
+      next_q[link_tail] <= r2_entry_q;
+      tail_q[r2_head_q] <= tail_q[r2_entry_q];
+    end
+  end
+
+  assign done_valid_o = r2_valid_q && r2_release_q;
+  assign done_entry_o = TRK_IDX_W'(r2_entry_q);
+
+  // ===========================================================================
+  // Line buffers
+  // ===========================================================================
+
+  logic              line_write;
+  logic [ IDX_W-1:0] line_write_entry;
+  logic [LINE_W-1:0] line_write_data;
+  logic              line_read;
+  logic [ IDX_W-1:0] line_read_entry;
+  logic [LINE_W-1:0] line_read_data;
+
+  tsy_ram_1r1w #(
+      .WIDTH(LINE_W),
+      .DEPTH(N)
+  ) u_line_ram (
+      .clk_i       (clk_i),
+      .rst_ni      (rst_ni),
+      .write_en_i  (line_write),
+      .write_addr_i(line_write_entry),
+      .write_data_i(line_write_data),
+      .read_en_i   (line_read),
+      .read_addr_i (line_read_entry),
+      .read_data_o (line_read_data)
+  );
+
+  // ===========================================================================
+  // Tokens
+  // ===========================================================================
+
+  logic                        tk1_valid_q;
+  tsy_trk_tokens_t             tk1_q;
+  logic                        tk1_advance;
+  logic                        tk2_valid_q;
+  tsy_trk_tokens_t             tk2_q;
+  logic                        tk2_match_q;
+  logic                        tk2_accept;
+  logic                        tk2_advance;
+  logic                        tk2_write;
+  logic            [IDX_W-1:0] tk1_entry;
+  logic            [IDX_W-1:0] tk2_entry;
+
+  logic                        home_push;
+  logic                        home_push_ready;
+  tsy_pkt_t                    home_pkt;
+  logic                        home_valid;
+  logic                        home_ready;
+  tsy_pkt_t                    home_head;
+  logic            [      1:0] home_count;
+
+  assign tk1_entry      = IDX_W'(tk1_q.entry);
+  assign tk2_entry      = IDX_W'(tk2_q.entry);
+  assign tk1_advance    = tk1_valid_q && (!tk2_valid_q || tk2_advance);
+  assign tokens_ready_o = !tk1_valid_q || tk1_advance;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      tk1_valid_q <= 1'b0;
+      tk2_valid_q <= 1'b0;
+    end else begin
+      if (tokens_valid_i && tokens_ready_o) begin
+        tk1_valid_q <= 1'b1;
+      end else if (tk1_advance) begin
+        tk1_valid_q <= 1'b0;
+      end
+      if (tk1_advance) begin
+        tk2_valid_q <= 1'b1;
+      end else if (tk2_advance) begin
+        tk2_valid_q <= 1'b0;
+      end
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (tokens_valid_i && tokens_ready_o) begin
+      tk1_q <= tokens_i;
+    end
+    if (tk1_advance) begin
+      tk2_q       <= tk1_q;
+      tk2_match_q <= (32'(tk1_q.entry) < N) && (addr[tk1_entry] == tk1_q.pkt.hdr.addr);
+    end
+  end
+
+  // The line address decides. Tokens that find no collecting entry go home.
+  assign tk2_accept = tk2_valid_q && tk2_match_q && accepting[tk2_entry];
+  assign home_push = tk2_valid_q && !tk2_accept;
+  assign tk2_advance = tk2_accept || (home_push && home_push_ready);
+  assign tk2_write = tk2_accept && tk2_q.pkt.hdr.has_data;
+
+  assign token_vec = tk2_accept ? (N'(1) << tk2_entry) : '0;
+  assign token_ev = '{
+          tokens: tk2_q.pkt.hdr.tokens,
+          owner: tk2_q.pkt.hdr.owner,
+          dirty: tk2_q.pkt.hdr.dirty,
+          poison: tk2_q.pkt.hdr.poison,
+          has_data: tk2_q.pkt.hdr.has_data
+      };
+
+  assign home_pkt = tokens_pkt(
+      CLS_WB,
+      socket_id_i,
+      home_of(
+          tk2_q.pkt.hdr.addr, home_lsb_i
+      ),
+      tk2_q.pkt.hdr.tag,
+      tk2_q.pkt.hdr.addr,
+      tk2_q.pkt.hdr.tokens,
+      tk2_q.pkt.hdr.owner,
+      tk2_q.pkt.hdr.dirty,
+      tk2_q.pkt.hdr.poison,
+      tk2_q.pkt.hdr.has_data,
+      tk2_q.pkt.data
+  );
+
+  tsy_fifo #(
+      .WIDTH(PKT_W),
+      .DEPTH(2)
+  ) u_home_fifo (
+      .clk_i       (clk_i),
+      .rst_ni      (rst_ni),
+      .push_valid_i(home_push),
+      .push_ready_o(home_push_ready),
+      .push_data_i (home_pkt),
+      .pop_valid_o (home_valid),
+      .pop_ready_i (home_ready),
+      .pop_data_o  (home_head),
+      .count_o     (home_count)
+  );
+
+  // ===========================================================================
+  // Snoop completions
+  // ===========================================================================
+
+  logic                                sd_valid_q;
+  tsy_mesh_snp_done_t                  sd_q;
+  logic                                sd_entry;
+  logic                                sd_copy;
+  logic                                sd_advance;
+  logic                                sd_write;
+  logic                                copy_done_valid;
+  logic               [COPY_IDX_W-1:0] copy_done_slot;
+
+  assign sd_entry   = (32'(sd_q.id) < N);
+  assign sd_copy    = (32'(sd_q.id) >= COPY_SNOOP_BASE);
+  assign sd_advance = sd_valid_q && !(sd_entry && sd_q.has_data && tk2_write);
+  assign sd_write   = sd_advance && sd_entry && sd_q.has_data;
+  assign snoop_done_ready_o = !sd_valid_q || sd_advance;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      sd_valid_q <= 1'b0;
+    end else if (snoop_done_valid_i && snoop_done_ready_o) begin
+      sd_valid_q <= 1'b1;
+    end else if (sd_advance) begin
+      sd_valid_q <= 1'b0;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (snoop_done_valid_i && snoop_done_ready_o) begin
+      sd_q <= snoop_done_i;
+    end
+  end
+
+  assign snoop_done_vec      = (sd_advance && sd_entry) ? (N'(1) << IDX_W'(sd_q.id)) : '0;
+  assign snoop_done_has_data = sd_q.has_data;
+  assign snoop_done_dirty    = sd_q.dirty;
+  assign snoop_done_poison   = sd_q.poison;
+  assign copy_done_valid     = sd_advance && sd_copy;
+  assign copy_done_slot      = COPY_IDX_W'(sd_q.id - AGENT_IDX_W'(COPY_SNOOP_BASE));
+
+  // ===========================================================================
+  // Copies leaving lines held by entries
+  // ===========================================================================
+
+  logic             handoff_valid;
+  logic             handoff_ready;
+  logic             handoff_accept;
+  tsy_trk_handoff_t handoff;
+  logic             ho_checked_q;
+  logic             ho_match_q;
+  logic             ho_write;
+
+  // The line compare takes its own cycle before the handoff is applied
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      ho_checked_q <= 1'b0;
+    end else if (handoff_ready) begin
+      ho_checked_q <= 1'b0;
+    end else if (handoff_valid) begin
+      ho_checked_q <= 1'b1;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (handoff_valid && !ho_checked_q) begin
+      ho_match_q <= (addr[handoff.entry] == handoff.addr);
+    end
+  end
+
+  assign handoff_accept = ho_match_q && accepting[handoff.entry];
+  assign ho_write       = handoff_accept && handoff.leave.has_data;
+  assign handoff_ready  = ho_checked_q && !(ho_write && (tk2_write || sd_write));
+  assign leave_vec      = (handoff_ready && handoff_accept) ? (N'(1) << handoff.entry) : '0;
+  assign leave_ev       = handoff.leave;
+
+  // Line writes: tokens first, then snoop data, then written-back data
+  always_comb begin
+    line_write       = 1'b0;
+    line_write_entry = tk2_entry;
+    line_write_data  = tk2_q.pkt.data;
+    if (tk2_write) begin
+      line_write = 1'b1;
+    end else if (sd_write) begin
+      line_write       = 1'b1;
+      line_write_entry = IDX_W'(sd_q.id);
+      line_write_data  = sd_q.data;
+    end else if (handoff_ready && ho_write) begin
+      line_write       = 1'b1;
+      line_write_entry = handoff.entry;
+      line_write_data  = handoff.data;
+    end
+  end
+
+  // ===========================================================================
+  // Broadcasts
+  // ===========================================================================
+
+  logic                 bcast_sel_valid;
+  logic     [IDX_W-1:0] bcast_sel_idx;
+  logic                 bcast_sel_advance;
+  logic                 bcast_out_valid_q;
+  tsy_pkt_t             bcast_out_q;
+  logic                 retry_q;
+
+  tsy_trk_miss_pick #(
+      .N(N)
+  ) u_bcast_pick (
+      .clk_i        (clk_i),
+      .rst_ni       (rst_ni),
+      .want_i       (want_bcast),
+      .take_o       (bcast_take),
+      .sel_valid_o  (bcast_sel_valid),
+      .sel_idx_o    (bcast_sel_idx),
+      .sel_advance_i(bcast_sel_advance)
+  );
+
+  assign bcast_sel_advance = bcast_sel_valid && (!bcast_out_valid_q || inject_req_ready_i);
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      bcast_out_valid_q <= 1'b0;
+      retry_q           <= 1'b0;
+    end else begin
+      if (bcast_sel_advance) begin
+        bcast_out_valid_q <= 1'b1;
+      end else if (inject_req_ready_i) begin
+        bcast_out_valid_q <= 1'b0;
+      end
+      retry_q <= ((bcast_take & bcast_retry) != '0);
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (bcast_sel_advance) begin
+      bcast_out_q <= request_pkt(bcast_write[bcast_sel_idx], socket_id_i, TAG_W'(bcast_sel_idx),
+                                 addr[bcast_sel_idx]);
+    end
+  end
+
+  assign inject_req_valid_o = bcast_out_valid_q;
+  assign inject_req_o       = bcast_out_q;
+  assign retry_o            = retry_q;
+
+  // ===========================================================================
+  // Snoops of local copies
+  // ===========================================================================
+
+  logic                                       snoop_sel_valid;
+  logic              [IDX_W-1:0]              snoop_sel_idx;
+  logic              [      1:0]              snoop_in_valid;
+  logic              [      1:0]              snoop_in_ready;
+  logic              [      1:0][SNOOP_W-1:0] snoop_in;
+  tsy_mesh_snp_req_t                          snoop_entry;
+  logic                                       copy_snoop_valid;
+  tsy_mesh_snp_req_t                          copy_snoop;
+
+  tsy_trk_miss_pick #(
+      .N(N)
+  ) u_snoop_pick (
+      .clk_i        (clk_i),
+      .rst_ni       (rst_ni),
+      .want_i       (want_snoop),
+      .take_o       (snoop_take),
+      .sel_valid_o  (snoop_sel_valid),
+      .sel_idx_o    (snoop_sel_idx),
+      .sel_advance_i(snoop_in_ready[0])
+  );
+
+  always_comb begin
+    snoop_entry.id       = AGENT_IDX_W'(snoop_sel_idx);
+    snoop_entry.opcode   = snoop_opcode[snoop_sel_idx];
+    snoop_entry.presence = snoop_presence[snoop_sel_idx];
+    snoop_entry.addr     = addr[snoop_sel_idx];
+  end
+
+  assign snoop_in_valid = {copy_snoop_valid, snoop_sel_valid};
+  assign snoop_in       = {copy_snoop, snoop_entry};
+
+  tsy_trk_miss_merge #(
+      .WIDTH(SNOOP_W)
+  ) u_snoop_merge (
+      .clk_i      (clk_i),
+      .rst_ni     (rst_ni),
+      .in_valid_i (snoop_in_valid),
+      .in_ready_o (snoop_in_ready),
+      .in_data_i  (snoop_in),
+      .out_valid_o(snoop_valid_o),
+      .out_ready_i(snoop_ready_i),
+      .out_data_o (snoop_o)
+  );
+
+  // ===========================================================================
+  // Grants
+  // ===========================================================================
+
+  logic                                   grant_sel_valid;
+  logic           [IDX_W-1:0]             grant_sel_idx;
+  logic                                   grant_sel_advance;
+  logic                                   grant_out_valid_q;
+  tsy_trk_grant_t                         grant_out_q;
+  logic                                   grant_out_taken;
+  logic           [      1:0]             rsp_in_valid;
+  logic           [      1:0]             rsp_in_ready;
+  logic           [      1:0][CRSP_W-1:0] rsp_in;
+  tsy_mesh_crsp_t                         rsp_entry;
+  logic                                   copy_rsp_valid;
+  tsy_mesh_crsp_t                         copy_rsp;
+
+  tsy_trk_miss_pick #(
+      .N(N)
+  ) u_grant_pick (
+      .clk_i        (clk_i),
+      .rst_ni       (rst_ni),
+      .want_i       (want_grant),
+      .take_o       (grant_take),
+      .sel_valid_o  (grant_sel_valid),
+      .sel_idx_o    (grant_sel_idx),
+      .sel_advance_i(grant_sel_advance)
+  );
+
+  assign grant_out_taken = grant_out_valid_q && (grant_out_q.with_data ? data_ready_i
+                                                                       : rsp_in_ready[0]);
+  assign grant_sel_advance = grant_sel_valid && (!grant_out_valid_q || grant_out_taken);
+  assign line_read = grant_sel_advance;
+  assign line_read_entry = grant_sel_idx;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      grant_out_valid_q <= 1'b0;
+    end else if (grant_sel_advance) begin
+      grant_out_valid_q <= 1'b1;
+    end else if (grant_out_taken) begin
+      grant_out_valid_q <= 1'b0;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (grant_sel_advance) begin
+      grant_out_q <= grant[grant_sel_idx];
+    end
+  end
+
+  assign data_valid_o   = grant_out_valid_q && grant_out_q.with_data;
+  assign data_o.cluster = grant_out_q.cluster;
+  assign data_o.txn     = grant_out_q.txn;
+  assign data_o.state   = grant_out_q.state;
+  assign data_o.dirty   = grant_out_q.dirty;
+  assign data_o.poison  = grant_out_q.poison;
+  assign data_o.data    = line_read_data;
+
+  always_comb begin
+    rsp_entry.cluster = grant_out_q.cluster;
+    rsp_entry.txn     = grant_out_q.txn;
+    rsp_entry.opcode  = grant_out_q.error ? MRSP_ERROR : MRSP_COMP;
+    rsp_entry.state   = grant_out_q.state;
+    rsp_entry.dirty   = grant_out_q.dirty;
+  end
+
+  assign rsp_in_valid = {copy_rsp_valid, grant_out_valid_q && !grant_out_q.with_data};
+  assign rsp_in       = {copy_rsp, rsp_entry};
+
+  tsy_trk_miss_merge #(
+      .WIDTH(CRSP_W)
+  ) u_rsp_merge (
+      .clk_i      (clk_i),
+      .rst_ni     (rst_ni),
+      .in_valid_i (rsp_in_valid),
+      .in_ready_o (rsp_in_ready),
+      .in_data_i  (rsp_in),
+      .out_valid_o(rsp_valid_o),
+      .out_ready_i(rsp_ready_i),
+      .out_data_o (rsp_o)
+  );
+
+  // ===========================================================================
+  // Write-backs and evicts
+  // ===========================================================================
+
+  logic                      copy_inject_valid;
+  logic                      copy_inject_ready;
+  tsy_pkt_t                  copy_inject;
+  logic                      copy_rsp_ready;
+  logic                      copy_snoop_ready;
+  logic                      copies_idle;
+  logic     [1:0]            wb_in_valid;
+  logic     [1:0]            wb_in_ready;
+  logic     [1:0][PKT_W-1:0] wb_in;
+
+  tsy_trk_miss_copies u_copies (
+      .clk_i              (clk_i),
+      .rst_ni             (rst_ni),
+      .socket_id_i        (socket_id_i),
+      .home_lsb_i         (home_lsb_i),
+      .alloc_valid_i      (req_valid_i && req_copy),
+      .alloc_ready_o      (copy_alloc_ready),
+      .alloc_req_i        (req_i),
+      .write_data_valid_i (write_data_valid_i),
+      .write_data_ready_o (write_data_ready_o),
+      .write_data_i       (write_data_i),
+      .tc_req_valid_o     (tc_req_valid_o[1]),
+      .tc_req_ready_i     (tc_req_ready_i[1]),
+      .tc_req_o           (tc_req_o[1]),
+      .tc_rsp_valid_i     (tc_rsp_valid_i[1]),
+      .tc_rsp_ready_o     (tc_rsp_ready_o[1]),
+      .tc_rsp_i           (tc_rsp_i[1]),
+      .handoff_valid_o    (handoff_valid),
+      .handoff_ready_i    (handoff_ready),
+      .handoff_accept_i   (handoff_accept),
+      .handoff_o          (handoff),
+      .snoop_valid_o      (copy_snoop_valid),
+      .snoop_ready_i      (copy_snoop_ready),
+      .snoop_o            (copy_snoop),
+      .snoop_done_valid_i (copy_done_valid),
+      .snoop_done_slot_i  (copy_done_slot),
+      .inject_valid_o     (copy_inject_valid),
+      .inject_ready_i     (copy_inject_ready),
+      .inject_o           (copy_inject),
+      .rsp_valid_o        (copy_rsp_valid),
+      .rsp_ready_i        (copy_rsp_ready),
+      .rsp_o              (copy_rsp),
+      .engine_done_valid_i(engine_done_valid_i),
+      .engine_done_entry_i(engine_done_entry_i),
+      .idle_o             (copies_idle)
+  );
+
+  assign copy_snoop_ready  = snoop_in_ready[1];
+  assign copy_rsp_ready    = rsp_in_ready[1];
+
+  // Tokens home: late arrivals and copies that left
+  assign wb_in_valid       = {copy_inject_valid, home_valid};
+  assign wb_in             = {copy_inject, home_head};
+  assign home_ready        = wb_in_ready[0];
+  assign copy_inject_ready = wb_in_ready[1];
+
+  tsy_trk_miss_merge #(
+      .WIDTH(PKT_W)
+  ) u_wb_merge (
+      .clk_i      (clk_i),
+      .rst_ni     (rst_ni),
+      .in_valid_i (wb_in_valid),
+      .in_ready_o (wb_in_ready),
+      .in_data_i  (wb_in),
+      .out_valid_o(inject_wb_valid_o),
+      .out_ready_i(inject_wb_ready_i),
+      .out_data_o (inject_wb_o)
+  );
+
+  // ===========================================================================
+  // Quiesce
+  // ===========================================================================
+
+  assign idle_o = (busy == '0) && copies_idle && !tk1_valid_q && !tk2_valid_q && !sd_valid_q
+                  && !home_valid && !inject_wb_valid_o && !inject_req_valid_o;
+
+  // ===========================================================================
+  // Unused
+  // ===========================================================================
+
+  logic unused_miss;
+
+  assign unused_miss = ^{attempts, home_count, alloc_req.opcode, sd_q.addr, sd_q.states, r1_q.way,
+                         r1_q.state};
+
+  // ===========================================================================
+  // Assertions
+  // ===========================================================================
+
+  `TSY_ASSERT(
+      a_tc_req_hold, tc_req_valid_o[0] && !tc_req_ready_i[0] |=> tc_req_valid_o[0] && $stable
+                     (tc_req_o[0]), clk_i, rst_ni)
+  `TSY_ASSERT(a_inject_req_hold,
+              inject_req_valid_o && !inject_req_ready_i |=> inject_req_valid_o && $stable
+              (inject_req_o), clk_i, rst_ni)
+  `TSY_ASSERT(a_data_hold, data_valid_o && !data_ready_i |=> data_valid_o && $stable(data_o),
+              clk_i, rst_ni)
+  `TSY_ASSERT(a_req_in_hold, req_valid_i && !req_ready_o |=> req_valid_i && $stable(req_i), clk_i,
+              rst_ni)
+  `TSY_ASSERT(a_tokens_in_hold, tokens_valid_i && !tokens_ready_o |=> tokens_valid_i && $stable
+                                (tokens_i), clk_i, rst_ni)
+  `TSY_ASSERT_IF(a_tokens_entry, tokens_valid_i, 32'(tokens_i.entry) < N, clk_i, rst_ni)
+  `TSY_ASSERT_IF(a_tokens_opcode, tokens_valid_i, tokens_i.pkt.hdr.opcode == OP_TOKENS, clk_i,
+                 rst_ni)
+  `TSY_ASSERT_IF(
+      a_snoop_done_id, snoop_done_valid_i,
+      (32'(snoop_done_i.id) < N) || ((32'(snoop_done_i.id) >= COPY_SNOOP_BASE) && (32'(snoop_done_i.id) < COPY_SNOOP_BASE + COPY_SLOTS)),
+      clk_i, rst_ni)
+  `TSY_ASSERT_IF(a_release_status, r1_valid_q && r1_release,
+                 (r1_q.status == TRS_OK) || (r1_q.status == TRS_FREED), clk_i, rst_ni)
+  `TSY_ASSERT_IF(a_ack_expected, ack_read_q, 32'(ack_entry) < N, clk_i, rst_ni)
+  `TSY_ASSERT(a_one_line_write, $onehot0({tk2_write, sd_write, handoff_ready && ho_write}), clk_i,
+              rst_ni)
+  `TSY_COVER(c_chain_link, r2_link, clk_i, rst_ni)
+  `TSY_COVER(c_chain_wake, wake_vec != '0, clk_i, rst_ni)
+  `TSY_COVER(c_tokens_home, home_push && home_push_ready, clk_i, rst_ni)
+  `TSY_COVER(c_retry, retry_o, clk_i, rst_ni)
+
+endmodule

@@ -1,0 +1,493 @@
+// =============================================================================
+// tsy_trk_miss_entry.sv : one local-miss tracker entry
+// =============================================================================
+
+`include "tsy_assert.svh"
+
+module tsy_trk_miss_entry
+  import tsy_pkg::*;
+  import tsy_tag_pkg::*;
+  import tsy_tcache_pkg::*;
+  import tsy_trk_miss_pkg::*;
+(
+    input logic clk_i,
+    input logic rst_ni,
+
+    input logic [TIMEOUT_W-1:0] req_timeout_i,
+
+    // Allocation for a cluster request
+    input logic                            alloc_i,
+    input logic          [LINE_ADDR_W-1:0] alloc_addr_i,
+    input logic          [  CLUSTER_W-1:0] alloc_cluster_i,
+    input logic          [   TXN_ID_W-1:0] alloc_txn_i,
+    input tsy_trk_kind_e                   alloc_kind_i,
+
+    // Token cache port
+    input logic                           tag_issue_i,
+    input logic                           acq_valid_i,
+    input tsy_trk_acq_e                   acq_result_i,
+    input tsy_tc_fields_t                 acq_fields_i,
+    input logic           [RQE_IDX_W-1:0] acq_engine_i,
+    input logic                           rel_done_i,
+    input logic                           wake_i,
+
+    // Request engine entries giving up their lines
+    input logic                 engine_done_valid_i,
+    input logic [RQE_IDX_W-1:0] engine_done_entry_i,
+
+    // Collection
+    input logic              bcast_issue_i,
+    input logic              token_valid_i,
+    input tsy_trk_token_ev_t token_i,
+    input logic              snoop_issue_i,
+    input logic              snoop_done_valid_i,
+    input logic              snoop_done_has_data_i,
+    input logic              snoop_done_dirty_i,
+    input logic              snoop_done_poison_i,
+    input logic              leave_valid_i,
+    input tsy_trk_leave_ev_t leave_i,
+
+    // Grant and completion
+    input logic grant_issue_i,
+    input logic ack_i,
+
+    // Requests for shared resources
+    output logic                              want_tag_o,
+    output logic                              tag_release_o,
+    output tsy_tc_fields_t                    release_fields_o,
+    output logic                              want_bcast_o,
+    output logic                              bcast_write_o,
+    output logic                              bcast_retry_o,
+    output logic                              want_snoop_o,
+    output tsy_msnp_op_e                      snoop_opcode_o,
+    output logic           [NUM_CLUSTERS-1:0] snoop_presence_o,
+    output logic                              want_grant_o,
+    output tsy_trk_grant_t                    grant_o,
+
+    // Status
+    output logic                   busy_o,
+    output logic                   accepting_o,
+    output logic                   linkable_o,
+    output logic                   rel_wait_o,
+    output logic [LINE_ADDR_W-1:0] addr_o,
+    output logic [  ATTEMPT_W-1:0] attempts_o
+);
+
+  // ===========================================================================
+  // State
+  // ===========================================================================
+
+  tsy_trk_phase_e phase_d, phase_q;
+
+  logic [LINE_ADDR_W-1:0] addr_q;
+  logic [CLUSTER_W-1:0] cluster_q;
+  logic [TXN_ID_W-1:0] txn_q;
+  tsy_trk_kind_e kind_q;
+
+  logic [TOKEN_W-1:0] tokens_d, tokens_q;
+  logic owner_d, owner_q;
+  logic dirty_d, dirty_q;
+  logic poison_d, poison_q;
+  logic data_valid_d, data_valid_q;
+  logic [NUM_CLUSTERS-1:0] presence_d, presence_q;
+  logic [CLUSTER_W-1:0] responsible_d, responsible_q;
+  logic resp_valid_d, resp_valid_q;
+  logic [NUM_CLUSTERS-1:0] leave_mask_d, leave_mask_q;
+
+  logic bcast_pending_d, bcast_pending_q;
+  logic bcast_retry_d, bcast_retry_q;
+  logic [ATTEMPT_W-1:0] attempts_d, attempts_q;
+  logic [TIMEOUT_W-1:0] timer_d, timer_q;
+  logic engine_wait_d, engine_wait_q;
+  logic [RQE_IDX_W-1:0] engine_d, engine_q;
+
+  // Snoop of the local copies: not started, waiting to issue, in flight, done
+  typedef enum logic [1:0] {
+    SNP_IDLE = 2'd0,
+    SNP_WANT = 2'd1,
+    SNP_BUSY = 2'd2,
+    SNP_DONE = 2'd3
+  } snoop_state_e;
+
+  snoop_state_e snoop_d, snoop_q;
+  tsy_msnp_op_e snoop_opcode_d, snoop_opcode_q;
+  logic [NUM_CLUSTERS-1:0] snoop_mask_d, snoop_mask_q;
+
+  tsy_trk_grant_t grant_d, grant_q;
+
+  // ===========================================================================
+  // Derived conditions
+  // ===========================================================================
+
+  logic [NUM_CLUSTERS-1:0] requester_bit;
+  logic [NUM_CLUSTERS-1:0] presence_live;
+  logic [NUM_CLUSTERS-1:0] responsible_bit;
+  logic resp_live;
+  logic write_kind;
+  logic clean_hit;
+  logic tokens_ready;
+  logic complete;
+  logic event_now;
+  logic [NUM_CLUSTERS-1:0] snoop_need;
+
+  assign requester_bit = NUM_CLUSTERS'(1) << cluster_q;
+  assign responsible_bit = NUM_CLUSTERS'(1) << responsible_q;
+  assign presence_live = presence_q & ~leave_mask_q;
+  assign resp_live = resp_valid_q && ((leave_mask_q & responsible_bit) == '0);
+  assign write_kind = (kind_q != MRK_SHARED);
+  assign clean_hit = (kind_q == MRK_CLEAN) && ((presence_live & requester_bit) != '0);
+
+  // A read needs a token and the data, or the owner token with a local copy
+  assign tokens_ready = write_kind ? (tokens_q == TOKEN_W'(NUM_TOKENS))
+                                   : (owner_q || ((tokens_q != '0) && data_valid_q));
+
+  // Local copies to snoop once the tokens are in
+  always_comb begin
+    if (write_kind) begin
+      snoop_need = presence_live & ~requester_bit;
+    end else if (owner_q && resp_live && !data_valid_q) begin
+      snoop_need = responsible_bit;
+    end else begin
+      snoop_need = '0;
+    end
+  end
+
+  // The grant is decided in a cycle without any event, so nothing arrives
+  // between the decision and the registered grant.
+  assign event_now = token_valid_i || leave_valid_i || snoop_done_valid_i;
+  assign complete = tokens_ready && (snoop_q == SNP_DONE) && (data_valid_q || clean_hit)
+                    && !event_now;
+
+  // ===========================================================================
+  // Next state
+  // ===========================================================================
+
+  always_comb begin
+    phase_d         = phase_q;
+    tokens_d        = tokens_q;
+    owner_d         = owner_q;
+    dirty_d         = dirty_q;
+    poison_d        = poison_q;
+    data_valid_d    = data_valid_q;
+    presence_d      = presence_q;
+    responsible_d   = responsible_q;
+    resp_valid_d    = resp_valid_q;
+    leave_mask_d    = leave_mask_q;
+    bcast_pending_d = bcast_pending_q;
+    bcast_retry_d   = bcast_retry_q;
+    attempts_d      = attempts_q;
+    timer_d         = timer_q;
+    engine_wait_d   = engine_wait_q;
+    engine_d        = engine_q;
+    snoop_d         = snoop_q;
+    snoop_opcode_d  = snoop_opcode_q;
+    snoop_mask_d    = snoop_mask_q;
+    grant_d         = grant_q;
+
+    unique case (phase_q)
+      MPH_FREE: begin
+        if (alloc_i) begin
+          phase_d      = MPH_ACQ_REQ;
+          leave_mask_d = '0;
+          attempts_d   = '0;
+        end
+      end
+
+      MPH_ACQ_REQ: begin
+        if (tag_issue_i) begin
+          phase_d = MPH_ACQ_WAIT;
+        end
+      end
+
+      MPH_ACQ_WAIT: begin
+        if (acq_valid_i) begin
+          unique case (acq_result_i)
+            ACQ_BOUND: begin
+              phase_d       = MPH_ACTIVE;
+              tokens_d      = acq_fields_i.tokens;
+              owner_d       = acq_fields_i.owner;
+              dirty_d       = acq_fields_i.dirty;
+              presence_d    = acq_fields_i.presence;
+              responsible_d = acq_fields_i.responsible;
+              resp_valid_d  = acq_fields_i.resp_valid;
+              poison_d      = 1'b0;
+              data_valid_d  = 1'b0;
+              snoop_d       = SNP_IDLE;
+              bcast_retry_d = 1'b0;
+              timer_d       = req_timeout_i;
+              // Broadcast unless the socket already holds what it needs
+              if (kind_q != MRK_SHARED) begin
+                bcast_pending_d = (acq_fields_i.tokens != TOKEN_W'(NUM_TOKENS));
+              end else begin
+                bcast_pending_d = !acq_fields_i.owner;
+              end
+            end
+            ACQ_CHAIN: begin
+              phase_d = MPH_CHAINED;
+            end
+            ACQ_REFUSE: begin
+              phase_d = MPH_REFUSE;
+              grant_d = '{
+                  with_data: 1'b0,
+                  error: 1'b1,
+                  cluster: cluster_q,
+                  txn: txn_q,
+                  state: MST_I,
+                  dirty: 1'b0,
+                  poison: 1'b0
+              };
+            end
+            default: begin
+              phase_d       = MPH_RETRY;
+              timer_d       = TIMEOUT_W'(RETRY_WAIT);
+              engine_wait_d = (acq_result_i == ACQ_ENGINE);
+              engine_d      = acq_engine_i;
+            end
+          endcase
+        end
+      end
+
+      MPH_RETRY: begin
+        if ((timer_q == '0) || (engine_wait_q && engine_done_valid_i
+                                && (engine_done_entry_i == engine_q))) begin
+          phase_d       = MPH_ACQ_REQ;
+          engine_wait_d = 1'b0;
+        end else begin
+          timer_d = timer_q - 1'b1;
+        end
+      end
+
+      MPH_CHAINED: begin
+        if (wake_i) begin
+          phase_d = MPH_ACQ_REQ;
+        end
+      end
+
+      MPH_ACTIVE: begin
+        // Collection
+        if (token_valid_i) begin
+          tokens_d = tokens_q + token_i.tokens;
+          owner_d  = owner_q || token_i.owner;
+          dirty_d  = dirty_d || token_i.dirty;
+          poison_d = poison_d || token_i.poison;
+          if (token_i.has_data) begin
+            data_valid_d = 1'b1;
+          end
+        end
+        if (leave_valid_i) begin
+          leave_mask_d[leave_i.cluster] = 1'b1;
+          if (leave_i.has_data) begin
+            data_valid_d = 1'b1;
+            dirty_d      = dirty_d || leave_i.dirty;
+            poison_d     = poison_d || leave_i.poison;
+          end
+        end
+
+        // Broadcast and timeout
+        if (bcast_issue_i) begin
+          bcast_pending_d = 1'b0;
+          bcast_retry_d   = 1'b0;
+          timer_d         = req_timeout_i;
+          if (attempts_q != '1) begin
+            attempts_d = attempts_q + 1'b1;
+          end
+        end else if (!tokens_ready && !bcast_pending_q) begin
+          if (timer_q == '0) begin
+            bcast_pending_d = 1'b1;
+            bcast_retry_d   = 1'b1;
+          end else begin
+            timer_d = timer_q - 1'b1;
+          end
+        end
+
+        // Local snoop once the tokens are in
+        unique case (snoop_q)
+          SNP_IDLE: begin
+            if (tokens_ready && !event_now) begin
+              snoop_opcode_d = write_kind ? MSNP_UNIQUE : MSNP_SHARED;
+              snoop_mask_d   = snoop_need;
+              snoop_d        = (snoop_need != '0) ? SNP_WANT : SNP_DONE;
+            end
+          end
+          SNP_WANT: begin
+            if (snoop_issue_i) begin
+              snoop_d = SNP_BUSY;
+            end
+          end
+          SNP_BUSY: begin
+            if (snoop_done_valid_i) begin
+              snoop_d = SNP_DONE;
+              if (snoop_done_has_data_i) begin
+                data_valid_d = 1'b1;
+                dirty_d      = dirty_d || snoop_done_dirty_i;
+                poison_d     = poison_d || snoop_done_poison_i;
+              end
+            end
+          end
+          default: begin
+          end
+        endcase
+
+        if (complete) begin
+          phase_d = MPH_GRANT;
+          grant_d = '{
+              with_data: !clean_hit,
+              error: 1'b0,
+              cluster: cluster_q,
+              txn: txn_q,
+              state: MST_SC,
+              dirty: 1'b0,
+              poison: poison_q
+          };
+          if (write_kind) begin
+            grant_d.state = dirty_q ? MST_UD : MST_UC;
+            grant_d.dirty = dirty_q;
+          end else if (owner_q && !resp_live) begin
+            // Responsibility passes with the owner token and the dirty flag
+            grant_d.state = MST_SO;
+            grant_d.dirty = dirty_q;
+          end
+        end
+      end
+
+      MPH_GRANT: begin
+        if (grant_issue_i) begin
+          phase_d = MPH_ACK_WAIT;
+        end
+      end
+
+      MPH_ACK_WAIT: begin
+        if (ack_i) begin
+          phase_d = MPH_REL_REQ;
+        end
+      end
+
+      MPH_REL_REQ: begin
+        if (tag_issue_i) begin
+          phase_d = MPH_REL_WAIT;
+        end
+      end
+
+      MPH_REL_WAIT: begin
+        if (rel_done_i) begin
+          phase_d = MPH_FREE;
+        end
+      end
+
+      MPH_REFUSE: begin
+        if (grant_issue_i) begin
+          phase_d = MPH_FREE;
+        end
+      end
+
+      default: begin
+        phase_d = MPH_FREE;
+      end
+    endcase
+  end
+
+  // ===========================================================================
+  // Registers
+  // ===========================================================================
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      phase_q         <= MPH_FREE;
+      bcast_pending_q <= 1'b0;
+      bcast_retry_q   <= 1'b0;
+      snoop_q         <= SNP_IDLE;
+      engine_wait_q   <= 1'b0;
+      timer_q         <= '0;
+      attempts_q      <= '0;
+    end else begin
+      phase_q         <= phase_d;
+      bcast_pending_q <= bcast_pending_d;
+      bcast_retry_q   <= bcast_retry_d;
+      snoop_q         <= snoop_d;
+      engine_wait_q   <= engine_wait_d;
+      timer_q         <= timer_d;
+      attempts_q      <= attempts_d;
+    end
+  end
+
+  // Request and collection fields
+  always_ff @(posedge clk_i) begin
+    if (alloc_i && (phase_q == MPH_FREE)) begin
+      addr_q    <= alloc_addr_i;
+      cluster_q <= alloc_cluster_i;
+      txn_q     <= alloc_txn_i;
+      kind_q    <= alloc_kind_i;
+    end
+    tokens_q       <= tokens_d;
+    owner_q        <= owner_d;
+    dirty_q        <= dirty_d;
+    poison_q       <= poison_d;
+    data_valid_q   <= data_valid_d;
+    presence_q     <= presence_d;
+    responsible_q  <= responsible_d;
+    resp_valid_q   <= resp_valid_d;
+    leave_mask_q   <= leave_mask_d;
+    engine_q       <= engine_d;
+    snoop_opcode_q <= snoop_opcode_d;
+    snoop_mask_q   <= snoop_mask_d;
+    grant_q        <= grant_d;
+  end
+
+  // ===========================================================================
+  // Outputs
+  // ===========================================================================
+
+  assign want_tag_o    = (phase_q == MPH_ACQ_REQ) || (phase_q == MPH_REL_REQ);
+  assign tag_release_o = (phase_q == MPH_REL_REQ);
+
+  // Fields written back when the cluster has acknowledged
+  always_comb begin
+    release_fields_o.tokens = tokens_q;
+    release_fields_o.owner  = owner_q;
+    release_fields_o.dirty  = dirty_q;
+    if (write_kind) begin
+      release_fields_o.presence = requester_bit;
+    end else begin
+      release_fields_o.presence = presence_live | requester_bit;
+    end
+    if (grant_q.state != MST_SC) begin
+      release_fields_o.responsible = cluster_q;
+      release_fields_o.resp_valid  = 1'b1;
+    end else begin
+      release_fields_o.responsible = responsible_q;
+      release_fields_o.resp_valid  = resp_live;
+    end
+  end
+
+  assign want_bcast_o = (phase_q == MPH_ACTIVE) && bcast_pending_q;
+  assign bcast_write_o = write_kind;
+  assign bcast_retry_o = bcast_retry_q;
+  assign want_snoop_o = (phase_q == MPH_ACTIVE) && (snoop_q == SNP_WANT);
+  assign snoop_opcode_o = snoop_opcode_q;
+  assign snoop_presence_o = snoop_mask_q;
+  assign want_grant_o = (phase_q == MPH_GRANT) || (phase_q == MPH_REFUSE);
+  assign grant_o = grant_q;
+
+  assign busy_o = (phase_q != MPH_FREE);
+  assign accepting_o = (phase_q == MPH_ACTIVE);
+  assign linkable_o  = (phase_q == MPH_ACTIVE) || (phase_q == MPH_GRANT)
+                       || (phase_q == MPH_ACK_WAIT) || (phase_q == MPH_REL_REQ);
+  assign rel_wait_o = (phase_q == MPH_REL_WAIT);
+  assign addr_o = addr_q;
+  assign attempts_o = attempts_q;
+
+  // ===========================================================================
+  // Assertions
+  // ===========================================================================
+
+  `TSY_ASSERT_IF(a_alloc_free, alloc_i, phase_q == MPH_FREE, clk_i, rst_ni)
+  `TSY_ASSERT_IF(a_token_accepting, token_valid_i, phase_q == MPH_ACTIVE, clk_i, rst_ni)
+  `TSY_ASSERT_IF(a_token_count, token_valid_i, 32'(tokens_q) + 32'(token_i.tokens) <= NUM_TOKENS,
+                 clk_i, rst_ni)
+  `TSY_ASSERT_IF(a_acq_waiting, acq_valid_i, phase_q == MPH_ACQ_WAIT, clk_i, rst_ni)
+  `TSY_ASSERT_IF(a_rel_waiting, rel_done_i, phase_q == MPH_REL_WAIT, clk_i, rst_ni)
+  `TSY_ASSERT_IF(a_snoop_done_expected, snoop_done_valid_i, snoop_q == SNP_BUSY, clk_i, rst_ni)
+  `TSY_ASSERT_IF(a_wake_chained, wake_i, phase_q == MPH_CHAINED, clk_i, rst_ni)
+  `TSY_ASSERT_IF(a_tokens_range, phase_q == MPH_ACTIVE, 32'(tokens_q) <= NUM_TOKENS, clk_i, rst_ni)
+
+endmodule

@@ -1,0 +1,125 @@
+// =============================================================================
+// tsy_trk_miss_pkg.sv : local-miss tracker states and events
+// =============================================================================
+
+package tsy_trk_miss_pkg;
+
+  import tsy_pkg::*;
+  import tsy_tag_pkg::*;
+  import tsy_tcache_pkg::*;
+  import tsy_coh_pkg::*;
+
+  // ===========================================================================
+  // Sizes
+  // ===========================================================================
+
+  // Write-back and evict slots on the copies port
+  localparam int unsigned COPY_SLOTS = 16;
+  localparam int unsigned COPY_IDX_W = 4;
+
+  // Snoop ids of the copies slots sit above every tracker entry
+  localparam int unsigned COPY_SNOOP_BASE = TRK_ENTRIES;
+
+  // Wait before an acquire is tried again after a busy way or set
+  localparam int unsigned RETRY_WAIT = 32;
+
+  // Write data that matches no write-back is held this long, then dropped
+  localparam int unsigned WB_DATA_HOLD = 64;
+
+  localparam int unsigned ATTEMPT_W = 2;
+
+  // ===========================================================================
+  // Entry phases
+  // ===========================================================================
+
+  typedef enum logic [3:0] {
+    MPH_FREE     = 4'd0,
+    MPH_ACQ_REQ  = 4'd1,
+    MPH_ACQ_WAIT = 4'd2,
+    MPH_RETRY    = 4'd3,
+    MPH_CHAINED  = 4'd4,
+    MPH_ACTIVE   = 4'd5,
+    MPH_GRANT    = 4'd6,
+    MPH_ACK_WAIT = 4'd7,
+    MPH_REL_REQ  = 4'd8,
+    MPH_REL_WAIT = 4'd9,
+    MPH_REFUSE   = 4'd10
+  } tsy_trk_phase_e;
+
+  // Cluster request kinds served by an entry
+  typedef enum logic [1:0] {
+    MRK_SHARED = 2'd0,
+    MRK_UNIQUE = 2'd1,
+    MRK_CLEAN  = 2'd2
+  } tsy_trk_kind_e;
+
+  // Acquire outcome, decided from the tag response
+  typedef enum logic [2:0] {
+    ACQ_BOUND  = 3'd0,
+    ACQ_CHAIN  = 3'd1,
+    ACQ_ENGINE = 3'd2,
+    ACQ_WAIT   = 3'd3,
+    ACQ_REFUSE = 3'd4
+  } tsy_trk_acq_e;
+
+  // ===========================================================================
+  // Copies slot phases
+  // ===========================================================================
+
+  typedef enum logic [3:0] {
+    CPH_FREE      = 4'd0,
+    CPH_ACQ_REQ   = 4'd1,
+    CPH_ACQ_WAIT  = 4'd2,
+    CPH_RETRY     = 4'd3,
+    CPH_DATA_WAIT = 4'd4,
+    CPH_DECIDE    = 4'd5,
+    CPH_HANDOFF   = 4'd6,
+    CPH_SNOOP_REQ = 4'd7,
+    CPH_SNOOP     = 4'd8,
+    CPH_INJECT    = 4'd9,
+    CPH_REL_REQ   = 4'd10,
+    CPH_REL_WAIT  = 4'd11,
+    CPH_RSP       = 4'd12
+  } tsy_trk_copy_phase_e;
+
+  // ===========================================================================
+  // Events and requests
+  // ===========================================================================
+
+  // Tokens handed to an entry
+  typedef struct packed {
+    logic [TOKEN_W-1:0] tokens;
+    logic               owner;
+    logic               dirty;
+    logic               poison;
+    logic               has_data;
+  } tsy_trk_token_ev_t;
+
+  // Copy that left a line bound to an entry, with its written data
+  typedef struct packed {
+    logic [CLUSTER_W-1:0] cluster;
+    logic                 has_data;
+    logic                 dirty;
+    logic                 poison;
+  } tsy_trk_leave_ev_t;
+
+  // Handoff of a write-back or evict from the copies slots to an entry
+  typedef struct packed {
+    logic [TRK_MISS_IDX_W-1:0] entry;
+    logic [LINE_ADDR_W-1:0]    addr;
+    tsy_trk_leave_ev_t         leave;
+    logic [LINE_W-1:0]         data;
+  } tsy_trk_handoff_t;
+
+  // Grant of an entry to its cluster
+  typedef struct packed {
+    logic                 with_data;
+    logic                 error;
+    logic [CLUSTER_W-1:0] cluster;
+    logic [TXN_ID_W-1:0]  txn;
+    tsy_mstate_e          state;
+    logic                 dirty;
+    logic                 poison;
+  } tsy_trk_grant_t;
+
+endpackage
