@@ -1,0 +1,959 @@
+// =============================================================================
+// tb_trk_home.sv : home-snoop tracker with the home filter and socket models
+// =============================================================================
+
+module tb_trk_home;
+
+  import tsy_pkg::*;
+  import tsy_mesh_pkg::*;
+  import tsy_tag_pkg::*;
+  import tsy_hfilter_pkg::*;
+  import tsy_coh_pkg::*;
+
+  // ===========================================================================
+  // Sizes
+  // ===========================================================================
+
+  localparam int unsigned HF_LINES_TB = 1024;
+  localparam int unsigned MAX_LINES = 32;
+  localparam int unsigned ENGINE_SLOTS = 4;
+  localparam int unsigned SNOOP_CREDITS = 15;
+  localparam int unsigned DRAIN_LIMIT = 200000;
+  localparam int unsigned WATCHDOG = 2000000;
+
+  localparam int unsigned PORT_CHECK = 0;
+  localparam int unsigned PORT_ENGINE = HF_PORT_ENGINE;
+
+  typedef logic [LINE_W-1:0] line_t;
+  typedef logic [LINE_ADDR_W-1:0] addr_t;
+
+  // Home snoop of one line
+  typedef enum int {
+    SNP_IDLE,
+    SNP_QUEUED,
+    SNP_SENT,
+    SNP_WAIT
+  } snoop_state_e;
+
+  // Request-engine slot driving the engine port of the filter
+  typedef enum int {
+    ENG_IDLE,
+    ENG_ACQUIRE,
+    ENG_TAKE,
+    ENG_HOLD,
+    ENG_RELEASE
+  } engine_state_e;
+
+  typedef struct {
+    int         line;
+    int         socket;
+    bit         write;
+    logic [7:0] tag;
+    longint     due;
+  } remote_req_t;
+
+  typedef struct {
+    tsy_trk_tokens_t tokens;
+    int              line;
+    longint          due;
+  } flight_t;
+
+  typedef struct {
+    int     entry;
+    int     line;
+    line_t  data;
+    longint due;
+  } write_t;
+
+  typedef struct {
+    engine_state_e  state;
+    int             line;
+    int             tokens;
+    bit             owner;
+    bit             shared;
+    bit             cancelled;
+    bit             sent;
+    tsy_hf_fields_t left;
+    longint         due;
+  } engine_t;
+
+  // ===========================================================================
+  // Device under test and the home filter
+  // ===========================================================================
+
+  logic                             clk;
+  logic                             rst_n;
+  logic                             hf_ready;
+  logic            [  SOCKET_W-1:0] socket_id;
+  logic            [ TIMEOUT_W-1:0] req_timeout;
+
+  logic                             home_snoop_valid;
+  logic                             home_snoop_ready;
+  tsy_mesh_hsnp_t                   home_snoop;
+  logic                             home_rsp_valid;
+  logic                             home_rsp_ready;
+  tsy_mesh_hrsp_t                   home_rsp;
+  logic                             home_data_valid;
+  logic                             home_data_ready;
+  tsy_mesh_hdat_t                   home_data;
+  logic                             inject_req_valid;
+  logic                             inject_req_ready;
+  tsy_pkt_t                         inject_req;
+  logic                             tokens_valid;
+  logic                             tokens_ready;
+  tsy_trk_tokens_t                  tokens;
+  logic                             cancel_valid;
+  logic                             cancel_ready;
+  tsy_rqe_cancel_t                  cancel;
+  logic                             done_valid;
+  logic            [ TRK_IDX_W-1:0] done_entry;
+  logic                             home_write_valid;
+  logic                             home_write_ready;
+  tsy_home_write_t                  home_write;
+  logic                             home_write_done_valid;
+  logic            [ TRK_IDX_W-1:0] home_write_done_entry;
+  logic                             retry;
+  logic                             idle;
+
+  logic            [HF_NUM_REQ-1:0] hf_req_valid;
+  logic            [HF_NUM_REQ-1:0] hf_req_ready;
+  tsy_hf_req_t     [HF_NUM_REQ-1:0] hf_req;
+  logic            [HF_NUM_REQ-1:0] hf_rsp_valid;
+  logic            [HF_NUM_REQ-1:0] hf_rsp_ready;
+  tsy_hf_rsp_t     [HF_NUM_REQ-1:0] hf_rsp;
+  tsy_tag_err_t                     hf_err;
+
+  // Testbench drives every filter port except the tracker's
+  logic                             check_req_valid;
+  tsy_hf_req_t                      check_req;
+  logic                             engine_req_valid;
+  tsy_hf_req_t                      engine_req;
+  logic                             dut_hf_req_valid;
+  tsy_hf_req_t                      dut_hf_req;
+  logic                             dut_hf_rsp_ready;
+
+  always_comb begin
+    hf_req_valid               = '0;
+    hf_req                     = '0;
+    hf_req_valid[PORT_CHECK]   = check_req_valid;
+    hf_req[PORT_CHECK]         = check_req;
+    hf_req_valid[PORT_ENGINE]  = engine_req_valid;
+    hf_req[PORT_ENGINE]        = engine_req;
+    hf_rsp_ready               = '1;
+    hf_req_valid[HF_PORT_HOME] = dut_hf_req_valid;
+    hf_req[HF_PORT_HOME]       = dut_hf_req;
+    hf_rsp_ready[HF_PORT_HOME] = dut_hf_rsp_ready;
+  end
+
+  tsy_hfilter #(
+      .LINES(HF_LINES_TB)
+  ) u_hfilter (
+      .clk_i      (clk),
+      .rst_ni     (rst_n),
+      .ready_o    (hf_ready),
+      .req_valid_i(hf_req_valid),
+      .req_ready_o(hf_req_ready),
+      .req_i      (hf_req),
+      .rsp_valid_o(hf_rsp_valid),
+      .rsp_ready_i(hf_rsp_ready),
+      .rsp_o      (hf_rsp),
+      .err_o      (hf_err)
+  );
+
+  tsy_trk_home u_dut (
+      .clk_i                  (clk),
+      .rst_ni                 (rst_n),
+      .socket_id_i            (socket_id),
+      .req_timeout_i          (req_timeout),
+      .home_snoop_valid_i     (home_snoop_valid),
+      .home_snoop_ready_o     (home_snoop_ready),
+      .home_snoop_i           (home_snoop),
+      .home_rsp_valid_o       (home_rsp_valid),
+      .home_rsp_ready_i       (home_rsp_ready),
+      .home_rsp_o             (home_rsp),
+      .home_data_valid_o      (home_data_valid),
+      .home_data_ready_i      (home_data_ready),
+      .home_data_o            (home_data),
+      .hf_req_valid_o         (dut_hf_req_valid),
+      .hf_req_ready_i         (hf_req_ready[HF_PORT_HOME]),
+      .hf_req_o               (dut_hf_req),
+      .hf_rsp_valid_i         (hf_rsp_valid[HF_PORT_HOME]),
+      .hf_rsp_ready_o         (dut_hf_rsp_ready),
+      .hf_rsp_i               (hf_rsp[HF_PORT_HOME]),
+      .inject_req_valid_o     (inject_req_valid),
+      .inject_req_ready_i     (inject_req_ready),
+      .inject_req_o           (inject_req),
+      .tokens_valid_i         (tokens_valid),
+      .tokens_ready_o         (tokens_ready),
+      .tokens_i               (tokens),
+      .cancel_valid_o         (cancel_valid),
+      .cancel_ready_i         (cancel_ready),
+      .cancel_o               (cancel),
+      .done_valid_o           (done_valid),
+      .done_entry_o           (done_entry),
+      .home_write_valid_o     (home_write_valid),
+      .home_write_ready_i     (home_write_ready),
+      .home_write_o           (home_write),
+      .home_write_done_valid_i(home_write_done_valid),
+      .home_write_done_entry_i(home_write_done_entry),
+      .retry_o                (retry),
+      .idle_o                 (idle)
+  );
+
+  initial clk = 1'b0;
+  always #5 clk = ~clk;
+
+  // ===========================================================================
+  // Test settings
+  // ===========================================================================
+
+  string          test_name;
+  int             seed;
+  int             num_lines;
+  int             traffic_cycles;
+  int             ready_pct;
+  int             snoop_pct;
+  int             engine_pct;
+  int             evict_pct;
+  int             remote_delay_max;
+  int             flight_delay_max;
+  int             write_delay_max;
+  bit             traffic_on;
+
+  // ===========================================================================
+  // Model state
+  // ===========================================================================
+
+  addr_t          line_addr         [   MAX_LINES];
+  line_t          latest            [   MAX_LINES];
+  line_t          memory            [   MAX_LINES];
+  int             remote_tokens     [   MAX_LINES] [NUM_SOCKETS];
+  bit             remote_owner      [   MAX_LINES] [NUM_SOCKETS];
+  bit             remote_dirty      [   MAX_LINES];
+  int             flight_tokens     [   MAX_LINES];
+  bit             flight_owner      [   MAX_LINES];
+  snoop_state_e   snoop_state       [   MAX_LINES];
+  bit             snoop_unique      [   MAX_LINES];
+  longint         snoop_due         [   MAX_LINES];
+  int             snoop_queue       [           $];
+  int             snoops_out;
+  remote_req_t    remote_reqs       [           $];
+  flight_t        flights           [           $];
+  write_t         writes            [           $];
+  engine_t        engines           [ENGINE_SLOTS];
+  bit             engine_req_busy;
+  tsy_hf_fields_t home_left;
+
+  longint         cycle;
+  int             errors;
+  int             checks;
+
+  // Counts
+  int             count_snoops;
+  int             count_retry;
+  int             count_shared;
+  int             count_unique;
+  int             count_data;
+  int             count_bcast;
+  int             count_resend;
+  int             count_cancel;
+  int             count_write;
+  int             count_done;
+  int             count_evict;
+  int             count_engine_take;
+  int             count_stray;
+
+  function automatic void fail(string msg);
+    errors++;
+    $display("ERROR cycle %0d: %s", cycle, msg);
+  endfunction
+
+  function automatic void check(bit ok, string msg);
+    checks++;
+    if (!ok) begin
+      fail(msg);
+    end
+  endfunction
+
+  function automatic int line_of(addr_t addr);
+    for (int l = 0; l < num_lines; l++) begin
+      if (line_addr[l] == addr) begin
+        return l;
+      end
+    end
+    fail($sformatf("unknown line %h", addr));
+    return 0;
+  endfunction
+
+  function automatic line_t new_value();
+    line_t value;
+    for (int w = 0; w < LINE_W / 32; w++) begin
+      value[w*32+:32] = $urandom;
+    end
+    return value;
+  endfunction
+
+  function automatic int remote_total(int l);
+    int total;
+    total = 0;
+    for (int s = 1; s < NUM_SOCKETS; s++) begin
+      total += remote_tokens[l][s];
+    end
+    return total;
+  endfunction
+
+  function automatic bit remote_has_owner(int l);
+    for (int s = 1; s < NUM_SOCKETS; s++) begin
+      if (remote_owner[l][s]) begin
+        return 1'b1;
+      end
+    end
+    return 1'b0;
+  endfunction
+
+  function automatic int engine_of(int l);
+    for (int e = 0; e < ENGINE_SLOTS; e++) begin
+      if (engines[e].state != ENG_IDLE && engines[e].line == l) begin
+        return e;
+      end
+    end
+    return -1;
+  endfunction
+
+  // Tokens leave a remote socket for the home
+  function automatic void send_home(int l, int s, int count, bit owner, bit with_data,
+                                    logic [7:0] tag, tsy_cls_e cls);
+    flight_t flight;
+    bit      dirty;
+    dirty = owner && remote_dirty[l];
+    flight.tokens.entry = TRK_IDX_W'(tag);
+    flight.tokens.pkt = tokens_pkt(
+        cls,
+        SOCKET_W'(s),
+        '0,
+        tag,
+        line_addr[l],
+        TOKEN_W'(count),
+        owner,
+        dirty,
+        1'b0,
+        with_data,
+        latest[l]
+    );
+    flight.line = l;
+    flight.due = cycle + $urandom_range(1, flight_delay_max);
+    remote_tokens[l][s] -= count;
+    if (owner) begin
+      remote_owner[l][s] = 1'b0;
+      remote_dirty[l]    = 1'b0;
+    end
+    flight_tokens[l] += count;
+    flight_owner[l] |= owner;
+    flights.push_back(flight);
+  endfunction
+
+  // ===========================================================================
+  // Answers to the local home
+  // ===========================================================================
+
+  function automatic void home_answer(int txn, bit with_data, tsy_mrsp_op_e opcode,
+                                      tsy_mstate_e state, line_t data, bit poison);
+    int l;
+    l = txn;
+    if (l >= num_lines || snoop_state[l] != SNP_SENT) begin
+      fail($sformatf("answer for txn %0d with no snoop outstanding", txn));
+      return;
+    end
+    snoops_out--;
+    if (!with_data && opcode == MRSP_RETRY) begin
+      count_retry++;
+      check(state == MST_I, $sformatf("line %0d: retry with state %0d", l, state));
+      snoop_state[l] = SNP_WAIT;
+      snoop_due[l]   = cycle + $urandom_range(4, 60);
+      return;
+    end
+    snoop_state[l] = SNP_IDLE;
+    if (with_data) begin
+      count_data++;
+      check(!snoop_unique[l], $sformatf("line %0d: unique snoop answered with data", l));
+      check(state == MST_SC && !poison, $sformatf("line %0d: data answer state %0d", l, state));
+      check(data == latest[l], $sformatf("line %0d: data answer holds a stale line", l));
+      check(!remote_dirty[l] || remote_has_owner(l), $sformatf(
+            "line %0d: data answer while dirty data is unowned", l));
+      return;
+    end
+    check(opcode == MRSP_SNP_RESP, $sformatf("line %0d: answer opcode %0d", l, opcode));
+    check(memory[l] == latest[l], $sformatf("line %0d: granted while memory is stale", l));
+    check(!remote_has_owner(l) && !flight_owner[l], $sformatf(
+          "line %0d: granted while the owner token is away", l));
+    if (state == MST_UC) begin
+      count_unique++;
+      check(remote_total(l) == 0 && flight_tokens[l] == 0, $sformatf(
+            "line %0d: unique grant with %0d tokens away", l, remote_total(l) + flight_tokens[l]));
+      // The home stores and writes the line back at once
+      if ($urandom_range(0, 1) == 0) begin
+        latest[l] = new_value();
+        memory[l] = latest[l];
+      end
+    end else begin
+      count_shared++;
+      check(state == MST_SC && !snoop_unique[l], $sformatf(
+            "line %0d: answer state %0d to a %s snoop",
+            l,
+            state,
+            snoop_unique[l] ? "unique" : "shared"
+            ));
+    end
+  endfunction
+
+  // ===========================================================================
+  // Remote sockets answer a broadcast
+  // ===========================================================================
+
+  function automatic void remote_serve(remote_req_t req);
+    int l;
+    int s;
+    l = req.line;
+    s = req.socket;
+    if (req.write) begin
+      if (remote_tokens[l][s] > 0) begin
+        send_home(l, s, remote_tokens[l][s], remote_owner[l][s], remote_owner[l][s], req.tag,
+                  CLS_RSP);
+      end
+    end else if (remote_owner[l][s]) begin
+      if (remote_tokens[l][s] >= 2) begin
+        send_home(l, s, 1, 1'b0, 1'b1, req.tag, CLS_RSP);
+      end else begin
+        send_home(l, s, 1, 1'b1, 1'b1, req.tag, CLS_RSP);
+      end
+    end
+  endfunction
+
+  // ===========================================================================
+  // Cycle process
+  // ===========================================================================
+
+  logic check_pending;
+  int   check_line;
+  bit   check_done;
+  logic tokens_hold;
+  logic snoop_hold;
+
+  task automatic drive_cycle();
+    // Transfers of the last edge
+    if (home_rsp_valid && home_rsp_ready) begin
+      home_answer(home_rsp.txn, 1'b0, home_rsp.opcode, home_rsp.state, '0, 1'b0);
+    end
+    if (home_data_valid && home_data_ready) begin
+      home_answer(home_data.txn, 1'b1, MRSP_SNP_RESP, home_data.state, home_data.data,
+                  home_data.poison);
+    end
+    if (inject_req_valid && inject_req_ready) begin
+      int l;
+      count_bcast++;
+      l = line_of(inject_req.hdr.addr);
+      check(
+          inject_req.hdr.cls == CLS_REQ && inject_req.hdr.bcast && inject_req.hdr.src == socket_id,
+          "broadcast header");
+      check(inject_req.hdr.tag >= TRK_HOME_BASE && inject_req.hdr.tag < TRK_ENTRIES, $sformatf(
+            "broadcast tag %0d", inject_req.hdr.tag));
+      for (int s = 1; s < NUM_SOCKETS; s++) begin
+        remote_req_t req;
+        req.line   = l;
+        req.socket = s;
+        req.write  = (inject_req.hdr.opcode == OP_GETM);
+        req.tag    = inject_req.hdr.tag;
+        req.due    = cycle + $urandom_range(2, remote_delay_max);
+        remote_reqs.push_back(req);
+      end
+    end
+    if (retry) begin
+      count_resend++;
+    end
+    if (u_dut.tokens_alloc) begin
+      count_stray++;
+    end
+    if (done_valid) begin
+      count_done++;
+      check(done_entry >= TRK_HOME_BASE && done_entry < TRK_ENTRIES, "done entry");
+    end
+    if (cancel_valid && cancel_ready) begin
+      int l;
+      int e;
+      count_cancel++;
+      l = line_of(cancel.addr);
+      e = int'(cancel.entry);
+      if (e < ENGINE_SLOTS && engines[e].line == l && engines[e].state == ENG_HOLD) begin
+        engines[e].cancelled = 1'b1;
+      end
+    end
+    if (home_write_valid && home_write_ready) begin
+      write_t write;
+      count_write++;
+      write.entry = int'(home_write.entry);
+      write.line  = line_of(home_write.addr);
+      write.data  = home_write.data;
+      write.due   = cycle + $urandom_range(4, write_delay_max);
+      check(!home_write.poison, "home write poisoned");
+      check(home_write.data == latest[write.line], $sformatf(
+            "line %0d: home write of a stale line", write.line));
+      writes.push_back(write);
+    end
+    if (home_snoop_valid && home_snoop_ready) begin
+      snoop_hold = 1'b0;
+    end
+    if (tokens_valid && tokens_ready) begin
+      tokens_hold = 1'b0;
+    end
+    if (engine_req_valid && hf_req_ready[PORT_ENGINE]) begin
+      engine_req_busy = 1'b0;
+    end
+    if (check_req_valid && hf_req_ready[PORT_CHECK]) begin
+      check_pending = 1'b0;
+    end
+
+    // Engine responses
+    if (hf_rsp_valid[PORT_ENGINE]) begin
+      int e;
+      e = int'(hf_rsp[PORT_ENGINE].id);
+      unique case (engines[e].state)
+        ENG_ACQUIRE: begin
+          if (hf_rsp[PORT_ENGINE].status inside {TRS_ACQUIRED, TRS_ALLOCATED}) begin
+            engines[e].tokens = int'(hf_rsp[PORT_ENGINE].fields.tokens);
+            engines[e].owner  = hf_rsp[PORT_ENGINE].fields.owner;
+            home_left         = '0;
+            if (engines[e].shared && engines[e].owner && engines[e].tokens >= 2) begin
+              // Read shared: one non-owner token leaves
+              home_left.tokens  = TOKEN_W'(engines[e].tokens - 1);
+              home_left.owner   = 1'b1;
+              engines[e].tokens = 1;
+              engines[e].owner  = 1'b0;
+            end else if (engines[e].shared && !engines[e].owner) begin
+              engines[e].tokens = 0;
+            end
+            if (hf_rsp[PORT_ENGINE].fields.write_pending || engines[e].tokens == 0) begin
+              engines[e].tokens = int'(hf_rsp[PORT_ENGINE].fields.tokens);
+              engines[e].owner  = hf_rsp[PORT_ENGINE].fields.owner;
+              engines[e].state  = ENG_RELEASE;
+              engines[e].sent   = 1'b0;
+            end else begin
+              engines[e].state     = ENG_TAKE;
+              engines[e].sent      = 1'b0;
+              engines[e].cancelled = 1'b0;
+              engines[e].left      = home_left;
+            end
+          end else begin
+            engines[e].state = ENG_IDLE;
+          end
+        end
+        ENG_TAKE: begin
+          check(hf_rsp[PORT_ENGINE].status == TRS_OK, "engine write status");
+          count_engine_take++;
+          engines[e].state = ENG_HOLD;
+          engines[e].due   = cycle + $urandom_range(10, 200);
+        end
+        ENG_RELEASE: begin
+          check(hf_rsp[PORT_ENGINE].status inside {TRS_OK, TRS_FREED}, "engine release status");
+          engines[e].state = ENG_IDLE;
+        end
+        default: fail("engine response with nothing outstanding");
+      endcase
+    end
+
+    // Final lookups
+    if (hf_rsp_valid[PORT_CHECK]) begin
+      int l;
+      int home_tokens;
+      bit home_owner;
+      l = check_line;
+      if (hf_rsp[PORT_CHECK].status == TRS_MISS) begin
+        home_tokens = NUM_TOKENS;
+        home_owner  = 1'b1;
+      end else begin
+        home_tokens = int'(hf_rsp[PORT_CHECK].fields.tokens);
+        home_owner  = hf_rsp[PORT_CHECK].fields.owner;
+        check(!hf_rsp[PORT_CHECK].fields.write_pending, $sformatf(
+              "line %0d: write pending after the drain", l));
+        check(hf_rsp[PORT_CHECK].agent.kind == AGK_NONE, $sformatf(
+              "line %0d: agent left bound after the drain", l));
+      end
+      check(home_tokens + remote_total(l) == NUM_TOKENS, $sformatf(
+            "line %0d: %0d tokens home and %0d away", l, home_tokens, remote_total(l)));
+      check(home_owner != remote_has_owner(l), $sformatf("line %0d: owner token count", l));
+      if (home_owner) begin
+        check(memory[l] == latest[l], $sformatf("line %0d: memory stale at the end", l));
+      end
+      check_done = 1'b1;
+    end
+
+    // Remote sockets
+    for (int i = 0; i < remote_reqs.size(); i++) begin
+      if (remote_reqs[i].due <= cycle) begin
+        remote_serve(remote_reqs[i]);
+        remote_reqs.delete(i);
+        break;
+      end
+    end
+
+    // Remote evictions and stores
+    if (traffic_on && $urandom_range(0, 999) < evict_pct) begin
+      int l;
+      int s;
+      l = $urandom_range(0, num_lines - 1);
+      s = $urandom_range(1, NUM_SOCKETS - 1);
+      for (int k = 1; k < NUM_SOCKETS && remote_tokens[l][s] == 0; k++) begin
+        s = 1 + (s % (NUM_SOCKETS - 1));
+      end
+      if (remote_tokens[l][s] > 0) begin
+        count_evict++;
+        send_home(l, s, remote_tokens[l][s], remote_owner[l][s], remote_owner[l][s],
+                  8'(TRK_HOME_BASE), CLS_WB);
+      end
+    end
+    if (traffic_on) begin
+      int l;
+      l = $urandom_range(0, num_lines - 1);
+      for (int s = 1; s < NUM_SOCKETS; s++) begin
+        if (remote_tokens[l][s] == NUM_TOKENS && $urandom_range(0, 3) == 0) begin
+          latest[l]       = new_value();
+          remote_dirty[l] = 1'b1;
+        end
+      end
+    end
+
+    // Tokens in flight to the bridge
+    if (!tokens_hold) begin
+      for (int i = 0; i < flights.size(); i++) begin
+        if (flights[i].due <= cycle) begin
+          tokens <= flights[i].tokens;
+          tokens_hold = 1'b1;
+          flight_tokens[flights[i].line] -= int'(flights[i].tokens.pkt.hdr.tokens);
+          if (flights[i].tokens.pkt.hdr.owner) begin
+            flight_owner[flights[i].line] = 1'b0;
+          end
+          flights.delete(i);
+          break;
+        end
+      end
+    end
+
+    // Writes to the local home wait while it holds the line for a snoop
+    for (int i = 0; i < writes.size(); i++) begin
+      if (writes[i].due <= cycle && snoop_state[writes[i].line] != SNP_SENT) begin
+        memory[writes[i].line] = writes[i].data;
+        home_write_done_valid <= 1'b1;
+        home_write_done_entry <= TRK_IDX_W'(writes[i].entry);
+        writes.delete(i);
+        break;
+      end
+    end
+
+    // Engine slots
+    for (int e = 0; e < ENGINE_SLOTS; e++) begin
+      unique case (engines[e].state)
+        ENG_IDLE: begin
+          if (traffic_on && !engine_req_busy && $urandom_range(0, 999) < engine_pct) begin
+            int l;
+            l = $urandom_range(0, num_lines - 1);
+            if (engine_of(l) < 0) begin
+              engines[e].state  = ENG_ACQUIRE;
+              engines[e].line   = l;
+              engines[e].shared = $urandom_range(0, 1);
+              engine_req_busy   = 1'b1;
+              engine_req <= '{
+                  op: TOP_ACQUIRE,
+                  addr: line_addr[l],
+                  id: 8'(e),
+                  agent: '{kind: AGK_ENGINE, index: 8'(e)},
+                  fields: '0
+              };
+            end
+          end
+        end
+        ENG_TAKE: begin
+          if (!engines[e].sent && !engine_req_busy) begin
+            engines[e].sent = 1'b1;
+            engine_req_busy = 1'b1;
+            engine_req <= '{
+                op: TOP_WRITE,
+                addr: line_addr[engines[e].line],
+                id: 8'(e),
+                agent: '{kind: AGK_ENGINE, index: 8'(e)},
+                fields: engines[e].left
+            };
+          end
+        end
+        ENG_HOLD: begin
+          // The read completes once the local home is not serving a snoop
+          if (engines[e].due <= cycle && snoop_state[engines[e].line] != SNP_SENT
+              && !engine_req_busy) begin
+            int l;
+            tsy_hf_fields_t fields;
+            l      = engines[e].line;
+            fields = engines[e].left;
+            if (engines[e].cancelled) begin
+              fields.tokens = fields.tokens + TOKEN_W'(engines[e].tokens);
+              fields.owner  = fields.owner || engines[e].owner;
+            end else begin
+              int s;
+              s = $urandom_range(1, NUM_SOCKETS - 1);
+              if (engines[e].owner) begin
+                check(memory[l] == latest[l], $sformatf(
+                      "line %0d: owner token leaves the home with stale memory", l));
+                remote_owner[l][s] = 1'b1;
+                remote_dirty[l]    = 1'b0;
+              end
+              remote_tokens[l][s] += engines[e].tokens;
+            end
+            engines[e].state = ENG_RELEASE;
+            engines[e].sent  = 1'b1;
+            engine_req_busy  = 1'b1;
+            engine_req <= '{
+                op: TOP_RELEASE,
+                addr: line_addr[l],
+                id: 8'(e),
+                agent: '{kind: AGK_ENGINE, index: 8'(e)},
+                fields: fields
+            };
+          end
+        end
+        ENG_RELEASE: begin
+          if (!engines[e].sent && !engine_req_busy) begin
+            tsy_hf_fields_t fields;
+            fields.tokens        = TOKEN_W'(engines[e].tokens);
+            fields.owner         = engines[e].owner;
+            fields.write_pending = 1'b0;
+            engines[e].sent      = 1'b1;
+            engine_req_busy      = 1'b1;
+            engine_req <= '{
+                op: TOP_RELEASE,
+                addr: line_addr[engines[e].line],
+                id: 8'(e),
+                agent: '{kind: AGK_ENGINE, index: 8'(e)},
+                fields: fields
+            };
+          end
+        end
+        default: begin
+        end
+      endcase
+    end
+
+    // Local home snoops, at most one per line and within the credits
+    if (traffic_on && $urandom_range(0, 99) < snoop_pct) begin
+      int l;
+      l = $urandom_range(0, num_lines - 1);
+      if (snoop_state[l] == SNP_IDLE) begin
+        snoop_state[l]  = SNP_QUEUED;
+        snoop_unique[l] = $urandom_range(0, 1);
+        snoop_queue.push_back(l);
+        count_snoops++;
+      end
+    end
+    for (int l = 0; l < num_lines; l++) begin
+      if (snoop_state[l] == SNP_WAIT && snoop_due[l] <= cycle) begin
+        snoop_state[l] = SNP_QUEUED;
+        snoop_queue.push_back(l);
+      end
+    end
+    if (!snoop_hold && snoop_queue.size() > 0 && snoops_out < SNOOP_CREDITS) begin
+      int l;
+      l              = snoop_queue.pop_front();
+      snoop_state[l] = SNP_SENT;
+      snoops_out++;
+      snoop_hold = 1'b1;
+      home_snoop.txn    <= TXN_ID_W'(l);
+      home_snoop.opcode <= snoop_unique[l] ? MSNP_HOME_UNIQUE : MSNP_HOME_SHARED;
+      home_snoop.addr   <= line_addr[l];
+    end
+
+    home_snoop_valid <= snoop_hold;
+    tokens_valid     <= tokens_hold;
+    engine_req_valid <= engine_req_busy;
+    check_req_valid  <= check_pending;
+    home_rsp_ready   <= ($urandom_range(0, 99) < ready_pct);
+    home_data_ready  <= ($urandom_range(0, 99) < ready_pct);
+    inject_req_ready <= ($urandom_range(0, 99) < ready_pct);
+    cancel_ready     <= ($urandom_range(0, 99) < ready_pct);
+    home_write_ready <= ($urandom_range(0, 99) < ready_pct);
+  endtask
+
+  always @(posedge clk) begin
+    if (rst_n) begin
+      cycle++;
+      home_write_done_valid <= 1'b0;
+      drive_cycle();
+    end
+  end
+
+  // ===========================================================================
+  // Sequence
+  // ===========================================================================
+
+  function automatic bit drained();
+    if (snoops_out != 0 || snoop_queue.size() != 0) return 1'b0;
+    for (int l = 0; l < num_lines; l++) begin
+      if (snoop_state[l] != SNP_IDLE) return 1'b0;
+    end
+    for (int e = 0; e < ENGINE_SLOTS; e++) begin
+      if (engines[e].state != ENG_IDLE) return 1'b0;
+    end
+    return remote_reqs.size() == 0 && flights.size() == 0 && writes.size() == 0
+           && !tokens_hold && !snoop_hold && idle;
+  endfunction
+
+  initial begin
+    errors = 0;
+    checks = 0;
+    cycle  = 0;
+    if (!$value$plusargs("seed=%d", seed)) seed = 1;
+    if (!$value$plusargs("test=%s", test_name)) test_name = "random";
+    void'($urandom(seed));
+
+    num_lines        = 12;
+    traffic_cycles   = 20000;
+    ready_pct        = 90;
+    snoop_pct        = 20;
+    engine_pct       = 20;
+    evict_pct        = 10;
+    remote_delay_max = 60;
+    flight_delay_max = 40;
+    write_delay_max  = 60;
+    req_timeout      = 300;
+    unique case (test_name)
+      "random": begin
+      end
+      "stall": begin
+        ready_pct = 30;
+      end
+      "timeout": begin
+        // Answers slower than the timeout, so requests go out again and
+        // tokens reach entries that have finished
+        req_timeout      = 40;
+        remote_delay_max = 150;
+        flight_delay_max = 120;
+      end
+      "crowd": begin
+        // More lines than entries, so snoops and stray tokens wait for one
+        num_lines  = 28;
+        snoop_pct  = 60;
+        evict_pct  = 40;
+        engine_pct = 40;
+      end
+      default: begin
+        fail($sformatf("unknown test %s", test_name));
+      end
+    endcase
+
+    socket_id             = '0;
+    rst_n                 = 1'b0;
+    home_snoop_valid      = 1'b0;
+    home_snoop            = '0;
+    tokens_valid          = 1'b0;
+    tokens                = '0;
+    home_rsp_ready        = 1'b0;
+    home_data_ready       = 1'b0;
+    inject_req_ready      = 1'b0;
+    cancel_ready          = 1'b0;
+    home_write_ready      = 1'b0;
+    home_write_done_valid = 1'b0;
+    home_write_done_entry = '0;
+    engine_req_valid      = 1'b0;
+    engine_req            = '0;
+    check_req_valid       = 1'b0;
+    check_req             = '0;
+    engine_req_busy       = 1'b0;
+    check_pending         = 1'b0;
+    tokens_hold           = 1'b0;
+    snoop_hold            = 1'b0;
+    snoops_out            = 0;
+    traffic_on            = 1'b0;
+
+    for (int l = 0; l < MAX_LINES; l++) begin
+      // Lines of this socket spread over the banks and sets
+      line_addr[l]     = addr_t'(64'h40000 + l * 37);
+      latest[l]        = new_value();
+      memory[l]        = latest[l];
+      remote_dirty[l]  = 1'b0;
+      flight_tokens[l] = 0;
+      flight_owner[l]  = 1'b0;
+      snoop_state[l]   = SNP_IDLE;
+      snoop_unique[l]  = 1'b0;
+      snoop_due[l]     = 0;
+      for (int s = 0; s < NUM_SOCKETS; s++) begin
+        remote_tokens[l][s] = 0;
+        remote_owner[l][s]  = 1'b0;
+      end
+    end
+    for (int e = 0; e < ENGINE_SLOTS; e++) begin
+      engines[e].state = ENG_IDLE;
+      engines[e].line  = -1;
+    end
+
+    repeat (5) @(posedge clk);
+    #1 rst_n = 1'b1;
+    wait (hf_ready);
+    @(posedge clk);
+    check(idle, "idle after reset");
+    traffic_on = 1'b1;
+    repeat (traffic_cycles) @(posedge clk);
+    traffic_on = 1'b0;
+
+    // Drain, then read every line back from the filter
+    begin
+      int waited;
+      waited = 0;
+      while (!drained() && waited < DRAIN_LIMIT) begin
+        @(posedge clk);
+        waited++;
+      end
+      if (!drained()) begin
+        fail($sformatf(
+             "not drained: snoops out %0d, queued %0d, remote %0d, flights %0d, writes %0d, idle %0d",
+             snoops_out,
+             snoop_queue.size(),
+             remote_reqs.size(),
+             flights.size(),
+             writes.size(),
+             idle
+             ));
+        for (int l = 0; l < num_lines; l++) begin
+          if (snoop_state[l] != SNP_IDLE) begin
+            $display("  line %0d snoop state %0d unique %0d", l, snoop_state[l], snoop_unique[l]);
+          end
+        end
+      end
+    end
+    repeat (20) @(posedge clk);
+    for (int l = 0; l < num_lines; l++) begin
+      check_line    = l;
+      check_done    = 1'b0;
+      check_req     = '{op: TOP_LOOKUP, addr: line_addr[l], id: 8'(l), agent: '0, fields: '0};
+      check_pending = 1'b1;
+      while (!check_done) @(posedge clk);
+    end
+
+    $display("snoops %0d: shared %0d, unique %0d, data %0d, retry %0d", count_snoops, count_shared,
+             count_unique, count_data, count_retry);
+    $display("broadcasts %0d, resent %0d, cancels %0d, home writes %0d, done %0d", count_bcast,
+             count_resend, count_cancel, count_write, count_done);
+    $display("evictions %0d, engine takes %0d, tokens without an entry %0d", count_evict,
+             count_engine_take, count_stray);
+    check(count_shared + count_unique + count_data > 0, "no snoop was granted");
+    check(count_bcast > 0, "no broadcast was sent");
+
+    if (errors == 0) begin
+      $display("TEST PASSED checks=%0d", checks);
+    end else begin
+      $display("TEST FAILED errors=%0d checks=%0d", errors, checks);
+    end
+    $finish;
+  end
+
+  initial begin
+    #(WATCHDOG * 10);
+    $display("TEST FAILED watchdog");
+    $finish;
+  end
+
+endmodule
