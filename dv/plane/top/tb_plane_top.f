@@ -1,0 +1,11 @@
+-f rtl/scb.f
++incdir+dv/plane/model
+dv/unit/ctrl/tsy_scb_regs_dpi.c
+dv/unit/ctrl/tb_ctrl_pkg.sv
+dv/plane/model/plane_pkg.sv
+dv/plane/model/plane_mesh_if.sv
+dv/link/plane/link_plane_pkg.sv
+dv/link/plane/link_model.sv
+dv/link/plane/cxs_monitor.sv
+dv/plane/top/tb_plane_top.sv
+dv/plane/top/tb_plane_top_full.sv

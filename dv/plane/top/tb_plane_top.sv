@@ -1,0 +1,1408 @@
+// =============================================================================
+// tb_plane_top.sv : eight bridges of one plane with links and mesh agents
+// =============================================================================
+
+module tb_plane_top #(
+  parameter int unsigned TC_LINES_INST = 4096,
+  parameter int unsigned HF_LINES_INST = 4096
+);
+
+  import tsy_pkg::*;
+  import plane_pkg::*;
+  import tb_ctrl_pkg::hdr;
+  import tb_ctrl_pkg::mget;
+  import tb_ctrl_pkg::mput;
+
+  `include "plane_agents.svh"
+
+  localparam int unsigned MAX_LATENCY  = 64;
+  localparam int unsigned NUM_LINKS    = NUM_SOCKETS * NUM_PORTS;
+  localparam int unsigned APB_ADDR_W   = 12;
+  localparam int unsigned APB_DATA_W   = 32;
+  localparam int unsigned APB_STRB_W   = APB_DATA_W / 8;
+  localparam int unsigned POLL_LIMIT   = 4000;
+  localparam int unsigned HISTORY      = 12;
+  localparam int unsigned LATENCY_GOAL = 24;
+
+  localparam int unsigned MREQ_W = $bits(tsy_mreq_t);
+  localparam int unsigned MRSP_W = $bits(tsy_mrsp_t);
+  localparam int unsigned MSNP_W = $bits(tsy_msnp_t);
+  localparam int unsigned MDAT_W = $bits(tsy_mdat_t);
+
+  // ===========================================================================
+  // Clock, reset and APB
+  // ===========================================================================
+
+  logic clk;
+  logic rst_n;
+  logic link_clear;
+
+  initial begin
+    clk = 1'b0;
+    forever #(CLOCK_PERIOD / 2) clk = ~clk;
+  end
+
+  always @(posedge clk) begin
+    cycle                 <= cycle + 1;
+    link_plane_pkg::cycle <= link_plane_pkg::cycle + 1;
+  end
+
+  logic                  psel    [NUM_SOCKETS];
+  logic                  penable [NUM_SOCKETS];
+  logic                  pwrite  [NUM_SOCKETS];
+  logic [APB_ADDR_W-1:0] paddr   [NUM_SOCKETS];
+  logic [APB_DATA_W-1:0] pwdata  [NUM_SOCKETS];
+  logic [APB_STRB_W-1:0] pstrb   [NUM_SOCKETS];
+  logic                  pready  [NUM_SOCKETS];
+  logic [APB_DATA_W-1:0] prdata  [NUM_SOCKETS];
+  logic                  pslverr [NUM_SOCKETS];
+  logic                  irq     [NUM_SOCKETS];
+
+  // ===========================================================================
+  // Test settings and agents
+  // ===========================================================================
+
+  int unsigned     seed;
+  string           test_name;
+  int unsigned     operations;
+  int unsigned     clusters_used;
+  int unsigned     lines_per_home;
+  int unsigned     cache_lines;
+  int unsigned     store_percent;
+  int unsigned     idle_max;
+  int unsigned     backpressure;
+  int unsigned     hop_latency;
+  int unsigned     local_latency;
+  int unsigned     readers;
+  int unsigned     window;
+  longint unsigned watchdog;
+  bit              directed;
+  bit              reset_checks;
+  bit              tap_enable;
+
+  plane_ref_model  ref_model;
+  plane_mesh       meshes   [NUM_SOCKETS];
+  plane_home       homes    [NUM_SOCKETS];
+  plane_cluster    clusters [NUM_SOCKETS][NUM_CLUSTERS];
+  logic [LINE_ADDR_W-1:0] footprint [$];
+
+  // ===========================================================================
+  // CXS pins, per socket and port
+  // ===========================================================================
+
+  wire [NUM_PORTS-1:0]                    tx_valid        [NUM_SOCKETS];
+  wire [NUM_PORTS-1:0]                    tx_validchk     [NUM_SOCKETS];
+  wire [NUM_PORTS-1:0][FLIT_W-1:0]        tx_data         [NUM_SOCKETS];
+  wire [NUM_PORTS-1:0][CXS_DATACHK_W-1:0] tx_datachk      [NUM_SOCKETS];
+  wire [NUM_PORTS-1:0][CXS_CNTL_W-1:0]    tx_cntl         [NUM_SOCKETS];
+  wire [NUM_PORTS-1:0][CXS_CNTLCHK_W-1:0] tx_cntlchk      [NUM_SOCKETS];
+  wire [NUM_PORTS-1:0]                    tx_crdgnt       [NUM_SOCKETS];
+  wire [NUM_PORTS-1:0]                    tx_crdgntchk    [NUM_SOCKETS];
+  wire [NUM_PORTS-1:0]                    tx_crdrtn       [NUM_SOCKETS];
+  wire [NUM_PORTS-1:0]                    tx_crdrtnchk    [NUM_SOCKETS];
+  wire [NUM_PORTS-1:0]                    tx_activereq    [NUM_SOCKETS];
+  wire [NUM_PORTS-1:0]                    tx_activereqchk [NUM_SOCKETS];
+  wire [NUM_PORTS-1:0]                    tx_activeack    [NUM_SOCKETS];
+  wire [NUM_PORTS-1:0]                    tx_activeackchk [NUM_SOCKETS];
+  wire [NUM_PORTS-1:0]                    tx_deacthint    [NUM_SOCKETS];
+  wire [NUM_PORTS-1:0]                    rx_valid        [NUM_SOCKETS];
+  wire [NUM_PORTS-1:0]                    rx_validchk     [NUM_SOCKETS];
+  wire [NUM_PORTS-1:0][FLIT_W-1:0]        rx_data         [NUM_SOCKETS];
+  wire [NUM_PORTS-1:0][CXS_DATACHK_W-1:0] rx_datachk      [NUM_SOCKETS];
+  wire [NUM_PORTS-1:0][CXS_CNTL_W-1:0]    rx_cntl         [NUM_SOCKETS];
+  wire [NUM_PORTS-1:0][CXS_CNTLCHK_W-1:0] rx_cntlchk      [NUM_SOCKETS];
+  wire [NUM_PORTS-1:0]                    rx_crdgnt       [NUM_SOCKETS];
+  wire [NUM_PORTS-1:0]                    rx_crdgntchk    [NUM_SOCKETS];
+  wire [NUM_PORTS-1:0]                    rx_crdrtn       [NUM_SOCKETS];
+  wire [NUM_PORTS-1:0]                    rx_crdrtnchk    [NUM_SOCKETS];
+  wire [NUM_PORTS-1:0]                    rx_activereq    [NUM_SOCKETS];
+  wire [NUM_PORTS-1:0]                    rx_activereqchk [NUM_SOCKETS];
+  wire [NUM_PORTS-1:0]                    rx_activeack    [NUM_SOCKETS];
+  wire [NUM_PORTS-1:0]                    rx_activeackchk [NUM_SOCKETS];
+  wire [NUM_PORTS-1:0]                    rx_deacthint    [NUM_SOCKETS];
+
+  int unsigned fwd_latency [NUM_LINKS];
+  int unsigned rev_latency [NUM_LINKS];
+  int unsigned fault_req   [NUM_LINKS];
+  int unsigned fault_count [NUM_LINKS];
+  logic        mon_enable  [NUM_LINKS];
+
+  // ===========================================================================
+  // Eight bridges and their mesh ports
+  // ===========================================================================
+
+  virtual plane_mesh_if mesh_vif [NUM_SOCKETS];
+
+  for (genvar s = 0; s < NUM_SOCKETS; s++) begin : g_socket
+    plane_mesh_if mesh_if (
+      .clk   (clk),
+      .rst_n (rst_n)
+    );
+
+    logic              rx_req_crd;
+    logic              rx_rsp_crd;
+    logic              rx_snp_crd;
+    logic              rx_dat_crd;
+    logic              tx_req_valid;
+    logic              tx_rsp_valid;
+    logic              tx_snp_valid;
+    logic              tx_dat_valid;
+    logic [MREQ_W-1:0] tx_req_flit;
+    logic [MRSP_W-1:0] tx_rsp_flit;
+    logic [MSNP_W-1:0] tx_snp_flit;
+    logic [MDAT_W-1:0] tx_dat_flit;
+
+    initial begin
+      mesh_vif[s] = mesh_if;
+    end
+
+    assign mesh_if.rx_crd[CH_REQ]   = rx_req_crd;
+    assign mesh_if.rx_crd[CH_RSP]   = rx_rsp_crd;
+    assign mesh_if.rx_crd[CH_SNP]   = rx_snp_crd;
+    assign mesh_if.rx_crd[CH_DAT]   = rx_dat_crd;
+    assign mesh_if.tx_valid[CH_REQ] = tx_req_valid;
+    assign mesh_if.tx_valid[CH_RSP] = tx_rsp_valid;
+    assign mesh_if.tx_valid[CH_SNP] = tx_snp_valid;
+    assign mesh_if.tx_valid[CH_DAT] = tx_dat_valid;
+    assign mesh_if.tx_flit[CH_REQ]  = MFLIT_W'(tx_req_flit);
+    assign mesh_if.tx_flit[CH_RSP]  = MFLIT_W'(tx_rsp_flit);
+    assign mesh_if.tx_flit[CH_SNP]  = MFLIT_W'(tx_snp_flit);
+    assign mesh_if.tx_flit[CH_DAT]  = MFLIT_W'(tx_dat_flit);
+
+    tsy_scb #(
+      .TC_LINES_INST (TC_LINES_INST),
+      .HF_LINES_INST (HF_LINES_INST)
+    ) u_scb (
+      .clk_i                 (clk),
+      .rst_ni                (rst_n),
+      .socket_id_i           (SOCKET_W'(s)),
+      .plane_id_i            (PLANE_W'(0)),
+      .irq_o                 (irq[s]),
+      .mesh_rx_req_valid_i   (mesh_if.rx_valid[CH_REQ]),
+      .mesh_rx_req_flit_i    (mesh_if.rx_flit[CH_REQ][MREQ_W-1:0]),
+      .mesh_rx_req_crd_o     (rx_req_crd),
+      .mesh_rx_rsp_valid_i   (mesh_if.rx_valid[CH_RSP]),
+      .mesh_rx_rsp_flit_i    (mesh_if.rx_flit[CH_RSP][MRSP_W-1:0]),
+      .mesh_rx_rsp_crd_o     (rx_rsp_crd),
+      .mesh_rx_snp_valid_i   (mesh_if.rx_valid[CH_SNP]),
+      .mesh_rx_snp_flit_i    (mesh_if.rx_flit[CH_SNP][MSNP_W-1:0]),
+      .mesh_rx_snp_crd_o     (rx_snp_crd),
+      .mesh_rx_dat_valid_i   (mesh_if.rx_valid[CH_DAT]),
+      .mesh_rx_dat_flit_i    (mesh_if.rx_flit[CH_DAT][MDAT_W-1:0]),
+      .mesh_rx_dat_crd_o     (rx_dat_crd),
+      .mesh_tx_req_valid_o   (tx_req_valid),
+      .mesh_tx_req_flit_o    (tx_req_flit),
+      .mesh_tx_req_crd_i     (mesh_if.tx_crd[CH_REQ]),
+      .mesh_tx_rsp_valid_o   (tx_rsp_valid),
+      .mesh_tx_rsp_flit_o    (tx_rsp_flit),
+      .mesh_tx_rsp_crd_i     (mesh_if.tx_crd[CH_RSP]),
+      .mesh_tx_snp_valid_o   (tx_snp_valid),
+      .mesh_tx_snp_flit_o    (tx_snp_flit),
+      .mesh_tx_snp_crd_i     (mesh_if.tx_crd[CH_SNP]),
+      .mesh_tx_dat_valid_o   (tx_dat_valid),
+      .mesh_tx_dat_flit_o    (tx_dat_flit),
+      .mesh_tx_dat_crd_i     (mesh_if.tx_crd[CH_DAT]),
+      .cxs_tx_valid_o        (tx_valid[s]),
+      .cxs_tx_validchk_o     (tx_validchk[s]),
+      .cxs_tx_data_o         (tx_data[s]),
+      .cxs_tx_datachk_o      (tx_datachk[s]),
+      .cxs_tx_cntl_o         (tx_cntl[s]),
+      .cxs_tx_cntlchk_o      (tx_cntlchk[s]),
+      .cxs_tx_crdgnt_i       (tx_crdgnt[s]),
+      .cxs_tx_crdgntchk_i    (tx_crdgntchk[s]),
+      .cxs_tx_crdrtn_o       (tx_crdrtn[s]),
+      .cxs_tx_crdrtnchk_o    (tx_crdrtnchk[s]),
+      .cxs_tx_activereq_o    (tx_activereq[s]),
+      .cxs_tx_activereqchk_o (tx_activereqchk[s]),
+      .cxs_tx_activeack_i    (tx_activeack[s]),
+      .cxs_tx_activeackchk_i (tx_activeackchk[s]),
+      .cxs_tx_deacthint_i    (tx_deacthint[s]),
+      .cxs_rx_valid_i        (rx_valid[s]),
+      .cxs_rx_validchk_i     (rx_validchk[s]),
+      .cxs_rx_data_i         (rx_data[s]),
+      .cxs_rx_datachk_i      (rx_datachk[s]),
+      .cxs_rx_cntl_i         (rx_cntl[s]),
+      .cxs_rx_cntlchk_i      (rx_cntlchk[s]),
+      .cxs_rx_crdgnt_o       (rx_crdgnt[s]),
+      .cxs_rx_crdgntchk_o    (rx_crdgntchk[s]),
+      .cxs_rx_crdrtn_i       (rx_crdrtn[s]),
+      .cxs_rx_crdrtnchk_i    (rx_crdrtnchk[s]),
+      .cxs_rx_activereq_i    (rx_activereq[s]),
+      .cxs_rx_activereqchk_i (rx_activereqchk[s]),
+      .cxs_rx_activeack_o    (rx_activeack[s]),
+      .cxs_rx_activeackchk_o (rx_activeackchk[s]),
+      .cxs_rx_deacthint_o    (rx_deacthint[s]),
+      .psel_i                (psel[s]),
+      .penable_i             (penable[s]),
+      .pwrite_i              (pwrite[s]),
+      .paddr_i               (paddr[s]),
+      .pwdata_i              (pwdata[s]),
+      .pstrb_i               (pstrb[s]),
+      .pprot_i               (3'b000),
+      .pready_o              (pready[s]),
+      .prdata_o              (prdata[s]),
+      .pslverr_o             (pslverr[s])
+    );
+
+    // Mesh flits at the bridge pins
+    always @(posedge clk) begin
+      if (rst_n === 1'b1) begin
+        for (int ch = 0; ch < NUM_CH; ch++) begin
+          if (mesh_if.rx_valid[ch] === 1'b1) begin
+            mesh_event(s, ch, DIR_TO_BRIDGE, mesh_if.rx_flit[ch]);
+          end
+          if (mesh_if.tx_valid[ch] === 1'b1) begin
+            mesh_event(s, ch, DIR_FROM_BRIDGE, mesh_if.tx_flit[ch]);
+          end
+        end
+      end
+    end
+
+    // Every valid and credit output is low in reset
+    always @(posedge clk) begin
+      if (rst_n === 1'b0 && reset_checks) begin
+        check(!rx_req_crd && !rx_rsp_crd && !rx_snp_crd && !rx_dat_crd &&
+              !tx_req_valid && !tx_rsp_valid && !tx_snp_valid && !tx_dat_valid, SRC_TB,
+              $sformatf("socket %0d: mesh valid or credit high in reset", s));
+        check(irq[s] === 1'b0, SRC_TB, $sformatf("socket %0d: irq_o high in reset", s));
+      end
+    end
+  end
+
+  // ===========================================================================
+  // One link model, monitor and packet tap per link direction
+  // ===========================================================================
+
+  for (genvar s = 0; s < NUM_SOCKETS; s++) begin : g_source
+    for (genvar d = 0; d < NUM_PORTS; d++) begin : g_port
+      localparam int unsigned K = s * NUM_PORTS + d;
+      localparam int unsigned N = s ^ (1 << d);
+
+      link_model #(
+        .MAX_LATENCY (MAX_LATENCY)
+      ) u_link (
+        .clk_i             (clk),
+        .link_i            (K),
+        .clear_i           (link_clear),
+        .fwd_latency_i     (fwd_latency[K]),
+        .rev_latency_i     (rev_latency[K]),
+        .fault_i           (fault_req[K]),
+        .fault_count_o     (fault_count[K]),
+        .tx_valid_i        (tx_valid[s][d]),
+        .tx_validchk_i     (tx_validchk[s][d]),
+        .tx_data_i         (tx_data[s][d]),
+        .tx_datachk_i      (tx_datachk[s][d]),
+        .tx_cntl_i         (tx_cntl[s][d]),
+        .tx_cntlchk_i      (tx_cntlchk[s][d]),
+        .tx_crdrtn_i       (tx_crdrtn[s][d]),
+        .tx_crdrtnchk_i    (tx_crdrtnchk[s][d]),
+        .tx_activereq_i    (tx_activereq[s][d]),
+        .tx_activereqchk_i (tx_activereqchk[s][d]),
+        .tx_crdgnt_o       (tx_crdgnt[s][d]),
+        .tx_crdgntchk_o    (tx_crdgntchk[s][d]),
+        .tx_activeack_o    (tx_activeack[s][d]),
+        .tx_activeackchk_o (tx_activeackchk[s][d]),
+        .tx_deacthint_o    (tx_deacthint[s][d]),
+        .rx_valid_o        (rx_valid[N][d]),
+        .rx_validchk_o     (rx_validchk[N][d]),
+        .rx_data_o         (rx_data[N][d]),
+        .rx_datachk_o      (rx_datachk[N][d]),
+        .rx_cntl_o         (rx_cntl[N][d]),
+        .rx_cntlchk_o      (rx_cntlchk[N][d]),
+        .rx_crdrtn_o       (rx_crdrtn[N][d]),
+        .rx_crdrtnchk_o    (rx_crdrtnchk[N][d]),
+        .rx_activereq_o    (rx_activereq[N][d]),
+        .rx_activereqchk_o (rx_activereqchk[N][d]),
+        .rx_crdgnt_i       (rx_crdgnt[N][d]),
+        .rx_crdgntchk_i    (rx_crdgntchk[N][d]),
+        .rx_activeack_i    (rx_activeack[N][d]),
+        .rx_activeackchk_i (rx_activeackchk[N][d]),
+        .rx_deacthint_i    (rx_deacthint[N][d])
+      );
+
+      cxs_monitor u_monitor (
+        .clk_i             (clk),
+        .link_i            (K),
+        .tx_rst_ni         (rst_n),
+        .rx_rst_ni         (rst_n),
+        .enable_i          (mon_enable[K]),
+        .tx_valid_i        (tx_valid[s][d]),
+        .tx_validchk_i     (tx_validchk[s][d]),
+        .tx_data_i         (tx_data[s][d]),
+        .tx_datachk_i      (tx_datachk[s][d]),
+        .tx_cntl_i         (tx_cntl[s][d]),
+        .tx_cntlchk_i      (tx_cntlchk[s][d]),
+        .tx_crdrtn_i       (tx_crdrtn[s][d]),
+        .tx_crdrtnchk_i    (tx_crdrtnchk[s][d]),
+        .tx_activereq_i    (tx_activereq[s][d]),
+        .tx_activereqchk_i (tx_activereqchk[s][d]),
+        .tx_crdgnt_i       (tx_crdgnt[s][d]),
+        .tx_activeack_i    (tx_activeack[s][d]),
+        .rx_valid_i        (rx_valid[N][d]),
+        .rx_crdrtn_i       (rx_crdrtn[N][d]),
+        .rx_activereq_i    (rx_activereq[N][d]),
+        .rx_crdgnt_i       (rx_crdgnt[N][d]),
+        .rx_crdgntchk_i    (rx_crdgntchk[N][d]),
+        .rx_activeack_i    (rx_activeack[N][d]),
+        .rx_activeackchk_i (rx_activeackchk[N][d]),
+        .rx_deacthint_i    (rx_deacthint[N][d])
+      );
+
+      // Packets leave at the sender's pins and arrive at the receiver's
+      link_plane_pkg::flit_parser leaving;
+      link_plane_pkg::flit_parser arriving;
+
+      initial begin
+        leaving  = new();
+        arriving = new();
+      end
+
+      always @(posedge clk) begin
+        if (rst_n !== 1'b1 || !tap_enable) begin
+          leaving.clear();
+          arriving.clear();
+        end else begin
+          if (tx_valid[s][d] === 1'b1) begin
+            leaving.feed(tx_data[s][d], tsy_cxs_cntl_t'(tx_cntl[s][d]));
+            while (leaving.done_q.size() != 0) begin
+              observe(s, d, 1'b1, leaving.done_q.pop_front());
+            end
+            leaving.problems.delete();
+          end
+          if (rx_valid[N][d] === 1'b1) begin
+            arriving.feed(rx_data[N][d], tsy_cxs_cntl_t'(rx_cntl[N][d]));
+            while (arriving.done_q.size() != 0) begin
+              observe(N, d, 1'b0, arriving.done_q.pop_front());
+            end
+            arriving.problems.delete();
+          end
+        end
+      end
+    end
+  end
+
+  // ===========================================================================
+  // Configuration
+  // ===========================================================================
+
+  function void configure();
+    if (!$value$plusargs("seed=%d", seed)) begin
+      seed = 1;
+    end
+    if (!$value$plusargs("test=%s", test_name)) begin
+      test_name = "remote_read";
+    end
+    void'($value$plusargs("trace=%h", trace_addr));
+    rng_seed(seed);
+    link_plane_pkg::rng_seed(seed);
+
+    operations     = 40;
+    clusters_used  = NUM_CLUSTERS;
+    lines_per_home = 4;
+    cache_lines    = 8;
+    store_percent  = 30;
+    idle_max       = 20;
+    backpressure   = 0;
+    hop_latency    = 0;
+    local_latency  = 3;
+    readers        = 12;
+    window         = 3000;
+    watchdog       = 400_000;
+    directed       = 0;
+
+    case (test_name)
+      "small", "random_init": ;
+      "large": begin
+        lines_per_home = 512;
+        cache_lines    = 32;
+        operations     = 60;
+      end
+      "backpressure": begin
+        backpressure  = 60;
+        local_latency = 8;
+        idle_max      = 5;
+      end
+      "reset": begin
+        operations = 30;
+      end
+      "latency": begin
+        hop_latency = 40;
+        directed    = 1;
+      end
+      "throughput": begin
+        hop_latency = 40;
+      end
+      "link_up", "remote_read", "remote_write", "local_hit", "writeback", "home_snoop",
+      "writeback_crossing", "engine_vs_home", "flag_spin": begin
+        directed = 1;
+      end
+      default: begin
+        fail(SRC_TB, $sformatf("unknown test %s", test_name));
+      end
+    endcase
+
+    void'($value$plusargs("ops=%d", operations));
+    void'($value$plusargs("clusters=%d", clusters_used));
+    void'($value$plusargs("readers=%d", readers));
+    void'($value$plusargs("window=%d", window));
+    void'($value$plusargs("latency=%d", hop_latency));
+    void'($value$plusargs("watchdog=%d", watchdog));
+    if (clusters_used < 1 || clusters_used > NUM_CLUSTERS) begin
+      clusters_used = NUM_CLUSTERS;
+    end
+  endfunction
+
+  // The link model's shortest path is its one output register
+  function void set_links();
+    for (int k = 0; k < NUM_LINKS; k++) begin
+      fwd_latency[k] = hop_latency > 0 ? hop_latency : 1;
+      rev_latency[k] = hop_latency > 0 ? hop_latency : 1;
+      fault_req[k]   = link_plane_pkg::FAULT_NONE;
+      mon_enable[k]  = 1'b0;
+    end
+  endfunction
+
+  function void plan_footprint();
+    footprint.delete();
+    if (test_name == "throughput") begin
+      return;
+    end
+    for (int h = 0; h < NUM_SOCKETS; h++) begin
+      for (int i = 0; i < int'(lines_per_home); i++) begin
+        footprint.push_back(make_addr(h, i * 13 + 5, 0));
+      end
+    end
+  endfunction
+
+  // Fresh agents and reference model, bound to the same mesh ports
+  function void build();
+    ref_model = new();
+    for (int s = 0; s < NUM_SOCKETS; s++) begin
+      meshes[s] = new(s, mesh_vif[s], ref_model);
+      meshes[s].local_latency = local_latency;
+      for (int ch = 0; ch < NUM_CH; ch++) begin
+        meshes[s].backpressure[ch] = backpressure;
+      end
+      homes[s] = new(s, meshes[s], ref_model);
+      for (int c = 0; c < NUM_CLUSTERS; c++) begin
+        clusters[s][c] = new(s, c, meshes[s], ref_model);
+        clusters[s][c].capacity      = cache_lines;
+        clusters[s][c].store_percent = store_percent;
+        clusters[s][c].idle_max      = idle_max;
+        clusters[s][c].footprint     = footprint;
+      end
+    end
+  endfunction
+
+  // ===========================================================================
+  // Agents, traffic and drain
+  // ===========================================================================
+
+  task start_agents();
+    for (int s = 0; s < NUM_SOCKETS; s++) begin
+      start_socket(s);
+      for (int c = 0; c < NUM_CLUSTERS; c++) begin
+        start_cluster(s, c);
+      end
+    end
+  endtask
+
+  // Forks sit in tasks of their own, so each process keeps its arguments
+  task automatic start_socket(int unsigned socket);
+    fork
+      meshes[socket].run();
+      homes[socket].dispatch();
+    join_none
+  endtask
+
+  task automatic start_cluster(int unsigned socket, int unsigned cluster);
+    fork
+      clusters[socket][cluster].dispatch();
+    join_none
+  endtask
+
+  `include "plane_traffic.svh"
+
+  function bit tokens_in_flight();
+    foreach (ref_model.lines[addr]) begin
+      if (ref_model.lines[addr].flight != 0) begin
+        return 1;
+      end
+    end
+    return 0;
+  endfunction
+
+  // Write-backs of the flush may still cross the links
+  task drain_settle();
+    int unsigned waited;
+    waited = 0;
+    repeat (50) @(posedge clk);
+    while (tokens_in_flight() && waited < 20 * (hop_latency + 50)) begin
+      @(posedge clk);
+      waited++;
+    end
+    repeat (50) @(posedge clk);
+  endtask
+
+  // ===========================================================================
+  // Packets, mesh flits and the history of each line
+  // ===========================================================================
+
+  string           line_history  [logic [LINE_ADDR_W-1:0]][$];
+  string           mesh_history  [NUM_SOCKETS][$];
+  longint unsigned requests_made [NUM_SOCKETS];
+  longint unsigned packets_sent  [NUM_LINKS];
+
+  // Read being timed: the cycle of each step, by name
+  bit                     timing_on;
+  logic [LINE_ADDR_W-1:0] timed_line;
+  int unsigned            timed_requester;
+  int unsigned            timed_home;
+  int unsigned            timed_txn;
+  longint unsigned        timing [string];
+
+  function void mark(string name);
+    if (!timing.exists(name)) begin
+      timing[name] = cycle;
+    end
+  endfunction
+
+  function void remember(logic [LINE_ADDR_W-1:0] addr, string event_text);
+    line_history[addr].push_back($sformatf("cycle %0d: %s", cycle, event_text));
+    if (line_history[addr].size() > HISTORY) begin
+      void'(line_history[addr].pop_front());
+    end
+  endfunction
+
+  function string packet_text(int unsigned socket, int unsigned port, bit outbound, tsy_hdr_t hdr);
+    return $sformatf("%s socket %0d port %0d: opcode %0d cls %0d src %0d dst %0d tag %0d tokens %0d owner %0d dirty %0d data %0d",
+                     outbound ? "sent by" : "arrived at", socket, port, hdr.opcode, hdr.cls, hdr.src,
+                     hdr.dst, hdr.tag, hdr.tokens, hdr.owner, hdr.dirty, hdr.has_data);
+  endfunction
+
+  function void observe(int unsigned socket, int unsigned port, bit outbound, tsy_pkt_t pkt);
+    tsy_hdr_t hdr;
+    hdr = pkt.hdr;
+    if (hdr.cls == CLS_LINK) begin
+      return;
+    end
+    remember(hdr.addr, packet_text(socket, port, outbound, hdr));
+
+    // A packet cut by ENDERROR is dropped by the receiver
+    if (pkt.end_error) begin
+      return;
+    end
+    ref_model.observe_packet(socket, port, outbound, pkt);
+
+    if (outbound) begin
+      packets_sent[socket * NUM_PORTS + port]++;
+      if (port == 0 && int'(hdr.src) == int'(socket) && hdr.opcode inside {OP_GETS, OP_GETM}) begin
+        requests_made[socket]++;
+      end
+    end
+
+    if (timing_on && hdr.addr == timed_line) begin
+      if (outbound && socket == timed_requester && hdr.opcode inside {OP_GETS, OP_GETM}) begin
+        mark("request_out");
+      end
+      if (!outbound && socket == timed_home && hdr.opcode inside {OP_GETS, OP_GETM}) begin
+        mark("request_in");
+      end
+      if (outbound && socket == timed_home && hdr.opcode == OP_TOKENS) begin
+        mark("tokens_out");
+      end
+      if (!outbound && socket == timed_requester && hdr.opcode == OP_TOKENS) begin
+        mark("tokens_in");
+      end
+    end
+  endfunction
+
+  function void mesh_event(int unsigned socket, int unsigned channel, mesh_dir_e dir, mflit_t flit);
+    string                  text;
+    logic [LINE_ADDR_W-1:0] addr;
+    bit                     has_addr;
+    has_addr = 1'b0;
+    text = $sformatf("%s ch %0d src %0h tgt %0h txn %0d opcode %0d", dir == DIR_TO_BRIDGE ? "in " : "out",
+                     channel, src_of(flit), tgt_of(flit), txn_of(flit), opcode_of(flit));
+    if (channel inside {CH_REQ, CH_SNP}) begin
+      addr     = flit[26 +: LINE_ADDR_W];
+      has_addr = 1'b1;
+      text     = $sformatf("%s addr %h", text, addr);
+      remember(addr, $sformatf("socket %0d mesh %s", socket, text));
+    end else begin
+      text = $sformatf("%s state %0d dirty %0d", text, flit[26 +: 3], flit[29]);
+    end
+    mesh_history[socket].push_back($sformatf("cycle %0d: %s", cycle, text));
+    if (mesh_history[socket].size() > 2 * HISTORY) begin
+      void'(mesh_history[socket].pop_front());
+    end
+
+    if (timing_on) begin
+      if (socket == timed_requester && dir == DIR_TO_BRIDGE && channel == CH_REQ && has_addr &&
+          addr == timed_line) begin
+        mark("mesh_in");
+      end
+      if (socket == timed_home && dir == DIR_FROM_BRIDGE && channel == CH_REQ && has_addr &&
+          addr == timed_line && !timing.exists("read_out")) begin
+        mark("read_out");
+        timed_txn = txn_of(flit);
+      end
+      if (socket == timed_home && dir == DIR_TO_BRIDGE && channel == CH_DAT &&
+          timing.exists("read_out") && txn_of(flit) == timed_txn && tgt_of(flit) == BRIDGE_NODE) begin
+        mark("data_in");
+      end
+      if (socket == timed_requester && dir == DIR_FROM_BRIDGE && channel == CH_DAT &&
+          timing.exists("tokens_in") && tgt_of(flit) < NUM_CLUSTERS) begin
+        mark("mesh_out");
+      end
+    end
+  endfunction
+
+  // The line named by the first error, its packets and the mesh flits around it
+  function void report_failure();
+    logic [LINE_ADDR_W-1:0] addr;
+    int                     at;
+    $display("FAILURE CASE test %s seed %0d cycle %0d: %s", test_name, seed, first_error_cycle,
+             first_error);
+    at = -1;
+    for (int i = 0; i + 5 <= first_error.len(); i++) begin
+      if (first_error.substr(i, i + 4) == "line ") begin
+        at = i + 5;
+        break;
+      end
+    end
+    if (at >= 0 && $sscanf(first_error.substr(at, first_error.len() - 1), "%h", addr) == 1) begin
+      $display("  line %h, home socket %0d, last packets and flits:", addr, home_of(addr));
+      if (line_history.exists(addr)) begin
+        for (int i = 0; i < line_history[addr].size(); i++) begin
+          $display("    %s", line_history[addr][i]);
+        end
+      end
+    end
+    for (int s = 0; s < NUM_SOCKETS; s++) begin
+      $display("  socket %0d last mesh flits:", s);
+      for (int i = 0; i < mesh_history[s].size(); i++) begin
+        $display("    %s", mesh_history[s][i]);
+      end
+    end
+  endfunction
+
+  // ===========================================================================
+  // APB and the software sequences
+  // ===========================================================================
+
+  task automatic apb_idle(int unsigned s);
+    psel[s]    = 1'b0;
+    penable[s] = 1'b0;
+    pwrite[s]  = 1'b0;
+    paddr[s]   = '0;
+    pwdata[s]  = '0;
+    pstrb[s]   = '0;
+  endtask
+
+  // Starts just after a rising edge and ends just after the one that
+  // completes the access
+  task automatic apb_access(int unsigned s, bit write, int unsigned addr, int unsigned wdata,
+                            output int unsigned rdata);
+    int unsigned waits;
+    psel[s]    = 1'b1;
+    penable[s] = 1'b0;
+    pwrite[s]  = write;
+    paddr[s]   = APB_ADDR_W'(addr);
+    pwdata[s]  = wdata;
+    pstrb[s]   = '1;
+    @(posedge clk);
+    #1;
+    penable[s] = 1'b1;
+    waits      = 0;
+    forever begin
+      @(negedge clk);
+      if (pready[s] === 1'b1) begin
+        break;
+      end
+      waits++;
+      check(waits < 4, SRC_TB, $sformatf("socket %0d: APB access to %h waits %0d cycles", s, addr, waits));
+      @(posedge clk);
+      #1;
+    end
+    rdata = prdata[s];
+    check(pslverr[s] === 1'b0, SRC_TB, $sformatf("socket %0d: pslverr_o on access to %h", s, addr));
+    @(posedge clk);
+    #1;
+    apb_idle(s);
+  endtask
+
+  task automatic reg_read(int unsigned s, int unsigned addr, output int unsigned value);
+    apb_access(s, 1'b0, addr, 0, value);
+  endtask
+
+  task automatic reg_write(int unsigned s, int unsigned addr, int unsigned value);
+    int unsigned ignored;
+    apb_access(s, 1'b1, addr, value, ignored);
+  endtask
+
+  task automatic reg_expect(int unsigned s, string name, int unsigned addr, int unsigned mask,
+                            int unsigned expected);
+    int unsigned value;
+    reg_read(s, addr, value);
+    check((value & mask) == (expected & mask), SRC_TB,
+          $sformatf("socket %0d: %s reads %h, expected %h under mask %h", s, name, value, expected, mask));
+  endtask
+
+  task automatic set_bits(int unsigned s, int unsigned addr, int unsigned mask);
+    int unsigned value;
+    reg_read(s, addr, value);
+    reg_write(s, addr, value | mask);
+  endtask
+
+  // Reset values of the registers this testbench relies on
+  task automatic check_reset_values(int unsigned s);
+    int unsigned config_value;
+    config_value = mput(0, hdr("CONFIG_SOCKET_MASK"), s);
+    config_value = mput(config_value, hdr("CONFIG_PLANE_MASK"), 0);
+    config_value = mput(config_value, hdr("CONFIG_TC_LINES_LOG2_MASK"), $clog2(TC_LINES_INST));
+    config_value = mput(config_value, hdr("CONFIG_HF_LINES_LOG2_MASK"), $clog2(HF_LINES_INST));
+    reg_expect(s, "ID", hdr("ID_OFFSET"), '1, hdr("ID_RESET"));
+    reg_expect(s, "CONFIG", hdr("CONFIG_OFFSET"), '1, config_value);
+    reg_expect(s, "MESH_NODE", hdr("MESH_NODE_OFFSET"), '1, hdr("MESH_NODE_RESET"));
+    reg_expect(s, "DOMAIN_CTL", hdr("DOMAIN_CTL_OFFSET"), '1, hdr("DOMAIN_CTL_RESET"));
+    reg_expect(s, "DOMAIN_STATUS", hdr("DOMAIN_STATUS_OFFSET"), '1, hdr("DOMAIN_STATUS_RESET"));
+    reg_expect(s, "REQ_TIMEOUT", hdr("REQ_TIMEOUT_OFFSET"), '1, hdr("REQ_TIMEOUT_RESET"));
+    reg_expect(s, "TC_WAY_LIMIT", hdr("TC_WAY_LIMIT_OFFSET"), '1, hdr("TC_WAY_LIMIT_RESET"));
+    reg_expect(s, "LINK_CFG", hdr("LINK_CFG_OFFSET"), '1, hdr("LINK_CFG_RESET"));
+    reg_expect(s, "DEACT_TIMEOUT", hdr("DEACT_TIMEOUT_OFFSET"), '1, hdr("DEACT_TIMEOUT_RESET"));
+    reg_expect(s, "ERR0_STATUS", hdr("ERR0_STATUS_OFFSET"), '1, hdr("ERR_STATUS_RESET"));
+    reg_expect(s, "IRQ_STATUS", hdr("IRQ_STATUS_OFFSET"), '1, hdr("IRQ_STATUS_RESET"));
+    for (int d = 0; d < NUM_PORTS; d++) begin
+      reg_expect(s, $sformatf("LINK_CTL[%0d]", d), hdr("LINK_CTL_OFFSET", d), '1, hdr("LINK_CTL_RESET"));
+      reg_expect(s, $sformatf("LINK_STATUS[%0d]", d), hdr("LINK_STATUS_OFFSET", d), '1,
+                 hdr("LINK_STATUS_RESET"));
+    end
+  endtask
+
+  // Node IDs as the mesh agents use them, then link enable on every port
+  task automatic enable_links(int unsigned s);
+    int unsigned node;
+    node = mput(0, hdr("MESH_NODE_HOME_NODE_MASK"), HOME_NODE);
+    node = mput(node, hdr("MESH_NODE_BRIDGE_NODE_MASK"), BRIDGE_NODE);
+    node = mput(node, hdr("MESH_NODE_HOME_LSB_MASK"), HOME_LSB);
+    reg_write(s, hdr("MESH_NODE_OFFSET"), node);
+    reg_expect(s, "MESH_NODE", hdr("MESH_NODE_OFFSET"), '1, node);
+    reg_write(s, hdr("CNT_CTL_OFFSET"), 1);
+    for (int d = 0; d < NUM_PORTS; d++) begin
+      set_bits(s, hdr("LINK_CTL_OFFSET", d), hdr("LINK_CTL_LINK_EN_MASK"));
+    end
+  endtask
+
+  task automatic request_links(int unsigned s);
+    for (int d = 0; d < NUM_PORTS; d++) begin
+      set_bits(s, hdr("LINK_CTL_OFFSET", d), hdr("LINK_CTL_LINK_REQ_MASK"));
+    end
+  endtask
+
+  // Steps 3 and 4 of the link-up sequence, then the domain join
+  task automatic raise_links(int unsigned s);
+    bit          done [NUM_PORTS];
+    int unsigned polls;
+    int unsigned status;
+    int unsigned ack_mask;
+    int unsigned down_mask;
+    ack_mask  = hdr("LINK_STATUS_LINK_ACK_MASK");
+    down_mask = hdr("LINK_STATUS_LINK_DOWN_MASK");
+    for (int d = 0; d < NUM_PORTS; d++) begin
+      done[d] = 1'b0;
+    end
+    polls = 0;
+    while (!(done[0] && done[1] && done[2]) && polls < POLL_LIMIT) begin
+      for (int d = 0; d < NUM_PORTS; d++) begin
+        if (!done[d]) begin
+          reg_read(s, hdr("LINK_STATUS_OFFSET", d), status);
+          if ((status & ack_mask) != 0 && (status & down_mask) == 0) begin
+            check(mget(status, hdr("LINK_STATUS_TX_STATE_MASK")) == hdr("CXS_RUN") &&
+                  mget(status, hdr("LINK_STATUS_RX_STATE_MASK")) == hdr("CXS_RUN"), SRC_TB,
+                  $sformatf("socket %0d port %0d: LINK_ACK with LINK_STATUS %h", s, d, status));
+            set_bits(s, hdr("LINK_CTL_OFFSET", d), hdr("LINK_CTL_LINK_UP_MASK"));
+            done[d] = 1'b1;
+          end
+        end
+      end
+      polls++;
+    end
+    check(polls < POLL_LIMIT, SRC_TB, $sformatf("socket %0d: links never acknowledged", s));
+  endtask
+
+  task automatic join_domain(int unsigned s);
+    int unsigned status;
+    int unsigned polls;
+    reg_expect(s, "DOMAIN_STATUS before the join", hdr("DOMAIN_STATUS_OFFSET"),
+               hdr("DOMAIN_STATUS_JOIN_ACK_MASK"), 0);
+    set_bits(s, hdr("DOMAIN_CTL_OFFSET"), hdr("DOMAIN_CTL_JOIN_REQ_MASK"));
+    polls = 0;
+    do begin
+      reg_read(s, hdr("DOMAIN_STATUS_OFFSET"), status);
+      polls++;
+    end while ((status & hdr("DOMAIN_STATUS_JOIN_ACK_MASK")) == 0 && polls < 20);
+    check((status & hdr("DOMAIN_STATUS_JOIN_ACK_MASK")) != 0, SRC_TB,
+          $sformatf("socket %0d: JOIN_ACK not set after the join request", s));
+  endtask
+
+  task automatic start_software(int unsigned s, int unsigned phase);
+    fork
+      case (phase)
+        0:       enable_links(s);
+        1:       request_links(s);
+        2:       raise_links(s);
+        default: join_domain(s);
+      endcase
+    join_none
+  endtask
+
+  // Every socket takes each step before any takes the next
+  task bring_up_plane();
+    longint unsigned start;
+    start = cycle;
+    for (int k = 0; k < NUM_LINKS; k++) begin
+      mon_enable[k] = 1'b1;
+    end
+    tap_enable = 1'b1;
+    for (int phase = 0; phase < 4; phase++) begin
+      fork
+        begin
+          for (int s = 0; s < NUM_SOCKETS; s++) begin
+            start_software(s, phase);
+          end
+          wait fork;
+        end
+      join
+    end
+    $display("plane joined in %0d cycles", cycle - start);
+  endtask
+
+  // ===========================================================================
+  // Directed tests of the top
+  // ===========================================================================
+
+  // A cluster request before the domain join is refused and recorded
+  task automatic refused_before_join(int unsigned s);
+    logic [LINE_ADDR_W-1:0] addr;
+    answer_board            answers;
+    mailbox #(mesh_msg)     inbox;
+    mesh_msg                msg;
+    tsy_mrsp_t              rsp;
+    int unsigned            txn;
+    int unsigned            waited;
+    int unsigned            status;
+    addr = make_addr((s + 1) % NUM_SOCKETS, 900 + s, 0);
+    txn  = 250;
+    meshes[s].send(CH_REQ, req_flit(NUM_CLUSTERS - 1, BRIDGE_NODE, txn, MREQ_READ_SHARED, addr));
+    answers = clusters[s][NUM_CLUSTERS-1].answers;
+    inbox   = answers.box(answers.key(BRIDGE_NODE, txn, ANS_COMPLETION));
+    waited  = 0;
+    msg     = null;
+    while (waited < 500) begin
+      if (inbox.try_get(msg)) begin
+        break;
+      end
+      @(posedge clk);
+      waited++;
+    end
+    check(msg != null, SRC_TB, $sformatf("socket %0d: request before the join not answered", s));
+    if (msg == null) begin
+      return;
+    end
+    rsp = tsy_mrsp_t'(msg.flit[MRSP_W-1:0]);
+    check(msg.channel == CH_RSP && rsp.opcode == MRSP_ERROR, SRC_TB,
+          $sformatf("socket %0d: request before the join answered on channel %0d with opcode %0d",
+                    s, msg.channel, rsp.opcode));
+    repeat (4) @(posedge clk);
+    #1;
+    reg_read(s, hdr("ERR0_STATUS_OFFSET"), status);
+    check(mget(status, hdr("ERR_STATUS_VALID_MASK")) == 1 && mget(status, hdr("ERR_STATUS_CODE_MASK")) == 'h12,
+          SRC_TB, $sformatf("socket %0d: ERR0_STATUS %h after a request before the join", s, status));
+    reg_expect(s, "ERR0_ADDR_LO", hdr("ERR0_ADDR_LO_OFFSET"), '1, addr[31:0]);
+    reg_expect(s, "ERR0_ADDR_HI", hdr("ERR0_ADDR_HI_OFFSET"), hdr("ERR_ADDR_HI_ADDR_MASK"),
+               32'(addr[LINE_ADDR_W-1:32]));
+    reg_write(s, hdr("ERR0_STATUS_OFFSET"), hdr("ERR_STATUS_VALID_MASK"));
+    reg_expect(s, "ERR0_STATUS after clearing", hdr("ERR0_STATUS_OFFSET"), hdr("ERR_STATUS_VALID_MASK"), 0);
+    check(irq[s] === 1'b0, SRC_TB, $sformatf("socket %0d: irq_o high with interrupts disabled", s));
+    ref_model.request_open[s][NUM_CLUSTERS-1] = 0;
+  endtask
+
+  task automatic start_refusal(int unsigned s);
+    fork
+      refused_before_join(s);
+    join_none
+  endtask
+
+  task automatic start_reset_checks(int unsigned s);
+    fork
+      check_reset_values(s);
+    join_none
+  endtask
+
+  task check_link_status_up();
+    for (int s = 0; s < NUM_SOCKETS; s++) begin
+      for (int d = 0; d < NUM_PORTS; d++) begin
+        int unsigned status;
+        reg_read(s, hdr("LINK_STATUS_OFFSET", d), status);
+        check(mget(status, hdr("LINK_STATUS_LINK_ACK_MASK")) == 1 &&
+              mget(status, hdr("LINK_STATUS_LINK_DOWN_MASK")) == 0 &&
+              mget(status, hdr("LINK_STATUS_TX_STATE_MASK")) == hdr("CXS_RUN") &&
+              mget(status, hdr("LINK_STATUS_RX_STATE_MASK")) == hdr("CXS_RUN"), SRC_TB,
+              $sformatf("socket %0d port %0d: LINK_STATUS %h after the join", s, d, status));
+      end
+      reg_expect(s, "LINK_CTL after the join", hdr("LINK_CTL_OFFSET", 0), '1,
+                 hdr("LINK_CTL_LINK_EN_MASK") | hdr("LINK_CTL_LINK_REQ_MASK") | hdr("LINK_CTL_LINK_UP_MASK"));
+    end
+  endtask
+
+  // Steps of the tests that exist only here
+  function void plan_top_scenario();
+    logic [LINE_ADDR_W-1:0] line;
+    case (test_name)
+      "link_up": begin
+        add_step(0, 1, 0, STEP_LOAD, make_addr(0, 100, 0));
+      end
+
+      // Later accesses at the writer's socket are served without a request
+      "local_hit": begin
+        line = make_addr(5, 120, 0);
+        add_step(0,    2, 0, STEP_STORE, line);
+        add_step(400,  2, 1, STEP_LOAD,  line);
+        add_step(800,  2, 2, STEP_STORE, line);
+        add_step(1200, 2, 3, STEP_LOAD,  line);
+        add_step(1600, 2, 0, STEP_LOAD,  line);
+      end
+
+      // Dirty write-back, clean evict, shared copies leaving one by one and
+      // the responsible copy leaving before a shared one
+      "writeback": begin
+        add_step(0,   2, 0, STEP_STORE, make_addr(5, 130, 0));
+        add_step(400, 2, 0, STEP_EVICT, make_addr(5, 130, 0));
+        add_step(0,   2, 1, STEP_LOAD,  make_addr(6, 131, 0));
+        add_step(400, 2, 1, STEP_EVICT, make_addr(6, 131, 0));
+        add_step(0,   2, 2, STEP_LOAD,  make_addr(7, 132, 0));
+        add_step(200, 2, 3, STEP_LOAD,  make_addr(7, 132, 0));
+        add_step(400, 2, 2, STEP_EVICT, make_addr(7, 132, 0));
+        add_step(600, 2, 3, STEP_EVICT, make_addr(7, 132, 0));
+        add_step(0,   2, 4, STEP_STORE, make_addr(4, 133, 0));
+        add_step(300, 2, 5, STEP_LOAD,  make_addr(4, 133, 0));
+        add_step(600, 2, 4, STEP_EVICT, make_addr(4, 133, 0));
+        add_step(900, 2, 5, STEP_EVICT, make_addr(4, 133, 0));
+      end
+
+      // Home snoops with the tokens away and with all of them at home
+      "home_snoop": begin
+        line = make_addr(0, 140, 0);
+        add_step(0,    3, 0, STEP_STORE, line);
+        add_step(400,  0, 5, STEP_LOAD,  line);
+        add_step(800,  0, 6, STEP_STORE, line);
+        add_step(1200, 3, 0, STEP_LOAD,  line);
+        add_step(1600, 0, 7, STEP_LOAD,  line);
+        add_step(0,    0, 8, STEP_STORE, make_addr(0, 141, 0));
+        add_step(300,  0, 9, STEP_LOAD,  make_addr(0, 141, 0));
+      end
+
+      default: ;
+    endcase
+  endfunction
+
+  task check_top_scenario();
+    case (test_name)
+      "local_hit": begin
+        check(requests_made[2] == 1, SRC_TB,
+              $sformatf("local hit: socket 2 broadcast %0d requests, expected 1", requests_made[2]));
+        check(ref_model.held_by(make_addr(5, 120, 0), 2) == NUM_TOKENS, SRC_TB,
+              $sformatf("local hit: socket 2 holds %0d tokens", ref_model.held_by(make_addr(5, 120, 0), 2)));
+      end
+      "writeback": begin
+        logic [LINE_ADDR_W-1:0] lines [4];
+        lines = '{make_addr(5, 130, 0), make_addr(6, 131, 0), make_addr(7, 132, 0), make_addr(4, 133, 0)};
+        repeat (20 * (hop_latency + 20)) @(posedge clk);
+        foreach (lines[i]) begin
+          check(ref_model.held_by(lines[i], 2) == 0 && ref_model.held_by(lines[i], home_of(lines[i])) == NUM_TOKENS,
+                SRC_TB, $sformatf("write-back: line %h has %0d tokens at socket 2 and %0d at home",
+                                  lines[i], ref_model.held_by(lines[i], 2),
+                                  ref_model.held_by(lines[i], home_of(lines[i]))));
+        end
+      end
+      "home_snoop": begin
+        check(ref_model.cover_count["cp_home_unique"] > 0, SRC_TB, "home snoop: no unique answer");
+        check(ref_model.cover_count["cp_home_shared"] + ref_model.cover_count["cp_home_data"] > 0, SRC_TB,
+              "home snoop: no shared answer");
+      end
+      default: ;
+    endcase
+  endtask
+
+  // One remote read at a time, each bridge traversal timed at the pins
+  task run_latency();
+    longint unsigned worst [4];
+    longint unsigned total [4];
+    string           names [4];
+    int unsigned     reads;
+    names = '{"requester, mesh to link", "home, link to mesh", "home, mesh to link",
+              "requester, link to mesh"};
+    for (int i = 0; i < 4; i++) begin
+      worst[i] = 0;
+      total[i] = 0;
+    end
+    reads = 8;
+    for (int n = 0; n < int'(reads); n++) begin
+      longint unsigned step [4];
+      timed_requester = 1 + n % 3;
+      timed_home      = 0;
+      timed_line      = make_addr(timed_home, 200 + n, 0);
+      timing.delete();
+      timing_on = 1'b1;
+      footprint.push_back(timed_line);
+      clusters[timed_requester][n % NUM_CLUSTERS].load(timed_line);
+      timing_on = 1'b0;
+      if (!(timing.exists("mesh_in") && timing.exists("request_out") && timing.exists("request_in") &&
+            timing.exists("read_out") && timing.exists("data_in") && timing.exists("tokens_out") &&
+            timing.exists("tokens_in") && timing.exists("mesh_out"))) begin
+        fail(SRC_TB, $sformatf("latency: read %0d of line %h missed a step (%0d seen)", n, timed_line,
+                               timing.num()));
+        continue;
+      end
+      step[0] = timing["request_out"] - timing["mesh_in"];
+      step[1] = timing["read_out"] - timing["request_in"];
+      step[2] = timing["tokens_out"] - timing["data_in"];
+      step[3] = timing["mesh_out"] - timing["tokens_in"];
+      $display("latency: read %0d from socket %0d: %0d, %0d, %0d, %0d cycles, %0d in all", n,
+               timed_requester, step[0], step[1], step[2], step[3], timing["mesh_out"] - timing["mesh_in"]);
+      for (int i = 0; i < 4; i++) begin
+        worst[i]  = step[i] > worst[i] ? step[i] : worst[i];
+        total[i] += step[i];
+      end
+      clusters[timed_requester][n % NUM_CLUSTERS].evict(timed_line);
+      repeat (200) @(posedge clk);
+    end
+    for (int i = 0; i < 4; i++) begin
+      $display("latency: %s: mean %0d.%0d, worst %0d cycles (make test TESTS=^scb_latency$)", names[i],
+               total[i] / reads, (total[i] * 10 / reads) % 10, worst[i]);
+      check(worst[i] <= LATENCY_GOAL, SRC_TB,
+            $sformatf("latency: %s takes %0d cycles, target %0d", names[i], worst[i], LATENCY_GOAL));
+    end
+  endtask
+
+  // ===========================================================================
+  // Throughput
+  // ===========================================================================
+
+  bit          stop_readers;
+  int unsigned readers_active;
+
+  // Each reader loads and evicts its own remote lines, one at a time
+  task automatic reader(int unsigned s, int unsigned c, int unsigned r);
+    logic [LINE_ADDR_W-1:0] lines [$];
+    for (int i = 0; i < 8; i++) begin
+      int unsigned home;
+      home = (s + 1 + rand32() % (NUM_SOCKETS - 1)) % NUM_SOCKETS;
+      lines.push_back(make_addr(home, 4096 + ((s * NUM_CLUSTERS + c) * 32 + r) * 8 + i, 0));
+    end
+    readers_active++;
+    while (!stop_readers) begin
+      logic [LINE_ADDR_W-1:0] line;
+      line = lines[rand32() % lines.size()];
+      clusters[s][c].load(line);
+      clusters[s][c].evict(line);
+    end
+    readers_active--;
+  endtask
+
+  task automatic start_reader(int unsigned s, int unsigned c, int unsigned r);
+    fork
+      reader(s, c, r);
+    join_none
+  endtask
+
+  function longint unsigned loads_done(int unsigned s);
+    longint unsigned sum;
+    sum = 0;
+    for (int c = 0; c < NUM_CLUSTERS; c++) begin
+      sum += clusters[s][c].loads;
+    end
+    return sum;
+  endfunction
+
+  task run_throughput();
+    longint unsigned start_loads [NUM_SOCKETS];
+    longint unsigned start_sent  [NUM_LINKS];
+    longint unsigned start_cycle;
+    real             rate;
+    real             lowest;
+    real             sum;
+    for (int s = 0; s < NUM_SOCKETS; s++) begin
+      for (int c = 0; c < NUM_CLUSTERS; c++) begin
+        clusters[s][c].capacity = 1024;
+        for (int r = 0; r < int'(readers); r++) begin
+          start_reader(s, c, r);
+        end
+      end
+    end
+    repeat (1000) @(posedge clk);
+    start_cycle = cycle;
+    for (int s = 0; s < NUM_SOCKETS; s++) begin
+      start_loads[s] = loads_done(s);
+    end
+    foreach (packets_sent[k]) begin
+      start_sent[k] = packets_sent[k];
+    end
+    repeat (window) @(posedge clk);
+    lowest = 1.0e9;
+    sum    = 0.0;
+    for (int s = 0; s < NUM_SOCKETS; s++) begin
+      rate   = real'(loads_done(s) - start_loads[s]) / real'(cycle - start_cycle);
+      sum   += rate;
+      lowest = rate < lowest ? rate : lowest;
+      $display("throughput: socket %0d completes %0.3f remote reads per cycle", s, rate);
+    end
+    for (int k = 0; k < NUM_LINKS; k++) begin
+      $display("throughput: link %0d->%0d carries %0.3f packets per cycle", k / NUM_PORTS,
+               (k / NUM_PORTS) ^ (1 << (k % NUM_PORTS)),
+               real'(packets_sent[k] - start_sent[k]) / real'(cycle - start_cycle));
+    end
+    $display("throughput: %0.3f remote reads per cycle per instance (lowest %0.3f), %0d readers a socket, 40-cycle hops, 80-cycle memory (make test TESTS=^scb_throughput$)",
+             sum / NUM_SOCKETS, lowest, readers * NUM_CLUSTERS);
+    check(sum / NUM_SOCKETS >= 0.45, SRC_TB,
+          $sformatf("throughput: %0.3f remote reads per cycle per instance, target 0.45", sum / NUM_SOCKETS));
+    stop_readers = 1'b1;
+    while (readers_active != 0) begin
+      @(posedge clk);
+    end
+  endtask
+
+  // ===========================================================================
+  // Reset of the whole plane
+  // ===========================================================================
+
+  // Agents and traffic run as children of one process, so a reset can stop
+  // all of them at once
+  task automatic run_world();
+    start_agents();
+    wait (0);
+  endtask
+
+  // An access in the first cycle after reset completes without a wait state
+  task automatic first_access(int unsigned s);
+    int unsigned value;
+    reg_read(s, hdr("ID_OFFSET"), value);
+    check(value == hdr("ID_RESET"), SRC_TB,
+          $sformatf("socket %0d: ID reads %h in the first cycle after reset", s, value));
+  endtask
+
+  task automatic start_first_access(int unsigned s);
+    fork
+      first_access(s);
+    join_none
+  endtask
+
+  task reset_plane();
+    rst_n      = 1'b0;
+    link_clear = 1'b1;
+    tap_enable = 1'b0;
+    for (int k = 0; k < NUM_LINKS; k++) begin
+      mon_enable[k] = 1'b0;
+    end
+    for (int s = 0; s < NUM_SOCKETS; s++) begin
+      apb_idle(s);
+    end
+    repeat (10) @(posedge clk);
+  endtask
+
+  // Releases reset at a falling edge, with an APB setup phase on every
+  // socket in the first cycle after it
+  task release_reset(bit access_at_once);
+    @(negedge clk);
+    rst_n = 1'b1;
+    if (access_at_once) begin
+      fork
+        begin
+          for (int s = 0; s < NUM_SOCKETS; s++) begin
+            start_first_access(s);
+          end
+          wait fork;
+        end
+      join
+    end else begin
+      @(posedge clk);
+      #1;
+    end
+    link_clear = 1'b0;
+  endtask
+
+  // Credits come back one a cycle from the first cycle after reset
+  task check_mesh_credits();
+    repeat (MESH_CREDITS + 4) @(posedge clk);
+    #1;
+    for (int s = 0; s < NUM_SOCKETS; s++) begin
+      for (int ch = 0; ch < NUM_CH; ch++) begin
+        check(meshes[s].rx_credits[ch] == int'(MESH_CREDITS), SRC_TB,
+              $sformatf("socket %0d: %0d credits on receive channel %0d after reset", s,
+                        meshes[s].rx_credits[ch], ch));
+      end
+    end
+  endtask
+
+  // ===========================================================================
+  // Verdict
+  // ===========================================================================
+
+  task automatic finish_test(string reason);
+    longint unsigned loads;
+    longint unsigned stores;
+    longint unsigned snoops;
+    longint unsigned retries;
+    int unsigned     link_errors;
+    loads   = 0;
+    stores  = 0;
+    snoops  = 0;
+    retries = 0;
+    for (int s = 0; s < NUM_SOCKETS; s++) begin
+      retries += homes[s].retries;
+      for (int c = 0; c < NUM_CLUSTERS; c++) begin
+        loads  += clusters[s][c].loads;
+        stores += clusters[s][c].stores;
+        snoops += clusters[s][c].snoops;
+      end
+    end
+    link_errors = link_plane_pkg::error_count;
+    $display("test %s seed %0d: %0d cycles, %0d loads, %0d stores, %0d cluster snoops, %0d home retries, %0d packets, %0d escalations, longest wait %0d",
+             test_name, seed, cycle, loads, stores, snoops, retries, ref_model.packets_seen,
+             ref_model.escalations, ref_model.longest_wait);
+    if ($test$plusargs("cover")) begin
+      ref_model.report_cover();
+    end
+    if (error_count != 0) begin
+      report_failure();
+    end
+    if (error_count == 0 && link_errors == 0 && check_count > 0) begin
+      $display("TEST PASSED checks=%0d", check_count + link_plane_pkg::check_count);
+    end else begin
+      $display("TEST FAILED errors=%0d link errors=%0d checks=%0d %s", error_count, link_errors,
+               check_count, reason);
+    end
+    $finish;
+  endtask
+
+  initial begin
+    // Settings are read at the first nanosecond
+    #2;
+    while (cycle < watchdog) begin
+      @(posedge clk);
+    end
+    fail(SRC_TB, $sformatf("watchdog: %0d cycles", watchdog));
+    for (int s = 0; s < NUM_SOCKETS; s++) begin
+      homes[s].report();
+      for (int c = 0; c < NUM_CLUSTERS; c++) begin
+        if (clusters[s][c].busy) begin
+          $display("socket %0d cluster %0d still busy", s, c);
+        end
+      end
+    end
+    finish_test("watchdog");
+  end
+
+  // ===========================================================================
+  // Test sequence
+  // ===========================================================================
+
+  task run_test_body();
+    if (test_name == "throughput") begin
+      run_throughput();
+    end else if (test_name == "latency") begin
+      run_latency();
+    end else if (directed) begin
+      plan_scenario();
+      plan_top_scenario();
+      run_scenario();
+      check_top_scenario();
+    end else begin
+      run_traffic();
+    end
+  endtask
+
+  initial begin
+    cycle        = 0;
+    rst_n        = 1'b0;
+    link_clear   = 1'b1;
+    tap_enable   = 1'b0;
+    reset_checks = 1'b1;
+    timing_on    = 1'b0;
+    stop_readers = 1'b0;
+    readers_active = 0;
+    for (int s = 0; s < NUM_SOCKETS; s++) begin
+      apb_idle(s);
+      requests_made[s] = 0;
+    end
+    foreach (packets_sent[k]) begin
+      packets_sent[k] = 0;
+    end
+
+    // The interface handles are taken in the generate loop at time zero
+    #1;
+    configure();
+    set_links();
+    plan_footprint();
+    build();
+    fork
+      run_world();
+    join_none
+    repeat (10) @(posedge clk);
+    release_reset(test_name == "reset");
+
+    if (test_name == "link_up") begin
+      fork
+        begin
+          for (int s = 0; s < NUM_SOCKETS; s++) begin
+            start_reset_checks(s);
+          end
+          wait fork;
+        end
+      join
+      fork
+        begin
+          for (int s = 0; s < NUM_SOCKETS; s++) begin
+            start_refusal(s);
+          end
+          wait fork;
+        end
+      join
+    end else begin
+      check_mesh_credits();
+    end
+
+    bring_up_plane();
+    if (test_name == "link_up") begin
+      check_link_status_up();
+    end
+
+    // Mid-traffic reset: stop every agent, reset the plane, start again
+    if (test_name == "reset") begin
+      fork
+        run_traffic();
+      join_none
+      repeat (rand_range(1500, 3000)) @(posedge clk);
+      disable fork;
+      $display("reset of the plane at cycle %0d", cycle);
+      reset_plane();
+      build();
+      fork
+        run_world();
+      join_none
+      foreach (requests_made[s]) begin
+        requests_made[s] = 0;
+      end
+      line_history.delete();
+      release_reset(1'b1);
+      check_mesh_credits();
+      bring_up_plane();
+    end
+
+    run_test_body();
+    drain();
+    finish_test("");
+  end
+
+endmodule
