@@ -38,8 +38,13 @@ package tsy_ctrl_pkg;
   localparam int unsigned CNT_RECALLS = CNT_RETRIES + 2;
   localparam int unsigned STAT_BYTES_W = 7;
 
-  // Coherence units that report errors: tracker, token cache, engine, filter
-  localparam int unsigned COH_ERR_SOURCES = 4;
+  // Error sources beside the links, in capture order
+  localparam int unsigned COH_ERR_SOURCES = 5;
+  localparam int unsigned COH_ERR_TRACKER = 0;
+  localparam int unsigned COH_ERR_TCACHE = 1;
+  localparam int unsigned COH_ERR_ENGINE = 2;
+  localparam int unsigned COH_ERR_HFILTER = 3;
+  localparam int unsigned COH_ERR_MESH = 4;
 
   // ===========================================================================
   // Register offsets

@@ -9,7 +9,7 @@ module tb_ctrl_linkup;
   import tb_ctrl_pkg::*;
 
   localparam int unsigned PORTS = 3;
-  localparam int unsigned COH_SOURCES = 4;
+  localparam int unsigned COH_SOURCES = 5;
   localparam int unsigned POLL_LIMIT = 200;
   localparam int unsigned WATCHDOG = 400000;
 

@@ -12,7 +12,8 @@ module tb_ctrl_regs;
   localparam int unsigned WATCHDOG = 200000;
   localparam int unsigned PORTS = 3;
   localparam int unsigned RECORDS = 2;
-  localparam int unsigned COH_SOURCES = 4;
+  localparam int unsigned COH_SOURCES = 5;
+  localparam int unsigned MESH_SOURCE = 4;
   localparam int unsigned COUNTERS = 12;
 
   // ===========================================================================
@@ -222,6 +223,7 @@ module tb_ctrl_regs;
   int unsigned coh_codes          [      $];
   int unsigned fatal_codes        [      $];
   int unsigned corrected_codes    [      $];
+  int unsigned mesh_codes         [      $];
 
   function automatic void add_reg(string name, int unsigned offset, reg_kind_e kind,
                                   int unsigned index, int unsigned reset,
@@ -430,6 +432,7 @@ module tb_ctrl_regs;
         hdr("ERR_CODE_HF_UNCORRECTED")
     };
     corrected_codes = '{hdr("ERR_CODE_STORE_CORRECTED"), hdr("ERR_CODE_ARRAY_CORRECTED")};
+    mesh_codes = '{hdr("ERR_CODE_BAD_REQUEST"), hdr("ERR_CODE_NOT_JOINED")};
     expect_eq("header lookups missing", header_missing, 0);
   endfunction
 
@@ -954,7 +957,7 @@ module tb_ctrl_regs;
       end else begin
         expect_eq($sformatf("prdata_o at 0x%03h", current.addr), prdata, expected);
         if (current.check) begin
-          expect_eq($sformatf("reset value at 0x%03h", current.addr), prdata, current.expected);
+          expect_eq($sformatf("value read at 0x%03h", current.addr), prdata, current.expected);
         end
       end
     end else begin
@@ -968,6 +971,53 @@ module tb_ctrl_regs;
     expect_eq("irq_o in reset", irq, 0);
     expect_eq("link_en_o in reset", link_en, 0);
     expect_eq("join_ack_o in reset", join_ack, 0);
+  endtask
+
+  // ===========================================================================
+  // Directed error cases
+  // ===========================================================================
+
+  // Read one register at once and compare it with a fixed value
+  task automatic expect_read(string what, int unsigned addr, int unsigned expected);
+    queue_op(0, addr, 0, 4'hF, 1, expected);
+    while (ops.size() != 0 || rq_state != RQ_IDLE) run_cycle();
+  endtask
+
+  // One mesh error into a cleared record 0, then every field it must show
+  task automatic check_mesh_error(int unsigned code);
+    tsy_coh_err_t    err;
+    longint unsigned addr;
+    int unsigned     status;
+    for (int r = 0; r < RECORDS; r++) begin
+      queue_op(1, hdr("ERR_STATUS_OFFSET", r), mask_err_valid | mask_err_overflow);
+      queue_op(1, hdr("ERR_COUNT_OFFSET", r), 0);
+    end
+    while (ops.size() != 0 || rq_state != RQ_IDLE) run_cycle();
+    for (int d = 0; d < PORTS; d++) inject_link[d] = '0;
+    for (int c = 0; c < COH_SOURCES; c++) inject_coh[c] = '0;
+    err                     = '0;
+    err.valid               = 1'b1;
+    err.code                = 5'(code);
+    err.addr                = {14'($urandom), 32'($urandom)};
+    addr                    = 64'(err.addr);
+    inject_coh[MESH_SOURCE] = err;
+    inject_valid            = 1'b1;
+    repeat (4) run_cycle();
+    status = mput(mput(0, mask_err_valid, 1), mask_err_code, code);
+    expect_read($sformatf("mesh code 0x%02h ERR0_STATUS", code), hdr("ERR_STATUS_OFFSET", 0),
+                status);
+    expect_read($sformatf("mesh code 0x%02h ERR0_INFO", code), hdr("ERR_INFO_OFFSET", 0), 0);
+    expect_read($sformatf("mesh code 0x%02h ERR0_ADDR_LO", code), hdr("ERR_ADDR_LO_OFFSET", 0),
+                addr[31:0]);
+    expect_read($sformatf("mesh code 0x%02h ERR0_ADDR_HI", code), hdr("ERR_ADDR_HI_OFFSET", 0),
+                mget(addr[63:32], mask_addr_hi));
+    expect_read($sformatf("mesh code 0x%02h ERR0_COUNT", code), hdr("ERR_COUNT_OFFSET", 0), 1);
+    expect_read($sformatf("mesh code 0x%02h IRQ_STATUS", code), hdr("IRQ_STATUS_OFFSET"),
+                mask_irq_status[0]);
+    queue_op(0, hdr("ERR_STATUS_OFFSET", 1));
+    while (ops.size() != 0 || rq_state != RQ_IDLE) run_cycle();
+    expect_eq($sformatf("mesh code 0x%02h in the corrected record", code), m_valid[1], 0);
+    expect_eq($sformatf("mesh code 0x%02h irq_o", code), irq, 1);
   endtask
 
   // ===========================================================================
@@ -1098,6 +1148,15 @@ module tb_ctrl_regs;
       queue_op(0, hdr("IRQ_STATUS_OFFSET"));
       while (ops.size() != 0 || rq_state != RQ_IDLE) run_cycle();
     end
+
+    // Refused cluster requests from the mesh interface, each code on its own
+    queue_op(1, off_irq_enable, mask_irq[0] | mask_irq[1]);
+    while (ops.size() != 0 || rq_state != RQ_IDLE) run_cycle();
+    foreach (mesh_codes[i]) begin
+      check_mesh_error(mesh_codes[i]);
+    end
+    queue_op(1, off_irq_enable, 0);
+    while (ops.size() != 0 || rq_state != RQ_IDLE) run_cycle();
 
     // Random traffic with events and two resets
     error_rate  = 30;
