@@ -370,7 +370,9 @@ module tsy_trk_miss_copies
 
   always_comb begin
     for (int unsigned s = 0; s < COPY_SLOTS; s++) begin
-      user_want[s] = (phase_q[s] == CPH_INJECT) || (phase_q[s] == CPH_HANDOFF);
+      // The slot in the stage leaves its phase only when the stage is taken
+      user_want[s] = ((phase_q[s] == CPH_INJECT) || (phase_q[s] == CPH_HANDOFF))
+                     && !(user_valid_q && (user_slot_q == COPY_IDX_W'(s)));
     end
   end
 

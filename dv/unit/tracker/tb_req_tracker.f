@@ -1,0 +1,18 @@
+-f rtl/common.f
+-f rtl/tcache.f
+rtl/coh/hfilter/tsy_hfilter_pkg.sv
+rtl/coh/hfilter/tsy_hfilter.sv
+rtl/mesh/tsy_mesh_pkg.sv
+rtl/coh/common/tsy_coh_pkg.sv
+rtl/coh/tracker/tsy_trk_miss_pkg.sv
+rtl/coh/tracker/tsy_trk_home_pkg.sv
+rtl/coh/tracker/tsy_trk_miss_pick.sv
+rtl/coh/tracker/tsy_trk_miss_merge.sv
+rtl/coh/tracker/tsy_trk_miss_entry.sv
+rtl/coh/tracker/tsy_trk_miss_copies.sv
+rtl/coh/tracker/tsy_trk_miss.sv
+rtl/coh/tracker/tsy_trk_home_entry.sv
+rtl/coh/tracker/tsy_trk_home.sv
+rtl/coh/tracker/tsy_req_tracker.sv
++incdir+dv/unit/tracker
+dv/unit/tracker/tb_req_tracker.sv

@@ -1,0 +1,602 @@
+// =============================================================================
+// tb_req_tracker.sv : request tracker with the real tag arrays
+// =============================================================================
+
+module tb_req_tracker;
+
+  import tsy_pkg::*;
+  import tsy_mesh_pkg::*;
+  import tsy_tag_pkg::*;
+  import tsy_tcache_pkg::*;
+  import tsy_hfilter_pkg::*;
+  import tsy_coh_pkg::*;
+
+  localparam int unsigned TB_LINES = 1024;
+  localparam int unsigned WAIT_LIMIT = 3000;
+  localparam int unsigned WATCHDOG = 200000;
+  localparam int unsigned SNOOP_DELAY = 6;
+  localparam int unsigned TB_PORT = TC_PORT_ENGINE;
+  localparam logic [SOCKET_W-1:0] SOCKET = 3'd0;
+  localparam logic [HOME_LSB_BITS-1:0] HOME_LSB = 6'd12;
+
+  typedef logic [LINE_ADDR_W-1:0] line_t;
+
+  // ===========================================================================
+  // Device under test and tag arrays
+  // ===========================================================================
+
+  logic clk;
+  logic rst_n;
+  logic [TIMEOUT_W-1:0] req_timeout;
+
+  logic req_valid, req_ready;
+  tsy_mesh_creq_t req;
+  logic home_snoop_valid, home_snoop_ready;
+  tsy_mesh_hsnp_t home_snoop;
+  logic ack_valid, ack_ready;
+  tsy_mesh_cack_t ack;
+  logic write_data_valid, write_data_ready;
+  tsy_mesh_cwdat_t write_data;
+  logic rsp_valid, rsp_ready;
+  tsy_mesh_crsp_t rsp;
+  logic home_rsp_valid, home_rsp_ready;
+  tsy_mesh_hrsp_t home_rsp;
+  logic data_valid, data_ready;
+  tsy_mesh_cdat_t data;
+  logic home_data_valid, home_data_ready;
+  tsy_mesh_hdat_t home_data;
+  logic snoop_valid, snoop_ready;
+  tsy_mesh_snp_req_t snoop;
+  logic snoop_done_valid, snoop_done_ready;
+  tsy_mesh_snp_done_t snoop_done;
+
+  logic [TC_NUM_REQ-1:0] tc_req_valid, tc_req_ready, tc_rsp_valid, tc_rsp_ready;
+  tsy_tc_req_t [TC_NUM_REQ-1:0] tc_req;
+  tsy_tc_rsp_t [TC_NUM_REQ-1:0] tc_rsp;
+  logic [HF_NUM_REQ-1:0] hf_req_valid, hf_req_ready, hf_rsp_valid, hf_rsp_ready;
+  tsy_hf_req_t [HF_NUM_REQ-1:0] hf_req;
+  tsy_hf_rsp_t [HF_NUM_REQ-1:0] hf_rsp;
+  logic tc_ready, hf_ready;
+  tsy_tag_err_t tc_err, hf_err;
+
+  logic inject_req_valid, inject_req_ready;
+  tsy_pkt_t inject_req;
+  logic inject_wb_valid, inject_wb_ready;
+  tsy_pkt_t inject_wb;
+  logic tokens_valid, tokens_ready;
+  tsy_trk_tokens_t tokens;
+  logic cancel_valid, cancel_ready;
+  tsy_rqe_cancel_t cancel;
+  logic [1:0] done_valid;
+  logic [1:0][TRK_IDX_W-1:0] done_entry;
+  logic engine_done_valid;
+  logic [RQE_IDX_W-1:0] engine_done_entry;
+  logic home_write_valid, home_write_ready;
+  tsy_home_write_t home_write;
+  logic home_write_done_valid;
+  logic [TRK_IDX_W-1:0] home_write_done_entry;
+  logic miss_valid, miss_deactivate, miss_write;
+  logic [PSLOT_W-1:0] miss_slot;
+  line_t miss_addr;
+  logic query_valid;
+  line_t query_addr;
+  logic retry, escalation, idle;
+
+  tsy_req_tracker dut (
+      .clk_i                  (clk),
+      .rst_ni                 (rst_n),
+      .socket_id_i            (SOCKET),
+      .home_lsb_i             (HOME_LSB),
+      .req_timeout_i          (req_timeout),
+      .req_valid_i            (req_valid),
+      .req_ready_o            (req_ready),
+      .req_i                  (req),
+      .home_snoop_valid_i     (home_snoop_valid),
+      .home_snoop_ready_o     (home_snoop_ready),
+      .home_snoop_i           (home_snoop),
+      .ack_valid_i            (ack_valid),
+      .ack_ready_o            (ack_ready),
+      .ack_i                  (ack),
+      .write_data_valid_i     (write_data_valid),
+      .write_data_ready_o     (write_data_ready),
+      .write_data_i           (write_data),
+      .rsp_valid_o            (rsp_valid),
+      .rsp_ready_i            (rsp_ready),
+      .rsp_o                  (rsp),
+      .home_rsp_valid_o       (home_rsp_valid),
+      .home_rsp_ready_i       (home_rsp_ready),
+      .home_rsp_o             (home_rsp),
+      .data_valid_o           (data_valid),
+      .data_ready_i           (data_ready),
+      .data_o                 (data),
+      .home_data_valid_o      (home_data_valid),
+      .home_data_ready_i      (home_data_ready),
+      .home_data_o            (home_data),
+      .snoop_valid_o          (snoop_valid),
+      .snoop_ready_i          (snoop_ready),
+      .snoop_o                (snoop),
+      .snoop_done_valid_i     (snoop_done_valid),
+      .snoop_done_ready_o     (snoop_done_ready),
+      .snoop_done_i           (snoop_done),
+      .tc_req_valid_o         (tc_req_valid[TC_PORT_COPIES:TC_PORT_MISS]),
+      .tc_req_ready_i         (tc_req_ready[TC_PORT_COPIES:TC_PORT_MISS]),
+      .tc_req_o               (tc_req[TC_PORT_COPIES:TC_PORT_MISS]),
+      .tc_rsp_valid_i         (tc_rsp_valid[TC_PORT_COPIES:TC_PORT_MISS]),
+      .tc_rsp_ready_o         (tc_rsp_ready[TC_PORT_COPIES:TC_PORT_MISS]),
+      .tc_rsp_i               (tc_rsp[TC_PORT_COPIES:TC_PORT_MISS]),
+      .hf_req_valid_o         (hf_req_valid[HF_PORT_HOME]),
+      .hf_req_ready_i         (hf_req_ready[HF_PORT_HOME]),
+      .hf_req_o               (hf_req[HF_PORT_HOME]),
+      .hf_rsp_valid_i         (hf_rsp_valid[HF_PORT_HOME]),
+      .hf_rsp_ready_o         (hf_rsp_ready[HF_PORT_HOME]),
+      .hf_rsp_i               (hf_rsp[HF_PORT_HOME]),
+      .inject_req_valid_o     (inject_req_valid),
+      .inject_req_ready_i     (inject_req_ready),
+      .inject_req_o           (inject_req),
+      .inject_wb_valid_o      (inject_wb_valid),
+      .inject_wb_ready_i      (inject_wb_ready),
+      .inject_wb_o            (inject_wb),
+      .tokens_valid_i         (tokens_valid),
+      .tokens_ready_o         (tokens_ready),
+      .tokens_i               (tokens),
+      .cancel_valid_o         (cancel_valid),
+      .cancel_ready_i         (cancel_ready),
+      .cancel_o               (cancel),
+      .done_valid_o           (done_valid),
+      .done_entry_o           (done_entry),
+      .engine_done_valid_i    (engine_done_valid),
+      .engine_done_entry_i    (engine_done_entry),
+      .home_write_valid_o     (home_write_valid),
+      .home_write_ready_i     (home_write_ready),
+      .home_write_o           (home_write),
+      .home_write_done_valid_i(home_write_done_valid),
+      .home_write_done_entry_i(home_write_done_entry),
+      .miss_valid_o           (miss_valid),
+      .miss_ready_i           (1'b1),
+      .miss_deactivate_o      (miss_deactivate),
+      .miss_slot_o            (miss_slot),
+      .miss_write_o           (miss_write),
+      .miss_addr_o            (miss_addr),
+      .query_valid_o          (query_valid),
+      .query_addr_o           (query_addr),
+      .query_result_valid_i   (1'b0),
+      .query_marked_i         (1'b0),
+      .retry_o                (retry),
+      .escalation_o           (escalation),
+      .idle_o                 (idle)
+  );
+
+  tsy_tcache #(
+      .LINES(TB_LINES)
+  ) u_tcache (
+      .clk_i      (clk),
+      .rst_ni     (rst_n),
+      .ready_o    (tc_ready),
+      .way_limit_i(TC_WAY_LIMIT_W'(TC_WAY_LIMIT_RST)),
+      .req_valid_i(tc_req_valid),
+      .req_ready_o(tc_req_ready),
+      .req_i      (tc_req),
+      .rsp_valid_o(tc_rsp_valid),
+      .rsp_ready_i(tc_rsp_ready),
+      .rsp_o      (tc_rsp),
+      .err_o      (tc_err)
+  );
+
+  tsy_hfilter #(
+      .LINES(TB_LINES)
+  ) u_hfilter (
+      .clk_i      (clk),
+      .rst_ni     (rst_n),
+      .ready_o    (hf_ready),
+      .req_valid_i(hf_req_valid),
+      .req_ready_o(hf_req_ready),
+      .req_i      (hf_req),
+      .rsp_valid_o(hf_rsp_valid),
+      .rsp_ready_i(hf_rsp_ready),
+      .rsp_o      (hf_rsp),
+      .err_o      (hf_err)
+  );
+
+  // Tag ports the tracker does not own
+  for (genvar p = 0; p < TC_NUM_REQ; p++) begin : g_tc_idle
+    if ((p != TC_PORT_MISS) && (p != TC_PORT_COPIES) && (p != TB_PORT)) begin : g_idle
+      assign tc_req_valid[p] = 1'b0;
+      assign tc_req[p]       = '0;
+      assign tc_rsp_ready[p] = 1'b1;
+    end
+  end
+
+  for (genvar p = 0; p < HF_NUM_REQ; p++) begin : g_hf_idle
+    if (p != HF_PORT_HOME) begin : g_idle
+      assign hf_req_valid[p] = 1'b0;
+      assign hf_req[p]       = '0;
+      assign hf_rsp_ready[p] = 1'b1;
+    end
+  end
+
+  // ===========================================================================
+  // Clock, reset and fixed inputs
+  // ===========================================================================
+
+  initial clk = 1'b0;
+  always #5 clk = ~clk;
+
+  assign rsp_ready             = 1'b1;
+  assign data_ready            = 1'b1;
+  assign home_rsp_ready        = 1'b1;
+  assign home_data_ready       = 1'b1;
+  assign snoop_ready           = 1'b1;
+  assign inject_req_ready      = 1'b1;
+  assign inject_wb_ready       = 1'b1;
+  assign cancel_ready          = 1'b1;
+  assign home_write_ready      = 1'b1;
+  assign home_snoop_valid      = 1'b0;
+  assign home_snoop            = '0;
+  assign home_write_done_valid = 1'b0;
+  assign home_write_done_entry = '0;
+  assign engine_done_valid     = 1'b0;
+  assign engine_done_entry     = '0;
+  assign tc_rsp_ready[TB_PORT] = 1'b1;
+
+  int errors = 0;
+  int checks = 0;
+  int cycle = 0;
+
+  always @(posedge clk) cycle <= cycle + 1;
+
+  function automatic void check(bit ok, string what);
+    checks++;
+    if (!ok) begin
+      errors++;
+      $error("cycle %0d: %s", cycle, what);
+    end
+  endfunction
+
+  // ===========================================================================
+  // Output monitors
+  // ===========================================================================
+
+  tsy_pkt_t bcast_q[$];
+  tsy_pkt_t home_q[$];
+  tsy_mesh_cdat_t data_q[$];
+  tsy_mesh_crsp_t rsp_q[$];
+  tsy_mesh_snp_req_t snoop_q[$];
+  tsy_tc_rsp_t tb_rsp_q[$];
+  int done_q[$];
+  int retries = 0;
+
+  always @(posedge clk) begin
+    if (rst_n) begin
+      if (inject_req_valid && inject_req_ready) bcast_q.push_back(inject_req);
+      if (inject_wb_valid && inject_wb_ready) home_q.push_back(inject_wb);
+      if (data_valid && data_ready) data_q.push_back(data);
+      if (rsp_valid && rsp_ready) rsp_q.push_back(rsp);
+      if (snoop_valid && snoop_ready) snoop_q.push_back(snoop);
+      if (tc_rsp_valid[TB_PORT]) tb_rsp_q.push_back(tc_rsp[TB_PORT]);
+      if (done_valid[0]) done_q.push_back(int'(done_entry[0]));
+      if (retry) retries++;
+    end
+  end
+
+  // ===========================================================================
+  // Drivers
+  // ===========================================================================
+
+  initial begin
+    req_valid             = 1'b0;
+    req                   = '0;
+    ack_valid             = 1'b0;
+    ack                   = '0;
+    write_data_valid      = 1'b0;
+    write_data            = '0;
+    tokens_valid          = 1'b0;
+    tokens                = '0;
+    snoop_done_valid      = 1'b0;
+    snoop_done            = '0;
+    tc_req_valid[TB_PORT] = 1'b0;
+    tc_req[TB_PORT]       = '0;
+  end
+
+  task automatic send_req(int cluster, int txn, tsy_mreq_op_e opcode, line_t addr);
+    @(negedge clk);
+    req_valid   = 1'b1;
+    req.cluster = CLUSTER_W'(cluster);
+    req.txn     = TXN_ID_W'(txn);
+    req.opcode  = opcode;
+    req.addr    = addr;
+    #1;
+    while (!req_ready) begin
+      @(negedge clk);
+      #1;
+    end
+    @(posedge clk);
+    #1;
+    req_valid = 1'b0;
+  endtask
+
+  task automatic send_ack(int cluster, int txn);
+    @(negedge clk);
+    ack_valid   = 1'b1;
+    ack.cluster = CLUSTER_W'(cluster);
+    ack.txn     = TXN_ID_W'(txn);
+    #1;
+    while (!ack_ready) begin
+      @(negedge clk);
+      #1;
+    end
+    @(posedge clk);
+    #1;
+    ack_valid = 1'b0;
+  endtask
+
+  task automatic send_write_data(int cluster, int txn, bit dirty, logic [LINE_W-1:0] line);
+    @(negedge clk);
+    write_data_valid   = 1'b1;
+    write_data.cluster = CLUSTER_W'(cluster);
+    write_data.txn     = TXN_ID_W'(txn);
+    write_data.dirty   = dirty;
+    write_data.poison  = 1'b0;
+    write_data.data    = line;
+    #1;
+    while (!write_data_ready) begin
+      @(negedge clk);
+      #1;
+    end
+    @(posedge clk);
+    #1;
+    write_data_valid = 1'b0;
+  endtask
+
+  task automatic send_tokens(int entry, line_t addr, int count, bit owner, bit dirty, bit has_data,
+                             logic [LINE_W-1:0] line);
+    @(negedge clk);
+    tokens_valid = 1'b1;
+    tokens.entry = TRK_IDX_W'(entry);
+    tokens.pkt = tokens_pkt(
+        CLS_RSP,
+        3'd5,
+        SOCKET,
+        TAG_W'(entry),
+        addr,
+        TOKEN_W'(count),
+        owner,
+        dirty,
+        1'b0,
+        has_data,
+        line
+    );
+    #1;
+    while (!tokens_ready) begin
+      @(negedge clk);
+      #1;
+    end
+    @(posedge clk);
+    #1;
+    tokens_valid = 1'b0;
+  endtask
+
+  task automatic send_snoop_done(tsy_mesh_snp_req_t request, bit has_data, bit dirty,
+                                 logic [LINE_W-1:0] line);
+    @(negedge clk);
+    snoop_done_valid    = 1'b1;
+    snoop_done          = '0;
+    snoop_done.id       = request.id;
+    snoop_done.addr     = request.addr;
+    snoop_done.has_data = has_data;
+    snoop_done.dirty    = dirty;
+    snoop_done.data     = has_data ? line : '0;
+    #1;
+    while (!snoop_done_ready) begin
+      @(negedge clk);
+      #1;
+    end
+    @(posedge clk);
+    #1;
+    snoop_done_valid = 1'b0;
+  endtask
+
+  // One operation on the testbench's own token cache port
+  task automatic tc_op(tsy_tag_op_e op, line_t addr, tsy_tc_fields_t fields,
+                       output tsy_tc_rsp_t result);
+    int waited;
+    @(negedge clk);
+    tc_req_valid[TB_PORT]       = 1'b1;
+    tc_req[TB_PORT].op          = op;
+    tc_req[TB_PORT].addr        = addr;
+    tc_req[TB_PORT].id          = 8'hEE;
+    tc_req[TB_PORT].agent.kind  = AGK_ENGINE;
+    tc_req[TB_PORT].agent.index = 8'd1;
+    tc_req[TB_PORT].fields      = fields;
+    #1;
+    while (!tc_req_ready[TB_PORT]) begin
+      @(negedge clk);
+      #1;
+    end
+    @(posedge clk);
+    #1;
+    tc_req_valid[TB_PORT] = 1'b0;
+    waited = 0;
+    while (tb_rsp_q.size() == 0 && waited < WAIT_LIMIT) begin
+      @(posedge clk);
+      waited++;
+    end
+    check(tb_rsp_q.size() != 0, "token cache answers the testbench port");
+    result = tb_rsp_q.pop_front();
+  endtask
+
+  // Place a line in the token cache with the given fields
+  task automatic tc_preset(line_t addr, tsy_tc_fields_t fields);
+    tsy_tc_rsp_t result;
+    tc_op(TOP_ACQUIRE, addr, '0, result);
+    check(result.status inside {TRS_ALLOCATED, TRS_ACQUIRED}, "preset acquire");
+    tc_op(TOP_RELEASE, addr, fields, result);
+    check(result.status == TRS_OK, "preset release");
+  endtask
+
+  task automatic tc_lookup(line_t addr, output tsy_tc_rsp_t result);
+    tc_op(TOP_LOOKUP, addr, '0, result);
+  endtask
+
+  // ===========================================================================
+  // Waits on the monitors
+  // ===========================================================================
+
+  task automatic wait_bcast(output tsy_pkt_t pkt);
+    int waited = 0;
+    while (bcast_q.size() == 0 && waited < WAIT_LIMIT) begin
+      @(posedge clk);
+      waited++;
+    end
+    check(bcast_q.size() != 0, "broadcast sent");
+    pkt = (bcast_q.size() != 0) ? bcast_q.pop_front() : '0;
+  endtask
+
+  task automatic wait_data(output tsy_mesh_cdat_t item);
+    int waited = 0;
+    while (data_q.size() == 0 && waited < WAIT_LIMIT) begin
+      @(posedge clk);
+      waited++;
+    end
+    check(data_q.size() != 0, "CompData sent");
+    item = (data_q.size() != 0) ? data_q.pop_front() : '0;
+  endtask
+
+  task automatic wait_rsp(output tsy_mesh_crsp_t item);
+    int waited = 0;
+    while (rsp_q.size() == 0 && waited < WAIT_LIMIT) begin
+      @(posedge clk);
+      waited++;
+    end
+    check(rsp_q.size() != 0, "response sent");
+    item = (rsp_q.size() != 0) ? rsp_q.pop_front() : '0;
+  endtask
+
+  task automatic wait_snoop(output tsy_mesh_snp_req_t item);
+    int waited = 0;
+    while (snoop_q.size() == 0 && waited < WAIT_LIMIT) begin
+      @(posedge clk);
+      waited++;
+    end
+    check(snoop_q.size() != 0, "snoop sent");
+    item = (snoop_q.size() != 0) ? snoop_q.pop_front() : '0;
+  endtask
+
+  task automatic wait_home(output tsy_pkt_t pkt);
+    int waited = 0;
+    while (home_q.size() == 0 && waited < WAIT_LIMIT) begin
+      @(posedge clk);
+      waited++;
+    end
+    check(home_q.size() != 0, "tokens sent home");
+    pkt = (home_q.size() != 0) ? home_q.pop_front() : '0;
+  endtask
+
+  task automatic wait_done(int entry);
+    int waited = 0;
+    while (done_q.size() == 0 && waited < WAIT_LIMIT) begin
+      @(posedge clk);
+      waited++;
+    end
+    check(done_q.size() != 0, "done pulse");
+    if (done_q.size() != 0) begin
+      check(done_q.pop_front() == entry, "done names the entry");
+    end
+  endtask
+
+  task automatic wait_idle();
+    int waited = 0;
+    while (!idle && waited < WAIT_LIMIT) begin
+      @(posedge clk);
+      waited++;
+    end
+    check(idle, "tracker idle");
+  endtask
+
+  // Remote line of home socket 1 (PA bits 14:12), distinct per index
+  function automatic line_t remote_line(int index);
+    return line_t'((index << 9) | (1 << 6) | (index & 63));
+  endfunction
+
+  function automatic logic [LINE_W-1:0] pattern(int seed);
+    logic [LINE_W-1:0] line;
+    for (int w = 0; w < LINE_W / 32; w++) begin
+      line[w*32+:32] = 32'(seed * 32'h9E3779B1 + w);
+    end
+    return line;
+  endfunction
+
+  function automatic tsy_tc_fields_t fields(int count, bit owner, bit dirty, int presence,
+                                            int responsible, bit resp_valid);
+    tsy_tc_fields_t value;
+    value.tokens      = TOKEN_W'(count);
+    value.owner       = owner;
+    value.dirty       = dirty;
+    value.presence    = NUM_CLUSTERS'(presence);
+    value.responsible = CLUSTER_W'(responsible);
+    value.resp_valid  = resp_valid;
+    return value;
+  endfunction
+
+  `include "tb_req_tracker_cases.svh"
+
+  // ===========================================================================
+  // Test selection
+  // ===========================================================================
+
+  initial begin
+    string test_name;
+    if (!$value$plusargs("test=%s", test_name)) test_name = "read_miss";
+    req_timeout = 16'd1000;
+    rst_n = 1'b0;
+    repeat (5) @(posedge clk);
+    rst_n = 1'b1;
+    while (!(tc_ready && hf_ready)) @(posedge clk);
+    repeat (2) @(posedge clk);
+
+    case (test_name)
+      "read_miss":      test_read_miss();
+      "write_miss":     test_write_miss();
+      "local_hit":      test_local_hit();
+      "chain":          test_chain();
+      "timeout":        test_timeout();
+      "late_tokens":    test_late_tokens();
+      "evict_last":     test_evict_last();
+      "wb_responsible": test_wb_responsible();
+      "all": begin
+        test_read_miss();
+        test_write_miss();
+        test_local_hit();
+        test_chain();
+        test_timeout();
+        test_late_tokens();
+        test_evict_last();
+        test_wb_responsible();
+      end
+      default: begin
+        errors++;
+        $error("unknown test %s", test_name);
+      end
+    endcase
+
+    wait_idle();
+    repeat (10) @(posedge clk);
+    check(bcast_q.size() == 0, "no broadcast left unchecked");
+    check(home_q.size() == 0, "no tokens home left unchecked");
+    check(data_q.size() == 0, "no CompData left unchecked");
+    check(rsp_q.size() == 0, "no response left unchecked");
+    check(snoop_q.size() == 0, "no snoop left unchecked");
+    if (errors == 0) begin
+      $display("TEST PASSED checks=%0d", checks);
+    end else begin
+      $display("TEST FAILED errors=%0d checks=%0d", errors, checks);
+    end
+    $finish;
+  end
+
+  initial begin
+    #(WATCHDOG * 10);
+    $display("TEST FAILED watchdog");
+    $finish;
+  end
+
+endmodule
