@@ -23,6 +23,7 @@ module tsy_link_agent
     output logic           [      NUM_PORTS-1:0]      link_ack_o,
     output logic           [      NUM_PORTS-1:0]      link_down_o,
     output logic           [      NUM_PORTS-1:0]      rx_empty_o,
+    output logic           [      NUM_PORTS-1:0]      peer_deact_hint_o,
     output tsy_cxs_state_e [      NUM_PORTS-1:0]      tx_state_o,
     output tsy_cxs_state_e [      NUM_PORTS-1:0]      rx_state_o,
     output tsy_link_err_t  [      NUM_PORTS-1:0]      err_o,
@@ -30,13 +31,14 @@ module tsy_link_agent
     output logic           [      NUM_PORTS-1:0][6:0] stat_bytes_o,
     output logic           [      NUM_PORTS-1:0]      stat_crd_stall_o,
 
-    // Local injection and delivery
+    // Local injection per class and delivery per credit queue
     input  logic     [NUM_CLS-1:0] inj_valid_i,
     output logic     [NUM_CLS-1:0] inj_ready_o,
     input  tsy_pkt_t [NUM_CLS-1:0] inj_pkt_i,
-    output logic     [NUM_CLS-1:0] dlv_valid_o,
-    input  logic     [NUM_CLS-1:0] dlv_ready_i,
-    output tsy_pkt_t [NUM_CLS-1:0] dlv_pkt_o,
+    output logic     [ NUM_CQ-1:0] dlv_valid_o,
+    input  logic     [ NUM_CQ-1:0] dlv_ready_i,
+    output tsy_pkt_t [ NUM_CQ-1:0] dlv_pkt_o,
+    output logic                   staged_idle_o,
 
     // CXS interfaces, one element per port
     output logic [NUM_PORTS-1:0]                    cxs_tx_valid_o,
@@ -85,6 +87,10 @@ module tsy_link_agent
   tsy_pkt_t [NUM_PORTS-1:0][NUM_CQ-1:0] tx_pkt;
   logic     [NUM_PORTS-1:0][NUM_CQ-1:0] tx_ready;
 
+  // Quiesce
+  logic                                 inj_idle;
+  logic     [NUM_PORTS-1:0]             packer_idle;
+
   // ===========================================================================
   // Router
   // ===========================================================================
@@ -102,10 +108,13 @@ module tsy_link_agent
       .inj_valid_i(inj_valid_i),
       .inj_ready_o(inj_ready_o),
       .inj_pkt_i  (inj_pkt_i),
+      .inj_idle_o (inj_idle),
       .dlv_valid_o(dlv_valid_o),
       .dlv_ready_i(dlv_ready_i),
       .dlv_pkt_o  (dlv_pkt_o)
   );
+
+  assign staged_idle_o = inj_idle && (packer_idle == '1);
 
   // ===========================================================================
   // Ports
@@ -140,7 +149,6 @@ module tsy_link_agent
     tsy_link_err_t                       cxs_err;
     tsy_link_err_t                       rxb_err;
     logic                                link_down_req;
-    logic                                unused_tx_deact_hint;
 
     // Link control
     logic fault_d, fault_q;
@@ -210,7 +218,7 @@ module tsy_link_agent
         .deact_timeout_i      (deact_timeout_i),
         .tx_state_o           (tx_state_o[p]),
         .rx_state_o           (rx_state_o[p]),
-        .tx_deact_hint_o      (unused_tx_deact_hint),
+        .tx_deact_hint_o      (peer_deact_hint_o[p]),
         .err_o                (cxs_err),
         .tx_flit_valid_i      (tx_flit_valid),
         .tx_flit_ready_o      (tx_flit_ready),
@@ -281,6 +289,7 @@ module tsy_link_agent
         .tx_flit_data_o   (tx_flit_data),
         .tx_flit_cntl_o   (tx_flit_cntl),
         .tx_packet_open_o (tx_packet_open),
+        .idle_o           (packer_idle[p]),
         .stat_flit_o      (stat_flit_o[p]),
         .stat_bytes_o     (stat_bytes_o[p]),
         .stat_crd_stall_o (stat_crd_stall_o[p])

@@ -26,11 +26,12 @@ module tsy_router
   input  logic     [NUM_CLS-1:0] inj_valid_i,
   output logic     [NUM_CLS-1:0] inj_ready_o,
   input  tsy_pkt_t [NUM_CLS-1:0] inj_pkt_i,
+  output logic                   inj_idle_o,
 
-  // Local delivery, one sink per class
-  output logic     [NUM_CLS-1:0] dlv_valid_o,
-  input  logic     [NUM_CLS-1:0] dlv_ready_i,
-  output tsy_pkt_t [NUM_CLS-1:0] dlv_pkt_o
+  // Local delivery, one sink per credit queue
+  output logic     [NUM_CQ-1:0] dlv_valid_o,
+  input  logic     [NUM_CQ-1:0] dlv_ready_i,
+  output tsy_pkt_t [NUM_CQ-1:0] dlv_pkt_o
 );
 
   // ===========================================================================
@@ -42,7 +43,7 @@ module tsy_router
   localparam int unsigned SRC_W = 2;
   localparam int unsigned SRC_INJ = NUM_PORTS;
 
-  // Destinations of a copy: the three ports, then the local sink
+  // Destinations of a copy: the three ports, then the local sink of its queue
   localparam int unsigned NUM_DEST = NUM_PORTS + 1;
   localparam int unsigned DEST_LOCAL = NUM_PORTS;
 
@@ -74,7 +75,7 @@ module tsy_router
     return (cq < NUM_LANES) ? cq : 0;
   endfunction
 
-  // Class delivered by the local sink of a credit queue
+  // Class carried by a credit queue
   function automatic tsy_cls_e cls_of_cq(int unsigned cq);
     if (cq < NUM_LANES) begin
       return CLS_REQ;
@@ -228,6 +229,8 @@ module tsy_router
     inj_ready_o[PORT_WB]  = active_q && inj_push_ready[CQ_WB];
   end
 
+  assign inj_idle_o = (inj_head_valid == '0);
+
   logic unused_inj_data;
   assign unused_inj_data = ^{inj_pkt_i[PORT_REQ].data, inj_pkt_i[PORT_PER].data};
 
@@ -377,86 +380,66 @@ module tsy_router
   // Local sinks
   // ===========================================================================
 
-  logic [NUM_CLS-1:0][NUM_LANES-1:0][NUM_SRC-1:0] sink_grant;
-  logic [NUM_CLS-1:0]                             sink_accept;
+  // Each credit queue has its own sink, so a stalled request lane never holds
+  // back another lane or class.
+  logic [NUM_CQ-1:0][NUM_SRC-1:0] sink_grant;
+  logic [NUM_CQ-1:0]              sink_accept;
 
-  for (genvar c = 0; c < NUM_CLS; c++) begin : g_sink
-    // Requests come from three lane queues, the other classes from one
-    localparam int unsigned NUM_SUB = (c == int'(CLS_REQ)) ? NUM_LANES : 1;
-    localparam int unsigned CQ_BASE = (c == int'(CLS_REQ)) ? 0 : int'(cq_of(tsy_cls_e'(c), '0));
-    localparam int unsigned N = NUM_SUB * NUM_SRC;
-    localparam int unsigned IDX_W = $clog2(N);
-    localparam int unsigned SPAN = 2 ** IDX_W;
-
-    // Requesters padded to a power of two so that no index runs past the end
-    logic [ SPAN-1:0] request;
-    logic [    N-1:0] arb_grant;
-    logic [    N-1:0] grant;
-    logic [IDX_W-1:0] arb_index;
-    logic             unused_arb_valid;
+  for (genvar q = 0; q < NUM_CQ; q++) begin : g_sink
+    logic [NUM_SRC-1:0] request;
+    logic [NUM_SRC-1:0] arb_grant;
+    logic [  SRC_W-1:0] arb_index;
+    logic               unused_arb_valid;
     logic hold_d, hold_q;
-    logic [IDX_W-1:0] hold_index_d, hold_index_q;
-    logic                 use_hold;
-    logic     [IDX_W-1:0] select;
-    tsy_pkt_t [ SPAN-1:0] candidate;
+    logic [SRC_W-1:0] hold_src_d, hold_src_q;
+    logic             use_hold;
+    logic [SRC_W-1:0] select;
 
-    for (genvar k = 0; k < NUM_SUB; k++) begin : g_sub
-      for (genvar s = 0; s < NUM_SRC; s++) begin : g_src
-        assign request[k*NUM_SRC+s]   = src_pending[s][CQ_BASE+k][DEST_LOCAL];
-        assign candidate[k*NUM_SRC+s] = src_pkt[s][CQ_BASE+k];
-        assign sink_grant[c][k][s]    = grant[k*NUM_SRC+s];
-      end
-    end
-
-    for (genvar k = NUM_SUB; k < NUM_LANES; k++) begin : g_none
-      assign sink_grant[c][k] = '0;
-    end
-
-    if (SPAN > N) begin : g_pad
-      assign request[SPAN-1:N]   = '0;
-      assign candidate[SPAN-1:N] = '0;
+    for (genvar s = 0; s < NUM_SRC; s++) begin : g_src
+      assign request[s] = src_pending[s][q][DEST_LOCAL];
     end
 
     tsy_rr_arb #(
-      .N(N)
+      .N(NUM_SRC)
     ) u_arb (
       .clk_i      (clk_i),
       .rst_ni     (rst_ni),
-      .req_i      (request[N-1:0]),
-      .advance_i  (sink_accept[c]),
+      .req_i      (request),
+      .advance_i  (sink_accept[q]),
       .gnt_o      (arb_grant),
       .gnt_idx_o  (arb_index),
       .gnt_valid_o(unused_arb_valid)
     );
 
-    assign use_hold = hold_q && request[hold_index_q];
-    assign select   = use_hold ? hold_index_q : arb_index;
+    // A copy on show stays until it is accepted
+    assign use_hold = hold_q && request[hold_src_q];
+    assign select   = use_hold ? hold_src_q : arb_index;
 
     always_comb begin
-      grant          = use_hold ? N'(1) << hold_index_q : arb_grant;
-      dlv_valid_o[c] = (request != '0);
-      dlv_pkt_o[c]   = candidate[select];
-      sink_accept[c] = dlv_valid_o[c] && dlv_ready_i[c];
-      hold_d         = dlv_valid_o[c] && !dlv_ready_i[c];
-      hold_index_d   = select;
+      sink_grant[q]  = use_hold ? NUM_SRC'(1) << hold_src_q : arb_grant;
+      dlv_valid_o[q] = (request != '0);
+      dlv_pkt_o[q]   = src_pkt[select][q];
+      sink_accept[q] = dlv_valid_o[q] && dlv_ready_i[q];
+      hold_d         = dlv_valid_o[q] && !dlv_ready_i[q];
+      hold_src_d     = select;
     end
 
     always_ff @(posedge clk_i or negedge rst_ni) begin
       if (!rst_ni) begin
-        hold_q       <= 1'b0;
-        hold_index_q <= '0;
+        hold_q     <= 1'b0;
+        hold_src_q <= '0;
       end else begin
-        hold_q       <= hold_d;
-        hold_index_q <= hold_index_d;
+        hold_q     <= hold_d;
+        hold_src_q <= hold_src_d;
       end
     end
 
     `TSY_ASSERT(a_dlv_held,
-                (dlv_valid_o[c] && !dlv_ready_i[c]) |=> (dlv_valid_o[c] && $stable(dlv_pkt_o[c])),
+                (dlv_valid_o[q] && !dlv_ready_i[q]) |=> (dlv_valid_o[q] && $stable(dlv_pkt_o[q])),
                 clk_i, rst_ni)
-    `TSY_ASSERT(a_dlv_class, !dlv_valid_o[c] || dlv_pkt_o[c].hdr.cls == tsy_cls_e'(c), clk_i,
-                rst_ni)
-    `TSY_ASSERT(a_grant_onehot, $onehot0(grant), clk_i, rst_ni)
+    `TSY_ASSERT(a_dlv_queue, !dlv_valid_o[q] || cq_of(dlv_pkt_o[q].hdr.cls, dlv_pkt_o[q].hdr.lane
+                ) == tsy_cq_e'(q), clk_i, rst_ni)
+    `TSY_ASSERT(a_grant_onehot, $onehot0(sink_grant[q]), clk_i, rst_ni)
   end
 
   // ===========================================================================
@@ -465,13 +448,10 @@ module tsy_router
 
   for (genvar s = 0; s < NUM_SRC; s++) begin : g_accept
     for (genvar q = 0; q < NUM_CQ; q++) begin : g_cq
-      localparam int unsigned C = int'(cls_of_cq(q));
-      localparam int unsigned SUB = (q < NUM_LANES) ? q : 0;
-
       for (genvar o = 0; o < NUM_PORTS; o++) begin : g_port
         assign src_accept[s][q][o] = port_accept[o][q] && port_grant[o][q][s];
       end
-      assign src_accept[s][q][DEST_LOCAL] = sink_accept[C] && sink_grant[C][SUB][s];
+      assign src_accept[s][q][DEST_LOCAL] = sink_accept[q] && sink_grant[q][s];
 
       `TSY_ASSERT(a_accept_pending, (src_accept[s][q] & ~src_pending[s][q]) == '0, clk_i, rst_ni)
     end

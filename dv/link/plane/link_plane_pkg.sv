@@ -438,7 +438,7 @@ package link_plane_pkg;
       rec.seen_mask[link] = 1'b1;
     endfunction
 
-    function void delivered(int unsigned socket, int unsigned port, tsy_pkt_t pkt);
+    function void delivered(int unsigned socket, int unsigned queue, tsy_pkt_t pkt);
       pkt_record   rec;
       int unsigned id;
       tsy_hdr_t    want;
@@ -449,9 +449,9 @@ package link_plane_pkg;
         return;
       end
       rec = by_id[id];
-      if (int'(pkt.hdr.cls) != port) begin
-        fail($sformatf("socket %0d: packet %0d of class %0d delivered on sink %0d",
-                       socket, id, pkt.hdr.cls, port));
+      if (int'(cq_of(pkt.hdr.cls, pkt.hdr.lane)) != queue) begin
+        fail($sformatf("socket %0d: packet %0d of class %0d lane %0d delivered on sink %0d",
+                       socket, id, pkt.hdr.cls, pkt.hdr.lane, queue));
       end
       if (!rec.dst_mask[socket]) begin
         fail($sformatf("socket %0d: packet %0d from %0d delivered here (dst %0d, bcast %0b)",
@@ -467,7 +467,7 @@ package link_plane_pkg;
         pending--;
       end
       delivered_count++;
-      delivered_class[port]++;
+      delivered_class[pkt.hdr.cls]++;
 
       // Header fields kept end to end
       want = rec.pkt.hdr;

@@ -7,13 +7,15 @@ module tb_link_plane;
   import tsy_pkg::*;
   import link_plane_pkg::*;
 
-  localparam int unsigned MAX_LATENCY   = 64;
-  localparam int unsigned WATCHDOG      = 400000;
-  localparam int unsigned UP_TIMEOUT    = 4000;
-  localparam int unsigned DEACT_CYCLES  = 600;
-  localparam int unsigned CRD_IDLE      = 8;
-  localparam int unsigned REQ_STARVE    = 4;
-  localparam int unsigned PACKING_GOAL  = 56;
+  localparam int unsigned MAX_LATENCY    = 64;
+  localparam int unsigned WATCHDOG       = 400000;
+  localparam int unsigned UP_TIMEOUT     = 4000;
+  localparam int unsigned DEACT_CYCLES   = 600;
+  localparam int unsigned CRD_IDLE       = 8;
+  localparam int unsigned REQ_STARVE     = 4;
+  localparam int unsigned PACKING_GOAL   = 56;
+  localparam int unsigned COUNTER_SETTLE = 200;
+  localparam int unsigned IDLE_SETTLE    = 400;
 
   // ===========================================================================
   // Clock, reset and agent control
@@ -39,13 +41,15 @@ module tb_link_plane;
   logic [NUM_PORTS-1:0]             stat_flit       [NUM_SOCKETS];
   logic [NUM_PORTS-1:0][6:0]        stat_byte_count [NUM_SOCKETS];
   logic [NUM_PORTS-1:0]             stat_crd_stall  [NUM_SOCKETS];
+  logic [NUM_PORTS-1:0]             peer_deact_hint [NUM_SOCKETS];
 
   logic [NUM_CLS-1:0]               inj_valid       [NUM_SOCKETS];
   logic [NUM_CLS-1:0]               inj_ready       [NUM_SOCKETS];
   tsy_pkt_t [NUM_CLS-1:0]           inj_pkt         [NUM_SOCKETS];
-  logic [NUM_CLS-1:0]               dlv_valid       [NUM_SOCKETS];
-  logic [NUM_CLS-1:0]               dlv_ready       [NUM_SOCKETS];
-  tsy_pkt_t [NUM_CLS-1:0]           dlv_pkt         [NUM_SOCKETS];
+  logic [NUM_CQ-1:0]                dlv_valid       [NUM_SOCKETS];
+  logic [NUM_CQ-1:0]                dlv_ready       [NUM_SOCKETS];
+  tsy_pkt_t [NUM_CQ-1:0]            dlv_pkt         [NUM_SOCKETS];
+  logic                             staged_idle     [NUM_SOCKETS];
 
   // ===========================================================================
   // CXS pins, per socket and port
@@ -95,7 +99,7 @@ module tb_link_plane;
   tsy_pkt_t        inj_q          [NUM_SOCKETS][NUM_CLS][$];
   int unsigned     inject_percent [NUM_SOCKETS];
   bit              inject_hold    [NUM_SOCKETS];
-  int unsigned     ready_percent  [NUM_SOCKETS][NUM_CLS];
+  int unsigned     ready_percent  [NUM_SOCKETS][NUM_CQ];
   tsy_link_err_t   err_allow      [NUM_SOCKETS][NUM_PORTS];
   tsy_link_err_t   err_seen       [NUM_SOCKETS][NUM_PORTS];
   int unsigned     err_data_hits  [NUM_SOCKETS][NUM_PORTS];
@@ -107,6 +111,7 @@ module tb_link_plane;
   int unsigned     port_count   = NUM_PORTS;
   int unsigned     link_count   = NUM_LINKS;
   int unsigned     class_count  = NUM_CLS;
+  int unsigned     queue_count  = NUM_CQ;
 
   int unsigned     seed;
   string           test_name;
@@ -137,12 +142,14 @@ module tb_link_plane;
       .stat_flit_o           (stat_flit[s]),
       .stat_bytes_o          (stat_byte_count[s]),
       .stat_crd_stall_o      (stat_crd_stall[s]),
+      .peer_deact_hint_o     (peer_deact_hint[s]),
       .inj_valid_i           (inj_valid[s]),
       .inj_ready_o           (inj_ready[s]),
       .inj_pkt_i             (inj_pkt[s]),
       .dlv_valid_o           (dlv_valid[s]),
       .dlv_ready_i           (dlv_ready[s]),
       .dlv_pkt_o             (dlv_pkt[s]),
+      .staged_idle_o         (staged_idle[s]),
       .cxs_tx_valid_o        (tx_valid[s]),
       .cxs_tx_validchk_o     (tx_validchk[s]),
       .cxs_tx_data_o         (tx_data[s]),
@@ -176,7 +183,7 @@ module tb_link_plane;
     );
 
     // Local ports follow the valid and ready rules
-    for (genvar c = 0; c < NUM_CLS; c++) begin : g_class
+    for (genvar c = 0; c < NUM_CQ; c++) begin : g_queue
       logic     valid;
       logic     ready;
       tsy_pkt_t pkt;
@@ -188,7 +195,7 @@ module tb_link_plane;
       assign pkt   = dlv_pkt[s][c];
 
       // The simulator can evaluate a |=> antecedent on signals local to this
-      // block with another class's copy, so the previous cycle is registered here.
+      // block with another queue's copy, so the previous cycle is registered here.
       always @(posedge clk or negedge rst_n[s]) begin
         if (!rst_n[s]) begin
           held_q <= 1'b0;
@@ -323,7 +330,7 @@ module tb_link_plane;
   // Local sinks with backpressure
   always @(posedge clk) begin
     for (int s = 0; s < socket_count; s++) begin
-      for (int c = 0; c < class_count; c++) begin
+      for (int c = 0; c < queue_count; c++) begin
         if (rst_n[s] === 1'b1 && dlv_valid[s][c] === 1'b1 && dlv_ready[s][c]) begin
           sb.delivered(s, c, dlv_pkt[s][c]);
         end
@@ -526,7 +533,7 @@ module tb_link_plane;
 
   function automatic void set_ready(int unsigned percent);
     for (int s = 0; s < socket_count; s++) begin
-      for (int c = 0; c < class_count; c++) begin
+      for (int c = 0; c < queue_count; c++) begin
         ready_percent[s][c] = percent;
       end
     end
@@ -544,6 +551,15 @@ module tb_link_plane;
     end
   endfunction
 
+  function automatic bit all_staged_idle();
+    for (int s = 0; s < socket_count; s++) begin
+      if (staged_idle[s] !== 1'b1) begin
+        return 1'b0;
+      end
+    end
+    return 1'b1;
+  endfunction
+
   // Every queued packet injected and every owed delivery made
   task automatic drain(input int unsigned timeout, input string what);
     int unsigned waited;
@@ -558,6 +574,19 @@ module tb_link_plane;
       passed_check();
     end
     step(4 * max_latency() + 50);
+
+    // Nothing is left staged once every delivery is made. Credit returns can
+    // still be on their way out, so the agents get a short time to settle.
+    for (int unsigned waited = 0; waited < IDLE_SETTLE && !all_staged_idle(); waited++) begin
+      step();
+    end
+    for (int s = 0; s < socket_count; s++) begin
+      if (staged_idle[s] !== 1'b1) begin
+        fail($sformatf("%s: socket %0d still reports a staged packet", what, s));
+      end else begin
+        passed_check();
+      end
+    end
   endtask
 
   // Change the sink backpressure every period until the queues are empty
@@ -565,7 +594,7 @@ module tb_link_plane;
     int unsigned levels [4] = '{100, 80, 40, 10};
     while (!queues_empty()) begin
       for (int s = 0; s < socket_count; s++) begin
-        for (int c = 0; c < class_count; c++) begin
+        for (int c = 0; c < queue_count; c++) begin
           ready_percent[s][c] = levels[rand32() % 4];
         end
       end
@@ -630,7 +659,21 @@ module tb_link_plane;
     end
   endfunction
 
-  function automatic void check_counters();
+  // Credit returns can keep a link busy after the drain, and a flit is counted
+  // a cycle before it reaches the pins, so wait for a cycle with none in between.
+  function automatic bit counters_match();
+    for (int k = 0; k < link_count; k++) begin
+      if (stat_flits[k] != link_flits[k] || stat_bytes[k] != link_bytes[k]) begin
+        return 1'b0;
+      end
+    end
+    return 1'b1;
+  endfunction
+
+  task automatic check_counters();
+    for (int unsigned waited = 0; waited < COUNTER_SETTLE && !counters_match(); waited++) begin
+      step();
+    end
     for (int k = 0; k < link_count; k++) begin
       if (stat_flits[k] != link_flits[k] || stat_bytes[k] != link_bytes[k]) begin
         fail($sformatf("socket %0d port %0d: counters show %0d flits, %0d bytes; link carried %0d flits, %0d bytes",
@@ -640,7 +683,7 @@ module tb_link_plane;
         passed_check();
       end
     end
-  endfunction
+  endtask
 
   // ===========================================================================
   // Tests
@@ -1043,7 +1086,9 @@ module tb_link_plane;
 
     // Flood requests while every request sink stalls
     for (int s = 0; s < socket_count; s++) begin
-      ready_percent[s][CLS_REQ] = 0;
+      for (int q = 0; q < NUM_LANES; q++) begin
+        ready_percent[s][q] = 0;
+      end
       for (int i = 0; i < 150; i++) begin
         queue_packet(s, sb.make_packet(s, CLS_REQ, 1'b0, 0));
       end
@@ -1134,7 +1179,7 @@ module tb_link_plane;
       dlv_ready[s]       = '0;
       inject_percent[s]  = 100;
       inject_hold[s]     = 1'b0;
-      for (int c = 0; c < class_count; c++) begin
+      for (int c = 0; c < queue_count; c++) begin
         ready_percent[s][c] = 100;
       end
       for (int d = 0; d < port_count; d++) begin

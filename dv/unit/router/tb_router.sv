@@ -11,7 +11,7 @@ module tb_router;
 
   // Order is kept per credit queue, so injected requests are keyed by lane
   localparam int unsigned NUM_SRC_KEYS = NUM_PORTS * NUM_CQ + NUM_CQ;
-  localparam int unsigned NUM_DEST_KEYS = NUM_PORTS * NUM_CQ + NUM_CLS;
+  localparam int unsigned NUM_DEST_KEYS = NUM_PORTS * NUM_CQ + NUM_CQ;
   localparam int unsigned PKT_W = $bits(tsy_pkt_t);
   localparam int unsigned SEQ_W = 20;
 
@@ -20,6 +20,9 @@ module tb_router;
   localparam int unsigned SATURATE_CYCLES = 2000;
   localparam int unsigned DRAIN_LIMIT = 4000;
   localparam int unsigned POP_LAG_LIMIT = 2;
+  localparam int unsigned LANE_CYCLES = 2000;
+  localparam int unsigned LANE_WARMUP = 20;
+  localparam real LANE_RATE_MIN = 2.9;
   localparam int unsigned WATCHDOG = 40000;
 
   // ===========================================================================
@@ -38,9 +41,10 @@ module tb_router;
   logic     [  NUM_CLS-1:0]             inj_valid;
   logic     [  NUM_CLS-1:0]             inj_ready;
   tsy_pkt_t [  NUM_CLS-1:0]             inj_pkt;
-  logic     [  NUM_CLS-1:0]             dlv_valid;
-  logic     [  NUM_CLS-1:0]             dlv_ready;
-  tsy_pkt_t [  NUM_CLS-1:0]             dlv_pkt;
+  logic                                 inj_idle;
+  logic     [   NUM_CQ-1:0]             dlv_valid;
+  logic     [   NUM_CQ-1:0]             dlv_ready;
+  tsy_pkt_t [   NUM_CQ-1:0]             dlv_pkt;
 
   tsy_router dut (
     .clk_i      (clk),
@@ -55,6 +59,7 @@ module tb_router;
     .inj_valid_i(inj_valid),
     .inj_ready_o(inj_ready),
     .inj_pkt_i  (inj_pkt),
+    .inj_idle_o (inj_idle),
     .dlv_valid_o(dlv_valid),
     .dlv_ready_i(dlv_ready),
     .dlv_pkt_o  (dlv_pkt)
@@ -101,6 +106,12 @@ module tb_router;
   int unsigned     link_out_count;
   int unsigned     link_in_count;
   bit              measure_rate;
+  int unsigned     lane_count;
+  bit              measure_lanes;
+
+  // Request lanes only, every packet a broadcast, for the local delivery rate
+  bit              lanes_only;
+  string           test_name;
 
   // ===========================================================================
   // Model routing
@@ -190,7 +201,7 @@ module tb_router;
     if (q < NUM_LANES) begin
       pkt.hdr.lane = LANE_W'(q);
     end
-    pkt.hdr.bcast = (q <= int'(CQ_PER)) && ($urandom_range(0, 4) != 0);
+    pkt.hdr.bcast = (q <= int'(CQ_PER)) && (lanes_only || $urandom_range(0, 4) != 0);
     if (pkt.hdr.bcast) begin
       // Origin differs from here in this port and maybe in the dimensions before it
       base   = (q < NUM_LANES) ? q : 0;
@@ -249,7 +260,7 @@ module tb_router;
       end
     end
     if (local_copy) begin
-      expect_q[NUM_PORTS*NUM_CQ+int'(pkt.hdr.cls)][src_key].push_back(entry);
+      expect_q[NUM_PORTS*NUM_CQ+q][src_key].push_back(entry);
       copies++;
     end
     return copies;
@@ -293,8 +304,8 @@ module tb_router;
   // A copy on show must stay, unchanged, until it is taken
   bit       [NUM_PORTS-1:0][NUM_CQ-1:0] tx_waiting;
   tsy_pkt_t [NUM_PORTS-1:0][NUM_CQ-1:0] tx_shown;
-  bit       [  NUM_CLS-1:0]             dlv_waiting;
-  tsy_pkt_t [  NUM_CLS-1:0]             dlv_shown;
+  bit       [   NUM_CQ-1:0]             dlv_waiting;
+  tsy_pkt_t [   NUM_CQ-1:0]             dlv_shown;
 
   task automatic check_held();
     for (int o = 0; o < NUM_PORTS; o++) begin
@@ -310,16 +321,16 @@ module tb_router;
         tx_shown[o][q]   = tx_pkt[o][q];
       end
     end
-    for (int c = 0; c < NUM_CLS; c++) begin
-      if (dlv_waiting[c]) begin
+    for (int q = 0; q < NUM_CQ; q++) begin
+      if (dlv_waiting[q]) begin
         checks++;
-        if (!dlv_valid[c] || dlv_pkt[c] !== dlv_shown[c]) begin
-          $error("cycle %0d: sink %0d dropped or changed a copy on show", cycle, c);
+        if (!dlv_valid[q] || dlv_pkt[q] !== dlv_shown[q]) begin
+          $error("cycle %0d: sink %0d dropped or changed a copy on show", cycle, q);
           errors++;
         end
       end
-      dlv_waiting[c] = dlv_valid[c] && !dlv_ready[c];
-      dlv_shown[c]   = dlv_pkt[c];
+      dlv_waiting[q] = dlv_valid[q] && !dlv_ready[q];
+      dlv_shown[q]   = dlv_pkt[q];
     end
   endtask
 
@@ -338,9 +349,10 @@ module tb_router;
         end
       end
     end
-    for (int c = 0; c < NUM_CLS; c++) begin
-      if (dlv_valid[c] && dlv_ready[c]) begin
-        check_copy(NUM_PORTS * NUM_CQ + c, dlv_pkt[c], $sformatf("sink %0d", c));
+    for (int q = 0; q < NUM_CQ; q++) begin
+      if (dlv_valid[q] && dlv_ready[q]) begin
+        check_copy(NUM_PORTS * NUM_CQ + q, dlv_pkt[q], $sformatf("sink %0d", q));
+        if (measure_lanes && q < NUM_LANES) lane_count++;
       end
     end
 
@@ -402,7 +414,8 @@ module tb_router;
         if (popped[p][q]) begin
           rx_valid[p][q] = 1'b0;
         end
-        if (!rx_valid[p][q] && generate_on && $urandom_range(0, 99) < rx_rate) begin
+        if (!rx_valid[p][q] && generate_on && (!lanes_only || q < NUM_LANES)
+            && $urandom_range(0, 99) < rx_rate) begin
           present_rx(p, q);
         end
       end
@@ -417,7 +430,7 @@ module tb_router;
         void'(expect_copies(sent, -1, sent.hdr.rsvd[SEQ_W+:5], -1));
         inj_valid[c] = 1'b0;
       end
-      if (!inj_valid[c] && generate_on && $urandom_range(0, 99) < inj_rate) begin
+      if (!inj_valid[c] && generate_on && !lanes_only && $urandom_range(0, 99) < inj_rate) begin
         present_inj(c);
       end
     end
@@ -426,8 +439,8 @@ module tb_router;
         tx_ready[o][q] = $urandom_range(0, 99) < ready_rate[o*NUM_CQ+q];
       end
     end
-    for (int c = 0; c < NUM_CLS; c++) begin
-      dlv_ready[c] = $urandom_range(0, 99) < ready_rate[NUM_PORTS*NUM_CQ+c];
+    for (int q = 0; q < NUM_CQ; q++) begin
+      dlv_ready[q] = $urandom_range(0, 99) < ready_rate[NUM_PORTS*NUM_CQ+q];
     end
   endtask
 
@@ -500,6 +513,33 @@ module tb_router;
   endtask
 
   // ===========================================================================
+  // Local delivery rate of the request lanes
+  // ===========================================================================
+
+  // Every arrival port offers a broadcast on every request lane in every
+  // cycle, so each lane has a local copy ready from three heads at once.
+  task automatic run_lanes();
+    real rate;
+    rx_rate     = 100;
+    lanes_only  = 1'b1;
+    generate_on = 1'b1;
+    set_ready_rates(100, 100);
+    update_inputs();
+    repeat (LANE_WARMUP) step();
+    measure_lanes = 1'b1;
+    repeat (LANE_CYCLES) step();
+    measure_lanes = 1'b0;
+    rate = real'(lane_count) / LANE_CYCLES;
+    $display("local request delivery: %0d in %0d cycles, %0.2f a cycle", lane_count, LANE_CYCLES,
+             rate);
+    checks++;
+    if (rate < LANE_RATE_MIN) begin
+      $error("local request delivery %0.2f a cycle, below %0.2f", rate, LANE_RATE_MIN);
+      errors++;
+    end
+  endtask
+
+  // ===========================================================================
   // Sequence
   // ===========================================================================
 
@@ -509,6 +549,9 @@ module tb_router;
     end
     if (!$value$plusargs("ready_max=%d", ready_max)) begin
       ready_max = 100;
+    end
+    if (!$value$plusargs("test=%s", test_name)) begin
+      test_name = "traffic";
     end
     void'($urandom(seed));
     checks         = 0;
@@ -522,6 +565,9 @@ module tb_router;
     link_in_count  = 0;
     measure_pass   = 1'b0;
     measure_rate   = 1'b0;
+    lane_count     = 0;
+    measure_lanes  = 1'b0;
+    lanes_only     = 1'b0;
     generate_on    = 1'b0;
     socket         = SOCKET_W'($urandom_range(0, NUM_SOCKETS - 1));
     tx_waiting     = '0;
@@ -542,50 +588,54 @@ module tb_router;
     reset_now(3);
     rst_n        = 1'b1;
 
-    // Unloaded pass-through
-    rx_rate      = 10;
-    inj_rate     = 10;
-    generate_on  = 1'b1;
-    measure_pass = 1'b1;
-    set_ready_rates(100, 100);
-    update_inputs();
-    repeat (UNLOADED_CYCLES) step();
-    measure_pass = 1'b0;
-    if (pass_count > 0) begin
-      $display("pass-through latency: %0d copies, min %0d, mean %0.2f, max %0d cycles", pass_count,
-               pass_min, real'(pass_sum) / pass_count, pass_max);
-    end
-
-    // Saturated: every head and packer queue busy
-    rx_rate      = 100;
-    inj_rate     = 100;
-    measure_rate = 1'b1;
-    repeat (SATURATE_CYCLES) step();
-    measure_rate = 1'b0;
-    $display("saturated: %0.2f packets per cycle per link out, %0.2f in",
-             real'(link_out_count) / (SATURATE_CYCLES * NUM_PORTS),
-             real'(link_in_count) / (SATURATE_CYCLES * NUM_PORTS));
-    checks++;
-    if (real'(link_out_count) / (SATURATE_CYCLES * NUM_PORTS) < 1.6
-        || real'(link_in_count) / (SATURATE_CYCLES * NUM_PORTS) < 1.6) begin
-      $error("saturated rate below 1.6 packets per cycle per link");
-      errors++;
-    end
-
-    // Random traffic and backpressure, reset in the middle
-    for (int unsigned phase = 0; phase < LOADED_CYCLES / 1000; phase++) begin
-      rx_rate  = $urandom_range(20, 100);
-      inj_rate = $urandom_range(20, 100);
-      set_ready_rates(0, ready_max);
-      if (phase == LOADED_CYCLES / 2000) begin
-        // Reset in mid-traffic, then an access in the first cycle after it
-        reset_now($urandom_range(1, 4));
-        rst_n = 1'b1;
-        for (int q = 0; q < NUM_CQ; q++) begin
-          present_rx($urandom_range(0, NUM_PORTS - 1), q);
-        end
+    if (test_name == "lanes") begin
+      run_lanes();
+    end else begin
+      // Unloaded pass-through
+      rx_rate      = 10;
+      inj_rate     = 10;
+      generate_on  = 1'b1;
+      measure_pass = 1'b1;
+      set_ready_rates(100, 100);
+      update_inputs();
+      repeat (UNLOADED_CYCLES) step();
+      measure_pass = 1'b0;
+      if (pass_count > 0) begin
+        $display("pass-through latency: %0d copies, min %0d, mean %0.2f, max %0d cycles",
+                 pass_count, pass_min, real'(pass_sum) / pass_count, pass_max);
       end
-      repeat (1000) step();
+
+      // Saturated: every head and packer queue busy
+      rx_rate      = 100;
+      inj_rate     = 100;
+      measure_rate = 1'b1;
+      repeat (SATURATE_CYCLES) step();
+      measure_rate = 1'b0;
+      $display("saturated: %0.2f packets per cycle per link out, %0.2f in",
+               real'(link_out_count) / (SATURATE_CYCLES * NUM_PORTS),
+               real'(link_in_count) / (SATURATE_CYCLES * NUM_PORTS));
+      checks++;
+      if (real'(link_out_count) / (SATURATE_CYCLES * NUM_PORTS) < 1.6
+          || real'(link_in_count) / (SATURATE_CYCLES * NUM_PORTS) < 1.6) begin
+        $error("saturated rate below 1.6 packets per cycle per link");
+        errors++;
+      end
+
+      // Random traffic and backpressure, reset in the middle
+      for (int unsigned phase = 0; phase < LOADED_CYCLES / 1000; phase++) begin
+        rx_rate  = $urandom_range(20, 100);
+        inj_rate = $urandom_range(20, 100);
+        set_ready_rates(0, ready_max);
+        if (phase == LOADED_CYCLES / 2000) begin
+          // Reset in mid-traffic, then an access in the first cycle after it
+          reset_now($urandom_range(1, 4));
+          rst_n = 1'b1;
+          for (int q = 0; q < NUM_CQ; q++) begin
+            present_rx($urandom_range(0, NUM_PORTS - 1), q);
+          end
+        end
+        repeat (1000) step();
+      end
     end
 
     // Drain with every output ready
@@ -597,6 +647,11 @@ module tb_router;
     checks++;
     if (outstanding() != 0) begin
       $error("drain: %0d packets or copies never left", outstanding());
+      errors++;
+    end
+    checks++;
+    if (inj_idle !== 1'b1) begin
+      $error("drain: injection staging not idle");
       errors++;
     end
 

@@ -40,6 +40,9 @@ module tsy_flit_packer
     output tsy_cxs_cntl_t              tx_flit_cntl_o,
     output logic                       tx_packet_open_o,
 
+    // No packet staged and no flit on its way out
+    output logic idle_o,
+
     // Counter events
     output logic       stat_flit_o,
     output logic [6:0] stat_bytes_o,
@@ -84,6 +87,7 @@ module tsy_flit_packer
   logic          [NUM_CQ-1:0][ LINE_CODE_W-1:0] line_code;
   logic                                         unused_line_code;
   logic          [NUM_CQ-1:0]                   stage_ready;
+  logic          [NUM_CQ-1:0]                   staged;
 
   for (genvar q = 0; q < NUM_CQ; q++) begin : gen_stage
     tsy_flit_packer_stage #(
@@ -98,7 +102,8 @@ module tsy_flit_packer
         .head_o      (head[q]),
         .pop_count_i (pop_count[q]),
         .line_pop_i  (line_pop[q]),
-        .line_code_o (line_code[q])
+        .line_code_o (line_code[q]),
+        .staged_o    (staged[q])
     );
   end
 
@@ -227,6 +232,7 @@ module tsy_flit_packer
   );
 
   assign out_empty       = !out_valid;
+  assign idle_o          = (staged == '0) && !flit_valid && !build_valid && !out_valid;
   assign tx_flit_valid_o = out_valid && !flushing;
   assign tx_flit_data_o  = out_head.data;
   assign tx_flit_cntl_o  = out_head.cntl;

@@ -25,7 +25,10 @@ module tsy_flit_packer_stage
     input  logic                             line_pop_i,
 
     // Coded line of the oldest staged line, one cycle after it is the head line
-    output logic [LINE_CODE_W-1:0] line_code_o
+    output logic [LINE_CODE_W-1:0] line_code_o,
+
+    // A packet is staged
+    output logic staged_o
 );
 
   // ===========================================================================
@@ -108,6 +111,7 @@ module tsy_flit_packer_stage
 
   assign head_valid_o = window_valid_q;
   assign head_o       = window_q;
+  assign staged_o     = fifo_valid || (window_valid_q != '0);
 
   // ===========================================================================
   // Line RAM
