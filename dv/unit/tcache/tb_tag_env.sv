@@ -176,6 +176,13 @@ module tb_tag_env
   logic [WORD_W-1:0] flip_mask;
   logic              snap_request;
   logic [WORD_W-1:0] snap         [BANKS][WAYS][SETS];
+  bit                stuck_on;
+  int                stuck_bank;
+  int                stuck_way;
+  int                stuck_set;
+  int                stuck_bit;
+  logic              stuck_value;
+  bit                stuck_invert;
 
   for (genvar b = 0; b < BANKS; b++) begin : g_mem_bank
     for (genvar w = 0; w < WAYS; w++) begin : g_mem_way
@@ -183,6 +190,18 @@ module tb_tag_env
         if (flip_bank == b && flip_way == w) begin
           g_dut.u_dut.u_array.g_bank[b].u_bank.g_way[w].u_ram.memory_q[flip_set] =
               g_dut.u_dut.u_array.g_bank[b].u_bank.g_way[w].u_ram.memory_q[flip_set] ^ flip_mask;
+        end
+      end
+      // A stuck cell: the bit returns to its stuck value after every write
+      always @(negedge clk) begin
+        if (stuck_on && stuck_bank == b && stuck_way == w) begin
+          if (stuck_invert) begin
+            stuck_value = !g_dut.u_dut.u_array.g_bank[b].u_bank.g_way[w].u_ram.memory_q[
+                stuck_set][stuck_bit];
+            stuck_invert = 1'b0;
+          end
+          g_dut.u_dut.u_array.g_bank[b].u_bank.g_way[w].u_ram.memory_q[stuck_set][stuck_bit] =
+              stuck_value;
         end
       end
       always @(snap_request) begin
@@ -213,6 +232,7 @@ module tb_tag_env
   int unsigned status_seen      [     16];
   int          status_of        [NUM_REQ] [int];
   int unsigned uncorrected_seen;
+  int unsigned stuck_seen;
   int          limit_value;
   bit          errors_allowed;
 
@@ -574,6 +594,22 @@ module tb_tag_env
     if (err.code == ERR_CODE_TAG_CORRECTED) begin
       corrected_seen += 1 + err.extra;
       if (!errors_allowed) fail("corrected error event without an injected error");
+      if (stuck_on) begin
+        stuck_seen++;
+        if (int'(err.bank) != stuck_bank || int'(err.set) != stuck_set
+            || int'(err.way) != stuck_way || err.extra != 0) begin
+          fail($sformatf(
+               "corrected event bank %0d set %0d way %0d extra %0d, stuck bit in bank %0d set %0d way %0d",
+               err.bank,
+               err.set,
+               err.way,
+               err.extra,
+               stuck_bank,
+               stuck_set,
+               stuck_way
+               ));
+        end
+      end
       return;
     end
     uncorrected_seen++;
@@ -929,6 +965,42 @@ module tb_tag_env
     if (uncorrected_seen == 0) fail("no uncorrected error was reported");
   endtask
 
+  // A bit that a write-back cannot repair, in a way holding live lines,
+  // under traffic to its set: in the tag, in the state, or anywhere
+  task automatic test_ecc_stuck(int cycles);
+    int kind;
+    int field_bit;
+    errors_allowed = 1'b1;
+    stuck_bank = 0;
+    stuck_set = 0;
+    stuck_way = $urandom_range(0, effective_limit() - 1);
+    kind = seed % 3;
+    if (kind == 0) begin
+      // High tag bits are those of the tag base, so every live line of the way is hit
+      field_bit   = $urandom_range(6, TAG_BITS - 2);
+      stuck_bit   = ENTRY_W - TAG_BITS + field_bit;
+      stuck_value = !tag_base[field_bit];
+    end else if (kind == 1) begin
+      stuck_bit   = ENTRY_W - TAG_BITS - 1 - $urandom_range(0, 1);
+      stuck_value = 1'b1;
+    end else begin
+      // Stuck at the opposite of what the cell holds, as some fields never change
+      stuck_bit    = $urandom_range(0, WORD_W - 1);
+      stuck_invert = 1'b1;
+    end
+    $display("stuck bit %0d (kind %0d) in bank %0d set %0d way %0d", stuck_bit, kind, stuck_bank,
+             stuck_set, stuck_way);
+    stuck_on = 1'b1;
+    wait_cycles(cycles);
+    drain();
+    stuck_on = 1'b0;
+    stuck_invert = 1'b0;
+    checks++;
+    if (stuck_seen == 0) fail("the stuck bit was never reported");
+    // The stored copy still holds the stuck value until a write-back repairs it
+    scrub();
+  endtask
+
   task automatic test_throughput(int cycles);
     int unsigned start;
     int          id;
@@ -1030,6 +1102,8 @@ module tb_tag_env
     accepted = 0;
     corrected_seen = 0;
     uncorrected_seen = 0;
+    stuck_seen = 0;
+    stuck_on = 1'b0;
     errors_allowed = 1'b0;
     flip_request = 1'b0;
     snap_request = 1'b0;
@@ -1077,6 +1151,13 @@ module tb_tag_env
         test_ecc_single(6000);
       end
       "ecc_double": test_ecc_double(6000);
+      "ecc_stuck": begin
+        // One set per bank, as replays reorder the sets of a bank against the
+        // model's shared round-robin pointer
+        foot_banks = 2;
+        foot_sets  = 1;
+        test_ecc_stuck(6000);
+      end
       "throughput": test_throughput(3000);
       "pipe_cases": test_pipe_cases();
       default: fail($sformatf("unknown test %s", test_name));
@@ -1090,7 +1171,8 @@ module tb_tag_env
         status_seen[TRS_ALLOCATED], status_seen[TRS_BUSY], status_seen[TRS_SET_FULL],
         status_seen[TRS_SET_BUSY], status_seen[TRS_NOT_BOUND], status_seen[TRS_FREED],
         status_seen[TRS_POISON]);
-    $display("array errors: corrected %0d uncorrected %0d", corrected_seen, uncorrected_seen);
+    $display("array errors: corrected %0d uncorrected %0d stuck %0d", corrected_seen,
+             uncorrected_seen, stuck_seen);
 
     if (errors == 0 && checks > 0) begin
       $display("TEST PASSED checks=%0d", checks);

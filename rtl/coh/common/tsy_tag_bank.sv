@@ -73,6 +73,7 @@ module tsy_tag_bank
     logic [FIELDS_W-1:0]   fields;
     logic                  free;
     logic [REQ_IDX_W-1:0]  port;
+    logic                  replayed;
   } op_t;
 
   typedef struct packed {
@@ -229,14 +230,15 @@ module tsy_tag_bank
   for (genvar p = 0; p < NUM_REQ; p++) begin : g_port_op
     op_t op;
     always_comb begin
-      op.op     = req_op_i[p];
-      op.tag    = req_tag_i[p];
-      op.set    = req_set_i[p];
-      op.agent  = req_agent_i[p];
-      op.id     = req_id_i[p];
-      op.fields = req_fields_i[p];
-      op.free   = req_free_i[p];
-      op.port   = REQ_IDX_W'(p);
+      op.op       = req_op_i[p];
+      op.tag      = req_tag_i[p];
+      op.set      = req_set_i[p];
+      op.agent    = req_agent_i[p];
+      op.id       = req_id_i[p];
+      op.fields   = req_fields_i[p];
+      op.free     = req_free_i[p];
+      op.port     = REQ_IDX_W'(p);
+      op.replayed = 1'b0;
     end
     assign port_op[p] = op;
   end
@@ -371,20 +373,32 @@ module tsy_tag_bank
   logic            t3_bypass;
   logic            t3_same_line;
   set_t            t3_view;
+  logic [WAYS-1:0] t3_fixed_hit;
+  logic [WAYS-1:0] t3_read_hit;
   logic [WAYS-1:0] t3_hit;
 
   assign t3_bypass    = t5_writing && (t5_set_q == t3_op_q.set);
   assign t3_same_line = (t5_tag_q == t3_op_q.tag);
 
+  // A corrected way is compared again on its corrected tag and state, beside
+  // the bypass compare. Its raw compare can be wrong, and a replayed operation
+  // goes on with the corrected word instead of replaying again.
+  always_comb begin
+    for (int w = 0; w < WAYS; w++) begin
+      t3_fixed_hit[w] = (t3_view_q[w].tag == t3_op_q.tag) && live(t3_view_q[w].state);
+      t3_read_hit[w]  = t3_corr_q[w] ? t3_fixed_hit[w] : t3_hit_q[w];
+    end
+  end
+
   always_comb begin
     t3_view   = t3_view_q;
-    t3_hit    = t3_hit_q;
+    t3_hit    = t3_read_hit;
     t4_corr_d = t3_corr_q;
     t4_unc_d  = t3_unc_q;
     for (int w = 0; w < WAYS; w++) begin
       if (t3_bypass && t5_wmask_q[w]) begin
         t3_view[w]   = t5_data_q[w];
-        t3_hit[w]    = live(t5_data_q[w].state) && (t5_whole_q ? t3_hit_q[w] : t3_same_line);
+        t3_hit[w]    = live(t5_data_q[w].state) && (t5_whole_q ? t3_read_hit[w] : t3_same_line);
         t4_corr_d[w] = 1'b0;
         t4_unc_d[w]  = 1'b0;
       end
@@ -514,7 +528,7 @@ module tsy_tag_bank
       t5_err_way_d = lowest(unc_mask);
     end else if (fenced) begin
       t5_rsp_d.status = TRS_POISON;
-    end else if (corr_mask != '0) begin
+    end else if (corr_mask != '0 && !t4_op_q.replayed) begin
       // Write the set back as bypassed and replay the lookup
       t5_write_d     = 1'b1;
       t5_whole_d     = 1'b1;
@@ -523,6 +537,10 @@ module tsy_tag_bank
       t5_rsp_valid_d = 1'b0;
       replay_event   = 1'b1;
     end else begin
+      // A replay that finds the error again meets a bit the write-back cannot
+      // repair. It goes on with the corrected set, so it cannot replay for ever.
+      t5_err_d     = (corr_mask != '0);
+      t5_err_way_d = lowest(corr_mask);
       unique case (t4_op_q.op)
         TOP_LOOKUP: begin
           t5_rsp_d.status = hit ? TRS_OK : TRS_MISS;
@@ -629,8 +647,17 @@ module tsy_tag_bank
   assign drop_t2 = replay_event && t2_valid_q && (t2_op_q.set == t4_op_q.set);
   assign drop_t1 = replay_event && t1_valid_q && (t1_op_q.set == t4_op_q.set);
 
+  // Only the operation that found the error is marked. The younger ones
+  // replay to keep their order and may still find it themselves.
+  op_t replay_first;
+
+  always_comb begin
+    replay_first          = t4_op_q;
+    replay_first.replayed = 1'b1;
+  end
+
   assign replay_push = {drop_t1, drop_t2, drop_t3, replay_event};
-  assign replay_op = {t1_op_q, t2_op_q, t3_op_q, t4_op_q};
+  assign replay_op   = {t1_op_q, t2_op_q, t3_op_q, replay_first};
 
   // ===========================================================================
   // Stage 5: set write and response
@@ -767,6 +794,7 @@ module tsy_tag_bank
                  rst_ni)
   `TSY_ASSERT_IF(a_single_write_own_line, t5_writing && !t5_whole_q, !live(t5_entry_q.state
                  ) || (t5_entry_q.tag == t5_tag_q), clk_i, rst_ni)
+  `TSY_ASSERT_IF(a_one_replay_per_error, replay_event, !t4_op_q.replayed, clk_i, rst_ni)
   `TSY_ASSERT_IF(a_no_issue_in_sweep, sweeping_q, !issue_valid && (req_ready_o == '0), clk_i,
                  rst_ni)
   `TSY_ASSERT(a_known_valids, !$isunknown({t1_valid_q, t2_valid_q, t3_valid_q, t4_valid_q,
