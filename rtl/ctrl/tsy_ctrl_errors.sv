@@ -31,10 +31,11 @@ module tsy_ctrl_errors
     output logic                 [NUM_RECORDS-1:0][ERR_COUNT_W-1:0] count_o
 );
 
-  // Every candidate in capture order: link errors by port, then coherence units
+  // Every candidate in capture order: link errors by port, then the other sources
   localparam int unsigned LINK_CANDIDATES = NUM_PORTS * LINK_ERR_KINDS;
   localparam int unsigned CANDIDATES = LINK_CANDIDATES + COH_ERR_SOURCES;
-  localparam int unsigned EVENT_CNT_W = $clog2(CANDIDATES + 1);
+  localparam int unsigned EVENTS_MAX = LINK_CANDIDATES + COH_ERR_SOURCES * (2 ** BANK_W);
+  localparam int unsigned EVENT_CNT_W = $clog2(EVENTS_MAX + 1);
   localparam logic [LINK_ERR_KINDS-1:0][ERR_CODE_W-1:0] LinkCodes = link_err_codes();
 
   // ===========================================================================
@@ -61,6 +62,7 @@ module tsy_ctrl_errors
   logic                 [CANDIDATES-1:0]                     cand_valid;
   tsy_ctrl_err_detail_t [CANDIDATES-1:0]                     cand_detail;
   logic                 [CANDIDATES-1:0]                     cand_corrected;
+  logic                 [CANDIDATES-1:0][   EVENT_CNT_W-1:0] cand_events;
   logic                 [ NUM_PORTS-1:0][LINK_ERR_KINDS-1:0] link_bits;
 
   always_comb begin
@@ -71,6 +73,7 @@ module tsy_ctrl_errors
         cand_detail[p*LINK_ERR_KINDS+k]      = '0;
         cand_detail[p*LINK_ERR_KINDS+k].code = LinkCodes[k];
         cand_detail[p*LINK_ERR_KINDS+k].port = PORT_W'(p);
+        cand_events[p*LINK_ERR_KINDS+k]      = EVENT_CNT_W'(1);
       end
     end
     for (int unsigned c = 0; c < COH_ERR_SOURCES; c++) begin
@@ -81,6 +84,7 @@ module tsy_ctrl_errors
       cand_detail[LINK_CANDIDATES+c].way  = coh_err_q[c].way;
       cand_detail[LINK_CANDIDATES+c].bank = coh_err_q[c].bank;
       cand_detail[LINK_CANDIDATES+c].addr = coh_err_q[c].addr;
+      cand_events[LINK_CANDIDATES+c]      = EVENT_CNT_W'(coh_err_q[c].extra) + EVENT_CNT_W'(1);
     end
     for (int unsigned i = 0; i < CANDIDATES; i++) begin
       cand_detail[i].fatal = err_is_fatal(cand_detail[i].code);
@@ -89,7 +93,7 @@ module tsy_ctrl_errors
   end
 
   // ===========================================================================
-  // First error and count per record, registered
+  // First error and event count per record, registered
   // ===========================================================================
 
   logic                 [NUM_RECORDS-1:0]                  event_valid_d;
@@ -114,7 +118,9 @@ module tsy_ctrl_errors
         end
       end
       for (int unsigned i = 0; i < CANDIDATES; i++) begin
-        event_count_d[r] = event_count_d[r] + EVENT_CNT_W'(record_hit[r][i]);
+        if (record_hit[r][i]) begin
+          event_count_d[r] = event_count_d[r] + cand_events[i];
+        end
       end
       event_valid_d[r] = (record_hit[r] != '0);
     end

@@ -184,7 +184,8 @@ package tsy_ctrl_pkg;
     ERR_NOT_JOINED      = 5'h12
   } tsy_ctrl_err_code_e;
 
-  // Error reported by a coherence unit, valid for one cycle
+  // Error reported by a coherence unit or the mesh interface, valid for one
+  // cycle, with the number of further events of the same source in that cycle
   typedef struct packed {
     logic                   valid;
     logic [ERR_CODE_W-1:0]  code;
@@ -192,6 +193,7 @@ package tsy_ctrl_pkg;
     logic [WAY_W-1:0]       way;
     logic [BANK_W-1:0]      bank;
     logic [LINE_ADDR_W-1:0] addr;
+    logic [BANK_W-1:0]      extra;
   } tsy_coh_err_t;
 
   // Details captured by a record

@@ -604,7 +604,7 @@ module tb_ctrl_regs;
         if (events[r].count == 0) begin
           events[r].first = d;
         end
-        events[r].count++;
+        events[r].count += 1 + m_coh_err_q[c].extra;
       end
     end
   endfunction
@@ -844,6 +844,7 @@ module tb_ctrl_regs;
     err.way   = 4'($urandom);
     err.bank  = 4'($urandom);
     err.addr  = {14'($urandom), 32'($urandom)};
+    err.extra = ($urandom_range(0, 3) == 0) ? 4'($urandom) : '0;
     return err;
   endfunction
 
@@ -1020,6 +1021,84 @@ module tb_ctrl_regs;
     expect_eq($sformatf("mesh code 0x%02h irq_o", code), irq, 1);
   endtask
 
+  // Several events of one source in a cycle, counted by their extras
+  task automatic check_extra_count();
+    tsy_coh_err_t tcache;
+    tsy_coh_err_t hfilter;
+    int unsigned  status;
+    int unsigned  info;
+
+    for (int r = 0; r < RECORDS; r++) begin
+      queue_op(1, hdr("ERR_STATUS_OFFSET", r), mask_err_valid | mask_err_overflow);
+      queue_op(1, hdr("ERR_COUNT_OFFSET", r), 0);
+    end
+    while (ops.size() != 0 || rq_state != RQ_IDLE) run_cycle();
+
+    // One source alone: five events, so the record overflows at once
+    for (int d = 0; d < PORTS; d++) inject_link[d] = '0;
+    for (int c = 0; c < COH_SOURCES; c++) inject_coh[c] = '0;
+    tcache = random_coh_error(hdr("ERR_CODE_ARRAY_CORRECTED"));
+    tcache.extra = 4'd4;
+    inject_coh[1] = tcache;
+    inject_valid = 1'b1;
+    repeat (4) run_cycle();
+    status = mput(
+        mput(
+            mput(0, mask_err_valid, 1), mask_err_overflow, 1
+        ),
+        mask_err_code,
+        hdr(
+            "ERR_CODE_ARRAY_CORRECTED")
+    );
+    info = mput(
+        mput(
+            mput(0, mask_info_way, tcache.way), mask_info_set, tcache.set
+        ),
+        mask_info_bank,
+        tcache.bank
+    );
+    expect_read("extras alone ERR1_STATUS", hdr("ERR_STATUS_OFFSET", 1), status);
+    expect_read("extras alone ERR1_INFO", hdr("ERR_INFO_OFFSET", 1), info);
+    expect_read("extras alone ERR1_COUNT", hdr("ERR_COUNT_OFFSET", 1), 5);
+
+    // A link error first, then two sources with extras: 1 + 6 + 3 more
+    for (int c = 0; c < COH_SOURCES; c++) inject_coh[c] = '0;
+    inject_link[0].ecc_corrected = 1'b1;
+    tcache.extra = 4'd5;
+    hfilter = random_coh_error(hdr("ERR_CODE_ARRAY_CORRECTED"));
+    hfilter.extra = 4'd2;
+    inject_coh[1] = tcache;
+    inject_coh[3] = hfilter;
+    inject_valid = 1'b1;
+    repeat (4) run_cycle();
+    expect_read("extras of two sources ERR1_COUNT", hdr("ERR_COUNT_OFFSET", 1), 15);
+
+    // Uncorrected: a fenced set with extras beside a refused request
+    for (int d = 0; d < PORTS; d++) inject_link[d] = '0;
+    for (int c = 0; c < COH_SOURCES; c++) inject_coh[c] = '0;
+    inject_coh[3] = random_coh_error(hdr("ERR_CODE_HF_UNCORRECTED"));
+    inject_coh[3].extra = 4'd3;
+    inject_coh[MESH_SOURCE] = random_coh_error(hdr("ERR_CODE_BAD_REQUEST"));
+    inject_coh[MESH_SOURCE].extra = '0;
+    inject_valid = 1'b1;
+    repeat (4) run_cycle();
+    expect_read("uncorrected extras ERR0_COUNT", hdr("ERR_COUNT_OFFSET", 0), 5);
+    queue_op(0, hdr("ERR_STATUS_OFFSET", 0));
+    while (ops.size() != 0 || rq_state != RQ_IDLE) run_cycle();
+    expect_eq("uncorrected extras first code", m_detail[0].code, hdr("ERR_CODE_HF_UNCORRECTED"));
+
+    // Sixteen events into a count four below the top saturate it
+    queue_op(1, hdr("ERR_COUNT_OFFSET", 1), mask_count - 4);
+    while (ops.size() != 0 || rq_state != RQ_IDLE) run_cycle();
+    for (int d = 0; d < PORTS; d++) inject_link[d] = '0;
+    for (int c = 0; c < COH_SOURCES; c++) inject_coh[c] = '0;
+    tcache.extra  = 4'd15;
+    inject_coh[1] = tcache;
+    inject_valid  = 1'b1;
+    repeat (4) run_cycle();
+    expect_read("extras saturate ERR1_COUNT", hdr("ERR_COUNT_OFFSET", 1), mask_count);
+  endtask
+
   // ===========================================================================
   // Sequence
   // ===========================================================================
@@ -1155,6 +1234,7 @@ module tb_ctrl_regs;
     foreach (mesh_codes[i]) begin
       check_mesh_error(mesh_codes[i]);
     end
+    check_extra_count();
     queue_op(1, off_irq_enable, 0);
     while (ops.size() != 0 || rq_state != RQ_IDLE) run_cycle();
 
