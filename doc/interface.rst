@@ -1227,10 +1227,13 @@ lowers the interrupt.
 Errors of one cycle are captured in this order: link errors by port, the
 lowest port first and within a port the lowest code first, then errors of
 the coherence units in the order request tracker, token cache, request
-engine, home filter. The others of that cycle set ``OVERFLOW`` and are
-counted. A write that clears ``VALID`` takes effect before an error of the
-same cycle, which is then captured as a new first error. A write to
-``COUNT`` takes precedence over the errors of the same cycle.
+engine, home filter, and last the mesh interface. The others of that cycle
+set ``OVERFLOW`` and are counted. A unit that finds errors in several banks
+in one cycle reports the first of them with the number of the others, and
+each of those is counted too. A write that clears ``VALID`` takes effect
+before an error of the same cycle, which is then captured as a new first
+error. A write to ``COUNT`` takes precedence over the errors of the same
+cycle.
 
 ============================================================================
 9 Errors
@@ -1262,7 +1265,7 @@ Code  Condition                         Class  Action
 0x0A  Double-bit error in a stored      Defer  Line delivered with poison
       line
 0x0B  Single-bit error in the token     Corr.  Set written back, lookup
-      cache or home filter                     replayed
+      cache or home filter                     replayed once
 0x0C  Double-bit error in the token     Fatal  Set fenced. Every later
       cache                                    request to a line of that set
                                                completes with poison.

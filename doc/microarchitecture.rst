@@ -475,8 +475,8 @@ The planned interfaces of the units not yet built are listed below.
        token cache or home filter entry to find the receiver
 
 The control unit (``tsy_ctrl``) is built. It takes link errors per port and
-four coherence error sources (``tsy_coh_err_t``), in the order tracker,
-token cache, request engine, home filter.
+five further error sources (``tsy_coh_err_t``), in the order tracker,
+token cache, request engine, home filter, mesh interface.
 
 ============================================================================
 3 Pipelines
@@ -523,14 +523,19 @@ T2      Raw tag compare of every way, in parallel with the SECDED syndrome
         of every way.
 T3      Hit select, the masks of free ways (invalid) and evictable ways
         (valid with no agent), both limited to the ways below
-        ``TC_WAY_LIMIT``, and the error summary.
+        ``TC_WAY_LIMIT``, and the error summary. A way with a correctable
+        error is compared again on its corrected tag and state, because
+        its raw compare can be wrong.
 T4      The operation of section 2.8. The free way is the lowest one, and
         the victim is taken round-robin per bank. On a correctable error
         the set is written back and the operation, with every younger
         operation of the same set in T1 to T3, re-enters at T0 in order
-        (replay queue of four). On an uncorrectable error the bad ways are
-        written as fenced, the rest corrected, and the operation gets
-        ``TRS_POISON``.
+        (replay queue of four). If the replayed operation finds a
+        correctable error again (a bit that the write-back cannot
+        repair), it goes on with the corrected set, its own write carries
+        the corrected word, and the error is reported. On an
+        uncorrectable error the bad ways are written as fenced, the rest
+        corrected, and the operation gets ``TRS_POISON``.
 T5      Write of the changed way or the whole set, and the response.
 ======  ===================================================================
 
