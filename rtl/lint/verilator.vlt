@@ -12,3 +12,6 @@ lint_off -rule UNUSEDSIGNAL -file "*tsy_pkg.sv" -match "*function variable*addr*
 
 // Assertions disable on the asynchronous reset, which is counted as a synchronous use
 lint_off -rule SYNCASYNCNET
+
+// The stream package holds the index widths of every coherence unit, and a shipped build uses only some
+lint_off -rule UNUSEDPARAM -file "*tsy_coh_pkg.sv"

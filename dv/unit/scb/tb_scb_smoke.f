@@ -1,0 +1,2 @@
+-f rtl/scb.f
+dv/unit/scb/tb_scb_smoke.sv
