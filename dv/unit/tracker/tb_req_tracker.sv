@@ -262,18 +262,26 @@ module tb_req_tracker;
   tsy_mesh_crsp_t rsp_q[$];
   tsy_mesh_snp_req_t snoop_q[$];
   tsy_tc_rsp_t tb_rsp_q[$];
+  int bcast_time_q[$];
   int done_q[$];
+  int done_count = 0;
   int retries = 0;
 
   always @(posedge clk) begin
     if (rst_n) begin
-      if (inject_req_valid && inject_req_ready) bcast_q.push_back(inject_req);
+      if (inject_req_valid && inject_req_ready) begin
+        bcast_q.push_back(inject_req);
+        bcast_time_q.push_back(cycle);
+      end
       if (inject_wb_valid && inject_wb_ready) home_q.push_back(inject_wb);
       if (data_valid && data_ready) data_q.push_back(data);
       if (rsp_valid && rsp_ready) rsp_q.push_back(rsp);
       if (snoop_valid && snoop_ready) snoop_q.push_back(snoop);
       if (tc_rsp_valid[TB_PORT]) tb_rsp_q.push_back(tc_rsp[TB_PORT]);
-      if (done_valid[0]) done_q.push_back(int'(done_entry[0]));
+      if (done_valid[0]) begin
+        done_q.push_back(int'(done_entry[0]));
+        done_count <= done_count + 1;
+      end
       if (retry) retries++;
     end
   end
@@ -448,7 +456,11 @@ module tb_req_tracker;
       waited++;
     end
     check(bcast_q.size() != 0, "broadcast sent");
-    pkt = (bcast_q.size() != 0) ? bcast_q.pop_front() : '0;
+    pkt = '0;
+    if (bcast_q.size() != 0) begin
+      pkt = bcast_q.pop_front();
+      void'(bcast_time_q.pop_front());
+    end
   endtask
 
   task automatic wait_data(output tsy_mesh_cdat_t item);
@@ -562,6 +574,9 @@ module tb_req_tracker;
       "late_tokens":    test_late_tokens();
       "evict_last":     test_evict_last();
       "wb_responsible": test_wb_responsible();
+      "wb_handoff":     test_wb_handoff();
+      "clean_unique":   test_clean_unique();
+      "throughput":     test_throughput();
       "all": begin
         test_read_miss();
         test_write_miss();
@@ -571,6 +586,8 @@ module tb_req_tracker;
         test_late_tokens();
         test_evict_last();
         test_wb_responsible();
+        test_wb_handoff();
+        test_clean_unique();
       end
       default: begin
         errors++;
@@ -595,6 +612,8 @@ module tb_req_tracker;
 
   initial begin
     #(WATCHDOG * 10);
+    $display("watchdog at cycle %0d: done %0d, broadcasts %0d, grants %0d, idle %0b", cycle,
+             done_count, bcast_q.size(), data_q.size(), idle);
     $display("TEST FAILED watchdog");
     $finish;
   end

@@ -169,6 +169,7 @@
     wait_done(entry);
     req_timeout = 16'd1000;
     bcast_q.delete();
+    bcast_time_q.delete();
   endtask
 
   task automatic test_late_tokens();
@@ -243,4 +244,129 @@
     check(way.fields.tokens == 4'd2 && !way.fields.owner && !way.fields.resp_valid,
           "other tokens stay without the owner");
     check(way.fields.presence == 16'h0200, "remaining copy still present");
+  endtask
+
+  // ===========================================================================
+  // Hand-over, clean unique and throughput
+  // ===========================================================================
+
+  task automatic test_wb_handoff();
+    line_t             line = remote_line(9);
+    tsy_mesh_snp_req_t request;
+    tsy_mesh_crsp_t    answer;
+    tsy_mesh_cdat_t    grant;
+    tsy_tc_rsp_t       way;
+
+    tc_preset(line, fields(8, 1'b1, 1'b0, 16'h0006, 1, 1'b1));
+    send_req(3, 20, MREQ_READ_UNIQUE, line);
+    wait_snoop(request);
+    check(request.opcode == MSNP_UNIQUE && request.presence == 16'h0006,
+          "unique hit invalidates the other copies");
+
+    // The responsible copy writes back while the snoop is out
+    send_req(1, 21, MREQ_WRITE_BACK, line);
+    send_write_data(1, 21, 1'b1, pattern(9));
+    wait_rsp(answer);
+    check(answer.cluster == 4'd1 && answer.txn == 8'd21 && answer.opcode == MRSP_COMP,
+          "write-back handed to the entry completes");
+    check(home_q.size() == 0, "handed-over write-back sends nothing home");
+
+    send_snoop_done(request, 1'b0, 1'b0, '0);
+    wait_data(grant);
+    check(grant.cluster == 4'd3 && grant.state == MST_UD && grant.dirty,
+          "entry grants the written dirty line");
+    check(grant.data == pattern(9), "entry takes the data from the write-back");
+
+    send_ack(3, 20);
+    wait_done(int'(request.id));
+    tc_lookup(line, way);
+    check(way.fields.tokens == 4'd8 && way.fields.presence == 16'h0008
+          && way.fields.responsible == 4'd3, "requester alone holds the line");
+  endtask
+
+  task automatic test_clean_unique();
+    line_t             line = remote_line(10);
+    tsy_mesh_snp_req_t request;
+    tsy_mesh_crsp_t    answer;
+    tsy_tc_rsp_t       way;
+
+    tc_preset(line, fields(8, 1'b1, 1'b0, 16'h0030, 5, 1'b1));
+    send_req(4, 30, MREQ_CLEAN_UNIQUE, line);
+    wait_snoop(request);
+    check(request.opcode == MSNP_UNIQUE && request.presence == 16'h0020,
+          "clean unique invalidates the other copy only");
+    send_snoop_done(request, 1'b1, 1'b0, pattern(10));
+    wait_rsp(answer);
+    check(answer.cluster == 4'd4 && answer.txn == 8'd30 && answer.opcode == MRSP_COMP
+          && answer.state == MST_UC, "clean unique with the copy present gets Comp UC");
+    check(data_q.size() == 0, "clean unique sends no data");
+
+    send_ack(4, 30);
+    wait_done(int'(request.id));
+    tc_lookup(line, way);
+    check(way.fields.presence == 16'h0010 && way.fields.responsible == 4'd4,
+          "clean unique requester holds the responsibility");
+  endtask
+
+  // Many remote reads at once, each answered after a fixed delay. The rate is
+  // taken after the first RATE_SKIP completions, once the pipeline is full.
+  // The reads stay below the way limit of the reduced token cache, because
+  // capacity eviction is not built.
+  localparam int unsigned RATE_READS = 400;
+  localparam int unsigned RATE_SKIP = 100;
+  localparam int unsigned RATE_DELAY = 100;
+
+  task automatic test_throughput();
+    int   first_cycle;
+    int   last_cycle;
+    int   done_before;
+    int   waited;
+    real  rate;
+
+    done_before = done_count;
+    first_cycle = cycle;
+    fork
+      begin : steady
+        while (done_count < done_before + RATE_SKIP) @(posedge clk);
+        first_cycle = cycle;
+      end
+      begin : requests
+        for (int i = 0; i < RATE_READS; i++) begin
+          send_req(i % 16, (i / 16) % 256, MREQ_READ_SHARED, remote_line(64 + i));
+        end
+      end
+      begin : answers
+        for (int i = 0; i < RATE_READS; i++) begin
+          tsy_pkt_t pkt;
+          int       stamp;
+          while (bcast_q.size() == 0) @(posedge clk);
+          pkt   = bcast_q.pop_front();
+          stamp = bcast_time_q.pop_front();
+          while (cycle < stamp + RATE_DELAY) @(posedge clk);
+          send_tokens(int'(pkt.hdr.tag), pkt.hdr.addr, 1, 1'b0, 1'b0, 1'b1, pattern(i));
+        end
+      end
+      begin : acks
+        for (int i = 0; i < RATE_READS; i++) begin
+          tsy_mesh_cdat_t grant;
+          while (data_q.size() == 0) @(posedge clk);
+          grant = data_q.pop_front();
+          check(grant.state == MST_SC, "throughput read granted SC");
+          send_ack(int'(grant.cluster), int'(grant.txn));
+        end
+      end
+    join
+
+    waited = 0;
+    while (done_count < done_before + RATE_READS && waited < WAIT_LIMIT) begin
+      @(posedge clk);
+      waited++;
+    end
+    last_cycle = cycle;
+    check(done_count == done_before + RATE_READS, "every throughput read completes");
+    rate = real'(RATE_READS - RATE_SKIP) / real'(last_cycle - first_cycle);
+    $display("throughput: %0d reads in %0d cycles, %0.3f a cycle", RATE_READS - RATE_SKIP,
+             last_cycle - first_cycle, rate);
+    check(rate >= 0.45, "at least 0.45 completed reads a cycle");
+    done_q.delete();
   endtask
