@@ -201,7 +201,8 @@ Port                        Dir  Type                     Meaning
 ----------
 
 ``tsy_router`` connects three receive buffers, three packers and the local
-ports of the four classes, indexed by ``tsy_cls_e``.
+ports. Local injection has one port per class, indexed by ``tsy_cls_e``, and
+local delivery has one sink per credit queue, indexed by ``tsy_cq_e``.
 
 ==========================  ===  =======================  ===================
 Port                        Dir  Type                     Meaning
@@ -217,17 +218,22 @@ Port                        Dir  Type                     Meaning
 ``inj_valid_i``             in   [3:0]                    Local injection
 ``inj_ready_o``             out  [3:0]                    Taken
 ``inj_pkt_i``               in   ``tsy_pkt_t`` x 4        Packets
-``dlv_valid_o``             out  [3:0]                    Local delivery
-``dlv_ready_i``             in   [3:0]                    Sink takes it
-``dlv_pkt_o``               out  ``tsy_pkt_t`` x 4        Packets
+``inj_idle_o``              out  1                        No injected packet
+                                                          staged
+``dlv_valid_o``             out  [5:0]                    Local delivery
+``dlv_ready_i``             in   [5:0]                    Sink takes it
+``dlv_pkt_o``               out  ``tsy_pkt_t`` x 6        Packets
 ==========================  ===  =======================  ===================
 
 2.5 Link agent
 --------------
 
 ``tsy_link_agent`` wraps the four link units. Its CXS ports are the top-level
-CXS ports of section I-2.3, and its local ports are those of the router. Its
-control and status ports are listed below.
+CXS ports of section I-2.3, and its local ports are those of the router. The
+three request sinks (``CQ_REQ0`` to ``CQ_REQ2``) carry only the header and
+feed the intake lanes of the request engine. ``CQ_PER`` goes to the
+persistent table, and ``CQ_RSP`` and ``CQ_WB`` go to the token arrival
+logic. Its control and status ports are listed below.
 
 ==========================  ===  =======================  ===================
 Port                        Dir  Type                     Meaning
@@ -243,6 +249,8 @@ Port                        Dir  Type                     Meaning
 ``link_ack_o``              out  [2:0]                    ``LINK_ACK``
 ``link_down_o``             out  [2:0]                    ``LINK_DOWN``
 ``rx_empty_o``              out  [2:0]                    ``RX_EMPTY``
+``peer_deact_hint_o``       out  [2:0]                    ``PEER_DEACT_HINT``
+``staged_idle_o``           out  1                        No packet staged
 ``tx_state_o``              out  ``tsy_cxs_state_e`` x 3  ``TX_STATE``
 ``rx_state_o``              out  ``tsy_cxs_state_e`` x 3  ``RX_STATE``
 ``err_o``                   out  ``tsy_link_err_t`` x 3   Error pulses
@@ -258,7 +266,11 @@ port's internal link enable low until software clears ``LINK_EN``.
 ``link_ack_o`` is the internal link enable with both directions in RUN and
 ``peer_up_o``. ``link_down_o`` is a register that is 1 out of reset, clears
 in the cycle after ``link_ack_o`` and is set again when either direction
-leaves RUN or the internal link enable falls.
+leaves RUN or the internal link enable falls. ``staged_idle_o`` is high while
+the router's injection FIFOs are empty and no packer holds a staged packet
+or a flit on its way to the CXS port. Because link-control credit returns
+also pass through the packer, it can fall for a few cycles after the last
+packet while owed credits are returned.
 
 2.6 Persistent table
 --------------------
@@ -633,9 +645,13 @@ cycle. The router writes ``lane`` of an injected request from
 ``lane_of(addr)``, and a request is taken when the FIFO of its lane has
 room. An injected broadcast goes to the three ports only, and an injected
 unicast to the own socket is delivered locally. Requests and persistent
-messages carry only their header. Each class has one local sink, and the
-request sink takes one packet a cycle from the lanes of all arrival ports.
-Every valid, ready and pop is low in reset and in the first cycle after it.
+messages carry only their header. Each credit queue has its own local sink,
+which takes one packet a cycle from the heads of that queue at the three
+arrival ports and from local injection, under a round-robin arbiter that
+holds a copy on offer until it is accepted. The three request lanes
+therefore deliver up to three requests a cycle, and a stalled sink holds
+back only its own queue. Every valid, ready and pop is low in reset and in
+the first cycle after it.
 
 The packer keeps, per credit queue, a four-entry header queue and a
 two-entry head window, so two starts of one flit may come from one queue.
