@@ -434,5 +434,12 @@ The findings made while the units were designed are listed below.
        takes one packet a cycle, so requests back up into the receive
        buffers and the throughput target cannot be met.
      - Critical
-     - Open. Needs a port change, one local request sink per lane.
-     - Plane throughput test, not yet run.
+     - The router has one local sink per credit queue, so the three request
+       lanes deliver up to three requests a cycle and a stalled lane holds
+       back no other. Note that 0.45 reads a cycle from each of seven
+       sockets is 3.15 broadcasts a cycle, above the three that the lanes
+       and the engine intake can take, so the target is met only if some
+       remote reads hit in the socket. This stays open until the plane
+       throughput test has run.
+     - ``router_lanes`` (3.00 requests a cycle with every lane loaded, 1.00
+       on the single-sink router), plane throughput test not yet run.
