@@ -56,8 +56,16 @@ Control                  ``tsy_ctrl``           APB registers, link and
                                                 domain sequencing, errors
 =======================  =====================  =============================
 
-The request tracker, the request engine and the token arrival logic are not
-yet built, and their module names are planned ones.
+The top module ``tsy_scb`` connects the units by name. The router's three
+request sinks feed the intake lanes of the request engine, its persistent
+sink feeds the persistent table, and its response and writeback sinks feed
+the token arrival logic. Requests are injected by the tracker, responses by
+the engine and persistent messages by the table. The tracker and the token
+arrival logic both send tokens home on ``CLS_WB``, and a round-robin merge
+(``tsy_scb_wb_merge``) holds its pick until the router takes it. The
+token cache and home filter take their line counts from the parameters
+``TC_LINES_INST`` and ``HF_LINES_INST``, which the control unit reports in
+``CONFIG``.
 
 A remote read takes this path. The mesh interface passes a cluster's
 ``MREQ_READ_SHARED`` to the tracker, which acquires the line in the token
@@ -460,31 +468,199 @@ Status             Meaning
 ``TRS_POISON``     The set is fenced after an uncorrectable error
 =================  ===========================================================
 
-2.9 Other coherence units
--------------------------
+2.9 Request tracker, request engine and token arrival
+-----------------------------------------------------
 
-The planned interfaces of the units not yet built are listed below.
+These three units exchange tokens, cancels and done pulses among themselves
+and own fixed requester ports of the tag arrays. The token cache ports are
+0 to 2 for the engine intake lanes, 3 for token arrival, 4 and 5 for the
+tracker's local misses and copies, 6 for engine entries and 7 for
+persistent forwarding. The home filter ports are 0 for the engine intake,
+1 for token arrival, 2 for the tracker's home snoops and 3 for engine
+entries. Tracker entries 0 to 175 serve local misses and 176 to 191 home
+snoops, and a broadcast's requester tag is the tracker entry index. A done
+pulse carries one entry a cycle and has no ready.
 
-.. list-table:: Planned coherence unit interfaces
+``tsy_req_tracker`` is the home proxy. Its ports besides the straps
+``socket_id_i``, ``home_lsb_i`` and ``req_timeout_i`` are listed below.
+
+.. list-table:: Request tracker ports
    :header-rows: 1
-   :widths: 22 22 56
+   :widths: 26 8 30 36
 
-   * - Unit
-     - Connects to
+   * - Port group
+     - Dir
+     - Peer
      - Content
-   * - Request tracker
-     - Token cache, mesh interface, router injection, persistent table
-     - Miss allocation, broadcasts, token and data collection, cluster
-       snoops and fills, timeouts and escalation
-   * - Request engine
-     - Router delivery, token cache, home filter, mesh interface,
-       persistent table
-     - Remote requests and forwarding actions, reads and writes to the local
-       home, responses
-   * - Token arrival
-     - Router delivery of ``CLS_RSP`` and ``CLS_WB``
-     - Rule 5 of section I-5.2, using the persistent table's lookup and the
-       token cache or home filter entry to find the receiver
+   * - ``req_*``, ``home_snoop_*``, ``ack_*``, ``write_data_*``
+     - in
+     - Mesh interface
+     - Cluster requests, home snoops, acks, write-back data
+   * - ``rsp_*``, ``home_rsp_*``, ``data_*``, ``home_data_*``
+     - out
+     - Mesh interface
+     - Answers to clusters and the local home
+   * - ``snoop_*``, ``snoop_done_*``
+     - out, in
+     - Mesh interface
+     - Cluster snoops and results
+   * - ``tc_*`` [1:0]
+     - out
+     - Token cache ports 5, 4
+     - Misses, copies
+   * - ``hf_*``
+     - out
+     - Home filter port 2
+     - Home snoops
+   * - ``inject_req_*``
+     - out
+     - Router ``CLS_REQ``
+     - Broadcasts
+   * - ``inject_wb_*``
+     - out
+     - Writeback merge
+     - Tokens home
+   * - ``tokens_*``
+     - in
+     - Token arrival
+     - ``OP_TOKENS`` for an entry
+   * - ``cancel_*``
+     - out
+     - Request engine
+     - Give up an engine entry
+   * - ``done_*`` [1:0]
+     - out
+     - Request engine
+     - Entry unbound (miss, home)
+   * - ``engine_done_*``
+     - in
+     - Request engine
+     - Entry unbound
+   * - ``home_write_*``
+     - out, in
+     - Token arrival
+     - Dirty home lines and their done
+   * - ``miss_*``, ``query_*``
+     - out
+     - Persistent table
+     - Slots and marked lines
+   * - ``retry_o``, ``escalation_o``
+     - out
+     - Control
+     - Counter events
+   * - ``idle_o``
+     - out
+     - Control
+     - No entry busy
+
+``tsy_req_engine`` is the request proxy. It takes the three request lanes
+(``req_*`` [2:0], header only) from the router. Its other ports are listed
+below.
+
+.. list-table:: Request engine ports
+   :header-rows: 1
+   :widths: 26 8 30 36
+
+   * - Port group
+     - Dir
+     - Peer
+     - Content
+   * - ``tc_*`` [4:0]
+     - out
+     - Token cache ports 7, 6, 2, 1, 0
+     - Intake lanes, entries, forwarding
+   * - ``hf_*`` [1:0]
+     - out
+     - Home filter ports 3, 0
+     - Intake, entries
+   * - ``mesh_req_*``, ``write_data_*``, ``ack_*``
+     - out
+     - Mesh interface
+     - Reads and writes to the local home
+   * - ``read_data_*``, ``write_ack_*``
+     - in
+     - Mesh interface
+     - Read data and write acks
+   * - ``snoop_*``, ``snoop_done_*``
+     - out, in
+     - Mesh interface
+     - Cluster snoops and results
+   * - ``inject_rsp_*``
+     - out
+     - Router ``CLS_RSP``
+     - ``OP_TOKENS``
+   * - ``cancel_*``
+     - in
+     - Request tracker
+     - Give up an entry
+   * - ``tracker_done_*``
+     - in
+     - Request tracker
+     - Entry unbound
+   * - ``done_*``
+     - out
+     - Request tracker
+     - Entry unbound
+   * - ``action_*``
+     - in
+     - Persistent table
+     - Forwarding actions
+   * - ``idle_o``
+     - out
+     - Control
+     - No entry busy
+
+``tsy_token_arrival`` applies rule 5 of section I-5.2 and is the writeback
+sink of the home filter. Its ports are listed below.
+
+.. list-table:: Token arrival ports
+   :header-rows: 1
+   :widths: 26 8 30 36
+
+   * - Port group
+     - Dir
+     - Peer
+     - Content
+   * - ``rsp_*``, ``wb_*``
+     - in
+     - Router ``CQ_RSP``, ``CQ_WB``
+     - Arriving ``OP_TOKENS``
+   * - ``tc_*``, ``hf_*``
+     - out
+     - Token cache port 3, home filter port 1
+     - Receiver of the tokens
+   * - ``tokens_*``
+     - out
+     - Request tracker
+     - Tokens for an entry
+   * - ``inject_wb_*``
+     - out
+     - Writeback merge
+     - Tokens home
+   * - ``filter_req_*``, ``filter_write_data_*``
+     - out
+     - Mesh interface
+     - Writes of the 32 write buffers
+   * - ``filter_write_ack_*``
+     - in
+     - Mesh interface
+     - Write acks
+   * - ``home_write_*``
+     - in, out
+     - Request tracker
+     - Dirty home lines and their done
+   * - ``lookup_*``
+     - out, in
+     - Persistent table
+     - Active entry of a line
+   * - ``err_o``
+     - out
+     - Control
+     - Code 0x10
+   * - ``idle_o``
+     - out
+     - Control
+     - Nothing held
 
 The control unit (``tsy_ctrl``) is built. It takes link errors per port and
 five further error sources (``tsy_coh_err_t``), in the order tracker,
