@@ -1,0 +1,1042 @@
+// =============================================================================
+// tb_req_engine.sv : request engine with the tag arrays and mesh models
+// =============================================================================
+
+module tb_req_engine;
+
+  import tsy_pkg::*;
+  import tsy_mesh_pkg::*;
+  import tsy_tag_pkg::*;
+  import tsy_tcache_pkg::*;
+  import tsy_hfilter_pkg::*;
+  import tsy_ptable_pkg::*;
+  import tsy_coh_pkg::*;
+
+  // ===========================================================================
+  // Settings
+  // ===========================================================================
+
+  localparam int unsigned LINES = 1024;
+  localparam int unsigned WATCHDOG = 400000;
+  localparam logic [SOCKET_W-1:0] SOCKET = 3'd2;
+  // Home socket in PA[14:12], line address bits [8:6]
+  localparam logic [HOME_LSB_BITS-1:0] HOME_LSB = 6'd12;
+  localparam int unsigned TB_TC_PORT = TC_PORT_MISS;
+  localparam int unsigned TB_HF_PORT = HF_PORT_HOME;
+  localparam int unsigned TRACKER = 5;
+
+  typedef logic [LINE_ADDR_W-1:0] addr_t;
+  typedef logic [LINE_W-1:0] line_t;
+
+  // Model of one line as the testbench set it up
+  typedef struct {
+    bit                      local_line;
+    bit                      present;
+    int                      tokens;
+    bit                      owner;
+    bit                      dirty;
+    bit                      write_pending;
+    logic [NUM_CLUSTERS-1:0] presence;
+    int                      responsible;
+    bit                      resp_valid;
+    bit                      writing_back;
+    bit                      cluster_dirty;
+    bit                      mem_dirty;
+    line_t                   data;
+    int                      sent_tokens;
+    int                      sent_owner;
+    int                      answers;
+    int                      reads;
+    logic [3:0]              last_read;
+  } line_model_t;
+
+  typedef struct {
+    addr_t addr;
+    bit    write;
+    int    answers;
+  } request_t;
+
+  typedef struct {
+    int              time_due;
+    tsy_mesh_erdat_t data;
+  } read_item_t;
+
+  typedef struct {
+    int                 time_due;
+    tsy_mesh_snp_done_t done;
+  } snoop_item_t;
+
+  typedef struct {
+    int                   time_due;
+    logic [RQE_IDX_W-1:0] entry;
+  } ack_item_t;
+
+  // ===========================================================================
+  // Clock, reset and the units
+  // ===========================================================================
+
+  logic clk = 1'b0;
+  logic rst_n = 1'b0;
+
+  always #5 clk = ~clk;
+
+  logic               [ TIMEOUT_W-1:0]                req_timeout;
+
+  logic               [ NUM_LANES-1:0]                req_valid;
+  logic               [ NUM_LANES-1:0]                req_ready;
+  tsy_hdr_t           [ NUM_LANES-1:0]                req;
+
+  logic               [TC_NUM_REQ-1:0]                tc_req_valid;
+  logic               [TC_NUM_REQ-1:0]                tc_req_ready;
+  tsy_tc_req_t        [TC_NUM_REQ-1:0]                tc_req;
+  logic               [TC_NUM_REQ-1:0]                tc_rsp_valid;
+  logic               [TC_NUM_REQ-1:0]                tc_rsp_ready;
+  tsy_tc_rsp_t        [TC_NUM_REQ-1:0]                tc_rsp;
+  logic                                               tc_ready;
+  tsy_tag_err_t                                       tc_err;
+
+  logic               [HF_NUM_REQ-1:0]                hf_req_valid;
+  logic               [HF_NUM_REQ-1:0]                hf_req_ready;
+  tsy_hf_req_t        [HF_NUM_REQ-1:0]                hf_req;
+  logic               [HF_NUM_REQ-1:0]                hf_rsp_valid;
+  logic               [HF_NUM_REQ-1:0]                hf_rsp_ready;
+  tsy_hf_rsp_t        [HF_NUM_REQ-1:0]                hf_rsp;
+  logic                                               hf_ready;
+  tsy_tag_err_t                                       hf_err;
+
+  logic                                               mesh_req_valid;
+  logic                                               mesh_req_ready;
+  tsy_mesh_ereq_t                                     mesh_req;
+  logic                                               read_data_valid;
+  logic                                               read_data_ready;
+  tsy_mesh_erdat_t                                    read_data;
+  logic                                               write_ack_valid;
+  logic                                               write_ack_ready;
+  logic               [ RQE_IDX_W-1:0]                write_ack;
+  logic                                               ack_valid;
+  logic                                               ack_ready;
+  logic               [ RQE_IDX_W-1:0]                ack;
+  logic                                               write_data_valid;
+  logic                                               write_data_ready;
+  tsy_mesh_ewdat_t                                    write_data;
+  logic                                               snoop_valid;
+  logic                                               snoop_ready;
+  tsy_mesh_snp_req_t                                  snoop;
+  logic                                               snoop_done_valid;
+  logic                                               snoop_done_ready;
+  tsy_mesh_snp_done_t                                 snoop_done;
+  logic                                               inject_valid;
+  logic                                               inject_ready;
+  tsy_pkt_t                                           inject;
+  logic                                               cancel_valid;
+  logic                                               cancel_ready;
+  tsy_rqe_cancel_t                                    cancel;
+  logic               [           1:0]                tracker_done_valid;
+  logic               [           1:0][TRK_IDX_W-1:0] tracker_done_entry;
+  logic                                               done_valid;
+  logic               [ RQE_IDX_W-1:0]                done_entry;
+  logic                                               action_ready;
+  logic                                               idle;
+
+  // Ports of the other owners: the testbench sets up lines on the miss and
+  // home ports, and the rest stay quiet
+  logic                                               tb_tc_valid;
+  tsy_tc_req_t                                        tb_tc_req;
+  logic                                               tb_hf_valid;
+  tsy_hf_req_t                                        tb_hf_req;
+
+  assign tc_req_valid[TC_PORT_ARRIVAL] = 1'b0;
+  assign tc_req[TC_PORT_ARRIVAL]       = '0;
+  assign tc_req_valid[TC_PORT_COPIES]  = 1'b0;
+  assign tc_req[TC_PORT_COPIES]        = '0;
+  assign tc_req_valid[TB_TC_PORT]      = tb_tc_valid;
+  assign tc_req[TB_TC_PORT]            = tb_tc_req;
+  assign tc_rsp_ready[TC_PORT_ARRIVAL] = 1'b1;
+  assign tc_rsp_ready[TC_PORT_COPIES]  = 1'b1;
+  assign tc_rsp_ready[TB_TC_PORT]      = 1'b1;
+  assign hf_req_valid[HF_PORT_ARRIVAL] = 1'b0;
+  assign hf_req[HF_PORT_ARRIVAL]       = '0;
+  assign hf_req_valid[TB_HF_PORT]      = tb_hf_valid;
+  assign hf_req[TB_HF_PORT]            = tb_hf_req;
+  assign hf_rsp_ready[HF_PORT_ARRIVAL] = 1'b1;
+  assign hf_rsp_ready[TB_HF_PORT]      = 1'b1;
+
+  tsy_req_engine u_dut (
+      .clk_i(clk),
+      .rst_ni(rst_n),
+      .socket_id_i(SOCKET),
+      .home_lsb_i(HOME_LSB),
+      .req_timeout_i(req_timeout),
+      .req_valid_i(req_valid),
+      .req_ready_o(req_ready),
+      .req_i(req),
+      .tc_req_valid_o({
+        tc_req_valid[TC_PORT_FORWARD], tc_req_valid[TC_PORT_ENGINE], tc_req_valid[2:0]
+      }),
+      .tc_req_ready_i({
+        tc_req_ready[TC_PORT_FORWARD], tc_req_ready[TC_PORT_ENGINE], tc_req_ready[2:0]
+      }),
+      .tc_req_o({tc_req[TC_PORT_FORWARD], tc_req[TC_PORT_ENGINE], tc_req[2:0]}),
+      .tc_rsp_valid_i({
+        tc_rsp_valid[TC_PORT_FORWARD], tc_rsp_valid[TC_PORT_ENGINE], tc_rsp_valid[2:0]
+      }),
+      .tc_rsp_ready_o({
+        tc_rsp_ready[TC_PORT_FORWARD], tc_rsp_ready[TC_PORT_ENGINE], tc_rsp_ready[2:0]
+      }),
+      .tc_rsp_i({tc_rsp[TC_PORT_FORWARD], tc_rsp[TC_PORT_ENGINE], tc_rsp[2:0]}),
+      .hf_req_valid_o({hf_req_valid[HF_PORT_ENGINE], hf_req_valid[HF_PORT_INTAKE]}),
+      .hf_req_ready_i({hf_req_ready[HF_PORT_ENGINE], hf_req_ready[HF_PORT_INTAKE]}),
+      .hf_req_o({hf_req[HF_PORT_ENGINE], hf_req[HF_PORT_INTAKE]}),
+      .hf_rsp_valid_i({hf_rsp_valid[HF_PORT_ENGINE], hf_rsp_valid[HF_PORT_INTAKE]}),
+      .hf_rsp_ready_o({hf_rsp_ready[HF_PORT_ENGINE], hf_rsp_ready[HF_PORT_INTAKE]}),
+      .hf_rsp_i({hf_rsp[HF_PORT_ENGINE], hf_rsp[HF_PORT_INTAKE]}),
+      .mesh_req_valid_o(mesh_req_valid),
+      .mesh_req_ready_i(mesh_req_ready),
+      .mesh_req_o(mesh_req),
+      .read_data_valid_i(read_data_valid),
+      .read_data_ready_o(read_data_ready),
+      .read_data_i(read_data),
+      .write_ack_valid_i(write_ack_valid),
+      .write_ack_ready_o(write_ack_ready),
+      .write_ack_i(write_ack),
+      .ack_valid_o(ack_valid),
+      .ack_ready_i(ack_ready),
+      .ack_o(ack),
+      .write_data_valid_o(write_data_valid),
+      .write_data_ready_i(write_data_ready),
+      .write_data_o(write_data),
+      .snoop_valid_o(snoop_valid),
+      .snoop_ready_i(snoop_ready),
+      .snoop_o(snoop),
+      .snoop_done_valid_i(snoop_done_valid),
+      .snoop_done_ready_o(snoop_done_ready),
+      .snoop_done_i(snoop_done),
+      .inject_rsp_valid_o(inject_valid),
+      .inject_rsp_ready_i(inject_ready),
+      .inject_rsp_o(inject),
+      .cancel_valid_i(cancel_valid),
+      .cancel_ready_o(cancel_ready),
+      .cancel_i(cancel),
+      .tracker_done_valid_i(tracker_done_valid),
+      .tracker_done_entry_i(tracker_done_entry),
+      .done_valid_o(done_valid),
+      .done_entry_o(done_entry),
+      .action_valid_i(1'b0),
+      .action_ready_o(action_ready),
+      .action_i('0),
+      .idle_o(idle)
+  );
+
+  tsy_tcache #(
+      .LINES(LINES)
+  ) u_tcache (
+      .clk_i      (clk),
+      .rst_ni     (rst_n),
+      .ready_o    (tc_ready),
+      .way_limit_i(TC_WAY_LIMIT_W'(TC_WAYS)),
+      .req_valid_i(tc_req_valid),
+      .req_ready_o(tc_req_ready),
+      .req_i      (tc_req),
+      .rsp_valid_o(tc_rsp_valid),
+      .rsp_ready_i(tc_rsp_ready),
+      .rsp_o      (tc_rsp),
+      .err_o      (tc_err)
+  );
+
+  tsy_hfilter #(
+      .LINES(LINES)
+  ) u_hfilter (
+      .clk_i      (clk),
+      .rst_ni     (rst_n),
+      .ready_o    (hf_ready),
+      .req_valid_i(hf_req_valid),
+      .req_ready_o(hf_req_ready),
+      .req_i      (hf_req),
+      .rsp_valid_o(hf_rsp_valid),
+      .rsp_ready_i(hf_rsp_ready),
+      .rsp_o      (hf_rsp),
+      .err_o      (hf_err)
+  );
+
+  // ===========================================================================
+  // Model state
+  // ===========================================================================
+
+  int                              cycle;
+  int                              errors;
+  int                              checks;
+  int                              seed;
+  string                           test_name;
+
+  line_model_t                     lines            [     addr_t];
+  request_t                        requests         [int];
+  int                              answered_packets;
+  int                              done_pulses;
+
+  // Stream queues driven by the cycle process
+  tsy_hdr_t                        lane_q           [  NUM_LANES] [$];
+  tsy_tc_req_t                     tb_tc_q          [          $];
+  tsy_tc_rsp_t                     tb_tc_rsp_q      [          $];
+  tsy_hf_req_t                     tb_hf_q          [          $];
+  tsy_hf_rsp_t                     tb_hf_rsp_q      [          $];
+  read_item_t                      read_q           [          $];
+  snoop_item_t                     snoop_q          [          $];
+  ack_item_t                       write_ack_q      [          $];
+  tsy_rqe_cancel_t                 cancel_q         [          $];
+  logic            [TRK_IDX_W-1:0] tracker_done_q   [          $];
+
+  // Home model
+  addr_t                           read_addr        [RQE_ENTRIES];
+  bit                              read_open        [RQE_ENTRIES];
+  bit                              read_answered    [RQE_ENTRIES];
+  bit                              write_open       [RQE_ENTRIES];
+  addr_t                           write_addr       [RQE_ENTRIES];
+  int                              writes_seen;
+  int                              write_lines      [     addr_t];
+  bit                              hold_reads;
+  int                              ready_percent;
+  int                              delay_max;
+
+  function automatic void fail(string message);
+    errors++;
+    $display("ERROR cycle %0d: %s", cycle, message);
+  endfunction
+
+  function automatic void check(bit condition, string message);
+    checks++;
+    if (!condition) begin
+      fail(message);
+    end
+  endfunction
+
+  function automatic bit chance(int percent);
+    return ($urandom_range(99) < percent);
+  endfunction
+
+  function automatic line_t line_pattern(addr_t addr);
+    line_t value;
+    for (int w = 0; w < LINE_W / 32; w++) begin
+      value[w*32+:32] = 32'(addr) * 32'h9E37_79B9 + 32'(w);
+    end
+    return value;
+  endfunction
+
+  // ===========================================================================
+  // One cycle process: drive at the falling edge, sample transfers after it
+  // ===========================================================================
+
+  task automatic drive_inputs();
+    for (int lane = 0; lane < NUM_LANES; lane++) begin
+      req_valid[lane] = (lane_q[lane].size() > 0);
+      req[lane]       = (lane_q[lane].size() > 0) ? lane_q[lane][0] : '0;
+    end
+
+    tb_tc_valid        = (tb_tc_q.size() > 0);
+    tb_tc_req          = (tb_tc_q.size() > 0) ? tb_tc_q[0] : '0;
+    tb_hf_valid        = (tb_hf_q.size() > 0);
+    tb_hf_req          = (tb_hf_q.size() > 0) ? tb_hf_q[0] : '0;
+
+    mesh_req_ready     = chance(ready_percent);
+    ack_ready          = chance(ready_percent);
+    write_data_ready   = chance(ready_percent);
+    snoop_ready        = chance(ready_percent);
+    inject_ready       = chance(ready_percent);
+
+    read_data_valid    = (read_q.size() > 0) && (read_q[0].time_due <= cycle) && !hold_reads;
+    read_data          = (read_q.size() > 0) ? read_q[0].data : '0;
+    snoop_done_valid   = (snoop_q.size() > 0) && (snoop_q[0].time_due <= cycle);
+    snoop_done         = (snoop_q.size() > 0) ? snoop_q[0].done : '0;
+    write_ack_valid    = (write_ack_q.size() > 0) && (write_ack_q[0].time_due <= cycle);
+    write_ack          = (write_ack_q.size() > 0) ? write_ack_q[0].entry : '0;
+    cancel_valid       = (cancel_q.size() > 0);
+    cancel             = (cancel_q.size() > 0) ? cancel_q[0] : '0;
+
+    tracker_done_valid = '0;
+    tracker_done_entry = '0;
+    if (tracker_done_q.size() > 0) begin
+      tracker_done_valid[0] = 1'b1;
+      tracker_done_entry[0] = tracker_done_q.pop_front();
+    end
+  endtask
+
+  int last_due;
+
+  function automatic int due_time();
+    int due;
+    due = cycle + 1 + $urandom_range(delay_max);
+    if (due < last_due) due = last_due;
+    last_due = due;
+    return due;
+  endfunction
+
+  task automatic sample_transfers();
+    // Requests
+    for (int lane = 0; lane < NUM_LANES; lane++) begin
+      if (req_valid[lane] && req_ready[lane]) begin
+        void'(lane_q[lane].pop_front());
+      end
+    end
+
+    // Testbench ports of the tag arrays
+    if (tc_req_valid[TB_TC_PORT] && tc_req_ready[TB_TC_PORT]) void'(tb_tc_q.pop_front());
+    if (tc_rsp_valid[TB_TC_PORT]) tb_tc_rsp_q.push_back(tc_rsp[TB_TC_PORT]);
+    if (hf_req_valid[TB_HF_PORT] && hf_req_ready[TB_HF_PORT]) void'(tb_hf_q.pop_front());
+    if (hf_rsp_valid[TB_HF_PORT]) tb_hf_rsp_q.push_back(hf_rsp[TB_HF_PORT]);
+
+    // Local home: reads and writes
+    if (mesh_req_valid && mesh_req_ready) begin
+      home_request(mesh_req);
+    end
+    if (read_data_valid && read_data_ready) begin
+      read_answered[read_data.entry] = 1'b1;
+      void'(read_q.pop_front());
+    end
+    if (ack_valid && ack_ready) begin
+      check(read_open[ack] && read_answered[ack], $sformatf("ack of entry %0d without a read", ack
+            ));
+      read_open[ack] = 1'b0;
+    end
+    if (write_data_valid && write_data_ready) begin
+      home_write_data(write_data);
+    end
+    if (write_ack_valid && write_ack_ready) void'(write_ack_q.pop_front());
+
+    // Clusters
+    if (snoop_valid && snoop_ready) begin
+      cluster_snoop(snoop);
+    end
+    if (snoop_done_valid && snoop_done_ready) void'(snoop_q.pop_front());
+
+    // Responses and pulses
+    if (inject_valid && inject_ready) begin
+      check_tokens(inject);
+    end
+    if (cancel_valid && cancel_ready) void'(cancel_q.pop_front());
+    if (done_valid) done_pulses++;
+    check(!(tc_err.valid || hf_err.valid), "tag array error");
+  endtask
+
+  initial begin
+    req_valid          = '0;
+    req                = '0;
+    tb_tc_valid        = 1'b0;
+    tb_tc_req          = '0;
+    tb_hf_valid        = 1'b0;
+    tb_hf_req          = '0;
+    cancel_valid       = 1'b0;
+    tracker_done_valid = '0;
+    forever begin
+      @(negedge clk);
+      cycle++;
+      if (rst_n) begin
+        drive_inputs();
+        #1;
+        sample_transfers();
+      end
+    end
+  end
+
+  // ===========================================================================
+  // Local home model
+  // ===========================================================================
+
+  task automatic home_request(tsy_mesh_ereq_t request);
+    read_item_t item;
+    int         entry;
+    entry = int'(request.entry);
+    check(lines.exists(request.addr) && lines[request.addr].local_line, $sformatf(
+          "home request for a line that is not local: %h", request.addr));
+    if (request.opcode == MREQ_WRITE_LINE) begin
+      check(!write_open[entry], "second write of one entry");
+      write_open[entry] = 1'b1;
+      write_addr[entry] = request.addr;
+      return;
+    end
+    check(!read_open[entry], $sformatf("second read of entry %0d", entry));
+    read_open[entry]     = 1'b1;
+    read_answered[entry] = 1'b0;
+    read_addr[entry]     = request.addr;
+    lines[request.addr].reads++;
+    lines[request.addr].last_read = request.opcode;
+    item.time_due                 = due_time();
+    item.data                     = '0;
+    item.data.entry               = request.entry;
+    item.data.state               = (request.opcode == MREQ_READ_UNIQUE) ? MST_UC : MST_SC;
+    item.data.dirty               = lines[request.addr].mem_dirty;
+    item.data.data                = lines[request.addr].data;
+    read_q.push_back(item);
+  endtask
+
+  task automatic home_write_data(tsy_mesh_ewdat_t data);
+    ack_item_t item;
+    int        entry;
+    entry = int'(data.entry);
+    check(write_open[entry], $sformatf("write data of entry %0d without a request", entry));
+    check(data.data == lines[write_addr[entry]].data, "written line differs");
+    write_open[entry] = 1'b0;
+    writes_seen++;
+    write_lines[write_addr[entry]] = 1;
+    lines[write_addr[entry]].mem_dirty = 1'b0;
+    item.time_due = due_time();
+    item.entry    = data.entry;
+    write_ack_q.push_back(item);
+  endtask
+
+  // ===========================================================================
+  // Cluster model of remote lines
+  // ===========================================================================
+
+  task automatic cluster_snoop(tsy_mesh_snp_req_t request);
+    snoop_item_t item;
+    addr_t       addr;
+    addr = request.addr;
+    check(lines.exists(addr) && !lines[addr].local_line, $sformatf(
+          "snoop of a line that is not remote: %h", addr));
+    check((request.presence & ~lines[addr].presence) == '0, "snoop of a cluster without a copy");
+    item.time_due  = due_time();
+    item.done      = '0;
+    item.done.id   = request.id;
+    item.done.addr = addr;
+    for (int c = 0; c < NUM_CLUSTERS; c++) begin
+      item.done.states[c] = MST_I;
+      if (request.presence[c]) begin
+        if (lines[addr].resp_valid && (lines[addr].responsible == c)) begin
+          if (!lines[addr].writing_back) begin
+            item.done.has_data = 1'b1;
+            item.done.dirty    = lines[addr].cluster_dirty;
+            item.done.data     = lines[addr].data;
+            if (request.opcode == MSNP_SHARED) begin
+              item.done.states[c] = MST_SO;
+            end
+          end
+        end else if (request.opcode == MSNP_SHARED) begin
+          item.done.states[c] = MST_SC;
+        end
+        if (item.done.states[c] == MST_I) begin
+          lines[addr].presence[c] = 1'b0;
+          if (lines[addr].responsible == c) begin
+            lines[addr].resp_valid = 1'b0;
+          end
+        end
+      end
+    end
+    snoop_q.push_back(item);
+  endtask
+
+  // ===========================================================================
+  // Responses
+  // ===========================================================================
+
+  function automatic int request_key(logic [SOCKET_W-1:0] src, logic [TAG_W-1:0] tag);
+    return (int'(src) << TAG_W) | int'(tag);
+  endfunction
+
+  task automatic check_tokens(tsy_pkt_t pkt);
+    int    key;
+    addr_t addr;
+    bit    expect_dirty;
+    key = request_key(pkt.hdr.dst, pkt.hdr.tag);
+    answered_packets++;
+    check(
+        pkt.hdr.cls == CLS_RSP && pkt.hdr.opcode == OP_TOKENS && pkt.hdr.src == SOCKET
+          && !pkt.hdr.bcast,
+        "response header");
+    if (!requests.exists(key)) begin
+      fail($sformatf("response to no request: src %0d tag %0d", pkt.hdr.dst, pkt.hdr.tag));
+      return;
+    end
+    addr = requests[key].addr;
+    requests[key].answers++;
+    check(requests[key].answers == 1, $sformatf(
+          "second answer to src %0d tag %0d", pkt.hdr.dst, pkt.hdr.tag));
+    check(pkt.hdr.addr == addr, "response line");
+    check(pkt.hdr.tokens != 0 && pkt.hdr.tokens <= NUM_TOKENS, "token count");
+    check(!pkt.hdr.owner || pkt.hdr.has_data, "owner token without data");
+    check(!pkt.hdr.dirty || pkt.hdr.owner, "dirty without the owner token");
+    if (!requests[key].write) begin
+      check(pkt.hdr.tokens == 1 && pkt.hdr.has_data, "a read takes one token with the data");
+    end
+    if (pkt.hdr.has_data) begin
+      check(pkt.data == lines[addr].data, $sformatf("data of line %h", addr));
+    end
+    if (pkt.hdr.owner) begin
+      expect_dirty = lines[addr].local_line ? lines[addr].mem_dirty
+                   : (lines[addr].dirty || lines[addr].cluster_dirty);
+      check(pkt.hdr.dirty == expect_dirty, $sformatf("dirty flag of line %h", addr));
+    end
+    lines[addr].sent_tokens += int'(pkt.hdr.tokens);
+    lines[addr].sent_owner += int'(pkt.hdr.owner);
+    lines[addr].answers++;
+  endtask
+
+  // ===========================================================================
+  // Tag-array access of the testbench
+  // ===========================================================================
+
+  task automatic tc_op(tsy_tag_op_e op, addr_t addr, tsy_agent_t agent, tsy_tc_fields_t fields,
+                       output tsy_tc_rsp_t rsp);
+    tsy_tc_req_t request;
+    request        = '0;
+    request.op     = op;
+    request.addr   = addr;
+    request.agent  = agent;
+    request.fields = fields;
+    tb_tc_q.push_back(request);
+    while (tb_tc_rsp_q.size() == 0) @(posedge clk);
+    rsp = tb_tc_rsp_q.pop_front();
+  endtask
+
+  task automatic hf_op(tsy_tag_op_e op, addr_t addr, tsy_agent_t agent, tsy_hf_fields_t fields,
+                       output tsy_hf_rsp_t rsp);
+    tsy_hf_req_t request;
+    request        = '0;
+    request.op     = op;
+    request.addr   = addr;
+    request.agent  = agent;
+    request.fields = fields;
+    tb_hf_q.push_back(request);
+    while (tb_hf_rsp_q.size() == 0) @(posedge clk);
+    rsp = tb_hf_rsp_q.pop_front();
+  endtask
+
+  function automatic tsy_agent_t tracker_agent(int index);
+    tsy_agent_t agent;
+    agent.kind  = AGK_TRACKER;
+    agent.index = AGENT_IDX_W'(index);
+    return agent;
+  endfunction
+
+  // Line homed here when bits [8:6] name this socket
+  function automatic addr_t make_addr(bit local_line, int index);
+    addr_t addr;
+    logic [2:0] home;
+    addr       = '0;
+    addr[5:0]  = 6'(index);
+    addr[20:9] = 12'(index >> 6) + 12'h35;
+    home       = local_line ? SOCKET : 3'(SOCKET + 1 + (index % 7));
+    addr[8:6]  = home;
+    return addr;
+  endfunction
+
+  // Random line state, written into its array
+  task automatic setup_line(addr_t addr, bit local_line, int tokens, bit owner, bit write_pending,
+                            bit resp_valid, bit writing_back, bit present);
+    line_model_t    model;
+    tsy_tc_fields_t tc_fields;
+    tsy_hf_fields_t hf_fields;
+    tsy_tc_rsp_t    tc_answer;
+    tsy_hf_rsp_t    hf_answer;
+    model               = '{default: 0};
+    model.local_line    = local_line;
+    model.present       = present;
+    model.tokens        = tokens;
+    model.owner         = owner;
+    model.write_pending = write_pending;
+    model.data          = line_pattern(addr);
+    model.dirty         = owner && chance(50);
+    model.cluster_dirty = chance(30);
+    model.mem_dirty     = chance(40);
+    model.writing_back  = writing_back;
+    if (!local_line && present) begin
+      model.presence                    = 16'($urandom()) | 16'h0001;
+      model.responsible                 = $urandom_range(NUM_CLUSTERS - 1);
+      model.presence[model.responsible] = 1'b1;
+      model.resp_valid                  = resp_valid;
+      tc_fields                         = '0;
+      tc_fields.tokens                  = TOKEN_W'(tokens);
+      tc_fields.owner                   = owner;
+      tc_fields.dirty                   = model.dirty;
+      tc_fields.presence                = model.presence;
+      tc_fields.responsible             = CLUSTER_W'(model.responsible);
+      tc_fields.resp_valid              = resp_valid;
+      tc_op(TOP_ACQUIRE, addr, tracker_agent(TRACKER), '0, tc_answer);
+      check(tc_answer.status == TRS_ALLOCATED, $sformatf(
+            "set up %h: %s", addr, tc_answer.status.name()));
+      tc_op(TOP_RELEASE, addr, tracker_agent(TRACKER), tc_fields, tc_answer);
+    end else if (!local_line) begin
+      model.tokens = 0;
+      model.owner  = 1'b0;
+    end else if (present) begin
+      hf_fields.tokens        = TOKEN_W'(tokens);
+      hf_fields.owner         = owner;
+      hf_fields.write_pending = write_pending;
+      hf_op(TOP_ACQUIRE, addr, tracker_agent(TRACKER), '0, hf_answer);
+      check(hf_answer.status == TRS_ALLOCATED, $sformatf("set up %h", addr));
+      hf_op(TOP_RELEASE, addr, tracker_agent(TRACKER), hf_fields, hf_answer);
+    end else begin
+      model.tokens = NUM_TOKENS;
+      model.owner  = 1'b1;
+    end
+    lines[addr] = model;
+  endtask
+
+  int next_tag;
+
+  // Sources and tags rotate, so a pair comes back only after every other
+  task automatic send_request(addr_t addr, bit write);
+    tsy_hdr_t                header;
+    int                      key;
+    logic     [SOCKET_W-1:0] src;
+    src           = 3'(SOCKET + 1 + (next_tag % (NUM_SOCKETS - 1)));
+    key           = request_key(src, TAG_W'(next_tag / (NUM_SOCKETS - 1)));
+    header        = '0;
+    header.cls    = CLS_REQ;
+    header.lane   = lane_of(addr);
+    header.opcode = write ? OP_GETM : OP_GETS;
+    header.src    = src;
+    header.bcast  = 1'b1;
+    header.tag    = TAG_W'(next_tag / (NUM_SOCKETS - 1));
+    header.addr   = addr;
+    next_tag++;
+    requests[key] = '{addr: addr, write: write, answers: 0};
+    lane_q[lane_of(addr)].push_back(header);
+  endtask
+
+  task automatic wait_idle();
+    int quiet;
+    quiet = 0;
+    while (quiet < 20) begin
+      @(posedge clk);
+      if (idle && (read_q.size() == 0) && (snoop_q.size() == 0) && (write_ack_q.size() == 0)
+          && (lane_q[0].size() == 0) && (lane_q[1].size() == 0) && (lane_q[2].size() == 0)) begin
+        quiet++;
+      end else begin
+        quiet = 0;
+      end
+    end
+  endtask
+
+  // ===========================================================================
+  // Final state of every line against what was sent
+  // ===========================================================================
+
+  task automatic check_lines();
+    tsy_tc_rsp_t tc_answer;
+    tsy_hf_rsp_t hf_answer;
+    int          tokens;
+    bit          owner;
+    foreach (lines[addr]) begin
+      if (lines[addr].local_line) begin
+        hf_op(TOP_LOOKUP, addr, '0, '0, hf_answer);
+        tokens = (hf_answer.status == TRS_MISS) ? NUM_TOKENS : int'(hf_answer.fields.tokens);
+        owner  = (hf_answer.status == TRS_MISS) ? 1'b1 : hf_answer.fields.owner;
+        check(hf_answer.status == TRS_MISS || hf_answer.agent.kind == AGK_NONE, $sformatf(
+              "line %h still bound", addr));
+        check(
+            hf_answer.status == TRS_MISS
+              || hf_answer.fields.write_pending == lines[addr].write_pending,
+            $sformatf("write-pending of line %h changed", addr));
+      end else begin
+        tc_op(TOP_LOOKUP, addr, '0, '0, tc_answer);
+        tokens = (tc_answer.status == TRS_MISS) ? 0 : int'(tc_answer.fields.tokens);
+        owner  = (tc_answer.status == TRS_MISS) ? 1'b0 : tc_answer.fields.owner;
+        check(tc_answer.status == TRS_MISS || tc_answer.agent.kind == AGK_NONE, $sformatf(
+              "line %h still bound", addr));
+        if (tc_answer.status != TRS_MISS) begin
+          check(tc_answer.fields.presence == lines[addr].presence, $sformatf(
+                "presence of line %h: %h, model %h",
+                addr,
+                tc_answer.fields.presence,
+                lines[addr].presence
+                ));
+        end else begin
+          check(lines[addr].presence == '0 || !lines[addr].present, $sformatf(
+                "line %h freed with copies", addr));
+        end
+      end
+      check(tokens + lines[addr].sent_tokens == lines[addr].tokens, $sformatf(
+            "tokens of line %h: %0d kept, %0d sent, %0d before",
+            addr,
+            tokens,
+            lines[addr].sent_tokens,
+            lines[addr].tokens
+            ));
+      check(int'(owner) + lines[addr].sent_owner == int'(lines[addr].owner), $sformatf(
+            "owner token of line %h", addr));
+    end
+    foreach (requests[key]) begin
+      check(requests[key].answers <= 1, "request answered twice");
+    end
+    for (int e = 0; e < RQE_ENTRIES; e++) begin
+      check(!read_open[e] && !write_open[e], $sformatf("entry %0d left a transaction open", e));
+    end
+  endtask
+
+  // ===========================================================================
+  // Expected answer of one request on an idle line
+  // ===========================================================================
+
+  typedef struct {
+    bit answered;
+    int tokens;
+    bit owner;
+    bit with_data;
+  } outcome_t;
+
+  function automatic outcome_t expected(line_model_t line, bit write);
+    outcome_t outcome;
+    bit       data_ok;
+    outcome = '{default: 0};
+    data_ok = line.local_line || (line.resp_valid && !line.writing_back);
+    if (line.write_pending || (line.tokens == 0)) return outcome;
+    if (!write && !line.owner) return outcome;
+    if (line.owner && !data_ok) return outcome;
+    outcome.answered = 1'b1;
+    if (!write && line.tokens >= 2) begin
+      outcome.tokens    = 1;
+      outcome.with_data = 1'b1;
+    end else begin
+      outcome.tokens    = line.tokens;
+      outcome.owner     = line.owner;
+      outcome.with_data = line.owner;
+    end
+    return outcome;
+  endfunction
+
+  // ===========================================================================
+  // Tests
+  // ===========================================================================
+
+  int line_count;
+
+  // A local line with every token home and nothing pending has no way
+  function automatic bit held_in_array(bit local_line, int tokens, bit owner, bit write_pending);
+    if (local_line) begin
+      return !(tokens == NUM_TOKENS && owner && !write_pending);
+    end
+    return tokens != 0;
+  endfunction
+
+  // Every row of the token tables, one request at a time
+  task automatic test_table();
+    addr_t    addr;
+    outcome_t outcome;
+    int       index;
+    bit       write;
+    index = 0;
+    for (int local_line = 0; local_line < 2; local_line++) begin
+      for (int tokens = 0; tokens <= NUM_TOKENS; tokens++) begin
+        for (int owner = 0; owner < 2; owner++) begin
+          for (int variant = 0; variant < 4; variant++) begin
+            for (int w = 0; w < 2; w++) begin
+              if (owner && tokens == 0) continue;
+              if (tokens == NUM_TOKENS && !owner) continue;
+              if (local_line && tokens == NUM_TOKENS && variant != 0) continue;
+              if (!local_line && tokens == 0 && variant != 0) continue;
+              write = w[0];
+              addr  = make_addr(local_line[0], index++);
+              setup_line(addr, local_line[0], tokens, owner[0], local_line[0] && (variant == 3),
+                         variant != 1, !local_line[0] && (variant == 2), held_in_array(
+                         local_line[0], tokens, owner[0], 1'b0));
+              outcome = expected(lines[addr], write);
+              send_request(addr, write);
+              wait_idle();
+              check(lines[addr].answers == int'(outcome.answered), $sformatf(
+                    "line %h local %0d tokens %0d owner %0d variant %0d write %0d: %0d answers",
+                    addr,
+                    local_line,
+                    tokens,
+                    owner,
+                    variant,
+                    write,
+                    lines[addr].answers
+                    ));
+              if (outcome.answered && lines[addr].answers == 1) begin
+                check(
+                    lines[addr].sent_tokens == outcome.tokens
+                      && lines[addr].sent_owner == int'(outcome.owner),
+                    $sformatf(
+                    "line %h sent %0d tokens owner %0d, expected %0d owner %0d",
+                    addr,
+                    lines[addr].sent_tokens,
+                    lines[addr].sent_owner,
+                    outcome.tokens,
+                    outcome.owner
+                    ));
+                if (local_line) begin
+                  check(
+                      lines[addr].last_read == ((!write && tokens >= 2) ? MREQ_READ_SHARED
+                                                                         : MREQ_READ_UNIQUE),
+                      $sformatf("read opcode of line %h", addr));
+                end
+              end
+            end
+          end
+        end
+      end
+    end
+    line_count = index;
+  endtask
+
+  // Remote requests behind a tracker, woken by its done pulse or timed out
+  task automatic test_defer();
+    tsy_tc_rsp_t tc_answer;
+    tsy_hf_rsp_t hf_answer;
+    addr_t       remote_addr;
+    addr_t       local_addr;
+    remote_addr = make_addr(1'b0, 1);
+    local_addr  = make_addr(1'b1, 2);
+    setup_line(remote_addr, 1'b0, 3, 1'b0, 1'b0, 1'b1, 1'b0, 1'b1);
+    setup_line(local_addr, 1'b1, 5, 1'b1, 1'b0, 1'b1, 1'b0, 1'b1);
+
+    // Woken by the tracker
+    tc_op(TOP_ACQUIRE, remote_addr, tracker_agent(TRACKER), '0, tc_answer);
+    hf_op(TOP_ACQUIRE, local_addr, tracker_agent(TRACKER + 1), '0, hf_answer);
+    send_request(remote_addr, 1'b1);
+    send_request(local_addr, 1'b0);
+    repeat (100) @(posedge clk);
+    check(!idle && answered_packets == 0, "deferred requests answered early");
+    tc_op(TOP_RELEASE, remote_addr, tracker_agent(TRACKER), tc_answer.fields, tc_answer);
+    hf_op(TOP_RELEASE, local_addr, tracker_agent(TRACKER + 1), hf_answer.fields, hf_answer);
+    tracker_done_q.push_back(TRK_IDX_W'(TRACKER));
+    tracker_done_q.push_back(TRK_IDX_W'(TRACKER + 1));
+    repeat (40) @(posedge clk);
+    check(answered_packets == 2, $sformatf("woken requests answered: %0d", answered_packets));
+    wait_idle();
+
+    // Timed out while the tracker holds the line
+    lines.delete();
+    remote_addr = make_addr(1'b0, 3);
+    setup_line(remote_addr, 1'b0, 4, 1'b1, 1'b0, 1'b1, 1'b0, 1'b1);
+    tc_op(TOP_ACQUIRE, remote_addr, tracker_agent(TRACKER), '0, tc_answer);
+    send_request(remote_addr, 1'b1);
+    repeat (int'(req_timeout) + 300) @(posedge clk);
+    check(idle, "timed-out request still holds an entry");
+    tc_op(TOP_RELEASE, remote_addr, tracker_agent(TRACKER), tc_answer.fields, tc_answer);
+    tracker_done_q.push_back(TRK_IDX_W'(TRACKER));
+    wait_idle();
+    check(lines[remote_addr].answers == 0, "timed-out request answered");
+  endtask
+
+  // A home snoop cancels an entry while its read waits at the home
+  task automatic test_cancel();
+    addr_t addr;
+    int    entry;
+    int    found;
+    tsy_rqe_cancel_t request;
+    for (int round = 0; round < 4; round++) begin
+      lines.delete();
+      addr = make_addr(1'b1, 10 + round);
+      setup_line(addr, 1'b1, 6, 1'b1, 1'b0, 1'b1, 1'b0, 1'b1);
+      lines[addr].mem_dirty = round[0];
+      hold_reads = 1'b1;
+      send_request(addr, round < 2);
+      found = 0;
+      while (!found) begin
+        @(posedge clk);
+        for (int e = 0; e < RQE_ENTRIES; e++) begin
+          if (read_open[e] && read_addr[e] == addr) begin
+            found = 1;
+            entry = e;
+          end
+        end
+      end
+      request.entry = RQE_IDX_W'(entry);
+      // The last round names another line, which is ignored
+      request.addr  = (round == 3) ? addr + 1 : addr;
+      cancel_q.push_back(request);
+      repeat (10) @(posedge clk);
+      hold_reads  = 1'b0;
+      writes_seen = 0;
+      wait_idle();
+      if (round == 3) begin
+        check(lines[addr].answers == 1, "request with a cancel of another line not answered");
+      end else begin
+        check(lines[addr].answers == 0, "cancelled request answered");
+        check(writes_seen == int'(round[0]), $sformatf(
+              "cancel round %0d wrote %0d lines", round, writes_seen));
+        // The tokens went back home, as the final check sees
+      end
+      check_lines();
+    end
+  endtask
+
+  // Many requests on shared lines from every lane, with random stalls
+  task automatic test_random(int count);
+    addr_t addrs[$];
+    addr_t addr;
+    bit    local_line;
+    int    tokens;
+    bit    owner;
+    bit    write_pending;
+    for (int i = 0; i < 160; i++) begin
+      local_line    = chance(45);
+      tokens        = $urandom_range(NUM_TOKENS);
+      owner         = (tokens == NUM_TOKENS) || (tokens != 0 && chance(60));
+      write_pending = local_line && chance(10);
+      addr          = make_addr(local_line, 100 + i);
+      setup_line(addr, local_line, tokens, owner, write_pending, chance(90), !local_line && chance(
+                 10), held_in_array(local_line, tokens, owner, write_pending));
+      addrs.push_back(addr);
+    end
+    for (int i = 0; i < count; i++) begin
+      send_request(addrs[$urandom_range(addrs.size()-1)], chance(50));
+      if (chance(30)) @(posedge clk);
+      // Trackers finishing now and then wake deferred entries
+      if (chance(2)) tracker_done_q.push_back(TRK_IDX_W'($urandom_range(TRK_ENTRIES - 1)));
+    end
+    wait_idle();
+  endtask
+
+  // ===========================================================================
+  // Main
+  // ===========================================================================
+
+  initial begin
+    if (!$value$plusargs("seed=%d", seed)) seed = 1;
+    if (!$value$plusargs("test=%s", test_name)) test_name = "table";
+    void'($urandom(seed));
+    req_timeout   = 16'd300;
+    ready_percent = 100;
+    delay_max     = 4;
+    hold_reads    = 1'b0;
+    repeat (5) @(posedge clk);
+    rst_n = 1'b1;
+    while (!(tc_ready && hf_ready)) @(posedge clk);
+    repeat (5) @(posedge clk);
+
+    case (test_name)
+      "table": begin
+        test_table();
+      end
+      "defer": begin
+        test_defer();
+      end
+      "cancel": begin
+        test_cancel();
+      end
+      "random": begin
+        ready_percent = 85;
+        delay_max     = 20;
+        test_random(3000);
+      end
+      "stall": begin
+        ready_percent = 30;
+        delay_max     = 60;
+        test_random(1500);
+      end
+      default: begin
+        fail($sformatf("unknown test %s", test_name));
+      end
+    endcase
+
+    wait_idle();
+    check_lines();
+    check(idle, "engine idle at the end");
+    $display("lines %0d requests %0d answers %0d done pulses %0d", lines.size(), requests.size(),
+             answered_packets, done_pulses);
+    if (errors == 0) begin
+      $display("TEST PASSED checks=%0d", checks);
+    end else begin
+      $display("TEST FAILED errors=%0d checks=%0d", errors, checks);
+    end
+    $finish;
+  end
+
+  initial begin
+    repeat (WATCHDOG) @(posedge clk);
+    $display("TEST FAILED watchdog at cycle %0d", cycle);
+    $finish;
+  end
+
+endmodule

@@ -1,0 +1,758 @@
+// =============================================================================
+// tsy_req_engine.sv : incoming request engine, request proxy
+// =============================================================================
+
+`include "tsy_assert.svh"
+
+module tsy_req_engine
+  import tsy_pkg::*;
+  import tsy_mesh_pkg::*;
+  import tsy_tag_pkg::*;
+  import tsy_tcache_pkg::*;
+  import tsy_hfilter_pkg::*;
+  import tsy_ptable_pkg::*;
+  import tsy_coh_pkg::*;
+  import tsy_req_engine_pkg::*;
+(
+    input logic clk_i,
+    input logic rst_ni,
+
+    input logic [     SOCKET_W-1:0] socket_id_i,
+    input logic [HOME_LSB_BITS-1:0] home_lsb_i,
+    input logic [    TIMEOUT_W-1:0] req_timeout_i,
+
+    // Incoming requests, one stream per lane, header only
+    input  logic     [NUM_LANES-1:0] req_valid_i,
+    output logic     [NUM_LANES-1:0] req_ready_o,
+    input  tsy_hdr_t [NUM_LANES-1:0] req_i,
+
+    // Token cache ports: intake lanes 0 to 2, entries, forwarding
+    output logic        [RQE_TC_PORTS-1:0] tc_req_valid_o,
+    input  logic        [RQE_TC_PORTS-1:0] tc_req_ready_i,
+    output tsy_tc_req_t [RQE_TC_PORTS-1:0] tc_req_o,
+    input  logic        [RQE_TC_PORTS-1:0] tc_rsp_valid_i,
+    output logic        [RQE_TC_PORTS-1:0] tc_rsp_ready_o,
+    input  tsy_tc_rsp_t [RQE_TC_PORTS-1:0] tc_rsp_i,
+
+    // Home filter ports: intake, entries
+    output logic        [RQE_HF_PORTS-1:0] hf_req_valid_o,
+    input  logic        [RQE_HF_PORTS-1:0] hf_req_ready_i,
+    output tsy_hf_req_t [RQE_HF_PORTS-1:0] hf_req_o,
+    input  logic        [RQE_HF_PORTS-1:0] hf_rsp_valid_i,
+    output logic        [RQE_HF_PORTS-1:0] hf_rsp_ready_o,
+    input  tsy_hf_rsp_t [RQE_HF_PORTS-1:0] hf_rsp_i,
+
+    // Mesh interface streams
+    output logic           mesh_req_valid_o,
+    input  logic           mesh_req_ready_i,
+    output tsy_mesh_ereq_t mesh_req_o,
+
+    input  logic            read_data_valid_i,
+    output logic            read_data_ready_o,
+    input  tsy_mesh_erdat_t read_data_i,
+
+    input  logic                 write_ack_valid_i,
+    output logic                 write_ack_ready_o,
+    input  logic [RQE_IDX_W-1:0] write_ack_i,
+
+    output logic                 ack_valid_o,
+    input  logic                 ack_ready_i,
+    output logic [RQE_IDX_W-1:0] ack_o,
+
+    output logic            write_data_valid_o,
+    input  logic            write_data_ready_i,
+    output tsy_mesh_ewdat_t write_data_o,
+
+    output logic              snoop_valid_o,
+    input  logic              snoop_ready_i,
+    output tsy_mesh_snp_req_t snoop_o,
+
+    input  logic               snoop_done_valid_i,
+    output logic               snoop_done_ready_o,
+    input  tsy_mesh_snp_done_t snoop_done_i,
+
+    // Router injection of responses
+    output logic     inject_rsp_valid_o,
+    input  logic     inject_rsp_ready_i,
+    output tsy_pkt_t inject_rsp_o,
+
+    // Tracker
+    input  logic            cancel_valid_i,
+    output logic            cancel_ready_o,
+    input  tsy_rqe_cancel_t cancel_i,
+
+    input logic [1:0]                tracker_done_valid_i,
+    input logic [1:0][TRK_IDX_W-1:0] tracker_done_entry_i,
+
+    output logic                 done_valid_o,
+    output logic [RQE_IDX_W-1:0] done_entry_o,
+
+    // Persistent table forwarding actions
+    input  logic               action_valid_i,
+    output logic               action_ready_o,
+    input  tsy_ptable_action_t action_i,
+
+    output logic idle_o
+);
+
+  // Ports stay closed until the first edge after reset
+  logic            run_q;
+  logic            cancel_valid_q;
+  tsy_rqe_cancel_t cancel_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      run_q <= 1'b0;
+    end else begin
+      run_q <= 1'b1;
+    end
+  end
+
+  // ===========================================================================
+  // Intake
+  // ===========================================================================
+
+  logic           alloc_valid;
+  logic           alloc_free;
+  tsy_rqe_alloc_t alloc;
+  logic           intake_idle;
+
+  tsy_req_engine_intake u_intake (
+      .clk_i         (clk_i),
+      .rst_ni        (rst_ni),
+      .run_i         (run_q),
+      .socket_id_i   (socket_id_i),
+      .home_lsb_i    (home_lsb_i),
+      .req_valid_i   (req_valid_i),
+      .req_ready_o   (req_ready_o),
+      .req_i         (req_i),
+      .tc_req_valid_o(tc_req_valid_o[NUM_LANES-1:0]),
+      .tc_req_ready_i(tc_req_ready_i[NUM_LANES-1:0]),
+      .tc_req_o      (tc_req_o[NUM_LANES-1:0]),
+      .tc_rsp_valid_i(tc_rsp_valid_i[NUM_LANES-1:0]),
+      .tc_rsp_ready_o(tc_rsp_ready_o[NUM_LANES-1:0]),
+      .tc_rsp_i      (tc_rsp_i[NUM_LANES-1:0]),
+      .hf_req_valid_o(hf_req_valid_o[RQE_HF_INTAKE]),
+      .hf_req_ready_i(hf_req_ready_i[RQE_HF_INTAKE]),
+      .hf_req_o      (hf_req_o[RQE_HF_INTAKE]),
+      .hf_rsp_valid_i(hf_rsp_valid_i[RQE_HF_INTAKE]),
+      .hf_rsp_ready_o(hf_rsp_ready_o[RQE_HF_INTAKE]),
+      .hf_rsp_i      (hf_rsp_i[RQE_HF_INTAKE]),
+      .alloc_valid_o (alloc_valid),
+      .alloc_free_i  (alloc_free),
+      .alloc_o       (alloc),
+      .idle_o        (intake_idle)
+  );
+
+  // ===========================================================================
+  // Entries
+  // ===========================================================================
+
+  tsy_rqe_state_e   [RQE_ENTRIES-1:0] state;
+  tsy_rqe_entry_t   [RQE_ENTRIES-1:0] entry;
+  logic             [RQE_ENTRIES-1:0] tc_taken;
+  logic             [RQE_ENTRIES-1:0] hf_taken;
+  logic             [RQE_ENTRIES-1:0] mesh_req_taken;
+  logic             [RQE_ENTRIES-1:0] ack_taken;
+  logic             [RQE_ENTRIES-1:0] snoop_taken;
+  logic             [RQE_ENTRIES-1:0] data_taken;
+  logic             [RQE_ENTRIES-1:0] done_taken;
+  tsy_rqe_answer_t                    tc_answer;
+  tsy_rqe_answer_t                    hf_answer;
+  tsy_rqe_snooped_t                   snooped;
+  tsy_rqe_read_t                      read_event;
+  logic                               cancel_apply;
+  logic                               entries_idle;
+
+  tsy_req_engine_entries u_entries (
+      .clk_i               (clk_i),
+      .rst_ni              (rst_ni),
+      .req_timeout_i       (req_timeout_i),
+      .alloc_valid_i       (alloc_valid),
+      .alloc_free_o        (alloc_free),
+      .alloc_i             (alloc),
+      .tc_taken_i          (tc_taken),
+      .hf_taken_i          (hf_taken),
+      .mesh_req_taken_i    (mesh_req_taken),
+      .ack_taken_i         (ack_taken),
+      .snoop_taken_i       (snoop_taken),
+      .data_taken_i        (data_taken),
+      .done_taken_i        (done_taken),
+      .tc_answer_i         (tc_answer),
+      .hf_answer_i         (hf_answer),
+      .snooped_i           (snooped),
+      .read_i              (read_event),
+      .write_ack_valid_i   (write_ack_valid_i && write_ack_ready_o),
+      .write_ack_index_i   (write_ack_i),
+      .cancel_valid_i      (cancel_apply),
+      .cancel_index_i      (cancel_q.entry),
+      .tracker_done_valid_i(tracker_done_valid_i),
+      .tracker_done_entry_i(tracker_done_entry_i),
+      .state_o             (state),
+      .entry_o             (entry),
+      .idle_o              (entries_idle)
+  );
+
+  assign idle_o = entries_idle && intake_idle;
+
+  // Requests of every entry, one vector per stream
+  logic [RQE_ENTRIES-1:0] tc_request;
+  logic [RQE_ENTRIES-1:0] hf_request;
+  logic [RQE_ENTRIES-1:0] mesh_req_request;
+  logic [RQE_ENTRIES-1:0] ack_request;
+  logic [RQE_ENTRIES-1:0] snoop_request;
+  logic [RQE_ENTRIES-1:0] data_request;
+  logic [RQE_ENTRIES-1:0] done_request;
+
+  for (genvar e = 0; e < RQE_ENTRIES; e++) begin : g_request
+    logic tag_op;
+    assign tag_op = (state[e] == RQE_ACQ_REQ) || (state[e] == RQE_REL_REQ);
+    assign tc_request[e] = tag_op && !entry[e].local_line;
+    assign hf_request[e] = (tag_op || (state[e] == RQE_TAKE_REQ)) && entry[e].local_line;
+    assign mesh_req_request[e] = (state[e] == RQE_READ_REQ) || (state[e] == RQE_WLINE_REQ);
+    assign ack_request[e] = (state[e] == RQE_ACK_REQ);
+    assign snoop_request[e] = (state[e] == RQE_SNOOP_REQ);
+    assign data_request[e]     = ((state[e] == RQE_SEND_REQ) && !entry[e].cancelled)
+                                 || (state[e] == RQE_WDATA_REQ);
+    assign done_request[e] = (state[e] == RQE_DONE_REQ);
+  end
+
+  // ===========================================================================
+  // Token cache port of the entries
+  // ===========================================================================
+
+  logic                           tc_valid;
+  logic           [RQE_IDX_W-1:0] tc_index;
+  tsy_rqe_entry_t                 tc_entry;
+
+  tsy_req_engine_pick #(
+      .N(RQE_ENTRIES)
+  ) u_tc_pick (
+      .clk_i       (clk_i),
+      .rst_ni      (rst_ni),
+      .request_i   (tc_request),
+      .valid_o     (tc_valid),
+      .ready_i     (tc_req_ready_i[RQE_TC_ENGINE]),
+      .index_o     (tc_index),
+      .load_o      (),
+      .load_index_o(),
+      .taken_o     (tc_taken)
+  );
+
+  assign tc_entry = entry[tc_index];
+  assign tc_req_valid_o[RQE_TC_ENGINE] = tc_valid;
+
+  always_comb begin
+    tc_req_o[RQE_TC_ENGINE] = '0;
+    tc_req_o[RQE_TC_ENGINE].op = (state[tc_index] == RQE_ACQ_REQ) ? TOP_ACQUIRE : TOP_RELEASE;
+    tc_req_o[RQE_TC_ENGINE].addr = tc_entry.addr;
+    tc_req_o[RQE_TC_ENGINE].id = TAG_ID_W'(tc_index);
+    tc_req_o[RQE_TC_ENGINE].agent.kind = AGK_ENGINE;
+    tc_req_o[RQE_TC_ENGINE].agent.index = AGENT_IDX_W'(tc_index);
+    if (state[tc_index] == RQE_REL_REQ) begin
+      tc_req_o[RQE_TC_ENGINE].fields = tc_entry.keep;
+    end
+  end
+
+  // Answers are registered, then applied to their entry
+  logic        tc_rsp_valid_q;
+  tsy_tc_rsp_t tc_rsp_q;
+
+  assign tc_rsp_ready_o[RQE_TC_ENGINE] = run_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      tc_rsp_valid_q <= 1'b0;
+    end else begin
+      tc_rsp_valid_q <= tc_rsp_valid_i[RQE_TC_ENGINE] && run_q;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (tc_rsp_valid_i[RQE_TC_ENGINE]) begin
+      tc_rsp_q <= tc_rsp_i[RQE_TC_ENGINE];
+    end
+  end
+
+  always_comb begin
+    logic [RQE_IDX_W-1:0] index;
+    tsy_rqe_decision_t    decision;
+    index = tc_rsp_q.id[RQE_IDX_W-1:0];
+    decision = tc_decide(tc_rsp_q.status, tc_rsp_q.agent, tc_rsp_q.fields, entry[index].write);
+    tc_answer = '0;
+    tc_answer.valid = tc_rsp_valid_q;
+    tc_answer.index = index;
+    tc_answer.next = RQE_DONE_REQ;
+    if (state[index] == RQE_ACQ_WAIT) begin
+      tc_answer.next          = decision.next;
+      tc_answer.load          = 1'b1;
+      tc_answer.defer_tracker = decision.defer_tracker;
+      tc_answer.tracker       = decision.tracker;
+      tc_answer.plan          = decision.plan;
+      tc_answer.keep          = decision.keep;
+    end
+  end
+
+  // ===========================================================================
+  // Home filter port of the entries
+  // ===========================================================================
+
+  logic                           hf_valid;
+  logic           [RQE_IDX_W-1:0] hf_index;
+  tsy_rqe_entry_t                 hf_entry;
+
+  tsy_req_engine_pick #(
+      .N(RQE_ENTRIES)
+  ) u_hf_pick (
+      .clk_i       (clk_i),
+      .rst_ni      (rst_ni),
+      .request_i   (hf_request),
+      .valid_o     (hf_valid),
+      .ready_i     (hf_req_ready_i[RQE_HF_ENGINE]),
+      .index_o     (hf_index),
+      .load_o      (),
+      .load_index_o(),
+      .taken_o     (hf_taken)
+  );
+
+  assign hf_entry = entry[hf_index];
+  assign hf_req_valid_o[RQE_HF_ENGINE] = hf_valid;
+
+  // A cancelled entry gives back the tokens it took
+  always_comb begin
+    hf_req_o[RQE_HF_ENGINE]             = '0;
+    hf_req_o[RQE_HF_ENGINE].addr        = hf_entry.addr;
+    hf_req_o[RQE_HF_ENGINE].id          = TAG_ID_W'(hf_index);
+    hf_req_o[RQE_HF_ENGINE].agent.kind  = AGK_ENGINE;
+    hf_req_o[RQE_HF_ENGINE].agent.index = AGENT_IDX_W'(hf_index);
+    unique case (state[hf_index])
+      RQE_TAKE_REQ: begin
+        hf_req_o[RQE_HF_ENGINE].op            = TOP_WRITE;
+        hf_req_o[RQE_HF_ENGINE].fields.tokens = hf_entry.keep.tokens;
+        hf_req_o[RQE_HF_ENGINE].fields.owner  = hf_entry.keep.owner;
+      end
+      RQE_REL_REQ: begin
+        hf_req_o[RQE_HF_ENGINE].op = TOP_RELEASE;
+        hf_req_o[RQE_HF_ENGINE].fields.tokens        = hf_entry.cancelled
+                                                       ? hf_entry.restore_tokens
+                                                       : hf_entry.keep.tokens;
+        hf_req_o[RQE_HF_ENGINE].fields.owner         = hf_entry.cancelled
+                                                       ? hf_entry.restore_owner
+                                                       : hf_entry.keep.owner;
+        hf_req_o[RQE_HF_ENGINE].fields.write_pending = hf_entry.keep.dirty;
+      end
+      default: begin
+        hf_req_o[RQE_HF_ENGINE].op = TOP_ACQUIRE;
+      end
+    endcase
+  end
+
+  logic        hf_rsp_valid_q;
+  tsy_hf_rsp_t hf_rsp_q;
+
+  assign hf_rsp_ready_o[RQE_HF_ENGINE] = run_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      hf_rsp_valid_q <= 1'b0;
+    end else begin
+      hf_rsp_valid_q <= hf_rsp_valid_i[RQE_HF_ENGINE] && run_q;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (hf_rsp_valid_i[RQE_HF_ENGINE]) begin
+      hf_rsp_q <= hf_rsp_i[RQE_HF_ENGINE];
+    end
+  end
+
+  always_comb begin
+    logic [RQE_IDX_W-1:0] index;
+    tsy_rqe_decision_t    decision;
+    index = hf_rsp_q.id[RQE_IDX_W-1:0];
+    decision = hf_decide(hf_rsp_q.status, hf_rsp_q.agent, hf_rsp_q.fields, entry[index].write,
+                         entry[index].cancelled);
+    hf_answer = '0;
+    hf_answer.valid = hf_rsp_valid_q;
+    hf_answer.index = index;
+    unique case (state[index])
+      RQE_ACQ_WAIT: begin
+        hf_answer.next           = decision.next;
+        hf_answer.load           = 1'b1;
+        hf_answer.defer_tracker  = decision.defer_tracker;
+        hf_answer.tracker        = decision.tracker;
+        hf_answer.plan           = decision.plan;
+        hf_answer.keep           = decision.keep;
+        hf_answer.restore_tokens = hf_rsp_q.fields.tokens;
+        hf_answer.restore_owner  = hf_rsp_q.fields.owner;
+      end
+      RQE_TAKE_WAIT: begin
+        hf_answer.next = entry[index].cancelled ? RQE_REL_REQ : RQE_READ_REQ;
+      end
+      default: begin
+        hf_answer.next = RQE_DONE_REQ;
+      end
+    endcase
+  end
+
+  // ===========================================================================
+  // Reads and writes to the local home
+  // ===========================================================================
+
+  logic                           mesh_req_valid;
+  logic           [RQE_IDX_W-1:0] mesh_req_index;
+  tsy_rqe_entry_t                 mesh_req_entry;
+
+  tsy_req_engine_pick #(
+      .N(RQE_ENTRIES)
+  ) u_mesh_req_pick (
+      .clk_i       (clk_i),
+      .rst_ni      (rst_ni),
+      .request_i   (mesh_req_request),
+      .valid_o     (mesh_req_valid),
+      .ready_i     (mesh_req_ready_i),
+      .index_o     (mesh_req_index),
+      .load_o      (),
+      .load_index_o(),
+      .taken_o     (mesh_req_taken)
+  );
+
+  assign mesh_req_entry   = entry[mesh_req_index];
+  assign mesh_req_valid_o = mesh_req_valid;
+
+  always_comb begin
+    mesh_req_o       = '0;
+    mesh_req_o.entry = mesh_req_index;
+    mesh_req_o.addr  = mesh_req_entry.addr;
+    if (state[mesh_req_index] == RQE_WLINE_REQ) begin
+      mesh_req_o.opcode = MREQ_WRITE_LINE;
+    end else if (mesh_req_entry.plan.unique_access) begin
+      mesh_req_o.opcode = MREQ_READ_UNIQUE;
+    end else begin
+      mesh_req_o.opcode = MREQ_READ_SHARED;
+    end
+  end
+
+  // Completion acknowledge of each read
+  tsy_req_engine_pick #(
+      .N(RQE_ENTRIES)
+  ) u_ack_pick (
+      .clk_i       (clk_i),
+      .rst_ni      (rst_ni),
+      .request_i   (ack_request),
+      .valid_o     (ack_valid_o),
+      .ready_i     (ack_ready_i),
+      .index_o     (ack_o),
+      .load_o      (),
+      .load_index_o(),
+      .taken_o     (ack_taken)
+  );
+
+  assign write_ack_ready_o = run_q;
+
+  // ===========================================================================
+  // Cluster snoops of remote lines
+  // ===========================================================================
+
+  logic                           snoop_valid;
+  logic           [RQE_IDX_W-1:0] snoop_index;
+  tsy_rqe_entry_t                 snoop_entry;
+
+  tsy_req_engine_pick #(
+      .N(RQE_ENTRIES)
+  ) u_snoop_pick (
+      .clk_i       (clk_i),
+      .rst_ni      (rst_ni),
+      .request_i   (snoop_request),
+      .valid_o     (snoop_valid),
+      .ready_i     (snoop_ready_i),
+      .index_o     (snoop_index),
+      .load_o      (),
+      .load_index_o(),
+      .taken_o     (snoop_taken)
+  );
+
+  assign snoop_entry   = entry[snoop_index];
+  assign snoop_valid_o = snoop_valid;
+
+  always_comb begin
+    snoop_o          = '0;
+    snoop_o.id       = AGENT_IDX_W'(snoop_index);
+    snoop_o.opcode   = snoop_entry.plan.unique_access ? MSNP_UNIQUE : MSNP_SHARED;
+    snoop_o.presence = snoop_targets(snoop_entry.keep, snoop_entry.plan.unique_access);
+    snoop_o.addr     = snoop_entry.addr;
+  end
+
+  // ===========================================================================
+  // Line buffers: read data and snoop data, one write a cycle
+  // ===========================================================================
+
+  logic [1:0] sink_request;
+  logic [1:0] sink_grant;
+  logic       sink_index;
+  logic       sink_valid;
+
+  assign sink_request = {snoop_done_valid_i && run_q, read_data_valid_i && run_q};
+
+  tsy_rr_arb #(
+      .N(2)
+  ) u_sink_arb (
+      .clk_i      (clk_i),
+      .rst_ni     (rst_ni),
+      .req_i      (sink_request),
+      .advance_i  (1'b1),
+      .gnt_o      (sink_grant),
+      .gnt_idx_o  (sink_index),
+      .gnt_valid_o(sink_valid)
+  );
+
+  assign read_data_ready_o  = sink_grant[0];
+  assign snoop_done_ready_o = sink_grant[1];
+
+  always_comb begin
+    read_event        = '0;
+    read_event.valid  = sink_grant[0];
+    read_event.index  = read_data_i.entry;
+    read_event.dirty  = read_data_i.dirty;
+    read_event.poison = read_data_i.poison;
+  end
+
+  // Presence and responsibility from the snoop answers. Data that was needed
+  // and did not come means the responsible copy was leaving at that moment.
+  always_comb begin
+    logic           [   RQE_IDX_W-1:0] index;
+    tsy_rqe_entry_t                    snooped_entry;
+    logic           [NUM_CLUSTERS-1:0] targets;
+    logic           [NUM_CLUSTERS-1:0] invalidated;
+    logic                              responsible_kept;
+    tsy_tc_fields_t                    keep;
+    tsy_mstate_e                       responsible_state;
+
+    index         = snoop_done_i.id[RQE_IDX_W-1:0];
+    snooped_entry = entry[index];
+    keep          = snooped_entry.keep;
+    targets       = snoop_targets(keep, snooped_entry.plan.unique_access);
+    for (int c = 0; c < NUM_CLUSTERS; c++) begin
+      invalidated[c] = targets[c] && (snoop_done_i.states[c] == MST_I);
+    end
+    responsible_state = snoop_done_i.states[keep.responsible];
+    responsible_kept  = !targets[keep.responsible] || (responsible_state == MST_SO)
+                        || (responsible_state == MST_UC) || (responsible_state == MST_UD);
+
+    keep.presence = keep.presence & ~invalidated;
+    keep.resp_valid = keep.resp_valid && responsible_kept;
+
+    snooped = '0;
+    snooped.valid = sink_grant[1];
+    snooped.index = index;
+    snooped.success = !snooped_entry.plan.with_data || snoop_done_i.has_data;
+    snooped.dirty = snooped_entry.keep.dirty || snoop_done_i.dirty;
+    snooped.poison = snoop_done_i.poison;
+    if (snooped.success) begin
+      keep.tokens = keep.tokens - snooped_entry.plan.tokens;
+      keep.owner  = keep.owner && !snooped_entry.plan.owner;
+      keep.dirty  = keep.dirty && keep.owner;
+    end
+    snooped.keep = keep;
+  end
+
+  // ===========================================================================
+  // Line buffer and the data stage
+  // ===========================================================================
+
+  logic                 buffer_write;
+  logic [RQE_IDX_W-1:0] buffer_write_index;
+  logic [   LINE_W-1:0] buffer_write_data;
+  logic [   LINE_W-1:0] buffer_read_data;
+
+  assign buffer_write       = sink_valid;
+  assign buffer_write_index = sink_index ? snoop_done_i.id[RQE_IDX_W-1:0] : read_data_i.entry;
+  assign buffer_write_data  = sink_index ? snoop_done_i.data : read_data_i.data;
+
+  logic                           data_valid;
+  logic                           data_ready;
+  logic           [RQE_IDX_W-1:0] data_index;
+  logic                           data_load;
+  logic           [RQE_IDX_W-1:0] data_load_index;
+  logic                           data_write;
+  tsy_rqe_entry_t                 data_entry;
+
+  tsy_req_engine_pick #(
+      .N(RQE_ENTRIES)
+  ) u_data_pick (
+      .clk_i       (clk_i),
+      .rst_ni      (rst_ni),
+      .request_i   (data_request),
+      .valid_o     (data_valid),
+      .ready_i     (data_ready),
+      .index_o     (data_index),
+      .load_o      (data_load),
+      .load_index_o(data_load_index),
+      .taken_o     (data_taken)
+  );
+
+  // The read is issued as an entry is loaded, and the buffer output holds
+  // until the next load, so the line stays valid while the stream waits.
+  tsy_ram_1r1w #(
+      .WIDTH(LINE_W),
+      .DEPTH(RQE_ENTRIES)
+  ) u_buffer (
+      .clk_i       (clk_i),
+      .rst_ni      (rst_ni),
+      .write_en_i  (buffer_write),
+      .write_addr_i(buffer_write_index),
+      .write_data_i(buffer_write_data),
+      .read_en_i   (data_load),
+      .read_addr_i (data_load_index),
+      .read_data_o (buffer_read_data)
+  );
+
+  assign data_entry         = entry[data_index];
+  assign data_write         = (state[data_index] == RQE_WDATA_REQ);
+  assign data_ready         = data_write ? write_data_ready_i : inject_rsp_ready_i;
+  assign inject_rsp_valid_o = data_valid && !data_write;
+  assign write_data_valid_o = data_valid && data_write;
+
+  always_comb begin
+    inject_rsp_o = tokens_pkt(
+      CLS_RSP,
+      socket_id_i,
+      data_entry.src,
+      data_entry.tag,
+      data_entry.addr,
+      data_entry.plan.tokens,
+      data_entry.plan.owner,
+      data_entry.plan.owner && data_entry.dirty,
+      data_entry.plan.with_data && data_entry.poison,
+      data_entry.plan.with_data,
+      buffer_read_data
+    );
+  end
+
+  always_comb begin
+    write_data_o        = '0;
+    write_data_o.entry  = data_index;
+    write_data_o.dirty  = data_entry.dirty;
+    write_data_o.poison = data_entry.poison;
+    write_data_o.data   = buffer_read_data;
+  end
+
+  // ===========================================================================
+  // Done pulses
+  // ===========================================================================
+
+  tsy_req_engine_pick #(
+      .N(RQE_ENTRIES)
+  ) u_done_pick (
+      .clk_i       (clk_i),
+      .rst_ni      (rst_ni),
+      .request_i   (done_request),
+      .valid_o     (done_valid_o),
+      .ready_i     (1'b1),
+      .index_o     (done_entry_o),
+      .load_o      (),
+      .load_index_o(),
+      .taken_o     (done_taken)
+  );
+
+  // ===========================================================================
+  // Cancels from home-snoop trackers
+  // ===========================================================================
+
+  tsy_rqe_state_e cancel_state;
+  tsy_rqe_entry_t cancel_entry;
+  logic           cancel_open;
+  logic           cancel_sending;
+
+  assign cancel_ready_o = run_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      cancel_valid_q <= 1'b0;
+    end else begin
+      cancel_valid_q <= cancel_valid_i && run_q;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (cancel_valid_i) begin
+      cancel_q <= cancel_i;
+    end
+  end
+
+  assign cancel_state = state[cancel_q.entry];
+  assign cancel_entry = entry[cancel_q.entry];
+
+  // Tokens held in the data stage count as sent
+  assign cancel_sending = (data_valid && (data_index == cancel_q.entry))
+                          || (data_load && (data_load_index == cancel_q.entry));
+
+  always_comb begin
+    unique case (cancel_state)
+      RQE_ACQ_WAIT, RQE_TAKE_REQ, RQE_TAKE_WAIT, RQE_READ_REQ, RQE_READ_WAIT, RQE_ACK_REQ: begin
+        cancel_open = 1'b1;
+      end
+      RQE_SEND_REQ: begin
+        cancel_open = !cancel_sending;
+      end
+      default: begin
+        cancel_open = 1'b0;
+      end
+    endcase
+  end
+
+  assign cancel_apply = cancel_valid_q && cancel_open && cancel_entry.local_line
+                        && (cancel_entry.addr == cancel_q.addr)
+                        && (32'(cancel_q.entry) < RQE_ENTRIES);
+
+  // ===========================================================================
+  // Forwarding: persistent actions arrive in a later revision
+  // ===========================================================================
+
+  assign action_ready_o = run_q;
+
+  assign tc_req_valid_o[RQE_TC_FORWARD] = 1'b0;
+  assign tc_req_o[RQE_TC_FORWARD] = '0;
+  assign tc_rsp_ready_o[RQE_TC_FORWARD] = run_q;
+
+  // ===========================================================================
+  // Checks
+  // ===========================================================================
+
+  `TSY_ASSERT(a_no_action, !action_valid_i, clk_i, rst_ni)
+  `TSY_ASSERT(a_no_forward_answer, !tc_rsp_valid_i[RQE_TC_FORWARD], clk_i, rst_ni)
+  `TSY_ASSERT_IF(a_tc_release_bound,
+                 tc_rsp_valid_q && (state[tc_rsp_q.id[RQE_IDX_W-1:0]] == RQE_REL_WAIT),
+                 (tc_rsp_q.status == TRS_OK) || (tc_rsp_q.status == TRS_FREED), clk_i, rst_ni)
+  `TSY_ASSERT_IF(a_hf_write_bound,
+                 hf_rsp_valid_q && (state[hf_rsp_q.id[RQE_IDX_W-1:0]] != RQE_ACQ_WAIT),
+                 (hf_rsp_q.status == TRS_OK) || (hf_rsp_q.status == TRS_FREED), clk_i, rst_ni)
+  `TSY_ASSERT_IF(a_cancel_entry_range, cancel_valid_i, 32'(cancel_i.entry) < RQE_ENTRIES, clk_i,
+                 rst_ni)
+  `TSY_ASSERT_IF(a_tokens_sent, inject_rsp_valid_o,
+                 (inject_rsp_o.hdr.tokens != '0) && (32'(inject_rsp_o.hdr.tokens) <= NUM_TOKENS),
+                 clk_i, rst_ni)
+  `TSY_ASSERT_IF(a_owner_with_data, inject_rsp_valid_o && inject_rsp_o.hdr.owner,
+                 inject_rsp_o.hdr.has_data, clk_i, rst_ni)
+
+  // Streams hold their payload until taken
+  `TSY_ASSERT_IF(a_mesh_req_hold, mesh_req_valid_o && !mesh_req_ready_i,
+                 ##1 mesh_req_valid_o && $stable(mesh_req_o), clk_i, rst_ni)
+  `TSY_ASSERT_IF(a_ack_hold, ack_valid_o && !ack_ready_i, ##1 ack_valid_o && $stable(ack_o), clk_i,
+                 rst_ni)
+  `TSY_ASSERT_IF(a_write_data_hold, write_data_valid_o && !write_data_ready_i,
+                 ##1 write_data_valid_o && $stable(write_data_o), clk_i, rst_ni)
+  `TSY_ASSERT_IF(a_snoop_hold, snoop_valid_o && !snoop_ready_i, ##1 snoop_valid_o && $stable
+                                                                (snoop_o), clk_i, rst_ni)
+  `TSY_ASSERT_IF(a_inject_hold, inject_rsp_valid_o && !inject_rsp_ready_i,
+                 ##1 inject_rsp_valid_o && $stable(inject_rsp_o), clk_i, rst_ni)
+  `TSY_ASSERT_IF(a_tc_hold, tc_req_valid_o[RQE_TC_ENGINE] && !tc_req_ready_i[RQE_TC_ENGINE],
+                 ##1 tc_req_valid_o[RQE_TC_ENGINE] && $stable(tc_req_o[RQE_TC_ENGINE]), clk_i,
+                 rst_ni)
+  `TSY_ASSERT_IF(a_hf_hold, hf_req_valid_o[RQE_HF_ENGINE] && !hf_req_ready_i[RQE_HF_ENGINE],
+                 ##1 hf_req_valid_o[RQE_HF_ENGINE] && $stable(hf_req_o[RQE_HF_ENGINE]), clk_i,
+                 rst_ni)
+  `TSY_ASSERT_KNOWN(a_done_known, done_valid_o, clk_i, rst_ni)
+  `TSY_ASSERT_IF(a_inject_known, inject_rsp_valid_o, !$isunknown(inject_rsp_o.hdr), clk_i, rst_ni)
+
+endmodule

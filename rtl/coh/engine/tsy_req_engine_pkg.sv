@@ -1,0 +1,287 @@
+// =============================================================================
+// tsy_req_engine_pkg.sv : request engine entry states and decisions
+// =============================================================================
+
+package tsy_req_engine_pkg;
+
+  import tsy_pkg::*;
+  import tsy_tag_pkg::*;
+  import tsy_tcache_pkg::*;
+  import tsy_hfilter_pkg::*;
+
+  // ===========================================================================
+  // Sizes
+  // ===========================================================================
+
+  // Transient requests take the entries below the persistent reserve
+  localparam int unsigned RQE_TRANSIENT = RQE_ENTRIES - RQE_PERSIST_RSV;
+
+  // Lookups of one lane waiting for their tag-array answer
+  localparam int unsigned RQE_SLOTS = 16;
+  localparam int unsigned RQE_SLOT_W = 4;
+
+  // Deferred entries try their acquire again at this interval
+  localparam int unsigned RQE_POLL_W = 8;
+
+  // Requester ports of the engine, in the order of its tag-array port arrays
+  localparam int unsigned RQE_TC_PORTS = 5;
+  localparam int unsigned RQE_TC_ENGINE = 3;
+  localparam int unsigned RQE_TC_FORWARD = 4;
+  localparam int unsigned RQE_HF_PORTS = 2;
+  localparam int unsigned RQE_HF_INTAKE = 0;
+  localparam int unsigned RQE_HF_ENGINE = 1;
+
+  // ===========================================================================
+  // Entry states
+  // ===========================================================================
+
+  typedef enum logic [4:0] {
+    RQE_FREE       = 5'd0,
+    RQE_ACQ_REQ    = 5'd1,
+    RQE_ACQ_WAIT   = 5'd2,
+    RQE_DEFER      = 5'd3,
+    RQE_TAKE_REQ   = 5'd4,
+    RQE_TAKE_WAIT  = 5'd5,
+    RQE_READ_REQ   = 5'd6,
+    RQE_READ_WAIT  = 5'd7,
+    RQE_ACK_REQ    = 5'd8,
+    RQE_SNOOP_REQ  = 5'd9,
+    RQE_SNOOP_WAIT = 5'd10,
+    RQE_SEND_REQ   = 5'd11,
+    RQE_WLINE_REQ  = 5'd12,
+    RQE_WDATA_REQ  = 5'd13,
+    RQE_WACK_WAIT  = 5'd14,
+    RQE_REL_REQ    = 5'd15,
+    RQE_REL_WAIT   = 5'd16,
+    RQE_DONE_REQ   = 5'd17
+  } tsy_rqe_state_e;
+
+  // ===========================================================================
+  // Intake and entry payloads
+  // ===========================================================================
+
+  // Request header fields kept while a lookup is answered
+  typedef struct packed {
+    logic                write;
+    logic [SOCKET_W-1:0] src;
+    logic [TAG_W-1:0]    tag;
+  } tsy_rqe_slot_t;
+
+  // Request handed from the intake to a new entry
+  typedef struct packed {
+    logic                   local_line;
+    logic                   write;
+    logic [SOCKET_W-1:0]    src;
+    logic [TAG_W-1:0]       tag;
+    logic [LINE_ADDR_W-1:0] addr;
+  } tsy_rqe_alloc_t;
+
+  // Tokens to send and how the line is reached
+  typedef struct packed {
+    logic [TOKEN_W-1:0] tokens;
+    logic               owner;
+    logic               with_data;
+    logic               unique_access;
+  } tsy_rqe_plan_t;
+
+  // Outcome of an acquire answer
+  typedef struct packed {
+    tsy_rqe_state_e         next;
+    logic                   defer_tracker;
+    logic [AGENT_IDX_W-1:0] tracker;
+    tsy_rqe_plan_t          plan;
+    tsy_tc_fields_t         keep;
+  } tsy_rqe_decision_t;
+
+  // Answer of a tag array applied to one entry
+  typedef struct packed {
+    logic                   valid;
+    logic [RQE_IDX_W-1:0]   index;
+    tsy_rqe_state_e         next;
+    logic                   load;
+    logic                   defer_tracker;
+    logic [AGENT_IDX_W-1:0] tracker;
+    tsy_rqe_plan_t          plan;
+    tsy_tc_fields_t         keep;
+    logic [TOKEN_W-1:0]     restore_tokens;
+    logic                   restore_owner;
+  } tsy_rqe_answer_t;
+
+  // Merged snoop answers applied to one entry
+  typedef struct packed {
+    logic                 valid;
+    logic [RQE_IDX_W-1:0] index;
+    logic                 success;
+    tsy_tc_fields_t       keep;
+    logic                 dirty;
+    logic                 poison;
+  } tsy_rqe_snooped_t;
+
+  // Read data of the local home applied to one entry
+  typedef struct packed {
+    logic                 valid;
+    logic [RQE_IDX_W-1:0] index;
+    logic                 dirty;
+    logic                 poison;
+  } tsy_rqe_read_t;
+
+  // Per-entry record beside the state
+  typedef struct packed {
+    logic                   local_line;
+    logic                   write;
+    logic [SOCKET_W-1:0]    src;
+    logic [TAG_W-1:0]       tag;
+    logic [LINE_ADDR_W-1:0] addr;
+    logic [TIMEOUT_W-1:0]   start;
+    logic                   defer_tracker;
+    logic [AGENT_IDX_W-1:0] tracker;
+    tsy_rqe_plan_t          plan;
+    tsy_tc_fields_t         keep;
+    logic [TOKEN_W-1:0]     restore_tokens;
+    logic                   restore_owner;
+    logic                   cancelled;
+    logic                   dirty;
+    logic                   poison;
+  } tsy_rqe_entry_t;
+
+  // ===========================================================================
+  // Intake decisions on a lookup answer
+  // ===========================================================================
+
+  // A remote line is worth an entry when it is bound to another kind of
+  // agent than an engine entry, or holds what the request asks for
+  function automatic logic tc_lookup_takes(tsy_tag_status_e status, tsy_agent_t agent,
+                                           tsy_tc_fields_t fields, logic write);
+    logic holds;
+    holds = (fields.tokens != '0) && (write || fields.owner);
+    if (status != TRS_OK) begin
+      return 1'b0;
+    end
+    unique case (agent.kind)
+      AGK_ENGINE:            return 1'b0;
+      AGK_TRACKER, AGK_PORT: return 1'b1;
+      default:               return holds;
+    endcase
+  endfunction
+
+  // A home-filter miss means every token is home
+  function automatic logic hf_lookup_takes(tsy_tag_status_e status, tsy_agent_t agent,
+                                           tsy_hf_fields_t fields, logic write);
+    logic holds;
+    holds = write ? (fields.tokens != '0) : fields.owner;
+    if (status == TRS_MISS) begin
+      return 1'b1;
+    end
+    if ((status != TRS_OK) || fields.write_pending) begin
+      return 1'b0;
+    end
+    unique case (agent.kind)
+      AGK_ENGINE:            return 1'b0;
+      AGK_TRACKER, AGK_PORT: return 1'b1;
+      default:               return holds;
+    endcase
+  endfunction
+
+  // ===========================================================================
+  // Entry decisions on an acquire answer
+  // ===========================================================================
+
+  // Busy way: wait for a tracker or a port, drop behind an engine entry
+  function automatic tsy_rqe_decision_t busy_decision(tsy_agent_t agent);
+    tsy_rqe_decision_t decision;
+    decision               = '0;
+    decision.next          = (agent.kind == AGK_ENGINE) ? RQE_FREE : RQE_DEFER;
+    decision.defer_tracker = (agent.kind == AGK_TRACKER);
+    decision.tracker       = agent.index;
+    return decision;
+  endfunction
+
+  // Local line, section 5.2 of the microarchitecture
+  function automatic tsy_rqe_decision_t hf_decide(tsy_tag_status_e status, tsy_agent_t agent,
+                                                  tsy_hf_fields_t fields, logic write,
+                                                  logic cancelled);
+    tsy_rqe_decision_t decision;
+    logic              bound;
+    decision             = '0;
+    decision.next        = RQE_FREE;
+    decision.keep.tokens = fields.tokens;
+    decision.keep.owner  = fields.owner;
+    decision.keep.dirty  = fields.write_pending;
+    bound                = (status == TRS_ACQUIRED) || (status == TRS_ALLOCATED);
+    if (status == TRS_BUSY) begin
+      decision = busy_decision(agent);
+    end else if (bound) begin
+      decision.next = RQE_REL_REQ;
+      if (!fields.write_pending && !cancelled) begin
+        if (!write && fields.owner && (fields.tokens >= TOKEN_W'(2))) begin
+          decision.next           = RQE_TAKE_REQ;
+          decision.plan.tokens    = TOKEN_W'(1);
+          decision.plan.with_data = 1'b1;
+          decision.keep.tokens    = fields.tokens - TOKEN_W'(1);
+        end else if (fields.owner || (write && (fields.tokens != '0))) begin
+          decision.next               = RQE_TAKE_REQ;
+          decision.plan.tokens        = fields.tokens;
+          decision.plan.owner         = fields.owner;
+          decision.plan.with_data     = fields.owner;
+          decision.plan.unique_access = 1'b1;
+          decision.keep.tokens        = '0;
+          decision.keep.owner         = 1'b0;
+        end
+      end
+    end
+    return decision;
+  endfunction
+
+  // Remote line, section 5.1 of the microarchitecture. A pending way that
+  // was allocated here has empty fields, so its release frees it.
+  function automatic tsy_rqe_decision_t tc_decide(tsy_tag_status_e status, tsy_agent_t agent,
+                                                  tsy_tc_fields_t fields, logic write);
+    tsy_rqe_decision_t decision;
+    logic              bound;
+    decision      = '0;
+    decision.next = RQE_FREE;
+    decision.keep = fields;
+    bound         = (status == TRS_ACQUIRED) || (status == TRS_ALLOCATED);
+    if (status == TRS_BUSY) begin
+      decision = busy_decision(agent);
+    end else if (bound) begin
+      decision.next = RQE_REL_REQ;
+      if (status == TRS_ACQUIRED) begin
+        if (!write && fields.owner && (fields.tokens >= TOKEN_W'(2))) begin
+          if (fields.resp_valid) begin
+            decision.next           = RQE_SNOOP_REQ;
+            decision.plan.tokens    = TOKEN_W'(1);
+            decision.plan.with_data = 1'b1;
+          end
+        end else if (fields.owner) begin
+          if (fields.resp_valid) begin
+            decision.next               = RQE_SNOOP_REQ;
+            decision.plan.tokens        = fields.tokens;
+            decision.plan.owner         = 1'b1;
+            decision.plan.with_data     = 1'b1;
+            decision.plan.unique_access = 1'b1;
+          end
+        end else if (write && (fields.tokens != '0)) begin
+          decision.next               = RQE_SNOOP_REQ;
+          decision.plan.tokens        = fields.tokens;
+          decision.plan.unique_access = 1'b1;
+        end
+      end
+    end
+    return decision;
+  endfunction
+
+  // Clusters a snoop goes to: the responsible copy for a shared snoop
+  function automatic logic [NUM_CLUSTERS-1:0] snoop_targets(tsy_tc_fields_t fields,
+                                                            logic unique_access);
+    logic [NUM_CLUSTERS-1:0] targets;
+    targets = '0;
+    if (unique_access) begin
+      targets = fields.presence;
+    end else begin
+      targets[fields.responsible] = fields.resp_valid;
+    end
+    return targets;
+  endfunction
+
+endpackage
