@@ -40,11 +40,14 @@ package tsy_ctrl_pkg;
 
   // Error sources beside the links, in capture order
   localparam int unsigned COH_ERR_SOURCES = 5;
-  localparam int unsigned COH_ERR_TRACKER = 0;
-  localparam int unsigned COH_ERR_TCACHE = 1;
-  localparam int unsigned COH_ERR_ENGINE = 2;
-  localparam int unsigned COH_ERR_HFILTER = 3;
-  localparam int unsigned COH_ERR_MESH = 4;
+
+  typedef enum int unsigned {
+    COH_ERR_TRACKER = 0,
+    COH_ERR_TCACHE  = 1,
+    COH_ERR_ENGINE  = 2,
+    COH_ERR_HFILTER = 3,
+    COH_ERR_MESH    = 4
+  } tsy_coh_err_src_e;
 
   // ===========================================================================
   // Register offsets
