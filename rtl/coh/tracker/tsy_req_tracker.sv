@@ -140,7 +140,7 @@ module tsy_req_tracker
   logic home_tokens_ready;
 
   assign tokens_home    = (32'(tokens_i.entry) >= TRK_HOME_BASE);
-  assign tokens_ready_o = tokens_home ? home_tokens_ready : miss_tokens_ready;
+  assign tokens_ready_o = tokens_valid_i && (tokens_home ? home_tokens_ready : miss_tokens_ready);
 
   // ===========================================================================
   // Miss path
@@ -331,8 +331,11 @@ module tsy_req_tracker
   `TSY_ASSERT(a_snoop_hold, snoop_valid_o && !snoop_ready_i |=> snoop_valid_o && $stable(snoop_o),
               clk_i, rst_ni)
   `TSY_ASSERT(a_owed_retries, retry_owed_q != 2'd3, clk_i, rst_ni)
-  `TSY_ASSERT_KNOWN(a_valid_known, {req_ready_o, rsp_valid_o, data_valid_o, snoop_valid_o,
-                                    inject_req_valid_o, inject_wb_valid_o, tc_req_valid_o,
-                                    done_valid_o, idle_o}, clk_i, rst_ni)
+  `TSY_ASSERT_KNOWN(a_ready_known, {req_ready_o, ack_ready_o, write_data_ready_o, tokens_ready_o,
+                                    snoop_done_ready_o, tc_rsp_ready_o}, clk_i, rst_ni)
+  `TSY_ASSERT_KNOWN(a_valid_known, {rsp_valid_o, data_valid_o, snoop_valid_o, inject_req_valid_o,
+                                    inject_wb_valid_o, tc_req_valid_o}, clk_i, rst_ni)
+  `TSY_ASSERT_KNOWN(a_done_known, done_valid_o, clk_i, rst_ni)
+  `TSY_ASSERT_KNOWN(a_idle_known, idle_o, clk_i, rst_ni)
 
 endmodule

@@ -215,7 +215,8 @@ module tsy_trk_miss
   assign alloc       = req_valid_i && req_miss && free_valid_q;
   assign alloc_req   = req_i;
 
-  assign req_ready_o = req_copy ? copy_alloc_ready : free_valid_q;
+  // Ready is qualified by valid, so an idle payload never reaches it
+  assign req_ready_o = req_valid_i && (req_copy ? copy_alloc_ready : free_valid_q);
 
   always_comb begin
     unique case (req_i.opcode)
