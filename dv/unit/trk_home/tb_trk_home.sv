@@ -219,6 +219,8 @@ module tb_trk_home;
   int             flight_delay_max;
   int             write_delay_max;
   bit             traffic_on;
+  bit             evict_in_drain;
+  int             line_stride;
 
   // ===========================================================================
   // Model state
@@ -262,6 +264,7 @@ module tb_trk_home;
   int             count_evict;
   int             count_engine_take;
   int             count_stray;
+  int             count_set_full;
 
   function automatic void fail(string msg);
     errors++;
@@ -473,6 +476,9 @@ module tb_trk_home;
     if (u_dut.tokens_alloc) begin
       count_stray++;
     end
+    if (hf_rsp_valid[HF_PORT_HOME] && hf_rsp[HF_PORT_HOME].status == TRS_SET_FULL) begin
+      count_set_full++;
+    end
     if (done_valid) begin
       count_done++;
       check(done_entry >= TRK_HOME_BASE && done_entry < TRK_ENTRIES, "done entry");
@@ -596,7 +602,7 @@ module tb_trk_home;
     end
 
     // Remote evictions and stores
-    if (traffic_on && $urandom_range(0, 999) < evict_pct) begin
+    if ((traffic_on || evict_in_drain) && $urandom_range(0, 999) < evict_pct) begin
       int l;
       int s;
       l = $urandom_range(0, num_lines - 1);
@@ -820,6 +826,8 @@ module tb_trk_home;
     flight_delay_max = 40;
     write_delay_max  = 60;
     req_timeout      = 300;
+    line_stride      = 37;
+    evict_in_drain   = 1'b0;
     unique case (test_name)
       "random": begin
       end
@@ -832,6 +840,15 @@ module tb_trk_home;
         req_timeout      = 40;
         remote_delay_max = 150;
         flight_delay_max = 120;
+      end
+      "set_full": begin
+        // Every line in one filter set, so acquires find the set full
+        num_lines      = 20;
+        line_stride    = 256;
+        engine_pct     = 200;
+        snoop_pct      = 3;
+        evict_pct      = 2;
+        evict_in_drain = 1'b1;
       end
       "crowd": begin
         // More lines than entries, so snoops and stray tokens wait for one
@@ -871,7 +888,7 @@ module tb_trk_home;
 
     for (int l = 0; l < MAX_LINES; l++) begin
       // Lines of this socket spread over the banks and sets
-      line_addr[l]     = addr_t'(64'h40000 + l * 37);
+      line_addr[l]     = addr_t'(64'h40000 + l * line_stride);
       latest[l]        = new_value();
       memory[l]        = latest[l];
       remote_dirty[l]  = 1'b0;
@@ -941,6 +958,10 @@ module tb_trk_home;
              count_engine_take, count_stray);
     check(count_shared + count_unique + count_data > 0, "no snoop was granted");
     check(count_bcast > 0, "no broadcast was sent");
+    if (test_name == "set_full") begin
+      $display("full sets met %0d", count_set_full);
+      check(count_set_full > 0, "no acquire found its set full");
+    end
 
     if (errors == 0) begin
       $display("TEST PASSED checks=%0d", checks);

@@ -699,7 +699,9 @@ module tsy_trk_home
   `TSY_ASSERT_IF(a_rsp_ours, hf_rsp_valid_i,
                  (32'(hf_rsp_i.id) >= TRK_HOME_BASE) && (32'(hf_rsp_i.id) < TRK_HOME_BASE + N),
                  clk_i, rst_ni)
-  `TSY_ASSERT_IF(a_rsp_line, hf_rsp_valid_i, hf_rsp_i.addr == entry_addr[rsp_row], clk_i, rst_ni)
+  // A full set answers with the victim's line
+  `TSY_ASSERT_IF(a_rsp_line, hf_rsp_valid_i && (hf_rsp_i.status != TRS_SET_FULL),
+                 hf_rsp_i.addr == entry_addr[rsp_row], clk_i, rst_ni)
   `TSY_ASSERT_IF(
       a_write_done_ours, home_write_done_valid_i,
       (32'(home_write_done_entry_i) >= TRK_HOME_BASE) && (32'(home_write_done_entry_i) < TRK_HOME_BASE + N),
@@ -725,6 +727,11 @@ module tsy_trk_home
                                                                    (cancel_o), clk_i, rst_ni)
   `TSY_ASSERT_IF(a_home_write_hold, home_write_valid_o && !home_write_ready_i,
                  ##1 home_write_valid_o && $stable(home_write_o), clk_i, rst_ni)
+
+  `TSY_ASSERT_KNOWN(a_handshakes_known, {home_snoop_ready_o, home_rsp_valid_o, home_data_valid_o,
+                                         hf_req_valid_o, hf_rsp_ready_o, inject_req_valid_o,
+                                         tokens_ready_o, cancel_valid_o, done_valid_o,
+                                         home_write_valid_o, retry_o, idle_o}, clk_i, rst_ni)
 
   `TSY_COVER(c_snoop_bind, snoop_bind, clk_i, rst_ni)
   `TSY_COVER(c_tokens_alloc, tokens_alloc, clk_i, rst_ni)
