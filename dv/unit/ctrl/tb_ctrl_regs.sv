@@ -6,6 +6,9 @@ module tb_ctrl_regs;
 
   import tsy_pkg::*;
   import tsy_ctrl_pkg::tsy_coh_err_t;
+  import tsy_ctrl_pkg::COH_ERR_TCACHE;
+  import tsy_ctrl_pkg::COH_ERR_HFILTER;
+  import tsy_ctrl_pkg::COH_ERR_MESH;
   import tb_ctrl_pkg::*;
 
   localparam int unsigned RANDOM_CYCLES = 24000;
@@ -13,7 +16,6 @@ module tb_ctrl_regs;
   localparam int unsigned PORTS = 3;
   localparam int unsigned RECORDS = 2;
   localparam int unsigned COH_SOURCES = 5;
-  localparam int unsigned MESH_SOURCE = 4;
   localparam int unsigned COUNTERS = 12;
 
   // ===========================================================================
@@ -738,6 +740,7 @@ module tb_ctrl_regs;
   int unsigned rq_gap;
   int unsigned accesses;
   int unsigned slverrs;
+  int unsigned last_read;
   int unsigned back_to_back;
 
   function automatic void queue_op(bit write, int unsigned addr, int unsigned data = 0,
@@ -957,8 +960,9 @@ module tb_ctrl_regs;
         expect_eq("prdata_o in a write", prdata, 0);
       end else begin
         expect_eq($sformatf("prdata_o at 0x%03h", current.addr), prdata, expected);
+        last_read = prdata;
         if (current.check) begin
-          expect_eq($sformatf("value read at 0x%03h", current.addr), prdata, current.expected);
+          expect_eq($sformatf("reset value at 0x%03h", current.addr), prdata, current.expected);
         end
       end
     end else begin
@@ -980,8 +984,9 @@ module tb_ctrl_regs;
 
   // Read one register at once and compare it with a fixed value
   task automatic expect_read(string what, int unsigned addr, int unsigned expected);
-    queue_op(0, addr, 0, 4'hF, 1, expected);
+    queue_op(0, addr);
     while (ops.size() != 0 || rq_state != RQ_IDLE) run_cycle();
+    expect_eq(what, last_read, expected);
   endtask
 
   // One mesh error into a cleared record 0, then every field it must show
@@ -996,13 +1001,13 @@ module tb_ctrl_regs;
     while (ops.size() != 0 || rq_state != RQ_IDLE) run_cycle();
     for (int d = 0; d < PORTS; d++) inject_link[d] = '0;
     for (int c = 0; c < COH_SOURCES; c++) inject_coh[c] = '0;
-    err                     = '0;
-    err.valid               = 1'b1;
-    err.code                = 5'(code);
-    err.addr                = {14'($urandom), 32'($urandom)};
-    addr                    = 64'(err.addr);
-    inject_coh[MESH_SOURCE] = err;
-    inject_valid            = 1'b1;
+    err                      = '0;
+    err.valid                = 1'b1;
+    err.code                 = 5'(code);
+    err.addr                 = {14'($urandom), 32'($urandom)};
+    addr                     = 64'(err.addr);
+    inject_coh[COH_ERR_MESH] = err;
+    inject_valid             = 1'b1;
     repeat (4) run_cycle();
     status = mput(mput(0, mask_err_valid, 1), mask_err_code, code);
     expect_read($sformatf("mesh code 0x%02h ERR0_STATUS", code), hdr("ERR_STATUS_OFFSET", 0),
@@ -1039,7 +1044,7 @@ module tb_ctrl_regs;
     for (int c = 0; c < COH_SOURCES; c++) inject_coh[c] = '0;
     tcache = random_coh_error(hdr("ERR_CODE_ARRAY_CORRECTED"));
     tcache.extra = 4'd4;
-    inject_coh[1] = tcache;
+    inject_coh[COH_ERR_TCACHE] = tcache;
     inject_valid = 1'b1;
     repeat (4) run_cycle();
     status = mput(
@@ -1067,8 +1072,8 @@ module tb_ctrl_regs;
     tcache.extra = 4'd5;
     hfilter = random_coh_error(hdr("ERR_CODE_ARRAY_CORRECTED"));
     hfilter.extra = 4'd2;
-    inject_coh[1] = tcache;
-    inject_coh[3] = hfilter;
+    inject_coh[COH_ERR_TCACHE] = tcache;
+    inject_coh[COH_ERR_HFILTER] = hfilter;
     inject_valid = 1'b1;
     repeat (4) run_cycle();
     expect_read("extras of two sources ERR1_COUNT", hdr("ERR_COUNT_OFFSET", 1), 15);
@@ -1076,10 +1081,10 @@ module tb_ctrl_regs;
     // Uncorrected: a fenced set with extras beside a refused request
     for (int d = 0; d < PORTS; d++) inject_link[d] = '0;
     for (int c = 0; c < COH_SOURCES; c++) inject_coh[c] = '0;
-    inject_coh[3] = random_coh_error(hdr("ERR_CODE_HF_UNCORRECTED"));
-    inject_coh[3].extra = 4'd3;
-    inject_coh[MESH_SOURCE] = random_coh_error(hdr("ERR_CODE_BAD_REQUEST"));
-    inject_coh[MESH_SOURCE].extra = '0;
+    inject_coh[COH_ERR_HFILTER] = random_coh_error(hdr("ERR_CODE_HF_UNCORRECTED"));
+    inject_coh[COH_ERR_HFILTER].extra = 4'd3;
+    inject_coh[COH_ERR_MESH] = random_coh_error(hdr("ERR_CODE_BAD_REQUEST"));
+    inject_coh[COH_ERR_MESH].extra = '0;
     inject_valid = 1'b1;
     repeat (4) run_cycle();
     expect_read("uncorrected extras ERR0_COUNT", hdr("ERR_COUNT_OFFSET", 0), 5);
@@ -1092,9 +1097,9 @@ module tb_ctrl_regs;
     while (ops.size() != 0 || rq_state != RQ_IDLE) run_cycle();
     for (int d = 0; d < PORTS; d++) inject_link[d] = '0;
     for (int c = 0; c < COH_SOURCES; c++) inject_coh[c] = '0;
-    tcache.extra  = 4'd15;
-    inject_coh[1] = tcache;
-    inject_valid  = 1'b1;
+    tcache.extra = 4'd15;
+    inject_coh[COH_ERR_TCACHE] = tcache;
+    inject_valid = 1'b1;
     repeat (4) run_cycle();
     expect_read("extras saturate ERR1_COUNT", hdr("ERR_COUNT_OFFSET", 1), mask_count);
   endtask
