@@ -24,10 +24,7 @@ module tb_plane_top #(
   localparam int unsigned HISTORY      = 12;
   localparam int unsigned LATENCY_GOAL = 24;
 
-  localparam int unsigned MREQ_W = $bits(tsy_mreq_t);
   localparam int unsigned MRSP_W = $bits(tsy_mrsp_t);
-  localparam int unsigned MSNP_W = $bits(tsy_msnp_t);
-  localparam int unsigned MDAT_W = $bits(tsy_mdat_t);
 
   // ===========================================================================
   // Clock, reset and APB
@@ -139,69 +136,19 @@ module tb_plane_top #(
       .rst_n (rst_n)
     );
 
-    logic              rx_req_crd;
-    logic              rx_rsp_crd;
-    logic              rx_snp_crd;
-    logic              rx_dat_crd;
-    logic              tx_req_valid;
-    logic              tx_rsp_valid;
-    logic              tx_snp_valid;
-    logic              tx_dat_valid;
-    logic [MREQ_W-1:0] tx_req_flit;
-    logic [MRSP_W-1:0] tx_rsp_flit;
-    logic [MSNP_W-1:0] tx_snp_flit;
-    logic [MDAT_W-1:0] tx_dat_flit;
-
     initial begin
       mesh_vif[s] = mesh_if;
     end
 
-    assign mesh_if.rx_crd[CH_REQ]   = rx_req_crd;
-    assign mesh_if.rx_crd[CH_RSP]   = rx_rsp_crd;
-    assign mesh_if.rx_crd[CH_SNP]   = rx_snp_crd;
-    assign mesh_if.rx_crd[CH_DAT]   = rx_dat_crd;
-    assign mesh_if.tx_valid[CH_REQ] = tx_req_valid;
-    assign mesh_if.tx_valid[CH_RSP] = tx_rsp_valid;
-    assign mesh_if.tx_valid[CH_SNP] = tx_snp_valid;
-    assign mesh_if.tx_valid[CH_DAT] = tx_dat_valid;
-    assign mesh_if.tx_flit[CH_REQ]  = MFLIT_W'(tx_req_flit);
-    assign mesh_if.tx_flit[CH_RSP]  = MFLIT_W'(tx_rsp_flit);
-    assign mesh_if.tx_flit[CH_SNP]  = MFLIT_W'(tx_snp_flit);
-    assign mesh_if.tx_flit[CH_DAT]  = MFLIT_W'(tx_dat_flit);
-
-    tsy_scb #(
+    plane_bridge #(
       .TC_LINES_INST (TC_LINES_INST),
       .HF_LINES_INST (HF_LINES_INST)
-    ) u_scb (
+    ) u_bridge (
       .clk_i                 (clk),
       .rst_ni                (rst_n),
       .socket_id_i           (SOCKET_W'(s)),
-      .plane_id_i            (PLANE_W'(0)),
       .irq_o                 (irq[s]),
-      .mesh_rx_req_valid_i   (mesh_if.rx_valid[CH_REQ]),
-      .mesh_rx_req_flit_i    (mesh_if.rx_flit[CH_REQ][MREQ_W-1:0]),
-      .mesh_rx_req_crd_o     (rx_req_crd),
-      .mesh_rx_rsp_valid_i   (mesh_if.rx_valid[CH_RSP]),
-      .mesh_rx_rsp_flit_i    (mesh_if.rx_flit[CH_RSP][MRSP_W-1:0]),
-      .mesh_rx_rsp_crd_o     (rx_rsp_crd),
-      .mesh_rx_snp_valid_i   (mesh_if.rx_valid[CH_SNP]),
-      .mesh_rx_snp_flit_i    (mesh_if.rx_flit[CH_SNP][MSNP_W-1:0]),
-      .mesh_rx_snp_crd_o     (rx_snp_crd),
-      .mesh_rx_dat_valid_i   (mesh_if.rx_valid[CH_DAT]),
-      .mesh_rx_dat_flit_i    (mesh_if.rx_flit[CH_DAT][MDAT_W-1:0]),
-      .mesh_rx_dat_crd_o     (rx_dat_crd),
-      .mesh_tx_req_valid_o   (tx_req_valid),
-      .mesh_tx_req_flit_o    (tx_req_flit),
-      .mesh_tx_req_crd_i     (mesh_if.tx_crd[CH_REQ]),
-      .mesh_tx_rsp_valid_o   (tx_rsp_valid),
-      .mesh_tx_rsp_flit_o    (tx_rsp_flit),
-      .mesh_tx_rsp_crd_i     (mesh_if.tx_crd[CH_RSP]),
-      .mesh_tx_snp_valid_o   (tx_snp_valid),
-      .mesh_tx_snp_flit_o    (tx_snp_flit),
-      .mesh_tx_snp_crd_i     (mesh_if.tx_crd[CH_SNP]),
-      .mesh_tx_dat_valid_o   (tx_dat_valid),
-      .mesh_tx_dat_flit_o    (tx_dat_flit),
-      .mesh_tx_dat_crd_i     (mesh_if.tx_crd[CH_DAT]),
+      .mesh                  (mesh_if),
       .cxs_tx_valid_o        (tx_valid[s]),
       .cxs_tx_validchk_o     (tx_validchk[s]),
       .cxs_tx_data_o         (tx_data[s]),
@@ -238,7 +185,6 @@ module tb_plane_top #(
       .paddr_i               (paddr[s]),
       .pwdata_i              (pwdata[s]),
       .pstrb_i               (pstrb[s]),
-      .pprot_i               (3'b000),
       .pready_o              (pready[s]),
       .prdata_o              (prdata[s]),
       .pslverr_o             (pslverr[s])
@@ -261,8 +207,10 @@ module tb_plane_top #(
     // Every valid and credit output is low in reset
     always @(posedge clk) begin
       if (rst_n === 1'b0 && reset_checks) begin
-        check(!rx_req_crd && !rx_rsp_crd && !rx_snp_crd && !rx_dat_crd &&
-              !tx_req_valid && !tx_rsp_valid && !tx_snp_valid && !tx_dat_valid, SRC_TB,
+        check(mesh_if.rx_crd[CH_REQ] === 1'b0 && mesh_if.rx_crd[CH_RSP] === 1'b0 &&
+              mesh_if.rx_crd[CH_SNP] === 1'b0 && mesh_if.rx_crd[CH_DAT] === 1'b0 &&
+              mesh_if.tx_valid[CH_REQ] === 1'b0 && mesh_if.tx_valid[CH_RSP] === 1'b0 &&
+              mesh_if.tx_valid[CH_SNP] === 1'b0 && mesh_if.tx_valid[CH_DAT] === 1'b0, SRC_TB,
               $sformatf("socket %0d: mesh valid or credit high in reset", s));
         check(irq[s] === 1'b0, SRC_TB, $sformatf("socket %0d: irq_o high in reset", s));
       end

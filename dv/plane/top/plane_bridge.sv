@@ -1,0 +1,166 @@
+// =============================================================================
+// plane_bridge.sv : one bridge instance on its socket's mesh port
+// =============================================================================
+
+module plane_bridge
+  import tsy_pkg::*;
+  import plane_pkg::*;
+#(
+  parameter int unsigned TC_LINES_INST = TC_LINES,
+  parameter int unsigned HF_LINES_INST = HF_LINES
+) (
+  input  logic                                    clk_i,
+  input  logic                                    rst_ni,
+  input  logic [SOCKET_W-1:0]                     socket_id_i,
+  output logic                                    irq_o,
+
+  plane_mesh_if                                   mesh,
+
+  output logic [NUM_PORTS-1:0]                    cxs_tx_valid_o,
+  output logic [NUM_PORTS-1:0]                    cxs_tx_validchk_o,
+  output logic [NUM_PORTS-1:0][FLIT_W-1:0]        cxs_tx_data_o,
+  output logic [NUM_PORTS-1:0][CXS_DATACHK_W-1:0] cxs_tx_datachk_o,
+  output logic [NUM_PORTS-1:0][CXS_CNTL_W-1:0]    cxs_tx_cntl_o,
+  output logic [NUM_PORTS-1:0][CXS_CNTLCHK_W-1:0] cxs_tx_cntlchk_o,
+  input  logic [NUM_PORTS-1:0]                    cxs_tx_crdgnt_i,
+  input  logic [NUM_PORTS-1:0]                    cxs_tx_crdgntchk_i,
+  output logic [NUM_PORTS-1:0]                    cxs_tx_crdrtn_o,
+  output logic [NUM_PORTS-1:0]                    cxs_tx_crdrtnchk_o,
+  output logic [NUM_PORTS-1:0]                    cxs_tx_activereq_o,
+  output logic [NUM_PORTS-1:0]                    cxs_tx_activereqchk_o,
+  input  logic [NUM_PORTS-1:0]                    cxs_tx_activeack_i,
+  input  logic [NUM_PORTS-1:0]                    cxs_tx_activeackchk_i,
+  input  logic [NUM_PORTS-1:0]                    cxs_tx_deacthint_i,
+  input  logic [NUM_PORTS-1:0]                    cxs_rx_valid_i,
+  input  logic [NUM_PORTS-1:0]                    cxs_rx_validchk_i,
+  input  logic [NUM_PORTS-1:0][FLIT_W-1:0]        cxs_rx_data_i,
+  input  logic [NUM_PORTS-1:0][CXS_DATACHK_W-1:0] cxs_rx_datachk_i,
+  input  logic [NUM_PORTS-1:0][CXS_CNTL_W-1:0]    cxs_rx_cntl_i,
+  input  logic [NUM_PORTS-1:0][CXS_CNTLCHK_W-1:0] cxs_rx_cntlchk_i,
+  output logic [NUM_PORTS-1:0]                    cxs_rx_crdgnt_o,
+  output logic [NUM_PORTS-1:0]                    cxs_rx_crdgntchk_o,
+  input  logic [NUM_PORTS-1:0]                    cxs_rx_crdrtn_i,
+  input  logic [NUM_PORTS-1:0]                    cxs_rx_crdrtnchk_i,
+  input  logic [NUM_PORTS-1:0]                    cxs_rx_activereq_i,
+  input  logic [NUM_PORTS-1:0]                    cxs_rx_activereqchk_i,
+  output logic [NUM_PORTS-1:0]                    cxs_rx_activeack_o,
+  output logic [NUM_PORTS-1:0]                    cxs_rx_activeackchk_o,
+  output logic [NUM_PORTS-1:0]                    cxs_rx_deacthint_o,
+
+  input  logic                                    psel_i,
+  input  logic                                    penable_i,
+  input  logic                                    pwrite_i,
+  input  logic [11:0]                             paddr_i,
+  input  logic [31:0]                             pwdata_i,
+  input  logic [3:0]                              pstrb_i,
+  output logic                                    pready_o,
+  output logic [31:0]                             prdata_o,
+  output logic                                    pslverr_o
+);
+
+  // Kept out of line, so the simulator builds the bridge once for all
+  // eight sockets instead of once per socket
+  /*verilator no_inline_module*/
+
+  tsy_mreq_t tx_req_flit;
+  tsy_mrsp_t tx_rsp_flit;
+  tsy_msnp_t tx_snp_flit;
+  tsy_mdat_t tx_dat_flit;
+  logic      rx_req_crd;
+  logic      rx_rsp_crd;
+  logic      rx_snp_crd;
+  logic      rx_dat_crd;
+  logic      tx_req_valid;
+  logic      tx_rsp_valid;
+  logic      tx_snp_valid;
+  logic      tx_dat_valid;
+
+  assign mesh.rx_crd[CH_REQ]   = rx_req_crd;
+  assign mesh.rx_crd[CH_RSP]   = rx_rsp_crd;
+  assign mesh.rx_crd[CH_SNP]   = rx_snp_crd;
+  assign mesh.rx_crd[CH_DAT]   = rx_dat_crd;
+  assign mesh.tx_valid[CH_REQ] = tx_req_valid;
+  assign mesh.tx_valid[CH_RSP] = tx_rsp_valid;
+  assign mesh.tx_valid[CH_SNP] = tx_snp_valid;
+  assign mesh.tx_valid[CH_DAT] = tx_dat_valid;
+  assign mesh.tx_flit[CH_REQ]  = MFLIT_W'(tx_req_flit);
+  assign mesh.tx_flit[CH_RSP]  = MFLIT_W'(tx_rsp_flit);
+  assign mesh.tx_flit[CH_SNP]  = MFLIT_W'(tx_snp_flit);
+  assign mesh.tx_flit[CH_DAT]  = MFLIT_W'(tx_dat_flit);
+
+  tsy_scb #(
+    .TC_LINES_INST (TC_LINES_INST),
+    .HF_LINES_INST (HF_LINES_INST)
+  ) u_scb (
+    .clk_i                 (clk_i),
+    .rst_ni                (rst_ni),
+    .socket_id_i           (socket_id_i),
+    .plane_id_i            (PLANE_W'(0)),
+    .irq_o                 (irq_o),
+    .mesh_rx_req_valid_i   (mesh.rx_valid[CH_REQ]),
+    .mesh_rx_req_flit_i    (tsy_mreq_t'(mesh.rx_flit[CH_REQ][$bits(tsy_mreq_t)-1:0])),
+    .mesh_rx_req_crd_o     (rx_req_crd),
+    .mesh_rx_rsp_valid_i   (mesh.rx_valid[CH_RSP]),
+    .mesh_rx_rsp_flit_i    (tsy_mrsp_t'(mesh.rx_flit[CH_RSP][$bits(tsy_mrsp_t)-1:0])),
+    .mesh_rx_rsp_crd_o     (rx_rsp_crd),
+    .mesh_rx_snp_valid_i   (mesh.rx_valid[CH_SNP]),
+    .mesh_rx_snp_flit_i    (tsy_msnp_t'(mesh.rx_flit[CH_SNP][$bits(tsy_msnp_t)-1:0])),
+    .mesh_rx_snp_crd_o     (rx_snp_crd),
+    .mesh_rx_dat_valid_i   (mesh.rx_valid[CH_DAT]),
+    .mesh_rx_dat_flit_i    (tsy_mdat_t'(mesh.rx_flit[CH_DAT])),
+    .mesh_rx_dat_crd_o     (rx_dat_crd),
+    .mesh_tx_req_valid_o   (tx_req_valid),
+    .mesh_tx_req_flit_o    (tx_req_flit),
+    .mesh_tx_req_crd_i     (mesh.tx_crd[CH_REQ]),
+    .mesh_tx_rsp_valid_o   (tx_rsp_valid),
+    .mesh_tx_rsp_flit_o    (tx_rsp_flit),
+    .mesh_tx_rsp_crd_i     (mesh.tx_crd[CH_RSP]),
+    .mesh_tx_snp_valid_o   (tx_snp_valid),
+    .mesh_tx_snp_flit_o    (tx_snp_flit),
+    .mesh_tx_snp_crd_i     (mesh.tx_crd[CH_SNP]),
+    .mesh_tx_dat_valid_o   (tx_dat_valid),
+    .mesh_tx_dat_flit_o    (tx_dat_flit),
+    .mesh_tx_dat_crd_i     (mesh.tx_crd[CH_DAT]),
+    .cxs_tx_valid_o        (cxs_tx_valid_o),
+    .cxs_tx_validchk_o     (cxs_tx_validchk_o),
+    .cxs_tx_data_o         (cxs_tx_data_o),
+    .cxs_tx_datachk_o      (cxs_tx_datachk_o),
+    .cxs_tx_cntl_o         (cxs_tx_cntl_o),
+    .cxs_tx_cntlchk_o      (cxs_tx_cntlchk_o),
+    .cxs_tx_crdgnt_i       (cxs_tx_crdgnt_i),
+    .cxs_tx_crdgntchk_i    (cxs_tx_crdgntchk_i),
+    .cxs_tx_crdrtn_o       (cxs_tx_crdrtn_o),
+    .cxs_tx_crdrtnchk_o    (cxs_tx_crdrtnchk_o),
+    .cxs_tx_activereq_o    (cxs_tx_activereq_o),
+    .cxs_tx_activereqchk_o (cxs_tx_activereqchk_o),
+    .cxs_tx_activeack_i    (cxs_tx_activeack_i),
+    .cxs_tx_activeackchk_i (cxs_tx_activeackchk_i),
+    .cxs_tx_deacthint_i    (cxs_tx_deacthint_i),
+    .cxs_rx_valid_i        (cxs_rx_valid_i),
+    .cxs_rx_validchk_i     (cxs_rx_validchk_i),
+    .cxs_rx_data_i         (cxs_rx_data_i),
+    .cxs_rx_datachk_i      (cxs_rx_datachk_i),
+    .cxs_rx_cntl_i         (cxs_rx_cntl_i),
+    .cxs_rx_cntlchk_i      (cxs_rx_cntlchk_i),
+    .cxs_rx_crdgnt_o       (cxs_rx_crdgnt_o),
+    .cxs_rx_crdgntchk_o    (cxs_rx_crdgntchk_o),
+    .cxs_rx_crdrtn_i       (cxs_rx_crdrtn_i),
+    .cxs_rx_crdrtnchk_i    (cxs_rx_crdrtnchk_i),
+    .cxs_rx_activereq_i    (cxs_rx_activereq_i),
+    .cxs_rx_activereqchk_i (cxs_rx_activereqchk_i),
+    .cxs_rx_activeack_o    (cxs_rx_activeack_o),
+    .cxs_rx_activeackchk_o (cxs_rx_activeackchk_o),
+    .cxs_rx_deacthint_o    (cxs_rx_deacthint_o),
+    .psel_i                (psel_i),
+    .penable_i             (penable_i),
+    .pwrite_i              (pwrite_i),
+    .paddr_i               (paddr_i),
+    .pwdata_i              (pwdata_i),
+    .pstrb_i               (pstrb_i),
+    .pprot_i               (3'b000),
+    .pready_o              (pready_o),
+    .prdata_o              (prdata_o),
+    .pslverr_o             (pslverr_o)
+  );
+
+endmodule
