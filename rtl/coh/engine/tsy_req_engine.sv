@@ -195,6 +195,13 @@ module tsy_req_engine
 
   assign idle_o = entries_idle && intake_idle;
 
+  // Only the data stage reads along with its pick
+  logic [5:0]                unused_load;
+  logic [5:0][RQE_IDX_W-1:0] unused_load_index;
+  logic                      unused_loads;
+
+  assign unused_loads = ^{unused_load, unused_load_index};
+
   // Requests of every entry, one vector per stream
   logic [RQE_ENTRIES-1:0] tc_request;
   logic [RQE_ENTRIES-1:0] hf_request;
@@ -221,9 +228,8 @@ module tsy_req_engine
   // Token cache port of the entries
   // ===========================================================================
 
-  logic                           tc_valid;
-  logic           [RQE_IDX_W-1:0] tc_index;
-  tsy_rqe_entry_t                 tc_entry;
+  logic                 tc_valid;
+  logic [RQE_IDX_W-1:0] tc_index;
 
   tsy_req_engine_pick #(
       .N(RQE_ENTRIES)
@@ -234,62 +240,22 @@ module tsy_req_engine
       .valid_o     (tc_valid),
       .ready_i     (tc_req_ready_i[RQE_TC_ENGINE]),
       .index_o     (tc_index),
-      .load_o      (),
-      .load_index_o(),
+      .load_o      (unused_load[0]),
+      .load_index_o(unused_load_index[0]),
       .taken_o     (tc_taken)
   );
 
-  assign tc_entry = entry[tc_index];
   assign tc_req_valid_o[RQE_TC_ENGINE] = tc_valid;
 
   always_comb begin
     tc_req_o[RQE_TC_ENGINE] = '0;
     tc_req_o[RQE_TC_ENGINE].op = (state[tc_index] == RQE_ACQ_REQ) ? TOP_ACQUIRE : TOP_RELEASE;
-    tc_req_o[RQE_TC_ENGINE].addr = tc_entry.addr;
+    tc_req_o[RQE_TC_ENGINE].addr = entry[tc_index].addr;
     tc_req_o[RQE_TC_ENGINE].id = TAG_ID_W'(tc_index);
     tc_req_o[RQE_TC_ENGINE].agent.kind = AGK_ENGINE;
     tc_req_o[RQE_TC_ENGINE].agent.index = AGENT_IDX_W'(tc_index);
     if (state[tc_index] == RQE_REL_REQ) begin
-      tc_req_o[RQE_TC_ENGINE].fields = tc_entry.keep;
-    end
-  end
-
-  // Answers are registered, then applied to their entry
-  logic        tc_rsp_valid_q;
-  tsy_tc_rsp_t tc_rsp_q;
-
-  assign tc_rsp_ready_o[RQE_TC_ENGINE] = run_q;
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      tc_rsp_valid_q <= 1'b0;
-    end else begin
-      tc_rsp_valid_q <= tc_rsp_valid_i[RQE_TC_ENGINE] && run_q;
-    end
-  end
-
-  always_ff @(posedge clk_i) begin
-    if (tc_rsp_valid_i[RQE_TC_ENGINE]) begin
-      tc_rsp_q <= tc_rsp_i[RQE_TC_ENGINE];
-    end
-  end
-
-  always_comb begin
-    logic [RQE_IDX_W-1:0] index;
-    tsy_rqe_decision_t    decision;
-    index = tc_rsp_q.id[RQE_IDX_W-1:0];
-    decision = tc_decide(tc_rsp_q.status, tc_rsp_q.agent, tc_rsp_q.fields, entry[index].write);
-    tc_answer = '0;
-    tc_answer.valid = tc_rsp_valid_q;
-    tc_answer.index = index;
-    tc_answer.next = RQE_DONE_REQ;
-    if (state[index] == RQE_ACQ_WAIT) begin
-      tc_answer.next          = decision.next;
-      tc_answer.load          = 1'b1;
-      tc_answer.defer_tracker = decision.defer_tracker;
-      tc_answer.tracker       = decision.tracker;
-      tc_answer.plan          = decision.plan;
-      tc_answer.keep          = decision.keep;
+      tc_req_o[RQE_TC_ENGINE].fields = entry[tc_index].keep;
     end
   end
 
@@ -297,9 +263,8 @@ module tsy_req_engine
   // Home filter port of the entries
   // ===========================================================================
 
-  logic                           hf_valid;
-  logic           [RQE_IDX_W-1:0] hf_index;
-  tsy_rqe_entry_t                 hf_entry;
+  logic                 hf_valid;
+  logic [RQE_IDX_W-1:0] hf_index;
 
   tsy_req_engine_pick #(
       .N(RQE_ENTRIES)
@@ -310,87 +275,38 @@ module tsy_req_engine
       .valid_o     (hf_valid),
       .ready_i     (hf_req_ready_i[RQE_HF_ENGINE]),
       .index_o     (hf_index),
-      .load_o      (),
-      .load_index_o(),
+      .load_o      (unused_load[1]),
+      .load_index_o(unused_load_index[1]),
       .taken_o     (hf_taken)
   );
 
-  assign hf_entry = entry[hf_index];
   assign hf_req_valid_o[RQE_HF_ENGINE] = hf_valid;
 
   // A cancelled entry gives back the tokens it took
   always_comb begin
     hf_req_o[RQE_HF_ENGINE]             = '0;
-    hf_req_o[RQE_HF_ENGINE].addr        = hf_entry.addr;
+    hf_req_o[RQE_HF_ENGINE].addr        = entry[hf_index].addr;
     hf_req_o[RQE_HF_ENGINE].id          = TAG_ID_W'(hf_index);
     hf_req_o[RQE_HF_ENGINE].agent.kind  = AGK_ENGINE;
     hf_req_o[RQE_HF_ENGINE].agent.index = AGENT_IDX_W'(hf_index);
     unique case (state[hf_index])
       RQE_TAKE_REQ: begin
         hf_req_o[RQE_HF_ENGINE].op            = TOP_WRITE;
-        hf_req_o[RQE_HF_ENGINE].fields.tokens = hf_entry.keep.tokens;
-        hf_req_o[RQE_HF_ENGINE].fields.owner  = hf_entry.keep.owner;
+        hf_req_o[RQE_HF_ENGINE].fields.tokens = entry[hf_index].keep.tokens;
+        hf_req_o[RQE_HF_ENGINE].fields.owner  = entry[hf_index].keep.owner;
       end
       RQE_REL_REQ: begin
         hf_req_o[RQE_HF_ENGINE].op = TOP_RELEASE;
-        hf_req_o[RQE_HF_ENGINE].fields.tokens        = hf_entry.cancelled
-                                                       ? hf_entry.restore_tokens
-                                                       : hf_entry.keep.tokens;
-        hf_req_o[RQE_HF_ENGINE].fields.owner         = hf_entry.cancelled
-                                                       ? hf_entry.restore_owner
-                                                       : hf_entry.keep.owner;
-        hf_req_o[RQE_HF_ENGINE].fields.write_pending = hf_entry.keep.dirty;
+        hf_req_o[RQE_HF_ENGINE].fields.tokens        = entry[hf_index].cancelled
+                                                       ? entry[hf_index].restore_tokens
+                                                       : entry[hf_index].keep.tokens;
+        hf_req_o[RQE_HF_ENGINE].fields.owner         = entry[hf_index].cancelled
+                                                       ? entry[hf_index].restore_owner
+                                                       : entry[hf_index].keep.owner;
+        hf_req_o[RQE_HF_ENGINE].fields.write_pending = entry[hf_index].keep.dirty;
       end
       default: begin
         hf_req_o[RQE_HF_ENGINE].op = TOP_ACQUIRE;
-      end
-    endcase
-  end
-
-  logic        hf_rsp_valid_q;
-  tsy_hf_rsp_t hf_rsp_q;
-
-  assign hf_rsp_ready_o[RQE_HF_ENGINE] = run_q;
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      hf_rsp_valid_q <= 1'b0;
-    end else begin
-      hf_rsp_valid_q <= hf_rsp_valid_i[RQE_HF_ENGINE] && run_q;
-    end
-  end
-
-  always_ff @(posedge clk_i) begin
-    if (hf_rsp_valid_i[RQE_HF_ENGINE]) begin
-      hf_rsp_q <= hf_rsp_i[RQE_HF_ENGINE];
-    end
-  end
-
-  always_comb begin
-    logic [RQE_IDX_W-1:0] index;
-    tsy_rqe_decision_t    decision;
-    index = hf_rsp_q.id[RQE_IDX_W-1:0];
-    decision = hf_decide(hf_rsp_q.status, hf_rsp_q.agent, hf_rsp_q.fields, entry[index].write,
-                         entry[index].cancelled);
-    hf_answer = '0;
-    hf_answer.valid = hf_rsp_valid_q;
-    hf_answer.index = index;
-    unique case (state[index])
-      RQE_ACQ_WAIT: begin
-        hf_answer.next           = decision.next;
-        hf_answer.load           = 1'b1;
-        hf_answer.defer_tracker  = decision.defer_tracker;
-        hf_answer.tracker        = decision.tracker;
-        hf_answer.plan           = decision.plan;
-        hf_answer.keep           = decision.keep;
-        hf_answer.restore_tokens = hf_rsp_q.fields.tokens;
-        hf_answer.restore_owner  = hf_rsp_q.fields.owner;
-      end
-      RQE_TAKE_WAIT: begin
-        hf_answer.next = entry[index].cancelled ? RQE_REL_REQ : RQE_READ_REQ;
-      end
-      default: begin
-        hf_answer.next = RQE_DONE_REQ;
       end
     endcase
   end
@@ -399,9 +315,8 @@ module tsy_req_engine
   // Reads and writes to the local home
   // ===========================================================================
 
-  logic                           mesh_req_valid;
-  logic           [RQE_IDX_W-1:0] mesh_req_index;
-  tsy_rqe_entry_t                 mesh_req_entry;
+  logic                 mesh_req_valid;
+  logic [RQE_IDX_W-1:0] mesh_req_index;
 
   tsy_req_engine_pick #(
       .N(RQE_ENTRIES)
@@ -412,21 +327,20 @@ module tsy_req_engine
       .valid_o     (mesh_req_valid),
       .ready_i     (mesh_req_ready_i),
       .index_o     (mesh_req_index),
-      .load_o      (),
-      .load_index_o(),
+      .load_o      (unused_load[2]),
+      .load_index_o(unused_load_index[2]),
       .taken_o     (mesh_req_taken)
   );
 
-  assign mesh_req_entry   = entry[mesh_req_index];
   assign mesh_req_valid_o = mesh_req_valid;
 
   always_comb begin
     mesh_req_o       = '0;
     mesh_req_o.entry = mesh_req_index;
-    mesh_req_o.addr  = mesh_req_entry.addr;
+    mesh_req_o.addr  = entry[mesh_req_index].addr;
     if (state[mesh_req_index] == RQE_WLINE_REQ) begin
       mesh_req_o.opcode = MREQ_WRITE_LINE;
-    end else if (mesh_req_entry.plan.unique_access) begin
+    end else if (entry[mesh_req_index].plan.unique_access) begin
       mesh_req_o.opcode = MREQ_READ_UNIQUE;
     end else begin
       mesh_req_o.opcode = MREQ_READ_SHARED;
@@ -443,8 +357,8 @@ module tsy_req_engine
       .valid_o     (ack_valid_o),
       .ready_i     (ack_ready_i),
       .index_o     (ack_o),
-      .load_o      (),
-      .load_index_o(),
+      .load_o      (unused_load[3]),
+      .load_index_o(unused_load_index[3]),
       .taken_o     (ack_taken)
   );
 
@@ -454,9 +368,8 @@ module tsy_req_engine
   // Cluster snoops of remote lines
   // ===========================================================================
 
-  logic                           snoop_valid;
-  logic           [RQE_IDX_W-1:0] snoop_index;
-  tsy_rqe_entry_t                 snoop_entry;
+  logic                 snoop_valid;
+  logic [RQE_IDX_W-1:0] snoop_index;
 
   tsy_req_engine_pick #(
       .N(RQE_ENTRIES)
@@ -467,115 +380,73 @@ module tsy_req_engine
       .valid_o     (snoop_valid),
       .ready_i     (snoop_ready_i),
       .index_o     (snoop_index),
-      .load_o      (),
-      .load_index_o(),
+      .load_o      (unused_load[4]),
+      .load_index_o(unused_load_index[4]),
       .taken_o     (snoop_taken)
   );
 
-  assign snoop_entry   = entry[snoop_index];
   assign snoop_valid_o = snoop_valid;
 
   always_comb begin
-    snoop_o          = '0;
-    snoop_o.id       = AGENT_IDX_W'(snoop_index);
-    snoop_o.opcode   = snoop_entry.plan.unique_access ? MSNP_UNIQUE : MSNP_SHARED;
-    snoop_o.presence = snoop_targets(snoop_entry.keep, snoop_entry.plan.unique_access);
-    snoop_o.addr     = snoop_entry.addr;
+    snoop_o = '0;
+    snoop_o.id = AGENT_IDX_W'(snoop_index);
+    snoop_o.opcode = entry[snoop_index].plan.unique_access ? MSNP_UNIQUE : MSNP_SHARED;
+    snoop_o.presence = snoop_targets(
+      entry[snoop_index].keep.presence,
+      entry[snoop_index].keep.responsible,
+      entry[snoop_index].keep.resp_valid,
+      entry[snoop_index].plan.unique_access
+    );
+    snoop_o.addr = entry[snoop_index].addr;
   end
 
   // ===========================================================================
-  // Line buffers: read data and snoop data, one write a cycle
-  // ===========================================================================
-
-  logic [1:0] sink_request;
-  logic [1:0] sink_grant;
-  logic       sink_index;
-  logic       sink_valid;
-
-  assign sink_request = {snoop_done_valid_i && run_q, read_data_valid_i && run_q};
-
-  tsy_rr_arb #(
-      .N(2)
-  ) u_sink_arb (
-      .clk_i      (clk_i),
-      .rst_ni     (rst_ni),
-      .req_i      (sink_request),
-      .advance_i  (1'b1),
-      .gnt_o      (sink_grant),
-      .gnt_idx_o  (sink_index),
-      .gnt_valid_o(sink_valid)
-  );
-
-  assign read_data_ready_o  = sink_grant[0];
-  assign snoop_done_ready_o = sink_grant[1];
-
-  always_comb begin
-    read_event        = '0;
-    read_event.valid  = sink_grant[0];
-    read_event.index  = read_data_i.entry;
-    read_event.dirty  = read_data_i.dirty;
-    read_event.poison = read_data_i.poison;
-  end
-
-  // Presence and responsibility from the snoop answers. Data that was needed
-  // and did not come means the responsible copy was leaving at that moment.
-  always_comb begin
-    logic           [   RQE_IDX_W-1:0] index;
-    tsy_rqe_entry_t                    snooped_entry;
-    logic           [NUM_CLUSTERS-1:0] targets;
-    logic           [NUM_CLUSTERS-1:0] invalidated;
-    logic                              responsible_kept;
-    tsy_tc_fields_t                    keep;
-    tsy_mstate_e                       responsible_state;
-
-    index         = snoop_done_i.id[RQE_IDX_W-1:0];
-    snooped_entry = entry[index];
-    keep          = snooped_entry.keep;
-    targets       = snoop_targets(keep, snooped_entry.plan.unique_access);
-    for (int c = 0; c < NUM_CLUSTERS; c++) begin
-      invalidated[c] = targets[c] && (snoop_done_i.states[c] == MST_I);
-    end
-    responsible_state = snoop_done_i.states[keep.responsible];
-    responsible_kept  = !targets[keep.responsible] || (responsible_state == MST_SO)
-                        || (responsible_state == MST_UC) || (responsible_state == MST_UD);
-
-    keep.presence = keep.presence & ~invalidated;
-    keep.resp_valid = keep.resp_valid && responsible_kept;
-
-    snooped = '0;
-    snooped.valid = sink_grant[1];
-    snooped.index = index;
-    snooped.success = !snooped_entry.plan.with_data || snoop_done_i.has_data;
-    snooped.dirty = snooped_entry.keep.dirty || snoop_done_i.dirty;
-    snooped.poison = snoop_done_i.poison;
-    if (snooped.success) begin
-      keep.tokens = keep.tokens - snooped_entry.plan.tokens;
-      keep.owner  = keep.owner && !snooped_entry.plan.owner;
-      keep.dirty  = keep.dirty && keep.owner;
-    end
-    snooped.keep = keep;
-  end
-
-  // ===========================================================================
-  // Line buffer and the data stage
+  // Answers to entries
   // ===========================================================================
 
   logic                 buffer_write;
   logic [RQE_IDX_W-1:0] buffer_write_index;
   logic [   LINE_W-1:0] buffer_write_data;
+
+  tsy_req_engine_answers u_answers (
+      .clk_i             (clk_i),
+      .rst_ni            (rst_ni),
+      .run_i             (run_q),
+      .state_i           (state),
+      .entry_i           (entry),
+      .tc_rsp_valid_i    (tc_rsp_valid_i[RQE_TC_ENGINE]),
+      .tc_rsp_ready_o    (tc_rsp_ready_o[RQE_TC_ENGINE]),
+      .tc_rsp_i          (tc_rsp_i[RQE_TC_ENGINE]),
+      .hf_rsp_valid_i    (hf_rsp_valid_i[RQE_HF_ENGINE]),
+      .hf_rsp_ready_o    (hf_rsp_ready_o[RQE_HF_ENGINE]),
+      .hf_rsp_i          (hf_rsp_i[RQE_HF_ENGINE]),
+      .read_data_valid_i (read_data_valid_i),
+      .read_data_ready_o (read_data_ready_o),
+      .read_data_i       (read_data_i),
+      .snoop_done_valid_i(snoop_done_valid_i),
+      .snoop_done_ready_o(snoop_done_ready_o),
+      .snoop_done_i      (snoop_done_i),
+      .tc_answer_o       (tc_answer),
+      .hf_answer_o       (hf_answer),
+      .snooped_o         (snooped),
+      .read_o            (read_event),
+      .buffer_write_o    (buffer_write),
+      .buffer_index_o    (buffer_write_index),
+      .buffer_data_o     (buffer_write_data)
+  );
+
+  // ===========================================================================
+  // Line buffer and the data stage
+  // ===========================================================================
+
   logic [   LINE_W-1:0] buffer_read_data;
 
-  assign buffer_write       = sink_valid;
-  assign buffer_write_index = sink_index ? snoop_done_i.id[RQE_IDX_W-1:0] : read_data_i.entry;
-  assign buffer_write_data  = sink_index ? snoop_done_i.data : read_data_i.data;
-
-  logic                           data_valid;
-  logic                           data_ready;
-  logic           [RQE_IDX_W-1:0] data_index;
-  logic                           data_load;
-  logic           [RQE_IDX_W-1:0] data_load_index;
-  logic                           data_write;
-  tsy_rqe_entry_t                 data_entry;
+  logic                 data_valid;
+  logic                 data_ready;
+  logic [RQE_IDX_W-1:0] data_index;
+  logic                 data_load;
+  logic [RQE_IDX_W-1:0] data_load_index;
+  logic                 data_write;
 
   tsy_req_engine_pick #(
       .N(RQE_ENTRIES)
@@ -607,7 +478,6 @@ module tsy_req_engine
       .read_data_o (buffer_read_data)
   );
 
-  assign data_entry         = entry[data_index];
   assign data_write         = (state[data_index] == RQE_WDATA_REQ);
   assign data_ready         = data_write ? write_data_ready_i : inject_rsp_ready_i;
   assign inject_rsp_valid_o = data_valid && !data_write;
@@ -617,14 +487,14 @@ module tsy_req_engine
     inject_rsp_o = tokens_pkt(
       CLS_RSP,
       socket_id_i,
-      data_entry.src,
-      data_entry.tag,
-      data_entry.addr,
-      data_entry.plan.tokens,
-      data_entry.plan.owner,
-      data_entry.plan.owner && data_entry.dirty,
-      data_entry.plan.with_data && data_entry.poison,
-      data_entry.plan.with_data,
+      entry[data_index].src,
+      entry[data_index].tag,
+      entry[data_index].addr,
+      entry[data_index].plan.tokens,
+      entry[data_index].plan.owner,
+      entry[data_index].plan.owner && entry[data_index].dirty,
+      entry[data_index].plan.with_data && entry[data_index].poison,
+      entry[data_index].plan.with_data,
       buffer_read_data
     );
   end
@@ -632,8 +502,8 @@ module tsy_req_engine
   always_comb begin
     write_data_o        = '0;
     write_data_o.entry  = data_index;
-    write_data_o.dirty  = data_entry.dirty;
-    write_data_o.poison = data_entry.poison;
+    write_data_o.dirty  = entry[data_index].dirty;
+    write_data_o.poison = entry[data_index].poison;
     write_data_o.data   = buffer_read_data;
   end
 
@@ -650,8 +520,8 @@ module tsy_req_engine
       .valid_o     (done_valid_o),
       .ready_i     (1'b1),
       .index_o     (done_entry_o),
-      .load_o      (),
-      .load_index_o(),
+      .load_o      (unused_load[5]),
+      .load_index_o(unused_load_index[5]),
       .taken_o     (done_taken)
   );
 
@@ -660,7 +530,6 @@ module tsy_req_engine
   // ===========================================================================
 
   tsy_rqe_state_e cancel_state;
-  tsy_rqe_entry_t cancel_entry;
   logic           cancel_open;
   logic           cancel_sending;
 
@@ -681,7 +550,6 @@ module tsy_req_engine
   end
 
   assign cancel_state = state[cancel_q.entry];
-  assign cancel_entry = entry[cancel_q.entry];
 
   // Tokens held in the data stage count as sent
   assign cancel_sending = (data_valid && (data_index == cancel_q.entry))
@@ -701,8 +569,8 @@ module tsy_req_engine
     endcase
   end
 
-  assign cancel_apply = cancel_valid_q && cancel_open && cancel_entry.local_line
-                        && (cancel_entry.addr == cancel_q.addr)
+  assign cancel_apply = cancel_valid_q && cancel_open && entry[cancel_q.entry].local_line
+                        && (entry[cancel_q.entry].addr == cancel_q.addr)
                         && (32'(cancel_q.entry) < RQE_ENTRIES);
 
   // ===========================================================================
@@ -710,6 +578,10 @@ module tsy_req_engine
   // ===========================================================================
 
   assign action_ready_o = run_q;
+
+  logic unused_action;
+
+  assign unused_action = ^action_i;
 
   assign tc_req_valid_o[RQE_TC_FORWARD] = 1'b0;
   assign tc_req_o[RQE_TC_FORWARD] = '0;
@@ -721,12 +593,6 @@ module tsy_req_engine
 
   `TSY_ASSERT(a_no_action, !action_valid_i, clk_i, rst_ni)
   `TSY_ASSERT(a_no_forward_answer, !tc_rsp_valid_i[RQE_TC_FORWARD], clk_i, rst_ni)
-  `TSY_ASSERT_IF(a_tc_release_bound,
-                 tc_rsp_valid_q && (state[tc_rsp_q.id[RQE_IDX_W-1:0]] == RQE_REL_WAIT),
-                 (tc_rsp_q.status == TRS_OK) || (tc_rsp_q.status == TRS_FREED), clk_i, rst_ni)
-  `TSY_ASSERT_IF(a_hf_write_bound,
-                 hf_rsp_valid_q && (state[hf_rsp_q.id[RQE_IDX_W-1:0]] != RQE_ACQ_WAIT),
-                 (hf_rsp_q.status == TRS_OK) || (hf_rsp_q.status == TRS_FREED), clk_i, rst_ni)
   `TSY_ASSERT_IF(a_cancel_entry_range, cancel_valid_i, 32'(cancel_i.entry) < RQE_ENTRIES, clk_i,
                  rst_ni)
   `TSY_ASSERT_IF(a_tokens_sent, inject_rsp_valid_o,

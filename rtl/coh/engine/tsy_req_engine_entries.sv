@@ -108,14 +108,19 @@ module tsy_req_engine_entries
       assign alloc_hit = 1'b0;
     end
 
-    assign tc_hit        = tc_answer_i.valid && (tc_answer_i.index == RQE_IDX_W'(e));
-    assign hf_hit        = hf_answer_i.valid && (hf_answer_i.index == RQE_IDX_W'(e));
-    assign answer_hit    = tc_hit || hf_hit;
-    assign answer        = hf_hit ? hf_answer_i : tc_answer_i;
-    assign snooped_hit   = snooped_i.valid && (snooped_i.index == RQE_IDX_W'(e));
-    assign read_hit      = read_i.valid && (read_i.index == RQE_IDX_W'(e));
-    assign write_ack_hit = write_ack_valid_i && (write_ack_index_i == RQE_IDX_W'(e));
-    assign cancel_hit    = cancel_valid_i && (cancel_index_i == RQE_IDX_W'(e));
+    assign tc_hit     = tc_answer_i.valid && (tc_answer_i.index == RQE_IDX_W'(e));
+    assign hf_hit     = hf_answer_i.valid && (hf_answer_i.index == RQE_IDX_W'(e));
+    assign answer_hit = tc_hit || hf_hit;
+    assign answer     = hf_hit ? hf_answer_i : tc_answer_i;
+
+    // Hit decoded above
+    logic unused_answer_tag;
+
+    assign unused_answer_tag = ^{answer.valid, answer.index};
+    assign snooped_hit       = snooped_i.valid && (snooped_i.index == RQE_IDX_W'(e));
+    assign read_hit          = read_i.valid && (read_i.index == RQE_IDX_W'(e));
+    assign write_ack_hit     = write_ack_valid_i && (write_ack_index_i == RQE_IDX_W'(e));
+    assign cancel_hit        = cancel_valid_i && (cancel_index_i == RQE_IDX_W'(e));
 
     // Deferred behind a tracker until it pulses done, or the next poll
     always_comb begin

@@ -83,8 +83,8 @@ module tsy_req_engine_intake
   logic          [NUM_LANES-1:0]                 local_pop;
   lookup_t       [NUM_LANES-1:0]                 local_head;
   lookup_t       [NUM_LANES-1:0]                 remote_head;
-  logic          [NUM_LANES-1:0][FIFO_CNT_W-1:0] remote_count;
-  logic          [NUM_LANES-1:0][FIFO_CNT_W-1:0] local_count;
+  logic          [NUM_LANES-1:0][FIFO_CNT_W-1:0] unused_remote_count;
+  logic          [NUM_LANES-1:0][FIFO_CNT_W-1:0] unused_local_count;
 
   for (genvar lane = 0; lane < NUM_LANES; lane++) begin : g_lane
 
@@ -135,7 +135,7 @@ module tsy_req_engine_intake
         .pop_valid_o (tc_req_valid_o[lane]),
         .pop_ready_i (tc_req_ready_i[lane]),
         .pop_data_o  (remote_head[lane]),
-        .count_o     (remote_count[lane])
+        .count_o     (unused_remote_count[lane])
     );
 
     tsy_fifo #(
@@ -150,7 +150,7 @@ module tsy_req_engine_intake
         .pop_valid_o (local_pop_valid[lane]),
         .pop_ready_i (local_pop[lane]),
         .pop_data_o  (local_head[lane]),
-        .count_o     (local_count[lane])
+        .count_o     (unused_local_count[lane])
     );
 
     always_comb begin
@@ -178,7 +178,7 @@ module tsy_req_engine_intake
   logic                     local_grant_valid;
   logic                     hf_push_ready;
   lookup_t                  hf_head;
-  logic    [FIFO_CNT_W-1:0] hf_count;
+  logic    [FIFO_CNT_W-1:0] unused_hf_count;
 
   tsy_rr_arb #(
       .N(NUM_LANES)
@@ -206,7 +206,7 @@ module tsy_req_engine_intake
       .pop_valid_o (hf_req_valid_o),
       .pop_ready_i (hf_req_ready_i),
       .pop_data_o  (hf_head),
-      .count_o     (hf_count)
+      .count_o     (unused_hf_count)
   );
 
   always_comb begin
@@ -223,7 +223,7 @@ module tsy_req_engine_intake
   logic        [  SOURCES-1:0]                 answer_push_ready;
   logic        [  SOURCES-1:0]                 answer_valid;
   logic        [  SOURCES-1:0]                 answer_pop;
-  logic        [  SOURCES-1:0][FIFO_CNT_W-1:0] answer_count;
+  logic        [  SOURCES-1:0][FIFO_CNT_W-1:0] unused_answer_count;
   tsy_tc_rsp_t [NUM_LANES-1:0]                 tc_answer;
   tsy_hf_rsp_t                                 hf_answer;
 
@@ -243,7 +243,7 @@ module tsy_req_engine_intake
         .pop_valid_o (answer_valid[lane]),
         .pop_ready_i (answer_pop[lane]),
         .pop_data_o  (tc_answer[lane]),
-        .count_o     (answer_count[lane])
+        .count_o     (unused_answer_count[lane])
     );
   end
 
@@ -261,7 +261,7 @@ module tsy_req_engine_intake
       .pop_valid_o (answer_valid[SOURCE_HF]),
       .pop_ready_i (answer_pop[SOURCE_HF]),
       .pop_data_o  (hf_answer),
-      .count_o     (answer_count[SOURCE_HF])
+      .count_o     (unused_answer_count[SOURCE_HF])
   );
 
   // Slot and header of each answer
@@ -277,8 +277,9 @@ module tsy_req_engine_intake
       assign answer_slot[source] = tc_answer[source].id[RQE_SLOT_W-1:0];
       assign answer_takes[source] = tc_lookup_takes(
           tc_answer[source].status,
-          tc_answer[source].agent,
-          tc_answer[source].fields,
+          tc_answer[source].agent.kind,
+          tc_answer[source].fields.tokens,
+          tc_answer[source].fields.owner,
           answer_header[source].write
       );
       assign answer_alloc[source].local_line = 1'b0;
@@ -287,7 +288,7 @@ module tsy_req_engine_intake
       assign answer_lane[source] = hf_answer.id[RQE_SLOT_W+:LANE_W];
       assign answer_slot[source] = hf_answer.id[RQE_SLOT_W-1:0];
       assign answer_takes[source] = hf_lookup_takes(
-          hf_answer.status, hf_answer.agent, hf_answer.fields, answer_header[source].write
+          hf_answer.status, hf_answer.agent.kind, hf_answer.fields, answer_header[source].write
       );
       assign answer_alloc[source].local_line = 1'b1;
       assign answer_alloc[source].addr = hf_answer.addr;
@@ -338,6 +339,18 @@ module tsy_req_engine_intake
   end
 
   assign idle_o = (slot_busy_q == '0);
+
+  logic unused_counts;
+
+  assign unused_counts = ^{
+    unused_remote_count,
+    unused_local_count,
+    unused_hf_count,
+    unused_answer_count,
+    hf_answer.id[TAG_ID_W-1:RQE_SLOT_W+LANE_W],
+    hf_answer.way,
+    hf_answer.state
+  };
 
   // ===========================================================================
   // Checks

@@ -30,7 +30,7 @@ module tsy_req_engine_pick #(
   logic [IDX_W-1:0] hold_index_q;
   logic [    N-1:0] hold_mask;
   logic [    N-1:0] candidates;
-  logic [    N-1:0] grant;
+  logic [    N-1:0] unused_grant;
   logic [IDX_W-1:0] grant_index;
   logic             grant_valid;
   logic             free_slot;
@@ -51,7 +51,7 @@ module tsy_req_engine_pick #(
       .rst_ni     (rst_ni),
       .req_i      (candidates),
       .advance_i  (free_slot),
-      .gnt_o      (grant),
+      .gnt_o      (unused_grant),
       .gnt_idx_o  (grant_index),
       .gnt_valid_o(grant_valid)
   );

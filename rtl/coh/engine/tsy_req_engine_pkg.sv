@@ -150,14 +150,14 @@ package tsy_req_engine_pkg;
 
   // A remote line is worth an entry when it is bound to another kind of
   // agent than an engine entry, or holds what the request asks for
-  function automatic logic tc_lookup_takes(tsy_tag_status_e status, tsy_agent_t agent,
-                                           tsy_tc_fields_t fields, logic write);
+  function automatic logic tc_lookup_takes(tsy_tag_status_e status, tsy_agent_kind_e kind,
+                                           logic [TOKEN_W-1:0] tokens, logic owner, logic write);
     logic holds;
-    holds = (fields.tokens != '0) && (write || fields.owner);
+    holds = (tokens != '0) && (write || owner);
     if (status != TRS_OK) begin
       return 1'b0;
     end
-    unique case (agent.kind)
+    unique case (kind)
       AGK_ENGINE:            return 1'b0;
       AGK_TRACKER, AGK_PORT: return 1'b1;
       default:               return holds;
@@ -165,7 +165,7 @@ package tsy_req_engine_pkg;
   endfunction
 
   // A home-filter miss means every token is home
-  function automatic logic hf_lookup_takes(tsy_tag_status_e status, tsy_agent_t agent,
+  function automatic logic hf_lookup_takes(tsy_tag_status_e status, tsy_agent_kind_e kind,
                                            tsy_hf_fields_t fields, logic write);
     logic holds;
     holds = write ? (fields.tokens != '0) : fields.owner;
@@ -175,7 +175,7 @@ package tsy_req_engine_pkg;
     if ((status != TRS_OK) || fields.write_pending) begin
       return 1'b0;
     end
-    unique case (agent.kind)
+    unique case (kind)
       AGK_ENGINE:            return 1'b0;
       AGK_TRACKER, AGK_PORT: return 1'b1;
       default:               return holds;
@@ -272,14 +272,15 @@ package tsy_req_engine_pkg;
   endfunction
 
   // Clusters a snoop goes to: the responsible copy for a shared snoop
-  function automatic logic [NUM_CLUSTERS-1:0] snoop_targets(tsy_tc_fields_t fields,
-                                                            logic unique_access);
+  function automatic logic [NUM_CLUSTERS-1:0] snoop_targets(logic [NUM_CLUSTERS-1:0] presence,
+                                                            logic [CLUSTER_W-1:0] responsible,
+                                                            logic resp_valid, logic unique_access);
     logic [NUM_CLUSTERS-1:0] targets;
     targets = '0;
     if (unique_access) begin
-      targets = fields.presence;
+      targets = presence;
     end else begin
-      targets[fields.responsible] = fields.resp_valid;
+      targets[responsible] = resp_valid;
     end
     return targets;
   endfunction

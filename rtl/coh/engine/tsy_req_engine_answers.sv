@@ -1,0 +1,277 @@
+// =============================================================================
+// tsy_req_engine_answers.sv : tag-array, home and snoop answers to entries
+// =============================================================================
+
+`include "tsy_assert.svh"
+
+module tsy_req_engine_answers
+  import tsy_pkg::*;
+  import tsy_mesh_pkg::*;
+  import tsy_tag_pkg::*;
+  import tsy_tcache_pkg::*;
+  import tsy_hfilter_pkg::*;
+  import tsy_req_engine_pkg::*;
+(
+    input logic clk_i,
+    input logic rst_ni,
+    input logic run_i,
+
+    input tsy_rqe_state_e [RQE_ENTRIES-1:0] state_i,
+    input tsy_rqe_entry_t [RQE_ENTRIES-1:0] entry_i,
+
+    // Entry ports of the tag arrays
+    input  logic        tc_rsp_valid_i,
+    output logic        tc_rsp_ready_o,
+    input  tsy_tc_rsp_t tc_rsp_i,
+    input  logic        hf_rsp_valid_i,
+    output logic        hf_rsp_ready_o,
+    input  tsy_hf_rsp_t hf_rsp_i,
+
+    // Read data of the local home and merged snoop answers
+    input  logic               read_data_valid_i,
+    output logic               read_data_ready_o,
+    input  tsy_mesh_erdat_t    read_data_i,
+    input  logic               snoop_done_valid_i,
+    output logic               snoop_done_ready_o,
+    input  tsy_mesh_snp_done_t snoop_done_i,
+
+    output tsy_rqe_answer_t  tc_answer_o,
+    output tsy_rqe_answer_t  hf_answer_o,
+    output tsy_rqe_snooped_t snooped_o,
+    output tsy_rqe_read_t    read_o,
+
+    // Line buffer write
+    output logic                 buffer_write_o,
+    output logic [RQE_IDX_W-1:0] buffer_index_o,
+    output logic [   LINE_W-1:0] buffer_data_o
+);
+
+  // ===========================================================================
+  // Token cache answers, registered and then applied
+  // ===========================================================================
+
+  logic        tc_rsp_valid_q;
+  tsy_tc_rsp_t tc_rsp_q;
+
+  assign tc_rsp_ready_o = run_i;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      tc_rsp_valid_q <= 1'b0;
+    end else begin
+      tc_rsp_valid_q <= tc_rsp_valid_i && run_i;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (tc_rsp_valid_i) begin
+      tc_rsp_q <= tc_rsp_i;
+    end
+  end
+
+  logic              [RQE_IDX_W-1:0] tc_index;
+  tsy_rqe_decision_t                 tc_decision;
+
+  assign tc_index = tc_rsp_q.id[RQE_IDX_W-1:0];
+  assign tc_decision = tc_decide(
+      tc_rsp_q.status, tc_rsp_q.agent, tc_rsp_q.fields, entry_i[tc_index].write
+  );
+
+  always_comb begin
+    tc_answer_o       = '0;
+    tc_answer_o.valid = tc_rsp_valid_q;
+    tc_answer_o.index = tc_index;
+    tc_answer_o.next  = RQE_DONE_REQ;
+    if (state_i[tc_index] == RQE_ACQ_WAIT) begin
+      tc_answer_o.next          = tc_decision.next;
+      tc_answer_o.load          = 1'b1;
+      tc_answer_o.defer_tracker = tc_decision.defer_tracker;
+      tc_answer_o.tracker       = tc_decision.tracker;
+      tc_answer_o.plan          = tc_decision.plan;
+      tc_answer_o.keep          = tc_decision.keep;
+    end
+  end
+
+  // ===========================================================================
+  // Home filter answers
+  // ===========================================================================
+
+  logic        hf_rsp_valid_q;
+  tsy_hf_rsp_t hf_rsp_q;
+
+  assign hf_rsp_ready_o = run_i;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      hf_rsp_valid_q <= 1'b0;
+    end else begin
+      hf_rsp_valid_q <= hf_rsp_valid_i && run_i;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (hf_rsp_valid_i) begin
+      hf_rsp_q <= hf_rsp_i;
+    end
+  end
+
+  logic              [RQE_IDX_W-1:0] hf_index;
+  tsy_rqe_decision_t                 hf_decision;
+
+  assign hf_index = hf_rsp_q.id[RQE_IDX_W-1:0];
+  assign hf_decision = hf_decide(
+      hf_rsp_q.status,
+      hf_rsp_q.agent,
+      hf_rsp_q.fields,
+      entry_i[hf_index].write,
+      entry_i[hf_index].cancelled
+  );
+
+  // The fields before the take are kept so that a cancel can restore them
+  always_comb begin
+    hf_answer_o       = '0;
+    hf_answer_o.valid = hf_rsp_valid_q;
+    hf_answer_o.index = hf_index;
+    unique case (state_i[hf_index])
+      RQE_ACQ_WAIT: begin
+        hf_answer_o.next           = hf_decision.next;
+        hf_answer_o.load           = 1'b1;
+        hf_answer_o.defer_tracker  = hf_decision.defer_tracker;
+        hf_answer_o.tracker        = hf_decision.tracker;
+        hf_answer_o.plan           = hf_decision.plan;
+        hf_answer_o.keep           = hf_decision.keep;
+        hf_answer_o.restore_tokens = hf_rsp_q.fields.tokens;
+        hf_answer_o.restore_owner  = hf_rsp_q.fields.owner;
+      end
+      RQE_TAKE_WAIT: begin
+        hf_answer_o.next = entry_i[hf_index].cancelled ? RQE_REL_REQ : RQE_READ_REQ;
+      end
+      default: begin
+        hf_answer_o.next = RQE_DONE_REQ;
+      end
+    endcase
+  end
+
+  // ===========================================================================
+  // Line buffer writes: read data and snoop data, one a cycle
+  // ===========================================================================
+
+  logic [1:0] sink_request;
+  logic [1:0] sink_grant;
+  logic       sink_index;
+  logic       sink_valid;
+
+  assign sink_request = {snoop_done_valid_i && run_i, read_data_valid_i && run_i};
+
+  tsy_rr_arb #(
+      .N(2)
+  ) u_sink_arb (
+      .clk_i      (clk_i),
+      .rst_ni     (rst_ni),
+      .req_i      (sink_request),
+      .advance_i  (1'b1),
+      .gnt_o      (sink_grant),
+      .gnt_idx_o  (sink_index),
+      .gnt_valid_o(sink_valid)
+  );
+
+  assign read_data_ready_o  = sink_grant[0];
+  assign snoop_done_ready_o = sink_grant[1];
+
+  assign buffer_write_o     = sink_valid;
+  assign buffer_index_o     = sink_index ? snoop_done_i.id[RQE_IDX_W-1:0] : read_data_i.entry;
+  assign buffer_data_o      = sink_index ? snoop_done_i.data : read_data_i.data;
+
+  always_comb begin
+    read_o        = '0;
+    read_o.valid  = sink_grant[0];
+    read_o.index  = read_data_i.entry;
+    read_o.dirty  = read_data_i.dirty;
+    read_o.poison = read_data_i.poison;
+  end
+
+  // ===========================================================================
+  // Snoop answers
+  // ===========================================================================
+
+  logic           [   RQE_IDX_W-1:0] snoop_index;
+  tsy_rqe_plan_t                     snoop_plan;
+  tsy_tc_fields_t                    snoop_fields;
+  logic           [NUM_CLUSTERS-1:0] snoop_targeted;
+  logic           [NUM_CLUSTERS-1:0] snoop_invalidated;
+  tsy_mstate_e                       responsible_state;
+  logic                              responsible_kept;
+
+  assign snoop_index = snoop_done_i.id[RQE_IDX_W-1:0];
+  assign snoop_plan = entry_i[snoop_index].plan;
+  assign snoop_fields = entry_i[snoop_index].keep;
+  assign snoop_targeted = snoop_targets(
+      snoop_fields.presence,
+      snoop_fields.responsible,
+      snoop_fields.resp_valid,
+      snoop_plan.unique_access
+  );
+
+  for (genvar c = 0; c < NUM_CLUSTERS; c++) begin : g_cluster
+    assign snoop_invalidated[c] = snoop_targeted[c] && (snoop_done_i.states[c] == MST_I);
+  end
+
+  assign responsible_state = snoop_done_i.states[snoop_fields.responsible];
+  assign responsible_kept  = !snoop_targeted[snoop_fields.responsible]
+                             || (responsible_state == MST_SO) || (responsible_state == MST_UC)
+                             || (responsible_state == MST_UD);
+
+  // Data that was needed and did not come means the responsible copy was
+  // being written back, so the request is dropped with the presence updated.
+  always_comb begin
+    tsy_tc_fields_t keep;
+    keep              = snoop_fields;
+    keep.presence     = snoop_fields.presence & ~snoop_invalidated;
+    keep.resp_valid   = snoop_fields.resp_valid && responsible_kept;
+
+    snooped_o         = '0;
+    snooped_o.valid   = sink_grant[1];
+    snooped_o.index   = snoop_index;
+    snooped_o.success = !snoop_plan.with_data || snoop_done_i.has_data;
+    snooped_o.dirty   = snoop_fields.dirty || snoop_done_i.dirty;
+    snooped_o.poison  = snoop_done_i.poison;
+    if (snooped_o.success) begin
+      keep.tokens = snoop_fields.tokens - snoop_plan.tokens;
+      keep.owner  = snoop_fields.owner && !snoop_plan.owner;
+      keep.dirty  = snoop_fields.dirty && keep.owner;
+    end
+    snooped_o.keep = keep;
+  end
+
+  // ===========================================================================
+  // Checks and unused fields
+  // ===========================================================================
+
+  logic unused_answer_fields;
+
+  assign unused_answer_fields = ^{
+    tc_rsp_q.id[TAG_ID_W-1:RQE_IDX_W],
+    tc_rsp_q.addr,
+    tc_rsp_q.way,
+    tc_rsp_q.state,
+    hf_rsp_q.id[TAG_ID_W-1:RQE_IDX_W],
+    hf_rsp_q.addr,
+    hf_rsp_q.way,
+    hf_rsp_q.state,
+    read_data_i.state,
+    snoop_done_i.id[AGENT_IDX_W-1:RQE_IDX_W],
+    snoop_done_i.addr
+  };
+
+  `TSY_ASSERT_IF(a_tc_release_bound, tc_rsp_valid_q && (state_i[tc_index] == RQE_REL_WAIT),
+                 (tc_rsp_q.status == TRS_OK) || (tc_rsp_q.status == TRS_FREED), clk_i, rst_ni)
+  `TSY_ASSERT_IF(a_hf_write_bound, hf_rsp_valid_q && (state_i[hf_index] != RQE_ACQ_WAIT),
+                 (hf_rsp_q.status == TRS_OK) || (hf_rsp_q.status == TRS_FREED), clk_i, rst_ni)
+  `TSY_ASSERT_IF(a_snoop_line, snoop_done_valid_i, snoop_done_i.addr == entry_i[snoop_index].addr,
+                 clk_i, rst_ni)
+  `TSY_ASSERT_IF(a_snoop_done_known, snoop_done_valid_i, !$isunknown(snoop_done_i.id), clk_i,
+                 rst_ni)
+  `TSY_ASSERT_IF(a_read_data_known, read_data_valid_i, !$isunknown(read_data_i.entry), clk_i,
+                 rst_ni)
+
+endmodule
