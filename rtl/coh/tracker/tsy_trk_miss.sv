@@ -486,202 +486,55 @@ module tsy_trk_miss
   );
 
   // ===========================================================================
-  // Tokens
+  // Tokens, snoop data and copies handed over
   // ===========================================================================
 
-  logic                        tk1_valid_q;
-  tsy_trk_tokens_t             tk1_q;
-  logic                        tk1_advance;
-  logic                        tk2_valid_q;
-  tsy_trk_tokens_t             tk2_q;
-  logic                        tk2_match_q;
-  logic                        tk2_accept;
-  logic                        tk2_advance;
-  logic                        tk2_write;
-  logic            [IDX_W-1:0] tk1_entry;
-  logic            [IDX_W-1:0] tk2_entry;
+  logic                              handoff_valid;
+  logic                              handoff_ready;
+  logic                              handoff_accept;
+  tsy_trk_handoff_t                  handoff;
+  logic                              home_valid;
+  logic                              home_ready;
+  tsy_pkt_t                          home_head;
+  logic                              copy_done_valid;
+  logic             [COPY_IDX_W-1:0] copy_done_slot;
+  logic                              collect_busy;
 
-  logic                        home_push;
-  logic                        home_push_ready;
-  tsy_pkt_t                    home_pkt;
-  logic                        home_valid;
-  logic                        home_ready;
-  tsy_pkt_t                    home_head;
-  logic            [      1:0] home_count;
-
-  assign tk1_entry      = IDX_W'(tk1_q.entry);
-  assign tk2_entry      = IDX_W'(tk2_q.entry);
-  assign tk1_advance    = tk1_valid_q && (!tk2_valid_q || tk2_advance);
-  assign tokens_ready_o = !tk1_valid_q || tk1_advance;
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      tk1_valid_q <= 1'b0;
-      tk2_valid_q <= 1'b0;
-    end else begin
-      if (tokens_valid_i && tokens_ready_o) begin
-        tk1_valid_q <= 1'b1;
-      end else if (tk1_advance) begin
-        tk1_valid_q <= 1'b0;
-      end
-      if (tk1_advance) begin
-        tk2_valid_q <= 1'b1;
-      end else if (tk2_advance) begin
-        tk2_valid_q <= 1'b0;
-      end
-    end
-  end
-
-  always_ff @(posedge clk_i) begin
-    if (tokens_valid_i && tokens_ready_o) begin
-      tk1_q <= tokens_i;
-    end
-    if (tk1_advance) begin
-      tk2_q       <= tk1_q;
-      tk2_match_q <= (32'(tk1_q.entry) < N) && (addr[tk1_entry] == tk1_q.pkt.hdr.addr);
-    end
-  end
-
-  // The line address decides. Tokens that find no collecting entry go home.
-  assign tk2_accept = tk2_valid_q && tk2_match_q && accepting[tk2_entry];
-  assign home_push = tk2_valid_q && !tk2_accept;
-  assign tk2_advance = tk2_accept || (home_push && home_push_ready);
-  assign tk2_write = tk2_accept && tk2_q.pkt.hdr.has_data;
-
-  assign token_vec = tk2_accept ? (N'(1) << tk2_entry) : '0;
-  assign token_ev = '{
-          tokens: tk2_q.pkt.hdr.tokens,
-          owner: tk2_q.pkt.hdr.owner,
-          dirty: tk2_q.pkt.hdr.dirty,
-          poison: tk2_q.pkt.hdr.poison,
-          has_data: tk2_q.pkt.hdr.has_data
-      };
-
-  assign home_pkt = tokens_pkt(
-      CLS_WB,
-      socket_id_i,
-      home_of(
-          tk2_q.pkt.hdr.addr, home_lsb_i
-      ),
-      tk2_q.pkt.hdr.tag,
-      tk2_q.pkt.hdr.addr,
-      tk2_q.pkt.hdr.tokens,
-      tk2_q.pkt.hdr.owner,
-      tk2_q.pkt.hdr.dirty,
-      tk2_q.pkt.hdr.poison,
-      tk2_q.pkt.hdr.has_data,
-      tk2_q.pkt.data
+  tsy_trk_miss_collect u_collect (
+      .clk_i                (clk_i),
+      .rst_ni               (rst_ni),
+      .socket_id_i          (socket_id_i),
+      .home_lsb_i           (home_lsb_i),
+      .addr_i               (addr),
+      .accepting_i          (accepting),
+      .tokens_valid_i       (tokens_valid_i),
+      .tokens_ready_o       (tokens_ready_o),
+      .tokens_i             (tokens_i),
+      .snoop_done_valid_i   (snoop_done_valid_i),
+      .snoop_done_ready_o   (snoop_done_ready_o),
+      .snoop_done_i         (snoop_done_i),
+      .handoff_valid_i      (handoff_valid),
+      .handoff_ready_o      (handoff_ready),
+      .handoff_accept_o     (handoff_accept),
+      .handoff_i            (handoff),
+      .token_vec_o          (token_vec),
+      .token_o              (token_ev),
+      .snoop_done_vec_o     (snoop_done_vec),
+      .snoop_done_has_data_o(snoop_done_has_data),
+      .snoop_done_dirty_o   (snoop_done_dirty),
+      .snoop_done_poison_o  (snoop_done_poison),
+      .copy_done_valid_o    (copy_done_valid),
+      .copy_done_slot_o     (copy_done_slot),
+      .leave_vec_o          (leave_vec),
+      .leave_o              (leave_ev),
+      .line_write_o         (line_write),
+      .line_write_entry_o   (line_write_entry),
+      .line_write_data_o    (line_write_data),
+      .home_valid_o         (home_valid),
+      .home_ready_i         (home_ready),
+      .home_o               (home_head),
+      .busy_o               (collect_busy)
   );
-
-  tsy_fifo #(
-      .WIDTH(PKT_W),
-      .DEPTH(2)
-  ) u_home_fifo (
-      .clk_i       (clk_i),
-      .rst_ni      (rst_ni),
-      .push_valid_i(home_push),
-      .push_ready_o(home_push_ready),
-      .push_data_i (home_pkt),
-      .pop_valid_o (home_valid),
-      .pop_ready_i (home_ready),
-      .pop_data_o  (home_head),
-      .count_o     (home_count)
-  );
-
-  // ===========================================================================
-  // Snoop completions
-  // ===========================================================================
-
-  logic                                sd_valid_q;
-  tsy_mesh_snp_done_t                  sd_q;
-  logic                                sd_entry;
-  logic                                sd_copy;
-  logic                                sd_advance;
-  logic                                sd_write;
-  logic                                copy_done_valid;
-  logic               [COPY_IDX_W-1:0] copy_done_slot;
-
-  assign sd_entry   = (32'(sd_q.id) < N);
-  assign sd_copy    = (32'(sd_q.id) >= COPY_SNOOP_BASE);
-  assign sd_advance = sd_valid_q && !(sd_entry && sd_q.has_data && tk2_write);
-  assign sd_write   = sd_advance && sd_entry && sd_q.has_data;
-  assign snoop_done_ready_o = !sd_valid_q || sd_advance;
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      sd_valid_q <= 1'b0;
-    end else if (snoop_done_valid_i && snoop_done_ready_o) begin
-      sd_valid_q <= 1'b1;
-    end else if (sd_advance) begin
-      sd_valid_q <= 1'b0;
-    end
-  end
-
-  always_ff @(posedge clk_i) begin
-    if (snoop_done_valid_i && snoop_done_ready_o) begin
-      sd_q <= snoop_done_i;
-    end
-  end
-
-  assign snoop_done_vec      = (sd_advance && sd_entry) ? (N'(1) << IDX_W'(sd_q.id)) : '0;
-  assign snoop_done_has_data = sd_q.has_data;
-  assign snoop_done_dirty    = sd_q.dirty;
-  assign snoop_done_poison   = sd_q.poison;
-  assign copy_done_valid     = sd_advance && sd_copy;
-  assign copy_done_slot      = COPY_IDX_W'(sd_q.id - AGENT_IDX_W'(COPY_SNOOP_BASE));
-
-  // ===========================================================================
-  // Copies leaving lines held by entries
-  // ===========================================================================
-
-  logic             handoff_valid;
-  logic             handoff_ready;
-  logic             handoff_accept;
-  tsy_trk_handoff_t handoff;
-  logic             ho_checked_q;
-  logic             ho_match_q;
-  logic             ho_write;
-
-  // The line compare takes its own cycle before the handoff is applied
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      ho_checked_q <= 1'b0;
-    end else if (handoff_ready) begin
-      ho_checked_q <= 1'b0;
-    end else if (handoff_valid) begin
-      ho_checked_q <= 1'b1;
-    end
-  end
-
-  always_ff @(posedge clk_i) begin
-    if (handoff_valid && !ho_checked_q) begin
-      ho_match_q <= (addr[handoff.entry] == handoff.addr);
-    end
-  end
-
-  assign handoff_accept = ho_match_q && accepting[handoff.entry];
-  assign ho_write       = handoff_accept && handoff.leave.has_data;
-  assign handoff_ready  = ho_checked_q && !(ho_write && (tk2_write || sd_write));
-  assign leave_vec      = (handoff_ready && handoff_accept) ? (N'(1) << handoff.entry) : '0;
-  assign leave_ev       = handoff.leave;
-
-  // Line writes: tokens first, then snoop data, then written-back data
-  always_comb begin
-    line_write       = 1'b0;
-    line_write_entry = tk2_entry;
-    line_write_data  = tk2_q.pkt.data;
-    if (tk2_write) begin
-      line_write = 1'b1;
-    end else if (sd_write) begin
-      line_write       = 1'b1;
-      line_write_entry = IDX_W'(sd_q.id);
-      line_write_data  = sd_q.data;
-    end else if (handoff_ready && ho_write) begin
-      line_write       = 1'b1;
-      line_write_entry = handoff.entry;
-      line_write_data  = handoff.data;
-    end
-  end
 
   // ===========================================================================
   // Broadcasts
@@ -941,8 +794,9 @@ module tsy_trk_miss
   // Quiesce
   // ===========================================================================
 
-  assign idle_o = (busy == '0) && copies_idle && !tk1_valid_q && !tk2_valid_q && !sd_valid_q
-                  && !home_valid && !inject_wb_valid_o && !inject_req_valid_o;
+  assign idle_o = (busy == '0) && copies_idle && !collect_busy && !inject_wb_valid_o
+                  && !inject_req_valid_o && !rsp_valid_o && !data_valid_o && !snoop_valid_o
+                  && (tc_req_valid_o == '0);
 
   // ===========================================================================
   // Unused
@@ -950,8 +804,7 @@ module tsy_trk_miss
 
   logic unused_miss;
 
-  assign unused_miss = ^{attempts, home_count, alloc_req.opcode, sd_q.addr, sd_q.states, r1_q.way,
-                         r1_q.state};
+  assign unused_miss = ^{attempts, alloc_req.opcode, r1_q.way, r1_q.state};
 
   // ===========================================================================
   // Assertions
@@ -967,23 +820,11 @@ module tsy_trk_miss
               clk_i, rst_ni)
   `TSY_ASSERT(a_req_in_hold, req_valid_i && !req_ready_o |=> req_valid_i && $stable(req_i), clk_i,
               rst_ni)
-  `TSY_ASSERT(a_tokens_in_hold, tokens_valid_i && !tokens_ready_o |=> tokens_valid_i && $stable
-                                (tokens_i), clk_i, rst_ni)
-  `TSY_ASSERT_IF(a_tokens_entry, tokens_valid_i, 32'(tokens_i.entry) < N, clk_i, rst_ni)
-  `TSY_ASSERT_IF(a_tokens_opcode, tokens_valid_i, tokens_i.pkt.hdr.opcode == OP_TOKENS, clk_i,
-                 rst_ni)
-  `TSY_ASSERT_IF(
-      a_snoop_done_id, snoop_done_valid_i,
-      (32'(snoop_done_i.id) < N) || ((32'(snoop_done_i.id) >= COPY_SNOOP_BASE) && (32'(snoop_done_i.id) < COPY_SNOOP_BASE + COPY_SLOTS)),
-      clk_i, rst_ni)
   `TSY_ASSERT_IF(a_release_status, r1_valid_q && r1_release,
                  (r1_q.status == TRS_OK) || (r1_q.status == TRS_FREED), clk_i, rst_ni)
   `TSY_ASSERT_IF(a_ack_expected, ack_read_q, 32'(ack_entry) < N, clk_i, rst_ni)
-  `TSY_ASSERT(a_one_line_write, $onehot0({tk2_write, sd_write, handoff_ready && ho_write}), clk_i,
-              rst_ni)
   `TSY_COVER(c_chain_link, r2_link, clk_i, rst_ni)
   `TSY_COVER(c_chain_wake, wake_vec != '0, clk_i, rst_ni)
-  `TSY_COVER(c_tokens_home, home_push && home_push_ready, clk_i, rst_ni)
   `TSY_COVER(c_retry, retry_o, clk_i, rst_ni)
 
 endmodule

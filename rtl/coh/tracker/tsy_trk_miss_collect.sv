@@ -1,0 +1,285 @@
+// =============================================================================
+// tsy_trk_miss_collect.sv : tokens, snoop data and copies for the entries
+// =============================================================================
+
+`include "tsy_assert.svh"
+
+module tsy_trk_miss_collect
+  import tsy_pkg::*;
+  import tsy_mesh_pkg::*;
+  import tsy_coh_pkg::*;
+  import tsy_trk_miss_pkg::*;
+#(
+    localparam int unsigned N     = TRK_MISS_ENTRIES,
+    localparam int unsigned IDX_W = TRK_MISS_IDX_W
+) (
+    input logic clk_i,
+    input logic rst_ni,
+
+    input logic [     SOCKET_W-1:0] socket_id_i,
+    input logic [HOME_LSB_BITS-1:0] home_lsb_i,
+
+    // Entry status
+    input logic [N-1:0][LINE_ADDR_W-1:0] addr_i,
+    input logic [N-1:0]                  accepting_i,
+
+    // Inbound streams
+    input  logic            tokens_valid_i,
+    output logic            tokens_ready_o,
+    input  tsy_trk_tokens_t tokens_i,
+
+    input  logic               snoop_done_valid_i,
+    output logic               snoop_done_ready_o,
+    input  tsy_mesh_snp_done_t snoop_done_i,
+
+    input  logic             handoff_valid_i,
+    output logic             handoff_ready_o,
+    output logic             handoff_accept_o,
+    input  tsy_trk_handoff_t handoff_i,
+
+    // Entry events
+    output logic              [         N-1:0] token_vec_o,
+    output tsy_trk_token_ev_t                  token_o,
+    output logic              [         N-1:0] snoop_done_vec_o,
+    output logic                               snoop_done_has_data_o,
+    output logic                               snoop_done_dirty_o,
+    output logic                               snoop_done_poison_o,
+    output logic                               copy_done_valid_o,
+    output logic              [COPY_IDX_W-1:0] copy_done_slot_o,
+    output logic              [         N-1:0] leave_vec_o,
+    output tsy_trk_leave_ev_t                  leave_o,
+
+    // Line buffer writes
+    output logic              line_write_o,
+    output logic [ IDX_W-1:0] line_write_entry_o,
+    output logic [LINE_W-1:0] line_write_data_o,
+
+    // Tokens that no entry takes, on their way home
+    output logic     home_valid_o,
+    input  logic     home_ready_i,
+    output tsy_pkt_t home_o,
+
+    output logic busy_o
+);
+
+  localparam int unsigned PKT_W = $bits(tsy_pkt_t);
+
+  // ===========================================================================
+  // Tokens
+  // ===========================================================================
+
+  logic                        tk1_valid_q;
+  tsy_trk_tokens_t             tk1_q;
+  logic                        tk1_advance;
+  logic                        tk2_valid_q;
+  tsy_trk_tokens_t             tk2_q;
+  logic                        tk2_match_q;
+  logic                        tk2_accept;
+  logic                        tk2_advance;
+  logic                        tk2_write;
+  logic            [IDX_W-1:0] tk1_entry;
+  logic            [IDX_W-1:0] tk2_entry;
+
+  logic                        home_push;
+  logic                        home_push_ready;
+  tsy_pkt_t                    home_pkt;
+  logic            [      1:0] home_count;
+
+  assign tk1_entry      = IDX_W'(tk1_q.entry);
+  assign tk2_entry      = IDX_W'(tk2_q.entry);
+  assign tk1_advance    = tk1_valid_q && (!tk2_valid_q || tk2_advance);
+  assign tokens_ready_o = !tk1_valid_q || tk1_advance;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      tk1_valid_q <= 1'b0;
+      tk2_valid_q <= 1'b0;
+    end else begin
+      if (tokens_valid_i && tokens_ready_o) begin
+        tk1_valid_q <= 1'b1;
+      end else if (tk1_advance) begin
+        tk1_valid_q <= 1'b0;
+      end
+      if (tk1_advance) begin
+        tk2_valid_q <= 1'b1;
+      end else if (tk2_advance) begin
+        tk2_valid_q <= 1'b0;
+      end
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (tokens_valid_i && tokens_ready_o) begin
+      tk1_q <= tokens_i;
+    end
+    if (tk1_advance) begin
+      tk2_q       <= tk1_q;
+      tk2_match_q <= (32'(tk1_q.entry) < N) && (addr_i[tk1_entry] == tk1_q.pkt.hdr.addr);
+    end
+  end
+
+  // The line address decides. Tokens that find no collecting entry go home.
+  assign tk2_accept = tk2_valid_q && tk2_match_q && accepting_i[tk2_entry];
+  assign home_push = tk2_valid_q && !tk2_accept;
+  assign tk2_advance = tk2_accept || (home_push && home_push_ready);
+  assign tk2_write = tk2_accept && tk2_q.pkt.hdr.has_data;
+
+  assign token_vec_o = tk2_accept ? (N'(1) << tk2_entry) : '0;
+  assign token_o = '{
+          tokens: tk2_q.pkt.hdr.tokens,
+          owner: tk2_q.pkt.hdr.owner,
+          dirty: tk2_q.pkt.hdr.dirty,
+          poison: tk2_q.pkt.hdr.poison,
+          has_data: tk2_q.pkt.hdr.has_data
+      };
+
+  assign home_pkt = tokens_pkt(
+      CLS_WB,
+      socket_id_i,
+      home_of(
+          tk2_q.pkt.hdr.addr, home_lsb_i
+      ),
+      tk2_q.pkt.hdr.tag,
+      tk2_q.pkt.hdr.addr,
+      tk2_q.pkt.hdr.tokens,
+      tk2_q.pkt.hdr.owner,
+      tk2_q.pkt.hdr.dirty,
+      tk2_q.pkt.hdr.poison,
+      tk2_q.pkt.hdr.has_data,
+      tk2_q.pkt.data
+  );
+
+  tsy_fifo #(
+      .WIDTH(PKT_W),
+      .DEPTH(2)
+  ) u_home_fifo (
+      .clk_i       (clk_i),
+      .rst_ni      (rst_ni),
+      .push_valid_i(home_push),
+      .push_ready_o(home_push_ready),
+      .push_data_i (home_pkt),
+      .pop_valid_o (home_valid_o),
+      .pop_ready_i (home_ready_i),
+      .pop_data_o  (home_o),
+      .count_o     (home_count)
+  );
+
+  // ===========================================================================
+  // Snoop completions
+  // ===========================================================================
+
+  logic               sd_valid_q;
+  tsy_mesh_snp_done_t sd_q;
+  logic               sd_entry;
+  logic               sd_copy;
+  logic               sd_advance;
+  logic               sd_write;
+
+  assign sd_entry   = (32'(sd_q.id) < N);
+  assign sd_copy    = (32'(sd_q.id) >= COPY_SNOOP_BASE);
+  assign sd_advance = sd_valid_q && !(sd_entry && sd_q.has_data && tk2_write);
+  assign sd_write   = sd_advance && sd_entry && sd_q.has_data;
+  assign snoop_done_ready_o = !sd_valid_q || sd_advance;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      sd_valid_q <= 1'b0;
+    end else if (snoop_done_valid_i && snoop_done_ready_o) begin
+      sd_valid_q <= 1'b1;
+    end else if (sd_advance) begin
+      sd_valid_q <= 1'b0;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (snoop_done_valid_i && snoop_done_ready_o) begin
+      sd_q <= snoop_done_i;
+    end
+  end
+
+  assign snoop_done_vec_o      = (sd_advance && sd_entry) ? (N'(1) << IDX_W'(sd_q.id)) : '0;
+  assign snoop_done_has_data_o = sd_q.has_data;
+  assign snoop_done_dirty_o    = sd_q.dirty;
+  assign snoop_done_poison_o   = sd_q.poison;
+  assign copy_done_valid_o     = sd_advance && sd_copy;
+  assign copy_done_slot_o      = COPY_IDX_W'(sd_q.id - AGENT_IDX_W'(COPY_SNOOP_BASE));
+
+  // ===========================================================================
+  // Copies leaving lines held by entries
+  // ===========================================================================
+
+  logic ho_checked_q;
+  logic ho_match_q;
+  logic ho_write;
+
+  // The line compare takes its own cycle before the handoff is applied
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      ho_checked_q <= 1'b0;
+    end else if (handoff_ready_o) begin
+      ho_checked_q <= 1'b0;
+    end else if (handoff_valid_i) begin
+      ho_checked_q <= 1'b1;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (handoff_valid_i && !ho_checked_q) begin
+      ho_match_q <= (addr_i[handoff_i.entry] == handoff_i.addr);
+    end
+  end
+
+  assign handoff_accept_o = ho_match_q && accepting_i[handoff_i.entry];
+  assign ho_write         = handoff_accept_o && handoff_i.leave.has_data;
+  assign handoff_ready_o  = ho_checked_q && !(ho_write && (tk2_write || sd_write));
+  assign leave_vec_o      = (handoff_ready_o && handoff_accept_o) ? (N'(1) << handoff_i.entry) : '0;
+  assign leave_o          = handoff_i.leave;
+
+  // Line writes: tokens first, then snoop data, then written-back data
+  always_comb begin
+    line_write_o       = 1'b0;
+    line_write_entry_o = tk2_entry;
+    line_write_data_o  = tk2_q.pkt.data;
+    if (tk2_write) begin
+      line_write_o = 1'b1;
+    end else if (sd_write) begin
+      line_write_o       = 1'b1;
+      line_write_entry_o = IDX_W'(sd_q.id);
+      line_write_data_o  = sd_q.data;
+    end else if (handoff_ready_o && ho_write) begin
+      line_write_o       = 1'b1;
+      line_write_entry_o = handoff_i.entry;
+      line_write_data_o  = handoff_i.data;
+    end
+  end
+
+
+  assign busy_o = tk1_valid_q || tk2_valid_q || sd_valid_q || home_valid_o;
+
+  logic unused_collect;
+
+  assign unused_collect = ^{home_count, sd_q.addr, sd_q.states, tokens_i.pkt.end_error};
+
+  // ===========================================================================
+  // Assertions
+  // ===========================================================================
+
+  `TSY_ASSERT(a_tokens_in_hold, tokens_valid_i && !tokens_ready_o |=> tokens_valid_i && $stable
+                                (tokens_i), clk_i, rst_ni)
+
+  `TSY_ASSERT_IF(a_tokens_entry, tokens_valid_i, 32'(tokens_i.entry) < N, clk_i, rst_ni)
+
+  `TSY_ASSERT_IF(a_tokens_opcode, tokens_valid_i, tokens_i.pkt.hdr.opcode == OP_TOKENS, clk_i,
+                 rst_ni)
+
+  `TSY_ASSERT(a_one_line_write, $onehot0({tk2_write, sd_write, handoff_ready_o && ho_write}),
+              clk_i, rst_ni)
+
+  `TSY_COVER(c_tokens_home, home_push && home_push_ready, clk_i, rst_ni)
+
+  `TSY_ASSERT_IF(
+      a_snoop_done_id, snoop_done_valid_i,
+      (32'(snoop_done_i.id) < N) || ((32'(snoop_done_i.id) >= COPY_SNOOP_BASE) && (32'(snoop_done_i.id) < COPY_SNOOP_BASE + COPY_SLOTS)),
+      clk_i, rst_ni)
+
+endmodule
