@@ -1,0 +1,244 @@
+// =============================================================================
+// tsy_req_engine_entry.sv : one request engine entry
+// =============================================================================
+
+`include "tsy_assert.svh"
+
+module tsy_req_engine_entry
+  import tsy_pkg::*;
+  import tsy_req_engine_pkg::*;
+(
+    input logic clk_i,
+    input logic rst_ni,
+
+    // Entry number, tied at the instance so that every entry shares one body
+    input logic [RQE_IDX_W-1:0] index_i,
+
+    input logic [TIMEOUT_W-1:0] now_i,
+    input logic                 poll_i,
+    input logic [TIMEOUT_W-1:0] req_timeout_i,
+
+    input logic           alloc_i,
+    input tsy_rqe_alloc_t alloc_data_i,
+
+    // Streams that took this entry's request
+    input logic tag_taken_i,
+    input logic mesh_req_taken_i,
+    input logic ack_taken_i,
+    input logic snoop_taken_i,
+    input logic data_taken_i,
+    input logic done_taken_i,
+
+    // Answers, each for the entry it names
+    input tsy_rqe_answer_t                  tc_answer_i,
+    input tsy_rqe_answer_t                  hf_answer_i,
+    input tsy_rqe_snooped_t                 snooped_i,
+    input tsy_rqe_read_t                    read_i,
+    input logic                             write_ack_valid_i,
+    input logic             [RQE_IDX_W-1:0] write_ack_index_i,
+    input logic                             cancel_valid_i,
+    input logic             [RQE_IDX_W-1:0] cancel_index_i,
+
+    input logic [1:0]                tracker_done_valid_i,
+    input logic [1:0][TRK_IDX_W-1:0] tracker_done_entry_i,
+
+    output tsy_rqe_state_e state_o,
+    output tsy_rqe_entry_t entry_o
+);
+
+  tsy_rqe_state_e                  state_d;
+  tsy_rqe_state_e                  state_q;
+  tsy_rqe_entry_t                  entry_d;
+  tsy_rqe_entry_t                  entry_q;
+
+  logic                            tc_hit;
+  logic                            hf_hit;
+  logic                            answer_hit;
+  tsy_rqe_answer_t                 answer;
+  logic                            snooped_hit;
+  logic                            read_hit;
+  logic                            write_ack_hit;
+  logic                            cancel_hit;
+  logic                            tracker_wake;
+  logic                            expired;
+  logic            [TIMEOUT_W-1:0] waited;
+  tsy_rqe_state_e                  after_data;
+
+  // ===========================================================================
+  // Events for this entry
+  // ===========================================================================
+
+  assign tc_hit        = tc_answer_i.valid && (tc_answer_i.index == index_i);
+  assign hf_hit        = hf_answer_i.valid && (hf_answer_i.index == index_i);
+  assign answer_hit    = tc_hit || hf_hit;
+  assign answer        = hf_hit ? hf_answer_i : tc_answer_i;
+  assign snooped_hit   = snooped_i.valid && (snooped_i.index == index_i);
+  assign read_hit      = read_i.valid && (read_i.index == index_i);
+  assign write_ack_hit = write_ack_valid_i && (write_ack_index_i == index_i);
+  assign cancel_hit    = cancel_valid_i && (cancel_index_i == index_i);
+
+  // Deferred behind a tracker until it pulses done, or the next poll
+  always_comb begin
+    tracker_wake = poll_i;
+    for (int lane = 0; lane < 2; lane++) begin
+      if (tracker_done_valid_i[lane] && entry_q.defer_tracker
+          && (tracker_done_entry_i[lane] == entry_q.tracker)) begin
+        tracker_wake = 1'b1;
+      end
+    end
+  end
+
+  assign waited = now_i - entry_q.start;
+  assign expired = (waited >= req_timeout_i);
+
+  // A cancelled entry writes dirty data home before it restores the tokens
+  assign after_data = !entry_q.cancelled ? RQE_SEND_REQ
+                    : entry_q.dirty ? RQE_WLINE_REQ : RQE_REL_REQ;
+
+  // ===========================================================================
+  // State
+  // ===========================================================================
+
+  always_comb begin
+    state_d = state_q;
+    entry_d = entry_q;
+
+    unique case (state_q)
+      RQE_FREE: begin
+        if (alloc_i) begin
+          state_d            = RQE_ACQ_REQ;
+          entry_d            = '0;
+          entry_d.local_line = alloc_data_i.local_line;
+          entry_d.write      = alloc_data_i.write;
+          entry_d.src        = alloc_data_i.src;
+          entry_d.tag        = alloc_data_i.tag;
+          entry_d.addr       = alloc_data_i.addr;
+          entry_d.start      = now_i;
+        end
+      end
+      RQE_ACQ_REQ: begin
+        if (tag_taken_i) begin
+          state_d = RQE_ACQ_WAIT;
+        end
+      end
+      RQE_DEFER: begin
+        if (expired) begin
+          state_d = RQE_FREE;
+        end else if (tracker_wake) begin
+          state_d = RQE_ACQ_REQ;
+        end
+      end
+      RQE_TAKE_REQ: begin
+        if (tag_taken_i) begin
+          state_d = RQE_TAKE_WAIT;
+        end
+      end
+      RQE_READ_REQ, RQE_WLINE_REQ: begin
+        if (mesh_req_taken_i) begin
+          state_d = (state_q == RQE_READ_REQ) ? RQE_READ_WAIT : RQE_WDATA_REQ;
+        end
+      end
+      RQE_READ_WAIT: begin
+        if (read_hit) begin
+          state_d        = RQE_ACK_REQ;
+          entry_d.dirty  = read_i.dirty;
+          entry_d.poison = read_i.poison;
+        end
+      end
+      RQE_ACK_REQ: begin
+        if (ack_taken_i) begin
+          state_d = after_data;
+        end
+      end
+      RQE_SNOOP_REQ: begin
+        if (snoop_taken_i) begin
+          state_d = RQE_SNOOP_WAIT;
+        end
+      end
+      RQE_SNOOP_WAIT: begin
+        if (snooped_hit) begin
+          state_d        = snooped_i.success ? RQE_SEND_REQ : RQE_REL_REQ;
+          entry_d.keep   = snooped_i.keep;
+          entry_d.dirty  = snooped_i.dirty;
+          entry_d.poison = snooped_i.poison;
+        end
+      end
+      RQE_SEND_REQ: begin
+        if (data_taken_i) begin
+          state_d = RQE_REL_REQ;
+        end else if (entry_q.cancelled) begin
+          state_d = after_data;
+        end
+      end
+      RQE_WDATA_REQ: begin
+        if (data_taken_i) begin
+          state_d = RQE_WACK_WAIT;
+        end
+      end
+      RQE_WACK_WAIT: begin
+        if (write_ack_hit) begin
+          state_d = RQE_REL_REQ;
+        end
+      end
+      RQE_REL_REQ: begin
+        if (tag_taken_i) begin
+          state_d = RQE_REL_WAIT;
+        end
+      end
+      RQE_DONE_REQ: begin
+        if (done_taken_i) begin
+          state_d = RQE_FREE;
+        end
+      end
+      RQE_ACQ_WAIT, RQE_TAKE_WAIT, RQE_REL_WAIT: begin
+        if (answer_hit) begin
+          state_d = answer.next;
+        end
+        if (answer_hit && answer.load) begin
+          entry_d.defer_tracker  = answer.defer_tracker;
+          entry_d.tracker        = answer.tracker;
+          entry_d.plan           = answer.plan;
+          entry_d.keep           = answer.keep;
+          entry_d.restore_tokens = answer.restore_tokens;
+          entry_d.restore_owner  = answer.restore_owner;
+        end
+      end
+      default: begin
+      end
+    endcase
+
+    if (cancel_hit) begin
+      entry_d.cancelled = 1'b1;
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      state_q <= RQE_FREE;
+    end else begin
+      state_q <= state_d;
+    end
+  end
+
+  // Record, qualified by the state
+  always_ff @(posedge clk_i) begin
+    entry_q <= entry_d;
+  end
+
+  assign state_o = state_q;
+  assign entry_o = entry_q;
+
+  logic unused_answer_tag;
+
+  assign unused_answer_tag = ^{answer.valid, answer.index};
+
+  `TSY_ASSERT_IF(
+      a_answer_when_waiting, answer_hit,
+      (state_q == RQE_ACQ_WAIT) || (state_q == RQE_TAKE_WAIT) || (state_q == RQE_REL_WAIT), clk_i,
+      rst_ni)
+  `TSY_ASSERT_IF(a_read_when_waiting, read_hit, state_q == RQE_READ_WAIT, clk_i, rst_ni)
+  `TSY_ASSERT_IF(a_snooped_when_waiting, snooped_hit, state_q == RQE_SNOOP_WAIT, clk_i, rst_ni)
+  `TSY_ASSERT_IF(a_write_ack_when_waiting, write_ack_hit, state_q == RQE_WACK_WAIT, clk_i, rst_ni)
+  `TSY_ASSERT_IF(a_alloc_free, alloc_i, state_q == RQE_FREE, clk_i, rst_ni)
+
+endmodule
