@@ -18,7 +18,7 @@ SHIPPED = tsy_link_agent:rtl/tsy_link_agent.f \
           tsy_hfilter:rtl/common.f,rtl/hfilter.f
 
 
-.PHONY: all lint test elab model sim clean
+.PHONY: all lint test elab model sim mutants clean
 
 all: lint test elab
 
@@ -55,6 +55,12 @@ elab: | $(BUILD)
 	  echo "elab $$top"; \
 	  $(ELAB_RUN) $$top $$lists; \
 	done
+
+# -----------------------------------------------------------------------------
+# Mutants: one-line faults applied to copies, each run against its test
+# -----------------------------------------------------------------------------
+mutants: | $(BUILD)
+	dv/mutants/run_mutants.py $(BUILD)/mutants $(JOBS)
 
 # -----------------------------------------------------------------------------
 # Protocol models, outside CI
