@@ -978,6 +978,52 @@ module tb_req_engine;
     wait_idle();
   endtask
 
+  // Requests for lines this socket does not hold, every lane every cycle,
+  // followed by reads of held lines that each take an entry
+  task automatic test_throughput();
+    addr_t addr;
+    int    per_lane[NUM_LANES];
+    int    sent;
+    int    start;
+    int    index;
+    real   rate;
+    index = 0;
+    sent  = 0;
+    while (sent < 3 * 400) begin
+      addr = make_addr(1'b0, 300 + index++);
+      if (per_lane[lane_of(addr)] < 400) begin
+        per_lane[lane_of(addr)]++;
+        lines[addr] = '{default: 0};
+        lines[addr].data = line_pattern(addr);
+        send_request(addr, chance(50));
+        sent++;
+      end
+    end
+    start = cycle;
+    while ((lane_q[0].size() + lane_q[1].size() + lane_q[2].size()) > 0) @(posedge clk);
+    rate = real'(sent) / real'(cycle - start);
+    $display("intake: %0d dropped requests in %0d cycles, %0.2f a cycle", sent, cycle - start,
+             rate);
+    check(rate >= 2.0, "intake below two requests a cycle");
+    wait_idle();
+
+    for (int i = 0; i < 64; i++) begin
+      addr = make_addr(1'b1, 2000 + i);
+      setup_line(addr, 1'b1, NUM_TOKENS, 1'b1, 1'b0, 1'b1, 1'b0, 1'b0);
+    end
+    start = answered_packets;
+    index = cycle;
+    foreach (lines[a]) begin
+      if (lines[a].local_line) begin
+        for (int r = 0; r < 4; r++) send_request(a, 1'b0);
+      end
+    end
+    wait_idle();
+    rate = real'(answered_packets - start) / real'(cycle - index);
+    $display("entries: %0d local reads answered in %0d cycles, %0.2f a cycle",
+             answered_packets - start, cycle - index, rate);
+  endtask
+
   // ===========================================================================
   // Main
   // ===========================================================================
@@ -1009,6 +1055,9 @@ module tb_req_engine;
         ready_percent = 85;
         delay_max     = 20;
         test_random(3000);
+      end
+      "throughput": begin
+        test_throughput();
       end
       "stall": begin
         ready_percent = 30;
