@@ -22,7 +22,7 @@ HERE = os.path.dirname(os.path.abspath(__file__))
 TABLE = os.path.join(HERE, "mutants.tsv")
 UNITS = os.path.join(HERE, "units.list")
 COLUMNS = ["id", "unit", "class", "operator", "file", "line", "test", "sim",
-           "old", "new", "waiver"]
+           "old", "new", "note"]
 
 # -----------------------------------------------------------------------------
 # Line filters
@@ -423,7 +423,7 @@ def main():
                 added.append({"id": f"M{next_id:02d}", "unit": unit, "class": kind,
                               "operator": name, "file": path, "line": number,
                               "test": test, "sim": sim, "old": text.strip(),
-                              "new": new.strip(), "waiver": ""})
+                              "new": new.strip(), "note": ""})
                 used.add((path, number))
                 next_id += 1
 

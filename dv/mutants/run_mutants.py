@@ -5,9 +5,11 @@
 """Run every mutant of the table against its test and report the verdicts.
 
 A row passes when its test fails on the mutant (killed), when it survives
-with a waiver in the table, or when dv/known_issues.list names it
-(mutant.ID). A build error, a wall-clock time-out, a line that is gone and
-a test that fails without the fault all fail the run.
+and its note proves it equivalent ("equivalent: MODULE from FILELISTS",
+checked again here with eqy) or waives it ("waived: REASON"), or when
+dv/known_issues.list names it (mutant.ID). A build error, a wall-clock
+time-out, a line that is gone and a test that fails without the fault all
+fail the run.
 """
 
 import argparse
@@ -29,6 +31,34 @@ COPIED = ("rtl", "dv", "include", "tools")
 MAX_WAIVED = 2
 TIMEOUT_FACTOR = 10
 TIMEOUT_LEAST = 120
+ERROR_LIMIT = 20
+PROOF_TIMEOUT = 3600
+EQUIVALENT = re.compile(r"^equivalent: (\w+) from (.+)$")
+
+# Equivalence of the module holding the fault: one partition between the
+# module's own ports, memories mapped to logic and resets made synchronous
+EQY_SIDE = """[{side}]
+read_slang -D SYNTHESIS {incdirs} {files} --top {top}
+prep -top {top}
+flatten
+memory_map
+opt_clean
+async2sync
+
+"""
+EQY_REST = """[match *]
+nodefault
+gold-match /[A-Za-z0-9_]+_[io]/
+gold-match rst_ni
+
+[collect *]
+group *
+
+[strategy sby]
+use sby
+depth 8
+engine abc pdr
+"""
 
 # -----------------------------------------------------------------------------
 # Tests and rows
@@ -96,8 +126,8 @@ def run_copy(key, test, sim, info, work, timeout, change=None):
             lines[number - 1] = indent + new
             with open(target, "w") as handle:
                 handle.write("\n".join(lines))
-        env = dict(os.environ, SIM_TIMEOUT=str(timeout), POPPY_THREADS="1",
-                   VERILATOR_BUILD_JOBS="1", SIM_RUN="tools/run_sim")
+        env = dict(os.environ, SIM_TIMEOUT=str(timeout), SIM_ERROR_LIMIT=str(ERROR_LIMIT),
+                   POPPY_THREADS="1", VERILATOR_BUILD_JOBS="1", SIM_RUN="tools/run_sim")
         start = time.time()
         subprocess.run(["tools/run_sim", sim, test, info["top"], info["filelist"], "out",
                         info["seed"]] + info["plusargs"], cwd=folder, env=env,
@@ -114,10 +144,59 @@ def run_copy(key, test, sim, info, work, timeout, change=None):
         shutil.rmtree(folder, ignore_errors=True)
 
 
-def verdict(row, result, known):
+def read_filelist(folder, path, incdirs, files):
+    with open(os.path.join(folder, path)) as handle:
+        for raw in handle:
+            entry = raw.strip()
+            if entry.startswith("+incdir+"):
+                incdirs.append(os.path.join(folder, entry[len("+incdir+"):]))
+            elif entry.startswith("-f "):
+                read_filelist(folder, entry[3:].strip(), incdirs, files)
+            elif entry.endswith((".sv", ".v")):
+                files.append(os.path.join(folder, entry))
+
+
+def prove(row, work):
+    """Prove the row's mutant equal to the design at its module's ports."""
+    match = EQUIVALENT.match(row["note"])
+    if not match:
+        return "no proof named"
+    top, lists = match.group(1), match.group(2).split()
+    folder = tempfile.mkdtemp(prefix=f"{row['id']}.eqy.", dir=work)
+    try:
+        text = ""
+        for side in ("gold", "gate"):
+            shutil.copytree(os.path.join(ROOT, "rtl"), os.path.join(folder, side, "rtl"))
+            incdirs, files = [], []
+            for filelist in lists:
+                read_filelist(os.path.join(folder, side), filelist, incdirs, files)
+            text += EQY_SIDE.format(side=side, top=top, files=" ".join(files),
+                                    incdirs=" ".join("-I " + d for d in incdirs))
+        target = os.path.join(folder, "gate", row["file"])
+        with open(target) as handle:
+            lines = handle.read().split("\n")
+        indent = re.match(r"\s*", lines[row["now"] - 1]).group(0)
+        lines[row["now"] - 1] = indent + row["new"]
+        with open(target, "w") as handle:
+            handle.write("\n".join(lines))
+        with open(os.path.join(folder, "proof.eqy"), "w") as handle:
+            handle.write(text + EQY_REST)
+        log = os.path.join(work, "..", "logs", row["id"] + ".eqy.log")
+        with open(log, "w") as handle:
+            done = subprocess.run(["timeout", str(PROOF_TIMEOUT), "eqy", "-f", "-j", "2",
+                                   "proof.eqy"], cwd=folder, stdout=handle,
+                                  stderr=subprocess.STDOUT, check=False)
+        return "proved" if done.returncode == 0 else f"not proved (eqy exit {done.returncode})"
+    finally:
+        shutil.rmtree(folder, ignore_errors=True)
+
+
+def verdict(row, result, proof, known):
     """Verdict of a mutant and whether it passes."""
     if result == "PASS":
-        if row["waiver"]:
+        if row["note"].startswith("equivalent"):
+            return f"survived, equivalent {proof}", proof == "proved"
+        if row["note"].startswith("waived"):
             return "survived, waived", True
         if f"mutant.{row['id']}" in known:
             return "survived, listed", True
@@ -138,6 +217,8 @@ def main():
     parser.add_argument("build", help="output folder")
     parser.add_argument("jobs", type=int, nargs="?", default=os.cpu_count())
     parser.add_argument("--only", default="", help="comma-separated row IDs")
+    parser.add_argument("--try", dest="trial", default="",
+                        help="comma-separated tests to run each row against instead")
     args = parser.parse_args()
 
     os.chdir(ROOT)
@@ -156,7 +237,7 @@ def main():
     if not rows:
         print("mutants: the table has no rows")
         return 1
-    waived = sum(1 for row in draw.read_table() if row["waiver"])
+    waived = sum(1 for row in draw.read_table() if row["note"].startswith("waived"))
 
     # Each row's line in today's files
     problems = []
@@ -166,6 +247,19 @@ def main():
             problems.append(f"{row['id']}: line gone from {row['file']}")
         if row["test"] not in tests:
             problems.append(f"{row['id']}: test {row['test']} is not registered")
+
+    # Search for the test that catches a row, without verdicts
+    if args.trial:
+        trials = [(row, name) for row in rows if row["now"]
+                  for name in args.trial.split(",") if name in tests]
+        with ThreadPoolExecutor(max_workers=args.jobs) as pool:
+            found = pool.map(lambda pair: run_copy(
+                f"{pair[0]['id']}.{pair[1]}", pair[1], pair[0]["sim"], tests[pair[1]], work,
+                600, (pair[0]["file"], pair[0]["now"], pair[0]["new"])), trials)
+            for (row, name), (result, seconds) in zip(trials, found):
+                print(f"{row['id']:4s} {name:24s} {result:12s} {seconds:6.1f} s")
+        shutil.rmtree(work, ignore_errors=True)
+        return 0
 
     # Every test without its fault first, which also sets the time limit
     pairs = sorted({(row["test"], row["sim"]) for row in rows if row["test"] in tests})
@@ -187,13 +281,19 @@ def main():
                         (row["file"], row["now"], row["new"]))
 
     with ThreadPoolExecutor(max_workers=args.jobs) as pool:
+        proving = {row["id"]: pool.submit(prove, row, work) for row in rows
+                   if row["now"] and row["note"].startswith("equivalent")}
         outcomes = list(pool.map(one, rows))
+        proofs = {key: future.result() for key, future in proving.items()}
 
     # Report
     passed = 0
     lines = ["# ID\tUNIT\tCLASS\tTEST\tSIM\tRESULT\tSECONDS\tVERDICT"]
     for row, (result, seconds) in zip(rows, outcomes):
-        text, good = verdict(row, result, known) if result != "not run" else ("NOT RUN", False)
+        if result == "not run":
+            text, good = "NOT RUN", False
+        else:
+            text, good = verdict(row, result, proofs.get(row["id"], ""), known)
         passed += good
         print(f"{row['id']:4s} {row['unit']:8s} {row['class']:8s} {row['operator']:12s}"
               f" {row['test']:16s} {seconds:6.1f} s  {text}")
