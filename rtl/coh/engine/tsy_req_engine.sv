@@ -250,7 +250,7 @@ module tsy_req_engine
   always_comb begin
     tc_req_o[RQE_TC_ENGINE] = '0;
     tc_req_o[RQE_TC_ENGINE].op = (state[tc_index] == RQE_ACQ_REQ) ? TOP_ACQUIRE : TOP_RELEASE;
-    tc_req_o[RQE_TC_ENGINE].addr = entry[tc_index].addr;
+    tc_req_o[RQE_TC_ENGINE].addr = tc_valid ? entry[tc_index].addr : '0;
     tc_req_o[RQE_TC_ENGINE].id = TAG_ID_W'(tc_index);
     tc_req_o[RQE_TC_ENGINE].agent.kind = AGK_ENGINE;
     tc_req_o[RQE_TC_ENGINE].agent.index = AGENT_IDX_W'(tc_index);
@@ -285,7 +285,7 @@ module tsy_req_engine
   // A cancelled entry gives back the tokens it took
   always_comb begin
     hf_req_o[RQE_HF_ENGINE]             = '0;
-    hf_req_o[RQE_HF_ENGINE].addr        = entry[hf_index].addr;
+    hf_req_o[RQE_HF_ENGINE].addr        = hf_valid ? entry[hf_index].addr : '0;
     hf_req_o[RQE_HF_ENGINE].id          = TAG_ID_W'(hf_index);
     hf_req_o[RQE_HF_ENGINE].agent.kind  = AGK_ENGINE;
     hf_req_o[RQE_HF_ENGINE].agent.index = AGENT_IDX_W'(hf_index);

@@ -156,7 +156,7 @@ module tsy_req_engine_intake
     always_comb begin
       tc_req_o[lane]      = '0;
       tc_req_o[lane].op   = TOP_LOOKUP;
-      tc_req_o[lane].addr = remote_head[lane].addr;
+      tc_req_o[lane].addr = tc_req_valid_o[lane] ? remote_head[lane].addr : '0;
       tc_req_o[lane].id   = TAG_ID_W'({remote_head[lane].lane, remote_head[lane].slot});
     end
 
@@ -212,7 +212,7 @@ module tsy_req_engine_intake
   always_comb begin
     hf_req_o      = '0;
     hf_req_o.op   = TOP_LOOKUP;
-    hf_req_o.addr = hf_head.addr;
+    hf_req_o.addr = hf_req_valid_o ? hf_head.addr : '0;
     hf_req_o.id   = TAG_ID_W'({hf_head.lane, hf_head.slot});
   end
 
