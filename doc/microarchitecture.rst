@@ -842,7 +842,389 @@ its credits. A low link enable drops the flits in the pipeline and the
 output queue, with their packets and credit returns, while the staging
 queues keep theirs.
 
-3.5 Latency
+3.5 Request tracker
+-------------------
+
+The tracker holds the miss path (176 entries for cluster requests of remote
+lines) and the home path (16 entries for home snoops). A unit top merges
+their broadcasts into one registered ``CLS_REQ`` output under a round-robin
+arbiter, steers arriving tokens to the home path when the entry index is 176
+or above, and sends the done pulses of the two paths on separate lanes. When
+both paths resend a request in one cycle, ``retry_o`` pulses in that cycle
+and once more in a later one. Escalation is not built. The persistent-table
+ports are held low and ``escalation_o`` never pulses.
+
+3.5.1 Miss path
+~~~~~~~~~~~~~~~
+
+Each entry is a state machine in flops. A cluster request takes the lowest
+free entry, which is picked one cycle ahead from the busy vector, and a
+request is accepted in the cycle it arrives. The line buffers of all entries
+are one 176 x 512 RAM. A second RAM of 4,096 x 8 is indexed by cluster and
+``txn``. It is written with the entry index when a request takes an entry,
+and read when ``MRSP_COMP_ACK`` arrives, which finds the entry in one cycle
+without a compare over the entries.
+
+Every resource that the entries share picks one entry a cycle round-robin.
+The pick is registered, and the payload is then read from the registered
+index into a registered output, so every resource moves one transfer a
+cycle. The shared resources are listed below.
+
+========================  ====================================================
+Resource                  Use
+========================  ====================================================
+Token cache port 4        ``TOP_ACQUIRE`` and ``TOP_RELEASE`` of the entries.
+                          The tag id is the entry index.
+Broadcast output          ``OP_GETS`` and ``OP_GETM`` with the entry index as
+                          tag, merged with the home path's broadcasts.
+Cluster snoops            Snoops of the entries, merged round-robin with the
+                          snoops of the write-back slots.
+Grants                    ``MDAT_COMP_DATA`` with the line read from the
+                          buffer, or ``MRSP_COMP`` and ``MRSP_ERROR``, merged
+                          with the completions of the write-back slots.
+Line buffer write port    One write a cycle, with tokens first, then snoop
+                          data, then data handed over by a write-back slot.
+========================  ====================================================
+
+Tokens from token arrival, snoop completions and write-backs handed over by
+a slot pass through a collect stage. Tokens are registered in the first
+cycle, their line is compared with the entry's line in the second, and they
+are applied in the third only if the entry still collects. Tokens that
+arrive for an entry that no longer collects, or for another line, are sent
+home on ``CLS_WB`` with their data through a two-entry queue. A tag-array
+response is registered and decoded in its first stage, and the entry and the
+chains of waiting entries are updated in the second.
+
+The answers to an entry's acquire are listed below.
+
+======================================  ======================================
+Answer                                  Action
+======================================  ======================================
+``TRS_ACQUIRED``, ``TRS_ALLOCATED``     Collect. A read without the owner
+                                        token, or a unique or clean-unique
+                                        request without all eight tokens, is
+                                        broadcast.
+``TRS_BUSY``, a miss entry that still   Join that entry's chain.
+holds the line
+``TRS_BUSY``, an engine entry           Acquire again after ``RETRY_WAIT``
+                                        (32) cycles, or on that entry's done
+                                        pulse.
+Any other ``TRS_BUSY``,                 Acquire again after ``RETRY_WAIT``
+``TRS_SET_FULL``, ``TRS_SET_BUSY``      cycles.
+``TRS_POISON``                          ``MRSP_ERROR`` to the cluster. The
+                                        entry is freed without a release, and
+                                        its first waiter is woken.
+======================================  ======================================
+
+A waiter joins the chain of a head that still holds the line (collecting,
+granting, waiting for the acknowledge or about to release) when the lines
+match. The head keeps the chain's tail. When the head's release is answered,
+its first waiter takes over the tail and acquires again. A waiter that meets
+another head on that acquire appends its whole chain to it. Capacity
+eviction on ``TRS_SET_FULL`` is not built, and a full set is retried like a
+busy one.
+
+An entry collects tokens while it is in the active phase and its grant has
+not been decided. A read has what it needs with the owner token, or with one
+token and the data. A unique or clean-unique request needs all eight tokens.
+Once the tokens are in, the entry sends one snoop. A read that holds the
+owner token and has no data yet snoops the live responsible copy with
+``MSNP_SHARED``, and a unique request snoops every other present copy with
+``MSNP_UNIQUE``. The grant is decided in a cycle with no token, snoop or
+hand-over event for the entry, and it is registered, which keeps later
+events from changing it. The states granted are listed below.
+
+=======================================  =====================================
+Request and tokens held                  Grant
+=======================================  =====================================
+Read, owner token, no live responsible   ``MST_SO`` with the dirty flag
+copy
+Read, any other case                     ``MST_SC``
+Unique, or clean unique without the      ``MST_UD`` when dirty, else
+requester's copy                         ``MST_UC``
+Clean unique, requester's copy present   ``MRSP_COMP`` without data, state as
+                                         for unique
+=======================================  =====================================
+
+After ``MRSP_COMP_ACK`` the entry releases the way. A read keeps the
+collected tokens, adds the requester to the presence vector, and names the
+requester responsible when it was granted ``MST_SO``. A unique grant leaves
+the requester as the only present and responsible copy.
+
+The timer of an entry starts at every broadcast. If it expires while tokens
+are still missing, the request is broadcast again with the collected tokens
+kept, ``retry_o`` pulses when that broadcast is picked, and a two-bit
+attempt count saturates. The request stays transient.
+
+Write-backs and evicts take one of 16 slots, which acquire the line on token
+cache port 5 as agent ``{AGK_PORT, 5}``. A write-back waits for its data
+before anything else. Write data that matches no slot is held for up to
+``WB_DATA_HOLD`` (64) cycles, so that a request still on its way can claim
+it, and is then discarded. When the line is bound to a miss entry that still
+collects, the slot hands the leaving cluster and any written line to the
+entry, which removes the cluster from its presence and takes the data. When
+the line is bound to an entry past its grant decision, to an engine entry or
+to another port, the slot acquires again after ``RETRY_WAIT`` cycles, and an
+engine wait also ends on that entry's done pulse. A slot whose line has no
+way completes at once. Otherwise the slot applies rule 8 as in section 5.1.
+When the owner token is the only token, the other copies are snooped with
+``MSNP_CLEAN_INV`` before everything goes home. The cluster gets
+``MRSP_COMP`` with ``MST_I`` once the release has been answered or the
+hand-over accepted. Snoops of the slots carry ids 192 to 207.
+
+3.5.2 Home path
+~~~~~~~~~~~~~~~
+
+The home path serves home snoops with tracker entries 176 to 191. Each entry
+is a state machine in flops, and the lines it holds are one 16 x 512 RAM.
+Snoops and tokens enter through two-entry queues. A line has at most one
+entry, found by comparing the line with the 16 entry address registers.
+The ``entry`` field of delivered tokens is not used. A snoop of a line that
+has an entry binds to it once that entry has no snoop or answer pending,
+and any other snoop takes a free entry. Tokens of a line without an entry
+take a free entry in a cycle in which no snoop takes one. The ports stay
+closed until the first edge after reset.
+
+Every shared resource is picked round-robin over the 16 entries into a
+two-entry queue. The resources are listed below.
+
+==========================  ==================================================
+Resource                    Use
+==========================  ==================================================
+Home filter port 2          Acquire and release with agent ``{AGK_TRACKER,
+                            176 + entry}``
+Answers without data        ``MRSP_SNP_RESP`` and ``MRSP_RETRY``
+Line buffer read            Data answers and home writes. The line lands one
+                            cycle after the read, and the read is issued only
+                            when its queue has room counting the read in
+                            flight.
+Broadcasts                  ``OP_GETS`` and ``OP_GETM`` with tag
+                            ``176 + entry``
+Cancels                     Cancels of request-engine entries
+==========================  ==================================================
+
+An entry acquires the line's way in the home filter and decides its answer
+from the way and the tokens it holds. The answers are listed below.
+
+==========================================  ==================================
+Entry finds                                 Answer
+==========================================  ==================================
+Write-pending in the filter, or dirty data  ``MRSP_RETRY`` at once
+being written
+Unique snoop, all eight tokens              ``MRSP_SNP_RESP``, ``MST_UC``
+Shared snoop, owner token and all eight     ``MRSP_SNP_RESP``, ``MST_UC``
+tokens
+Shared snoop, owner token                   ``MRSP_SNP_RESP``, ``MST_SC``
+Shared snoop, a line received without the   ``MDAT_SNP_RESP_DATA``, ``MST_SC``
+owner token
+``TRS_BUSY`` with an engine entry           ``MRSP_RETRY``, and the engine
+                                            entry is cancelled
+``TRS_BUSY`` with another agent             Snoop kept. Acquire again after
+                                            ``HOME_BACKOFF`` (16) cycles.
+``TRS_SET_FULL``, ``TRS_SET_BUSY``          ``MRSP_RETRY``. Recalls come with
+                                            the persistent table.
+``TRS_POISON``                              ``MDAT_SNP_RESP_DATA``,
+                                            ``MST_SC``, poison set, line of
+                                            zeros
+Too few tokens                              Broadcast and collect
+==========================================  ==================================
+
+A collecting entry broadcasts ``OP_GETS`` for a shared snoop and ``OP_GETM``
+for a unique one. A unique snoop that binds after a shared broadcast sends
+``OP_GETM``. The broadcast is sent again, with a ``retry_o`` pulse, each time
+``REQ_TIMEOUT`` cycles pass without what the snoop needs.
+
+When dirty data with the owner token reaches an entry, a pending snoop is
+answered with ``MRSP_RETRY`` at once. The entry writes the line through
+token arrival (``home_write_*``) and keeps the way and its tokens. The snoop
+sent again binds to the entry and is retried until ``home_write_done``
+arrives, and it is then answered from memory. The entry must not hold the
+snoop until the write is acknowledged, because the local home serves one
+request of a line at a time and the bridge's ``MREQ_WRITE_LINE`` would wait
+behind that snoop.
+
+An entry with no snoop pending releases its tokens to the filter as soon as
+it holds what the last snoop asked for and no write is in flight. The snoop
+sent again is then answered from the filter at once. An entry that still
+lacks tokens keeps collecting, and the snoop sent again binds to it.
+Releasing early keeps entries free, and 16 retried lines therefore cannot
+hold every entry while a new snoop waits. The release writes every token
+held, the owner token and the write-pending flag found at the acquire.
+Tokens that arrive while the release is in flight are kept, and the entry
+acquires the way again after the release answer. An entry that cannot bind
+the way keeps its tokens and acquires again after ``HOME_BACKOFF`` cycles,
+and on ``TRS_POISON`` it drops them, because the fenced set cannot take them
+and the filter has already reported the error. An entry taken for tokens
+alone acquires the way, adds the tokens, writes dirty data and releases. An
+entry pulses ``done`` one cycle after its release answer.
+
+3.6 Request engine
+------------------
+
+The engine serves requests from other sockets for lines that this socket
+holds. Its intake takes the three request lanes, and its 96 entries each
+serve one request from the acquire of the line to the release.
+
+Each lane accepts one request a cycle while it has one of its 16 lookup
+slots (``RQE_SLOTS``) free and room in both of its lookup queues. A remote
+line is looked up on the lane's own token cache port, and a local line on
+home filter port 0, which takes the lookups of the three lanes round-robin.
+The lookup id is the lane and the slot. A lookup answer takes an entry when
+the way is bound to a tracker or a port, or when it holds what the request
+asks for (tokens for ``OP_GETM``, the owner token for ``OP_GETS``). A home
+filter miss always takes one, because all eight tokens are at home. A way
+bound to an engine entry, or write-pending in the filter, drops the request.
+Answers that take an entry compete for one allocation a cycle, round-robin
+over the three token cache lanes and the home filter, and get the lowest
+free entry below 88. Answers that drop the request are consumed at once.
+With no free entry every answer that needs one is dropped (rule 3 of section
+I-5.2). Entries 88 to 95 (``RQE_PERSIST_RSV``) are not allocated until
+forwarding is built.
+
+Every stream out of the entries has a round-robin pick over the 96 entries
+and a one-entry hold register, so each stream moves one entry a cycle. The
+streams are listed below.
+
+==========================  ==================================================
+Stream                      Use
+==========================  ==================================================
+Token cache port 6          Acquire and release of remote lines
+Home filter port 3          Acquire, take (``TOP_WRITE``) and release of
+                            local lines
+``mesh_req``                Reads, and ``MREQ_WRITE_LINE`` of a cancelled
+                            entry, with ``txn`` = entry
+``ack``                     ``MRSP_COMP_ACK`` of each read
+``snoop``                   Cluster snoops of remote lines
+Data stage                  ``OP_TOKENS`` on ``inject_rsp`` and write data on
+                            ``write_data``, one of them a cycle
+``done``                    Done pulses to the tracker
+==========================  ==================================================
+
+The line buffers are one 96 x 512 RAM. The data stage reads it as it loads
+an entry, and the output holds until the next load, which keeps the line
+valid while the stream waits. Read data and snoop data share the write port
+through a round-robin arbiter. Each may stall a cycle, but neither stops.
+
+An entry always issues its own ``TOP_ACQUIRE`` and decides again on the
+answer, also after a lookup that showed a tracker. Deferral is decided on
+the acquire answer, which narrows the race with the tracker's done pulse.
+With the way bound, the entry applies the tables of section 5. A local
+line's tokens are taken off the home count with ``TOP_WRITE``, then the
+line is read through the local home, ``MRSP_COMP_ACK`` is sent, and the
+tokens are injected. A remote line's copies are snooped before the tokens
+are sent. The entry then releases the way and pulses ``done``. The other
+outcomes of an acquire are listed below.
+
+=========================================  ===================================
+Answer                                     Action
+=========================================  ===================================
+``TRS_BUSY``, a tracker                    Deferred. Acquires again on the
+                                           tracker's done pulse or at the
+                                           next poll.
+``TRS_BUSY``, a port                       Deferred. Acquires again at the
+                                           next poll.
+``TRS_BUSY``, an engine entry              Dropped
+``TRS_SET_FULL``, ``TRS_SET_BUSY``,        Dropped without a done pulse. No
+``TRS_POISON``                             recall is started.
+``TRS_ALLOCATED`` in the token cache       The new pending way is released,
+                                           which frees it, and the request is
+                                           dropped.
+Local line with write-pending set          Released as found and dropped
+Remote line with the owner token and no    Released and dropped without a
+responsible copy                           snoop, because no data can be sent
+=========================================  ===================================
+
+A poll of all deferred entries occurs every 256 cycles, and it catches a
+tracker's done pulse that falls between the acquire and the deferral. A
+deferred entry is dropped once ``REQ_TIMEOUT`` cycles have passed since it
+was allocated.
+
+A snoop that needed data and returns none met a copy that was being written
+back. The entry then releases the way with the snooped copies removed from
+the presence vector and drops the request, and the write-back that waited
+behind the entry goes on after its done pulse. The engine must not wait for
+the data, because the write-back carries it to the tracker, which cannot
+take the line until the entry releases it.
+
+For a remote line, the dirty flag sent with the owner token is the token
+cache's flag or-ed with that of the snoop data. For a local line it is the
+flag of the read data. Poison is sent only with data. An entry that held the
+way pulses ``done`` after its release answer, whether it answered, dropped
+or was cancelled. An entry that never bound the way does not pulse.
+
+A cancel from the home path is registered and applied one cycle later. It
+takes effect when the entry serves a local line with that address and is
+anywhere from its acquire in flight to the hand-over of its tokens to the
+data stage. A cancel that finds the tokens in the data stage is ignored,
+because they are being sent. A cancelled entry that has not yet sent its
+read still sends it, acknowledges it, writes dirty data with
+``MREQ_WRITE_LINE``, waits for ``MRSP_WRITE_ACK``, and releases the way with
+the home count and owner token found at the acquire. A cancel that arrives
+while the take is in flight releases with those fields right after the
+take's answer, without a read. The write-pending flag is always released as
+found.
+
+Persistent forwarding is not built. ``action_ready_o`` is high, token cache
+port 7 is idle, and an assertion fires if an action arrives. Rule 3's check
+for another socket's active persistent request is not made.
+
+3.7 Token arrival
+-----------------
+
+Token arrival applies rule 5 of section I-5.2 to every ``OP_TOKENS`` that
+the router delivers on ``CQ_RSP`` and ``CQ_WB``, and writes dirty lines to
+the local home. The two router queues and ``home_write`` from the home path
+share one round-robin intake, which takes one item a cycle. Every item takes
+one of 32 slots (``ARR_SLOTS``), which hold the packet and its line in a RAM
+until it leaves. The intake is held off only while no slot is free or an
+issue queue (four entries) is full.
+
+A remote line is looked up on token cache port 3. ``TRS_OK`` with a tracker
+agent hands the packet unchanged to that entry, and any other answer sends
+it home on ``CLS_WB`` with the own socket as source and the tag, line and
+flags kept. A local line is acquired at once on home filter port 1 as
+agent ``{AGK_PORT, 1}``. The answers are listed below.
+
+=======================================  =====================================
+Answer                                   Action
+=======================================  =====================================
+``TRS_ACQUIRED``, ``TRS_ALLOCATED``      Released with the tokens added and
+                                         the owner token or-ed in, and
+                                         write-pending set when the packet
+                                         is dirty with the owner token
+``TRS_BUSY``, a tracker                  Packet handed to that entry
+``TRS_BUSY``, an engine entry or a port  Tried again no earlier than
+                                         ``ARR_RETRY_DELAY`` (16) cycles later
+``TRS_SET_FULL``, ``TRS_SET_BUSY``       Reported and dropped, dirty data
+                                         included, because all eight tokens
+                                         are at home already
+``TRS_POISON``                           Dropped without a report, because
+                                         the filter reports the fenced set
+=======================================  =====================================
+
+The home filter port issues releases first, because they unbind ways that
+others wait for, then write-pending clears, then retries that are due, and
+then new acquires. At most 16 acquires are in flight. A dirty line takes
+one of the 32 write buffers (``txn`` 96 to 127) once its way has been
+released as write-pending, and the request and the data go out
+independently. After ``MRSP_WRITE_ACK`` the way is acquired again and
+released with write-pending clear. A line from the home path uses the same
+buffers without any filter operation, and ``home_write_done`` pulses one
+cycle after its ack. Write data always has ``dirty`` set. Slots are read
+round-robin for deliveries to the tracker, packets sent home and write
+data, each into a queue of four whose room counts the read in flight.
+
+Errors are reported with code 0x10 and the line address on the tracker's
+source. A packet with more than eight tokens is counted as eight. A home
+count that would pass eight is set to eight. When a packet over eight and a
+report of the home filter port fall in one cycle, the latter is kept. Rule
+5a is not served, and ``lookup_valid_o`` stays low. ``idle_o`` is high when
+no slot or write buffer is busy, every queue is empty and no tag operation
+is in flight. The unit takes one packet a cycle through the token cache
+(1.00 measured by ``arrival_throughput``). A local packet that is sunk takes
+two home filter operations.
+
+3.8 Latency
 -----------
 
 The budget of an unloaded traversal is listed below with what has been
