@@ -701,7 +701,9 @@ the first check that applies decides the answer.
 
 ``MREQ_WRITE_BACK`` and ``MREQ_EVICT`` that pass the first two checks are
 always accepted. A cluster whose ``MREQ_WRITE_BACK`` was refused may still
-send its ``MDAT_WRITE_DATA``, which the bridge discards.
+send its ``MDAT_WRITE_DATA``, which the bridge discards. Write data that
+matches no accepted write-back is held for up to 64 cycles, so that a
+write-back still on its way can claim it, and is then discarded.
 
 4.5 Rules for the clusters and the local home
 ---------------------------------------------
@@ -890,9 +892,12 @@ and the request engine from waiting on each other.
    written to the local home with ``MREQ_WRITE_LINE``, whichever agent
    takes the tokens, and the line is write-pending until
    ``MRSP_WRITE_ACK``. A home snoop that finds write-pending, whether or
-   not a tracker holds it, is answered with ``MRSP_RETRY``, and a tracker
-   answers its snoop only once write-pending is clear. The request engine
-   sends no read of the line while the flag is set.
+   not a tracker holds it, is answered with ``MRSP_RETRY``. A tracker that
+   receives such data answers its snoop with ``MRSP_RETRY`` at once,
+   because the local home serves the write only after that snoop, and it
+   keeps the line and its tokens. The snoop sent again binds to the tracker
+   and is retried until write-pending is clear, then answered from memory.
+   The request engine sends no read of the line while the flag is set.
 6. Tokens that the home forwards to a persistent requester leave with the
    data read through the local home by a request-engine entry from the
    persistent reserve (``RQE_PERSIST_RSV``, 8 entries).
@@ -981,7 +986,9 @@ Where the order is free, every order gives the stated outcome.
        the requester and the other tokens go home.
    * - A cluster eviction and a bridge snoop
      - Order free. The cluster answers the snoop with ``MST_I`` (rule 3 of
-       section 4.5) and the bridge uses the written data.
+       section 4.5). A tracker uses the written data. A request-engine entry
+       whose snoop needed the data drops the remote request, which its
+       requester sends again, and the write-back then follows rule 8.
    * - Two local requests on a line
      - The second waits behind the first in arrival order and is served
        from its result where the tokens allow.
@@ -1161,9 +1168,14 @@ its landing buffer.
 ``JOIN_ACK`` is set when ``JOIN_REQ`` is set and all three links have
 ``LINK_ACK`` and ``LINK_UP``. It stays set until reset, because leaving the
 domain is not supported. A write to ``TC_WAY_LIMIT`` below 1 or above 16
-is clamped to that range. ``IDLE`` is set while ``QUIESCE_REQ`` is set and no
-tracker, request-engine entry or own persistent entry is busy and no
-packet is staged.
+is clamped to that range. ``IDLE`` is set while ``QUIESCE_REQ`` is set, no
+tracker, request-engine entry or own persistent entry is busy, token arrival
+holds no packet, and no packet or credit return is staged for a link.
+
+``CONFIG.TC_LINES_LOG2`` and ``HF_LINES_LOG2`` read log2 of the token cache
+and home filter lines as built (parameters ``TC_LINES_INST`` and
+``HF_LINES_INST`` of ``tsy_scb``). The reset value of 15 is that of the
+full-size build.
 
 Status and records follow the events inside the block with the delays below.
 
@@ -1218,7 +1230,8 @@ the conditions of section 3.2 are met.
 
 Record 0 holds uncorrected errors (fatal, deferred and protocol errors) and
 record 1 corrected errors. A record captures the code, location and line
-address of the first error while ``VALID`` is clear. A later error sets
+address of the first error while ``VALID`` is clear. Codes 0x10 to 0x12
+have no location, and ``ERRn_INFO`` reads zero for them. A later error sets
 ``OVERFLOW``, and every error adds one to ``COUNT``. ``irq_o`` is high while
 ``IRQ_STATUS`` is nonzero, where ``IRQ_STATUS.ERRn`` is
 ``ERRn_STATUS.VALID`` and ``IRQ_ENABLE.ERRn``. Writing one to ``VALID``
@@ -1266,18 +1279,29 @@ Code  Condition                         Class  Action
       line
 0x0B  Single-bit error in the token     Corr.  Set written back, lookup
       cache or home filter                     replayed once
-0x0C  Double-bit error in the token     Fatal  Set fenced. Every later
-      cache                                    request to a line of that set
-                                               completes with poison.
+0x0C  Double-bit error in the token     Fatal  Set fenced. Later requests
+      cache                                    to a line of that set are
+                                               answered as below.
 0x0D  Double-bit error in the home      Fatal  As code 0x0C
       filter
-0x10  ``OP_TOKENS`` with an unknown     Prot.  Tokens handled by rule 5
-      tag, or a token count over eight
+0x10  ``OP_TOKENS`` with more than      Prot.  Counted as eight and handled
+      eight tokens, tokens that would          by rule 5. Tokens for a line
+      take the home count above eight,         without a filter way are
+      or tokens for a local line that          dropped with their data.
+      has no home filter way
 0x11  Cluster request refused by check  Prot.  ``MRSP_ERROR`` to the
       2 of section 4.4                         requester
 0x12  Cluster request before            Prot.  ``MRSP_ERROR`` to the
       ``JOIN_ACK``                             requester
 ====  ================================  =====  ==============================
+
+A cluster read or clean-unique request for a line of a fenced token cache
+set is answered with ``MRSP_ERROR``, and a write-back or evict of such a
+line completes with ``MRSP_COMP`` and changes nothing. A home snoop of a
+line of a fenced home filter set is answered with ``MDAT_SNP_RESP_DATA`` in
+``MST_SC`` with ``poison`` set and a line of zeros, and tokens that reach
+the home for that line are dropped. A remote request that meets a fenced set
+is ignored.
 
 Poison that arrives in a packet or a mesh data flit is carried with the line
 and is not an error of this block.
