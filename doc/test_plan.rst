@@ -850,3 +850,172 @@ Cover point                    Covers                                  State
 ``cp_credit_empty``            Each mesh channel out of credit         Planned
 ``cp_activate_race``           Credits before ``CXSACTIVEACK``         Planned
 =============================  ======================================  ========
+
+============================================================================
+6 Mutants
+============================================================================
+
+Mutants are deliberate faults placed in a copy of the RTL to show whether
+the tests notice them. Each is one changed line. The runner copies ``rtl/``,
+``dv/``, ``include/`` and ``tools/`` into a temporary folder, changes the
+line there and runs the row's test on the copy, so the committed RTL never
+holds a mutant. A mutant that its test does not catch shows a gap in that
+test, unless the change cannot be observed at all.
+
+6.1 Table
+---------
+
+The rows are kept in ``dv/mutants/mutants.tsv``, one mutant a line, with
+the columns below.
+
+================  ==========================================================
+Column            Meaning
+================  ==========================================================
+``ID``            Row name, ``M01`` onward
+``UNIT``          Unit of the changed file
+``CLASS``         ``control`` (a condition, a reset value or a control
+                  signal) or ``data``
+``OPERATOR``      Fault operator (6.2)
+``FILE``          Changed file
+``LINE``          Line number at the draw
+``TEST``          Registered test that catches the fault
+``SIM``           Simulator of the run
+``OLD``           Line before the change, without indentation
+``NEW``           Line after the change
+``NOTE``          Empty, ``equivalent: MODULE from FILELISTS`` or
+                  ``waived: REASON``
+================  ==========================================================
+
+The runner finds a row's line by its old text, taking the match nearest the
+recorded line number, so an edit elsewhere in the file does not lose it. A
+row leaves the table only when its mutant does not build or its line is
+gone. The draw then adds a new row in its place, and existing rows are never
+drawn again.
+
+6.2 Draw
+--------
+
+The table holds 30 rows. ``dv/mutants/draw.py`` counts the logic lines of
+each unit, which are the lines of its non-package files that a fault
+operator applies to, leaving out ports, declarations, loop headers and
+assertions. Every unit gets a share of the 30 in proportion to its logic
+lines, and at least one. Lines are drawn with ``shuf``, and half of the
+rows are in control logic. The fault of a drawn line is picked with ``shuf``
+from the operators below that apply to it. A data line only takes the data
+operators, which are the last four and ``inc_dec``.
+
+================  ==========================================================
+Operator          Fault
+================  ==========================================================
+``invert_if``     An ``if`` condition inverted
+``and_or``        ``&&`` and ``||`` swapped
+``eq_ne``         ``==`` and ``!=`` swapped
+``lt_le``         ``<`` and ``<=`` swapped, or ``>`` and ``>=``
+``inc_dec``       ``+ 1`` and ``- 1`` swapped on a count
+``reset_flip``    A reset value flipped (``'0`` and ``'1``, ``1'b0`` and
+                  ``1'b1``)
+``stuck_enable``  An enable, push, pop, load or ready stuck at one
+``ternary_swap``  The two results of a ``? :`` swapped
+``bit_and_or``    Bitwise ``&`` and ``|`` swapped
+``xor_or``        ``^`` replaced by ``|``
+``drop_not``      A ``!`` or ``~`` removed
+================  ==========================================================
+
+A unit's share and its count of control rows are fixed in
+``dv/mutants/units.list`` in the draw after its own tests first pass, which
+is when its test column names a test. Until then the unit is counted as
+large as the mean landed unit. The shares fixed so far are listed below.
+The request tracker, request engine and token arrival hold the remaining 9
+rows, 4 of them in control logic, and are drawn when their own tests pass.
+
+===========================  ===========  =====  =======  ==========
+Unit                         Logic lines  Share  Control  Rows
+===========================  ===========  =====  =======  ==========
+CXS port                     107          3      2        M01 to M03
+Flit packer                  142          3      1        M04 to M06
+Receive buffer               124          3      2        M07 to M09
+Router                       53           2      1        M10, M11
+Persistent table             60           2      1        M12, M13
+Mesh interface               101          3      1        M14 to M16
+Token cache and home filter  113          3      2        M17 to M19
+Control                      67           2      1        M20, M21
+===========================  ===========  =====  =======  ==========
+
+6.3 Runs and verdicts
+---------------------
+
+``make mutants`` runs every named test once without a fault, then every
+row, as many at once as there are cores (``JOBS``). A row runs its test
+with the test's first seed in Poppy, the faster simulator for every test
+named today. One seed of these unit tests takes 1 to 11 s there on an idle
+machine, while Verilator spends longer than that on the build alone. A run
+is limited to ten times the unmutated run (at least 120 s), and the twentieth
+error ends it.
+
+The verdicts are listed below. ``make mutants`` passes when every row is
+killed, proved equivalent, waived or listed.
+
+================  ==========================================================
+Verdict           Meaning
+================  ==========================================================
+Killed            The testbench reported a failure of any kind, including
+                  an assertion and its own cycle watchdog
+Equivalent        The test passed, and eqy proves the changed module equal
+                  to the committed one at its ports
+Waived            The test passed, and the note gives the reason (at most
+                  two rows)
+Listed            The test passed, and the known-issues list names the row
+                  as ``mutant.ID``
+Failed            The test passed with none of the above, the copy did not
+                  build, the time limit ended the run, the line is gone, or
+                  the test fails without the fault
+================  ==========================================================
+
+The equivalence proof is run again by every ``make mutants``. It reads the
+module with and without the fault, flattens both, maps memories to logic,
+makes asynchronous resets synchronous and compares the two at the module's
+own ports in one partition. The ``abc pdr`` engine gives an unbounded proof
+over every input sequence, resets included.
+
+6.4 Results today
+-----------------
+
+The rows of the eight landed units were run on the repository as committed
+with this section, on a shared eight-core machine under heavy load. The
+verdicts are listed below. Every killed row failed its test with the first
+seed, and the whole run took 5.5 minutes. The eqy proof of M20 took 8.5
+minutes of wall-clock time and 92 s of processor time under that load.
+
+=====  ================  ================  ===============  =====================
+Row    Unit              Operator          Test             Verdict
+=====  ================  ================  ===============  =====================
+M01    CXS port          ``reset_flip``    cxs_traffic      Killed
+M02    CXS port          ``reset_flip``    cxs_traffic      Waived, reset value
+                                                            never read
+M03    CXS port          ``drop_not``      cxs_traffic      Killed
+M04    Flit packer       ``eq_ne``         packer_random    Killed
+M05    Flit packer       ``ternary_swap``  packer_random    Killed
+M06    Flit packer       ``ternary_swap``  packer_random    Killed
+M07    Receive buffer    ``reset_flip``    rxbuf_reset      Killed
+M08    Receive buffer    ``eq_ne``         rxbuf_parity     Killed
+M09    Receive buffer    ``ternary_swap``  rxbuf_dual       Killed
+M10    Router            ``reset_flip``    router           Waived, reset value
+                                                            never read
+M11    Router            ``xor_or``        router           Killed
+M12    Persistent table  ``invert_if``     ptable_random    Killed
+M13    Persistent table  ``ternary_swap``  ptable_random    Killed
+M14    Mesh interface    ``invert_if``     mesh_random      Killed
+M15    Mesh interface    ``drop_not``      mesh_random      Killed
+M16    Mesh interface    ``bit_and_or``    mesh_random      Killed
+M17    Token cache       ``invert_if``     tcache_random    Killed (assertion)
+M18    Token cache       ``eq_ne``         tcache_random    Killed
+M19    Token cache       ``ternary_swap``  tcache_random    Killed
+M20    Control           ``reset_flip``    ctrl_regs        Equivalent
+M21    Control           ``bit_and_or``    ctrl_regs        Killed
+=====  ================  ================  ===============  =====================
+
+M07 and M08 escape the unit's random test and are caught by the reset and
+parity tests named in the table. M02, M10 and M20 flip the reset value of a
+register that is written before it is read, so no test can see them. M20 is
+proved equivalent. The proofs of M02 and M10 did not end within 30 minutes,
+so both are waived, and the pending units have no waiver left.
