@@ -443,3 +443,30 @@ The findings made while the units were designed are listed below.
        throughput test has run.
      - ``router_lanes`` (3.00 requests a cycle with every lane loaded, 1.00
        on the single-sink router), plane throughput test not yet run.
+   * - A-5
+     - Dirty data with the owner token reaches the tracker of a home snoop,
+       which holds the snoop until ``MRSP_WRITE_ACK``. The local home serves
+       one request of a line at a time and queues the bridge's
+       ``MREQ_WRITE_LINE`` behind that snoop, so neither completes.
+     - Critical
+     - The tracker answers ``MRSP_RETRY`` at once, writes the line and
+       keeps the way and its tokens. The snoop sent again binds to it and
+       is retried until the write is acknowledged, then answered from
+       memory (section 5.4, rule 5).
+     - ``trk_home_random`` passes, with a local home that holds the
+       bridge's writes while its snoop is open. ``scb_writeback_crossing``
+       has not yet passed on the RTL.
+   * - A-6
+     - A request-engine entry snoops the responsible copy of a remote line
+       while the cluster writes it back. The cluster answers ``MST_I``
+       without data and the write-back carries the data to the tracker,
+       whose write-back slot retries behind the engine entry, so the entry
+       waits for data that never arrives.
+     - Critical
+     - An entry whose snoop returns no needed data releases the way with
+       the snooped copies removed from presence and drops the request,
+       which its requester sends again. The write-back goes on after the
+       entry's done pulse (microarchitecture section 3.6).
+     - ``engine_table`` and ``engine_random``, which snoop copies that are
+       being written back, pass in one simulator. No tracker test holds a
+       write-back behind an engine entry.
