@@ -1279,9 +1279,9 @@ Code  Condition                         Class  Action
       line
 0x0B  Single-bit error in the token     Corr.  Set written back, lookup
       cache or home filter                     replayed once
-0x0C  Double-bit error in the token     Fatal  Set fenced. Later requests
-      cache                                    to a line of that set are
-                                               answered as below.
+0x0C  Double-bit error in the token     Fatal  Set fenced. Every later
+      cache                                    request to a line of that set
+                                               completes with poison.
 0x0D  Double-bit error in the home      Fatal  As code 0x0C
       filter
 0x10  ``OP_TOKENS`` with more than      Prot.  Counted as eight and handled
@@ -1296,12 +1296,11 @@ Code  Condition                         Class  Action
 ====  ================================  =====  ==============================
 
 A cluster read or clean-unique request for a line of a fenced token cache
-set is answered with ``MRSP_ERROR``, and a write-back or evict of such a
-line completes with ``MRSP_COMP`` and changes nothing. A home snoop of a
-line of a fenced home filter set is answered with ``MDAT_SNP_RESP_DATA`` in
-``MST_SC`` with ``poison`` set and a line of zeros, and tokens that reach
-the home for that line are dropped. A remote request that meets a fenced set
-is ignored.
+set completes with ``MDAT_COMP_DATA`` carrying ``poison``, and a write-back or
+evict of such a line completes with ``MRSP_COMP`` and changes nothing. A home
+snoop of a line of a fenced home filter set is answered with
+``MDAT_SNP_RESP_DATA`` in ``MST_SC`` with ``poison`` set. A remote request
+that meets a fenced set is ignored.
 
 Poison that arrives in a packet or a mesh data flit is carried with the line
 and is not an error of this block.
