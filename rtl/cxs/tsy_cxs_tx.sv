@@ -206,9 +206,15 @@ module tsy_cxs_tx
       .check_o(cntlchk_d)
   );
 
-  // Payload is held between flits, and its check bits count only with VALID
-  always_ff @(posedge clk_i) begin
-    if (accept) begin
+  // Payload is held between flits. It is reset to zero with odd check bits,
+  // because the check outputs must carry odd parity in reset too.
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      data_q    <= '0;
+      cntl_q    <= '0;
+      datachk_q <= '1;
+      cntlchk_q <= '1;
+    end else if (accept) begin
       data_q    <= flit_data_i;
       cntl_q    <= flit_cntl_i;
       datachk_q <= datachk_d;
@@ -325,7 +331,7 @@ module tsy_cxs_tx
                  cntl_view.end1_ptr > cntl_view.end0_ptr, clk_i, rst_ni)
 
   // Parity on the outputs
-  `TSY_ASSERT_IF(a_tx_datachk, cxs_valid_o, cxs_datachk_o == datachk_of(cxs_data_o), clk_i, rst_ni)
+  `TSY_ASSERT(a_tx_datachk, cxs_datachk_o == datachk_of(cxs_data_o), clk_i, rst_ni)
   `TSY_ASSERT_KNOWN(a_tx_known, {cxs_valid_o, cxs_crdrtn_o, cxs_activereq_o, flit_ready_o}, clk_i,
                     rst_ni)
   `TSY_ASSERT_IF(a_tx_payload_known, cxs_valid_o, !$isunknown({cxs_data_o, cxs_cntl_o}), clk_i,
