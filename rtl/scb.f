@@ -16,6 +16,7 @@ rtl/coh/tracker/tsy_trk_home_pkg.sv
 rtl/coh/tracker/tsy_trk_miss_pick.sv
 rtl/coh/tracker/tsy_trk_miss_merge.sv
 rtl/coh/tracker/tsy_trk_miss_entry.sv
+rtl/coh/tracker/tsy_trk_miss_collect.sv
 rtl/coh/tracker/tsy_trk_miss_copies.sv
 rtl/coh/tracker/tsy_trk_miss.sv
 rtl/coh/tracker/tsy_trk_home_entry.sv
