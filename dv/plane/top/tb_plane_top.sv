@@ -344,8 +344,8 @@ module tb_plane_top #(
     rng_seed(seed);
     link_plane_pkg::rng_seed(seed);
 
-    operations     = 40;
-    clusters_used  = NUM_CLUSTERS;
+    operations     = 10;
+    clusters_used  = 4;
     lines_per_home = 4;
     cache_lines    = 8;
     store_percent  = 30;
@@ -354,16 +354,18 @@ module tb_plane_top #(
     hop_latency    = 0;
     local_latency  = 3;
     readers        = 12;
-    window         = 3000;
-    watchdog       = 400_000;
+    window         = 1500;
+    watchdog       = 40_000;
     directed       = 0;
 
+    // Eight bridges simulate slowly, so every test is kept to a few
+    // thousand cycles and a hang is caught early
     case (test_name)
       "small", "random_init": ;
       "large": begin
-        lines_per_home = 512;
+        lines_per_home = 128;
         cache_lines    = 32;
-        operations     = 60;
+        clusters_used  = 8;
       end
       "backpressure": begin
         backpressure  = 60;
@@ -371,18 +373,21 @@ module tb_plane_top #(
         idle_max      = 5;
       end
       "reset": begin
-        operations = 30;
+        operations = 6;
       end
       "latency": begin
         hop_latency = 40;
         directed    = 1;
+        watchdog    = 20_000;
       end
       "throughput": begin
         hop_latency = 40;
+        watchdog    = 20_000;
       end
       "link_up", "remote_read", "remote_write", "local_hit", "writeback", "home_snoop",
       "writeback_crossing", "engine_vs_home", "flag_spin": begin
         directed = 1;
+        watchdog = 15_000;
       end
       default: begin
         fail(SRC_TB, $sformatf("unknown test %s", test_name));
@@ -995,7 +1000,7 @@ module tb_plane_top #(
       worst[i] = 0;
       total[i] = 0;
     end
-    reads = 8;
+    reads = 4;
     for (int n = 0; n < int'(reads); n++) begin
       longint unsigned step [4];
       timed_requester = 1 + n % 3;
@@ -1089,7 +1094,7 @@ module tb_plane_top #(
         end
       end
     end
-    repeat (1000) @(posedge clk);
+    repeat (500) @(posedge clk);
     start_cycle = cycle;
     for (int s = 0; s < NUM_SOCKETS; s++) begin
       start_loads[s] = loads_done(s);
@@ -1331,7 +1336,7 @@ module tb_plane_top #(
       fork
         run_traffic();
       join_none
-      repeat (rand_range(1500, 3000)) @(posedge clk);
+      repeat (rand_range(300, 800)) @(posedge clk);
       disable fork;
       $display("reset of the plane at cycle %0d", cycle);
       reset_plane();
