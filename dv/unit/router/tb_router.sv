@@ -79,39 +79,46 @@ module tb_router;
   } expect_t;
 
   // Expected copies per output and source, in order
-  expect_t         expect_q       [NUM_DEST_KEYS] [NUM_SRC_KEYS] [$];
+  expect_t                      expect_q       [NUM_DEST_KEYS] [NUM_SRC_KEYS] [$];
 
-  int unsigned     seq            [ NUM_SRC_KEYS];
-  int unsigned     head_left      [    NUM_PORTS] [      NUM_CQ];
-  int unsigned     head_done_for  [    NUM_PORTS] [      NUM_CQ];
+  int unsigned                  seq            [ NUM_SRC_KEYS];
+  int unsigned                  head_left      [    NUM_PORTS] [      NUM_CQ];
+  int unsigned                  head_done_for  [    NUM_PORTS] [      NUM_CQ];
 
-  int unsigned     checks;
-  int unsigned     errors;
-  int unsigned     seed;
-  int unsigned     cycle;
+  int unsigned                  checks;
+  int unsigned                  errors;
+  int unsigned                  seed;
+  int unsigned                  cycle;
+
+  // Loop bounds held in variables keep Verilator from unrolling the loops of
+  // every inlined step, which multiplies its build time.
+  int              port_count = NUM_PORTS;
+  int              queue_count = NUM_CQ;
+  int              class_count = NUM_CLS;
 
   // Traffic knobs of the current phase
-  int unsigned     rx_rate;
-  int unsigned     inj_rate;
-  int unsigned     ready_max;
-  int unsigned     ready_rate     [NUM_DEST_KEYS];
-  bit              generate_on;
+  int unsigned                  rx_rate;
+  int unsigned                  inj_rate;
+  int unsigned                  ready_max;
+  int unsigned                  ready_rate     [NUM_DEST_KEYS];
+  bit                           generate_on;
 
   // Measurements
-  int unsigned     pass_count;
-  longint unsigned pass_sum;
-  int unsigned     pass_min;
-  int unsigned     pass_max;
-  bit              measure_pass;
-  int unsigned     link_out_count;
-  int unsigned     link_in_count;
-  bit              measure_rate;
-  int unsigned     lane_count;
-  bit              measure_lanes;
+  int unsigned                  pass_count;
+  longint unsigned              pass_sum;
+  int unsigned                  pass_min;
+  int unsigned                  pass_max;
+  bit                           measure_pass;
+  int unsigned                  link_out_count;
+  int unsigned                  link_in_count;
+  bit                           measure_rate;
+  int unsigned                  lane_count;
+  bit                           measure_lanes;
 
   // Request lanes only, every packet a broadcast, for the local delivery rate
-  bit              lanes_only;
-  string           test_name;
+  bit                           lanes_only;
+  bit              [NUM_CQ-1:0] rx_queue_on;
+  string                        test_name;
 
   // ===========================================================================
   // Model routing
@@ -127,14 +134,14 @@ module tb_router;
     local_copy = 1'b0;
     if (hdr.bcast) begin
       base = (hdr.cls == CLS_REQ) ? int'(hdr.lane) : 0;
-      for (int i = 0; i < NUM_PORTS; i++) begin
+      for (int i = 0; i < port_count; i++) begin
         order[i] = (base + i) % NUM_PORTS;
       end
       if (arrival < 0) begin
         ports = '1;
       end else begin
         local_copy = 1'b1;
-        for (int i = 0; i < NUM_PORTS; i++) begin
+        for (int i = 0; i < port_count; i++) begin
           if (order[i] == arrival) begin
             for (int j = i + 1; j < NUM_PORTS; j++) begin
               ports[order[j]] = 1'b1;
@@ -249,7 +256,7 @@ module tb_router;
     entry.born = cycle;
     entry.head = head;
     copies     = 0;
-    for (int o = 0; o < NUM_PORTS; o++) begin
+    for (int o = 0; o < port_count; o++) begin
       if (ports[o]) begin
         if (o == arrival) begin
           $error("cycle %0d: model routes a packet back to port %0d", cycle, o);
@@ -308,8 +315,8 @@ module tb_router;
   tsy_pkt_t [   NUM_CQ-1:0]             dlv_shown;
 
   task automatic check_held();
-    for (int o = 0; o < NUM_PORTS; o++) begin
-      for (int q = 0; q < NUM_CQ; q++) begin
+    for (int o = 0; o < port_count; o++) begin
+      for (int q = 0; q < queue_count; q++) begin
         if (tx_waiting[o][q]) begin
           checks++;
           if (!tx_valid[o][q] || tx_pkt[o][q] !== tx_shown[o][q]) begin
@@ -321,7 +328,7 @@ module tb_router;
         tx_shown[o][q]   = tx_pkt[o][q];
       end
     end
-    for (int q = 0; q < NUM_CQ; q++) begin
+    for (int q = 0; q < queue_count; q++) begin
       if (dlv_waiting[q]) begin
         checks++;
         if (!dlv_valid[q] || dlv_pkt[q] !== dlv_shown[q]) begin
@@ -337,8 +344,8 @@ module tb_router;
   // Sampled before the edge; transfers happen at the edge
   task automatic check_edge();
     check_held();
-    for (int o = 0; o < NUM_PORTS; o++) begin
-      for (int q = 0; q < NUM_CQ; q++) begin
+    for (int o = 0; o < port_count; o++) begin
+      for (int q = 0; q < queue_count; q++) begin
         if (tx_valid[o][q] && tx_ready[o][q]) begin
           check_copy(o * NUM_CQ + q, tx_pkt[o][q], $sformatf("port %0d queue %0d", o, q));
           if (measure_rate) link_out_count++;
@@ -349,16 +356,18 @@ module tb_router;
         end
       end
     end
-    for (int q = 0; q < NUM_CQ; q++) begin
+    for (int q = 0; q < queue_count; q++) begin
       if (dlv_valid[q] && dlv_ready[q]) begin
         check_copy(NUM_PORTS * NUM_CQ + q, dlv_pkt[q], $sformatf("sink %0d", q));
-        if (measure_lanes && q < NUM_LANES) lane_count++;
       end
+    end
+    if (measure_lanes) begin
+      lane_count += $countones(dlv_valid[NUM_LANES-1:0] & dlv_ready[NUM_LANES-1:0]);
     end
 
     // Heads leave exactly when their last copy has gone
-    for (int p = 0; p < NUM_PORTS; p++) begin
-      for (int q = 0; q < NUM_CQ; q++) begin
+    for (int p = 0; p < port_count; p++) begin
+      for (int q = 0; q < queue_count; q++) begin
         if (rx_pop[p][q]) begin
           checks++;
           if (!rx_valid[p][q]) begin
@@ -409,18 +418,19 @@ module tb_router;
 
   task automatic update_inputs();
     tsy_pkt_t sent;
-    for (int p = 0; p < NUM_PORTS; p++) begin
-      for (int q = 0; q < NUM_CQ; q++) begin
+    for (int p = 0; p < port_count; p++) begin
+      for (int q = 0; q < queue_count; q++) begin
         if (popped[p][q]) begin
           rx_valid[p][q] = 1'b0;
         end
-        if (!rx_valid[p][q] && generate_on && (!lanes_only || q < NUM_LANES)
-            && $urandom_range(0, 99) < rx_rate) begin
+        if (!rx_valid[p][q] && generate_on && rx_queue_on[q] && $urandom_range(
+                0, 99
+            ) < rx_rate) begin
           present_rx(p, q);
         end
       end
     end
-    for (int c = 0; c < NUM_CLS; c++) begin
+    for (int c = 0; c < class_count; c++) begin
       if (injected[c]) begin
         // The router writes the lane of an injected request
         sent = inj_pkt[c];
@@ -434,12 +444,12 @@ module tb_router;
         present_inj(c);
       end
     end
-    for (int o = 0; o < NUM_PORTS; o++) begin
-      for (int q = 0; q < NUM_CQ; q++) begin
+    for (int o = 0; o < port_count; o++) begin
+      for (int q = 0; q < queue_count; q++) begin
         tx_ready[o][q] = $urandom_range(0, 99) < ready_rate[o*NUM_CQ+q];
       end
     end
-    for (int q = 0; q < NUM_CQ; q++) begin
+    for (int q = 0; q < queue_count; q++) begin
       dlv_ready[q] = $urandom_range(0, 99) < ready_rate[NUM_PORTS*NUM_CQ+q];
     end
   endtask
@@ -497,7 +507,7 @@ module tb_router;
     clear_model();
     tx_ready  = '1;
     dlv_ready = '1;
-    for (int c = 0; c < NUM_CLS; c++) begin
+    for (int c = 0; c < class_count; c++) begin
       present_inj(c);
     end
     repeat (cycles) begin
@@ -519,15 +529,20 @@ module tb_router;
   // Every arrival port offers a broadcast on every request lane in every
   // cycle, so each lane has a local copy ready from three heads at once.
   task automatic run_lanes();
-    real rate;
+    int unsigned warmup;
+    int unsigned cycles;
+    real         rate;
+    warmup      = LANE_WARMUP;
+    cycles      = LANE_CYCLES;
     rx_rate     = 100;
     lanes_only  = 1'b1;
+    rx_queue_on = NUM_CQ'((1 << NUM_LANES) - 1);
     generate_on = 1'b1;
     set_ready_rates(100, 100);
     update_inputs();
-    repeat (LANE_WARMUP) step();
+    repeat (warmup) step();
     measure_lanes = 1'b1;
-    repeat (LANE_CYCLES) step();
+    repeat (cycles) step();
     measure_lanes = 1'b0;
     rate = real'(lane_count) / LANE_CYCLES;
     $display("local request delivery: %0d in %0d cycles, %0.2f a cycle", lane_count, LANE_CYCLES,
@@ -537,6 +552,32 @@ module tb_router;
       $error("local request delivery %0.2f a cycle, below %0.2f", rate, LANE_RATE_MIN);
       errors++;
     end
+  endtask
+
+  // Drain with every output ready, then the verdict
+  task automatic finish_test();
+    generate_on = 1'b0;
+    set_ready_rates(100, 100);
+    for (int unsigned i = 0; i < DRAIN_LIMIT && outstanding() != 0; i++) begin
+      step();
+    end
+    checks++;
+    if (outstanding() != 0) begin
+      $error("drain: %0d packets or copies never left", outstanding());
+      errors++;
+    end
+    checks++;
+    if (inj_idle !== 1'b1) begin
+      $error("drain: injection staging not idle");
+      errors++;
+    end
+
+    if (errors == 0 && checks > 0) begin
+      $display("TEST PASSED checks=%0d", checks);
+    end else begin
+      $display("TEST FAILED errors=%0d checks=%0d", errors, checks);
+    end
+    $finish;
   endtask
 
   // ===========================================================================
@@ -568,16 +609,17 @@ module tb_router;
     lane_count     = 0;
     measure_lanes  = 1'b0;
     lanes_only     = 1'b0;
+    rx_queue_on    = '1;
     generate_on    = 1'b0;
     socket         = SOCKET_W'($urandom_range(0, NUM_SOCKETS - 1));
     tx_waiting     = '0;
     dlv_waiting    = '0;
-    for (int p = 0; p < NUM_PORTS; p++) begin
-      for (int q = 0; q < NUM_CQ; q++) begin
+    for (int p = 0; p < port_count; p++) begin
+      for (int q = 0; q < queue_count; q++) begin
         rx_pkt[p][q] = '0;
       end
     end
-    for (int c = 0; c < NUM_CLS; c++) begin
+    for (int c = 0; c < class_count; c++) begin
       inj_pkt[c] = '0;
     end
     for (int s = 0; s < NUM_SRC_KEYS; s++) begin
@@ -586,81 +628,60 @@ module tb_router;
     $display("socket %0d", socket);
 
     reset_now(3);
-    rst_n        = 1'b1;
+    rst_n = 1'b1;
 
     if (test_name == "lanes") begin
       run_lanes();
-    end else begin
-      // Unloaded pass-through
-      rx_rate      = 10;
-      inj_rate     = 10;
-      generate_on  = 1'b1;
-      measure_pass = 1'b1;
-      set_ready_rates(100, 100);
-      update_inputs();
-      repeat (UNLOADED_CYCLES) step();
-      measure_pass = 1'b0;
-      if (pass_count > 0) begin
-        $display("pass-through latency: %0d copies, min %0d, mean %0.2f, max %0d cycles",
-                 pass_count, pass_min, real'(pass_sum) / pass_count, pass_max);
-      end
-
-      // Saturated: every head and packer queue busy
-      rx_rate      = 100;
-      inj_rate     = 100;
-      measure_rate = 1'b1;
-      repeat (SATURATE_CYCLES) step();
-      measure_rate = 1'b0;
-      $display("saturated: %0.2f packets per cycle per link out, %0.2f in",
-               real'(link_out_count) / (SATURATE_CYCLES * NUM_PORTS),
-               real'(link_in_count) / (SATURATE_CYCLES * NUM_PORTS));
-      checks++;
-      if (real'(link_out_count) / (SATURATE_CYCLES * NUM_PORTS) < 1.6
-          || real'(link_in_count) / (SATURATE_CYCLES * NUM_PORTS) < 1.6) begin
-        $error("saturated rate below 1.6 packets per cycle per link");
-        errors++;
-      end
-
-      // Random traffic and backpressure, reset in the middle
-      for (int unsigned phase = 0; phase < LOADED_CYCLES / 1000; phase++) begin
-        rx_rate  = $urandom_range(20, 100);
-        inj_rate = $urandom_range(20, 100);
-        set_ready_rates(0, ready_max);
-        if (phase == LOADED_CYCLES / 2000) begin
-          // Reset in mid-traffic, then an access in the first cycle after it
-          reset_now($urandom_range(1, 4));
-          rst_n = 1'b1;
-          for (int q = 0; q < NUM_CQ; q++) begin
-            present_rx($urandom_range(0, NUM_PORTS - 1), q);
-          end
-        end
-        repeat (1000) step();
-      end
+      finish_test();
     end
 
-    // Drain with every output ready
-    generate_on = 1'b0;
+    // Unloaded pass-through
+    rx_rate      = 10;
+    inj_rate     = 10;
+    generate_on  = 1'b1;
+    measure_pass = 1'b1;
     set_ready_rates(100, 100);
-    for (int unsigned i = 0; i < DRAIN_LIMIT && outstanding() != 0; i++) begin
-      step();
+    update_inputs();
+    repeat (UNLOADED_CYCLES) step();
+    measure_pass = 1'b0;
+    if (pass_count > 0) begin
+      $display("pass-through latency: %0d copies, min %0d, mean %0.2f, max %0d cycles", pass_count,
+               pass_min, real'(pass_sum) / pass_count, pass_max);
     end
+
+    // Saturated: every head and packer queue busy
+    rx_rate      = 100;
+    inj_rate     = 100;
+    measure_rate = 1'b1;
+    repeat (SATURATE_CYCLES) step();
+    measure_rate = 1'b0;
+    $display("saturated: %0.2f packets per cycle per link out, %0.2f in",
+             real'(link_out_count) / (SATURATE_CYCLES * NUM_PORTS),
+             real'(link_in_count) / (SATURATE_CYCLES * NUM_PORTS));
     checks++;
-    if (outstanding() != 0) begin
-      $error("drain: %0d packets or copies never left", outstanding());
-      errors++;
-    end
-    checks++;
-    if (inj_idle !== 1'b1) begin
-      $error("drain: injection staging not idle");
+    if (real'(link_out_count) / (SATURATE_CYCLES * NUM_PORTS) < 1.6
+        || real'(link_in_count) / (SATURATE_CYCLES * NUM_PORTS) < 1.6) begin
+      $error("saturated rate below 1.6 packets per cycle per link");
       errors++;
     end
 
-    if (errors == 0 && checks > 0) begin
-      $display("TEST PASSED checks=%0d", checks);
-    end else begin
-      $display("TEST FAILED errors=%0d checks=%0d", errors, checks);
+    // Random traffic and backpressure, reset in the middle
+    for (int unsigned phase = 0; phase < LOADED_CYCLES / 1000; phase++) begin
+      rx_rate  = $urandom_range(20, 100);
+      inj_rate = $urandom_range(20, 100);
+      set_ready_rates(0, ready_max);
+      if (phase == LOADED_CYCLES / 2000) begin
+        // Reset in mid-traffic, then an access in the first cycle after it
+        reset_now($urandom_range(1, 4));
+        rst_n = 1'b1;
+        for (int q = 0; q < queue_count; q++) begin
+          present_rx($urandom_range(0, NUM_PORTS - 1), q);
+        end
+      end
+      repeat (1000) step();
     end
-    $finish;
+
+    finish_test();
   end
 
   // Cycle watchdog
