@@ -443,6 +443,42 @@ The findings made while the units were designed are listed below.
        throughput test has run.
      - ``router_lanes`` (3.00 requests a cycle with every lane loaded, 1.00
        on the single-sink router), plane throughput test not yet run.
+   * - A-2
+     - A cluster request refused by the mesh interface (code 0x11 or 0x12)
+       is answered with ``MRSP_ERROR``, but the control unit has no error
+       input for the mesh interface, so the error is never recorded and
+       raises no interrupt.
+     - Major
+     - The control unit takes a fifth error source, the mesh interface,
+       captured after the four coherence units with its line address
+       (section 8.6).
+     - ``ctrl_regs`` passes. It records each code alone and checks code,
+       address, count and interrupt, and its random traffic drives the
+       fifth source.
+   * - A-3
+     - Corrected errors in three token-cache banks in one cycle are
+       reported as one event with a count of two further banks, but the
+       error record adds only one to ``COUNT``.
+     - Minor
+     - ``tsy_coh_err_t`` carries the further events of its source in
+       ``extra``, and the record adds one for every event of the cycle,
+       saturating.
+     - ``ctrl_regs`` passes. It checks the count of one source alone, of
+       two sources beside a link error, and its saturation.
+   * - A-4
+     - A single-bit error that writing the set back cannot repair (a stuck
+       bit) is found again by the replayed operation, which replays again,
+       so the bank replays that operation for ever and the requester never
+       gets a response.
+     - Critical
+     - An operation replays once. If the replay finds a correctable error
+       again, it goes on with the corrected set, its own write carries the
+       corrected word, and the event is recorded as code 0x0B. Its hit is
+       taken from the corrected tag and state of that way
+       (microarchitecture section 3.1).
+     - ``tcache_ecc_stuck`` and ``hfilter_ecc_stuck`` pass, with a bit
+       stuck in the tag, the state or anywhere in a way holding live lines,
+       under traffic to its set.
    * - A-5
      - Dirty data with the owner token reaches the tracker of a home snoop,
        which holds the snoop until ``MRSP_WRITE_ACK``. The local home serves
