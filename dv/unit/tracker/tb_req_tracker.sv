@@ -566,17 +566,18 @@ module tb_req_tracker;
     repeat (2) @(posedge clk);
 
     case (test_name)
-      "read_miss":      test_read_miss();
-      "write_miss":     test_write_miss();
-      "local_hit":      test_local_hit();
-      "chain":          test_chain();
-      "timeout":        test_timeout();
-      "late_tokens":    test_late_tokens();
-      "evict_last":     test_evict_last();
-      "wb_responsible": test_wb_responsible();
-      "wb_handoff":     test_wb_handoff();
-      "clean_unique":   test_clean_unique();
-      "throughput":     test_throughput();
+      "read_miss":         test_read_miss();
+      "write_miss":        test_write_miss();
+      "local_hit":         test_local_hit();
+      "chain":             test_chain();
+      "timeout":           test_timeout();
+      "late_tokens":       test_late_tokens();
+      "evict_last":        test_evict_last();
+      "wb_responsible":    test_wb_responsible();
+      "wb_handoff":        test_wb_handoff();
+      "clean_unique":      test_clean_unique();
+      "unique_from_owner": test_unique_from_owner();
+      "throughput":        test_throughput();
       "all": begin
         test_read_miss();
         test_write_miss();
@@ -588,6 +589,7 @@ module tb_req_tracker;
         test_wb_responsible();
         test_wb_handoff();
         test_clean_unique();
+        test_unique_from_owner();
       end
       default: begin
         errors++;

@@ -308,6 +308,48 @@
           "clean unique requester holds the responsibility");
   endtask
 
+  // A read unique from the responsible cluster itself, once with another
+  // sharer and once alone
+  task automatic test_unique_from_owner();
+    line_t             line;
+    tsy_mesh_snp_req_t request;
+    tsy_mesh_cdat_t    grant;
+    tsy_tc_rsp_t       way;
+
+    line = remote_line(11);
+    tc_preset(line, fields(8, 1'b1, 1'b1, 16'h0048, 3, 1'b1));
+    send_req(3, 40, MREQ_READ_UNIQUE, line);
+    wait_snoop(request);
+    check(request.opcode == MSNP_UNIQUE && request.presence == 16'h0048,
+          "read unique from SO snoops the requester and the sharer");
+    send_snoop_done(request, 1'b1, 1'b1, pattern(11));
+    wait_data(grant);
+    check(grant.cluster == 4'd3 && grant.txn == 8'd40 && grant.state == MST_UD && grant.dirty,
+          "read unique from SO is granted UD");
+    check(grant.data == pattern(11), "grant carries the requester's own dirty line");
+    check(bcast_q.size() == 0, "read unique with all tokens sends no broadcast");
+    send_ack(3, 40);
+    wait_done(int'(request.id));
+    tc_lookup(line, way);
+    check(way.fields.tokens == 4'd8 && way.fields.presence == 16'h0008
+          && way.fields.resp_valid && way.fields.responsible == 4'd3,
+          "requester alone holds the line after its read unique");
+
+    line = remote_line(12);
+    tc_preset(line, fields(8, 1'b1, 1'b0, 16'h0100, 8, 1'b1));
+    send_req(8, 41, MREQ_READ_UNIQUE, line);
+    wait_snoop(request);
+    check(request.opcode == MSNP_UNIQUE && request.presence == 16'h0100,
+          "read unique from the only SO copy snoops the requester");
+    send_snoop_done(request, 1'b1, 1'b0, pattern(12));
+    wait_data(grant);
+    check(grant.cluster == 4'd8 && grant.state == MST_UC && !grant.dirty,
+          "clean line from SO is granted UC");
+    check(grant.data == pattern(12), "grant carries the requester's own clean line");
+    send_ack(8, 41);
+    wait_done(int'(request.id));
+  endtask
+
   // Many remote reads at once, each answered after a fixed delay. The rate is
   // taken after the first RATE_SKIP completions, once the pipeline is full.
   // The reads stay below the way limit of the reduced token cache, because

@@ -145,6 +145,11 @@ module tsy_trk_miss_entry
   always_comb begin
     if (write_kind) begin
       snoop_need = presence_live & ~requester_bit;
+      // The requester can hold the live responsible copy (a read unique from
+      // SO). It answers snoops while its request waits, so it is snooped too.
+      if (!clean_hit && resp_live && !data_valid_q) begin
+        snoop_need = snoop_need | responsible_bit;
+      end
     end else if (owner_q && resp_live && !data_valid_q) begin
       snoop_need = responsible_bit;
     end else begin
