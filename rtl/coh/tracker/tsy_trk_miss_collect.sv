@@ -68,85 +68,73 @@ module tsy_trk_miss_collect
   // Tokens
   // ===========================================================================
 
-  logic                        tk1_valid_q;
-  tsy_trk_tokens_t             tk1_q;
-  logic                        tk1_advance;
-  logic                        tk2_valid_q;
-  tsy_trk_tokens_t             tk2_q;
-  logic                        tk2_match_q;
-  logic                        tk2_accept;
-  logic                        tk2_advance;
-  logic                        tk2_write;
-  logic            [IDX_W-1:0] tk1_entry;
-  logic            [IDX_W-1:0] tk2_entry;
+  logic                        tk_valid_q;
+  tsy_trk_tokens_t             tk_q;
+  logic                        tk_match_q;
+  logic                        tk_accept;
+  logic                        tk_advance;
+  logic                        tk_write;
+  logic            [IDX_W-1:0] tk_in_entry;
+  logic            [IDX_W-1:0] tk_entry;
 
   logic                        home_push;
   logic                        home_push_ready;
   tsy_pkt_t                    home_pkt;
   logic            [      1:0] home_count;
 
-  assign tk1_entry      = IDX_W'(tk1_q.entry);
-  assign tk2_entry      = IDX_W'(tk2_q.entry);
-  assign tk1_advance    = tk1_valid_q && (!tk2_valid_q || tk2_advance);
-  assign tokens_ready_o = !tk1_valid_q || tk1_advance;
+  assign tk_in_entry    = IDX_W'(tokens_i.entry);
+  assign tk_entry       = IDX_W'(tk_q.entry);
+  assign tokens_ready_o = !tk_valid_q || tk_advance;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      tk1_valid_q <= 1'b0;
-      tk2_valid_q <= 1'b0;
-    end else begin
-      if (tokens_valid_i && tokens_ready_o) begin
-        tk1_valid_q <= 1'b1;
-      end else if (tk1_advance) begin
-        tk1_valid_q <= 1'b0;
-      end
-      if (tk1_advance) begin
-        tk2_valid_q <= 1'b1;
-      end else if (tk2_advance) begin
-        tk2_valid_q <= 1'b0;
-      end
+      tk_valid_q <= 1'b0;
+    end else if (tokens_valid_i && tokens_ready_o) begin
+      tk_valid_q <= 1'b1;
+    end else if (tk_advance) begin
+      tk_valid_q <= 1'b0;
     end
   end
 
+  // Line compare on intake
   always_ff @(posedge clk_i) begin
     if (tokens_valid_i && tokens_ready_o) begin
-      tk1_q <= tokens_i;
-    end
-    if (tk1_advance) begin
-      tk2_q       <= tk1_q;
-      tk2_match_q <= (32'(tk1_q.entry) < N) && (addr_i[tk1_entry] == tk1_q.pkt.hdr.addr);
+      tk_q       <= tokens_i;
+      tk_match_q <= (32'(tokens_i.entry) < N) && (addr_i[tk_in_entry] == tokens_i.pkt.hdr.addr);
     end
   end
 
   // The line address decides. Tokens that find no collecting entry go home.
-  assign tk2_accept = tk2_valid_q && tk2_match_q && accepting_i[tk2_entry];
-  assign home_push = tk2_valid_q && !tk2_accept;
-  assign tk2_advance = tk2_accept || (home_push && home_push_ready);
-  assign tk2_write = tk2_accept && tk2_q.pkt.hdr.has_data;
+  // The compare is a cycle old here, so accepting_i is checked again in case
+  // the entry stopped collecting in between.
+  assign tk_accept = tk_valid_q && tk_match_q && accepting_i[tk_entry];
+  assign home_push = tk_valid_q && !tk_accept;
+  assign tk_advance = tk_accept || (home_push && home_push_ready);
+  assign tk_write = tk_accept && tk_q.pkt.hdr.has_data;
 
-  assign token_vec_o = tk2_accept ? (N'(1) << tk2_entry) : '0;
+  assign token_vec_o = tk_accept ? (N'(1) << tk_entry) : '0;
   assign token_o = '{
-          tokens: tk2_q.pkt.hdr.tokens,
-          owner: tk2_q.pkt.hdr.owner,
-          dirty: tk2_q.pkt.hdr.dirty,
-          poison: tk2_q.pkt.hdr.poison,
-          has_data: tk2_q.pkt.hdr.has_data
+          tokens: tk_q.pkt.hdr.tokens,
+          owner: tk_q.pkt.hdr.owner,
+          dirty: tk_q.pkt.hdr.dirty,
+          poison: tk_q.pkt.hdr.poison,
+          has_data: tk_q.pkt.hdr.has_data
       };
 
   assign home_pkt = tokens_pkt(
       CLS_WB,
       socket_id_i,
       home_of(
-          tk2_q.pkt.hdr.addr, home_lsb_i
+          tk_q.pkt.hdr.addr, home_lsb_i
       ),
-      tk2_q.pkt.hdr.tag,
-      tk2_q.pkt.hdr.addr,
-      tk2_q.pkt.hdr.tokens,
-      tk2_q.pkt.hdr.owner,
-      tk2_q.pkt.hdr.dirty,
-      tk2_q.pkt.hdr.poison,
-      tk2_q.pkt.hdr.has_data,
-      tk2_q.pkt.data
+      tk_q.pkt.hdr.tag,
+      tk_q.pkt.hdr.addr,
+      tk_q.pkt.hdr.tokens,
+      tk_q.pkt.hdr.owner,
+      tk_q.pkt.hdr.dirty,
+      tk_q.pkt.hdr.poison,
+      tk_q.pkt.hdr.has_data,
+      tk_q.pkt.data
   );
 
   tsy_fifo #(
@@ -177,7 +165,7 @@ module tsy_trk_miss_collect
 
   assign sd_entry   = (32'(sd_q.id) < N);
   assign sd_copy    = (32'(sd_q.id) >= COPY_SNOOP_BASE);
-  assign sd_advance = sd_valid_q && !(sd_entry && sd_q.has_data && tk2_write);
+  assign sd_advance = sd_valid_q && !(sd_entry && sd_q.has_data && tk_write);
   assign sd_write   = sd_advance && sd_entry && sd_q.has_data;
   assign snoop_done_ready_o = !sd_valid_q || sd_advance;
 
@@ -231,16 +219,16 @@ module tsy_trk_miss_collect
 
   assign handoff_accept_o = ho_match_q && accepting_i[handoff_i.entry];
   assign ho_write         = handoff_accept_o && handoff_i.leave.has_data;
-  assign handoff_ready_o  = ho_checked_q && !(ho_write && (tk2_write || sd_write));
+  assign handoff_ready_o  = ho_checked_q && !(ho_write && (tk_write || sd_write));
   assign leave_vec_o      = (handoff_ready_o && handoff_accept_o) ? (N'(1) << handoff_i.entry) : '0;
   assign leave_o          = handoff_i.leave;
 
   // Line writes: tokens first, then snoop data, then written-back data
   always_comb begin
     line_write_o       = 1'b0;
-    line_write_entry_o = tk2_entry;
-    line_write_data_o  = tk2_q.pkt.data;
-    if (tk2_write) begin
+    line_write_entry_o = tk_entry;
+    line_write_data_o  = tk_q.pkt.data;
+    if (tk_write) begin
       line_write_o = 1'b1;
     end else if (sd_write) begin
       line_write_o       = 1'b1;
@@ -254,7 +242,7 @@ module tsy_trk_miss_collect
   end
 
 
-  assign busy_o = tk1_valid_q || tk2_valid_q || sd_valid_q || home_valid_o;
+  assign busy_o = tk_valid_q || sd_valid_q || home_valid_o;
 
   logic unused_collect;
 
@@ -272,8 +260,8 @@ module tsy_trk_miss_collect
   `TSY_ASSERT_IF(a_tokens_opcode, tokens_valid_i, tokens_i.pkt.hdr.opcode == OP_TOKENS, clk_i,
                  rst_ni)
 
-  `TSY_ASSERT(a_one_line_write, $onehot0({tk2_write, sd_write, handoff_ready_o && ho_write}),
-              clk_i, rst_ni)
+  `TSY_ASSERT(a_one_line_write, $onehot0({tk_write, sd_write, handoff_ready_o && ho_write}), clk_i,
+              rst_ni)
 
   `TSY_COVER(c_tokens_home, home_push && home_push_ready, clk_i, rst_ni)
 
