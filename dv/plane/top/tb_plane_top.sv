@@ -632,6 +632,16 @@ module tb_plane_top #(
         end
       end
     end
+    if (at < 0 && footprint.size() <= 4) begin
+      foreach (footprint[f]) begin
+        if (line_history.exists(footprint[f])) begin
+          $display("  line %h, home socket %0d, last packets and flits:", footprint[f], home_of(footprint[f]));
+          for (int i = 0; i < line_history[footprint[f]].size(); i++) begin
+            $display("    %s", line_history[footprint[f]][i]);
+          end
+        end
+      end
+    end
     for (int s = 0; s < NUM_SOCKETS; s++) begin
       $display("  socket %0d last mesh flits:", s);
       for (int i = 0; i < mesh_history[s].size(); i++) begin
