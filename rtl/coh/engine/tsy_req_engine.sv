@@ -557,7 +557,7 @@ module tsy_req_engine
 
   always_comb begin
     unique case (cancel_state)
-      RQE_ACQ_WAIT, RQE_TAKE_REQ, RQE_TAKE_WAIT, RQE_READ_REQ, RQE_READ_WAIT, RQE_ACK_REQ: begin
+      RQE_ACQ_WAIT, RQE_TAKE_REQ, RQE_READ_REQ, RQE_READ_WAIT, RQE_ACK_REQ: begin
         cancel_open = 1'b1;
       end
       RQE_SEND_REQ: begin

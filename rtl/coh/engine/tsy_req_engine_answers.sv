@@ -127,7 +127,9 @@ module tsy_req_engine_answers
       entry_i[hf_index].cancelled
   );
 
-  // The fields before the take are kept so that a cancel can restore them
+  // The fields before the take are kept so that a cancel can restore them.
+  // The take's own answer is dropped, because the read leaves as soon as the
+  // take has entered the bank, which orders it before any later operation.
   always_comb begin
     hf_answer_o       = '0;
     hf_answer_o.valid = hf_rsp_valid_q;
@@ -143,11 +145,11 @@ module tsy_req_engine_answers
         hf_answer_o.restore_tokens = hf_rsp_q.fields.tokens;
         hf_answer_o.restore_owner  = hf_rsp_q.fields.owner;
       end
-      RQE_TAKE_WAIT: begin
-        hf_answer_o.next = entry_i[hf_index].cancelled ? RQE_REL_REQ : RQE_READ_REQ;
+      RQE_REL_WAIT: begin
+        hf_answer_o.next = RQE_DONE_REQ;
       end
       default: begin
-        hf_answer_o.next = RQE_DONE_REQ;
+        hf_answer_o.valid = 1'b0;
       end
     endcase
   end

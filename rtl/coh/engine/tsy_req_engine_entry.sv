@@ -130,7 +130,7 @@ module tsy_req_engine_entry
       end
       RQE_TAKE_REQ: begin
         if (tag_taken_i) begin
-          state_d = RQE_TAKE_WAIT;
+          state_d = RQE_READ_REQ;
         end
       end
       RQE_READ_REQ, RQE_WLINE_REQ: begin
@@ -190,7 +190,7 @@ module tsy_req_engine_entry
           state_d = RQE_FREE;
         end
       end
-      RQE_ACQ_WAIT, RQE_TAKE_WAIT, RQE_REL_WAIT: begin
+      RQE_ACQ_WAIT, RQE_REL_WAIT: begin
         if (answer_hit) begin
           state_d = answer.next;
         end
@@ -232,10 +232,8 @@ module tsy_req_engine_entry
 
   assign unused_answer_tag = ^{answer.valid, answer.index};
 
-  `TSY_ASSERT_IF(
-      a_answer_when_waiting, answer_hit,
-      (state_q == RQE_ACQ_WAIT) || (state_q == RQE_TAKE_WAIT) || (state_q == RQE_REL_WAIT), clk_i,
-      rst_ni)
+  `TSY_ASSERT_IF(a_answer_when_waiting, answer_hit,
+                 (state_q == RQE_ACQ_WAIT) || (state_q == RQE_REL_WAIT), clk_i, rst_ni)
   `TSY_ASSERT_IF(a_read_when_waiting, read_hit, state_q == RQE_READ_WAIT, clk_i, rst_ni)
   `TSY_ASSERT_IF(a_snooped_when_waiting, snooped_hit, state_q == RQE_SNOOP_WAIT, clk_i, rst_ni)
   `TSY_ASSERT_IF(a_write_ack_when_waiting, write_ack_hit, state_q == RQE_WACK_WAIT, clk_i, rst_ni)

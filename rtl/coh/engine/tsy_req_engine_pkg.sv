@@ -41,7 +41,6 @@ package tsy_req_engine_pkg;
     RQE_ACQ_WAIT   = 5'd2,
     RQE_DEFER      = 5'd3,
     RQE_TAKE_REQ   = 5'd4,
-    RQE_TAKE_WAIT  = 5'd5,
     RQE_READ_REQ   = 5'd6,
     RQE_READ_WAIT  = 5'd7,
     RQE_ACK_REQ    = 5'd8,
