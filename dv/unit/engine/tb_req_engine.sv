@@ -292,6 +292,8 @@ module tb_req_engine;
   bit                              write_open       [RQE_ENTRIES];
   addr_t                           write_addr       [RQE_ENTRIES];
   int                              writes_seen;
+  int                              accept_cycle;
+  int                              read_cycle;
   int                              write_lines      [     addr_t];
   bit                              hold_reads;
   int                              ready_percent;
@@ -374,6 +376,7 @@ module tb_req_engine;
     for (int lane = 0; lane < NUM_LANES; lane++) begin
       if (req_valid[lane] && req_ready[lane]) begin
         void'(lane_q[lane].pop_front());
+        accept_cycle = cycle;
       end
     end
 
@@ -467,6 +470,7 @@ module tb_req_engine;
     end
     check(!read_open[entry], $sformatf("second read of entry %0d", entry));
     read_open[entry]     = 1'b1;
+    read_cycle           = cycle;
     read_answered[entry] = 1'b0;
     read_addr[entry]     = request.addr;
     lines[request.addr].reads++;
@@ -1024,6 +1028,14 @@ module tb_req_engine;
       addr = make_addr(1'b1, 2000 + i);
       setup_line(addr, 1'b1, NUM_TOKENS, 1'b1, 1'b0, 1'b1, 1'b0, 1'b0);
     end
+    // Latency of one local read on an idle engine
+    addr = make_addr(1'b1, 1900);
+    setup_line(addr, 1'b1, NUM_TOKENS, 1'b1, 1'b0, 1'b1, 1'b0, 1'b0);
+    send_request(addr, 1'b0);
+    wait_idle();
+    $display("latency: request taken to local read offered in %0d cycles",
+             read_cycle - accept_cycle);
+
     start = answered_packets;
     index = cycle;
     foreach (lines[a]) begin
