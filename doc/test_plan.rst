@@ -947,8 +947,9 @@ Control                      67           2      1        M20, M21
 ``make mutants`` runs every named test once without a fault, then every
 row, as many at once as there are cores (``JOBS``). A row runs its test
 with the test's first seed in Poppy, the faster simulator for every test
-named today. One seed of these unit tests takes 1 to 11 s there on an idle
-machine, while Verilator spends longer than that on the build alone. A run
+named today. One seed of these unit tests took 1 to 11 s there in the first
+run of the table, while a Verilator build of the same testbenches took 24 to
+180 s of processor time before the first cycle. A run
 is limited to ten times the unmutated run (at least 120 s), and the twentieth
 error ends it.
 
@@ -980,11 +981,12 @@ over every input sequence, resets included.
 6.4 Results today
 -----------------
 
-The rows of the eight landed units were run on the repository as committed
-with this section, on a shared eight-core machine under heavy load. The
-verdicts are listed below. Every killed row failed its test with the first
-seed, and the whole run took 5.5 minutes. The eqy proof of M20 took 8.5
-minutes of wall-clock time and 92 s of processor time under that load.
+The rows of the eight landed units were run with ``make mutants`` on the
+repository as committed with this section, on a shared eight-core machine
+under heavy load. The verdicts are listed below. Every killed row failed its
+test with the first seed. The mutant runs took 1 to 25 s each and about a
+minute in all, while the eqy proof of M20 took 22 of the run's 23 minutes.
+The whole run used 5.4 minutes of processor time.
 
 =====  ================  ================  ===============  =====================
 Row    Unit              Operator          Test             Verdict
