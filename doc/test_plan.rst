@@ -948,8 +948,8 @@ Control                      67           2      1        M20, M21
 row, as many at once as there are cores (``JOBS``). A row runs its test
 with the test's first seed in Poppy, the faster simulator for every test
 named today. One seed of these unit tests took 1 to 11 s there in the first
-run of the table, while a Verilator build of the same testbenches took 24 to
-180 s of processor time before the first cycle. A run
+run of the table, while the Verilator builds of the packer, CXS port and
+control testbenches took 64 s or more of processor time each. A run
 is limited to ten times the unmutated run (at least 120 s), and the twentieth
 error ends it.
 
