@@ -15,7 +15,8 @@ SHIPPED = tsy_link_agent:rtl/tsy_link_agent.f \
           tsy_ctrl:rtl/common.f,rtl/ctrl.f \
           tsy_mesh_if:rtl/common.f,rtl/mesh_if.f \
           tsy_tcache:rtl/common.f,rtl/tcache.f \
-          tsy_hfilter:rtl/common.f,rtl/hfilter.f
+          tsy_hfilter:rtl/common.f,rtl/hfilter.f \
+          tsy_scb:rtl/scb.f
 
 
 .PHONY: all lint test elab model sim mutants clean
