@@ -189,7 +189,6 @@ module tb_scb_smoke;
   int unsigned errors;
   int unsigned checks;
   int unsigned cycle;
-  int unsigned unknown_payload;
 
   always @(posedge clk) cycle++;
 
@@ -245,20 +244,18 @@ module tb_scb_smoke;
       expect_eq($sformatf("%s: port %0d ACTIVEACKCHK", when, d), cxs_rx_activeackchk[d],
                 !cxs_rx_activeack[d]);
 
-      // The payload flops load only with a flit, so parity is checked once
-      // they hold a known value and unknown cycles are counted.
-      if ($isunknown({cxs_tx_data[d], cxs_tx_cntl[d]})) begin
-        unknown_payload++;
-      end else begin
-        for (int b = 0; b < CXS_DATACHK_W; b++) begin
-          data_chk[b] = odd_parity(cxs_tx_data[d][8*b+:8]);
-        end
-        cntl_chk[0] = odd_parity(cxs_tx_cntl[d][7:0]);
-        cntl_chk[1] = odd_parity(cxs_tx_cntl[d][15:8]);
-        cntl_chk[2] = odd_parity({6'b0, cxs_tx_cntl[d][17:16]});
-        expect_eq($sformatf("%s: port %0d DATACHK", when, d), cxs_tx_datachk[d], data_chk);
-        expect_eq($sformatf("%s: port %0d CNTLCHK", when, d), cxs_tx_cntlchk[d], cntl_chk);
+      checks++;
+      if ($isunknown({cxs_tx_data[d], cxs_tx_datachk[d], cxs_tx_cntl[d], cxs_tx_cntlchk[d]})) begin
+        fail($sformatf("%s: port %0d CXS payload or its check bits unknown", when, d));
       end
+      for (int b = 0; b < CXS_DATACHK_W; b++) begin
+        data_chk[b] = odd_parity(cxs_tx_data[d][8*b+:8]);
+      end
+      cntl_chk[0] = odd_parity(cxs_tx_cntl[d][7:0]);
+      cntl_chk[1] = odd_parity(cxs_tx_cntl[d][15:8]);
+      cntl_chk[2] = odd_parity({6'b0, cxs_tx_cntl[d][17:16]});
+      expect_eq($sformatf("%s: port %0d DATACHK", when, d), cxs_tx_datachk[d], data_chk);
+      expect_eq($sformatf("%s: port %0d CNTLCHK", when, d), cxs_tx_cntlchk[d], cntl_chk);
     end
   endtask
 
@@ -488,8 +485,6 @@ module tb_scb_smoke;
     repeat (CREDIT_WAIT) @(negedge clk);
     expect_eq("request credits after the answer", req_credits, MESH_CREDITS + 1);
     expect_eq("further answers", rsp_seen.size(), 0);
-
-    $display("CXS payload unknown in %0d port cycles", unknown_payload);
 
     if (errors == 0 && checks > 0) begin
       $display("TEST PASSED checks=%0d", checks);
