@@ -290,6 +290,8 @@ module tb_scb_smoke;
   // Credits the bridge has returned on the request channel
   int unsigned req_credits;
   int unsigned rsp_credit_returns;
+  int unsigned snp_credit_returns;
+  int unsigned dat_credit_returns;
   tsy_mrsp_t   rsp_seen           [$];
   bit          tx_crd_on;
 
@@ -300,6 +302,12 @@ module tb_scb_smoke;
       end
       if (mesh_rx_rsp_crd === 1'b1) begin
         rsp_credit_returns++;
+      end
+      if (mesh_rx_snp_crd === 1'b1) begin
+        snp_credit_returns++;
+      end
+      if (mesh_rx_dat_crd === 1'b1) begin
+        dat_credit_returns++;
       end
       if (mesh_tx_rsp_valid === 1'b1) begin
         rsp_seen.push_back(mesh_tx_rsp_flit);
@@ -378,6 +386,8 @@ module tb_scb_smoke;
     cycle               = 0;
     req_credits         = 0;
     rsp_credit_returns  = 0;
+    snp_credit_returns  = 0;
+    dat_credit_returns  = 0;
     tx_crd_on           = 1'b0;
     socket_id           = SOCKET_W'($urandom_range(0, NUM_SOCKETS - 1));
     plane_id            = PLANE_W'($urandom_range(0, 3));
@@ -435,6 +445,8 @@ module tb_scb_smoke;
     end
     expect_eq("request credits returned after reset", req_credits, MESH_CREDITS);
     expect_eq("response credits returned after reset", rsp_credit_returns, MESH_CREDITS);
+    expect_eq("snoop credits returned after reset", snp_credit_returns, MESH_CREDITS);
+    expect_eq("data credits returned after reset", dat_credit_returns, MESH_CREDITS);
     tx_crd_on = 1'b1;
 
     // Identification and configuration
