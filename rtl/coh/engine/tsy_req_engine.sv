@@ -213,6 +213,7 @@ module tsy_req_engine
 
   for (genvar e = 0; e < RQE_ENTRIES; e++) begin : g_request
     logic tag_op;
+
     assign tag_op = (state[e] == RQE_ACQ_REQ) || (state[e] == RQE_REL_REQ);
     assign tc_request[e] = tag_op && !entry[e].local_line;
     assign hf_request[e] = (tag_op || (state[e] == RQE_TAKE_REQ)) && entry[e].local_line;
