@@ -1161,7 +1161,10 @@ module tb_plane_top #(
     join_none
   endtask
 
+  // Asserted at a falling edge, so the quiet-output check of the next rising
+  // edge never races the assertion itself
   task reset_plane();
+    @(negedge clk);
     rst_n      = 1'b0;
     link_clear = 1'b1;
     tap_enable = 1'b0;
