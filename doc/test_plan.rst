@@ -23,29 +23,47 @@ which pass every packet header and line to the reference model. The
 reference model follows every socket's tokens and every cluster copy and
 holds a shadow memory of the whole plane.
 
-Until ``tsy_scb`` exists, an ideal bridge stands in for the eight instances.
-It is a transaction-level model that implements the token protocol between
-the sockets with zero or fixed hop latency and reports its packets hop by
-hop, so the agents and the reference model run together as they will around
-the RTL. The same agents and reference model will then be wired to eight
-``tsy_scb`` instances, the link models of the link plane testbench and the
-APB sequences of the control tests.
+Two testbenches share the agents and the reference model. In
+``tb_plane_model`` an ideal bridge stands in for the eight instances. It is a
+transaction-level model that implements the token protocol between the
+sockets with zero or fixed hop latency and reports its packets hop by hop.
+In ``tb_plane_top`` the same agents and reference model are wired to eight
+``tsy_scb`` instances, which are joined by link models and brought up by
+software over APB (section 1.4).
 
-The testbench files are listed below. All of them are in ``dv/plane/model``.
+The testbench files are listed below.
 
-=========================  =================================================
-File                       Contents
-=========================  =================================================
-``plane_pkg.sv``           Constants, checks, random numbers and the
-                           reference model ``plane_ref_model``
-``plane_mesh_if.sv``       One mesh port, four channels each way
-``plane_agents.svh``       Mesh fabric ``plane_mesh``, ``plane_cluster``
-                           and ``plane_home``
-``ideal_bridge.svh``       Bridge port model and ``ideal_bridge`` with its
-                           planted faults
-``tb_plane_model.sv``      Plane of eight sockets, tests and verdict
-``tests.list``             Registered tests and seeds
-=========================  =================================================
+==========================================  ==================================
+File                                        Contents
+==========================================  ==================================
+``dv/plane/model/plane_pkg.sv``             Constants, checks, random numbers
+                                            and the reference model
+                                            ``plane_ref_model``
+``dv/plane/model/plane_mesh_if.sv``         One mesh port, four channels each
+                                            way
+``dv/plane/model/plane_agents.svh``         Mesh fabric ``plane_mesh``,
+                                            ``plane_cluster`` and
+                                            ``plane_home``
+``dv/plane/model/plane_traffic.svh``        Random traffic, directed
+                                            scenarios and the final drain
+``dv/plane/model/ideal_bridge.svh``         Bridge port model and
+                                            ``ideal_bridge`` with its planted
+                                            faults
+``dv/plane/model/tb_plane_model.sv``        Plane of eight sockets around the
+                                            ideal bridge
+``dv/plane/top/tb_plane_top.sv``            Plane of eight ``tsy_scb``
+                                            instances, link models, packet
+                                            taps, APB software and tests
+``dv/plane/top/tb_plane_top_full.sv``       The same plane with full-size
+                                            token caches and home filters
+``dv/link/plane/link_model.sv``,            CXS link with latency and faults,
+``cxs_monitor.sv``,                         CXS rules, and the flit parser
+``link_plane_pkg.sv``                       (shared with the link plane test)
+``dv/unit/ctrl/tb_ctrl_pkg.sv``,            Register values taken from the C
+``tsy_scb_regs_dpi.c``                      header
+``tests.list``                              Registered tests and seeds, one
+                                            list in each folder
+==========================================  ==================================
 
 1.1 Mesh agents
 ---------------
@@ -227,26 +245,74 @@ accepts a failure but does not require one, so the registered fault tests
 add ``+expect_fault``, which turns every error into a counted detection and
 passes only when the reference model has reported the fault.
 
-1.4 Running the tests
+1.4 Top-level plane
+-------------------
+
+``tb_plane_top`` instantiates ``tsy_scb`` once per socket with
+``socket_id_i`` set to the socket and ``plane_id_i`` to 0. Port ``d`` of
+socket ``s`` is joined to port ``d`` of socket ``s ^ (1 << d)`` by two link
+models, one per direction, each followed by a CXS monitor. A link model
+delays every signal of its direction by the hop latency (one cycle by
+default, 40 cycles in the performance tests), passes the asynchronous
+CXSACTIVEREQ pair with a random skew, and can flip a data, header or control
+bit or set ENDERROR on one packet. The monitor checks the CXS rules of
+section I3 at the transmitter's pins.
+
+A packet tap parses the flits of every link direction twice, at the sending
+pins and at the receiving pins, and passes each finished packet to
+``observe_packet`` as outbound at the sender and inbound at the receiver.
+Tokens therefore leave a socket when its packet has been sent and arrive when
+the last chunk reaches the destination's pins. A packet that ends with
+ENDERROR is not passed on. The mesh agents see the bridge through the same
+``plane_mesh_if`` as in ``tb_plane_model``.
+
+Software runs on the APB port of every socket. Each socket takes a step of
+the sequence before any socket takes the next:
+
+1. Write ``MESH_NODE`` with the node IDs of the mesh agents (the reset
+   values) and read it back, then set ``CNT_CTL.ENABLE``.
+2. Set ``LINK_EN`` on all three ports.
+3. Set ``LINK_REQ`` on all three ports.
+4. Poll ``LINK_STATUS`` until ``LINK_ACK`` is 1 and ``LINK_DOWN`` is 0,
+   check that both states read RUN, and set ``LINK_UP``.
+5. Set ``JOIN_REQ`` and poll ``DOMAIN_STATUS`` until ``JOIN_ACK`` is 1.
+
+Expected register values come from ``include/tsy_scb_regs.h`` through DPI,
+except ``CONFIG.TC_LINES_LOG2`` and ``HF_LINES_LOG2``, which are expected to
+report the array sizes of the build (12 for the 4,096-line builds, 15 at
+full size). Every APB access must complete without a wait state and without
+``pslverr_o``. While ``rst_ni`` is low, every mesh valid and credit output
+and ``irq_o`` must be low, and the CXS monitors check the CXS outputs.
+
+When a test fails, the testbench prints a failure case: the first error with
+its cycle, the last twelve packets and mesh request and snoop flits of the
+line it names, and the last flits at each bridge's mesh port.
+
+1.5 Running the tests
 ---------------------
 
 Every test reads ``+seed``, seeds one random stream, runs under a cycle
 watchdog and ends with one verdict line and ``$finish``. One test is run with
-``make sim TB=plane_model_small SIM=poppy BUILD=build/planedv``, and all of
-them with ``make test TESTS=^plane_model``. The plusargs are listed below.
+``make sim TB=plane_model_small SIM=poppy BUILD=build/planedv``, all tests of
+the ideal bridge with ``make test TESTS=^plane_model`` and all tests of the
+RTL plane with ``make test TESTS=^scb_``. The plusargs are listed below.
 
 =================  =========================================================
 Plusarg            Meaning
 =================  =========================================================
 ``+test=NAME``     Traffic or scenario, section 4.1
 ``+seed=N``        Random stream
-``+fault=NAME``    Planted fault, section 1.3
+``+fault=NAME``    Planted fault of the ideal bridge, section 1.3
 ``+expect_fault``  Pass only when the reference model reports the fault
 ``+ops=N``         Operations per cluster in random traffic
 ``+clusters=N``    Clusters per socket that issue traffic (1 to 16)
-``+watchdog=N``    Cycle limit (default 400,000)
+``+watchdog=N``    Cycle limit (400,000 for ``tb_plane_model``, 15,000 to
+                   40,000 for ``tb_plane_top``)
 ``+trace=ADDR``    Print every event of one line (hexadecimal line address)
 ``+cover``         Print the cover point counts
+``+latency=N``     Link hop latency in cycles (``tb_plane_top``)
+``+readers=N``     Loads outstanding per cluster in ``scb_throughput``
+``+window=N``      Measured cycles in ``scb_throughput`` (default 1,500)
 =================  =========================================================
 
 ============================================================================
@@ -326,8 +392,8 @@ choice. The last three are open points that the specification should settle.
 ============================================================================
 
 The runs below were made on the repository as committed with this plan.
-Plane tests against ``tsy_scb`` wait for the top level, so section 4 marks
-them as written (the scenario runs on the ideal bridge) or not written.
+Sections 3.1 and 3.2 predate the top level, and section 3.3 gives the plane
+tests on ``tsy_scb``.
 
 3.1 Ideal bridge self-test
 --------------------------
@@ -543,6 +609,145 @@ changed before it was taken) on a commit since superseded.
      - Pass
      - Not run
 
+3.3 Plane tests on the RTL
+--------------------------
+
+The plane tests of section 4.1 were run in Poppy on the committed tree, one
+or two at a time on a shared machine. Their results are listed below with the
+cycles of the run and its wall-clock seconds. Verilator did not build the
+plane of eight bridges, because its build was killed for lack of memory on the
+shared machine twice (after about 25 minutes at 6.8 GB), so no Verilator
+result exists yet. A test marked "Not run" did not finish in the time of this
+round.
+
+.. list-table:: Plane tests on the RTL
+   :header-rows: 1
+   :widths: 34 10 18 18 10 10
+
+   * - Test
+     - Seeds
+     - Poppy
+     - Verilator
+     - Cycles
+     - Poppy s
+   * - ``scb_remote_read``
+     - 1
+     - Pass
+     - Not built
+     - 1,128
+     - 589
+   * - ``scb_link_up``
+     - 1-2
+     - Pass
+     - Not built
+     - 1,205
+     - 588
+   * - ``scb_local_hit``
+     - 1
+     - Pass
+     - Not built
+     - 2,560
+     - 83
+   * - ``scb_remote_write``
+     - 1
+     - Fail (hang)
+     - Not built
+     - 15,000
+     - 471
+   * - ``scb_writeback``
+     - 1
+     - Pass
+     - Not built
+     - 2,255
+     - 73
+   * - ``scb_home_snoop``
+     - 1
+     - Pass
+     - Not built
+     - 2,576
+     - 107
+   * - ``scb_engine_vs_home``
+     - 1
+     - Pass
+     - Not built
+     - 5,542
+     - 188
+   * - ``scb_writeback_crossing``
+     - 1
+     - Pass
+     - Not built
+     - 6,542
+     - 166
+   * - ``scb_flag_spin``
+     - 1
+     - Fail (hang)
+     - Not built
+     - 15,000
+     - 322
+   * - ``scb_small``
+     - 2
+     - Fail (hang)
+     - Not built
+     - 40,000
+     - 333
+   * - ``scb_small`` seed 1, ``scb_backpressure``, ``scb_random_init``,
+       ``scb_large``, ``scb_throughput``
+     - 1-4
+     - Not run
+     - Not built
+     -
+     -
+   * - ``scb_latency``
+     - 1
+     - Fail (over target)
+     - Not built
+     - 3,904
+     - 190
+The remote read took 181 cycles from the cluster's request to its data with
+one-cycle hops and 80-cycle memory, against 84 on the ideal bridge. Every run
+that passed also passed the drain check. ``scb_latency`` measured the four
+traversals of an unloaded remote read below, the same on all four reads.
+
+=================================  =======  ======
+Traversal                          Cycles   Target
+=================================  =======  ======
+Requester, mesh to link            23       24
+Home, link to mesh                 37       24
+Home, mesh to link                 13       24
+Requester, link to mesh            25       24
+=================================  =======  ======
+
+The failures are listed below. The tests stay registered and are listed in
+``dv/known_issues.list``.
+
+.. list-table:: Failures on the RTL
+   :header-rows: 1
+   :widths: 20 80
+
+   * - Test
+     - Failure
+   * - ``scb_remote_write``
+     - Line homed at socket 5. After socket 2 has taken the line back with
+       ``MREQ_CLEAN_UNIQUE`` (answered ``MRSP_COMP`` with ``MST_UC`` at cycle
+       1,243), the local home of socket 5 sends ``MSNP_HOME_UNIQUE`` for a
+       cluster store at cycle 1,308. The snoop is never answered and no
+       snoop reaches the clusters of socket 2, so the home and a later read
+       at socket 2 wait until the watchdog.
+   * - ``scb_flag_spin``
+     - Line homed at socket 6, written by socket 4 while five other sockets
+       load it. The five loads that enter their bridges at cycle 104 are
+       never answered, and no request becomes persistent (no ``OP_PACT``)
+       before the watchdog at cycle 15,000.
+   * - ``scb_latency``
+     - Two traversals are over the target of 24 cycles: the home's link to
+       mesh path (37 cycles from the request packet at the receive pins to
+       the read to the local home) and the requester's link to mesh path
+       (25 cycles from the ``OP_TOKENS`` packet to the cluster's data).
+   * - ``scb_small``
+     - Random traffic of 4 clusters a socket on 32 lines. At the watchdog
+       (cycle 40,000) 27 of 32 clusters still wait, no ``OP_PACT`` has been
+       sent, and no reference-model check has failed.
+
 ============================================================================
 4 Tests
 ============================================================================
@@ -550,99 +755,96 @@ changed before it was taken) on a commit since superseded.
 4.1 Plane tests
 ---------------
 
-The plane tests asked for by the coherence and top-level work are listed
-below. A test that is written runs its scenario on the ideal bridge today
-under the name in parentheses and waits for ``tsy_scb`` to run on the RTL.
+The plane tests of the RTL run in ``tb_plane_top`` (section 1.4) and are
+registered in ``dv/plane/top/tests.list``. Every one of them brings the plane
+up by the software sequence of section 1.4, runs under all agent and
+reference-model checks, and ends with the sweep, the flush and the reference
+model's drain check. Unless noted, the links have one cycle of latency, the
+memory 80 cycles, and the tag arrays 4,096 lines. The tests are listed
+below. Their results are in section 3.3.
 
-.. list-table:: Plane tests
+.. list-table:: Plane tests on the RTL
    :header-rows: 1
-   :widths: 20 40 25 15
+   :widths: 22 42 36
 
    * - Test
      - Stimulus
      - Checks
-     - State
-   * - ``plane_linkup``
-     - Link-up sequence of I8.5 on all twelve links through APB, then
-       ``JOIN_REQ`` at every socket; a cluster request before the join
-     - ``LINK_ACK``, ``LINK_DOWN``, ``JOIN_ACK``; ``MRSP_ERROR`` before
-       the join
-     - Not written
-   * - ``plane_remote_read``
+   * - ``scb_remote_read``
      - One load at socket 1 of a line homed at socket 0
-       (``plane_model_remote_read``)
      - Data, one token at socket 1 and seven at home, latency printed
-     - Written
-   * - ``plane_remote_write``
+   * - ``scb_link_up``
+     - Register reads after reset, a cluster request at every socket before
+       the join, link-up and join, one remote read
+     - Reset values, ``MRSP_ERROR`` and an ``ERR0`` record with code 0x12
+       and the line address, ``irq_o`` low, ``LINK_STATUS`` and
+       ``LINK_CTL`` after the join
+   * - ``scb_remote_write``
      - Store at socket 2 of a line homed at 5, then loads and stores at the
-       home and a third socket (``plane_model_remote_write``)
+       home and a third socket
      - Every load the latest store, token checks
-     - Written
-   * - ``plane_random_small``
-     - 16 clusters a socket, 32 lines, 30% stores, caches of 8 lines
-       (``plane_model_small``)
+   * - ``scb_local_hit``
+     - After a store at socket 2, loads and a store by other clusters of
+       that socket
+     - Socket 2 broadcasts exactly one request and keeps all eight tokens
+   * - ``scb_writeback``
+     - A dirty write-back, a clean evict, two shared copies leaving one after
+       the other, and a responsible copy leaving before a shared one
+     - Every token back at the home socket after the last copy leaves
+   * - ``scb_home_snoop``
+     - Home cluster loads and stores of a line written by socket 3, and of a
+       line whose tokens are all at home
+     - Shared and unique home snoop answers seen, latest store
+   * - ``scb_engine_vs_home``
+     - DR-07: a remote store of a dirty home line meets a home cluster load
+       at offsets of 0 to 20 cycles, on 16 lines
+     - No hang, latest store everywhere
+   * - ``scb_writeback_crossing``
+     - DR-08 and R2-1: a remote dirty write-back meets a home cluster load
+       and store at offsets of 0 to 12 cycles, on 16 lines
+     - As above, memory ends with the newer value
+   * - ``scb_flag_spin``
+     - DR-10: socket 4 writes a flag homed at 6 while six sockets spin on it
+     - As above, escalations and the longest wait printed
+   * - ``scb_small``
+     - 4 clusters a socket with 10 operations each, 32 lines, 30% stores,
+       caches of 8 lines
      - All reference-model and agent checks, drain
-     - Written
-   * - ``plane_random_large``
-     - 4,096 lines, caches of 32 lines, evictions from capacity
-       (``plane_model_large``)
-     - As above
-     - Written
-   * - ``plane_false_sharing``, ``plane_hot_line``
-     - Eight lines with 60% stores to per-cluster words; one line shared by
-       all 128 clusters (``plane_model_false_sharing``,
-       ``plane_model_hot``)
-     - As above
-     - Written
-   * - ``plane_backpressure``
-     - Credit returns on every bridge transmit channel held back 60% of
-       cycles, slower mesh (``plane_model_backpressure``)
-     - As above, credit checks
-     - Written
-   * - ``plane_hop_latency``
-     - 40-cycle link hops (``plane_model_latency``)
-     - As above
-     - Written
-   * - ``plane_reset_traffic``
-     - Reset one instance in mid-traffic, recover its links by I7, then
-       reset the plane and run traffic again
-     - Outputs low in reset, link errors recorded, no check failure after
-       the plane reset
-     - Not written
-   * - ``plane_reset_first_access``
-     - An APB access and a mesh request in the first cycle after reset
-     - Access completes, request served after the join
-     - Not written
-   * - ``plane_random_init``
-     - Traffic from a random start state of every instance
-       (``--two-state=random:N``)
-     - As ``plane_random_small``
-     - Not written
-   * - Watchdog
-     - Every test stops at its cycle limit and fails
-     - Verdict line
-     - In every test
-   * - ``plane_latency``
-     - One remote read at a time with 40-cycle hops and 80-cycle memory,
-       run by ``make test TESTS=^plane_latency``
-     - Prints cycles added per bridge traversal, target at most 24
-     - Not written
-   * - ``plane_throughput``
-     - Uniform random remote reads, 40-cycle hops, 80-cycle memory, cluster
-       caches that fill every token cache to its way limit, run by
-       ``make test TESTS=^plane_throughput``
-     - Prints reads per cycle per instance (target 0.45), packets per cycle
-       per link, recall rate and slot occupancy
-     - Not written
-   * - ``plane_contention``
-     - Eight sockets, four writers each storing to four lines at random
-       (``plane_model_contention``)
-     - Every wait under 8,000 cycles, longest wait printed
-     - Written
-   * - ``plane_escalation``
-     - Uniform random traffic on 2,048 lines (``plane_model_escalation``)
-     - Under 1% of requests escalate
-     - Written
+   * - ``scb_backpressure``
+     - As ``scb_small`` with credit returns on every bridge transmit channel
+       held back 60% of cycles and a slower mesh
+     - As above, mesh credit checks
+   * - ``scb_reset``
+     - Traffic, then a reset of the whole plane at a random cycle; an APB
+       read on every socket in the first cycle after reset; a fresh
+       reference model and agents, link-up and traffic again
+     - Outputs low in reset, the access without a wait state, 15 credits
+       on every mesh receive channel, no check failure after the reset
+   * - ``scb_random_init``
+     - As ``scb_small`` on further seeds, from random register contents
+       (every run of the simulator starts so)
+     - As ``scb_small``
+   * - ``scb_large``
+     - 1,024 lines, 8 clusters a socket, caches of 32 lines, with
+       full-size token caches and home filters (``tb_plane_top_full``)
+     - As ``scb_small``
+   * - ``scb_latency``
+     - Four remote reads one at a time, 40-cycle hops, run by
+       ``make test TESTS=^scb_latency$``
+     - Prints the cycles of each of the four bridge traversals of a read,
+       pin to pin, against the target of 24
+   * - ``scb_throughput``
+     - 12 loads outstanding per cluster, each of a random remote line and
+       followed by its evict, 40-cycle hops, run by
+       ``make test TESTS=^scb_throughput$``
+     - Prints completed remote reads per cycle per instance (target 0.45)
+       and packets per cycle per link
+
+The plane tests of the first plan that need persistent requests, recalls or
+fault injection on the RTL (``plane_contention``, ``plane_escalation``,
+``plane_hot_line``, ``plane_false_sharing`` and DR-04) wait for the next
+round, which builds them. Their scenarios run on the ideal bridge under the
+names of section 3.1.
 
 4.2 Design review tests
 -----------------------
@@ -658,7 +860,7 @@ The tests of the first review are listed below.
      - What it does and checks
      - State
    * - DR-01
-     - ``plane_throughput``, ``plane_reserved_stress``
+     - ``scb_throughput``, ``plane_reserved_stress``
      - Packets per cycle on each link at the throughput target; requests
        on their reserved credits only, no deadlock
      - Not written
@@ -667,7 +869,7 @@ The tests of the first review are listed below.
      - Two packet starts per flit for thousands of cycles, no lost credit
      - See 3.2
    * - DR-03
-     - ``plane_throughput``
+     - ``scb_throughput``
      - Recall rate and slot occupancy with token caches at the way limit
      - Not written
    * - DR-04
@@ -684,27 +886,27 @@ The tests of the first review are listed below.
      - Worst paths at 450 MHz
      - Outside this plan
    * - DR-07
-     - ``plane_engine_vs_home``
+     - ``scb_engine_vs_home``
      - A remote store of a dirty home line meets a home cluster load at
        offsets of 0 to 20 cycles (``plane_model_engine_vs_home``); no hang,
        latest store everywhere
-     - Written
+     - Pass in Poppy, see 3.3
    * - DR-08
-     - ``plane_writeback_crossing``
+     - ``scb_writeback_crossing``
      - A remote dirty write-back home meets a home cluster load and store at
        offsets of 0 to 12 cycles (``plane_model_writeback_crossing``);
        checked against the shadow memory
-     - Written
+     - Pass in Poppy, see 3.3
    * - DR-09
      - ``plane_two_writers_home``
      - Sockets 2 and 5 store a line homed at 5 in the same cycles, twenty
        times (``plane_model_two_writers_home``); every store completes
      - Written
    * - DR-10
-     - ``plane_flag_spin``
+     - ``scb_flag_spin``
      - Socket 4 writes a flag homed at 6 while six sockets spin on it
        (``plane_model_flag_spin``); escalations and load latency counted
-     - Written
+     - Fails, see 3.3
    * - DR-11
      - ``plane_ecc_fence``
      - Double-bit errors in a token-cache and a filter set; later requests
@@ -741,15 +943,15 @@ The cases of the second review are listed below, one line each.
      - What it does and checks
      - State
    * - R2-1
-     - ``plane_writeback_crossing``
+     - ``scb_writeback_crossing``
      - A pending write meets a newer home store; memory ends with the newer
        value
-     - Written
+     - Pass in Poppy, see 3.3
    * - R2-2
-     - ``plane_engine_vs_home``
+     - ``scb_engine_vs_home``
      - A cancelled entry holds dirty data; the data reaches memory before the
        retried snoop completes
-     - Written
+     - Pass in Poppy, see 3.3
    * - R2-3
      - ``rxbuf_stall``
      - Single starts with outputs stalled; no lost packet, the landing buffer
