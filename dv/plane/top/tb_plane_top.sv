@@ -1171,8 +1171,14 @@ module tb_plane_top #(
     for (int k = 0; k < NUM_LINKS; k++) begin
       mon_enable[k] = 1'b0;
     end
+    // The stopped mesh agents leave their last flit and credit on the pins
     for (int s = 0; s < NUM_SOCKETS; s++) begin
       apb_idle(s);
+      for (int ch = 0; ch < NUM_CH; ch++) begin
+        mesh_vif[s].rx_valid[ch] = 1'b0;
+        mesh_vif[s].rx_flit[ch]  = '0;
+        mesh_vif[s].tx_crd[ch]   = 1'b0;
+      end
     end
     repeat (10) @(posedge clk);
   endtask
