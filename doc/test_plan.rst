@@ -690,8 +690,14 @@ round.
      - Not built
      - 40,000
      - 333
+   * - ``scb_throughput``
+     - 1
+     - Fail (under target)
+     - Not built
+     - 5,521
+     - 300
    * - ``scb_small`` seed 1, ``scb_backpressure``, ``scb_random_init``,
-       ``scb_large``, ``scb_throughput``
+       ``scb_large``
      - 1-4
      - Not run
      - Not built
@@ -743,6 +749,11 @@ The failures are listed below. The tests stay registered and are listed in
        mesh path (37 cycles from the request packet at the receive pins to
        the read to the local home) and the requester's link to mesh path
        (25 cycles from the ``OP_TOKENS`` packet to the cluster's data).
+   * - ``scb_throughput``
+     - 0.075 completed remote reads per cycle per instance (0.063 to 0.085
+       per socket) against the target of 0.45, with 192 loads outstanding
+       per socket and about 0.24 packets per cycle on each link. After the
+       drain one token of line ``0x100000019c78`` was still in flight.
    * - ``scb_small``
      - Random traffic of 4 clusters a socket on 32 lines. At the watchdog
        (cycle 40,000) 27 of 32 clusters still wait, no ``OP_PACT`` has been
