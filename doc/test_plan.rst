@@ -696,7 +696,19 @@ round.
      - Not built
      - 5,521
      - 300
-   * - ``scb_small`` seed 1, ``scb_backpressure``, ``scb_random_init``,
+   * - ``scb_reset``
+     - 1
+     - Fail (hang)
+     - Not built
+     - 40,000
+     - 340
+   * - ``scb_backpressure``
+     - 1
+     - Fail (hang)
+     - Not built
+     - 40,000
+     - 330
+   * - ``scb_small`` seed 1, ``scb_reset`` seed 2, ``scb_random_init``,
        ``scb_large``
      - 1-4
      - Not run
@@ -758,6 +770,11 @@ The failures are listed below. The tests stay registered and are listed in
      - Random traffic of 4 clusters a socket on 32 lines. At the watchdog
        (cycle 40,000) 27 of 32 clusters still wait, no ``OP_PACT`` has been
        sent, and no reference-model check has failed.
+   * - ``scb_reset``, ``scb_backpressure``
+     - The reset itself passes its checks: outputs low in reset, an APB read
+       on every socket in the first cycle after reset without a wait state,
+       15 credits on every mesh receive channel, and a second link-up and
+       join. The random traffic then stops completing as in ``scb_small``.
 
 ============================================================================
 4 Tests
