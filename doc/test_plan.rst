@@ -701,13 +701,13 @@ round.
      - Fail (hang)
      - Not built
      - 40,000
-     - 340
+     - 273
    * - ``scb_backpressure``
      - 1
      - Fail (hang)
      - Not built
      - 40,000
-     - 330
+     - 268
    * - ``scb_small`` seed 1, ``scb_reset`` seed 2, ``scb_random_init``,
        ``scb_large``
      - 1-4
