@@ -54,8 +54,6 @@ File                                        Contents
 ``dv/plane/top/tb_plane_top.sv``            Plane of eight ``tsy_scb``
                                             instances, link models, packet
                                             taps, APB software and tests
-``dv/plane/top/tb_plane_top_full.sv``       The same plane with full-size
-                                            token caches and home filters
 ``dv/link/plane/link_model.sv``,            CXS link with latency and faults,
 ``cxs_monitor.sv``,                         CXS rules, and the flit parser
 ``link_plane_pkg.sv``                       (shared with the link plane test)
@@ -853,8 +851,10 @@ below. Their results are in section 3.3.
        (every run of the simulator starts so)
      - As ``scb_small``
    * - ``scb_large``
-     - 1,024 lines, 8 clusters a socket, caches of 32 lines, with
-       full-size token caches and home filters (``tb_plane_top_full``)
+     - 1,024 lines, 8 clusters a socket, caches of 32 lines. The
+       full-size arrays are run by the single-instance ``scb_smoke``,
+       because a simulator build of eight full-size bridges needs more
+       memory and time than a test run allows
      - As ``scb_small``
    * - ``scb_latency``
      - Four remote reads one at a time, 40-cycle hops, run by

@@ -9,4 +9,3 @@ dv/link/plane/link_model.sv
 dv/link/plane/cxs_monitor.sv
 dv/plane/top/plane_bridge.sv
 dv/plane/top/tb_plane_top.sv
-dv/plane/top/tb_plane_top_full.sv

@@ -10,8 +10,9 @@ module tb_scb_smoke;
   // Settings
   // ===========================================================================
 
-  localparam int unsigned TC_LINES_TB = 1024;
-  localparam int unsigned HF_LINES_TB = 512;
+  // Full-size tag arrays, the one top-level run at that size
+  localparam int unsigned TC_LINES_TB = TC_LINES;
+  localparam int unsigned HF_LINES_TB = HF_LINES;
   localparam int unsigned RESET_CYCLES = 8;
   localparam int unsigned SETTLE_CYCLES = 40;
   localparam int unsigned MESH_CREDITS = 15;
@@ -26,6 +27,10 @@ module tb_scb_smoke;
   localparam logic [6:0] BRIDGE_NODE = 7'h20;
   localparam int unsigned CLUSTER = 5;
   localparam logic [7:0] REQUEST_TXN = 8'h3c;
+  localparam logic [6:0] HOME_NODE = 7'h10;
+  localparam logic [7:0] SNOOP_TXN = 8'h5a;
+  localparam int unsigned HOME_LSB = 49;
+  localparam int unsigned SWEEP_WAIT = 4000;
 
   // ===========================================================================
   // Design under test
@@ -374,6 +379,7 @@ module tb_scb_smoke;
     logic        [31:0] config_expected;
     tsy_mreq_t          request;
     tsy_mrsp_t          answer;
+    tsy_msnp_t          snoop;
     int unsigned        waited;
     int unsigned        seed;
 
@@ -497,6 +503,40 @@ module tb_scb_smoke;
     repeat (CREDIT_WAIT) @(negedge clk);
     expect_eq("request credits after the answer", req_credits, MESH_CREDITS + 1);
     expect_eq("further answers", rsp_seen.size(), 0);
+
+    // A home snoop of a local line finds every token home, once the arrays
+    // have been cleared
+    snoop        = '0;
+    snoop.src    = HOME_NODE;
+    snoop.tgt    = BRIDGE_NODE;
+    snoop.txn    = SNOOP_TXN;
+    snoop.opcode = MSNP_HOME_UNIQUE;
+    snoop.addr   = LINE_ADDR_W'({$urandom, $urandom});
+    snoop.addr[HOME_LSB-LINE_OFFSET_W+:SOCKET_W] = socket_id;
+    snoop.addr[PLANE_W-1:0] = snoop.addr[PLANE_W-1:0] ^ plane_of(snoop.addr) ^ plane_id;
+    @(negedge clk);
+    mesh_rx_snp_valid = 1'b1;
+    mesh_rx_snp_flit  = snoop;
+    @(negedge clk);
+    mesh_rx_snp_valid = 1'b0;
+    mesh_rx_snp_flit  = '0;
+    waited            = 0;
+    while (rsp_seen.size() == 0 && waited < SWEEP_WAIT) begin
+      @(negedge clk);
+      check_outputs("home snoop");
+      waited++;
+    end
+    checks++;
+    if (rsp_seen.size() == 0) begin
+      fail($sformatf("no answer to the home snoop within %0d cycles", SWEEP_WAIT));
+    end else begin
+      answer = rsp_seen.pop_front();
+      expect_eq("snoop answer opcode", answer.opcode, MRSP_SNP_RESP);
+      expect_eq("snoop answer state", answer.state, MST_UC);
+      expect_eq("snoop answer target", answer.tgt, HOME_NODE);
+      expect_eq("snoop answer txn", answer.txn, SNOOP_TXN);
+      $display("home snoop answered after %0d cycles", waited + 1);
+    end
 
     if (errors == 0 && checks > 0) begin
       $display("TEST PASSED checks=%0d", checks);
