@@ -785,6 +785,7 @@ class ideal_bridge;
       line.responsible[socket]       = req.src;
       if (present) begin
         ports[socket].send_out(CH_RSP, rsp_flit(BRIDGE_NODE, req.src, req.txn, MRSP_COMP, state, line.dirty));
+        wait_answer(socket, req.src, req.txn, ANS_ACK, msg);
       end else begin
         if (!have_data) begin
           fail(SRC_TB, $sformatf("ideal bridge %0d: unique grant of %h without data", socket, req.addr));

@@ -526,6 +526,7 @@ class plane_cluster;
         line.dirty = line.dirty || rsp.state == MST_UD;
         ref_model.copy_granted(socket, id, addr, rsp.state, 0, '0);
       end
+      mesh.send(CH_RSP, rsp_flit(id, node, txn, MRSP_COMP_ACK, MST_I, 0));
     end else begin
       dat = tsy_mdat_t'(msg.flit);
       check(dat.opcode == MDAT_COMP_DATA && !dat.poison, SRC_AGENT,
@@ -972,6 +973,7 @@ class plane_home;
           line.responsible          = entry.src;
           if (entry.opcode == MREQ_CLEAN_UNIQUE && present) begin
             mesh.send(CH_RSP, rsp_flit(HOME_NODE, entry.src, entry.txn, MRSP_COMP, MST_UC, 0));
+            wait_answer(entry.src, entry.txn, ANS_ACK, msg);
           end else begin
             idle(memory_latency);
             data = read_memory(entry.addr);
