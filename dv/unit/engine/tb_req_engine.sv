@@ -24,6 +24,7 @@ module tb_req_engine;
   localparam int unsigned TB_TC_PORT = TC_PORT_MISS;
   localparam int unsigned TB_HF_PORT = HF_PORT_HOME;
   localparam int unsigned TRACKER = 5;
+  localparam int unsigned BACKLOG = 512;
 
   typedef logic [LINE_ADDR_W-1:0] addr_t;
   typedef logic [LINE_W-1:0] line_t;
@@ -987,6 +988,11 @@ module tb_req_engine;
       addrs.push_back(addr);
     end
     for (int i = 0; i < count; i++) begin
+      // Tags come round again after 1792 requests, so the queue is held well
+      // below that to avoid sending a tag whose first request is still queued
+      while ((lane_q[0].size() + lane_q[1].size() + lane_q[2].size()) >= BACKLOG) begin
+        @(posedge clk);
+      end
       send_request(addrs[$urandom_range(addrs.size()-1)], chance(50));
       if (chance(30)) @(posedge clk);
       // Trackers finishing now and then wake deferred entries
