@@ -112,36 +112,41 @@ module tsy_req_engine
   // Intake
   // ===========================================================================
 
-  logic           alloc_valid;
-  logic           alloc_free;
-  tsy_rqe_alloc_t alloc;
-  logic           intake_idle;
+  logic                           alloc_valid;
+  logic                           alloc_free;
+  logic                           local_alloc_valid;
+  logic                           local_free;
+  logic           [RQE_IDX_W-1:0] local_index;
+  tsy_rqe_alloc_t                 local_alloc;
+  tsy_rqe_alloc_t                 alloc;
+  logic                           intake_idle;
 
   tsy_req_engine_intake u_intake (
-      .clk_i         (clk_i),
-      .rst_ni        (rst_ni),
-      .run_i         (run_q),
-      .socket_id_i   (socket_id_i),
-      .home_lsb_i    (home_lsb_i),
-      .req_valid_i   (req_valid_i),
-      .req_ready_o   (req_ready_o),
-      .req_i         (req_i),
-      .tc_req_valid_o(tc_req_valid_o[NUM_LANES-1:0]),
-      .tc_req_ready_i(tc_req_ready_i[NUM_LANES-1:0]),
-      .tc_req_o      (tc_req_o[NUM_LANES-1:0]),
-      .tc_rsp_valid_i(tc_rsp_valid_i[NUM_LANES-1:0]),
-      .tc_rsp_ready_o(tc_rsp_ready_o[NUM_LANES-1:0]),
-      .tc_rsp_i      (tc_rsp_i[NUM_LANES-1:0]),
-      .hf_req_valid_o(hf_req_valid_o[RQE_HF_INTAKE]),
-      .hf_req_ready_i(hf_req_ready_i[RQE_HF_INTAKE]),
-      .hf_req_o      (hf_req_o[RQE_HF_INTAKE]),
-      .hf_rsp_valid_i(hf_rsp_valid_i[RQE_HF_INTAKE]),
-      .hf_rsp_ready_o(hf_rsp_ready_o[RQE_HF_INTAKE]),
-      .hf_rsp_i      (hf_rsp_i[RQE_HF_INTAKE]),
-      .alloc_valid_o (alloc_valid),
-      .alloc_free_i  (alloc_free),
-      .alloc_o       (alloc),
-      .idle_o        (intake_idle)
+      .clk_i              (clk_i),
+      .rst_ni             (rst_ni),
+      .run_i              (run_q),
+      .socket_id_i        (socket_id_i),
+      .home_lsb_i         (home_lsb_i),
+      .req_valid_i        (req_valid_i),
+      .req_ready_o        (req_ready_o),
+      .req_i              (req_i),
+      .tc_req_valid_o     (tc_req_valid_o[NUM_LANES-1:0]),
+      .tc_req_ready_i     (tc_req_ready_i[NUM_LANES-1:0]),
+      .tc_req_o           (tc_req_o[NUM_LANES-1:0]),
+      .tc_rsp_valid_i     (tc_rsp_valid_i[NUM_LANES-1:0]),
+      .tc_rsp_ready_o     (tc_rsp_ready_o[NUM_LANES-1:0]),
+      .tc_rsp_i           (tc_rsp_i[NUM_LANES-1:0]),
+      .hf_req_valid_o     (hf_req_valid_o[RQE_HF_INTAKE]),
+      .hf_req_ready_i     (hf_req_ready_i[RQE_HF_INTAKE]),
+      .hf_req_o           (hf_req_o[RQE_HF_INTAKE]),
+      .alloc_valid_o      (alloc_valid),
+      .alloc_free_i       (alloc_free),
+      .alloc_o            (alloc),
+      .local_alloc_valid_o(local_alloc_valid),
+      .local_free_i       (local_free),
+      .local_index_i      (local_index),
+      .local_alloc_o      (local_alloc),
+      .idle_o             (intake_idle)
   );
 
   // ===========================================================================
@@ -159,6 +164,7 @@ module tsy_req_engine
   logic             [RQE_ENTRIES-1:0] done_taken;
   tsy_rqe_answer_t                    tc_answer;
   tsy_rqe_answer_t                    hf_answer;
+  tsy_rqe_answer_t                    acquire_answer;
   tsy_rqe_snooped_t                   snooped;
   tsy_rqe_read_t                      read_event;
   logic                               cancel_apply;
@@ -170,6 +176,10 @@ module tsy_req_engine
       .req_timeout_i       (req_timeout_i),
       .alloc_valid_i       (alloc_valid),
       .alloc_free_o        (alloc_free),
+      .local_alloc_valid_i (local_alloc_valid),
+      .local_free_o        (local_free),
+      .local_index_o       (local_index),
+      .local_alloc_i       (local_alloc),
       .alloc_i             (alloc),
       .tc_taken_i          (tc_taken),
       .hf_taken_i          (hf_taken),
@@ -180,6 +190,7 @@ module tsy_req_engine
       .done_taken_i        (done_taken),
       .tc_answer_i         (tc_answer),
       .hf_answer_i         (hf_answer),
+      .acquire_answer_i    (acquire_answer),
       .snooped_i           (snooped),
       .read_i              (read_event),
       .write_ack_valid_i   (write_ack_valid_i && write_ack_ready_o),
@@ -410,30 +421,34 @@ module tsy_req_engine
   logic [   LINE_W-1:0] buffer_write_data;
 
   tsy_req_engine_answers u_answers (
-      .clk_i             (clk_i),
-      .rst_ni            (rst_ni),
-      .run_i             (run_q),
-      .state_i           (state),
-      .entry_i           (entry),
-      .tc_rsp_valid_i    (tc_rsp_valid_i[RQE_TC_ENGINE]),
-      .tc_rsp_ready_o    (tc_rsp_ready_o[RQE_TC_ENGINE]),
-      .tc_rsp_i          (tc_rsp_i[RQE_TC_ENGINE]),
-      .hf_rsp_valid_i    (hf_rsp_valid_i[RQE_HF_ENGINE]),
-      .hf_rsp_ready_o    (hf_rsp_ready_o[RQE_HF_ENGINE]),
-      .hf_rsp_i          (hf_rsp_i[RQE_HF_ENGINE]),
-      .read_data_valid_i (read_data_valid_i),
-      .read_data_ready_o (read_data_ready_o),
-      .read_data_i       (read_data_i),
-      .snoop_done_valid_i(snoop_done_valid_i),
-      .snoop_done_ready_o(snoop_done_ready_o),
-      .snoop_done_i      (snoop_done_i),
-      .tc_answer_o       (tc_answer),
-      .hf_answer_o       (hf_answer),
-      .snooped_o         (snooped),
-      .read_o            (read_event),
-      .buffer_write_o    (buffer_write),
-      .buffer_index_o    (buffer_write_index),
-      .buffer_data_o     (buffer_write_data)
+      .clk_i              (clk_i),
+      .rst_ni             (rst_ni),
+      .run_i              (run_q),
+      .state_i            (state),
+      .entry_i            (entry),
+      .tc_rsp_valid_i     (tc_rsp_valid_i[RQE_TC_ENGINE]),
+      .tc_rsp_ready_o     (tc_rsp_ready_o[RQE_TC_ENGINE]),
+      .tc_rsp_i           (tc_rsp_i[RQE_TC_ENGINE]),
+      .hf_rsp_valid_i     (hf_rsp_valid_i[RQE_HF_ENGINE]),
+      .hf_rsp_ready_o     (hf_rsp_ready_o[RQE_HF_ENGINE]),
+      .hf_rsp_i           (hf_rsp_i[RQE_HF_ENGINE]),
+      .acquire_rsp_valid_i(hf_rsp_valid_i[RQE_HF_INTAKE]),
+      .acquire_rsp_ready_o(hf_rsp_ready_o[RQE_HF_INTAKE]),
+      .acquire_rsp_i      (hf_rsp_i[RQE_HF_INTAKE]),
+      .read_data_valid_i  (read_data_valid_i),
+      .read_data_ready_o  (read_data_ready_o),
+      .read_data_i        (read_data_i),
+      .snoop_done_valid_i (snoop_done_valid_i),
+      .snoop_done_ready_o (snoop_done_ready_o),
+      .snoop_done_i       (snoop_done_i),
+      .tc_answer_o        (tc_answer),
+      .hf_answer_o        (hf_answer),
+      .acquire_answer_o   (acquire_answer),
+      .snooped_o          (snooped),
+      .read_o             (read_event),
+      .buffer_write_o     (buffer_write),
+      .buffer_index_o     (buffer_write_index),
+      .buffer_data_o      (buffer_write_data)
   );
 
   // ===========================================================================

@@ -27,6 +27,11 @@ module tsy_req_engine_answers
     output logic        hf_rsp_ready_o,
     input  tsy_hf_rsp_t hf_rsp_i,
 
+    // Intake port of the home filter, acquires of new local entries
+    input  logic        acquire_rsp_valid_i,
+    output logic        acquire_rsp_ready_o,
+    input  tsy_hf_rsp_t acquire_rsp_i,
+
     // Read data of the local home and merged snoop answers
     input  logic               read_data_valid_i,
     output logic               read_data_ready_o,
@@ -37,6 +42,7 @@ module tsy_req_engine_answers
 
     output tsy_rqe_answer_t  tc_answer_o,
     output tsy_rqe_answer_t  hf_answer_o,
+    output tsy_rqe_answer_t  acquire_answer_o,
     output tsy_rqe_snooped_t snooped_o,
     output tsy_rqe_read_t    read_o,
 
@@ -155,6 +161,55 @@ module tsy_req_engine_answers
   end
 
   // ===========================================================================
+  // Acquire answers of new local entries
+  // ===========================================================================
+
+  logic        acquire_rsp_valid_q;
+  tsy_hf_rsp_t acquire_rsp_q;
+
+  assign acquire_rsp_ready_o = run_i;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      acquire_rsp_valid_q <= 1'b0;
+    end else begin
+      acquire_rsp_valid_q <= acquire_rsp_valid_i && run_i;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (acquire_rsp_valid_i) begin
+      acquire_rsp_q <= acquire_rsp_i;
+    end
+  end
+
+  logic              [RQE_IDX_W-1:0] acquire_index;
+  tsy_rqe_decision_t                 acquire_decision;
+
+  assign acquire_index = acquire_rsp_q.id[RQE_IDX_W-1:0];
+  assign acquire_decision = hf_decide(
+      acquire_rsp_q.status,
+      acquire_rsp_q.agent,
+      acquire_rsp_q.fields,
+      entry_i[acquire_index].write,
+      entry_i[acquire_index].cancelled
+  );
+
+  always_comb begin
+    acquire_answer_o                = '0;
+    acquire_answer_o.valid          = acquire_rsp_valid_q;
+    acquire_answer_o.index          = acquire_index;
+    acquire_answer_o.next           = acquire_decision.next;
+    acquire_answer_o.load           = 1'b1;
+    acquire_answer_o.defer_tracker  = acquire_decision.defer_tracker;
+    acquire_answer_o.tracker        = acquire_decision.tracker;
+    acquire_answer_o.plan           = acquire_decision.plan;
+    acquire_answer_o.keep           = acquire_decision.keep;
+    acquire_answer_o.restore_tokens = acquire_rsp_q.fields.tokens;
+    acquire_answer_o.restore_owner  = acquire_rsp_q.fields.owner;
+  end
+
+  // ===========================================================================
   // Line buffer writes: read data and snoop data, one a cycle
   // ===========================================================================
 
@@ -260,6 +315,10 @@ module tsy_req_engine_answers
     hf_rsp_q.addr,
     hf_rsp_q.way,
     hf_rsp_q.state,
+    acquire_rsp_q.id[TAG_ID_W-1:RQE_IDX_W],
+    acquire_rsp_q.addr,
+    acquire_rsp_q.way,
+    acquire_rsp_q.state,
     read_data_i.state,
     snoop_done_i.id[AGENT_IDX_W-1:RQE_IDX_W],
     snoop_done_i.addr
@@ -269,6 +328,12 @@ module tsy_req_engine_answers
                  (tc_rsp_q.status == TRS_OK) || (tc_rsp_q.status == TRS_FREED), clk_i, rst_ni)
   `TSY_ASSERT_IF(a_hf_write_bound, hf_rsp_valid_q && (state_i[hf_index] != RQE_ACQ_WAIT),
                  (hf_rsp_q.status == TRS_OK) || (hf_rsp_q.status == TRS_FREED), clk_i, rst_ni)
+  `TSY_ASSERT_IF(a_acquire_waiting, acquire_rsp_valid_q, state_i[acquire_index] == RQE_ACQ_WAIT,
+                 clk_i, rst_ni)
+  `TSY_ASSERT_IF(
+      a_acquire_line, acquire_rsp_valid_q,
+      entry_i[acquire_index].local_line && (acquire_rsp_q.addr == entry_i[acquire_index].addr),
+      clk_i, rst_ni)
   `TSY_ASSERT_IF(a_snoop_line, snoop_done_valid_i, snoop_done_i.addr == entry_i[snoop_index].addr,
                  clk_i, rst_ni)
   `TSY_ASSERT_IF(a_snoop_done_known, snoop_done_valid_i, !$isunknown(snoop_done_i.id), clk_i,

@@ -18,6 +18,12 @@ module tsy_req_engine_entries
     output logic           alloc_free_o,
     input  tsy_rqe_alloc_t alloc_i,
 
+    // New entry for a local line, whose acquire the intake sends
+    input  logic                           local_alloc_valid_i,
+    output logic                           local_free_o,
+    output logic           [RQE_IDX_W-1:0] local_index_o,
+    input  tsy_rqe_alloc_t                 local_alloc_i,
+
     // Streams that took an entry's request this cycle
     input logic [RQE_ENTRIES-1:0] tc_taken_i,
     input logic [RQE_ENTRIES-1:0] hf_taken_i,
@@ -30,6 +36,7 @@ module tsy_req_engine_entries
     // Answers
     input tsy_rqe_answer_t                  tc_answer_i,
     input tsy_rqe_answer_t                  hf_answer_i,
+    input tsy_rqe_answer_t                  acquire_answer_i,
     input tsy_rqe_snooped_t                 snooped_i,
     input tsy_rqe_read_t                    read_i,
     input logic                             write_ack_valid_i,
@@ -65,7 +72,7 @@ module tsy_req_engine_entries
   assign poll = (now_q[RQE_POLL_W-1:0] == '0);
 
   // ===========================================================================
-  // Allocation: lowest free transient entry
+  // Allocation: lowest free entry for remote lines, highest for local lines
   // ===========================================================================
 
   tsy_rqe_state_e [RQE_ENTRIES-1:0] entry_state;
@@ -73,6 +80,10 @@ module tsy_req_engine_entries
 
   logic [RQE_TRANSIENT-1:0] free_mask;
   logic [RQE_TRANSIENT-1:0] alloc_pick;
+  logic [RQE_TRANSIENT-1:0] alloc_taken;
+  logic [RQE_TRANSIENT-1:0] free_reversed;
+  logic [RQE_TRANSIENT-1:0] local_reversed;
+  logic [RQE_TRANSIENT-1:0] local_pick;
 
   for (genvar e = 0; e < RQE_TRANSIENT; e++) begin : g_free
     assign free_mask[e] = (entry_state[e] == RQE_FREE);
@@ -81,18 +92,42 @@ module tsy_req_engine_entries
   assign alloc_pick   = free_mask & ~(free_mask - 1'b1);
   assign alloc_free_o = (free_mask != '0);
 
+  for (genvar e = 0; e < RQE_TRANSIENT; e++) begin : g_reverse
+    assign free_reversed[e] = free_mask[RQE_TRANSIENT-1-e];
+    assign local_pick[e]    = local_reversed[RQE_TRANSIENT-1-e];
+  end
+
+  assign local_reversed = free_reversed & ~(free_reversed - 1'b1);
+
+  // The last free entry goes to a remote line when both ask for it
+  assign alloc_taken    = alloc_valid_i ? alloc_pick : '0;
+  assign local_free_o   = ((free_mask & ~alloc_taken) != '0);
+
+  always_comb begin
+    local_index_o = '0;
+    for (int e = 0; e < RQE_TRANSIENT; e++) begin
+      local_index_o |= local_pick[e] ? RQE_IDX_W'(e) : '0;
+    end
+  end
+
   // ===========================================================================
   // Entries
   // ===========================================================================
 
   for (genvar e = 0; e < RQE_ENTRIES; e++) begin : g_entry
-    logic alloc_hit;
+    logic           alloc_hit;
+    logic           local_hit;
+    tsy_rqe_alloc_t alloc_data;
 
     if (e < RQE_TRANSIENT) begin : g_alloc
       assign alloc_hit = alloc_valid_i && alloc_pick[e];
+      assign local_hit = local_alloc_valid_i && local_pick[e];
     end else begin : g_reserved
       assign alloc_hit = 1'b0;
+      assign local_hit = 1'b0;
     end
+
+    assign alloc_data = local_hit ? local_alloc_i : alloc_i;
 
     tsy_req_engine_entry u_entry (
         .clk_i               (clk_i),
@@ -101,8 +136,8 @@ module tsy_req_engine_entries
         .now_i               (now_q),
         .poll_i              (poll),
         .req_timeout_i       (req_timeout_i),
-        .alloc_i             (alloc_hit),
-        .alloc_data_i        (alloc_i),
+        .alloc_i             (alloc_hit || local_hit),
+        .alloc_data_i        (alloc_data),
         .tag_taken_i         (tc_taken_i[e] || hf_taken_i[e]),
         .mesh_req_taken_i    (mesh_req_taken_i[e]),
         .ack_taken_i         (ack_taken_i[e]),
@@ -111,6 +146,7 @@ module tsy_req_engine_entries
         .done_taken_i        (done_taken_i[e]),
         .tc_answer_i         (tc_answer_i),
         .hf_answer_i         (hf_answer_i),
+        .acquire_answer_i    (acquire_answer_i),
         .snooped_i           (snooped_i),
         .read_i              (read_i),
         .write_ack_valid_i   (write_ack_valid_i),
@@ -137,6 +173,12 @@ module tsy_req_engine_entries
   end
 
   `TSY_ASSERT(a_one_alloc, $onehot0(alloc_pick), clk_i, rst_ni)
+  `TSY_ASSERT(a_one_local, $onehot0(local_pick), clk_i, rst_ni)
+  `TSY_ASSERT_IF(a_alloc_distinct, alloc_valid_i && local_alloc_valid_i,
+                 (alloc_pick & local_pick) == '0, clk_i, rst_ni)
   `TSY_ASSERT_IF(a_alloc_has_room, alloc_valid_i, alloc_free_o, clk_i, rst_ni)
+  `TSY_ASSERT_IF(a_local_has_room, local_alloc_valid_i, local_free_o, clk_i, rst_ni)
+  `TSY_ASSERT_IF(a_alloc_remote, alloc_valid_i, !alloc_i.local_line, clk_i, rst_ni)
+  `TSY_ASSERT_IF(a_alloc_local, local_alloc_valid_i, local_alloc_i.local_line, clk_i, rst_ni)
 
 endmodule

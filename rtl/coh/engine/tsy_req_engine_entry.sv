@@ -32,6 +32,7 @@ module tsy_req_engine_entry
     // Answers, each for the entry it names
     input tsy_rqe_answer_t                  tc_answer_i,
     input tsy_rqe_answer_t                  hf_answer_i,
+    input tsy_rqe_answer_t                  acquire_answer_i,
     input tsy_rqe_snooped_t                 snooped_i,
     input tsy_rqe_read_t                    read_i,
     input logic                             write_ack_valid_i,
@@ -53,6 +54,7 @@ module tsy_req_engine_entry
 
   logic                            tc_hit;
   logic                            hf_hit;
+  logic                            acquire_hit;
   logic                            answer_hit;
   tsy_rqe_answer_t                 answer;
   logic                            snooped_hit;
@@ -70,8 +72,9 @@ module tsy_req_engine_entry
 
   assign tc_hit        = tc_answer_i.valid && (tc_answer_i.index == index_i);
   assign hf_hit        = hf_answer_i.valid && (hf_answer_i.index == index_i);
-  assign answer_hit    = tc_hit || hf_hit;
-  assign answer        = hf_hit ? hf_answer_i : tc_answer_i;
+  assign acquire_hit   = acquire_answer_i.valid && (acquire_answer_i.index == index_i);
+  assign answer_hit    = tc_hit || hf_hit || acquire_hit;
+  assign answer        = acquire_hit ? acquire_answer_i : hf_hit ? hf_answer_i : tc_answer_i;
   assign snooped_hit   = snooped_i.valid && (snooped_i.index == index_i);
   assign read_hit      = read_i.valid && (read_i.index == index_i);
   assign write_ack_hit = write_ack_valid_i && (write_ack_index_i == index_i);
@@ -105,8 +108,9 @@ module tsy_req_engine_entry
 
     unique case (state_q)
       RQE_FREE: begin
+        // The intake sends the acquire of a local line itself
         if (alloc_i) begin
-          state_d            = RQE_ACQ_REQ;
+          state_d            = alloc_data_i.local_line ? RQE_ACQ_WAIT : RQE_ACQ_REQ;
           entry_d            = '0;
           entry_d.local_line = alloc_data_i.local_line;
           entry_d.write      = alloc_data_i.write;
@@ -232,6 +236,7 @@ module tsy_req_engine_entry
 
   assign unused_answer_tag = ^{answer.valid, answer.index};
 
+  `TSY_ASSERT_IF(a_one_answer, answer_hit, $onehot({tc_hit, hf_hit, acquire_hit}), clk_i, rst_ni)
   `TSY_ASSERT_IF(a_answer_when_waiting, answer_hit,
                  (state_q == RQE_ACQ_WAIT) || (state_q == RQE_REL_WAIT), clk_i, rst_ni)
   `TSY_ASSERT_IF(a_read_when_waiting, read_hit, state_q == RQE_READ_WAIT, clk_i, rst_ni)

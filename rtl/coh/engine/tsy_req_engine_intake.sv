@@ -32,28 +32,29 @@ module tsy_req_engine_intake
     output logic        [NUM_LANES-1:0] tc_rsp_ready_o,
     input  tsy_tc_rsp_t [NUM_LANES-1:0] tc_rsp_i,
 
-    // Home filter lookups of every lane
+    // Acquires of new local entries; the answers go to the entries
     output logic        hf_req_valid_o,
     input  logic        hf_req_ready_i,
     output tsy_hf_req_t hf_req_o,
-    input  logic        hf_rsp_valid_i,
-    output logic        hf_rsp_ready_o,
-    input  tsy_hf_rsp_t hf_rsp_i,
 
-    // Request worth an entry; refused when no transient entry is free
+    // Remote request worth an entry; refused when no transient entry is free
     output logic           alloc_valid_o,
     input  logic           alloc_free_i,
     output tsy_rqe_alloc_t alloc_o,
 
+    // Local request and the entry it gets
+    output logic                           local_alloc_valid_o,
+    input  logic                           local_free_i,
+    input  logic           [RQE_IDX_W-1:0] local_index_i,
+    output tsy_rqe_alloc_t                 local_alloc_o,
+
     output logic idle_o
 );
 
-  localparam int unsigned SOURCES = NUM_LANES + 1;
-  localparam int unsigned SOURCE_HF = NUM_LANES;
-  localparam int unsigned SOURCE_W = $clog2(SOURCES);
+  localparam int unsigned SOURCE_W = $clog2(NUM_LANES);
   localparam int unsigned LOOKUP_W = LANE_W + RQE_SLOT_W + LINE_ADDR_W;
+  localparam int unsigned ACQUIRE_W = RQE_IDX_W + LINE_ADDR_W;
   localparam int unsigned TC_RSP_W = $bits(tsy_tc_rsp_t);
-  localparam int unsigned HF_RSP_W = $bits(tsy_hf_rsp_t);
   localparam int unsigned FIFO_CNT_W = 2;
 
   typedef struct packed {
@@ -61,6 +62,11 @@ module tsy_req_engine_intake
     logic [RQE_SLOT_W-1:0]  slot;
     logic [LINE_ADDR_W-1:0] addr;
   } lookup_t;
+
+  typedef struct packed {
+    logic [RQE_IDX_W-1:0]   entry;
+    logic [LINE_ADDR_W-1:0] addr;
+  } acquire_t;
 
   // ===========================================================================
   // Lanes: slot store and lookup queues
@@ -170,15 +176,17 @@ module tsy_req_engine_intake
   end
 
   // ===========================================================================
-  // Home filter port: local lookups of the three lanes
+  // Local lines of the three lanes
   // ===========================================================================
 
   logic    [ NUM_LANES-1:0] local_grant;
   logic    [    LANE_W-1:0] local_grant_index;
   logic                     local_grant_valid;
-  logic                     hf_push_ready;
-  lookup_t                  hf_head;
-  logic    [FIFO_CNT_W-1:0] unused_hf_count;
+  logic                     merge_ready;
+  logic                     local_valid;
+  logic                     local_taken;
+  lookup_t                  local_merged;
+  logic    [FIFO_CNT_W-1:0] unused_merged_count;
 
   tsy_rr_arb #(
       .N(NUM_LANES)
@@ -186,46 +194,86 @@ module tsy_req_engine_intake
       .clk_i      (clk_i),
       .rst_ni     (rst_ni),
       .req_i      (local_pop_valid),
-      .advance_i  (hf_push_ready),
+      .advance_i  (merge_ready),
       .gnt_o      (local_grant),
       .gnt_idx_o  (local_grant_index),
       .gnt_valid_o(local_grant_valid)
   );
 
-  assign local_pop = local_grant & {NUM_LANES{hf_push_ready}};
+  assign local_pop = local_grant & {NUM_LANES{merge_ready}};
 
   tsy_fifo #(
       .WIDTH(LOOKUP_W),
       .DEPTH(2)
-  ) u_hf_fifo (
+  ) u_local_merge_fifo (
       .clk_i       (clk_i),
       .rst_ni      (rst_ni),
       .push_valid_i(local_grant_valid),
-      .push_ready_o(hf_push_ready),
+      .push_ready_o(merge_ready),
       .push_data_i (local_head[local_grant_index]),
+      .pop_valid_o (local_valid),
+      .pop_ready_i (local_taken),
+      .pop_data_o  (local_merged),
+      .count_o     (unused_merged_count)
+  );
+
+  tsy_rqe_slot_t                  local_header;
+  logic                           acquire_push_ready;
+  acquire_t                       acquire_new;
+  acquire_t                       acquire_head;
+  logic          [FIFO_CNT_W-1:0] unused_acquire_count;
+
+  // Header of the local request
+  assign local_header             = slot_q[local_merged.lane][local_merged.slot];
+  assign local_alloc_o.local_line = 1'b1;
+  assign local_alloc_o.write      = local_header.write;
+  assign local_alloc_o.src        = local_header.src;
+  assign local_alloc_o.tag        = local_header.tag;
+  assign local_alloc_o.addr       = local_merged.addr;
+
+  // With no transient entry free the request is ignored (rule 3)
+  assign local_taken              = local_valid && acquire_push_ready;
+  assign local_alloc_valid_o      = local_taken && local_free_i;
+
+  // A local line is not looked up. It takes an entry at once, and the entry's
+  // acquire goes out on this port, so tokens are only ever taken on an acquire
+  // answer and never on a lookup that a tracker may since have overtaken.
+  assign acquire_new.entry        = local_index_i;
+  assign acquire_new.addr         = local_merged.addr;
+
+  tsy_fifo #(
+      .WIDTH(ACQUIRE_W),
+      .DEPTH(2)
+  ) u_acquire_fifo (
+      .clk_i       (clk_i),
+      .rst_ni      (rst_ni),
+      .push_valid_i(local_alloc_valid_o),
+      .push_ready_o(acquire_push_ready),
+      .push_data_i (acquire_new),
       .pop_valid_o (hf_req_valid_o),
       .pop_ready_i (hf_req_ready_i),
-      .pop_data_o  (hf_head),
-      .count_o     (unused_hf_count)
+      .pop_data_o  (acquire_head),
+      .count_o     (unused_acquire_count)
   );
 
   always_comb begin
-    hf_req_o      = '0;
-    hf_req_o.op   = TOP_LOOKUP;
-    hf_req_o.addr = hf_req_valid_o ? hf_head.addr : '0;
-    hf_req_o.id   = TAG_ID_W'({hf_head.lane, hf_head.slot});
+    hf_req_o             = '0;
+    hf_req_o.op          = TOP_ACQUIRE;
+    hf_req_o.addr        = hf_req_valid_o ? acquire_head.addr : '0;
+    hf_req_o.id          = TAG_ID_W'(acquire_head.entry);
+    hf_req_o.agent.kind  = AGK_ENGINE;
+    hf_req_o.agent.index = AGENT_IDX_W'(acquire_head.entry);
   end
 
   // ===========================================================================
-  // Lookup answers
+  // Lookup answers of remote lines
   // ===========================================================================
 
-  logic        [  SOURCES-1:0]                 answer_push_ready;
-  logic        [  SOURCES-1:0]                 answer_valid;
-  logic        [  SOURCES-1:0]                 answer_pop;
-  logic        [  SOURCES-1:0][FIFO_CNT_W-1:0] unused_answer_count;
+  logic        [NUM_LANES-1:0]                 answer_push_ready;
+  logic        [NUM_LANES-1:0]                 answer_valid;
+  logic        [NUM_LANES-1:0]                 answer_pop;
+  logic        [NUM_LANES-1:0][FIFO_CNT_W-1:0] unused_answer_count;
   tsy_tc_rsp_t [NUM_LANES-1:0]                 tc_answer;
-  tsy_hf_rsp_t                                 hf_answer;
 
   // Answers are queued, so the ready to the array comes from a register
   for (genvar lane = 0; lane < NUM_LANES; lane++) begin : g_tc_answer
@@ -247,94 +295,73 @@ module tsy_req_engine_intake
     );
   end
 
-  assign hf_rsp_ready_o = run_i && answer_push_ready[SOURCE_HF];
-
-  tsy_fifo #(
-      .WIDTH(HF_RSP_W),
-      .DEPTH(2)
-  ) u_hf_answer_fifo (
-      .clk_i       (clk_i),
-      .rst_ni      (rst_ni),
-      .push_valid_i(hf_rsp_valid_i && run_i),
-      .push_ready_o(answer_push_ready[SOURCE_HF]),
-      .push_data_i (hf_rsp_i),
-      .pop_valid_o (answer_valid[SOURCE_HF]),
-      .pop_ready_i (answer_pop[SOURCE_HF]),
-      .pop_data_o  (hf_answer),
-      .count_o     (unused_answer_count[SOURCE_HF])
-  );
-
   // Slot and header of each answer
-  logic           [SOURCES-1:0][    LANE_W-1:0] answer_lane;
-  logic           [SOURCES-1:0][RQE_SLOT_W-1:0] answer_slot;
-  tsy_rqe_slot_t  [SOURCES-1:0]                 answer_header;
-  logic           [SOURCES-1:0]                 answer_takes;
-  tsy_rqe_alloc_t [SOURCES-1:0]                 answer_alloc;
+  logic           [NUM_LANES-1:0][RQE_SLOT_W-1:0] answer_slot;
+  tsy_rqe_slot_t  [NUM_LANES-1:0]                 answer_header;
+  logic           [NUM_LANES-1:0]                 answer_takes;
+  tsy_rqe_alloc_t [NUM_LANES-1:0]                 answer_alloc;
 
-  for (genvar source = 0; source < SOURCES; source++) begin : g_answer
-    if (source < NUM_LANES) begin : g_tc
-      assign answer_lane[source] = LANE_W'(source);
-      assign answer_slot[source] = tc_answer[source].id[RQE_SLOT_W-1:0];
-      assign answer_takes[source] = tc_lookup_takes(
-          tc_answer[source].status,
-          tc_answer[source].agent.kind,
-          tc_answer[source].fields.tokens,
-          tc_answer[source].fields.owner,
-          answer_header[source].write
-      );
-      assign answer_alloc[source].local_line = 1'b0;
-      assign answer_alloc[source].addr = tc_answer[source].addr;
-    end else begin : g_hf
-      assign answer_lane[source] = hf_answer.id[RQE_SLOT_W+:LANE_W];
-      assign answer_slot[source] = hf_answer.id[RQE_SLOT_W-1:0];
-      assign answer_takes[source] = hf_lookup_takes(
-          hf_answer.status, hf_answer.agent.kind, hf_answer.fields, answer_header[source].write
-      );
-      assign answer_alloc[source].local_line = 1'b1;
-      assign answer_alloc[source].addr = hf_answer.addr;
-    end
-
-    assign answer_header[source] = slot_q[answer_lane[source]][answer_slot[source]];
-    assign answer_alloc[source].write = answer_header[source].write;
-    assign answer_alloc[source].src = answer_header[source].src;
-    assign answer_alloc[source].tag = answer_header[source].tag;
+  for (genvar lane = 0; lane < NUM_LANES; lane++) begin : g_answer
+    assign answer_slot[lane] = tc_answer[lane].id[RQE_SLOT_W-1:0];
+    assign answer_header[lane] = slot_q[lane][answer_slot[lane]];
+    assign answer_takes[lane] = tc_lookup_takes(
+        tc_answer[lane].status,
+        tc_answer[lane].agent.kind,
+        tc_answer[lane].fields.tokens,
+        tc_answer[lane].fields.owner,
+        answer_header[lane].write
+    );
+    assign answer_alloc[lane].local_line = 1'b0;
+    assign answer_alloc[lane].write = answer_header[lane].write;
+    assign answer_alloc[lane].src = answer_header[lane].src;
+    assign answer_alloc[lane].tag = answer_header[lane].tag;
+    assign answer_alloc[lane].addr = tc_answer[lane].addr;
   end
 
   // ===========================================================================
-  // One entry a cycle
+  // One remote entry a cycle
   // ===========================================================================
 
-  logic [ SOURCES-1:0] alloc_request;
-  logic [ SOURCES-1:0] alloc_grant;
-  logic [SOURCE_W-1:0] alloc_grant_index;
-  logic                alloc_grant_valid;
+  logic [NUM_LANES-1:0] alloc_request;
+  logic [NUM_LANES-1:0] alloc_grant;
+  logic [ SOURCE_W-1:0] unused_grant_index;
+  logic                 alloc_grant_valid;
 
   assign alloc_request = answer_valid & answer_takes;
 
   tsy_rr_arb #(
-      .N(SOURCES)
+      .N(NUM_LANES)
   ) u_alloc_arb (
       .clk_i      (clk_i),
       .rst_ni     (rst_ni),
       .req_i      (alloc_request),
       .advance_i  (1'b1),
       .gnt_o      (alloc_grant),
-      .gnt_idx_o  (alloc_grant_index),
+      .gnt_idx_o  (unused_grant_index),
       .gnt_valid_o(alloc_grant_valid)
   );
 
   // With no transient entry free every request is ignored (rule 3)
-  assign answer_pop = answer_valid & (~answer_takes | alloc_grant | {SOURCES{!alloc_free_i}});
+  assign answer_pop = answer_valid & (~answer_takes | alloc_grant | {NUM_LANES{!alloc_free_i}});
 
   assign alloc_valid_o = alloc_grant_valid && alloc_free_i;
-  assign alloc_o = answer_alloc[alloc_grant_index];
+
+  always_comb begin
+    alloc_o = '0;
+    for (int lane = 0; lane < NUM_LANES; lane++) begin
+      alloc_o |= alloc_grant[lane] ? answer_alloc[lane] : '0;
+    end
+  end
 
   always_comb begin
     slot_clear = '0;
-    for (int source = 0; source < SOURCES; source++) begin
-      if (answer_pop[source]) begin
-        slot_clear[answer_lane[source]][answer_slot[source]] = 1'b1;
+    for (int lane = 0; lane < NUM_LANES; lane++) begin
+      if (answer_pop[lane]) begin
+        slot_clear[lane][answer_slot[lane]] = 1'b1;
       end
+    end
+    if (local_taken) begin
+      slot_clear[local_merged.lane][local_merged.slot] = 1'b1;
     end
   end
 
@@ -345,11 +372,10 @@ module tsy_req_engine_intake
   assign unused_counts = ^{
     unused_remote_count,
     unused_local_count,
-    unused_hf_count,
+    unused_merged_count,
+    unused_acquire_count,
     unused_answer_count,
-    hf_answer.id[TAG_ID_W-1:RQE_SLOT_W+LANE_W],
-    hf_answer.way,
-    hf_answer.state
+    unused_grant_index
   };
 
   // ===========================================================================
@@ -367,8 +393,12 @@ module tsy_req_engine_intake
     `TSY_ASSERT_IF(a_tc_req_stable, tc_req_valid_o[lane] && !tc_req_ready_i[lane],
                    ##1 tc_req_valid_o[lane] && $stable(tc_req_o[lane]), clk_i, rst_ni)
   end
-  `TSY_ASSERT_IF(a_hf_answer_slot_busy, answer_valid[SOURCE_HF],
-                 slot_busy_q[answer_lane[SOURCE_HF]][answer_slot[SOURCE_HF]], clk_i, rst_ni)
+  `TSY_ASSERT_IF(a_local_slot_busy, local_valid, slot_busy_q[local_merged.lane][local_merged.slot],
+                 clk_i, rst_ni)
+  `TSY_ASSERT_IF(
+      a_slot_cleared_once, local_taken,
+      !answer_pop[local_merged.lane] || (answer_slot[local_merged.lane] != local_merged.slot),
+      clk_i, rst_ni)
   `TSY_ASSERT_IF(a_hf_req_stable, hf_req_valid_o && !hf_req_ready_i, ##1 hf_req_valid_o && $stable
                                                                      (hf_req_o), clk_i, rst_ni)
 

@@ -163,24 +163,6 @@ package tsy_req_engine_pkg;
     endcase
   endfunction
 
-  // A home-filter miss means every token is home
-  function automatic logic hf_lookup_takes(tsy_tag_status_e status, tsy_agent_kind_e kind,
-                                           tsy_hf_fields_t fields, logic write);
-    logic holds;
-    holds = write ? (fields.tokens != '0) : fields.owner;
-    if (status == TRS_MISS) begin
-      return 1'b1;
-    end
-    if ((status != TRS_OK) || fields.write_pending) begin
-      return 1'b0;
-    end
-    unique case (kind)
-      AGK_ENGINE:            return 1'b0;
-      AGK_TRACKER, AGK_PORT: return 1'b1;
-      default:               return holds;
-    endcase
-  endfunction
-
   // ===========================================================================
   // Entry decisions on an acquire answer
   // ===========================================================================
