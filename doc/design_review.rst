@@ -16,11 +16,13 @@ covers it. Section numbers refer to the interface specification unless the
 microarchitecture is named.
 
 The unit tests named below run in ``make test``. A test that passes has
-passed on every seed in both simulators, unless its row says otherwise. The link plane test runs eight
-link agents as a 3-cube. The request tracker, request engine and plane top
-do not exist yet, so the plane scenarios run only on the testbench's ideal
-bridge and cover no RTL, and every plane test below is not yet run. The
-full-size synthesis has not been run. The protocol models run in
+passed on every seed in both simulators, unless its row says otherwise. The
+link plane test runs eight link agents as a 3-cube. The ``plane_model_*``
+scenarios run on the testbench's ideal bridge and cover no RTL. The
+``scb_*`` plane tests run eight ``tsy_scb`` instances in Poppy only, because
+the Verilator build of that plane exceeds the test budget. Persistent
+requests, capacity eviction and recalls are not built, so a row whose cover
+needs them is not yet covered. The full-size synthesis has not been run. The protocol models run in
 ``make model``, outside CI, and their results are in section 3.
 
 ============================================================================

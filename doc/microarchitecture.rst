@@ -753,8 +753,9 @@ a pending way bound to it. A remote request that finds the way bound to a
 tracker is deferred behind it, and one that finds it bound to a
 request-engine entry, or finds no free entry, is ignored (rule 3 of section
 I-5.2). A local miss that finds the way bound to an engine entry, or gets
-``TRS_SET_BUSY``, retries. On ``TRS_SET_FULL`` the tracker evicts the
-returned victim before it acquires again.
+``TRS_SET_BUSY``, retries. On ``TRS_SET_FULL`` the tracker is to evict the
+returned victim before it acquires again. That eviction is not built yet,
+and a full set is retried (section 3.5).
 
 3.2 Home filter bank
 --------------------
@@ -765,8 +766,9 @@ tag, a state (invalid, valid, fenced), the tokens at home (0 to 8, where
 eight is held only while write-pending), the owner token at home,
 write-pending, and the agent. A miss means all eight tokens are at home, so
 an allocated way starts with eight tokens and the owner token. An acquire
-that gets ``TRS_SET_FULL`` starts a recall of the returned victim in the
-recall entry of the persistent table. A release that leaves eight tokens
+that gets ``TRS_SET_FULL`` is to start a recall of the returned victim in the
+recall entry of the persistent table. Recalls are not built yet, and the
+agents answer a full set as sections 3.5 to 3.7 give. A release that leaves eight tokens
 home and no write pending frees the way. The home filter has four requester
 ports and 32 write buffers for its writes to the local home.
 
@@ -887,9 +889,9 @@ Line buffer write port    One write a cycle, with tokens first, then snoop
 ========================  ====================================================
 
 Tokens from token arrival, snoop completions and write-backs handed over by
-a slot pass through a collect stage. Tokens are registered in the first
-cycle, their line is compared with the entry's line in the second, and they
-are applied in the third only if the entry still collects. Tokens that
+a slot pass through a collect stage. Tokens are registered together with
+the compare of their line against the entry's line, and are applied in the
+next cycle only if the entry still collects. Tokens that
 arrive for an entry that no longer collects, or for another line, are sent
 home on ``CLS_WB`` with their data through a two-entry queue. A tag-array
 response is registered and decoded in its first stage, and the entry and the
@@ -930,7 +932,9 @@ token and the data. A unique or clean-unique request needs all eight tokens.
 Once the tokens are in, the entry sends one snoop. A read that holds the
 owner token and has no data yet snoops the live responsible copy with
 ``MSNP_SHARED``, and a unique request snoops every other present copy with
-``MSNP_UNIQUE``. The grant is decided in a cycle with no token, snoop or
+``MSNP_UNIQUE``. A unique request that is not a clean hit and has no data
+yet also snoops the responsible copy when the requester holds it, because a
+cluster answers snoops while its own request waits. The grant is decided in a cycle with no token, snoop or
 hand-over event for the entry, and it is registered, which keeps later
 events from changing it. The states granted are listed below.
 
@@ -1067,19 +1071,23 @@ serve one request from the acquire of the line to the release.
 
 Each lane accepts one request a cycle while it has one of its 16 lookup
 slots (``RQE_SLOTS``) free and room in both of its lookup queues. A remote
-line is looked up on the lane's own token cache port, and a local line on
-home filter port 0, which takes the lookups of the three lanes round-robin.
-The lookup id is the lane and the slot. A lookup answer takes an entry when
-the way is bound to a tracker or a port, or when it holds what the request
-asks for (tokens for ``OP_GETM``, the owner token for ``OP_GETS``). A home
-filter miss always takes one, because all eight tokens are at home. A way
-bound to an engine entry, or write-pending in the filter, drops the request.
-Answers that take an entry compete for one allocation a cycle, round-robin
-over the three token cache lanes and the home filter, and get the lowest
-free entry below 88. Answers that drop the request are consumed at once.
-With no free entry every answer that needs one is dropped (rule 3 of section
-I-5.2). Entries 88 to 95 (``RQE_PERSIST_RSV``) are not allocated until
-forwarding is built.
+line is looked up on the lane's own token cache port. The lookup id is the
+lane and the slot. A lookup answer takes an entry when the way is bound to a
+tracker or a port, or when it holds what the request asks for (tokens for
+``OP_GETM``, the owner token for ``OP_GETS``). A way bound to an engine entry
+drops the request. Answers that take an entry compete for one allocation a
+cycle, round-robin over the three lanes, and get the lowest free entry below
+88. Answers that drop the request are consumed at once.
+
+A local line is not looked up, which keeps the home's link-to-mesh traversal
+within its budget. The local requests of the three lanes pass a round-robin
+and take the highest free entry below 88 at once, in the same cycle as a
+remote allocation, and the intake sends that entry's ``TOP_ACQUIRE`` on home
+filter port 0. When only one entry is free, the remote answer gets it. A
+local request that can take nothing costs an entry for the acquire and the
+release. With no free entry every request that needs one is dropped (rule 3
+of section I-5.2). Entries 88 to 95 (``RQE_PERSIST_RSV``) are not allocated
+until forwarding is built.
 
 Every stream out of the entries has a round-robin pick over the 96 entries
 and a one-entry hold register, so each stream moves one entry a cycle. The
@@ -1105,7 +1113,7 @@ an entry, and the output holds until the next load, which keeps the line
 valid while the stream waits. Read data and snoop data share the write port
 through a round-robin arbiter. Each may stall a cycle, but neither stops.
 
-An entry always issues its own ``TOP_ACQUIRE`` and decides again on the
+A remote entry issues its own ``TOP_ACQUIRE`` and decides again on the
 answer, also after a lookup that showed a tracker. Deferral is decided on
 the acquire answer, which narrows the race with the tracker's done pulse.
 With the way bound, the entry applies the tables of section 5. A local
