@@ -610,116 +610,106 @@ changed before it was taken) on a commit since superseded.
 3.3 Plane tests on the RTL
 --------------------------
 
-The plane tests of section 4.1 were run in Poppy on the committed tree, one
-or two at a time on a shared machine. Their results are listed below with the
-cycles of the run and its wall-clock seconds. Verilator did not build the
-plane of eight bridges, because its build was killed for lack of memory on the
-shared machine twice (after about 25 minutes at 6.8 GB), so no Verilator
-result exists yet. A test marked "Not run" did not finish in the time of this
-round.
+The plane tests of section 4.1 were run in Poppy by ``make test`` on a clean
+clone of the repository, eight runs at once on an eight-core machine. Their
+results are listed below with the cycles of the longest seed and its
+wall-clock seconds. Verilator does not build the plane of eight bridges in
+``make test``. Its front end alone took about 11 minutes and 6.9 GB, and its
+C++ compile had not finished after 15 minutes on four jobs, so every
+Verilator seed of these tests is recorded as not built and listed in
+``dv/known_issues.list``.
 
 .. list-table:: Plane tests on the RTL
    :header-rows: 1
-   :widths: 34 10 18 18 10 10
+   :widths: 40 10 22 14 14
 
    * - Test
      - Seeds
      - Poppy
-     - Verilator
      - Cycles
      - Poppy s
    * - ``scb_remote_read``
      - 1
      - Pass
-     - Not built
-     - 1,128
-     - 589
+     - 1,064
+     - 27
    * - ``scb_link_up``
      - 1-2
      - Pass
-     - Not built
-     - 1,205
-     - 588
+     - 1,142
+     - 29
+   * - ``scb_remote_write``
+     - 1
+     - Pass
+     - 2,623
+     - 51
    * - ``scb_local_hit``
      - 1
      - Pass
-     - Not built
-     - 2,560
-     - 83
-   * - ``scb_remote_write``
-     - 1
-     - Fail (hang)
-     - Not built
-     - 15,000
-     - 471
+     - 2,512
+     - 42
    * - ``scb_writeback``
      - 1
      - Pass
-     - Not built
-     - 2,255
-     - 73
+     - 2,207
+     - 40
    * - ``scb_home_snoop``
      - 1
      - Pass
-     - Not built
-     - 2,576
-     - 107
+     - 2,528
+     - 41
    * - ``scb_engine_vs_home``
      - 1
      - Pass
-     - Not built
-     - 5,542
-     - 188
+     - 5,107
+     - 87
    * - ``scb_writeback_crossing``
      - 1
      - Pass
-     - Not built
-     - 6,542
-     - 166
+     - 5,980
+     - 96
    * - ``scb_flag_spin``
      - 1
-     - Fail (hang)
-     - Not built
-     - 15,000
-     - 322
-   * - ``scb_small``
-     - 2
-     - Fail (hang)
-     - Not built
-     - 40,000
-     - 333
+     - Pass
+     - 8,277
+     - 121
+   * - ``scb_large``
+     - 1
+     - Pass
+     - 8,392
+     - 90
+   * - ``scb_latency``
+     - 1
+     - Pass
+     - 3,791
+     - 50
    * - ``scb_throughput``
      - 1
      - Fail (under target)
-     - Not built
-     - 5,521
-     - 300
-   * - ``scb_reset``
-     - 1
+     - 5,588
+     - 81
+   * - ``scb_small``
+     - 1-2
      - Fail (hang)
-     - Not built
      - 40,000
-     - 273
+     - 339
    * - ``scb_backpressure``
      - 1
      - Fail (hang)
-     - Not built
      - 40,000
-     - 268
-   * - ``scb_small`` seed 1, ``scb_reset`` seed 2, ``scb_random_init``,
-       ``scb_large``
-     - 1-4
-     - Not run
-     - Not built
-     -
-     -
-   * - ``scb_latency``
-     - 1
-     - Fail (over target)
-     - Not built
-     - 3,904
-     - 190
-The remote read took 181 cycles from the cluster's request to its data with
+     - 322
+   * - ``scb_reset``
+     - 1-2
+     - Fail (hang)
+     - 40,000
+     - 299
+   * - ``scb_random_init``
+     - 3-4
+     - Fail (hang)
+     - 40,000
+     - 267
+
+The remote read took 165 cycles from the cluster's request to its data with
 one-cycle hops and 80-cycle memory, against 84 on the ideal bridge. Every run
 that passed also passed the drain check. ``scb_latency`` measured the four
 traversals of an unloaded remote read below, the same on all four reads.
@@ -728,9 +718,9 @@ traversals of an unloaded remote read below, the same on all four reads.
 Traversal                          Cycles   Target
 =================================  =======  ======
 Requester, mesh to link            23       24
-Home, link to mesh                 37       24
+Home, link to mesh                 22       24
 Home, mesh to link                 13       24
-Requester, link to mesh            25       24
+Requester, link to mesh            24       24
 =================================  =======  ======
 
 The failures are listed below. The tests stay registered and are listed in
@@ -742,33 +732,18 @@ The failures are listed below. The tests stay registered and are listed in
 
    * - Test
      - Failure
-   * - ``scb_remote_write``
-     - Line homed at socket 5. After socket 2 has taken the line back with
-       ``MREQ_CLEAN_UNIQUE`` (answered ``MRSP_COMP`` with ``MST_UC`` at cycle
-       1,243), the local home of socket 5 sends ``MSNP_HOME_UNIQUE`` for a
-       cluster store at cycle 1,308. The snoop is never answered and no
-       snoop reaches the clusters of socket 2, so the home and a later read
-       at socket 2 wait until the watchdog.
-   * - ``scb_flag_spin``
-     - Line homed at socket 6, written by socket 4 while five other sockets
-       load it. The five loads that enter their bridges at cycle 104 are
-       never answered, and no request becomes persistent (no ``OP_PACT``)
-       before the watchdog at cycle 15,000.
-   * - ``scb_latency``
-     - Two traversals are over the target of 24 cycles: the home's link to
-       mesh path (37 cycles from the request packet at the receive pins to
-       the read to the local home) and the requester's link to mesh path
-       (25 cycles from the ``OP_TOKENS`` packet to the cluster's data).
    * - ``scb_throughput``
-     - 0.075 completed remote reads per cycle per instance (0.063 to 0.085
-       per socket) against the target of 0.45, with 192 loads outstanding
-       per socket and about 0.24 packets per cycle on each link. After the
-       drain one token of line ``0x100000019c78`` was still in flight.
+     - 0.075 completed remote reads per cycle per instance (0.066 for the
+       lowest socket) against the target of 0.45, with 192 loads outstanding
+       per socket. No other check failed.
    * - ``scb_small``
-     - Random traffic of 4 clusters a socket on 32 lines. At the watchdog
-       (cycle 40,000) 27 of 32 clusters still wait, no ``OP_PACT`` has been
-       sent, and no reference-model check has failed.
-   * - ``scb_reset``, ``scb_backpressure``
+     - Random traffic of 4 clusters a socket on 32 lines stops completing
+       before the watchdog at cycle 40,000, with no ``OP_PACT`` sent and no
+       reference-model check failed. Traced on seed 2: two sockets each
+       hold part of a line's tokens while a tracker of each holds the line,
+       and each defers the other's request, which only persistent requests
+       resolve.
+   * - ``scb_reset``, ``scb_backpressure``, ``scb_random_init``
      - The reset itself passes its checks: outputs low in reset, an APB read
        on every socket in the first cycle after reset without a wait state,
        15 credits on every mesh receive channel, and a second link-up and
