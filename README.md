@@ -36,66 +36,82 @@ Tansy-SCB is a socket coherence bridge for eight-socket servers. One instance jo
 | CXS Issue B port: 512-bit flits, two packets per flit, Explicit_Credit_Return, odd byte parity | RTL and unit tests |
 | Flit packer: per-queue staging, class arbitration, class, bank and data credits, piggybacked returns | RTL and unit tests |
 | Receive buffer: 16-flit landing buffer, two header banks, line store with SECDED, per-queue credits | RTL and unit tests |
-| Router: dimension-order unicast, rotated binomial-tree broadcast, pass-through | RTL and unit tests |
+| Router: dimension-order unicast, rotated binomial-tree broadcast, pass-through, one local sink per credit queue | RTL and unit tests |
 | Link agent: router and three ports, tested as a plane of eight | RTL and plane test |
-| Persistent-request table: 8 sockets by 4 slots plus a recall entry | RTL and unit tests |
+| Persistent-request table: 8 sockets by 4 slots plus a recall entry | RTL and unit tests, not yet used at the top level |
 | Mesh interface: four credited channels each way, snoop fan-out and collection, request checks | RTL and unit tests |
-| Socket token cache and home token filter: shared SECDED bank pipeline with bypass, replay and fencing | RTL and unit tests |
-| Control: APB4 register file, link-up and domain join, error records, counters, interrupt; C header `include/tsy_scb_regs.h` | RTL and unit tests |
-| Request tracker, incoming request engine, token-arrival logic | not built |
-| Top level `tsy_scb` and the plane testbench with clusters and local homes | not built (outside-world models and reference model exist in `dv/plane/`) |
+| Socket token cache and home token filter: shared SECDED bank pipeline with bypass, single replay and fencing | RTL and unit tests |
+| Request tracker: 176 local-miss entries with per-line chains, 16 home-snoop entries, write-back and evict slots | RTL, unit tests and plane tests |
+| Incoming request engine: three-lane intake, 96 entries, reads through the local home, cancel by home snoops | RTL, unit tests and plane tests |
+| Token arrival: rule 5 delivery, writeback sink with 32 write buffers | RTL, unit tests and plane tests |
+| Control: APB4 register file, link-up and domain join, error records with five coherence sources, counters, interrupt; C header `include/tsy_scb_regs.h` | RTL and unit tests |
+| Top level `tsy_scb` | RTL, smoke test at full array size, plane of eight instances in the testbench |
+| Persistent escalation and forwarding, token cache eviction, home filter recall, quiesce | not built |
 
 ## Measured results
 
-The figures below come from `make test` on the RTL of this repository. The bridge's top level does not exist yet, so the throughput, contention, escalation and per-traversal latency targets are not measured.
+The figures below come from `make test` on the RTL of this repository. The plane tests of eight `tsy_scb` instances run in Poppy only (see the known issues).
 
 | Figure | Target | Measured | Test |
 |---|---|---|---|
 | Packet bytes per valid flit, 1:1 stream of 16- and 80-byte packets | at least 56 of 64 | 58.05 to 58.44 | `packer_efficiency` (`make test`) |
 | The same, across a plane of eight link agents with 40-cycle hops | at least 56 of 64 | 58.90 to 59.44 | `link_plane_perf` (`make test`) |
 | Pass-through latency, receive pins to transmit pins | about 10 cycles (aim) | 11 cycles (16-byte), 12 (80-byte) | `link_plane_perf` (`make test`) |
-| Unloaded latency per bridge traversal | at most 24 cycles | not measured | needs the top level |
-| Completed remote reads per cycle per instance | at least 0.45 | not measured | needs the top level |
-| Longest wait, eight sockets writing four lines | at most 8,000 cycles | not measured | needs the top level |
-| Escalations under uniform traffic | under 1% | not measured | needs the top level |
+| Unloaded cycles added per bridge traversal (requester mesh to link, home link to mesh, home mesh to link, requester link to mesh) | at most 24 | 23, 22, 13, 24 | `scb_latency` (`make test`) |
+| Local request delivery, three lanes loaded | three a cycle (sinks) | 3.00 a cycle | `router_lanes` (`make test`) |
+| Completed remote reads per cycle per instance, one plane, 40-cycle hops, 80-cycle memory | at least 0.45 | 0.075, not met | `scb_throughput` (`make test`) |
+| Remote reads per cycle through one tracker, unit testbench | at least 0.45 | 0.498 | `tracker_throughput` (`make test`) |
+| Incoming requests taken per cycle by the engine intake, unit testbench | about 3.2 (budget) | 2.54 | `engine_throughput` (`make test`) |
+| Longest wait, eight sockets writing four lines | at most 8,000 cycles | not measured | needs persistent requests |
+| Escalations under uniform traffic | under 1% | not measured | needs persistent requests |
 | Token cache bank rate, every port busy | about 0.53 operations per cycle per bank | about 0.55 | `tcache_throughput` (`make test`) |
 
 ## Use
 
 ```
-make lint    # Verilator -Wall and slang on each shipped build
-make test    # every testbench in both simulators, with a pass/fail summary
-make elab    # the synthesis reader's check for latches, loops, undriven and multiply driven nets
-make model   # the Murphi protocol models (outside CI; needs the rumur package)
+make lint     # Verilator -Wall and slang on each shipped build
+make test     # every testbench in both simulators, with a pass/fail summary
+make elab     # the synthesis reader's check for latches, loops, undriven and multiply driven nets
+make mutants  # the drawn one-line RTL faults, each applied to a copy and run against its test
+make model    # the Murphi protocol models (outside CI; needs the rumur package)
 ```
 
-CI runs `.ci/run`, which calls `make lint`, `make test` and `make elab`. On an eight-core machine with nothing else running, the whole run took about nine minutes, and `make test` ran 356 seed runs (178 in each simulator), all passing. The tools, their versions and their command lines are described in `tools/README.rst`.
+CI runs `.ci/run`, which calls `make lint`, `make test`, `make elab` and `make mutants`, with the parallelism taken from the core count. On an eight-core machine with nothing else running, a clean-clone run took about 26 minutes: lint about a minute, `make test` 21 minutes for 537 seed runs (about 160 minutes of processor time, most of it Verilator builds, so a two-core machine needs well over an hour), elab seconds and mutants 4 minutes. The tools, their versions and their command lines are described in `tools/README.rst`.
 
 ## Layout
 
 | Folder | Contents |
 |---|---|
-| `rtl/` | RTL by unit, with a `.f` file list per unit and per shipped build |
+| `rtl/` | RTL by unit, with a `.f` file list per unit and per shipped build (`rtl/scb.f` for the whole bridge) |
 | `dv/unit/` | unit testbenches, each with its `tests.list` |
 | `dv/link/` | the link-side plane testbench: eight link agents in a 3-cube |
-| `dv/plane/` | clusters, local homes and the reference token model of the plane testbench, run today against an ideal bridge |
+| `dv/plane/model/` | clusters, local homes, the reference token model, and the ideal-bridge self-test |
+| `dv/plane/top/` | the plane testbench of eight `tsy_scb` instances |
+| `dv/mutants/` | the mutant table, its draw and its runner |
 | `dv/formal/` | property files for SymbiYosys (the CXS port's bounded proof) |
-| `include/` | the register header for software |
 | `dv/model/` | Murphi models of the token protocol and of the token-cache bank pipeline |
 | `dv/tests/cases/` | directed cases written by the project |
-| `doc/` | specification (`interface.rst`), microarchitecture and the design review table |
+| `include/` | the register header for software |
+| `doc/` | specification (`interface.rst`), microarchitecture, design review table and test plan |
 | `tools/` | tool include, simulation runner and tool notes |
 
 ## Known issues
 
 Each line is an open item with its reason. Tests listed in `dv/known_issues.list` fail as expected and do not fail CI.
 
-- The request tracker, the incoming request engine, the token-arrival logic and the top level `tsy_scb` are not built, so no remote read or write runs end to end, and the throughput, contention, escalation and per-traversal latency targets are not measured.
-- The router has one local sink for incoming requests, which takes one packet a cycle. The budget needs about 3.2 incoming broadcast requests a cycle per instance, so the throughput target cannot be met until requests get one sink per lane (a port change of the router and the link agent).
+- Persistent requests are not built at the top level. A request that fails twice keeps retrying transiently, and two sockets that each hold part of a line's tokens defer each other's requests for ever. `scb_small`, `scb_reset`, `scb_backpressure` and `scb_flag_spin` stop completing for this reason, and the contention bound and the escalation rate are not measured.
+- `scb_throughput` measures 0.075 completed remote reads per cycle per instance against 0.45, with 192 reads outstanding per socket, so by Little's law a read takes about 2,500 cycles under that load, against 243 to 346 cycles unloaded in `scb_latency`. The cause has not been analysed yet.
+- Token cache eviction and home filter recall are not built. A full set is retried by the tracker, dropped by the engine and answered with a retry by the home-snoop path, so a footprint above the way limit stops completing.
+- The Verilator build of the eight-bridge plane exceeds the test budget (its front end took about 11 minutes and 6.9 GB, and its C++ compile had not finished after 15 minutes on four jobs), so the `scb_*` plane tests run in Poppy only and each is listed as not built in Verilator. The single-instance `scb_smoke` runs in both simulators.
+- The three request sinks deliver at most 3.0 requests a cycle and the engine intake took 2.54 a cycle in its unit test, against about 3.2 in the budget (design review row A-1 stays open).
+- Persistent forwarding actions, rule 5a at the home, and the rule 3 check for another socket's active persistent request are not built. The engine asserts that no forwarding action arrives.
+- A request to a line of a fenced token cache set is answered with `MRSP_ERROR` by the tracker, where the specification asks for completion with poison. Tokens that reach the home for a line of a fenced home filter set are dropped. No top-level error-path test exists yet.
+- The persistent table has no idle output, so the quiesce idle condition takes the table's empty broadcast queue instead.
+- The plane tests start from the random register contents that the simulator runner gives every run, not from the two-state random start of the bridge's flops alone.
+- The local home model does not keep the data of a snoop data answer for later reads, which the specification allows, so that path is not exercised.
 - Finite response and writeback credits are not covered by any protocol model, so the case where the two classes wait on each other through redirected tokens is settled in the specification but not checked.
-- The contention bound of 8,000 cycles rests on the separate recall entry and on the rule that a request skips its transient attempts while its own table holds an entry for the line. It is computed, not measured.
 - The message models cover one line with two active sockets and a bystander, and three contending sockets only in the persistent-table model. Slot limits, recalls and several clusters per socket are not modelled.
-- Line and branch coverage, formal proofs in CI, mutants, synthesis of the full design and place and route are not set up yet. The CXS port's bounded proof (`dv/formal/cxs/`, depth 36) is run by hand with SymbiYosys and is not part of CI.
-- The plane testbench's outside world and reference model run today only against an ideal bridge written in the testbench, which never issues persistent requests, so the reference model's bounded-completion check has not been exercised.
-- The specification leaves open whether the local home may keep the data of a home snoop's data answer for later reads, and what the local home's ownership read returns when the home holds no owner token.
+- Line and branch coverage, formal proofs in CI, synthesis of the full design and place and route are not set up yet. The CXS port's bounded proof (`dv/formal/cxs/`, depth 36) is run by hand with SymbiYosys and is not part of CI.
+- Two mutants (M02, M10) are waived, because each flips a reset value that is never read and their equivalence proofs did not finish in 30 minutes.
+- Quiesce and the retry counter are wired at the top level but not tested there. The escalation and recall counters stay at zero until escalation and recalls exist.
 - `tsy_tcache` and `tsy_hfilter` list the shared bank pipeline in both file lists, so a build that takes both must name those files once.
