@@ -76,7 +76,7 @@ make mutants  # the drawn one-line RTL faults, each applied to a copy and run ag
 make model    # the Murphi protocol models (outside CI; needs the rumur package)
 ```
 
-CI runs `.ci/run`, which calls `make lint`, `make test`, `make elab` and `make mutants`, with the parallelism taken from the core count. On an eight-core machine with nothing else running, a clean-clone run took about 26 minutes: lint about a minute, `make test` 21 minutes for 537 seed runs (about 160 minutes of processor time, most of it Verilator builds, so a two-core machine needs well over an hour), elab seconds and mutants 4 minutes. The tools, their versions and their command lines are described in `tools/README.rst`.
+CI runs `.ci/run`, which calls `make lint`, `make test`, `make elab` and `make mutants`, with the parallelism taken from the core count. On an eight-core machine with nothing else running, a clean-clone run took about 26 minutes: lint about a minute, `make test` 21 minutes for 536 seed runs (about 160 minutes of processor time, most of it Verilator builds, so a two-core machine needs well over an hour), elab seconds and mutants 4 minutes. The tools, their versions and their command lines are described in `tools/README.rst`.
 
 ## Layout
 
