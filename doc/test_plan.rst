@@ -1129,9 +1129,8 @@ Operator          Fault
 A unit's share and its count of control rows are fixed in
 ``dv/mutants/units.list`` in the draw after its own tests first pass, which
 is when its test column names a test. Until then the unit is counted as
-large as the mean landed unit. The shares fixed so far are listed below.
-The request tracker, request engine and token arrival hold the remaining 9
-rows, 4 of them in control logic, and are drawn when their own tests pass.
+large as the mean landed unit. The shares are listed below. Every unit has
+landed, so the table is complete.
 
 ===========================  ===========  =====  =======  ==========
 Unit                         Logic lines  Share  Control  Rows
@@ -1144,6 +1143,9 @@ Persistent table             60           2      1        M12, M13
 Mesh interface               101          3      1        M14 to M16
 Token cache and home filter  113          3      2        M17 to M19
 Control                      67           2      1        M20, M21
+Request tracker              425          5      2        M22 to M26
+Token arrival                118          2      1        M27, M28
+Request engine               128          2      1        M29, M30
 ===========================  ===========  =====  =======  ==========
 
 6.3 Runs and verdicts
@@ -1186,12 +1188,11 @@ over every input sequence, resets included.
 6.4 Results today
 -----------------
 
-The rows of the eight landed units were run with ``make mutants`` on the
-repository as committed with this section, on a shared eight-core machine
-under heavy load. The verdicts are listed below. Every killed row failed its
-test with the first seed. The mutant runs took 1 to 25 s each and about a
-minute in all, while the eqy proof of M20 took 22 of the run's 23 minutes.
-The whole run used 5.4 minutes of processor time.
+The whole table was run with ``make mutants`` on a clean clone of the
+repository, on an eight-core machine with nothing else running. All 30 rows
+passed in 3.9 minutes, most of it the eqy proofs of M20 and M22. The
+verdicts are listed below. Every killed row failed its test with the first
+seed.
 
 =====  ================  ================  ===============  =====================
 Row    Unit              Operator          Test             Verdict
@@ -1219,10 +1220,20 @@ M18    Token cache       ``eq_ne``         tcache_random    Killed
 M19    Token cache       ``ternary_swap``  tcache_random    Killed
 M20    Control           ``reset_flip``    ctrl_regs        Equivalent
 M21    Control           ``bit_and_or``    ctrl_regs        Killed
+M22    Request tracker   ``reset_flip``    trk_home_random  Equivalent
+M23    Request tracker   ``invert_if``     tracker_all      Killed
+M24    Request tracker   ``bit_and_or``    tracker_all      Killed
+M25    Request tracker   ``ternary_swap``  tracker_all      Killed
+M26    Request tracker   ``ternary_swap``  trk_home_random  Killed
+M27    Token arrival     ``invert_if``     arrival_random   Killed
+M28    Token arrival     ``ternary_swap``  arrival_random   Killed
+M29    Request engine    ``and_or``        engine_random    Killed
+M30    Request engine    ``ternary_swap``  engine_table     Killed
 =====  ================  ================  ===============  =====================
 
 M07 and M08 escape the unit's random test and are caught by the reset and
-parity tests named in the table. M02, M10 and M20 flip the reset value of a
-register that is written before it is read, so no test can see them. M20 is
-proved equivalent. The proofs of M02 and M10 did not end within 30 minutes,
-so both are waived, and the pending units have no waiver left.
+parity tests named in the table, and M30 escapes the engine's random test
+and is caught by its table test. M02, M10, M20 and M22 flip the reset value
+of a register that is written before it is read, so no test can see them.
+M20 and M22 are proved equivalent. The proofs of M02 and M10 did not end
+within 30 minutes, so both are waived, which uses both waivers.
