@@ -104,6 +104,8 @@ Each line is an open item with its reason. Tests listed in `dv/known_issues.list
 - Token cache eviction and home filter recall are not built. A full set is retried by the tracker, dropped by the engine and answered with a retry by the home-snoop path, so a footprint above the way limit stops completing.
 - The Verilator build of the eight-bridge plane exceeds the test budget (its front end took about 11 minutes and 6.9 GB, and its C++ compile had not finished after 15 minutes on four jobs), so the `scb_*` plane tests run in Poppy only and each is listed as not built in Verilator. The single-instance `scb_smoke` runs in both simulators.
 - The three request sinks deliver at most 3.0 requests a cycle and the engine intake took 2.54 a cycle in its unit test, against about 3.2 in the budget (design review row A-1 stays open).
+- A clean-clone CI run takes about 26 minutes on eight cores against the aim of ten. Most of it is Verilator builds (about 1,000 s each for the smoke and control-register testbenches), and a two-core machine needs well over an hour.
+- A local-line request that can take no tokens holds a request-engine entry for one acquire and release, because the engine no longer looks local lines up before it allocates. This keeps the home's link-to-mesh traversal at 22 cycles.
 - Persistent forwarding actions, rule 5a at the home, and the rule 3 check for another socket's active persistent request are not built. The engine asserts that no forwarding action arrives.
 - A request to a line of a fenced token cache set is answered with `MRSP_ERROR` by the tracker, where the specification asks for completion with poison. Tokens that reach the home for a line of a fenced home filter set are dropped. No top-level error-path test exists yet.
 - The persistent table has no idle output, so the quiesce idle condition takes the table's empty broadcast queue instead.
