@@ -2,6 +2,7 @@
 -f rtl/hfilter.f
 rtl/mesh/tsy_mesh_pkg.sv
 rtl/coh/common/tsy_coh_pkg.sv
+rtl/coh/ptable/tsy_ptable_pkg.sv
 rtl/coh/tracker/tsy_trk_home_pkg.sv
 rtl/coh/tracker/tsy_trk_home_entry.sv
 rtl/coh/tracker/tsy_trk_home.sv

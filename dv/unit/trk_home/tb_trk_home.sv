@@ -8,6 +8,7 @@ module tb_trk_home;
   import tsy_mesh_pkg::*;
   import tsy_tag_pkg::*;
   import tsy_hfilter_pkg::*;
+  import tsy_ptable_pkg::*;
   import tsy_coh_pkg::*;
 
   // ===========================================================================
@@ -81,56 +82,104 @@ module tb_trk_home;
   // Device under test and the home filter
   // ===========================================================================
 
-  logic                             clk;
-  logic                             rst_n;
-  logic                             hf_ready;
-  logic            [  SOCKET_W-1:0] socket_id;
-  logic            [ TIMEOUT_W-1:0] req_timeout;
+  logic                                    clk;
+  logic                                    rst_n;
+  logic                                    hf_ready;
+  logic               [      SOCKET_W-1:0] socket_id;
+  logic               [     TIMEOUT_W-1:0] req_timeout;
 
-  logic                             home_snoop_valid;
-  logic                             home_snoop_ready;
-  tsy_mesh_hsnp_t                   home_snoop;
-  logic                             home_rsp_valid;
-  logic                             home_rsp_ready;
-  tsy_mesh_hrsp_t                   home_rsp;
-  logic                             home_data_valid;
-  logic                             home_data_ready;
-  tsy_mesh_hdat_t                   home_data;
-  logic                             inject_req_valid;
-  logic                             inject_req_ready;
-  tsy_pkt_t                         inject_req;
-  logic                             tokens_valid;
-  logic                             tokens_ready;
-  tsy_trk_tokens_t                  tokens;
-  logic                             cancel_valid;
-  logic                             cancel_ready;
-  tsy_rqe_cancel_t                  cancel;
-  logic                             done_valid;
-  logic            [ TRK_IDX_W-1:0] done_entry;
-  logic                             home_write_valid;
-  logic                             home_write_ready;
-  tsy_home_write_t                  home_write;
-  logic                             home_write_done_valid;
-  logic            [ TRK_IDX_W-1:0] home_write_done_entry;
-  logic                             retry;
-  logic                             idle;
+  logic                                    home_snoop_valid;
+  logic                                    home_snoop_ready;
+  tsy_mesh_hsnp_t                          home_snoop;
+  logic                                    home_rsp_valid;
+  logic                                    home_rsp_ready;
+  tsy_mesh_hrsp_t                          home_rsp;
+  logic                                    home_data_valid;
+  logic                                    home_data_ready;
+  tsy_mesh_hdat_t                          home_data;
+  logic                                    inject_req_valid;
+  logic                                    inject_req_ready;
+  tsy_pkt_t                                inject_req;
+  logic                                    tokens_valid;
+  logic                                    tokens_ready;
+  tsy_trk_tokens_t                         tokens;
+  logic                                    cancel_valid;
+  logic                                    cancel_ready;
+  tsy_rqe_cancel_t                         cancel;
+  logic                                    done_valid;
+  logic               [     TRK_IDX_W-1:0] done_entry;
+  logic                                    home_write_valid;
+  logic                                    home_write_ready;
+  tsy_home_write_t                         home_write;
+  logic                                    home_write_done_valid;
+  logic               [     TRK_IDX_W-1:0] home_write_done_entry;
+  logic                                    retry;
+  logic                                    escalation;
+  logic                                    idle;
 
-  logic            [HF_NUM_REQ-1:0] hf_req_valid;
-  logic            [HF_NUM_REQ-1:0] hf_req_ready;
-  tsy_hf_req_t     [HF_NUM_REQ-1:0] hf_req;
-  logic            [HF_NUM_REQ-1:0] hf_rsp_valid;
-  logic            [HF_NUM_REQ-1:0] hf_rsp_ready;
-  tsy_hf_rsp_t     [HF_NUM_REQ-1:0] hf_rsp;
-  tsy_tag_err_t                     hf_err;
+  // Persistent table side
+  logic                                    pact_valid;
+  logic                                    pact_ready;
+  logic                                    pact_write;
+  addr_t                                   pact_addr;
+  logic               [       PSLOT_W-1:0] pact_slot;
+  logic                                    pdeact_valid;
+  logic                                    pdeact_ready;
+  logic               [       PSLOT_W-1:0] pdeact_slot;
+  logic                                    query_valid;
+  logic                                    query_ready;
+  addr_t                                   query_addr;
+  logic                                    query_result_valid;
+  logic                                    query_marked;
+  logic                                    lookup_valid;
+  logic                                    lookup_ready;
+  addr_t                                   lookup_addr;
+  logic                                    lookup_result_valid;
+  logic                                    lookup_active;
+  logic               [      SOCKET_W-1:0] lookup_socket;
+  logic               [       PSLOT_W-1:0] lookup_slot;
+  logic                                    lookup_write;
+  logic                                    yield_valid;
+  logic                                    yield_ready;
+  logic               [TRK_HOME_IDX_W-1:0] yield_entry;
+  addr_t                                   yield_addr;
+  logic                                    kick_valid;
+  logic                                    kick_ready;
+  tsy_ptable_action_t                      kick;
+
+  assign pact_ready          = 1'b1;
+  assign pact_slot           = '0;
+  assign pdeact_ready        = 1'b1;
+  assign query_ready         = 1'b1;
+  assign query_result_valid  = 1'b0;
+  assign query_marked        = 1'b0;
+  assign lookup_ready        = 1'b1;
+  assign lookup_result_valid = 1'b0;
+  assign lookup_active       = 1'b0;
+  assign lookup_socket       = '0;
+  assign lookup_slot         = '0;
+  assign lookup_write        = 1'b0;
+  assign yield_valid         = 1'b0;
+  assign yield_entry         = '0;
+  assign yield_addr          = '0;
+  assign kick_ready          = 1'b1;
+
+  logic         [HF_NUM_REQ-1:0] hf_req_valid;
+  logic         [HF_NUM_REQ-1:0] hf_req_ready;
+  tsy_hf_req_t  [HF_NUM_REQ-1:0] hf_req;
+  logic         [HF_NUM_REQ-1:0] hf_rsp_valid;
+  logic         [HF_NUM_REQ-1:0] hf_rsp_ready;
+  tsy_hf_rsp_t  [HF_NUM_REQ-1:0] hf_rsp;
+  tsy_tag_err_t                  hf_err;
 
   // Testbench drives every filter port except the tracker's
-  logic                             check_req_valid;
-  tsy_hf_req_t                      check_req;
-  logic                             engine_req_valid;
-  tsy_hf_req_t                      engine_req;
-  logic                             dut_hf_req_valid;
-  tsy_hf_req_t                      dut_hf_req;
-  logic                             dut_hf_rsp_ready;
+  logic                          check_req_valid;
+  tsy_hf_req_t                   check_req;
+  logic                          engine_req_valid;
+  tsy_hf_req_t                   engine_req;
+  logic                          dut_hf_req_valid;
+  tsy_hf_req_t                   dut_hf_req;
+  logic                          dut_hf_rsp_ready;
 
   always_comb begin
     hf_req_valid               = '0;
@@ -196,7 +245,36 @@ module tb_trk_home;
       .home_write_o           (home_write),
       .home_write_done_valid_i(home_write_done_valid),
       .home_write_done_entry_i(home_write_done_entry),
+      .pact_valid_o           (pact_valid),
+      .pact_ready_i           (pact_ready),
+      .pact_write_o           (pact_write),
+      .pact_addr_o            (pact_addr),
+      .pact_slot_i            (pact_slot),
+      .pdeact_valid_o         (pdeact_valid),
+      .pdeact_ready_i         (pdeact_ready),
+      .pdeact_slot_o          (pdeact_slot),
+      .query_valid_o          (query_valid),
+      .query_ready_i          (query_ready),
+      .query_addr_o           (query_addr),
+      .query_result_valid_i   (query_result_valid),
+      .query_marked_i         (query_marked),
+      .lookup_valid_o         (lookup_valid),
+      .lookup_ready_i         (lookup_ready),
+      .lookup_addr_o          (lookup_addr),
+      .lookup_result_valid_i  (lookup_result_valid),
+      .lookup_active_i        (lookup_active),
+      .lookup_socket_i        (lookup_socket),
+      .lookup_slot_i          (lookup_slot),
+      .lookup_write_i         (lookup_write),
+      .yield_valid_i          (yield_valid),
+      .yield_ready_o          (yield_ready),
+      .yield_entry_i          (yield_entry),
+      .yield_addr_i           (yield_addr),
+      .kick_valid_o           (kick_valid),
+      .kick_ready_i           (kick_ready),
+      .kick_o                 (kick),
       .retry_o                (retry),
+      .escalation_o           (escalation),
       .idle_o                 (idle)
   );
 

@@ -9,6 +9,7 @@ module tsy_trk_home
   import tsy_mesh_pkg::*;
   import tsy_tag_pkg::*;
   import tsy_hfilter_pkg::*;
+  import tsy_ptable_pkg::*;
   import tsy_coh_pkg::*;
   import tsy_trk_home_pkg::*;
 (
@@ -65,7 +66,45 @@ module tsy_trk_home
     input logic                 home_write_done_valid_i,
     input logic [TRK_IDX_W-1:0] home_write_done_entry_i,
 
+    // Persistent table slots
+    output logic                   pact_valid_o,
+    input  logic                   pact_ready_i,
+    output logic                   pact_write_o,
+    output logic [LINE_ADDR_W-1:0] pact_addr_o,
+    input  logic [    PSLOT_W-1:0] pact_slot_i,
+
+    output logic               pdeact_valid_o,
+    input  logic               pdeact_ready_i,
+    output logic [PSLOT_W-1:0] pdeact_slot_o,
+
+    // Marked check and line lookup
+    output logic                   query_valid_o,
+    input  logic                   query_ready_i,
+    output logic [LINE_ADDR_W-1:0] query_addr_o,
+    input  logic                   query_result_valid_i,
+    input  logic                   query_marked_i,
+
+    output logic                   lookup_valid_o,
+    input  logic                   lookup_ready_i,
+    output logic [LINE_ADDR_W-1:0] lookup_addr_o,
+    input  logic                   lookup_result_valid_i,
+    input  logic                   lookup_active_i,
+    input  logic [   SOCKET_W-1:0] lookup_socket_i,
+    input  logic [    PSLOT_W-1:0] lookup_slot_i,
+    input  logic                   lookup_write_i,
+
+    // Yields from the request engine, kicks to it
+    input  logic                      yield_valid_i,
+    output logic                      yield_ready_o,
+    input  logic [TRK_HOME_IDX_W-1:0] yield_entry_i,
+    input  logic [   LINE_ADDR_W-1:0] yield_addr_i,
+
+    output logic               kick_valid_o,
+    input  logic               kick_ready_i,
+    output tsy_ptable_action_t kick_o,
+
     output logic retry_o,
+    output logic escalation_o,
     output logic idle_o
 );
 
@@ -687,6 +726,28 @@ module tsy_trk_home
   logic unused_hf_rsp_fields;
   assign unused_tokens_entry  = ^tokens_head.entry;
   assign unused_hf_rsp_fields = ^{hf_rsp_i.id, hf_rsp_i.addr, hf_rsp_i.way, hf_rsp_i.state};
+
+  // Persistent requests are not taken yet
+  logic unused_persist;
+
+  assign pact_valid_o = 1'b0;
+  assign pact_write_o = 1'b0;
+  assign pact_addr_o = '0;
+  assign pdeact_valid_o = 1'b0;
+  assign pdeact_slot_o = '0;
+  assign query_valid_o = 1'b0;
+  assign query_addr_o = '0;
+  assign lookup_valid_o = 1'b0;
+  assign lookup_addr_o = '0;
+  assign yield_ready_o = run_q;
+  assign kick_valid_o = 1'b0;
+  assign kick_o = '0;
+  assign escalation_o = 1'b0;
+  assign unused_persist = ^{pact_ready_i, pact_slot_i, pdeact_ready_i, query_ready_i,
+                            query_result_valid_i, query_marked_i, lookup_ready_i,
+                            lookup_result_valid_i, lookup_active_i, lookup_socket_i,
+                            lookup_slot_i, lookup_write_i, yield_valid_i, yield_entry_i,
+                            yield_addr_i, kick_ready_i};
 
   // ===========================================================================
   // Assertions
