@@ -331,6 +331,7 @@ class plane_cluster;
   logic [LINE_ADDR_W-1:0] footprint [$];
   int unsigned        store_percent;
   int unsigned        idle_max;
+  int unsigned        snoop_delay;
   bit                 stop;
   bit                 busy;
 
@@ -348,6 +349,7 @@ class plane_cluster;
     capacity       = 64;
     store_percent  = 30;
     idle_max       = 20;
+    snoop_delay    = 0;
     next_txn       = 0;
   endfunction
 
@@ -406,6 +408,11 @@ class plane_cluster;
     // The request that takes a completion may run after this snoop in the
     // same cycle, so wait two cycles to apply a completion that came first
     repeat (2) tick();
+
+    // A stalled cluster holds every snoop back
+    if (snoop_delay > 0) begin
+      idle(snoop_delay);
+    end
     check(snp.opcode inside {MSNP_SHARED, MSNP_UNIQUE, MSNP_CLEAN_INV}, SRC_AGENT,
           $sformatf("socket %0d cluster %0d: snoop opcode %0d", socket, id, snp.opcode));
     check(snp.src == home_node(snp.addr), SRC_AGENT,

@@ -191,11 +191,15 @@ package plane_pkg;
     logic [LINE_W-1:0] value;
     longint unsigned pact_cycle [NUM_SOCKETS];
     bit              pact_valid [NUM_SOCKETS];
+    int unsigned     pacts      [NUM_SOCKETS][2];
+    int unsigned     pdeacts    [NUM_SOCKETS];
 
     function new(logic [LINE_ADDR_W-1:0] addr);
       for (int s = 0; s < NUM_SOCKETS; s++) begin
         held[s]       = 0;
         pact_valid[s] = 0;
+        pacts[s]      = '{0, 0};
+        pdeacts[s]    = 0;
         for (int c = 0; c < NUM_CLUSTERS; c++) begin
           copy[s][c] = MST_I;
         end
@@ -208,6 +212,19 @@ package plane_pkg;
     endfunction
   endclass
 
+  // One entry of a persistent table, as the socket holding the table sees it
+  typedef struct {
+    bit                     valid;
+    bit                     marked;
+    bit                     write;
+    logic [LINE_ADDR_W-1:0] line;
+    longint unsigned        valid_at;
+    longint unsigned        marked_at;
+  } ptable_entry_t;
+
+  localparam int unsigned BCAST_PACT   = 0;
+  localparam int unsigned BCAST_PDEACT = 1;
+
   class plane_ref_model;
 
     plane_line       lines [logic [LINE_ADDR_W-1:0]];
@@ -218,6 +235,24 @@ package plane_pkg;
     longint unsigned longest_wait;
     longint unsigned request_start [NUM_SOCKETS][NUM_CLUSTERS];
     bit              request_open  [NUM_SOCKETS][NUM_CLUSTERS];
+    logic [LINE_ADDR_W-1:0] request_addr [NUM_SOCKETS][NUM_CLUSTERS];
+    bit              request_bridge [NUM_SOCKETS][NUM_CLUSTERS];
+
+    // Persistent tables of every socket: [holder][sender][slot]. The sender's
+    // own table changes when the broadcast leaves its first port, every other
+    // table when the broadcast arrives at its pins.
+    ptable_entry_t   ptable        [NUM_SOCKETS][NUM_SOCKETS][PT_ENTRIES];
+    int unsigned     copies_out    [NUM_SOCKETS][2][PT_ENTRIES];
+
+    // Cycles that a table in the bridge may lag the pins, for the checks that
+    // compare a sent packet with what the socket's table already holds
+    longint unsigned table_lag;
+
+    // Per socket: escalations, completed cluster requests, of which those
+    // that entered the bridge, and requests still queued at a deactivation
+    longint unsigned escalated     [NUM_SOCKETS];
+    longint unsigned completed     [NUM_SOCKETS];
+    longint unsigned completed_bridge [NUM_SOCKETS];
 
     // Cover points, counted by name and reported at the end
     int unsigned     cover_count [string];
@@ -232,9 +267,23 @@ package plane_pkg;
       declare_cover();
       wait_bound  = 8000;
       check_bound = 0;
+      table_lag   = 100;
       for (int s = 0; s < NUM_SOCKETS; s++) begin
+        escalated[s]        = 0;
+        completed[s]        = 0;
+        completed_bridge[s] = 0;
         for (int c = 0; c < NUM_CLUSTERS; c++) begin
-          request_open[s][c] = 0;
+          request_open[s][c]   = 0;
+          request_bridge[s][c] = 0;
+        end
+        for (int t = 0; t < NUM_SOCKETS; t++) begin
+          for (int e = 0; e < PT_ENTRIES; e++) begin
+            ptable[s][t][e] = '{default: '0};
+          end
+        end
+        for (int e = 0; e < PT_ENTRIES; e++) begin
+          copies_out[s][BCAST_PACT][e]   = 0;
+          copies_out[s][BCAST_PDEACT][e] = 0;
         end
       end
     endfunction
@@ -255,7 +304,10 @@ package plane_pkg;
                 "cp_grant_sc", "cp_grant_so", "cp_grant_uc", "cp_grant_ud", "cp_clean_unique_kept",
                 "cp_home_shared", "cp_home_unique", "cp_home_data", "cp_home_retry",
                 "cp_request_gets", "cp_request_getm", "cp_persistent_active",
-                "cp_persistent_two_active", "cp_store_remote", "cp_store_home"};
+                "cp_persistent_two_active", "cp_store_remote", "cp_store_home",
+                "cp_persistent_read", "cp_persistent_write", "cp_persistent_marked",
+                "cp_tokens_to_persistent", "cp_late_response", "cp_queued_at_deact",
+                "cp_split_at_escalation"};
       foreach (names[i]) begin
         if (!cover_count.exists(names[i])) begin
           cover_count[names[i]] = 0;
@@ -301,6 +353,187 @@ package plane_pkg;
               $sformatf("line %h: socket %0d has the owner token but no token count",
                         addr, line.owner_socket));
       end
+    endfunction
+
+    // -------------------------------------------------------------------------
+    // Persistent tables
+    // -------------------------------------------------------------------------
+
+    // A broadcast leaves its sender on all three ports, and only the first
+    // copy changes the sender's table
+    function bit first_copy(int unsigned socket, int unsigned kind, int unsigned slot);
+      bit first;
+      first = copies_out[socket][kind][slot] == 0;
+      copies_out[socket][kind][slot]++;
+      if (copies_out[socket][kind][slot] == NUM_PORTS) begin
+        copies_out[socket][kind][slot] = 0;
+      end
+      return first;
+    endfunction
+
+    // Valid entry of any socket for the line, held for at least `age` cycles
+    function bit table_holds(int unsigned holder, logic [LINE_ADDR_W-1:0] addr, longint unsigned age);
+      for (int t = 0; t < NUM_SOCKETS; t++) begin
+        for (int e = 0; e < PT_ENTRIES; e++) begin
+          if (ptable[holder][t][e].valid && ptable[holder][t][e].line == addr &&
+              ptable[holder][t][e].valid_at + age <= cycle) begin
+            return 1;
+          end
+        end
+      end
+      return 0;
+    endfunction
+
+    // Marked entry for the line, marked at least `age` cycles ago
+    function int marked_owner(int unsigned holder, logic [LINE_ADDR_W-1:0] addr, longint unsigned age);
+      for (int t = 0; t < NUM_SOCKETS; t++) begin
+        for (int e = 0; e < PT_ENTRIES; e++) begin
+          if (ptable[holder][t][e].valid && ptable[holder][t][e].marked &&
+              ptable[holder][t][e].line == addr && ptable[holder][t][e].marked_at + age <= cycle) begin
+            return t;
+          end
+        end
+      end
+      return -1;
+    endfunction
+
+    // Socket whose entry is active for the line in one table, or -1
+    function int active_owner(int unsigned holder, logic [LINE_ADDR_W-1:0] addr);
+      for (int t = 0; t < NUM_SOCKETS; t++) begin
+        for (int e = 0; e < PT_ENTRIES; e++) begin
+          if (ptable[holder][t][e].valid && ptable[holder][t][e].line == addr) begin
+            return t;
+          end
+        end
+      end
+      return -1;
+    endfunction
+
+    function bit own_entry(int unsigned socket, logic [LINE_ADDR_W-1:0] addr);
+      for (int e = 0; e < PT_ENTRIES; e++) begin
+        if (ptable[socket][socket][e].valid && ptable[socket][socket][e].line == addr) begin
+          return 1;
+        end
+      end
+      return 0;
+    endfunction
+
+    function void table_activate(int unsigned holder, int unsigned sender, int unsigned slot,
+                                 logic [LINE_ADDR_W-1:0] addr, bit write);
+      for (int e = 0; e < PT_ENTRIES; e++) begin
+        if (ptable[holder][sender][e].valid && ptable[holder][sender][e].line == addr) begin
+          fail(SRC_REF, $sformatf("line %h: socket %0d activates slot %0d while its slot %0d holds the line (table of socket %0d)",
+                                  addr, sender, slot, e, holder));
+        end
+      end
+      if (ptable[holder][sender][slot].valid) begin
+        fail(SRC_REF, $sformatf("line %h: socket %0d activates slot %0d, still valid for line %h (table of socket %0d)",
+                                addr, sender, slot, ptable[holder][sender][slot].line, holder));
+      end
+      for (int t = 0; t < NUM_SOCKETS; t++) begin
+        for (int e = 0; e < PT_ENTRIES; e++) begin
+          if (t != int'(sender) && ptable[holder][t][e].valid && ptable[holder][t][e].line == addr) begin
+            hit("cp_persistent_two_active");
+          end
+        end
+      end
+      ptable[holder][sender][slot] = '{valid: 1'b1, marked: 1'b0, write: write, line: addr,
+                                       valid_at: cycle, marked_at: 0};
+    endfunction
+
+    function void table_deactivate(int unsigned holder, int unsigned sender, int unsigned slot,
+                                   logic [LINE_ADDR_W-1:0] addr);
+      check(ptable[holder][sender][slot].valid && ptable[holder][sender][slot].line == addr, SRC_REF,
+            $sformatf("line %h: socket %0d deactivates slot %0d, which holds no entry for the line (table of socket %0d)",
+                      addr, sender, slot, holder));
+      ptable[holder][sender][slot].valid  = 1'b0;
+      ptable[holder][sender][slot].marked = 1'b0;
+      for (int t = 0; t < NUM_SOCKETS; t++) begin
+        for (int e = 0; e < PT_ENTRIES; e++) begin
+          if (ptable[holder][t][e].valid && ptable[holder][t][e].line == addr && !ptable[holder][t][e].marked) begin
+            ptable[holder][t][e].marked    = 1'b1;
+            ptable[holder][t][e].marked_at = cycle;
+            if (holder == sender) begin
+              hit("cp_persistent_marked");
+            end
+          end
+        end
+      end
+    endfunction
+
+    // OP_PACT and OP_PDEACT: the sender's table at its first port, every other
+    // table at arrival
+    function void observe_persistent(int unsigned socket, bit outbound, tsy_hdr_t hdr, plane_line line);
+      int unsigned slot;
+      bit          activate;
+      int          marker;
+      slot     = int'(hdr.pslot);
+      activate = hdr.opcode == OP_PACT;
+      if (slot >= PT_ENTRIES) begin
+        fail(SRC_REF, $sformatf("line %h: socket %0d sends persistent slot %0d", hdr.addr, hdr.src, slot));
+        return;
+      end
+      if (!outbound && socket != hdr.src) begin
+        if (activate) begin
+          table_activate(socket, hdr.src, slot, hdr.addr, hdr.pwrite);
+        end else begin
+          table_deactivate(socket, hdr.src, slot, hdr.addr);
+        end
+        return;
+      end
+      if (!(outbound && socket == hdr.src)) begin
+        return;
+      end
+      if (!first_copy(socket, activate ? BCAST_PACT : BCAST_PDEACT, slot)) begin
+        return;
+      end
+      trace(hdr.addr, $sformatf("%s from %0d slot %0d write %0d", activate ? "OP_PACT" : "OP_PDEACT",
+                                socket, slot, hdr.pwrite));
+
+      if (activate) begin
+        marker = marked_owner(socket, hdr.addr, table_lag);
+        check(marker < 0, SRC_REF,
+              $sformatf("line %h: socket %0d sends OP_PACT while its table holds a marked entry of socket %0d for the line",
+                        hdr.addr, socket, marker));
+        hit("cp_persistent_active");
+        hit(hdr.pwrite ? "cp_persistent_write" : "cp_persistent_read");
+        if (line.held[socket] > 0 && line.held[socket] < NUM_TOKENS) begin
+          for (int t = 0; t < NUM_SOCKETS; t++) begin
+            if (t != int'(socket) && t != int'(home_of(hdr.addr)) && line.held[t] > 0) begin
+              hit("cp_split_at_escalation");
+              break;
+            end
+          end
+        end
+        table_activate(socket, socket, slot, hdr.addr, hdr.pwrite);
+        line.pact_valid[socket] = 1;
+        line.pact_cycle[socket] = cycle;
+        line.pacts[socket][hdr.pwrite]++;
+        escalations++;
+        escalated[socket]++;
+      end else begin
+        if (check_bound && line.pact_valid[socket]) begin
+          check(cycle - line.pact_cycle[socket] <= wait_bound, SRC_REF,
+                $sformatf("line %h: persistent request of socket %0d took %0d cycles",
+                          hdr.addr, socket, cycle - line.pact_cycle[socket]));
+        end
+        for (int c = 0; c < NUM_CLUSTERS; c++) begin
+          if (request_open[socket][c] && request_bridge[socket][c] && request_addr[socket][c] == hdr.addr) begin
+            hit("cp_queued_at_deact");
+          end
+        end
+        table_deactivate(socket, socket, slot, hdr.addr);
+        line.pact_valid[socket] = own_entry(socket, hdr.addr);
+        line.pdeacts[socket]++;
+      end
+    endfunction
+
+    // A transient request is skipped or stopped while the sender's table
+    // holds any entry for the line (rule 6)
+    function void observe_transient(int unsigned socket, tsy_hdr_t hdr);
+      check(!table_holds(socket, hdr.addr, table_lag), SRC_REF,
+            $sformatf("line %h: socket %0d sends a transient request while its table holds an entry for the line",
+                      hdr.addr, socket));
     endfunction
 
     // -------------------------------------------------------------------------
@@ -369,6 +602,13 @@ package plane_pkg;
             end
             check_conservation(hdr.addr, line);
           end else if (!outbound && socket == hdr.dst) begin
+            if (hdr.cls == CLS_RSP && socket != home_of(hdr.addr)) begin
+              if (own_entry(socket, hdr.addr)) begin
+                hit("cp_tokens_to_persistent");
+              end else if (!waiting_for(socket, hdr.addr)) begin
+                hit("cp_late_response");
+              end
+            end
             check(line.flight >= int'(hdr.tokens), SRC_REF,
                   $sformatf("line %h: socket %0d receives %0d tokens, %0d in flight",
                             hdr.addr, socket, hdr.tokens, line.flight));
@@ -384,35 +624,18 @@ package plane_pkg;
           end
         end
 
-        OP_PACT: begin
-          if (outbound && socket == hdr.src) begin
-            hit("cp_persistent_active");
-            for (int t = 0; t < NUM_SOCKETS; t++) begin
-              if (line.pact_valid[t]) begin
-                hit("cp_persistent_two_active");
-              end
-            end
-            line.pact_valid[socket] = 1;
-            line.pact_cycle[socket] = cycle;
-            escalations++;
-          end
+        OP_PACT, OP_PDEACT: begin
+          observe_persistent(socket, outbound, hdr, line);
         end
 
-        OP_PDEACT: begin
+        OP_GETS, OP_GETM: begin
           if (outbound && socket == hdr.src) begin
-            check(line.pact_valid[socket], SRC_REF,
-                  $sformatf("line %h: socket %0d deactivates with no active request", hdr.addr, socket));
-            if (check_bound && line.pact_valid[socket]) begin
-              check(cycle - line.pact_cycle[socket] <= wait_bound, SRC_REF,
-                    $sformatf("line %h: persistent request of socket %0d took %0d cycles",
-                              hdr.addr, socket, cycle - line.pact_cycle[socket]));
+            observe_transient(socket, hdr);
+            if (port == 0) begin
+              hit(hdr.opcode == OP_GETS ? "cp_request_gets" : "cp_request_getm");
             end
-            line.pact_valid[socket] = 0;
           end
         end
-
-        OP_GETS: if (outbound && socket == hdr.src && port == 0) hit("cp_request_gets");
-        OP_GETM: if (outbound && socket == hdr.src && port == 0) hit("cp_request_getm");
 
         default: ;
       endcase
@@ -492,8 +715,10 @@ package plane_pkg;
               line.copy[socket][req.src] = MST_I;
               trace(req.addr, $sformatf("%0d.%0d evicts", socket, req.src));
             end else begin
-              request_open[socket][req.src]  = 1;
-              request_start[socket][req.src] = cycle;
+              request_open[socket][req.src]   = 1;
+              request_start[socket][req.src]  = cycle;
+              request_addr[socket][req.src]   = req.addr;
+              request_bridge[socket][req.src] = 0;
             end
           end
         end
@@ -555,12 +780,52 @@ package plane_pkg;
             $sformatf("line %h: local home of socket %0d gives the bridge stale data", addr, socket));
     endfunction
 
+    // A cluster request at the bridge's pins: its wait is counted from here
+    function void request_entered(int unsigned socket, int unsigned cluster, logic [LINE_ADDR_W-1:0] addr);
+      if (request_open[socket][cluster] && request_addr[socket][cluster] == addr &&
+          !request_bridge[socket][cluster]) begin
+        request_start[socket][cluster]  = cycle;
+        request_bridge[socket][cluster] = 1;
+      end
+    endfunction
+
+    function bit waiting_for(int unsigned socket, logic [LINE_ADDR_W-1:0] addr);
+      for (int c = 0; c < NUM_CLUSTERS; c++) begin
+        if (request_open[socket][c] && request_addr[socket][c] == addr) begin
+          return 1;
+        end
+      end
+      return 0;
+    endfunction
+
+    // Oldest open cluster request, for the bound check while the test runs
+    function longint unsigned oldest_open(output int unsigned socket, output int unsigned cluster);
+      longint unsigned oldest;
+      oldest  = 0;
+      socket  = 0;
+      cluster = 0;
+      for (int s = 0; s < NUM_SOCKETS; s++) begin
+        for (int c = 0; c < NUM_CLUSTERS; c++) begin
+          if (request_open[s][c] && cycle - request_start[s][c] > oldest) begin
+            oldest  = cycle - request_start[s][c];
+            socket  = s;
+            cluster = c;
+          end
+        end
+      end
+      return oldest;
+    endfunction
+
     function void request_done(int unsigned socket, int unsigned cluster);
       longint unsigned waited;
       if (!request_open[socket][cluster]) begin
         return;
       end
       request_open[socket][cluster] = 0;
+      completed[socket]++;
+      if (request_bridge[socket][cluster]) begin
+        completed_bridge[socket]++;
+      end
       waited = cycle - request_start[socket][cluster];
       if (waited > longest_wait) begin
         longest_wait = waited;
@@ -642,6 +907,19 @@ package plane_pkg;
           end
           check(!line.pact_valid[s], SRC_REF,
                 $sformatf("line %h: persistent request of socket %0d still active", addr, s));
+        end
+      end
+      for (int s = 0; s < NUM_SOCKETS; s++) begin
+        for (int t = 0; t < NUM_SOCKETS; t++) begin
+          for (int e = 0; e < PT_ENTRIES; e++) begin
+            check(!ptable[s][t][e].valid, SRC_REF,
+                  $sformatf("line %h: entry %0d of socket %0d still valid in the table of socket %0d at the end",
+                            ptable[s][t][e].line, e, t, s));
+          end
+        end
+        for (int e = 0; e < PT_ENTRIES; e++) begin
+          check(copies_out[s][BCAST_PACT][e] == 0 && copies_out[s][BCAST_PDEACT][e] == 0, SRC_REF,
+                $sformatf("socket %0d: a persistent broadcast of slot %0d left on fewer than three ports", s, e));
         end
       end
     endfunction

@@ -23,6 +23,13 @@ module tb_plane_top #(
   localparam int unsigned POLL_LIMIT   = 4000;
   localparam int unsigned HISTORY      = 12;
   localparam int unsigned LATENCY_GOAL = 24;
+  localparam int unsigned SLOW_HOP     = 60;
+  localparam int unsigned CONTENDED_LINES = 4;
+  localparam int unsigned BOUND_POLL   = 64;
+  localparam real         ESCALATION_GOAL = 1.0;
+
+  // Requesters 3, 2, 2 and 1 hops from socket 0
+  localparam int unsigned INFLIGHT_REQUESTERS [4] = '{7, 3, 5, 6};
 
   localparam int unsigned MRSP_W = $bits(tsy_mrsp_t);
 
@@ -73,6 +80,8 @@ module tb_plane_top #(
   int unsigned     readers;
   int unsigned     window;
   longint unsigned watchdog;
+  longint unsigned bound;
+  longint unsigned table_lag;
   bit              directed;
   bit              reset_checks;
   bit              tap_enable;
@@ -196,6 +205,9 @@ module tb_plane_top #(
         for (int ch = 0; ch < NUM_CH; ch++) begin
           if (mesh_if.rx_valid[ch] === 1'b1) begin
             mesh_event(s, ch, DIR_TO_BRIDGE, mesh_if.rx_flit[ch]);
+            if (ch == CH_REQ) begin
+              request_at_pins(s, mesh_if.rx_flit[ch]);
+            end
           end
           if (mesh_if.tx_valid[ch] === 1'b1) begin
             mesh_event(s, ch, DIR_FROM_BRIDGE, mesh_if.tx_flit[ch]);
@@ -356,6 +368,8 @@ module tb_plane_top #(
     readers        = 12;
     window         = 1500;
     watchdog       = 40_000;
+    bound          = 8000;
+    table_lag      = 100;
     directed       = 0;
 
     // Eight bridges simulate slowly, so every test is kept to a few
@@ -389,6 +403,30 @@ module tb_plane_top #(
         directed = 1;
         watchdog = 15_000;
       end
+      "persist_inflight": begin
+        hop_latency = 40;
+        directed    = 1;
+        watchdog    = 20_000;
+      end
+      "persist_two_sockets", "persist_late_tokens", "persist_read_write", "persist_deact_queued",
+      "persist_dr09", "persist_deferral": begin
+        directed = 1;
+        watchdog = 20_000;
+      end
+      "contention": begin
+        hop_latency   = 40;
+        clusters_used = NUM_CLUSTERS;
+        operations    = 2;
+        idle_max      = 40;
+        watchdog      = 40_000;
+      end
+      "escalation": begin
+        hop_latency    = 40;
+        lines_per_home = 64;
+        cache_lines    = 32;
+        operations     = 12;
+        watchdog       = 40_000;
+      end
       default: begin
         fail(SRC_TB, $sformatf("unknown test %s", test_name));
       end
@@ -400,6 +438,8 @@ module tb_plane_top #(
     void'($value$plusargs("window=%d", window));
     void'($value$plusargs("latency=%d", hop_latency));
     void'($value$plusargs("watchdog=%d", watchdog));
+    void'($value$plusargs("bound=%d", bound));
+    void'($value$plusargs("table_lag=%d", table_lag));
     if (clusters_used < 1 || clusters_used > NUM_CLUSTERS) begin
       clusters_used = NUM_CLUSTERS;
     end
@@ -413,11 +453,22 @@ module tb_plane_top #(
       fault_req[k]   = link_plane_pkg::FAULT_NONE;
       mon_enable[k]  = 1'b0;
     end
+
+    // Responses of socket 2 reach socket 3 late
+    if (test_name == "persist_late_tokens") begin
+      fwd_latency[2 * NUM_PORTS] = SLOW_HOP;
+    end
   endfunction
 
   function void plan_footprint();
     footprint.delete();
     if (test_name == "throughput") begin
+      return;
+    end
+    if (test_name == "contention") begin
+      for (int i = 0; i < CONTENDED_LINES; i++) begin
+        footprint.push_back(make_addr(i * 2 + 1, 300 + i, 0));
+      end
       return;
     end
     for (int h = 0; h < NUM_SOCKETS; h++) begin
@@ -430,6 +481,9 @@ module tb_plane_top #(
   // Fresh agents and reference model, bound to the same mesh ports
   function void build();
     ref_model = new();
+    ref_model.check_bound = 1;
+    ref_model.wait_bound  = bound;
+    ref_model.table_lag   = table_lag;
     for (int s = 0; s < NUM_SOCKETS; s++) begin
       meshes[s] = new(s, mesh_vif[s], ref_model);
       meshes[s].local_latency = local_latency;
@@ -443,6 +497,16 @@ module tb_plane_top #(
         clusters[s][c].store_percent = store_percent;
         clusters[s][c].idle_max      = idle_max;
         clusters[s][c].footprint     = footprint;
+
+        // Uniform traffic of remote lines only
+        if (test_name == "escalation") begin
+          clusters[s][c].footprint.delete();
+          foreach (footprint[i]) begin
+            if (home_of(footprint[i]) != s) begin
+              clusters[s][c].footprint.push_back(footprint[i]);
+            end
+          end
+        end
       end
     end
   endfunction
@@ -1218,6 +1282,279 @@ module tb_plane_top #(
   endtask
 
   // ===========================================================================
+  // Persistent requests
+  // ===========================================================================
+
+  // A cluster request's wait is counted from the bridge's pins
+  function void request_at_pins(int unsigned s, mflit_t flit);
+    tsy_mreq_t req;
+    req = tsy_mreq_t'(flit[$bits(tsy_mreq_t)-1:0]);
+    if (req.src < NUM_CLUSTERS && !(req.opcode inside {MREQ_WRITE_BACK, MREQ_EVICT})) begin
+      ref_model.request_entered(s, req.src, req.addr);
+    end
+  endfunction
+
+  task automatic set_timeout(int unsigned s, int unsigned cycles);
+    reg_write(s, hdr("REQ_TIMEOUT_OFFSET"), cycles);
+    reg_expect(s, "REQ_TIMEOUT", hdr("REQ_TIMEOUT_OFFSET"), '1, cycles);
+  endtask
+
+  // Shorter timeouts, stalled clusters and slow homes that make requests
+  // escalate
+  task setup_persist_scenario();
+    case (test_name)
+      "persist_inflight": begin
+        foreach (INFLIGHT_REQUESTERS[i]) begin
+          set_timeout(INFLIGHT_REQUESTERS[i], 120);
+        end
+      end
+      "persist_two_sockets", "persist_deact_queued": begin
+        set_timeout(2, 60);
+        set_timeout(3, 60);
+      end
+      "persist_late_tokens": begin
+        set_timeout(3, 40);
+      end
+      "persist_read_write": begin
+        set_timeout(5, 60);
+        set_timeout(6, 60);
+        clusters[4][0].snoop_delay = 400;
+      end
+      "persist_dr09": begin
+        set_timeout(2, 60);
+        set_timeout(5, 60);
+        clusters[3][0].snoop_delay = 500;
+      end
+      "persist_deferral": begin
+        set_timeout(1, 200);
+        set_timeout(6, 200);
+      end
+      default: ;
+    endcase
+  endtask
+
+  function void plan_persist_scenario();
+    logic [LINE_ADDR_W-1:0] line;
+    case (test_name)
+      // Requests from one to three hops away time out before their first
+      // response arrives
+      "persist_inflight": begin
+        foreach (INFLIGHT_REQUESTERS[i]) begin
+          add_step(0, INFLIGHT_REQUESTERS[i], 0, i < 2 ? STEP_LOAD : STEP_STORE, make_addr(0, 400 + i, 0));
+        end
+      end
+
+      // Socket 3's second writer joins behind its first
+      "persist_two_sockets": begin
+        line = make_addr(6, 410, 0);
+        add_step(0,    2, 0, STEP_STORE, line);
+        add_step(0,    3, 0, STEP_STORE, line);
+        add_step(10,   3, 1, STEP_STORE, line);
+        add_step(1500, 4, 0, STEP_LOAD,  line);
+        add_step(1500, 6, 0, STEP_LOAD,  line);
+      end
+
+      // Socket 2 answers socket 3 over the slow link
+      "persist_late_tokens": begin
+        line = make_addr(4, 420, 0);
+        add_step(0,    2, 0, STEP_STORE, line);
+        add_step(500,  3, 0, STEP_LOAD,  line);
+        add_step(1500, 5, 0, STEP_LOAD,  line);
+      end
+
+      "persist_read_write": begin
+        line = make_addr(1, 430, 0);
+        add_step(0,    4, 0, STEP_STORE, line);
+        add_step(400,  5, 0, STEP_LOAD,  line);
+        add_step(400,  6, 0, STEP_STORE, line);
+        add_step(2500, 1, 0, STEP_LOAD,  line);
+      end
+
+      // Writers join while their socket's request is active
+      "persist_deact_queued": begin
+        line = make_addr(7, 440, 0);
+        for (int c = 0; c < 8; c++) begin
+          add_step(c * 25,     2, c, STEP_STORE, line);
+          add_step(c * 25 + 5, 3, c, STEP_STORE, line);
+        end
+        add_step(3000, 0, 0, STEP_LOAD, line);
+      end
+
+      "persist_dr09": begin
+        line = make_addr(5, 450, 0);
+        add_step(0,    3, 0, STEP_STORE, line);
+        add_step(400,  2, 0, STEP_STORE, line);
+        add_step(400,  5, 0, STEP_STORE, line);
+        add_step(3000, 6, 0, STEP_LOAD,  line);
+      end
+
+      // Sockets 1 and 6 each hold a token when both write
+      "persist_deferral": begin
+        line = make_addr(3, 460, 0);
+        add_step(0,    6, 0, STEP_LOAD,  line);
+        add_step(300,  1, 0, STEP_LOAD,  line);
+        add_step(700,  1, 0, STEP_STORE, line);
+        add_step(700,  6, 0, STEP_STORE, line);
+        add_step(3000, 0, 0, STEP_LOAD,  line);
+      end
+
+      default: ;
+    endcase
+  endfunction
+
+  function int unsigned pacts_of(logic [LINE_ADDR_W-1:0] line, int unsigned s, int write);
+    plane_line entry;
+    entry = ref_model.line_of(line);
+    if (write < 0) begin
+      return entry.pacts[s][0] + entry.pacts[s][1];
+    end
+    return entry.pacts[s][write];
+  endfunction
+
+  function void expect_escalation(logic [LINE_ADDR_W-1:0] line, int unsigned s, int write);
+    check(pacts_of(line, s, write) > 0, SRC_TB,
+          $sformatf("line %h: socket %0d sent no OP_PACT%s for the line", line, s,
+                    write < 0 ? "" : (write != 0 ? " for a write" : " for a read")));
+  endfunction
+
+  function void expect_cover(string name);
+    check(ref_model.cover_count[name] > 0, SRC_TB, $sformatf("%s: scenario not reached (%s never hit)",
+                                                             test_name, name));
+  endfunction
+
+  // What each scenario must have shown, after the drain
+  task check_persist_scenario();
+    logic [LINE_ADDR_W-1:0] line;
+    longint unsigned        escalations;
+    case (test_name)
+      "persist_inflight": begin
+        escalations = 0;
+        foreach (INFLIGHT_REQUESTERS[i]) begin
+          escalations += pacts_of(make_addr(0, 400 + i, 0), INFLIGHT_REQUESTERS[i], -1);
+        end
+        check(escalations > 0, SRC_TB, "persist_inflight: no request escalated");
+        expect_cover("cp_tokens_to_persistent");
+      end
+      "persist_two_sockets": begin
+        line = make_addr(6, 410, 0);
+        expect_escalation(line, 2, 1);
+        expect_escalation(line, 3, 1);
+        expect_cover("cp_persistent_two_active");
+        check(clusters[3][1].stores == 1, SRC_TB,
+              $sformatf("persist_two_sockets: the second writer of socket 3 made %0d stores", clusters[3][1].stores));
+      end
+      "persist_late_tokens": begin
+        expect_cover("cp_late_response");
+      end
+      "persist_read_write": begin
+        line = make_addr(1, 430, 0);
+        expect_escalation(line, 5, 0);
+        expect_escalation(line, 6, 1);
+      end
+      "persist_deact_queued": begin
+        line = make_addr(7, 440, 0);
+        check(pacts_of(line, 2, -1) + pacts_of(line, 3, -1) > 0, SRC_TB,
+              "persist_deact_queued: neither socket escalated");
+        expect_cover("cp_queued_at_deact");
+        for (int c = 0; c < 8; c++) begin
+          check(clusters[2][c].stores == 1 && clusters[3][c].stores == 1, SRC_TB,
+                $sformatf("persist_deact_queued: cluster %0d stored %0d times at socket 2 and %0d at socket 3",
+                          c, clusters[2][c].stores, clusters[3][c].stores));
+        end
+      end
+      "persist_dr09": begin
+        line = make_addr(5, 450, 0);
+        expect_escalation(line, 2, 1);
+        expect_escalation(line, 5, 1);
+        check(homes[5].retries > 0, SRC_TB, "persist_dr09: the home snoop at socket 5 was never retried");
+        check(clusters[2][0].stores == 1 && clusters[5][0].stores == 1, SRC_TB,
+              "persist_dr09: a writer did not store");
+      end
+      "persist_deferral": begin
+        line = make_addr(3, 460, 0);
+        expect_escalation(line, 1, 1);
+        expect_escalation(line, 6, 1);
+        expect_cover("cp_split_at_escalation");
+      end
+      default: ;
+    endcase
+  endtask
+
+  // Every socket's clusters write the four lines, four writers a line
+  task automatic writer(int unsigned s, int unsigned c);
+    logic [LINE_ADDR_W-1:0] line;
+    line = footprint[c / (NUM_CLUSTERS / CONTENDED_LINES)];
+    for (int n = 0; n < int'(operations); n++) begin
+      clusters[s][c].store(line);
+      clusters[s][c].idle(rand_range(0, idle_max));
+    end
+    clusters[s][c].busy = 0;
+  endtask
+
+  task automatic start_writer(int unsigned s, int unsigned c);
+    fork
+      writer(s, c);
+    join_none
+  endtask
+
+  task run_contention();
+    for (int s = 0; s < NUM_SOCKETS; s++) begin
+      for (int c = 0; c < NUM_CLUSTERS; c++) begin
+        clusters[s][c].busy = 1;
+        start_writer(s, c);
+      end
+    end
+    while (clusters_busy_all()) begin
+      @(posedge clk);
+    end
+  endtask
+
+  function void report_contention();
+    $display("contention: longest wait %0d cycles against the target of at most %0d, %0d escalations, 8 sockets x 4 writers a line on %0d lines, 40-cycle hops, 80-cycle memory (make test TESTS=^scb_contention$)",
+             ref_model.longest_wait, bound, ref_model.escalations, CONTENDED_LINES);
+    check(ref_model.longest_wait <= bound, SRC_TB,
+          $sformatf("contention: longest wait %0d cycles, target %0d", ref_model.longest_wait, bound));
+  endfunction
+
+  function void report_escalation();
+    longint unsigned requests;
+    real             share;
+    requests = 0;
+    for (int s = 0; s < NUM_SOCKETS; s++) begin
+      requests += ref_model.completed_bridge[s];
+    end
+    share = requests == 0 ? 100.0 : 100.0 * real'(ref_model.escalations) / real'(requests);
+    $display("escalation: %0d of %0d remote requests escalated, %0.2f%% against the target of under %0.0f%%, 40-cycle hops, 80-cycle memory (make test TESTS=^scb_escalation$)",
+             ref_model.escalations, requests, share, ESCALATION_GOAL);
+    check(requests > 0 && share < ESCALATION_GOAL, SRC_TB,
+          $sformatf("escalation: %0.2f%% of %0d requests escalated, target under %0.0f%%", share, requests,
+                    ESCALATION_GOAL));
+  endfunction
+
+  // A cluster request that waits past the bound fails the test at once
+  initial begin
+    int unsigned     socket;
+    int unsigned     cluster;
+    longint unsigned oldest;
+    #2;
+    forever begin
+      repeat (BOUND_POLL) @(posedge clk);
+      if (ref_model != null && ref_model.check_bound && tap_enable && error_count == 0) begin
+        oldest = ref_model.oldest_open(socket, cluster);
+        if (oldest > ref_model.wait_bound) begin
+          fail(SRC_REF, $sformatf("line %h: socket %0d cluster %0d has waited %0d cycles, over the bound of %0d",
+                                  ref_model.request_addr[socket][cluster], socket, cluster, oldest,
+                                  ref_model.wait_bound));
+          for (int s = 0; s < NUM_SOCKETS; s++) begin
+            homes[s].report();
+          end
+          finish_test("bound");
+        end
+      end
+    end
+  end
+
+  // ===========================================================================
   // Verdict
   // ===========================================================================
 
@@ -1243,6 +1580,10 @@ module tb_plane_top #(
     $display("test %s seed %0d: %0d cycles, %0d loads, %0d stores, %0d cluster snoops, %0d home retries, %0d packets, %0d escalations, longest wait %0d",
              test_name, seed, cycle, loads, stores, snoops, retries, ref_model.packets_seen,
              ref_model.escalations, ref_model.longest_wait);
+    for (int s = 0; s < NUM_SOCKETS; s++) begin
+      $display("socket %0d: %0d cluster requests completed (%0d through the bridge), %0d escalations", s,
+               ref_model.completed[s], ref_model.completed_bridge[s], ref_model.escalated[s]);
+    end
     if ($test$plusargs("cover")) begin
       ref_model.report_cover();
     end
@@ -1285,13 +1626,34 @@ module tb_plane_top #(
       run_throughput();
     end else if (test_name == "latency") begin
       run_latency();
+    end else if (test_name == "contention") begin
+      run_contention();
     end else if (directed) begin
+      setup_persist_scenario();
       plan_scenario();
       plan_top_scenario();
+      plan_persist_scenario();
       run_scenario();
       check_top_scenario();
     end else begin
       run_traffic();
+    end
+
+    // Stalled clusters answer the drain at once
+    for (int s = 0; s < NUM_SOCKETS; s++) begin
+      for (int c = 0; c < NUM_CLUSTERS; c++) begin
+        clusters[s][c].snoop_delay = 0;
+      end
+    end
+  endtask
+
+  task check_after_drain();
+    check_persist_scenario();
+    if (test_name == "contention") begin
+      report_contention();
+    end
+    if (test_name == "escalation") begin
+      report_escalation();
     end
   endtask
 
@@ -1374,6 +1736,7 @@ module tb_plane_top #(
 
     run_test_body();
     drain();
+    check_after_drain();
     finish_test("");
   end
 
