@@ -62,7 +62,7 @@ sink feeds the persistent table, and its response and writeback sinks feed
 the token arrival logic. Requests are injected by the tracker, responses by
 the engine and persistent messages by the table. The tracker and the token
 arrival logic both send tokens home on ``CLS_WB``, and a round-robin merge
-(``tsy_scb_wb_merge``) holds its pick until the router takes it. The
+(``tsy_scb_merge``) holds its pick until the router takes it. The
 token cache and home filter take their line counts from the parameters
 ``TC_LINES_INST`` and ``HF_LINES_INST``, which the control unit reports in
 ``CONFIG``.

@@ -24,5 +24,5 @@ rtl/coh/tracker/tsy_trk_home.sv
 rtl/coh/tracker/tsy_req_tracker.sv
 -f rtl/engine.f
 -f rtl/arrival.f
-rtl/tsy_scb_wb_merge.sv
+rtl/tsy_scb_merge.sv
 rtl/tsy_scb.sv

@@ -131,216 +131,228 @@ module tsy_scb
   // Control unit outputs
   // ===========================================================================
 
-  logic               [      NUM_PORTS-1:0]                link_en;
-  logic               [      NUM_PORTS-1:0]                link_req;
-  logic               [      NUM_PORTS-1:0]                link_up;
-  logic               [      NUM_PORTS-1:0]                link_deact_hint;
-  logic               [DEACT_TIMEOUT_W-1:0]                deact_timeout;
-  logic               [     CFG_BYTE_W-1:0]                crd_idle;
-  logic               [     CFG_BYTE_W-1:0]                req_starve;
-  logic               [      TIMEOUT_W-1:0]                req_timeout;
-  logic               [    WAY_LIMIT_W-1:0]                tc_way_limit;
-  logic               [      NODE_ID_W-1:0]                home_node;
-  logic               [      NODE_ID_W-1:0]                bridge_node;
-  logic               [     HOME_LSB_W-1:0]                home_lsb;
-  logic                                                    join_ack;
-  logic                                                    quiesce_req;
+  logic               [      NUM_PORTS-1:0]                  link_en;
+  logic               [      NUM_PORTS-1:0]                  link_req;
+  logic               [      NUM_PORTS-1:0]                  link_up;
+  logic               [      NUM_PORTS-1:0]                  link_deact_hint;
+  logic               [DEACT_TIMEOUT_W-1:0]                  deact_timeout;
+  logic               [     CFG_BYTE_W-1:0]                  crd_idle;
+  logic               [     CFG_BYTE_W-1:0]                  req_starve;
+  logic               [      TIMEOUT_W-1:0]                  req_timeout;
+  logic               [    WAY_LIMIT_W-1:0]                  tc_way_limit;
+  logic               [      NODE_ID_W-1:0]                  home_node;
+  logic               [      NODE_ID_W-1:0]                  bridge_node;
+  logic               [     HOME_LSB_W-1:0]                  home_lsb;
+  logic                                                      join_ack;
+  logic                                                      quiesce_req;
 
   // ===========================================================================
   // Link agent status and local ports
   // ===========================================================================
 
-  logic               [      NUM_PORTS-1:0]                link_ack;
-  logic               [      NUM_PORTS-1:0]                link_down;
-  logic               [      NUM_PORTS-1:0]                rx_empty;
-  logic               [      NUM_PORTS-1:0]                peer_deact_hint;
-  tsy_cxs_state_e     [      NUM_PORTS-1:0]                tx_state;
-  tsy_cxs_state_e     [      NUM_PORTS-1:0]                rx_state;
-  tsy_link_err_t      [      NUM_PORTS-1:0]                link_err;
-  logic               [      NUM_PORTS-1:0]                stat_flit;
-  logic               [      NUM_PORTS-1:0][          6:0] stat_bytes;
-  logic               [      NUM_PORTS-1:0]                stat_crd_stall;
-  logic                                                    staged_idle;
+  logic               [      NUM_PORTS-1:0]                  link_ack;
+  logic               [      NUM_PORTS-1:0]                  link_down;
+  logic               [      NUM_PORTS-1:0]                  rx_empty;
+  logic               [      NUM_PORTS-1:0]                  peer_deact_hint;
+  tsy_cxs_state_e     [      NUM_PORTS-1:0]                  tx_state;
+  tsy_cxs_state_e     [      NUM_PORTS-1:0]                  rx_state;
+  tsy_link_err_t      [      NUM_PORTS-1:0]                  link_err;
+  logic               [      NUM_PORTS-1:0]                  stat_flit;
+  logic               [      NUM_PORTS-1:0][            6:0] stat_bytes;
+  logic               [      NUM_PORTS-1:0]                  stat_crd_stall;
+  logic                                                      staged_idle;
 
-  logic               [        NUM_CLS-1:0]                inj_valid;
-  logic               [        NUM_CLS-1:0]                inj_ready;
-  tsy_pkt_t           [        NUM_CLS-1:0]                inj_pkt;
-  logic               [         NUM_CQ-1:0]                dlv_valid;
-  logic               [         NUM_CQ-1:0]                dlv_ready;
-  tsy_pkt_t           [         NUM_CQ-1:0]                dlv_pkt;
+  logic               [        NUM_CLS-1:0]                  inj_valid;
+  logic               [        NUM_CLS-1:0]                  inj_ready;
+  tsy_pkt_t           [        NUM_CLS-1:0]                  inj_pkt;
+  logic               [         NUM_CQ-1:0]                  dlv_valid;
+  logic               [         NUM_CQ-1:0]                  dlv_ready;
+  tsy_pkt_t           [         NUM_CQ-1:0]                  dlv_pkt;
 
   // ===========================================================================
   // Tag array ports
   // ===========================================================================
 
-  logic               [       TC_PORTS-1:0]                tc_req_valid;
-  logic               [       TC_PORTS-1:0]                tc_req_ready;
-  tsy_tc_req_t        [       TC_PORTS-1:0]                tc_req;
-  logic               [       TC_PORTS-1:0]                tc_rsp_valid;
-  logic               [       TC_PORTS-1:0]                tc_rsp_ready;
-  tsy_tc_rsp_t        [       TC_PORTS-1:0]                tc_rsp;
-  tsy_tag_err_t                                            tc_err;
-  logic                                                    tc_ready;
+  logic               [       TC_PORTS-1:0]                  tc_req_valid;
+  logic               [       TC_PORTS-1:0]                  tc_req_ready;
+  tsy_tc_req_t        [       TC_PORTS-1:0]                  tc_req;
+  logic               [       TC_PORTS-1:0]                  tc_rsp_valid;
+  logic               [       TC_PORTS-1:0]                  tc_rsp_ready;
+  tsy_tc_rsp_t        [       TC_PORTS-1:0]                  tc_rsp;
+  tsy_tag_err_t                                              tc_err;
+  logic                                                      tc_ready;
 
-  logic               [       HF_PORTS-1:0]                hf_req_valid;
-  logic               [       HF_PORTS-1:0]                hf_req_ready;
-  tsy_hf_req_t        [       HF_PORTS-1:0]                hf_req;
-  logic               [       HF_PORTS-1:0]                hf_rsp_valid;
-  logic               [       HF_PORTS-1:0]                hf_rsp_ready;
-  tsy_hf_rsp_t        [       HF_PORTS-1:0]                hf_rsp;
-  tsy_tag_err_t                                            hf_err;
-  logic                                                    hf_ready;
+  logic               [       HF_PORTS-1:0]                  hf_req_valid;
+  logic               [       HF_PORTS-1:0]                  hf_req_ready;
+  tsy_hf_req_t        [       HF_PORTS-1:0]                  hf_req;
+  logic               [       HF_PORTS-1:0]                  hf_rsp_valid;
+  logic               [       HF_PORTS-1:0]                  hf_rsp_ready;
+  tsy_hf_rsp_t        [       HF_PORTS-1:0]                  hf_rsp;
+  tsy_tag_err_t                                              hf_err;
+  logic                                                      hf_ready;
 
   // Tracker side
-  logic               [   TRK_TC_PORTS-1:0]                trk_tc_req_valid;
-  logic               [   TRK_TC_PORTS-1:0]                trk_tc_req_ready;
-  tsy_tc_req_t        [   TRK_TC_PORTS-1:0]                trk_tc_req;
-  logic               [   TRK_TC_PORTS-1:0]                trk_tc_rsp_valid;
-  logic               [   TRK_TC_PORTS-1:0]                trk_tc_rsp_ready;
-  tsy_tc_rsp_t        [   TRK_TC_PORTS-1:0]                trk_tc_rsp;
+  logic               [   TRK_TC_PORTS-1:0]                  trk_tc_req_valid;
+  logic               [   TRK_TC_PORTS-1:0]                  trk_tc_req_ready;
+  tsy_tc_req_t        [   TRK_TC_PORTS-1:0]                  trk_tc_req;
+  logic               [   TRK_TC_PORTS-1:0]                  trk_tc_rsp_valid;
+  logic               [   TRK_TC_PORTS-1:0]                  trk_tc_rsp_ready;
+  tsy_tc_rsp_t        [   TRK_TC_PORTS-1:0]                  trk_tc_rsp;
 
   // Engine side
-  logic               [   RQE_TC_PORTS-1:0]                rqe_tc_req_valid;
-  logic               [   RQE_TC_PORTS-1:0]                rqe_tc_req_ready;
-  tsy_tc_req_t        [   RQE_TC_PORTS-1:0]                rqe_tc_req;
-  logic               [   RQE_TC_PORTS-1:0]                rqe_tc_rsp_valid;
-  logic               [   RQE_TC_PORTS-1:0]                rqe_tc_rsp_ready;
-  tsy_tc_rsp_t        [   RQE_TC_PORTS-1:0]                rqe_tc_rsp;
-  logic               [   RQE_HF_PORTS-1:0]                rqe_hf_req_valid;
-  logic               [   RQE_HF_PORTS-1:0]                rqe_hf_req_ready;
-  tsy_hf_req_t        [   RQE_HF_PORTS-1:0]                rqe_hf_req;
-  logic               [   RQE_HF_PORTS-1:0]                rqe_hf_rsp_valid;
-  logic               [   RQE_HF_PORTS-1:0]                rqe_hf_rsp_ready;
-  tsy_hf_rsp_t        [   RQE_HF_PORTS-1:0]                rqe_hf_rsp;
+  logic               [   RQE_TC_PORTS-1:0]                  rqe_tc_req_valid;
+  logic               [   RQE_TC_PORTS-1:0]                  rqe_tc_req_ready;
+  tsy_tc_req_t        [   RQE_TC_PORTS-1:0]                  rqe_tc_req;
+  logic               [   RQE_TC_PORTS-1:0]                  rqe_tc_rsp_valid;
+  logic               [   RQE_TC_PORTS-1:0]                  rqe_tc_rsp_ready;
+  tsy_tc_rsp_t        [   RQE_TC_PORTS-1:0]                  rqe_tc_rsp;
+  logic               [   RQE_HF_PORTS-1:0]                  rqe_hf_req_valid;
+  logic               [   RQE_HF_PORTS-1:0]                  rqe_hf_req_ready;
+  tsy_hf_req_t        [   RQE_HF_PORTS-1:0]                  rqe_hf_req;
+  logic               [   RQE_HF_PORTS-1:0]                  rqe_hf_rsp_valid;
+  logic               [   RQE_HF_PORTS-1:0]                  rqe_hf_rsp_ready;
+  tsy_hf_rsp_t        [   RQE_HF_PORTS-1:0]                  rqe_hf_rsp;
 
   // ===========================================================================
   // Mesh interface streams
   // ===========================================================================
 
-  logic                                                    tracker_req_valid;
-  logic                                                    tracker_req_ready;
-  tsy_mesh_creq_t                                          tracker_req;
-  logic                                                    tracker_home_snoop_valid;
-  logic                                                    tracker_home_snoop_ready;
-  tsy_mesh_hsnp_t                                          tracker_home_snoop;
-  logic                                                    tracker_ack_valid;
-  logic                                                    tracker_ack_ready;
-  tsy_mesh_cack_t                                          tracker_ack;
-  logic                                                    tracker_write_data_valid;
-  logic                                                    tracker_write_data_ready;
-  tsy_mesh_cwdat_t                                         tracker_write_data;
-  logic                                                    tracker_rsp_valid;
-  logic                                                    tracker_rsp_ready;
-  tsy_mesh_crsp_t                                          tracker_rsp;
-  logic                                                    tracker_home_rsp_valid;
-  logic                                                    tracker_home_rsp_ready;
-  tsy_mesh_hrsp_t                                          tracker_home_rsp;
-  logic                                                    tracker_data_valid;
-  logic                                                    tracker_data_ready;
-  tsy_mesh_cdat_t                                          tracker_data;
-  logic                                                    tracker_home_data_valid;
-  logic                                                    tracker_home_data_ready;
-  tsy_mesh_hdat_t                                          tracker_home_data;
-  logic                                                    tracker_snoop_valid;
-  logic                                                    tracker_snoop_ready;
-  tsy_mesh_snp_req_t                                       tracker_snoop;
-  logic                                                    tracker_snoop_done_valid;
-  logic                                                    tracker_snoop_done_ready;
-  tsy_mesh_snp_done_t                                      tracker_snoop_done;
+  logic                                                      tracker_req_valid;
+  logic                                                      tracker_req_ready;
+  tsy_mesh_creq_t                                            tracker_req;
+  logic                                                      tracker_home_snoop_valid;
+  logic                                                      tracker_home_snoop_ready;
+  tsy_mesh_hsnp_t                                            tracker_home_snoop;
+  logic                                                      tracker_ack_valid;
+  logic                                                      tracker_ack_ready;
+  tsy_mesh_cack_t                                            tracker_ack;
+  logic                                                      tracker_write_data_valid;
+  logic                                                      tracker_write_data_ready;
+  tsy_mesh_cwdat_t                                           tracker_write_data;
+  logic                                                      tracker_rsp_valid;
+  logic                                                      tracker_rsp_ready;
+  tsy_mesh_crsp_t                                            tracker_rsp;
+  logic                                                      tracker_home_rsp_valid;
+  logic                                                      tracker_home_rsp_ready;
+  tsy_mesh_hrsp_t                                            tracker_home_rsp;
+  logic                                                      tracker_data_valid;
+  logic                                                      tracker_data_ready;
+  tsy_mesh_cdat_t                                            tracker_data;
+  logic                                                      tracker_home_data_valid;
+  logic                                                      tracker_home_data_ready;
+  tsy_mesh_hdat_t                                            tracker_home_data;
+  logic                                                      tracker_snoop_valid;
+  logic                                                      tracker_snoop_ready;
+  tsy_mesh_snp_req_t                                         tracker_snoop;
+  logic                                                      tracker_snoop_done_valid;
+  logic                                                      tracker_snoop_done_ready;
+  tsy_mesh_snp_done_t                                        tracker_snoop_done;
 
-  logic                                                    engine_req_valid;
-  logic                                                    engine_req_ready;
-  tsy_mesh_ereq_t                                          engine_req;
-  logic                                                    engine_read_data_valid;
-  logic                                                    engine_read_data_ready;
-  tsy_mesh_erdat_t                                         engine_read_data;
-  logic                                                    engine_write_ack_valid;
-  logic                                                    engine_write_ack_ready;
-  logic               [      RQE_IDX_W-1:0]                engine_write_ack;
-  logic                                                    engine_ack_valid;
-  logic                                                    engine_ack_ready;
-  logic               [      RQE_IDX_W-1:0]                engine_ack;
-  logic                                                    engine_write_data_valid;
-  logic                                                    engine_write_data_ready;
-  tsy_mesh_ewdat_t                                         engine_write_data;
-  logic                                                    engine_snoop_valid;
-  logic                                                    engine_snoop_ready;
-  tsy_mesh_snp_req_t                                       engine_snoop;
-  logic                                                    engine_snoop_done_valid;
-  logic                                                    engine_snoop_done_ready;
-  tsy_mesh_snp_done_t                                      engine_snoop_done;
+  logic                                                      engine_req_valid;
+  logic                                                      engine_req_ready;
+  tsy_mesh_ereq_t                                            engine_req;
+  logic                                                      engine_read_data_valid;
+  logic                                                      engine_read_data_ready;
+  tsy_mesh_erdat_t                                           engine_read_data;
+  logic                                                      engine_write_ack_valid;
+  logic                                                      engine_write_ack_ready;
+  logic               [      RQE_IDX_W-1:0]                  engine_write_ack;
+  logic                                                      engine_ack_valid;
+  logic                                                      engine_ack_ready;
+  logic               [      RQE_IDX_W-1:0]                  engine_ack;
+  logic                                                      engine_write_data_valid;
+  logic                                                      engine_write_data_ready;
+  tsy_mesh_ewdat_t                                           engine_write_data;
+  logic                                                      engine_snoop_valid;
+  logic                                                      engine_snoop_ready;
+  tsy_mesh_snp_req_t                                         engine_snoop;
+  logic                                                      engine_snoop_done_valid;
+  logic                                                      engine_snoop_done_ready;
+  tsy_mesh_snp_done_t                                        engine_snoop_done;
 
-  logic                                                    filter_req_valid;
-  logic                                                    filter_req_ready;
-  tsy_mesh_freq_t                                          filter_req;
-  logic                                                    filter_write_data_valid;
-  logic                                                    filter_write_data_ready;
-  tsy_mesh_fwdat_t                                         filter_write_data;
-  logic                                                    filter_write_ack_valid;
-  logic                                                    filter_write_ack_ready;
-  logic               [  FILTER_WBUF_W-1:0]                filter_write_ack;
+  logic                                                      filter_req_valid;
+  logic                                                      filter_req_ready;
+  tsy_mesh_freq_t                                            filter_req;
+  logic                                                      filter_write_data_valid;
+  logic                                                      filter_write_data_ready;
+  tsy_mesh_fwdat_t                                           filter_write_data;
+  logic                                                      filter_write_ack_valid;
+  logic                                                      filter_write_ack_ready;
+  logic               [  FILTER_WBUF_W-1:0]                  filter_write_ack;
 
-  tsy_mesh_err_t                                           mesh_err;
+  tsy_mesh_err_t                                             mesh_err;
 
   // ===========================================================================
   // Between the coherence units
   // ===========================================================================
 
   // Tracker and token arrival
-  logic                                                    tokens_valid;
-  logic                                                    tokens_ready;
-  tsy_trk_tokens_t                                         tokens;
-  logic                                                    home_write_valid;
-  logic                                                    home_write_ready;
-  tsy_home_write_t                                         home_write;
-  logic                                                    home_write_done_valid;
-  logic               [      TRK_IDX_W-1:0]                home_write_done_entry;
+  logic                                                      tokens_valid;
+  logic                                                      tokens_ready;
+  tsy_trk_tokens_t                                           tokens;
+  logic                                                      home_write_valid;
+  logic                                                      home_write_ready;
+  tsy_home_write_t                                           home_write;
+  logic                                                      home_write_done_valid;
+  logic               [      TRK_IDX_W-1:0]                  home_write_done_entry;
 
   // Tracker and engine
-  logic                                                    cancel_valid;
-  logic                                                    cancel_ready;
-  tsy_rqe_cancel_t                                         cancel;
-  logic               [                1:0]                tracker_done_valid;
-  logic               [                1:0][TRK_IDX_W-1:0] tracker_done_entry;
-  logic                                                    engine_done_valid;
-  logic               [      RQE_IDX_W-1:0]                engine_done_entry;
+  logic                                                      cancel_valid;
+  logic                                                      cancel_ready;
+  tsy_rqe_cancel_t                                           cancel;
+  logic               [                1:0]                  tracker_done_valid;
+  logic               [                1:0][  TRK_IDX_W-1:0] tracker_done_entry;
+  logic                                                      engine_done_valid;
+  logic               [      RQE_IDX_W-1:0]                  engine_done_entry;
 
   // Persistent table
-  logic                                                    miss_valid;
-  logic                                                    miss_ready;
-  logic                                                    miss_deactivate;
-  logic               [        PSLOT_W-1:0]                miss_slot;
-  logic                                                    miss_write;
-  logic               [    LINE_ADDR_W-1:0]                miss_addr;
-  logic                                                    query_valid;
-  logic               [    LINE_ADDR_W-1:0]                query_addr;
-  logic                                                    query_result_valid;
-  logic                                                    query_marked;
-  logic                                                    lookup_valid;
-  logic               [    LINE_ADDR_W-1:0]                lookup_addr;
-  logic                                                    lookup_result_valid;
-  logic                                                    lookup_active;
-  logic               [       SOCKET_W-1:0]                lookup_socket;
-  logic               [        PSLOT_W-1:0]                lookup_slot;
-  logic                                                    lookup_write;
-  logic                                                    action_valid;
-  logic                                                    action_ready;
-  tsy_ptable_action_t                                      action;
-  logic                                                    unused_recall_ready;
+  logic                                                      miss_valid;
+  logic                                                      miss_ready;
+  logic                                                      miss_deactivate;
+  logic               [        PSLOT_W-1:0]                  miss_slot;
+  logic                                                      miss_write;
+  logic               [    LINE_ADDR_W-1:0]                  miss_addr;
+  logic                                                      query_valid;
+  logic               [    LINE_ADDR_W-1:0]                  query_addr;
+  logic                                                      query_result_valid;
+  logic                                                      query_marked;
+  logic               [     PT_LOOKUPS-1:0]                  lookup_valid;
+  logic               [     PT_LOOKUPS-1:0][LINE_ADDR_W-1:0] lookup_addr;
+  logic               [     PT_LOOKUPS-1:0]                  lookup_result_valid;
+  logic               [     PT_LOOKUPS-1:0]                  lookup_active;
+  logic               [     PT_LOOKUPS-1:0][   SOCKET_W-1:0] lookup_socket;
+  logic               [     PT_LOOKUPS-1:0][    PSLOT_W-1:0] lookup_slot;
+  logic               [     PT_LOOKUPS-1:0]                  lookup_write;
+  logic                                                      table_action_valid;
+  logic                                                      table_action_ready;
+  tsy_ptable_action_t                                        table_action;
+  logic                                                      arrival_kick_valid;
+  logic                                                      arrival_kick_ready;
+  tsy_ptable_action_t                                        arrival_kick;
+  logic                                                      tracker_kick_valid;
+  logic                                                      tracker_kick_ready;
+  tsy_ptable_action_t                                        tracker_kick;
+  logic                                                      action_valid;
+  logic                                                      action_ready;
+  tsy_ptable_action_t                                        action;
+  logic                                                      yield_valid;
+  logic                                                      yield_ready;
+  tsy_trk_yield_t                                            yield;
+  logic                                                      unused_recall_ready;
 
   // Writeback injection sources
-  logic               [     WB_SOURCES-1:0]                wb_valid;
-  logic               [     WB_SOURCES-1:0]                wb_ready;
-  tsy_pkt_t           [     WB_SOURCES-1:0]                wb_pkt;
+  logic               [     WB_SOURCES-1:0]                  wb_valid;
+  logic               [     WB_SOURCES-1:0]                  wb_ready;
+  tsy_pkt_t           [     WB_SOURCES-1:0]                  wb_pkt;
 
   // Counters, errors and quiesce
-  logic                                                    tracker_retry;
-  logic                                                    tracker_escalation;
-  logic                                                    tracker_idle;
-  logic                                                    engine_idle;
-  logic                                                    arrival_idle;
-  tsy_coh_err_t                                            arrival_err;
-  tsy_coh_err_t       [COH_ERR_SOURCES-1:0]                coh_err;
+  logic                                                      tracker_retry;
+  logic                                                      tracker_escalation;
+  logic                                                      tracker_idle;
+  logic                                                      engine_idle;
+  logic                                                      arrival_idle;
+  tsy_coh_err_t                                              arrival_err;
+  tsy_coh_err_t       [COH_ERR_SOURCES-1:0]                  coh_err;
 
   // ===========================================================================
   // Control unit
@@ -487,7 +499,7 @@ module tsy_scb
   // Writeback merge
   // ---------------------------------------------------------------------------
 
-  tsy_scb_wb_merge #(
+  tsy_scb_merge #(
       .NUM_SRC(WB_SOURCES)
   ) u_wb_merge (
       .clk_i         (clk_i),
@@ -730,9 +742,24 @@ module tsy_scb
       .query_addr_i         (query_addr),
       .query_result_valid_o (query_result_valid),
       .query_marked_o       (query_marked),
-      .action_valid_o       (action_valid),
-      .action_ready_i       (action_ready),
-      .action_o             (action)
+      .action_valid_o       (table_action_valid),
+      .action_ready_i       (table_action_ready),
+      .action_o             (table_action)
+  );
+
+  // Table actions and the kicks of arrival and the tracker share the engine
+  tsy_scb_merge #(
+      .NUM_SRC  (3),
+      .payload_t(tsy_ptable_action_t)
+  ) u_action_merge (
+      .clk_i         (clk_i),
+      .rst_ni        (rst_ni),
+      .src_valid_i   ({tracker_kick_valid, arrival_kick_valid, table_action_valid}),
+      .src_ready_o   ({tracker_kick_ready, arrival_kick_ready, table_action_ready}),
+      .src_pkt_i     ({tracker_kick, arrival_kick, table_action}),
+      .merged_valid_o(action_valid),
+      .merged_ready_i(action_ready),
+      .merged_pkt_o  (action)
   );
 
   // ===========================================================================
@@ -818,6 +845,19 @@ module tsy_scb
       .query_addr_o           (query_addr),
       .query_result_valid_i   (query_result_valid),
       .query_marked_i         (query_marked),
+      .lookup_valid_o         (lookup_valid[PT_LOOKUP_TRACKER]),
+      .lookup_addr_o          (lookup_addr[PT_LOOKUP_TRACKER]),
+      .lookup_result_valid_i  (lookup_result_valid[PT_LOOKUP_TRACKER]),
+      .lookup_active_i        (lookup_active[PT_LOOKUP_TRACKER]),
+      .lookup_socket_i        (lookup_socket[PT_LOOKUP_TRACKER]),
+      .lookup_slot_i          (lookup_slot[PT_LOOKUP_TRACKER]),
+      .lookup_write_i         (lookup_write[PT_LOOKUP_TRACKER]),
+      .yield_valid_i          (yield_valid),
+      .yield_ready_o          (yield_ready),
+      .yield_i                (yield),
+      .kick_valid_o           (tracker_kick_valid),
+      .kick_ready_i           (tracker_kick_ready),
+      .kick_o                 (tracker_kick),
       .retry_o                (tracker_retry),
       .escalation_o           (tracker_escalation),
       .idle_o                 (tracker_idle)
@@ -841,61 +881,71 @@ module tsy_scb
   end
 
   tsy_req_engine u_engine (
-      .clk_i               (clk_i),
-      .rst_ni              (rst_ni),
-      .socket_id_i         (socket_id_i),
-      .home_lsb_i          (home_lsb),
-      .req_timeout_i       (req_timeout),
-      .req_valid_i         (engine_lane_valid),
-      .req_ready_o         (engine_lane_ready),
-      .req_i               (engine_lane_hdr),
-      .tc_req_valid_o      (rqe_tc_req_valid),
-      .tc_req_ready_i      (rqe_tc_req_ready),
-      .tc_req_o            (rqe_tc_req),
-      .tc_rsp_valid_i      (rqe_tc_rsp_valid),
-      .tc_rsp_ready_o      (rqe_tc_rsp_ready),
-      .tc_rsp_i            (rqe_tc_rsp),
-      .hf_req_valid_o      (rqe_hf_req_valid),
-      .hf_req_ready_i      (rqe_hf_req_ready),
-      .hf_req_o            (rqe_hf_req),
-      .hf_rsp_valid_i      (rqe_hf_rsp_valid),
-      .hf_rsp_ready_o      (rqe_hf_rsp_ready),
-      .hf_rsp_i            (rqe_hf_rsp),
-      .mesh_req_valid_o    (engine_req_valid),
-      .mesh_req_ready_i    (engine_req_ready),
-      .mesh_req_o          (engine_req),
-      .read_data_valid_i   (engine_read_data_valid),
-      .read_data_ready_o   (engine_read_data_ready),
-      .read_data_i         (engine_read_data),
-      .write_ack_valid_i   (engine_write_ack_valid),
-      .write_ack_ready_o   (engine_write_ack_ready),
-      .write_ack_i         (engine_write_ack),
-      .ack_valid_o         (engine_ack_valid),
-      .ack_ready_i         (engine_ack_ready),
-      .ack_o               (engine_ack),
-      .write_data_valid_o  (engine_write_data_valid),
-      .write_data_ready_i  (engine_write_data_ready),
-      .write_data_o        (engine_write_data),
-      .snoop_valid_o       (engine_snoop_valid),
-      .snoop_ready_i       (engine_snoop_ready),
-      .snoop_o             (engine_snoop),
-      .snoop_done_valid_i  (engine_snoop_done_valid),
-      .snoop_done_ready_o  (engine_snoop_done_ready),
-      .snoop_done_i        (engine_snoop_done),
-      .inject_rsp_valid_o  (inj_valid[INJ_RSP]),
-      .inject_rsp_ready_i  (inj_ready[INJ_RSP]),
-      .inject_rsp_o        (inj_pkt[INJ_RSP]),
-      .cancel_valid_i      (cancel_valid),
-      .cancel_ready_o      (cancel_ready),
-      .cancel_i            (cancel),
-      .tracker_done_valid_i(tracker_done_valid),
-      .tracker_done_entry_i(tracker_done_entry),
-      .done_valid_o        (engine_done_valid),
-      .done_entry_o        (engine_done_entry),
-      .action_valid_i      (action_valid),
-      .action_ready_o      (action_ready),
-      .action_i            (action),
-      .idle_o              (engine_idle)
+      .clk_i                (clk_i),
+      .rst_ni               (rst_ni),
+      .socket_id_i          (socket_id_i),
+      .home_lsb_i           (home_lsb),
+      .req_timeout_i        (req_timeout),
+      .req_valid_i          (engine_lane_valid),
+      .req_ready_o          (engine_lane_ready),
+      .req_i                (engine_lane_hdr),
+      .tc_req_valid_o       (rqe_tc_req_valid),
+      .tc_req_ready_i       (rqe_tc_req_ready),
+      .tc_req_o             (rqe_tc_req),
+      .tc_rsp_valid_i       (rqe_tc_rsp_valid),
+      .tc_rsp_ready_o       (rqe_tc_rsp_ready),
+      .tc_rsp_i             (rqe_tc_rsp),
+      .hf_req_valid_o       (rqe_hf_req_valid),
+      .hf_req_ready_i       (rqe_hf_req_ready),
+      .hf_req_o             (rqe_hf_req),
+      .hf_rsp_valid_i       (rqe_hf_rsp_valid),
+      .hf_rsp_ready_o       (rqe_hf_rsp_ready),
+      .hf_rsp_i             (rqe_hf_rsp),
+      .mesh_req_valid_o     (engine_req_valid),
+      .mesh_req_ready_i     (engine_req_ready),
+      .mesh_req_o           (engine_req),
+      .read_data_valid_i    (engine_read_data_valid),
+      .read_data_ready_o    (engine_read_data_ready),
+      .read_data_i          (engine_read_data),
+      .write_ack_valid_i    (engine_write_ack_valid),
+      .write_ack_ready_o    (engine_write_ack_ready),
+      .write_ack_i          (engine_write_ack),
+      .ack_valid_o          (engine_ack_valid),
+      .ack_ready_i          (engine_ack_ready),
+      .ack_o                (engine_ack),
+      .write_data_valid_o   (engine_write_data_valid),
+      .write_data_ready_i   (engine_write_data_ready),
+      .write_data_o         (engine_write_data),
+      .snoop_valid_o        (engine_snoop_valid),
+      .snoop_ready_i        (engine_snoop_ready),
+      .snoop_o              (engine_snoop),
+      .snoop_done_valid_i   (engine_snoop_done_valid),
+      .snoop_done_ready_o   (engine_snoop_done_ready),
+      .snoop_done_i         (engine_snoop_done),
+      .inject_rsp_valid_o   (inj_valid[INJ_RSP]),
+      .inject_rsp_ready_i   (inj_ready[INJ_RSP]),
+      .inject_rsp_o         (inj_pkt[INJ_RSP]),
+      .cancel_valid_i       (cancel_valid),
+      .cancel_ready_o       (cancel_ready),
+      .cancel_i             (cancel),
+      .tracker_done_valid_i (tracker_done_valid),
+      .tracker_done_entry_i (tracker_done_entry),
+      .done_valid_o         (engine_done_valid),
+      .done_entry_o         (engine_done_entry),
+      .action_valid_i       (action_valid),
+      .action_ready_o       (action_ready),
+      .action_i             (action),
+      .lookup_valid_o       (lookup_valid[PT_LOOKUP_INTAKE0+:NUM_LANES]),
+      .lookup_addr_o        (lookup_addr[PT_LOOKUP_INTAKE0+:NUM_LANES]),
+      .lookup_result_valid_i(lookup_result_valid[PT_LOOKUP_INTAKE0+:NUM_LANES]),
+      .lookup_active_i      (lookup_active[PT_LOOKUP_INTAKE0+:NUM_LANES]),
+      .lookup_socket_i      (lookup_socket[PT_LOOKUP_INTAKE0+:NUM_LANES]),
+      .lookup_slot_i        (lookup_slot[PT_LOOKUP_INTAKE0+:NUM_LANES]),
+      .lookup_write_i       (lookup_write[PT_LOOKUP_INTAKE0+:NUM_LANES]),
+      .yield_valid_o        (yield_valid),
+      .yield_ready_i        (yield_ready),
+      .yield_o              (yield),
+      .idle_o               (engine_idle)
   );
 
   // ===========================================================================
@@ -945,13 +995,16 @@ module tsy_scb
       .home_write_i             (home_write),
       .home_write_done_valid_o  (home_write_done_valid),
       .home_write_done_entry_o  (home_write_done_entry),
-      .lookup_valid_o           (lookup_valid),
-      .lookup_addr_o            (lookup_addr),
-      .lookup_result_valid_i    (lookup_result_valid),
-      .lookup_active_i          (lookup_active),
-      .lookup_socket_i          (lookup_socket),
-      .lookup_slot_i            (lookup_slot),
-      .lookup_write_i           (lookup_write),
+      .lookup_valid_o           (lookup_valid[PT_LOOKUP_ARRIVAL]),
+      .lookup_addr_o            (lookup_addr[PT_LOOKUP_ARRIVAL]),
+      .lookup_result_valid_i    (lookup_result_valid[PT_LOOKUP_ARRIVAL]),
+      .lookup_active_i          (lookup_active[PT_LOOKUP_ARRIVAL]),
+      .lookup_socket_i          (lookup_socket[PT_LOOKUP_ARRIVAL]),
+      .lookup_slot_i            (lookup_slot[PT_LOOKUP_ARRIVAL]),
+      .lookup_write_i           (lookup_write[PT_LOOKUP_ARRIVAL]),
+      .kick_valid_o             (arrival_kick_valid),
+      .kick_ready_i             (arrival_kick_ready),
+      .kick_o                   (arrival_kick),
       .err_o                    (arrival_err),
       .idle_o                   (arrival_idle)
   );

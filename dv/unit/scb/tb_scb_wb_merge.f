@@ -1,3 +1,3 @@
 -f rtl/common.f
-rtl/tsy_scb_wb_merge.sv
+rtl/tsy_scb_merge.sv
 dv/unit/scb/tb_scb_wb_merge.sv

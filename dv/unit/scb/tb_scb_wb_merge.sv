@@ -25,7 +25,7 @@ module tb_scb_wb_merge;
   logic                   merged_ready;
   tsy_pkt_t               merged_pkt;
 
-  tsy_scb_wb_merge #(
+  tsy_scb_merge #(
     .NUM_SRC(NUM_SRC)
   ) dut (
     .clk_i         (clk),

@@ -3,6 +3,7 @@
 rtl/coh/hfilter/tsy_hfilter_pkg.sv
 rtl/coh/hfilter/tsy_hfilter.sv
 rtl/mesh/tsy_mesh_pkg.sv
+rtl/coh/ptable/tsy_ptable_pkg.sv
 rtl/coh/common/tsy_coh_pkg.sv
 rtl/coh/tracker/tsy_trk_miss_pkg.sv
 rtl/coh/tracker/tsy_trk_home_pkg.sv

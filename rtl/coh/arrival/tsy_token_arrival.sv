@@ -11,6 +11,7 @@ module tsy_token_arrival
   import tsy_tcache_pkg::*;
   import tsy_hfilter_pkg::*;
   import tsy_ctrl_pkg::*;
+  import tsy_ptable_pkg::*;
   import tsy_coh_pkg::*;
   import tsy_token_arrival_pkg::*;
 (
@@ -80,6 +81,11 @@ module tsy_token_arrival
     input  logic [   SOCKET_W-1:0] lookup_socket_i,
     input  logic [    PSLOT_W-1:0] lookup_slot_i,
     input  logic                   lookup_write_i,
+
+    // Kicks to the request engine
+    output logic               kick_valid_o,
+    input  logic               kick_ready_i,
+    output tsy_ptable_action_t kick_o,
 
     output tsy_coh_err_t err_o,
 
@@ -448,9 +454,11 @@ module tsy_token_arrival
   // Rule 5a is not served yet, so no lookup is made
   assign lookup_valid_o = 1'b0;
   assign lookup_addr_o = '0;
+  assign kick_valid_o = 1'b0;
+  assign kick_o = '0;
 
   assign unused_inputs  = ^{lookup_result_valid_i, lookup_active_i, lookup_socket_i, lookup_slot_i,
-                            lookup_write_i, lookup_count, remote_count, in_grant_idx,
+                            lookup_write_i, kick_ready_i, lookup_count, remote_count, in_grant_idx,
                             tc_rsp_i.addr, tc_rsp_i.way, tc_rsp_i.state, tc_rsp_i.fields,
                             tc_rsp_i.id[TAG_ID_W-1:ARR_SLOT_W]};
 

@@ -12,9 +12,9 @@ package tsy_coh_pkg;
 
   // Local misses take the low entries and home snoops the reserve above them
   localparam int unsigned TRK_MISS_ENTRIES = TRK_ENTRIES - TRK_SNOOP_RSV;
-  localparam int unsigned TRK_HOME_BASE    = TRK_MISS_ENTRIES;
-  localparam int unsigned TRK_MISS_IDX_W   = $clog2(TRK_MISS_ENTRIES);
-  localparam int unsigned TRK_HOME_IDX_W   = $clog2(TRK_SNOOP_RSV);
+  localparam int unsigned TRK_HOME_BASE = TRK_MISS_ENTRIES;
+  localparam int unsigned TRK_MISS_IDX_W = $clog2(TRK_MISS_ENTRIES);
+  localparam int unsigned TRK_HOME_IDX_W = $clog2(TRK_SNOOP_RSV);
 
   // ===========================================================================
   // Requester ports of the tag arrays
@@ -22,18 +22,23 @@ package tsy_coh_pkg;
 
   // Token cache: the three intake lanes first, so lookups of incoming
   // requests win the fixed priority of the bank issue stage
-  localparam int unsigned TC_PORT_INTAKE0  = 0;
-  localparam int unsigned TC_PORT_ARRIVAL  = 3;
-  localparam int unsigned TC_PORT_MISS     = 4;
-  localparam int unsigned TC_PORT_COPIES   = 5;
-  localparam int unsigned TC_PORT_ENGINE   = 6;
-  localparam int unsigned TC_PORT_FORWARD  = 7;
+  localparam int unsigned TC_PORT_INTAKE0 = 0;
+  localparam int unsigned TC_PORT_ARRIVAL = 3;
+  localparam int unsigned TC_PORT_MISS = 4;
+  localparam int unsigned TC_PORT_COPIES = 5;
+  localparam int unsigned TC_PORT_ENGINE = 6;
+  localparam int unsigned TC_PORT_FORWARD = 7;
 
   // Home filter
-  localparam int unsigned HF_PORT_INTAKE   = 0;
-  localparam int unsigned HF_PORT_ARRIVAL  = 1;
-  localparam int unsigned HF_PORT_HOME     = 2;
-  localparam int unsigned HF_PORT_ENGINE   = 3;
+  localparam int unsigned HF_PORT_INTAKE = 0;
+  localparam int unsigned HF_PORT_ARRIVAL = 1;
+  localparam int unsigned HF_PORT_HOME = 2;
+  localparam int unsigned HF_PORT_ENGINE = 3;
+
+  // Persistent table lookups
+  localparam int unsigned PT_LOOKUP_INTAKE0 = 0;
+  localparam int unsigned PT_LOOKUP_ARRIVAL = 3;
+  localparam int unsigned PT_LOOKUP_TRACKER = 4;
 
   // ===========================================================================
   // Streams
@@ -51,6 +56,12 @@ package tsy_coh_pkg;
     logic [LINE_ADDR_W-1:0] addr;
   } tsy_rqe_cancel_t;
 
+  // Request engine asks a tracker entry to give the line back
+  typedef struct packed {
+    logic [TRK_IDX_W-1:0]   entry;
+    logic [LINE_ADDR_W-1:0] addr;
+  } tsy_trk_yield_t;
+
   // Dirty line that a home-snoop tracker holds, written through the sink
   typedef struct packed {
     logic [TRK_IDX_W-1:0]   entry;
@@ -64,13 +75,10 @@ package tsy_coh_pkg;
   // ===========================================================================
 
   // OP_TOKENS unicast; the router fills lane, bank and crd
-  function automatic tsy_pkt_t tokens_pkt(tsy_cls_e cls, logic [SOCKET_W-1:0] src,
-                                          logic [SOCKET_W-1:0] dst,
-                                          logic [TAG_W-1:0] tag,
-                                          logic [LINE_ADDR_W-1:0] addr,
-                                          logic [TOKEN_W-1:0] tokens, logic owner,
-                                          logic dirty, logic poison, logic has_data,
-                                          logic [LINE_W-1:0] data);
+  function automatic tsy_pkt_t tokens_pkt(
+      tsy_cls_e cls, logic [SOCKET_W-1:0] src, logic [SOCKET_W-1:0] dst, logic [TAG_W-1:0] tag,
+      logic [LINE_ADDR_W-1:0] addr, logic [TOKEN_W-1:0] tokens, logic owner, logic dirty,
+      logic poison, logic has_data, logic [LINE_W-1:0] data);
     tsy_pkt_t pkt;
     pkt              = '0;
     pkt.hdr.cls      = cls;
@@ -90,8 +98,7 @@ package tsy_coh_pkg;
 
   // OP_GETS or OP_GETM broadcast
   function automatic tsy_pkt_t request_pkt(logic write, logic [SOCKET_W-1:0] src,
-                                           logic [TAG_W-1:0] tag,
-                                           logic [LINE_ADDR_W-1:0] addr);
+                                           logic [TAG_W-1:0] tag, logic [LINE_ADDR_W-1:0] addr);
     tsy_pkt_t pkt;
     pkt            = '0;
     pkt.hdr.cls    = CLS_REQ;

@@ -92,6 +92,20 @@ module tsy_req_engine
     output logic               action_ready_o,
     input  tsy_ptable_action_t action_i,
 
+    // Persistent table lookups, one per lane
+    output logic [NUM_LANES-1:0]                  lookup_valid_o,
+    output logic [NUM_LANES-1:0][LINE_ADDR_W-1:0] lookup_addr_o,
+    input  logic [NUM_LANES-1:0]                  lookup_result_valid_i,
+    input  logic [NUM_LANES-1:0]                  lookup_active_i,
+    input  logic [NUM_LANES-1:0][   SOCKET_W-1:0] lookup_socket_i,
+    input  logic [NUM_LANES-1:0][    PSLOT_W-1:0] lookup_slot_i,
+    input  logic [NUM_LANES-1:0]                  lookup_write_i,
+
+    // Tracker entries asked to give their line back
+    output logic           yield_valid_o,
+    input  logic           yield_ready_i,
+    output tsy_trk_yield_t yield_o,
+
     output logic idle_o
 );
 
@@ -597,7 +611,13 @@ module tsy_req_engine
 
   logic unused_action;
 
-  assign unused_action = ^action_i;
+  assign unused_action = ^{action_i, lookup_result_valid_i, lookup_active_i, lookup_socket_i,
+                           lookup_slot_i, lookup_write_i, yield_ready_i};
+
+  assign lookup_valid_o = '0;
+  assign lookup_addr_o = '0;
+  assign yield_valid_o = 1'b0;
+  assign yield_o = '0;
 
   assign tc_req_valid_o[RQE_TC_FORWARD] = 1'b0;
   assign tc_req_o[RQE_TC_FORWARD] = '0;

@@ -10,6 +10,7 @@ module tsy_req_tracker
   import tsy_tag_pkg::*;
   import tsy_tcache_pkg::*;
   import tsy_hfilter_pkg::*;
+  import tsy_ptable_pkg::*;
   import tsy_coh_pkg::*;
 (
     input logic clk_i,
@@ -122,6 +123,23 @@ module tsy_req_tracker
     output logic [LINE_ADDR_W-1:0] query_addr_o,
     input  logic                   query_result_valid_i,
     input  logic                   query_marked_i,
+
+    output logic                   lookup_valid_o,
+    output logic [LINE_ADDR_W-1:0] lookup_addr_o,
+    input  logic                   lookup_result_valid_i,
+    input  logic                   lookup_active_i,
+    input  logic [   SOCKET_W-1:0] lookup_socket_i,
+    input  logic [    PSLOT_W-1:0] lookup_slot_i,
+    input  logic                   lookup_write_i,
+
+    // Forwarding: lines to give back, and kicks to the request engine
+    input  logic           yield_valid_i,
+    output logic           yield_ready_o,
+    input  tsy_trk_yield_t yield_i,
+
+    output logic               kick_valid_o,
+    input  logic               kick_ready_i,
+    output tsy_ptable_action_t kick_o,
 
     // Counters and quiesce
     output logic retry_o,
@@ -308,13 +326,21 @@ module tsy_req_tracker
   assign miss_addr_o       = '0;
   assign query_valid_o     = 1'b0;
   assign query_addr_o      = '0;
+  assign lookup_valid_o    = 1'b0;
+  assign lookup_addr_o     = '0;
+  assign yield_ready_o     = 1'b1;
+  assign kick_valid_o      = 1'b0;
+  assign kick_o            = '0;
   assign escalation_o      = 1'b0;
 
   assign idle_o            = miss_idle && home_idle && !inject_req_valid_o;
 
   logic unused_tracker;
 
-  assign unused_tracker = ^{miss_ready_i, query_result_valid_i, query_marked_i};
+  assign unused_tracker = ^{miss_ready_i, query_result_valid_i, query_marked_i,
+                            lookup_result_valid_i, lookup_active_i, lookup_socket_i,
+                            lookup_slot_i, lookup_write_i, yield_valid_i, yield_i,
+                            kick_ready_i};
 
   // ===========================================================================
   // Assertions

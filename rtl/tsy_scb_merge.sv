@@ -1,24 +1,25 @@
 // =============================================================================
-// tsy_scb_wb_merge.sv : round-robin merge of writeback injections
+// tsy_scb_merge.sv : round-robin merge of valid/ready streams
 // =============================================================================
 
 `include "tsy_assert.svh"
 
-module tsy_scb_wb_merge
+module tsy_scb_merge
   import tsy_pkg::*;
 #(
-    parameter int unsigned NUM_SRC = 2
+    parameter int unsigned NUM_SRC   = 2,
+    parameter type         payload_t = tsy_pkt_t
 ) (
     input logic clk_i,
     input logic rst_ni,
 
     input  logic     [NUM_SRC-1:0] src_valid_i,
     output logic     [NUM_SRC-1:0] src_ready_o,
-    input  tsy_pkt_t [NUM_SRC-1:0] src_pkt_i,
+    input  payload_t [NUM_SRC-1:0] src_pkt_i,
 
     output logic     merged_valid_o,
     input  logic     merged_ready_i,
-    output tsy_pkt_t merged_pkt_o
+    output payload_t merged_pkt_o
 );
 
   localparam int unsigned SRC_W = (NUM_SRC > 1) ? $clog2(NUM_SRC) : 1;
@@ -50,7 +51,7 @@ module tsy_scb_wb_merge
   // ===========================================================================
 
   // A new request can move the arbiter's pick, so the source on show is kept
-  // until the router takes it.
+  // until it is taken.
   logic hold_d, hold_q;
   logic [SRC_W-1:0] hold_src_d, hold_src_q;
   logic             use_hold;
