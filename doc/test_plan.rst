@@ -209,9 +209,39 @@ updated then. The checks are listed below.
    * - When enabled, a cluster request completes within 8,000 cycles, and so
        does an ``OP_PACT`` until its ``OP_PDEACT``
      - Bounded completion
+   * - A socket holds at most one persistent entry per line and activates no
+       slot that is still valid
+     - I5.3
+   * - ``OP_PDEACT`` names a valid entry of its sender for the line
+     - I5.3
+   * - No ``OP_PACT`` while the sender's table holds a marked entry for the
+       line
+     - I5.3
+   * - No ``OP_GETS`` or ``OP_GETM`` while the sender's table holds a valid
+       entry of any socket for the line
+     - I5.2 rule 6
    * - At the end no token is in flight, no persistent request is active, and
        no remote socket holds tokens without a copy
      - Drain
+
+The model keeps a copy of every socket's persistent table (valid, marked,
+read or write, and line, per socket and slot). The sender's own table is
+changed when its ``OP_PACT`` or ``OP_PDEACT`` leaves the first of its three
+ports, and every other table when the broadcast reaches that socket's
+receive pins. ``OP_PDEACT`` clears the sender's entry and marks every other
+valid entry of the line, and the active entry of a line is the valid entry
+of the lowest socket. Because a table inside the bridge lags its pins, the
+checks of a marked entry and of a transient request count only entries that
+were valid or marked at least 100 cycles before the packet (``+table_lag``).
+Every persistent broadcast must leave its sender on all three ports.
+
+The wait of a cluster request is counted from its request flit at the
+bridge's receive pins to its grant. A request for a line homed at its own
+socket never enters the bridge and is counted from its request to the local
+home. In ``tb_plane_top`` the bound of 8,000 cycles (``+bound``) is always
+checked, and a request still open past it fails the test at once. The
+model counts the ``OP_PACT`` broadcasts and the completed requests of every
+socket, and the verdict prints them.
 
 1.3 Ideal bridge and planted faults
 -----------------------------------
@@ -311,6 +341,8 @@ Plusarg            Meaning
 ``+latency=N``     Link hop latency in cycles (``tb_plane_top``)
 ``+readers=N``     Loads outstanding per cluster in ``scb_throughput``
 ``+window=N``      Measured cycles in ``scb_throughput`` (default 1,500)
+``+bound=N``       Longest wait of a cluster request (default 8,000)
+``+table_lag=N``   Cycles a persistent table may lag its pins (default 100)
 =================  =========================================================
 
 ============================================================================
@@ -843,11 +875,70 @@ below. Their results are in section 3.3.
      - Prints completed remote reads per cycle per instance (target 0.45)
        and packets per cycle per link
 
-The plane tests of the first plan that need persistent requests, recalls or
-fault injection on the RTL (``plane_contention``, ``plane_escalation``,
-``plane_hot_line``, ``plane_false_sharing`` and DR-04) wait for the next
-round, which builds them. Their scenarios run on the ideal bridge under the
-names of section 3.1.
+The persistent-request tests below make requests escalate from outside the
+bridge: a short ``REQ_TIMEOUT`` written over APB at the requesting sockets,
+a cluster that holds back its snoop answers, a slow link, or several sockets
+writing one line. Each checks that its scenario was reached, by the
+escalations it needs and by a cover point of the reference model, and ends
+with the drain check. ``scb_contention`` and ``scb_escalation`` measure the
+two figures of section I5.5 that the README lists.
+
+.. list-table:: Persistent-request tests on the RTL
+   :header-rows: 1
+   :widths: 22 42 36
+
+   * - Test
+     - Stimulus
+     - Checks
+   * - ``scb_persist_inflight``
+     - Loads and stores at sockets 7, 3, 5 and 6 of lines homed at socket 0,
+       40-cycle hops, ``REQ_TIMEOUT`` of 120 at the requesters
+     - An escalation, and tokens that reach a socket while its own
+       persistent request for the line is valid (``cp_tokens_to_persistent``)
+   * - ``scb_persist_two_sockets``
+     - Sockets 2 and 3 write a line homed at 6 together, and a second
+       writer at socket 3 follows 10 cycles later, ``REQ_TIMEOUT`` of 60
+     - A persistent write from both sockets, two valid entries for the line
+       in one table, the second writer served
+   * - ``scb_persist_late_tokens``
+     - Socket 3 reads a line that socket 2 has written, with the link from
+       2 to 3 at 60 cycles and ``REQ_TIMEOUT`` of 40 at socket 3
+     - Tokens that reach socket 3 with no request open for the line
+       (``cp_late_response``), all of them home at the end
+   * - ``scb_persist_read_write``
+     - Socket 5 reads and socket 6 writes a line that socket 4 holds dirty,
+       while socket 4's cluster holds back snoop answers for 400 cycles
+     - A persistent read from 5 and a persistent write from 6, latest store
+   * - ``scb_persist_deact_queued``
+     - Eight writers each at sockets 2 and 3 join one line 25 cycles apart,
+       ``REQ_TIMEOUT`` of 60
+     - An escalation, a request still queued when its socket deactivates
+       (``cp_queued_at_deact``), every writer served once
+   * - ``scb_persist_dr09``
+     - DR-09: sockets 2 and 5 write a line homed at 5 that socket 3 holds,
+       while socket 3's cluster holds back snoop answers for 500 cycles
+     - A persistent write from both sockets, a retried home snoop at socket
+       5, both stores
+   * - ``scb_persist_deferral``
+     - Sockets 6 and 1 read a line homed at 3, then both write it,
+       ``REQ_TIMEOUT`` of 200
+     - Section I6, first row: a persistent write from both sockets, the
+       first while tokens are split between them
+       (``cp_split_at_escalation``)
+   * - ``scb_contention``
+     - 16 writers at every socket, four on each of four lines homed at
+       sockets 1, 3, 5 and 7, two stores each, 40-cycle hops
+     - Prints the longest wait against the target of at most 8,000 cycles
+       and fails above it
+   * - ``scb_escalation``
+     - 4 clusters a socket, 12 operations each on 448 remote lines, 30%
+       stores, 40-cycle hops
+     - Prints the share of requests that escalate against the target of
+       under 1% and fails at or above it
+
+The tests of the first plan that need recalls or fault injection on the RTL
+(``plane_hot_line``, ``plane_false_sharing`` and DR-04) are not built yet.
+Their scenarios run on the ideal bridge under the names of section 3.1.
 
 4.2 Design review tests
 -----------------------
@@ -1018,8 +1109,9 @@ the plane link models will provide.
 
 The reference model counts the cover points below and prints them with
 ``+cover``. Each must be hit by some registered test once the bridge RTL
-runs. The ideal bridge hits every counted point except the two persistent
-ones, because it never escalates. Those marked planned need the RTL.
+runs. The ideal bridge hits every counted point except those of persistent
+requests and late responses, because it never escalates or retries. Those
+marked planned need the RTL.
 
 =============================  ======================================  ========
 Cover point                    Covers                                  State
@@ -1045,10 +1137,17 @@ Cover point                    Covers                                  State
 ``cp_store_home``              Store to a local line                   Counted
 ``cp_persistent_active``       ``OP_PACT`` sent                        Counted
 ``cp_persistent_two_active``   Two persistent requests on one line     Counted
+``cp_persistent_read``         ``OP_PACT`` of a read                   Counted
+``cp_persistent_write``        ``OP_PACT`` of a write                  Counted
+``cp_persistent_marked``       An entry marked at a deactivation       Counted
+``cp_tokens_to_persistent``    Tokens reach an own active request      Counted
+``cp_queued_at_deact``         Request queued at a deactivation        Counted
+``cp_split_at_escalation``     Escalation with tokens split between    Counted
+                               two remote sockets
 ``cp_deferred_request``        Request deferred behind a tracker       Planned
 ``cp_engine_cancel``           Home snoop cancels an engine entry      Planned
 ``cp_write_pending_retry``     Home snoop retried for write-pending    Planned
-``cp_late_response``           Tokens for a line with no tracker       Planned
+``cp_late_response``           Tokens for a line with no tracker       Counted
 ``cp_persistent_marking``      Activation waits for a marked entry     Planned
 ``cp_eviction_persistent``     Eviction under a persistent request     Planned
 ``cp_recall``                  Home filter recall                      Planned
