@@ -251,6 +251,7 @@ package plane_pkg;
     // Per socket: escalations, completed cluster requests, of which those
     // that entered the bridge, and requests still queued at a deactivation
     longint unsigned escalated     [NUM_SOCKETS];
+    longint unsigned recalled      [NUM_SOCKETS];
     longint unsigned completed     [NUM_SOCKETS];
     longint unsigned completed_bridge [NUM_SOCKETS];
 
@@ -270,6 +271,7 @@ package plane_pkg;
       table_lag   = 100;
       for (int s = 0; s < NUM_SOCKETS; s++) begin
         escalated[s]        = 0;
+        recalled[s]         = 0;
         completed[s]        = 0;
         completed_bridge[s] = 0;
         for (int c = 0; c < NUM_CLUSTERS; c++) begin
@@ -510,7 +512,11 @@ package plane_pkg;
         line.pact_cycle[socket] = cycle;
         line.pacts[socket][hdr.pwrite]++;
         escalations++;
-        escalated[socket]++;
+        if (slot == PT_RECALL_SLOT) begin
+          recalled[socket]++;
+        end else begin
+          escalated[socket]++;
+        end
       end else begin
         if (check_bound && line.pact_valid[socket]) begin
           check(cycle - line.pact_cycle[socket] <= wait_bound, SRC_REF,

@@ -1647,7 +1647,19 @@ module tb_plane_top #(
     end
   endtask
 
+  // Each OP_PACT of a miss slot is one request made persistent
+  task check_escalation_counters();
+    int unsigned value;
+    for (int s = 0; s < NUM_SOCKETS; s++) begin
+      reg_read(s, hdr("CNT_ESCALATIONS_OFFSET"), value);
+      check(value == ref_model.escalated[s], SRC_TB,
+            $sformatf("socket %0d: CNT_ESCALATIONS reads %0d, %0d OP_PACT of a miss slot sent", s, value,
+                      ref_model.escalated[s]));
+    end
+  endtask
+
   task check_after_drain();
+    check_escalation_counters();
     check_persist_scenario();
     if (test_name == "contention") begin
       report_contention();
