@@ -241,7 +241,9 @@ socket never enters the bridge and is counted from its request to the local
 home. In ``tb_plane_top`` the bound of 8,000 cycles (``+bound``) is always
 checked, and a request still open past it fails the test at once. The
 model counts the ``OP_PACT`` broadcasts and the completed requests of every
-socket, and the verdict prints them.
+socket, and the verdict prints them. At the end of every test,
+``CNT_ESCALATIONS`` of each socket must equal the ``OP_PACT`` broadcasts of
+its miss slots.
 
 1.3 Ideal bridge and planted faults
 -----------------------------------
