@@ -5,5 +5,12 @@ rtl/coh/hfilter/tsy_hfilter.sv
 rtl/mesh/tsy_mesh_pkg.sv
 rtl/coh/ptable/tsy_ptable_pkg.sv
 rtl/coh/common/tsy_coh_pkg.sv
--f rtl/engine.f
+rtl/coh/engine/tsy_req_engine_pkg.sv
+rtl/coh/engine/tsy_req_engine_pick.sv
+rtl/coh/engine/tsy_req_engine_intake.sv
+rtl/coh/engine/tsy_req_engine_entry.sv
+rtl/coh/engine/tsy_req_engine_entries.sv
+rtl/coh/engine/tsy_req_engine_answers.sv
+rtl/coh/engine/tsy_req_engine_forward.sv
+rtl/coh/engine/tsy_req_engine.sv
 dv/unit/engine/tb_req_engine.sv

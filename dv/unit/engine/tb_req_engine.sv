@@ -54,8 +54,15 @@ module tb_req_engine;
   typedef struct {
     addr_t addr;
     bit    write;
+    bit    persistent;
     int    answers;
   } request_t;
+
+  typedef struct {
+    int    time_due;
+    int    lane;
+    addr_t addr;
+  } lookup_item_t;
 
   typedef struct {
     int              time_due;
@@ -136,7 +143,19 @@ module tb_req_engine;
   logic               [           1:0][TRK_IDX_W-1:0] tracker_done_entry;
   logic                                               done_valid;
   logic               [ RQE_IDX_W-1:0]                done_entry;
+  logic                                               action_valid;
   logic                                               action_ready;
+  tsy_ptable_action_t                                 action;
+  logic               [ NUM_LANES-1:0]                lookup_valid;
+  logic               [ NUM_LANES-1:0][LINE_ADDR_W-1:0] lookup_addr;
+  logic               [ NUM_LANES-1:0]                lookup_result_valid;
+  logic               [ NUM_LANES-1:0]                lookup_active;
+  logic               [ NUM_LANES-1:0][   SOCKET_W-1:0] lookup_socket;
+  logic               [ NUM_LANES-1:0][    PSLOT_W-1:0] lookup_slot;
+  logic               [ NUM_LANES-1:0]                lookup_write;
+  logic                                               yield_valid;
+  logic                                               yield_ready;
+  tsy_trk_yield_t                                     yield;
   logic                                               idle;
 
   // Ports of the other owners: the testbench sets up lines on the miss and
@@ -222,9 +241,19 @@ module tb_req_engine;
       .tracker_done_entry_i(tracker_done_entry),
       .done_valid_o(done_valid),
       .done_entry_o(done_entry),
-      .action_valid_i(1'b0),
+      .action_valid_i(action_valid),
       .action_ready_o(action_ready),
-      .action_i('0),
+      .action_i(action),
+      .lookup_valid_o(lookup_valid),
+      .lookup_addr_o(lookup_addr),
+      .lookup_result_valid_i(lookup_result_valid),
+      .lookup_active_i(lookup_active),
+      .lookup_socket_i(lookup_socket),
+      .lookup_slot_i(lookup_slot),
+      .lookup_write_i(lookup_write),
+      .yield_valid_o(yield_valid),
+      .yield_ready_i(yield_ready),
+      .yield_o(yield),
       .idle_o(idle)
   );
 
@@ -285,6 +314,13 @@ module tb_req_engine;
   ack_item_t                       write_ack_q      [          $];
   tsy_rqe_cancel_t                 cancel_q         [          $];
   logic            [TRK_IDX_W-1:0] tracker_done_q   [          $];
+  tsy_ptable_action_t              action_q         [          $];
+  lookup_item_t                    lookup_q         [          $];
+  tsy_trk_yield_t                  yields           [          $];
+
+  // Persistent table model: the active entry of each line that has one
+  tsy_ptable_action_t              persist          [     addr_t];
+  int                              yield_percent;
 
   // Home model
   addr_t                           read_addr        [RQE_ENTRIES];
@@ -360,6 +396,29 @@ module tb_req_engine;
       tracker_done_valid[0] = 1'b1;
       tracker_done_entry[0] = tracker_done_q.pop_front();
     end
+
+    action_valid = (action_q.size() > 0);
+    action       = (action_q.size() > 0) ? action_q[0] : '0;
+    yield_ready  = chance(yield_percent);
+
+    // Lookups answer exactly three cycles after they were made
+    lookup_result_valid = '0;
+    lookup_active       = '0;
+    lookup_socket       = '0;
+    lookup_slot         = '0;
+    lookup_write        = '0;
+    while ((lookup_q.size() > 0) && (lookup_q[0].time_due == cycle)) begin
+      lookup_item_t item;
+      item = lookup_q.pop_front();
+      lookup_result_valid[item.lane] = 1'b1;
+      if (persist.exists(item.addr)) begin
+        lookup_active[item.lane] = persist[item.addr].active;
+        lookup_socket[item.lane] = persist[item.addr].socket;
+        lookup_slot[item.lane]   = persist[item.addr].slot;
+        lookup_write[item.lane]  = persist[item.addr].write;
+      end
+    end
+    check(lookup_q.size() == 0 || lookup_q[0].time_due > cycle, "lookup answer missed");
   endtask
 
   int last_due;
@@ -416,6 +475,13 @@ module tb_req_engine;
       check_tokens(inject);
     end
     if (cancel_valid && cancel_ready) void'(cancel_q.pop_front());
+    if (action_valid && action_ready) void'(action_q.pop_front());
+    if (yield_valid && yield_ready) yields.push_back(yield);
+    for (int lane = 0; lane < NUM_LANES; lane++) begin
+      if (lookup_valid[lane]) begin
+        lookup_q.push_back('{time_due: cycle + 3, lane: lane, addr: lookup_addr[lane]});
+      end
+    end
     if (done_valid) done_pulses++;
     check(!(tc_err.valid || hf_err.valid), "tag array error");
   endtask
@@ -442,6 +508,14 @@ module tb_req_engine;
     tb_hf_req          = '0;
     cancel_valid       = 1'b0;
     tracker_done_valid = '0;
+    action_valid       = 1'b0;
+    action             = '0;
+    yield_ready        = 1'b0;
+    lookup_result_valid = '0;
+    lookup_active      = '0;
+    lookup_socket      = '0;
+    lookup_slot        = '0;
+    lookup_write       = '0;
     forever begin
       @(negedge clk);
       cycle++;
@@ -571,8 +645,11 @@ module tb_req_engine;
     check(pkt.hdr.tokens != 0 && pkt.hdr.tokens <= NUM_TOKENS, "token count");
     check(!pkt.hdr.owner || pkt.hdr.has_data, "owner token without data");
     check(!pkt.hdr.dirty || pkt.hdr.owner, "dirty without the owner token");
-    if (!requests[key].write) begin
+    if (!requests[key].write && !requests[key].persistent) begin
       check(pkt.hdr.tokens == 1 && pkt.hdr.has_data, "a read takes one token with the data");
+    end
+    if (requests[key].persistent) begin
+      check(pkt.hdr.has_data == pkt.hdr.owner, "forwarded data goes with the owner token");
     end
     if (pkt.hdr.has_data) begin
       check(pkt.data == lines[addr].data, $sformatf("data of line %h", addr));
@@ -706,7 +783,7 @@ module tb_req_engine;
     header.tag    = TAG_W'(next_tag / (NUM_SOCKETS - 1));
     header.addr   = addr;
     next_tag++;
-    requests[key] = '{addr: addr, write: write, answers: 0};
+    requests[key] = '{addr: addr, write: write, persistent: 1'b0, answers: 0};
     lane_q[lane_of(addr)].push_back(header);
   endtask
 
@@ -1065,6 +1142,7 @@ module tb_req_engine;
     void'($urandom(seed));
     req_timeout   = 16'd300;
     ready_percent = 100;
+    yield_percent = 100;
     delay_max     = 4;
     hold_reads    = 1'b0;
     repeat (5) @(posedge clk);

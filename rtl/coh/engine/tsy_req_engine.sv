@@ -133,34 +133,40 @@ module tsy_req_engine
   logic           [RQE_IDX_W-1:0] local_index;
   tsy_rqe_alloc_t                 local_alloc;
   tsy_rqe_alloc_t                 alloc;
+  tsy_rqe_check_t [NUM_LANES-1:0] check;
   logic                           intake_idle;
 
   tsy_req_engine_intake u_intake (
-      .clk_i              (clk_i),
-      .rst_ni             (rst_ni),
-      .run_i              (run_q),
-      .socket_id_i        (socket_id_i),
-      .home_lsb_i         (home_lsb_i),
-      .req_valid_i        (req_valid_i),
-      .req_ready_o        (req_ready_o),
-      .req_i              (req_i),
-      .tc_req_valid_o     (tc_req_valid_o[NUM_LANES-1:0]),
-      .tc_req_ready_i     (tc_req_ready_i[NUM_LANES-1:0]),
-      .tc_req_o           (tc_req_o[NUM_LANES-1:0]),
-      .tc_rsp_valid_i     (tc_rsp_valid_i[NUM_LANES-1:0]),
-      .tc_rsp_ready_o     (tc_rsp_ready_o[NUM_LANES-1:0]),
-      .tc_rsp_i           (tc_rsp_i[NUM_LANES-1:0]),
-      .hf_req_valid_o     (hf_req_valid_o[RQE_HF_INTAKE]),
-      .hf_req_ready_i     (hf_req_ready_i[RQE_HF_INTAKE]),
-      .hf_req_o           (hf_req_o[RQE_HF_INTAKE]),
-      .alloc_valid_o      (alloc_valid),
-      .alloc_free_i       (alloc_free),
-      .alloc_o            (alloc),
-      .local_alloc_valid_o(local_alloc_valid),
-      .local_free_i       (local_free),
-      .local_index_i      (local_index),
-      .local_alloc_o      (local_alloc),
-      .idle_o             (intake_idle)
+      .clk_i                (clk_i),
+      .rst_ni               (rst_ni),
+      .run_i                (run_q),
+      .socket_id_i          (socket_id_i),
+      .home_lsb_i           (home_lsb_i),
+      .req_valid_i          (req_valid_i),
+      .req_ready_o          (req_ready_o),
+      .req_i                (req_i),
+      .tc_req_valid_o       (tc_req_valid_o[NUM_LANES-1:0]),
+      .tc_req_ready_i       (tc_req_ready_i[NUM_LANES-1:0]),
+      .tc_req_o             (tc_req_o[NUM_LANES-1:0]),
+      .tc_rsp_valid_i       (tc_rsp_valid_i[NUM_LANES-1:0]),
+      .tc_rsp_ready_o       (tc_rsp_ready_o[NUM_LANES-1:0]),
+      .tc_rsp_i             (tc_rsp_i[NUM_LANES-1:0]),
+      .hf_req_valid_o       (hf_req_valid_o[RQE_HF_INTAKE]),
+      .hf_req_ready_i       (hf_req_ready_i[RQE_HF_INTAKE]),
+      .hf_req_o             (hf_req_o[RQE_HF_INTAKE]),
+      .alloc_valid_o        (alloc_valid),
+      .alloc_free_i         (alloc_free),
+      .alloc_o              (alloc),
+      .local_alloc_valid_o  (local_alloc_valid),
+      .local_free_i         (local_free),
+      .local_index_i        (local_index),
+      .local_alloc_o        (local_alloc),
+      .lookup_valid_o       (lookup_valid_o),
+      .lookup_addr_o        (lookup_addr_o),
+      .lookup_result_valid_i(lookup_result_valid_i),
+      .lookup_active_i      (lookup_active_i),
+      .check_o              (check),
+      .idle_o               (intake_idle)
   );
 
   // ===========================================================================
@@ -176,46 +182,66 @@ module tsy_req_engine
   logic             [RQE_ENTRIES-1:0] snoop_taken;
   logic             [RQE_ENTRIES-1:0] data_taken;
   logic             [RQE_ENTRIES-1:0] done_taken;
+  logic             [RQE_ENTRIES-1:0] forward_taken;
+  logic             [RQE_ENTRIES-1:0] yield_taken;
   tsy_rqe_answer_t                    tc_answer;
+  tsy_rqe_answer_t                    forward_answer;
   tsy_rqe_answer_t                    hf_answer;
   tsy_rqe_answer_t                    acquire_answer;
   tsy_rqe_snooped_t                   snooped;
   tsy_rqe_read_t                      read_event;
   logic                               cancel_apply;
   logic                               entries_idle;
+  logic                               forward_alloc_valid;
+  logic                               forward_free;
+  tsy_rqe_alloc_t                     forward_alloc;
+  logic                               merge_valid;
+  logic             [  RQE_IDX_W-1:0] merge_index;
+  tsy_rqe_target_t                    merge_target;
 
   tsy_req_engine_entries u_entries (
-      .clk_i               (clk_i),
-      .rst_ni              (rst_ni),
-      .req_timeout_i       (req_timeout_i),
-      .alloc_valid_i       (alloc_valid),
-      .alloc_free_o        (alloc_free),
-      .local_alloc_valid_i (local_alloc_valid),
-      .local_free_o        (local_free),
-      .local_index_o       (local_index),
-      .local_alloc_i       (local_alloc),
-      .alloc_i             (alloc),
-      .tc_taken_i          (tc_taken),
-      .hf_taken_i          (hf_taken),
-      .mesh_req_taken_i    (mesh_req_taken),
-      .ack_taken_i         (ack_taken),
-      .snoop_taken_i       (snoop_taken),
-      .data_taken_i        (data_taken),
-      .done_taken_i        (done_taken),
-      .tc_answer_i         (tc_answer),
-      .hf_answer_i         (hf_answer),
-      .acquire_answer_i    (acquire_answer),
-      .snooped_i           (snooped),
-      .read_i              (read_event),
-      .write_ack_valid_i   (write_ack_valid_i && write_ack_ready_o),
-      .write_ack_index_i   (write_ack_i),
-      .cancel_valid_i      (cancel_apply),
-      .cancel_index_i      (cancel_q.entry),
-      .tracker_done_valid_i(tracker_done_valid_i),
-      .tracker_done_entry_i(tracker_done_entry_i),
-      .state_o             (state),
-      .entry_o             (entry),
-      .idle_o              (entries_idle)
+      .clk_i                (clk_i),
+      .rst_ni               (rst_ni),
+      .req_timeout_i        (req_timeout_i),
+      .alloc_valid_i        (alloc_valid),
+      .alloc_free_o         (alloc_free),
+      .local_alloc_valid_i  (local_alloc_valid),
+      .local_free_o         (local_free),
+      .local_index_o        (local_index),
+      .local_alloc_i        (local_alloc),
+      .alloc_i              (alloc),
+      .forward_alloc_valid_i(forward_alloc_valid),
+      .forward_free_o       (forward_free),
+      .forward_alloc_i      (forward_alloc),
+      .merge_valid_i        (merge_valid),
+      .merge_index_i        (merge_index),
+      .merge_target_i       (merge_target),
+      .check_i              (check),
+      .tc_taken_i           (tc_taken | forward_taken),
+      .hf_taken_i           (hf_taken),
+      .mesh_req_taken_i     (mesh_req_taken),
+      .ack_taken_i          (ack_taken),
+      .snoop_taken_i        (snoop_taken),
+      .data_taken_i         (data_taken),
+      .done_taken_i         (done_taken),
+      .yield_taken_i        (yield_taken),
+      .tc_answer_i          (tc_answer),
+      .forward_answer_i     (forward_answer),
+      .hf_answer_i          (hf_answer),
+      .acquire_answer_i     (acquire_answer),
+      .snooped_i            (snooped),
+      .read_i               (read_event),
+      .write_ack_valid_i    (write_ack_valid_i && write_ack_ready_o),
+      .write_ack_index_i    (write_ack_i),
+      .cancel_valid_i       (cancel_apply),
+      .cancel_index_i       (cancel_q.entry),
+      .tracker_done_valid_i (tracker_done_valid_i),
+      .tracker_done_entry_i (tracker_done_entry_i),
+      .engine_done_valid_i  (done_valid_o),
+      .engine_done_entry_i  (done_entry_o),
+      .state_o              (state),
+      .entry_o              (entry),
+      .idle_o               (entries_idle)
   );
 
   assign idle_o = entries_idle && intake_idle;
@@ -240,7 +266,7 @@ module tsy_req_engine
     logic tag_op;
 
     assign tag_op = (state[e] == RQE_ACQ_REQ) || (state[e] == RQE_REL_REQ);
-    assign tc_request[e] = tag_op && !entry[e].local_line;
+    assign tc_request[e] = tag_op && !entry[e].local_line && !entry[e].forward;
     assign hf_request[e] = (tag_op || (state[e] == RQE_TAKE_REQ)) && entry[e].local_line;
     assign mesh_req_request[e] = (state[e] == RQE_READ_REQ) || (state[e] == RQE_WLINE_REQ);
     assign ack_request[e] = (state[e] == RQE_ACK_REQ);
@@ -416,7 +442,8 @@ module tsy_req_engine
   always_comb begin
     snoop_o = '0;
     snoop_o.id = AGENT_IDX_W'(snoop_index);
-    snoop_o.opcode = entry[snoop_index].plan.unique_access ? MSNP_UNIQUE : MSNP_SHARED;
+    snoop_o.opcode = (entry[snoop_index].plan.unique_access || entry[snoop_index].plan.invalidate)
+                   ? MSNP_UNIQUE : MSNP_SHARED;
     snoop_o.presence = snoop_targets(
       entry[snoop_index].keep.presence,
       entry[snoop_index].keep.responsible,
@@ -443,6 +470,9 @@ module tsy_req_engine
       .tc_rsp_valid_i     (tc_rsp_valid_i[RQE_TC_ENGINE]),
       .tc_rsp_ready_o     (tc_rsp_ready_o[RQE_TC_ENGINE]),
       .tc_rsp_i           (tc_rsp_i[RQE_TC_ENGINE]),
+      .forward_rsp_valid_i(tc_rsp_valid_i[RQE_TC_FORWARD]),
+      .forward_rsp_ready_o(tc_rsp_ready_o[RQE_TC_FORWARD]),
+      .forward_rsp_i      (tc_rsp_i[RQE_TC_FORWARD]),
       .hf_rsp_valid_i     (hf_rsp_valid_i[RQE_HF_ENGINE]),
       .hf_rsp_ready_o     (hf_rsp_ready_o[RQE_HF_ENGINE]),
       .hf_rsp_i           (hf_rsp_i[RQE_HF_ENGINE]),
@@ -456,6 +486,7 @@ module tsy_req_engine
       .snoop_done_ready_o (snoop_done_ready_o),
       .snoop_done_i       (snoop_done_i),
       .tc_answer_o        (tc_answer),
+      .forward_answer_o   (forward_answer),
       .hf_answer_o        (hf_answer),
       .acquire_answer_o   (acquire_answer),
       .snooped_o          (snooped),
@@ -599,36 +630,53 @@ module tsy_req_engine
     endcase
   end
 
+  // Forwarding entries serve another socket's persistent request, and the
+  // home snoop is retried instead
   assign cancel_apply = cancel_valid_q && cancel_open && entry[cancel_q.entry].local_line
+                        && !entry[cancel_q.entry].forward
                         && (entry[cancel_q.entry].addr == cancel_q.addr)
                         && (32'(cancel_q.entry) < RQE_ENTRIES);
 
   // ===========================================================================
-  // Forwarding: persistent actions arrive in a later revision
+  // Forwarding to persistent requesters
   // ===========================================================================
 
-  assign action_ready_o = run_q;
+  tsy_req_engine_forward u_forward (
+      .clk_i         (clk_i),
+      .rst_ni        (rst_ni),
+      .run_i         (run_q),
+      .socket_id_i   (socket_id_i),
+      .home_lsb_i    (home_lsb_i),
+      .state_i       (state),
+      .entry_i       (entry),
+      .action_valid_i(action_valid_i),
+      .action_ready_o(action_ready_o),
+      .action_i      (action_i),
+      .alloc_valid_o (forward_alloc_valid),
+      .alloc_free_i  (forward_free),
+      .alloc_o       (forward_alloc),
+      .merge_valid_o (merge_valid),
+      .merge_index_o (merge_index),
+      .merge_target_o(merge_target),
+      .tc_req_valid_o(tc_req_valid_o[RQE_TC_FORWARD]),
+      .tc_req_ready_i(tc_req_ready_i[RQE_TC_FORWARD]),
+      .tc_req_o      (tc_req_o[RQE_TC_FORWARD]),
+      .tc_taken_o    (forward_taken),
+      .yield_valid_o (yield_valid_o),
+      .yield_ready_i (yield_ready_i),
+      .yield_o       (yield_o),
+      .yield_taken_o (yield_taken)
+  );
 
-  logic unused_action;
+  // Only the active flag of a lookup decides
+  logic unused_lookup;
 
-  assign unused_action = ^{action_i, lookup_result_valid_i, lookup_active_i, lookup_socket_i,
-                           lookup_slot_i, lookup_write_i, yield_ready_i};
-
-  assign lookup_valid_o = '0;
-  assign lookup_addr_o = '0;
-  assign yield_valid_o = 1'b0;
-  assign yield_o = '0;
-
-  assign tc_req_valid_o[RQE_TC_FORWARD] = 1'b0;
-  assign tc_req_o[RQE_TC_FORWARD] = '0;
-  assign tc_rsp_ready_o[RQE_TC_FORWARD] = run_q;
+  assign unused_lookup = ^{lookup_socket_i, lookup_slot_i, lookup_write_i};
 
   // ===========================================================================
   // Checks
   // ===========================================================================
 
-  `TSY_ASSERT(a_no_action, !action_valid_i, clk_i, rst_ni)
-  `TSY_ASSERT(a_no_forward_answer, !tc_rsp_valid_i[RQE_TC_FORWARD], clk_i, rst_ni)
   `TSY_ASSERT_IF(a_cancel_entry_range, cancel_valid_i, 32'(cancel_i.entry) < RQE_ENTRIES, clk_i,
                  rst_ni)
   `TSY_ASSERT_IF(a_tokens_sent, inject_rsp_valid_o,

@@ -23,6 +23,9 @@ module tsy_req_engine_answers
     input  logic        tc_rsp_valid_i,
     output logic        tc_rsp_ready_o,
     input  tsy_tc_rsp_t tc_rsp_i,
+    input  logic        forward_rsp_valid_i,
+    output logic        forward_rsp_ready_o,
+    input  tsy_tc_rsp_t forward_rsp_i,
     input  logic        hf_rsp_valid_i,
     output logic        hf_rsp_ready_o,
     input  tsy_hf_rsp_t hf_rsp_i,
@@ -41,6 +44,7 @@ module tsy_req_engine_answers
     input  tsy_mesh_snp_done_t snoop_done_i,
 
     output tsy_rqe_answer_t  tc_answer_o,
+    output tsy_rqe_answer_t  forward_answer_o,
     output tsy_rqe_answer_t  hf_answer_o,
     output tsy_rqe_answer_t  acquire_answer_o,
     output tsy_rqe_snooped_t snooped_o,
@@ -51,6 +55,28 @@ module tsy_req_engine_answers
     output logic [RQE_IDX_W-1:0] buffer_index_o,
     output logic [   LINE_W-1:0] buffer_data_o
 );
+
+  // Persistent request of a forwarding entry
+  function automatic tsy_rqe_target_t target_of(tsy_rqe_entry_t record);
+    tsy_rqe_target_t target;
+    target.active = record.active;
+    target.socket = record.src;
+    target.slot   = PSLOT_W'(record.tag);
+    target.write  = record.write;
+    return target;
+  endfunction
+
+  // A transient local request blocked by the persistent table check takes
+  // nothing and does not wait for a busy way
+  function automatic tsy_rqe_decision_t local_decide(
+      tsy_tag_status_e status, tsy_agent_t agent, tsy_hf_fields_t fields, tsy_rqe_entry_t record);
+    tsy_rqe_decision_t decision;
+    decision = hf_decide(status, agent, fields, record.write, record.cancelled || record.blocked);
+    if (record.blocked && (decision.next == RQE_DEFER)) begin
+      decision.next = RQE_FREE;
+    end
+    return decision;
+  endfunction
 
   // ===========================================================================
   // Token cache answers, registered and then applied
@@ -89,12 +115,60 @@ module tsy_req_engine_answers
     tc_answer_o.index = tc_index;
     tc_answer_o.next  = RQE_DONE_REQ;
     if (state_i[tc_index] == RQE_ACQ_WAIT) begin
-      tc_answer_o.next          = tc_decision.next;
-      tc_answer_o.load          = 1'b1;
-      tc_answer_o.defer_tracker = tc_decision.defer_tracker;
-      tc_answer_o.tracker       = tc_decision.tracker;
-      tc_answer_o.plan          = tc_decision.plan;
-      tc_answer_o.keep          = tc_decision.keep;
+      tc_answer_o.next       = tc_decision.next;
+      tc_answer_o.load       = 1'b1;
+      tc_answer_o.wait_agent = tc_decision.wait_agent;
+      tc_answer_o.plan       = tc_decision.plan;
+      tc_answer_o.keep       = tc_decision.keep;
+    end
+  end
+
+  // ===========================================================================
+  // Token cache answers of forwarding entries
+  // ===========================================================================
+
+  logic        forward_rsp_valid_q;
+  tsy_tc_rsp_t forward_rsp_q;
+
+  assign forward_rsp_ready_o = run_i;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      forward_rsp_valid_q <= 1'b0;
+    end else begin
+      forward_rsp_valid_q <= forward_rsp_valid_i && run_i;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (forward_rsp_valid_i) begin
+      forward_rsp_q <= forward_rsp_i;
+    end
+  end
+
+  logic              [RQE_IDX_W-1:0] forward_index;
+  tsy_rqe_decision_t                 forward_decision;
+
+  assign forward_index = forward_rsp_q.id[RQE_IDX_W-1:0];
+  assign forward_decision = tc_forward(
+      forward_rsp_q.status,
+      forward_rsp_q.agent,
+      forward_rsp_q.fields,
+      target_of(
+          entry_i[forward_index])
+  );
+
+  always_comb begin
+    forward_answer_o       = '0;
+    forward_answer_o.valid = forward_rsp_valid_q;
+    forward_answer_o.index = forward_index;
+    forward_answer_o.next  = RQE_DONE_REQ;
+    if (state_i[forward_index] == RQE_ACQ_WAIT) begin
+      forward_answer_o.next       = forward_decision.next;
+      forward_answer_o.load       = 1'b1;
+      forward_answer_o.wait_agent = forward_decision.wait_agent;
+      forward_answer_o.plan       = forward_decision.plan;
+      forward_answer_o.keep       = forward_decision.keep;
     end
   end
 
@@ -125,13 +199,16 @@ module tsy_req_engine_answers
   tsy_rqe_decision_t                 hf_decision;
 
   assign hf_index = hf_rsp_q.id[RQE_IDX_W-1:0];
-  assign hf_decision = hf_decide(
-      hf_rsp_q.status,
-      hf_rsp_q.agent,
-      hf_rsp_q.fields,
-      entry_i[hf_index].write,
-      entry_i[hf_index].cancelled
-  );
+
+  always_comb begin
+    if (entry_i[hf_index].forward) begin
+      hf_decision = hf_forward(hf_rsp_q.status, hf_rsp_q.agent, hf_rsp_q.fields,
+                               target_of(entry_i[hf_index]));
+    end else begin
+      hf_decision =
+          local_decide(hf_rsp_q.status, hf_rsp_q.agent, hf_rsp_q.fields, entry_i[hf_index]);
+    end
+  end
 
   // The fields before the take are kept so that a cancel can restore them.
   // The take's own answer is dropped, because the read leaves as soon as the
@@ -144,8 +221,8 @@ module tsy_req_engine_answers
       RQE_ACQ_WAIT: begin
         hf_answer_o.next           = hf_decision.next;
         hf_answer_o.load           = 1'b1;
-        hf_answer_o.defer_tracker  = hf_decision.defer_tracker;
-        hf_answer_o.tracker        = hf_decision.tracker;
+        hf_answer_o.wait_agent     = hf_decision.wait_agent;
+        hf_answer_o.again          = hf_decision.again;
         hf_answer_o.plan           = hf_decision.plan;
         hf_answer_o.keep           = hf_decision.keep;
         hf_answer_o.restore_tokens = hf_rsp_q.fields.tokens;
@@ -187,12 +264,8 @@ module tsy_req_engine_answers
   tsy_rqe_decision_t                 acquire_decision;
 
   assign acquire_index = acquire_rsp_q.id[RQE_IDX_W-1:0];
-  assign acquire_decision = hf_decide(
-      acquire_rsp_q.status,
-      acquire_rsp_q.agent,
-      acquire_rsp_q.fields,
-      entry_i[acquire_index].write,
-      entry_i[acquire_index].cancelled
+  assign acquire_decision = local_decide(
+      acquire_rsp_q.status, acquire_rsp_q.agent, acquire_rsp_q.fields, entry_i[acquire_index]
   );
 
   always_comb begin
@@ -201,8 +274,7 @@ module tsy_req_engine_answers
     acquire_answer_o.index          = acquire_index;
     acquire_answer_o.next           = acquire_decision.next;
     acquire_answer_o.load           = 1'b1;
-    acquire_answer_o.defer_tracker  = acquire_decision.defer_tracker;
-    acquire_answer_o.tracker        = acquire_decision.tracker;
+    acquire_answer_o.wait_agent     = acquire_decision.wait_agent;
     acquire_answer_o.plan           = acquire_decision.plan;
     acquire_answer_o.keep           = acquire_decision.keep;
     acquire_answer_o.restore_tokens = acquire_rsp_q.fields.tokens;
@@ -311,6 +383,10 @@ module tsy_req_engine_answers
     tc_rsp_q.addr,
     tc_rsp_q.way,
     tc_rsp_q.state,
+    forward_rsp_q.id[TAG_ID_W-1:RQE_IDX_W],
+    forward_rsp_q.addr,
+    forward_rsp_q.way,
+    forward_rsp_q.state,
     hf_rsp_q.id[TAG_ID_W-1:RQE_IDX_W],
     hf_rsp_q.addr,
     hf_rsp_q.way,
@@ -326,6 +402,14 @@ module tsy_req_engine_answers
 
   `TSY_ASSERT_IF(a_tc_release_bound, tc_rsp_valid_q && (state_i[tc_index] == RQE_REL_WAIT),
                  (tc_rsp_q.status == TRS_OK) || (tc_rsp_q.status == TRS_FREED), clk_i, rst_ni)
+  `TSY_ASSERT_IF(
+      a_forward_release_bound, forward_rsp_valid_q && (state_i[forward_index] == RQE_REL_WAIT),
+      (forward_rsp_q.status == TRS_OK) || (forward_rsp_q.status == TRS_FREED), clk_i, rst_ni)
+  `TSY_ASSERT_IF(a_forward_answer_entry, forward_rsp_valid_q,
+                 entry_i[forward_index].forward && !entry_i[forward_index].local_line, clk_i,
+                 rst_ni)
+  `TSY_ASSERT_IF(a_tc_answer_entry, tc_rsp_valid_q,
+                 !entry_i[tc_index].forward && !entry_i[tc_index].local_line, clk_i, rst_ni)
   `TSY_ASSERT_IF(a_hf_write_bound, hf_rsp_valid_q && (state_i[hf_index] != RQE_ACQ_WAIT),
                  (hf_rsp_q.status == TRS_OK) || (hf_rsp_q.status == TRS_FREED), clk_i, rst_ni)
   `TSY_ASSERT_IF(a_acquire_waiting, acquire_rsp_valid_q, state_i[acquire_index] == RQE_ACQ_WAIT,

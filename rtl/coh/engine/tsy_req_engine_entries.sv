@@ -24,6 +24,19 @@ module tsy_req_engine_entries
     output logic           [RQE_IDX_W-1:0] local_index_o,
     input  tsy_rqe_alloc_t                 local_alloc_i,
 
+    // New forwarding entry, from the reserve first
+    input  logic           forward_alloc_valid_i,
+    output logic           forward_free_o,
+    input  tsy_rqe_alloc_t forward_alloc_i,
+
+    // Action merged into a forwarding entry that has not decided yet
+    input logic                            merge_valid_i,
+    input logic            [RQE_IDX_W-1:0] merge_index_i,
+    input tsy_rqe_target_t                 merge_target_i,
+
+    // Persistent table checks of local entries
+    input tsy_rqe_check_t [NUM_LANES-1:0] check_i,
+
     // Streams that took an entry's request this cycle
     input logic [RQE_ENTRIES-1:0] tc_taken_i,
     input logic [RQE_ENTRIES-1:0] hf_taken_i,
@@ -32,9 +45,11 @@ module tsy_req_engine_entries
     input logic [RQE_ENTRIES-1:0] snoop_taken_i,
     input logic [RQE_ENTRIES-1:0] data_taken_i,
     input logic [RQE_ENTRIES-1:0] done_taken_i,
+    input logic [RQE_ENTRIES-1:0] yield_taken_i,
 
     // Answers
     input tsy_rqe_answer_t                  tc_answer_i,
+    input tsy_rqe_answer_t                  forward_answer_i,
     input tsy_rqe_answer_t                  hf_answer_i,
     input tsy_rqe_answer_t                  acquire_answer_i,
     input tsy_rqe_snooped_t                 snooped_i,
@@ -44,9 +59,11 @@ module tsy_req_engine_entries
     input logic                             cancel_valid_i,
     input logic             [RQE_IDX_W-1:0] cancel_index_i,
 
-    // Trackers that released their line
-    input logic [1:0]                tracker_done_valid_i,
-    input logic [1:0][TRK_IDX_W-1:0] tracker_done_entry_i,
+    // Trackers and engine entries that released their line
+    input logic [          1:0]                tracker_done_valid_i,
+    input logic [          1:0][TRK_IDX_W-1:0] tracker_done_entry_i,
+    input logic                                engine_done_valid_i,
+    input logic [RQE_IDX_W-1:0]                engine_done_entry_i,
 
     output tsy_rqe_state_e [RQE_ENTRIES-1:0] state_o,
     output tsy_rqe_entry_t [RQE_ENTRIES-1:0] entry_o,
@@ -99,9 +116,25 @@ module tsy_req_engine_entries
 
   assign local_reversed = free_reversed & ~(free_reversed - 1'b1);
 
+  // Forwarding takes the lowest free reserved entry, or the lowest free
+  // transient entry in a cycle without a remote allocation
+  logic [RQE_PERSIST_RSV-1:0] reserve_free;
+  logic [RQE_PERSIST_RSV-1:0] reserve_pick;
+  logic                       forward_transient;
+  logic [  RQE_TRANSIENT-1:0] forward_taken;
+
+  for (genvar e = 0; e < RQE_PERSIST_RSV; e++) begin : g_reserve_free
+    assign reserve_free[e] = (entry_state[RQE_TRANSIENT+e] == RQE_FREE);
+  end
+
+  assign reserve_pick      = reserve_free & ~(reserve_free - 1'b1);
+  assign forward_transient = (reserve_free == '0) && !alloc_valid_i;
+  assign forward_free_o    = (reserve_free != '0) || (forward_transient && (free_mask != '0));
+  assign forward_taken     = (forward_alloc_valid_i && forward_transient) ? alloc_pick : '0;
+
   // The last free entry goes to a remote line when both ask for it
-  assign alloc_taken    = alloc_valid_i ? alloc_pick : '0;
-  assign local_free_o   = ((free_mask & ~alloc_taken) != '0);
+  assign alloc_taken       = alloc_valid_i ? alloc_pick : '0;
+  assign local_free_o      = ((free_mask & ~alloc_taken & ~forward_taken) != '0);
 
   always_comb begin
     local_index_o = '0;
@@ -117,17 +150,26 @@ module tsy_req_engine_entries
   for (genvar e = 0; e < RQE_ENTRIES; e++) begin : g_entry
     logic           alloc_hit;
     logic           local_hit;
+    logic           forward_hit;
     tsy_rqe_alloc_t alloc_data;
 
     if (e < RQE_TRANSIENT) begin : g_alloc
-      assign alloc_hit = alloc_valid_i && alloc_pick[e];
-      assign local_hit = local_alloc_valid_i && local_pick[e];
+      assign alloc_hit   = alloc_valid_i && alloc_pick[e];
+      assign local_hit   = local_alloc_valid_i && local_pick[e];
+      assign forward_hit = forward_taken[e];
     end else begin : g_reserved
-      assign alloc_hit = 1'b0;
-      assign local_hit = 1'b0;
+      assign alloc_hit   = 1'b0;
+      assign local_hit   = 1'b0;
+      assign forward_hit = forward_alloc_valid_i && reserve_pick[e-RQE_TRANSIENT];
     end
 
-    assign alloc_data = local_hit ? local_alloc_i : alloc_i;
+    always_comb begin
+      unique case (1'b1)
+        local_hit:   alloc_data = local_alloc_i;
+        forward_hit: alloc_data = forward_alloc_i;
+        default:     alloc_data = alloc_i;
+      endcase
+    end
 
     tsy_req_engine_entry u_entry (
         .clk_i               (clk_i),
@@ -136,7 +178,7 @@ module tsy_req_engine_entries
         .now_i               (now_q),
         .poll_i              (poll),
         .req_timeout_i       (req_timeout_i),
-        .alloc_i             (alloc_hit || local_hit),
+        .alloc_i             (alloc_hit || local_hit || forward_hit),
         .alloc_data_i        (alloc_data),
         .tag_taken_i         (tc_taken_i[e] || hf_taken_i[e]),
         .mesh_req_taken_i    (mesh_req_taken_i[e]),
@@ -144,7 +186,9 @@ module tsy_req_engine_entries
         .snoop_taken_i       (snoop_taken_i[e]),
         .data_taken_i        (data_taken_i[e]),
         .done_taken_i        (done_taken_i[e]),
+        .yield_taken_i       (yield_taken_i[e]),
         .tc_answer_i         (tc_answer_i),
+        .forward_answer_i    (forward_answer_i),
         .hf_answer_i         (hf_answer_i),
         .acquire_answer_i    (acquire_answer_i),
         .snooped_i           (snooped_i),
@@ -153,8 +197,13 @@ module tsy_req_engine_entries
         .write_ack_index_i   (write_ack_index_i),
         .cancel_valid_i      (cancel_valid_i),
         .cancel_index_i      (cancel_index_i),
+        .check_i             (check_i),
+        .merge_i             (merge_valid_i && (merge_index_i == RQE_IDX_W'(e))),
+        .merge_target_i      (merge_target_i),
         .tracker_done_valid_i(tracker_done_valid_i),
         .tracker_done_entry_i(tracker_done_entry_i),
+        .engine_done_valid_i (engine_done_valid_i),
+        .engine_done_entry_i (engine_done_entry_i),
         .state_o             (entry_state[e]),
         .entry_o             (entry_record[e])
     );
@@ -180,5 +229,9 @@ module tsy_req_engine_entries
   `TSY_ASSERT_IF(a_local_has_room, local_alloc_valid_i, local_free_o, clk_i, rst_ni)
   `TSY_ASSERT_IF(a_alloc_remote, alloc_valid_i, !alloc_i.local_line, clk_i, rst_ni)
   `TSY_ASSERT_IF(a_alloc_local, local_alloc_valid_i, local_alloc_i.local_line, clk_i, rst_ni)
+  `TSY_ASSERT_IF(a_forward_has_room, forward_alloc_valid_i, forward_free_o, clk_i, rst_ni)
+  `TSY_ASSERT_IF(a_forward_alloc, forward_alloc_valid_i, forward_alloc_i.forward, clk_i, rst_ni)
+  `TSY_ASSERT_IF(a_forward_distinct, forward_alloc_valid_i && local_alloc_valid_i,
+                 (forward_taken & local_pick) == '0, clk_i, rst_ni)
 
 endmodule

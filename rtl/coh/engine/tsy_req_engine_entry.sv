@@ -6,6 +6,7 @@
 
 module tsy_req_engine_entry
   import tsy_pkg::*;
+  import tsy_tag_pkg::*;
   import tsy_req_engine_pkg::*;
 (
     input logic clk_i,
@@ -28,9 +29,11 @@ module tsy_req_engine_entry
     input logic snoop_taken_i,
     input logic data_taken_i,
     input logic done_taken_i,
+    input logic yield_taken_i,
 
     // Answers, each for the entry it names
     input tsy_rqe_answer_t                  tc_answer_i,
+    input tsy_rqe_answer_t                  forward_answer_i,
     input tsy_rqe_answer_t                  hf_answer_i,
     input tsy_rqe_answer_t                  acquire_answer_i,
     input tsy_rqe_snooped_t                 snooped_i,
@@ -40,8 +43,17 @@ module tsy_req_engine_entry
     input logic                             cancel_valid_i,
     input logic             [RQE_IDX_W-1:0] cancel_index_i,
 
-    input logic [1:0]                tracker_done_valid_i,
-    input logic [1:0][TRK_IDX_W-1:0] tracker_done_entry_i,
+    // Persistent table check of a local request, and a later action that
+    // replaces the request this forwarding entry serves
+    input tsy_rqe_check_t  [NUM_LANES-1:0] check_i,
+    input logic                            merge_i,
+    input tsy_rqe_target_t                 merge_target_i,
+
+    // Agents that released their line
+    input logic [          1:0]                tracker_done_valid_i,
+    input logic [          1:0][TRK_IDX_W-1:0] tracker_done_entry_i,
+    input logic                                engine_done_valid_i,
+    input logic [RQE_IDX_W-1:0]                engine_done_entry_i,
 
     output tsy_rqe_state_e state_o,
     output tsy_rqe_entry_t entry_o
@@ -53,6 +65,9 @@ module tsy_req_engine_entry
   tsy_rqe_entry_t                  entry_q;
 
   logic                            tc_hit;
+  logic                            forward_hit;
+  logic                            check_hit;
+  logic                            check_blocked;
   logic                            hf_hit;
   logic                            acquire_hit;
   logic                            answer_hit;
@@ -61,7 +76,7 @@ module tsy_req_engine_entry
   logic                            read_hit;
   logic                            write_ack_hit;
   logic                            cancel_hit;
-  logic                            tracker_wake;
+  logic                            agent_wake;
   logic                            expired;
   logic            [TIMEOUT_W-1:0] waited;
   tsy_rqe_state_e                  after_data;
@@ -71,28 +86,56 @@ module tsy_req_engine_entry
   // ===========================================================================
 
   assign tc_hit        = tc_answer_i.valid && (tc_answer_i.index == index_i);
+  assign forward_hit   = forward_answer_i.valid && (forward_answer_i.index == index_i);
   assign hf_hit        = hf_answer_i.valid && (hf_answer_i.index == index_i);
   assign acquire_hit   = acquire_answer_i.valid && (acquire_answer_i.index == index_i);
-  assign answer_hit    = tc_hit || hf_hit || acquire_hit;
-  assign answer        = acquire_hit ? acquire_answer_i : hf_hit ? hf_answer_i : tc_answer_i;
+  assign answer_hit    = tc_hit || forward_hit || hf_hit || acquire_hit;
   assign snooped_hit   = snooped_i.valid && (snooped_i.index == index_i);
   assign read_hit      = read_i.valid && (read_i.index == index_i);
   assign write_ack_hit = write_ack_valid_i && (write_ack_index_i == index_i);
   assign cancel_hit    = cancel_valid_i && (cancel_index_i == index_i);
 
-  // Deferred behind a tracker until it pulses done, or the next poll
   always_comb begin
-    tracker_wake = poll_i;
-    for (int lane = 0; lane < 2; lane++) begin
-      if (tracker_done_valid_i[lane] && entry_q.defer_tracker
-          && (tracker_done_entry_i[lane] == entry_q.tracker)) begin
-        tracker_wake = 1'b1;
+    unique case (1'b1)
+      acquire_hit: answer = acquire_answer_i;
+      hf_hit:      answer = hf_answer_i;
+      forward_hit: answer = forward_answer_i;
+      default:     answer = tc_answer_i;
+    endcase
+  end
+
+  always_comb begin
+    check_hit     = 1'b0;
+    check_blocked = 1'b0;
+    for (int lane = 0; lane < NUM_LANES; lane++) begin
+      if (check_i[lane].valid && (check_i[lane].index == index_i)) begin
+        check_hit     = 1'b1;
+        check_blocked = check_i[lane].blocked;
       end
     end
   end
 
+  // Deferred behind a tracker or an engine entry until it pulses done, or
+  // the next poll
+  always_comb begin
+    agent_wake = poll_i;
+    if (entry_q.wait_agent.kind == AGK_TRACKER) begin
+      for (int lane = 0; lane < 2; lane++) begin
+        if (tracker_done_valid_i[lane]
+            && (tracker_done_entry_i[lane] == TRK_IDX_W'(entry_q.wait_agent.index))) begin
+          agent_wake = 1'b1;
+        end
+      end
+    end
+    if ((entry_q.wait_agent.kind == AGK_ENGINE) && engine_done_valid_i
+        && (engine_done_entry_i == RQE_IDX_W'(entry_q.wait_agent.index))) begin
+      agent_wake = 1'b1;
+    end
+  end
+
+  // Forwarding entries never time out
   assign waited = now_i - entry_q.start;
-  assign expired = (waited >= req_timeout_i);
+  assign expired = !entry_q.forward && (waited >= req_timeout_i);
 
   // A cancelled entry writes dirty data home before it restores the tokens
   assign after_data = !entry_q.cancelled ? RQE_SEND_REQ
@@ -108,16 +151,19 @@ module tsy_req_engine_entry
 
     unique case (state_q)
       RQE_FREE: begin
-        // The intake sends the acquire of a local line itself
+        // The intake sends the acquire of a local transient request itself
         if (alloc_i) begin
-          state_d            = alloc_data_i.local_line ? RQE_ACQ_WAIT : RQE_ACQ_REQ;
-          entry_d            = '0;
+          state_d = (alloc_data_i.local_line && !alloc_data_i.forward) ? RQE_ACQ_WAIT : RQE_ACQ_REQ;
+          entry_d = '0;
           entry_d.local_line = alloc_data_i.local_line;
-          entry_d.write      = alloc_data_i.write;
-          entry_d.src        = alloc_data_i.src;
-          entry_d.tag        = alloc_data_i.tag;
-          entry_d.addr       = alloc_data_i.addr;
-          entry_d.start      = now_i;
+          entry_d.forward = alloc_data_i.forward;
+          entry_d.active = alloc_data_i.forward;
+          entry_d.checked = alloc_data_i.checked;
+          entry_d.write = alloc_data_i.write;
+          entry_d.src = alloc_data_i.src;
+          entry_d.tag = alloc_data_i.tag;
+          entry_d.addr = alloc_data_i.addr;
+          entry_d.start = now_i;
         end
       end
       RQE_ACQ_REQ: begin
@@ -128,8 +174,13 @@ module tsy_req_engine_entry
       RQE_DEFER: begin
         if (expired) begin
           state_d = RQE_FREE;
-        end else if (tracker_wake) begin
+        end else if (agent_wake) begin
           state_d = RQE_ACQ_REQ;
+        end
+      end
+      RQE_YIELD_REQ: begin
+        if (yield_taken_i) begin
+          state_d = RQE_DEFER;
         end
       end
       RQE_TAKE_REQ: begin
@@ -191,7 +242,7 @@ module tsy_req_engine_entry
       end
       RQE_DONE_REQ: begin
         if (done_taken_i) begin
-          state_d = RQE_FREE;
+          state_d = entry_q.again ? RQE_DEFER : RQE_FREE;
         end
       end
       RQE_ACQ_WAIT, RQE_REL_WAIT: begin
@@ -199,8 +250,8 @@ module tsy_req_engine_entry
           state_d = answer.next;
         end
         if (answer_hit && answer.load) begin
-          entry_d.defer_tracker  = answer.defer_tracker;
-          entry_d.tracker        = answer.tracker;
+          entry_d.wait_agent     = answer.wait_agent;
+          entry_d.again          = answer.again;
           entry_d.plan           = answer.plan;
           entry_d.keep           = answer.keep;
           entry_d.restore_tokens = answer.restore_tokens;
@@ -213,6 +264,16 @@ module tsy_req_engine_entry
 
     if (cancel_hit) begin
       entry_d.cancelled = 1'b1;
+    end
+    if (check_hit) begin
+      entry_d.checked = 1'b1;
+      entry_d.blocked = check_blocked;
+    end
+    if (merge_i) begin
+      entry_d.active = merge_target_i.active;
+      entry_d.src    = merge_target_i.socket;
+      entry_d.tag    = TAG_W'(merge_target_i.slot);
+      entry_d.write  = merge_target_i.write;
     end
   end
 
@@ -236,7 +297,16 @@ module tsy_req_engine_entry
 
   assign unused_answer_tag = ^{answer.valid, answer.index};
 
-  `TSY_ASSERT_IF(a_one_answer, answer_hit, $onehot({tc_hit, hf_hit, acquire_hit}), clk_i, rst_ni)
+  `TSY_ASSERT_IF(a_one_answer, answer_hit, $onehot({tc_hit, forward_hit, hf_hit, acquire_hit}),
+                 clk_i, rst_ni)
+  `TSY_ASSERT_IF(a_checked_before_answer, acquire_hit, entry_q.checked, clk_i, rst_ni)
+  `TSY_ASSERT_IF(a_check_once, check_hit, !entry_q.checked && (state_q == RQE_ACQ_WAIT), clk_i,
+                 rst_ni)
+  `TSY_ASSERT_IF(
+      a_merge_before_decision, merge_i,
+      entry_q.forward && ((state_q == RQE_ACQ_REQ) || (state_q == RQE_DEFER) || (state_q == RQE_YIELD_REQ)),
+      clk_i, rst_ni)
+  `TSY_ASSERT_IF(a_forward_never_cancelled, cancel_hit, !entry_q.forward, clk_i, rst_ni)
   `TSY_ASSERT_IF(a_answer_when_waiting, answer_hit,
                  (state_q == RQE_ACQ_WAIT) || (state_q == RQE_REL_WAIT), clk_i, rst_ni)
   `TSY_ASSERT_IF(a_read_when_waiting, read_hit, state_q == RQE_READ_WAIT, clk_i, rst_ni)

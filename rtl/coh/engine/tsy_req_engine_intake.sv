@@ -48,6 +48,15 @@ module tsy_req_engine_intake
     input  logic           [RQE_IDX_W-1:0] local_index_i,
     output tsy_rqe_alloc_t                 local_alloc_o,
 
+    // Persistent table lookups, one per lane, answered three cycles later
+    output logic [NUM_LANES-1:0]                  lookup_valid_o,
+    output logic [NUM_LANES-1:0][LINE_ADDR_W-1:0] lookup_addr_o,
+    input  logic [NUM_LANES-1:0]                  lookup_result_valid_i,
+    input  logic [NUM_LANES-1:0]                  lookup_active_i,
+
+    // Check results of local entries allocated before their lookup returned
+    output tsy_rqe_check_t [NUM_LANES-1:0] check_o,
+
     output logic idle_o
 );
 
@@ -56,6 +65,7 @@ module tsy_req_engine_intake
   localparam int unsigned ACQUIRE_W = RQE_IDX_W + LINE_ADDR_W;
   localparam int unsigned TC_RSP_W = $bits(tsy_tc_rsp_t);
   localparam int unsigned FIFO_CNT_W = 2;
+  localparam int unsigned LOOKUP_STAGES = 3;
 
   typedef struct packed {
     logic [LANE_W-1:0]      lane;
@@ -72,25 +82,33 @@ module tsy_req_engine_intake
   // Lanes: slot store and lookup queues
   // ===========================================================================
 
-  logic          [NUM_LANES-1:0][ RQE_SLOTS-1:0] slot_busy_q;
-  logic          [NUM_LANES-1:0][ RQE_SLOTS-1:0] slot_set;
-  logic          [NUM_LANES-1:0][ RQE_SLOTS-1:0] slot_clear;
-  tsy_rqe_slot_t [NUM_LANES-1:0][ RQE_SLOTS-1:0] slot_q;
+  logic          [NUM_LANES-1:0][ RQE_SLOTS-1:0]                slot_busy_q;
+  logic          [NUM_LANES-1:0][ RQE_SLOTS-1:0]                slot_set;
+  logic          [NUM_LANES-1:0][ RQE_SLOTS-1:0]                slot_clear;
+  tsy_rqe_slot_t [NUM_LANES-1:0][ RQE_SLOTS-1:0]                slot_q;
 
-  logic          [NUM_LANES-1:0]                 lane_accept;
-  logic          [NUM_LANES-1:0]                 lane_local;
-  logic          [NUM_LANES-1:0][RQE_SLOT_W-1:0] lane_slot;
-  logic          [NUM_LANES-1:0]                 lane_slot_free;
-  lookup_t       [NUM_LANES-1:0]                 lane_lookup;
+  // Persistent table check of each slot, and the entry of a local request
+  // that was taken before the check returned
+  logic          [NUM_LANES-1:0][ RQE_SLOTS-1:0]                checked_q;
+  logic          [NUM_LANES-1:0][ RQE_SLOTS-1:0]                blocked_q;
+  logic          [NUM_LANES-1:0][ RQE_SLOTS-1:0]                taken_q;
+  logic          [NUM_LANES-1:0][ RQE_SLOTS-1:0]                allocated_q;
+  logic          [NUM_LANES-1:0][ RQE_SLOTS-1:0][RQE_IDX_W-1:0] slot_entry_q;
 
-  logic          [NUM_LANES-1:0]                 remote_push_ready;
-  logic          [NUM_LANES-1:0]                 local_push_ready;
-  logic          [NUM_LANES-1:0]                 local_pop_valid;
-  logic          [NUM_LANES-1:0]                 local_pop;
-  lookup_t       [NUM_LANES-1:0]                 local_head;
-  lookup_t       [NUM_LANES-1:0]                 remote_head;
-  logic          [NUM_LANES-1:0][FIFO_CNT_W-1:0] unused_remote_count;
-  logic          [NUM_LANES-1:0][FIFO_CNT_W-1:0] unused_local_count;
+  logic          [NUM_LANES-1:0]                                lane_accept;
+  logic          [NUM_LANES-1:0]                                lane_local;
+  logic          [NUM_LANES-1:0][RQE_SLOT_W-1:0]                lane_slot;
+  logic          [NUM_LANES-1:0]                                lane_slot_free;
+  lookup_t       [NUM_LANES-1:0]                                lane_lookup;
+
+  logic          [NUM_LANES-1:0]                                remote_push_ready;
+  logic          [NUM_LANES-1:0]                                local_push_ready;
+  logic          [NUM_LANES-1:0]                                local_pop_valid;
+  logic          [NUM_LANES-1:0]                                local_pop;
+  lookup_t       [NUM_LANES-1:0]                                local_head;
+  lookup_t       [NUM_LANES-1:0]                                remote_head;
+  logic          [NUM_LANES-1:0][FIFO_CNT_W-1:0]                unused_remote_count;
+  logic          [NUM_LANES-1:0][FIFO_CNT_W-1:0]                unused_local_count;
 
   for (genvar lane = 0; lane < NUM_LANES; lane++) begin : g_lane
 
@@ -218,28 +236,36 @@ module tsy_req_engine_intake
   );
 
   tsy_rqe_slot_t                  local_header;
+  logic                           local_checked;
+  logic                           local_blocked;
   logic                           acquire_push_ready;
   acquire_t                       acquire_new;
   acquire_t                       acquire_head;
   logic          [FIFO_CNT_W-1:0] unused_acquire_count;
 
   // Header of the local request
-  assign local_header             = slot_q[local_merged.lane][local_merged.slot];
+  assign local_header = slot_q[local_merged.lane][local_merged.slot];
+  assign local_checked = checked_q[local_merged.lane][local_merged.slot];
+  assign local_blocked = local_checked && blocked_q[local_merged.lane][local_merged.slot];
   assign local_alloc_o.local_line = 1'b1;
-  assign local_alloc_o.write      = local_header.write;
-  assign local_alloc_o.src        = local_header.src;
-  assign local_alloc_o.tag        = local_header.tag;
-  assign local_alloc_o.addr       = local_merged.addr;
+  assign local_alloc_o.forward = 1'b0;
+  assign local_alloc_o.checked = local_checked;
+  assign local_alloc_o.write = local_header.write;
+  assign local_alloc_o.src = local_header.src;
+  assign local_alloc_o.tag = local_header.tag;
+  assign local_alloc_o.addr = local_merged.addr;
 
-  // With no transient entry free the request is ignored (rule 3)
-  assign local_taken              = local_valid && acquire_push_ready;
-  assign local_alloc_valid_o      = local_taken && local_free_i;
+  // With no transient entry free, or with a persistent request active for
+  // the line, the request is ignored (rule 3)
+  assign local_taken = local_valid && acquire_push_ready;
+  assign local_alloc_valid_o = local_taken && local_free_i && !local_blocked;
 
-  // A local line is not looked up. It takes an entry at once, and the entry's
-  // acquire goes out on this port, so tokens are only ever taken on an acquire
-  // answer and never on a lookup that a tracker may since have overtaken.
-  assign acquire_new.entry        = local_index_i;
-  assign acquire_new.addr         = local_merged.addr;
+  // A local line is not looked up in the home filter. It takes an entry at
+  // once, and the entry's acquire goes out on this port, so tokens are only
+  // ever taken on an acquire answer and never on a lookup that a tracker may
+  // since have overtaken.
+  assign acquire_new.entry = local_index_i;
+  assign acquire_new.addr = local_merged.addr;
 
   tsy_fifo #(
       .WIDTH(ACQUIRE_W),
@@ -263,6 +289,114 @@ module tsy_req_engine_intake
     hf_req_o.id          = TAG_ID_W'(acquire_head.entry);
     hf_req_o.agent.kind  = AGK_ENGINE;
     hf_req_o.agent.index = AGENT_IDX_W'(acquire_head.entry);
+  end
+
+  // ===========================================================================
+  // Rule 3: no transient request while a persistent request holds the line
+  // ===========================================================================
+
+  logic           [NUM_LANES-1:0][LOOKUP_STAGES-1:0]                 lookup_pending_q;
+  logic           [NUM_LANES-1:0][LOOKUP_STAGES-1:0][RQE_SLOT_W-1:0] lookup_slot_q;
+  logic           [NUM_LANES-1:0]                                    result_valid;
+  logic           [NUM_LANES-1:0][   RQE_SLOT_W-1:0]                 result_slot;
+  logic           [NUM_LANES-1:0]                                    result_taken;
+  logic           [NUM_LANES-1:0][    RQE_SLOTS-1:0]                 local_take;
+  tsy_rqe_check_t [NUM_LANES-1:0]                                    check_d;
+  tsy_rqe_check_t [NUM_LANES-1:0]                                    check_q;
+
+  for (genvar lane = 0; lane < NUM_LANES; lane++) begin : g_check
+    assign lookup_valid_o[lane] = lane_accept[lane];
+    assign lookup_addr_o[lane]  = lane_accept[lane] ? req_i[lane].addr : '0;
+
+    // Slot of the lookup that the table answers this cycle
+    always_ff @(posedge clk_i or negedge rst_ni) begin
+      if (!rst_ni) begin
+        lookup_pending_q[lane] <= '0;
+      end else begin
+        lookup_pending_q[lane] <= {lookup_pending_q[lane][LOOKUP_STAGES-2:0], lane_accept[lane]};
+      end
+    end
+
+    always_ff @(posedge clk_i) begin
+      lookup_slot_q[lane] <= {lookup_slot_q[lane][LOOKUP_STAGES-2:0], lane_slot[lane]};
+    end
+
+    assign result_valid[lane] = lookup_pending_q[lane][LOOKUP_STAGES-1];
+    assign result_slot[lane]  = lookup_slot_q[lane][LOOKUP_STAGES-1];
+
+    always_comb begin
+      local_take[lane] = '0;
+      local_take[lane][local_merged.slot] = local_taken && (local_merged.lane == LANE_W'(lane));
+    end
+
+    // A local request taken before its check has an entry that must learn
+    // the result, because its acquire is already on the way
+    assign result_taken[lane] = taken_q[lane][result_slot[lane]]
+                                || local_take[lane][result_slot[lane]];
+
+    always_comb begin
+      check_d[lane]         = '0;
+      check_d[lane].blocked = lookup_active_i[lane];
+      if (taken_q[lane][result_slot[lane]]) begin
+        check_d[lane].valid = result_valid[lane] && allocated_q[lane][result_slot[lane]];
+        check_d[lane].index = slot_entry_q[lane][result_slot[lane]];
+      end else begin
+        check_d[lane].valid = result_valid[lane] && local_take[lane][result_slot[lane]]
+                              && local_alloc_valid_o;
+        check_d[lane].index = local_index_i;
+      end
+    end
+
+    always_ff @(posedge clk_i or negedge rst_ni) begin
+      if (!rst_ni) begin
+        check_q[lane].valid <= 1'b0;
+      end else begin
+        check_q[lane].valid <= check_d[lane].valid;
+      end
+    end
+
+    always_ff @(posedge clk_i) begin
+      check_q[lane].index   <= check_d[lane].index;
+      check_q[lane].blocked <= check_d[lane].blocked;
+    end
+
+    assign check_o[lane] = check_q[lane];
+
+    // Check flags of every slot, cleared when the slot is taken again
+    for (genvar slot = 0; slot < RQE_SLOTS; slot++) begin : g_slot
+      logic result_hit;
+
+      assign result_hit = result_valid[lane] && (result_slot[lane] == RQE_SLOT_W'(slot));
+
+      always_ff @(posedge clk_i or negedge rst_ni) begin
+        if (!rst_ni) begin
+          checked_q[lane][slot]   <= 1'b0;
+          blocked_q[lane][slot]   <= 1'b0;
+          taken_q[lane][slot]     <= 1'b0;
+          allocated_q[lane][slot] <= 1'b0;
+        end else if (slot_set[lane][slot]) begin
+          checked_q[lane][slot]   <= 1'b0;
+          blocked_q[lane][slot]   <= 1'b0;
+          taken_q[lane][slot]     <= 1'b0;
+          allocated_q[lane][slot] <= 1'b0;
+        end else begin
+          if (result_hit) begin
+            checked_q[lane][slot] <= 1'b1;
+            blocked_q[lane][slot] <= lookup_active_i[lane];
+          end
+          if (local_take[lane][slot]) begin
+            taken_q[lane][slot]     <= 1'b1;
+            allocated_q[lane][slot] <= local_alloc_valid_o;
+          end
+        end
+      end
+
+      always_ff @(posedge clk_i) begin
+        if (local_take[lane][slot]) begin
+          slot_entry_q[lane][slot] <= local_index_i;
+        end
+      end
+    end
   end
 
   // ===========================================================================
@@ -299,19 +433,23 @@ module tsy_req_engine_intake
   logic           [NUM_LANES-1:0][RQE_SLOT_W-1:0] answer_slot;
   tsy_rqe_slot_t  [NUM_LANES-1:0]                 answer_header;
   logic           [NUM_LANES-1:0]                 answer_takes;
+  logic           [NUM_LANES-1:0]                 answer_checked;
   tsy_rqe_alloc_t [NUM_LANES-1:0]                 answer_alloc;
 
   for (genvar lane = 0; lane < NUM_LANES; lane++) begin : g_answer
     assign answer_slot[lane] = tc_answer[lane].id[RQE_SLOT_W-1:0];
     assign answer_header[lane] = slot_q[lane][answer_slot[lane]];
-    assign answer_takes[lane] = tc_lookup_takes(
+    assign answer_takes[lane] = !blocked_q[lane][answer_slot[lane]] && tc_lookup_takes(
         tc_answer[lane].status,
         tc_answer[lane].agent.kind,
         tc_answer[lane].fields.tokens,
         tc_answer[lane].fields.owner,
         answer_header[lane].write
     );
+    assign answer_checked[lane] = answer_valid[lane] && checked_q[lane][answer_slot[lane]];
     assign answer_alloc[lane].local_line = 1'b0;
+    assign answer_alloc[lane].forward = 1'b0;
+    assign answer_alloc[lane].checked = 1'b1;
     assign answer_alloc[lane].write = answer_header[lane].write;
     assign answer_alloc[lane].src = answer_header[lane].src;
     assign answer_alloc[lane].tag = answer_header[lane].tag;
@@ -327,7 +465,8 @@ module tsy_req_engine_intake
   logic [ SOURCE_W-1:0] unused_grant_index;
   logic                 alloc_grant_valid;
 
-  assign alloc_request = answer_valid & answer_takes;
+  // An answer waits at the head of its queue until the check has returned
+  assign alloc_request = answer_checked & answer_takes;
 
   tsy_rr_arb #(
       .N(NUM_LANES)
@@ -342,7 +481,7 @@ module tsy_req_engine_intake
   );
 
   // With no transient entry free every request is ignored (rule 3)
-  assign answer_pop = answer_valid & (~answer_takes | alloc_grant | {NUM_LANES{!alloc_free_i}});
+  assign answer_pop = answer_checked & (~answer_takes | alloc_grant | {NUM_LANES{!alloc_free_i}});
 
   assign alloc_valid_o = alloc_grant_valid && alloc_free_i;
 
@@ -360,8 +499,13 @@ module tsy_req_engine_intake
         slot_clear[lane][answer_slot[lane]] = 1'b1;
       end
     end
-    if (local_taken) begin
+    if (local_taken && local_checked) begin
       slot_clear[local_merged.lane][local_merged.slot] = 1'b1;
+    end
+    for (int lane = 0; lane < NUM_LANES; lane++) begin
+      if (result_valid[lane] && result_taken[lane]) begin
+        slot_clear[lane][result_slot[lane]] = 1'b1;
+      end
     end
   end
 
@@ -399,6 +543,12 @@ module tsy_req_engine_intake
       a_slot_cleared_once, local_taken,
       !answer_pop[local_merged.lane] || (answer_slot[local_merged.lane] != local_merged.slot),
       clk_i, rst_ni)
+  for (genvar lane = 0; lane < NUM_LANES; lane++) begin : g_assert_check
+    `TSY_ASSERT(a_lookup_answered, lookup_result_valid_i[lane] == result_valid[lane], clk_i, rst_ni)
+    `TSY_ASSERT_IF(a_result_slot_busy, result_valid[lane],
+                   slot_busy_q[lane][result_slot[lane]] && !checked_q[lane][result_slot[lane]],
+                   clk_i, rst_ni)
+  end
   `TSY_ASSERT_IF(a_hf_req_stable, hf_req_valid_o && !hf_req_ready_i, ##1 hf_req_valid_o && $stable
                                                                      (hf_req_o), clk_i, rst_ni)
 

@@ -41,6 +41,7 @@ package tsy_req_engine_pkg;
     RQE_ACQ_WAIT   = 5'd2,
     RQE_DEFER      = 5'd3,
     RQE_TAKE_REQ   = 5'd4,
+    RQE_YIELD_REQ  = 5'd5,
     RQE_READ_REQ   = 5'd6,
     RQE_READ_WAIT  = 5'd7,
     RQE_ACK_REQ    = 5'd8,
@@ -69,41 +70,60 @@ package tsy_req_engine_pkg;
   // Request handed from the intake to a new entry
   typedef struct packed {
     logic                   local_line;
+    logic                   forward;
+    logic                   checked;
     logic                   write;
     logic [SOCKET_W-1:0]    src;
     logic [TAG_W-1:0]       tag;
     logic [LINE_ADDR_W-1:0] addr;
   } tsy_rqe_alloc_t;
 
-  // Tokens to send and how the line is reached
+  // Persistent request that a forwarding entry serves
+  typedef struct packed {
+    logic                active;
+    logic [SOCKET_W-1:0] socket;
+    logic [PSLOT_W-1:0]  slot;
+    logic                write;
+  } tsy_rqe_target_t;
+
+  // Outcome of the intake's persistent table check for one entry
+  typedef struct packed {
+    logic                 valid;
+    logic [RQE_IDX_W-1:0] index;
+    logic                 blocked;
+  } tsy_rqe_check_t;
+
+  // Tokens to send and how the line is reached. A forwarded owner token of
+  // a shared line invalidates only the responsible copy.
   typedef struct packed {
     logic [TOKEN_W-1:0] tokens;
     logic               owner;
     logic               with_data;
     logic               unique_access;
+    logic               invalidate;
   } tsy_rqe_plan_t;
 
   // Outcome of an acquire answer
   typedef struct packed {
-    tsy_rqe_state_e         next;
-    logic                   defer_tracker;
-    logic [AGENT_IDX_W-1:0] tracker;
-    tsy_rqe_plan_t          plan;
-    tsy_tc_fields_t         keep;
+    tsy_rqe_state_e next;
+    tsy_agent_t     wait_agent;
+    logic           again;
+    tsy_rqe_plan_t  plan;
+    tsy_tc_fields_t keep;
   } tsy_rqe_decision_t;
 
   // Answer of a tag array applied to one entry
   typedef struct packed {
-    logic                   valid;
-    logic [RQE_IDX_W-1:0]   index;
-    tsy_rqe_state_e         next;
-    logic                   load;
-    logic                   defer_tracker;
-    logic [AGENT_IDX_W-1:0] tracker;
-    tsy_rqe_plan_t          plan;
-    tsy_tc_fields_t         keep;
-    logic [TOKEN_W-1:0]     restore_tokens;
-    logic                   restore_owner;
+    logic                 valid;
+    logic [RQE_IDX_W-1:0] index;
+    tsy_rqe_state_e       next;
+    logic                 load;
+    tsy_agent_t           wait_agent;
+    logic                 again;
+    tsy_rqe_plan_t        plan;
+    tsy_tc_fields_t       keep;
+    logic [TOKEN_W-1:0]   restore_tokens;
+    logic                 restore_owner;
   } tsy_rqe_answer_t;
 
   // Merged snoop answers applied to one entry
@@ -127,13 +147,17 @@ package tsy_req_engine_pkg;
   // Per-entry record beside the state
   typedef struct packed {
     logic                   local_line;
+    logic                   forward;
+    logic                   active;
+    logic                   checked;
+    logic                   blocked;
+    logic                   again;
     logic                   write;
     logic [SOCKET_W-1:0]    src;
     logic [TAG_W-1:0]       tag;
     logic [LINE_ADDR_W-1:0] addr;
     logic [TIMEOUT_W-1:0]   start;
-    logic                   defer_tracker;
-    logic [AGENT_IDX_W-1:0] tracker;
+    tsy_agent_t             wait_agent;
     tsy_rqe_plan_t          plan;
     tsy_tc_fields_t         keep;
     logic [TOKEN_W-1:0]     restore_tokens;
@@ -170,14 +194,14 @@ package tsy_req_engine_pkg;
   // Busy way: wait for a tracker or a port, drop behind an engine entry
   function automatic tsy_rqe_decision_t busy_decision(tsy_agent_t agent);
     tsy_rqe_decision_t decision;
-    decision               = '0;
-    decision.next          = (agent.kind == AGK_ENGINE) ? RQE_FREE : RQE_DEFER;
-    decision.defer_tracker = (agent.kind == AGK_TRACKER);
-    decision.tracker       = agent.index;
+    decision            = '0;
+    decision.next       = (agent.kind == AGK_ENGINE) ? RQE_FREE : RQE_DEFER;
+    decision.wait_agent = agent;
     return decision;
   endfunction
 
-  // Local line, section 5.2 of the microarchitecture
+  // Local line, section 5.2 of the microarchitecture. A request that the
+  // persistent table check blocked takes nothing, like a cancelled one.
   function automatic tsy_rqe_decision_t hf_decide(tsy_tag_status_e status, tsy_agent_t agent,
                                                   tsy_hf_fields_t fields, logic write,
                                                   logic cancelled);
@@ -246,6 +270,94 @@ package tsy_req_engine_pkg;
           decision.next               = RQE_SNOOP_REQ;
           decision.plan.tokens        = fields.tokens;
           decision.plan.unique_access = 1'b1;
+        end
+      end
+    end
+    return decision;
+  endfunction
+
+  // ===========================================================================
+  // Forwarding decisions on an acquire answer
+  // ===========================================================================
+
+  // A forwarding entry never drops while the line is busy. It asks a
+  // tracker to yield and waits for any other agent.
+  function automatic tsy_rqe_decision_t forward_busy(tsy_agent_t agent);
+    tsy_rqe_decision_t decision;
+    decision            = '0;
+    decision.next       = (agent.kind == AGK_TRACKER) ? RQE_YIELD_REQ : RQE_DEFER;
+    decision.wait_agent = agent;
+    return decision;
+  endfunction
+
+  // Local line under another socket's persistent request
+  function automatic tsy_rqe_decision_t hf_forward(tsy_tag_status_e status, tsy_agent_t agent,
+                                                   tsy_hf_fields_t fields, tsy_rqe_target_t target);
+    tsy_rqe_decision_t decision;
+    decision = hf_decide(status, agent, fields, 1'b1, !target.active);
+    unique case (status)
+      TRS_BUSY: begin
+        decision = forward_busy(agent);
+      end
+
+      // All eight tokens are home but no way can hold the line yet
+      TRS_SET_FULL, TRS_SET_BUSY: begin
+        decision      = '0;
+        decision.next = RQE_DEFER;
+      end
+
+      TRS_ACQUIRED, TRS_ALLOCATED: begin
+        decision.again = target.active && fields.write_pending;
+        if (target.active && !target.write && !fields.write_pending) begin
+          decision.plan = '0;
+          decision.keep.tokens = fields.tokens;
+          decision.keep.owner = fields.owner;
+          decision.next = RQE_REL_REQ;
+          if (fields.owner) begin
+            decision.next               = RQE_TAKE_REQ;
+            decision.plan.tokens        = TOKEN_W'(1);
+            decision.plan.owner         = 1'b1;
+            decision.plan.with_data     = 1'b1;
+            decision.plan.unique_access = (fields.tokens == TOKEN_W'(1));
+            decision.keep.tokens        = fields.tokens - TOKEN_W'(1);
+            decision.keep.owner         = 1'b0;
+          end
+        end
+      end
+
+      default: begin
+      end
+    endcase
+    return decision;
+  endfunction
+
+  // Remote line under another socket's persistent request. A read takes
+  // only the owner token unless no cluster copy would remain.
+  function automatic tsy_rqe_decision_t tc_forward(tsy_tag_status_e status, tsy_agent_t agent,
+                                                   tsy_tc_fields_t fields, tsy_rqe_target_t target);
+    tsy_rqe_decision_t                    decision;
+    logic              [NUM_CLUSTERS-1:0] others;
+    others                     = fields.presence;
+    others[fields.responsible] = 1'b0;
+    decision                   = tc_decide(status, agent, fields, 1'b1);
+    if (status == TRS_BUSY) begin
+      decision = forward_busy(agent);
+    end else if ((status == TRS_ACQUIRED) && !target.active) begin
+      decision.next = RQE_REL_REQ;
+      decision.plan = '0;
+    end else if ((status == TRS_ACQUIRED) && !target.write) begin
+      decision.next = RQE_REL_REQ;
+      decision.plan = '0;
+      if (fields.owner && fields.resp_valid) begin
+        decision.next           = RQE_SNOOP_REQ;
+        decision.plan.owner     = 1'b1;
+        decision.plan.with_data = 1'b1;
+        if ((fields.tokens == TOKEN_W'(1)) || (others == '0)) begin
+          decision.plan.tokens        = fields.tokens;
+          decision.plan.unique_access = 1'b1;
+        end else begin
+          decision.plan.tokens     = TOKEN_W'(1);
+          decision.plan.invalidate = 1'b1;
         end
       end
     end
