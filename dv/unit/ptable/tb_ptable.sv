@@ -13,6 +13,9 @@ module tb_ptable;
   localparam int unsigned HOLD_LIMIT = 3000;
   localparam int unsigned DRAIN_LIMIT = 400;
   localparam int unsigned RANDOM_LINES = 4;
+  localparam int unsigned RESEND_PERIOD = 128;
+  // Cycles from a re-send falling due to its action at the output
+  localparam int unsigned RESEND_SLACK = 8;
 
   typedef logic [LINE_ADDR_W-1:0] line_t;
 
@@ -30,51 +33,70 @@ module tb_ptable;
     bit      marked;
   } lookup_expect_t;
 
+  // Active entry of a line after message number seq
+  typedef struct {
+    int      seq;
+    active_t active;
+  } history_t;
+
+  typedef struct {
+    int                 seq;
+    tsy_ptable_action_t action;
+  } action_expect_t;
+
+  typedef struct {
+    int                 cycle;
+    tsy_ptable_action_t action;
+  } resend_seen_t;
+
   // ===========================================================================
   // Device under test
   // ===========================================================================
 
-  logic                              clk;
-  logic                              rst_n;
-  logic               [SOCKET_W-1:0] socket_id;
+  logic                                              clk;
+  logic                                              rst_n;
+  logic               [  SOCKET_W-1:0]               socket_id;
 
-  logic                              persist_valid;
-  logic                              persist_ready;
-  tsy_pkt_t                          persist_pkt;
-  logic                              inject_valid;
-  logic                              inject_ready;
-  tsy_pkt_t                          inject_pkt;
+  logic                                              persist_valid;
+  logic                                              persist_ready;
+  tsy_pkt_t                                          persist_pkt;
+  logic                                              inject_valid;
+  logic                                              inject_ready;
+  tsy_pkt_t                                          inject_pkt;
 
-  logic                              miss_valid;
-  logic                              miss_ready;
-  logic                              miss_deactivate;
-  logic               [ PSLOT_W-1:0] miss_slot;
-  logic                              miss_write;
-  line_t                             miss_addr;
+  logic                                              miss_valid;
+  logic                                              miss_ready;
+  logic                                              miss_deactivate;
+  logic               [   PSLOT_W-1:0]               miss_slot;
+  logic                                              miss_write;
+  line_t                                             miss_addr;
 
-  logic                              recall_valid;
-  logic                              recall_ready;
-  logic                              recall_deactivate;
-  line_t                             recall_addr;
+  logic                                              recall_valid;
+  logic                                              recall_ready;
+  logic                                              recall_deactivate;
+  line_t                                             recall_addr;
 
-  logic                              lookup_valid;
-  line_t                             lookup_addr;
-  logic                              lookup_result_valid;
-  logic                              lookup_active;
-  logic               [SOCKET_W-1:0] lookup_socket;
-  logic               [ PSLOT_W-1:0] lookup_slot;
-  logic                              lookup_write;
+  logic               [PT_LOOKUPS-1:0]               lookup_valid;
+  line_t              [PT_LOOKUPS-1:0]               lookup_addr;
+  logic               [PT_LOOKUPS-1:0]               lookup_result_valid;
+  logic               [PT_LOOKUPS-1:0]               lookup_active;
+  logic               [PT_LOOKUPS-1:0][SOCKET_W-1:0] lookup_socket;
+  logic               [PT_LOOKUPS-1:0][ PSLOT_W-1:0] lookup_slot;
+  logic               [PT_LOOKUPS-1:0]               lookup_write;
 
-  logic                              query_valid;
-  line_t                             query_addr;
-  logic                              query_result_valid;
-  logic                              query_marked;
+  logic                                              query_valid;
+  line_t                                             query_addr;
+  logic                                              query_result_valid;
+  logic                                              query_marked;
 
-  logic                              action_valid;
-  logic                              action_ready;
-  tsy_ptable_action_t                action;
+  logic                                              action_valid;
+  logic                                              action_ready;
+  tsy_ptable_action_t                                action;
+  logic                                              idle;
 
-  tsy_ptable dut (
+  tsy_ptable #(
+      .RESEND_PERIOD(RESEND_PERIOD)
+  ) dut (
       .clk_i                (clk),
       .rst_ni               (rst_n),
       .socket_id_i          (socket_id),
@@ -107,7 +129,8 @@ module tb_ptable;
       .query_marked_o       (query_marked),
       .action_valid_o       (action_valid),
       .action_ready_i       (action_ready),
-      .action_o             (action)
+      .action_o             (action),
+      .idle_o               (idle)
   );
 
   initial clk = 1'b0;
@@ -117,16 +140,27 @@ module tb_ptable;
   // Table model
   // ===========================================================================
 
-  bit                 model_valid     [NUM_SOCKETS] [PT_ENTRIES];
-  bit                 model_write     [NUM_SOCKETS] [PT_ENTRIES];
-  bit                 model_marked    [NUM_SOCKETS] [PT_ENTRIES];
-  line_t              model_addr      [NUM_SOCKETS] [PT_ENTRIES];
+  bit                 model_valid       [NUM_SOCKETS] [PT_ENTRIES];
+  bit                 model_write       [NUM_SOCKETS] [PT_ENTRIES];
+  bit                 model_marked      [NUM_SOCKETS] [PT_ENTRIES];
+  line_t              model_addr        [NUM_SOCKETS] [PT_ENTRIES];
 
-  tsy_ptable_action_t expected_actions[          $];
-  tsy_pkt_t           expected_injects[          $];
-  lookup_expect_t     expected_lookups[          $];
-  lookup_expect_t     expected_queries[          $];
-  tsy_ptable_action_t seen_actions    [          $];
+  action_expect_t     expected_actions  [          $];
+  tsy_pkt_t           expected_injects  [          $];
+  lookup_expect_t     expected_lookups  [ PT_LOOKUPS] [         $];
+  lookup_expect_t     expected_queries  [          $];
+  tsy_ptable_action_t seen_actions      [          $];
+  resend_seen_t       seen_resends      [          $];
+
+  // Every message gets a number, and each line keeps its active entry after
+  // every message that named it, so a re-send can be matched to the table
+  // as it stood between the actions around it.
+  history_t           history           [     line_t] [         $];
+  int                 applied;
+  int                 matched_seq;
+  int                 last_resend_cycle;
+  int                 resend_total;
+  int                 accept_cycle      [          $];
 
   line_t              updated_line;
   int                 updated_cycle;
@@ -148,9 +182,16 @@ module tb_ptable;
     end
     expected_actions.delete();
     expected_injects.delete();
-    expected_lookups.delete();
+    foreach (expected_lookups[port]) begin
+      expected_lookups[port].delete();
+    end
     expected_queries.delete();
     seen_actions.delete();
+    seen_resends.delete();
+    history.delete();
+    applied           = 0;
+    matched_seq       = 0;
+    last_resend_cycle = -1;
   endfunction
 
   // Lowest socket wins, then the lowest slot of that socket
@@ -210,10 +251,11 @@ module tb_ptable;
   // One accepted activate or deactivate
   function automatic void model_apply(bit deactivate, int s, int k, bit write, line_t addr_in,
                                       bit own);
-    line_t              addr;
-    active_t            old_active;
-    active_t            new_active;
-    tsy_ptable_action_t expected;
+    line_t          addr;
+    active_t        old_active;
+    active_t        new_active;
+    action_expect_t expected;
+    history_t       step;
 
     addr = deactivate ? model_addr[s][k] : addr_in;
     updated_line = addr;
@@ -249,17 +291,55 @@ module tb_ptable;
       model_addr[s][k]   = addr;
     end
     new_active = model_active(addr);
+    applied++;
+    step.seq    = applied;
+    step.active = new_active;
+    history[addr].push_back(step);
 
     if (old_active.found != new_active.found || old_active.socket != new_active.socket
         || old_active.slot != new_active.slot) begin
-      expected        = '0;
-      expected.addr   = addr;
-      expected.active = new_active.found;
-      expected.socket = SOCKET_W'(new_active.socket);
-      expected.slot   = PSLOT_W'(new_active.slot);
-      expected.write  = new_active.write;
+      expected.seq           = applied;
+      expected.action        = '0;
+      expected.action.addr   = addr;
+      expected.action.active = new_active.found;
+      expected.action.socket = SOCKET_W'(new_active.socket);
+      expected.action.slot   = PSLOT_W'(new_active.slot);
+      expected.action.write  = new_active.write;
       expected_actions.push_back(expected);
     end
+  endfunction
+
+  // Active entry of a line after the first seq messages
+  function automatic active_t history_active(line_t addr, int seq);
+    active_t result;
+    result = '{found: 1'b0, socket: 0, slot: 0, write: 1'b0};
+    if (history.exists(addr)) begin
+      for (int i = 0; i < history[addr].size(); i++) begin
+        if (history[addr][i].seq <= seq) begin
+          result = history[addr][i].active;
+        end
+      end
+    end
+    return result;
+  endfunction
+
+  // A re-send names the active entry of another socket, as the table held it
+  // at some point after the last action and before the next expected one
+  function automatic bit resend_fits(tsy_ptable_action_t seen);
+    int      last;
+    active_t state;
+    if (!seen.active || seen.socket == socket_id) begin
+      return 1'b0;
+    end
+    last = (expected_actions.size() != 0) ? expected_actions[0].seq - 1 : applied;
+    for (int seq = matched_seq; seq <= last; seq++) begin
+      state = history_active(seen.addr, seq);
+      if (state.found && SOCKET_W'(state.socket) == seen.socket
+          && PSLOT_W'(state.slot) == seen.slot && state.write == seen.write) begin
+        return 1'b1;
+      end
+    end
+    return 1'b0;
   endfunction
 
   // ===========================================================================
@@ -272,7 +352,7 @@ module tb_ptable;
 
   task automatic check_reset_outputs();
     if (persist_ready || miss_ready || recall_ready || action_valid || inject_valid
-        || lookup_result_valid || query_result_valid) begin
+        || (lookup_result_valid != '0) || query_result_valid || idle) begin
       $error("cycle %0d: handshake output high in reset", cycle);
       errors++;
     end
@@ -284,24 +364,27 @@ module tb_ptable;
     bit             lookup_due;
     bit             query_due;
 
-    lookup_due = expected_lookups.size() != 0 && expected_lookups[0].due == cycle;
-    if (lookup_result_valid != lookup_due) begin
-      $error("cycle %0d: lookup result valid %0b, expected %0b", cycle, lookup_result_valid,
-             lookup_due);
-      errors++;
-    end else if (lookup_due) begin
-      head = expected_lookups.pop_front();
-      if (lookup_active !== head.active.found
-          || lookup_socket !== SOCKET_W'(head.active.socket)
-          || lookup_slot !== PSLOT_W'(head.active.slot)
-          || lookup_write !== head.active.write) begin
-        $error(
-            "cycle %0d: lookup %h gave active %0b socket %0d slot %0d write %0b, expected %0b %0d %0d %0b",
-            cycle, head.addr, lookup_active, lookup_socket, lookup_slot, lookup_write,
-            head.active.found, head.active.socket, head.active.slot, head.active.write);
+    for (int port = 0; port < PT_LOOKUPS; port++) begin
+      lookup_due = expected_lookups[port].size() != 0 && expected_lookups[port][0].due == cycle;
+      if (lookup_result_valid[port] != lookup_due) begin
+        $error("cycle %0d: port %0d lookup result valid %0b, expected %0b", cycle, port,
+               lookup_result_valid[port], lookup_due);
         errors++;
+      end else if (lookup_due) begin
+        head = expected_lookups[port].pop_front();
+        if (lookup_active[port] !== head.active.found
+            || lookup_socket[port] !== SOCKET_W'(head.active.socket)
+            || lookup_slot[port] !== PSLOT_W'(head.active.slot)
+            || lookup_write[port] !== head.active.write) begin
+          $error(
+              "cycle %0d: port %0d lookup %h gave active %0b socket %0d slot %0d write %0b, expected %0b %0d %0d %0b",
+              cycle, port, head.addr, lookup_active[port], lookup_socket[port], lookup_slot[port],
+              lookup_write[port], head.active.found, head.active.socket, head.active.slot,
+              head.active.write);
+          errors++;
+        end
+        checks++;
       end
-      checks++;
     end
 
     query_due = expected_queries.size() != 0 && expected_queries[0].due == cycle;
@@ -324,18 +407,39 @@ module tb_ptable;
     tsy_ptable_action_t expected_action;
     tsy_pkt_t           expected_packet;
 
+    // An action that is not the next expected one must be a re-send
     if (action_valid && action_ready) begin
-      seen_actions.push_back(action);
-      if (expected_actions.size() == 0) begin
+      if (expected_actions.size() != 0 && action === expected_actions[0].action) begin
+        matched_seq = expected_actions.pop_front().seq;
+        seen_actions.push_back(action);
+      end else if (resend_fits(action)) begin
+        if (last_resend_cycle >= 0 && cycle - last_resend_cycle < RESEND_PERIOD) begin
+          $error("cycle %0d: re-send %0d cycles after the last one", cycle,
+                 cycle - last_resend_cycle);
+          errors++;
+        end
+        last_resend_cycle = cycle;
+        seen_resends.push_back('{cycle: cycle, action: action});
+        resend_total++;
+      end else if (expected_actions.size() == 0) begin
         $error("cycle %0d: unexpected action line %h active %0b socket %0d slot %0d", cycle,
                action.addr, action.active, action.socket, action.slot);
         errors++;
       end else begin
-        expected_action = expected_actions.pop_front();
-        if (action !== expected_action) begin
-          $error("cycle %0d: action %p, expected %p", cycle, action, expected_action);
-          errors++;
-        end
+        expected_action = expected_actions.pop_front().action;
+        seen_actions.push_back(action);
+        $error("cycle %0d: action %p, expected %p", cycle, action, expected_action);
+        errors++;
+      end
+      checks++;
+    end
+
+    // Idle only with both queues empty and no message taken in two cycles
+    if (idle) begin
+      if (action_valid || inject_valid
+          || (accept_cycle.size() != 0 && cycle - accept_cycle[$] <= 2)) begin
+        $error("cycle %0d: idle with a message in the table", cycle);
+        errors++;
       end
       checks++;
     end
@@ -359,12 +463,14 @@ module tb_ptable;
   // Lookups and queries see every update accepted in an earlier cycle
   task automatic accept_searches();
     lookup_expect_t entry;
-    if (lookup_valid) begin
-      entry.due    = cycle + LOOKUP_LATENCY;
-      entry.addr   = lookup_addr;
-      entry.active = model_active(lookup_addr);
-      entry.marked = 1'b0;
-      expected_lookups.push_back(entry);
+    for (int port = 0; port < PT_LOOKUPS; port++) begin
+      if (lookup_valid[port]) begin
+        entry.due    = cycle + LOOKUP_LATENCY;
+        entry.addr   = lookup_addr[port];
+        entry.active = model_active(lookup_addr[port]);
+        entry.marked = 1'b0;
+        expected_lookups[port].push_back(entry);
+      end
     end
     if (query_valid) begin
       entry.due    = cycle + LOOKUP_LATENCY;
@@ -395,6 +501,10 @@ module tb_ptable;
       $error("cycle %0d: %0d updates accepted in one cycle", cycle, accepted);
       errors++;
     end
+    if (accepted != 0) begin
+      accept_cycle.delete();
+      accept_cycle.push_back(cycle);
+    end
 
     // No source waits for ever
     persist_hold = (persist_valid && !persist_ready) ? persist_hold + 1 : 0;
@@ -419,6 +529,7 @@ module tb_ptable;
   always @(negedge clk) begin
     if (!rst_n) begin
       model_clear();
+      accept_cycle.delete();
       persist_hold = 0;
       miss_hold    = 0;
       recall_hold  = 0;
@@ -455,7 +566,7 @@ module tb_ptable;
     recall_valid      = 1'b0;
     recall_deactivate = 1'b0;
     recall_addr       = '0;
-    lookup_valid      = 1'b0;
+    lookup_valid      = '0;
     lookup_addr       = '0;
     query_valid       = 1'b0;
     query_addr        = '0;
@@ -504,7 +615,7 @@ module tb_ptable;
     persist_pkt   = make_packet(1'b0, random_remote(), 0, 1'b1, line_t'({$urandom, $urandom}));
     miss_valid    = 1'b1;
     recall_valid  = 1'b1;
-    lookup_valid  = 1'b1;
+    lookup_valid  = '1;
     query_valid   = 1'b1;
     repeat (cycles) @(posedge clk);
     #1 rst_n = 1'b1;
@@ -618,15 +729,20 @@ module tb_ptable;
       end
     end
 
-    // Every update is followed by a lookup and a query of its line
-    lookup_valid = 1'b1;
-    query_valid  = 1'b1;
+    // Every update is followed by a lookup on one port and a query of its
+    // line, and the other ports look up lines at random
+    query_valid = 1'b1;
+    query_addr  = (updated_cycle == cycle - 1) ? updated_line : random_line();
+    for (int port = 0; port < PT_LOOKUPS; port++) begin
+      lookup_valid[port] = ($urandom_range(0, 3) != 0);
+      lookup_addr[port] = ($urandom_range(0, 9) == 0) ? line_t'({$urandom, $urandom}) :
+          random_line();
+    end
     if (updated_cycle == cycle - 1) begin
-      lookup_addr = updated_line;
-      query_addr  = updated_line;
-    end else begin
-      lookup_addr = ($urandom_range(0, 9) == 0) ? line_t'({$urandom, $urandom}) : random_line();
-      query_addr  = random_line();
+      int port;
+      port               = $urandom_range(0, PT_LOOKUPS - 1);
+      lookup_valid[port] = 1'b1;
+      lookup_addr[port]  = updated_line;
     end
   endtask
 
@@ -709,20 +825,25 @@ module tb_ptable;
 
   // Active entry of a line, against values written into the test
   task automatic check_active(line_t addr, bit found, int s, int k, bit write);
-    lookup_valid = 1'b1;
-    lookup_addr  = addr;
-    step();
-    lookup_valid = 1'b0;
-    repeat (LOOKUP_LATENCY) @(negedge clk);
-    if (!lookup_result_valid || lookup_active !== found
-        || (found && (lookup_socket !== SOCKET_W'(s) || lookup_slot !== PSLOT_W'(k)
-                      || lookup_write !== write))) begin
-      $error(
-          "cycle %0d: line %h active %0b socket %0d slot %0d write %0b, test expects %0b %0d %0d %0b",
-          cycle, addr, lookup_active, lookup_socket, lookup_slot, lookup_write, found, s, k, write);
-      errors++;
+    lookup_valid = '1;
+    for (int port = 0; port < PT_LOOKUPS; port++) begin
+      lookup_addr[port] = addr;
     end
-    checks++;
+    step();
+    lookup_valid = '0;
+    repeat (LOOKUP_LATENCY) @(negedge clk);
+    for (int port = 0; port < PT_LOOKUPS; port++) begin
+      if (!lookup_result_valid[port] || lookup_active[port] !== found
+          || (found && (lookup_socket[port] !== SOCKET_W'(s) || lookup_slot[port] !== PSLOT_W'(k)
+                        || lookup_write[port] !== write))) begin
+        $error(
+            "cycle %0d: port %0d line %h active %0b socket %0d slot %0d write %0b, test expects %0b %0d %0d %0b",
+            cycle, port, addr, lookup_active[port], lookup_socket[port], lookup_slot[port],
+            lookup_write[port], found, s, k, write);
+        errors++;
+      end
+      checks++;
+    end
     step();
   endtask
 
@@ -1081,6 +1202,136 @@ module tb_ptable;
     full_rate = 1'b0;
   endtask
 
+  // Next re-send, against values written into the test
+  task automatic take_resend(line_t addr, int s, int k, bit write, int limit);
+    resend_seen_t seen;
+    int           waited;
+    waited = 0;
+    while (seen_resends.size() == 0 && waited < limit) begin
+      step();
+      waited++;
+    end
+    if (seen_resends.size() == 0) begin
+      $error("cycle %0d: no re-send within %0d cycles, test expects line %h", cycle, limit, addr);
+      errors++;
+    end else begin
+      seen = seen_resends.pop_front();
+      if (seen.action.addr !== addr || !seen.action.active
+          || seen.action.socket !== SOCKET_W'(s) || seen.action.slot !== PSLOT_W'(k)
+          || seen.action.write !== write) begin
+        $error("cycle %0d: re-send %p, test expects line %h socket %0d slot %0d write %0b", cycle,
+               seen.action, addr, s, k, write);
+        errors++;
+      end
+    end
+    checks++;
+  endtask
+
+  // Drop re-sends until one of the given line arrives
+  task automatic skip_resends_until(line_t addr, int limit);
+    int waited;
+    waited = 0;
+    while ((seen_resends.size() == 0 || seen_resends[0].action.addr != addr) && waited < limit) begin
+      if (seen_resends.size() != 0) begin
+        void'(seen_resends.pop_front());
+      end
+      step();
+      waited++;
+    end
+  endtask
+
+  // Re-sends take the lines whose active entry another socket holds in turn,
+  // by socket and slot, and skip lines that the own socket holds
+  task automatic run_resend();
+    line_t line_a;
+    line_t line_b;
+    line_t line_c;
+    line_t line_d;
+    int    period;
+    line_a    = line_t'({$urandom, $urandom});
+    line_b    = line_a ^ line_t'(2);
+    line_c    = line_a ^ line_t'(4);
+    line_d    = line_a ^ line_t'(8);
+    period    = RESEND_PERIOD + RESEND_SLACK;
+    socket_id = 3'd4;
+    full_rate = 1'b1;
+    step();
+
+    send_remote(1'b0, 2, 1, 1'b1, line_a);
+    take_action(line_a, 1'b1, 2, 1, 1'b1);
+    send_remote(1'b0, 6, 0, 1'b0, line_b);
+    take_action(line_b, 1'b1, 6, 0, 1'b0);
+    send_miss(1'b0, 2, 1'b0, line_c);
+    take_action(line_c, 1'b1, 4, 2, 1'b0);
+    send_remote(1'b0, 7, 3, 1'b1, line_c);
+    send_remote(1'b0, 5, 2, 1'b0, line_d);
+    take_action(line_d, 1'b1, 5, 2, 1'b0);
+    send_remote(1'b0, 1, PT_RECALL_SLOT, 1'b1, line_d);
+    take_action(line_d, 1'b1, 1, PT_RECALL_SLOT, 1'b1);
+    expect_no_action(4);
+
+    // Lines D (1.4), A (2.1) and B (6.0) in that order, from wherever the
+    // turn stands
+    skip_resends_until(line_d, 4 * period);
+    for (int turn = 0; turn < 2; turn++) begin
+      take_resend(line_d, 1, PT_RECALL_SLOT, 1'b1, period);
+      take_resend(line_a, 2, 1, 1'b1, period);
+      take_resend(line_b, 6, 0, 1'b0, period);
+    end
+
+    // Socket 1 leaves D, whose active entry becomes 5.2, after A
+    send_remote(1'b1, 1, PT_RECALL_SLOT, 1'b1, line_d);
+    take_action(line_d, 1'b1, 5, 2, 1'b0);
+    seen_resends.delete();
+    skip_resends_until(line_a, 4 * period);
+    take_resend(line_a, 2, 1, 1'b1, period);
+    take_resend(line_d, 5, 2, 1'b0, period);
+    take_resend(line_b, 6, 0, 1'b0, period);
+
+    // The own socket takes B, so A and D alternate
+    send_miss(1'b0, 1, 1'b1, line_b);
+    take_action(line_b, 1'b1, 4, 1, 1'b1);
+    seen_resends.delete();
+    skip_resends_until(line_a, 4 * period);
+    for (int turn = 0; turn < 2; turn++) begin
+      take_resend(line_a, 2, 1, 1'b1, period);
+      take_resend(line_d, 5, 2, 1'b0, period);
+    end
+
+    // No line held by another socket: nothing for three periods, and idle
+    send_remote(1'b1, 2, 1, 1'b1, line_a);
+    take_action(line_a, 1'b0, 0, 0, 1'b0);
+    send_remote(1'b1, 5, 2, 1'b0, line_d);
+    take_action(line_d, 1'b0, 0, 0, 1'b0);
+    repeat (4) step();
+    seen_resends.delete();
+    repeat (3 * period) step();
+    if (seen_resends.size() != 0) begin
+      $error("cycle %0d: re-send %p with no line of another socket active", cycle,
+             seen_resends[0].action);
+      errors++;
+    end
+    if (!idle) begin
+      $error("cycle %0d: table not idle with nothing to send", cycle);
+      errors++;
+    end
+    checks += 2;
+
+    // The own socket leaves C, so 7.3 becomes active and is sent again
+    send_miss(1'b1, 2, 1'b0, '0);
+    take_action(line_c, 1'b1, 7, 3, 1'b1);
+    check_marked(line_c, 1'b1);
+    take_resend(line_c, 7, 3, 1'b1, period);
+    take_resend(line_c, 7, 3, 1'b1, period);
+
+    send_remote(1'b1, 7, 3, 1'b1, line_c);
+    take_action(line_c, 1'b0, 0, 0, 1'b0);
+    send_remote(1'b1, 6, 0, 1'b0, line_b);
+    send_miss(1'b1, 1, 1'b0, '0);
+    take_action(line_b, 1'b0, 0, 0, 1'b0);
+    full_rate = 1'b0;
+  endtask
+
   // ===========================================================================
   // Sequence
   // ===========================================================================
@@ -1098,6 +1349,7 @@ module tb_ptable;
     stall_mode = (stall_option != 0);
     void'($urandom(seed));
     checks         = 0;
+    resend_total   = 0;
     full_rate      = 1'b0;
     updated_cycle  = -2;
     edges_in_reset = 0;
@@ -1119,10 +1371,12 @@ module tb_ptable;
       step();
       run_random();
     end else begin
-      lookup_valid = 1'b1;
-      lookup_addr  = line_t'({$urandom, $urandom});
+      lookup_valid = '1;
       query_valid  = 1'b1;
-      query_addr   = lookup_addr;
+      query_addr   = line_t'({$urandom, $urandom});
+      for (int port = 0; port < PT_LOOKUPS; port++) begin
+        lookup_addr[port] = query_addr;
+      end
       step();
       idle_inputs();
       case (test_name)
@@ -1132,6 +1386,7 @@ module tb_ptable;
         "recall":        run_recall();
         "full_table":    run_full_table();
         "sink_rate":     run_sink_rate();
+        "resend":        run_resend();
         default: begin
           $error("unknown test %s", test_name);
           errors++;
@@ -1141,7 +1396,7 @@ module tb_ptable;
 
     // Drain, then every expected output must have been seen
     stall_mode   = 1'b0;
-    lookup_valid = 1'b0;
+    lookup_valid = '0;
     query_valid  = 1'b0;
     for (int i = 0; i < DRAIN_LIMIT; i++) begin
       if (persist_taken) begin
@@ -1158,18 +1413,33 @@ module tb_ptable;
       inject_ready = 1'b1;
     end
     if (persist_valid || miss_valid || recall_valid) begin
-      $error("new_active drain: a source still waits");
+      $error("drain: a source still waits");
       errors++;
     end
-    if (expected_actions.size() != 0 || expected_injects.size() != 0
-        || expected_lookups.size() != 0 || expected_queries.size() != 0) begin
-      $error("new_active drain: %0d actions, %0d broadcasts, %0d lookups, %0d queries missing",
-             expected_actions.size(), expected_injects.size(), expected_lookups.size(),
-             expected_queries.size());
-      errors++;
+    begin
+      int lookups_left;
+      lookups_left = 0;
+      foreach (expected_lookups[port]) begin
+        lookups_left += expected_lookups[port].size();
+      end
+      if (expected_actions.size() != 0 || expected_injects.size() != 0 || lookups_left != 0
+          || expected_queries.size() != 0) begin
+        $error("drain: %0d actions, %0d broadcasts, %0d lookups, %0d queries missing",
+               expected_actions.size(), expected_injects.size(), lookups_left,
+               expected_queries.size());
+        errors++;
+      end
+      for (int i = 0; i < RESEND_SLACK && !idle; i++) begin
+        step();
+      end
+      if (!idle) begin
+        $error("drain: table not idle");
+        errors++;
+      end
     end
     checks++;
 
+    $display("re-sends seen %0d", resend_total);
     if (errors == 0 && checks > 0) begin
       $display("TEST PASSED checks=%0d", checks);
     end else begin

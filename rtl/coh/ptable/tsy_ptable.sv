@@ -8,8 +8,9 @@ module tsy_ptable
   import tsy_pkg::*;
   import tsy_ptable_pkg::*;
 #(
-    parameter int unsigned ACTION_DEPTH = 8,
-    parameter int unsigned INJECT_DEPTH = 4
+    parameter int unsigned ACTION_DEPTH  = 8,
+    parameter int unsigned INJECT_DEPTH  = 4,
+    parameter int unsigned RESEND_PERIOD = 128
 ) (
     input logic clk_i,
     input logic rst_ni,
@@ -41,13 +42,13 @@ module tsy_ptable
     input  logic [LINE_ADDR_W-1:0] recall_addr_i,
 
     // Active entry of a line
-    input  logic                   lookup_valid_i,
-    input  logic [LINE_ADDR_W-1:0] lookup_addr_i,
-    output logic                   lookup_result_valid_o,
-    output logic                   lookup_active_o,
-    output logic [   SOCKET_W-1:0] lookup_socket_o,
-    output logic [    PSLOT_W-1:0] lookup_slot_o,
-    output logic                   lookup_write_o,
+    input  logic [PT_LOOKUPS-1:0]                  lookup_valid_i,
+    input  logic [PT_LOOKUPS-1:0][LINE_ADDR_W-1:0] lookup_addr_i,
+    output logic [PT_LOOKUPS-1:0]                  lookup_result_valid_o,
+    output logic [PT_LOOKUPS-1:0]                  lookup_active_o,
+    output logic [PT_LOOKUPS-1:0][   SOCKET_W-1:0] lookup_socket_o,
+    output logic [PT_LOOKUPS-1:0][    PSLOT_W-1:0] lookup_slot_o,
+    output logic [PT_LOOKUPS-1:0]                  lookup_write_o,
 
     // Marked entry of a line
     input  logic                   query_valid_i,
@@ -58,7 +59,9 @@ module tsy_ptable
     // Forwarding actions
     output logic               action_valid_o,
     input  logic               action_ready_i,
-    output tsy_ptable_action_t action_o
+    output tsy_ptable_action_t action_o,
+
+    output logic idle_o
 );
 
   localparam int unsigned ACTION_CNT_W = $clog2(ACTION_DEPTH + 1);
@@ -67,6 +70,8 @@ module tsy_ptable
   localparam int unsigned INJECT_ROOM_W = INJECT_CNT_W + 1;
   localparam int unsigned ACTION_W = $bits(tsy_ptable_action_t);
   localparam int unsigned BCAST_W = $bits(tsy_ptable_bcast_t);
+  localparam int unsigned RESEND_W = (RESEND_PERIOD > 1) ? $clog2(RESEND_PERIOD) : 1;
+  localparam int unsigned ENTRY_IDX_W = $clog2(PT_TABLE_ENTRIES);
 
   // ===========================================================================
   // Table state
@@ -78,6 +83,10 @@ module tsy_ptable
   tsy_ptable_vec_t  marked_q;
   tsy_ptable_vec_t  write_q;
   tsy_ptable_addr_t addr_q;
+
+  // Active entry of every line, one cycle behind the table
+  tsy_ptable_vec_t  active_d;
+  tsy_ptable_vec_t  active_q;
 
   // Ports stay closed until the first edge after reset
   logic             run_q;
@@ -108,6 +117,11 @@ module tsy_ptable
   logic               [PT_NUM_SOURCES-1:0] source_grant;
   logic               [               1:0] source_index;
   logic                                    source_any;
+
+  logic                                    resend_valid_q;
+  logic               [      SOCKET_W-1:0] resend_socket_q;
+  logic               [       PSLOT_W-1:0] resend_slot_q;
+  logic                                    resend_fire;
 
   tsy_ptable_update_t                      s0_update;
   tsy_ptable_vec_t                         s0_select;
@@ -143,35 +157,44 @@ module tsy_ptable
   assign miss_ready_o    = source_grant[PT_SRC_MISS];
   assign recall_ready_o  = source_grant[PT_SRC_RECALL];
 
+  // A re-send enters only in a cycle that no source takes
+  assign resend_fire = run_q && resend_valid_q && !source_any && action_room;
+
   // Granted message
   always_comb begin
     s0_update = '0;
-    unique case (source_index)
-      2'(PT_SRC_MISS): begin
-        s0_update.deactivate = miss_deactivate_i;
-        s0_update.broadcast  = 1'b1;
-        s0_update.socket     = socket_id_i;
-        s0_update.slot       = miss_slot_i;
-        s0_update.write      = miss_write_i;
-        s0_update.addr       = miss_addr_i;
-      end
-      2'(PT_SRC_RECALL): begin
-        s0_update.deactivate = recall_deactivate_i;
-        s0_update.broadcast  = 1'b1;
-        s0_update.socket     = socket_id_i;
-        s0_update.slot       = PSLOT_W'(PT_RECALL_SLOT);
-        s0_update.write      = 1'b1;
-        s0_update.addr       = recall_addr_i;
-      end
-      default: begin
-        s0_update.deactivate = (persist_pkt_i.hdr.opcode == OP_PDEACT);
-        s0_update.broadcast  = 1'b0;
-        s0_update.socket     = persist_pkt_i.hdr.src;
-        s0_update.slot       = persist_pkt_i.hdr.pslot;
-        s0_update.write      = persist_pkt_i.hdr.pwrite;
-        s0_update.addr       = persist_pkt_i.hdr.addr;
-      end
-    endcase
+    if (!source_any) begin
+      s0_update.resend = 1'b1;
+      s0_update.socket = resend_socket_q;
+      s0_update.slot   = resend_slot_q;
+    end else begin
+      unique case (source_index)
+        2'(PT_SRC_MISS): begin
+          s0_update.deactivate = miss_deactivate_i;
+          s0_update.broadcast  = 1'b1;
+          s0_update.socket     = socket_id_i;
+          s0_update.slot       = miss_slot_i;
+          s0_update.write      = miss_write_i;
+          s0_update.addr       = miss_addr_i;
+        end
+        2'(PT_SRC_RECALL): begin
+          s0_update.deactivate = recall_deactivate_i;
+          s0_update.broadcast  = 1'b1;
+          s0_update.socket     = socket_id_i;
+          s0_update.slot       = PSLOT_W'(PT_RECALL_SLOT);
+          s0_update.write      = 1'b1;
+          s0_update.addr       = recall_addr_i;
+        end
+        default: begin
+          s0_update.deactivate = (persist_pkt_i.hdr.opcode == OP_PDEACT);
+          s0_update.broadcast  = 1'b0;
+          s0_update.socket     = persist_pkt_i.hdr.src;
+          s0_update.slot       = persist_pkt_i.hdr.pslot;
+          s0_update.write      = persist_pkt_i.hdr.pwrite;
+          s0_update.addr       = persist_pkt_i.hdr.addr;
+        end
+      endcase
+    end
   end
 
   // Entry named by the message, none for a slot past the recall entry
@@ -184,8 +207,9 @@ module tsy_ptable
     end
   end
 
-  // A deactivate takes the line and kind from its entry. An activate of the
-  // same entry in stage 1 is not yet written, so it is bypassed.
+  // A deactivate or re-send takes the line and kind from its entry. An
+  // activate of the same entry in stage 1 is not yet written, so it is
+  // bypassed.
   always_comb begin
     s0_stored_addr  = '0;
     s0_stored_write = 1'b0;
@@ -199,7 +223,7 @@ module tsy_ptable
     end
   end
 
-  assign s0_bypass = s1_valid_q && !s1_q.deactivate && (s1_select_q == s0_select);
+  assign s0_bypass = s1_valid_q && !s1_q.deactivate && !s1_q.resend && (s1_select_q == s0_select);
 
   // ===========================================================================
   // Stage 1: address compare and table write
@@ -215,15 +239,15 @@ module tsy_ptable
     if (!rst_ni) begin
       s1_valid_q <= 1'b0;
     end else begin
-      s1_valid_q <= source_any;
+      s1_valid_q <= source_any || resend_fire;
     end
   end
 
   always_ff @(posedge clk_i) begin
-    if (source_any) begin
+    if (source_any || resend_fire) begin
       s1_q        <= s0_update;
       s1_select_q <= s0_select;
-      if (s0_update.deactivate) begin
+      if (s0_update.deactivate || s0_update.resend) begin
         s1_q.addr  <= s0_bypass ? s1_q.addr : s0_stored_addr;
         s1_q.write <= s0_bypass ? s1_q.write : s0_stored_write;
       end
@@ -237,14 +261,20 @@ module tsy_ptable
       .match_o      (s1_match)
   );
 
-  assign s1_activate   = s1_valid_q && !s1_q.deactivate;
+  assign s1_activate   = s1_valid_q && !s1_q.deactivate && !s1_q.resend;
   assign s1_deactivate = s1_valid_q && s1_q.deactivate;
 
   // Hits after the update, and the kind of every entry
   always_comb begin
-    s1_new_hit = s1_q.deactivate ? (s1_match & ~s1_select_q) : (s1_match | s1_select_q);
-    s1_write   = s1_q.deactivate ? write_q
-                                 : ((write_q & ~s1_select_q) | (s1_q.write ? s1_select_q : '0));
+    s1_new_hit = s1_match | s1_select_q;
+    s1_write   = (write_q & ~s1_select_q) | (s1_q.write ? s1_select_q : '0);
+    if (s1_q.deactivate) begin
+      s1_new_hit = s1_match & ~s1_select_q;
+      s1_write   = write_q;
+    end else if (s1_q.resend) begin
+      s1_new_hit = s1_match;
+      s1_write   = write_q;
+    end
   end
 
   // Valid and marked bits
@@ -288,6 +318,7 @@ module tsy_ptable
   // Stage 2: active entry before and after, forwarding action
   // ===========================================================================
 
+  logic                                 s2_resend_q;
   logic               [LINE_ADDR_W-1:0] s2_addr_q;
   tsy_ptable_vec_t                      s2_old_hit_q;
   tsy_ptable_vec_t                      s2_new_hit_q;
@@ -302,6 +333,7 @@ module tsy_ptable
   logic               [    PSLOT_W-1:0] new_slot;
   tsy_ptable_vec_t                      new_onehot;
 
+  logic                                 new_remote;
   logic                                 action_push;
   logic                                 action_push_ready;
   tsy_ptable_action_t                   action_new;
@@ -317,6 +349,7 @@ module tsy_ptable
 
   always_ff @(posedge clk_i) begin
     if (s1_valid_q) begin
+      s2_resend_q  <= s1_q.resend;
       s2_addr_q    <= s1_q.addr;
       s2_old_hit_q <= s1_match;
       s2_new_hit_q <= s1_new_hit;
@@ -340,7 +373,24 @@ module tsy_ptable
       .onehot_o(new_onehot)
   );
 
-  assign action_push = s2_valid_q && (old_onehot != new_onehot);
+  // A re-send names the line's active entry only when another socket holds it
+  assign new_remote  = new_found && (new_socket != socket_id_i);
+  assign action_push = s2_valid_q && (s2_resend_q ? new_remote : (old_onehot != new_onehot));
+
+  always_comb begin
+    active_d = active_q;
+    if (s2_valid_q) begin
+      active_d = (active_q & ~old_onehot) | new_onehot;
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      active_q <= '0;
+    end else begin
+      active_q <= active_d;
+    end
+  end
 
   always_comb begin
     action_new.addr   = s2_addr_q;
@@ -366,6 +416,89 @@ module tsy_ptable
   );
 
   assign action_o = action_head;
+
+  // ===========================================================================
+  // Periodic re-send
+  // ===========================================================================
+
+  // Kicks of the agents may be dropped, so the active entry of one line held
+  // by another socket is sent again after every RESEND_PERIOD cycles in which
+  // the action queue is empty, taking the lines in turn.
+  logic            [        RESEND_W-1:0] resend_count_q;
+  logic                                   resend_due_q;
+  tsy_ptable_vec_t                        remote_mask;
+  tsy_ptable_vec_t                        resend_request;
+  logic            [PT_TABLE_ENTRIES-1:0] resend_grant;
+  logic            [     ENTRY_IDX_W-1:0] resend_grant_idx;
+  logic                                   resend_any;
+  logic                                   resend_load;
+  logic                                   resend_found;
+  logic            [        SOCKET_W-1:0] resend_socket;
+  logic            [         PSLOT_W-1:0] resend_slot;
+  tsy_ptable_vec_t                        resend_onehot;
+
+  always_comb begin
+    for (int unsigned socket = 0; socket < NUM_SOCKETS; socket++) begin
+      remote_mask[socket] = (socket_id_i == SOCKET_W'(socket)) ? '0 : '1;
+    end
+  end
+
+  assign resend_request = active_q & remote_mask;
+
+  tsy_rr_arb #(
+      .N(PT_TABLE_ENTRIES)
+  ) u_resend_arb (
+      .clk_i      (clk_i),
+      .rst_ni     (rst_ni),
+      .req_i      (resend_request),
+      .advance_i  (resend_load),
+      .gnt_o      (resend_grant),
+      .gnt_idx_o  (resend_grant_idx),
+      .gnt_valid_o(resend_any)
+  );
+
+  tsy_ptable_pick u_resend_pick (
+      .hit_i   (tsy_ptable_vec_t'(resend_grant)),
+      .found_o (resend_found),
+      .socket_o(resend_socket),
+      .slot_o  (resend_slot),
+      .onehot_o(resend_onehot)
+  );
+
+  // The count runs while the action queue is empty and no re-send waits. When
+  // it is due and no other socket holds an active entry, the period restarts.
+  assign resend_load = resend_due_q && !resend_valid_q && resend_any;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      resend_count_q <= '0;
+      resend_due_q   <= 1'b0;
+      resend_valid_q <= 1'b0;
+    end else begin
+      if (resend_due_q && !resend_valid_q) begin
+        resend_due_q <= 1'b0;
+      end else if (run_q && !resend_due_q && !resend_valid_q && (action_count == '0)) begin
+        if (resend_count_q == RESEND_W'(RESEND_PERIOD - 1)) begin
+          resend_count_q <= '0;
+          resend_due_q   <= 1'b1;
+        end else begin
+          resend_count_q <= resend_count_q + 1'b1;
+        end
+      end
+      if (resend_load) begin
+        resend_valid_q <= 1'b1;
+      end else if (resend_fire) begin
+        resend_valid_q <= 1'b0;
+      end
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (resend_load) begin
+      resend_socket_q <= resend_socket;
+      resend_slot_q   <= resend_slot;
+    end
+  end
 
   // ===========================================================================
   // Own broadcasts
@@ -415,16 +548,69 @@ module tsy_ptable
   // Lookup and query pipelines
   // ===========================================================================
 
-  logic                              lookup_valid_q;
-  logic            [LINE_ADDR_W-1:0] lookup_addr_q;
-  tsy_ptable_vec_t                   lookup_match;
-  logic                              lookup_hit_valid_q;
-  tsy_ptable_vec_t                   lookup_hit_q;
-  tsy_ptable_vec_t                   lookup_write_q;
-  logic                              lookup_found;
-  logic            [   SOCKET_W-1:0] lookup_socket;
-  logic            [    PSLOT_W-1:0] lookup_slot;
-  tsy_ptable_vec_t                   lookup_onehot;
+  // Every lookup port has its own compare and pick, and the query port
+  // compares against the marked entries only.
+  for (genvar port = 0; port < PT_LOOKUPS; port++) begin : g_lookup
+    logic                              stage1_q;
+    logic            [LINE_ADDR_W-1:0] line_q;
+    tsy_ptable_vec_t                   match;
+    logic                              stage2_q;
+    tsy_ptable_vec_t                   hit_q;
+    tsy_ptable_vec_t                   hit_write_q;
+    logic                              found;
+    logic            [   SOCKET_W-1:0] socket;
+    logic            [    PSLOT_W-1:0] slot;
+    tsy_ptable_vec_t                   onehot;
+
+    always_ff @(posedge clk_i or negedge rst_ni) begin
+      if (!rst_ni) begin
+        stage1_q                    <= 1'b0;
+        stage2_q                    <= 1'b0;
+        lookup_result_valid_o[port] <= 1'b0;
+      end else begin
+        stage1_q                    <= lookup_valid_i[port];
+        stage2_q                    <= stage1_q;
+        lookup_result_valid_o[port] <= stage2_q;
+      end
+    end
+
+    always_ff @(posedge clk_i) begin
+      if (lookup_valid_i[port]) begin
+        line_q <= lookup_addr_i[port];
+      end
+    end
+
+    tsy_ptable_cam u_cam (
+        .addr_i       (line_q),
+        .entry_valid_i(valid_q),
+        .entry_addr_i (addr_q),
+        .match_o      (match)
+    );
+
+    always_ff @(posedge clk_i) begin
+      if (stage1_q) begin
+        hit_q       <= match;
+        hit_write_q <= write_q;
+      end
+    end
+
+    tsy_ptable_pick u_pick (
+        .hit_i   (hit_q),
+        .found_o (found),
+        .socket_o(socket),
+        .slot_o  (slot),
+        .onehot_o(onehot)
+    );
+
+    always_ff @(posedge clk_i) begin
+      if (stage2_q) begin
+        lookup_active_o[port] <= found;
+        lookup_socket_o[port] <= socket;
+        lookup_slot_o[port]   <= slot;
+        lookup_write_o[port]  <= |(hit_write_q & onehot);
+      end
+    end
+  end
 
   logic                              query_valid_q;
   logic            [LINE_ADDR_W-1:0] query_addr_q;
@@ -432,37 +618,23 @@ module tsy_ptable
   logic                              query_hit_valid_q;
   tsy_ptable_vec_t                   query_hit_q;
 
-  // Address registers
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      lookup_valid_q     <= 1'b0;
-      lookup_hit_valid_q <= 1'b0;
-      query_valid_q      <= 1'b0;
-      query_hit_valid_q  <= 1'b0;
+      query_valid_q        <= 1'b0;
+      query_hit_valid_q    <= 1'b0;
+      query_result_valid_o <= 1'b0;
     end else begin
-      lookup_valid_q     <= lookup_valid_i;
-      lookup_hit_valid_q <= lookup_valid_q;
-      query_valid_q      <= query_valid_i;
-      query_hit_valid_q  <= query_valid_q;
+      query_valid_q        <= query_valid_i;
+      query_hit_valid_q    <= query_valid_q;
+      query_result_valid_o <= query_hit_valid_q;
     end
   end
 
   always_ff @(posedge clk_i) begin
-    if (lookup_valid_i) begin
-      lookup_addr_q <= lookup_addr_i;
-    end
     if (query_valid_i) begin
       query_addr_q <= query_addr_i;
     end
   end
-
-  // Compare
-  tsy_ptable_cam u_lookup_cam (
-      .addr_i       (lookup_addr_q),
-      .entry_valid_i(valid_q),
-      .entry_addr_i (addr_q),
-      .match_o      (lookup_match)
-  );
 
   tsy_ptable_cam u_query_cam (
       .addr_i       (query_addr_q),
@@ -472,45 +644,20 @@ module tsy_ptable
   );
 
   always_ff @(posedge clk_i) begin
-    if (lookup_valid_q) begin
-      lookup_hit_q   <= lookup_match;
-      lookup_write_q <= write_q;
-    end
     if (query_valid_q) begin
       query_hit_q <= query_match;
-    end
-  end
-
-  // Pick and result registers
-  tsy_ptable_pick u_lookup_pick (
-      .hit_i   (lookup_hit_q),
-      .found_o (lookup_found),
-      .socket_o(lookup_socket),
-      .slot_o  (lookup_slot),
-      .onehot_o(lookup_onehot)
-  );
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      lookup_result_valid_o <= 1'b0;
-      query_result_valid_o  <= 1'b0;
-    end else begin
-      lookup_result_valid_o <= lookup_hit_valid_q;
-      query_result_valid_o  <= query_hit_valid_q;
-    end
-  end
-
-  always_ff @(posedge clk_i) begin
-    if (lookup_hit_valid_q) begin
-      lookup_active_o <= lookup_found;
-      lookup_socket_o <= lookup_socket;
-      lookup_slot_o   <= lookup_slot;
-      lookup_write_o  <= |(lookup_write_q & lookup_onehot);
     end
     if (query_hit_valid_q) begin
       query_marked_o <= |query_hit_q;
     end
   end
+
+  // ===========================================================================
+  // Idle
+  // ===========================================================================
+
+  assign idle_o = run_q && !s1_valid_q && !s2_valid_q && !resend_valid_q && (action_count == '0)
+                  && (inject_count == '0);
 
   // ===========================================================================
   // Unused fields
@@ -526,7 +673,8 @@ module tsy_ptable
                             persist_pkt_i.hdr.bank, persist_pkt_i.hdr.bcast,
                             persist_pkt_i.hdr.dst, persist_pkt_i.hdr.lane,
                             persist_pkt_i.hdr.cls, action_push_ready, inject_push_ready,
-                            s1_q.socket, old_found, old_socket, old_slot};
+                            s1_q.socket, old_found, old_socket, old_slot, resend_grant_idx,
+                            resend_found, resend_onehot};
 
   // ===========================================================================
   // Assertions
@@ -572,14 +720,24 @@ module tsy_ptable
   `TSY_ASSERT(a_inject_room, inject_push |-> inject_push_ready, clk_i, rst_ni)
   `TSY_ASSERT(a_one_accept, $onehot0(source_grant), clk_i, rst_ni)
 
+  // Active entries are valid, once the pipeline has caught up
+  `TSY_ASSERT_IF(a_active_valid, !s2_valid_q, (active_q & ~valid_q) == '0, clk_i, rst_ni)
+  `TSY_ASSERT_IF(a_active_line, s2_valid_q, (s2_new_hit_q & active_d) == new_onehot, clk_i, rst_ni)
+  `TSY_ASSERT_IF(a_resend_remote, resend_valid_q, resend_socket_q != socket_id_i, clk_i, rst_ni)
+  `TSY_ASSERT_IF(a_resend_unchanged, s2_valid_q && s2_resend_q, old_onehot == new_onehot, clk_i,
+                 rst_ni)
+
   // Cases the tests must reach
   `TSY_COVER(c_deactivate_bypass, source_any && s0_update.deactivate && s0_bypass, clk_i, rst_ni)
   `TSY_COVER(c_sink_blocked, persist_valid_i && !action_room, clk_i, rst_ni)
   `TSY_COVER(c_local_blocked, miss_valid_i && action_room && !inject_room, clk_i, rst_ni)
   `TSY_COVER(c_table_full, &valid_q, clk_i, rst_ni)
+  `TSY_COVER(c_resend_sent, action_push && s2_resend_q, clk_i, rst_ni)
+  `TSY_COVER(c_resend_own, s2_valid_q && s2_resend_q && new_found && !new_remote, clk_i, rst_ni)
+  `TSY_COVER(c_resend_waits, resend_valid_q && source_any, clk_i, rst_ni)
 
   `TSY_ASSERT_KNOWN(a_ready_known, {persist_ready_o, miss_ready_o, recall_ready_o}, clk_i, rst_ni)
   `TSY_ASSERT_KNOWN(a_valid_known, {action_valid_o, inject_valid_o, lookup_result_valid_o,
-                                    query_result_valid_o}, clk_i, rst_ni)
+                                    query_result_valid_o, idle_o}, clk_i, rst_ni)
 
 endmodule

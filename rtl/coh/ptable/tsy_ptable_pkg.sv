@@ -15,20 +15,28 @@ package tsy_ptable_pkg;
 
   typedef logic [NUM_SOCKETS-1:0][PT_ENTRIES-1:0][LINE_ADDR_W-1:0] tsy_ptable_addr_t;
 
+  localparam int unsigned PT_TABLE_ENTRIES = NUM_SOCKETS * PT_ENTRIES;
+
   // Update sources, in arbiter order
   localparam int unsigned PT_NUM_SOURCES = 3;
   localparam int unsigned PT_SRC_PERSIST = 0;
   localparam int unsigned PT_SRC_MISS = 1;
   localparam int unsigned PT_SRC_RECALL = 2;
 
+  // Lookup ports, one for each engine intake lane, token arrival and the
+  // request tracker
+  localparam int unsigned PT_LOOKUPS = 5;
+
   // ===========================================================================
   // Messages and results
   // ===========================================================================
 
-  // Activate or deactivate of one entry, as it moves down the update pipeline
+  // Activate or deactivate of one entry, or a re-send of the active entry of
+  // its line, as it moves down the update pipeline
   typedef struct packed {
     logic                   deactivate;
     logic                   broadcast;
+    logic                   resend;
     logic [SOCKET_W-1:0]    socket;
     logic [PSLOT_W-1:0]     slot;
     logic                   write;
