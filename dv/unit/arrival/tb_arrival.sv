@@ -10,6 +10,7 @@ module tb_arrival;
   import tsy_tcache_pkg::*;
   import tsy_hfilter_pkg::*;
   import tsy_ctrl_pkg::*;
+  import tsy_ptable_pkg::*;
   import tsy_coh_pkg::*;
 
   // ===========================================================================
@@ -25,6 +26,8 @@ module tb_arrival;
   localparam int unsigned WATCHDOG = 200000;
   localparam int unsigned WAIT_LIMIT = 5000;
   localparam int unsigned ERR_TOKENS_CODE = 5'h10;
+  localparam int unsigned TABLE_LATENCY = 3;
+  localparam int unsigned KICK_DEPTH = 2;
 
   typedef logic [LINE_ADDR_W-1:0] line_t;
 
@@ -35,6 +38,19 @@ module tb_arrival;
     LINE_LOCAL_SINK,
     LINE_LOCAL_ENGINE
   } line_kind_e;
+
+  // Active persistent entry of a line in the table model
+  typedef struct {
+    bit active;
+    int socket;
+    int slot;
+    bit write;
+  } table_entry_t;
+
+  typedef struct {
+    bit                 valid;
+    tsy_ptable_action_t result;
+  } table_answer_t;
 
   typedef struct {
     line_t             addr;
@@ -47,6 +63,7 @@ module tb_arrival;
     int                got_tokens;
     int                got_owner;
     int                engine_release_at;
+    int                packets;
   } line_info_t;
 
   typedef struct {
@@ -65,73 +82,78 @@ module tb_arrival;
   // Device under test and tag arrays
   // ===========================================================================
 
-  logic                                clk;
-  logic                                rst_n;
+  logic                                   clk;
+  logic                                   rst_n;
 
-  logic                                rsp_valid;
-  logic                                rsp_ready;
-  tsy_pkt_t                            rsp_pkt;
-  logic                                wb_valid;
-  logic                                wb_ready;
-  tsy_pkt_t                            wb_pkt;
+  logic                                   rsp_valid;
+  logic                                   rsp_ready;
+  tsy_pkt_t                               rsp_pkt;
+  logic                                   wb_valid;
+  logic                                   wb_ready;
+  tsy_pkt_t                               wb_pkt;
 
-  logic            [   TC_NUM_REQ-1:0] tc_req_valid;
-  logic            [   TC_NUM_REQ-1:0] tc_req_ready;
-  tsy_tc_req_t     [   TC_NUM_REQ-1:0] tc_req;
-  logic            [   TC_NUM_REQ-1:0] tc_rsp_valid;
-  logic            [   TC_NUM_REQ-1:0] tc_rsp_ready;
-  tsy_tc_rsp_t     [   TC_NUM_REQ-1:0] tc_rsp;
-  logic                                tc_ready;
-  logic                                dut_tc_req_valid;
-  tsy_tc_req_t                         dut_tc_req;
-  logic                                dut_tc_rsp_ready;
-  logic                                tc_setup_valid;
-  tsy_tc_req_t                         tc_setup_req;
-  logic                                tc_setup_rsp_ready;
-  tsy_tag_err_t                        tc_err;
+  logic               [   TC_NUM_REQ-1:0] tc_req_valid;
+  logic               [   TC_NUM_REQ-1:0] tc_req_ready;
+  tsy_tc_req_t        [   TC_NUM_REQ-1:0] tc_req;
+  logic               [   TC_NUM_REQ-1:0] tc_rsp_valid;
+  logic               [   TC_NUM_REQ-1:0] tc_rsp_ready;
+  tsy_tc_rsp_t        [   TC_NUM_REQ-1:0] tc_rsp;
+  logic                                   tc_ready;
+  logic                                   dut_tc_req_valid;
+  tsy_tc_req_t                            dut_tc_req;
+  logic                                   dut_tc_rsp_ready;
+  logic                                   tc_setup_valid;
+  tsy_tc_req_t                            tc_setup_req;
+  logic                                   tc_setup_rsp_ready;
+  tsy_tag_err_t                           tc_err;
 
-  logic            [   HF_NUM_REQ-1:0] hf_req_valid;
-  logic            [   HF_NUM_REQ-1:0] hf_req_ready;
-  tsy_hf_req_t     [   HF_NUM_REQ-1:0] hf_req;
-  logic            [   HF_NUM_REQ-1:0] hf_rsp_valid;
-  logic            [   HF_NUM_REQ-1:0] hf_rsp_ready;
-  tsy_hf_rsp_t     [   HF_NUM_REQ-1:0] hf_rsp;
-  logic                                hf_ready;
-  logic                                dut_hf_req_valid;
-  tsy_hf_req_t                         dut_hf_req;
-  logic                                dut_hf_rsp_ready;
-  logic                                hf_setup_valid;
-  tsy_hf_req_t                         hf_setup_req;
-  logic                                hf_setup_rsp_ready;
-  tsy_tag_err_t                        hf_err;
+  logic               [   HF_NUM_REQ-1:0] hf_req_valid;
+  logic               [   HF_NUM_REQ-1:0] hf_req_ready;
+  tsy_hf_req_t        [   HF_NUM_REQ-1:0] hf_req;
+  logic               [   HF_NUM_REQ-1:0] hf_rsp_valid;
+  logic               [   HF_NUM_REQ-1:0] hf_rsp_ready;
+  tsy_hf_rsp_t        [   HF_NUM_REQ-1:0] hf_rsp;
+  logic                                   hf_ready;
+  logic                                   dut_hf_req_valid;
+  tsy_hf_req_t                            dut_hf_req;
+  logic                                   dut_hf_rsp_ready;
+  logic                                   hf_setup_valid;
+  tsy_hf_req_t                            hf_setup_req;
+  logic                                   hf_setup_rsp_ready;
+  tsy_tag_err_t                           hf_err;
 
-  logic                                tokens_valid;
-  logic                                tokens_ready;
-  tsy_trk_tokens_t                     tokens;
-  logic                                inject_valid;
-  logic                                inject_ready;
-  tsy_pkt_t                            inject_pkt;
+  logic                                   tokens_valid;
+  logic                                   tokens_ready;
+  tsy_trk_tokens_t                        tokens;
+  logic                                   inject_valid;
+  logic                                   inject_ready;
+  tsy_pkt_t                               inject_pkt;
 
-  logic                                freq_valid;
-  logic                                freq_ready;
-  tsy_mesh_freq_t                      freq;
-  logic                                fwdat_valid;
-  logic                                fwdat_ready;
-  tsy_mesh_fwdat_t                     fwdat;
-  logic                                ack_valid;
-  logic                                ack_ready;
-  logic            [FILTER_WBUF_W-1:0] ack_wbuf;
+  logic                                   freq_valid;
+  logic                                   freq_ready;
+  tsy_mesh_freq_t                         freq;
+  logic                                   fwdat_valid;
+  logic                                   fwdat_ready;
+  tsy_mesh_fwdat_t                        fwdat;
+  logic                                   ack_valid;
+  logic                                   ack_ready;
+  logic               [FILTER_WBUF_W-1:0] ack_wbuf;
 
-  logic                                hw_valid;
-  logic                                hw_ready;
-  tsy_home_write_t                     hw;
-  logic                                hw_done_valid;
-  logic            [    TRK_IDX_W-1:0] hw_done_entry;
+  logic                                   hw_valid;
+  logic                                   hw_ready;
+  tsy_home_write_t                        hw;
+  logic                                   hw_done_valid;
+  logic               [    TRK_IDX_W-1:0] hw_done_entry;
 
-  logic                                lookup_valid;
-  line_t                               lookup_addr;
-  tsy_coh_err_t                        err;
-  logic                                idle;
+  logic                                   lookup_valid;
+  line_t                                  lookup_addr;
+  logic                                   lookup_result_valid;
+  tsy_ptable_action_t                     lookup_result;
+  logic                                   kick_valid;
+  logic                                   kick_ready;
+  tsy_ptable_action_t                     kick;
+  tsy_coh_err_t                           err;
+  logic                                   idle;
 
   tsy_token_arrival u_dut (
       .clk_i                    (clk),
@@ -178,11 +200,14 @@ module tb_arrival;
       .home_write_done_entry_o  (hw_done_entry),
       .lookup_valid_o           (lookup_valid),
       .lookup_addr_o            (lookup_addr),
-      .lookup_result_valid_i    (1'b0),
-      .lookup_active_i          (1'b0),
-      .lookup_socket_i          ('0),
-      .lookup_slot_i            ('0),
-      .lookup_write_i           (1'b0),
+      .lookup_result_valid_i    (lookup_result_valid),
+      .lookup_active_i          (lookup_result.active),
+      .lookup_socket_i          (lookup_result.socket),
+      .lookup_slot_i            (lookup_result.slot),
+      .lookup_write_i           (lookup_result.write),
+      .kick_valid_o             (kick_valid),
+      .kick_ready_i             (kick_ready),
+      .kick_o                   (kick),
       .err_o                    (err),
       .idle_o                   (idle)
   );
@@ -258,43 +283,51 @@ module tb_arrival;
   // Testbench state
   // ===========================================================================
 
-  string           test_name;
-  int unsigned     seed;
-  int              cycle;
-  int              errors;
-  int              checks;
-  int              valid_pct;
-  int              ready_pct;
-  int              ack_min;
-  int              ack_max;
-  bit              hold_acks;
+  string              test_name;
+  int unsigned        seed;
+  int                 cycle;
+  int                 errors;
+  int                 checks;
+  int                 valid_pct;
+  int                 ready_pct;
+  int                 ack_min;
+  int                 ack_max;
+  bit                 hold_acks;
+  int                 kick_ready_pct;
+  bit                 hold_kicks;
 
-  tsy_pkt_t        rsp_queue       [           $];
-  tsy_pkt_t        wb_queue        [           $];
-  tsy_home_write_t hw_queue        [           $];
-  tsy_tc_req_t     tc_setup_queue  [           $];
-  tsy_tc_rsp_t     tc_setup_answers[           $];
-  tsy_hf_req_t     hf_setup_queue  [           $];
-  tsy_hf_rsp_t     hf_setup_answers[           $];
+  // Persistent table model: active entry by line, answers after three cycles
+  table_entry_t       table_of        [       line_t];
+  table_answer_t      table_pipe      [TABLE_LATENCY];
+  int                 lookups_of      [       line_t];
+  tsy_ptable_action_t seen_kicks      [            $];
 
-  tsy_trk_tokens_t seen_tokens     [           $];
-  tsy_pkt_t        seen_injects    [           $];
-  write_seen_t     seen_writes     [           $];
-  int              seen_done       [           $];
-  tsy_coh_err_t    seen_errors     [           $];
-  int              accepted;
-  int              busy_engine;
-  int              busy_port;
-  int              first_accept;
-  int              last_accept;
+  tsy_pkt_t           rsp_queue       [            $];
+  tsy_pkt_t           wb_queue        [            $];
+  tsy_home_write_t    hw_queue        [            $];
+  tsy_tc_req_t        tc_setup_queue  [            $];
+  tsy_tc_rsp_t        tc_setup_answers[            $];
+  tsy_hf_req_t        hf_setup_queue  [            $];
+  tsy_hf_rsp_t        hf_setup_answers[            $];
 
-  line_t           req_addr        [FILTER_WBUFS];
-  bit              req_seen        [FILTER_WBUFS];
-  bit              data_seen       [FILTER_WBUFS];
-  tsy_mesh_fwdat_t data_of         [FILTER_WBUFS];
-  ack_due_t        acks_due        [           $];
+  tsy_trk_tokens_t    seen_tokens     [            $];
+  tsy_pkt_t           seen_injects    [            $];
+  write_seen_t        seen_writes     [            $];
+  int                 seen_done       [            $];
+  tsy_coh_err_t       seen_errors     [            $];
+  int                 accepted;
+  int                 busy_engine;
+  int                 busy_port;
+  int                 first_accept;
+  int                 last_accept;
 
-  line_info_t      lines           [           $];
+  line_t              req_addr        [ FILTER_WBUFS];
+  bit                 req_seen        [ FILTER_WBUFS];
+  bit                 data_seen       [ FILTER_WBUFS];
+  tsy_mesh_fwdat_t    data_of         [ FILTER_WBUFS];
+  ack_due_t           acks_due        [            $];
+
+  line_info_t         lines           [            $];
 
   function automatic void fail(string message);
     errors++;
@@ -365,6 +398,7 @@ module tb_arrival;
       freq_ready         <= 1'b0;
       fwdat_ready        <= 1'b0;
       ack_valid          <= 1'b0;
+      kick_ready         <= 1'b0;
     end else begin
       // Sources hold a packet until it is taken
       if (rsp_valid && rsp_ready || wb_valid && wb_ready || hw_valid && hw_ready) begin
@@ -418,6 +452,12 @@ module tb_arrival;
       hf_setup_rsp_ready <= 1'b1;
       if (hf_rsp_valid[HF_SETUP_PORT] && hf_rsp_ready[HF_SETUP_PORT]) begin
         hf_setup_answers.push_back(hf_rsp[HF_SETUP_PORT]);
+      end
+
+      // Request engine takes kicks
+      kick_ready <= !hold_kicks && ($urandom_range(0, 99) < kick_ready_pct);
+      if (kick_valid && kick_ready) begin
+        seen_kicks.push_back(kick);
       end
 
       // Tracker and router injection
@@ -488,6 +528,52 @@ module tb_arrival;
   end
 
   // ===========================================================================
+  // Persistent table model
+  // ===========================================================================
+
+  function automatic tsy_ptable_action_t table_answer(line_t addr);
+    tsy_ptable_action_t answer;
+    answer      = '0;
+    answer.addr = addr;
+    if (table_of.exists(addr) && table_of[addr].active) begin
+      answer.active = 1'b1;
+      answer.socket = SOCKET_W'(table_of[addr].socket);
+      answer.slot   = PSLOT_W'(table_of[addr].slot);
+      answer.write  = table_of[addr].write;
+    end
+    return answer;
+  endfunction
+
+  // Unknown fields outside a result, as a table leaves them
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      foreach (table_pipe[i]) begin
+        table_pipe[i].valid <= 1'b0;
+      end
+    end else begin
+      table_pipe[0].valid  <= lookup_valid;
+      table_pipe[0].result <= lookup_valid ? table_answer(lookup_addr) : 'x;
+      for (int i = 1; i < TABLE_LATENCY; i++) begin
+        table_pipe[i] <= table_pipe[i-1];
+      end
+    end
+  end
+
+  assign lookup_result_valid = table_pipe[TABLE_LATENCY-1].valid;
+  assign lookup_result       = table_pipe[TABLE_LATENCY-1].result;
+
+  function automatic void set_table(line_t addr, bit active, int socket, int slot, bit write);
+    table_of[addr] = '{active: active, socket: socket, slot: slot, write: write};
+  endfunction
+
+  // Kick that a line of the table model gives
+  function automatic bit kick_fits(tsy_ptable_action_t seen, line_t addr);
+    tsy_ptable_action_t expected;
+    expected = table_answer(addr);
+    return seen === expected && expected.active && expected.socket != SOCKET;
+  endfunction
+
+  // ===========================================================================
   // Reset rules and output checks
   // ===========================================================================
 
@@ -498,12 +584,16 @@ module tb_arrival;
         check(
             !rsp_ready && !wb_ready && !hw_ready && !tokens_valid && !inject_valid && !freq_valid
               && !fwdat_valid && !ack_ready && !dut_tc_req_valid && !dut_hf_req_valid
-              && !dut_tc_rsp_ready && !dut_hf_rsp_ready && !lookup_valid && !hw_done_valid,
+              && !dut_tc_rsp_ready && !dut_hf_rsp_ready && !lookup_valid && !hw_done_valid
+              && !kick_valid,
             "an output is high in reset");
       end
     end else begin
+      // Only local lines are looked up
       if (lookup_valid) begin
-        fail("persistent table lookup made");
+        check(home_socket(lookup_addr) == SOCKET, $sformatf(
+              "table lookup of remote line %h", lookup_addr));
+        lookups_of[lookup_addr] = lookups_of.exists(lookup_addr) ? lookups_of[lookup_addr] + 1 : 1;
       end
       if (inject_valid && inject_ready) begin
         check(
@@ -612,7 +702,8 @@ module tb_arrival;
     waited = 0;
     repeat (4) @(posedge clk);
     while (!(idle && rsp_queue.size() == 0 && wb_queue.size() == 0 && hw_queue.size() == 0
-             && !rsp_valid && !wb_valid && !hw_valid && acks_due.size() == 0 && !ack_valid)
+             && !rsp_valid && !wb_valid && !hw_valid && acks_due.size() == 0 && !ack_valid
+             && !kick_valid)
            && waited < WAIT_LIMIT * 4) begin
       @(posedge clk);
       waited++;
@@ -763,6 +854,171 @@ module tb_arrival;
     end
     check(seen_errors.size() == 0 && seen_tokens.size() == 0 && seen_injects.size() == 0,
           "unexpected output at the end");
+    expect_no_kick("empty table");
+  endtask
+
+  // ===========================================================================
+  // Rule 5a: tokens of a local line that another socket requests
+  // ===========================================================================
+
+  // Wait for a kick or for a number of cycles without one
+  task automatic expect_kick(line_t addr, int s, int k, bit write, string what);
+    int waited;
+    waited = 0;
+    while (seen_kicks.size() == 0 && waited < WAIT_LIMIT) begin
+      @(posedge clk);
+      waited++;
+    end
+    check(seen_kicks.size() == 1, $sformatf("%s: %0d kicks, expected one", what, seen_kicks.size()
+          ));
+    if (seen_kicks.size() != 0) begin
+      check(
+          seen_kicks[0].addr == addr && seen_kicks[0].active
+            && seen_kicks[0].socket == SOCKET_W'(s) && seen_kicks[0].slot == PSLOT_W'(k)
+            && seen_kicks[0].write == write,
+          $sformatf(
+          "%s: kick %p, expected line %h socket %0d slot %0d write %0b",
+          what,
+          seen_kicks[0],
+          addr,
+          s,
+          k,
+          write
+          ));
+    end
+    seen_kicks.delete();
+  endtask
+
+  task automatic expect_no_kick(string what);
+    check(seen_kicks.size() == 0, $sformatf("%s: unexpected kick", what));
+    seen_kicks.delete();
+  endtask
+
+  task automatic run_persist();
+    line_t                    local_other;
+    line_t                    local_own;
+    line_t                    local_none;
+    line_t                    local_tracked;
+    line_t                    local_dirty;
+    line_t                    local_engine;
+    line_t                    remote_other;
+    line_t                    full_lines    [4];
+    logic        [LINE_W-1:0] data;
+    tsy_hf_rsp_t              hf_answer;
+    tsy_pkt_t                 pkt;
+    int                       waited;
+
+    local_other   = random_line(1'b1);
+    local_own     = random_line(1'b1);
+    local_none    = random_line(1'b1);
+    local_tracked = random_line(1'b1);
+    local_dirty   = random_line(1'b1);
+    local_engine  = random_line(1'b1);
+    remote_other  = random_line(1'b0);
+    set_table(local_other, 1'b1, 5, 2, 1'b1);
+    set_table(local_own, 1'b1, SOCKET, 1, 1'b1);
+    set_table(local_tracked, 1'b1, 0, PT_RECALL_SLOT, 1'b0);
+    set_table(local_dirty, 1'b1, 3, 0, 1'b0);
+    set_table(local_engine, 1'b1, 7, 3, 1'b1);
+    set_table(remote_other, 1'b1, 1, 0, 1'b1);
+
+    // Another socket's write: sunk as usual, then a kick
+    hf_home_count(local_other, 3, 1'b0, 1'b0, 4);
+    rsp_queue.push_back(arrival_pkt(CLS_RSP, local_other, 2, 1'b0, 1'b0, '0));
+    wait_until_idle("local, other socket");
+    hf_expect(local_other, TRS_OK, 5, 1'b0, 1'b0);
+    expect_kick(local_other, 5, 2, 1'b1, "local, other socket");
+
+    // The own socket's request or none: sunk, no kick
+    hf_home_count(local_own, 2, 1'b0, 1'b0, 5);
+    wb_queue.push_back(arrival_pkt(CLS_WB, local_own, 1, 1'b0, 1'b0, '0));
+    hf_home_count(local_none, 4, 1'b1, 1'b0, 6);
+    rsp_queue.push_back(arrival_pkt(CLS_RSP, local_none, 1, 1'b0, 1'b0, '0));
+    wait_until_idle("local, own socket or none");
+    hf_expect(local_own, TRS_OK, 3, 1'b0, 1'b0);
+    hf_expect(local_none, TRS_OK, 5, 1'b1, 1'b0);
+    expect_no_kick("local, own socket or none");
+
+    // Way of a home-snoop tracker: handed over, and a kick as well
+    hf_setup(TOP_ACQUIRE, local_tracked, AGK_TRACKER, TRK_HOME_BASE + 5, 0, 1'b0, hf_answer);
+    pkt = arrival_pkt(CLS_WB, local_tracked, 2, 1'b0, 1'b0, '0);
+    wb_queue.push_back(pkt);
+    wait_until_idle("local, tracker");
+    check(
+        seen_tokens.size() == 1 && seen_tokens[0].entry == TRK_HOME_BASE + 5
+          && seen_tokens[0].pkt == pkt,
+        "tokens not handed to the home-snoop tracker");
+    seen_tokens.delete();
+    expect_kick(local_tracked, 0, PT_RECALL_SLOT, 1'b0, "local, tracker");
+
+    // Owner token with dirty data: written home as usual, and a kick
+    hf_home_count(local_dirty, 6, 1'b0, 1'b0, 7);
+    data = random_data();
+    rsp_queue.push_back(arrival_pkt(CLS_RSP, local_dirty, 2, 1'b1, 1'b1, data));
+    wait_until_idle("local, dirty");
+    check(
+        seen_writes.size() == 1 && seen_writes[0].addr == local_dirty && seen_writes[0].data == data,
+        "dirty line not written home");
+    seen_writes.delete();
+    hf_expect(local_dirty, TRS_MISS, 0, 1'b0, 1'b0);
+    expect_kick(local_dirty, 3, 0, 1'b0, "local, dirty");
+
+    // Way of an engine entry: the kick follows the sink, not the arrival
+    hf_home_count(local_engine, 5, 1'b1, 1'b1, 9);
+    wb_queue.push_back(arrival_pkt(CLS_WB, local_engine, 1, 1'b0, 1'b0, '0));
+    repeat (200) @(posedge clk);
+    expect_no_kick("local, engine way held");
+    hf_setup(TOP_RELEASE, local_engine, AGK_ENGINE, 9, 5, 1'b1, hf_answer);
+    wait_until_idle("local, engine way");
+    hf_expect(local_engine, TRS_OK, 6, 1'b1, 1'b0);
+    expect_kick(local_engine, 7, 3, 1'b1, "local, engine way");
+
+    // Remote line: no lookup and no kick, sent home by rule 5c
+    rsp_queue.push_back(arrival_pkt(CLS_RSP, remote_other, 1, 1'b0, 1'b0, '0));
+    wait_until_idle("remote, other socket");
+    check(seen_injects.size() == 1 && seen_injects[0].hdr.addr == remote_other,
+          "remote line not sent home");
+    seen_injects.delete();
+    expect_no_kick("remote, other socket");
+    check(!lookups_of.exists(remote_other), "remote line looked up");
+
+    // Engine holds off kicks: two wait, the rest are dropped, and the
+    // packets are sunk meanwhile
+    hold_kicks = 1'b1;
+    foreach (full_lines[i]) begin
+      full_lines[i] = random_line(1'b1);
+      set_table(full_lines[i], 1'b1, (SOCKET + 1 + i) % NUM_SOCKETS, i, 1'(i % 2));
+      hf_home_count(full_lines[i], 1, 1'b0, 1'b0, 10 + i);
+    end
+    foreach (full_lines[i]) begin
+      rsp_queue.push_back(arrival_pkt(CLS_RSP, full_lines[i], 3, 1'b0, 1'b0, '0));
+    end
+    waited = 0;
+    while ((rsp_queue.size() != 0 || rsp_valid || !kick_valid) && waited < WAIT_LIMIT) begin
+      @(posedge clk);
+      waited++;
+    end
+    repeat (100) @(posedge clk);
+    foreach (full_lines[i]) begin
+      hf_expect(full_lines[i], TRS_OK, 4, 1'b0, 1'b0);
+    end
+    check(!idle, "idle with kicks waiting");
+    hold_kicks = 1'b0;
+    wait_until_idle("kicks held");
+    check(seen_kicks.size() == KICK_DEPTH, $sformatf(
+          "%0d kicks after the queue was full, expected %0d", seen_kicks.size(), KICK_DEPTH));
+    foreach (seen_kicks[i]) begin
+      bit fits;
+      fits = 1'b0;
+      foreach (full_lines[j]) begin
+        fits |= kick_fits(seen_kicks[i], full_lines[j]);
+      end
+      check(fits && (i == 0 || seen_kicks[i].addr != seen_kicks[0].addr), $sformatf(
+            "kick %p after the queue was full", seen_kicks[i]));
+    end
+    seen_kicks.delete();
+    check(seen_errors.size() == 0 && seen_tokens.size() == 0 && seen_injects.size() == 0,
+          "unexpected output at the end");
   endtask
 
   // ===========================================================================
@@ -782,6 +1038,7 @@ module tb_arrival;
       info.dirty             = 1'($urandom_range(0, 1));
       info.data              = random_data();
       info.engine_release_at = 0;
+      info.packets           = 0;
       taken                  = 1'b0;
       foreach (lines[j]) begin
         taken |= (lines[j].addr == info.addr);
@@ -831,6 +1088,21 @@ module tb_arrival;
           end
         end
       endcase
+
+      // Another socket's persistent request, the own socket's, or none
+      unique case ($urandom_range(
+          0, 4
+      ))
+        0, 1: begin
+          set_table(info.addr, 1'b1, (SOCKET + $urandom_range(1, NUM_SOCKETS - 1)) % NUM_SOCKETS,
+                    $urandom_range(0, PT_ENTRIES - 1), 1'($urandom_range(0, 1)));
+        end
+        2:
+        set_table(info.addr, 1'b1, SOCKET, $urandom_range(0, PT_SLOTS - 1), 1'($urandom_range(0, 1
+                  )));
+        default: begin
+        end
+      endcase
       lines.push_back(info);
     end
   endtask
@@ -852,6 +1124,7 @@ module tb_arrival;
         count = (p == parts - 1) ? left : $urandom_range(1, left - (parts - 1 - p));
         left -= count;
         owner = lines[i].owner_out && (p == owner_part);
+        lines[i].packets++;
         all.push_back(arrival_pkt(
                       ($urandom_range(
                           0, 1
@@ -881,7 +1154,7 @@ module tb_arrival;
       lines.push_back('{addr: write.addr, kind: LINE_LOCAL_TRACKER,
                       entry: -1 - int'(write.entry), out_tokens: 0, owner_out: 1'b0,
                       dirty: 1'b1, data: write.data, got_tokens: 0, got_owner: 0,
-                      engine_release_at: 0});
+                      engine_release_at: 0, packets: 0});
     end
   endtask
 
@@ -965,6 +1238,51 @@ module tb_arrival;
       end
       check(found, $sformatf("write of %h matches no line", seen_writes[i].addr));
     end
+    // One lookup for every local packet, and a kick for each one whose line
+    // another socket holds, unless the full kick queue dropped it
+    begin
+      int kicks_of[line_t];
+      int kicks_expected;
+      foreach (seen_kicks[i]) begin
+        int k;
+        k = line_index(seen_kicks[i].addr);
+        if (k < 0 || !kick_fits(
+                seen_kicks[i], seen_kicks[i].addr
+            ) || lines[k].kind inside {LINE_REMOTE_TRACKER, LINE_REMOTE_FREE}) begin
+          fail($sformatf("kick %p fits no line", seen_kicks[i]));
+          continue;
+        end
+        kicks_of[seen_kicks[i].addr] = kicks_of.exists(seen_kicks[i].addr) ?
+            kicks_of[seen_kicks[i].addr] + 1 : 1;
+      end
+      kicks_expected = 0;
+      foreach (lines[i]) begin
+        int lookups;
+        int kicks;
+        int wanted;
+        bit local_line;
+        if (lines[i].entry < -1) begin
+          continue;
+        end
+        local_line = !(lines[i].kind inside {LINE_REMOTE_TRACKER, LINE_REMOTE_FREE});
+        lookups = lookups_of.exists(lines[i].addr) ? lookups_of[lines[i].addr] : 0;
+        kicks = kicks_of.exists(lines[i].addr) ? kicks_of[lines[i].addr] : 0;
+        wanted = (local_line && kick_fits(table_answer(lines[i].addr), lines[i].addr)) ?
+            lines[i].packets : 0;
+        kicks_expected += wanted;
+        check(lookups == (local_line ? lines[i].packets : 0), $sformatf(
+              "line %h: %0d table lookups for %0d packets", lines[i].addr, lookups, lines[i].packets
+              ));
+        if (kick_ready_pct >= 100) begin
+          check(kicks == wanted, $sformatf(
+                "line %h: %0d kicks, expected %0d", lines[i].addr, kicks, wanted));
+        end else begin
+          check(kicks <= wanted, $sformatf(
+                "line %h: %0d kicks, at most %0d expected", lines[i].addr, kicks, wanted));
+        end
+      end
+      $display("kicks %0d of %0d", seen_kicks.size(), kicks_expected);
+    end
     check(seen_errors.size() == 0, "error reported in random traffic");
     $display(
         "lines %0d, to trackers %0d, sent home %0d, writes %0d, engine retries %0d, port retries %0d",
@@ -1035,19 +1353,21 @@ module tb_arrival;
       test_name = "directed";
     end
     void'($urandom(seed));
-    errors       = 0;
-    checks       = 0;
-    busy_engine  = 0;
-    busy_port    = 0;
-    cycle        = 0;
-    accepted     = 0;
-    first_accept = -1;
-    last_accept  = 0;
-    hold_acks    = 1'b0;
-    valid_pct    = 100;
-    ready_pct    = 100;
-    ack_min      = 4;
-    ack_max      = 40;
+    errors         = 0;
+    checks         = 0;
+    busy_engine    = 0;
+    busy_port      = 0;
+    cycle          = 0;
+    accepted       = 0;
+    first_accept   = -1;
+    last_accept    = 0;
+    hold_acks      = 1'b0;
+    hold_kicks     = 1'b0;
+    kick_ready_pct = 100;
+    valid_pct      = 100;
+    ready_pct      = 100;
+    ack_min        = 4;
+    ack_max        = 40;
     foreach (req_seen[w]) begin
       req_seen[w]  = 1'b0;
       data_seen[w] = 1'b0;
@@ -1063,6 +1383,7 @@ module tb_arrival;
       begin
         case (test_name)
           "directed": run_directed();
+          "persist": run_persist();
           "random": begin
             valid_pct = 80;
             ready_pct = 80;
@@ -1071,8 +1392,9 @@ module tb_arrival;
           "stall": begin
             valid_pct = 50;
             ready_pct = 15;
-            ack_min   = 40;
-            ack_max   = 300;
+            ack_min = 40;
+            ack_max = 300;
+            kick_ready_pct = 15;
             run_random(60, 40);
           end
           "throughput": run_throughput();

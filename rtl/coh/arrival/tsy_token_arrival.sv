@@ -141,6 +141,8 @@ module tsy_token_arrival
   logic                                                  local_valid;
   logic                                                  local_ready;
   tsy_arr_deliver_t                                      local_out;
+  logic                                                  taken_valid;
+  logic             [   ARR_SLOT_W-1:0]                  taken_slot;
   logic                                                  sink_write_valid;
   logic             [   ARR_SLOT_W-1:0]                  sink_write_slot;
   logic                                                  filter_free_valid;
@@ -379,6 +381,8 @@ module tsy_token_arrival
       .deliver_valid_o   (local_valid),
       .deliver_ready_i   (local_ready),
       .deliver_o         (local_out),
+      .taken_valid_o     (taken_valid),
+      .taken_slot_o      (taken_slot),
       .write_valid_o     (sink_write_valid),
       .write_slot_o      (sink_write_slot),
       .free_valid_o      (filter_free_valid),
@@ -448,19 +452,121 @@ module tsy_token_arrival
   );
 
   // ===========================================================================
-  // Persistent table lookup
+  // Persistent table lookup of local lines, rule 5a
   // ===========================================================================
 
-  // Rule 5a is not served yet, so no lookup is made
-  assign lookup_valid_o = 1'b0;
-  assign lookup_addr_o = '0;
-  assign kick_valid_o = 1'b0;
-  assign kick_o = '0;
+  logic                                                  table_valid_q;
+  logic          [      LINE_ADDR_W-1:0]                 table_addr_q;
+  logic          [       ARR_SLOT_W-1:0]                 table_slot_q;
+  logic          [ARR_TABLE_LATENCY-1:0]                 table_wait_q;
+  logic          [ARR_TABLE_LATENCY-1:0][ARR_SLOT_W-1:0] table_wait_slot_q;
+  logic          [        ARR_SLOTS-1:0]                 table_pending_q;
+  logic          [        ARR_SLOTS-1:0]                 table_pending_d;
+  logic          [        ARR_SLOTS-1:0]                 kick_want_q;
+  logic          [        ARR_SLOTS-1:0]                 kick_want_d;
+  tsy_arr_kick_t [        ARR_SLOTS-1:0]                 kick_entry_q;
+  logic                                                  result_valid;
+  logic          [       ARR_SLOT_W-1:0]                 result_slot;
+  logic                                                  result_remote;
 
-  assign unused_inputs  = ^{lookup_result_valid_i, lookup_active_i, lookup_socket_i, lookup_slot_i,
-                            lookup_write_i, kick_ready_i, lookup_count, remote_count, in_grant_idx,
-                            tc_rsp_i.addr, tc_rsp_i.way, tc_rsp_i.state, tc_rsp_i.fields,
-                            tc_rsp_i.id[TAG_ID_W-1:ARR_SLOT_W]};
+  // Every local packet is looked up as it is taken in
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      table_valid_q <= 1'b0;
+      table_wait_q  <= '0;
+    end else begin
+      table_valid_q <= in_fire && !in_write && in_local;
+      table_wait_q  <= {table_wait_q[ARR_TABLE_LATENCY-2:0], table_valid_q};
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (in_fire) begin
+      table_addr_q <= in_pkt.hdr.addr;
+      table_slot_q <= slot_free_idx;
+    end
+    table_wait_slot_q <= {table_wait_slot_q[ARR_TABLE_LATENCY-2:0], table_slot_q};
+  end
+
+  assign lookup_valid_o = table_valid_q;
+  assign lookup_addr_o  = table_addr_q;
+
+  // The answer belongs to the slot that asked three cycles before
+  assign result_valid   = lookup_result_valid_i;
+  assign result_slot    = table_wait_slot_q[ARR_TABLE_LATENCY-1];
+  assign result_remote  = lookup_active_i && (lookup_socket_i != socket_id_i);
+
+  always_comb begin
+    table_pending_d = table_pending_q;
+    kick_want_d     = kick_want_q;
+    if (result_valid) begin
+      table_pending_d[result_slot] = 1'b0;
+      kick_want_d[result_slot]     = result_remote;
+    end
+    if (in_fire) begin
+      table_pending_d[slot_free_idx] = !in_write && in_local;
+      kick_want_d[slot_free_idx]     = 1'b0;
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      table_pending_q <= '0;
+      kick_want_q     <= '0;
+    end else begin
+      table_pending_q <= table_pending_d;
+      kick_want_q     <= kick_want_d;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (result_valid) begin
+      kick_entry_q[result_slot].socket <= lookup_socket_i;
+      kick_entry_q[result_slot].slot   <= lookup_slot_i;
+      kick_entry_q[result_slot].write  <= lookup_write_i;
+    end
+  end
+
+  // ===========================================================================
+  // Kicks to the request engine
+  // ===========================================================================
+
+  logic                                              kick_push;
+  logic                                              kick_push_ready;
+  tsy_ptable_action_t                                kick_new;
+  logic               [$clog2(ARR_KICK_DEPTH+1)-1:0] kick_count;
+
+  // A kick is a hint that the table sends again later, so a full queue drops
+  // it instead of holding back the home filter answers.
+  assign kick_push = taken_valid && kick_want_q[taken_slot];
+
+  always_comb begin
+    kick_new        = '0;
+    kick_new.addr   = meta_q[taken_slot].addr;
+    kick_new.active = 1'b1;
+    kick_new.socket = kick_entry_q[taken_slot].socket;
+    kick_new.slot   = kick_entry_q[taken_slot].slot;
+    kick_new.write  = kick_entry_q[taken_slot].write;
+  end
+
+  tsy_fifo #(
+      .WIDTH($bits(tsy_ptable_action_t)),
+      .DEPTH(ARR_KICK_DEPTH)
+  ) u_kick_queue (
+      .clk_i       (clk_i),
+      .rst_ni      (rst_ni),
+      .push_valid_i(kick_push),
+      .push_ready_o(kick_push_ready),
+      .push_data_i (kick_new),
+      .pop_valid_o (kick_valid_o),
+      .pop_ready_i (kick_ready_i),
+      .pop_data_o  (kick_o),
+      .count_o     (kick_count)
+  );
+
+  assign unused_inputs = ^{lookup_count, remote_count, in_grant_idx, kick_count, tc_rsp_i.addr,
+                           tc_rsp_i.way, tc_rsp_i.state, tc_rsp_i.fields,
+                           tc_rsp_i.id[TAG_ID_W-1:ARR_SLOT_W]};
 
   // ===========================================================================
   // Errors and idle
@@ -486,7 +592,7 @@ module tsy_token_arrival
 
   assign idle_o = run_q && (slot_busy_q == '0) && !lookup_head_valid && !remote_valid
                   && (lookup_credit_q == ARR_CREDIT_W'(ARR_LOOKUP_CREDITS)) && filter_idle
-                  && wbuf_idle && out_idle;
+                  && wbuf_idle && out_idle && !kick_valid_o;
 
   // ===========================================================================
   // Assertions
@@ -510,7 +616,25 @@ module tsy_token_arrival
                  in_pkt.hdr.opcode == OP_TOKENS, clk_i, rst_ni)
   `TSY_ASSERT_IF(a_tc_rsp_lookup, tc_rsp_valid_i,
                  tc_rsp_i.status inside {TRS_OK, TRS_MISS, TRS_POISON}, clk_i, rst_ni)
+  `TSY_ASSERT(a_kick_hold, kick_valid_o && !kick_ready_i |=> kick_valid_o && $stable(kick_o),
+              clk_i, rst_ni)
+
+  // Table answers come back in order after a fixed latency, and always
+  // before the home filter answers the acquire of their packet
+  `TSY_ASSERT(a_table_latency, lookup_result_valid_i == table_wait_q[ARR_TABLE_LATENCY-1], clk_i,
+              rst_ni)
+  `TSY_ASSERT_IF(a_table_slot_busy, result_valid, table_pending_q[result_slot], clk_i, rst_ni)
+  `TSY_ASSERT_IF(a_table_before_filter, taken_valid, !table_pending_q[taken_slot], clk_i, rst_ni)
+  `TSY_ASSERT_IF(a_table_slot_free, in_fire, !table_pending_q[slot_free_idx], clk_i, rst_ni)
+  `TSY_ASSERT_IF(a_taken_local, taken_valid, slot_busy_q[taken_slot], clk_i, rst_ni)
+  `TSY_ASSERT_IF(a_kick_remote, kick_valid_o, kick_o.active && (kick_o.socket != socket_id_i),
+                 clk_i, rst_ni)
+
+  `TSY_COVER(c_kick_pushed, kick_push && kick_push_ready, clk_i, rst_ni)
+  `TSY_COVER(c_kick_dropped, kick_push && !kick_push_ready, clk_i, rst_ni)
+  `TSY_COVER(c_table_own, result_valid && lookup_active_i && !result_remote, clk_i, rst_ni)
+
   `TSY_ASSERT_KNOWN(a_err_known, err_o.valid, clk_i, rst_ni)
-  `TSY_ASSERT_KNOWN(a_idle_known, idle_o, clk_i, rst_ni)
+  `TSY_ASSERT_KNOWN(a_idle_known, {idle_o, lookup_valid_o, kick_valid_o}, clk_i, rst_ni)
 
 endmodule

@@ -41,6 +41,10 @@ module tsy_token_arrival_filter
     input  logic             deliver_ready_i,
     output tsy_arr_deliver_t deliver_o,
 
+    // Tokens added at home or handed to a tracker
+    output logic                  taken_valid_o,
+    output logic [ARR_SLOT_W-1:0] taken_slot_o,
+
     // Dirty lines to write, slots done with
     output logic                  write_valid_o,
     output logic [ARR_SLOT_W-1:0] write_slot_o,
@@ -327,6 +331,8 @@ module tsy_token_arrival_filter
     deliver_in.tracker = 1'b1;
     deliver_in.entry   = TRK_IDX_W'(hf_rsp_i.agent.index);
     deliver_in.slot    = rsp_slot;
+    taken_valid_o      = 1'b0;
+    taken_slot_o       = rsp_slot;
     write_valid_o      = 1'b0;
     write_slot_o       = rsp_slot;
     free_valid_o       = 1'b0;
@@ -340,10 +346,12 @@ module tsy_token_arrival_filter
       unique case (rsp_id.kind)
         ID_SINK_ACQUIRE: begin
           if (rsp_busy && (hf_rsp_i.agent.kind == AGK_TRACKER)) begin
-            deliver_push = 1'b1;
+            deliver_push  = 1'b1;
+            taken_valid_o = 1'b1;
           end else if (rsp_busy) begin
             retry_push = 1'b1;
           end else if (rsp_held) begin
+            taken_valid_o       = 1'b1;
             release_push        = 1'b1;
             release_in.id.kind  = ID_SINK_RELEASE;
             release_in.id.index = rsp_id.index;

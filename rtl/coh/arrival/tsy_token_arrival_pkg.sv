@@ -34,6 +34,10 @@ package tsy_token_arrival_pkg;
   localparam int unsigned ARR_RETRY_DELAY = 16;
   localparam int unsigned ARR_STAMP_W = 6;
 
+  // Persistent table lookup latency, and kicks that may wait for the engine
+  localparam int unsigned ARR_TABLE_LATENCY = 3;
+  localparam int unsigned ARR_KICK_DEPTH = 2;
+
   // ===========================================================================
   // Requester ids
   // ===========================================================================
@@ -94,6 +98,13 @@ package tsy_token_arrival_pkg;
     logic [FILTER_WBUF_W-1:0] wbuf;
     logic [ARR_SLOT_W-1:0]    slot;
   } tsy_arr_fill_t;
+
+  // Active entry of another socket found for a local line
+  typedef struct packed {
+    logic [SOCKET_W-1:0] socket;
+    logic [PSLOT_W-1:0]  slot;
+    logic                write;
+  } tsy_arr_kick_t;
 
   typedef enum logic [1:0] {
     DEST_TRACKER = 2'd0,
