@@ -321,6 +321,7 @@ module tb_req_engine;
   // Persistent table model: the active entry of each line that has one
   tsy_ptable_action_t              persist          [     addr_t];
   int                              yield_percent;
+  bit                              only_responsible;
 
   // Home model
   addr_t                           read_addr        [RQE_ENTRIES];
@@ -733,7 +734,7 @@ module tb_req_engine;
     model.mem_dirty     = chance(40);
     model.writing_back  = writing_back;
     if (!local_line && present) begin
-      model.presence                    = 16'($urandom()) | 16'h0001;
+      model.presence                    = only_responsible ? '0 : (16'($urandom()) | 16'h0001);
       model.responsible                 = $urandom_range(NUM_CLUSTERS - 1);
       model.presence[model.responsible] = 1'b1;
       model.resp_valid                  = resp_valid;
@@ -767,20 +768,23 @@ module tb_req_engine;
 
   int next_tag;
 
-  // Sources and tags rotate, so a pair comes back only after every other
+  // Sources and tags rotate, so a pair comes back only after every other.
+  // Tags below PT_ENTRIES are left to the forwards, which use the slot.
   task automatic send_request(addr_t addr, bit write);
     tsy_hdr_t                header;
     int                      key;
     logic     [SOCKET_W-1:0] src;
+    logic     [   TAG_W-1:0] tag;
     src           = 3'(SOCKET + 1 + (next_tag % (NUM_SOCKETS - 1)));
-    key           = request_key(src, TAG_W'(next_tag / (NUM_SOCKETS - 1)));
+    tag           = TAG_W'(PT_ENTRIES + (next_tag / (NUM_SOCKETS - 1)) % (256 - PT_ENTRIES));
+    key           = request_key(src, tag);
     header        = '0;
     header.cls    = CLS_REQ;
     header.lane   = lane_of(addr);
     header.opcode = write ? OP_GETM : OP_GETS;
     header.src    = src;
     header.bcast  = 1'b1;
-    header.tag    = TAG_W'(next_tag / (NUM_SOCKETS - 1));
+    header.tag    = tag;
     header.addr   = addr;
     next_tag++;
     requests[key] = '{addr: addr, write: write, persistent: 1'b0, answers: 0};
@@ -793,7 +797,8 @@ module tb_req_engine;
     while (quiet < 20) begin
       @(posedge clk);
       if (idle && (read_q.size() == 0) && (snoop_q.size() == 0) && (write_ack_q.size() == 0)
-          && (lane_q[0].size() == 0) && (lane_q[1].size() == 0) && (lane_q[2].size() == 0)) begin
+          && (lane_q[0].size() == 0) && (lane_q[1].size() == 0) && (lane_q[2].size() == 0)
+          && (action_q.size() == 0)) begin
         quiet++;
       end else begin
         quiet = 0;
@@ -1133,6 +1138,414 @@ module tb_req_engine;
   endtask
 
   // ===========================================================================
+  // Persistent requests of other sockets
+  // ===========================================================================
+
+  localparam logic [SOCKET_W-1:0] REQUESTER = 3'd5;
+
+  // Tokens a forwarding entry sends by the persistent rows of the token tables
+  function automatic outcome_t forward_expected(line_model_t line, bit write);
+    outcome_t outcome;
+    bit       data_ok;
+    bit       others;
+    outcome = '{default: 0};
+    data_ok = line.local_line || (line.resp_valid && !line.writing_back);
+    others  = (line.presence & ~(16'(1) << line.responsible)) != '0;
+    if (line.write_pending || (line.tokens == 0)) return outcome;
+    if (!write && !line.owner) return outcome;
+    if (line.owner && !data_ok) return outcome;
+    outcome.answered = 1'b1;
+    outcome.owner    = line.owner;
+    outcome.with_data = line.owner;
+    if (write || line.tokens == 1 || (!line.local_line && !others)) begin
+      outcome.tokens = line.tokens;
+    end else begin
+      outcome.tokens = 1;
+    end
+    return outcome;
+  endfunction
+
+  function automatic int forward_key(logic [SOCKET_W-1:0] socket, int slot);
+    return request_key(socket, TAG_W'(slot));
+  endfunction
+
+  // Action of the persistent table, and the answer it expects when another
+  // socket's request is active
+  task automatic send_action(addr_t addr, bit active, logic [SOCKET_W-1:0] socket, int slot,
+                             bit write);
+    tsy_ptable_action_t item;
+    item.addr   = addr;
+    item.active = active;
+    item.socket = socket;
+    item.slot   = PSLOT_W'(slot);
+    item.write  = write;
+    action_q.push_back(item);
+    if (active && (socket != SOCKET)) begin
+      requests[forward_key(socket, slot)] = '{
+          addr: addr,
+          write: write,
+          persistent: 1'b1,
+          answers: 0
+      };
+    end
+  endtask
+
+  // Waits for the count of yields (or answers) to reach a value
+  task automatic wait_for(bit answers, int value, int limit, string what);
+    int waited;
+    waited = 0;
+    while (((answers ? answered_packets : yields.size()) < value) && (waited < limit)) begin
+      @(posedge clk);
+      waited++;
+    end
+    check((answers ? answered_packets : yields.size()) >= value, $sformatf(
+          "%s not seen within %0d cycles", what, limit));
+  endtask
+
+  // Wakes that must come from a done pulse are started just after a poll of
+  // the deferred entries, so the next poll is 256 cycles away
+  task automatic wait_after_poll();
+    do @(posedge clk); while (!u_dut.u_entries.poll);
+    @(posedge clk);
+  endtask
+
+  // Every persistent row of the token tables, one action at a time, and
+  // actions that need nothing
+  task automatic test_forward();
+    addr_t    addr;
+    outcome_t outcome;
+    int       index;
+    bit       write;
+    int       sent_before;
+    index = 0;
+    for (int local_line = 0; local_line < 2; local_line++) begin
+      for (int tokens = 0; tokens <= NUM_TOKENS; tokens++) begin
+        for (int owner = 0; owner < 2; owner++) begin
+          for (int variant = 0; variant < 5; variant++) begin
+            for (int w = 0; w < 2; w++) begin
+              if (owner && tokens == 0) continue;
+              if (tokens == NUM_TOKENS && !owner) continue;
+              if (local_line && variant != 0 && variant != 3) continue;
+              if (local_line && tokens == NUM_TOKENS && variant != 0) continue;
+              if (!local_line && tokens == 0 && variant != 0) continue;
+              write            = w[0];
+              addr             = make_addr(local_line[0], 3000 + index++);
+              only_responsible = !local_line[0] && (variant == 4);
+              setup_line(addr, local_line[0], tokens, owner[0], local_line[0] && (variant == 3),
+                         variant != 1, !local_line[0] && (variant == 2), held_in_array(
+                         local_line[0], tokens, owner[0], local_line[0] && (variant == 3)));
+              only_responsible = 1'b0;
+              outcome = forward_expected(lines[addr], write);
+              send_action(addr, 1'b1, REQUESTER, index % PT_ENTRIES, write);
+              sent_before = answered_packets;
+
+              // Write-pending holds the forward back until it clears
+              if (local_line && variant == 3) begin
+                repeat (600) @(posedge clk);
+                check(answered_packets == sent_before, $sformatf(
+                      "line %h forwarded while write-pending", addr));
+                clear_write_pending(addr);
+                lines[addr].write_pending = 1'b0;
+                outcome = forward_expected(lines[addr], write);
+              end
+              wait_idle();
+              check(lines[addr].answers == int'(outcome.answered), $sformatf(
+                    "forward line %h local %0d tokens %0d owner %0d variant %0d write %0d: %0d answers",
+                    addr,
+                    local_line,
+                    tokens,
+                    owner,
+                    variant,
+                    write,
+                    lines[addr].answers
+                    ));
+              if (outcome.answered && lines[addr].answers == 1) begin
+                check(
+                    lines[addr].sent_tokens == outcome.tokens
+                      && lines[addr].sent_owner == int'(outcome.owner),
+                    $sformatf(
+                    "forward line %h sent %0d tokens owner %0d, expected %0d owner %0d",
+                    addr,
+                    lines[addr].sent_tokens,
+                    lines[addr].sent_owner,
+                    outcome.tokens,
+                    outcome.owner
+                    ));
+                if (local_line) begin
+                  check(
+                      lines[addr].last_read == ((!write && lines[addr].tokens >= 2)
+                                                ? MREQ_READ_SHARED : MREQ_READ_UNIQUE),
+                      $sformatf("read opcode of forwarded line %h", addr));
+                end
+              end
+            end
+          end
+        end
+      end
+    end
+
+    // No active entry, or the own socket's: nothing is sent or bound
+    for (int round = 0; round < 4; round++) begin
+      addr = make_addr(round[0], 3900 + round);
+      setup_line(addr, round[0], 4, 1'b1, 1'b0, 1'b1, 1'b0, 1'b1);
+      send_action(addr, round[1], SOCKET, 1, 1'b1);
+      send_action(addr, 1'b0, REQUESTER, 2, 1'b1);
+      wait_idle();
+      check(lines[addr].answers == 0, $sformatf("action without a request answered %h", addr));
+    end
+    line_count = index;
+  endtask
+
+  // Write-pending cleared as token arrival would after the write ack
+  task automatic clear_write_pending(addr_t addr);
+    tsy_hf_rsp_t    answer;
+    tsy_hf_fields_t fields;
+    do begin
+      hf_op(TOP_ACQUIRE, addr, tracker_agent(TRACKER), '0, answer);
+      if (answer.status != TRS_ACQUIRED) repeat (8) @(posedge clk);
+    end while (answer.status != TRS_ACQUIRED);
+    fields               = answer.fields;
+    fields.write_pending = 1'b0;
+    hf_op(TOP_RELEASE, addr, tracker_agent(TRACKER), fields, answer);
+    tracker_done_q.push_back(TRK_IDX_W'(TRACKER));
+  endtask
+
+  // A tracker that holds the line yields, and other agents are waited for
+  task automatic test_yield();
+    tsy_tc_rsp_t tc_answer;
+    tsy_hf_rsp_t hf_answer;
+    tsy_agent_t  port_agent;
+    addr_t       addr;
+    int          home_tracker;
+    int          start;
+    int          entry;
+    int          found;
+    tsy_rqe_cancel_t request;
+
+    // Remote line held by a miss tracker
+    addr = make_addr(1'b0, 4000);
+    setup_line(addr, 1'b0, 5, 1'b1, 1'b0, 1'b1, 1'b0, 1'b1);
+    tc_op(TOP_ACQUIRE, addr, tracker_agent(TRACKER), '0, tc_answer);
+    send_action(addr, 1'b1, REQUESTER, 0, 1'b1);
+    wait_for(1'b0, 1, 200, "yield of a miss tracker");
+    check(yields[0].entry == TRK_IDX_W'(TRACKER) && yields[0].addr == addr, "yield payload");
+    repeat (50) @(posedge clk);
+    check(answered_packets == 0 && yields.size() == 1, "forwarded before the tracker yielded");
+    tc_op(TOP_RELEASE, addr, tracker_agent(TRACKER), tc_answer.fields, tc_answer);
+    wait_after_poll();
+    tracker_done_q.push_back(TRK_IDX_W'(TRACKER));
+    wait_for(1'b1, 1, 100, "forward after the done pulse");
+    wait_idle();
+    check(lines[addr].sent_tokens == 5 && lines[addr].sent_owner == 1, "forward after a yield");
+    yields.delete();
+
+    // Local line held by a home-snoop tracker, persistent read
+    home_tracker = TRK_HOME_BASE + 2;
+    addr = make_addr(1'b1, 4001);
+    setup_line(addr, 1'b1, 6, 1'b1, 1'b0, 1'b1, 1'b0, 1'b1);
+    hf_op(TOP_ACQUIRE, addr, tracker_agent(home_tracker), '0, hf_answer);
+    send_action(addr, 1'b1, REQUESTER, 1, 1'b0);
+    wait_for(1'b0, 1, 200, "yield of a home tracker");
+    check(yields[0].entry == TRK_IDX_W'(home_tracker) && yields[0].addr == addr,
+          "home yield payload");
+    hf_op(TOP_RELEASE, addr, tracker_agent(home_tracker), hf_answer.fields, hf_answer);
+    tracker_done_q.push_back(TRK_IDX_W'(home_tracker));
+    wait_idle();
+    check(lines[addr].sent_tokens == 1 && lines[addr].sent_owner == 1
+          && lines[addr].last_read == MREQ_READ_SHARED, "persistent read of a local line");
+    yields.delete();
+
+    // A port binding outlasts the request timeout, and the forward still goes
+    port_agent.kind  = AGK_PORT;
+    port_agent.index = AGENT_IDX_W'(1);
+    addr = make_addr(1'b0, 4002);
+    setup_line(addr, 1'b0, 3, 1'b0, 1'b0, 1'b1, 1'b0, 1'b1);
+    tc_op(TOP_ACQUIRE, addr, port_agent, '0, tc_answer);
+    send_action(addr, 1'b1, REQUESTER, 2, 1'b1);
+    repeat (int'(req_timeout) + 400) @(posedge clk);
+    check(yields.size() == 0 && lines[addr].answers == 0 && !idle,
+          "forward behind a port binding");
+    tc_op(TOP_RELEASE, addr, port_agent, tc_answer.fields, tc_answer);
+    wait_idle();
+    check(lines[addr].sent_tokens == 3 && lines[addr].sent_owner == 0, "forward after a port");
+
+    // Behind an engine entry that serves a transient read
+    addr = make_addr(1'b1, 4003);
+    setup_line(addr, 1'b1, 6, 1'b1, 1'b0, 1'b1, 1'b0, 1'b1);
+    hold_reads = 1'b1;
+    send_request(addr, 1'b0);
+    found = 0;
+    while (!found) begin
+      @(posedge clk);
+      for (int e = 0; e < RQE_ENTRIES; e++) begin
+        if (read_open[e] && read_addr[e] == addr) found = 1;
+      end
+    end
+    send_action(addr, 1'b1, REQUESTER, 3, 1'b1);
+    repeat (300) @(posedge clk);
+    check(lines[addr].answers == 0 && yields.size() == 0, "forward overtook an engine entry");
+    start = answered_packets;
+    wait_after_poll();
+    hold_reads = 1'b0;
+    wait_for(1'b1, start + 2, 150, "forward after the engine entry's done pulse");
+    wait_idle();
+    check(lines[addr].answers == 2 && lines[addr].sent_tokens == 6 && lines[addr].sent_owner == 1,
+          $sformatf("transient read then forward: %0d answers %0d tokens", lines[addr].answers,
+                    lines[addr].sent_tokens));
+    check(requests[forward_key(REQUESTER, 3)].answers == 1, "forward after the engine entry");
+
+    // A cancel never stops a forwarding entry
+    addr = make_addr(1'b1, 4004);
+    setup_line(addr, 1'b1, 6, 1'b1, 1'b0, 1'b1, 1'b0, 1'b1);
+    hold_reads = 1'b1;
+    send_action(addr, 1'b1, REQUESTER, 4, 1'b1);
+    found = 0;
+    while (!found) begin
+      @(posedge clk);
+      for (int e = 0; e < RQE_ENTRIES; e++) begin
+        if (read_open[e] && read_addr[e] == addr) begin
+          found = 1;
+          entry = e;
+        end
+      end
+    end
+    request.entry = RQE_IDX_W'(entry);
+    request.addr  = addr;
+    cancel_q.push_back(request);
+    repeat (10) @(posedge clk);
+    writes_seen = 0;
+    hold_reads  = 1'b0;
+    wait_idle();
+    check(lines[addr].sent_tokens == 6 && lines[addr].sent_owner == 1 && writes_seen == 0,
+          "cancelled forward");
+
+    // Later actions for a waiting line replace the earlier one
+    addr = make_addr(1'b0, 4005);
+    setup_line(addr, 1'b0, 5, 1'b1, 1'b0, 1'b1, 1'b0, 1'b1);
+    tc_op(TOP_ACQUIRE, addr, tracker_agent(TRACKER), '0, tc_answer);
+    send_action(addr, 1'b1, 3'd6, 0, 1'b1);
+    send_action(addr, 1'b1, REQUESTER, 1, 1'b0);
+    wait_for(1'b0, 1, 200, "yield before a merge");
+    send_action(addr, 1'b1, 3'd4, 2, 1'b0);
+    repeat (50) @(posedge clk);
+    tc_op(TOP_RELEASE, addr, tracker_agent(TRACKER), tc_answer.fields, tc_answer);
+    tracker_done_q.push_back(TRK_IDX_W'(TRACKER));
+    wait_idle();
+    check(requests[forward_key(3'd4, 2)].answers == 1 && lines[addr].sent_owner == 1,
+          "latest action served");
+    yields.delete();
+  endtask
+
+  // Transient requests are ignored while a persistent request is active
+  task automatic test_rule3();
+    addr_t    addr;
+    addr_t    addrs[$];
+    outcome_t outcomes[addr_t];
+    bit       local_line;
+    int       tokens;
+    bit       owner;
+    for (int i = 0; i < 240; i++) begin
+      local_line = chance(50);
+      tokens     = 1 + $urandom_range(NUM_TOKENS - 1);
+      owner      = (tokens == NUM_TOKENS) || chance(70);
+      addr       = make_addr(local_line, 5000 + i);
+      setup_line(addr, local_line, tokens, owner, 1'b0, 1'b1, 1'b0, 1'b1);
+      if (chance(50)) begin
+        persist[addr] = '{
+            addr: addr,
+            active: 1'b1,
+            socket: 3'($urandom_range(NUM_SOCKETS - 1)),
+            slot: PSLOT_W'($urandom_range(PT_ENTRIES - 1)),
+            write: chance(50)
+        };
+      end
+      addrs.push_back(addr);
+    end
+    addrs.shuffle();
+    foreach (addrs[i]) begin
+      send_request(addrs[i], chance(50));
+      if (chance(50)) @(posedge clk);
+    end
+    wait_idle();
+    foreach (addrs[i]) begin
+      if (persist.exists(addrs[i])) begin
+        check(lines[addrs[i]].answers == 0, $sformatf(
+              "request answered under a persistent request: %h", addrs[i]));
+      end
+    end
+  endtask
+
+  // Transient traffic with persistent requests active on some of its lines,
+  // whose actions arrive repeatedly as the table's re-sends and kicks would
+  task automatic test_persist_random(int count);
+    addr_t    addrs[$];
+    addr_t    persisted[$];
+    addr_t    addr;
+    bit       local_line;
+    int       tokens;
+    bit       owner;
+    bit       write_pending;
+    outcome_t outcome;
+    outcome_t expected_forward[addr_t];
+    for (int i = 0; i < 160; i++) begin
+      local_line    = chance(45);
+      tokens        = $urandom_range(NUM_TOKENS);
+      owner         = (tokens == NUM_TOKENS) || (tokens != 0 && chance(60));
+      write_pending = local_line && chance(10) && (persisted.size() >= NUM_SOCKETS * PT_ENTRIES);
+      addr          = make_addr(local_line, 6000 + i);
+      setup_line(addr, local_line, tokens, owner, write_pending, chance(90), !local_line && chance(
+                 10), held_in_array(local_line, tokens, owner, write_pending));
+      addrs.push_back(addr);
+      // One target a line, so each request of the table has its own tag
+      if (!write_pending && (persisted.size() < (NUM_SOCKETS - 1) * PT_ENTRIES) && chance(30)) begin
+        persist[addr] = '{
+            addr: addr,
+            active: 1'b1,
+            socket: 3'(SOCKET + 1 + (persisted.size() % (NUM_SOCKETS - 1))),
+            slot: PSLOT_W'(persisted.size() / (NUM_SOCKETS - 1)),
+            write: chance(50)
+        };
+        persisted.push_back(addr);
+        expected_forward[addr] = forward_expected(lines[addr], persist[addr].write);
+      end
+    end
+    for (int i = 0; i < count; i++) begin
+      while ((lane_q[0].size() + lane_q[1].size() + lane_q[2].size()) >= BACKLOG) begin
+        @(posedge clk);
+      end
+      send_request(addrs[$urandom_range(addrs.size()-1)], chance(50));
+      if (chance(8)) begin
+        addr = persisted[$urandom_range(persisted.size() - 1)];
+        send_action(addr, 1'b1, persist[addr].socket, int'(persist[addr].slot),
+                    persist[addr].write);
+      end
+      if (chance(3)) begin
+        send_action(addrs[$urandom_range(addrs.size()-1)], chance(50), SOCKET, 0, chance(50));
+      end
+      if (chance(30)) @(posedge clk);
+      if (chance(2)) tracker_done_q.push_back(TRK_IDX_W'($urandom_range(TRK_ENTRIES - 1)));
+    end
+    wait_idle();
+    foreach (persisted[i]) begin
+      addr = persisted[i];
+      outcome = expected_forward[addr];
+      if (requests.exists(forward_key(persist[addr].socket, int'(persist[addr].slot)))) begin
+        check(lines[addr].answers == int'(outcome.answered)
+              && lines[addr].sent_tokens == outcome.tokens, $sformatf(
+              "persistent line %h: %0d answers %0d tokens, expected %0d answers %0d tokens",
+              addr,
+              lines[addr].answers,
+              lines[addr].sent_tokens,
+              outcome.answered,
+              outcome.tokens
+              ));
+      end else begin
+        check(lines[addr].answers == 0, $sformatf("persistent line %h answered", addr));
+      end
+    end
+  endtask
+
+  // ===========================================================================
   // Main
   // ===========================================================================
 
@@ -1167,6 +1580,26 @@ module tb_req_engine;
       end
       "throughput": begin
         test_throughput();
+      end
+      "forward": begin
+        test_forward();
+      end
+      "yield": begin
+        test_yield();
+      end
+      "rule3": begin
+        test_rule3();
+      end
+      "persist_random": begin
+        ready_percent = 85;
+        yield_percent = 70;
+        delay_max     = 20;
+        test_persist_random(3000);
+      end
+      "persist_stall": begin
+        ready_percent = 30;
+        delay_max     = 60;
+        test_persist_random(1500);
       end
       "stall": begin
         ready_percent = 30;
