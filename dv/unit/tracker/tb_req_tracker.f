@@ -12,6 +12,7 @@ rtl/coh/tracker/tsy_trk_miss_merge.sv
 rtl/coh/tracker/tsy_trk_miss_entry.sv
 rtl/coh/tracker/tsy_trk_miss_collect.sv
 rtl/coh/tracker/tsy_trk_miss_copies.sv
+rtl/coh/tracker/tsy_trk_miss_persist.sv
 rtl/coh/tracker/tsy_trk_miss.sv
 rtl/coh/tracker/tsy_trk_home_entry.sv
 rtl/coh/tracker/tsy_trk_home.sv

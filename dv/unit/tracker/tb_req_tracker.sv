@@ -9,6 +9,7 @@ module tb_req_tracker;
   import tsy_tag_pkg::*;
   import tsy_tcache_pkg::*;
   import tsy_hfilter_pkg::*;
+  import tsy_ptable_pkg::*;
   import tsy_coh_pkg::*;
 
   localparam int unsigned TB_LINES = 1024;
@@ -78,8 +79,19 @@ module tb_req_tracker;
   logic miss_valid, miss_deactivate, miss_write;
   logic [PSLOT_W-1:0] miss_slot;
   line_t miss_addr;
+  logic miss_ready;
   logic query_valid;
   line_t query_addr;
+  logic query_result_valid, query_marked;
+  logic lookup_valid;
+  line_t lookup_addr;
+  logic lookup_result_valid, lookup_active, lookup_write;
+  logic [SOCKET_W-1:0] lookup_socket;
+  logic [PSLOT_W-1:0] lookup_slot;
+  logic yield_valid, yield_ready;
+  tsy_trk_yield_t yield_req;
+  logic kick_valid, kick_ready;
+  tsy_ptable_action_t kick;
   logic retry, escalation, idle;
 
   tsy_req_tracker dut (
@@ -152,15 +164,28 @@ module tb_req_tracker;
       .home_write_done_valid_i(home_write_done_valid),
       .home_write_done_entry_i(home_write_done_entry),
       .miss_valid_o           (miss_valid),
-      .miss_ready_i           (1'b1),
+      .miss_ready_i           (miss_ready),
       .miss_deactivate_o      (miss_deactivate),
       .miss_slot_o            (miss_slot),
       .miss_write_o           (miss_write),
       .miss_addr_o            (miss_addr),
       .query_valid_o          (query_valid),
       .query_addr_o           (query_addr),
-      .query_result_valid_i   (1'b0),
-      .query_marked_i         (1'b0),
+      .query_result_valid_i   (query_result_valid),
+      .query_marked_i         (query_marked),
+      .lookup_valid_o         (lookup_valid),
+      .lookup_addr_o          (lookup_addr),
+      .lookup_result_valid_i  (lookup_result_valid),
+      .lookup_active_i        (lookup_active),
+      .lookup_socket_i        (lookup_socket),
+      .lookup_slot_i          (lookup_slot),
+      .lookup_write_i         (lookup_write),
+      .yield_valid_i          (yield_valid),
+      .yield_ready_o          (yield_ready),
+      .yield_i                (yield_req),
+      .kick_valid_o           (kick_valid),
+      .kick_ready_i           (kick_ready),
+      .kick_o                 (kick),
       .retry_o                (retry),
       .escalation_o           (escalation),
       .idle_o                 (idle)
@@ -253,6 +278,99 @@ module tb_req_tracker;
   endfunction
 
   // ===========================================================================
+  // Persistent table model
+  // ===========================================================================
+
+  typedef struct packed {
+    logic                active;
+    logic [SOCKET_W-1:0] socket;
+    logic [PSLOT_W-1:0]  slot;
+    logic                write;
+  } pt_entry_t;
+
+  typedef struct packed {
+    logic               deactivate;
+    logic [PSLOT_W-1:0] slot;
+    logic               write;
+    line_t              addr;
+  } pt_update_t;
+
+  // Active entry and marked flag of each line, set by the cases. Own updates
+  // are applied as the table would, with this socket the lowest number.
+  pt_entry_t          pt_active   [line_t];
+  bit                 pt_marked   [line_t];
+  line_t              pt_slot_line[int];
+  pt_update_t         update_q    [$];
+  tsy_ptable_action_t kick_q      [$];
+  line_t              lookup_q    [$];
+  line_t              query_q     [$];
+  int                 escalations = 0;
+
+  logic      [2:0] lookup_stage;
+  logic      [2:0] query_stage;
+  pt_entry_t       lookup_answer[3];
+  logic            query_answer [3];
+
+  function automatic pt_entry_t pt_read(line_t addr);
+    return pt_active.exists(addr) ? pt_active[addr] : '0;
+  endfunction
+
+  function automatic bit pt_read_marked(line_t addr);
+    return pt_marked.exists(addr) ? pt_marked[addr] : 1'b0;
+  endfunction
+
+  assign miss_ready = 1'b1;
+  assign kick_ready = 1'b1;
+
+  // Answers three cycles after the request, as the table gives them
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      lookup_stage <= '0;
+      query_stage  <= '0;
+    end else begin
+      lookup_stage     <= {lookup_stage[1:0], lookup_valid};
+      query_stage      <= {query_stage[1:0], query_valid};
+      lookup_answer[0] <= pt_read(lookup_addr);
+      lookup_answer[1] <= lookup_answer[0];
+      lookup_answer[2] <= lookup_answer[1];
+      query_answer[0]  <= pt_read_marked(query_addr);
+      query_answer[1]  <= query_answer[0];
+      query_answer[2]  <= query_answer[1];
+    end
+  end
+
+  assign lookup_result_valid = lookup_stage[2];
+  assign lookup_active       = lookup_answer[2].active;
+  assign lookup_socket       = lookup_answer[2].socket;
+  assign lookup_slot         = lookup_answer[2].slot;
+  assign lookup_write        = lookup_answer[2].write;
+  assign query_result_valid  = query_stage[2];
+  assign query_marked        = query_answer[2];
+
+  always @(posedge clk) begin
+    if (rst_n) begin
+      if (lookup_valid) lookup_q.push_back(lookup_addr);
+      if (query_valid) query_q.push_back(query_addr);
+      if (kick_valid && kick_ready) kick_q.push_back(kick);
+      if (escalation) escalations++;
+      if (miss_valid && miss_ready) begin
+        update_q.push_back('{miss_deactivate, miss_slot, miss_write, miss_addr});
+        if (!miss_deactivate) begin
+          pt_slot_line[int'(miss_slot)] = miss_addr;
+          if (!pt_read(miss_addr).active || pt_read(miss_addr).socket == SOCKET) begin
+            pt_active[miss_addr] = '{1'b1, SOCKET, miss_slot, miss_write};
+          end
+        end else if (pt_slot_line.exists(int'(miss_slot))) begin
+          if (pt_read(pt_slot_line[int'(miss_slot)]).socket == SOCKET) begin
+            pt_active.delete(pt_slot_line[int'(miss_slot)]);
+          end
+          pt_slot_line.delete(int'(miss_slot));
+        end
+      end
+    end
+  end
+
+  // ===========================================================================
   // Output monitors
   // ===========================================================================
 
@@ -301,6 +419,8 @@ module tb_req_tracker;
     tokens                = '0;
     snoop_done_valid      = 1'b0;
     snoop_done            = '0;
+    yield_valid           = 1'b0;
+    yield_req             = '0;
     tc_req_valid[TB_PORT] = 1'b0;
     tc_req[TB_PORT]       = '0;
   end
@@ -401,6 +521,21 @@ module tb_req_tracker;
     @(posedge clk);
     #1;
     snoop_done_valid = 1'b0;
+  endtask
+
+  task automatic send_yield(int entry, line_t addr);
+    @(negedge clk);
+    yield_valid     = 1'b1;
+    yield_req.entry = TRK_IDX_W'(entry);
+    yield_req.addr  = addr;
+    #1;
+    while (!yield_ready) begin
+      @(negedge clk);
+      #1;
+    end
+    @(posedge clk);
+    #1;
+    yield_valid = 1'b0;
   endtask
 
   // One operation on the testbench's own token cache port
@@ -524,6 +659,43 @@ module tb_req_tracker;
     check(idle, "tracker idle");
   endtask
 
+  task automatic wait_update(output pt_update_t item);
+    int waited = 0;
+    while (update_q.size() == 0 && waited < WAIT_LIMIT) begin
+      @(posedge clk);
+      waited++;
+    end
+    check(update_q.size() != 0, "table update sent");
+    item = (update_q.size() != 0) ? update_q.pop_front() : '0;
+  endtask
+
+  task automatic wait_kick(output tsy_ptable_action_t item);
+    int waited = 0;
+    while (kick_q.size() == 0 && waited < WAIT_LIMIT) begin
+      @(posedge clk);
+      waited++;
+    end
+    check(kick_q.size() != 0, "kick sent");
+    item = (kick_q.size() != 0) ? kick_q.pop_front() : '0;
+  endtask
+
+  function automatic int count_line(line_t list[$], line_t addr);
+    int count = 0;
+    foreach (list[i]) begin
+      if (list[i] == addr) count++;
+    end
+    return count;
+  endfunction
+
+  // Table state and monitors back to empty after a persistent case
+  task automatic table_clear(line_t addr);
+    pt_active.delete(addr);
+    pt_marked.delete(addr);
+    lookup_q.delete();
+    query_q.delete();
+    kick_q.delete();
+  endtask
+
   // Remote line of home socket 1 (PA bits 14:12), distinct per index
   function automatic line_t remote_line(int index);
     return line_t'((index << 9) | (1 << 6) | (index & 63));
@@ -578,6 +750,11 @@ module tb_req_tracker;
       "clean_unique":      test_clean_unique();
       "unique_from_owner": test_unique_from_owner();
       "throughput":        test_throughput();
+      "escalation":        test_escalation();
+      "skip_marked":       test_skip_marked();
+      "yield_home":        test_yield_home();
+      "yield_keep":        test_yield_keep();
+      "chain_slot":        test_chain_slot();
       "all": begin
         test_read_miss();
         test_write_miss();
@@ -590,6 +767,11 @@ module tb_req_tracker;
         test_wb_handoff();
         test_clean_unique();
         test_unique_from_owner();
+        test_escalation();
+        test_skip_marked();
+        test_yield_home();
+        test_yield_keep();
+        test_chain_slot();
       end
       default: begin
         errors++;
@@ -604,6 +786,8 @@ module tb_req_tracker;
     check(data_q.size() == 0, "no CompData left unchecked");
     check(rsp_q.size() == 0, "no response left unchecked");
     check(snoop_q.size() == 0, "no snoop left unchecked");
+    check(update_q.size() == 0, "no table update left unchecked");
+    check(kick_q.size() == 0, "no kick left unchecked");
     if (errors == 0) begin
       $display("TEST PASSED checks=%0d", checks);
     end else begin

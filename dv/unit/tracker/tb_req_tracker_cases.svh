@@ -412,3 +412,268 @@
     check(rate >= 0.45, "at least 0.45 completed reads a cycle");
     done_q.delete();
   endtask
+
+  // ===========================================================================
+  // Persistent requests
+  // ===========================================================================
+
+  localparam int unsigned SHORT_TIMEOUT = 60;
+  localparam int unsigned POLL = 32;
+
+  // Two failed attempts make a read persistent, and it completes with the
+  // tokens forwarded to it
+  task automatic test_escalation();
+    line_t          line = remote_line(13);
+    tsy_pkt_t       first;
+    tsy_pkt_t       again;
+    pt_update_t     update;
+    tsy_mesh_cdat_t grant;
+    int             entry;
+    int             escalations_before;
+
+    req_timeout        = 16'(SHORT_TIMEOUT);
+    escalations_before = escalations;
+    send_req(2, 60, MREQ_READ_SHARED, line);
+    wait_bcast(first);
+    entry = int'(first.hdr.tag);
+    wait_bcast(again);
+    check(again.hdr.tag == first.hdr.tag && again.hdr.opcode == OP_GETS,
+          "first timeout sends the request again");
+
+    wait_update(update);
+    check(!update.deactivate && update.addr == line && !update.write && update.slot == 3'd0,
+          "second timeout activates a read in the lowest slot");
+    check(count_line(query_q, line) == 1, "one marked check before the activate");
+    repeat (4 * SHORT_TIMEOUT) @(posedge clk);
+    check(bcast_q.size() == 0, "no broadcast once persistent");
+    check(escalations == escalations_before + 1, "one escalation counted");
+
+    send_tokens(entry, line, 1, 1'b1, 1'b0, 1'b1, pattern(13));
+    wait_data(grant);
+    check(grant.cluster == 4'd2 && grant.txn == 8'd60 && grant.state == MST_SO,
+          "persistent read completes with the forwarded owner token");
+    check(grant.data == pattern(13), "persistent read gets the forwarded line");
+    send_ack(2, 60);
+    wait_done(entry);
+    wait_update(update);
+    check(update.deactivate && update.slot == 3'd0, "completion deactivates the slot");
+    req_timeout = 16'd1000;
+    table_clear(line);
+  endtask
+
+  // A line with an active entry skips the resend, kicks the request engine
+  // and waits while a marked entry remains
+  task automatic test_skip_marked();
+    line_t              line = remote_line(14);
+    tsy_ptable_action_t action;
+    pt_update_t         update;
+    tsy_mesh_cdat_t     grant;
+    int                 entry;
+
+    req_timeout     = 16'(SHORT_TIMEOUT);
+    pt_active[line] = '{1'b1, 3'd5, 3'd2, 1'b1};
+    pt_marked[line] = 1'b1;
+    // Every entry is free here, so the request takes entry 0
+    entry = 0;
+    send_req(4, 61, MREQ_READ_UNIQUE, line);
+    wait_kick(action);
+    check(action.addr == line && action.active && action.socket == 3'd5 && action.slot == 3'd2
+          && action.write, "kick carries the active entry of the line");
+
+    repeat (4 * POLL) @(posedge clk);
+    check(update_q.size() == 0, "no activate while a marked entry remains");
+    check(count_line(query_q, line) >= 3, "marked check repeated while waiting");
+    check(bcast_q.size() <= 1, "no resend while the line has an active entry");
+    bcast_q.delete();
+    bcast_time_q.delete();
+
+    pt_marked.delete(line);
+    wait_update(update);
+    check(!update.deactivate && update.write && update.addr == line,
+          "unique request activates a write once nothing is marked");
+    check(bcast_q.size() == 0, "no broadcast once persistent");
+
+    send_tokens(entry, line, 8, 1'b1, 1'b1, 1'b1, pattern(14));
+    wait_data(grant);
+    check(grant.cluster == 4'd4 && grant.txn == 8'd61 && grant.state == MST_UD && grant.dirty,
+          "persistent write completes with all eight tokens");
+    send_ack(4, 61);
+    wait_done(entry);
+    wait_update(update);
+    check(update.deactivate, "persistent write deactivates");
+    req_timeout = 16'd1000;
+    table_clear(line);
+  endtask
+
+  // A yield of an entry that holds the owner token with the data only in its
+  // line buffer sends that token home and gives the rest back to the way. The
+  // entry waits unbound until its own request is active.
+  task automatic test_yield_home();
+    line_t          line = remote_line(15);
+    tsy_pkt_t       home;
+    pt_update_t     update;
+    tsy_mesh_cdat_t grant;
+    tsy_tc_rsp_t    way;
+    int             entry;
+    int             polls;
+
+    pt_active[line] = '{1'b1, 3'd5, 3'd1, 1'b1};
+    entry = 0;
+    send_req(6, 62, MREQ_READ_UNIQUE, line);
+    wait_update(update);
+    check(!update.deactivate && update.write && update.addr == line,
+          "request on a line with an active entry escalates at once");
+    check(bcast_q.size() <= 1, "at most the first attempt broadcasts");
+    bcast_q.delete();
+    bcast_time_q.delete();
+
+    send_tokens(entry, line, 4, 1'b1, 1'b1, 1'b1, pattern(15));
+    repeat (10) @(posedge clk);
+    send_yield(entry, line);
+    wait_home(home);
+    check(home.hdr.cls == CLS_WB && home.hdr.opcode == OP_TOKENS && home.hdr.dst == 3'd1
+          && home.hdr.addr == line, "yield sends the owner token home on the writeback class");
+    check(home.hdr.tokens == 4'd1 && home.hdr.owner && home.hdr.dirty && home.hdr.has_data
+          && home.data == pattern(15), "owner token goes home with the dirty line");
+    wait_done(entry);
+    tc_lookup(line, way);
+    check(way.status == TRS_OK && way.fields.tokens == 4'd3 && !way.fields.owner
+          && !way.fields.dirty && way.fields.presence == '0,
+          "the other tokens go back to the way");
+
+    polls = count_line(lookup_q, line);
+    repeat (5 * POLL) @(posedge clk);
+    check(count_line(lookup_q, line) >= polls + 3, "unbound entry polls the table");
+    check(data_q.size() == 0 && done_q.size() == 0, "unbound entry does not complete");
+
+    // The own request becomes active: the entry takes the way again
+    pt_active[line] = '{1'b1, SOCKET, update.slot, 1'b1};
+    repeat (4 * POLL) @(posedge clk);
+    send_tokens(entry, line, 5, 1'b1, 1'b1, 1'b1, pattern(16));
+    wait_data(grant);
+    check(grant.cluster == 4'd6 && grant.txn == 8'd62 && grant.state == MST_UD,
+          "entry completes after taking the way again");
+    check(grant.data == pattern(16), "entry grants the line forwarded later");
+    check(bcast_q.size() == 0, "no broadcast after the yield");
+    send_ack(6, 62);
+    wait_done(entry);
+    wait_update(update);
+    check(update.deactivate, "deactivate after the yielded request completes");
+    tc_lookup(line, way);
+    check(way.fields.tokens == 4'd8 && way.fields.presence == 16'h0040,
+          "requester holds all tokens after the second acquire");
+    table_clear(line);
+  endtask
+
+  // A yield leaves the owner token in the way while the responsible copy
+  // lives. A yield that names another line is ignored.
+  task automatic test_yield_keep();
+    line_t             line = remote_line(16);
+    pt_update_t        update;
+    tsy_mesh_snp_req_t request;
+    tsy_mesh_cdat_t    grant;
+    tsy_tc_rsp_t       way;
+    int                entry;
+
+    tc_preset(line, fields(3, 1'b1, 1'b0, 16'h0002, 1, 1'b1));
+    pt_active[line] = '{1'b1, 3'd5, 3'd1, 1'b1};
+    entry = 0;
+    send_req(2, 63, MREQ_READ_UNIQUE, line);
+    wait_update(update);
+    bcast_q.delete();
+    bcast_time_q.delete();
+
+    send_yield(entry, remote_line(17));
+    repeat (40) @(posedge clk);
+    check(done_q.size() == 0, "yield for another line is ignored");
+
+    send_yield(entry, line);
+    wait_done(entry);
+    check(home_q.size() == 0, "nothing goes home while the responsible copy lives");
+    tc_lookup(line, way);
+    check(way.fields.tokens == 4'd3 && way.fields.owner && way.fields.presence == 16'h0002
+          && way.fields.resp_valid && way.fields.responsible == 4'd1,
+          "owner token stays in the way with the responsible copy");
+
+    pt_active[line] = '{1'b1, SOCKET, update.slot, 1'b1};
+    repeat (4 * POLL) @(posedge clk);
+    send_tokens(entry, line, 5, 1'b0, 1'b0, 1'b0, '0);
+    wait_snoop(request);
+    check(request.opcode == MSNP_UNIQUE && request.presence == 16'h0002,
+          "entry snoops the responsible copy after taking the way again");
+    send_snoop_done(request, 1'b1, 1'b0, pattern(17));
+    wait_data(grant);
+    check(grant.cluster == 4'd2 && grant.state == MST_UC && grant.data == pattern(17),
+          "entry completes with the snooped line");
+    send_ack(2, 63);
+    wait_done(entry);
+    wait_update(update);
+    check(update.deactivate, "deactivate after completion");
+    table_clear(line);
+  endtask
+
+  // The local requests queued when a persistent read has what it needs are
+  // served under its slot. A request that joins later waits its turn and
+  // needs no slot of its own.
+  task automatic test_chain_slot();
+    line_t             line = remote_line(18);
+    tsy_pkt_t          first;
+    tsy_pkt_t          again;
+    pt_update_t        update;
+    tsy_mesh_snp_req_t request;
+    tsy_mesh_cdat_t    grant;
+    int                entry;
+    int                escalations_before;
+    logic [15:0]       served;
+
+    req_timeout        = 16'(SHORT_TIMEOUT);
+    escalations_before = escalations;
+    send_req(1, 70, MREQ_READ_SHARED, line);
+    send_req(3, 71, MREQ_READ_SHARED, line);
+    send_req(5, 72, MREQ_READ_SHARED, line);
+    wait_bcast(first);
+    entry = int'(first.hdr.tag);
+    wait_bcast(again);
+    wait_update(update);
+    check(!update.deactivate && !update.write, "head activates a read");
+
+    send_tokens(entry, line, 1, 1'b1, 1'b0, 1'b1, pattern(18));
+    wait_data(grant);
+    check(grant.cluster == 4'd1 && grant.state == MST_SO, "head granted SO");
+    send_req(7, 73, MREQ_READ_SHARED, line);
+    repeat (20) @(posedge clk);
+    send_ack(1, 70);
+    wait_done(entry);
+
+    // The two queued requests may have joined the chain in either order
+    served = '0;
+    for (int waiter = 0; waiter < 2; waiter++) begin
+      wait_snoop(request);
+      check(request.opcode == MSNP_SHARED && request.presence == 16'h0002,
+            "served waiter snoops the responsible copy");
+      send_snoop_done(request, 1'b1, 1'b0, pattern(18));
+      wait_data(grant);
+      check((grant.cluster == 4'd3 || grant.cluster == 4'd5) && grant.state == MST_SC
+            && !served[grant.cluster], "each queued request is served once");
+      served[grant.cluster] = 1'b1;
+      check(update_q.size() == 0, "slot held while queued requests are served");
+      send_ack(int'(grant.cluster), int'(grant.txn));
+      wait_done(int'(request.id));
+    end
+    wait_update(update);
+    check(update.deactivate && update.slot == 3'd0,
+          "deactivate once the last queued request is acknowledged");
+
+    wait_snoop(request);
+    send_snoop_done(request, 1'b1, 1'b0, pattern(18));
+    wait_data(grant);
+    check(grant.cluster == 4'd7 && grant.state == MST_SC, "later request served after the turn");
+    send_ack(7, 73);
+    wait_done(int'(request.id));
+    repeat (2 * SHORT_TIMEOUT) @(posedge clk);
+    check(update_q.size() == 0 && escalations == escalations_before + 1,
+          "later request needs no slot of its own");
+    check(bcast_q.size() == 0, "served requests send no broadcast");
+    req_timeout = 16'd1000;
+    table_clear(line);
+  endtask

@@ -9,6 +9,7 @@ module tsy_trk_miss
   import tsy_mesh_pkg::*;
   import tsy_tag_pkg::*;
   import tsy_tcache_pkg::*;
+  import tsy_ptable_pkg::*;
   import tsy_coh_pkg::*;
   import tsy_trk_miss_pkg::*;
 (
@@ -78,7 +79,45 @@ module tsy_trk_miss
     input  logic                 engine_done_valid_i,
     input  logic [RQE_IDX_W-1:0] engine_done_entry_i,
 
+    // Persistent table slots
+    output logic                   pact_valid_o,
+    input  logic                   pact_ready_i,
+    output logic                   pact_write_o,
+    output logic [LINE_ADDR_W-1:0] pact_addr_o,
+    input  logic [    PSLOT_W-1:0] pact_slot_i,
+
+    output logic               pdeact_valid_o,
+    input  logic               pdeact_ready_i,
+    output logic [PSLOT_W-1:0] pdeact_slot_o,
+
+    // Marked check and line lookup
+    output logic                   query_valid_o,
+    input  logic                   query_ready_i,
+    output logic [LINE_ADDR_W-1:0] query_addr_o,
+    input  logic                   query_result_valid_i,
+    input  logic                   query_marked_i,
+
+    output logic                   lookup_valid_o,
+    input  logic                   lookup_ready_i,
+    output logic [LINE_ADDR_W-1:0] lookup_addr_o,
+    input  logic                   lookup_result_valid_i,
+    input  logic                   lookup_active_i,
+    input  logic [   SOCKET_W-1:0] lookup_socket_i,
+    input  logic [    PSLOT_W-1:0] lookup_slot_i,
+    input  logic                   lookup_write_i,
+
+    // Yields from the request engine, kicks to it
+    input  logic                      yield_valid_i,
+    output logic                      yield_ready_o,
+    input  logic [TRK_MISS_IDX_W-1:0] yield_entry_i,
+    input  logic [   LINE_ADDR_W-1:0] yield_addr_i,
+
+    output logic               kick_valid_o,
+    input  logic               kick_ready_i,
+    output tsy_ptable_action_t kick_o,
+
     output logic retry_o,
+    output logic escalation_o,
     output logic idle_o
 );
 
@@ -103,49 +142,67 @@ module tsy_trk_miss
   // Entry events and status
   // ===========================================================================
 
-  logic              [        N-1:0]                   alloc_vec;
-  logic              [        N-1:0]                   tag_take;
-  logic              [        N-1:0]                   acq_vec;
-  logic              [        N-1:0]                   rel_done_vec;
-  logic              [        N-1:0]                   wake_vec;
-  logic              [        N-1:0]                   bcast_take;
-  logic              [        N-1:0]                   token_vec;
-  logic              [        N-1:0]                   snoop_take;
-  logic              [        N-1:0]                   snoop_done_vec;
-  logic              [        N-1:0]                   leave_vec;
-  logic              [        N-1:0]                   grant_take;
-  logic              [        N-1:0]                   ack_vec;
+  logic               [        N-1:0]                   alloc_vec;
+  logic               [        N-1:0]                   tag_take;
+  logic               [        N-1:0]                   acq_vec;
+  logic               [        N-1:0]                   rel_done_vec;
+  logic               [        N-1:0]                   wake_vec;
+  logic               [        N-1:0]                   bcast_take;
+  logic               [        N-1:0]                   token_vec;
+  logic               [        N-1:0]                   snoop_take;
+  logic               [        N-1:0]                   snoop_done_vec;
+  logic               [        N-1:0]                   leave_vec;
+  logic               [        N-1:0]                   grant_take;
+  logic               [        N-1:0]                   ack_vec;
+  logic               [        N-1:0]                   lookup_take;
+  logic               [        N-1:0]                   lookup_vec;
+  logic               [        N-1:0]                   query_take;
+  logic               [        N-1:0]                   query_vec;
+  logic               [        N-1:0]                   inherit_vec;
+  logic               [        N-1:0]                   kick_take;
+  logic               [        N-1:0]                   yield_vec;
 
-  logic              [        N-1:0]                   want_tag;
-  logic              [        N-1:0]                   tag_release;
-  logic              [        N-1:0]                   want_bcast;
-  logic              [        N-1:0]                   bcast_write;
-  logic              [        N-1:0]                   bcast_retry;
-  logic              [        N-1:0]                   want_snoop;
-  logic              [        N-1:0]                   want_grant;
-  logic              [        N-1:0]                   busy;
-  logic              [        N-1:0]                   accepting;
-  logic              [        N-1:0]                   linkable;
-  logic              [        N-1:0]                   rel_wait;
+  logic               [        N-1:0]                   want_tag;
+  logic               [        N-1:0]                   tag_release;
+  logic               [        N-1:0]                   want_bcast;
+  logic               [        N-1:0]                   bcast_write;
+  logic               [        N-1:0]                   bcast_retry;
+  logic               [        N-1:0]                   want_snoop;
+  logic               [        N-1:0]                   want_grant;
+  logic               [        N-1:0]                   busy;
+  logic               [        N-1:0]                   accepting;
+  logic               [        N-1:0]                   linkable;
+  logic               [        N-1:0]                   rel_wait;
+  logic               [        N-1:0]                   yield_wait;
+  logic               [        N-1:0]                   want_lookup;
+  logic               [        N-1:0]                   want_query;
+  logic               [        N-1:0]                   want_kick;
+  logic               [        N-1:0]                   decide;
+  tsy_trk_lookup_ev_t [        N-1:0]                   kick_payload;
 
-  tsy_tc_fields_t    [        N-1:0]                   release_fields;
-  tsy_msnp_op_e      [        N-1:0]                   snoop_opcode;
-  logic              [        N-1:0][NUM_CLUSTERS-1:0] snoop_presence;
-  tsy_trk_grant_t    [        N-1:0]                   grant;
-  logic              [        N-1:0][ LINE_ADDR_W-1:0] addr;
-  logic              [        N-1:0][   ATTEMPT_W-1:0] attempts;
+  tsy_tc_fields_t     [        N-1:0]                   release_fields;
+  tsy_msnp_op_e       [        N-1:0]                   snoop_opcode;
+  logic               [        N-1:0][NUM_CLUSTERS-1:0] snoop_presence;
+  tsy_trk_grant_t     [        N-1:0]                   grant;
+  logic               [        N-1:0][ LINE_ADDR_W-1:0] addr;
+  logic               [        N-1:0][   ATTEMPT_W-1:0] attempts;
 
   // Shared event payloads
-  tsy_mesh_creq_t                                      alloc_req;
-  tsy_trk_kind_e                                       alloc_kind;
-  tsy_trk_acq_e                                        acq_result;
-  tsy_tc_fields_t                                      acq_fields;
-  logic              [RQE_IDX_W-1:0]                   acq_engine;
-  tsy_trk_token_ev_t                                   token_ev;
-  logic                                                snoop_done_has_data;
-  logic                                                snoop_done_dirty;
-  logic                                                snoop_done_poison;
-  tsy_trk_leave_ev_t                                   leave_ev;
+  tsy_mesh_creq_t                                       alloc_req;
+  tsy_trk_kind_e                                        alloc_kind;
+  tsy_trk_acq_e                                         acq_result;
+  tsy_tc_fields_t                                       acq_fields;
+  logic               [RQE_IDX_W-1:0]                   acq_engine;
+  tsy_trk_token_ev_t                                    token_ev;
+  logic                                                 snoop_done_has_data;
+  logic                                                 snoop_done_dirty;
+  logic                                                 snoop_done_poison;
+  tsy_trk_leave_ev_t                                    leave_ev;
+  tsy_trk_lookup_ev_t                                   lookup_ev;
+  tsy_trk_query_ev_t                                    query_ev;
+  logic                                                 inherit;
+  logic               [RSV_IDX_W-1:0]                   inherit_rsv;
+  logic               [RSV_COUNT-1:0]                   rsv_free;
 
   for (genvar e = 0; e < N; e++) begin : g_entry
     tsy_trk_miss_entry u_entry (
@@ -178,6 +235,17 @@ module tsy_trk_miss
         .leave_i              (leave_ev),
         .grant_issue_i        (grant_take[e]),
         .ack_i                (ack_vec[e]),
+        .lookup_issue_i       (lookup_take[e]),
+        .lookup_valid_i       (lookup_vec[e]),
+        .lookup_i             (lookup_ev),
+        .query_issue_i        (query_take[e]),
+        .query_valid_i        (query_vec[e]),
+        .query_i              (query_ev),
+        .inherit_i            (inherit_vec[e]),
+        .inherit_rsv_i        (inherit_rsv),
+        .rsv_free_i           (rsv_free),
+        .kick_issue_i         (kick_take[e]),
+        .yield_i              (yield_vec[e]),
         .want_tag_o           (want_tag[e]),
         .tag_release_o        (tag_release[e]),
         .release_fields_o     (release_fields[e]),
@@ -189,10 +257,16 @@ module tsy_trk_miss
         .snoop_presence_o     (snoop_presence[e]),
         .want_grant_o         (want_grant[e]),
         .grant_o              (grant[e]),
+        .want_lookup_o        (want_lookup[e]),
+        .want_query_o         (want_query[e]),
+        .want_kick_o          (want_kick[e]),
+        .kick_o               (kick_payload[e]),
+        .decide_o             (decide[e]),
         .busy_o               (busy[e]),
         .accepting_o          (accepting[e]),
         .linkable_o           (linkable[e]),
         .rel_wait_o           (rel_wait[e]),
+        .yield_wait_o         (yield_wait[e]),
         .addr_o               (addr[e]),
         .attempts_o           (attempts[e])
     );
@@ -336,6 +410,7 @@ module tsy_trk_miss
   logic         [IDX_W-1:0] r1_entry;
   logic         [IDX_W-1:0] r1_head;
   logic                     r1_release;
+  logic                     r1_yield;
   logic                     r1_head_ok;
   tsy_trk_acq_e             r1_result;
 
@@ -356,6 +431,7 @@ module tsy_trk_miss
   assign r1_entry = IDX_W'(r1_q.id);
   assign r1_head = IDX_W'(r1_q.agent.index);
   assign r1_release = rel_wait[r1_entry];
+  assign r1_yield = yield_wait[r1_entry];
 
   // A waiter joins the chain of an entry that still holds the line
   assign r1_head_ok = (r1_q.agent.kind == AGK_TRACKER) && (32'(r1_q.agent.index) < N)
@@ -381,6 +457,7 @@ module tsy_trk_miss
   // Response stage 2: entry update and the per-line chains
   logic                           r2_valid_q;
   logic                           r2_release_q;
+  logic                           r2_yield_q;
   logic           [    IDX_W-1:0] r2_entry_q;
   logic           [    IDX_W-1:0] r2_head_q;
   tsy_trk_acq_e                   r2_result_q;
@@ -400,6 +477,7 @@ module tsy_trk_miss
   always_ff @(posedge clk_i) begin
     if (r1_valid_q) begin
       r2_release_q <= r1_release;
+      r2_yield_q   <= r1_yield;
       r2_entry_q   <= r1_entry;
       r2_head_q    <= r1_head;
       r2_result_q  <= r1_result;
@@ -408,15 +486,17 @@ module tsy_trk_miss
     end
   end
 
-  assign acq_result   = r2_result_q;
-  assign acq_fields   = r2_fields_q;
-  assign acq_engine   = r2_engine_q;
-  assign acq_vec      = (r2_valid_q && !r2_release_q) ? (N'(1) << r2_entry_q) : '0;
+  assign acq_result = r2_result_q;
+  assign acq_fields = r2_fields_q;
+  assign acq_engine = r2_engine_q;
+  assign acq_vec = (r2_valid_q && !r2_release_q) ? (N'(1) << r2_entry_q) : '0;
   assign rel_done_vec = (r2_valid_q && r2_release_q) ? (N'(1) << r2_entry_q) : '0;
 
-  // A finished or refused head hands the line to its first waiter
-  assign r2_hand_on   = r2_valid_q && (r2_release_q || (r2_result_q == ACQ_REFUSE));
-  assign r2_link      = r2_valid_q && !r2_release_q && (r2_result_q == ACQ_CHAIN);
+  // A finished or refused head hands the line to its first waiter. An entry
+  // that gave its line back to another socket keeps its waiters.
+  assign r2_hand_on   = r2_valid_q && ((r2_release_q && !r2_yield_q)
+                                       || (!r2_release_q && (r2_result_q == ACQ_REFUSE)));
+  assign r2_link = r2_valid_q && !r2_release_q && (r2_result_q == ACQ_CHAIN);
 
   logic [    N-1:0][IDX_W-1:0] next_q;
   logic [    N-1:0]            has_next_q;
@@ -426,7 +506,8 @@ module tsy_trk_miss
 
   assign hand_next = next_q[r2_entry_q];
   assign link_tail = tail_q[r2_head_q];
-  assign wake_vec  = (r2_hand_on && has_next_q[r2_entry_q]) ? (N'(1) << hand_next) : '0;
+  assign wake_vec = (r2_hand_on && has_next_q[r2_entry_q]) ? (N'(1) << hand_next) : '0;
+  assign inherit_vec = inherit ? wake_vec : '0;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -459,6 +540,71 @@ module tsy_trk_miss
 
   assign done_valid_o = r2_valid_q && r2_release_q;
   assign done_entry_o = TRK_IDX_W'(r2_entry_q);
+
+  // ===========================================================================
+  // Persistent requests
+  // ===========================================================================
+
+  logic persist_idle;
+
+  tsy_trk_miss_persist u_persist (
+      .clk_i                (clk_i),
+      .rst_ni               (rst_ni),
+      .socket_id_i          (socket_id_i),
+      .addr_i               (addr),
+      .write_kind_i         (bcast_write),
+      .want_lookup_i        (want_lookup),
+      .want_query_i         (want_query),
+      .want_kick_i          (want_kick),
+      .kick_i               (kick_payload),
+      .decide_i             (decide),
+      .has_next_i           (has_next_q),
+      .next_i               (next_q),
+      .tail_i               (tail_q),
+      .hand_on_i            (r2_hand_on),
+      .hand_entry_i         (r2_entry_q),
+      .lookup_take_o        (lookup_take),
+      .lookup_vec_o         (lookup_vec),
+      .lookup_o             (lookup_ev),
+      .query_take_o         (query_take),
+      .query_vec_o          (query_vec),
+      .query_o              (query_ev),
+      .kick_take_o          (kick_take),
+      .inherit_o            (inherit),
+      .inherit_rsv_o        (inherit_rsv),
+      .rsv_free_o           (rsv_free),
+      .yield_vec_o          (yield_vec),
+      .pact_valid_o         (pact_valid_o),
+      .pact_ready_i         (pact_ready_i),
+      .pact_write_o         (pact_write_o),
+      .pact_addr_o          (pact_addr_o),
+      .pact_slot_i          (pact_slot_i),
+      .pdeact_valid_o       (pdeact_valid_o),
+      .pdeact_ready_i       (pdeact_ready_i),
+      .pdeact_slot_o        (pdeact_slot_o),
+      .query_valid_o        (query_valid_o),
+      .query_ready_i        (query_ready_i),
+      .query_addr_o         (query_addr_o),
+      .query_result_valid_i (query_result_valid_i),
+      .query_marked_i       (query_marked_i),
+      .lookup_valid_o       (lookup_valid_o),
+      .lookup_ready_i       (lookup_ready_i),
+      .lookup_addr_o        (lookup_addr_o),
+      .lookup_result_valid_i(lookup_result_valid_i),
+      .lookup_active_i      (lookup_active_i),
+      .lookup_socket_i      (lookup_socket_i),
+      .lookup_slot_i        (lookup_slot_i),
+      .lookup_write_i       (lookup_write_i),
+      .yield_valid_i        (yield_valid_i),
+      .yield_ready_o        (yield_ready_o),
+      .yield_entry_i        (yield_entry_i),
+      .yield_addr_i         (yield_addr_i),
+      .kick_valid_o         (kick_valid_o),
+      .kick_ready_i         (kick_ready_i),
+      .kick_o               (kick_o),
+      .escalation_o         (escalation_o),
+      .idle_o               (persist_idle)
+  );
 
   // ===========================================================================
   // Line buffers
@@ -638,18 +784,23 @@ module tsy_trk_miss
   // Grants
   // ===========================================================================
 
-  logic                                   grant_sel_valid;
-  logic           [IDX_W-1:0]             grant_sel_idx;
-  logic                                   grant_sel_advance;
-  logic                                   grant_out_valid_q;
-  tsy_trk_grant_t                         grant_out_q;
-  logic                                   grant_out_taken;
-  logic           [      1:0]             rsp_in_valid;
-  logic           [      1:0]             rsp_in_ready;
-  logic           [      1:0][CRSP_W-1:0] rsp_in;
-  tsy_mesh_crsp_t                         rsp_entry;
-  logic                                   copy_rsp_valid;
-  tsy_mesh_crsp_t                         copy_rsp;
+  logic                                         grant_sel_valid;
+  logic           [      IDX_W-1:0]             grant_sel_idx;
+  logic                                         grant_sel_advance;
+  logic                                         grant_out_valid_q;
+  tsy_trk_grant_t                               grant_out_q;
+  logic           [LINE_ADDR_W-1:0]             grant_addr_q;
+  logic           [      IDX_W-1:0]             grant_entry_q;
+  logic                                         yield_wb_valid;
+  logic                                         yield_wb_ready;
+  tsy_pkt_t                                     yield_wb;
+  logic                                         grant_out_taken;
+  logic           [            1:0]             rsp_in_valid;
+  logic           [            1:0]             rsp_in_ready;
+  logic           [            1:0][CRSP_W-1:0] rsp_in;
+  tsy_mesh_crsp_t                               rsp_entry;
+  logic                                         copy_rsp_valid;
+  tsy_mesh_crsp_t                               copy_rsp;
 
   tsy_trk_miss_pick #(
       .N(N)
@@ -663,8 +814,17 @@ module tsy_trk_miss
       .sel_advance_i(grant_sel_advance)
   );
 
-  assign grant_out_taken = grant_out_valid_q && (grant_out_q.with_data ? data_ready_i
-                                                                       : rsp_in_ready[0]);
+  // An owner token given back on a yield leaves on CLS_WB with the line
+  always_comb begin
+    if (grant_out_q.writeback) begin
+      grant_out_taken = grant_out_valid_q && yield_wb_ready;
+    end else if (grant_out_q.with_data) begin
+      grant_out_taken = grant_out_valid_q && data_ready_i;
+    end else begin
+      grant_out_taken = grant_out_valid_q && rsp_in_ready[0];
+    end
+  end
+
   assign grant_sel_advance = grant_sel_valid && (!grant_out_valid_q || grant_out_taken);
   assign line_read = grant_sel_advance;
   assign line_read_entry = grant_sel_idx;
@@ -681,17 +841,36 @@ module tsy_trk_miss
 
   always_ff @(posedge clk_i) begin
     if (grant_sel_advance) begin
-      grant_out_q <= grant[grant_sel_idx];
+      grant_out_q   <= grant[grant_sel_idx];
+      grant_addr_q  <= addr[grant_sel_idx];
+      grant_entry_q <= grant_sel_idx;
     end
   end
 
-  assign data_valid_o   = grant_out_valid_q && grant_out_q.with_data;
+  assign yield_wb_valid = grant_out_valid_q && grant_out_q.writeback;
+  assign yield_wb = tokens_pkt(
+      CLS_WB,
+      socket_id_i,
+      home_of(
+          grant_addr_q, home_lsb_i
+      ),
+      TAG_W'(grant_entry_q),
+      grant_addr_q,
+      TOKEN_W'(1),
+      1'b1,
+      grant_out_q.dirty,
+      grant_out_q.poison,
+      1'b1,
+      line_read_data
+  );
+
+  assign data_valid_o = grant_out_valid_q && grant_out_q.with_data && !grant_out_q.writeback;
   assign data_o.cluster = grant_out_q.cluster;
-  assign data_o.txn     = grant_out_q.txn;
-  assign data_o.state   = grant_out_q.state;
-  assign data_o.dirty   = grant_out_q.dirty;
-  assign data_o.poison  = grant_out_q.poison;
-  assign data_o.data    = line_read_data;
+  assign data_o.txn = grant_out_q.txn;
+  assign data_o.state = grant_out_q.state;
+  assign data_o.dirty = grant_out_q.dirty;
+  assign data_o.poison = grant_out_q.poison;
+  assign data_o.data = line_read_data;
 
   always_comb begin
     rsp_entry.cluster = grant_out_q.cluster;
@@ -727,9 +906,9 @@ module tsy_trk_miss
   logic                      copy_rsp_ready;
   logic                      copy_snoop_ready;
   logic                      copies_idle;
-  logic     [1:0]            wb_in_valid;
-  logic     [1:0]            wb_in_ready;
-  logic     [1:0][PKT_W-1:0] wb_in;
+  logic     [2:0]            wb_in_valid;
+  logic     [2:0]            wb_in_ready;
+  logic     [2:0][PKT_W-1:0] wb_in;
 
   tsy_trk_miss_copies u_copies (
       .clk_i              (clk_i),
@@ -771,14 +950,16 @@ module tsy_trk_miss
   assign copy_snoop_ready  = snoop_in_ready[1];
   assign copy_rsp_ready    = rsp_in_ready[1];
 
-  // Tokens home: late arrivals and copies that left
-  assign wb_in_valid       = {copy_inject_valid, home_valid};
-  assign wb_in             = {copy_inject, home_head};
+  // Tokens home: late arrivals, copies that left and owner tokens yielded
+  assign wb_in_valid       = {yield_wb_valid, copy_inject_valid, home_valid};
+  assign wb_in             = {yield_wb, copy_inject, home_head};
   assign home_ready        = wb_in_ready[0];
   assign copy_inject_ready = wb_in_ready[1];
+  assign yield_wb_ready    = wb_in_ready[2];
 
   tsy_trk_miss_merge #(
-      .WIDTH(PKT_W)
+      .WIDTH(PKT_W),
+      .N    (3)
   ) u_wb_merge (
       .clk_i      (clk_i),
       .rst_ni     (rst_ni),
@@ -794,7 +975,7 @@ module tsy_trk_miss
   // Quiesce
   // ===========================================================================
 
-  assign idle_o = (busy == '0) && copies_idle && !collect_busy && !inject_wb_valid_o
+  assign idle_o = (busy == '0) && copies_idle && persist_idle && !collect_busy && !inject_wb_valid_o
                   && !inject_req_valid_o && !rsp_valid_o && !data_valid_o && !snoop_valid_o
                   && (tc_req_valid_o == '0);
 
@@ -826,5 +1007,7 @@ module tsy_trk_miss
   `TSY_COVER(c_chain_link, r2_link, clk_i, rst_ni)
   `TSY_COVER(c_chain_wake, wake_vec != '0, clk_i, rst_ni)
   `TSY_COVER(c_retry, retry_o, clk_i, rst_ni)
+  `TSY_COVER(c_yield_home, yield_wb_valid && yield_wb_ready, clk_i, rst_ni)
+  `TSY_ASSERT_IF(a_inherit_wakes, inherit, wake_vec != '0, clk_i, rst_ni)
 
 endmodule

@@ -51,24 +51,43 @@ module tsy_trk_miss_entry
     input logic grant_issue_i,
     input logic ack_i,
 
+    // Persistent table
+    input logic                               lookup_issue_i,
+    input logic                               lookup_valid_i,
+    input tsy_trk_lookup_ev_t                 lookup_i,
+    input logic                               query_issue_i,
+    input logic                               query_valid_i,
+    input tsy_trk_query_ev_t                  query_i,
+    input logic                               inherit_i,
+    input logic               [RSV_IDX_W-1:0] inherit_rsv_i,
+    input logic               [RSV_COUNT-1:0] rsv_free_i,
+    input logic                               kick_issue_i,
+    input logic                               yield_i,
+
     // Requests for shared resources
-    output logic                              want_tag_o,
-    output logic                              tag_release_o,
-    output tsy_tc_fields_t                    release_fields_o,
-    output logic                              want_bcast_o,
-    output logic                              bcast_write_o,
-    output logic                              bcast_retry_o,
-    output logic                              want_snoop_o,
-    output tsy_msnp_op_e                      snoop_opcode_o,
-    output logic           [NUM_CLUSTERS-1:0] snoop_presence_o,
-    output logic                              want_grant_o,
-    output tsy_trk_grant_t                    grant_o,
+    output logic                                  want_tag_o,
+    output logic                                  tag_release_o,
+    output tsy_tc_fields_t                        release_fields_o,
+    output logic                                  want_bcast_o,
+    output logic                                  bcast_write_o,
+    output logic                                  bcast_retry_o,
+    output logic                                  want_snoop_o,
+    output tsy_msnp_op_e                          snoop_opcode_o,
+    output logic               [NUM_CLUSTERS-1:0] snoop_presence_o,
+    output logic                                  want_grant_o,
+    output tsy_trk_grant_t                        grant_o,
+    output logic                                  want_lookup_o,
+    output logic                                  want_query_o,
+    output logic                                  want_kick_o,
+    output tsy_trk_lookup_ev_t                    kick_o,
+    output logic                                  decide_o,
 
     // Status
     output logic                   busy_o,
     output logic                   accepting_o,
     output logic                   linkable_o,
     output logic                   rel_wait_o,
+    output logic                   yield_wait_o,
     output logic [LINE_ADDR_W-1:0] addr_o,
     output logic [  ATTEMPT_W-1:0] attempts_o
 );
@@ -115,6 +134,17 @@ module tsy_trk_miss_entry
 
   tsy_trk_grant_t grant_d, grant_q;
 
+  // Persistent table work
+  logic lookup_want_d, lookup_want_q;
+  logic lookup_wait_d, lookup_wait_q;
+  logic query_wait_d, query_wait_q;
+  logic kick_d, kick_q;
+  tsy_trk_lookup_ev_t kick_payload_d, kick_payload_q;
+  tsy_trk_esc_e esc_d, esc_q;
+  logic [RSV_IDX_W-1:0] rsv_d, rsv_q;
+  logic [POLL_W-1:0] poll_d, poll_q;
+  logic yield_pending_d, yield_pending_q;
+
   // ===========================================================================
   // Derived conditions
   // ===========================================================================
@@ -129,6 +159,12 @@ module tsy_trk_miss_entry
   logic complete;
   logic event_now;
   logic [NUM_CLUSTERS-1:0] snoop_need;
+  logic transient;
+  logic seeking;
+  logic yield_home;
+  logic yield_stuck;
+  logic yield_now;
+  logic rider_free;
 
   assign requester_bit = NUM_CLUSTERS'(1) << cluster_q;
   assign responsible_bit = NUM_CLUSTERS'(1) << responsible_q;
@@ -163,6 +199,23 @@ module tsy_trk_miss_entry
   assign complete = tokens_ready && (snoop_q == SNP_DONE) && (data_valid_q || clean_hit)
                     && !event_now;
 
+  // Only a transient request broadcasts, and a request that has finished
+  // collecting no longer needs the table
+  assign transient = (esc_q == ESC_NONE);
+  assign seeking = (phase_q != MPH_FREE) && (phase_q != MPH_GRANT) && (phase_q != MPH_ACK_WAIT)
+                   && (phase_q != MPH_REL_REQ) && (phase_q != MPH_REL_WAIT)
+                   && (phase_q != MPH_REFUSE);
+
+  // A yield sends the owner token home when its data is only in the line
+  // buffer. With that token as the last one and a copy still present, the
+  // copy would be left without a token, so the yield is ignored and the
+  // request engine asks again later.
+  assign yield_home = owner_q && !resp_live;
+  assign yield_stuck = yield_home && (!data_valid_q || ((tokens_q == TOKEN_W'(1))
+                                                         && (presence_live != '0)));
+  assign yield_now = yield_pending_q && !event_now && (snoop_q == SNP_IDLE) && !tokens_ready
+                     && !yield_stuck;
+
   // ===========================================================================
   // Next state
   // ===========================================================================
@@ -188,13 +241,106 @@ module tsy_trk_miss_entry
     snoop_opcode_d  = snoop_opcode_q;
     snoop_mask_d    = snoop_mask_q;
     grant_d         = grant_q;
+    lookup_want_d   = lookup_want_q;
+    lookup_wait_d   = lookup_wait_q;
+    query_wait_d    = query_wait_q;
+    kick_d          = kick_q;
+    kick_payload_d  = kick_payload_q;
+    esc_d           = esc_q;
+    rsv_d           = rsv_q;
+    poll_d          = poll_q;
+    yield_pending_d = 1'b0;
+    rider_free      = 1'b0;
+
+    // -------------------------------------------------------------------------
+    // Table answers
+    // -------------------------------------------------------------------------
+
+    if (lookup_issue_i) begin
+      lookup_want_d = 1'b0;
+      lookup_wait_d = 1'b1;
+    end
+
+    // Any valid entry for the line stops the transient attempts (rule 6)
+    if (lookup_valid_i) begin
+      lookup_wait_d = 1'b0;
+      if (lookup_i.active && transient) begin
+        esc_d = ESC_QUERY;
+      end
+      if (lookup_i.other && (phase_q == MPH_ACTIVE)) begin
+        kick_d         = 1'b1;
+        kick_payload_d = lookup_i;
+      end
+    end
+
+    if (kick_issue_i) begin
+      kick_d = 1'b0;
+    end
+
+    if (query_issue_i) begin
+      query_wait_d = 1'b1;
+    end
+    if (query_valid_i) begin
+      query_wait_d = 1'b0;
+    end
+
+    unique case (esc_q)
+      ESC_QUERY: begin
+        if (query_issue_i) begin
+          esc_d = ESC_WAIT;
+        end
+      end
+      ESC_WAIT: begin
+        if (query_valid_i && seeking) begin
+          rsv_d = query_i.rsv;
+          if (query_i.rider) begin
+            esc_d = ESC_RIDER;
+          end else if (query_i.owner && !query_i.marked) begin
+            esc_d = ESC_OWNER;
+          end else begin
+            esc_d  = ESC_MARKED;
+            poll_d = POLL_W'(POLL_WAIT);
+          end
+        end
+      end
+      ESC_MARKED: begin
+        if ((poll_q == '0) || rsv_free_i[rsv_q]) begin
+          esc_d = ESC_QUERY;
+        end else begin
+          poll_d = poll_q - 1'b1;
+        end
+      end
+      // The own request on the line has ended. The rider goes on as a
+      // transient request and looks the line up again at once.
+      ESC_RIDER: begin
+        if (rsv_free_i[rsv_q]) begin
+          esc_d         = ESC_NONE;
+          lookup_want_d = 1'b1;
+          rider_free    = 1'b1;
+        end
+      end
+      default: begin
+      end
+    endcase
+
+    if (inherit_i) begin
+      esc_d = ESC_OWNER;
+      rsv_d = inherit_rsv_i;
+    end
+
+    // -------------------------------------------------------------------------
+    // Phases
+    // -------------------------------------------------------------------------
 
     unique case (phase_q)
       MPH_FREE: begin
         if (alloc_i) begin
-          phase_d      = MPH_ACQ_REQ;
-          leave_mask_d = '0;
-          attempts_d   = '0;
+          phase_d       = MPH_ACQ_REQ;
+          leave_mask_d  = '0;
+          attempts_d    = '0;
+          esc_d         = ESC_NONE;
+          lookup_want_d = 1'b1;
+          kick_d        = 1'b0;
         end
       end
 
@@ -220,6 +366,7 @@ module tsy_trk_miss_entry
               snoop_d       = SNP_IDLE;
               bcast_retry_d = 1'b0;
               timer_d       = req_timeout_i;
+              lookup_want_d = 1'b1;
               // Broadcast unless the socket already holds what it needs
               if (kind_q != MRK_SHARED) begin
                 bcast_pending_d = (acq_fields_i.tokens != TOKEN_W'(NUM_TOKENS));
@@ -233,6 +380,7 @@ module tsy_trk_miss_entry
             ACQ_REFUSE: begin
               phase_d = MPH_REFUSE;
               grant_d = '{
+                  writeback: 1'b0,
                   with_data: 1'b0,
                   error: 1'b1,
                   cluster: cluster_q,
@@ -288,7 +436,8 @@ module tsy_trk_miss_entry
           end
         end
 
-        // Broadcast and timeout
+        // Broadcast and timeout. Every expiry looks the line up, and a
+        // transient request that has used its attempts escalates.
         if (bcast_issue_i) begin
           bcast_pending_d = 1'b0;
           bcast_retry_d   = 1'b0;
@@ -296,13 +445,48 @@ module tsy_trk_miss_entry
           if (attempts_q != '1) begin
             attempts_d = attempts_q + 1'b1;
           end
-        end else if (!tokens_ready && !bcast_pending_q) begin
-          if (timer_q == '0) begin
-            bcast_pending_d = 1'b1;
-            bcast_retry_d   = 1'b1;
+        end else if (!transient) begin
+          bcast_pending_d = 1'b0;
+          bcast_retry_d   = 1'b0;
+        end
+        if (!bcast_issue_i && !tokens_ready && !bcast_pending_d) begin
+          if ((timer_q == '0) || rider_free) begin
+            timer_d       = req_timeout_i;
+            lookup_want_d = 1'b1;
+            if (esc_d == ESC_NONE) begin
+              if (32'(attempts_q) >= ATTEMPTS_PERSIST) begin
+                esc_d = ESC_QUERY;
+              end else begin
+                bcast_pending_d = 1'b1;
+                bcast_retry_d   = 1'b1;
+              end
+            end
           end else begin
             timer_d = timer_q - 1'b1;
           end
+        end
+
+        // Yield: hand the collected tokens back to the way
+        yield_pending_d = yield_pending_q || yield_i;
+        if (yield_now) begin
+          yield_pending_d = 1'b0;
+          if (yield_home) begin
+            phase_d = MPH_YIELD_WB;
+            grant_d = '{
+                writeback: 1'b1,
+                with_data: 1'b1,
+                error: 1'b0,
+                cluster: cluster_q,
+                txn: txn_q,
+                state: MST_I,
+                dirty: dirty_q,
+                poison: poison_q
+            };
+          end else begin
+            phase_d = MPH_YIELD_REL;
+          end
+        end else if (yield_pending_q && !event_now) begin
+          yield_pending_d = 1'b0;
         end
 
         // Local snoop once the tokens are in
@@ -336,6 +520,7 @@ module tsy_trk_miss_entry
         if (complete) begin
           phase_d = MPH_GRANT;
           grant_d = '{
+              writeback: 1'b0,
               with_data: !clean_hit,
               error: 1'b0,
               cluster: cluster_q,
@@ -385,6 +570,39 @@ module tsy_trk_miss_entry
         end
       end
 
+      MPH_YIELD_WB: begin
+        if (grant_issue_i) begin
+          phase_d = MPH_YIELD_REL;
+        end
+      end
+
+      MPH_YIELD_REL: begin
+        if (tag_issue_i) begin
+          phase_d = MPH_YIELD_WAIT;
+        end
+      end
+
+      MPH_YIELD_WAIT: begin
+        if (rel_done_i) begin
+          phase_d = MPH_PARKED;
+          timer_d = TIMEOUT_W'(POLL_WAIT);
+        end
+      end
+
+      // Unbound while another socket's request is active; acquire again once
+      // the line has no active entry or the own socket's is active
+      MPH_PARKED: begin
+        if (lookup_valid_i && !lookup_i.other) begin
+          phase_d = MPH_ACQ_REQ;
+        end else if (lookup_valid_i) begin
+          timer_d = TIMEOUT_W'(POLL_WAIT);
+        end else if (timer_q != '0) begin
+          timer_d = timer_q - 1'b1;
+        end else if (!lookup_want_q && !lookup_wait_q) begin
+          lookup_want_d = 1'b1;
+        end
+      end
+
       default: begin
         phase_d = MPH_FREE;
       end
@@ -404,6 +622,13 @@ module tsy_trk_miss_entry
       engine_wait_q   <= 1'b0;
       timer_q         <= '0;
       attempts_q      <= '0;
+      lookup_want_q   <= 1'b0;
+      lookup_wait_q   <= 1'b0;
+      query_wait_q    <= 1'b0;
+      kick_q          <= 1'b0;
+      esc_q           <= ESC_NONE;
+      poll_q          <= '0;
+      yield_pending_q <= 1'b0;
     end else begin
       phase_q         <= phase_d;
       bcast_pending_q <= bcast_pending_d;
@@ -412,6 +637,13 @@ module tsy_trk_miss_entry
       engine_wait_q   <= engine_wait_d;
       timer_q         <= timer_d;
       attempts_q      <= attempts_d;
+      lookup_want_q   <= lookup_want_d;
+      lookup_wait_q   <= lookup_wait_d;
+      query_wait_q    <= query_wait_d;
+      kick_q          <= kick_d;
+      esc_q           <= esc_d;
+      poll_q          <= poll_d;
+      yield_pending_q <= yield_pending_d;
     end
   end
 
@@ -436,26 +668,45 @@ module tsy_trk_miss_entry
     snoop_opcode_q <= snoop_opcode_d;
     snoop_mask_q   <= snoop_mask_d;
     grant_q        <= grant_d;
+    kick_payload_q <= kick_payload_d;
+    rsv_q          <= rsv_d;
   end
 
   // ===========================================================================
   // Outputs
   // ===========================================================================
 
-  assign want_tag_o    = (phase_q == MPH_ACQ_REQ) || (phase_q == MPH_REL_REQ);
-  assign tag_release_o = (phase_q == MPH_REL_REQ);
+  assign want_tag_o = (phase_q == MPH_ACQ_REQ) || (phase_q == MPH_REL_REQ)
+                      || (phase_q == MPH_YIELD_REL);
+  assign tag_release_o = (phase_q == MPH_REL_REQ) || (phase_q == MPH_YIELD_REL);
 
-  // Fields written back when the cluster has acknowledged
+  // Fields written back when the cluster has acknowledged, or on a yield. They
+  // are read a cycle after the pick, when the phase has moved on.
+  logic yield_release;
+
+  assign yield_release = (phase_q == MPH_YIELD_REL) || (phase_q == MPH_YIELD_WAIT);
+
   always_comb begin
     release_fields_o.tokens = tokens_q;
     release_fields_o.owner  = owner_q;
     release_fields_o.dirty  = dirty_q;
-    if (write_kind) begin
+    if (yield_release) begin
+      // The requester's own copy stays as it is
+      release_fields_o.presence = presence_live;
+      if (yield_home) begin
+        release_fields_o.tokens = tokens_q - 1'b1;
+        release_fields_o.owner  = 1'b0;
+        release_fields_o.dirty  = 1'b0;
+      end
+    end else if (write_kind) begin
       release_fields_o.presence = requester_bit;
     end else begin
       release_fields_o.presence = presence_live | requester_bit;
     end
-    if (grant_q.state != MST_SC) begin
+    if (yield_release) begin
+      release_fields_o.responsible = responsible_q;
+      release_fields_o.resp_valid  = resp_live;
+    end else if (grant_q.state != MST_SC) begin
       release_fields_o.responsible = cluster_q;
       release_fields_o.resp_valid  = 1'b1;
     end else begin
@@ -464,20 +715,32 @@ module tsy_trk_miss_entry
     end
   end
 
-  assign want_bcast_o = (phase_q == MPH_ACTIVE) && bcast_pending_q;
+  // The first broadcast does not wait for the lookup, which answers several
+  // cycles after the acquire. A resend waits for it, so a line that gained a
+  // persistent entry gets no further transient attempt.
+  assign want_bcast_o = (phase_q == MPH_ACTIVE) && bcast_pending_q && transient
+                        && !(bcast_retry_q && (lookup_want_q || lookup_wait_q));
   assign bcast_write_o = write_kind;
   assign bcast_retry_o = bcast_retry_q;
   assign want_snoop_o = (phase_q == MPH_ACTIVE) && (snoop_q == SNP_WANT);
   assign snoop_opcode_o = snoop_opcode_q;
   assign snoop_presence_o = snoop_mask_q;
-  assign want_grant_o = (phase_q == MPH_GRANT) || (phase_q == MPH_REFUSE);
+  assign want_grant_o = (phase_q == MPH_GRANT) || (phase_q == MPH_REFUSE)
+                        || (phase_q == MPH_YIELD_WB);
   assign grant_o = grant_q;
+  assign want_lookup_o = lookup_want_q && seeking;
+  assign want_query_o = (esc_q == ESC_QUERY) && seeking;
+  assign want_kick_o = kick_q && seeking;
+  assign kick_o = kick_payload_q;
+  assign decide_o = (phase_q == MPH_ACTIVE) && complete;
 
-  assign busy_o = (phase_q != MPH_FREE);
+  // An entry is not taken again while a table answer is still on its way
+  assign busy_o = (phase_q != MPH_FREE) || lookup_wait_q || query_wait_q;
   assign accepting_o = (phase_q == MPH_ACTIVE);
   assign linkable_o  = (phase_q == MPH_ACTIVE) || (phase_q == MPH_GRANT)
                        || (phase_q == MPH_ACK_WAIT) || (phase_q == MPH_REL_REQ);
-  assign rel_wait_o = (phase_q == MPH_REL_WAIT);
+  assign rel_wait_o = (phase_q == MPH_REL_WAIT) || (phase_q == MPH_YIELD_WAIT);
+  assign yield_wait_o = (phase_q == MPH_YIELD_WAIT);
   assign addr_o = addr_q;
   assign attempts_o = attempts_q;
 
@@ -490,9 +753,16 @@ module tsy_trk_miss_entry
   `TSY_ASSERT_IF(a_token_count, token_valid_i, 32'(tokens_q) + 32'(token_i.tokens) <= NUM_TOKENS,
                  clk_i, rst_ni)
   `TSY_ASSERT_IF(a_acq_waiting, acq_valid_i, phase_q == MPH_ACQ_WAIT, clk_i, rst_ni)
-  `TSY_ASSERT_IF(a_rel_waiting, rel_done_i, phase_q == MPH_REL_WAIT, clk_i, rst_ni)
+  `TSY_ASSERT_IF(a_rel_waiting, rel_done_i,
+                 (phase_q == MPH_REL_WAIT) || (phase_q == MPH_YIELD_WAIT), clk_i, rst_ni)
   `TSY_ASSERT_IF(a_snoop_done_expected, snoop_done_valid_i, snoop_q == SNP_BUSY, clk_i, rst_ni)
   `TSY_ASSERT_IF(a_wake_chained, wake_i, phase_q == MPH_CHAINED, clk_i, rst_ni)
   `TSY_ASSERT_IF(a_tokens_range, phase_q == MPH_ACTIVE, 32'(tokens_q) <= NUM_TOKENS, clk_i, rst_ni)
+  `TSY_ASSERT_IF(a_lookup_expected, lookup_valid_i, lookup_wait_q, clk_i, rst_ni)
+  `TSY_ASSERT_IF(a_query_expected, query_valid_i, query_wait_q, clk_i, rst_ni)
+  `TSY_ASSERT_IF(a_inherit_woken, inherit_i, wake_i, clk_i, rst_ni)
+  `TSY_ASSERT_IF(a_yield_home_token, phase_q == MPH_YIELD_REL && yield_home, tokens_q != '0, clk_i,
+                 rst_ni)
+  `TSY_ASSERT_IF(a_no_bcast_persistent, bcast_issue_i, transient, clk_i, rst_ni)
 
 endmodule

@@ -1,26 +1,28 @@
 // =============================================================================
-// tsy_trk_miss_merge.sv : two streams onto one registered output
+// tsy_trk_miss_merge.sv : streams onto one registered output
 // =============================================================================
 
 `include "tsy_assert.svh"
 
 module tsy_trk_miss_merge #(
-    parameter int unsigned WIDTH = 8
+    parameter  int unsigned WIDTH = 8,
+    parameter  int unsigned N     = 2,
+    localparam int unsigned IDX_W = (N > 1) ? $clog2(N) : 1
 ) (
     input logic clk_i,
     input logic rst_ni,
 
-    input  logic [1:0]            in_valid_i,
-    output logic [1:0]            in_ready_o,
-    input  logic [1:0][WIDTH-1:0] in_data_i,
+    input  logic [N-1:0]            in_valid_i,
+    output logic [N-1:0]            in_ready_o,
+    input  logic [N-1:0][WIDTH-1:0] in_data_i,
 
     output logic             out_valid_o,
     input  logic             out_ready_i,
     output logic [WIDTH-1:0] out_data_o
 );
 
-  logic [      1:0] grant;
-  logic             grant_idx;
+  logic [    N-1:0] grant;
+  logic [IDX_W-1:0] grant_idx;
   logic             grant_valid;
   logic             take;
   logic             out_valid_q;
@@ -29,7 +31,7 @@ module tsy_trk_miss_merge #(
   assign take = grant_valid && (!out_valid_q || out_ready_i);
 
   tsy_rr_arb #(
-      .N(2)
+      .N(N)
   ) u_arb (
       .clk_i      (clk_i),
       .rst_ni     (rst_ni),
@@ -40,7 +42,7 @@ module tsy_trk_miss_merge #(
       .gnt_valid_o(grant_valid)
   );
 
-  assign in_ready_o = take ? grant : 2'b00;
+  assign in_ready_o = take ? grant : '0;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -61,10 +63,11 @@ module tsy_trk_miss_merge #(
   assign out_valid_o = out_valid_q;
   assign out_data_o  = out_data_q;
 
-  `TSY_ASSERT(a_in_hold_0, in_valid_i[0] && !in_ready_o[0] |=> in_valid_i[0] && $stable
-                           (in_data_i[0]), clk_i, rst_ni)
-  `TSY_ASSERT(a_in_hold_1, in_valid_i[1] && !in_ready_o[1] |=> in_valid_i[1] && $stable
-                           (in_data_i[1]), clk_i, rst_ni)
+  for (genvar i = 0; i < N; i++) begin : g_in_hold
+    `TSY_ASSERT(a_in_hold,
+                in_valid_i[i] && !in_ready_o[i] |=> in_valid_i[i] && $stable(in_data_i[i]), clk_i,
+                rst_ni)
+  end
   `TSY_ASSERT(a_out_hold, out_valid_o && !out_ready_i |=> out_valid_o && $stable(out_data_o),
               clk_i, rst_ni)
 

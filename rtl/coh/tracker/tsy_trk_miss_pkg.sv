@@ -28,23 +28,59 @@ package tsy_trk_miss_pkg;
 
   localparam int unsigned ATTEMPT_W = 2;
 
+  // Lookup period of an entry that gave its line back, and of a marked wait
+  localparam int unsigned POLL_WAIT = 32;
+  localparam int unsigned POLL_W = 6;
+
+  // Persistent requests of the miss path, at most one a line
+  localparam int unsigned RSV_COUNT = PT_SLOTS;
+  localparam int unsigned RSV_IDX_W = $clog2(RSV_COUNT);
+
+  // Table answers in flight on each stream
+  localparam int unsigned TABLE_INFLIGHT = 8;
+
   // ===========================================================================
   // Entry phases
   // ===========================================================================
 
   typedef enum logic [3:0] {
-    MPH_FREE     = 4'd0,
-    MPH_ACQ_REQ  = 4'd1,
-    MPH_ACQ_WAIT = 4'd2,
-    MPH_RETRY    = 4'd3,
-    MPH_CHAINED  = 4'd4,
-    MPH_ACTIVE   = 4'd5,
-    MPH_GRANT    = 4'd6,
-    MPH_ACK_WAIT = 4'd7,
-    MPH_REL_REQ  = 4'd8,
-    MPH_REL_WAIT = 4'd9,
-    MPH_REFUSE   = 4'd10
+    MPH_FREE       = 4'd0,
+    MPH_ACQ_REQ    = 4'd1,
+    MPH_ACQ_WAIT   = 4'd2,
+    MPH_RETRY      = 4'd3,
+    MPH_CHAINED    = 4'd4,
+    MPH_ACTIVE     = 4'd5,
+    MPH_GRANT      = 4'd6,
+    MPH_ACK_WAIT   = 4'd7,
+    MPH_REL_REQ    = 4'd8,
+    MPH_REL_WAIT   = 4'd9,
+    MPH_REFUSE     = 4'd10,
+    MPH_YIELD_WB   = 4'd11,
+    MPH_YIELD_REL  = 4'd12,
+    MPH_YIELD_WAIT = 4'd13,
+    MPH_PARKED     = 4'd14
   } tsy_trk_phase_e;
+
+  // Escalation of an entry to a persistent request
+  typedef enum logic [2:0] {
+    ESC_NONE   = 3'd0,
+    ESC_QUERY  = 3'd1,
+    ESC_WAIT   = 3'd2,
+    ESC_MARKED = 3'd3,
+    ESC_OWNER  = 3'd4,
+    ESC_RIDER  = 3'd5
+  } tsy_trk_esc_e;
+
+  // Reservation of a persistent request, from the marked check to OP_PDEACT
+  typedef enum logic [2:0] {
+    RSV_FREE      = 3'd0,
+    RSV_HELD      = 3'd1,
+    RSV_PACT      = 3'd2,
+    RSV_PACT_OUT  = 3'd3,
+    RSV_ACTIVE    = 3'd4,
+    RSV_DEACT     = 3'd5,
+    RSV_DEACT_OUT = 3'd6
+  } tsy_trk_rsv_e;
 
   // Cluster request kinds served by an entry
   typedef enum logic [1:0] {
@@ -111,8 +147,26 @@ package tsy_trk_miss_pkg;
     logic [LINE_W-1:0]         data;
   } tsy_trk_handoff_t;
 
-  // Grant of an entry to its cluster
+  // Active entry of a line, as the table answered
   typedef struct packed {
+    logic                active;
+    logic                other;
+    logic [SOCKET_W-1:0] socket;
+    logic [PSLOT_W-1:0]  slot;
+    logic                write;
+  } tsy_trk_lookup_ev_t;
+
+  // Marked check, with the reservation found or taken when it was sent
+  typedef struct packed {
+    logic                 marked;
+    logic                 owner;
+    logic                 rider;
+    logic [RSV_IDX_W-1:0] rsv;
+  } tsy_trk_query_ev_t;
+
+  // Grant of an entry to its cluster, or its owner token sent home
+  typedef struct packed {
+    logic                 writeback;
     logic                 with_data;
     logic                 error;
     logic [CLUSTER_W-1:0] cluster;
