@@ -4,4 +4,5 @@ rtl/coh/engine/tsy_req_engine_intake.sv
 rtl/coh/engine/tsy_req_engine_entry.sv
 rtl/coh/engine/tsy_req_engine_entries.sv
 rtl/coh/engine/tsy_req_engine_answers.sv
+rtl/coh/engine/tsy_req_engine_forward.sv
 rtl/coh/engine/tsy_req_engine.sv

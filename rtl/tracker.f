@@ -1,8 +1,3 @@
-rtl/coh/common/tsy_tag_pkg.sv
-rtl/coh/tcache/tsy_tcache_pkg.sv
-rtl/coh/hfilter/tsy_hfilter_pkg.sv
-rtl/mesh/tsy_mesh_pkg.sv
-rtl/coh/common/tsy_coh_pkg.sv
 rtl/coh/tracker/tsy_trk_miss_pkg.sv
 rtl/coh/tracker/tsy_trk_home_pkg.sv
 rtl/coh/tracker/tsy_trk_miss_pick.sv
@@ -10,7 +5,11 @@ rtl/coh/tracker/tsy_trk_miss_merge.sv
 rtl/coh/tracker/tsy_trk_miss_entry.sv
 rtl/coh/tracker/tsy_trk_miss_collect.sv
 rtl/coh/tracker/tsy_trk_miss_copies.sv
+rtl/coh/tracker/tsy_trk_miss_persist.sv
 rtl/coh/tracker/tsy_trk_miss.sv
+rtl/coh/tracker/tsy_trk_home_persist.sv
 rtl/coh/tracker/tsy_trk_home_entry.sv
+rtl/coh/tracker/tsy_trk_home_ask.sv
+rtl/coh/tracker/tsy_trk_home_table.sv
 rtl/coh/tracker/tsy_trk_home.sv
 rtl/coh/tracker/tsy_req_tracker.sv

@@ -335,6 +335,7 @@ module tsy_scb
   logic                                                      action_valid;
   logic                                                      action_ready;
   tsy_ptable_action_t                                        action;
+  logic                                                      ptable_idle;
   logic                                                      yield_valid;
   logic                                                      yield_ready;
   tsy_trk_yield_t                                            yield;
@@ -400,7 +401,7 @@ module tsy_scb
       .recall_i         (1'b0),
       .tracker_idle_i   (tracker_idle),
       .engine_idle_i    (engine_idle && arrival_idle),
-      .persist_idle_i   (!inj_valid[INJ_PER]),
+      .persist_idle_i   (ptable_idle),
       .staged_idle_i    (staged_idle),
       .req_timeout_o    (req_timeout),
       .tc_way_limit_o   (tc_way_limit),
@@ -742,6 +743,7 @@ module tsy_scb
       .query_addr_i         (query_addr),
       .query_result_valid_o (query_result_valid),
       .query_marked_o       (query_marked),
+      .idle_o               (ptable_idle),
       .action_valid_o       (table_action_valid),
       .action_ready_i       (table_action_ready),
       .action_o             (table_action)
