@@ -1,0 +1,246 @@
+// =============================================================================
+// absent_peer.sv : CXS port of a socket left out of the plane
+// =============================================================================
+
+module absent_peer
+  import tsy_pkg::*;
+  import link_plane_pkg::cntl_parity;
+  import link_plane_pkg::flit_parser;
+#(
+  parameter int unsigned CREDIT_GAP = 4,
+  parameter int unsigned REQ_DELAY  = 20
+) (
+  input  logic                     clk_i,
+  input  logic                     rst_ni,
+  input  int unsigned              socket_i,
+  input  int unsigned              neighbor_i,
+
+  // Transmit pins of the bridge
+  input  logic                     tx_valid_i,
+  input  logic [FLIT_W-1:0]        tx_data_i,
+  input  logic [CXS_CNTL_W-1:0]    tx_cntl_i,
+  input  logic                     tx_crdrtn_i,
+  input  logic                     tx_activereq_i,
+  output logic                     tx_crdgnt_o,
+  output logic                     tx_crdgntchk_o,
+  output logic                     tx_activeack_o,
+  output logic                     tx_activeackchk_o,
+  output logic                     tx_deacthint_o,
+
+  // Receive pins of the bridge
+  output logic                     rx_valid_o,
+  output logic                     rx_validchk_o,
+  output logic [FLIT_W-1:0]        rx_data_o,
+  output logic [CXS_DATACHK_W-1:0] rx_datachk_o,
+  output logic [CXS_CNTL_W-1:0]    rx_cntl_o,
+  output logic [CXS_CNTLCHK_W-1:0] rx_cntlchk_o,
+  output logic                     rx_crdrtn_o,
+  output logic                     rx_crdrtnchk_o,
+  output logic                     rx_activereq_o,
+  output logic                     rx_activereqchk_o,
+  input  logic                     rx_crdgnt_i,
+  input  logic                     rx_activeack_i
+);
+
+  /*verilator no_inline_module*/
+
+  // ===========================================================================
+  // Receiver of the bridge's packets
+  // ===========================================================================
+
+  flit_parser  parser;
+  int unsigned granted;
+  int unsigned owed_hdr  [NUM_CQ];
+  int unsigned owed_bank [RXB_HDR_BANKS];
+  int unsigned owed_data [NUM_DQ];
+  logic        ack_q;
+  logic        grant_q;
+
+  initial parser = new();
+
+  // Every stored packet owes its credits at once, as if it left at arrival
+  function automatic void owe(tsy_pkt_t pkt);
+    if (pkt.hdr.cls == CLS_LINK) begin
+      return;
+    end
+    owed_hdr[cq_of(pkt.hdr.cls, pkt.hdr.lane)]++;
+    owed_bank[pkt.hdr.bank]++;
+    if (pkt.hdr.has_data) begin
+      owed_data[pkt.hdr.cls == CLS_RSP ? DQ_RSP : DQ_WB]++;
+    end
+  endfunction
+
+  always @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      parser.clear();
+      granted = 0;
+      foreach (owed_hdr[q]) owed_hdr[q] = 0;
+      foreach (owed_bank[b]) owed_bank[b] = 0;
+      foreach (owed_data[q]) owed_data[q] = 0;
+      ack_q   <= 1'b0;
+      grant_q <= 1'b0;
+    end else begin
+      if (tx_valid_i === 1'b1) begin
+        if (granted > 0) begin
+          granted--;
+        end
+        parser.feed(tx_data_i, tsy_cxs_cntl_t'(tx_cntl_i));
+        while (parser.done_q.size() != 0) begin
+          owe(parser.done_q.pop_front());
+        end
+        parser.problems.delete();
+      end
+      if (tx_crdrtn_i === 1'b1 && granted > 0) begin
+        granted--;
+      end
+
+      // Acknowledge follows the request, and credits flow while both are up
+      ack_q <= tx_activereq_i === 1'b1;
+      if (ack_q && tx_activereq_i === 1'b1 && granted < CXS_MAX_CREDIT) begin
+        grant_q <= 1'b1;
+        granted++;
+      end else begin
+        grant_q <= 1'b0;
+      end
+    end
+  end
+
+  assign tx_crdgnt_o       = grant_q;
+  assign tx_crdgntchk_o    = ~grant_q;
+  assign tx_activeack_o    = ack_q;
+  assign tx_activeackchk_o = ~ack_q;
+  assign tx_deacthint_o    = 1'b0;
+
+  // ===========================================================================
+  // Transmitter of link-control packets
+  // ===========================================================================
+
+  int unsigned credits;
+  int unsigned wait_count;
+  int unsigned gap;
+  bit          up_sent;
+  logic        req_q;
+  logic        valid_q;
+  tsy_hdr_t    hdr_q;
+
+  function automatic tsy_crd_init_t initial_credits();
+    tsy_crd_init_t init;
+    init.hdr_rsv[CQ_REQ0] = 4'(RXB_HDR_RSV_REQ);
+    init.hdr_rsv[CQ_REQ1] = 4'(RXB_HDR_RSV_REQ);
+    init.hdr_rsv[CQ_REQ2] = 4'(RXB_HDR_RSV_REQ);
+    init.hdr_rsv[CQ_PER]  = 4'(RXB_HDR_RSV_PER);
+    init.hdr_rsv[CQ_RSP]  = 4'(RXB_HDR_RSV_RSP);
+    init.hdr_rsv[CQ_WB]   = 4'(RXB_HDR_RSV_WB);
+    init.hdr_shared       = 8'(RXB_HDR_SHARED);
+    init.data_rsv[DQ_RSP] = 4'(RXB_DATA_RSV_RSP);
+    init.data_rsv[DQ_WB]  = 4'(RXB_DATA_RSV_WB);
+    init.data_shared      = 6'(RXB_DATA_SHARED);
+    return init;
+  endfunction
+
+  function automatic int unsigned take(inout int unsigned owed);
+    int unsigned amount;
+    amount = owed > CRD_RTN_MAX ? CRD_RTN_MAX : owed;
+    owed -= amount;
+    return amount;
+  endfunction
+
+  function automatic tsy_hdr_t link_header(tsy_op_e opcode);
+    tsy_hdr_t hdr;
+    hdr        = '0;
+    hdr.cls    = CLS_LINK;
+    hdr.opcode = opcode;
+    hdr.src    = SOCKET_W'(neighbor_i);
+    hdr.dst    = SOCKET_W'(socket_i);
+    if (opcode == OP_LC_UP) begin
+      hdr.addr = LINE_ADDR_W'(initial_credits());
+      hdr.tag  = TAG_W'(RXB_HDR_PER_BANK - 1);
+    end
+    for (int q = 0; q < NUM_CQ; q++) begin
+      hdr.crd.hdr[q] = CRD_RTN_W'(take(owed_hdr[q]));
+    end
+    for (int b = 0; b < RXB_HDR_BANKS; b++) begin
+      hdr.crd.bank[b] = CRD_RTN_W'(take(owed_bank[b]));
+    end
+    for (int q = 0; q < NUM_DQ; q++) begin
+      hdr.crd.data[q] = CRD_RTN_W'(take(owed_data[q]));
+    end
+    return hdr;
+  endfunction
+
+  function automatic bit anything_owed();
+    foreach (owed_hdr[q]) if (owed_hdr[q] != 0) return 1'b1;
+    foreach (owed_bank[b]) if (owed_bank[b] != 0) return 1'b1;
+    foreach (owed_data[q]) if (owed_data[q] != 0) return 1'b1;
+    return 1'b0;
+  endfunction
+
+  always @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      credits    = 0;
+      wait_count = 0;
+      gap        = 0;
+      up_sent    = 1'b0;
+      req_q      <= 1'b0;
+      valid_q    <= 1'b0;
+      hdr_q      <= '0;
+    end else begin
+      // The request rises a while after reset and stays up
+      if (wait_count < REQ_DELAY) begin
+        wait_count++;
+      end else begin
+        req_q <= 1'b1;
+      end
+
+      // A dropped acknowledge means the bridge took its receiver down
+      if (rx_activeack_i !== 1'b1) begin
+        credits = 0;
+        up_sent = 1'b0;
+      end else if (rx_crdgnt_i === 1'b1 && credits < CXS_MAX_CREDIT) begin
+        credits++;
+      end
+
+      valid_q <= 1'b0;
+      if (gap > 0) begin
+        gap--;
+      end
+      if (req_q && rx_activeack_i === 1'b1 && credits > 0) begin
+        if (!up_sent) begin
+          hdr_q   <= link_header(OP_LC_UP);
+          valid_q <= 1'b1;
+          credits--;
+          up_sent = 1'b1;
+          gap     = CREDIT_GAP;
+        end else if (gap == 0 && anything_owed()) begin
+          hdr_q   <= link_header(OP_LC_CREDIT);
+          valid_q <= 1'b1;
+          credits--;
+          gap     = CREDIT_GAP;
+        end
+      end
+    end
+  end
+
+  // One packet a flit, in chunk 0
+  localparam tsy_cxs_cntl_t SINGLE_PACKET = '{
+    start: 2'b01, start0_ptr: 2'd0, start1_ptr: 2'd0, end_: 2'b01, end_error: 2'b00,
+    end0_ptr: 4'd3, end1_ptr: 4'd0
+  };
+
+  logic [FLIT_W-1:0]     flit_data;
+  logic [CXS_CNTL_W-1:0] flit_cntl;
+
+  assign flit_data         = valid_q ? FLIT_W'(hdr_q) : '0;
+  assign flit_cntl         = valid_q ? CXS_CNTL_W'(SINGLE_PACKET) : '0;
+  assign rx_valid_o        = valid_q;
+  assign rx_validchk_o     = ~valid_q;
+  assign rx_data_o         = flit_data;
+  assign rx_datachk_o      = odd_byte_parity(flit_data);
+  assign rx_cntl_o         = flit_cntl;
+  assign rx_cntlchk_o      = cntl_parity(flit_cntl);
+  assign rx_crdrtn_o       = 1'b0;
+  assign rx_crdrtnchk_o    = 1'b1;
+  assign rx_activereq_o    = req_q;
+  assign rx_activereqchk_o = ~req_q;
+
+endmodule

@@ -1,0 +1,1481 @@
+// =============================================================================
+// tb_plane_errors.sv : error paths of three bridges over APB
+// =============================================================================
+
+module tb_plane_errors #(
+  parameter int unsigned TC_LINES_INST = 4096,
+  parameter int unsigned HF_LINES_INST = 4096
+);
+
+  import tsy_pkg::*;
+  import plane_pkg::*;
+  import tb_ctrl_pkg::hdr;
+  import tb_ctrl_pkg::mget;
+  import tb_ctrl_pkg::mput;
+
+  `include "plane_agents.svh"
+
+  // Sockets 0 and 1 share port 0, sockets 1 and 3 port 1. The five other
+  // ports end in absent peers, which link up and take packets but hold no
+  // tokens and never request.
+  localparam int unsigned NUM_INST            = 3;
+  localparam int unsigned INST_SOCKET [NUM_INST] = '{0, 1, 3};
+  localparam int unsigned NUM_LINKS           = NUM_SOCKETS * NUM_PORTS;
+  localparam int unsigned MAX_LATENCY         = 64;
+  localparam int unsigned APB_ADDR_W          = 12;
+  localparam int unsigned APB_DATA_W          = 32;
+  localparam int unsigned APB_STRB_W          = APB_DATA_W / 8;
+  localparam int unsigned POLL_LIMIT          = 4000;
+  localparam int unsigned PROBE               = NUM_CLUSTERS - 1;
+  localparam int unsigned BACKGROUND_CLUSTERS = 4;
+  localparam int unsigned LINES_PER_GROUP     = 3;
+  localparam int unsigned ANSWER_LIMIT        = 4000;
+  localparam int unsigned LONG_TIMEOUT        = 60000;
+  localparam int unsigned SHORT_TIMEOUT       = 300;
+  localparam int unsigned RECORD_DELAY        = 20;
+  localparam int unsigned SETTLE_LIMIT        = 3000;
+
+  // Sets per bank of the reduced arrays
+  localparam int unsigned TC_SETS   = TC_LINES_INST / TC_WAYS / TC_BANKS;
+  localparam int unsigned HF_SETS   = HF_LINES_INST / HF_WAYS / HF_BANKS;
+  localparam int unsigned TC_BANK_W = $clog2(TC_BANKS);
+  localparam int unsigned HF_BANK_W = $clog2(HF_BANKS);
+  localparam int unsigned TC_SET_W  = $clog2(TC_SETS);
+  localparam int unsigned HF_SET_W  = $clog2(HF_SETS);
+
+  // Two bits of way 0, so SECDED sees a double error
+  localparam int unsigned FLIP_MASK = 'b11;
+
+  // Links of port 0 between sockets 0 and 1, by sending socket
+  localparam int unsigned LINK_0_TO_1 = 0 * NUM_PORTS + 0;
+  localparam int unsigned LINK_1_TO_0 = 1 * NUM_PORTS + 0;
+
+  // Traffic groups: port 0 lines, port 1 lines, and lines of the own home
+  localparam int unsigned GROUP_PORT0 = 1;
+  localparam int unsigned GROUP_PORT1 = 2;
+  localparam int unsigned GROUP_LOCAL = 4;
+  localparam int unsigned GROUP_ALL   = 7;
+
+  // Error codes of section 9
+  localparam int unsigned CODE_CNTL_PARITY = 'h01;
+  localparam int unsigned CODE_HDR_PARITY  = 'h03;
+  localparam int unsigned CODE_DATA_PARITY = 'h04;
+  localparam int unsigned CODE_END_ERROR   = 'h05;
+  localparam int unsigned CODE_SEQUENCE    = 'h06;
+  localparam int unsigned CODE_TC_DOUBLE   = 'h0C;
+  localparam int unsigned CODE_HF_DOUBLE   = 'h0D;
+  localparam int unsigned CODE_BAD_REQUEST = 'h11;
+  localparam int unsigned CODE_NOT_JOINED  = 'h12;
+
+  function automatic int inst_of(int unsigned socket);
+    for (int i = 0; i < NUM_INST; i++) begin
+      if (INST_SOCKET[i] == socket) begin
+        return i;
+      end
+    end
+    return -1;
+  endfunction
+
+  // ===========================================================================
+  // Clock, reset and APB
+  // ===========================================================================
+
+  logic clk;
+  logic rst_n;
+  logic link_clear;
+
+  initial begin
+    clk = 1'b0;
+    forever #(CLOCK_PERIOD / 2) clk = ~clk;
+  end
+
+  always @(posedge clk) begin
+    cycle                 <= cycle + 1;
+    link_plane_pkg::cycle <= link_plane_pkg::cycle + 1;
+  end
+
+  logic                  psel    [NUM_INST];
+  logic                  penable [NUM_INST];
+  logic                  pwrite  [NUM_INST];
+  logic [APB_ADDR_W-1:0] paddr   [NUM_INST];
+  logic [APB_DATA_W-1:0] pwdata  [NUM_INST];
+  logic [APB_STRB_W-1:0] pstrb   [NUM_INST];
+  logic                  pready  [NUM_INST];
+  logic [APB_DATA_W-1:0] prdata  [NUM_INST];
+  logic                  pslverr [NUM_INST];
+  logic                  irq     [NUM_INST];
+
+  // ===========================================================================
+  // Test settings, agents and the model
+  // ===========================================================================
+
+  int unsigned     seed;
+  string           test_name;
+  int unsigned     operations;
+  longint unsigned watchdog;
+  bit              tap_enable;
+  bit              irq_quiet [NUM_INST];
+
+  plane_ref_model  ref_model;
+  plane_mesh       meshes   [NUM_SOCKETS];
+  plane_home       homes    [NUM_SOCKETS];
+  plane_cluster    clusters [NUM_SOCKETS][NUM_CLUSTERS];
+
+  // Lines of each background cluster, by traffic group
+  logic [LINE_ADDR_W-1:0] group_lines [NUM_SOCKETS][BACKGROUND_CLUSTERS][GROUP_ALL + 1][$];
+
+  // Lines of the probe and the lines the test gives up on
+  logic [LINE_ADDR_W-1:0] probe_line;
+  logic [LINE_ADDR_W-1:0] probe_other;
+  logic [LINE_ADDR_W-1:0] lost_lines [$];
+  int unsigned            probe_txn  [NUM_SOCKETS];
+
+  // ===========================================================================
+  // CXS pins, per instance and port
+  // ===========================================================================
+
+  wire [NUM_PORTS-1:0]                    tx_valid        [NUM_INST];
+  wire [NUM_PORTS-1:0]                    tx_validchk     [NUM_INST];
+  wire [NUM_PORTS-1:0][FLIT_W-1:0]        tx_data         [NUM_INST];
+  wire [NUM_PORTS-1:0][CXS_DATACHK_W-1:0] tx_datachk      [NUM_INST];
+  wire [NUM_PORTS-1:0][CXS_CNTL_W-1:0]    tx_cntl         [NUM_INST];
+  wire [NUM_PORTS-1:0][CXS_CNTLCHK_W-1:0] tx_cntlchk      [NUM_INST];
+  wire [NUM_PORTS-1:0]                    tx_crdgnt       [NUM_INST];
+  wire [NUM_PORTS-1:0]                    tx_crdgntchk    [NUM_INST];
+  wire [NUM_PORTS-1:0]                    tx_crdrtn       [NUM_INST];
+  wire [NUM_PORTS-1:0]                    tx_crdrtnchk    [NUM_INST];
+  wire [NUM_PORTS-1:0]                    tx_activereq    [NUM_INST];
+  wire [NUM_PORTS-1:0]                    tx_activereqchk [NUM_INST];
+  wire [NUM_PORTS-1:0]                    tx_activeack    [NUM_INST];
+  wire [NUM_PORTS-1:0]                    tx_activeackchk [NUM_INST];
+  wire [NUM_PORTS-1:0]                    tx_deacthint    [NUM_INST];
+  wire [NUM_PORTS-1:0]                    rx_valid        [NUM_INST];
+  wire [NUM_PORTS-1:0]                    rx_validchk     [NUM_INST];
+  wire [NUM_PORTS-1:0][FLIT_W-1:0]        rx_data         [NUM_INST];
+  wire [NUM_PORTS-1:0][CXS_DATACHK_W-1:0] rx_datachk      [NUM_INST];
+  wire [NUM_PORTS-1:0][CXS_CNTL_W-1:0]    rx_cntl         [NUM_INST];
+  wire [NUM_PORTS-1:0][CXS_CNTLCHK_W-1:0] rx_cntlchk      [NUM_INST];
+  wire [NUM_PORTS-1:0]                    rx_crdgnt       [NUM_INST];
+  wire [NUM_PORTS-1:0]                    rx_crdgntchk    [NUM_INST];
+  wire [NUM_PORTS-1:0]                    rx_crdrtn       [NUM_INST];
+  wire [NUM_PORTS-1:0]                    rx_crdrtnchk    [NUM_INST];
+  wire [NUM_PORTS-1:0]                    rx_activereq    [NUM_INST];
+  wire [NUM_PORTS-1:0]                    rx_activereqchk [NUM_INST];
+  wire [NUM_PORTS-1:0]                    rx_activeack    [NUM_INST];
+  wire [NUM_PORTS-1:0]                    rx_activeackchk [NUM_INST];
+  wire [NUM_PORTS-1:0]                    rx_deacthint    [NUM_INST];
+
+  int unsigned fwd_latency  [NUM_LINKS];
+  int unsigned rev_latency  [NUM_LINKS];
+  int unsigned fault_req    [NUM_LINKS];
+  int unsigned fault_count  [NUM_LINKS];
+  bit          arrive_check [NUM_LINKS];
+
+  // Backdoor request: flip two bits of way 0 of one set
+  int          flip_tc_inst;
+  int          flip_hf_inst;
+  int unsigned flip_bank;
+  int unsigned flip_set;
+
+  // ===========================================================================
+  // Three bridges and their mesh ports
+  // ===========================================================================
+
+  virtual plane_mesh_if mesh_vif [NUM_SOCKETS];
+
+  for (genvar i = 0; i < NUM_INST; i++) begin : g_socket
+    localparam int unsigned S = INST_SOCKET[i];
+
+    plane_mesh_if mesh_if (
+      .clk   (clk),
+      .rst_n (rst_n)
+    );
+
+    initial begin
+      mesh_vif[S] = mesh_if;
+    end
+
+    plane_bridge #(
+      .TC_LINES_INST (TC_LINES_INST),
+      .HF_LINES_INST (HF_LINES_INST)
+    ) u_bridge (
+      .clk_i                 (clk),
+      .rst_ni                (rst_n),
+      .socket_id_i           (SOCKET_W'(S)),
+      .irq_o                 (irq[i]),
+      .mesh                  (mesh_if),
+      .cxs_tx_valid_o        (tx_valid[i]),
+      .cxs_tx_validchk_o     (tx_validchk[i]),
+      .cxs_tx_data_o         (tx_data[i]),
+      .cxs_tx_datachk_o      (tx_datachk[i]),
+      .cxs_tx_cntl_o         (tx_cntl[i]),
+      .cxs_tx_cntlchk_o      (tx_cntlchk[i]),
+      .cxs_tx_crdgnt_i       (tx_crdgnt[i]),
+      .cxs_tx_crdgntchk_i    (tx_crdgntchk[i]),
+      .cxs_tx_crdrtn_o       (tx_crdrtn[i]),
+      .cxs_tx_crdrtnchk_o    (tx_crdrtnchk[i]),
+      .cxs_tx_activereq_o    (tx_activereq[i]),
+      .cxs_tx_activereqchk_o (tx_activereqchk[i]),
+      .cxs_tx_activeack_i    (tx_activeack[i]),
+      .cxs_tx_activeackchk_i (tx_activeackchk[i]),
+      .cxs_tx_deacthint_i    (tx_deacthint[i]),
+      .cxs_rx_valid_i        (rx_valid[i]),
+      .cxs_rx_validchk_i     (rx_validchk[i]),
+      .cxs_rx_data_i         (rx_data[i]),
+      .cxs_rx_datachk_i      (rx_datachk[i]),
+      .cxs_rx_cntl_i         (rx_cntl[i]),
+      .cxs_rx_cntlchk_i      (rx_cntlchk[i]),
+      .cxs_rx_crdgnt_o       (rx_crdgnt[i]),
+      .cxs_rx_crdgntchk_o    (rx_crdgntchk[i]),
+      .cxs_rx_crdrtn_i       (rx_crdrtn[i]),
+      .cxs_rx_crdrtnchk_i    (rx_crdrtnchk[i]),
+      .cxs_rx_activereq_i    (rx_activereq[i]),
+      .cxs_rx_activereqchk_i (rx_activereqchk[i]),
+      .cxs_rx_activeack_o    (rx_activeack[i]),
+      .cxs_rx_activeackchk_o (rx_activeackchk[i]),
+      .cxs_rx_deacthint_o    (rx_deacthint[i]),
+      .psel_i                (psel[i]),
+      .penable_i             (penable[i]),
+      .pwrite_i              (pwrite[i]),
+      .paddr_i               (paddr[i]),
+      .pwdata_i              (pwdata[i]),
+      .pstrb_i               (pstrb[i]),
+      .pready_o              (pready[i]),
+      .prdata_o              (prdata[i]),
+      .pslverr_o             (pslverr[i])
+    );
+
+    // Interrupt stays low where it is not enabled
+    always @(posedge clk) begin
+      if (rst_n === 1'b1 && irq_quiet[i]) begin
+        check(irq[i] === 1'b0, SRC_TB, $sformatf("socket %0d: irq_o high with IRQ_ENABLE clear", S));
+      end
+    end
+
+    // -------------------------------------------------------------------------
+    // Backdoor faults in the tag arrays
+    // -------------------------------------------------------------------------
+
+    // The RAM wrappers hold one word per set and way. The flip is written at
+    // a rising edge while no access of that set is in flight, so the next
+    // read of the set finds the double error.
+    for (genvar b = 0; b < TC_BANKS; b++) begin : g_tc_flip
+      always @(posedge clk) begin
+        if (flip_tc_inst == i && flip_bank == b) begin
+          u_bridge.u_scb.u_tcache.u_array.g_bank[b].u_bank.g_way[0].u_ram.memory_q[flip_set] ^= FLIP_MASK;
+          flip_tc_inst = -1;
+        end
+      end
+    end
+
+    for (genvar b = 0; b < HF_BANKS; b++) begin : g_hf_flip
+      always @(posedge clk) begin
+        if (flip_hf_inst == i && flip_bank == b) begin
+          u_bridge.u_scb.u_hfilter.u_array.g_bank[b].u_bank.g_way[0].u_ram.memory_q[flip_set] ^= FLIP_MASK;
+          flip_hf_inst = -1;
+        end
+      end
+    end
+  end
+
+  // ===========================================================================
+  // Links between present sockets, absent peers elsewhere
+  // ===========================================================================
+
+  for (genvar i = 0; i < NUM_INST; i++) begin : g_source
+    for (genvar d = 0; d < NUM_PORTS; d++) begin : g_port
+      localparam int unsigned S = INST_SOCKET[i];
+      localparam int unsigned N = S ^ (1 << d);
+      localparam int          J = inst_of(N);
+      localparam int unsigned K = S * NUM_PORTS + d;
+
+      link_plane_pkg::flit_parser leaving;
+      tsy_pkt_t                   sent [$];
+
+      initial begin
+        leaving = new();
+      end
+
+      // Packets leave at the sender's pins on every port
+      always @(posedge clk) begin
+        if (rst_n !== 1'b1 || !tap_enable) begin
+          leaving.clear();
+          sent.delete();
+        end else if (tx_valid[i][d] === 1'b1) begin
+          leaving.feed(tx_data[i][d], tsy_cxs_cntl_t'(tx_cntl[i][d]));
+          while (leaving.done_q.size() != 0) begin
+            tsy_pkt_t pkt;
+            pkt = leaving.done_q.pop_front();
+            if (pkt.hdr.cls != CLS_LINK) begin
+              ref_model.observe_packet(S, d, 1'b1, pkt);
+              if (J >= 0) begin
+                sent.push_back(pkt);
+              end
+            end
+          end
+          leaving.problems.delete();
+        end
+      end
+
+      if (J >= 0) begin : g_link
+        link_plane_pkg::flit_parser arriving;
+
+        initial begin
+          arriving = new();
+        end
+
+        link_model #(
+          .MAX_LATENCY (MAX_LATENCY)
+        ) u_link (
+          .clk_i             (clk),
+          .link_i            (K),
+          .clear_i           (link_clear),
+          .fwd_latency_i     (fwd_latency[K]),
+          .rev_latency_i     (rev_latency[K]),
+          .fault_i           (fault_req[K]),
+          .fault_count_o     (fault_count[K]),
+          .tx_valid_i        (tx_valid[i][d]),
+          .tx_validchk_i     (tx_validchk[i][d]),
+          .tx_data_i         (tx_data[i][d]),
+          .tx_datachk_i      (tx_datachk[i][d]),
+          .tx_cntl_i         (tx_cntl[i][d]),
+          .tx_cntlchk_i      (tx_cntlchk[i][d]),
+          .tx_crdrtn_i       (tx_crdrtn[i][d]),
+          .tx_crdrtnchk_i    (tx_crdrtnchk[i][d]),
+          .tx_activereq_i    (tx_activereq[i][d]),
+          .tx_activereqchk_i (tx_activereqchk[i][d]),
+          .tx_crdgnt_o       (tx_crdgnt[i][d]),
+          .tx_crdgntchk_o    (tx_crdgntchk[i][d]),
+          .tx_activeack_o    (tx_activeack[i][d]),
+          .tx_activeackchk_o (tx_activeackchk[i][d]),
+          .tx_deacthint_o    (tx_deacthint[i][d]),
+          .rx_valid_o        (rx_valid[J][d]),
+          .rx_validchk_o     (rx_validchk[J][d]),
+          .rx_data_o         (rx_data[J][d]),
+          .rx_datachk_o      (rx_datachk[J][d]),
+          .rx_cntl_o         (rx_cntl[J][d]),
+          .rx_cntlchk_o      (rx_cntlchk[J][d]),
+          .rx_crdrtn_o       (rx_crdrtn[J][d]),
+          .rx_crdrtnchk_o    (rx_crdrtnchk[J][d]),
+          .rx_activereq_o    (rx_activereq[J][d]),
+          .rx_activereqchk_o (rx_activereqchk[J][d]),
+          .rx_crdgnt_i       (rx_crdgnt[J][d]),
+          .rx_crdgntchk_i    (rx_crdgntchk[J][d]),
+          .rx_activeack_i    (rx_activeack[J][d]),
+          .rx_activeackchk_i (rx_activeackchk[J][d]),
+          .rx_deacthint_i    (rx_deacthint[J][d])
+        );
+
+        // Packets arrive at the receiver's pins in the order they left. A
+        // line that differs from the one sent is taken as poisoned, as the
+        // receiver marks it, and a packet cut by ENDERROR never arrives.
+        always @(posedge clk) begin
+          if (rst_n !== 1'b1 || !tap_enable) begin
+            arriving.clear();
+          end else if (rx_valid[J][d] === 1'b1 && arrive_check[K]) begin
+            arriving.feed(rx_data[J][d], tsy_cxs_cntl_t'(rx_cntl[J][d]));
+            while (arriving.done_q.size() != 0) begin
+              tsy_pkt_t pkt;
+              tsy_pkt_t original;
+              pkt = arriving.done_q.pop_front();
+              if (pkt.hdr.cls != CLS_LINK) begin
+                check(sent.size() != 0, SRC_TB,
+                      $sformatf("link %0d->%0d: packet arrives that never left", S, N));
+                if (sent.size() != 0) begin
+                  original = sent.pop_front();
+                  if (pkt.hdr.has_data && pkt.data != original.data) begin
+                    pkt.hdr.poison = 1'b1;
+                  end
+                  if (!pkt.end_error) begin
+                    ref_model.observe_packet(N, d, 1'b0, pkt);
+                  end
+                end
+              end
+            end
+            arriving.problems.delete();
+          end
+        end
+      end else begin : g_absent
+        absent_peer u_absent (
+          .clk_i             (clk),
+          .rst_ni            (rst_n),
+          .socket_i          (S),
+          .neighbor_i        (N),
+          .tx_valid_i        (tx_valid[i][d]),
+          .tx_data_i         (tx_data[i][d]),
+          .tx_cntl_i         (tx_cntl[i][d]),
+          .tx_crdrtn_i       (tx_crdrtn[i][d]),
+          .tx_activereq_i    (tx_activereq[i][d]),
+          .tx_crdgnt_o       (tx_crdgnt[i][d]),
+          .tx_crdgntchk_o    (tx_crdgntchk[i][d]),
+          .tx_activeack_o    (tx_activeack[i][d]),
+          .tx_activeackchk_o (tx_activeackchk[i][d]),
+          .tx_deacthint_o    (tx_deacthint[i][d]),
+          .rx_valid_o        (rx_valid[i][d]),
+          .rx_validchk_o     (rx_validchk[i][d]),
+          .rx_data_o         (rx_data[i][d]),
+          .rx_datachk_o      (rx_datachk[i][d]),
+          .rx_cntl_o         (rx_cntl[i][d]),
+          .rx_cntlchk_o      (rx_cntlchk[i][d]),
+          .rx_crdrtn_o       (rx_crdrtn[i][d]),
+          .rx_crdrtnchk_o    (rx_crdrtnchk[i][d]),
+          .rx_activereq_o    (rx_activereq[i][d]),
+          .rx_activereqchk_o (rx_activereqchk[i][d]),
+          .rx_crdgnt_i       (rx_crdgnt[i][d]),
+          .rx_activeack_i    (rx_activeack[i][d])
+        );
+      end
+    end
+  end
+
+  // ===========================================================================
+  // Configuration and line plan
+  // ===========================================================================
+
+  function void configure();
+    if (!$value$plusargs("seed=%d", seed)) begin
+      seed = 1;
+    end
+    if (!$value$plusargs("test=%s", test_name)) begin
+      test_name = "bad_request";
+    end
+    void'($value$plusargs("trace=%h", trace_addr));
+    rng_seed(seed);
+    link_plane_pkg::rng_seed(seed);
+    operations = 6;
+    watchdog   = 12_000;
+    void'($value$plusargs("ops=%d", operations));
+    void'($value$plusargs("watchdog=%d", watchdog));
+    if (!(test_name inside {"cntl_parity", "hdr_parity", "data_parity", "end_error", "tc_double",
+                            "hf_double", "bad_request", "not_joined"})) begin
+      fail(SRC_TB, $sformatf("unknown test %s", test_name));
+    end
+    for (int k = 0; k < NUM_LINKS; k++) begin
+      fwd_latency[k]  = 1;
+      rev_latency[k]  = 1;
+      fault_req[k]    = link_plane_pkg::FAULT_NONE;
+      arrive_check[k] = 1'b1;
+    end
+    for (int i = 0; i < NUM_INST; i++) begin
+      irq_quiet[i] = 1'b1;
+    end
+    flip_tc_inst = -1;
+    flip_hf_inst = -1;
+  endfunction
+
+  function automatic void tc_location(logic [LINE_ADDR_W-1:0] addr, output int unsigned bank,
+                                      output int unsigned set);
+    bank = (addr[TC_BANK_W-1:0] ^ (addr >> (TC_BANK_W + TC_SET_W))) & (TC_BANKS - 1);
+    set  = (addr >> TC_BANK_W) & (TC_SETS - 1);
+  endfunction
+
+  function automatic void hf_location(logic [LINE_ADDR_W-1:0] addr, output int unsigned bank,
+                                      output int unsigned set);
+    bank = (addr[HF_BANK_W-1:0] ^ (addr >> (HF_BANK_W + HF_SET_W))) & (HF_BANKS - 1);
+    set  = (addr >> HF_BANK_W) & (HF_SETS - 1);
+  endfunction
+
+  // Same sets in both arrays as the probe, which a fenced set would swallow
+  function automatic bit near_probe(logic [LINE_ADDR_W-1:0] addr);
+    int unsigned bank;
+    int unsigned set;
+    int unsigned probe_bank;
+    int unsigned probe_set;
+    tc_location(addr, bank, set);
+    tc_location(probe_line, probe_bank, probe_set);
+    if (bank == probe_bank && set == probe_set) begin
+      return 1'b1;
+    end
+    hf_location(addr, bank, set);
+    hf_location(probe_line, probe_bank, probe_set);
+    return bank == probe_bank && set == probe_set;
+  endfunction
+
+  // A line of the same sets as the probe line, with the same plane: two
+  // tag bits of different two-bit groups above the bank hash flip together
+  function automatic logic [LINE_ADDR_W-1:0] set_neighbor(logic [LINE_ADDR_W-1:0] addr);
+    return addr ^ (LINE_ADDR_W'(1) << 12) ^ (LINE_ADDR_W'(1) << 14);
+  endfunction
+
+  // Every background cluster owns its lines, so no two requesters meet
+  function void plan_lines();
+    int unsigned next_index;
+    probe_line  = make_addr(1, 'h2345, 0);
+    probe_other = set_neighbor(probe_line);
+    next_index  = 16;
+    foreach (INST_SOCKET[i]) begin
+      int unsigned s;
+      s = INST_SOCKET[i];
+      for (int c = 0; c < BACKGROUND_CLUSTERS; c++) begin
+        for (int g = 0; g <= GROUP_ALL; g++) begin
+          group_lines[s][c][g].delete();
+        end
+      end
+    end
+    foreach (INST_SOCKET[i]) begin
+      int unsigned s;
+      s = INST_SOCKET[i];
+      for (int c = 0; c < BACKGROUND_CLUSTERS; c++) begin
+        for (int g = GROUP_PORT0; g <= GROUP_LOCAL; g = g * 2) begin
+          int home;
+          home = -1;
+          case (g)
+            GROUP_PORT0: home = s == 0 ? 1 : (s == 1 ? 0 : -1);
+            GROUP_PORT1: home = s == 1 ? 3 : (s == 3 ? 1 : -1);
+            default:     home = int'(s);
+          endcase
+          if (home < 0) begin
+            continue;
+          end
+          for (int n = 0; n < int'(LINES_PER_GROUP); n++) begin
+            logic [LINE_ADDR_W-1:0] addr;
+            do begin
+              addr = make_addr(home, next_index * 13 + 5, 0);
+              next_index++;
+            end while (near_probe(addr));
+            group_lines[s][c][g].push_back(addr);
+          end
+        end
+      end
+    end
+  endfunction
+
+  function void build();
+    ref_model = new();
+    ref_model.check_bound = 1;
+    ref_model.wait_bound  = 8000;
+    foreach (INST_SOCKET[i]) begin
+      int unsigned s;
+      s = INST_SOCKET[i];
+      meshes[s] = new(s, mesh_vif[s], ref_model);
+      homes[s]  = new(s, meshes[s], ref_model);
+      for (int c = 0; c < NUM_CLUSTERS; c++) begin
+        clusters[s][c] = new(s, c, meshes[s], ref_model);
+        clusters[s][c].capacity = 2 * LINES_PER_GROUP * 3;
+      end
+      probe_txn[s] = 0;
+    end
+  endfunction
+
+  // Forks sit in tasks of their own, so each process keeps its arguments
+  task automatic start_socket(int unsigned s);
+    fork
+      meshes[s].run();
+      homes[s].dispatch();
+    join_none
+    for (int c = 0; c < BACKGROUND_CLUSTERS; c++) begin
+      start_cluster(s, c);
+    end
+  endtask
+
+  task automatic start_cluster(int unsigned s, int unsigned c);
+    fork
+      clusters[s][c].dispatch();
+    join_none
+  endtask
+
+  // ===========================================================================
+  // Background traffic
+  // ===========================================================================
+
+  // The cluster model clears its own busy flag after its run, before the
+  // flush, so the flush is tracked here
+  bit background_active [NUM_SOCKETS][BACKGROUND_CLUSTERS];
+
+  task automatic start_run(int unsigned s, int unsigned c);
+    background_active[s][c] = 1'b1;
+    fork
+      begin
+        clusters[s][c].run(operations);
+        clusters[s][c].flush();
+        background_active[s][c] = 1'b0;
+      end
+    join_none
+  endtask
+
+  function bit background_busy();
+    foreach (INST_SOCKET[i]) begin
+      for (int c = 0; c < BACKGROUND_CLUSTERS; c++) begin
+        if (background_active[INST_SOCKET[i]][c]) begin
+          return 1'b1;
+        end
+      end
+    end
+    return 1'b0;
+  endfunction
+
+  // Random loads and stores on the chosen groups, every cache emptied after
+  task automatic start_background(int unsigned groups, int unsigned socket_mask);
+    foreach (INST_SOCKET[i]) begin
+      int unsigned s;
+      s = INST_SOCKET[i];
+      if (!socket_mask[s]) begin
+        continue;
+      end
+      for (int c = 0; c < BACKGROUND_CLUSTERS; c++) begin
+        clusters[s][c].footprint.delete();
+        for (int g = GROUP_PORT0; g <= GROUP_LOCAL; g = g * 2) begin
+          if ((groups & g) != 0) begin
+            foreach (group_lines[s][c][g][n]) begin
+              clusters[s][c].footprint.push_back(group_lines[s][c][g][n]);
+            end
+          end
+        end
+        if (clusters[s][c].footprint.size() != 0) begin
+          start_run(s, c);
+        end
+      end
+    end
+  endtask
+
+  // Tokens on a link, or held by a socket that keeps no copy and is not the home
+  function bit tokens_unsettled();
+    foreach (ref_model.lines[addr]) begin
+      if (ref_model.lines[addr].flight != 0) begin
+        return 1'b1;
+      end
+      foreach (INST_SOCKET[i]) begin
+        int unsigned s;
+        bit          copy;
+        s    = INST_SOCKET[i];
+        copy = 1'b0;
+        for (int c = 0; c < NUM_CLUSTERS; c++) begin
+          copy |= ref_model.lines[addr].copy[s][c] != MST_I;
+        end
+        if (s != home_of(addr) && ref_model.lines[addr].held[s] != 0 && !copy) begin
+          return 1'b1;
+        end
+      end
+    end
+    return 1'b0;
+  endfunction
+
+  task wait_background(string phase);
+    longint unsigned start;
+    int unsigned     waited;
+    start = cycle;
+    while (background_busy()) begin
+      @(posedge clk);
+    end
+    waited = 0;
+    repeat (50) @(posedge clk);
+    while (tokens_unsettled() && waited < SETTLE_LIMIT) begin
+      @(posedge clk);
+      waited++;
+    end
+    repeat (50) @(posedge clk);
+    $display("cycle %0d: %s traffic done after %0d cycles, settled in %0d", cycle, phase, cycle - start, waited);
+  endtask
+
+  function longint unsigned operations_done();
+    longint unsigned total;
+    total = 0;
+    foreach (INST_SOCKET[i]) begin
+      for (int c = 0; c < BACKGROUND_CLUSTERS; c++) begin
+        total += clusters[INST_SOCKET[i]][c].loads + clusters[INST_SOCKET[i]][c].stores;
+      end
+    end
+    return total;
+  endfunction
+
+  // ===========================================================================
+  // APB and the software sequences
+  // ===========================================================================
+
+  task automatic apb_idle(int unsigned i);
+    psel[i]    = 1'b0;
+    penable[i] = 1'b0;
+    pwrite[i]  = 1'b0;
+    paddr[i]   = '0;
+    pwdata[i]  = '0;
+    pstrb[i]   = '0;
+  endtask
+
+  // Runs from just after a rising edge to just after the edge that ends it
+  task automatic apb_access(int unsigned s, bit write, int unsigned addr, int unsigned wdata,
+                            output int unsigned rdata);
+    int unsigned i;
+    int unsigned waits;
+    i          = inst_of(s);
+    psel[i]    = 1'b1;
+    penable[i] = 1'b0;
+    pwrite[i]  = write;
+    paddr[i]   = APB_ADDR_W'(addr);
+    pwdata[i]  = wdata;
+    pstrb[i]   = '1;
+    @(posedge clk);
+    #1;
+    penable[i] = 1'b1;
+    waits      = 0;
+    forever begin
+      @(negedge clk);
+      if (pready[i] === 1'b1) begin
+        break;
+      end
+      waits++;
+      check(waits < 4, SRC_TB, $sformatf("socket %0d: APB access to %h waits %0d cycles", s, addr, waits));
+      @(posedge clk);
+      #1;
+    end
+    rdata = prdata[i];
+    check(pslverr[i] === 1'b0, SRC_TB, $sformatf("socket %0d: pslverr_o on access to %h", s, addr));
+    @(posedge clk);
+    #1;
+    apb_idle(i);
+  endtask
+
+  task automatic reg_read(int unsigned s, int unsigned addr, output int unsigned value);
+    apb_access(s, 1'b0, addr, 0, value);
+  endtask
+
+  task automatic reg_write(int unsigned s, int unsigned addr, int unsigned value);
+    int unsigned ignored;
+    apb_access(s, 1'b1, addr, value, ignored);
+  endtask
+
+  task automatic reg_expect(int unsigned s, string name, int unsigned addr, int unsigned mask,
+                            int unsigned expected);
+    int unsigned value;
+    reg_read(s, addr, value);
+    check((value & mask) == (expected & mask), SRC_TB,
+          $sformatf("socket %0d: %s reads %h, expected %h under mask %h", s, name, value, expected, mask));
+  endtask
+
+  task automatic set_bits(int unsigned s, int unsigned addr, int unsigned mask);
+    int unsigned value;
+    reg_read(s, addr, value);
+    reg_write(s, addr, value | mask);
+  endtask
+
+  task automatic enable_links(int unsigned s);
+    int unsigned node;
+    node = mput(0, hdr("MESH_NODE_HOME_NODE_MASK"), HOME_NODE);
+    node = mput(node, hdr("MESH_NODE_BRIDGE_NODE_MASK"), BRIDGE_NODE);
+    node = mput(node, hdr("MESH_NODE_HOME_LSB_MASK"), HOME_LSB);
+    reg_write(s, hdr("MESH_NODE_OFFSET"), node);
+    reg_write(s, hdr("CNT_CTL_OFFSET"), 1);
+    for (int d = 0; d < NUM_PORTS; d++) begin
+      set_bits(s, hdr("LINK_CTL_OFFSET", d), hdr("LINK_CTL_LINK_EN_MASK"));
+    end
+  endtask
+
+  task automatic request_links(int unsigned s);
+    for (int d = 0; d < NUM_PORTS; d++) begin
+      set_bits(s, hdr("LINK_CTL_OFFSET", d), hdr("LINK_CTL_LINK_REQ_MASK"));
+    end
+  endtask
+
+  // LINK_UP on each port once it shows LINK_ACK without LINK_DOWN
+  task automatic raise_links(int unsigned s);
+    bit          done [NUM_PORTS];
+    int unsigned polls;
+    int unsigned status;
+    foreach (done[d]) begin
+      done[d] = 1'b0;
+    end
+    polls = 0;
+    while (!(done[0] && done[1] && done[2]) && polls < POLL_LIMIT) begin
+      for (int d = 0; d < NUM_PORTS; d++) begin
+        if (!done[d]) begin
+          reg_read(s, hdr("LINK_STATUS_OFFSET", d), status);
+          if (mget(status, hdr("LINK_STATUS_LINK_ACK_MASK")) == 1 &&
+              mget(status, hdr("LINK_STATUS_LINK_DOWN_MASK")) == 0) begin
+            set_bits(s, hdr("LINK_CTL_OFFSET", d), hdr("LINK_CTL_LINK_UP_MASK"));
+            done[d] = 1'b1;
+          end
+        end
+      end
+      polls++;
+    end
+    check(polls < POLL_LIMIT, SRC_TB, $sformatf("socket %0d: links never acknowledged", s));
+  endtask
+
+  task automatic join_domain(int unsigned s);
+    int unsigned status;
+    int unsigned polls;
+    set_bits(s, hdr("DOMAIN_CTL_OFFSET"), hdr("DOMAIN_CTL_JOIN_REQ_MASK"));
+    polls = 0;
+    do begin
+      reg_read(s, hdr("DOMAIN_STATUS_OFFSET"), status);
+      polls++;
+    end while (mget(status, hdr("DOMAIN_STATUS_JOIN_ACK_MASK")) == 0 && polls < 20);
+    check(mget(status, hdr("DOMAIN_STATUS_JOIN_ACK_MASK")) == 1, SRC_TB,
+          $sformatf("socket %0d: JOIN_ACK not set after the join request", s));
+  endtask
+
+  task automatic software_step(int unsigned s, int unsigned step, int unsigned join_mask);
+    fork
+      case (step)
+        0:       enable_links(s);
+        1:       request_links(s);
+        2:       raise_links(s);
+        default: if (join_mask[s]) join_domain(s);
+      endcase
+    join_none
+  endtask
+
+  // Every socket takes each step before any takes the next
+  task bring_up(int unsigned join_mask);
+    longint unsigned start;
+    start      = cycle;
+    tap_enable = 1'b1;
+    for (int step = 0; step < 4; step++) begin
+      fork
+        begin
+          foreach (INST_SOCKET[i]) begin
+            software_step(INST_SOCKET[i], step, join_mask);
+          end
+          wait fork;
+        end
+      join
+    end
+    $display("cycle %0d: plane up after %0d cycles", cycle, cycle - start);
+  endtask
+
+  task automatic set_timeout(int unsigned s, int unsigned cycles);
+    reg_write(s, hdr("REQ_TIMEOUT_OFFSET"), cycles);
+  endtask
+
+  task automatic enable_irq(int unsigned s);
+    irq_quiet[inst_of(s)] = 1'b0;
+    reg_write(s, hdr("IRQ_ENABLE_OFFSET"), hdr("IRQ_ENABLE_ERR0_MASK"));
+  endtask
+
+  // ===========================================================================
+  // Error records and interrupt
+  // ===========================================================================
+
+  // Location fields that a record is expected to hold
+  typedef struct {
+    int unsigned code;
+    bit          fatal;
+    int          port;
+    int          way;
+    int          set;
+    int          bank;
+    bit          check_addr;
+    logic [LINE_ADDR_W-1:0] addr;
+    int unsigned count;
+  } record_t;
+
+  function automatic record_t link_record(int unsigned code, bit fatal, int unsigned port);
+    record_t expected;
+    expected            = '{default: 0};
+    expected.code       = code;
+    expected.fatal      = fatal;
+    expected.port       = port;
+    expected.way        = -1;
+    expected.check_addr = 1'b1;
+    expected.addr       = '0;
+    expected.count      = 1;
+    return expected;
+  endfunction
+
+  task automatic wait_record(int unsigned s, int unsigned limit);
+    int unsigned status;
+    int unsigned polls;
+    polls = 0;
+    do begin
+      reg_read(s, hdr("ERR0_STATUS_OFFSET"), status);
+      polls++;
+    end while (mget(status, hdr("ERR_STATUS_VALID_MASK")) == 0 && polls < limit);
+  endtask
+
+  task automatic check_record(int unsigned s, record_t expected);
+    int unsigned status;
+    int unsigned info;
+    int unsigned count;
+    int unsigned addr_lo;
+    int unsigned addr_hi;
+    string       where;
+    where = $sformatf("socket %0d ERR0", s);
+    reg_read(s, hdr("ERR0_STATUS_OFFSET"), status);
+    reg_read(s, hdr("ERR0_INFO_OFFSET"), info);
+    reg_read(s, hdr("ERR0_COUNT_OFFSET"), count);
+    reg_read(s, hdr("ERR0_ADDR_LO_OFFSET"), addr_lo);
+    reg_read(s, hdr("ERR0_ADDR_HI_OFFSET"), addr_hi);
+    $display("cycle %0d: %s status %h info %h count %0d addr %h_%h", cycle, where, status, info, count,
+             addr_hi, addr_lo);
+    check(mget(status, hdr("ERR_STATUS_VALID_MASK")) == 1, SRC_TB, $sformatf("%s: VALID clear", where));
+    check(mget(status, hdr("ERR_STATUS_CODE_MASK")) == expected.code, SRC_TB,
+          $sformatf("%s: CODE %h, expected %h", where, mget(status, hdr("ERR_STATUS_CODE_MASK")),
+                    expected.code));
+    check(mget(status, hdr("ERR_STATUS_FATAL_MASK")) == expected.fatal, SRC_TB,
+          $sformatf("%s: FATAL %0d, expected %0d", where, mget(status, hdr("ERR_STATUS_FATAL_MASK")),
+                    expected.fatal));
+    check(mget(status, hdr("ERR_STATUS_OVERFLOW_MASK")) == (expected.count > 1), SRC_TB,
+          $sformatf("%s: OVERFLOW %0d after %0d errors", where, mget(status, hdr("ERR_STATUS_OVERFLOW_MASK")),
+                    expected.count));
+    check(mget(count, hdr("ERR_COUNT_COUNT_MASK")) == expected.count, SRC_TB,
+          $sformatf("%s: COUNT %0d, expected %0d", where, mget(count, hdr("ERR_COUNT_COUNT_MASK")),
+                    expected.count));
+    if (expected.way >= 0) begin
+      check(mget(info, hdr("ERR_INFO_WAY_MASK")) == expected.way &&
+            mget(info, hdr("ERR_INFO_SET_MASK")) == expected.set &&
+            mget(info, hdr("ERR_INFO_BANK_MASK")) == expected.bank, SRC_TB,
+            $sformatf("%s: INFO way %0d set %0d bank %0d, expected way %0d set %0d bank %0d", where,
+                      mget(info, hdr("ERR_INFO_WAY_MASK")), mget(info, hdr("ERR_INFO_SET_MASK")),
+                      mget(info, hdr("ERR_INFO_BANK_MASK")), expected.way, expected.set, expected.bank));
+    end else begin
+      check(info == (expected.port << hdr("ERR_INFO_PORT_SHIFT")), SRC_TB,
+            $sformatf("%s: INFO %h, expected port %0d only", where, info, expected.port));
+    end
+    if (expected.check_addr) begin
+      check(addr_lo == expected.addr[31:0] && addr_hi == 32'(expected.addr[LINE_ADDR_W-1:32]), SRC_TB,
+            $sformatf("%s: line address %h_%h, expected %h", where, addr_hi, addr_lo, expected.addr));
+    end
+  endtask
+
+  // Status, then the write that clears the record and lowers the interrupt
+  task automatic check_interrupt(int unsigned s);
+    int unsigned i;
+    i = inst_of(s);
+    check(irq[i] === 1'b1, SRC_TB, $sformatf("socket %0d: irq_o low with a valid enabled record", s));
+    reg_expect(s, "IRQ_STATUS", hdr("IRQ_STATUS_OFFSET"), '1, hdr("IRQ_STATUS_ERR0_MASK"));
+    reg_write(s, hdr("ERR0_STATUS_OFFSET"), hdr("ERR_STATUS_VALID_MASK") | hdr("ERR_STATUS_OVERFLOW_MASK"));
+    reg_expect(s, "ERR0_STATUS after the clear", hdr("ERR0_STATUS_OFFSET"),
+               hdr("ERR_STATUS_VALID_MASK") | hdr("ERR_STATUS_OVERFLOW_MASK"), 0);
+    reg_expect(s, "IRQ_STATUS after the clear", hdr("IRQ_STATUS_OFFSET"), '1, 0);
+    check(irq[i] === 1'b0, SRC_TB, $sformatf("socket %0d: irq_o high after the record was cleared", s));
+    reg_write(s, hdr("ERR0_COUNT_OFFSET"), 0);
+    reg_expect(s, "ERR0_COUNT after the write", hdr("ERR0_COUNT_OFFSET"), '1, 0);
+  endtask
+
+  // A record that was not enabled holds VALID and raises nothing
+  task automatic check_quiet_record(int unsigned s, int unsigned code, int unsigned port);
+    int unsigned status;
+    int unsigned info;
+    reg_read(s, hdr("ERR0_STATUS_OFFSET"), status);
+    reg_read(s, hdr("ERR0_INFO_OFFSET"), info);
+    $display("cycle %0d: socket %0d ERR0 status %h info %h", cycle, s, status, info);
+    check(mget(status, hdr("ERR_STATUS_VALID_MASK")) == 1 &&
+          mget(status, hdr("ERR_STATUS_CODE_MASK")) == code &&
+          mget(info, hdr("ERR_INFO_PORT_MASK")) == port, SRC_TB,
+          $sformatf("socket %0d ERR0: status %h info %h, expected code %h on port %0d", s, status, info,
+                    code, port));
+    reg_expect(s, "IRQ_STATUS with the interrupt disabled", hdr("IRQ_STATUS_OFFSET"), '1, 0);
+    check(irq[inst_of(s)] === 1'b0, SRC_TB, $sformatf("socket %0d: irq_o high while disabled", s));
+  endtask
+
+  task automatic check_no_record(int unsigned s, int unsigned record);
+    int unsigned status;
+    reg_read(s, hdr($sformatf("ERR%0d_STATUS_OFFSET", record)), status);
+    check(mget(status, hdr("ERR_STATUS_VALID_MASK")) == 0, SRC_TB,
+          $sformatf("socket %0d: ERR%0d_STATUS %h, expected no error", s, record, status));
+  endtask
+
+  task automatic link_status(int unsigned s, int unsigned d, output bit ack, output bit down);
+    int unsigned status;
+    reg_read(s, hdr("LINK_STATUS_OFFSET", d), status);
+    ack  = mget(status, hdr("LINK_STATUS_LINK_ACK_MASK"));
+    down = mget(status, hdr("LINK_STATUS_LINK_DOWN_MASK"));
+  endtask
+
+  // ===========================================================================
+  // Probe cluster, driven by the test
+  // ===========================================================================
+
+  // The probe is a cluster without an agent, so an answer that the cluster
+  // model would reject reaches the test instead
+  task automatic probe_send(int unsigned s, tsy_mreq_op_e opcode, logic [LINE_ADDR_W-1:0] addr,
+                            output int unsigned txn);
+    probe_txn[s] = (probe_txn[s] + 1) % 256;
+    txn          = probe_txn[s];
+    meshes[s].send(CH_REQ, req_flit(PROBE, BRIDGE_NODE, txn, opcode, addr));
+  endtask
+
+  // The answer of one transaction, or null after `limit` cycles
+  task automatic probe_answer(int unsigned s, int unsigned txn, int unsigned limit, output mesh_msg answer);
+    mesh_msg msg;
+    answer = null;
+    for (int unsigned waited = 0; waited < limit && answer == null; waited++) begin
+      while (meshes[s].cluster_inbox[PROBE].try_get(msg)) begin
+        if (msg.channel == CH_SNP) begin
+          tsy_msnp_t snp;
+          snp = tsy_msnp_t'(msg.flit[$bits(tsy_msnp_t)-1:0]);
+          meshes[s].send(CH_RSP, rsp_flit(PROBE, snp.src, snp.txn, MRSP_SNP_RESP, MST_I, 0));
+        end else if (txn_of(msg.flit) == txn) begin
+          answer = msg;
+        end
+      end
+      if (answer == null) begin
+        @(posedge clk);
+      end
+    end
+  endtask
+
+  task automatic probe_request(int unsigned s, tsy_mreq_op_e opcode, logic [LINE_ADDR_W-1:0] addr,
+                               output mesh_msg answer);
+    int unsigned txn;
+    probe_send(s, opcode, addr, txn);
+    probe_answer(s, txn, ANSWER_LIMIT, answer);
+    check(answer != null, SRC_TB, $sformatf("socket %0d probe: request %0d for line %h not answered",
+                                            s, opcode, addr));
+  endtask
+
+  // A read of a remote line; the data answer is acknowledged and returned
+  task automatic probe_read(int unsigned s, logic [LINE_ADDR_W-1:0] addr, output bit answered,
+                            output tsy_mdat_t data_answer, output tsy_mrsp_t rsp_answer);
+    mesh_msg answer;
+    answered    = 1'b0;
+    data_answer = '0;
+    rsp_answer  = '0;
+    probe_request(s, MREQ_READ_SHARED, addr, answer);
+    if (answer == null) begin
+      return;
+    end
+    answered = 1'b1;
+    if (answer.channel == CH_DAT) begin
+      data_answer = tsy_mdat_t'(answer.flit);
+      meshes[s].send(CH_RSP, rsp_flit(PROBE, BRIDGE_NODE, data_answer.txn, MRSP_COMP_ACK, MST_I, 0));
+    end else begin
+      rsp_answer = tsy_mrsp_t'(answer.flit[$bits(tsy_mrsp_t)-1:0]);
+    end
+  endtask
+
+  // A clean copy leaves with an evict, a responsible one with its data
+  task automatic probe_release(int unsigned s, logic [LINE_ADDR_W-1:0] addr, tsy_mdat_t held);
+    mesh_msg   answer;
+    tsy_mdat_t write;
+    int unsigned txn;
+    if (has_responsibility(held.state)) begin
+      probe_send(s, MREQ_WRITE_BACK, addr, txn);
+      write        = tsy_mdat_t'(dat_flit(PROBE, BRIDGE_NODE, txn, MDAT_WRITE_DATA, held.state, held.dirty,
+                                          held.data));
+      write.poison = held.poison;
+      meshes[s].send(CH_DAT, mflit_t'(write));
+    end else begin
+      probe_send(s, MREQ_EVICT, addr, txn);
+    end
+    probe_answer(s, txn, ANSWER_LIMIT, answer);
+    check(answer != null && answer.channel == CH_RSP && opcode_of(answer.flit) == MRSP_COMP, SRC_TB,
+          $sformatf("socket %0d probe: release of %h not completed with MRSP_COMP", s, addr));
+  endtask
+
+  // A clean read: the data is checked by the model and the copy released
+  task automatic probe_clean_read(int unsigned s, logic [LINE_ADDR_W-1:0] addr);
+    bit        answered;
+    tsy_mdat_t data_answer;
+    tsy_mrsp_t rsp_answer;
+    probe_read(s, addr, answered, data_answer, rsp_answer);
+    if (!answered) begin
+      return;
+    end
+    check(data_answer.opcode == MDAT_COMP_DATA && data_answer.tgt == PROBE && !data_answer.poison, SRC_TB,
+          $sformatf("socket %0d probe: read of %h answered with response %0d, data poison %0d", s, addr,
+                    rsp_answer.opcode, data_answer.poison));
+    if (data_answer.tgt == PROBE) begin
+      ref_model.copy_granted(s, PROBE, addr, data_answer.state, 1'b1, data_answer.data);
+      probe_release(s, addr, data_answer);
+    end
+  endtask
+
+  // ===========================================================================
+  // Tests
+  // ===========================================================================
+
+  task automatic wait_fault(int unsigned link, int unsigned limit);
+    int unsigned waited;
+    waited = 0;
+    while (fault_count[link] == 0 && waited < limit) begin
+      @(posedge clk);
+      waited++;
+    end
+    fault_req[link] = link_plane_pkg::FAULT_NONE;
+    check(fault_count[link] == 1, SRC_TB, $sformatf("link %0d: %0d faults applied, expected 1", link,
+                                                    fault_count[link]));
+  endtask
+
+  // A control or header parity error on port 0 from socket 0 to socket 1.
+  // The read that carries it is lost with the link, and its timeout is set
+  // beyond the end of the test so that it never escalates.
+  task automatic test_link_down(int unsigned code, int unsigned fault);
+    record_t     expected;
+    bit          ack;
+    bit          down;
+    int unsigned polls;
+    int unsigned txn;
+    enable_irq(1);
+    arrive_check[LINK_0_TO_1] = 1'b0;
+    fault_req[LINK_0_TO_1]    = fault;
+    probe_send(0, MREQ_READ_SHARED, probe_line, txn);
+    wait_fault(LINK_0_TO_1, 2000);
+    repeat (RECORD_DELAY) @(posedge clk);
+
+    // The receiver records the error and takes its port down at once
+    expected = link_record(code, 1'b1, 0);
+    check_record(1, expected);
+    link_status(1, 0, ack, down);
+    check(!ack && down, SRC_TB, $sformatf("socket 1 port 0: LINK_ACK %0d LINK_DOWN %0d after the error", ack,
+                                          down));
+    check_interrupt(1);
+
+    // The sender sees the acknowledge fall in RUN
+    polls = 0;
+    do begin
+      link_status(0, 0, ack, down);
+      polls++;
+    end while (!down && polls < 50);
+    check(!ack && down, SRC_TB, $sformatf("socket 0 port 0: LINK_ACK %0d LINK_DOWN %0d after the peer went down",
+                                          ack, down));
+    check_quiet_record(0, CODE_SEQUENCE, 0);
+  endtask
+
+  // Data parity on the answer from socket 1 to socket 0
+  task automatic test_data_parity();
+    bit        answered;
+    tsy_mdat_t data_answer;
+    tsy_mrsp_t rsp_answer;
+    record_t   expected;
+    enable_irq(0);
+    fault_req[LINK_1_TO_0] = link_plane_pkg::FAULT_DATA;
+    probe_read(0, probe_line, answered, data_answer, rsp_answer);
+    wait_fault(LINK_1_TO_0, 100);
+    if (answered) begin
+      check(data_answer.opcode == MDAT_COMP_DATA && data_answer.tgt == PROBE && data_answer.poison, SRC_TB,
+            $sformatf("socket 0 probe: read of %h answered with response %0d, data poison %0d", probe_line,
+                      rsp_answer.opcode, data_answer.poison));
+      if (data_answer.tgt == PROBE) begin
+        ref_model.copy_granted(0, PROBE, probe_line, data_answer.state, 1'b0, '0);
+        probe_release(0, probe_line, data_answer);
+      end
+    end
+    repeat (RECORD_DELAY) @(posedge clk);
+    expected = link_record(CODE_DATA_PARITY, 1'b0, 0);
+    check_record(0, expected);
+    check_interrupt(0);
+  endtask
+
+  // ENDERROR on the read from socket 0 to socket 1, recovered by the timeout
+  task automatic test_end_error();
+    record_t     expected;
+    int unsigned retries_before;
+    int unsigned retries_after;
+    enable_irq(1);
+    reg_read(0, hdr("CNT_RETRIES_OFFSET"), retries_before);
+    fault_req[LINK_0_TO_1] = link_plane_pkg::FAULT_END;
+    probe_clean_read(0, probe_line);
+    wait_fault(LINK_0_TO_1, 100);
+    repeat (RECORD_DELAY) @(posedge clk);
+    expected = link_record(CODE_END_ERROR, 1'b1, 0);
+    check_record(1, expected);
+    check_interrupt(1);
+    reg_read(0, hdr("CNT_RETRIES_OFFSET"), retries_after);
+    check(retries_after > retries_before, SRC_TB,
+          $sformatf("socket 0: CNT_RETRIES %0d before and %0d after the lost read", retries_before,
+                    retries_after));
+  endtask
+
+  // Two reads that meet the fenced set of the token cache of socket 0
+  task automatic test_tc_double();
+    record_t     expected;
+    int unsigned bank;
+    int unsigned set;
+    enable_irq(0);
+    tc_location(probe_line, bank, set);
+    flip_bank    = bank;
+    flip_set     = set;
+    flip_tc_inst = inst_of(0);
+    repeat (2) @(posedge clk);
+    foreach (lost_lines[n]) begin
+      poisoned_read(0, lost_lines[n]);
+      if (n == 0) begin
+        repeat (RECORD_DELAY) @(posedge clk);
+        expected            = link_record(CODE_TC_DOUBLE, 1'b1, 0);
+        expected.way        = 0;
+        expected.set        = set;
+        expected.bank       = bank;
+        expected.check_addr = 1'b1;
+        expected.addr       = probe_line;
+        check_record(0, expected);
+      end
+    end
+    repeat (RECORD_DELAY) @(posedge clk);
+    reg_expect(0, "ERR0_COUNT after the second read", hdr("ERR0_COUNT_OFFSET"), '1, 1);
+    check_interrupt(0);
+  endtask
+
+  // A read of a line in a fenced token cache set completes with poison
+  task automatic poisoned_read(int unsigned s, logic [LINE_ADDR_W-1:0] addr);
+    bit        answered;
+    tsy_mdat_t data_answer;
+    tsy_mrsp_t rsp_answer;
+    probe_read(s, addr, answered, data_answer, rsp_answer);
+    if (!answered) begin
+      return;
+    end
+    check(data_answer.opcode == MDAT_COMP_DATA && data_answer.tgt == PROBE && data_answer.poison, SRC_TB,
+          $sformatf("socket %0d probe: read of %h in a fenced set answered with response %0d, data poison %0d",
+                    s, addr, rsp_answer.opcode, data_answer.poison));
+    if (data_answer.tgt == PROBE) begin
+      probe_release(s, addr, data_answer);
+    end
+  endtask
+
+  // Two home snoops that meet the fenced set of the home filter of socket 1
+  task automatic test_hf_double();
+    record_t     expected;
+    int unsigned bank;
+    int unsigned set;
+    enable_irq(1);
+    hf_location(probe_line, bank, set);
+    flip_bank    = bank;
+    flip_set     = set;
+    flip_hf_inst = inst_of(1);
+    repeat (2) @(posedge clk);
+    foreach (lost_lines[n]) begin
+      fenced_home_snoop(1, lost_lines[n]);
+      if (n == 0) begin
+        repeat (RECORD_DELAY) @(posedge clk);
+        expected            = link_record(CODE_HF_DOUBLE, 1'b1, 0);
+        expected.way        = 0;
+        expected.set        = set;
+        expected.bank       = bank;
+        expected.check_addr = 1'b1;
+        expected.addr       = probe_line;
+        check_record(1, expected);
+      end
+    end
+    repeat (RECORD_DELAY) @(posedge clk);
+    reg_expect(1, "ERR0_COUNT after the second snoop", hdr("ERR0_COUNT_OFFSET"), '1, 1);
+    check_interrupt(1);
+  endtask
+
+  // The snoop goes out under the home model's own transaction numbers
+  task automatic fenced_home_snoop(int unsigned s, logic [LINE_ADDR_W-1:0] addr);
+    int unsigned txn;
+    mesh_msg     answer;
+    tsy_mdat_t   data_answer;
+    mailbox #(mesh_msg) box;
+    txn = homes[s].new_txn();
+    box = homes[s].answers.box(homes[s].answers.key(BRIDGE_NODE, txn, ANS_SNOOP));
+    meshes[s].send(CH_SNP, snp_flit(HOME_NODE, BRIDGE_NODE, txn, MSNP_HOME_SHARED, addr));
+    answer = null;
+    for (int unsigned waited = 0; waited < ANSWER_LIMIT && answer == null; waited++) begin
+      if (!box.try_get(answer)) begin
+        answer = null;
+        @(posedge clk);
+      end
+    end
+    homes[s].free_txn(txn);
+    check(answer != null, SRC_TB, $sformatf("socket %0d: home snoop of %h not answered", s, addr));
+    if (answer == null) begin
+      return;
+    end
+    data_answer = tsy_mdat_t'(answer.flit);
+    check(answer.channel == CH_DAT && data_answer.opcode == MDAT_SNP_RESP_DATA && data_answer.state == MST_SC &&
+          data_answer.poison, SRC_TB,
+          $sformatf("socket %0d: home snoop of %h in a fenced set answered on channel %0d with opcode %0d, state %s, poison %0d",
+                    s, addr, answer.channel, opcode_of(answer.flit), state_name(data_answer.state),
+                    data_answer.poison));
+  endtask
+
+  // A read of a local line and a cluster's line write, both refused
+  task automatic test_bad_request();
+    mesh_msg   answer;
+    record_t   expected;
+    logic [LINE_ADDR_W-1:0] local_line;
+    enable_irq(0);
+    local_line = make_addr(0, 'h3456, 0);
+    probe_request(0, MREQ_READ_SHARED, local_line, answer);
+    expect_error_answer(0, answer, "read of a local line");
+    probe_request(0, MREQ_WRITE_LINE, probe_line, answer);
+    expect_error_answer(0, answer, "line write from a cluster");
+    repeat (RECORD_DELAY) @(posedge clk);
+    expected            = link_record(CODE_BAD_REQUEST, 1'b0, 0);
+    expected.check_addr = 1'b1;
+    expected.addr       = local_line;
+    expected.count      = 2;
+    check_record(0, expected);
+    check_interrupt(0);
+  endtask
+
+  function automatic void expect_error_answer(int unsigned s, mesh_msg answer, string what);
+    if (answer == null) begin
+      return;
+    end
+    check(answer.channel == CH_RSP && opcode_of(answer.flit) == MRSP_ERROR && tgt_of(answer.flit) == PROBE,
+          SRC_TB, $sformatf("socket %0d probe: %s answered on channel %0d with opcode %0d", s, what,
+                            answer.channel, opcode_of(answer.flit)));
+  endfunction
+
+  // Socket 3 is linked but has not joined
+  task automatic test_not_joined();
+    mesh_msg answer;
+    record_t expected;
+    enable_irq(3);
+    probe_request(3, MREQ_READ_SHARED, probe_line, answer);
+    expect_error_answer(3, answer, "read before the join");
+    probe_request(3, MREQ_EVICT, probe_other, answer);
+    expect_error_answer(3, answer, "evict before the join");
+    repeat (RECORD_DELAY) @(posedge clk);
+    expected            = link_record(CODE_NOT_JOINED, 1'b0, 0);
+    expected.check_addr = 1'b1;
+    expected.addr       = probe_line;
+    expected.count      = 2;
+    check_record(3, expected);
+    check_interrupt(3);
+    join_domain(3);
+  endtask
+
+  // ===========================================================================
+  // Test sequence
+  // ===========================================================================
+
+  function bit link_down_test();
+    return test_name inside {"cntl_parity", "hdr_parity"};
+  endfunction
+
+  task run_probe();
+    case (test_name)
+      "cntl_parity": test_link_down(CODE_CNTL_PARITY, link_plane_pkg::FAULT_CNTL);
+      "hdr_parity":  test_link_down(CODE_HDR_PARITY, link_plane_pkg::FAULT_HDR);
+      "data_parity": test_data_parity();
+      "end_error":   test_end_error();
+      "tc_double":   test_tc_double();
+      "hf_double":   test_hf_double();
+      "bad_request": test_bad_request();
+      default:       test_not_joined();
+    endcase
+  endtask
+
+  // Sockets whose records the test leaves clear at the end
+  task check_final_records();
+    foreach (INST_SOCKET[i]) begin
+      int unsigned s;
+      s = INST_SOCKET[i];
+      check_no_record(s, 1);
+      // The sender of the lost link may still time out its DEACTIVATE
+      if (!(link_down_test() && s == 0)) begin
+        check_no_record(s, 0);
+      end
+    end
+  endtask
+
+  task finish_test(string reason);
+    $display("test %s seed %0d: %0d cycles, %0d background loads and stores, %0d packets seen",
+             test_name, seed, cycle, operations_done(), ref_model.packets_seen);
+    if (error_count == 0 && check_count > 0) begin
+      $display("TEST PASSED checks=%0d", check_count);
+    end else begin
+      if (error_count != 0) begin
+        $display("FAILURE CASE test %s seed %0d cycle %0d: %s", test_name, seed, first_error_cycle,
+                 first_error);
+      end
+      $display("TEST FAILED errors=%0d checks=%0d %s", error_count, check_count, reason);
+    end
+    $finish;
+  endtask
+
+  initial begin
+    #2;
+    while (cycle < watchdog) begin
+      @(posedge clk);
+    end
+    fail(SRC_TB, $sformatf("watchdog: %0d cycles", watchdog));
+    foreach (INST_SOCKET[i]) begin
+      homes[INST_SOCKET[i]].report();
+      for (int c = 0; c < BACKGROUND_CLUSTERS; c++) begin
+        if (background_active[INST_SOCKET[i]][c]) begin
+          $display("socket %0d cluster %0d still busy, %s line %h (home %0d) since cycle %0d", INST_SOCKET[i], c,
+                   ref_model.request_open[INST_SOCKET[i]][c] ? "waiting for" : "last request",
+                   ref_model.request_addr[INST_SOCKET[i]][c], home_of(ref_model.request_addr[INST_SOCKET[i]][c]),
+                   ref_model.request_start[INST_SOCKET[i]][c]);
+        end
+      end
+    end
+    finish_test("watchdog");
+  end
+
+  initial begin
+    int unsigned all_mask;
+    int unsigned early_mask;
+    int unsigned before_groups;
+    int unsigned beside_groups;
+    int unsigned after_groups;
+    cycle      = 0;
+    rst_n      = 1'b0;
+    link_clear = 1'b1;
+    tap_enable = 1'b0;
+    for (int i = 0; i < NUM_INST; i++) begin
+      apb_idle(i);
+    end
+
+    // The interface handles are taken in the generate loop at time zero
+    #1;
+    configure();
+    plan_lines();
+    build();
+    foreach (INST_SOCKET[i]) begin
+      start_socket(INST_SOCKET[i]);
+    end
+    repeat (10) @(posedge clk);
+    @(negedge clk);
+    rst_n = 1'b1;
+    @(posedge clk);
+    #1;
+    link_clear = 1'b0;
+
+    all_mask = 0;
+    foreach (INST_SOCKET[i]) begin
+      all_mask |= 1 << INST_SOCKET[i];
+    end
+    early_mask = test_name == "not_joined" ? all_mask & ~(1 << 3) : all_mask;
+    bring_up(early_mask);
+    case (test_name)
+      "cntl_parity", "hdr_parity": set_timeout(0, LONG_TIMEOUT);
+      "end_error":                 set_timeout(0, SHORT_TIMEOUT);
+      default: ;
+    endcase
+    lost_lines.delete();
+    if (test_name inside {"tc_double", "hf_double"}) begin
+      lost_lines.push_back(probe_line);
+      lost_lines.push_back(probe_other);
+    end
+
+    // Port 0 carries only the probe while a link fault is armed, and
+    // socket 3 gets no request before it has joined
+    case (test_name)
+      "cntl_parity", "hdr_parity", "data_parity", "end_error": begin
+        before_groups = GROUP_ALL;
+        beside_groups = GROUP_PORT1 | GROUP_LOCAL;
+      end
+      "not_joined": begin
+        before_groups = GROUP_PORT0 | GROUP_LOCAL;
+        beside_groups = GROUP_PORT0 | GROUP_LOCAL;
+      end
+      default: begin
+        before_groups = GROUP_ALL;
+        beside_groups = GROUP_ALL;
+      end
+    endcase
+    after_groups = link_down_test() ? GROUP_PORT1 | GROUP_LOCAL : GROUP_ALL;
+
+    start_background(before_groups, early_mask);
+    wait_background("before the fault");
+
+    start_background(beside_groups, early_mask);
+    run_probe();
+    wait_background("beside the fault");
+
+    start_background(after_groups, all_mask);
+    if (test_name == "data_parity") begin
+      probe_clean_read(0, probe_line);
+    end
+    wait_background("after the fault");
+
+    check_final_records();
+    foreach (lost_lines[n]) begin
+      ref_model.lines.delete(lost_lines[n]);
+    end
+    ref_model.drain_check();
+    foreach (INST_SOCKET[i]) begin
+      foreach (homes[INST_SOCKET[i]].lines[a]) begin
+        check(homes[INST_SOCKET[i]].lines[a].queue.size() == 0, SRC_AGENT,
+              $sformatf("socket %0d home: requests of %h left at the end", INST_SOCKET[i], a));
+      end
+    end
+    finish_test("");
+  end
+
+endmodule
