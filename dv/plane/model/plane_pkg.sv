@@ -891,6 +891,38 @@ package plane_pkg;
     // End of test
     // -------------------------------------------------------------------------
 
+    // Nothing left for the bridges to send: no token in flight, no remote
+    // socket holding tokens without a copy, no valid persistent entry
+    function bit settled();
+      foreach (lines[addr]) begin
+        if (lines[addr].flight != 0) begin
+          return 0;
+        end
+        for (int s = 0; s < NUM_SOCKETS; s++) begin
+          if (s != int'(home_of(addr)) && lines[addr].held[s] != 0) begin
+            bit any_copy;
+            any_copy = 0;
+            for (int c = 0; c < NUM_CLUSTERS; c++) begin
+              any_copy |= lines[addr].copy[s][c] != MST_I;
+            end
+            if (!any_copy) begin
+              return 0;
+            end
+          end
+        end
+      end
+      for (int s = 0; s < NUM_SOCKETS; s++) begin
+        for (int t = 0; t < NUM_SOCKETS; t++) begin
+          for (int e = 0; e < PT_ENTRIES; e++) begin
+            if (ptable[s][t][e].valid) begin
+              return 0;
+            end
+          end
+        end
+      end
+      return 1;
+    endfunction
+
     function void drain_check();
       foreach (lines[addr]) begin
         plane_line line;

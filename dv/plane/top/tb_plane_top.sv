@@ -540,23 +540,18 @@ module tb_plane_top #(
 
   `include "plane_traffic.svh"
 
-  function bit tokens_in_flight();
-    foreach (ref_model.lines[addr]) begin
-      if (ref_model.lines[addr].flight != 0) begin
-        return 1;
-      end
-    end
-    return 0;
-  endfunction
-
-  // Write-backs of the flush may still cross the links
+  // Write-backs of the flush and late tokens sent home may still cross the
+  // links, so the plane must stay settled for a few hops
   task drain_settle();
     int unsigned waited;
+    int unsigned quiet;
     waited = 0;
+    quiet  = 0;
     repeat (50) @(posedge clk);
-    while (tokens_in_flight() && waited < 20 * (hop_latency + 50)) begin
+    while (quiet < 3 * hop_latency + 100 && waited < 20 * (hop_latency + 50)) begin
       @(posedge clk);
       waited++;
+      quiet = ref_model.settled() ? quiet + 1 : 0;
     end
     repeat (50) @(posedge clk);
   endtask
