@@ -21,6 +21,10 @@ module tb_trk_home;
   localparam int unsigned SNOOP_CREDITS = 15;
   localparam int unsigned DRAIN_LIMIT = 200000;
   localparam int unsigned WATCHDOG = 2000000;
+  localparam int unsigned YIELD_LIMIT = 250;
+  localparam int unsigned MARK_SLACK = 10;
+  localparam int unsigned KICK_SLACK = 200;
+  localparam int unsigned FORWARD_PCT = 20;
 
   localparam int unsigned PORT_CHECK = 0;
   localparam int unsigned PORT_ENGINE = HF_PORT_ENGINE;
@@ -74,9 +78,17 @@ module tb_trk_home;
     bit             shared;
     bit             cancelled;
     bit             sent;
+    bit             forward;
+    int             dest;
     tsy_hf_fields_t left;
     longint         due;
   } engine_t;
+
+  // Lookup or marked check of the table model
+  typedef struct {
+    int     line;
+    longint due;
+  } ask_t;
 
   // ===========================================================================
   // Device under test and the home filter
@@ -147,22 +159,20 @@ module tb_trk_home;
   logic                                    kick_ready;
   tsy_ptable_action_t                      kick;
 
-  assign pact_ready          = 1'b1;
-  assign pact_slot           = '0;
-  assign pdeact_ready        = 1'b1;
-  assign query_ready         = 1'b1;
-  assign query_result_valid  = 1'b0;
-  assign query_marked        = 1'b0;
-  assign lookup_ready        = 1'b1;
-  assign lookup_result_valid = 1'b0;
-  assign lookup_active       = 1'b0;
-  assign lookup_socket       = '0;
-  assign lookup_slot         = '0;
-  assign lookup_write        = 1'b0;
-  assign yield_valid         = 1'b0;
-  assign yield_entry         = '0;
-  assign yield_addr          = '0;
-  assign kick_ready          = 1'b1;
+  // Lowest free slot, offered while one is free
+  logic               [      PT_SLOTS-1:0] slot_busy;
+  logic                                    pact_open;
+
+  always_comb begin
+    pact_slot = '0;
+    for (int i = PT_SLOTS - 1; i >= 0; i--) begin
+      if (!slot_busy[i]) begin
+        pact_slot = PSLOT_W'(i);
+      end
+    end
+  end
+
+  assign pact_ready = pact_open && (slot_busy != '1);
 
   logic         [HF_NUM_REQ-1:0] hf_req_valid;
   logic         [HF_NUM_REQ-1:0] hf_req_ready;
@@ -278,6 +288,13 @@ module tb_trk_home;
       .idle_o                 (idle)
   );
 
+  // Entries that still collect take a yield
+  logic [TRK_SNOOP_RSV-1:0] entry_collecting;
+
+  for (genvar i = 0; i < TRK_SNOOP_RSV; i++) begin : g_collecting
+    assign entry_collecting[i] = u_dut.g_entry[i].u_entry.collecting;
+  end
+
   initial clk = 1'b0;
   always #5 clk = ~clk;
 
@@ -299,30 +316,56 @@ module tb_trk_home;
   bit             traffic_on;
   bit             evict_in_drain;
   int             line_stride;
+  int             table_ready_pct;
+  int             other_pct;
+  int             deaf_pct;
+  int             warmup_cycles;
+  bit             deaf_all;
 
   // ===========================================================================
   // Model state
   // ===========================================================================
 
-  addr_t          line_addr         [   MAX_LINES];
-  line_t          latest            [   MAX_LINES];
-  line_t          memory            [   MAX_LINES];
-  int             remote_tokens     [   MAX_LINES] [NUM_SOCKETS];
-  bit             remote_owner      [   MAX_LINES] [NUM_SOCKETS];
-  bit             remote_dirty      [   MAX_LINES];
-  int             flight_tokens     [   MAX_LINES];
-  bit             flight_owner      [   MAX_LINES];
-  snoop_state_e   snoop_state       [   MAX_LINES];
-  bit             snoop_unique      [   MAX_LINES];
-  longint         snoop_due         [   MAX_LINES];
-  int             snoop_queue       [           $];
+  addr_t          line_addr         [    MAX_LINES];
+  line_t          latest            [    MAX_LINES];
+  line_t          memory            [    MAX_LINES];
+  int             remote_tokens     [    MAX_LINES] [NUM_SOCKETS];
+  bit             remote_owner      [    MAX_LINES] [NUM_SOCKETS];
+  bit             remote_dirty      [    MAX_LINES];
+  int             flight_tokens     [    MAX_LINES];
+  bit             flight_owner      [    MAX_LINES];
+  snoop_state_e   snoop_state       [    MAX_LINES];
+  bit             snoop_unique      [    MAX_LINES];
+  longint         snoop_due         [    MAX_LINES];
+  int             snoop_queue       [            $];
   int             snoops_out;
-  remote_req_t    remote_reqs       [           $];
-  flight_t        flights           [           $];
-  write_t         writes            [           $];
-  engine_t        engines           [ENGINE_SLOTS];
+  remote_req_t    remote_reqs       [            $];
+  flight_t        flights           [            $];
+  write_t         writes            [            $];
+  engine_t        engines           [ ENGINE_SLOTS];
   bit             engine_req_busy;
   tsy_hf_fields_t home_left;
+
+  // Persistent table of this socket, own socket zero
+  bit             pt_valid          [    MAX_LINES] [NUM_SOCKETS];
+  bit             pt_write          [    MAX_LINES] [NUM_SOCKETS];
+  bit             pt_marked         [    MAX_LINES] [NUM_SOCKETS];
+  longint         pt_mark_time      [    MAX_LINES] [NUM_SOCKETS];
+  longint         pt_until          [    MAX_LINES] [NUM_SOCKETS];
+  int             slot_line         [     PT_SLOTS];
+  bit             deaf              [    MAX_LINES];
+  longint         other_seen        [    MAX_LINES];
+  ask_t           lookups           [            $];
+  ask_t           queries           [            $];
+  bit             yield_hold;
+  longint         yield_due         [TRK_SNOOP_RSV];
+
+  // Per request of the local home
+  int             request_pacts     [    MAX_LINES];
+  int             request_bcasts    [    MAX_LINES];
+  longint         request_start     [    MAX_LINES];
+  // The snoop outstanding at the activation is still unanswered
+  bit             waiting_grant     [    MAX_LINES];
 
   longint         cycle;
   int             errors;
@@ -343,6 +386,16 @@ module tb_trk_home;
   int             count_engine_take;
   int             count_stray;
   int             count_set_full;
+  int             count_pact;
+  int             count_pdeact;
+  int             count_escalation;
+  int             count_lookup;
+  int             count_marked;
+  int             count_kick;
+  int             count_yield;
+  int             count_yield_taken;
+  int             count_forward;
+  int             count_other;
 
   function automatic void fail(string msg);
     errors++;
@@ -390,6 +443,50 @@ module tb_trk_home;
       end
     end
     return 1'b0;
+  endfunction
+
+  // Active entry of a line: the valid entry of the lowest socket
+  function automatic int active_socket(int l);
+    for (int s = 0; s < NUM_SOCKETS; s++) begin
+      if (pt_valid[l][s]) begin
+        return s;
+      end
+    end
+    return -1;
+  endfunction
+
+  function automatic bit marked_since(int l, longint limit);
+    for (int s = 0; s < NUM_SOCKETS; s++) begin
+      if (pt_valid[l][s] && pt_marked[l][s] && pt_mark_time[l][s] < limit) begin
+        return 1'b1;
+      end
+    end
+    return 1'b0;
+  endfunction
+
+  // A deactivate marks every other valid entry of the line
+  function automatic void pt_deactivate(int l, int s);
+    pt_valid[l][s]  = 1'b0;
+    pt_marked[l][s] = 1'b0;
+    for (int o = 0; o < NUM_SOCKETS; o++) begin
+      if (o != s && pt_valid[l][o] && !pt_marked[l][o]) begin
+        pt_marked[l][o]    = 1'b1;
+        pt_mark_time[l][o] = cycle;
+      end
+    end
+  endfunction
+
+  function automatic int other_line();
+    int first;
+    first = $urandom_range(0, num_lines - 1);
+    for (int k = 0; k < num_lines; k++) begin
+      int l;
+      l = (first + k) % num_lines;
+      if (active_socket(l) > 0) begin
+        return l;
+      end
+    end
+    return -1;
   endfunction
 
   function automatic int engine_of(int l);
@@ -453,7 +550,8 @@ module tb_trk_home;
       snoop_due[l]   = cycle + $urandom_range(4, 60);
       return;
     end
-    snoop_state[l] = SNP_IDLE;
+    snoop_state[l]   = SNP_IDLE;
+    waiting_grant[l] = 1'b0;
     if (with_data) begin
       count_data++;
       check(!snoop_unique[l], $sformatf("line %0d: unique snoop answered with data", l));
@@ -496,6 +594,10 @@ module tb_trk_home;
     int s;
     l = req.line;
     s = req.socket;
+    // Transient requests are ignored while the table holds the line
+    if (deaf[l] || active_socket(l) >= 0) begin
+      return;
+    end
     if (req.write) begin
       if (remote_tokens[l][s] > 0) begin
         send_home(l, s, remote_tokens[l][s], remote_owner[l][s], remote_owner[l][s], req.tag,
@@ -538,6 +640,9 @@ module tb_trk_home;
           "broadcast header");
       check(inject_req.hdr.tag >= TRK_HOME_BASE && inject_req.hdr.tag < TRK_ENTRIES, $sformatf(
             "broadcast tag %0d", inject_req.hdr.tag));
+      if (snoop_state[l] != SNP_IDLE) begin
+        request_bcasts[l]++;
+      end
       for (int s = 1; s < NUM_SOCKETS; s++) begin
         remote_req_t req;
         req.line   = l;
@@ -560,6 +665,7 @@ module tb_trk_home;
     if (done_valid) begin
       count_done++;
       check(done_entry >= TRK_HOME_BASE && done_entry < TRK_ENTRIES, "done entry");
+      yield_due[int'(done_entry)-TRK_HOME_BASE] = 0;
     end
     if (cancel_valid && cancel_ready) begin
       int l;
@@ -567,7 +673,9 @@ module tb_trk_home;
       count_cancel++;
       l = line_of(cancel.addr);
       e = int'(cancel.entry);
-      if (e < ENGINE_SLOTS && engines[e].line == l && engines[e].state == ENG_HOLD) begin
+      // A forwarding entry serves another socket and ignores cancels
+      if (e < ENGINE_SLOTS && engines[e].line == l && engines[e].state == ENG_HOLD
+          && !engines[e].forward) begin
         engines[e].cancelled = 1'b1;
       end
     end
@@ -595,6 +703,172 @@ module tb_trk_home;
     if (check_req_valid && hf_req_ready[PORT_CHECK]) begin
       check_pending = 1'b0;
     end
+    if (yield_valid && yield_ready) begin
+      yield_hold = 1'b0;
+    end
+
+    // Persistent table
+    if (pact_valid && pact_ready) begin
+      int l;
+      int slot;
+      l    = line_of(pact_addr);
+      slot = int'(pact_slot);
+      count_pact++;
+      request_pacts[l]++;
+      check(!pt_valid[l][0], $sformatf("line %0d: second own entry", l));
+      check(slot_line[slot] < 0, $sformatf("slot %0d granted twice", slot));
+      check(!marked_since(l, cycle - MARK_SLACK), $sformatf(
+            "line %0d: activated while a marked entry waits", l));
+      check(request_pacts[l] <= 1, $sformatf("line %0d: one request made persistent twice", l));
+      if (snoop_state[l] != SNP_IDLE) begin
+        check(pact_write == snoop_unique[l], $sformatf(
+              "line %0d: persistent %s for a %s snoop",
+              l,
+              pact_write ? "write" : "read",
+              snoop_unique[l] ? "unique" : "shared"
+              ));
+      end
+      if (deaf_all) begin
+        // Every broadcast goes unanswered, so each request takes exactly
+        // the transient attempts and then the timeouts of both
+        check(request_bcasts[l] == ATTEMPTS_PERSIST, $sformatf(
+              "line %0d: %0d broadcasts before the escalation", l, request_bcasts[l]));
+        check(cycle - request_start[l] >= ATTEMPTS_PERSIST * longint'(req_timeout), $sformatf(
+              "line %0d: escalated %0d cycles after the snoop", l, cycle - request_start[l]));
+      end
+      pt_valid[l][0]   = 1'b1;
+      pt_write[l][0]   = pact_write;
+      pt_marked[l][0]  = 1'b0;
+      slot_line[slot]  = l;
+      waiting_grant[l] = (snoop_state[l] != SNP_IDLE);
+      slot_busy[slot] <= 1'b1;
+    end
+    if (pdeact_valid && pdeact_ready) begin
+      int l;
+      int slot;
+      slot = int'(pdeact_slot);
+      count_pdeact++;
+      if (slot >= PT_SLOTS || slot_line[slot] < 0) begin
+        fail($sformatf("deactivate of free slot %0d", slot));
+      end else begin
+        l = slot_line[slot];
+        check(pt_valid[l][0], $sformatf("line %0d: deactivate without an entry", l));
+        check(!waiting_grant[l], $sformatf("line %0d: deactivated before a grant", l));
+        pt_deactivate(l, 0);
+        slot_line[slot] = -1;
+        slot_busy[slot] <= 1'b0;
+      end
+    end
+    if (escalation) begin
+      count_escalation++;
+    end
+    if (lookup_valid && lookup_ready) begin
+      count_lookup++;
+      lookups.push_back('{line: line_of(lookup_addr), due: cycle + 2});
+    end
+    if (query_valid && query_ready) begin
+      queries.push_back('{line: line_of(query_addr), due: cycle + 2});
+    end
+    if (kick_valid && kick_ready) begin
+      int l;
+      count_kick++;
+      l = line_of(kick.addr);
+      check(kick.active && kick.socket != socket_id, $sformatf(
+            "line %0d: kick without another socket's request", l));
+      check(other_seen[l] + KICK_SLACK >= cycle, $sformatf(
+            "line %0d: kick long after another socket's request", l));
+    end
+    if (u_dut.bcast_push) begin
+      int l;
+      l = line_of(u_dut.bcast_push_data.addr);
+      check(!pt_valid[l][0], $sformatf("line %0d: broadcast while persistent", l));
+    end
+    for (int e = 0; e < TRK_SNOOP_RSV; e++) begin
+      if (u_dut.entry_yield[e] && entry_collecting[e]) begin
+        count_yield_taken++;
+        if (yield_due[e] == 0) begin
+          yield_due[e] = cycle + YIELD_LIMIT;
+        end
+      end
+      if (yield_due[e] != 0 && yield_due[e] < cycle) begin
+        fail($sformatf("entry %0d: no done pulse after a yield", e));
+        yield_due[e] = 0;
+      end
+    end
+
+    // Table results three cycles after acceptance, in order
+    lookup_result_valid <= 1'b0;
+    if (lookups.size() > 0 && lookups[0].due <= cycle) begin
+      ask_t ask;
+      int   s;
+      ask = lookups.pop_front();
+      s   = active_socket(ask.line);
+      lookup_result_valid <= 1'b1;
+      lookup_active       <= (s >= 0);
+      lookup_socket       <= SOCKET_W'((s >= 0) ? s : 0);
+      lookup_write        <= (s >= 0) && pt_write[ask.line][s];
+      lookup_slot         <= '0;
+      if (s == 0) begin
+        for (int i = 0; i < PT_SLOTS; i++) begin
+          if (slot_line[i] == ask.line) begin
+            lookup_slot <= PSLOT_W'(i);
+          end
+        end
+      end
+    end
+    query_result_valid <= 1'b0;
+    if (queries.size() > 0 && queries[0].due <= cycle) begin
+      ask_t ask;
+      bit   marked;
+      ask    = queries.pop_front();
+      marked = marked_since(ask.line, cycle + 1);
+      if (marked) begin
+        count_marked++;
+      end
+      query_result_valid <= 1'b1;
+      query_marked       <= marked;
+    end
+
+    // Other sockets' persistent requests come and go
+    for (int l = 0; l < num_lines; l++) begin
+      for (int s = 1; s < NUM_SOCKETS; s++) begin
+        if (pt_valid[l][s] && pt_until[l][s] <= cycle) begin
+          pt_deactivate(l, s);
+        end
+      end
+      if (active_socket(l) > 0) begin
+        other_seen[l] = cycle;
+      end
+    end
+    if (traffic_on && $urandom_range(0, 9999) < other_pct) begin
+      int l;
+      int s;
+      l = $urandom_range(0, num_lines - 1);
+      s = $urandom_range(1, NUM_SOCKETS - 1);
+      if (!pt_valid[l][s]) begin
+        count_other++;
+        pt_valid[l][s]  = 1'b1;
+        pt_write[l][s]  = $urandom_range(0, 1);
+        pt_marked[l][s] = 1'b0;
+        pt_until[l][s]  = cycle + $urandom_range(200, 1500);
+      end
+    end
+
+    // Remote holders forward to this socket's active request
+    for (int l = 0; l < num_lines; l++) begin
+      if (active_socket(l) == 0 && $urandom_range(0, 7) == 0) begin
+        int s;
+        s = $urandom_range(1, NUM_SOCKETS - 1);
+        if (pt_write[l][0] && remote_tokens[l][s] > 0) begin
+          count_forward++;
+          send_home(l, s, remote_tokens[l][s], remote_owner[l][s], remote_owner[l][s],
+                    8'(TRK_HOME_BASE), CLS_RSP);
+        end else if (!pt_write[l][0] && remote_owner[l][s]) begin
+          count_forward++;
+          send_home(l, s, 1, 1'b1, 1'b1, 8'(TRK_HOME_BASE), CLS_RSP);
+        end
+      end
+    end
 
     // Engine responses
     if (hf_rsp_valid[PORT_ENGINE]) begin
@@ -606,7 +880,17 @@ module tb_trk_home;
             engines[e].tokens = int'(hf_rsp[PORT_ENGINE].fields.tokens);
             engines[e].owner  = hf_rsp[PORT_ENGINE].fields.owner;
             home_left         = '0;
-            if (engines[e].shared && engines[e].owner && engines[e].tokens >= 2) begin
+            if (engines[e].forward && engines[e].shared) begin
+              // Persistent read: only the owner token leaves, with the data
+              if (engines[e].owner) begin
+                home_left.tokens  = TOKEN_W'(engines[e].tokens - 1);
+                engines[e].tokens = 1;
+              end else begin
+                engines[e].tokens = 0;
+              end
+            end else
+            if (engines[e].forward) begin
+            end else if (engines[e].shared && engines[e].owner && engines[e].tokens >= 2) begin
               // Read shared: one non-owner token leaves
               home_left.tokens  = TOKEN_W'(engines[e].tokens - 1);
               home_left.owner   = 1'b1;
@@ -627,6 +911,15 @@ module tb_trk_home;
               engines[e].left      = home_left;
             end
           end else begin
+            // A forwarding entry that meets a tracker asks it to yield
+            if (engines[e].forward && hf_rsp[PORT_ENGINE].status == TRS_BUSY
+                && hf_rsp[PORT_ENGINE].agent.kind == AGK_TRACKER
+                && int'(hf_rsp[PORT_ENGINE].agent.index) >= TRK_HOME_BASE && !yield_hold) begin
+              count_yield++;
+              yield_hold = 1'b1;
+              yield_entry <= TRK_HOME_IDX_W'(int'(hf_rsp[PORT_ENGINE].agent.index) - TRK_HOME_BASE);
+              yield_addr <= line_addr[engines[e].line];
+            end
             engines[e].state = ENG_IDLE;
           end
         end
@@ -736,14 +1029,24 @@ module tb_trk_home;
     for (int e = 0; e < ENGINE_SLOTS; e++) begin
       unique case (engines[e].state)
         ENG_IDLE: begin
-          if (traffic_on && !engine_req_busy && $urandom_range(0, 999) < engine_pct) begin
-            int l;
-            l = $urandom_range(0, num_lines - 1);
-            if (engine_of(l) < 0) begin
-              engines[e].state  = ENG_ACQUIRE;
-              engines[e].line   = l;
-              engines[e].shared = $urandom_range(0, 1);
-              engine_req_busy   = 1'b1;
+          int l;
+          // Lines that another socket holds are forwarded from often
+          l = other_line();
+          if (l < 0 || engine_of(l) >= 0 || $urandom_range(0, 99) >= FORWARD_PCT) begin
+            l = ($urandom_range(0, 999) < engine_pct) ? $urandom_range(0, num_lines - 1) : -1;
+          end
+          if (traffic_on && !engine_req_busy && l >= 0) begin
+            int s;
+            s = active_socket(l);
+            // Transient requests are ignored while the table holds the line,
+            // and another socket's active request is forwarded to
+            if (engine_of(l) < 0 && s != 0) begin
+              engines[e].state   = ENG_ACQUIRE;
+              engines[e].line    = l;
+              engines[e].forward = (s > 0);
+              engines[e].dest    = s;
+              engines[e].shared  = (s > 0) ? !pt_write[l][s] : $urandom_range(0, 1);
+              engine_req_busy    = 1'b1;
               engine_req <= '{
                   op: TOP_ACQUIRE,
                   addr: line_addr[l],
@@ -780,7 +1083,7 @@ module tb_trk_home;
               fields.owner  = fields.owner || engines[e].owner;
             end else begin
               int s;
-              s = $urandom_range(1, NUM_SOCKETS - 1);
+              s = engines[e].forward ? engines[e].dest : $urandom_range(1, NUM_SOCKETS - 1);
               if (engines[e].owner) begin
                 check(memory[l] == latest[l], $sformatf(
                       "line %0d: owner token leaves the home with stale memory", l));
@@ -828,8 +1131,11 @@ module tb_trk_home;
       int l;
       l = $urandom_range(0, num_lines - 1);
       if (snoop_state[l] == SNP_IDLE) begin
-        snoop_state[l]  = SNP_QUEUED;
-        snoop_unique[l] = $urandom_range(0, 1);
+        snoop_state[l]    = SNP_QUEUED;
+        snoop_unique[l]   = $urandom_range(0, 1);
+        request_pacts[l]  = 0;
+        request_bcasts[l] = 0;
+        request_start[l]  = cycle;
         snoop_queue.push_back(l);
         count_snoops++;
       end
@@ -860,6 +1166,12 @@ module tb_trk_home;
     inject_req_ready <= ($urandom_range(0, 99) < ready_pct);
     cancel_ready     <= ($urandom_range(0, 99) < ready_pct);
     home_write_ready <= ($urandom_range(0, 99) < ready_pct);
+    yield_valid      <= yield_hold;
+    pact_open        <= ($urandom_range(0, 99) < table_ready_pct);
+    pdeact_ready     <= ($urandom_range(0, 99) < table_ready_pct);
+    query_ready      <= ($urandom_range(0, 99) < table_ready_pct);
+    lookup_ready     <= ($urandom_range(0, 99) < table_ready_pct);
+    kick_ready       <= ($urandom_range(0, 99) < ready_pct);
   endtask
 
   always @(posedge clk) begin
@@ -883,7 +1195,8 @@ module tb_trk_home;
       if (engines[e].state != ENG_IDLE) return 1'b0;
     end
     return remote_reqs.size() == 0 && flights.size() == 0 && writes.size() == 0
-           && !tokens_hold && !snoop_hold && idle;
+           && lookups.size() == 0 && queries.size() == 0 && !tokens_hold && !snoop_hold
+           && !yield_hold && idle;
   endfunction
 
   initial begin
@@ -906,6 +1219,10 @@ module tb_trk_home;
     req_timeout      = 300;
     line_stride      = 37;
     evict_in_drain   = 1'b0;
+    other_pct        = 0;
+    deaf_pct         = 0;
+    warmup_cycles    = 0;
+    deaf_all         = 1'b0;
     unique case (test_name)
       "random": begin
       end
@@ -928,6 +1245,20 @@ module tb_trk_home;
         evict_pct      = 2;
         evict_in_drain = 1'b1;
       end
+      "escalate": begin
+        // Tokens go out to the remote sockets first, which then answer no
+        // broadcast, so every request that needs them escalates
+        warmup_cycles = 4000;
+        engine_pct    = 60;
+        evict_pct     = 3;
+      end
+      "persist": begin
+        // Other sockets' persistent requests, forwarding entries that meet
+        // the tracker, and remote sockets that answer no broadcast
+        other_pct = 30;
+        deaf_pct  = 30;
+        evict_pct = 10;
+      end
       "crowd": begin
         // More lines than entries, so snoops and stray tokens wait for one
         num_lines  = 28;
@@ -939,6 +1270,7 @@ module tb_trk_home;
         fail($sformatf("unknown test %s", test_name));
       end
     endcase
+    table_ready_pct       = ready_pct;
 
     socket_id             = '0;
     rst_n                 = 1'b0;
@@ -963,26 +1295,62 @@ module tb_trk_home;
     snoop_hold            = 1'b0;
     snoops_out            = 0;
     traffic_on            = 1'b0;
+    yield_hold            = 1'b0;
+    yield_valid           = 1'b0;
+    yield_entry           = '0;
+    yield_addr            = '0;
+    slot_busy             = '0;
+    pact_open             = 1'b0;
+    pdeact_ready          = 1'b0;
+    query_ready           = 1'b0;
+    lookup_ready          = 1'b0;
+    kick_ready            = 1'b0;
+    lookup_result_valid   = 1'b0;
+    lookup_active         = 1'b0;
+    lookup_socket         = '0;
+    lookup_slot           = '0;
+    lookup_write          = 1'b0;
+    query_result_valid    = 1'b0;
+    query_marked          = 1'b0;
+    for (int i = 0; i < PT_SLOTS; i++) begin
+      slot_line[i] = -1;
+    end
+    for (int e = 0; e < TRK_SNOOP_RSV; e++) begin
+      yield_due[e] = 0;
+    end
 
     for (int l = 0; l < MAX_LINES; l++) begin
       // Lines of this socket spread over the banks and sets
-      line_addr[l]     = addr_t'(64'h40000 + l * line_stride);
-      latest[l]        = new_value();
-      memory[l]        = latest[l];
-      remote_dirty[l]  = 1'b0;
-      flight_tokens[l] = 0;
-      flight_owner[l]  = 1'b0;
-      snoop_state[l]   = SNP_IDLE;
-      snoop_unique[l]  = 1'b0;
-      snoop_due[l]     = 0;
+      line_addr[l]      = addr_t'(64'h40000 + l * line_stride);
+      latest[l]         = new_value();
+      memory[l]         = latest[l];
+      remote_dirty[l]   = 1'b0;
+      flight_tokens[l]  = 0;
+      flight_owner[l]   = 1'b0;
+      snoop_state[l]    = SNP_IDLE;
+      snoop_unique[l]   = 1'b0;
+      snoop_due[l]      = 0;
+      deaf[l]           = ($urandom_range(0, 99) < deaf_pct);
+      other_seen[l]     = -KICK_SLACK - 1;
+      request_pacts[l]  = 0;
+      request_bcasts[l] = 0;
+      request_start[l]  = 0;
+      waiting_grant[l]  = 1'b0;
       for (int s = 0; s < NUM_SOCKETS; s++) begin
         remote_tokens[l][s] = 0;
         remote_owner[l][s]  = 1'b0;
+        pt_valid[l][s]      = 1'b0;
+        pt_write[l][s]      = 1'b0;
+        pt_marked[l][s]     = 1'b0;
+        pt_mark_time[l][s]  = 0;
+        pt_until[l][s]      = 0;
       end
     end
     for (int e = 0; e < ENGINE_SLOTS; e++) begin
-      engines[e].state = ENG_IDLE;
-      engines[e].line  = -1;
+      engines[e].state   = ENG_IDLE;
+      engines[e].line    = -1;
+      engines[e].forward = 1'b0;
+      engines[e].dest    = 0;
     end
 
     repeat (5) @(posedge clk);
@@ -991,6 +1359,22 @@ module tb_trk_home;
     @(posedge clk);
     check(idle, "idle after reset");
     traffic_on = 1'b1;
+    if (warmup_cycles > 0) begin
+      int snoops;
+      snoops    = snoop_pct;
+      snoop_pct = 0;
+      repeat (warmup_cycles) @(posedge clk);
+      while (engine_req_busy || engines.sum() with (int'(item.state != ENG_IDLE)) != 0) begin
+        engine_pct = 0;
+        @(posedge clk);
+      end
+      snoop_pct  = snoops;
+      engine_pct = 0;
+      deaf_all   = 1'b1;
+      for (int l = 0; l < num_lines; l++) begin
+        deaf[l] = 1'b1;
+      end
+    end
     repeat (traffic_cycles) @(posedge clk);
     traffic_on = 1'b0;
 
@@ -1034,6 +1418,24 @@ module tb_trk_home;
              count_resend, count_cancel, count_write, count_done);
     $display("evictions %0d, engine takes %0d, tokens without an entry %0d", count_evict,
              count_engine_take, count_stray);
+    $display("persistent: %0d activations, %0d deactivations, %0d escalations, %0d marked checks",
+             count_pact, count_pdeact, count_escalation, count_marked);
+    $display("table: %0d lookups, %0d kicks, %0d yields sent, %0d taken, %0d forwards, %0d others",
+             count_lookup, count_kick, count_yield, count_yield_taken, count_forward, count_other);
+    for (int i = 0; i < PT_SLOTS; i++) begin
+      check(slot_line[i] < 0, $sformatf("slot %0d still held after the drain", i));
+    end
+    check(count_escalation == count_pact, "escalation pulses and activations differ");
+    check(count_pdeact == count_pact, "activations and deactivations differ");
+    if (test_name == "escalate") begin
+      check(count_pact > 0, "no request escalated");
+    end
+    if (test_name == "persist") begin
+      check(count_pact > 0, "no request escalated");
+      check(count_kick > 0, "no kick was sent");
+      check(count_yield_taken > 0, "no yield was taken");
+      check(count_marked > 0, "no marked check waited");
+    end
     check(count_shared + count_unique + count_data > 0, "no snoop was granted");
     check(count_bcast > 0, "no broadcast was sent");
     if (test_name == "set_full") begin

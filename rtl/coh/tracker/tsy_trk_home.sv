@@ -135,51 +135,72 @@ module tsy_trk_home
   // Entry outputs
   // ===========================================================================
 
-  logic                 [     N-1:0]                  entry_busy;
-  logic                 [     N-1:0]                  entry_bindable;
-  logic                 [     N-1:0][LINE_ADDR_W-1:0] entry_addr;
-  logic                 [     N-1:0]                  entry_hf_valid;
-  tsy_tag_op_e          [     N-1:0]                  entry_hf_op;
-  tsy_hf_fields_t       [     N-1:0]                  entry_hf_fields;
-  logic                 [     N-1:0]                  entry_answer_valid;
-  tsy_trk_home_answer_e [     N-1:0]                  entry_answer_kind;
-  logic                 [     N-1:0][   TXN_ID_W-1:0] entry_answer_txn;
-  logic                 [     N-1:0]                  entry_data_valid;
-  logic                 [     N-1:0]                  entry_data_write;
-  logic                 [     N-1:0]                  entry_data_poison;
-  logic                 [     N-1:0]                  entry_bcast_valid;
-  logic                 [     N-1:0]                  entry_bcast_write;
-  logic                 [     N-1:0]                  entry_bcast_resend;
-  logic                 [     N-1:0]                  entry_cancel_valid;
-  logic                 [     N-1:0][  RQE_IDX_W-1:0] entry_cancel_entry;
-  logic                 [     N-1:0]                  entry_released;
+  logic                 [      N-1:0]                  entry_busy;
+  logic                 [      N-1:0]                  entry_bindable;
+  logic                 [      N-1:0][LINE_ADDR_W-1:0] entry_addr;
+  logic                 [      N-1:0]                  entry_hf_valid;
+  tsy_tag_op_e          [      N-1:0]                  entry_hf_op;
+  tsy_hf_fields_t       [      N-1:0]                  entry_hf_fields;
+  logic                 [      N-1:0]                  entry_answer_valid;
+  tsy_trk_home_answer_e [      N-1:0]                  entry_answer_kind;
+  logic                 [      N-1:0][   TXN_ID_W-1:0] entry_answer_txn;
+  logic                 [      N-1:0]                  entry_data_valid;
+  logic                 [      N-1:0]                  entry_data_write;
+  logic                 [      N-1:0]                  entry_data_poison;
+  logic                 [      N-1:0]                  entry_bcast_valid;
+  logic                 [      N-1:0]                  entry_bcast_write;
+  logic                 [      N-1:0]                  entry_bcast_resend;
+  logic                 [      N-1:0]                  entry_cancel_valid;
+  logic                 [      N-1:0][  RQE_IDX_W-1:0] entry_cancel_entry;
+  logic                 [      N-1:0]                  entry_released;
 
   // Entry inputs
-  logic                 [     N-1:0]                  entry_alloc;
-  logic                 [     N-1:0]                  entry_bind;
-  logic                 [     N-1:0]                  entry_tokens;
-  logic                 [     N-1:0]                  entry_hf_rsp;
-  logic                 [     N-1:0]                  entry_write_done;
-  logic                 [     N-1:0]                  hf_grant;
-  logic                 [     N-1:0]                  answer_grant;
-  logic                 [     N-1:0]                  data_grant;
-  logic                 [     N-1:0]                  bcast_grant;
-  logic                 [     N-1:0]                  cancel_grant;
+  logic                 [      N-1:0]                  entry_alloc;
+  logic                 [      N-1:0]                  entry_bind;
+  logic                 [      N-1:0]                  entry_tokens;
+  logic                 [      N-1:0]                  entry_hf_rsp;
+  logic                 [      N-1:0]                  entry_write_done;
+  logic                 [      N-1:0]                  hf_grant;
+  logic                 [      N-1:0]                  answer_grant;
+  logic                 [      N-1:0]                  data_grant;
+  logic                 [      N-1:0]                  bcast_grant;
+  logic                 [      N-1:0]                  cancel_grant;
+
+  // Persistent table side of the entries
+  logic                 [      N-1:0]                  entry_lookup;
+  logic                 [      N-1:0]                  entry_kick;
+  logic                 [      N-1:0]                  entry_query;
+  logic                 [      N-1:0]                  entry_pact;
+  logic                 [      N-1:0]                  entry_pact_write;
+  logic                 [      N-1:0]                  entry_pdeact;
+  logic                 [      N-1:0][    PSLOT_W-1:0] entry_pdeact_slot;
+  logic                 [      N-1:0]                  lookup_grant;
+  logic                 [      N-1:0]                  lookup_done;
+  logic                                                lookup_active;
+  logic                                                lookup_other;
+  logic                 [      N-1:0]                  query_grant;
+  logic                 [      N-1:0]                  query_done;
+  logic                                                query_marked;
+  logic                 [      N-1:0]                  pact_grant;
+  logic                 [      N-1:0]                  pact_accept;
+  logic                 [PSLOT_W-1:0]                  pact_slot;
+  logic                 [      N-1:0]                  pdeact_grant;
+  logic                 [      N-1:0]                  entry_yield;
 
   // ===========================================================================
   // Snoop and token intake
   // ===========================================================================
 
-  logic                                               snoop_push_ready;
-  logic                                               snoop_head_valid;
-  logic                                               snoop_pop;
-  tsy_mesh_hsnp_t                                     snoop_head;
-  logic                                               tokens_push_ready;
-  logic                                               tokens_head_valid;
-  logic                                               tokens_pop;
-  tsy_trk_tokens_t                                    tokens_head;
-  logic                 [QCNT_W-1:0]                  snoop_count;
-  logic                 [QCNT_W-1:0]                  tokens_count;
+  logic                                                snoop_push_ready;
+  logic                                                snoop_head_valid;
+  logic                                                snoop_pop;
+  tsy_mesh_hsnp_t                                      snoop_head;
+  logic                                                tokens_push_ready;
+  logic                                                tokens_head_valid;
+  logic                                                tokens_pop;
+  tsy_trk_tokens_t                                     tokens_head;
+  logic                 [ QCNT_W-1:0]                  snoop_count;
+  logic                 [ QCNT_W-1:0]                  tokens_count;
 
   tsy_fifo #(
       .WIDTH(HSNP_W),
@@ -311,6 +332,25 @@ module tsy_trk_home
         .data_grant_i   (data_grant[i]),
         .bcast_grant_i  (bcast_grant[i]),
         .cancel_grant_i (cancel_grant[i]),
+        .lookup_valid_o (entry_lookup[i]),
+        .lookup_grant_i (lookup_grant[i]),
+        .lookup_done_i  (lookup_done[i]),
+        .lookup_active_i(lookup_active),
+        .lookup_other_i (lookup_other),
+        .kick_o         (entry_kick[i]),
+        .query_valid_o  (entry_query[i]),
+        .query_grant_i  (query_grant[i]),
+        .query_done_i   (query_done[i]),
+        .query_marked_i (query_marked),
+        .pact_valid_o   (entry_pact[i]),
+        .pact_write_o   (entry_pact_write[i]),
+        .pact_grant_i   (pact_grant[i]),
+        .pact_accept_i  (pact_accept[i]),
+        .pact_slot_i    (pact_slot),
+        .pdeact_valid_o (entry_pdeact[i]),
+        .pdeact_grant_i (pdeact_grant[i]),
+        .pdeact_slot_o  (entry_pdeact_slot[i]),
+        .yield_i        (entry_yield[i]),
         .busy_o         (entry_busy[i]),
         .bindable_o     (entry_bindable[i]),
         .addr_o         (entry_addr[i]),
@@ -331,6 +371,70 @@ module tsy_trk_home
         .released_o     (entry_released[i])
     );
   end
+
+  // ===========================================================================
+  // Persistent table
+  // ===========================================================================
+
+  logic table_idle;
+
+  tsy_trk_home_table u_table (
+      .clk_i                (clk_i),
+      .rst_ni               (rst_ni),
+      .run_i                (run_q),
+      .socket_id_i          (socket_id_i),
+      .entry_busy_i         (entry_busy),
+      .entry_addr_i         (entry_addr),
+      .entry_lookup_i       (entry_lookup),
+      .entry_lookup_grant_o (lookup_grant),
+      .entry_lookup_done_o  (lookup_done),
+      .entry_lookup_active_o(lookup_active),
+      .entry_lookup_other_o (lookup_other),
+      .entry_kick_i         (entry_kick),
+      .entry_query_i        (entry_query),
+      .entry_query_grant_o  (query_grant),
+      .entry_query_done_o   (query_done),
+      .entry_query_marked_o (query_marked),
+      .entry_pact_i         (entry_pact),
+      .entry_pact_write_i   (entry_pact_write),
+      .entry_pact_grant_o   (pact_grant),
+      .entry_pact_accept_o  (pact_accept),
+      .entry_pact_slot_o    (pact_slot),
+      .entry_pdeact_i       (entry_pdeact),
+      .entry_pdeact_slot_i  (entry_pdeact_slot),
+      .entry_pdeact_grant_o (pdeact_grant),
+      .entry_yield_o        (entry_yield),
+      .pact_valid_o         (pact_valid_o),
+      .pact_ready_i         (pact_ready_i),
+      .pact_write_o         (pact_write_o),
+      .pact_addr_o          (pact_addr_o),
+      .pact_slot_i          (pact_slot_i),
+      .pdeact_valid_o       (pdeact_valid_o),
+      .pdeact_ready_i       (pdeact_ready_i),
+      .pdeact_slot_o        (pdeact_slot_o),
+      .query_valid_o        (query_valid_o),
+      .query_ready_i        (query_ready_i),
+      .query_addr_o         (query_addr_o),
+      .query_result_valid_i (query_result_valid_i),
+      .query_marked_i       (query_marked_i),
+      .lookup_valid_o       (lookup_valid_o),
+      .lookup_ready_i       (lookup_ready_i),
+      .lookup_addr_o        (lookup_addr_o),
+      .lookup_result_valid_i(lookup_result_valid_i),
+      .lookup_active_i      (lookup_active_i),
+      .lookup_socket_i      (lookup_socket_i),
+      .lookup_slot_i        (lookup_slot_i),
+      .lookup_write_i       (lookup_write_i),
+      .yield_valid_i        (yield_valid_i),
+      .yield_ready_o        (yield_ready_o),
+      .yield_entry_i        (yield_entry_i),
+      .yield_addr_i         (yield_addr_i),
+      .kick_valid_o         (kick_valid_o),
+      .kick_ready_i         (kick_ready_i),
+      .kick_o               (kick_o),
+      .escalation_o         (escalation_o),
+      .idle_o               (table_idle)
+  );
 
   // ===========================================================================
   // Line buffers
@@ -700,7 +804,7 @@ module tsy_trk_home
   assign idle_d = (entry_busy == '0) && (snoop_count == '0) && (tokens_count == '0)
                   && (hf_count == '0) && (answer_count == '0) && !read_valid_q
                   && (home_data_count == '0) && (home_write_count == '0)
-                  && (bcast_count == '0) && (cancel_count == '0);
+                  && (bcast_count == '0) && (cancel_count == '0) && table_idle;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -726,28 +830,6 @@ module tsy_trk_home
   logic unused_hf_rsp_fields;
   assign unused_tokens_entry  = ^tokens_head.entry;
   assign unused_hf_rsp_fields = ^{hf_rsp_i.id, hf_rsp_i.addr, hf_rsp_i.way, hf_rsp_i.state};
-
-  // Persistent requests are not taken yet
-  logic unused_persist;
-
-  assign pact_valid_o = 1'b0;
-  assign pact_write_o = 1'b0;
-  assign pact_addr_o = '0;
-  assign pdeact_valid_o = 1'b0;
-  assign pdeact_slot_o = '0;
-  assign query_valid_o = 1'b0;
-  assign query_addr_o = '0;
-  assign lookup_valid_o = 1'b0;
-  assign lookup_addr_o = '0;
-  assign yield_ready_o = run_q;
-  assign kick_valid_o = 1'b0;
-  assign kick_o = '0;
-  assign escalation_o = 1'b0;
-  assign unused_persist = ^{pact_ready_i, pact_slot_i, pdeact_ready_i, query_ready_i,
-                            query_result_valid_i, query_marked_i, lookup_ready_i,
-                            lookup_result_valid_i, lookup_active_i, lookup_socket_i,
-                            lookup_slot_i, lookup_write_i, yield_valid_i, yield_entry_i,
-                            yield_addr_i, kick_ready_i};
 
   // ===========================================================================
   // Assertions

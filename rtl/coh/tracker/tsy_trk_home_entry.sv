@@ -43,6 +43,32 @@ module tsy_trk_home_entry
     input logic bcast_grant_i,
     input logic cancel_grant_i,
 
+    // Persistent table lookups, marked checks and slots
+    output logic lookup_valid_o,
+    input  logic lookup_grant_i,
+    input  logic lookup_done_i,
+    input  logic lookup_active_i,
+    input  logic lookup_other_i,
+    output logic kick_o,
+
+    output logic query_valid_o,
+    input  logic query_grant_i,
+    input  logic query_done_i,
+    input  logic query_marked_i,
+
+    output logic               pact_valid_o,
+    output logic               pact_write_o,
+    input  logic               pact_grant_i,
+    input  logic               pact_accept_i,
+    input  logic [PSLOT_W-1:0] pact_slot_i,
+
+    output logic               pdeact_valid_o,
+    input  logic               pdeact_grant_i,
+    output logic [PSLOT_W-1:0] pdeact_slot_o,
+
+    // Request engine wants the line back
+    input logic yield_i,
+
     output logic                   busy_o,
     output logic                   bindable_o,
     output logic [LINE_ADDR_W-1:0] addr_o,
@@ -109,6 +135,25 @@ module tsy_trk_home_entry
   logic cancel_d, cancel_q;
   logic [RQE_IDX_W-1:0] cancel_entry_d, cancel_entry_q;
 
+  // Failed broadcasts, and the expiry that waits for its lookup
+  logic [HOME_ATTEMPT_W-1:0] attempts_d, attempts_q;
+  logic expired_d, expired_q;
+  logic resend_go_d, resend_go_q;
+
+  // Lookup of the line: asked, in flight, asked while bound, asked again
+  logic lookup_ask_d, lookup_ask_q;
+  logic lookup_wait_d, lookup_wait_q;
+  logic lookup_bound_d, lookup_bound_q;
+  logic lookup_again_d, lookup_again_q;
+  logic checked_d, checked_q;
+
+  // Line given up to another socket, and waiting unbound after that
+  logic yield_d, yield_q;
+  logic yielded_d, yielded_q;
+
+  // Persistent request answered its snoop
+  logic served_d, served_q;
+
   // ===========================================================================
   // Derived state
   // ===========================================================================
@@ -123,6 +168,22 @@ module tsy_trk_home_entry
   logic               backoff_done;
   logic               has_work;
   logic               answer_data;
+  logic               lookup_busy;
+  logic               token_work;
+  logic               persist_work;
+  logic               transient;
+  logic               timing;
+  logic               poll_due;
+  logic               attempts_left;
+  logic               escalate;
+  logic               lookup_start;
+
+  // Persistent request
+  logic               escalated;
+  logic               slot_fixed;
+  logic               slot_write;
+  logic               persist_cleared;
+  logic               finish;
 
   assign total_tokens = COUNT_W'(home_tokens_q) + COUNT_W'(held_tokens_q);
   assign total_owner  = home_owner_q || held_owner_q;
@@ -143,8 +204,23 @@ module tsy_trk_home_entry
 
   assign collecting = (state_q == HS_ACTIVE) && !satisfied && !filter_wp_q;
 
-  // Tokens or a snoop that still need the way
-  assign has_work   = snoop_d || (held_tokens_d != '0) || held_owner_d || write_needed_d;
+  // An escalated entry stays until its persistent request has served a snoop
+  assign lookup_busy = lookup_ask_q || lookup_wait_q;
+  assign token_work = (held_tokens_q != '0) || held_owner_q || write_needed_q;
+  assign persist_work = escalated && !served_q;
+  assign poll_due = (timer_q >= TIMEOUT_W'(HOME_POLL));
+  assign attempts_left = (32'(attempts_q) < ATTEMPTS_PERSIST);
+
+  // Broadcasts wait for the line's lookup and stop once the entry escalates
+  assign transient = collecting && checked_q && !escalated && !yield_q && attempts_left;
+  assign timing = collecting && !yield_q && !expired_q && !resend_go_q && !lookup_busy
+                  && (escalated || (bcast_sent_q && !bcast_q && !bcast_grant_i));
+
+  // Tokens, a snoop or a persistent request that still need the way
+  assign has_work = snoop_d || (held_tokens_d != '0) || held_owner_d || write_needed_d
+                    || persist_work;
+
+  assign finish = served_q && (state_q == HS_UNBOUND);
 
   // ===========================================================================
   // Next state
@@ -174,6 +250,20 @@ module tsy_trk_home_entry
     timer_d        = timer_q;
     cancel_d       = cancel_q;
     cancel_entry_d = cancel_entry_q;
+    attempts_d     = attempts_q;
+    expired_d      = expired_q;
+    resend_go_d    = resend_go_q;
+    lookup_ask_d   = lookup_ask_q;
+    lookup_wait_d  = lookup_wait_q;
+    lookup_bound_d = lookup_bound_q;
+    lookup_again_d = lookup_again_q;
+    checked_d      = checked_q;
+    yield_d        = yield_q;
+    yielded_d      = yielded_q;
+    served_d       = served_q;
+    escalate       = 1'b0;
+    lookup_start   = 1'b0;
+    kick_o         = 1'b0;
 
     // Grants
     if (hf_grant_i && (state_q == HS_ACQUIRE)) begin
@@ -207,6 +297,10 @@ module tsy_trk_home_entry
     if (cancel_grant_i) begin
       cancel_d = 1'b0;
     end
+    if (lookup_grant_i) begin
+      lookup_ask_d  = 1'b0;
+      lookup_wait_d = 1'b1;
+    end
 
     // Decisions on the registered state
     unique case (state_q)
@@ -230,6 +324,14 @@ module tsy_trk_home_entry
           bcast_sent_d   = 1'b0;
           cancel_d       = 1'b0;
           timer_d        = '0;
+          attempts_d     = '0;
+          expired_d      = 1'b0;
+          resend_go_d    = 1'b0;
+          lookup_again_d = 1'b0;
+          checked_d      = 1'b0;
+          yield_d        = 1'b0;
+          yielded_d      = 1'b0;
+          served_d       = 1'b0;
         end
       end
 
@@ -237,13 +339,14 @@ module tsy_trk_home_entry
         // Answer the snoop once the line is settled. Dirty data must reach
         // memory first, so the home is told to retry while it is written.
         if (snoop_q && !answer_q) begin
-          if (filter_wp_q || writing) begin
+          if (filter_wp_q || writing || yield_q) begin
             answer_d      = 1'b1;
             answer_kind_d = ANS_RETRY;
             snoop_d       = 1'b0;
           end else if (satisfied) begin
             answer_d = 1'b1;
             snoop_d  = 1'b0;
+            served_d = served_q || escalated;
             if (need_q == NEED_UNIQUE) begin
               answer_kind_d = ANS_UNIQUE;
             end else if (total_owner) begin
@@ -254,13 +357,15 @@ module tsy_trk_home_entry
           end
         end
 
-        // Release once nothing is left to answer, write or collect
-        if (!snoop_q && !writing && (satisfied || filter_wp_q)) begin
+        // Release once nothing is left to answer, write or collect. An
+        // escalated entry holds the way for the snoop sent again instead.
+        if (!snoop_q && !writing
+            && (filter_wp_q || yield_q || (escalated ? served_q : satisfied))) begin
           state_d = HS_RELEASE;
         end
 
-        // Broadcasts: first, upgraded to unique, and again on timeout
-        if (!collecting) begin
+        // Broadcasts: first, upgraded to unique, and again after an expiry
+        if (!transient) begin
           bcast_d = 1'b0;
         end else if (!bcast_q && !bcast_grant_i) begin
           if (!bcast_sent_q) begin
@@ -269,13 +374,20 @@ module tsy_trk_home_entry
           end else if ((need_q == NEED_UNIQUE) && !bcast_write_q) begin
             bcast_d  = 1'b1;
             resend_d = 1'b0;
-          end else if (timed_out) begin
-            bcast_d  = 1'b1;
-            resend_d = 1'b1;
+          end else if (resend_go_q) begin
+            bcast_d     = 1'b1;
+            resend_d    = 1'b1;
+            resend_go_d = 1'b0;
           end
         end
-        if (collecting && bcast_sent_q && !bcast_q && !bcast_grant_i && !timed_out) begin
+
+        // Every expiry looks the line up before the entry goes on
+        if (timing && !timed_out) begin
           timer_d = timer_q + 1'b1;
+        end else if (timing) begin
+          timer_d      = '0;
+          expired_d    = 1'b1;
+          lookup_start = 1'b1;
         end
       end
 
@@ -287,14 +399,28 @@ module tsy_trk_home_entry
       end
 
       HS_UNBOUND: begin
-        if (!backoff_done) begin
+        if (!poll_due) begin
           timer_d = timer_q + 1'b1;
         end
-        if (snoop_q || (held_tokens_q != '0) || held_owner_q || write_needed_q) begin
-          if (backoff_done) begin
+        if (yielded_q) begin
+          // Snoops are retried while another socket holds the line. Tokens
+          // that reach the entry meanwhile go to the filter at once.
+          if (snoop_q) begin
+            snoop_d       = 1'b0;
+            answer_d      = 1'b1;
+            answer_kind_d = ANS_RETRY;
+          end
+          if (!lookup_busy && token_work && backoff_done) begin
+            state_d = HS_ACQUIRE;
+          end else if (!lookup_busy && poll_due) begin
+            timer_d      = '0;
+            lookup_start = 1'b1;
+          end
+        end else if (snoop_q || token_work || persist_work) begin
+          if (backoff_done && !lookup_busy) begin
             state_d = HS_ACQUIRE;
           end
-        end else if (!answer_q && !cancel_q) begin
+        end else if (!answer_q && !cancel_q && !escalated && !lookup_busy) begin
           state_d = HS_FREE;
         end
       end
@@ -303,11 +429,59 @@ module tsy_trk_home_entry
       end
     endcase
 
-    // Snoop bound to the entry
+    // Snoop bound to the entry. A unique snoop cannot be served by a
+    // persistent read, so it is retried and the read is wound up.
     if (bind_i) begin
       snoop_d = 1'b1;
       txn_d   = bind_txn_i;
       need_d  = bind_unique_i ? NEED_UNIQUE : NEED_SHARED;
+      if (bind_unique_i && slot_fixed && !slot_write) begin
+        snoop_d       = 1'b0;
+        answer_d      = 1'b1;
+        answer_kind_d = ANS_RETRY;
+        served_d      = 1'b1;
+      end
+    end
+
+    // Request engine yield, taken only while the entry still collects
+    if (yield_i && collecting) begin
+      yield_d  = 1'b1;
+      escalate = !escalated;
+    end
+
+    // Line lookup
+    if (lookup_done_i) begin
+      lookup_wait_d = 1'b0;
+      if (lookup_bound_q && lookup_other_i) begin
+        kick_o = 1'b1;
+      end
+      if (lookup_again_q) begin
+        lookup_again_d = 1'b0;
+        lookup_ask_d   = 1'b1;
+      end else if (lookup_bound_q) begin
+        checked_d = 1'b1;
+        expired_d = 1'b0;
+        if (collecting && lookup_other_i) begin
+          // Give the line up while another socket is served
+          yield_d  = 1'b1;
+          escalate = !escalated;
+        end else if (collecting && lookup_active_i) begin
+          // No transient attempt while the table holds the line
+          escalate = !escalated;
+        end else if (collecting && expired_q && !escalated) begin
+          attempts_d = attempts_q + 1'b1;
+          if (32'(attempts_q) + 1 >= ATTEMPTS_PERSIST) begin
+            escalate = 1'b1;
+          end else begin
+            resend_go_d = 1'b1;
+          end
+        end
+      end else if ((state_q == HS_UNBOUND) && yielded_q) begin
+        if (!lookup_other_i) begin
+          yielded_d = 1'b0;
+          yield_d   = 1'b0;
+        end
+      end
     end
 
     // Tokens of the line
@@ -339,6 +513,10 @@ module tsy_trk_home_entry
           filter_wp_d   = hf_rsp_fields_i.write_pending;
           bcast_d       = 1'b0;
           bcast_sent_d  = 1'b0;
+          resend_go_d   = 1'b0;
+          expired_d     = 1'b0;
+          checked_d     = 1'b0;
+          lookup_start  = 1'b1;
         end
         TRS_BUSY: begin
           // An engine entry gives the line back when cancelled. Any other
@@ -373,14 +551,34 @@ module tsy_trk_home_entry
     end
 
     if (hf_rsp_valid_i && (state_q == HS_REL_WAIT)) begin
-      if (has_work) begin
+      if (yield_q) begin
+        state_d   = HS_UNBOUND;
+        yielded_d = 1'b1;
+        timer_d   = '0;
+      end else if (has_work && !lookup_busy) begin
         state_d = HS_ACQUIRE;
-      end else if (answer_d || cancel_d) begin
+      end else if (has_work || answer_d || cancel_d || escalated || lookup_busy) begin
         state_d = HS_UNBOUND;
         timer_d = '0;
       end else begin
         state_d = HS_FREE;
       end
+    end
+
+    // One lookup in flight. A lookup asked meanwhile follows it, and one
+    // not yet sent serves both.
+    if (lookup_start && lookup_wait_d) begin
+      lookup_again_d = 1'b1;
+    end else if (lookup_start) begin
+      lookup_ask_d = 1'b1;
+    end
+    if (lookup_start) begin
+      lookup_bound_d = (state_q != HS_UNBOUND);
+    end
+
+    if (persist_cleared) begin
+      served_d   = 1'b0;
+      attempts_d = '0;
     end
 
     // An entry never goes free with tokens or a snoop in hand
@@ -414,6 +612,17 @@ module tsy_trk_home_entry
       timer_q        <= '0;
       cancel_q       <= 1'b0;
       cancel_entry_q <= '0;
+      attempts_q     <= '0;
+      expired_q      <= 1'b0;
+      resend_go_q    <= 1'b0;
+      lookup_ask_q   <= 1'b0;
+      lookup_wait_q  <= 1'b0;
+      lookup_bound_q <= 1'b0;
+      lookup_again_q <= 1'b0;
+      checked_q      <= 1'b0;
+      yield_q        <= 1'b0;
+      yielded_q      <= 1'b0;
+      served_q       <= 1'b0;
     end else begin
       state_q        <= state_d;
       addr_q         <= addr_d;
@@ -438,8 +647,47 @@ module tsy_trk_home_entry
       timer_q        <= timer_d;
       cancel_q       <= cancel_d;
       cancel_entry_q <= cancel_entry_d;
+      attempts_q     <= attempts_d;
+      expired_q      <= expired_d;
+      resend_go_q    <= resend_go_d;
+      lookup_ask_q   <= lookup_ask_d;
+      lookup_wait_q  <= lookup_wait_d;
+      lookup_bound_q <= lookup_bound_d;
+      lookup_again_q <= lookup_again_d;
+      checked_q      <= checked_d;
+      yield_q        <= yield_d;
+      yielded_q      <= yielded_d;
+      served_q       <= served_d;
     end
   end
+
+  // ===========================================================================
+  // Persistent request
+  // ===========================================================================
+
+  tsy_trk_home_persist u_persist (
+      .clk_i               (clk_i),
+      .rst_ni              (rst_ni),
+      .start_i             (escalate),
+      .write_i             (need_q == NEED_UNIQUE),
+      .finish_i            (finish),
+      .query_valid_o       (query_valid_o),
+      .query_grant_i       (query_grant_i),
+      .query_result_valid_i(query_done_i),
+      .query_marked_i      (query_marked_i),
+      .pact_valid_o        (pact_valid_o),
+      .pact_write_o        (pact_write_o),
+      .pact_grant_i        (pact_grant_i),
+      .pact_accept_i       (pact_accept_i),
+      .pact_slot_i         (pact_slot_i),
+      .pdeact_valid_o      (pdeact_valid_o),
+      .pdeact_grant_i      (pdeact_grant_i),
+      .slot_o              (pdeact_slot_o),
+      .escalated_o         (escalated),
+      .fixed_o             (slot_fixed),
+      .write_o             (slot_write),
+      .cleared_o           (persist_cleared)
+  );
 
   // ===========================================================================
   // Outputs
@@ -479,6 +727,8 @@ module tsy_trk_home_entry
 
   assign released_o     = hf_rsp_valid_i && (state_q == HS_REL_WAIT);
 
+  assign lookup_valid_o = lookup_ask_q;
+
   // ===========================================================================
   // Assertions
   // ===========================================================================
@@ -497,5 +747,12 @@ module tsy_trk_home_entry
   `TSY_ASSERT_IF(a_write_done_expected, write_done_i, write_busy_q, clk_i, rst_ni)
   `TSY_ASSERT_IF(a_one_owner, tokens_valid_i && tokens_i.owner, !total_owner, clk_i, rst_ni)
   `TSY_ASSERT_IF(a_answer_txn_kept, answer_q, !bind_i, clk_i, rst_ni)
+  `TSY_ASSERT_IF(a_lookup_grant, lookup_grant_i, lookup_ask_q, clk_i, rst_ni)
+  `TSY_ASSERT_IF(a_lookup_done, lookup_done_i, lookup_wait_q, clk_i, rst_ni)
+  `TSY_ASSERT_IF(a_lookup_again, lookup_again_q, lookup_wait_q, clk_i, rst_ni)
+  `TSY_ASSERT_IF(a_free_settled, (state_q != HS_FREE) && (state_d == HS_FREE),
+                 !lookup_busy && !escalated, clk_i, rst_ni)
+  `TSY_ASSERT_IF(a_no_bcast_persistent, bcast_valid_o, !slot_fixed, clk_i, rst_ni)
+  `TSY_ASSERT(a_attempts_limit, 32'(attempts_q) <= ATTEMPTS_PERSIST, clk_i, rst_ni)
 
 endmodule

@@ -19,6 +19,18 @@ package tsy_trk_home_pkg;
   // Depth of every intake and output queue
   localparam int unsigned HOME_QUEUE_DEPTH = 2;
 
+  // Cycles between lookups of a line given up to another socket, and between
+  // marked checks
+  localparam int unsigned HOME_POLL = 32;
+  localparam int unsigned HOME_POLL_W = $clog2(HOME_POLL);
+
+  // Failed broadcasts counted up to the escalation
+  localparam int unsigned HOME_ATTEMPT_W = $clog2(ATTEMPTS_PERSIST + 1);
+
+  // Table results come back three cycles after acceptance, so four in
+  // flight is enough for one request a cycle
+  localparam int unsigned HOME_TABLE_DEPTH = 4;
+
   // ===========================================================================
   // Entry state
   // ===========================================================================
@@ -34,6 +46,18 @@ package tsy_trk_home_pkg;
     HS_REL_WAIT = 3'd5,
     HS_UNBOUND  = 3'd6
   } tsy_trk_home_state_e;
+
+  // Persistent request of an entry
+  typedef enum logic [2:0] {
+    PP_NONE       = 3'd0,
+    PP_QUERY      = 3'd1,
+    PP_QUERY_WAIT = 3'd2,
+    PP_MARKED     = 3'd3,
+    PP_ACT        = 3'd4,
+    PP_ACT_WAIT   = 3'd5,
+    PP_HELD       = 3'd6,
+    PP_DEACT      = 3'd7
+  } tsy_trk_home_phase_e;
 
   // What the last snoop of the line asked for
   typedef enum logic [1:0] {
@@ -78,6 +102,19 @@ package tsy_trk_home_pkg;
     logic [HOME_IDX_W-1:0]  entry;
     logic [LINE_ADDR_W-1:0] addr;
   } tsy_trk_home_bcast_t;
+
+  // Lookup or marked check waiting for the table
+  typedef struct packed {
+    logic [HOME_IDX_W-1:0]  entry;
+    logic [LINE_ADDR_W-1:0] addr;
+  } tsy_trk_home_ask_t;
+
+  // Activation waiting for a slot
+  typedef struct packed {
+    logic [HOME_IDX_W-1:0]  entry;
+    logic                   write;
+    logic [LINE_ADDR_W-1:0] addr;
+  } tsy_trk_home_pact_t;
 
   // A snoop answer is an answer with data when it carries the line
   function automatic logic answer_has_data(tsy_trk_home_answer_e kind);
