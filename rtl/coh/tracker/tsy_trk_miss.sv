@@ -126,7 +126,6 @@ module tsy_trk_miss
   localparam int unsigned MAP_W = CLUSTER_W + TXN_ID_W;
   localparam int unsigned PKT_W = $bits(tsy_pkt_t);
   localparam int unsigned SNOOP_W = $bits(tsy_mesh_snp_req_t);
-  localparam int unsigned CRSP_W = $bits(tsy_mesh_crsp_t);
 
   // Lowest set bit of an entry vector
   function automatic logic [IDX_W-1:0] lowest(logic [N-1:0] vec);
@@ -198,6 +197,7 @@ module tsy_trk_miss
   logic                                                 snoop_done_dirty;
   logic                                                 snoop_done_poison;
   tsy_trk_leave_ev_t                                    leave_ev;
+  logic                                                 alloc_lookup;
   tsy_trk_lookup_ev_t                                   lookup_ev;
   tsy_trk_query_ev_t                                    query_ev;
   logic                                                 inherit;
@@ -214,6 +214,7 @@ module tsy_trk_miss
         .alloc_cluster_i      (alloc_req.cluster),
         .alloc_txn_i          (alloc_req.txn),
         .alloc_kind_i         (alloc_kind),
+        .alloc_lookup_i       (alloc_lookup),
         .tag_issue_i          (tag_take[e]),
         .acq_valid_i          (acq_vec[e]),
         .acq_result_i         (acq_result),
@@ -551,6 +552,10 @@ module tsy_trk_miss
       .clk_i                (clk_i),
       .rst_ni               (rst_ni),
       .socket_id_i          (socket_id_i),
+      .alloc_i              (alloc),
+      .alloc_entry_i        (free_idx_q),
+      .alloc_addr_i         (req_i.addr),
+      .alloc_lookup_o       (alloc_lookup),
       .addr_i               (addr),
       .write_kind_i         (bcast_write),
       .want_lookup_i        (want_lookup),
@@ -607,29 +612,12 @@ module tsy_trk_miss
   );
 
   // ===========================================================================
-  // Line buffers
+  // Line buffer writes
   // ===========================================================================
 
-  logic              line_write;
-  logic [ IDX_W-1:0] line_write_entry;
-  logic [LINE_W-1:0] line_write_data;
-  logic              line_read;
-  logic [ IDX_W-1:0] line_read_entry;
-  logic [LINE_W-1:0] line_read_data;
-
-  tsy_ram_1r1w #(
-      .WIDTH(LINE_W),
-      .DEPTH(N)
-  ) u_line_ram (
-      .clk_i       (clk_i),
-      .rst_ni      (rst_ni),
-      .write_en_i  (line_write),
-      .write_addr_i(line_write_entry),
-      .write_data_i(line_write_data),
-      .read_en_i   (line_read),
-      .read_addr_i (line_read_entry),
-      .read_data_o (line_read_data)
-  );
+  logic                              line_write;
+  logic             [     IDX_W-1:0] line_write_entry;
+  logic             [    LINE_W-1:0] line_write_data;
 
   // ===========================================================================
   // Tokens, snoop data and copies handed over
@@ -781,119 +769,40 @@ module tsy_trk_miss
   );
 
   // ===========================================================================
-  // Grants
+  // Grants, owner tokens yielded and the line buffers
   // ===========================================================================
 
-  logic                                         grant_sel_valid;
-  logic           [      IDX_W-1:0]             grant_sel_idx;
-  logic                                         grant_sel_advance;
-  logic                                         grant_out_valid_q;
-  tsy_trk_grant_t                               grant_out_q;
-  logic           [LINE_ADDR_W-1:0]             grant_addr_q;
-  logic           [      IDX_W-1:0]             grant_entry_q;
-  logic                                         yield_wb_valid;
-  logic                                         yield_wb_ready;
-  tsy_pkt_t                                     yield_wb;
-  logic                                         grant_out_taken;
-  logic           [            1:0]             rsp_in_valid;
-  logic           [            1:0]             rsp_in_ready;
-  logic           [            1:0][CRSP_W-1:0] rsp_in;
-  tsy_mesh_crsp_t                               rsp_entry;
-  logic                                         copy_rsp_valid;
-  tsy_mesh_crsp_t                               copy_rsp;
+  logic           copy_rsp_valid;
+  tsy_mesh_crsp_t copy_rsp;
+  logic           copy_rsp_ready;
+  logic           yield_wb_valid;
+  logic           yield_wb_ready;
+  tsy_pkt_t       yield_wb;
 
-  tsy_trk_miss_pick #(
-      .N(N)
-  ) u_grant_pick (
-      .clk_i        (clk_i),
-      .rst_ni       (rst_ni),
-      .want_i       (want_grant),
-      .take_o       (grant_take),
-      .sel_valid_o  (grant_sel_valid),
-      .sel_idx_o    (grant_sel_idx),
-      .sel_advance_i(grant_sel_advance)
-  );
-
-  // An owner token given back on a yield leaves on CLS_WB with the line
-  always_comb begin
-    if (grant_out_q.writeback) begin
-      grant_out_taken = grant_out_valid_q && yield_wb_ready;
-    end else if (grant_out_q.with_data) begin
-      grant_out_taken = grant_out_valid_q && data_ready_i;
-    end else begin
-      grant_out_taken = grant_out_valid_q && rsp_in_ready[0];
-    end
-  end
-
-  assign grant_sel_advance = grant_sel_valid && (!grant_out_valid_q || grant_out_taken);
-  assign line_read = grant_sel_advance;
-  assign line_read_entry = grant_sel_idx;
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      grant_out_valid_q <= 1'b0;
-    end else if (grant_sel_advance) begin
-      grant_out_valid_q <= 1'b1;
-    end else if (grant_out_taken) begin
-      grant_out_valid_q <= 1'b0;
-    end
-  end
-
-  always_ff @(posedge clk_i) begin
-    if (grant_sel_advance) begin
-      grant_out_q   <= grant[grant_sel_idx];
-      grant_addr_q  <= addr[grant_sel_idx];
-      grant_entry_q <= grant_sel_idx;
-    end
-  end
-
-  assign yield_wb_valid = grant_out_valid_q && grant_out_q.writeback;
-  assign yield_wb = tokens_pkt(
-      CLS_WB,
-      socket_id_i,
-      home_of(
-          grant_addr_q, home_lsb_i
-      ),
-      TAG_W'(grant_entry_q),
-      grant_addr_q,
-      TOKEN_W'(1),
-      1'b1,
-      grant_out_q.dirty,
-      grant_out_q.poison,
-      1'b1,
-      line_read_data
-  );
-
-  assign data_valid_o = grant_out_valid_q && grant_out_q.with_data && !grant_out_q.writeback;
-  assign data_o.cluster = grant_out_q.cluster;
-  assign data_o.txn = grant_out_q.txn;
-  assign data_o.state = grant_out_q.state;
-  assign data_o.dirty = grant_out_q.dirty;
-  assign data_o.poison = grant_out_q.poison;
-  assign data_o.data = line_read_data;
-
-  always_comb begin
-    rsp_entry.cluster = grant_out_q.cluster;
-    rsp_entry.txn     = grant_out_q.txn;
-    rsp_entry.opcode  = grant_out_q.error ? MRSP_ERROR : MRSP_COMP;
-    rsp_entry.state   = grant_out_q.state;
-    rsp_entry.dirty   = grant_out_q.dirty;
-  end
-
-  assign rsp_in_valid = {copy_rsp_valid, grant_out_valid_q && !grant_out_q.with_data};
-  assign rsp_in       = {copy_rsp, rsp_entry};
-
-  tsy_trk_miss_merge #(
-      .WIDTH(CRSP_W)
-  ) u_rsp_merge (
-      .clk_i      (clk_i),
-      .rst_ni     (rst_ni),
-      .in_valid_i (rsp_in_valid),
-      .in_ready_o (rsp_in_ready),
-      .in_data_i  (rsp_in),
-      .out_valid_o(rsp_valid_o),
-      .out_ready_i(rsp_ready_i),
-      .out_data_o (rsp_o)
+  tsy_trk_miss_grant u_grant (
+      .clk_i             (clk_i),
+      .rst_ni            (rst_ni),
+      .socket_id_i       (socket_id_i),
+      .home_lsb_i        (home_lsb_i),
+      .want_grant_i      (want_grant),
+      .grant_i           (grant),
+      .addr_i            (addr),
+      .grant_take_o      (grant_take),
+      .line_write_i      (line_write),
+      .line_write_entry_i(line_write_entry),
+      .line_write_data_i (line_write_data),
+      .copy_rsp_valid_i  (copy_rsp_valid),
+      .copy_rsp_ready_o  (copy_rsp_ready),
+      .copy_rsp_i        (copy_rsp),
+      .data_valid_o      (data_valid_o),
+      .data_ready_i      (data_ready_i),
+      .data_o            (data_o),
+      .rsp_valid_o       (rsp_valid_o),
+      .rsp_ready_i       (rsp_ready_i),
+      .rsp_o             (rsp_o),
+      .yield_wb_valid_o  (yield_wb_valid),
+      .yield_wb_ready_i  (yield_wb_ready),
+      .yield_wb_o        (yield_wb)
   );
 
   // ===========================================================================
@@ -903,7 +812,6 @@ module tsy_trk_miss
   logic                      copy_inject_valid;
   logic                      copy_inject_ready;
   tsy_pkt_t                  copy_inject;
-  logic                      copy_rsp_ready;
   logic                      copy_snoop_ready;
   logic                      copies_idle;
   logic     [2:0]            wb_in_valid;
@@ -948,7 +856,6 @@ module tsy_trk_miss
   );
 
   assign copy_snoop_ready  = snoop_in_ready[1];
-  assign copy_rsp_ready    = rsp_in_ready[1];
 
   // Tokens home: late arrivals, copies that left and owner tokens yielded
   assign wb_in_valid       = {yield_wb_valid, copy_inject_valid, home_valid};
@@ -997,8 +904,6 @@ module tsy_trk_miss
   `TSY_ASSERT(a_inject_req_hold,
               inject_req_valid_o && !inject_req_ready_i |=> inject_req_valid_o && $stable
               (inject_req_o), clk_i, rst_ni)
-  `TSY_ASSERT(a_data_hold, data_valid_o && !data_ready_i |=> data_valid_o && $stable(data_o),
-              clk_i, rst_ni)
   `TSY_ASSERT(a_req_in_hold, req_valid_i && !req_ready_o |=> req_valid_i && $stable(req_i), clk_i,
               rst_ni)
   `TSY_ASSERT_IF(a_release_status, r1_valid_q && r1_release,
@@ -1007,7 +912,6 @@ module tsy_trk_miss
   `TSY_COVER(c_chain_link, r2_link, clk_i, rst_ni)
   `TSY_COVER(c_chain_wake, wake_vec != '0, clk_i, rst_ni)
   `TSY_COVER(c_retry, retry_o, clk_i, rst_ni)
-  `TSY_COVER(c_yield_home, yield_wb_valid && yield_wb_ready, clk_i, rst_ni)
   `TSY_ASSERT_IF(a_inherit_wakes, inherit, wake_vec != '0, clk_i, rst_ni)
 
 endmodule

@@ -21,6 +21,7 @@ module tsy_trk_miss_entry
     input logic          [  CLUSTER_W-1:0] alloc_cluster_i,
     input logic          [   TXN_ID_W-1:0] alloc_txn_i,
     input tsy_trk_kind_e                   alloc_kind_i,
+    input logic                            alloc_lookup_i,
 
     // Token cache port
     input logic                           tag_issue_i,
@@ -138,6 +139,8 @@ module tsy_trk_miss_entry
   logic lookup_want_d, lookup_want_q;
   logic lookup_wait_d, lookup_wait_q;
   logic query_wait_d, query_wait_q;
+  logic bcast_hold_d, bcast_hold_q;
+  logic first_acquire_d, first_acquire_q;
   logic kick_d, kick_q;
   tsy_trk_lookup_ev_t kick_payload_d, kick_payload_q;
   tsy_trk_esc_e esc_d, esc_q;
@@ -244,6 +247,8 @@ module tsy_trk_miss_entry
     lookup_want_d   = lookup_want_q;
     lookup_wait_d   = lookup_wait_q;
     query_wait_d    = query_wait_q;
+    bcast_hold_d    = bcast_hold_q;
+    first_acquire_d = first_acquire_q;
     kick_d          = kick_q;
     kick_payload_d  = kick_payload_q;
     esc_d           = esc_q;
@@ -262,8 +267,13 @@ module tsy_trk_miss_entry
     end
 
     // Any valid entry for the line stops the transient attempts (rule 6)
+    // One lookup in flight at a time, so an answer with none wanted is the
+    // latest and releases a held broadcast
     if (lookup_valid_i) begin
       lookup_wait_d = 1'b0;
+      if (!lookup_want_q) begin
+        bcast_hold_d = 1'b0;
+      end
       if (lookup_i.active && transient) begin
         esc_d = ESC_QUERY;
       end
@@ -335,12 +345,15 @@ module tsy_trk_miss_entry
     unique case (phase_q)
       MPH_FREE: begin
         if (alloc_i) begin
-          phase_d       = MPH_ACQ_REQ;
-          leave_mask_d  = '0;
-          attempts_d    = '0;
-          esc_d         = ESC_NONE;
-          lookup_want_d = 1'b1;
-          kick_d        = 1'b0;
+          phase_d         = MPH_ACQ_REQ;
+          leave_mask_d    = '0;
+          attempts_d      = '0;
+          esc_d           = ESC_NONE;
+          lookup_want_d   = !alloc_lookup_i;
+          lookup_wait_d   = alloc_lookup_i;
+          bcast_hold_d    = 1'b1;
+          first_acquire_d = 1'b1;
+          kick_d          = 1'b0;
         end
       end
 
@@ -352,6 +365,7 @@ module tsy_trk_miss_entry
 
       MPH_ACQ_WAIT: begin
         if (acq_valid_i) begin
+          first_acquire_d = 1'b0;
           unique case (acq_result_i)
             ACQ_BOUND: begin
               phase_d       = MPH_ACTIVE;
@@ -367,6 +381,11 @@ module tsy_trk_miss_entry
               bcast_retry_d = 1'b0;
               timer_d       = req_timeout_i;
               lookup_want_d = 1'b1;
+              // The lookup made at allocation is too old once the request
+              // has waited, so this one decides on the broadcast
+              if (!first_acquire_q) begin
+                bcast_hold_d = 1'b1;
+              end
               // Broadcast unless the socket already holds what it needs
               if (kind_q != MRK_SHARED) begin
                 bcast_pending_d = (acq_fields_i.tokens != TOKEN_W'(NUM_TOKENS));
@@ -453,6 +472,7 @@ module tsy_trk_miss_entry
           if ((timer_q == '0) || rider_free) begin
             timer_d       = req_timeout_i;
             lookup_want_d = 1'b1;
+            bcast_hold_d  = 1'b1;
             if (esc_d == ESC_NONE) begin
               if (32'(attempts_q) >= ATTEMPTS_PERSIST) begin
                 esc_d = ESC_QUERY;
@@ -625,6 +645,8 @@ module tsy_trk_miss_entry
       lookup_want_q   <= 1'b0;
       lookup_wait_q   <= 1'b0;
       query_wait_q    <= 1'b0;
+      bcast_hold_q    <= 1'b0;
+      first_acquire_q <= 1'b0;
       kick_q          <= 1'b0;
       esc_q           <= ESC_NONE;
       poll_q          <= '0;
@@ -640,6 +662,8 @@ module tsy_trk_miss_entry
       lookup_want_q   <= lookup_want_d;
       lookup_wait_q   <= lookup_wait_d;
       query_wait_q    <= query_wait_d;
+      bcast_hold_q    <= bcast_hold_d;
+      first_acquire_q <= first_acquire_d;
       kick_q          <= kick_d;
       esc_q           <= esc_d;
       poll_q          <= poll_d;
@@ -715,11 +739,9 @@ module tsy_trk_miss_entry
     end
   end
 
-  // The first broadcast does not wait for the lookup, which answers several
-  // cycles after the acquire. A resend waits for it, so a line that gained a
-  // persistent entry gets no further transient attempt.
-  assign want_bcast_o = (phase_q == MPH_ACTIVE) && bcast_pending_q && transient
-                        && !(bcast_retry_q && (lookup_want_q || lookup_wait_q));
+  // No broadcast goes out before the table has been asked about the line,
+  // when the request is new and at each timeout
+  assign want_bcast_o = (phase_q == MPH_ACTIVE) && bcast_pending_q && transient && !bcast_hold_q;
   assign bcast_write_o = write_kind;
   assign bcast_retry_o = bcast_retry_q;
   assign want_snoop_o = (phase_q == MPH_ACTIVE) && (snoop_q == SNP_WANT);
@@ -728,7 +750,7 @@ module tsy_trk_miss_entry
   assign want_grant_o = (phase_q == MPH_GRANT) || (phase_q == MPH_REFUSE)
                         || (phase_q == MPH_YIELD_WB);
   assign grant_o = grant_q;
-  assign want_lookup_o = lookup_want_q && seeking;
+  assign want_lookup_o = lookup_want_q && !lookup_wait_q && seeking;
   assign want_query_o = (esc_q == ESC_QUERY) && seeking;
   assign want_kick_o = kick_q && seeking;
   assign kick_o = kick_payload_q;

@@ -18,6 +18,12 @@ module tsy_trk_miss_persist
 
     input logic [SOCKET_W-1:0] socket_id_i,
 
+    // New request, looked up from the intake
+    input  logic                   alloc_i,
+    input  logic [      IDX_W-1:0] alloc_entry_i,
+    input  logic [LINE_ADDR_W-1:0] alloc_addr_i,
+    output logic                   alloc_lookup_o,
+
     // Entry status
     input logic               [N-1:0][LINE_ADDR_W-1:0] addr_i,
     input logic               [N-1:0]                  write_kind_i,
@@ -130,12 +136,21 @@ module tsy_trk_miss_persist
       .sel_advance_i(lk_sel_advance)
   );
 
-  assign lk_sel_advance = lk_sel_valid && (!lk_out_valid_q || lookup_ready_i) && lk_push_ready;
+  // A new request is looked up in the cycle it takes its entry, ahead of the
+  // picked entries, so its answer comes before its first acquire does. When
+  // the output is held, the entry asks through the pick instead.
+  logic             lk_load_open;
+  logic [IDX_W-1:0] lk_load_entry;
+
+  assign lk_load_open   = (!lk_out_valid_q || lookup_ready_i) && lk_push_ready;
+  assign alloc_lookup_o = alloc_i && lk_load_open;
+  assign lk_sel_advance = lk_sel_valid && lk_load_open && !alloc_i;
+  assign lk_load_entry  = alloc_lookup_o ? alloc_entry_i : lk_sel_idx;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       lk_out_valid_q <= 1'b0;
-    end else if (lk_sel_advance) begin
+    end else if (lk_sel_advance || alloc_lookup_o) begin
       lk_out_valid_q <= 1'b1;
     end else if (lookup_ready_i) begin
       lk_out_valid_q <= 1'b0;
@@ -143,7 +158,9 @@ module tsy_trk_miss_persist
   end
 
   always_ff @(posedge clk_i) begin
-    if (lk_sel_advance) begin
+    if (alloc_lookup_o) begin
+      lk_out_addr_q <= alloc_addr_i;
+    end else if (lk_sel_advance) begin
       lk_out_addr_q <= addr_i[lk_sel_idx];
     end
   end
@@ -158,9 +175,9 @@ module tsy_trk_miss_persist
   ) u_lookup_order (
       .clk_i       (clk_i),
       .rst_ni      (rst_ni),
-      .push_valid_i(lk_sel_advance),
+      .push_valid_i(lk_sel_advance || alloc_lookup_o),
       .push_ready_o(lk_push_ready),
-      .push_data_i (lk_sel_idx),
+      .push_data_i (lk_load_entry),
       .pop_valid_o (lk_pop_valid),
       .pop_ready_i (lookup_result_valid_i),
       .pop_data_o  (lk_pop_entry),
