@@ -1255,9 +1255,12 @@ module tb_trk_home;
       "persist": begin
         // Other sockets' persistent requests, forwarding entries that meet
         // the tracker, and remote sockets that answer no broadcast
-        other_pct = 30;
-        deaf_pct  = 30;
-        evict_pct = 10;
+        other_pct   = 30;
+        deaf_pct    = 30;
+        evict_pct   = 10;
+        // A timeout well above the yield limit, so that only the yield
+        // itself can release a collecting entry in time
+        req_timeout = 1000;
       end
       "crowd": begin
         // More lines than entries, so snoops and stray tokens wait for one
