@@ -6,6 +6,7 @@ rtl/coh/tracker/tsy_trk_miss_entry.sv
 rtl/coh/tracker/tsy_trk_miss_collect.sv
 rtl/coh/tracker/tsy_trk_miss_copies.sv
 rtl/coh/tracker/tsy_trk_miss_persist.sv
+rtl/coh/tracker/tsy_trk_miss_grant.sv
 rtl/coh/tracker/tsy_trk_miss.sv
 rtl/coh/tracker/tsy_trk_home_persist.sv
 rtl/coh/tracker/tsy_trk_home_entry.sv
