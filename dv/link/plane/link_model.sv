@@ -92,6 +92,18 @@ module link_model
   flit_parser  parser;
   bit          fault_done;
 
+  // Link-layer mode (+link_layer): the CXS credit loop closes at each end of
+  // the hop, as with a link-layer controller next to each bridge, and only
+  // the flits and the activation pair cross the hop.
+  localparam int unsigned LL_DEPTH = 160;
+  bit          link_layer;
+  forward_t    send_queue[$];
+  forward_t    deliver_queue[$];
+  int unsigned in_hop;
+  int unsigned sender_credits;
+  int unsigned receiver_credits;
+  logic        local_crdgnt;
+
   // ACTIVEREQ and its check bit arrive asynchronously
   logic        req_target;
   logic        chk_target;
@@ -100,7 +112,10 @@ module link_model
   logic        req_out;
   logic        chk_out;
 
-  initial parser = new();
+  initial begin
+    parser     = new();
+    link_layer = $test$plusargs("link_layer");
+  end
 
   // ---------------------------------------------------------------------------
   // Fault injection
@@ -161,6 +176,104 @@ module link_model
   endfunction
 
   // ---------------------------------------------------------------------------
+  // Link-layer mode
+  // ---------------------------------------------------------------------------
+
+  task automatic link_layer_cycle();
+    forward_t    flit;
+    forward_t    arriving;
+    forward_t    out;
+    reverse_t    back;
+    int unsigned read_fwd;
+    int unsigned read_rev;
+
+    // Sender end: flits and credit returns of the sender's own loop
+    if (fault_i == FAULT_NONE) begin
+      fault_done = 1'b0;
+    end
+    if (tx_valid_i === 1'b1) begin
+      flit          = IDLE_FORWARD;
+      flit.valid    = tx_valid_i;
+      flit.validchk = tx_validchk_i;
+      flit.data     = tx_data_i;
+      flit.datachk  = tx_datachk_i;
+      flit.cntl     = tx_cntl_i;
+      flit.cntlchk  = tx_cntlchk_i;
+      parser.feed(tx_data_i, tsy_cxs_cntl_t'(tx_cntl_i));
+      parser.done_q.delete();
+      parser.problems.delete();
+      if (fault_i != FAULT_NONE && !fault_done) begin
+        if (apply_fault(flit)) begin
+          fault_done    = 1'b1;
+          fault_count_o <= fault_count_o + 1;
+        end
+      end
+      send_queue.push_back(flit);
+      if (sender_credits > 0) begin
+        sender_credits--;
+      end
+    end
+    if (tx_crdrtn_i === 1'b1 && sender_credits > 0) begin
+      sender_credits--;
+    end
+
+    // One flit a cycle over the hop, with the activation pair
+    flit = IDLE_FORWARD;
+    if (send_queue.size() > 0) begin
+      flit = send_queue.pop_front();
+      in_hop++;
+    end
+    flit.activereq    = tx_activereq_i;
+    flit.activereqchk = tx_activereqchk_i;
+    back              = IDLE_REVERSE;
+    back.activeack    = rx_activeack_i;
+    back.activeackchk = rx_activeackchk_i;
+    back.deacthint    = rx_deacthint_i;
+    forward_ring[write_ptr] = flit;
+    reverse_ring[write_ptr] = back;
+    read_fwd  = (write_ptr + MAX_LATENCY - (fwd_latency_i - 1)) % MAX_LATENCY;
+    read_rev  = (write_ptr + MAX_LATENCY - (rev_latency_i - 1)) % MAX_LATENCY;
+    arriving  = forward_ring[read_fwd];
+    write_ptr = (write_ptr + 1) % MAX_LATENCY;
+
+    // Receiver end: flits against the receiver's own grants, and every
+    // unused credit returned once the sender has gone down
+    if (arriving.valid === 1'b1) begin
+      deliver_queue.push_back(arriving);
+      in_hop--;
+    end
+    if (rx_crdgnt_i === 1'b1) begin
+      receiver_credits++;
+    end
+    out          = IDLE_FORWARD;
+    if (deliver_queue.size() > 0 && receiver_credits > 0) begin
+      out = deliver_queue.pop_front();
+      receiver_credits--;
+    end else if (arriving.activereq !== 1'b1 && deliver_queue.size() == 0
+                 && receiver_credits > 0) begin
+      out.crdrtn    = 1'b1;
+      out.crdrtnchk = 1'b0;
+      receiver_credits--;
+    end
+    out.activereq    = arriving.activereq || (deliver_queue.size() > 0);
+    out.activereqchk = ~out.activereq;
+    forward_out <= out;
+    update_request(out);
+
+    // Grants to the sender from the buffer space of this end
+    local_crdgnt <= 1'b0;
+    if (tx_activereq_i === 1'b1 && reverse_out.activeack === 1'b1 && sender_credits < 15
+        && send_queue.size() + in_hop + deliver_queue.size() + sender_credits < LL_DEPTH) begin
+      local_crdgnt <= 1'b1;
+      sender_credits++;
+    end
+    back           = reverse_ring[read_rev];
+    back.activeack = back.activeack || (sender_credits != 0 && tx_activereq_i !== 1'b1);
+    back.activeackchk = ~back.activeack;
+    reverse_out <= back;
+  endtask
+
+  // ---------------------------------------------------------------------------
   // Delay lines
   // ---------------------------------------------------------------------------
 
@@ -169,7 +282,6 @@ module link_model
     reverse_t    back;
     int unsigned read_fwd;
     int unsigned read_rev;
-    int unsigned base;
 
     flit.valid        = tx_valid_i;
     flit.validchk     = tx_validchk_i;
@@ -204,6 +316,14 @@ module link_model
       parser.clear();
       forward_out   <= IDLE_FORWARD;
       reverse_out   <= IDLE_REVERSE;
+      send_queue.delete();
+      deliver_queue.delete();
+      in_hop           = 0;
+      sender_credits   = 0;
+      receiver_credits = 0;
+      local_crdgnt     <= 1'b0;
+    end else if (link_layer) begin
+      link_layer_cycle();
     end else begin
       if (fault_i == FAULT_NONE) begin
         fault_done = 1'b0;
@@ -228,31 +348,36 @@ module link_model
       reverse_out <= reverse_ring[read_rev];
       write_ptr = (write_ptr + 1) % MAX_LATENCY;
 
-      // The pair moves a random 0 to 3 cycles late, the check bit up to one
-      // cycle apart from REQ, as two bits through one synchronizer would.
-      if (forward_out.activereq != req_target || forward_out.activereqchk != chk_target) begin
-        base = rand_range(0, 3);
-        if (forward_out.activereq != req_target) begin
-          req_target = forward_out.activereq;
-          req_wait   = base + 1;
-        end
-        if (forward_out.activereqchk != chk_target) begin
-          chk_target = forward_out.activereqchk;
-          chk_wait   = base + rand_range(0, 2);
-        end
-      end
-      if (req_wait == 0) begin
-        req_out <= req_target;
-      end else begin
-        req_wait--;
-      end
-      if (chk_wait == 0) begin
-        chk_out <= chk_target;
-      end else begin
-        chk_wait--;
-      end
+      update_request(forward_out);
     end
   end
+
+  // The pair moves a random 0 to 3 cycles late, the check bit up to one
+  // cycle apart from REQ, as two bits through one synchronizer would.
+  task automatic update_request(forward_t wire_out);
+    int unsigned base;
+    if (wire_out.activereq != req_target || wire_out.activereqchk != chk_target) begin
+      base = rand_range(0, 3);
+      if (wire_out.activereq != req_target) begin
+        req_target = wire_out.activereq;
+        req_wait   = base + 1;
+      end
+      if (wire_out.activereqchk != chk_target) begin
+        chk_target = wire_out.activereqchk;
+        chk_wait   = base + rand_range(0, 2);
+      end
+    end
+    if (req_wait == 0) begin
+      req_out <= req_target;
+    end else begin
+      req_wait--;
+    end
+    if (chk_wait == 0) begin
+      chk_out <= chk_target;
+    end else begin
+      chk_wait--;
+    end
+  endtask
 
   // ---------------------------------------------------------------------------
   // Outputs
@@ -269,8 +394,8 @@ module link_model
   assign rx_activereq_o    = req_out;
   assign rx_activereqchk_o = chk_out;
 
-  assign tx_crdgnt_o       = reverse_out.crdgnt;
-  assign tx_crdgntchk_o    = reverse_out.crdgntchk;
+  assign tx_crdgnt_o       = link_layer ? local_crdgnt : reverse_out.crdgnt;
+  assign tx_crdgntchk_o    = link_layer ? !local_crdgnt : reverse_out.crdgntchk;
   assign tx_activeack_o    = reverse_out.activeack;
   assign tx_activeackchk_o = reverse_out.activeackchk;
   assign tx_deacthint_o    = reverse_out.deacthint;
