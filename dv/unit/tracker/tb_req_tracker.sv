@@ -755,6 +755,7 @@ module tb_req_tracker;
       "yield_home":        test_yield_home();
       "yield_keep":        test_yield_keep();
       "chain_slot":        test_chain_slot();
+      "slots":             test_slots();
       "all": begin
         test_read_miss();
         test_write_miss();
@@ -772,6 +773,7 @@ module tb_req_tracker;
         test_yield_home();
         test_yield_keep();
         test_chain_slot();
+        test_slots();
       end
       default: begin
         errors++;

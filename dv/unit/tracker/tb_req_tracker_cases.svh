@@ -677,3 +677,67 @@
     req_timeout = 16'd1000;
     table_clear(line);
   endtask
+
+  // Persistent requests of different lines take the lowest free slots, and a
+  // slot given back is granted again
+  task automatic test_slots();
+    line_t          line_a = remote_line(19);
+    line_t          line_b = remote_line(20);
+    line_t          line_c = remote_line(21);
+    pt_update_t     first;
+    pt_update_t     second;
+    pt_update_t     update;
+    tsy_mesh_cdat_t grant;
+    int             slot_a;
+    int             slot_b;
+    int             escalations_before;
+
+    req_timeout        = 16'(SHORT_TIMEOUT);
+    escalations_before = escalations;
+
+    // Every entry is free here: line A takes entry 0 and line B entry 1
+    send_req(1, 80, MREQ_READ_SHARED, line_a);
+    send_req(2, 81, MREQ_READ_SHARED, line_b);
+    wait_update(first);
+    wait_update(second);
+    check(!first.deactivate && !second.deactivate, "both lines activate");
+    check({first.addr, second.addr} == {line_a, line_b} || {first.addr, second.addr} == {line_b, line_a},
+          "one activate for each line");
+    slot_a = (first.addr == line_a) ? int'(first.slot) : int'(second.slot);
+    slot_b = (first.addr == line_a) ? int'(second.slot) : int'(first.slot);
+    check(slot_a != slot_b && slot_a < 2 && slot_b < 2, "the two lowest slots are granted");
+
+    send_tokens(0, line_a, 1, 1'b1, 1'b0, 1'b1, pattern(19));
+    wait_data(grant);
+    check(grant.cluster == 4'd1, "line A completes");
+    send_ack(1, 80);
+    wait_done(0);
+    wait_update(update);
+    check(update.deactivate && int'(update.slot) == slot_a, "line A gives its slot back");
+
+    send_req(3, 82, MREQ_READ_SHARED, line_c);
+    wait_update(update);
+    check(!update.deactivate && update.addr == line_c && int'(update.slot) == slot_a,
+          "line C gets the slot given back, the lowest free one");
+    check(escalations == escalations_before + 3, "three escalations counted");
+
+    send_tokens(1, line_b, 1, 1'b1, 1'b0, 1'b1, pattern(20));
+    wait_data(grant);
+    send_ack(2, 81);
+    wait_done(1);
+    wait_update(update);
+    check(update.deactivate && int'(update.slot) == slot_b, "line B gives its slot back");
+    send_tokens(0, line_c, 1, 1'b1, 1'b0, 1'b1, pattern(21));
+    wait_data(grant);
+    check(grant.cluster == 4'd3 && grant.data == pattern(21), "line C completes");
+    send_ack(3, 82);
+    wait_done(0);
+    wait_update(update);
+    check(update.deactivate && int'(update.slot) == slot_a, "line C gives its slot back");
+    bcast_q.delete();
+    bcast_time_q.delete();
+    req_timeout = 16'd1000;
+    table_clear(line_a);
+    table_clear(line_b);
+    table_clear(line_c);
+  endtask
