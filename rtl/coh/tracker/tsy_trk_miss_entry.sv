@@ -266,9 +266,9 @@ module tsy_trk_miss_entry
       lookup_wait_d = 1'b1;
     end
 
-    // Any valid entry for the line stops the transient attempts (rule 6)
-    // One lookup in flight at a time, so an answer with none wanted is the
-    // latest and releases a held broadcast
+    // One lookup is in flight at a time, so an answer with none wanted is the
+    // latest and releases a held broadcast. Any valid entry for the line ends
+    // the transient attempts.
     if (lookup_valid_i) begin
       lookup_wait_d = 1'b0;
       if (!lookup_want_q) begin
