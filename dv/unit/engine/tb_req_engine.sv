@@ -1473,6 +1473,38 @@ module tb_req_engine;
               "request answered under a persistent request: %h", addrs[i]));
       end
     end
+
+    // A request waiting behind a tracker is ignored once a persistent
+    // request takes the line, and the forward gets every token
+    for (int round = 0; round < 2; round++) begin
+      tsy_tc_rsp_t tc_answer;
+      tsy_hf_rsp_t hf_answer;
+      int          sent_before;
+      addr = make_addr(round[0], 5900 + round);
+      setup_line(addr, round[0], 5, 1'b1, 1'b0, 1'b1, 1'b0, 1'b1);
+      if (round[0]) begin
+        hf_op(TOP_ACQUIRE, addr, tracker_agent(TRACKER), '0, hf_answer);
+      end else begin
+        tc_op(TOP_ACQUIRE, addr, tracker_agent(TRACKER), '0, tc_answer);
+      end
+      send_request(addr, 1'b1);
+      repeat (60) @(posedge clk);
+      yields.delete();
+      send_action(addr, 1'b1, REQUESTER, round, 1'b1);
+      wait_for(1'b0, 1, 200, "yield behind a waiting request");
+      if (round[0]) begin
+        hf_op(TOP_RELEASE, addr, tracker_agent(TRACKER), hf_answer.fields, hf_answer);
+      end else begin
+        tc_op(TOP_RELEASE, addr, tracker_agent(TRACKER), tc_answer.fields, tc_answer);
+      end
+      tracker_done_q.push_back(TRK_IDX_W'(TRACKER));
+      wait_idle();
+      check(lines[addr].answers == 1 && requests[forward_key(REQUESTER, round)].answers == 1
+            && lines[addr].sent_tokens == 5, $sformatf(
+            "waiting request under a persistent request, local %0d: %0d answers", round,
+            lines[addr].answers));
+      yields.delete();
+    end
   endtask
 
   // Transient traffic with persistent requests active on some of its lines,

@@ -198,6 +198,8 @@ module tsy_req_engine
   logic                               merge_valid;
   logic             [  RQE_IDX_W-1:0] merge_index;
   tsy_rqe_target_t                    merge_target;
+  logic                               persist_valid;
+  logic             [LINE_ADDR_W-1:0] persist_addr;
 
   tsy_req_engine_entries u_entries (
       .clk_i                (clk_i),
@@ -216,6 +218,8 @@ module tsy_req_engine
       .merge_valid_i        (merge_valid),
       .merge_index_i        (merge_index),
       .merge_target_i       (merge_target),
+      .persist_valid_i      (persist_valid),
+      .persist_addr_i       (persist_addr),
       .check_i              (check),
       .tc_taken_i           (tc_taken | forward_taken),
       .hf_taken_i           (hf_taken),
@@ -642,30 +646,32 @@ module tsy_req_engine
   // ===========================================================================
 
   tsy_req_engine_forward u_forward (
-      .clk_i         (clk_i),
-      .rst_ni        (rst_ni),
-      .run_i         (run_q),
-      .socket_id_i   (socket_id_i),
-      .home_lsb_i    (home_lsb_i),
-      .state_i       (state),
-      .entry_i       (entry),
-      .action_valid_i(action_valid_i),
-      .action_ready_o(action_ready_o),
-      .action_i      (action_i),
-      .alloc_valid_o (forward_alloc_valid),
-      .alloc_free_i  (forward_free),
-      .alloc_o       (forward_alloc),
-      .merge_valid_o (merge_valid),
-      .merge_index_o (merge_index),
-      .merge_target_o(merge_target),
-      .tc_req_valid_o(tc_req_valid_o[RQE_TC_FORWARD]),
-      .tc_req_ready_i(tc_req_ready_i[RQE_TC_FORWARD]),
-      .tc_req_o      (tc_req_o[RQE_TC_FORWARD]),
-      .tc_taken_o    (forward_taken),
-      .yield_valid_o (yield_valid_o),
-      .yield_ready_i (yield_ready_i),
-      .yield_o       (yield_o),
-      .yield_taken_o (yield_taken)
+      .clk_i          (clk_i),
+      .rst_ni         (rst_ni),
+      .run_i          (run_q),
+      .socket_id_i    (socket_id_i),
+      .home_lsb_i     (home_lsb_i),
+      .state_i        (state),
+      .entry_i        (entry),
+      .action_valid_i (action_valid_i),
+      .action_ready_o (action_ready_o),
+      .action_i       (action_i),
+      .alloc_valid_o  (forward_alloc_valid),
+      .alloc_free_i   (forward_free),
+      .alloc_o        (forward_alloc),
+      .merge_valid_o  (merge_valid),
+      .merge_index_o  (merge_index),
+      .merge_target_o (merge_target),
+      .persist_valid_o(persist_valid),
+      .persist_addr_o (persist_addr),
+      .tc_req_valid_o (tc_req_valid_o[RQE_TC_FORWARD]),
+      .tc_req_ready_i (tc_req_ready_i[RQE_TC_FORWARD]),
+      .tc_req_o       (tc_req_o[RQE_TC_FORWARD]),
+      .tc_taken_o     (forward_taken),
+      .yield_valid_o  (yield_valid_o),
+      .yield_ready_i  (yield_ready_i),
+      .yield_o        (yield_o),
+      .yield_taken_o  (yield_taken)
   );
 
   // Only the active flag of a lookup decides

@@ -78,6 +78,22 @@ module tsy_req_engine_answers
     return decision;
   endfunction
 
+  // The same for a remote line, whose request can only be blocked while it
+  // waits for a tracker
+  function automatic tsy_rqe_decision_t remote_decide(
+      tsy_tag_status_e status, tsy_agent_t agent, tsy_tc_fields_t fields, tsy_rqe_entry_t record);
+    tsy_rqe_decision_t decision;
+    decision = tc_decide(status, agent, fields, record.write);
+    if (record.blocked && (decision.next == RQE_DEFER)) begin
+      decision.next = RQE_FREE;
+    end else if (record.blocked && (decision.next != RQE_FREE)) begin
+      decision.next = RQE_REL_REQ;
+      decision.plan = '0;
+      decision.keep = fields;
+    end
+    return decision;
+  endfunction
+
   // ===========================================================================
   // Token cache answers, registered and then applied
   // ===========================================================================
@@ -105,8 +121,8 @@ module tsy_req_engine_answers
   tsy_rqe_decision_t                 tc_decision;
 
   assign tc_index = tc_rsp_q.id[RQE_IDX_W-1:0];
-  assign tc_decision = tc_decide(
-      tc_rsp_q.status, tc_rsp_q.agent, tc_rsp_q.fields, entry_i[tc_index].write
+  assign tc_decision = remote_decide(
+      tc_rsp_q.status, tc_rsp_q.agent, tc_rsp_q.fields, entry_i[tc_index]
   );
 
   always_comb begin

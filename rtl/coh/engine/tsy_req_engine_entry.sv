@@ -49,6 +49,10 @@ module tsy_req_engine_entry
     input logic                            merge_i,
     input tsy_rqe_target_t                 merge_target_i,
 
+    // Line that a persistent request now holds
+    input logic                   persist_valid_i,
+    input logic [LINE_ADDR_W-1:0] persist_addr_i,
+
     // Agents that released their line
     input logic [          1:0]                tracker_done_valid_i,
     input logic [          1:0][TRK_IDX_W-1:0] tracker_done_entry_i,
@@ -67,6 +71,7 @@ module tsy_req_engine_entry
   logic                            tc_hit;
   logic                            forward_hit;
   logic                            check_hit;
+  logic                            persist_hit;
   logic                            check_blocked;
   logic                            hf_hit;
   logic                            acquire_hit;
@@ -133,6 +138,12 @@ module tsy_req_engine_entry
     end
   end
 
+  // A transient request still waiting for the line is ignored once a
+  // persistent request holds it (rule 3)
+  assign persist_hit = persist_valid_i && !entry_q.forward && (entry_q.addr == persist_addr_i)
+                       && ((state_q == RQE_DEFER) || (state_q == RQE_ACQ_REQ)
+                       || (state_q == RQE_ACQ_WAIT));
+
   // Forwarding entries never time out
   assign waited = now_i - entry_q.start;
   assign expired = !entry_q.forward && (waited >= req_timeout_i);
@@ -172,7 +183,7 @@ module tsy_req_engine_entry
         end
       end
       RQE_DEFER: begin
-        if (expired) begin
+        if (expired || entry_q.blocked) begin
           state_d = RQE_FREE;
         end else if (agent_wake) begin
           state_d = RQE_ACQ_REQ;
@@ -267,7 +278,10 @@ module tsy_req_engine_entry
     end
     if (check_hit) begin
       entry_d.checked = 1'b1;
-      entry_d.blocked = check_blocked;
+      entry_d.blocked = entry_q.blocked || check_blocked;
+    end
+    if (persist_hit) begin
+      entry_d.blocked = 1'b1;
     end
     if (merge_i) begin
       entry_d.active = merge_target_i.active;

@@ -38,6 +38,10 @@ module tsy_req_engine_forward
     output logic            [RQE_IDX_W-1:0] merge_index_o,
     output tsy_rqe_target_t                 merge_target_o,
 
+    // Line of an accepted action with an active request, one cycle later
+    output logic                   persist_valid_o,
+    output logic [LINE_ADDR_W-1:0] persist_addr_o,
+
     // Token cache port of the forwarding entries
     output logic                          tc_req_valid_o,
     input  logic                          tc_req_ready_i,
@@ -107,6 +111,21 @@ module tsy_req_engine_forward
     alloc_o.src        = action_i.socket;
     alloc_o.tag        = TAG_W'(action_i.slot);
     alloc_o.addr       = action_i.addr;
+  end
+
+  // Registered, because every entry compares its line against it
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      persist_valid_o <= 1'b0;
+    end else begin
+      persist_valid_o <= action_valid_i && action_ready_o && action_i.active;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (action_valid_i) begin
+      persist_addr_o <= action_i.addr;
+    end
   end
 
   // ===========================================================================
