@@ -775,7 +775,7 @@ copies of a remote line, or the local home's copies of a local line.
    tracker finishes. It is dropped when it has waited longer than
    ``REQ_TIMEOUT``, because its requester has sent it again by then. A
    transient request is ignored when a request-engine entry holds the line,
-   when another socket's persistent request is active for the line, or when
+   when a persistent request of any socket is active for the line, or when
    no unreserved request-engine entry is free.
 4. A socket sends its last token of a line away only after all its local
    copies are invalid.
@@ -801,7 +801,10 @@ copies of a remote line, or the local home's copies of a local line.
    owner token is among them, to that requester. While another socket's
    persistent read is active, the holder of the owner token sends it with
    the data, and other holders keep their tokens. Tokens that arrive later
-   follow rule 5, so the home forwards those that reach it.
+   follow rule 5, so the home forwards those that reach it. A tracker that
+   still collects for the line gives its tokens back to its token cache or
+   home filter entry, from which they are forwarded, and an owner token whose
+   data only the tracker holds goes home on ``CLS_WB`` with the data.
 8. When the last local copy of a remote line leaves a socket, the socket
    sends every token it holds home on ``CLS_WB``, with the data when the
    owner token is among them. When the copy with write-back responsibility
@@ -978,8 +981,9 @@ Where the order is free, every order gives the stated outcome.
        activate again.
    * - A persistent request and a transient response in flight
      - The response follows rule 5. At a socket that is not the home it goes
-       to the socket's active tracker, which forwards by rule 7, or home on
-       ``CLS_WB``. At the home it is sunk and forwarded by the filter.
+       to the socket's active tracker, which gives it up by rule 7 while
+       another socket's request is active, or home on ``CLS_WB``. At the home
+       it is sunk and forwarded from the filter.
    * - An eviction under another socket's persistent request
      - Under a persistent write the evicted tokens and data go to the
        requester. Under a persistent read the owner token and data go to

@@ -301,16 +301,20 @@ Port group                   Dir  Peer                         Content
                                                                deactivate of
                                                                slot 4, always
                                                                a write
-``lookup_*``                 in,  Agents                       Active entry
-                             out                               of a line
+``lookup_*``                 in,  Engine lanes 0 to 2, token   Active entry
+                             out  arrival, tracker             of a line, five
+                                                               ports
 ``query_*``                  in,  Request tracker              Marked entry
                              out                               of a line
-``action_*``                 out  Agents                       Forwarding
-                                                               actions, 8 deep
+``action_*``                 out  Request engine, through the  Forwarding
+                                  action merge                 actions, 8 deep
+``idle_o``                   out  Control                      Table quiet
 ===========================  ===  ===========================  ==============
 
 An action (``tsy_ptable_action_t``) carries the line, whether it has an
-active entry, and that entry's socket, slot and write flag. Section 6 gives
+active entry, and that entry's socket, slot and write flag. The top merges
+the table's actions with the kicks of token arrival and the tracker into the
+engine's one action input, round-robin (``tsy_scb_merge``). Section 6 gives
 the timing.
 
 2.7 Mesh interface
@@ -853,8 +857,15 @@ their broadcasts into one registered ``CLS_REQ`` output under a round-robin
 arbiter, steers arriving tokens to the home path when the entry index is 176
 or above, and sends the done pulses of the two paths on separate lanes. When
 both paths resend a request in one cycle, ``retry_o`` pulses in that cycle
-and once more in a later one. Escalation is not built. The persistent-table
-ports are held low and ``escalation_o`` never pulses.
+and once more in a later one. The unit top also owns the tracker's side of
+the persistent table. It grants the lowest free of the four miss slots
+(``PT_SLOTS``) when it loads an activate, frees it when it loads the
+deactivate, and passes both to the table's ``miss_*`` port through one
+register, deactivates first. Marked checks and lookups of the two paths meet
+in a round-robin, and a four-deep queue of path indices returns each answer
+to the path that asked. Yields from the engine are steered by entry index,
+and the kicks of both paths are merged. ``escalation_o`` counts the pulses of
+both paths as ``retry_o`` does. Section 3.5.3 describes escalation.
 
 3.5.1 Miss path
 ~~~~~~~~~~~~~~~
@@ -958,7 +969,8 @@ the requester as the only present and responsible copy.
 The timer of an entry starts at every broadcast. If it expires while tokens
 are still missing, the request is broadcast again with the collected tokens
 kept, ``retry_o`` pulses when that broadcast is picked, and a two-bit
-attempt count saturates. The request stays transient.
+attempt count saturates. The expiry that would send a third broadcast
+escalates the request instead (section 3.5.3).
 
 Write-backs and evicts take one of 16 slots, which acquire the line on token
 cache port 5 as agent ``{AGK_PORT, 5}``. A write-back waits for its data
@@ -1062,6 +1074,73 @@ and the filter has already reported the error. An entry taken for tokens
 alone acquires the way, adds the tokens, writes dirty data and releases. An
 entry pulses ``done`` one cycle after its release answer.
 
+3.5.3 Persistent requests
+~~~~~~~~~~~~~~~~~~~~~~~~~
+
+Every entry of both paths looks its line up in the persistent table when it
+is allocated, after every acquire answer that binds the way, at every expiry
+of its timer, and every ``POLL_WAIT`` (32) cycles while it waits after a
+yield. One lookup per entry is in flight, and a broadcast waits for the
+latest answer when the request is new, after a timeout and after any bind
+but the first. Lookups and marked checks are picked round-robin over the
+entries of a path. An answer with an active entry of any socket makes a
+transient request escalate without another broadcast (rule 6 of section
+I-5.2).
+
+An escalating entry asks the marked check and, while a marked entry of the
+line remains, asks again every 32 cycles. It then asks the unit top for a
+slot, a write for a unique or clean-unique request or a unique home snoop,
+and a read otherwise, and ``escalation_o`` pulses once the activate is
+loaded. A request without a slot waits and holds no other entry. The miss
+path keeps four reservations, one per line, so a socket never sends two
+activates for one line. The first entry of a line to ask owns the
+reservation, and others that ask for the same line ride on it. A rider
+behaves as a persistent request but sends nothing to the table. A persistent
+entry sends no broadcast. Its timer keeps running only to look the line up
+again.
+
+When an entry that owns an active reservation decides its grant, the tail of
+its chain at that moment is recorded. At each release answer the first
+waiter inherits the reservation, up to the recorded tail, and the deactivate
+is sent after the release of the last request served. A waiter that needs
+all eight tokens does not inherit a read. A home-path entry that has
+escalated keeps the way and its tokens across retried snoops until the snoop
+sent again binds and is answered, then releases to the filter and
+deactivates, so a retried home snoop always finds its persistent request.
+
+While another socket's request is active, an entry that holds the way and
+still collects gives the line up when the engine sends a yield, and sets a
+kick flag when its own lookup shows it. The kick carries the lookup answer
+and is offered round-robin into a two-entry queue, so it never stalls an
+entry. A yield is applied only while the entry still collects, and otherwise
+ignored. The outcomes are listed below.
+
+.. list-table:: Yields
+   :header-rows: 1
+   :widths: 30 70
+
+   * - Entry holds
+     - Action
+   * - Miss path, the owner token with data in its line buffer only
+     - The owner token goes home on ``CLS_WB`` with the data, dirty and poison
+       flags, and the release carries the other tokens without the owner
+       token.
+   * - Miss path, any other case
+     - The way is released with every token, the live presence and the
+       responsible copy.
+   * - Miss path, the owner token as its last token with a copy present, or
+       without the data
+     - Not served. The yield is ignored and the engine asks again at its
+       poll.
+   * - Home path
+     - A pending snoop is answered with ``MRSP_RETRY``, a dirty write in flight
+       is waited for, and the tokens are released to the filter.
+
+The release answer pulses ``done``, and a yielded entry keeps its chain. It
+then looks the line up every 32 cycles, escalates if it has not, and
+acquires again once no other socket's entry is active. A home-path entry
+answers every snoop that binds to it meanwhile with ``MRSP_RETRY``.
+
 3.6 Request engine
 ------------------
 
@@ -1086,8 +1165,17 @@ remote allocation, and the intake sends that entry's ``TOP_ACQUIRE`` on home
 filter port 0. When only one entry is free, the remote answer gets it. A
 local request that can take nothing costs an entry for the acquire and the
 release. With no free entry every request that needs one is dropped (rule 3
-of section I-5.2). Entries 88 to 95 (``RQE_PERSIST_RSV``) are not allocated
-until forwarding is built.
+of section I-5.2). Entries 88 to 95 (``RQE_PERSIST_RSV``) serve only
+forwarding.
+
+Every request is also looked up on its lane's persistent-table port when it
+is accepted, and the answer returns three cycles later. A request is ignored
+when the line has an active persistent entry of any socket (rule 3). A
+remote lookup answer waits at the head of its lane queue for that check, and
+a blocked request takes no entry. A local request takes its entry and sends
+its acquire before the check returns, so the home's traversal does not grow.
+The check reaches the entry before the acquire answer, and a blocked entry
+releases the way as found, or frees at once when the way is busy.
 
 Every stream out of the entries has a round-robin pick over the 96 entries
 and a one-entry hold register, so each stream moves one entry a cycle. The
@@ -1172,9 +1260,55 @@ while the take is in flight releases with those fields right after the
 take's answer, without a read. The write-pending flag is always released as
 found.
 
-Persistent forwarding is not built. ``action_ready_o`` is high, token cache
-port 7 is idle, and an assertion fires if an action arrives. Rule 3's check
-for another socket's active persistent request is not made.
+An action whose active entry belongs to another socket takes a forwarding
+entry, the lowest free entry of the reserve, or the lowest free transient
+entry in a cycle without a remote allocation when the reserve is full. Any
+other action is consumed at once, and ``action_ready_o`` is low while no
+entry can be given. An action for a line whose reserved forwarding entry has
+not yet decided on an acquire answer is merged into it, and the entry takes
+the newer socket, slot and write flag. An accepted action also drops every
+transient entry of its line that still waits for the way, because its
+request would now be ignored. A forwarding entry acquires the line on token
+cache port 7 or home filter port 3, is never cancelled and never times out.
+The outcomes of its acquire are listed below.
+
+.. list-table:: Forwarding entry acquire answers
+   :header-rows: 1
+   :widths: 40 60
+
+   * - Answer
+     - Action
+   * - ``TRS_BUSY``, a tracker
+     - ``yield`` to that tracker entry, then deferred until its done pulse or
+       the next poll
+   * - ``TRS_BUSY``, an engine entry
+     - Deferred until that entry's done pulse or the next poll
+   * - ``TRS_BUSY``, a port, or ``TRS_SET_FULL`` and ``TRS_SET_BUSY`` on a
+       local line
+     - Deferred until the next poll
+   * - ``TRS_SET_FULL``, ``TRS_SET_BUSY`` on a remote line, ``TRS_POISON``
+     - Freed, nothing is held
+   * - Bound, local line with write-pending set
+     - Released as found, then deferred until the next poll
+   * - Bound, no other socket's request active after a merge
+     - Released as found
+   * - Bound otherwise
+     - The persistent rows of tables 5.1 and 5.2
+   * - Remote line with the owner token and no responsible copy, or a snoop
+       that needed data and returned none
+     - Released with nothing sent, and the table's re-send serves the line
+       later
+
+A persistent write is served as a transient ``OP_GETM``. A persistent read
+of a local line sends one token with the owner token, the data and its dirty
+flag, and leaves ``h - 1`` tokens at home. A persistent read of a remote line
+snoops only the responsible copy when another copy stays, sends the owner
+token with the data and keeps ``t - 1`` tokens. When the responsible copy is
+the only copy, or ``t`` is 1, every token is sent and every copy snooped.
+``OP_TOKENS`` goes on ``CLS_RSP`` to the action's socket with the slot as
+tag, which the receiver does not use. The entry does not check the table
+again before it sends, so a forward can be stale, and the receiver then
+sends the tokens home.
 
 3.7 Token arrival
 -----------------
@@ -1226,7 +1360,11 @@ Errors are reported with code 0x10 and the line address on the tracker's
 source. A packet with more than eight tokens is counted as eight. A home
 count that would pass eight is set to eight. When a packet over eight and a
 report of the home filter port fall in one cycle, the latter is kept. Rule
-5a is not served, and ``lookup_valid_o`` stays low. ``idle_o`` is high when
+5a is served at the home. Every packet of a local line is looked up in the
+persistent table on port 3 as it is taken in. The packet is sunk as above,
+and when its tokens were added at home or handed to a tracker while the
+lookup showed another socket's active entry, a kick with that entry is
+pushed into a two-entry queue, which drops a kick when it is full. ``idle_o`` is high when
 no slot or write buffer is busy, every queue is empty and no tag operation
 is in flight. The unit takes one packet a cycle through the token cache
 (1.00 measured by ``arrival_throughput``). A local packet that is sunk takes
@@ -1469,19 +1607,33 @@ Query              None                         Whether a marked entry of the
                                                 an own activate.
 =================  ===========================  =============================
 
-Lookups and queries answer after a fixed three cycles, cannot be refused,
-and see every update accepted before them. The active entry of a line is the
-valid entry of the lowest socket number, and among one socket's entries the
-lowest slot, although a socket holds at most one entry per line. A
-deactivate takes its line from the table entry, not from the message.
+The table has five lookup ports (``PT_LOOKUPS``), one for each intake lane
+of the request engine, one for token arrival and one for the tracker, and one
+query port for the tracker. Each port has its own compare and pick. Lookups
+and queries answer after a fixed three cycles, cannot be refused, and see
+every update accepted before them. The active entry of a line is the valid
+entry of the lowest socket number, and among one socket's entries the lowest
+slot, although a socket holds at most one entry per line. A deactivate takes
+its line from the table entry, not from the message.
+
 An action is sent when the line's active socket or slot changes, or the line
-gains or loses its active entry. It goes to the agent holding the line's
-state, found through the token cache or home filter entry, or to the bank
-pipeline when no agent holds it. Actions are queued in order. The table
-stops accepting updates while the action or broadcast queue lacks room for
-every update in its pipeline, which holds back only the persistent class,
+gains or loses its active entry. Actions are queued in order and go to the
+request engine, which finds the agent that holds the line (section 3.6). The
+table stops accepting updates while the action or broadcast queue lacks room
+for every update in its pipeline, which holds back only the persistent class,
 because it has its own credits. Its ports stay closed until the first edge
 after reset.
+
+Token arrival and the tracker send kicks, which are actions of their own for
+a line whose tokens they have just placed while another socket's request is
+active. Kicks may be dropped when their queue is full, so the table also
+re-sends actions. After ``RESEND_PERIOD`` (128) cycles with an empty action
+queue, the next entry in socket and slot order that is the active entry of
+its line and belongs to another socket passes the update pipeline as a
+message that changes nothing, and stage 2 sends its line's action. Two
+re-sends leave at least ``RESEND_PERIOD`` cycles apart. ``idle_o`` is high
+when no message is in the pipeline, no re-send waits and both queues are
+empty.
 
 ============================================================================
 7 Reset
