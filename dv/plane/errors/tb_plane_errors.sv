@@ -443,7 +443,7 @@ module tb_plane_errors #(
     rng_seed(seed);
     link_plane_pkg::rng_seed(seed);
     operations = 6;
-    watchdog   = 12_000;
+    watchdog   = 8_000;
     void'($value$plusargs("ops=%d", operations));
     void'($value$plusargs("watchdog=%d", watchdog));
     if (!(test_name inside {"cntl_parity", "hdr_parity", "data_parity", "end_error", "tc_double",
