@@ -1338,3 +1338,192 @@ and is caught by its table test. M02, M10, M20 and M22 flip the reset value
 of a register that is written before it is read, so no test can see them.
 M20 and M22 are proved equivalent. The proofs of M02 and M10 did not end
 within 30 minutes, so both are waived, which uses both waivers.
+
+============================================================================
+7 Error Paths
+============================================================================
+
+The error paths of section I9 are tested at the top level in
+``tb_plane_errors`` (``dv/plane/errors/``). Three ``tsy_scb`` instances
+stand for sockets 0, 1 and 3 with 4,096-line token caches and home filters.
+Sockets 0 and 1 are joined on port 0 and sockets 1 and 3 on port 1, each link
+through two link models of one cycle (``dv/link/plane/link_model.sv``). The
+five other ports end in an absent peer (``absent_peer.sv``), which plays a
+socket that holds no tokens and never requests. It answers the activation
+handshake, grants CXS credits, sends ``OP_LC_UP`` with the initial credits of
+section I3.6, takes every packet, and returns its class credits in
+``OP_LC_CREDIT``. The mesh agents and the reference model of section 1 are
+reused, and the link packets of every port feed the model at the sender's
+pins and, on the two real links, at the receiver's pins.
+
+7.1 Traffic and the probe
+-------------------------
+
+Clusters 0 to 3 of every socket run random loads and stores of 6
+operations each on lines of their own, so no two requesters meet on a line,
+and flush their caches at the end. The lines fall into the three groups
+below. Lines in the token cache or home filter set of the probe lines are
+left out.
+
+=============  ========================================================
+Group          Lines
+=============  ========================================================
+Port 0         Socket 0 on lines homed at 1, socket 1 on lines homed at 0
+Port 1         Socket 1 on lines homed at 3, socket 3 on lines homed at 1
+Local          Each socket on lines of its own home
+=============  ========================================================
+
+Cluster 15 is the probe. It has no agent, so the test sends its requests and
+reads its answers, including answers that the cluster model would reject.
+Every test runs in three phases, each waiting until the background traffic
+has completed and no token is in flight or held without a copy. Traffic on
+all groups comes first. The fault follows while the background runs on the
+port 1 and local groups only, so port 0 carries nothing but the probe while
+a link fault is armed. The tests without a link fault keep all groups in
+this phase, except that only the port 0 and local groups of sockets 0 and 1
+run before socket 3 joins in ``errors_not_joined``. All groups run again after the fault, except that a lost link
+leaves port 1 and the local groups. The reference model's drain check ends
+the test.
+
+7.2 Records and interrupt
+-------------------------
+
+Every test enables ``IRQ_ENABLE.ERR0`` on the socket that records the
+error, and the interrupt of every other socket must stay low throughout.
+The record is read over APB after the fault and checked as follows:
+``VALID``, ``CODE`` and ``FATAL`` of the class in section I9, ``COUNT`` of
+one per injected fault with ``OVERFLOW`` set only for a second one,
+``ERR0_INFO`` with the port of a link error, the way, set and bank of a tag
+array error, or zero, and the line address. Then ``irq_o`` and
+``IRQ_STATUS.ERR0`` must be set, a write of one to ``VALID`` and
+``OVERFLOW`` must clear both and lower ``irq_o``, and a write of zero to
+``ERR0_COUNT`` must read back. At the end no socket may hold a record in
+``ERR1`` or a further record in ``ERR0``. The sender of a lost link is
+exempt, because its ``DEACTIVATE`` may time out (code 0x07).
+
+Link error records carry no line address, so their ``ERR0_ADDR`` must read
+zero. The tag array location of a line follows section 3.1 at the reduced
+size: the bank is the low line address bits XOR the low tag bits, and the
+set the next five bits in the token cache (32 sets a bank) and six in the
+home filter (64 sets a bank).
+
+7.3 Tests
+---------
+
+The tests are listed below. Link faults are planted by the link model on the
+named direction of port 0, and double-bit errors by flipping two bits of way
+0 of the line's set in the RAM wrapper
+(``u_scb.u_tcache.u_array.g_bank[b].u_bank.g_way[0].u_ram.memory_q``, and
+``u_hfilter`` for the home filter).
+
+.. list-table:: Error path tests
+   :header-rows: 1
+   :widths: 20 40 40
+
+   * - Test
+     - Fault and probe
+     - Checks
+   * - ``errors_cntl_parity``
+     - A CXSCNTL bit flipped in the flit of a probe read from socket 0 to
+       socket 1, with socket 0's ``REQ_TIMEOUT`` beyond the test
+     - Socket 1 records 0x01 on port 0, ``LINK_ACK`` clear and
+       ``LINK_DOWN`` set. Socket 0 records 0x06 on port 0 with its
+       interrupt disabled, so ``IRQ_STATUS`` reads zero. Port 1 traffic goes
+       on.
+   * - ``errors_hdr_parity``
+     - A header bit of the same read flipped
+     - As above with code 0x03
+   * - ``errors_data_parity``
+     - A line bit of the answer from socket 1 to socket 0 flipped
+     - Socket 0 records 0x04 (deferred) on port 0, and the probe gets
+       ``MDAT_COMP_DATA`` with ``poison``. The probe evicts it, reads the
+       line again after the fault and must get clean data.
+   * - ``errors_end_error``
+     - ENDERROR on the probe read from socket 0 to socket 1, with a
+       ``REQ_TIMEOUT`` of 300
+     - Socket 1 records 0x05 on port 0, the read completes with the
+       latest data after its timeout, and ``CNT_RETRIES`` of socket 0 rises.
+       Port 0 traffic goes on after the fault.
+   * - ``errors_tc_double``
+     - Double-bit error in socket 0's token cache set of a line homed at
+       socket 1, then probe reads of two lines of that set
+     - Record 0x0C with way, set, bank and the first line, a count of one,
+       and both reads answered with ``MDAT_COMP_DATA`` and ``poison``
+   * - ``errors_hf_double``
+     - Double-bit error in socket 1's home filter set of a local line, then
+       home snoops of two lines of that set
+     - Record 0x0D as above, and both snoops answered with
+       ``MDAT_SNP_RESP_DATA`` in ``MST_SC`` with ``poison``
+   * - ``errors_bad_request``
+     - A probe read of a local line and a line write from a cluster
+     - Both answered with ``MRSP_ERROR``. Record 0x11 with the first line,
+       ``INFO`` zero, a count of two and ``OVERFLOW``.
+   * - ``errors_not_joined``
+     - Socket 3 linked but not joined, a probe read and an evict from it,
+       then the join
+     - As above with code 0x12. Socket 3 then takes part in the traffic
+       after the fault.
+
+7.4 Results today
+-----------------
+
+The tests were run with seed 1 on the committed RTL. The results are listed
+below with the cycles of the Poppy run.
+
+.. list-table:: Error path results
+   :header-rows: 1
+   :widths: 24 12 14 12 38
+
+   * - Test
+     - Poppy
+     - Verilator
+     - Cycles
+     - Finding
+   * - ``errors_cntl_parity``
+     - Fail
+     - Not built
+     - 8,000
+     - One corrupted flit counted as two errors, and socket 1's port 1
+       requests stop once port 0 is down
+   * - ``errors_hdr_parity``
+     - Fail
+     - Not built
+     - 8,000
+     - Socket 1's port 1 requests stop once port 0 is down
+   * - ``errors_data_parity``
+     - Pass
+     - Not built
+     - 3,332
+     -
+   * - ``errors_end_error``
+     - Pass
+     - Not built
+     - 3,423
+     -
+   * - ``errors_tc_double``
+     - Fail
+     - Not built
+     - 3,303
+     - Both reads of the fenced set answered with ``MRSP_ERROR``, the
+       record as expected
+   * - ``errors_hf_double``
+     - Pass
+     - Not built
+     - 3,543
+     -
+   * - ``errors_bad_request``
+     - Pass
+     - Not built
+     - 3,303
+     -
+   * - ``errors_not_joined``
+     - Pass
+     - Not built
+     - 3,181
+     -
+
+A passing run takes about 55 seconds of processor time in Poppy, and 37
+seconds of wall-clock time on an idle machine. The Verilator build of the
+three bridges was stopped by the system after 16 minutes while compiling,
+so the tests run in Poppy only, and they are listed as known issues with
+the three failures above.
