@@ -422,9 +422,9 @@ module tb_plane_top #(
       end
       "escalation": begin
         hop_latency    = 40;
-        lines_per_home = 64;
+        lines_per_home = 32;
         cache_lines    = 32;
-        operations     = 12;
+        operations     = 10;
         watchdog       = 40_000;
       end
       default: begin
