@@ -56,23 +56,14 @@ module tsy_req_engine_answers
     output logic [   LINE_W-1:0] buffer_data_o
 );
 
-  // Persistent request of a forwarding entry
-  function automatic tsy_rqe_target_t target_of(tsy_rqe_entry_t record);
-    tsy_rqe_target_t target;
-    target.active = record.active;
-    target.socket = record.src;
-    target.slot   = PSLOT_W'(record.tag);
-    target.write  = record.write;
-    return target;
-  endfunction
-
-  // A transient local request blocked by the persistent table check takes
-  // nothing and does not wait for a busy way
-  function automatic tsy_rqe_decision_t local_decide(
-      tsy_tag_status_e status, tsy_agent_t agent, tsy_hf_fields_t fields, tsy_rqe_entry_t record);
+  // A transient request blocked by the persistent table check takes nothing
+  // and does not wait for a busy way
+  function automatic tsy_rqe_decision_t local_decide(tsy_tag_status_e status, tsy_agent_t agent,
+                                                     tsy_hf_fields_t fields, logic write,
+                                                     logic cancelled, logic blocked);
     tsy_rqe_decision_t decision;
-    decision = hf_decide(status, agent, fields, record.write, record.cancelled || record.blocked);
-    if (record.blocked && (decision.next == RQE_DEFER)) begin
+    decision = hf_decide(status, agent, fields, write, cancelled || blocked);
+    if (blocked && (decision.next == RQE_DEFER)) begin
       decision.next = RQE_FREE;
     end
     return decision;
@@ -80,13 +71,14 @@ module tsy_req_engine_answers
 
   // The same for a remote line, whose request can only be blocked while it
   // waits for a tracker
-  function automatic tsy_rqe_decision_t remote_decide(
-      tsy_tag_status_e status, tsy_agent_t agent, tsy_tc_fields_t fields, tsy_rqe_entry_t record);
+  function automatic tsy_rqe_decision_t remote_decide(tsy_tag_status_e status, tsy_agent_t agent,
+                                                      tsy_tc_fields_t fields, logic write,
+                                                      logic blocked);
     tsy_rqe_decision_t decision;
-    decision = tc_decide(status, agent, fields, record.write);
-    if (record.blocked && (decision.next == RQE_DEFER)) begin
+    decision = tc_decide(status, agent, fields, write);
+    if (blocked && (decision.next == RQE_DEFER)) begin
       decision.next = RQE_FREE;
-    end else if (record.blocked && (decision.next != RQE_FREE)) begin
+    end else if (blocked && (decision.next != RQE_FREE)) begin
       decision.next = RQE_REL_REQ;
       decision.plan = '0;
       decision.keep = fields;
@@ -122,7 +114,11 @@ module tsy_req_engine_answers
 
   assign tc_index = tc_rsp_q.id[RQE_IDX_W-1:0];
   assign tc_decision = remote_decide(
-      tc_rsp_q.status, tc_rsp_q.agent, tc_rsp_q.fields, entry_i[tc_index]
+      tc_rsp_q.status,
+      tc_rsp_q.agent,
+      tc_rsp_q.fields,
+      entry_i[tc_index].write,
+      entry_i[tc_index].blocked
   );
 
   always_comb begin
@@ -134,6 +130,7 @@ module tsy_req_engine_answers
       tc_answer_o.next       = tc_decision.next;
       tc_answer_o.load       = 1'b1;
       tc_answer_o.wait_agent = tc_decision.wait_agent;
+      tc_answer_o.again      = tc_decision.again;
       tc_answer_o.plan       = tc_decision.plan;
       tc_answer_o.keep       = tc_decision.keep;
     end
@@ -170,8 +167,8 @@ module tsy_req_engine_answers
       forward_rsp_q.status,
       forward_rsp_q.agent,
       forward_rsp_q.fields,
-      target_of(
-          entry_i[forward_index])
+      entry_i[forward_index].active,
+      entry_i[forward_index].write
   );
 
   always_comb begin
@@ -183,6 +180,7 @@ module tsy_req_engine_answers
       forward_answer_o.next       = forward_decision.next;
       forward_answer_o.load       = 1'b1;
       forward_answer_o.wait_agent = forward_decision.wait_agent;
+      forward_answer_o.again      = forward_decision.again;
       forward_answer_o.plan       = forward_decision.plan;
       forward_answer_o.keep       = forward_decision.keep;
     end
@@ -218,11 +216,22 @@ module tsy_req_engine_answers
 
   always_comb begin
     if (entry_i[hf_index].forward) begin
-      hf_decision = hf_forward(hf_rsp_q.status, hf_rsp_q.agent, hf_rsp_q.fields,
-                               target_of(entry_i[hf_index]));
+      hf_decision = hf_forward(
+        hf_rsp_q.status,
+        hf_rsp_q.agent,
+        hf_rsp_q.fields,
+        entry_i[hf_index].active,
+        entry_i[hf_index].write
+      );
     end else begin
-      hf_decision =
-          local_decide(hf_rsp_q.status, hf_rsp_q.agent, hf_rsp_q.fields, entry_i[hf_index]);
+      hf_decision = local_decide(
+        hf_rsp_q.status,
+        hf_rsp_q.agent,
+        hf_rsp_q.fields,
+        entry_i[hf_index].write,
+        entry_i[hf_index].cancelled,
+        entry_i[hf_index].blocked
+      );
     end
   end
 
@@ -281,7 +290,12 @@ module tsy_req_engine_answers
 
   assign acquire_index = acquire_rsp_q.id[RQE_IDX_W-1:0];
   assign acquire_decision = local_decide(
-      acquire_rsp_q.status, acquire_rsp_q.agent, acquire_rsp_q.fields, entry_i[acquire_index]
+      acquire_rsp_q.status,
+      acquire_rsp_q.agent,
+      acquire_rsp_q.fields,
+      entry_i[acquire_index].write,
+      entry_i[acquire_index].cancelled,
+      entry_i[acquire_index].blocked
   );
 
   always_comb begin
@@ -291,6 +305,7 @@ module tsy_req_engine_answers
     acquire_answer_o.next           = acquire_decision.next;
     acquire_answer_o.load           = 1'b1;
     acquire_answer_o.wait_agent     = acquire_decision.wait_agent;
+    acquire_answer_o.again          = acquire_decision.again;
     acquire_answer_o.plan           = acquire_decision.plan;
     acquire_answer_o.keep           = acquire_decision.keep;
     acquire_answer_o.restore_tokens = acquire_rsp_q.fields.tokens;
@@ -412,6 +427,7 @@ module tsy_req_engine_answers
     acquire_rsp_q.way,
     acquire_rsp_q.state,
     read_data_i.state,
+    snoop_plan.invalidate,
     snoop_done_i.id[AGENT_IDX_W-1:RQE_IDX_W],
     snoop_done_i.addr
   };

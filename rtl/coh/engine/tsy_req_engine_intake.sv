@@ -302,7 +302,9 @@ module tsy_req_engine_intake
   logic           [NUM_LANES-1:0]                                    result_taken;
   logic           [NUM_LANES-1:0][    RQE_SLOTS-1:0]                 local_take;
   tsy_rqe_check_t [NUM_LANES-1:0]                                    check_d;
-  tsy_rqe_check_t [NUM_LANES-1:0]                                    check_q;
+  logic           [NUM_LANES-1:0]                                    check_valid_q;
+  logic           [NUM_LANES-1:0][    RQE_IDX_W-1:0]                 check_index_q;
+  logic           [NUM_LANES-1:0]                                    check_blocked_q;
 
   for (genvar lane = 0; lane < NUM_LANES; lane++) begin : g_check
     assign lookup_valid_o[lane] = lane_accept[lane];
@@ -349,18 +351,20 @@ module tsy_req_engine_intake
 
     always_ff @(posedge clk_i or negedge rst_ni) begin
       if (!rst_ni) begin
-        check_q[lane].valid <= 1'b0;
+        check_valid_q[lane] <= 1'b0;
       end else begin
-        check_q[lane].valid <= check_d[lane].valid;
+        check_valid_q[lane] <= check_d[lane].valid;
       end
     end
 
     always_ff @(posedge clk_i) begin
-      check_q[lane].index   <= check_d[lane].index;
-      check_q[lane].blocked <= check_d[lane].blocked;
+      check_index_q[lane]   <= check_d[lane].index;
+      check_blocked_q[lane] <= check_d[lane].blocked;
     end
 
-    assign check_o[lane] = check_q[lane];
+    assign check_o[lane].valid   = check_valid_q[lane];
+    assign check_o[lane].index   = check_index_q[lane];
+    assign check_o[lane].blocked = check_blocked_q[lane];
 
     // Check flags of every slot, cleared when the slot is taken again
     for (genvar slot = 0; slot < RQE_SLOTS; slot++) begin : g_slot

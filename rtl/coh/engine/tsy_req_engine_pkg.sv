@@ -292,9 +292,10 @@ package tsy_req_engine_pkg;
 
   // Local line under another socket's persistent request
   function automatic tsy_rqe_decision_t hf_forward(tsy_tag_status_e status, tsy_agent_t agent,
-                                                   tsy_hf_fields_t fields, tsy_rqe_target_t target);
+                                                   tsy_hf_fields_t fields, logic active,
+                                                   logic write);
     tsy_rqe_decision_t decision;
-    decision = hf_decide(status, agent, fields, 1'b1, !target.active);
+    decision = hf_decide(status, agent, fields, 1'b1, !active);
     unique case (status)
       TRS_BUSY: begin
         decision = forward_busy(agent);
@@ -307,8 +308,8 @@ package tsy_req_engine_pkg;
       end
 
       TRS_ACQUIRED, TRS_ALLOCATED: begin
-        decision.again = target.active && fields.write_pending;
-        if (target.active && !target.write && !fields.write_pending) begin
+        decision.again = active && fields.write_pending;
+        if (active && !write && !fields.write_pending) begin
           decision.plan = '0;
           decision.keep.tokens = fields.tokens;
           decision.keep.owner = fields.owner;
@@ -334,7 +335,8 @@ package tsy_req_engine_pkg;
   // Remote line under another socket's persistent request. A read takes
   // only the owner token unless no cluster copy would remain.
   function automatic tsy_rqe_decision_t tc_forward(tsy_tag_status_e status, tsy_agent_t agent,
-                                                   tsy_tc_fields_t fields, tsy_rqe_target_t target);
+                                                   tsy_tc_fields_t fields, logic active,
+                                                   logic write);
     tsy_rqe_decision_t                    decision;
     logic              [NUM_CLUSTERS-1:0] others;
     others                     = fields.presence;
@@ -342,10 +344,10 @@ package tsy_req_engine_pkg;
     decision                   = tc_decide(status, agent, fields, 1'b1);
     if (status == TRS_BUSY) begin
       decision = forward_busy(agent);
-    end else if ((status == TRS_ACQUIRED) && !target.active) begin
+    end else if ((status == TRS_ACQUIRED) && !active) begin
       decision.next = RQE_REL_REQ;
       decision.plan = '0;
-    end else if ((status == TRS_ACQUIRED) && !target.write) begin
+    end else if ((status == TRS_ACQUIRED) && !write) begin
       decision.next = RQE_REL_REQ;
       decision.plan = '0;
       if (fields.owner && fields.resp_valid) begin
