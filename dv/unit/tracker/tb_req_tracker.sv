@@ -756,6 +756,7 @@ module tb_req_tracker;
       "yield_keep":        test_yield_keep();
       "chain_slot":        test_chain_slot();
       "slots":             test_slots();
+      "yield_last":        test_yield_last();
       "all": begin
         test_read_miss();
         test_write_miss();
@@ -774,6 +775,7 @@ module tb_req_tracker;
         test_yield_keep();
         test_chain_slot();
         test_slots();
+        test_yield_last();
       end
       default: begin
         errors++;

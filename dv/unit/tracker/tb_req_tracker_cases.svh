@@ -741,3 +741,54 @@
     table_clear(line_b);
     table_clear(line_c);
   endtask
+
+  // A yield of the owner token as the last token, with a copy still present,
+  // invalidates that copy and then sends everything home
+  task automatic test_yield_last();
+    line_t             line = remote_line(22);
+    pt_update_t        update;
+    tsy_mesh_crsp_t    answer;
+    tsy_mesh_snp_req_t request;
+    tsy_pkt_t          home;
+    tsy_mesh_cdat_t    grant;
+    tsy_tc_rsp_t       way;
+
+    tc_preset(line, fields(1, 1'b1, 1'b0, 16'h0006, 1, 1'b1));
+    pt_active[line] = '{1'b1, 3'd5, 3'd1, 1'b1};
+    send_req(3, 90, MREQ_READ_UNIQUE, line);
+    wait_update(update);
+    bcast_q.delete();
+    bcast_time_q.delete();
+
+    // The responsible copy writes back into the collecting entry
+    send_req(1, 91, MREQ_WRITE_BACK, line);
+    send_write_data(1, 91, 1'b1, pattern(22));
+    wait_rsp(answer);
+    check(answer.cluster == 4'd1 && answer.opcode == MRSP_COMP, "write-back handed to the entry");
+
+    send_yield(0, line);
+    wait_snoop(request);
+    check(request.opcode == MSNP_CLEAN_INV && request.presence == 16'h0004 && request.addr == line,
+          "yield invalidates the copy left before the last token goes");
+    check(home_q.size() == 0, "nothing goes home before the copy is invalid");
+    send_snoop_done(request, 1'b0, 1'b0, '0);
+    wait_home(home);
+    check(home.hdr.cls == CLS_WB && home.hdr.tokens == 4'd1 && home.hdr.owner && home.hdr.dirty
+          && home.hdr.has_data && home.data == pattern(22),
+          "last token goes home with the written line");
+    wait_done(0);
+    tc_lookup(line, way);
+    check(way.status == TRS_MISS, "way freed after the last token left");
+
+    pt_active[line] = '{1'b1, SOCKET, update.slot, 1'b1};
+    repeat (4 * POLL) @(posedge clk);
+    send_tokens(0, line, 8, 1'b1, 1'b1, 1'b1, pattern(23));
+    wait_data(grant);
+    check(grant.cluster == 4'd3 && grant.txn == 8'd90 && grant.state == MST_UD
+          && grant.data == pattern(23), "request completes with the tokens forwarded later");
+    send_ack(3, 90);
+    wait_done(0);
+    wait_update(update);
+    check(update.deactivate, "deactivate after completion");
+    table_clear(line);
+  endtask

@@ -166,6 +166,7 @@ module tsy_trk_miss_entry
   logic seeking;
   logic yield_home;
   logic yield_stuck;
+  logic yield_last;
   logic yield_now;
   logic rider_free;
 
@@ -210,12 +211,11 @@ module tsy_trk_miss_entry
                    && (phase_q != MPH_REFUSE);
 
   // A yield sends the owner token home when its data is only in the line
-  // buffer. With that token as the last one and a copy still present, the
-  // copy would be left without a token, so the yield is ignored and the
-  // request engine asks again later.
+  // buffer. When that token is the last one, the copies still present are
+  // invalidated first, so that none is left without a token.
   assign yield_home = owner_q && !resp_live;
-  assign yield_stuck = yield_home && (!data_valid_q || ((tokens_q == TOKEN_W'(1))
-                                                         && (presence_live != '0)));
+  assign yield_last = yield_home && (tokens_q == TOKEN_W'(1)) && (presence_live != '0);
+  assign yield_stuck = yield_home && !data_valid_q;
   assign yield_now = yield_pending_q && !event_now && (snoop_q == SNP_IDLE) && !tokens_ready
                      && !yield_stuck;
 
@@ -491,7 +491,12 @@ module tsy_trk_miss_entry
         if (yield_now) begin
           yield_pending_d = 1'b0;
           if (yield_home) begin
-            phase_d = MPH_YIELD_WB;
+            phase_d = yield_last ? MPH_YIELD_SNOOP : MPH_YIELD_WB;
+            if (yield_last) begin
+              snoop_opcode_d = MSNP_CLEAN_INV;
+              snoop_mask_d   = presence_live;
+              snoop_d        = SNP_WANT;
+            end
             grant_d = '{
                 writeback: 1'b1,
                 with_data: 1'b1,
@@ -587,6 +592,18 @@ module tsy_trk_miss_entry
       MPH_REFUSE: begin
         if (grant_issue_i) begin
           phase_d = MPH_FREE;
+        end
+      end
+
+      MPH_YIELD_SNOOP: begin
+        if ((snoop_q == SNP_WANT) && snoop_issue_i) begin
+          snoop_d = SNP_BUSY;
+        end
+        if (snoop_done_valid_i) begin
+          snoop_d       = SNP_DONE;
+          phase_d       = MPH_YIELD_WB;
+          leave_mask_d  = leave_mask_q | snoop_mask_q;
+          grant_d.dirty = grant_q.dirty || (snoop_done_has_data_i && snoop_done_dirty_i);
         end
       end
 
@@ -744,7 +761,8 @@ module tsy_trk_miss_entry
   assign want_bcast_o = (phase_q == MPH_ACTIVE) && bcast_pending_q && transient && !bcast_hold_q;
   assign bcast_write_o = write_kind;
   assign bcast_retry_o = bcast_retry_q;
-  assign want_snoop_o = (phase_q == MPH_ACTIVE) && (snoop_q == SNP_WANT);
+  assign want_snoop_o = ((phase_q == MPH_ACTIVE) || (phase_q == MPH_YIELD_SNOOP))
+                        && (snoop_q == SNP_WANT);
   assign snoop_opcode_o = snoop_opcode_q;
   assign snoop_presence_o = snoop_mask_q;
   assign want_grant_o = (phase_q == MPH_GRANT) || (phase_q == MPH_REFUSE)

@@ -44,21 +44,22 @@ package tsy_trk_miss_pkg;
   // ===========================================================================
 
   typedef enum logic [3:0] {
-    MPH_FREE       = 4'd0,
-    MPH_ACQ_REQ    = 4'd1,
-    MPH_ACQ_WAIT   = 4'd2,
-    MPH_RETRY      = 4'd3,
-    MPH_CHAINED    = 4'd4,
-    MPH_ACTIVE     = 4'd5,
-    MPH_GRANT      = 4'd6,
-    MPH_ACK_WAIT   = 4'd7,
-    MPH_REL_REQ    = 4'd8,
-    MPH_REL_WAIT   = 4'd9,
-    MPH_REFUSE     = 4'd10,
-    MPH_YIELD_WB   = 4'd11,
-    MPH_YIELD_REL  = 4'd12,
-    MPH_YIELD_WAIT = 4'd13,
-    MPH_PARKED     = 4'd14
+    MPH_FREE        = 4'd0,
+    MPH_ACQ_REQ     = 4'd1,
+    MPH_ACQ_WAIT    = 4'd2,
+    MPH_RETRY       = 4'd3,
+    MPH_CHAINED     = 4'd4,
+    MPH_ACTIVE      = 4'd5,
+    MPH_GRANT       = 4'd6,
+    MPH_ACK_WAIT    = 4'd7,
+    MPH_REL_REQ     = 4'd8,
+    MPH_REL_WAIT    = 4'd9,
+    MPH_REFUSE      = 4'd10,
+    MPH_YIELD_WB    = 4'd11,
+    MPH_YIELD_REL   = 4'd12,
+    MPH_YIELD_WAIT  = 4'd13,
+    MPH_PARKED      = 4'd14,
+    MPH_YIELD_SNOOP = 4'd15
   } tsy_trk_phase_e;
 
   // Escalation of an entry to a persistent request
