@@ -1128,10 +1128,9 @@ ignored. The outcomes are listed below.
    * - Miss path, any other case
      - The way is released with every token, the live presence and the
        responsible copy.
-   * - Miss path, the owner token as its last token with a copy present, or
-       without the data
-     - Not served. The yield is ignored and the engine asks again at its
-       poll.
+   * - Miss path, the owner token as its last token with a copy present
+     - The copies are invalidated with ``MSNP_CLEAN_INV`` first, then the
+       token goes home with the data and the release frees the way.
    * - Home path
      - A pending snoop is answered with ``MRSP_RETRY``, a dirty write in flight
        is waited for, and the tokens are released to the filter.
