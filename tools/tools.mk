@@ -20,3 +20,10 @@ LINT_VERILATOR = $(VERILATOR) --lint-only -Wall -Wno-fatal --assert rtl/lint/ver
 LINT_SLANG     = $(SLANG) --quiet --error-limit=50
 
 export SIM_RUN POPPY VERILATOR
+
+# Synthesis of one top: gatesyn under a memory cap, threads shared with others
+SYNTH_RUN       = tools/run_synth
+SYNTH_THREADS  ?= 2
+SYNTH_MEMORY_KB ?= 6291456
+
+export SYNTH_THREADS SYNTH_MEMORY_KB GATESYN
