@@ -76,6 +76,19 @@ module tsy_flit_packer
     end
   end
 
+  // Starvation limit
+  // The limit comes from a control register, so it is taken a cycle late to
+  // keep the wait compare off the input port on the header credit path.
+  logic [7:0] req_starve_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      req_starve_q <= '1;
+    end else begin
+      req_starve_q <= req_starve_i;
+    end
+  end
+
   // ===========================================================================
   // Staging queues
   // ===========================================================================
@@ -170,7 +183,7 @@ module tsy_flit_packer
       .space_i         (space),
       .lc_up_req_i     (lc_up_req_i),
       .crd_idle_i      (crd_idle_i),
-      .req_starve_i    (req_starve_i),
+      .req_starve_i    (req_starve_q),
       .head_valid_i    (head_valid),
       .head_i          (head),
       .pop_count_o     (pop_count),
