@@ -121,6 +121,11 @@ foreach line [read_lines $out_dir/estimate.rpt] {
   }
 }
 puts $summary "estimate_slack $estimate_slack"
+foreach line [read_lines $out_dir/estimate.rpt] {
+  if {[regexp {^Path from (\S+) to (\S+): .* slack (\S+)$} $line -> start end value]} {
+    puts $summary "estimate_path $value $start $end"
+  }
+}
 set module ""
 foreach line [read_lines $out_dir/cells.rpt] {
   if {[regexp {^=== (\S+) ===$} $line -> module]} {
