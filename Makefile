@@ -1,5 +1,5 @@
 # =============================================================================
-# Makefile : lint, test, elab and model targets
+# Makefile : lint, test, elab, synth and model targets
 # =============================================================================
 
 BUILD  ?= build
@@ -19,7 +19,7 @@ SHIPPED = tsy_link_agent:rtl/tsy_link_agent.f \
           tsy_scb:rtl/scb.f
 
 
-.PHONY: all lint test elab model sim mutants clean
+.PHONY: all lint test elab synth model sim mutants clean
 
 all: lint test elab
 
@@ -56,6 +56,27 @@ elab: | $(BUILD)
 	  echo "elab $$top"; \
 	  $(ELAB_RUN) $$top $$lists; \
 	done
+
+# -----------------------------------------------------------------------------
+# Synthesis at 450 MHz, slow corner: each unit alone, then the whole top
+# -----------------------------------------------------------------------------
+SYNTH_UNITS = tsy_cxs_port tsy_flit_packer tsy_rx_buffer tsy_router \
+              tsy_link_agent tsy_mesh_if tsy_tcache tsy_hfilter tsy_ptable \
+              tsy_req_tracker tsy_req_engine tsy_token_arrival tsy_ctrl
+SYNTH_TOP   = tsy_scb
+SYNTH_SDC   = syn/tsy_scb.sdc
+SYNTH_RAMS  = syn/ram
+
+synth: | $(BUILD)
+	@status=0; for top in $(SYNTH_UNITS); do \
+	  $(SYNTH_RUN) $$top $(BUILD)/synth/$$top $(SYNTH_SDC) rtl/scb.f $(SYNTH_RAMS) || status=1; \
+	done; \
+	$(SYNTH_RUN) $(SYNTH_TOP) $(BUILD)/synth/$(SYNTH_TOP) $(SYNTH_SDC) rtl/scb.f $(SYNTH_RAMS) \
+	  $(SYNTH_UNITS) || status=1; \
+	syn/check_timing.py $(BUILD)/synth syn/known_misses.txt $(SYNTH_UNITS) $(SYNTH_TOP) \
+	  > $(BUILD)/synth/timing.txt || status=1; \
+	cat $(BUILD)/synth/timing.txt; \
+	exit $$status
 
 # -----------------------------------------------------------------------------
 # Mutants: one-line faults applied to copies, each run against its test
