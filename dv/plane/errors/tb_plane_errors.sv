@@ -1394,15 +1394,18 @@ module tb_plane_errors #(
     int unsigned beside_groups;
     int unsigned after_groups;
     cycle      = 0;
-    rst_n      = 1'b0;
+    rst_n      = 1'b1;
     link_clear = 1'b1;
     tap_enable = 1'b0;
     for (int i = 0; i < NUM_INST; i++) begin
       apb_idle(i);
     end
 
-    // The interface handles are taken in the generate loop at time zero
+    // Reset falls after time zero, so the asynchronous reset sees an edge
+    // even where flops start from random values. The interface handles are
+    // taken in the generate loop at time zero.
     #1;
+    rst_n = 1'b0;
     configure();
     plan_lines();
     build();
