@@ -795,33 +795,44 @@ module tsy_trk_home
   // Pulses and idle
   // ===========================================================================
 
-  logic                 done_valid_q;
-  logic [TRK_IDX_W-1:0] done_entry_q;
-  logic                 retry_q;
-  logic                 idle_q;
-  logic                 idle_d;
+  // Tokens that token arrival handed over before the release reached the
+  // filter can still land after the release answer. The done pulse is held
+  // back HOME_DONE_DELAY cycles and dropped when such tokens land, so that a
+  // waiting engine entry does not take the way before the entry binds it
+  // again.
+  logic [HOME_DONE_DELAY-1:0]                 done_valid_q;
+  logic [HOME_DONE_DELAY-1:0][HOME_IDX_W-1:0] done_row_q;
+  logic [HOME_DONE_DELAY-1:0]                 done_keep;
+  logic                                       retry_q;
+  logic                                       idle_q;
+  logic                                       idle_d;
+
+  for (genvar k = 0; k < HOME_DONE_DELAY; k++) begin : g_done_keep
+    assign done_keep[k] = done_valid_q[k] && !entry_tokens[done_row_q[k]];
+  end
 
   assign idle_d = (entry_busy == '0) && (snoop_count == '0) && (tokens_count == '0)
                   && (hf_count == '0) && (answer_count == '0) && !read_valid_q
                   && (home_data_count == '0) && (home_write_count == '0)
-                  && (bcast_count == '0) && (cancel_count == '0) && table_idle;
+                  && (bcast_count == '0) && (cancel_count == '0) && table_idle
+                  && (done_valid_q == '0);
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      done_valid_q <= 1'b0;
-      done_entry_q <= '0;
+      done_valid_q <= '0;
+      done_row_q   <= '0;
       retry_q      <= 1'b0;
       idle_q       <= 1'b0;
     end else begin
-      done_valid_q <= (entry_released != '0);
-      done_entry_q <= TRK_IDX_W'(TRK_HOME_BASE) + TRK_IDX_W'(rsp_row);
+      done_valid_q <= {done_keep[HOME_DONE_DELAY-2:0], (entry_released != '0)};
+      done_row_q   <= {done_row_q[HOME_DONE_DELAY-2:0], rsp_row};
       retry_q      <= bcast_push && entry_bcast_resend[bcast_pick_idx];
       idle_q       <= idle_d;
     end
   end
 
-  assign done_valid_o = done_valid_q;
-  assign done_entry_o = done_entry_q;
+  assign done_valid_o = done_keep[HOME_DONE_DELAY-1];
+  assign done_entry_o = TRK_IDX_W'(TRK_HOME_BASE) + TRK_IDX_W'(done_row_q[HOME_DONE_DELAY-1]);
   assign retry_o      = retry_q;
   assign idle_o       = idle_q;
 

@@ -170,6 +170,7 @@ module tsy_trk_home_entry
   logic               answer_data;
   logic               lookup_busy;
   logic               token_work;
+  logic               token_work_d;
   logic               persist_work;
   logic               transient;
   logic               timing;
@@ -217,8 +218,8 @@ module tsy_trk_home_entry
                   && (escalated || (bcast_sent_q && !bcast_q && !bcast_grant_i));
 
   // Tokens, a snoop or a persistent request that still need the way
-  assign has_work = snoop_d || (held_tokens_d != '0) || held_owner_d || write_needed_d
-                    || persist_work;
+  assign token_work_d = (held_tokens_d != '0) || held_owner_d || write_needed_d;
+  assign has_work = snoop_d || token_work_d || persist_work;
 
   assign finish = served_q && (state_q == HS_UNBOUND);
 
@@ -551,10 +552,12 @@ module tsy_trk_home_entry
     end
 
     if (hf_rsp_valid_i && (state_q == HS_REL_WAIT)) begin
-      if (yield_q) begin
+      // Tokens that landed during the release are bound again at once, also
+      // after a yield, because the filter does not know about them
+      if (yield_q && !(token_work_d && !lookup_busy)) begin
         state_d   = HS_UNBOUND;
         yielded_d = 1'b1;
-        timer_d   = '0;
+        timer_d   = TIMEOUT_W'(HOME_BACKOFF);
       end else if (has_work && !lookup_busy) begin
         state_d = HS_ACQUIRE;
       end else if (has_work || answer_d || cancel_d || escalated || lookup_busy) begin

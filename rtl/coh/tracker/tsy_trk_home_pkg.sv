@@ -24,6 +24,9 @@ package tsy_trk_home_pkg;
   localparam int unsigned HOME_POLL = 32;
   localparam int unsigned HOME_POLL_W = $clog2(HOME_POLL);
 
+  // Cycles from a release answer to the done pulse
+  localparam int unsigned HOME_DONE_DELAY = 8;
+
   // Failed broadcasts counted up to the escalation
   localparam int unsigned HOME_ATTEMPT_W = $clog2(ATTEMPTS_PERSIST + 1);
 
