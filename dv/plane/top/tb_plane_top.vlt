@@ -1,0 +1,10 @@
+// =============================================================================
+// tb_plane_top.vlt : Verilator build of the eight-bridge plane
+// =============================================================================
+
+`verilator_config
+
+// One bridge model is built and shared by all eight instances, because the
+// flat build ran out of memory in its front end. The block must have no
+// parameters, since a parameterized one is flattened without a warning.
+hier_block -module "plane_scb"
