@@ -76,7 +76,7 @@ make mutants  # the drawn one-line RTL faults, each applied to a copy and run ag
 make model    # the Murphi protocol models (outside CI; needs the rumur package)
 ```
 
-CI runs `.ci/run`, which calls `make lint`, `make test`, `make elab` and `make mutants`, with the parallelism taken from the core count. On an eight-core machine with nothing else running, a clean-clone run took about 26 minutes: lint about a minute, `make test` 21 minutes for 536 seed runs (about 160 minutes of processor time, most of it Verilator builds, so a two-core machine needs well over an hour), elab seconds and mutants 4 minutes. The tools, their versions and their command lines are described in `tools/README.rst`.
+CI runs `.ci/run`, which calls `make lint` beside `make test`, then `make mutants` and `make elab`, with the parallelism taken from the core count. On an eight-core machine with nothing else running, a clean-clone run took about 26 minutes: lint about a minute, `make test` 21 minutes for 536 seed runs (about 160 minutes of processor time, most of it Verilator builds), elab seconds and mutants 4 minutes. Verilator now compiles short-running testbenches at -O0 and long-running ones at -O1, which is expected to bring `make test` to about 13 minutes on eight cores, or 17 minutes once the eight-bridge plane is built by Verilator too (section 1.6 of `doc/test_plan.rst`; not yet measured on a clean clone). The tools, their versions and their command lines are described in `tools/README.rst`.
 
 ## Layout
 
@@ -102,9 +102,9 @@ Each line is an open item with its reason. Tests listed in `dv/known_issues.list
 - Persistent requests are not built at the top level. A request that fails twice keeps retrying transiently, and two sockets that each hold part of a line's tokens defer each other's requests for ever. `scb_small`, `scb_reset`, `scb_backpressure` and `scb_flag_spin` stop completing for this reason, and the contention bound and the escalation rate are not measured.
 - `scb_throughput` measures 0.075 completed remote reads per cycle per instance against 0.45, with 192 reads outstanding per socket, so by Little's law a read takes about 2,500 cycles under that load, against 243 to 346 cycles unloaded in `scb_latency`. The cause has not been analysed yet.
 - Token cache eviction and home filter recall are not built. A full set is retried by the tracker, dropped by the engine and answered with a retry by the home-snoop path, so a footprint above the way limit stops completing.
-- The Verilator build of the eight-bridge plane exceeds the test budget (its front end took about 11 minutes and 6.9 GB, and its C++ compile had not finished after 15 minutes on four jobs), so the `scb_*` plane tests run in Poppy only and each is listed as not built in Verilator. The single-instance `scb_smoke` runs in both simulators.
+- Verilator builds the eight-bridge plane as a hierarchical build, one parameter-free bridge `plane_scb` compiled once for the eight instances (about 1,460 s of processor time and 2.4 GB). It starts once the plane testbench instantiates `plane_scb`, and until then the `scb_*` plane tests run in the four-state simulator only and each is listed as not built in Verilator. With random starting values every plane test then fails its reset check at cycle 0, until the testbench gives the reset a falling edge. The single-instance `scb_smoke` runs in both simulators.
 - The three request sinks deliver at most 3.0 requests a cycle and the engine intake took 2.54 a cycle in its unit test, against about 3.2 in the budget (design review row A-1 stays open).
-- A clean-clone CI run takes about 26 minutes on eight cores against the aim of ten. Most of it is Verilator builds (about 1,000 s each for the smoke and control-register testbenches), and a two-core machine needs well over an hour.
+- CI is expected to take about 18 minutes on eight cores (22 with the plane in Verilator) against the aim of ten, and about 70 to 85 minutes on two cores. The largest remaining costs are the plane runs in the four-state simulator, the plane and `tb_scb_smoke` builds, whose C++ holds every tag bank, link port and tracker and engine entry once per instance, and the mutants.
 - A local-line request that can take no tokens holds a request-engine entry for one acquire and release, because the engine no longer looks local lines up before it allocates. This keeps the home's link-to-mesh traversal at 22 cycles.
 - Persistent forwarding actions, rule 5a at the home, and the rule 3 check for another socket's active persistent request are not built. The engine asserts that no forwarding action arrives.
 - A request to a line of a fenced token cache set is answered with `MRSP_ERROR` by the tracker, where the specification asks for completion with poison. Tokens that reach the home for a line of a fenced home filter set are dropped. No top-level error-path test exists yet.
