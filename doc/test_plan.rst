@@ -347,6 +347,101 @@ Plusarg            Meaning
 ``+table_lag=N``   Cycles a persistent table may lag its pins (default 100)
 =================  =========================================================
 
+1.6 Simulators and run time
+---------------------------
+
+Every test is built and run by both simulators in ``make test``. Verilator
+builds each top once and runs every seed of its tests from that build. The
+generated C++ is compiled at ``-O0`` for testbenches whose seeds run for
+seconds, and at ``-O1`` for ``tb_plane_top``, ``tb_plane_model``,
+``tb_link_plane``, ``tb_req_engine``, ``tb_tcache`` and ``tb_secded``, whose
+seeds run longer. The list is kept in ``dv/bin/run_tests``. The compiler's
+default ``-Os`` took three to sixteen times the processor time of ``-O0``
+on the same file, and ``-O0`` code ran three to four times slower.
+
+The plane of eight bridges is built hierarchically. ``tb_plane_top.vlt``
+makes ``plane_scb``, a wrapper of ``tsy_scb`` at the array sizes of the plane
+tests, a block that is compiled once and shared by the eight instances. The
+wrapper has no parameters, because Verilator 5.052 flattens a block that has
+parameters without a warning, and the flat build of the plane ran out of
+memory in its front end. The plane tests are built by Verilator only while
+the plane testbench instantiates ``plane_scb``. Until then every Verilator
+seed of the ``scb_*`` plane tests is recorded as not built and listed in
+``dv/known_issues.list``.
+
+The builds below were measured one at a time on the shared eight-core
+machine under a load of 25 to 45, so their processor times are high by
+roughly a third. The ``-Os`` rows are from the clean-clone CI run.
+
+========================  =====  ============  ===========  =============
+Build                     C++    Processor s   Peak memory  One seed s
+========================  =====  ============  ===========  =============
+``tb_ctrl_regs``          -Os    1,063         .            0.2 to 0.4
+``tb_ctrl_regs``          -O0    285           .            1.5
+``tb_scb_smoke``          -Os    994           .            1.0
+``tb_scb_smoke``          -O0    264           1.0 GB       3.2
+``tb_plane_model``        -Os    126           .            17 (``hot``)
+``tb_plane_model``        -O0    82            0.4 GB       64 (``hot``)
+``tb_plane_model``        -O1    168           .            13 (``hot``)
+``tb_plane_top``          -O1    1,457         2.4 GB       9 to 70
+========================  =====  ============  ===========  =============
+
+The C++ of ``tb_ctrl_regs`` is large because every call of the testbench's
+cycle task, about twenty sites in the main ``initial`` block, is expanded in place with
+the register model it calls. Verilator keeps no task with a timing control out
+of line when the task uses module variables, so the block becomes one
+coroutine of 144,000 lines, which ``-Os`` took 458 s to compile and ``-O0``
+28 s. The 88 MB of C++ of one ``tsy_scb`` come from code emitted once per
+instance: the 16 tag banks of the token cache and home filter, the three link
+ports, 176 miss-path entries and 97 engine entries. Parameter-free wrappers
+made hierarchical blocks would compile each of them once.
+
+The ``tb_plane_top`` row is the hierarchical build with four compile jobs.
+It took 23 minutes of wall-clock time on the loaded machine, and its
+processor time counts the bridge's front end twice (about 70 s each), because
+Verilator's generated makefile runs that step once for each of its two
+targets. Its largest process took 0.96 GB. Its seeds were run from a copy of
+commit ``f31cf37`` with the plane testbench switched to ``plane_scb`` and
+with all-zero starting values, since with random starting values every test
+fails its reset check at cycle 0 until the testbench gives the reset a
+falling edge. Every test that passes in the four-state simulator passed, with the cycle counts
+of section 3.3. Verilator took 2.3 times less processor time than the four-state
+simulator over these eleven seeds.
+
+==============================  =======  ===========  ===========
+Test and seed                   Result   Verilator s  4-state s
+==============================  =======  ===========  ===========
+``scb_remote_read`` 1           Pass     9            32
+``scb_link_up`` 1, 2            Pass     9, 10        31, 35
+``scb_remote_write`` 1          Pass     24           62
+``scb_local_hit`` 1             Pass     21           59
+``scb_writeback`` 1             Pass     19           51
+``scb_home_snoop`` 1            Pass     22           54
+``scb_engine_vs_home`` 1        Pass     44           90
+``scb_writeback_crossing`` 1    Pass     52           104
+``scb_flag_spin`` 1             Pass     70           119
+``scb_latency`` 1               Pass     30           79
+==============================  =======  ===========  ===========
+
+The second seeds of ``scb_small``, ``scb_reset`` and ``scb_random_init`` run
+in Verilator only (``ONE_SIMULATOR_SEEDS`` in ``dv/bin/run_tests``), because
+they are the longest random runs and Verilator runs them faster. Their first
+seeds run in both simulators, so each test still runs in both. While the
+plane is not built by Verilator these seeds run in the four-state simulator.
+
+The clean-clone CI run before these changes took 26.5 minutes on eight idle
+cores, with ``make test`` at 21 minutes and 163 minutes of processor time
+(95 of them Verilator builds). The changes were not measured in a clean-clone
+run. From the figures above, ``make test`` is expected to need about 105
+minutes of processor time without the plane in Verilator and about 135 with
+it, that is 13 and 17 minutes on eight cores, and CI about 18 and 22 minutes
+with lint beside the tests. On two cores CI is expected to take about 70 and
+85 minutes, within the limit of 120. The aim of ten minutes is not reached. The next steps are
+parameter-free hierarchical blocks for the replicated units inside the bridge
+(tag banks, link ports, tracker and engine entries), which would shrink both
+the plane build and ``tb_scb_smoke``, and fewer four-state seeds of the
+long plane tests.
+
 ============================================================================
 2 Readings of the Specification
 ============================================================================
@@ -647,11 +742,10 @@ changed before it was taken) on a commit since superseded.
 The plane tests of section 4.1 were run in Poppy by ``make test`` on a clean
 clone of the repository, eight runs at once on an eight-core machine. Their
 results are listed below with the cycles of the longest seed and its
-wall-clock seconds. Verilator does not build the plane of eight bridges in
-``make test``. Its front end alone took about 11 minutes and 6.9 GB, and its
-C++ compile had not finished after 15 minutes on four jobs, so every
-Verilator seed of these tests is recorded as not built and listed in
-``dv/known_issues.list``.
+wall-clock seconds. Verilator builds the plane of eight bridges
+hierarchically once the plane testbench instantiates ``plane_scb``
+(section 1.6). Until then every Verilator seed of these tests is recorded as
+not built and listed in ``dv/known_issues.list``.
 
 .. list-table:: Plane tests on the RTL
    :header-rows: 1
