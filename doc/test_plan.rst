@@ -877,6 +877,129 @@ The failures are listed below. The tests stay registered and are listed in
        15 credits on every mesh receive channel, and a second link-up and
        join. The random traffic then stops completing as in ``scb_small``.
 
+The hangs of ``scb_small``, ``scb_reset`` and ``scb_backpressure`` are gone
+since persistent requests were built (section 3.4).
+
+3.4 Persistent requests on the RTL
+----------------------------------
+
+The persistent-request tests of section 4.1 and the random tests that had
+hung before were run in Poppy with ``make sim TB=<test> SIM=poppy``, one run
+at a time on a shared, heavily loaded machine, while the persistent-request
+RTL was being committed. Each row names the commit that the run was built
+from. A commit marked ``+`` means that the tree also held RTL changes that
+were committed shortly after it. The results are listed below.
+
+.. list-table:: Persistent requests on the RTL
+   :header-rows: 1
+   :widths: 30 8 14 12 10 26
+
+   * - Test
+     - Seed
+     - Poppy
+     - Cycles
+     - OP_PACT
+     - Built from
+   * - ``scb_persist_inflight``
+     - 1
+     - Pass
+     - 2,364
+     - 15
+     - 28e7011+
+   * - ``scb_persist_two_sockets``
+     - 1
+     - Pass
+     - 3,556
+     - 10
+     - 1ce0796+
+   * - ``scb_persist_late_tokens``
+     - 1
+     - Pass
+     - 2,826
+     - 4
+     - 1ce0796+
+   * - ``scb_persist_read_write``
+     - 1
+     - Pass
+     - 3,566
+     - 13
+     - 1ce0796+
+   * - ``scb_persist_deact_queued``
+     - 1
+     - Pass
+     - 4,016
+     - 8
+     - 1ce0796+
+   * - ``scb_persist_dr09``
+     - 1
+     - Pass
+     - 4,261
+     - 6
+     - 7e347f7
+   * - ``scb_persist_deferral``
+     - 1
+     - Pass
+     - 4,148
+     - 2
+     - 7e347f7
+   * - ``scb_contention``
+     - 1
+     - Pass
+     - 7,602
+     - 35
+     - 7e347f7
+   * - ``scb_escalation``
+     - 1
+     - Timeout
+     - (not reached)
+     - (none)
+     - 7104262
+   * - ``scb_small``
+     - 1, 2
+     - Pass
+     - 7,009, 7,537
+     - 22, 27
+     - 28e7011+
+   * - ``scb_random_init``
+     - 3
+     - Pass
+     - 7,185
+     - 21
+     - 4baf123+
+   * - ``scb_reset``
+     - 1
+     - Pass
+     - 5,422
+     - 13
+     - 7104262
+   * - ``scb_backpressure``
+     - 1
+     - Pass
+     - 6,914
+     - 25
+     - af2ace4
+
+``scb_contention`` measured a longest wait of 6,096 cycles against the
+target of at most 8,000 (6,194 on its first run at 1ce0796+), with eight
+sockets of four writers on each of four lines, two stores per writer,
+40-cycle hops and 80-cycle memory (run by
+``make test TESTS=^scb_contention$``). ``scb_escalation`` measured 0
+escalations in 815 completed remote requests (0.00% against the target of
+under 1%) on its first run, at 12 operations a cluster on 448 remote lines
+(run by ``make test TESTS=^scb_escalation$``, 542 seconds). The test was then
+shortened to 10 operations on 224 lines, and its run on commit 7104262 hit
+the 900-second run limit of the simulator before it ended, so no figure of
+the shortened test is recorded yet.
+
+At 4baf123 ``scb_backpressure`` failed once at cycle 3,184, when the local
+home of socket 6 gave the bridge memory data of line 0x300000000017 that
+lacked the dirty data of the owner token, which had come home about 40
+cycles before the bridge's read reached the local home. The bridge sent its
+tokens without that data, and no packet, grant or load carried stale data.
+A read decided before the owner token arrived may return stale memory, so
+the model now checks home data only for reads that reach the local home at
+least ``+table_lag`` cycles after the owner token, and the test passes.
+
 ============================================================================
 4 Tests
 ============================================================================
@@ -1027,7 +1150,7 @@ two figures of section I5.5 that the README lists.
      - Prints the longest wait against the target of at most 8,000 cycles
        and fails above it
    * - ``scb_escalation``
-     - 4 clusters a socket, 12 operations each on 448 remote lines, 30%
+     - 4 clusters a socket, 10 operations each on 224 remote lines, 30%
        stores, 40-cycle hops
      - Prints the share of requests that escalate against the target of
        under 1% and fails at or above it

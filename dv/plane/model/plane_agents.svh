@@ -634,6 +634,7 @@ class home_request;
   tsy_mreq_op_e           opcode;
   logic [LINE_ADDR_W-1:0] addr;
   bit                     absorbed;
+  longint unsigned        arrived;
 endclass
 
 class home_line;
@@ -745,6 +746,7 @@ class plane_home;
         entry.opcode   = req.opcode;
         entry.addr     = req.addr;
         entry.absorbed = 0;
+        entry.arrived  = cycle;
         check(home_of(req.addr) == socket, SRC_AGENT,
               $sformatf("socket %0d home: request for remote line %h from node %0d", socket, req.addr, req.src));
         line = line_of(req.addr);
@@ -950,7 +952,7 @@ class plane_home;
           mesh.send(CH_DAT, dat_flit(HOME_NODE, entry.src, entry.txn, MDAT_COMP_DATA, MST_SC, 0, data));
         end else begin
           bridge_reads++;
-          ref_model.home_data(socket, entry.addr, data);
+          ref_model.home_data(socket, entry.addr, data, entry.arrived);
           if (line.permission == PERM_UNIQUE) begin
             line.permission = PERM_SHARED;
           end
@@ -996,7 +998,7 @@ class plane_home;
           idle(memory_latency);
           data = read_memory(entry.addr);
           bridge_reads++;
-          ref_model.home_data(socket, entry.addr, data);
+          ref_model.home_data(socket, entry.addr, data, entry.arrived);
           trace(entry.addr, $sformatf("home %0d gives the bridge the line, txn %0d", socket, entry.txn));
           mesh.send(CH_DAT, dat_flit(HOME_NODE, entry.src, entry.txn, MDAT_COMP_DATA, MST_UC, 0, data));
           wait_answer(entry.src, entry.txn, ANS_ACK, msg);

@@ -192,6 +192,7 @@ package plane_pkg;
     longint unsigned pact_cycle [NUM_SOCKETS];
     bit              pact_valid [NUM_SOCKETS];
     int unsigned     pacts      [NUM_SOCKETS][2];
+    longint unsigned owner_since;
     int unsigned     pdeacts    [NUM_SOCKETS];
 
     function new(logic [LINE_ADDR_W-1:0] addr);
@@ -207,6 +208,7 @@ package plane_pkg;
       held[home_of(addr)] = NUM_TOKENS;
       owner_socket        = home_of(addr);
       owner_flight        = 0;
+      owner_since         = 0;
       flight              = 0;
       value               = initial_value(addr);
     endfunction
@@ -625,6 +627,7 @@ package plane_pkg;
                     $sformatf("line %h: a second owner token arrives at socket %0d", hdr.addr, socket));
               line.owner_flight = 0;
               line.owner_socket = socket;
+              line.owner_since  = cycle;
             end
             check_conservation(hdr.addr, line);
           end
@@ -775,11 +778,15 @@ package plane_pkg;
       trace(addr, $sformatf("snoop leaves %s at %0d.%0d", state_name(state), socket, cluster));
     endfunction
 
-    // Data that the local home sends to the bridge
-    function void home_data(int unsigned socket, logic [LINE_ADDR_W-1:0] addr, logic [LINE_W-1:0] data);
+    // Data that the local home sends to the bridge for a read that reached
+    // it in cycle `asked`
+    function void home_data(int unsigned socket, logic [LINE_ADDR_W-1:0] addr, logic [LINE_W-1:0] data,
+                            longint unsigned asked);
       // Memory may be stale while the owner token is away, and the bridge
-      // then drops the data
-      if (line_of(addr).owner_socket != int'(socket)) begin
+      // then drops the data. The owner token can also come home with dirty
+      // data while the read is served, or shortly before the bridge sent it,
+      // and the write then waits behind the read.
+      if (line_of(addr).owner_socket != int'(socket) || line_of(addr).owner_since + table_lag > asked) begin
         return;
       end
       check(data == line_of(addr).value, SRC_REF,
