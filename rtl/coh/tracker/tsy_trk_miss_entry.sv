@@ -164,6 +164,7 @@ module tsy_trk_miss_entry
   logic [NUM_CLUSTERS-1:0] snoop_need;
   logic transient;
   logic seeking;
+  logic seeking_d, seeking_q;
   logic yield_home;
   logic yield_stuck;
   logic yield_last;
@@ -206,9 +207,12 @@ module tsy_trk_miss_entry
   // Only a transient request broadcasts, and a request that has finished
   // collecting no longer needs the table
   assign transient = (esc_q == ESC_NONE);
-  assign seeking = (phase_q != MPH_FREE) && (phase_q != MPH_GRANT) && (phase_q != MPH_ACK_WAIT)
-                   && (phase_q != MPH_REL_REQ) && (phase_q != MPH_REL_WAIT)
-                   && (phase_q != MPH_REFUSE);
+  // Kept in a flop from the next phase, which takes the phase decode off the
+  // path into the 176-entry picks
+  assign seeking_d = (phase_d != MPH_FREE) && (phase_d != MPH_GRANT) && (phase_d != MPH_ACK_WAIT)
+                     && (phase_d != MPH_REL_REQ) && (phase_d != MPH_REL_WAIT)
+                     && (phase_d != MPH_REFUSE);
+  assign seeking = seeking_q;
 
   // A yield sends the owner token home when its data is only in the line
   // buffer. When that token is the last one, the copies still present are
@@ -664,6 +668,7 @@ module tsy_trk_miss_entry
       query_wait_q    <= 1'b0;
       bcast_hold_q    <= 1'b0;
       first_acquire_q <= 1'b0;
+      seeking_q       <= 1'b0;
       kick_q          <= 1'b0;
       esc_q           <= ESC_NONE;
       poll_q          <= '0;
@@ -681,6 +686,7 @@ module tsy_trk_miss_entry
       query_wait_q    <= query_wait_d;
       bcast_hold_q    <= bcast_hold_d;
       first_acquire_q <= first_acquire_d;
+      seeking_q       <= seeking_d;
       kick_q          <= kick_d;
       esc_q           <= esc_d;
       poll_q          <= poll_d;
