@@ -961,17 +961,17 @@ were committed shortly after it. The results are listed below.
      - 22, 27
      - 28e7011+
    * - ``scb_random_init``
-     - 3
+     - 3, 4
      - Pass
-     - 7,185
-     - 21
-     - 4baf123+
+     - 7,185, 6,179
+     - 21, 24
+     - 4baf123+, 3abe687+
    * - ``scb_reset``
-     - 1
+     - 1, 2
      - Pass
-     - 5,422
-     - 13
-     - 7104262
+     - 5,422, 6,092
+     - 13, 9
+     - 7104262, 96aef63
    * - ``scb_backpressure``
      - 1
      - Pass
