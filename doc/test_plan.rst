@@ -404,9 +404,13 @@ targets. Its largest process took 0.96 GB. Its seeds were run from a copy of
 commit ``f31cf37`` with the plane testbench switched to ``plane_scb`` and
 with all-zero starting values, since with random starting values every test
 fails its reset check at cycle 0 until the testbench gives the reset a
-falling edge. Every test that passes in the four-state simulator passed, with the cycle counts
-of section 3.3. Verilator took 2.3 times less processor time than the four-state
-simulator over these eleven seeds.
+falling edge. The results are listed below. The directed tests passed with
+the cycle counts of section 3.3, and Verilator took 2.3 times less processor
+time than the four-state simulator over those eleven seeds. ``scb_large``,
+which passed in the four-state simulator at that commit, stopped completing
+and ended at its 40,000-cycle watchdog, which has not been analysed yet.
+``scb_small`` and ``scb_throughput`` failed as in the four-state simulator at
+that commit.
 
 ==============================  =======  ===========  ===========
 Test and seed                   Result   Verilator s  4-state s
@@ -421,6 +425,9 @@ Test and seed                   Result   Verilator s  4-state s
 ``scb_writeback_crossing`` 1    Pass     52           104
 ``scb_flag_spin`` 1             Pass     70           119
 ``scb_latency`` 1               Pass     30           79
+``scb_large`` 1                 Fail     336          123
+``scb_small`` 1                 Fail     323          328
+``scb_throughput`` 1            Fail     30           107
 ==============================  =======  ===========  ===========
 
 The second seeds of ``scb_small``, ``scb_reset`` and ``scb_random_init`` run
