@@ -1390,6 +1390,89 @@ Limit for any traversal            24
 The pass-through is one cycle over its budget. It is within the limit of
 24, which applies to a whole bridge traversal.
 
+3.9 Timing
+----------
+
+The instance is synthesized for ASAP7 at 450 MHz (a period of 2,222 ps)
+on the slow-corner cells of regular threshold voltage (SS, 0.63 V, 100 C).
+``make synth`` builds every unit alone and then the whole ``tsy_scb`` at
+full size, with both token arrays at 32K lines and the units kept as
+modules. All runs take the same constraints, ``syn/tsy_scb.sdc``, whose
+budgets are listed below.
+
+=====================================  ========================================
+Item                                   Value
+=====================================  ========================================
+Clock period                           2,222 ps
+Setup uncertainty                      50 ps
+Clock transition                       20 ps
+Maximum input and output delay         667 ps (30% of the period)
+Minimum input and output delay         111 ps (5% of the period)
+Input drive                            ``BUFx2_ASAP7_75t_R``
+Output load                            4 fF
+=====================================  ========================================
+
+Every port of the top and of a unit built alone gets these delays, so
+logic between a port and a flop has 70% of the cycle and a path from an
+input to an output 40%. Three groups of inputs are not timed. ``rst_ni``
+is excluded because the reset is not buffered before placement.
+``cxs_rx_activereq_i`` and ``cxs_rx_activereqchk_i`` enter a two-stage
+synchronizer. The straps ``socket_id_i`` and ``plane_id_i`` are stable
+while the instance is out of reset.
+
+Arrays over 4,096 bits are placed in PDK macros by the synthesis versions
+of the two RAM wrappers in ``syn/ram``. A single-port array is tiled from
+``fakeram7_256x32`` and a two-port array from ``fakeregfile_128x64``, in
+columns of the macro width and banks of the macro depth, with a registered
+bank select on the read data. Smaller arrays and every ``tsy_fifo`` stay
+in flops. The landing buffer (16 by 535 bits) and the mesh data queue
+(7,602 bits) are flop FIFOs by design. The macro Liberty files exist at
+the typical corner only, and the macro versions of the wrappers have not
+yet been checked against the behavioural ones.
+
+Timing is judged by the layout estimate of synthesis. It counts the clock
+tree, the port buffers, placed wires and the buffering of wide nets.
+Synthesis trades spare time for area, so a met slack is small by design.
+The timer slack of the netlist is given beside it for reference. It takes
+an ideal clock and wires by fan-out, and leaves wide nets unbuffered, so it
+reads far worse where one gate drives many macro pins (the tag-array
+addresses) and on paths from input ports.
+
+The results of ``make synth`` on the RTL of this repository are listed
+below. Areas include the macros.
+
+================  =====================  ==========  ==========  ==========  =========
+Unit              Top module             Slack (ps)  Timer (ps)  Area (um²)  Cells
+================  =====================  ==========  ==========  ==========  =========
+CXS port          ``tsy_cxs_port``       588         620         764         4,588
+Flit packer       ``tsy_flit_packer``    4           -123        9,374       61,971
+Receive buffer    ``tsy_rx_buffer``      9           -217        18,739      104,832
+Router            ``tsy_router``         5           56          4,781       33,804
+Link agent        ``tsy_link_agent``     9           -333        90,493      540,793
+Mesh interface    ``tsy_mesh_if``        59          -27         12,684      72,109
+Token cache       ``tsy_tcache``         1           -278        180,292     338,373
+Home filter       ``tsy_hfilter``        9           -603        104,138     115,258
+Persistent table  ``tsy_ptable``         7           -142        4,030       30,611
+Request tracker   ``tsy_req_tracker``    -391        -1351       66,835      378,172
+Request engine    ``tsy_req_engine``     15          -377        21,278      145,717
+Token arrival     ``tsy_token_arrival``  31          -87         11,198      55,992
+Control           ``tsy_ctrl``           28          100         814         4,487
+Whole instance    ``tsy_scb``            -568        -1892       482,279     1,623,120
+================  =====================  ==========  ==========  ==========  =========
+
+The request tracker is the only unit that misses alone. Each of its
+176-entry picks forms its wants from the entries' state and chooses among
+them in one cycle (-391 ps to the lookup pick, -338 ps to the broadcast
+pick), and the free entry is chosen from the incoming request in the same
+cycle (-59 ps). Two outputs, ``done_valid_o[1]`` (-174 ps) and
+``tokens_ready_o`` (-93 ps), are reached through logic and use up the
+output budget. In the whole instance the mesh interface's request queue
+feeds that free-entry choice, which misses by 568 ps, and the picks miss by
+up to 553 ps. The APB read (-93 ps) and a receive buffer credit output
+(-36 ps) miss only in the whole top, because synthesis aims at the
+reachable period there once the tracker misses. Every other unit meets
+450 MHz alone.
+
 ============================================================================
 4 Credit Loops
 ============================================================================

@@ -66,12 +66,47 @@ The figures below come from `make test` on the RTL of this repository. The plane
 | Escalations under uniform traffic | under 1% | not measured | needs persistent requests |
 | Token cache bank rate, every port busy | about 0.53 operations per cycle per bank | about 0.55 | `tcache_throughput` (`make test`) |
 
+## Synthesis
+
+`make synth` synthesizes each unit alone and then the whole `tsy_scb` at full size (both token arrays at 32K lines) for ASAP7 at 450 MHz (2,222 ps) at the slow corner, from one set of constraints in `syn/`. Arrays over 4,096 bits go to the PDK's SRAM and register-file macros through the synthesis versions of the RAM wrappers in `syn/ram`. The slack is the layout estimate of synthesis, by which timing is judged. The timer slack of the netlist (ideal clock, wide nets unbuffered) is given for reference. Areas include the macros. Section 3.9 of `doc/microarchitecture.rst` gives the budgets.
+
+| Unit | Top module | Slack (ps) | Timer slack (ps) | Area (um²) | Cells | Macros |
+|---|---|---|---|---|---|---|
+| CXS port | `tsy_cxs_port` | 588 | 620 | 764 | 4,588 | 0 |
+| Flit packer | `tsy_flit_packer` | 4 | -123 | 9,374 | 61,971 | 0 |
+| Receive buffer | `tsy_rx_buffer` | 9 | -217 | 18,739 | 104,832 | 15 |
+| Router | `tsy_router` | 5 | 56 | 4,781 | 33,804 | 0 |
+| Link agent | `tsy_link_agent` | 9 | -333 | 90,493 | 540,793 | 45 |
+| Mesh interface | `tsy_mesh_if` | 59 | -27 | 12,684 | 72,109 | 8 |
+| Token cache | `tsy_tcache` | 1 | -278 | 180,292 | 338,373 | 384 |
+| Home filter | `tsy_hfilter` | 9 | -603 | 104,138 | 115,258 | 256 |
+| Persistent table | `tsy_ptable` | 7 | -142 | 4,030 | 30,611 | 0 |
+| Request tracker | `tsy_req_tracker` | -391 | -1351 | 66,835 | 378,172 | 64 |
+| Request engine | `tsy_req_engine` | 15 | -377 | 21,278 | 145,717 | 8 |
+| Token arrival | `tsy_token_arrival` | 31 | -87 | 11,198 | 55,992 | 11 |
+| Control | `tsy_ctrl` | 28 | 100 | 814 | 4,487 | 0 |
+| Whole instance | `tsy_scb` | -568 | -1892 | 482,279 | 1,623,120 | 1520 |
+
+Every unit meets 450 MHz alone except the request tracker. The whole instance misses by 568 ps, on the paths listed below, which are the known misses of `syn/known_misses.txt` and the cases in the known issues. `make synth` exits non-zero on any other path that misses. One run took 1,378 s of wall-clock time (649 s of it for the whole top) and at most 3.6 GB, with two threads.
+
+| Top | Path | Slack (ps) |
+|---|---|---|
+| `tsy_req_tracker` | an entry's `phase_q` to `u_miss.u_persist.u_lookup_pick.sel_idx_q` (also `u_bcast_pick` -338, `u_query_pick` -334, `u_grant_pick` -283) | -391 |
+| `tsy_req_tracker` | `u_home.u_snoop_queue` to the output `done_valid_o[1]` | -174 |
+| `tsy_req_tracker` | an entry's `phase_q` to the output `tokens_ready_o` | -93 |
+| `tsy_req_tracker` | input `req_i` to `u_miss.free_idx_q` | -59 |
+| `tsy_scb` | `u_mesh_if/u_rx_req.u_queue` read pointer to `u_tracker/u_miss.free_idx_q` | -568 |
+| `tsy_scb` | an entry's `phase_q` to `u_tracker/u_miss.u_snoop_pick.sel_idx_q` (also `u_bcast_pick` -449, `u_tag_pick` -409) | -553 |
+| `tsy_scb` | APB `paddr_i` to `prdata_o` (met alone, +28) | -93 |
+| `tsy_scb` | receive buffer `u_credits.owed_q` to `rtn_owed_o` (met alone, +9) | -36 |
+
 ## Use
 
 ```
 make lint     # Verilator -Wall and slang on each shipped build
 make test     # every testbench in both simulators, with a pass/fail summary
 make elab     # the synthesis reader's check for latches, loops, undriven and multiply driven nets
+make synth    # every unit and the full top at 450 MHz, slow corner (outside CI, about 20 minutes)
 make mutants  # the drawn one-line RTL faults, each applied to a copy and run against its test
 make model    # the Murphi protocol models (outside CI; needs the rumur package)
 ```
@@ -93,7 +128,8 @@ CI runs `.ci/run`, which calls `make lint` beside `make test`, then `make mutant
 | `dv/tests/cases/` | directed cases written by the project |
 | `include/` | the register header for software |
 | `doc/` | specification (`interface.rst`), microarchitecture, design review table and test plan |
-| `tools/` | tool include, simulation runner and tool notes |
+| `syn/` | constraints, synthesis RAM wrappers, known timing misses and the timing check |
+| `tools/` | tool include, simulation and synthesis runners, and tool notes |
 
 ## Known issues
 
@@ -113,7 +149,9 @@ Each line is an open item with its reason. Tests listed in `dv/known_issues.list
 - The local home model does not keep the data of a snoop data answer for later reads, which the specification allows, so that path is not exercised.
 - Finite response and writeback credits are not covered by any protocol model, so the case where the two classes wait on each other through redirected tokens is settled in the specification but not checked.
 - The message models cover one line with two active sockets and a bystander, and three contending sockets only in the persistent-table model. Slot limits, recalls and several clusters per socket are not modelled.
-- Line and branch coverage, formal proofs in CI, synthesis of the full design and place and route are not set up yet. The CXS port's bounded proof (`dv/formal/cxs/`, depth 36) is run by hand with SymbiYosys and is not part of CI.
+- The request tracker misses 450 MHz by 391 ps alone and the whole instance by 568 ps (`make synth`, slow corner). Its 176-entry picks choose from the entries' state in the same cycle, and the free entry is chosen from the incoming mesh request in the same cycle. The APB read and a receive buffer credit output meet alone and miss only in the whole top, where synthesis relaxes the clock around the tracker.
+- `make synth` is not part of CI because one run takes about 23 minutes. The macro versions of the RAM wrappers in `syn/ram` have not been checked against the behavioural wrappers, and the macro Liberty files exist at the typical corner only.
+- Line and branch coverage, formal proofs in CI and place and route are not set up yet. The CXS port's bounded proof (`dv/formal/cxs/`, depth 36) is run by hand with SymbiYosys and is not part of CI.
 - Two mutants (M02, M10) are waived, because each flips a reset value that is never read and their equivalence proofs did not finish in 30 minutes.
 - Quiesce and the retry counter are wired at the top level but not tested there. The escalation and recall counters stay at zero until escalation and recalls exist.
 - `tsy_tcache` and `tsy_hfilter` list the shared bank pipeline in both file lists, so a build that takes both must name those files once.
