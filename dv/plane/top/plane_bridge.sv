@@ -88,10 +88,7 @@ module plane_bridge
   assign mesh.tx_flit[CH_SNP]  = MFLIT_W'(tx_snp_flit);
   assign mesh.tx_flit[CH_DAT]  = MFLIT_W'(tx_dat_flit);
 
-  tsy_scb #(
-    .TC_LINES_INST (TC_LINES_INST),
-    .HF_LINES_INST (HF_LINES_INST)
-  ) u_scb (
+  plane_scb u_scb (
     .clk_i                 (clk_i),
     .rst_ni                (rst_ni),
     .socket_id_i           (socket_id_i),

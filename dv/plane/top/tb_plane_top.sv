@@ -1666,7 +1666,7 @@ module tb_plane_top #(
 
   initial begin
     cycle        = 0;
-    rst_n        = 1'b0;
+    rst_n        = 1'b1;
     link_clear   = 1'b1;
     tap_enable   = 1'b0;
     reset_checks = 1'b1;
@@ -1681,8 +1681,10 @@ module tb_plane_top #(
       packets_sent[k] = 0;
     end
 
-    // The interface handles are taken in the generate loop at time zero
+    // The interface handles are taken in the generate loop at time zero.
+    // Reset then falls, so that it is an edge even from a random start of 0.
     #1;
+    rst_n = 1'b0;
     configure();
     set_links();
     plan_footprint();
