@@ -279,14 +279,22 @@ passes only when the reference model has reported the fault.
 -------------------
 
 ``tb_plane_top`` instantiates ``tsy_scb`` once per socket with
-``socket_id_i`` set to the socket and ``plane_id_i`` to 0. Port ``d`` of
+``socket_id_i`` set to the socket and ``plane_id_i`` to 0, through the
+parameter-free wrapper ``plane_scb`` that fixes both tag arrays at 4,096
+lines, so that Verilator can build one bridge as a hierarchical block for
+all eight. Port ``d`` of
 socket ``s`` is joined to port ``d`` of socket ``s ^ (1 << d)`` by two link
 models, one per direction, each followed by a CXS monitor. A link model
 delays every signal of its direction by the hop latency (one cycle by
 default, 40 cycles in the performance tests), passes the asynchronous
 CXSACTIVEREQ pair with a random skew, and can flip a data, header or control
 bit or set ENDERROR on one packet. The monitor checks the CXS rules of
-section I3 at the transmitter's pins.
+section I3 at the transmitter's pins. With ``+link_layer`` the CXS credit
+loop closes at each end of the hop, as a link-layer controller next to each
+bridge would close it, and only the flits and the activation pair cross the
+hop. The performance tests (``scb_throughput``, ``scb_contention`` and
+``scb_escalation``) run in that mode, and every other test in the default
+one.
 
 A packet tap parses the flits of every link direction twice, at the sending
 pins and at the receiving pins, and passes each finished packet to
@@ -344,6 +352,7 @@ Plusarg            Meaning
 ``+readers=N``     Loads outstanding per cluster in ``scb_throughput``
 ``+window=N``      Measured cycles in ``scb_throughput`` (default 1,500)
 ``+bound=N``       Longest wait of a cluster request (default 8,000)
+``+link_layer``    CXS credit loop closed at each end of a hop
 ``+table_lag=N``   Cycles a persistent table may lag its pins (default 100)
 =================  =========================================================
 
@@ -957,10 +966,10 @@ were committed shortly after it. The results are listed below.
      - 7e347f7
    * - ``scb_escalation``
      - 1
-     - Timeout
-     - (not reached)
-     - (none)
-     - 7104262
+     - Pass
+     - 11,498
+     - 3
+     - 10faf3e
    * - ``scb_small``
      - 1, 2
      - Pass
@@ -990,13 +999,14 @@ were committed shortly after it. The results are listed below.
 target of at most 8,000 (6,194 on its first run at 1ce0796+), with eight
 sockets of four writers on each of four lines, two stores per writer,
 40-cycle hops and 80-cycle memory (run by
-``make test TESTS=^scb_contention$``). ``scb_escalation`` measured 0
-escalations in 815 completed remote requests (0.00% against the target of
-under 1%) on its first run, at 12 operations a cluster on 448 remote lines
-(run by ``make test TESTS=^scb_escalation$``, 542 seconds). The test was then
-shortened to 10 operations on 224 lines, and its run on commit 7104262 hit
-the 900-second run limit of the simulator before it ended, so no figure of
-the shortened test is recorded yet.
+``make test TESTS=^scb_contention$``). ``scb_escalation`` measured 3
+escalations in 532 completed remote requests, 0.56% against the target of
+under 1%, at 10 operations a cluster on 224 remote lines (run by
+``make test TESTS=^scb_escalation$``, 372 seconds). A first, longer version
+(12 operations on 448 lines, 1ce0796+) measured 0 in 815, and a run at
+7104262 reached the 900-second limit of the simulator on the loaded
+machine. Both figures were measured with the default link mode, before the
+performance tests were moved to ``+link_layer``.
 
 At 4baf123 ``scb_backpressure`` failed once at cycle 3,184, when the local
 home of socket 6 gave the bridge memory data of line 0x300000000017 that
