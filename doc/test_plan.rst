@@ -1715,49 +1715,52 @@ below with the cycles of the Poppy run.
      - Finding
    * - ``errors_cntl_parity``
      - Fail
-     - Not built
+     - Fail
      - 8,000
      - One corrupted flit counted as two errors, and socket 1's port 1
        requests stop once port 0 is down
    * - ``errors_hdr_parity``
      - Fail
-     - Not built
+     - Fail
      - 8,000
      - Socket 1's port 1 requests stop once port 0 is down
    * - ``errors_data_parity``
      - Pass
-     - Not built
+     - Pass
      - 3,332
      -
    * - ``errors_end_error``
      - Pass
-     - Not built
+     - Pass
      - 3,423
      -
    * - ``errors_tc_double``
      - Fail
-     - Not built
+     - Fail
      - 3,303
      - Both reads of the fenced set answered with ``MRSP_ERROR``, the
        record as expected
    * - ``errors_hf_double``
      - Pass
-     - Not built
+     - Pass
      - 3,543
      -
    * - ``errors_bad_request``
      - Pass
-     - Not built
+     - Pass
      - 3,303
      -
    * - ``errors_not_joined``
      - Pass
-     - Not built
+     - Pass
      - 3,181
      -
 
 A passing run takes about 55 seconds of processor time in Poppy, and 37
-seconds of wall-clock time on an idle machine. The Verilator build of the
-three bridges was stopped by the system after 16 minutes while compiling,
-so the tests run in Poppy only, and they are listed as known issues with
-the three failures above.
+seconds of wall-clock time on an idle machine. Verilator builds the
+testbench hierarchically (``tb_plane_errors.vlt``). The tracker, the request
+engine and the link agent are built once for the three bridges, and the tag
+arrays are left flat for the backdoor. The build took 23 minutes of
+wall-clock time on the shared machine, and a passing run takes 16 to 19
+seconds of processor time. Verilator stops at the first error, so its
+failing runs end before Poppy's, with the same first finding.
