@@ -1471,7 +1471,10 @@ feeds that free-entry choice, which misses by 568 ps, and the picks miss by
 up to 553 ps. The APB read (-93 ps) and a receive buffer credit output
 (-36 ps) miss only in the whole top, because synthesis aims at the
 reachable period there once the tracker misses. Every other unit meets
-450 MHz alone.
+450 MHz alone. A later build of the tracker alone, after its table-request
+flag moved into a flop, misses by 582 ps at the grant pick. The figures of
+its other paths move with its worst one, because synthesis relaxes the
+whole unit once that path is out of reach.
 
 ============================================================================
 4 Credit Loops

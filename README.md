@@ -87,7 +87,7 @@ The figures below come from `make test` on the RTL of this repository. The plane
 | Control | `tsy_ctrl` | 28 | 100 | 814 | 4,487 | 0 |
 | Whole instance | `tsy_scb` | -568 | -1892 | 482,279 | 1,623,120 | 1520 |
 
-Every unit meets 450 MHz alone except the request tracker. The whole instance misses by 568 ps, on the paths listed below, which are the known misses of `syn/known_misses.txt` and the cases in the known issues. `make synth` exits non-zero on any other path that misses. One run took 1,378 s of wall-clock time (649 s of it for the whole top) and at most 3.6 GB, with two threads.
+Every unit meets 450 MHz alone except the request tracker. The whole instance misses by 568 ps, on the paths listed below, which are the known misses of `syn/known_misses.txt` and the cases in the known issues. `make synth` exits non-zero on any other path that misses. The table was measured on the tree of commit 869a10f with the tracker changes up to f98bfb2. The tracker built alone again after 10faf3e misses by 582 ps (an entry's `phase_q` to `u_miss.u_grant.u_grant_pick.sel_idx_q`), with `req_i` to `u_miss.free_idx_q` at -432 ps, `done_valid_o[1]` at -298 ps, `tokens_ready_o` at -252 ps, `snoop_done_ready_o` at -114 ps and `inject_req_ready_i` to `u_miss.retry_q` at -82 ps, because synthesis relaxes the whole unit once its worst path is out of reach. One run took 1,378 s of wall-clock time (649 s of it for the whole top) and at most 3.6 GB, with two threads.
 
 | Top | Path | Slack (ps) |
 |---|---|---|
