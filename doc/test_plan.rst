@@ -900,9 +900,9 @@ since persistent requests were built (section 3.4).
 ----------------------------------
 
 The persistent-request tests of section 4.1 and the random tests that had
-hung before were run in Poppy with ``make sim TB=<test> SIM=poppy``, one run
-at a time on a shared, heavily loaded machine, while the persistent-request
-RTL was being committed. Each row names the commit that the run was built
+hung before were run in Poppy, one seed at a time, by the runner that
+``make sim TB=<test> SIM=poppy`` calls, on a shared and heavily loaded
+machine while the persistent-request RTL was being committed. Each row names the commit that the run was built
 from. A commit marked ``+`` means that the tree also held RTL changes that
 were committed shortly after it. The results are listed below.
 
@@ -961,15 +961,15 @@ were committed shortly after it. The results are listed below.
    * - ``scb_contention``
      - 1
      - Pass
-     - 7,602
-     - 35
-     - 7e347f7
+     - 8,008
+     - 32
+     - 14b9fbb
    * - ``scb_escalation``
      - 1
      - Pass
      - 11,498
      - 3
-     - 10faf3e
+     - 59074b4
    * - ``scb_small``
      - 1, 2
      - Pass
@@ -995,18 +995,18 @@ were committed shortly after it. The results are listed below.
      - 25
      - af2ace4
 
-``scb_contention`` measured a longest wait of 6,096 cycles against the
-target of at most 8,000 (6,194 on its first run at 1ce0796+), with eight
-sockets of four writers on each of four lines, two stores per writer,
-40-cycle hops and 80-cycle memory (run by
-``make test TESTS=^scb_contention$``). ``scb_escalation`` measured 3
-escalations in 532 completed remote requests, 0.56% against the target of
-under 1%, at 10 operations a cluster on 224 remote lines (run by
-``make test TESTS=^scb_escalation$``, 372 seconds). A first, longer version
-(12 operations on 448 lines, 1ce0796+) measured 0 in 815, and a run at
-7104262 reached the 900-second limit of the simulator on the loaded
-machine. Both figures were measured with the default link mode, before the
-performance tests were moved to ``+link_layer``.
+``scb_contention`` measured a longest wait of 6,766 cycles against the
+target of at most 8,000, with eight sockets of four writers on each of four
+lines, two stores per writer, 40-cycle hops with ``+link_layer`` and
+80-cycle memory (run by ``make test TESTS=^scb_contention$``). Earlier runs
+in the default link mode measured 6,194 (1ce0796+) and 6,096 (7e347f7).
+``scb_escalation`` measured 3 escalations in 532 completed remote requests,
+0.56% against the target of under 1%, at 10 operations a cluster on 224
+remote lines with ``+link_layer`` (run by
+``make test TESTS=^scb_escalation$``, 155 seconds). The default link mode
+gave the same figure at 10faf3e, a first, longer version (12 operations on
+448 lines, 1ce0796+) measured 0 in 815, and a run at 7104262 reached the
+900-second limit of the simulator on the loaded machine.
 
 At 4baf123 ``scb_backpressure`` failed once at cycle 3,184, when the local
 home of socket 6 gave the bridge memory data of line 0x300000000017 that
