@@ -262,7 +262,7 @@ module tb_plane_errors #(
     for (genvar b = 0; b < TC_BANKS; b++) begin : g_tc_flip
       always @(posedge clk) begin
         if (flip_tc_inst == i && flip_bank == b) begin
-          u_bridge.u_scb.u_tcache.u_array.g_bank[b].u_bank.g_way[0].u_ram.memory_q[flip_set] ^= FLIP_MASK;
+          u_bridge.u_scb.u_scb.u_tcache.u_array.g_bank[b].u_bank.g_way[0].u_ram.memory_q[flip_set] ^= FLIP_MASK;
           flip_tc_inst = -1;
         end
       end
@@ -271,7 +271,7 @@ module tb_plane_errors #(
     for (genvar b = 0; b < HF_BANKS; b++) begin : g_hf_flip
       always @(posedge clk) begin
         if (flip_hf_inst == i && flip_bank == b) begin
-          u_bridge.u_scb.u_hfilter.u_array.g_bank[b].u_bank.g_way[0].u_ram.memory_q[flip_set] ^= FLIP_MASK;
+          u_bridge.u_scb.u_scb.u_hfilter.u_array.g_bank[b].u_bank.g_way[0].u_ram.memory_q[flip_set] ^= FLIP_MASK;
           flip_hf_inst = -1;
         end
       end
