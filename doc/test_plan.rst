@@ -1646,9 +1646,9 @@ home filter (64 sets a bank).
 
 The tests are listed below. Link faults are planted by the link model on the
 named direction of port 0, and double-bit errors by flipping two bits of way
-0 of the line's set in the RAM wrapper
-(``u_scb.u_tcache.u_array.g_bank[b].u_bank.g_way[0].u_ram.memory_q``, and
-``u_hfilter`` for the home filter).
+0 of the line's set in the RAM wrapper. Inside ``tsy_scb`` its path is
+``u_tcache.u_array.g_bank[b].u_bank.g_way[0].u_ram.memory_q``, and the same
+under ``u_hfilter`` for the home filter.
 
 .. list-table:: Error path tests
    :header-rows: 1
