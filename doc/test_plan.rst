@@ -921,43 +921,43 @@ were committed shortly after it. The results are listed below.
      - Pass
      - 2,364
      - 15
-     - 28e7011+
+     - 6094fd3
    * - ``scb_persist_two_sockets``
      - 1
      - Pass
-     - 3,556
+     - 3,656
      - 10
-     - 1ce0796+
+     - 7683878
    * - ``scb_persist_late_tokens``
      - 1
      - Pass
-     - 2,826
+     - 2,925
      - 4
-     - 1ce0796+
+     - f480e75
    * - ``scb_persist_read_write``
      - 1
      - Pass
-     - 3,566
+     - 3,665
      - 13
-     - 1ce0796+
+     - 6094fd3
    * - ``scb_persist_deact_queued``
      - 1
      - Pass
-     - 4,016
+     - 4,116
      - 8
-     - 1ce0796+
+     - 6094fd3
    * - ``scb_persist_dr09``
      - 1
      - Pass
-     - 4,261
-     - 6
-     - 7e347f7
+     - 4,089
+     - 10
+     - 6094fd3
    * - ``scb_persist_deferral``
      - 1
      - Pass
      - 4,148
      - 2
-     - 7e347f7
+     - f480e75
    * - ``scb_contention``
      - 1
      - Pass
