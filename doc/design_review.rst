@@ -87,8 +87,8 @@ The findings of the first review are listed below.
      - A persistent request serves every local request queued on its line
        before it deactivates, and joining requests skip the transient
        attempts. The bound is recomputed in R2-6.
-     - Plane contention test, eight sockets by four writers on four lines,
-       longest wait reported. Not yet run.
+     - ``scb_contention``, eight sockets by four writers on four lines, gives
+       a longest wait of 6,766 cycles against 8,000.
    * - DR-06
      - Syndrome, correction, compare and way select in one stage take about
        3.1 ns, and a 192-entry address CAM about 2.9 ns, against 2.2 ns.
@@ -96,7 +96,10 @@ The findings of the first review are listed below.
      - Raw tag compare in parallel with the syndrome, with replay on a
        corrected error. Token-cache and filter entries name the line's
        agent in place of a CAM (microarchitecture, section 3).
-     - Full-size synthesis at 450 MHz, worst paths reported. Not yet run.
+     - ``make synth`` at full size and 450 MHz: every unit but the request
+       tracker meets alone, and the tag arrays meet with 1 and 9 ps of
+       estimated slack. The tracker's 176-entry picks miss by up to 582 ps.
+       Open.
    * - DR-07
      - The local home locks a line for a local ReadUnique and snoops the
        bridge, while a request-engine entry for the same line waits for its
@@ -106,8 +109,8 @@ The findings of the first review are listed below.
        entry serving a transient request and retries against one serving a
        persistent request (section 5.4, rules 1 to 3, as amended by R2-2
        and M-4).
-     - Directed plane test not yet run. The persistent message model holds
-       with the fix and deadlocks without it (M-4).
+     - ``scb_engine_vs_home`` passes in the plane testbench. The persistent
+       message model holds with the fix and deadlocks without it (M-4).
    * - DR-08
      - A dirty writeback is sunk and its filter entry freed while its write
        waits behind a home snoop, which then misses and lets a local read
@@ -117,9 +120,9 @@ The findings of the first review are listed below.
        acknowledged. The plan answered such a snoop with the written data,
        which R2-1 replaced by a retry, and M-3 extends the write to dirty
        data taken by a tracker.
-     - Directed plane test not yet run. The transient message model holds,
-       and returns a stale load when a write-pending snoop is not
-       retried.
+     - ``scb_writeback_crossing`` passes in the plane testbench. The
+       transient message model holds, and returns a stale load when a
+       write-pending snoop is not retried.
    * - DR-09
      - A home snoop answered with a retry retires its tracker, and the home
        socket's persistent entry later becomes active with no agent to
@@ -127,8 +130,8 @@ The findings of the first review are listed below.
      - Critical
      - The tracker of a retried snoop keeps its attempt count, tokens and
        slot, and the snoop sent again binds to it.
-     - Directed two-writer plane test with one writer at the home. Not yet
-       run.
+     - ``scb_persist_dr09``, two writers with one at the home, passes in the
+       plane testbench.
    * - DR-10
      - Readers spinning on a flag that another socket writes are all ignored
        while the writer is busy, escalate together, and invalidate each
@@ -136,8 +139,8 @@ The findings of the first review are listed below.
      - Major
      - A transient request meeting a busy agent waits behind it. A
        persistent read takes only the owner token and data.
-     - Plane flag-spin test, escalations and load latency counted. Not yet
-       run.
+     - ``scb_flag_spin`` passes in the plane testbench, with escalations and
+       load latency counted.
    * - DR-11
      - A double-bit error drops a home filter entry, so a local write
        proceeds as if all eight tokens were home while a remote copy
@@ -145,8 +148,10 @@ The findings of the first review are listed below.
      - Critical
      - Uncorrectable errors in token-cache and filter sets are fatal, and
        the set is fenced so later requests complete with poison.
-     - ``tcache_ecc_double`` and ``hfilter_ecc_double`` pass. Plane
-       error-injection test not yet run.
+     - ``tcache_ecc_double`` and ``hfilter_ecc_double`` pass, and so does
+       ``errors_hf_double`` at the top level. ``errors_tc_double`` fails,
+       because a read of a fenced token cache set is answered with
+       ``MRSP_ERROR`` instead of poisoned data. Open.
    * - DR-12
      - After a neighbor's reset, one side waits in DEACTIVATE for ever with
        ACK high, and the other grants credits to a dead transmitter on a
@@ -247,7 +252,9 @@ The cases of the second review are listed below.
        persistent requester from its filter (section 5.2, rule 5).
      - Not modelled, because no message model has finite response and
        writeback credits. The persistent model holds with the amended rule
-       for ownership, data and deadlock. Plane test not yet run. Open.
+       for ownership, data and deadlock. The plane tests of persistent
+       requests pass with finite credits, which shows no deadlock in those
+       runs but proves none absent. Open.
    * - R2-6
      - With one slot kept for recalls, a socket contending on four lines
        waits for a slot and then for its turn, 9,360 cycles.
