@@ -38,19 +38,20 @@ Tansy-SCB is a socket coherence bridge for eight-socket servers. One instance jo
 | Receive buffer: 16-flit landing buffer, two header banks, line store with SECDED, per-queue credits | RTL and unit tests |
 | Router: dimension-order unicast, rotated binomial-tree broadcast, pass-through, one local sink per credit queue | RTL and unit tests |
 | Link agent: router and three ports, tested as a plane of eight | RTL and plane test |
-| Persistent-request table: 8 sockets by 4 slots plus a recall entry | RTL and unit tests, not yet used at the top level |
+| Persistent-request table: 8 sockets by 4 slots plus a recall entry, five lookup ports, periodic re-send of forwarding actions | RTL, unit tests and plane tests |
 | Mesh interface: four credited channels each way, snoop fan-out and collection, request checks | RTL and unit tests |
 | Socket token cache and home token filter: shared SECDED bank pipeline with bypass, single replay and fencing | RTL and unit tests |
-| Request tracker: 176 local-miss entries with per-line chains, 16 home-snoop entries, write-back and evict slots | RTL, unit tests and plane tests |
-| Incoming request engine: three-lane intake, 96 entries, reads through the local home, cancel by home snoops | RTL, unit tests and plane tests |
-| Token arrival: rule 5 delivery, writeback sink with 32 write buffers | RTL, unit tests and plane tests |
+| Request tracker: 176 local-miss entries with per-line chains, 16 home-snoop entries, write-back and evict slots, escalation to persistent requests, yields | RTL, unit tests and plane tests |
+| Incoming request engine: three-lane intake with the persistent check, 96 entries, reads through the local home, cancel by home snoops, persistent forwarding | RTL, unit tests and plane tests |
+| Token arrival: rule 5 delivery with forwarding at the home, writeback sink with 32 write buffers | RTL, unit tests and plane tests |
 | Control: APB4 register file, link-up and domain join, error records with five coherence sources, counters, interrupt; C header `include/tsy_scb_regs.h` | RTL and unit tests |
 | Top level `tsy_scb` | RTL, smoke test at full array size, plane of eight instances in the testbench |
-| Persistent escalation and forwarding, token cache eviction, home filter recall, quiesce | not built |
+| Token cache eviction, home filter recall | not built |
+| Quiesce | wired, not tested at the top level |
 
 ## Measured results
 
-The figures below come from `make test` on the RTL of this repository. The plane tests of eight `tsy_scb` instances run in Poppy only (see the known issues).
+The figures below come from `make test` on the RTL of this repository. The performance tests of the plane run with the link model's link-layer mode, in which the CXS credit loop closes at each end of the 40-cycle hop (section 1.4 of `doc/test_plan.rst`).
 
 | Figure | Target | Measured | Test |
 |---|---|---|---|
@@ -59,11 +60,11 @@ The figures below come from `make test` on the RTL of this repository. The plane
 | Pass-through latency, receive pins to transmit pins | about 10 cycles (aim) | 11 cycles (16-byte), 12 (80-byte) | `link_plane_perf` (`make test`) |
 | Unloaded cycles added per bridge traversal (requester mesh to link, home link to mesh, home mesh to link, requester link to mesh) | at most 24 | 23, 22, 13, 24 | `scb_latency` (`make test`) |
 | Local request delivery, three lanes loaded | about 3.2 (budget) | 3.00 a cycle | `router_lanes` (`make test`) |
-| Completed remote reads per cycle per instance, one plane, 40-cycle hops, 80-cycle memory | at least 0.45 | 0.075, not met | `scb_throughput` (`make test`) |
+| Completed remote reads per cycle per instance, one plane, 40-cycle hops, 80-cycle memory | at least 0.45 | 0.261, not met | `scb_throughput` (`make test`) |
 | Remote reads per cycle through one tracker, unit testbench | at least 0.45 | 0.498 | `tracker_throughput` (`make test`) |
 | Incoming requests taken per cycle by the engine intake, unit testbench | about 3.2 (budget) | 2.54 | `engine_throughput` (`make test`) |
-| Longest wait, eight sockets writing four lines | at most 8,000 cycles | not measured | needs persistent requests |
-| Escalations under uniform traffic | under 1% | not measured | needs persistent requests |
+| Longest wait, eight sockets writing four lines, four writers per socket per line | at most 8,000 cycles | 6,766 | `scb_contention` (`make test`) |
+| Escalations under uniform random remote traffic | under 1% | 0.56% (3 of 532) | `scb_escalation` (`make test`) |
 | Token cache bank rate, every port busy | about 0.53 operations per cycle per bank | about 0.55 | `tcache_throughput` (`make test`) |
 
 ## Synthesis
@@ -135,16 +136,16 @@ CI runs `.ci/run`, which calls `make lint` beside `make test`, then `make mutant
 
 Each line is an open item with its reason. Tests listed in `dv/known_issues.list` fail as expected and do not fail CI.
 
-- Persistent requests are not built at the top level. A request that fails twice keeps retrying transiently, and two sockets that each hold part of a line's tokens defer each other's requests for ever. `scb_small`, `scb_reset`, `scb_backpressure` and `scb_flag_spin` stop completing for this reason, and the contention bound and the escalation rate are not measured.
-- `scb_throughput` measures 0.075 completed remote reads per cycle per instance against 0.45, with 192 reads outstanding per socket, so by Little's law a read takes about 2,500 cycles under that load, against 243 to 346 cycles unloaded in `scb_latency`. The cause has not been analysed yet.
-- Token cache eviction and home filter recall are not built. A full set is retried by the tracker, dropped by the engine and answered with a retry by the home-snoop path, so a footprint above the way limit stops completing.
-- Verilator builds the eight-bridge plane as a hierarchical build, one parameter-free bridge `plane_scb` compiled once for the eight instances (about 1,460 s of processor time and 2.4 GB). It starts once the plane testbench instantiates `plane_scb`, and until then the `scb_*` plane tests run in the four-state simulator only and each is listed as not built in Verilator. With random starting values every plane test then fails its reset check at cycle 0, until the testbench gives the reset a falling edge. The single-instance `scb_smoke` runs in both simulators.
+- `scb_throughput` measures 0.261 completed remote reads per cycle per instance against 0.45, which stays a miss after two rounds of work on it. The link model first held each link at 0.17 flits a cycle, because 15 CXS credits cannot cover a credit loop of two 40-cycle hops, and the performance tests now use its link-layer mode. Inside the bridge, every remote read costs five writing operations in the home filter at the home (intake acquire, engine take and release, arrival acquire and release of the evicted token), each holding a bank's single-port RAM for two cycles, and each tag-array port offers one operation at a time, so the engine's home filter port gets about 0.52 operations a cycle through. The evict slots are nearly all busy, the engine intake would need 1.05 lookups per lane a cycle at the target, and a queue of two operations per bank and port raised the rate to 0.307 in a trial copy. These changes are not made.
+- A transient request whose `REQ_TIMEOUT` is shorter than the loaded read latency is broadcast again while its tokens are on their way, and the home serves the read twice. The second token goes home from the requester.
+- Token cache eviction and home filter recall are not built. A full set is retried by the tracker, dropped by the engine and answered with a retry by the home-snoop path, so a footprint above the way limit stops completing. A forwarding entry that finds a local line's set full retries at every poll, and nothing starts a recall.
 - The three request sinks deliver at most 3.0 requests a cycle and the engine intake took 2.54 a cycle in its unit test, against about 3.2 in the budget (design review row A-1 stays open).
-- CI is expected to take about 18 minutes on eight cores (22 with the plane in Verilator) against the aim of ten, and about 70 to 85 minutes on two cores. The largest remaining costs are the plane runs in the four-state simulator, the plane and `tb_scb_smoke` builds, whose C++ holds every tag bank, link port and tracker and engine entry once per instance, and the mutants.
-- A local-line request that can take no tokens holds a request-engine entry for one acquire and release, because the engine no longer looks local lines up before it allocates. This keeps the home's link-to-mesh traversal at 22 cycles.
-- Persistent forwarding actions, rule 5a at the home, and the rule 3 check for another socket's active persistent request are not built. The engine asserts that no forwarding action arrives.
-- A request to a line of a fenced token cache set is answered with `MRSP_ERROR` by the tracker, where the specification asks for completion with poison. Tokens that reach the home for a line of a fenced home filter set are dropped. No top-level error-path test exists yet.
-- The persistent table has no idle output, so the quiesce idle condition takes the table's empty broadcast queue instead.
+- A local-line request that can take no tokens holds a request-engine entry for one acquire and release, because the engine does not look local lines up before it allocates. This keeps the home's link-to-mesh traversal at 22 cycles.
+- A request to a line of a fenced token cache set is answered with `MRSP_ERROR` by the tracker, where the specification asks for completion with poison (`errors_tc_double` fails). Tokens that reach the home for a line of a fenced home filter set are dropped.
+- After a parity error takes a link down, the copies of every broadcast staged for that port hold the request lanes, and later the persistent class, of every port, so the socket stops sending requests on its other links (`errors_cntl_parity` and `errors_hdr_parity` fail). A single CXSCNTL parity error is also recorded twice, with overflow set.
+- Kicks of token arrival leave when the home filter answers the acquire, not when the release is answered, so an engine acquire can overtake the release and then waits up to 256 cycles for its next poll. A forward that finds nothing to send (an owner token without a responsible copy, a snoop without data) relies on the table's re-send every 128 cycles. Repeated actions merge only into the eight reserved entries, so while those are full an action takes a transient entry.
+- The plane reference model allows the bridge's table 100 cycles of lag behind the link pins in its marked-entry and rule 6 checks, and skips its check of the local home's data for reads that reach the home within 100 cycles of the owner token's return. A bridge read without the owner token may pass a dirty write still inside token arrival, whose data the engine drops, but a read sent after the line became write-pending would be hidden in that window too. The lowest-socket-first activation order is followed by the model but not checked from the pins.
+- `tsy_trk_miss.sv` holds about 920 lines, over the house limit of about 600 lines of logic per module file.
 - The plane tests start from the random register contents that the simulator runner gives every run, not from the two-state random start of the bridge's flops alone.
 - The local home model does not keep the data of a snoop data answer for later reads, which the specification allows, so that path is not exercised.
 - Finite response and writeback credits are not covered by any protocol model, so the case where the two classes wait on each other through redirected tokens is settled in the specification but not checked.
@@ -153,5 +154,5 @@ Each line is an open item with its reason. Tests listed in `dv/known_issues.list
 - `make synth` is not part of CI because one run takes about 23 minutes. The macro versions of the RAM wrappers in `syn/ram` have not been checked against the behavioural wrappers, and the macro Liberty files exist at the typical corner only.
 - Line and branch coverage, formal proofs in CI and place and route are not set up yet. The CXS port's bounded proof (`dv/formal/cxs/`, depth 36) is run by hand with SymbiYosys and is not part of CI.
 - Two mutants (M02, M10) are waived, because each flips a reset value that is never read and their equivalence proofs did not finish in 30 minutes.
-- Quiesce and the retry counter are wired at the top level but not tested there. The escalation and recall counters stay at zero until escalation and recalls exist.
+- Quiesce and the retry counter are wired at the top level but not tested there. The escalation counter is compared with the `OP_PACT` broadcasts at the end of every plane test, and the recall counter stays at zero until recalls exist.
 - `tsy_tcache` and `tsy_hfilter` list the shared bank pipeline in both file lists, so a build that takes both must name those files once.
