@@ -757,6 +757,7 @@ module tb_req_tracker;
       "chain_slot":        test_chain_slot();
       "slots":             test_slots();
       "yield_last":        test_yield_last();
+      "write_behind_read": test_write_behind_read();
       "all": begin
         test_read_miss();
         test_write_miss();
@@ -776,6 +777,7 @@ module tb_req_tracker;
         test_chain_slot();
         test_slots();
         test_yield_last();
+        test_write_behind_read();
       end
       default: begin
         errors++;

@@ -792,3 +792,67 @@
     check(update.deactivate, "deactivate after completion");
     table_clear(line);
   endtask
+
+  // A write behind the own read reservation of its line leaves the way to
+  // the owner and waits for the reservation to end, then escalates as a write
+  task automatic test_write_behind_read();
+    line_t             line = remote_line(24);
+    pt_update_t        update;
+    pt_update_t        second;
+    tsy_mesh_snp_req_t request;
+    tsy_mesh_cdat_t    grant;
+    tsy_tc_rsp_t       way;
+
+    pt_active[line] = '{1'b1, 3'd5, 3'd1, 1'b0};
+
+    // The read takes entry 0, activates and is yielded
+    send_req(2, 100, MREQ_READ_SHARED, line);
+    wait_update(update);
+    check(!update.deactivate && !update.write && update.addr == line,
+          "read on a line with an active entry activates a read");
+    send_yield(0, line);
+    wait_done(0);
+
+    // The write takes entry 1 and gives the way back without a yield
+    send_req(1, 101, MREQ_READ_UNIQUE, line);
+    wait_done(1);
+    check(update_q.size() == 0, "the write sends no activate of its own");
+
+    // The own read becomes active: its owner takes the way and completes
+    pt_active[line] = '{1'b1, SOCKET, update.slot, 1'b0};
+    repeat (4 * POLL) @(posedge clk);
+    tc_lookup(line, way);
+    check(way.status == TRS_OK && way.agent.kind == AGK_TRACKER && way.agent.index == 8'd0,
+          "owner of the read reservation holds the way");
+    send_tokens(0, line, 1, 1'b1, 1'b0, 1'b1, pattern(24));
+    wait_data(grant);
+    check(grant.cluster == 4'd2 && grant.txn == 8'd100 && grant.state == MST_SO,
+          "read completes under its own slot");
+    send_ack(2, 100);
+    wait_done(0);
+    wait_update(second);
+    check(second.deactivate && second.slot == update.slot, "read deactivates its slot");
+
+    // The write escalates on its own once the read reservation has ended
+    pt_active.delete(line);
+    wait_update(update);
+    check(!update.deactivate && update.write && update.addr == line,
+          "write activates a write after the read");
+    pt_active[line] = '{1'b1, SOCKET, update.slot, 1'b1};
+    repeat (4 * POLL) @(posedge clk);
+    send_tokens(1, line, 7, 1'b0, 1'b0, 1'b0, '0);
+    wait_snoop(request);
+    check(request.opcode == MSNP_UNIQUE && request.presence == 16'h0004,
+          "write snoops the copy the read left");
+    send_snoop_done(request, 1'b1, 1'b0, pattern(24));
+    wait_data(grant);
+    check(grant.cluster == 4'd1 && grant.txn == 8'd101 && grant.state == MST_UC
+          && grant.data == pattern(24), "write completes with every token");
+    send_ack(1, 101);
+    wait_done(1);
+    wait_update(update);
+    check(update.deactivate, "write deactivates its slot");
+    bcast_q.delete();
+    bcast_time_q.delete();
+    table_clear(line);
+  endtask

@@ -147,6 +147,8 @@ module tsy_trk_miss_entry
   logic [RSV_IDX_W-1:0] rsv_d, rsv_q;
   logic [POLL_W-1:0] poll_d, poll_q;
   logic yield_pending_d, yield_pending_q;
+  logic blocked_d, blocked_q;
+  logic hand_on_d, hand_on_q;
 
   // ===========================================================================
   // Derived conditions
@@ -169,6 +171,7 @@ module tsy_trk_miss_entry
   logic yield_stuck;
   logic yield_last;
   logic yield_now;
+  logic yield_want;
   logic rider_free;
 
   assign requester_bit = NUM_CLUSTERS'(1) << cluster_q;
@@ -220,7 +223,8 @@ module tsy_trk_miss_entry
   assign yield_home = owner_q && !resp_live;
   assign yield_last = yield_home && (tokens_q == TOKEN_W'(1)) && (presence_live != '0);
   assign yield_stuck = yield_home && !data_valid_q;
-  assign yield_now = yield_pending_q && !event_now && (snoop_q == SNP_IDLE) && !tokens_ready
+  assign yield_want = yield_pending_q || blocked_q;
+  assign yield_now = yield_want && !event_now && (snoop_q == SNP_IDLE) && !tokens_ready
                      && !yield_stuck;
 
   // ===========================================================================
@@ -259,6 +263,8 @@ module tsy_trk_miss_entry
     rsv_d           = rsv_q;
     poll_d          = poll_q;
     yield_pending_d = 1'b0;
+    blocked_d       = blocked_q;
+    hand_on_d       = hand_on_q;
     rider_free      = 1'b0;
 
     // -------------------------------------------------------------------------
@@ -306,7 +312,8 @@ module tsy_trk_miss_entry
       end
       ESC_WAIT: begin
         if (query_valid_i && seeking) begin
-          rsv_d = query_i.rsv;
+          rsv_d     = query_i.rsv;
+          blocked_d = query_i.blocked;
           if (query_i.rider) begin
             esc_d = ESC_RIDER;
           end else if (query_i.owner && !query_i.marked) begin
@@ -337,9 +344,15 @@ module tsy_trk_miss_entry
       end
     endcase
 
+    // A write behind a read reservation of the line waits for it to end
+    if (blocked_q && rsv_free_i[rsv_q]) begin
+      blocked_d = 1'b0;
+    end
+
     if (inherit_i) begin
-      esc_d = ESC_OWNER;
-      rsv_d = inherit_rsv_i;
+      esc_d     = ESC_OWNER;
+      rsv_d     = inherit_rsv_i;
+      blocked_d = 1'b0;
     end
 
     // -------------------------------------------------------------------------
@@ -358,6 +371,8 @@ module tsy_trk_miss_entry
           bcast_hold_d    = 1'b1;
           first_acquire_d = 1'b1;
           kick_d          = 1'b0;
+          blocked_d       = 1'b0;
+          hand_on_d       = 1'b0;
         end
       end
 
@@ -490,10 +505,13 @@ module tsy_trk_miss_entry
           end
         end
 
-        // Yield: hand the collected tokens back to the way
+        // Yield: hand the collected tokens back to the way. A blocked write
+        // yields on its own and passes the line to its waiters, because the
+        // owner of the read reservation can be among them.
         yield_pending_d = yield_pending_q || yield_i;
         if (yield_now) begin
           yield_pending_d = 1'b0;
+          hand_on_d       = blocked_q;
           if (yield_home) begin
             phase_d = yield_last ? MPH_YIELD_SNOOP : MPH_YIELD_WB;
             if (yield_last) begin
@@ -625,15 +643,16 @@ module tsy_trk_miss_entry
 
       MPH_YIELD_WAIT: begin
         if (rel_done_i) begin
-          phase_d = MPH_PARKED;
-          timer_d = TIMEOUT_W'(POLL_WAIT);
+          phase_d   = MPH_PARKED;
+          timer_d   = TIMEOUT_W'(POLL_WAIT);
+          hand_on_d = 1'b0;
         end
       end
 
       // Unbound while another socket's request is active; acquire again once
       // the line has no active entry or the own socket's is active
       MPH_PARKED: begin
-        if (lookup_valid_i && !lookup_i.other) begin
+        if (lookup_valid_i && !lookup_i.other && !blocked_q) begin
           phase_d = MPH_ACQ_REQ;
         end else if (lookup_valid_i) begin
           timer_d = TIMEOUT_W'(POLL_WAIT);
@@ -673,6 +692,8 @@ module tsy_trk_miss_entry
       esc_q           <= ESC_NONE;
       poll_q          <= '0;
       yield_pending_q <= 1'b0;
+      blocked_q       <= 1'b0;
+      hand_on_q       <= 1'b0;
     end else begin
       phase_q         <= phase_d;
       bcast_pending_q <= bcast_pending_d;
@@ -691,6 +712,8 @@ module tsy_trk_miss_entry
       esc_q           <= esc_d;
       poll_q          <= poll_d;
       yield_pending_q <= yield_pending_d;
+      blocked_q       <= blocked_d;
+      hand_on_q       <= hand_on_d;
     end
   end
 
@@ -786,7 +809,7 @@ module tsy_trk_miss_entry
   assign linkable_o  = (phase_q == MPH_ACTIVE) || (phase_q == MPH_GRANT)
                        || (phase_q == MPH_ACK_WAIT) || (phase_q == MPH_REL_REQ);
   assign rel_wait_o = (phase_q == MPH_REL_WAIT) || (phase_q == MPH_YIELD_WAIT);
-  assign yield_wait_o = (phase_q == MPH_YIELD_WAIT);
+  assign yield_wait_o = (phase_q == MPH_YIELD_WAIT) && !hand_on_q;
   assign addr_o = addr_q;
   assign attempts_o = attempts_q;
 
@@ -810,5 +833,6 @@ module tsy_trk_miss_entry
   `TSY_ASSERT_IF(a_yield_home_token, phase_q == MPH_YIELD_REL && yield_home, tokens_q != '0, clk_i,
                  rst_ni)
   `TSY_ASSERT_IF(a_no_bcast_persistent, bcast_issue_i, transient, clk_i, rst_ni)
+  `TSY_ASSERT_IF(a_blocked_write, blocked_q, write_kind && !transient, clk_i, rst_ni)
 
 endmodule

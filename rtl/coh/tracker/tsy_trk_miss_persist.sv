@@ -261,7 +261,8 @@ module tsy_trk_miss_persist
   assign qr_sel_addr    = addr_i[qr_sel_idx];
 
   // A line has one reservation at most. The first entry to ask takes a free
-  // one, and later entries of the line ride on it.
+  // one, and later entries of the line ride on it. A write cannot finish
+  // under a read reservation, so it is blocked instead of riding.
   always_comb begin
     qr_hit      = '0;
     qr_free     = '0;
@@ -282,14 +283,16 @@ module tsy_trk_miss_persist
   end
 
   always_comb begin
-    qr_ev.marked = 1'b0;
-    qr_ev.owner  = 1'b0;
-    qr_ev.rider  = 1'b0;
-    qr_ev.rsv    = qr_hit_idx;
-    qr_alloc     = 1'b0;
+    qr_ev.marked  = 1'b0;
+    qr_ev.owner   = 1'b0;
+    qr_ev.rider   = 1'b0;
+    qr_ev.blocked = 1'b0;
+    qr_ev.rsv     = qr_hit_idx;
+    qr_alloc      = 1'b0;
     if (qr_hit != '0) begin
-      qr_ev.owner = (rsv_owner_q[qr_hit_idx] == qr_sel_idx);
-      qr_ev.rider = !qr_ev.owner;
+      qr_ev.owner   = (rsv_owner_q[qr_hit_idx] == qr_sel_idx);
+      qr_ev.rider   = !qr_ev.owner && (rsv_write_q[qr_hit_idx] || !write_kind_i[qr_sel_idx]);
+      qr_ev.blocked = !qr_ev.owner && !qr_ev.rider;
     end else if (qr_free != '0) begin
       qr_ev.owner = 1'b1;
       qr_ev.rsv   = qr_free_idx;

@@ -162,6 +162,7 @@ package tsy_trk_miss_pkg;
     logic                 marked;
     logic                 owner;
     logic                 rider;
+    logic                 blocked;
     logic [RSV_IDX_W-1:0] rsv;
   } tsy_trk_query_ev_t;
 
