@@ -86,6 +86,7 @@ module tsy_link_agent
   logic     [NUM_PORTS-1:0][NUM_CQ-1:0] tx_valid;
   tsy_pkt_t [NUM_PORTS-1:0][NUM_CQ-1:0] tx_pkt;
   logic     [NUM_PORTS-1:0][NUM_CQ-1:0] tx_ready;
+  logic     [NUM_PORTS-1:0]             port_up;
 
   // Quiesce
   logic                                 inj_idle;
@@ -99,6 +100,7 @@ module tsy_link_agent
       .clk_i      (clk_i),
       .rst_ni     (rst_ni),
       .socket_id_i(socket_id_i),
+      .port_up_i  (port_up),
       .rx_valid_i (rx_valid),
       .rx_pkt_i   (rx_pkt),
       .rx_pop_o   (rx_pop),
@@ -173,6 +175,9 @@ module tsy_link_agent
     end
 
     assign link_en       = link_en_i[p] && !fault_q;
+    // Only a fault takes the port out of routing. A cleared LINK_EN keeps
+    // copies staged in the packer for the next link-up.
+    assign port_up[p]    = !fault_q;
     assign both_run      = (tx_state_o[p] == CXS_RUN) && (rx_state_o[p] == CXS_RUN);
     assign lc_up_req     = link_req_i[p] && both_run;
 
@@ -203,7 +208,13 @@ module tsy_link_agent
     end
 
     assign link_down_o[p] = link_down_q;
-    assign err_o[p]       = cxs_err | rxb_err;
+
+    // Report code 0x01 from the CXS receiver alone. The receive buffer sees
+    // the same bad flit a few cycles later and would count it a second time.
+    always_comb begin
+      err_o[p]             = cxs_err | rxb_err;
+      err_o[p].cntl_parity = cxs_err.cntl_parity;
+    end
 
     // ---------------------------------------------------------------------------
     // CXS port

@@ -12,6 +12,9 @@ module tsy_router
 
   input logic [SOCKET_W-1:0] socket_id_i,
 
+  // Ports able to take copies, a port held down being treated as absent
+  input logic [NUM_PORTS-1:0] port_up_i,
+
   // From the receive buffers
   input  logic     [NUM_PORTS-1:0][NUM_CQ-1:0] rx_valid_i,
   input  tsy_pkt_t [NUM_PORTS-1:0][NUM_CQ-1:0] rx_pkt_i,
@@ -246,6 +249,12 @@ module tsy_router
   dest_mask_t [NUM_SRC-1:0][NUM_CQ-1:0] src_accept;
   dest_mask_t [NUM_SRC-1:0][NUM_CQ-1:0] sent_d, sent_q;
   logic [NUM_SRC-1:0][NUM_CQ-1:0] src_pop;
+  dest_mask_t dest_up;
+
+  // Copies for a port that is down are dropped at once, as if accepted. The
+  // dead port's packer queue would otherwise hold the head, and with it the
+  // copies of that credit queue for every other port.
+  assign dest_up = {1'b1, port_up_i};
 
   for (genvar s = 0; s < NUM_SRC; s++) begin : g_src
     for (genvar q = 0; q < NUM_CQ; q++) begin : g_cq
@@ -267,7 +276,8 @@ module tsy_router
         end
       end
 
-      assign src_pending[s][q] = src_valid[s][q] ? (src_route[s][q] & ~sent_q[s][q]) : '0;
+      assign src_pending[s][q] =
+          src_valid[s][q] ? (src_route[s][q] & dest_up & ~sent_q[s][q]) : '0;
       assign src_pop[s][q]     = src_valid[s][q] && ((src_pending[s][q] & ~src_accept[s][q]) == '0);
 
       // Copies already accepted for the current head
@@ -367,10 +377,9 @@ module tsy_router
         end
       end
 
-      `TSY_ASSERT(
-          a_tx_held,
-          (tx_valid_o[o][q] && !tx_ready_i[o][q]) |=> (tx_valid_o[o][q] && $stable(tx_pkt_o[o][q])),
-          clk_i, rst_ni)
+      `TSY_ASSERT(a_tx_held, (tx_valid_o[o][q] && !tx_ready_i[o][q]) |=> (!port_up_i[o] || (
+                  tx_valid_o[o][q] && $stable(tx_pkt_o[o][q]))), clk_i, rst_ni)
+      `TSY_ASSERT(a_tx_down_idle, !tx_valid_o[o][q] || port_up_i[o], clk_i, rst_ni)
       `TSY_ASSERT(a_tx_queue, !tx_valid_o[o][q] || cq_of(
                   tx_pkt_o[o][q].hdr.cls, tx_pkt_o[o][q].hdr.lane) == tsy_cq_e'(q), clk_i, rst_ni)
     end

@@ -23,6 +23,7 @@ module tb_router;
   localparam int unsigned LANE_CYCLES = 2000;
   localparam int unsigned LANE_WARMUP = 20;
   localparam real LANE_RATE_MIN = 2.9;
+  localparam int unsigned DOWN_CYCLES = 3000;
   localparam int unsigned WATCHDOG = 40000;
 
   // ===========================================================================
@@ -32,6 +33,7 @@ module tb_router;
   logic                                 clk;
   logic                                 rst_n;
   logic     [ SOCKET_W-1:0]             socket;
+  logic     [NUM_PORTS-1:0]             port_up;
   logic     [NUM_PORTS-1:0][NUM_CQ-1:0] rx_valid;
   tsy_pkt_t [NUM_PORTS-1:0][NUM_CQ-1:0] rx_pkt;
   logic     [NUM_PORTS-1:0][NUM_CQ-1:0] rx_pop;
@@ -50,6 +52,7 @@ module tb_router;
     .clk_i      (clk),
     .rst_ni     (rst_n),
     .socket_id_i(socket),
+    .port_up_i  (port_up),
     .rx_valid_i (rx_valid),
     .rx_pkt_i   (rx_pkt),
     .rx_pop_o   (rx_pop),
@@ -257,7 +260,7 @@ module tb_router;
     entry.head = head;
     copies     = 0;
     for (int o = 0; o < port_count; o++) begin
-      if (ports[o]) begin
+      if (ports[o] && port_up[o]) begin
         if (o == arrival) begin
           $error("cycle %0d: model routes a packet back to port %0d", cycle, o);
           errors++;
@@ -446,7 +449,7 @@ module tb_router;
     end
     for (int o = 0; o < port_count; o++) begin
       for (int q = 0; q < queue_count; q++) begin
-        tx_ready[o][q] = $urandom_range(0, 99) < ready_rate[o*NUM_CQ+q];
+        tx_ready[o][q] = port_up[o] && $urandom_range(0, 99) < ready_rate[o*NUM_CQ+q];
       end
     end
     for (int q = 0; q < queue_count; q++) begin
@@ -520,6 +523,45 @@ module tb_router;
       @(posedge clk);
     end
     #1;
+  endtask
+
+  // ===========================================================================
+  // Port taken down under traffic
+  // ===========================================================================
+
+  // Called after the edge, so the copies taken at that edge are already
+  // checked. The packer of a dead port never takes a copy again.
+  task automatic take_port_down(int unsigned port);
+    expect_t entry;
+    for (int q = 0; q < queue_count; q++) begin
+      for (int s = 0; s < NUM_SRC_KEYS; s++) begin
+        while (expect_q[port*NUM_CQ+q][s].size() != 0) begin
+          entry = expect_q[port*NUM_CQ+q][s].pop_front();
+          if (entry.head >= 0) begin
+            head_left[entry.head/NUM_CQ][entry.head%NUM_CQ]--;
+          end
+        end
+      end
+      tx_ready[port][q]   = 1'b0;
+      tx_waiting[port][q] = 1'b0;
+    end
+    port_up[port] = 1'b0;
+  endtask
+
+  // Copies for the dead port must be dropped at once, so the heads they
+  // belong to leave with their other copies and no queue waits on the port.
+  task automatic run_link_down();
+    int unsigned port;
+    port        = $urandom_range(0, NUM_PORTS - 1);
+    rx_rate     = 60;
+    inj_rate    = 60;
+    generate_on = 1'b1;
+    set_ready_rates(20, ready_max);
+    update_inputs();
+    repeat (1000) step();
+    $display("cycle %0d: port %0d down", cycle, port);
+    take_port_down(port);
+    repeat (DOWN_CYCLES) step();
   endtask
 
   // ===========================================================================
@@ -612,6 +654,7 @@ module tb_router;
     rx_queue_on    = '1;
     generate_on    = 1'b0;
     socket         = SOCKET_W'($urandom_range(0, NUM_SOCKETS - 1));
+    port_up        = '1;
     tx_waiting     = '0;
     dlv_waiting    = '0;
     for (int p = 0; p < port_count; p++) begin
@@ -632,6 +675,10 @@ module tb_router;
 
     if (test_name == "lanes") begin
       run_lanes();
+      finish_test();
+    end
+    if (test_name == "linkdown") begin
+      run_link_down();
       finish_test();
     end
 

@@ -307,4 +307,12 @@ module tsy_flit_packer
   `TSY_ASSERT_KNOWN(a_ready_known, pkt_ready_o, clk_i, rst_ni)
   `TSY_ASSERT_KNOWN(a_taken_known, rtn_taken_o, clk_i, rst_ni)
 
+  // The router withdraws its copies when a fault takes the port down
+  for (genvar q = 0; q < NUM_CQ; q++) begin : gen_push_check
+    `TSY_ASSERT(
+        a_push_stable,
+        pkt_valid_i[q] && !pkt_ready_o[q] |=> !link_en_i || (pkt_valid_i[q] && $stable(pkt_i[q])),
+        clk_i, rst_ni)
+  end
+
 endmodule

@@ -205,8 +205,6 @@ module tsy_flit_packer_stage
 
   `TSY_ASSERT(a_pop_held, pop_count_i <= held, clk_i, rst_ni)
   `TSY_ASSERT(a_window_order, window_valid_q[1] |-> window_valid_q[0], clk_i, rst_ni)
-  `TSY_ASSERT(a_push_stable, push_valid_i && !push_ready_o |=> push_valid_i && $stable(push_pkt_i),
-              clk_i, rst_ni)
   `TSY_ASSERT_KNOWN(a_head_valid_known, head_valid_o, clk_i, rst_ni)
 
 endmodule
