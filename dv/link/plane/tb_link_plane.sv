@@ -103,6 +103,7 @@ module tb_link_plane;
   tsy_link_err_t   err_allow      [NUM_SOCKETS][NUM_PORTS];
   tsy_link_err_t   err_seen       [NUM_SOCKETS][NUM_PORTS];
   int unsigned     err_data_hits  [NUM_SOCKETS][NUM_PORTS];
+  int unsigned     err_cntl_hits  [NUM_SOCKETS][NUM_PORTS];
   int unsigned     err_end_hits   [NUM_SOCKETS][NUM_PORTS];
 
   // Loop bounds held in variables keep the simulator from unrolling every
@@ -354,6 +355,9 @@ module tb_link_plane;
             err_seen[s][d] |= pulse;
             if (pulse.data_parity) begin
               err_data_hits[s][d]++;
+            end
+            if (pulse.cntl_parity) begin
+              err_cntl_hits[s][d]++;
             end
             if (pulse.end_error) begin
               err_end_hits[s][d]++;
@@ -798,6 +802,7 @@ module tb_link_plane;
     int unsigned port;
     int unsigned waited;
     int unsigned excused;
+    int unsigned cntl_before;
     bit          done;
     k    = rand32() % NUM_LINKS;
     r    = reverse_link(k);
@@ -811,6 +816,7 @@ module tb_link_plane;
     end
     queue_hop(k, 40, 50);
     step(rand_range(20, 200));
+    cntl_before = err_cntl_hits[sink][port];
     request_fault(k, kind, 5000, done);
     hold_all(1'b1);
     if (!done) begin
@@ -857,6 +863,16 @@ module tb_link_plane;
       passed_check();
     end
     step(100);
+
+    // One corrupted flit is one error, whichever units see it
+    if (kind == FAULT_CNTL) begin
+      if (err_cntl_hits[sink][port] - cntl_before != 1) begin
+        fail($sformatf("socket %0d port %0d: one control fault reported %0d times", sink, port,
+                       err_cntl_hits[sink][port] - cntl_before));
+      end else begin
+        passed_check();
+      end
+    end
     take_down(k);
     step(4 * max_latency() + 100);
     excused_report += sb.excuse_links((link_mask_t'(1) << k) | (link_mask_t'(1) << r));
@@ -1186,6 +1202,7 @@ module tb_link_plane;
         err_allow[s][d]     = '0;
         err_seen[s][d]      = '0;
         err_data_hits[s][d] = 0;
+        err_cntl_hits[s][d] = 0;
         err_end_hits[s][d]  = 0;
       end
     end
