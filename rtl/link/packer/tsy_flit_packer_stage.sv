@@ -193,7 +193,10 @@ module tsy_flit_packer_stage
     `TSY_ASSERT(a_line_count_range, line_count_q <= LINE_CNT_W'(LINE_DEPTH), clk_i, rst_ni)
     `TSY_ASSERT_IF(a_line_pop_held, line_pop_i, line_count_q != '0, clk_i, rst_ni)
   end else begin : gen_no_line
-    assign line_code_o = '0;
+    logic unused_push_data;
+
+    assign line_code_o      = '0;
+    assign unused_push_data = ^push_pkt_i.data;
 
     `TSY_ASSERT_IF(a_no_line_push, push_valid_i, !push_pkt_i.hdr.has_data, clk_i, rst_ni)
     `TSY_ASSERT(a_no_line_pop, !line_pop_i, clk_i, rst_ni)
