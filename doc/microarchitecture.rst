@@ -1095,7 +1095,11 @@ loaded. A request without a slot waits and holds no other entry. The miss
 path keeps four reservations, one per line, so a socket never sends two
 activates for one line. The first entry of a line to ask owns the
 reservation, and others that ask for the same line ride on it. A rider
-behaves as a persistent request but sends nothing to the table. A persistent
+behaves as a persistent request but sends nothing to the table. A write
+never rides on a read reservation, because it could not collect all eight
+tokens under it. It waits as for a marked entry, gives back a way it holds
+at once (waking its chain, which may hold the read's owner), stays unbound
+until the reservation ends, and then escalates with its own write. A persistent
 entry sends no broadcast. Its timer keeps running only to look the line up
 again.
 
