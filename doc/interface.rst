@@ -1308,3 +1308,9 @@ that meets a fenced set is ignored.
 
 Poison that arrives in a packet or a mesh data flit is carried with the line
 and is not an error of this block.
+
+While a fatal receive error (0x01 or 0x03) holds a port down, packets that
+would leave on that port are discarded at once, and the other ports carry
+traffic as before. The port returns when software clears its ``LINK_EN``. A
+control or valid parity error is recorded once per flit. Tokens in the
+discarded packets are lost, which is why both codes are fatal.

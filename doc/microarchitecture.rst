@@ -816,7 +816,11 @@ The router stores no packets. Each receive-buffer head gets a copy mask over
 the three ports and the local sink, set from the routing rules of section
 I-3.8, and the router tracks which copies have been accepted. The head is
 popped in the cycle its last copy is accepted. A copy is never routed back
-to the port it arrived on. Every packer queue takes copies of its credit
+to the port it arrived on. A port held down by a fatal receive error (codes
+0x01 and 0x03) is treated as absent until software clears ``LINK_EN``, so its
+copies count as accepted at once and no head waits on it. Copies staged in
+its packer before the fault stay there for the next link-up, as with a
+cleared ``LINK_EN``. Every packer queue takes copies of its credit
 queue from the three arrival ports and local injection, and a copy on offer
 stays until it is accepted, so no credit queue waits on another. ``bcast``
 decides broadcast for every class. Requests follow the tree of their lane
