@@ -142,7 +142,7 @@ Each line is an open item with its reason. Tests listed in `dv/known_issues.list
 - The three request sinks deliver at most 3.0 requests a cycle and the engine intake took 2.54 a cycle in its unit test, against about 3.2 in the budget (design review row A-1 stays open).
 - A local-line request that can take no tokens holds a request-engine entry for one acquire and release, because the engine does not look local lines up before it allocates. This keeps the home's link-to-mesh traversal at 22 cycles.
 - A request to a line of a fenced token cache set is answered with `MRSP_ERROR` by the tracker, where the specification asks for completion with poison (`errors_tc_double` fails). Tokens that reach the home for a line of a fenced home filter set are dropped.
-- After a parity error takes a link down, the copies of every broadcast staged for that port hold the request lanes, and later the persistent class, of every port, so the socket stops sending requests on its other links (`errors_cntl_parity` and `errors_hdr_parity` fail). A single CXSCNTL parity error is also recorded twice, with overflow set.
+- A port held down by a fatal receive error is treated as absent by its router, but the peer's port, held in STOP after its own link error (0x06 or 0x07), is not, so the peer's packer staging for that port can fill and hold broadcasts on its other ports. Packets of a faulted port's staging queues stay there until the next link-up. A link that software leaves disabled while the others carry traffic holds broadcasts the same way.
 - Kicks of token arrival leave when the home filter answers the acquire, not when the release is answered, so an engine acquire can overtake the release and then waits up to 256 cycles for its next poll. A forward that finds nothing to send (an owner token without a responsible copy, a snoop without data) relies on the table's re-send every 128 cycles. Repeated actions merge only into the eight reserved entries, so while those are full an action takes a transient entry.
 - The plane reference model allows the bridge's table 100 cycles of lag behind the link pins in its marked-entry and rule 6 checks, and skips its check of the local home's data for reads that reach the home within 100 cycles of the owner token's return. A bridge read without the owner token may pass a dirty write still inside token arrival, whose data the engine drops, but a read sent after the line became write-pending would be hidden in that window too. The lowest-socket-first activation order is followed by the model but not checked from the pins.
 - `tsy_trk_miss.sv` holds about 920 lines, over the house limit of about 600 lines of logic per module file.
