@@ -373,10 +373,14 @@ makes ``plane_scb``, a wrapper of ``tsy_scb`` at the array sizes of the plane
 tests, a block that is compiled once and shared by the eight instances. The
 wrapper has no parameters, because Verilator 5.052 flattens a block that has
 parameters without a warning, and the flat build of the plane ran out of
-memory in its front end. The plane tests are built by Verilator only while
-the plane testbench instantiates ``plane_scb``. Until then every Verilator
-seed of the ``scb_*`` plane tests is recorded as not built and listed in
-``dv/known_issues.list``.
+memory in its front end. The plane testbench instantiates ``plane_scb``,
+and in the clean-clone run of ``.ci/run`` the build took 1,967 s of
+processor time. Every Verilator seed of the ``scb_*`` plane tests then ran
+its traffic and stopped on the control unit's assertion
+``a_apb_setup_then_access``, because the testbench's APB task can start a
+setup phase in the timestep of a rising edge, which the separately built
+bridge sees at that edge. These seeds are listed in ``dv/known_issues.list``
+until the setup phase is aligned to a falling edge.
 
 The builds below were measured one at a time on the shared eight-core
 machine under a load of 25 to 45, so their processor times are high by
@@ -442,8 +446,7 @@ Test and seed                   Result   Verilator s  4-state s
 The second seeds of ``scb_small``, ``scb_reset`` and ``scb_random_init`` run
 in Verilator only (``ONE_SIMULATOR_SEEDS`` in ``dv/bin/run_tests``), because
 they are the longest random runs and Verilator runs them faster. Their first
-seeds run in both simulators, so each test still runs in both. While the
-plane is not built by Verilator these seeds run in the four-state simulator.
+seeds run in both simulators, so each test still runs in both.
 
 The clean-clone CI run before these changes took 26.5 minutes on eight idle
 cores, with ``make test`` at 21 minutes and 163 minutes of processor time
@@ -759,9 +762,8 @@ The plane tests of section 4.1 were run in Poppy by ``make test`` on a clean
 clone of the repository, eight runs at once on an eight-core machine. Their
 results are listed below with the cycles of the longest seed and its
 wall-clock seconds. Verilator builds the plane of eight bridges
-hierarchically once the plane testbench instantiates ``plane_scb``
-(section 1.6). Until then every Verilator seed of these tests is recorded as
-not built and listed in ``dv/known_issues.list``.
+hierarchically (section 1.6), and its seeds stop on the APB race described
+there.
 
 .. list-table:: Plane tests on the RTL
    :header-rows: 1
