@@ -112,7 +112,7 @@ make mutants  # the drawn one-line RTL faults, each applied to a copy and run ag
 make model    # the Murphi protocol models (outside CI; needs the rumur package)
 ```
 
-CI runs `.ci/run`, which calls `make lint` beside `make test`, then `make mutants` and `make elab`, with the parallelism taken from the core count. On an eight-core machine with nothing else running, a clean-clone run of `make test` took 29 minutes for 649 seed runs (about 224 minutes of processor time, most of it Verilator builds and plane runs), and mutants take about 4 minutes. Short-running testbenches compile at -O0 and long-running ones at -O1, and the eight-bridge plane is built hierarchically (section 1.6 of `doc/test_plan.rst`). The tools, their versions and their command lines are described in `tools/README.rst`.
+CI runs `.ci/run`, which calls `make lint` beside `make test`, then `make mutants` and `make elab`, with the parallelism taken from the core count. On an eight-core machine with nothing else running, a clean-clone run of `make test` took 29 minutes for 649 seed runs (about 224 minutes of processor time, most of it Verilator builds and plane runs). The mutants took about 4 minutes before the home-snoop entry grew, and the equivalence proof of mutant M22 on that entry now takes about 30 minutes of its own. Short-running testbenches compile at -O0 and long-running ones at -O1, and the eight-bridge plane is built hierarchically (section 1.6 of `doc/test_plan.rst`). The tools, their versions and their command lines are described in `tools/README.rst`.
 
 ## Layout
 
@@ -140,7 +140,7 @@ Each line is an open item with its reason. Tests listed in `dv/known_issues.list
 - A transient request whose `REQ_TIMEOUT` is shorter than the loaded read latency is broadcast again while its tokens are on their way, and the home serves the read twice. The second token goes home from the requester.
 - Token cache eviction and home filter recall are not built. A full set is retried by the tracker, dropped by the engine and answered with a retry by the home-snoop path, so a footprint above the way limit stops completing. A forwarding entry that finds a local line's set full retries at every poll, and nothing starts a recall.
 - Verilator builds the eight-bridge plane hierarchically, one parameter-free bridge `plane_scb` compiled once for the eight instances (about 2,000 s of processor time in CI). Every plane test there runs its traffic but then stops on the control unit's assertion `a_apb_setup_then_access`, because the testbench's APB task can start a setup phase in the timestep of a rising edge, which a separately built bridge sees at that edge. The plane tests are therefore listed as failing in Verilator. Starting the setup phase at a falling edge should cure it, but was not run in both simulators before this revision.
-- A clean-clone run of `.ci/run` took 29 minutes for `make test` on eight otherwise idle cores (about 224 minutes of processor time: 106 in Verilator builds, 61 in the four-state plane runs, 35 in the Verilator plane runs), plus about 4 minutes of mutants, against the aim of about ten. On two cores that is about two hours, at the limit. The largest single costs are the Verilator builds of the plane (33 processor minutes) and of the error-path testbench (17), whose C++ holds every tag bank, link port and tracker and engine entry once per instance.
+- A clean-clone run of `.ci/run` took 29 minutes for `make test` on eight otherwise idle cores (about 224 minutes of processor time: 106 in Verilator builds, 61 in the four-state plane runs, 35 in the Verilator plane runs), plus the mutants, whose equivalence proof of M22 alone takes about 30 minutes, against the aim of about ten. On two cores that is about two hours, at the limit. The largest single costs are the Verilator builds of the plane (33 processor minutes) and of the error-path testbench (17), whose C++ holds every tag bank, link port and tracker and engine entry once per instance.
 - The three request sinks deliver at most 3.0 requests a cycle and the engine intake took 2.54 a cycle in its unit test, against about 3.2 in the budget (design review row A-1 stays open).
 - A local-line request that can take no tokens holds a request-engine entry for one acquire and release, because the engine does not look local lines up before it allocates. This keeps the home's link-to-mesh traversal at 22 cycles.
 - A request to a line of a fenced token cache set is answered with `MRSP_ERROR` by the tracker, where the specification asks for completion with poison (`errors_tc_double` fails). Tokens that reach the home for a line of a fenced home filter set are dropped.
