@@ -175,6 +175,24 @@ module link_model
     return 1'b0;
   endfunction
 
+  // A sent flit is parsed, and the armed fault applied to the first that suits
+  task automatic take_flit(inout forward_t flit);
+    if (fault_i == FAULT_NONE) begin
+      fault_done = 1'b0;
+    end
+    if (tx_valid_i === 1'b1) begin
+      parser.feed(tx_data_i, tsy_cxs_cntl_t'(tx_cntl_i));
+      parser.done_q.delete();
+      parser.problems.delete();
+      if (fault_i != FAULT_NONE && !fault_done) begin
+        if (apply_fault(flit)) begin
+          fault_done    = 1'b1;
+          fault_count_o <= fault_count_o + 1;
+        end
+      end
+    end
+  endtask
+
   // ---------------------------------------------------------------------------
   // Link-layer mode
   // ---------------------------------------------------------------------------
@@ -188,26 +206,15 @@ module link_model
     int unsigned read_rev;
 
     // Sender end: flits and credit returns of the sender's own loop
-    if (fault_i == FAULT_NONE) begin
-      fault_done = 1'b0;
-    end
+    flit          = IDLE_FORWARD;
+    flit.valid    = tx_valid_i;
+    flit.validchk = tx_validchk_i;
+    flit.data     = tx_data_i;
+    flit.datachk  = tx_datachk_i;
+    flit.cntl     = tx_cntl_i;
+    flit.cntlchk  = tx_cntlchk_i;
+    take_flit(flit);
     if (tx_valid_i === 1'b1) begin
-      flit          = IDLE_FORWARD;
-      flit.valid    = tx_valid_i;
-      flit.validchk = tx_validchk_i;
-      flit.data     = tx_data_i;
-      flit.datachk  = tx_datachk_i;
-      flit.cntl     = tx_cntl_i;
-      flit.cntlchk  = tx_cntlchk_i;
-      parser.feed(tx_data_i, tsy_cxs_cntl_t'(tx_cntl_i));
-      parser.done_q.delete();
-      parser.problems.delete();
-      if (fault_i != FAULT_NONE && !fault_done) begin
-        if (apply_fault(flit)) begin
-          fault_done    = 1'b1;
-          fault_count_o <= fault_count_o + 1;
-        end
-      end
       send_queue.push_back(flit);
       if (sender_credits > 0) begin
         sender_credits--;
@@ -325,20 +332,7 @@ module link_model
     end else if (link_layer) begin
       link_layer_cycle();
     end else begin
-      if (fault_i == FAULT_NONE) begin
-        fault_done = 1'b0;
-      end
-      if (tx_valid_i === 1'b1) begin
-        parser.feed(tx_data_i, tsy_cxs_cntl_t'(tx_cntl_i));
-        parser.done_q.delete();
-        parser.problems.delete();
-        if (fault_i != FAULT_NONE && !fault_done) begin
-          if (apply_fault(flit)) begin
-            fault_done    = 1'b1;
-            fault_count_o <= fault_count_o + 1;
-          end
-        end
-      end
+      take_flit(flit);
 
       forward_ring[write_ptr] = flit;
       reverse_ring[write_ptr] = back;
