@@ -722,11 +722,15 @@ module tb_plane_top #(
     pstrb[s]   = '0;
   endtask
 
-  // Starts just after a rising edge and ends just after the one that
-  // completes the access
+  // The setup phase is driven while the clock is low, because a caller that
+  // wakes on a rising edge would otherwise race the bridge's sampling of
+  // that same edge. The access ends just after the edge that completes it.
   task automatic apb_access(int unsigned s, bit write, int unsigned addr, int unsigned wdata,
                             output int unsigned rdata);
     int unsigned waits;
+    if (clk !== 1'b0) begin
+      @(negedge clk);
+    end
     psel[s]    = 1'b1;
     penable[s] = 1'b0;
     pwrite[s]  = write;
