@@ -8,12 +8,21 @@ module absent_peer
   import link_plane_pkg::flit_parser;
 #(
   parameter int unsigned CREDIT_GAP = 4,
+  parameter int unsigned LEAN_GAP   = 64,
   parameter int unsigned REQ_DELAY  = 20
 ) (
   input  logic                     clk_i,
   input  logic                     rst_ni,
   input  int unsigned              socket_i,
   input  int unsigned              neighbor_i,
+
+  // Faults of a misbehaving peer
+  input  logic                     drop_ack_i,
+  input  logic                     drop_req_i,
+  input  logic                     lean_i,
+  input  logic                     inject_valid_i,
+  input  tsy_hdr_t                 inject_hdr_i,
+  output logic                     inject_done_o,
 
   // Transmit pins of the bridge
   input  logic                     tx_valid_i,
@@ -94,9 +103,18 @@ module absent_peer
         granted--;
       end
 
+      // A bridge that drops its request outside RUN has been forced to STOP
+      // and forgets its credits, so the peer forgets them too
+      if (tx_activereq_i !== 1'b1 && !ack_q) begin
+        granted = 0;
+        foreach (owed_hdr[q]) owed_hdr[q] = 0;
+        foreach (owed_bank[b]) owed_bank[b] = 0;
+        foreach (owed_data[q]) owed_data[q] = 0;
+      end
+
       // Acknowledge follows the request, and credits flow while both are up
-      ack_q <= tx_activereq_i === 1'b1;
-      if (ack_q && tx_activereq_i === 1'b1 && granted < CXS_MAX_CREDIT) begin
+      ack_q <= tx_activereq_i === 1'b1 && !drop_ack_i;
+      if (ack_q && !drop_ack_i && tx_activereq_i === 1'b1 && granted < CXS_MAX_CREDIT) begin
         grant_q <= 1'b1;
         granted++;
       end else begin
@@ -112,19 +130,32 @@ module absent_peer
   assign tx_deacthint_o    = 1'b0;
 
   // ===========================================================================
-  // Transmitter of link-control packets
+  // Transmitter of link-control packets and injected faults
   // ===========================================================================
 
   int unsigned credits;
   int unsigned wait_count;
   int unsigned gap;
   bit          up_sent;
+  bit          lean_up;
+  logic        done_q;
   logic        req_q;
   logic        valid_q;
   tsy_hdr_t    hdr_q;
 
+  // A lean peer offers one slot per queue and nothing shared
   function automatic tsy_crd_init_t initial_credits();
     tsy_crd_init_t init;
+    if (lean_i) begin
+      init = '0;
+      for (int q = 0; q < NUM_CQ; q++) begin
+        init.hdr_rsv[q] = 4'd1;
+      end
+      for (int q = 0; q < NUM_DQ; q++) begin
+        init.data_rsv[q] = 4'd1;
+      end
+      return init;
+    end
     init.hdr_rsv[CQ_REQ0] = 4'(RXB_HDR_RSV_REQ);
     init.hdr_rsv[CQ_REQ1] = 4'(RXB_HDR_RSV_REQ);
     init.hdr_rsv[CQ_REQ2] = 4'(RXB_HDR_RSV_REQ);
@@ -156,6 +187,12 @@ module absent_peer
       hdr.addr = LINE_ADDR_W'(initial_credits());
       hdr.tag  = TAG_W'(RXB_HDR_PER_BANK - 1);
     end
+    return with_credits(hdr);
+  endfunction
+
+  function automatic tsy_hdr_t with_credits(tsy_hdr_t packet_hdr);
+    tsy_hdr_t hdr;
+    hdr = packet_hdr;
     for (int q = 0; q < NUM_CQ; q++) begin
       hdr.crd.hdr[q] = CRD_RTN_W'(take(owed_hdr[q]));
     end
@@ -181,15 +218,21 @@ module absent_peer
       wait_count = 0;
       gap        = 0;
       up_sent    = 1'b0;
+      lean_up    = 1'b0;
+      done_q     <= 1'b0;
       req_q      <= 1'b0;
       valid_q    <= 1'b0;
       hdr_q      <= '0;
     end else begin
-      // The request rises a while after reset and stays up
+      // The request rises a while after reset and stays up, unless the peer
+      // is told to deactivate
       if (wait_count < REQ_DELAY) begin
         wait_count++;
       end else begin
-        req_q <= 1'b1;
+        req_q <= !drop_req_i;
+      end
+      if (!inject_valid_i) begin
+        done_q <= 1'b0;
       end
 
       // A dropped acknowledge means the bridge took its receiver down
@@ -204,18 +247,25 @@ module absent_peer
       if (gap > 0) begin
         gap--;
       end
-      if (req_q && rx_activeack_i === 1'b1 && credits > 0) begin
+      if (req_q && !drop_req_i && rx_activeack_i === 1'b1 && credits > 0) begin
         if (!up_sent) begin
+          lean_up = lean_i;
           hdr_q   <= link_header(OP_LC_UP);
           valid_q <= 1'b1;
           credits--;
           up_sent = 1'b1;
           gap     = CREDIT_GAP;
+        end else if (gap == 0 && inject_valid_i && !done_q) begin
+          hdr_q   <= with_credits(inject_hdr_i);
+          valid_q <= 1'b1;
+          done_q  <= 1'b1;
+          credits--;
+          gap     = lean_up ? LEAN_GAP : CREDIT_GAP;
         end else if (gap == 0 && anything_owed()) begin
           hdr_q   <= link_header(OP_LC_CREDIT);
           valid_q <= 1'b1;
           credits--;
-          gap     = CREDIT_GAP;
+          gap     = lean_up ? LEAN_GAP : CREDIT_GAP;
         end
       end
     end
@@ -242,5 +292,6 @@ module absent_peer
   assign rx_crdrtnchk_o    = 1'b1;
   assign rx_activereq_o    = req_q;
   assign rx_activereqchk_o = ~req_q;
+  assign inject_done_o     = done_q;
 
 endmodule

@@ -34,6 +34,20 @@ module tb_plane_errors #(
   localparam int unsigned SHORT_TIMEOUT       = 300;
   localparam int unsigned RECORD_DELAY        = 20;
   localparam int unsigned SETTLE_LIMIT        = 3000;
+  localparam int unsigned QUIET_CYCLES        = 120;
+  localparam int unsigned QUIET_LIMIT         = 20000;
+  localparam int unsigned DEACT_CYCLES        = 300;
+  localparam int unsigned RETRY_TIMEOUT       = 20;
+  localparam int unsigned DEFAULT_TIMEOUT     = 1000;
+  localparam int unsigned IDLE_POLLS          = 400;
+  localparam int unsigned OPEN_WAIT           = 3000;
+  localparam int unsigned CHUNK_BYTES         = HDR_W / 8;
+
+  // Home filter recall: a cluster of socket 0 reads more lines of one home
+  // filter set at socket 1 than the set has ways
+  localparam int unsigned RECALL_CLUSTER      = 4;
+  localparam int unsigned RECALL_LINES        = 20;
+  localparam int unsigned RECALL_OPERATIONS   = 80;
 
   // Sets per bank of the reduced arrays
   localparam int unsigned TC_SETS   = TC_LINES_INST / TC_WAYS / TC_BANKS;
@@ -43,12 +57,17 @@ module tb_plane_errors #(
   localparam int unsigned TC_SET_W  = $clog2(TC_SETS);
   localparam int unsigned HF_SET_W  = $clog2(HF_SETS);
 
-  // Two bits of way 0, so SECDED sees a double error
-  localparam int unsigned FLIP_MASK = 'b11;
+  // Two bits of a stored word give a double error, one bit a single error
+  localparam int unsigned DOUBLE_FLIP = 'b11;
+  localparam int unsigned SINGLE_FLIP = 'b1;
 
   // Links of port 0 between sockets 0 and 1, by sending socket
   localparam int unsigned LINK_0_TO_1 = 0 * NUM_PORTS + 0;
   localparam int unsigned LINK_1_TO_0 = 1 * NUM_PORTS + 0;
+
+  // Links into absent peers: socket 0 port 1 and socket 3 port 0
+  localparam int unsigned LINK_0_TO_2 = 0 * NUM_PORTS + 1;
+  localparam int unsigned LINK_3_TO_2 = 3 * NUM_PORTS + 0;
 
   // Traffic groups: port 0 lines, port 1 lines, and lines of the own home
   localparam int unsigned GROUP_PORT0 = 1;
@@ -57,15 +76,22 @@ module tb_plane_errors #(
   localparam int unsigned GROUP_ALL   = 7;
 
   // Error codes of section 9
-  localparam int unsigned CODE_CNTL_PARITY = 'h01;
-  localparam int unsigned CODE_HDR_PARITY  = 'h03;
-  localparam int unsigned CODE_DATA_PARITY = 'h04;
-  localparam int unsigned CODE_END_ERROR   = 'h05;
-  localparam int unsigned CODE_SEQUENCE    = 'h06;
-  localparam int unsigned CODE_TC_DOUBLE   = 'h0C;
-  localparam int unsigned CODE_HF_DOUBLE   = 'h0D;
-  localparam int unsigned CODE_BAD_REQUEST = 'h11;
-  localparam int unsigned CODE_NOT_JOINED  = 'h12;
+  localparam int unsigned CODE_CNTL_PARITY   = 'h01;
+  localparam int unsigned CODE_CTRL_PARITY   = 'h02;
+  localparam int unsigned CODE_HDR_PARITY    = 'h03;
+  localparam int unsigned CODE_DATA_PARITY   = 'h04;
+  localparam int unsigned CODE_END_ERROR     = 'h05;
+  localparam int unsigned CODE_SEQUENCE      = 'h06;
+  localparam int unsigned CODE_DEACT_TIMEOUT = 'h07;
+  localparam int unsigned CODE_STORE_SINGLE  = 'h08;
+  localparam int unsigned CODE_HDR_DOUBLE    = 'h09;
+  localparam int unsigned CODE_LINE_DOUBLE   = 'h0A;
+  localparam int unsigned CODE_TAG_SINGLE    = 'h0B;
+  localparam int unsigned CODE_TC_DOUBLE     = 'h0C;
+  localparam int unsigned CODE_HF_DOUBLE     = 'h0D;
+  localparam int unsigned CODE_TOKENS        = 'h10;
+  localparam int unsigned CODE_BAD_REQUEST   = 'h11;
+  localparam int unsigned CODE_NOT_JOINED    = 'h12;
 
   function automatic int inst_of(int unsigned socket);
     for (int i = 0; i < NUM_INST; i++) begin
@@ -171,11 +197,36 @@ module tb_plane_errors #(
   int unsigned fault_count  [NUM_LINKS];
   bit          arrive_check [NUM_LINKS];
 
-  // Backdoor request: flip two bits of way 0 of one set
+  // Backdoor request: flip bits of way 0 of one set
   int          flip_tc_inst;
   int          flip_hf_inst;
   int unsigned flip_bank;
   int unsigned flip_set;
+  int unsigned flip_mask;
+
+  // Backdoor request: flip bits of the next header or line stored on a port
+  int          flip_rx_inst;
+  int unsigned flip_rx_port;
+  bit          flip_rx_line;
+  int unsigned flip_rx_done;
+
+  // Check bits inverted at the bridge inputs
+  logic [NUM_PORTS-1:0] crdgnt_flip    [NUM_INST];
+  logic [NUM_PORTS-1:0] activereq_flip [NUM_INST];
+
+  // Absent peers told to misbehave, by link
+  logic     peer_drop_ack     [NUM_LINKS];
+  logic     peer_drop_req     [NUM_LINKS];
+  logic     peer_lean         [NUM_LINKS];
+  logic     peer_inject_valid [NUM_LINKS];
+  tsy_hdr_t peer_inject_hdr   [NUM_LINKS];
+  wire      peer_inject_done  [NUM_LINKS];
+
+  // Counts kept at the bridge pins
+  longint unsigned flits_sent    [NUM_INST][NUM_PORTS];
+  longint unsigned bytes_sent    [NUM_INST][NUM_PORTS];
+  int unsigned     requests_sent [NUM_INST][logic [LINE_ADDR_W-1:0]];
+  int unsigned     quiet_count;
 
   // ===========================================================================
   // Three bridges and their mesh ports
@@ -211,7 +262,7 @@ module tb_plane_errors #(
       .cxs_tx_cntl_o         (tx_cntl[i]),
       .cxs_tx_cntlchk_o      (tx_cntlchk[i]),
       .cxs_tx_crdgnt_i       (tx_crdgnt[i]),
-      .cxs_tx_crdgntchk_i    (tx_crdgntchk[i]),
+      .cxs_tx_crdgntchk_i    (tx_crdgntchk[i] ^ crdgnt_flip[i]),
       .cxs_tx_crdrtn_o       (tx_crdrtn[i]),
       .cxs_tx_crdrtnchk_o    (tx_crdrtnchk[i]),
       .cxs_tx_activereq_o    (tx_activereq[i]),
@@ -230,7 +281,7 @@ module tb_plane_errors #(
       .cxs_rx_crdrtn_i       (rx_crdrtn[i]),
       .cxs_rx_crdrtnchk_i    (rx_crdrtnchk[i]),
       .cxs_rx_activereq_i    (rx_activereq[i]),
-      .cxs_rx_activereqchk_i (rx_activereqchk[i]),
+      .cxs_rx_activereqchk_i (rx_activereqchk[i] ^ activereq_flip[i]),
       .cxs_rx_activeack_o    (rx_activeack[i]),
       .cxs_rx_activeackchk_o (rx_activeackchk[i]),
       .cxs_rx_deacthint_o    (rx_deacthint[i]),
@@ -262,7 +313,7 @@ module tb_plane_errors #(
     for (genvar b = 0; b < TC_BANKS; b++) begin : g_tc_flip
       always @(posedge clk) begin
         if (flip_tc_inst == i && flip_bank == b) begin
-          u_bridge.u_scb.u_scb.u_tcache.u_array.g_bank[b].u_bank.g_way[0].u_ram.memory_q[flip_set] ^= FLIP_MASK;
+          u_bridge.u_scb.u_scb.u_tcache.u_array.g_bank[b].u_bank.g_way[0].u_ram.memory_q[flip_set] ^= flip_mask;
           flip_tc_inst = -1;
         end
       end
@@ -271,8 +322,55 @@ module tb_plane_errors #(
     for (genvar b = 0; b < HF_BANKS; b++) begin : g_hf_flip
       always @(posedge clk) begin
         if (flip_hf_inst == i && flip_bank == b) begin
-          u_bridge.u_scb.u_scb.u_hfilter.u_array.g_bank[b].u_bank.g_way[0].u_ram.memory_q[flip_set] ^= FLIP_MASK;
+          u_bridge.u_scb.u_scb.u_hfilter.u_array.g_bank[b].u_bank.g_way[0].u_ram.memory_q[flip_set] ^= flip_mask;
           flip_hf_inst = -1;
+        end
+      end
+    end
+
+    // The receive buffer stores a packet some cycles before its head is
+    // read. The word is caught at the edge that writes it and flipped at the
+    // falling edge after, so it never races the write or a read.
+    for (genvar d = 0; d < NUM_PORTS; d++) begin : g_rx_flip
+      for (genvar b = 0; b < RXB_HDR_BANKS; b++) begin : g_hdr
+        int unsigned slot;
+        bit          due = 1'b0;
+
+        always @(posedge clk) begin
+          if (flip_rx_inst == i && flip_rx_port == d && !flip_rx_line &&
+              u_bridge.u_scb.u_scb.u_link_agent.g_port[d].u_rx_buffer.g_bank[b].u_store.u_ram.write_en_i === 1'b1) begin
+            slot         = u_bridge.u_scb.u_scb.u_link_agent.g_port[d].u_rx_buffer.g_bank[b].u_store.u_ram.write_addr_i;
+            due          = 1'b1;
+            flip_rx_inst = -1;
+          end
+        end
+
+        always @(negedge clk) begin
+          if (due) begin
+            u_bridge.u_scb.u_scb.u_link_agent.g_port[d].u_rx_buffer.g_bank[b].u_store.u_ram.memory_q[slot] ^= flip_mask;
+            due = 1'b0;
+            flip_rx_done++;
+          end
+        end
+      end
+
+      int unsigned line_slot;
+      bit          line_due = 1'b0;
+
+      always @(posedge clk) begin
+        if (flip_rx_inst == i && flip_rx_port == d && flip_rx_line &&
+            u_bridge.u_scb.u_scb.u_link_agent.g_port[d].u_rx_buffer.u_line_store.u_ram.write_en_i === 1'b1) begin
+          line_slot    = u_bridge.u_scb.u_scb.u_link_agent.g_port[d].u_rx_buffer.u_line_store.u_ram.write_addr_i;
+          line_due     = 1'b1;
+          flip_rx_inst = -1;
+        end
+      end
+
+      always @(negedge clk) begin
+        if (line_due) begin
+          u_bridge.u_scb.u_scb.u_link_agent.g_port[d].u_rx_buffer.u_line_store.u_ram.memory_q[line_slot] ^= flip_mask;
+          line_due = 1'b0;
+          flip_rx_done++;
         end
       end
     end
@@ -296,16 +394,27 @@ module tb_plane_errors #(
         leaving = new();
       end
 
-      // Packets leave at the sender's pins on every port
+      // Packets leave at the sender's pins on every port. Flits and their
+      // packet chunks are counted as the counters count them, and the own
+      // transient requests on port 0 stand for every port.
       always @(posedge clk) begin
         if (rst_n !== 1'b1 || !tap_enable) begin
           leaving.clear();
           sent.delete();
         end else if (tx_valid[i][d] === 1'b1) begin
           leaving.feed(tx_data[i][d], tsy_cxs_cntl_t'(tx_cntl[i][d]));
+          flits_sent[i][d]++;
+          bytes_sent[i][d] += leaving.packet_chunks * CHUNK_BYTES;
           while (leaving.done_q.size() != 0) begin
             tsy_pkt_t pkt;
             pkt = leaving.done_q.pop_front();
+            if (d == 0 && pkt.hdr.cls == CLS_REQ && pkt.hdr.src == S) begin
+              if (requests_sent[i].exists(pkt.hdr.addr)) begin
+                requests_sent[i][pkt.hdr.addr]++;
+              end else begin
+                requests_sent[i][pkt.hdr.addr] = 1;
+              end
+            end
             if (pkt.hdr.cls != CLS_LINK) begin
               ref_model.observe_packet(S, d, 1'b1, pkt);
               if (J >= 0) begin
@@ -401,6 +510,12 @@ module tb_plane_errors #(
           .rst_ni            (rst_n),
           .socket_i          (S),
           .neighbor_i        (N),
+          .drop_ack_i        (peer_drop_ack[K]),
+          .drop_req_i        (peer_drop_req[K]),
+          .lean_i            (peer_lean[K]),
+          .inject_valid_i    (peer_inject_valid[K]),
+          .inject_hdr_i      (peer_inject_hdr[K]),
+          .inject_done_o     (peer_inject_done[K]),
           .tx_valid_i        (tx_valid[i][d]),
           .tx_data_i         (tx_data[i][d]),
           .tx_cntl_i         (tx_cntl[i][d]),
@@ -428,6 +543,16 @@ module tb_plane_errors #(
     end
   end
 
+  // Cycles since any bridge sent a flit
+  always @(posedge clk) begin
+    bit busy;
+    busy = 1'b0;
+    for (int i = 0; i < NUM_INST; i++) begin
+      busy |= tx_valid[i] != '0;
+    end
+    quiet_count <= busy ? 0 : quiet_count + 1;
+  end
+
   // ===========================================================================
   // Configuration and line plan
   // ===========================================================================
@@ -446,8 +571,10 @@ module tb_plane_errors #(
     watchdog   = 8_000;
     void'($value$plusargs("ops=%d", operations));
     void'($value$plusargs("watchdog=%d", watchdog));
-    if (!(test_name inside {"cntl_parity", "hdr_parity", "data_parity", "end_error", "tc_double",
-                            "hf_double", "bad_request", "not_joined"})) begin
+    if (!(test_name inside {"cntl_parity", "ctrl_parity", "hdr_parity", "data_parity", "end_error",
+                            "sequence", "deact_timeout", "store_single", "hdr_double", "line_double",
+                            "tc_single", "hf_single", "tc_double", "hf_double", "tokens", "bad_request",
+                            "not_joined", "counters", "quiesce"})) begin
       fail(SRC_TB, $sformatf("unknown test %s", test_name));
     end
     for (int k = 0; k < NUM_LINKS; k++) begin
@@ -455,12 +582,27 @@ module tb_plane_errors #(
       rev_latency[k]  = 1;
       fault_req[k]    = link_plane_pkg::FAULT_NONE;
       arrive_check[k] = 1'b1;
+      peer_drop_ack[k]     = 1'b0;
+      peer_drop_req[k]     = 1'b0;
+      peer_lean[k]         = 1'b0;
+      peer_inject_valid[k] = 1'b0;
+      peer_inject_hdr[k]   = '0;
     end
+    peer_lean[LINK_0_TO_2] = test_name == "counters";
     for (int i = 0; i < NUM_INST; i++) begin
-      irq_quiet[i] = 1'b1;
+      irq_quiet[i]      = 1'b1;
+      crdgnt_flip[i]    = '0;
+      activereq_flip[i] = '0;
+      for (int d = 0; d < NUM_PORTS; d++) begin
+        flits_sent[i][d] = 0;
+        bytes_sent[i][d] = 0;
+      end
     end
     flip_tc_inst = -1;
     flip_hf_inst = -1;
+    flip_rx_inst = -1;
+    flip_rx_done = 0;
+    flip_mask    = DOUBLE_FLIP;
   endfunction
 
   function automatic void tc_location(logic [LINE_ADDR_W-1:0] addr, output int unsigned bank,
@@ -691,12 +833,17 @@ module tb_plane_errors #(
     pstrb[i]   = '0;
   endtask
 
-  // Runs from just after a rising edge to just after the edge that ends it
   task automatic apb_access(int unsigned s, bit write, int unsigned addr, int unsigned wdata,
                             output int unsigned rdata);
     int unsigned i;
     int unsigned waits;
-    i          = inst_of(s);
+    i = inst_of(s);
+
+    // Setup phase from a falling edge, so no block samples it at the edge
+    // it was called in
+    if (clk !== 1'b0) begin
+      @(negedge clk);
+    end
     psel[i]    = 1'b1;
     penable[i] = 1'b0;
     pwrite[i]  = write;
@@ -847,8 +994,10 @@ module tb_plane_errors #(
 
   // Location fields that a record is expected to hold
   typedef struct {
+    int unsigned record;
     int unsigned code;
     bit          fatal;
+    bit          port_only;
     int          port;
     int          way;
     int          set;
@@ -871,12 +1020,16 @@ module tb_plane_errors #(
     return expected;
   endfunction
 
-  task automatic wait_record(int unsigned s, int unsigned limit);
+  function automatic int unsigned record_reg(int unsigned record, string field);
+    return hdr($sformatf("ERR%0d_%s_OFFSET", record, field));
+  endfunction
+
+  task automatic wait_record(int unsigned s, int unsigned limit, int unsigned record = 0);
     int unsigned status;
     int unsigned polls;
     polls = 0;
     do begin
-      reg_read(s, hdr("ERR0_STATUS_OFFSET"), status);
+      reg_read(s, record_reg(record, "STATUS"), status);
       polls++;
     end while (mget(status, hdr("ERR_STATUS_VALID_MASK")) == 0 && polls < limit);
   endtask
@@ -888,12 +1041,12 @@ module tb_plane_errors #(
     int unsigned addr_lo;
     int unsigned addr_hi;
     string       where;
-    where = $sformatf("socket %0d ERR0", s);
-    reg_read(s, hdr("ERR0_STATUS_OFFSET"), status);
-    reg_read(s, hdr("ERR0_INFO_OFFSET"), info);
-    reg_read(s, hdr("ERR0_COUNT_OFFSET"), count);
-    reg_read(s, hdr("ERR0_ADDR_LO_OFFSET"), addr_lo);
-    reg_read(s, hdr("ERR0_ADDR_HI_OFFSET"), addr_hi);
+    where = $sformatf("socket %0d ERR%0d", s, expected.record);
+    reg_read(s, record_reg(expected.record, "STATUS"), status);
+    reg_read(s, record_reg(expected.record, "INFO"), info);
+    reg_read(s, record_reg(expected.record, "COUNT"), count);
+    reg_read(s, record_reg(expected.record, "ADDR_LO"), addr_lo);
+    reg_read(s, record_reg(expected.record, "ADDR_HI"), addr_hi);
     $display("cycle %0d: %s status %h info %h count %0d addr %h_%h", cycle, where, status, info, count,
              addr_hi, addr_lo);
     check(mget(status, hdr("ERR_STATUS_VALID_MASK")) == 1, SRC_TB, $sformatf("%s: VALID clear", where));
@@ -909,7 +1062,11 @@ module tb_plane_errors #(
     check(mget(count, hdr("ERR_COUNT_COUNT_MASK")) == expected.count, SRC_TB,
           $sformatf("%s: COUNT %0d, expected %0d", where, mget(count, hdr("ERR_COUNT_COUNT_MASK")),
                     expected.count));
-    if (expected.way >= 0) begin
+    if (expected.port_only) begin
+      check(mget(info, hdr("ERR_INFO_PORT_MASK")) == expected.port, SRC_TB,
+            $sformatf("%s: INFO.PORT %0d, expected %0d", where, mget(info, hdr("ERR_INFO_PORT_MASK")),
+                      expected.port));
+    end else if (expected.way >= 0) begin
       check(mget(info, hdr("ERR_INFO_WAY_MASK")) == expected.way &&
             mget(info, hdr("ERR_INFO_SET_MASK")) == expected.set &&
             mget(info, hdr("ERR_INFO_BANK_MASK")) == expected.bank, SRC_TB,
@@ -927,18 +1084,20 @@ module tb_plane_errors #(
   endtask
 
   // Status, then the write that clears the record and lowers the interrupt
-  task automatic check_interrupt(int unsigned s);
+  task automatic check_interrupt(int unsigned s, int unsigned record = 0);
     int unsigned i;
-    i = inst_of(s);
+    int unsigned source;
+    i      = inst_of(s);
+    source = hdr($sformatf("IRQ_STATUS_ERR%0d_MASK", record));
     check(irq[i] === 1'b1, SRC_TB, $sformatf("socket %0d: irq_o low with a valid enabled record", s));
-    reg_expect(s, "IRQ_STATUS", hdr("IRQ_STATUS_OFFSET"), '1, hdr("IRQ_STATUS_ERR0_MASK"));
-    reg_write(s, hdr("ERR0_STATUS_OFFSET"), hdr("ERR_STATUS_VALID_MASK") | hdr("ERR_STATUS_OVERFLOW_MASK"));
-    reg_expect(s, "ERR0_STATUS after the clear", hdr("ERR0_STATUS_OFFSET"),
+    reg_expect(s, "IRQ_STATUS", hdr("IRQ_STATUS_OFFSET"), '1, source);
+    reg_write(s, record_reg(record, "STATUS"), hdr("ERR_STATUS_VALID_MASK") | hdr("ERR_STATUS_OVERFLOW_MASK"));
+    reg_expect(s, $sformatf("ERR%0d_STATUS after the clear", record), record_reg(record, "STATUS"),
                hdr("ERR_STATUS_VALID_MASK") | hdr("ERR_STATUS_OVERFLOW_MASK"), 0);
     reg_expect(s, "IRQ_STATUS after the clear", hdr("IRQ_STATUS_OFFSET"), '1, 0);
     check(irq[i] === 1'b0, SRC_TB, $sformatf("socket %0d: irq_o high after the record was cleared", s));
-    reg_write(s, hdr("ERR0_COUNT_OFFSET"), 0);
-    reg_expect(s, "ERR0_COUNT after the write", hdr("ERR0_COUNT_OFFSET"), '1, 0);
+    reg_write(s, record_reg(record, "COUNT"), 0);
+    reg_expect(s, $sformatf("ERR%0d_COUNT after the write", record), record_reg(record, "COUNT"), '1, 0);
   endtask
 
   // A record that was not enabled holds VALID and raises nothing
@@ -1319,6 +1478,600 @@ module tb_plane_errors #(
   endtask
 
   // ===========================================================================
+  // Pin faults and misbehaving peers
+  // ===========================================================================
+
+  // Check bits inverted from one falling edge for a number of cycles
+  task automatic flip_crdgnt_check(int unsigned s, int unsigned d, int unsigned cycles);
+    @(negedge clk);
+    crdgnt_flip[inst_of(s)][d] = 1'b1;
+    repeat (cycles) @(negedge clk);
+    crdgnt_flip[inst_of(s)][d] = 1'b0;
+  endtask
+
+  task automatic flip_activereq_check(int unsigned s, int unsigned d, int unsigned cycles);
+    @(negedge clk);
+    activereq_flip[inst_of(s)][d] = 1'b1;
+    repeat (cycles) @(negedge clk);
+    activereq_flip[inst_of(s)][d] = 1'b0;
+  endtask
+
+  task automatic expect_port_running(int unsigned s, int unsigned d, string when);
+    bit ack;
+    bit down;
+    link_status(s, d, ack, down);
+    check(ack && !down, SRC_TB, $sformatf("socket %0d port %0d: LINK_ACK %0d LINK_DOWN %0d %s", s, d, ack, down,
+                                          when));
+  endtask
+
+  // Credit grant and activation request parity on port 0 of socket 0. One
+  // cycle of a bad ACTIVEREQ check is tolerated, two are an error.
+  task automatic test_ctrl_parity();
+    record_t expected;
+    enable_irq(0);
+    flip_crdgnt_check(0, 0, 1);
+    repeat (RECORD_DELAY) @(posedge clk);
+    expected = link_record(CODE_CTRL_PARITY, 1'b1, 0);
+    check_record(0, expected);
+    expect_port_running(0, 0, "after a CRDGNT check error");
+    check_interrupt(0);
+    probe_clean_read(0, probe_line);
+
+    flip_activereq_check(0, 0, 1);
+    repeat (RECORD_DELAY) @(posedge clk);
+    check_no_record(0, 0);
+    flip_activereq_check(0, 0, 2);
+    repeat (RECORD_DELAY) @(posedge clk);
+    check_record(0, expected);
+    expect_port_running(0, 0, "after an ACTIVEREQ check error");
+    check_interrupt(0);
+    probe_clean_read(0, probe_line);
+  endtask
+
+  // Software takes a port through LINK_EN and brings it up again
+  task automatic relink_port(int unsigned s, int unsigned d, int unsigned link);
+    bit          ack;
+    bit          down;
+    int unsigned polls;
+    reg_write(s, hdr("LINK_CTL_OFFSET", d), 0);
+    repeat (20) @(posedge clk);
+    peer_drop_ack[link] = 1'b0;
+    peer_drop_req[link] = 1'b0;
+    set_bits(s, hdr("LINK_CTL_OFFSET", d), hdr("LINK_CTL_LINK_EN_MASK"));
+    set_bits(s, hdr("LINK_CTL_OFFSET", d), hdr("LINK_CTL_LINK_REQ_MASK"));
+    polls = 0;
+    do begin
+      link_status(s, d, ack, down);
+      polls++;
+    end while (!(ack && !down) && polls < 200);
+    check(ack && !down, SRC_TB, $sformatf("socket %0d port %0d: not acknowledged after the link-up sequence", s, d));
+    set_bits(s, hdr("LINK_CTL_OFFSET", d), hdr("LINK_CTL_LINK_UP_MASK"));
+  endtask
+
+  task automatic expect_states(int unsigned s, int unsigned d, int unsigned tx_state, int unsigned rx_state);
+    int unsigned status;
+    reg_read(s, hdr("LINK_STATUS_OFFSET", d), status);
+    check(mget(status, hdr("LINK_STATUS_TX_STATE_MASK")) == tx_state &&
+          mget(status, hdr("LINK_STATUS_RX_STATE_MASK")) == rx_state &&
+          mget(status, hdr("LINK_STATUS_LINK_DOWN_MASK")) == 1, SRC_TB,
+          $sformatf("socket %0d port %0d: LINK_STATUS %h, expected TX_STATE %0d RX_STATE %0d and LINK_DOWN", s, d,
+                    status, tx_state, rx_state));
+  endtask
+
+  // The absent peer of socket 3 port 0 drops its acknowledge in RUN
+  task automatic test_sequence();
+    record_t expected;
+    enable_irq(3);
+    peer_drop_ack[LINK_3_TO_2] = 1'b1;
+    wait_record(3, 50);
+    repeat (RECORD_DELAY) @(posedge clk);
+    expected = link_record(CODE_SEQUENCE, 1'b1, 0);
+    check_record(3, expected);
+    reg_expect(3, "LINK_STATUS.TX_STATE after the acknowledge fell", hdr("LINK_STATUS_OFFSET", 0),
+               hdr("LINK_STATUS_TX_STATE_MASK") | hdr("LINK_STATUS_LINK_DOWN_MASK"),
+               hdr("LINK_STATUS_LINK_DOWN_MASK"));
+    check_interrupt(3);
+    relink_port(3, 0, LINK_3_TO_2);
+  endtask
+
+  // The absent peer of socket 3 port 0 deactivates and keeps its credits
+  task automatic test_deact_timeout();
+    record_t         expected;
+    longint unsigned start;
+    int unsigned     status;
+    enable_irq(3);
+    reg_write(3, hdr("DEACT_TIMEOUT_OFFSET"), DEACT_CYCLES);
+    @(negedge clk);
+    peer_drop_req[LINK_3_TO_2] = 1'b1;
+    start = cycle;
+    while (cycle < start + DEACT_CYCLES - 20) begin
+      @(posedge clk);
+    end
+    check_no_record(3, 0);
+    reg_expect(3, "LINK_STATUS.RX_STATE while the peer deactivates", hdr("LINK_STATUS_OFFSET", 0),
+               hdr("LINK_STATUS_RX_STATE_MASK"), hdr("CXS_DEACTIVATE") << hdr("LINK_STATUS_RX_STATE_SHIFT"));
+    wait_record(3, 60);
+    $display("cycle %0d: socket 3 DEACTIVATE timeout recorded %0d cycles after the request fell", cycle,
+             cycle - start);
+    repeat (RECORD_DELAY) @(posedge clk);
+    expected = link_record(CODE_DEACT_TIMEOUT, 1'b1, 0);
+    check_record(3, expected);
+    reg_read(3, hdr("LINK_STATUS_OFFSET", 0), status);
+    check(mget(status, hdr("LINK_STATUS_RX_STATE_MASK")) == hdr("CXS_STOP") &&
+          mget(status, hdr("LINK_STATUS_LINK_DOWN_MASK")) == 1, SRC_TB,
+          $sformatf("socket 3 port 0: LINK_STATUS %h after the timeout, expected RX_STATE STOP and LINK_DOWN", status));
+    check_interrupt(3);
+    reg_write(3, hdr("DEACT_TIMEOUT_OFFSET"), hdr("DEACT_TIMEOUT_CYCLES_RESET"));
+    relink_port(3, 0, LINK_3_TO_2);
+  endtask
+
+  // OP_TOKENS from the absent peer of socket 0 port 1 for a local line of
+  // socket 0 that has no home filter way
+  task automatic test_tokens();
+    record_t                expected;
+    tsy_hdr_t               packet;
+    logic [LINE_ADDR_W-1:0] line;
+    int unsigned            waited;
+    enable_irq(0);
+    line            = make_addr(0, 'h3457, 0);
+    packet          = '0;
+    packet.cls      = CLS_WB;
+    packet.opcode   = OP_TOKENS;
+    packet.src      = SOCKET_W'(2);
+    packet.dst      = SOCKET_W'(0);
+    packet.addr     = line;
+    packet.tokens   = TOKEN_W'(1);
+    peer_inject_hdr[LINK_0_TO_2]   = packet;
+    peer_inject_valid[LINK_0_TO_2] = 1'b1;
+    waited = 0;
+    while (peer_inject_done[LINK_0_TO_2] !== 1'b1 && waited < 200) begin
+      @(posedge clk);
+      waited++;
+    end
+    peer_inject_valid[LINK_0_TO_2] = 1'b0;
+    check(waited < 200, SRC_TB, "absent peer of socket 0 port 1: tokens never sent");
+    repeat (RECORD_DELAY + 20) @(posedge clk);
+    expected            = link_record(CODE_TOKENS, 1'b0, 0);
+    expected.check_addr = 1'b1;
+    expected.addr       = line;
+    check_record(0, expected);
+    check_interrupt(0);
+    probe_clean_read(0, probe_line);
+  endtask
+
+  // ===========================================================================
+  // Stored headers and lines
+  // ===========================================================================
+
+  task automatic arm_rx_flip(int unsigned s, int unsigned d, bit line, int unsigned mask);
+    flip_mask    = mask;
+    flip_rx_port = d;
+    flip_rx_line = line;
+    flip_rx_done = 0;
+    flip_rx_inst = inst_of(s);
+  endtask
+
+  task automatic wait_rx_flip(int unsigned limit);
+    int unsigned waited;
+    waited = 0;
+    while (flip_rx_done == 0 && waited < limit) begin
+      @(posedge clk);
+      waited++;
+    end
+    flip_rx_inst = -1;
+    check(flip_rx_done == 1, SRC_TB, $sformatf("%0d stored words flipped, expected 1", flip_rx_done));
+  endtask
+
+  function automatic record_t store_record(int unsigned record, int unsigned code, bit fatal, int unsigned port);
+    record_t expected;
+    expected            = link_record(code, fatal, port);
+    expected.record     = record;
+    expected.port_only  = 1'b1;
+    expected.check_addr = 1'b0;
+    return expected;
+  endfunction
+
+  // One bit of the read request stored at socket 1 port 0
+  task automatic test_store_single();
+    record_t expected;
+    irq_quiet[inst_of(1)] = 1'b0;
+    reg_write(1, hdr("IRQ_ENABLE_OFFSET"), hdr("IRQ_ENABLE_ERR1_MASK"));
+    arm_rx_flip(1, 0, 1'b0, SINGLE_FLIP);
+    probe_clean_read(0, probe_line);
+    wait_rx_flip(100);
+    repeat (RECORD_DELAY) @(posedge clk);
+    expected = store_record(1, CODE_STORE_SINGLE, 1'b0, 0);
+    check_record(1, expected);
+    check_no_record(1, 0);
+    check_interrupt(1, 1);
+  endtask
+
+  // Two bits of the same request: it is dropped and sent again after the
+  // timeout, and the port keeps running
+  task automatic test_hdr_double();
+    record_t expected;
+    enable_irq(1);
+    arm_rx_flip(1, 0, 1'b0, DOUBLE_FLIP);
+    probe_clean_read(0, probe_line);
+    wait_rx_flip(100);
+    repeat (RECORD_DELAY) @(posedge clk);
+    expected = store_record(0, CODE_HDR_DOUBLE, 1'b1, 0);
+    check_record(1, expected);
+    expect_port_running(1, 0, "after a dropped header");
+    check_interrupt(1);
+  endtask
+
+  // Two bits of the line that answers the read at socket 0 port 0
+  task automatic test_line_double();
+    bit        answered;
+    tsy_mdat_t data_answer;
+    tsy_mrsp_t rsp_answer;
+    record_t   expected;
+    enable_irq(0);
+    arm_rx_flip(0, 0, 1'b1, DOUBLE_FLIP);
+    probe_read(0, probe_line, answered, data_answer, rsp_answer);
+    wait_rx_flip(100);
+    if (answered) begin
+      check(data_answer.opcode == MDAT_COMP_DATA && data_answer.tgt == PROBE && data_answer.poison, SRC_TB,
+            $sformatf("socket 0 probe: read of %h answered with response %0d, data poison %0d", probe_line,
+                      rsp_answer.opcode, data_answer.poison));
+      if (data_answer.tgt == PROBE) begin
+        ref_model.copy_granted(0, PROBE, probe_line, data_answer.state, 1'b0, '0);
+        probe_release(0, probe_line, data_answer);
+      end
+    end
+    repeat (RECORD_DELAY) @(posedge clk);
+    expected = store_record(0, CODE_LINE_DOUBLE, 1'b0, 0);
+    check_record(0, expected);
+    expect_port_running(0, 0, "after a poisoned line");
+    check_interrupt(0);
+  endtask
+
+  // ===========================================================================
+  // Corrected tag errors and the interrupt controls
+  // ===========================================================================
+
+  // One bit of way 0 of the probe's token cache set at socket 0 or home
+  // filter set at socket 1. The read goes on with the corrected set.
+  task automatic test_tag_single(bit filter);
+    record_t     expected;
+    int unsigned s;
+    int unsigned i;
+    int unsigned bank;
+    int unsigned set;
+    s = filter ? 1 : 0;
+    i = inst_of(s);
+    if (filter) begin
+      hf_location(probe_line, bank, set);
+    end else begin
+      tc_location(probe_line, bank, set);
+    end
+    flip_mask = SINGLE_FLIP;
+    flip_bank = bank;
+    flip_set  = set;
+    if (filter) begin
+      flip_hf_inst = i;
+    end else begin
+      flip_tc_inst = i;
+    end
+    repeat (2) @(posedge clk);
+    probe_clean_read(0, probe_line);
+    repeat (RECORD_DELAY) @(posedge clk);
+    expected            = link_record(CODE_TAG_SINGLE, 1'b0, 0);
+    expected.record     = 1;
+    expected.way        = 0;
+    expected.set        = set;
+    expected.bank       = bank;
+    expected.check_addr = 1'b1;
+    expected.addr       = probe_line;
+    check_record(s, expected);
+    check_no_record(s, 0);
+
+    // Disabled, then enabled for the other record only, then for this one
+    check(irq[i] === 1'b0, SRC_TB, $sformatf("socket %0d: irq_o high with IRQ_ENABLE clear", s));
+    reg_expect(s, "IRQ_STATUS with IRQ_ENABLE clear", hdr("IRQ_STATUS_OFFSET"), '1, 0);
+    reg_write(s, hdr("IRQ_ENABLE_OFFSET"), hdr("IRQ_ENABLE_ERR0_MASK"));
+    repeat (2) @(posedge clk);
+    check(irq[i] === 1'b0, SRC_TB, $sformatf("socket %0d: irq_o high with only ERR0 enabled", s));
+    reg_expect(s, "IRQ_STATUS with only ERR0 enabled", hdr("IRQ_STATUS_OFFSET"), '1, 0);
+    irq_quiet[i] = 1'b0;
+    reg_write(s, hdr("IRQ_ENABLE_OFFSET"), hdr("IRQ_ENABLE_ERR0_MASK") | hdr("IRQ_ENABLE_ERR1_MASK"));
+    repeat (2) @(posedge clk);
+    check_interrupt(s, 1);
+    reg_write(s, hdr("IRQ_ENABLE_OFFSET"), 0);
+    irq_quiet[i] = 1'b1;
+  endtask
+
+  // ===========================================================================
+  // Counters
+  // ===========================================================================
+
+  task automatic wait_quiet();
+    int unsigned waited;
+    waited = 0;
+    while (quiet_count < QUIET_CYCLES && waited < QUIET_LIMIT) begin
+      @(posedge clk);
+      waited++;
+    end
+    check(waited < QUIET_LIMIT, SRC_TB, $sformatf("links never quiet for %0d cycles", QUIET_CYCLES));
+  endtask
+
+  task automatic counter_expect(int unsigned s, string name, int unsigned addr, longint unsigned expected);
+    int unsigned value;
+    reg_read(s, addr, value);
+    check(value == 32'(expected), SRC_TB,
+          $sformatf("socket %0d: %s reads %0d, the testbench counted %0d", s, name, value, expected));
+  endtask
+
+  // Flits, bytes, escalations and recalls against the pins and the model
+  task automatic check_counters(string phase);
+    $display("cycle %0d: counters %s", cycle, phase);
+    foreach (INST_SOCKET[i]) begin
+      int unsigned s;
+      s = INST_SOCKET[i];
+      for (int d = 0; d < NUM_PORTS; d++) begin
+        counter_expect(s, $sformatf("CNT_FLITS[%0d]", d), hdr("CNT_FLITS_OFFSET", d), flits_sent[i][d]);
+        counter_expect(s, $sformatf("CNT_BYTES[%0d]", d), hdr("CNT_BYTES_OFFSET", d), bytes_sent[i][d]);
+      end
+      counter_expect(s, "CNT_ESCALATIONS", hdr("CNT_ESCALATIONS_OFFSET"), ref_model.escalated[s]);
+      counter_expect(s, "CNT_RECALLS", hdr("CNT_RECALLS_OFFSET"), ref_model.recalled[s]);
+    end
+  endtask
+
+  // Only the port into the lean peer waits for class credit
+  task automatic check_stalls();
+    foreach (INST_SOCKET[i]) begin
+      int unsigned s;
+      s = INST_SOCKET[i];
+      for (int d = 0; d < NUM_PORTS; d++) begin
+        int unsigned value;
+        reg_read(s, hdr("CNT_STALLS_OFFSET", d), value);
+        $display("cycle %0d: socket %0d CNT_STALLS[%0d] %0d", cycle, s, d, value);
+        if (s * NUM_PORTS + d == LINK_0_TO_2) begin
+          check(value > 0 && value <= cycle, SRC_TB,
+                $sformatf("socket %0d: CNT_STALLS[%0d] %0d behind a lean peer after %0d cycles", s, d, value,
+                          cycle));
+        end else begin
+          check(value == 0, SRC_TB, $sformatf("socket %0d: CNT_STALLS[%0d] %0d with ample credit", s, d, value));
+        end
+      end
+    end
+  endtask
+
+  function automatic int unsigned repeated_requests(int unsigned i);
+    int unsigned total;
+    total = 0;
+    foreach (requests_sent[i][addr]) begin
+      total += requests_sent[i][addr] - 1;
+    end
+    return total;
+  endfunction
+
+  // A read of socket 0 under a short timeout, the only request in flight,
+  // so every repeat of its address on the link is a retry
+  task automatic check_retries();
+    int unsigned retries_start;
+    int unsigned retries_end;
+    int unsigned seen;
+    int unsigned i;
+    i = inst_of(0);
+    reg_read(0, hdr("CNT_RETRIES_OFFSET"), retries_start);
+    requests_sent[i].delete();
+    set_timeout(0, RETRY_TIMEOUT);
+    probe_clean_read(0, probe_line);
+    wait_quiet();
+    set_timeout(0, DEFAULT_TIMEOUT);
+    reg_read(0, hdr("CNT_RETRIES_OFFSET"), retries_end);
+    seen = repeated_requests(i);
+    $display("cycle %0d: socket 0 sent %0d retries under a timeout of %0d", cycle, seen, RETRY_TIMEOUT);
+    check(seen > 0, SRC_TB, $sformatf("socket 0: no retry under a timeout of %0d cycles", RETRY_TIMEOUT));
+    check(retries_end - retries_start == seen, SRC_TB,
+          $sformatf("socket 0: CNT_RETRIES rose by %0d, the testbench saw %0d retries", retries_end - retries_start,
+                    seen));
+    counter_expect(0, "CNT_ESCALATIONS", hdr("CNT_ESCALATIONS_OFFSET"), ref_model.escalated[0]);
+  endtask
+
+  // Nothing counts while CNT_CTL.ENABLE is clear, and a write sets the count
+  task automatic check_counter_enable();
+    int unsigned     frozen_flits [NUM_PORTS];
+    int unsigned     frozen_bytes [NUM_PORTS];
+    longint unsigned sent_before;
+    int unsigned     i;
+    i = inst_of(0);
+    reg_write(0, hdr("CNT_CTL_OFFSET"), 0);
+    sent_before = flits_sent[i][0];
+    for (int d = 0; d < NUM_PORTS; d++) begin
+      reg_read(0, hdr("CNT_FLITS_OFFSET", d), frozen_flits[d]);
+      reg_read(0, hdr("CNT_BYTES_OFFSET", d), frozen_bytes[d]);
+    end
+    probe_clean_read(0, probe_line);
+    wait_quiet();
+    check(flits_sent[i][0] > sent_before, SRC_TB, "socket 0: no flit sent while the counters were disabled");
+    for (int d = 0; d < NUM_PORTS; d++) begin
+      counter_expect(0, $sformatf("CNT_FLITS[%0d] while disabled", d), hdr("CNT_FLITS_OFFSET", d), frozen_flits[d]);
+      counter_expect(0, $sformatf("CNT_BYTES[%0d] while disabled", d), hdr("CNT_BYTES_OFFSET", d), frozen_bytes[d]);
+      reg_write(0, hdr("CNT_FLITS_OFFSET", d), 32'(flits_sent[i][d]));
+      reg_write(0, hdr("CNT_BYTES_OFFSET", d), 32'(bytes_sent[i][d]));
+    end
+    reg_write(0, hdr("CNT_CTL_OFFSET"), hdr("CNT_CTL_ENABLE_MASK"));
+    for (int d = 0; d < NUM_PORTS; d++) begin
+      counter_expect(0, $sformatf("CNT_FLITS[%0d] after the write", d), hdr("CNT_FLITS_OFFSET", d),
+                     flits_sent[i][d]);
+      counter_expect(0, $sformatf("CNT_BYTES[%0d] after the write", d), hdr("CNT_BYTES_OFFSET", d),
+                     bytes_sent[i][d]);
+    end
+  endtask
+
+  // Lines of one home filter set at socket 1 that fall in two token cache
+  // sets at socket 0. Bit 10 moves the token cache bank, bits 12 to 22 in
+  // steps of two only the tags, and every pair of them keeps the plane.
+  function automatic void recall_lines(output logic [LINE_ADDR_W-1:0] lines [$]);
+    logic [LINE_ADDR_W-1:0] base;
+    base = make_addr(1, 'h1357, 0);
+    lines.delete();
+    for (int pick = 0; pick < 64 && lines.size() < RECALL_LINES; pick++) begin
+      logic [LINE_ADDR_W-1:0] addr;
+      int unsigned            flips;
+      addr  = base;
+      flips = 0;
+      for (int b = 0; b < 6; b++) begin
+        if (pick[b]) begin
+          addr ^= LINE_ADDR_W'(1) << (12 + 2 * b);
+          flips++;
+        end
+      end
+      if (flips % 2 == 1) begin
+        addr ^= LINE_ADDR_W'(1) << 10;
+      end
+      lines.push_back(addr);
+    end
+  endfunction
+
+  task automatic check_recalls();
+    logic [LINE_ADDR_W-1:0] lines [$];
+    longint unsigned        recalled_start;
+    plane_cluster           cluster;
+    recall_lines(lines);
+    recalled_start = ref_model.recalled[1];
+    reg_write(0, hdr("TC_WAY_LIMIT_OFFSET"), TC_WAYS);
+    cluster = clusters[0][RECALL_CLUSTER];
+    cluster.capacity      = RECALL_LINES + 4;
+    cluster.store_percent = 10;
+    cluster.footprint.delete();
+    foreach (lines[n]) begin
+      cluster.footprint.push_back(lines[n]);
+    end
+    start_cluster(0, RECALL_CLUSTER);
+    cluster.run(RECALL_OPERATIONS);
+    cluster.flush();
+    wait_quiet();
+    $display("cycle %0d: socket 1 recalled %0d lines", cycle, ref_model.recalled[1] - recalled_start);
+    check(ref_model.recalled[1] > recalled_start, SRC_TB,
+          $sformatf("socket 1: no recall with %0d lines in one home filter set", RECALL_LINES));
+    counter_expect(1, "CNT_RECALLS", hdr("CNT_RECALLS_OFFSET"), ref_model.recalled[1]);
+    reg_write(0, hdr("TC_WAY_LIMIT_OFFSET"), hdr("TC_WAY_LIMIT_WAYS_RESET"));
+  endtask
+
+  task automatic test_counters();
+    wait_quiet();
+    check_counters("after the first traffic");
+    check_stalls();
+    check_retries();
+    check_counter_enable();
+    check_recalls();
+    wait_quiet();
+    check_counters("after retries, recalls and the disabled window");
+  endtask
+
+  // ===========================================================================
+  // Quiesce
+  // ===========================================================================
+
+  task automatic set_quiesce(int unsigned s, bit value);
+    int unsigned control;
+    reg_read(s, hdr("DOMAIN_CTL_OFFSET"), control);
+    control = mput(control, hdr("DOMAIN_CTL_QUIESCE_REQ_MASK"), value);
+    reg_write(s, hdr("DOMAIN_CTL_OFFSET"), control);
+  endtask
+
+  task automatic quiesce_all(bit value);
+    foreach (INST_SOCKET[i]) begin
+      fork
+        set_quiesce(INST_SOCKET[i], value);
+      join_none
+    end
+    wait fork;
+  endtask
+
+  task automatic wait_idle(int unsigned s);
+    int unsigned status;
+    int unsigned polls;
+    polls = 0;
+    do begin
+      reg_read(s, hdr("DOMAIN_STATUS_OFFSET"), status);
+      polls++;
+    end while (mget(status, hdr("DOMAIN_STATUS_IDLE_MASK")) == 0 && polls < IDLE_POLLS);
+    check(mget(status, hdr("DOMAIN_STATUS_IDLE_MASK")) == 1, SRC_TB,
+          $sformatf("socket %0d: DOMAIN_STATUS.IDLE not set after %0d polls", s, polls));
+  endtask
+
+  function automatic int unsigned open_requests();
+    int unsigned total;
+    total = 0;
+    foreach (INST_SOCKET[i]) begin
+      for (int c = 0; c < BACKGROUND_CLUSTERS; c++) begin
+        total += ref_model.request_open[INST_SOCKET[i]][c];
+      end
+    end
+    return total;
+  endfunction
+
+  task automatic expect_retry(int unsigned s, string when);
+    mesh_msg answer;
+    probe_request(s, MREQ_READ_SHARED, probe_line, answer);
+    if (answer != null) begin
+      check(answer.channel == CH_RSP && opcode_of(answer.flit) == MRSP_RETRY, SRC_TB,
+            $sformatf("socket %0d probe: read %s answered on channel %0d with opcode %0d, expected MRSP_RETRY", s,
+                      when, answer.channel, opcode_of(answer.flit)));
+    end
+  endtask
+
+  // The clusters stop starting operations and every socket is quiesced
+  // while some requests are still open. Their write-backs and evicts go on.
+  task automatic test_quiesce();
+    bit          open_at_quiesce [NUM_SOCKETS][BACKGROUND_CLUSTERS];
+    int unsigned waited;
+    int unsigned open_count;
+    waited = 0;
+    while (open_requests() < 2 && waited < OPEN_WAIT) begin
+      @(posedge clk);
+      waited++;
+    end
+    foreach (INST_SOCKET[i]) begin
+      for (int c = 0; c < BACKGROUND_CLUSTERS; c++) begin
+        clusters[INST_SOCKET[i]][c].stop = 1'b1;
+        open_at_quiesce[INST_SOCKET[i]][c] = ref_model.request_open[INST_SOCKET[i]][c];
+      end
+    end
+    open_count = open_requests();
+    quiesce_all(1'b1);
+    $display("cycle %0d: quiesce requested with %0d cluster requests open", cycle, open_count);
+    check(open_count > 0, SRC_TB, "no cluster request open when quiesce was requested");
+    expect_retry(0, "while quiesced");
+
+    while (background_busy()) begin
+      @(posedge clk);
+    end
+    foreach (INST_SOCKET[i]) begin
+      for (int c = 0; c < BACKGROUND_CLUSTERS; c++) begin
+        check(!(open_at_quiesce[INST_SOCKET[i]][c] && ref_model.request_open[INST_SOCKET[i]][c]), SRC_TB,
+              $sformatf("socket %0d cluster %0d: request open at the quiesce never completed", INST_SOCKET[i], c));
+      end
+    end
+    foreach (INST_SOCKET[i]) begin
+      wait_idle(INST_SOCKET[i]);
+    end
+    expect_retry(0, "while idle");
+    expect_retry(1, "while idle");
+    foreach (INST_SOCKET[i]) begin
+      reg_expect(INST_SOCKET[i], "DOMAIN_STATUS.IDLE after the refused reads", hdr("DOMAIN_STATUS_OFFSET"),
+                 hdr("DOMAIN_STATUS_IDLE_MASK"), hdr("DOMAIN_STATUS_IDLE_MASK"));
+      check_no_record(INST_SOCKET[i], 0);
+    end
+
+    quiesce_all(1'b0);
+    foreach (INST_SOCKET[i]) begin
+      reg_expect(INST_SOCKET[i], "DOMAIN_STATUS after the resume", hdr("DOMAIN_STATUS_OFFSET"),
+                 hdr("DOMAIN_STATUS_IDLE_MASK") | hdr("DOMAIN_STATUS_JOIN_ACK_MASK"),
+                 hdr("DOMAIN_STATUS_JOIN_ACK_MASK"));
+      for (int c = 0; c < BACKGROUND_CLUSTERS; c++) begin
+        clusters[INST_SOCKET[i]][c].stop = 1'b0;
+      end
+    end
+    probe_clean_read(0, probe_line);
+  endtask
+
+  // ===========================================================================
   // Test sequence
   // ===========================================================================
 
@@ -1328,14 +2081,25 @@ module tb_plane_errors #(
 
   task run_probe();
     case (test_name)
-      "cntl_parity": test_link_down(CODE_CNTL_PARITY, link_plane_pkg::FAULT_CNTL);
-      "hdr_parity":  test_link_down(CODE_HDR_PARITY, link_plane_pkg::FAULT_HDR);
-      "data_parity": test_data_parity();
-      "end_error":   test_end_error();
-      "tc_double":   test_tc_double();
-      "hf_double":   test_hf_double();
-      "bad_request": test_bad_request();
-      default:       test_not_joined();
+      "cntl_parity":   test_link_down(CODE_CNTL_PARITY, link_plane_pkg::FAULT_CNTL);
+      "ctrl_parity":   test_ctrl_parity();
+      "hdr_parity":    test_link_down(CODE_HDR_PARITY, link_plane_pkg::FAULT_HDR);
+      "data_parity":   test_data_parity();
+      "end_error":     test_end_error();
+      "sequence":      test_sequence();
+      "deact_timeout": test_deact_timeout();
+      "store_single":  test_store_single();
+      "hdr_double":    test_hdr_double();
+      "line_double":   test_line_double();
+      "tc_single":     test_tag_single(1'b0);
+      "hf_single":     test_tag_single(1'b1);
+      "tc_double":     test_tc_double();
+      "hf_double":     test_hf_double();
+      "tokens":        test_tokens();
+      "bad_request":   test_bad_request();
+      "counters":      test_counters();
+      "quiesce":       test_quiesce();
+      default:         test_not_joined();
     endcase
   endtask
 
@@ -1427,7 +2191,7 @@ module tb_plane_errors #(
     bring_up(early_mask);
     case (test_name)
       "cntl_parity", "hdr_parity": set_timeout(0, LONG_TIMEOUT);
-      "end_error":                 set_timeout(0, SHORT_TIMEOUT);
+      "end_error", "hdr_double":   set_timeout(0, SHORT_TIMEOUT);
       default: ;
     endcase
     lost_lines.delete();
@@ -1436,12 +2200,18 @@ module tb_plane_errors #(
       lost_lines.push_back(probe_other);
     end
 
-    // Port 0 carries only the probe while a link fault is armed, and
-    // socket 3 gets no request before it has joined
+    // Port 0 carries only the probe while a link fault or a stored word
+    // flip is armed, socket 3 gets no request before it has joined, and no
+    // traffic runs while a port is down for good or counted alone
     case (test_name)
-      "cntl_parity", "hdr_parity", "data_parity", "end_error": begin
+      "cntl_parity", "hdr_parity", "data_parity", "end_error", "store_single", "hdr_double",
+      "line_double": begin
         before_groups = GROUP_ALL;
         beside_groups = GROUP_PORT1 | GROUP_LOCAL;
+      end
+      "sequence", "deact_timeout", "counters": begin
+        before_groups = GROUP_ALL;
+        beside_groups = 0;
       end
       "not_joined": begin
         before_groups = GROUP_PORT0 | GROUP_LOCAL;
@@ -1462,10 +2232,14 @@ module tb_plane_errors #(
     wait_background("beside the fault");
 
     start_background(after_groups, all_mask);
-    if (test_name == "data_parity") begin
+    if (test_name inside {"data_parity", "line_double"}) begin
       probe_clean_read(0, probe_line);
     end
     wait_background("after the fault");
+    if (test_name == "counters") begin
+      wait_quiet();
+      check_counters("at the end");
+    end
 
     check_final_records();
     foreach (lost_lines[n]) begin
