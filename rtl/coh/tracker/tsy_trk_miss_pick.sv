@@ -1,5 +1,5 @@
 // =============================================================================
-// tsy_trk_miss_pick.sv : round-robin pick of one entry a cycle
+// tsy_trk_miss_pick.sv : two-level round-robin pick of one entry
 // =============================================================================
 
 `include "tsy_assert.svh"
@@ -22,28 +22,151 @@ module tsy_trk_miss_pick #(
     input  logic             sel_advance_i
 );
 
-  logic [    N-1:0] grant;
-  logic [IDX_W-1:0] grant_idx;
-  logic             grant_valid;
-  logic             take;
-  logic             sel_valid_q;
-  logic [IDX_W-1:0] sel_idx_q;
+  localparam int unsigned GROUP = 16;
+  localparam int unsigned LOCAL_W = $clog2(GROUP);
+  localparam int unsigned GROUPS = (N + GROUP - 1) / GROUP;
+  localparam int unsigned GROUP_W = (GROUPS > 1) ? $clog2(GROUPS) : 1;
+  localparam int unsigned PADDED = GROUPS * GROUP;
 
-  assign take = grant_valid && (!sel_valid_q || sel_advance_i);
+  typedef logic [GROUP-1:0] group_vec_t;
+  typedef logic [LOCAL_W-1:0] local_idx_t;
+
+  // ===========================================================================
+  // Helpers
+  // ===========================================================================
+
+  function automatic group_vec_t decode(local_idx_t idx);
+    decode = '0;
+    decode[idx] = 1'b1;
+  endfunction
+
+  // Entries above idx, empty for the last one
+  function automatic group_vec_t above(local_idx_t idx);
+    above = ~((decode(idx) << 1) - 1'b1);
+  endfunction
+
+  function automatic local_idx_t lowest(group_vec_t vec);
+    lowest = '0;
+    for (int i = GROUP - 1; i >= 0; i--) begin
+      if (vec[i]) begin
+        lowest = LOCAL_W'(i);
+      end
+    end
+  endfunction
+
+  // First set bit at or above the start mask, wrapping round
+  function automatic local_idx_t first_from(group_vec_t vec, group_vec_t start);
+    first_from = ((vec & start) != '0) ? lowest(vec & start) : lowest(vec);
+  endfunction
+
+  // ===========================================================================
+  // Group candidates
+  // ===========================================================================
+  // Each group keeps two registered candidates: the first wanting entry from
+  // its pointer, used while the group waits, and the first after the current
+  // choice, used in the cycle after the group was taken. The second lets one
+  // group give an entry every cycle although its choice is a cycle old.
+
+  logic       [PADDED-1:0] want_all;
+  group_vec_t              want_group  [GROUPS];
+  group_vec_t              start_q     [GROUPS];
+  logic                    stay_valid_q[GROUPS];
+  local_idx_t              stay_idx_q  [GROUPS];
+  logic                    move_valid_q[GROUPS];
+  local_idx_t              move_idx_q  [GROUPS];
+  logic       [GROUPS-1:0] taken_q;
+  logic       [GROUPS-1:0] taken;
+  logic                    cur_valid   [GROUPS];
+  local_idx_t              cur_idx     [GROUPS];
+  group_vec_t              cur_onehot  [GROUPS];
+  logic       [GROUPS-1:0] ready;
+
+  assign want_all = PADDED'(want_i);
+
+  for (genvar g = 0; g < GROUPS; g++) begin : g_group
+    group_vec_t move_want;
+    group_vec_t move_start;
+
+    assign want_group[g] = want_all[g*GROUP+:GROUP];
+
+    // Current choice
+    assign cur_valid[g]  = taken_q[g] ? move_valid_q[g] : stay_valid_q[g];
+    assign cur_idx[g]    = taken_q[g] ? move_idx_q[g] : stay_idx_q[g];
+    assign cur_onehot[g] = decode(cur_idx[g]);
+
+    // The choice is a cycle old, so it is offered only while it still wants
+    assign ready[g]      = cur_valid[g] && ((want_group[g] & cur_onehot[g]) != '0);
+
+    // Candidate for the cycle after a take
+    assign move_want     = want_group[g] & ~cur_onehot[g];
+    assign move_start    = above(cur_idx[g]);
+
+    always_ff @(posedge clk_i or negedge rst_ni) begin
+      if (!rst_ni) begin
+        start_q[g]      <= '1;
+        stay_valid_q[g] <= 1'b0;
+        stay_idx_q[g]   <= '0;
+        move_valid_q[g] <= 1'b0;
+        move_idx_q[g]   <= '0;
+        taken_q[g]      <= 1'b0;
+      end else begin
+        if (taken[g]) begin
+          start_q[g] <= move_start;
+        end
+        stay_valid_q[g] <= (want_group[g] != '0);
+        stay_idx_q[g]   <= first_from(want_group[g], start_q[g]);
+        move_valid_q[g] <= (move_want != '0);
+        move_idx_q[g]   <= first_from(move_want, move_start);
+        taken_q[g]      <= taken[g];
+      end
+    end
+  end
+
+  // ===========================================================================
+  // Group pick
+  // ===========================================================================
+
+  logic       [ GROUPS-1:0] group_grant;
+  logic       [GROUP_W-1:0] group_idx;
+  logic                     group_valid;
+  local_idx_t               grant_local;
+  logic       [  IDX_W-1:0] grant_idx;
+  logic                     take;
+  logic                     sel_valid_q;
+  logic       [  IDX_W-1:0] sel_idx_q;
 
   tsy_rr_arb #(
-      .N(N)
-  ) u_arb (
+      .N(GROUPS)
+  ) u_group_arb (
       .clk_i      (clk_i),
       .rst_ni     (rst_ni),
-      .req_i      (want_i),
+      .req_i      (ready),
       .advance_i  (take),
-      .gnt_o      (grant),
-      .gnt_idx_o  (grant_idx),
-      .gnt_valid_o(grant_valid)
+      .gnt_o      (group_grant),
+      .gnt_idx_o  (group_idx),
+      .gnt_valid_o(group_valid)
   );
 
-  assign take_o = take ? grant : '0;
+  assign take = group_valid && (!sel_valid_q || sel_advance_i);
+
+  always_comb begin
+    grant_local = '0;
+    for (int g = 0; g < GROUPS; g++) begin
+      grant_local |= {LOCAL_W{group_grant[g]}} & cur_idx[g];
+    end
+  end
+
+  assign grant_idx = IDX_W'(group_idx * GROUP + grant_local);
+
+  assign taken = take ? group_grant : '0;
+
+  for (genvar i = 0; i < N; i++) begin : g_take
+    assign take_o[i] = taken[i/GROUP] && cur_onehot[i/GROUP][i%GROUP];
+  end
+
+  // ===========================================================================
+  // Selection
+  // ===========================================================================
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -65,6 +188,7 @@ module tsy_trk_miss_pick #(
   assign sel_idx_o   = sel_idx_q;
 
   `TSY_ASSERT(a_take_onehot, $onehot0(take_o), clk_i, rst_ni)
+  `TSY_ASSERT(a_take_wanted, (take_o & ~want_i) == '0, clk_i, rst_ni)
   `TSY_ASSERT_IF(a_advance_valid, sel_advance_i, sel_valid_q, clk_i, rst_ni)
 
 endmodule
