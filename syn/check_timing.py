@@ -6,7 +6,8 @@
 
 A top meets timing when the estimate of the layout shows no negative slack.
 The timer slack (ideal clock, wires by fan-out, wide nets unbuffered) is
-listed beside it for reference."""
+listed beside it for reference. A listed miss that no longer misses is named
+in a note, so that its line can be dropped."""
 
 import fnmatch
 import sys
@@ -43,10 +44,14 @@ def read_known_misses(path):
     return misses
 
 
+def matches(miss, unit, start, end):
+    miss_unit, miss_start, miss_end = miss
+    return (unit == miss_unit and fnmatch.fnmatchcase(start, miss_start)
+            and fnmatch.fnmatchcase(end, miss_end))
+
+
 def is_known(misses, unit, start, end):
-    return any(unit == miss_unit and fnmatch.fnmatchcase(start, miss_start)
-               and fnmatch.fnmatchcase(end, miss_end)
-               for miss_unit, miss_start, miss_end in misses)
+    return any(matches(miss, unit, start, end) for miss in misses)
 
 
 def main():
@@ -57,6 +62,7 @@ def main():
     misses = read_known_misses(Path(sys.argv[2]))
     tops = sys.argv[3:]
     errors = []
+    notes = []
     rows = []
 
     for top in tops:
@@ -88,6 +94,15 @@ def main():
         rows.append((top, worst_slack, float(summary["slack"]), float(summary["area"]),
                      summary["cells"], summary["macros"], seconds, state,
                      f"{worst_start} -> {worst_end}"))
+        # The report is cut at a path count, so a listed miss is known to meet
+        # only when the report reaches a path that meets
+        failing = [(start, end) for slack, start, end in summary["estimate_paths"] if slack < 0]
+        complete = len(failing) < len(summary["estimate_paths"])
+        for miss in misses:
+            if complete and miss[0] == top and not any(matches(miss, top, start, end)
+                                                       for start, end in failing):
+                notes.append(f"{top}: listed miss {miss[1]} -> {miss[2]} now meets")
+
         for slack, start, end in unknown[:ERRORS_PER_TOP]:
             errors.append(f"{top}: {start} -> {end} misses by {-slack:.0f} ps")
         if len(unknown) > ERRORS_PER_TOP:
@@ -101,6 +116,8 @@ def main():
     for row in table:
         print("  ".join(cell.ljust(width) for cell, width in zip(row, widths)).rstrip())
 
+    for note in notes:
+        print(f"note: {note}")
     for error in errors:
         print(f"error: {error}", file=sys.stderr)
     return 1 if errors else 0
