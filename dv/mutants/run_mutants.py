@@ -6,7 +6,7 @@
 
 A row passes when its test fails on the mutant (killed), when it survives
 and its note proves it equivalent ("equivalent: MODULE from FILELISTS",
-checked again here with eqy) or waives it ("waived: REASON"), or when
+proved again here from reset), or waives it ("waived: REASON"), or when
 dv/known_issues.list names it (mutant.ID). A build error, a wall-clock
 time-out, a line that is gone and a test that fails without the fault all
 fail the run.
@@ -32,33 +32,40 @@ MAX_WAIVED = 2
 TIMEOUT_FACTOR = 10
 TIMEOUT_LEAST = 120
 ERROR_LIMIT = 20
-PROOF_TIMEOUT = 3600
+PROOF_TIMEOUT = 600
 EQUIVALENT = re.compile(r"^equivalent: (\w+) from (.+)$")
 
-# Equivalence of the module holding the fault: one partition between the
-# module's own ports, memories mapped to logic and resets made synchronous
-EQY_SIDE = """[{side}]
-read_slang -D SYNTHESIS {incdirs} {files} --top {top}
+# Equivalence of the module holding the fault. Each side is read on its own,
+# memories are mapped to logic and resets made synchronous, and the miter of
+# the two is proved by property-directed reachability.
+PROOF_SIDE = """read_slang -D SYNTHESIS {incdirs} {files} --top {top}
 prep -top {top}
 flatten
 memory_map
 opt_clean
 async2sync
-
+rename {top} {side}
+write_rtlil {side}.il
 """
-EQY_REST = """[match *]
-nodefault
-gold-match /[A-Za-z0-9_]+_[io]/
-gold-match rst_ni
 
-[collect *]
-group *
-
-[strategy sby]
-use sby
-depth 8
-engine abc pdr
+# Every register starts at zero in both copies and the reset is a free input,
+# so the copies agree until the first reset and every run from a reset is
+# covered. An undriven bit is tied low in both copies alike.
+PROOF_MITER = """read_rtlil gold.il
+read_rtlil gate.il
+miter -equiv -flatten -ignore_gold_x gold gate miter
+hierarchy -top miter
+setundef -undriven -zero
+setundef -init -zero
+techmap
+opt_clean
+dffunmap
+aigmap
+opt_clean
+write_aiger -zinit miter.aig
 """
+PROOF_ENGINE = "read_aiger miter.aig; strash; pdr"
+PROVED = "Property proved."
 
 # -----------------------------------------------------------------------------
 # Tests and rows
@@ -83,6 +90,19 @@ def read_tests():
                     tests[name] = {"top": top, "filelist": filelist,
                                    "seed": seeds.split(",")[0], "plusargs": fields[4:]}
     return tests
+
+
+def plusargs_for(info, sim):
+    """The test's plusargs in one simulator, without those of the other."""
+    chosen = []
+    for token in info["plusargs"]:
+        prefix, _, rest = token.partition(":")
+        if prefix in ("poppy", "verilator"):
+            if prefix == sim:
+                chosen.append(rest)
+        else:
+            chosen.append(token)
+    return chosen
 
 
 def read_known():
@@ -130,7 +150,7 @@ def run_copy(key, test, sim, info, work, timeout, change=None):
                    POPPY_THREADS="1", VERILATOR_BUILD_JOBS="1", SIM_RUN="tools/run_sim")
         start = time.time()
         subprocess.run(["tools/run_sim", sim, test, info["top"], info["filelist"], "out",
-                        info["seed"]] + info["plusargs"], cwd=folder, env=env,
+                        info["seed"]] + plusargs_for(info, sim), cwd=folder, env=env,
                        stdout=subprocess.DEVNULL, stderr=subprocess.DEVNULL, check=False)
         seconds = time.time() - start
         stem = f"{test}.{sim}.s{info['seed']}"
@@ -162,16 +182,16 @@ def prove(row, work):
     if not match:
         return "no proof named"
     top, lists = match.group(1), match.group(2).split()
-    folder = tempfile.mkdtemp(prefix=f"{row['id']}.eqy.", dir=work)
+    folder = tempfile.mkdtemp(prefix=f"{row['id']}.proof.", dir=work)
     try:
-        text = ""
         for side in ("gold", "gate"):
             shutil.copytree(os.path.join(ROOT, "rtl"), os.path.join(folder, side, "rtl"))
             incdirs, files = [], []
             for filelist in lists:
                 read_filelist(os.path.join(folder, side), filelist, incdirs, files)
-            text += EQY_SIDE.format(side=side, top=top, files=" ".join(files),
-                                    incdirs=" ".join("-I " + d for d in incdirs))
+            with open(os.path.join(folder, side + ".ys"), "w") as handle:
+                handle.write(PROOF_SIDE.format(side=side, top=top, files=" ".join(files),
+                                               incdirs=" ".join("-I " + d for d in incdirs)))
         target = os.path.join(folder, "gate", row["file"])
         with open(target) as handle:
             lines = handle.read().split("\n")
@@ -179,14 +199,27 @@ def prove(row, work):
         lines[row["now"] - 1] = indent + row["new"]
         with open(target, "w") as handle:
             handle.write("\n".join(lines))
-        with open(os.path.join(folder, "proof.eqy"), "w") as handle:
-            handle.write(text + EQY_REST)
-        log = os.path.join(work, "..", "logs", row["id"] + ".eqy.log")
+        with open(os.path.join(folder, "miter.ys"), "w") as handle:
+            handle.write(PROOF_MITER)
+
+        # Any step that fails or runs out of time leaves the row unproved
+        log = os.path.join(work, "..", "logs", row["id"] + ".proof.log")
+        steps = [["yosys", "-q", "gold.ys"], ["yosys", "-q", "gate.ys"],
+                 ["yosys", "-q", "miter.ys"], ["yosys-abc", "-c", PROOF_ENGINE]]
+        deadline = time.time() + PROOF_TIMEOUT
         with open(log, "w") as handle:
-            done = subprocess.run(["timeout", str(PROOF_TIMEOUT), "eqy", "-f", "-j", "2",
-                                   "proof.eqy"], cwd=folder, stdout=handle,
-                                  stderr=subprocess.STDOUT, check=False)
-        return "proved" if done.returncode == 0 else f"not proved (eqy exit {done.returncode})"
+            for step in steps:
+                left = int(deadline - time.time())
+                if left <= 0:
+                    return "not proved (time limit)"
+                handle.write("$ " + " ".join(step) + "\n")
+                handle.flush()
+                done = subprocess.run(["timeout", str(left)] + step, cwd=folder, stdout=handle,
+                                      stderr=subprocess.STDOUT, check=False)
+                if done.returncode != 0:
+                    return f"not proved ({step[0]} exit {done.returncode})"
+        with open(log) as handle:
+            return "proved" if PROVED in handle.read() else "not proved (no proof found)"
     finally:
         shutil.rmtree(folder, ignore_errors=True)
 
