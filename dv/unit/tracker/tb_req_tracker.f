@@ -12,8 +12,10 @@ rtl/coh/tracker/tsy_trk_miss_merge.sv
 rtl/coh/tracker/tsy_trk_miss_entry.sv
 rtl/coh/tracker/tsy_trk_miss_collect.sv
 rtl/coh/tracker/tsy_trk_miss_copies.sv
+rtl/coh/tracker/tsy_trk_miss_evict.sv
 rtl/coh/tracker/tsy_trk_miss_persist.sv
 rtl/coh/tracker/tsy_trk_miss_grant.sv
+rtl/coh/tracker/tsy_trk_miss_acquire.sv
 rtl/coh/tracker/tsy_trk_miss.sv
 rtl/coh/tracker/tsy_trk_home_persist.sv
 rtl/coh/tracker/tsy_trk_home_entry.sv

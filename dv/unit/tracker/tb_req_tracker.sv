@@ -94,6 +94,12 @@ module tb_req_tracker;
   tsy_ptable_action_t kick;
   logic retry, escalation, idle;
 
+  // Token cache ports of the tracker, with the copies port held on demand
+  logic [1:0] trk_req_valid, trk_req_ready;
+  logic [TC_NUM_REQ-1:0] tc_in_valid;
+  logic [TC_WAY_LIMIT_W-1:0] way_limit;
+  logic hold_copies;
+
   tsy_req_tracker dut (
       .clk_i                  (clk),
       .rst_ni                 (rst_n),
@@ -130,8 +136,8 @@ module tb_req_tracker;
       .snoop_done_valid_i     (snoop_done_valid),
       .snoop_done_ready_o     (snoop_done_ready),
       .snoop_done_i           (snoop_done),
-      .tc_req_valid_o         (tc_req_valid[TC_PORT_COPIES:TC_PORT_MISS]),
-      .tc_req_ready_i         (tc_req_ready[TC_PORT_COPIES:TC_PORT_MISS]),
+      .tc_req_valid_o         (trk_req_valid),
+      .tc_req_ready_i         (trk_req_ready),
       .tc_req_o               (tc_req[TC_PORT_COPIES:TC_PORT_MISS]),
       .tc_rsp_valid_i         (tc_rsp_valid[TC_PORT_COPIES:TC_PORT_MISS]),
       .tc_rsp_ready_o         (tc_rsp_ready[TC_PORT_COPIES:TC_PORT_MISS]),
@@ -197,8 +203,8 @@ module tb_req_tracker;
       .clk_i      (clk),
       .rst_ni     (rst_n),
       .ready_o    (tc_ready),
-      .way_limit_i(TC_WAY_LIMIT_W'(TC_WAY_LIMIT_RST)),
-      .req_valid_i(tc_req_valid),
+      .way_limit_i(way_limit),
+      .req_valid_i(tc_in_valid),
       .req_ready_o(tc_req_ready),
       .req_i      (tc_req),
       .rsp_valid_o(tc_rsp_valid),
@@ -221,6 +227,28 @@ module tb_req_tracker;
       .rsp_o      (hf_rsp),
       .err_o      (hf_err)
   );
+
+  always_comb begin
+    tc_in_valid                 = tc_req_valid;
+    tc_in_valid[TC_PORT_MISS]   = trk_req_valid[0];
+    tc_in_valid[TC_PORT_COPIES] = trk_req_valid[1] && !hold_copies;
+  end
+
+  assign trk_req_ready[0] = tc_req_ready[TC_PORT_MISS];
+  assign trk_req_ready[1] = tc_req_ready[TC_PORT_COPIES] && !hold_copies;
+
+  // Double error in way 0 of a set, which fences the set at its next read
+  int fence_bank = -1;
+  int fence_set  = 0;
+
+  for (genvar b = 0; b < TC_BANKS; b++) begin : g_fence
+    always @(posedge clk) begin
+      if (fence_bank == b) begin
+        u_tcache.u_array.g_bank[b].u_bank.g_way[0].u_ram.memory_q[fence_set] ^= 'b11;
+        fence_bank = -1;
+      end
+    end
+  end
 
   // Tag ports the tracker does not own
   for (genvar p = 0; p < TC_NUM_REQ; p++) begin : g_tc_idle
@@ -423,6 +451,8 @@ module tb_req_tracker;
     yield_req             = '0;
     tc_req_valid[TB_PORT] = 1'b0;
     tc_req[TB_PORT]       = '0;
+    hold_copies           = 1'b0;
+    if (!$value$plusargs("way_limit=%d", way_limit)) way_limit = TC_WAY_LIMIT_W'(TC_WAY_LIMIT_RST);
   end
 
   task automatic send_req(int cluster, int txn, tsy_mreq_op_e opcode, line_t addr);
@@ -758,6 +788,15 @@ module tb_req_tracker;
       "slots":             test_slots();
       "yield_last":        test_yield_last();
       "write_behind_read": test_write_behind_read();
+      "evict_copies":      test_evict_copies();
+      "evict_persist_write": test_evict_persist(1'b1);
+      "evict_persist_read": test_evict_persist(1'b0);
+      "evict_other_sets":  test_evict_other_sets();
+      "evict_limit":       test_evict_limit();
+      "evict_changed":     test_evict_changed();
+      "evict_owner_kept":  test_evict_owner_kept();
+      "fenced_read":       test_fenced_read();
+      "fenced_writeback":  test_fenced_writeback();
       "all": begin
         test_read_miss();
         test_write_miss();
@@ -778,6 +817,15 @@ module tb_req_tracker;
         test_slots();
         test_yield_last();
         test_write_behind_read();
+        test_evict_copies();
+        test_evict_persist(1'b1);
+        test_evict_persist(1'b0);
+        test_evict_other_sets();
+        test_evict_limit();
+        test_evict_changed();
+        test_evict_owner_kept();
+        test_fenced_read();
+        test_fenced_writeback();
       end
       default: begin
         errors++;

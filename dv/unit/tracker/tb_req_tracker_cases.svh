@@ -856,3 +856,280 @@
     bcast_time_q.delete();
     table_clear(line);
   endtask
+
+  // ===========================================================================
+  // Capacity evictions
+  // ===========================================================================
+
+  // Lines of one bank and set (group 0 to 63) of the 1,024-line token cache,
+  // distinct per k. All of them have socket 1 as their home.
+  function automatic line_t set_line(int group, int k);
+    return line_t'((k << 9) | (1 << 6) | (group & 63));
+  endfunction
+
+  // A read that broadcasts and is served with one token and the line
+  task automatic serve_read(line_t line, int cluster, int txn, int seed);
+    tsy_pkt_t       pkt;
+    tsy_mesh_cdat_t grant;
+    int             entry;
+
+    wait_bcast(pkt);
+    entry = int'(pkt.hdr.tag);
+    check(pkt.hdr.opcode == OP_GETS && pkt.hdr.addr == line, "fill broadcasts OP_GETS");
+    send_tokens(entry, line, 1, 1'b0, 1'b0, 1'b1, pattern(seed));
+    wait_data(grant);
+    check(grant.cluster == CLUSTER_W'(cluster) && grant.txn == TXN_ID_W'(txn)
+          && grant.data == pattern(seed), "fill granted with its line");
+    send_ack(cluster, txn);
+    wait_done(entry);
+  endtask
+
+  task automatic expect_evict_snoop(line_t victim, int presence, output tsy_mesh_snp_req_t request);
+    wait_snoop(request);
+    check(request.addr == victim && request.opcode == MSNP_CLEAN_INV,
+          "victim's copies snooped with MSNP_CLEAN_INV");
+    check(request.presence == NUM_CLUSTERS'(presence), "every present copy snooped");
+    check(32'(request.id) >= TRK_ENTRIES + 16, "eviction snoop id above the copies slots");
+  endtask
+
+  task automatic test_evict_copies();
+    line_t             victim = set_line(40, 100);
+    line_t             fill = set_line(40, 101);
+    tsy_mesh_snp_req_t request;
+    tsy_pkt_t          pkt;
+    tsy_tc_rsp_t       way;
+
+    way_limit = 1;
+    tc_preset(victim, fields(5, 1'b1, 1'b1, 16'h0024, 5, 1'b1));
+    send_req(3, 20, MREQ_READ_SHARED, fill);
+    expect_evict_snoop(victim, 16'h0024, request);
+    repeat (30) @(posedge clk);
+    check(bcast_q.size() == 0 && home_q.size() == 0, "fill waits while the victim drains");
+
+    send_snoop_done(request, 1'b1, 1'b1, pattern(40));
+    wait_home(pkt);
+    check(pkt.hdr.cls == CLS_WB && pkt.hdr.opcode == OP_TOKENS && pkt.hdr.dst == 3'd1
+          && pkt.hdr.addr == victim, "victim's tokens go home on CLS_WB");
+    check(pkt.hdr.tokens == 4'd5 && pkt.hdr.owner && pkt.hdr.dirty && pkt.hdr.has_data
+          && pkt.data == pattern(40), "every token home, with the dirty line and the owner token");
+
+    serve_read(fill, 3, 20, 41);
+    tc_lookup(victim, way);
+    check(way.status == TRS_MISS, "victim's way freed");
+    way_limit = TC_WAY_LIMIT_W'(TC_WAY_LIMIT_RST);
+  endtask
+
+  // Eviction under another socket's persistent write or read
+  task automatic test_evict_persist(bit write);
+    line_t             victim = set_line(write ? 41 : 42, 100);
+    line_t             fill = set_line(write ? 41 : 42, 101);
+    tsy_mesh_snp_req_t request;
+    tsy_pkt_t          pkt;
+    tsy_tc_rsp_t       way;
+
+    way_limit = 1;
+    pt_active[victim] = '{1'b1, 3'd5, PSLOT_W'(2), write};
+    if (write) begin
+      tc_preset(victim, fields(8, 1'b1, 1'b1, 16'h0010, 4, 1'b1));
+    end else begin
+      tc_preset(victim, fields(6, 1'b1, 1'b0, 16'h0006, 1, 1'b1));
+    end
+    send_req(2, 21, MREQ_READ_SHARED, fill);
+    expect_evict_snoop(victim, write ? 16'h0010 : 16'h0006, request);
+    send_snoop_done(request, 1'b1, write, pattern(42));
+
+    wait_home(pkt);
+    check(pkt.hdr.cls == CLS_WB && pkt.hdr.dst == 3'd5 && pkt.hdr.addr == victim
+          && pkt.hdr.tag == TAG_W'(2), "owner token goes to the persistent requester");
+    check(pkt.hdr.owner && pkt.hdr.has_data && pkt.data == pattern(42) && pkt.hdr.dirty == write,
+          "the line goes with the owner token");
+    if (write) begin
+      check(pkt.hdr.tokens == 4'd8, "a persistent write gets every token");
+    end else begin
+      check(pkt.hdr.tokens == 4'd1, "a persistent read gets the owner token only");
+      wait_home(pkt);
+      check(pkt.hdr.dst == 3'd1 && pkt.hdr.tokens == 4'd5 && !pkt.hdr.owner
+            && !pkt.hdr.has_data, "the other tokens go home without the line");
+    end
+
+    serve_read(fill, 2, 21, 43);
+    tc_lookup(victim, way);
+    check(way.status == TRS_MISS, "victim's way freed");
+    table_clear(victim);
+    way_limit = TC_WAY_LIMIT_W'(TC_WAY_LIMIT_RST);
+  endtask
+
+  // A fill waiting for its victim holds nothing that another set needs
+  task automatic test_evict_other_sets();
+    line_t             victim = set_line(43, 100);
+    line_t             fill = set_line(43, 101);
+    line_t             other = set_line(44, 100);
+    tsy_mesh_snp_req_t request;
+    tsy_pkt_t          pkt;
+
+    way_limit = 1;
+    tc_preset(victim, fields(2, 1'b0, 1'b0, 16'h0001, 0, 1'b0));
+    send_req(5, 22, MREQ_READ_SHARED, fill);
+    expect_evict_snoop(victim, 16'h0001, request);
+
+    send_req(6, 23, MREQ_READ_SHARED, other);
+    serve_read(other, 6, 23, 44);
+    check(home_q.size() == 0, "victim still held while the other set was served");
+
+    send_snoop_done(request, 1'b0, 1'b0, '0);
+    wait_home(pkt);
+    check(pkt.hdr.addr == victim && pkt.hdr.tokens == 4'd2 && !pkt.hdr.owner && !pkt.hdr.has_data,
+          "victim without the owner token sends its tokens home without data");
+    serve_read(fill, 5, 22, 45);
+    way_limit = TC_WAY_LIMIT_W'(TC_WAY_LIMIT_RST);
+  endtask
+
+  // One eviction at the way limit of the run; the victim is any of the lines
+  task automatic test_evict_limit();
+    line_t             lines[$];
+    line_t             fill = set_line(45, 200);
+    tsy_mesh_snp_req_t request;
+    tsy_pkt_t          pkt;
+    tsy_tc_rsp_t       way;
+    int                victims;
+
+    for (int k = 0; k < int'(way_limit); k++) begin
+      lines.push_back(set_line(45, 100 + k));
+      tc_preset(lines[k], fields(2, 1'b0, 1'b0, 1 << k, 0, 1'b0));
+    end
+    send_req(7, 24, MREQ_READ_SHARED, fill);
+    wait_snoop(request);
+    check(count_line(lines, request.addr) == 1, "victim is a line of the full set");
+    foreach (lines[k]) begin
+      if (lines[k] == request.addr) begin
+        check(request.presence == NUM_CLUSTERS'(1 << k), "victim's copy snooped");
+      end
+    end
+    send_snoop_done(request, 1'b0, 1'b0, '0);
+    wait_home(pkt);
+    check(pkt.hdr.addr == request.addr && pkt.hdr.tokens == 4'd2, "victim's tokens go home");
+    serve_read(fill, 7, 24, 46);
+
+    victims = 0;
+    foreach (lines[k]) begin
+      tc_lookup(lines[k], way);
+      if (way.status == TRS_MISS) victims++;
+    end
+    check(victims == 1, "exactly one line evicted");
+  endtask
+
+  // The victim is bound before the eviction acquires it: the eviction gives
+  // up, and the fill evicts once the set has an unbound line again
+  task automatic test_evict_changed();
+    line_t             victim = set_line(46, 100);
+    line_t             fill = set_line(46, 101);
+    tsy_mesh_snp_req_t request;
+    tsy_pkt_t          pkt;
+    tsy_tc_rsp_t       result;
+
+    way_limit = 1;
+    tc_preset(victim, fields(3, 1'b0, 1'b0, 16'h0002, 1, 1'b0));
+    @(negedge clk);
+    hold_copies = 1'b1;
+    send_req(8, 25, MREQ_READ_SHARED, fill);
+    repeat (20) @(posedge clk);
+    tc_op(TOP_ACQUIRE, victim, '0, result);
+    check(result.status == TRS_ACQUIRED, "testbench binds the victim");
+    @(negedge clk);
+    hold_copies = 1'b0;
+
+    repeat (200) @(posedge clk);
+    check(snoop_q.size() == 0 && home_q.size() == 0, "bound victim is not evicted");
+    check(bcast_q.size() == 0, "fill waits for a way");
+
+    tc_op(TOP_RELEASE, victim, fields(3, 1'b0, 1'b0, 16'h0002, 1, 1'b0), result);
+    check(result.status == TRS_OK, "testbench unbinds the victim");
+    expect_evict_snoop(victim, 16'h0002, request);
+    send_snoop_done(request, 1'b0, 1'b0, '0);
+    wait_home(pkt);
+    check(pkt.hdr.addr == victim && pkt.hdr.tokens == 4'd3, "victim evicted after all");
+    serve_read(fill, 8, 25, 47);
+    way_limit = TC_WAY_LIMIT_W'(TC_WAY_LIMIT_RST);
+  endtask
+
+  // The responsible copy is on its way back in a write-back when the
+  // eviction snoops it, so the owner token waits for that write-back
+  task automatic test_evict_owner_kept();
+    line_t             victim = set_line(47, 100);
+    line_t             fill = set_line(47, 101);
+    tsy_mesh_snp_req_t request;
+    tsy_mesh_crsp_t    answer;
+    tsy_pkt_t          pkt;
+    tsy_tc_rsp_t       way;
+
+    way_limit = 1;
+    tc_preset(victim, fields(4, 1'b1, 1'b0, 16'h0009, 3, 1'b1));
+    send_req(9, 26, MREQ_READ_SHARED, fill);
+    expect_evict_snoop(victim, 16'h0009, request);
+    send_req(3, 27, MREQ_WRITE_BACK, victim);
+    send_write_data(3, 27, 1'b1, pattern(48));
+    send_snoop_done(request, 1'b0, 1'b0, '0);
+
+    wait_home(pkt);
+    check(pkt.hdr.addr == victim && pkt.hdr.tokens == 4'd4 && pkt.hdr.owner && pkt.hdr.has_data
+          && pkt.hdr.dirty && pkt.data == pattern(48),
+          "the write-back sends every token home with its line");
+    wait_rsp(answer);
+    check(answer.opcode == MRSP_COMP && answer.cluster == 4'd3 && answer.txn == 8'd27,
+          "write-back completed");
+    serve_read(fill, 9, 26, 49);
+    tc_lookup(victim, way);
+    check(way.status == TRS_MISS, "victim's way freed");
+    way_limit = TC_WAY_LIMIT_W'(TC_WAY_LIMIT_RST);
+  endtask
+
+  // ===========================================================================
+  // Fenced sets
+  // ===========================================================================
+
+  task automatic fence(line_t line);
+    fence_set  = int'(line[5:3]);
+    fence_bank = int'(line[2:0] ^ line[8:6]);
+    repeat (3) @(posedge clk);
+  endtask
+
+  task automatic test_fenced_read();
+    line_t          line = set_line(48, 100);
+    tsy_mesh_cdat_t grant;
+
+    fence(line);
+    send_req(3, 30, MREQ_READ_SHARED, line);
+    wait_data(grant);
+    check(grant.cluster == 4'd3 && grant.txn == 8'd30 && grant.poison && grant.data == '0,
+          "read of a fenced set gets a poisoned line of zeros");
+    check(grant.state == MST_SC && !grant.dirty, "poisoned read granted SC");
+    send_ack(3, 30);
+
+    send_req(4, 31, MREQ_CLEAN_UNIQUE, set_line(48, 101));
+    wait_data(grant);
+    check(grant.cluster == 4'd4 && grant.txn == 8'd31 && grant.poison,
+          "clean unique of a fenced set gets poisoned data");
+    check(grant.state == MST_UC, "poisoned clean unique granted UC");
+    send_ack(4, 31);
+    wait_idle();
+    check(bcast_q.size() == 0 && rsp_q.size() == 0, "nothing broadcast, no error response");
+  endtask
+
+  task automatic test_fenced_writeback();
+    line_t          line = set_line(49, 100);
+    tsy_mesh_crsp_t answer;
+
+    fence(line);
+    send_req(5, 32, MREQ_WRITE_BACK, line);
+    send_write_data(5, 32, 1'b1, pattern(50));
+    wait_rsp(answer);
+    check(answer.opcode == MRSP_COMP && answer.cluster == 4'd5 && answer.txn == 8'd32
+          && answer.state == MST_I, "write-back to a fenced set completes");
+
+    send_req(6, 33, MREQ_EVICT, set_line(49, 101));
+    wait_rsp(answer);
+    check(answer.opcode == MRSP_COMP && answer.cluster == 4'd6 && answer.txn == 8'd33,
+          "evict of a fenced set completes");
+    wait_idle();
+    check(home_q.size() == 0 && snoop_q.size() == 0, "fenced write-back changes nothing");
+  endtask

@@ -126,6 +126,7 @@ module tsy_trk_miss
   localparam int unsigned MAP_W = CLUSTER_W + TXN_ID_W;
   localparam int unsigned PKT_W = $bits(tsy_pkt_t);
   localparam int unsigned SNOOP_W = $bits(tsy_mesh_snp_req_t);
+  localparam int unsigned TC_REQ_W = $bits(tsy_tc_req_t);
 
   // Lowest set bit of an entry vector
   function automatic logic [IDX_W-1:0] lowest(logic [N-1:0] vec);
@@ -160,6 +161,7 @@ module tsy_trk_miss
   logic               [        N-1:0]                   inherit_vec;
   logic               [        N-1:0]                   kick_take;
   logic               [        N-1:0]                   yield_vec;
+  logic               [        N-1:0]                   evict_wake_vec;
 
   logic               [        N-1:0]                   want_tag;
   logic               [        N-1:0]                   tag_release;
@@ -192,6 +194,7 @@ module tsy_trk_miss
   tsy_trk_acq_e                                         acq_result;
   tsy_tc_fields_t                                       acq_fields;
   logic               [RQE_IDX_W-1:0]                   acq_engine;
+  logic                                                 acq_evict;
   tsy_trk_token_ev_t                                    token_ev;
   logic                                                 snoop_done_has_data;
   logic                                                 snoop_done_dirty;
@@ -220,8 +223,10 @@ module tsy_trk_miss
         .acq_result_i         (acq_result),
         .acq_fields_i         (acq_fields),
         .acq_engine_i         (acq_engine),
+        .acq_evict_i          (acq_evict),
         .rel_done_i           (rel_done_vec[e]),
         .wake_i               (wake_vec[e]),
+        .evict_wake_i         (evict_wake_vec[e]),
         .engine_done_valid_i  (engine_done_valid_i),
         .engine_done_entry_i  (engine_done_entry_i),
         .bcast_issue_i        (bcast_take[e]),
@@ -352,201 +357,61 @@ module tsy_trk_miss
   // Token cache port TC_PORT_MISS
   // ===========================================================================
 
-  logic                    tag_sel_valid;
-  logic        [IDX_W-1:0] tag_sel_idx;
-  logic                    tag_sel_advance;
-  logic                    tag_sel_release_q;
-  logic                    tag_out_valid_q;
-  tsy_tc_req_t             tag_out_q;
+  logic [          N-1:0][IDX_W-1:0] next_q;
+  logic [          N-1:0]            has_next_q;
+  logic [          N-1:0][IDX_W-1:0] tail_q;
+  logic                              hand_on;
+  logic [      IDX_W-1:0]            hand_entry;
+  logic                              victim_valid;
+  logic [LINE_ADDR_W-1:0]            victim_addr;
 
-  tsy_trk_miss_pick #(
-      .N(N)
-  ) u_tag_pick (
-      .clk_i        (clk_i),
-      .rst_ni       (rst_ni),
-      .want_i       (want_tag),
-      .take_o       (tag_take),
-      .sel_valid_o  (tag_sel_valid),
-      .sel_idx_o    (tag_sel_idx),
-      .sel_advance_i(tag_sel_advance)
+  tsy_trk_miss_acquire u_acquire (
+      .clk_i           (clk_i),
+      .rst_ni          (rst_ni),
+      .want_tag_i      (want_tag),
+      .tag_release_i   (tag_release),
+      .release_fields_i(release_fields),
+      .addr_i          (addr),
+      .rel_wait_i      (rel_wait),
+      .yield_wait_i    (yield_wait),
+      .linkable_i      (linkable),
+      .tag_take_o      (tag_take),
+      .alloc_i         (alloc),
+      .alloc_entry_i   (free_idx_q),
+      .inherit_i       (inherit),
+      .tc_req_valid_o  (tc_req_valid_o[0]),
+      .tc_req_ready_i  (tc_req_ready_i[0]),
+      .tc_req_o        (tc_req_o[0]),
+      .tc_rsp_valid_i  (tc_rsp_valid_i[0]),
+      .tc_rsp_ready_o  (tc_rsp_ready_o[0]),
+      .tc_rsp_i        (tc_rsp_i[0]),
+      .acq_vec_o       (acq_vec),
+      .rel_done_vec_o  (rel_done_vec),
+      .acq_result_o    (acq_result),
+      .acq_fields_o    (acq_fields),
+      .acq_engine_o    (acq_engine),
+      .wake_vec_o      (wake_vec),
+      .inherit_vec_o   (inherit_vec),
+      .next_o          (next_q),
+      .has_next_o      (has_next_q),
+      .tail_o          (tail_q),
+      .hand_on_o       (hand_on),
+      .hand_entry_o    (hand_entry),
+      .victim_valid_o  (victim_valid),
+      .victim_addr_o   (victim_addr),
+      .done_valid_o    (done_valid_o),
+      .done_entry_o    (done_entry_o)
   );
-
-  // The phase moves on when taken, so the operation is kept with the pick
-  always_ff @(posedge clk_i) begin
-    if (tag_take != '0) begin
-      tag_sel_release_q <= ((tag_take & tag_release) != '0);
-    end
-  end
-
-  assign tag_sel_advance = tag_sel_valid && (!tag_out_valid_q || tc_req_ready_i[0]);
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      tag_out_valid_q <= 1'b0;
-    end else if (tag_sel_advance) begin
-      tag_out_valid_q <= 1'b1;
-    end else if (tc_req_ready_i[0]) begin
-      tag_out_valid_q <= 1'b0;
-    end
-  end
-
-  always_ff @(posedge clk_i) begin
-    if (tag_sel_advance) begin
-      tag_out_q.op          <= tag_sel_release_q ? TOP_RELEASE : TOP_ACQUIRE;
-      tag_out_q.addr        <= addr[tag_sel_idx];
-      tag_out_q.id          <= TAG_ID_W'(tag_sel_idx);
-      tag_out_q.agent.kind  <= AGK_TRACKER;
-      tag_out_q.agent.index <= AGENT_IDX_W'(tag_sel_idx);
-      tag_out_q.fields      <= tag_sel_release_q ? release_fields[tag_sel_idx] : '0;
-    end
-  end
-
-  assign tc_req_valid_o[0] = tag_out_valid_q;
-  assign tc_req_o[0]       = tag_out_q;
-  assign tc_rsp_ready_o[0] = 1'b1;
-
-  // Response stage 1: the outcome of an acquire
-  logic                     r1_valid_q;
-  tsy_tc_rsp_t              r1_q;
-  logic         [IDX_W-1:0] r1_entry;
-  logic         [IDX_W-1:0] r1_head;
-  logic                     r1_release;
-  logic                     r1_yield;
-  logic                     r1_head_ok;
-  tsy_trk_acq_e             r1_result;
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      r1_valid_q <= 1'b0;
-    end else begin
-      r1_valid_q <= tc_rsp_valid_i[0];
-    end
-  end
-
-  always_ff @(posedge clk_i) begin
-    if (tc_rsp_valid_i[0]) begin
-      r1_q <= tc_rsp_i[0];
-    end
-  end
-
-  assign r1_entry = IDX_W'(r1_q.id);
-  assign r1_head = IDX_W'(r1_q.agent.index);
-  assign r1_release = rel_wait[r1_entry];
-  assign r1_yield = yield_wait[r1_entry];
-
-  // A waiter joins the chain of an entry that still holds the line
-  assign r1_head_ok = (r1_q.agent.kind == AGK_TRACKER) && (32'(r1_q.agent.index) < N)
-                      && linkable[r1_head] && (addr[r1_head] == r1_q.addr);
-
-  always_comb begin
-    unique case (r1_q.status)
-      TRS_ACQUIRED, TRS_ALLOCATED: r1_result = ACQ_BOUND;
-      TRS_BUSY: begin
-        if (r1_head_ok) begin
-          r1_result = ACQ_CHAIN;
-        end else if (r1_q.agent.kind == AGK_ENGINE) begin
-          r1_result = ACQ_ENGINE;
-        end else begin
-          r1_result = ACQ_WAIT;
-        end
-      end
-      TRS_POISON: r1_result = ACQ_REFUSE;
-      default:    r1_result = ACQ_WAIT;
-    endcase
-  end
-
-  // Response stage 2: entry update and the per-line chains
-  logic                           r2_valid_q;
-  logic                           r2_release_q;
-  logic                           r2_yield_q;
-  logic           [    IDX_W-1:0] r2_entry_q;
-  logic           [    IDX_W-1:0] r2_head_q;
-  tsy_trk_acq_e                   r2_result_q;
-  tsy_tc_fields_t                 r2_fields_q;
-  logic           [RQE_IDX_W-1:0] r2_engine_q;
-  logic                           r2_hand_on;
-  logic                           r2_link;
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      r2_valid_q <= 1'b0;
-    end else begin
-      r2_valid_q <= r1_valid_q;
-    end
-  end
-
-  always_ff @(posedge clk_i) begin
-    if (r1_valid_q) begin
-      r2_release_q <= r1_release;
-      r2_yield_q   <= r1_yield;
-      r2_entry_q   <= r1_entry;
-      r2_head_q    <= r1_head;
-      r2_result_q  <= r1_result;
-      r2_fields_q  <= r1_q.fields;
-      r2_engine_q  <= RQE_IDX_W'(r1_q.agent.index);
-    end
-  end
-
-  assign acq_result = r2_result_q;
-  assign acq_fields = r2_fields_q;
-  assign acq_engine = r2_engine_q;
-  assign acq_vec = (r2_valid_q && !r2_release_q) ? (N'(1) << r2_entry_q) : '0;
-  assign rel_done_vec = (r2_valid_q && r2_release_q) ? (N'(1) << r2_entry_q) : '0;
-
-  // A finished or refused head hands the line to its first waiter. An entry
-  // that gave its line back to another socket keeps its waiters.
-  assign r2_hand_on   = r2_valid_q && ((r2_release_q && !r2_yield_q)
-                                       || (!r2_release_q && (r2_result_q == ACQ_REFUSE)));
-  assign r2_link = r2_valid_q && !r2_release_q && (r2_result_q == ACQ_CHAIN);
-
-  logic [    N-1:0][IDX_W-1:0] next_q;
-  logic [    N-1:0]            has_next_q;
-  logic [    N-1:0][IDX_W-1:0] tail_q;
-  logic [IDX_W-1:0]            hand_next;
-  logic [IDX_W-1:0]            link_tail;
-
-  assign hand_next = next_q[r2_entry_q];
-  assign link_tail = tail_q[r2_head_q];
-  assign wake_vec = (r2_hand_on && has_next_q[r2_entry_q]) ? (N'(1) << hand_next) : '0;
-  assign inherit_vec = inherit ? wake_vec : '0;
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      has_next_q <= '0;
-    end else begin
-      if (alloc) begin
-        has_next_q[free_idx_q] <= 1'b0;
-      end
-      if (r2_hand_on) begin
-        has_next_q[r2_entry_q] <= 1'b0;
-      end
-      if (r2_link) begin
-        has_next_q[link_tail] <= 1'b1;
-      end
-    end
-  end
-
-  always_ff @(posedge clk_i) begin
-    if (alloc) begin
-      tail_q[free_idx_q] <= free_idx_q;
-    end
-    if (r2_hand_on && has_next_q[r2_entry_q]) begin
-      tail_q[hand_next] <= tail_q[r2_entry_q];
-    end
-    if (r2_link) begin
-      next_q[link_tail] <= r2_entry_q;
-      tail_q[r2_head_q] <= tail_q[r2_entry_q];
-    end
-  end
-
-  assign done_valid_o = r2_valid_q && r2_release_q;
-  assign done_entry_o = TRK_IDX_W'(r2_entry_q);
 
   // ===========================================================================
   // Persistent requests
   // ===========================================================================
 
-  logic persist_idle;
+  logic                   persist_idle;
+  logic                   evict_lookup_valid;
+  logic                   evict_lookup_take;
+  logic [LINE_ADDR_W-1:0] evict_lookup_addr;
+  logic                   evict_lookup_answer;
 
   tsy_trk_miss_persist u_persist (
       .clk_i                (clk_i),
@@ -556,6 +421,10 @@ module tsy_trk_miss
       .alloc_entry_i        (free_idx_q),
       .alloc_addr_i         (req_i.addr),
       .alloc_lookup_o       (alloc_lookup),
+      .evict_lookup_valid_i (evict_lookup_valid),
+      .evict_lookup_take_o  (evict_lookup_take),
+      .evict_lookup_addr_i  (evict_lookup_addr),
+      .evict_lookup_answer_o(evict_lookup_answer),
       .addr_i               (addr),
       .write_kind_i         (bcast_write),
       .want_lookup_i        (want_lookup),
@@ -566,8 +435,8 @@ module tsy_trk_miss
       .has_next_i           (has_next_q),
       .next_i               (next_q),
       .tail_i               (tail_q),
-      .hand_on_i            (r2_hand_on),
-      .hand_entry_i         (r2_entry_q),
+      .hand_on_i            (hand_on),
+      .hand_entry_i         (hand_entry),
       .lookup_take_o        (lookup_take),
       .lookup_vec_o         (lookup_vec),
       .lookup_o             (lookup_ev),
@@ -615,24 +484,27 @@ module tsy_trk_miss
   // Line buffer writes
   // ===========================================================================
 
-  logic                              line_write;
-  logic             [     IDX_W-1:0] line_write_entry;
-  logic             [    LINE_W-1:0] line_write_data;
+  logic                               line_write;
+  logic             [      IDX_W-1:0] line_write_entry;
+  logic             [     LINE_W-1:0] line_write_data;
 
   // ===========================================================================
   // Tokens, snoop data and copies handed over
   // ===========================================================================
 
-  logic                              handoff_valid;
-  logic                              handoff_ready;
-  logic                              handoff_accept;
-  tsy_trk_handoff_t                  handoff;
-  logic                              home_valid;
-  logic                              home_ready;
-  tsy_pkt_t                          home_head;
-  logic                              copy_done_valid;
-  logic             [COPY_IDX_W-1:0] copy_done_slot;
-  logic                              collect_busy;
+  logic                               handoff_valid;
+  logic                               handoff_ready;
+  logic                               handoff_accept;
+  tsy_trk_handoff_t                   handoff;
+  logic                               home_valid;
+  logic                               home_ready;
+  tsy_pkt_t                           home_head;
+  logic                               copy_done_valid;
+  logic             [ COPY_IDX_W-1:0] copy_done_slot;
+  logic                               evict_done_valid;
+  logic             [EVICT_IDX_W-1:0] evict_done_slot;
+  logic             [     LINE_W-1:0] snoop_done_data;
+  logic                               collect_busy;
 
   tsy_trk_miss_collect u_collect (
       .clk_i                (clk_i),
@@ -659,6 +531,9 @@ module tsy_trk_miss
       .snoop_done_poison_o  (snoop_done_poison),
       .copy_done_valid_o    (copy_done_valid),
       .copy_done_slot_o     (copy_done_slot),
+      .evict_done_valid_o   (evict_done_valid),
+      .evict_done_slot_o    (evict_done_slot),
+      .snoop_done_data_o    (snoop_done_data),
       .leave_vec_o          (leave_vec),
       .leave_o              (leave_ev),
       .line_write_o         (line_write),
@@ -726,12 +601,14 @@ module tsy_trk_miss
 
   logic                                       snoop_sel_valid;
   logic              [IDX_W-1:0]              snoop_sel_idx;
-  logic              [      1:0]              snoop_in_valid;
-  logic              [      1:0]              snoop_in_ready;
-  logic              [      1:0][SNOOP_W-1:0] snoop_in;
+  logic              [      2:0]              snoop_in_valid;
+  logic              [      2:0]              snoop_in_ready;
+  logic              [      2:0][SNOOP_W-1:0] snoop_in;
   tsy_mesh_snp_req_t                          snoop_entry;
   logic                                       copy_snoop_valid;
   tsy_mesh_snp_req_t                          copy_snoop;
+  logic                                       evict_snoop_valid;
+  tsy_mesh_snp_req_t                          evict_snoop;
 
   tsy_trk_miss_pick #(
       .N(N)
@@ -752,11 +629,12 @@ module tsy_trk_miss
     snoop_entry.addr     = addr[snoop_sel_idx];
   end
 
-  assign snoop_in_valid = {copy_snoop_valid, snoop_sel_valid};
-  assign snoop_in       = {copy_snoop, snoop_entry};
+  assign snoop_in_valid = {evict_snoop_valid, copy_snoop_valid, snoop_sel_valid};
+  assign snoop_in       = {evict_snoop, copy_snoop, snoop_entry};
 
   tsy_trk_miss_merge #(
-      .WIDTH(SNOOP_W)
+      .WIDTH(SNOOP_W),
+      .N    (3)
   ) u_snoop_merge (
       .clk_i      (clk_i),
       .rst_ni     (rst_ni),
@@ -809,14 +687,28 @@ module tsy_trk_miss
   // Write-backs and evicts
   // ===========================================================================
 
-  logic                      copy_inject_valid;
-  logic                      copy_inject_ready;
-  tsy_pkt_t                  copy_inject;
-  logic                      copy_snoop_ready;
-  logic                      copies_idle;
-  logic     [2:0]            wb_in_valid;
-  logic     [2:0]            wb_in_ready;
-  logic     [2:0][PKT_W-1:0] wb_in;
+  logic                            copy_inject_valid;
+  logic                            copy_inject_ready;
+  tsy_pkt_t                        copy_inject;
+  logic                            copy_snoop_ready;
+  logic                            copies_idle;
+  logic                            copy_tc_req_valid;
+  tsy_tc_req_t                     copy_tc_req;
+  logic                            copy_tc_rsp_valid;
+  logic                            copy_tc_rsp_ready;
+  logic                            evict_tc_req_valid;
+  tsy_tc_req_t                     evict_tc_req;
+  logic                            evict_tc_rsp_valid;
+  logic        [1:0]               port_in_valid;
+  logic        [1:0]               port_in_ready;
+  logic        [1:0][TC_REQ_W-1:0] port_in;
+  logic                            evict_inject_valid;
+  logic                            evict_inject_ready;
+  tsy_pkt_t                        evict_inject;
+  logic                            evict_idle;
+  logic        [3:0]               wb_in_valid;
+  logic        [3:0]               wb_in_ready;
+  logic        [3:0][   PKT_W-1:0] wb_in;
 
   tsy_trk_miss_copies u_copies (
       .clk_i              (clk_i),
@@ -829,11 +721,11 @@ module tsy_trk_miss
       .write_data_valid_i (write_data_valid_i),
       .write_data_ready_o (write_data_ready_o),
       .write_data_i       (write_data_i),
-      .tc_req_valid_o     (tc_req_valid_o[1]),
-      .tc_req_ready_i     (tc_req_ready_i[1]),
-      .tc_req_o           (tc_req_o[1]),
-      .tc_rsp_valid_i     (tc_rsp_valid_i[1]),
-      .tc_rsp_ready_o     (tc_rsp_ready_o[1]),
+      .tc_req_valid_o     (copy_tc_req_valid),
+      .tc_req_ready_i     (port_in_ready[0]),
+      .tc_req_o           (copy_tc_req),
+      .tc_rsp_valid_i     (copy_tc_rsp_valid),
+      .tc_rsp_ready_o     (copy_tc_rsp_ready),
       .tc_rsp_i           (tc_rsp_i[1]),
       .handoff_valid_o    (handoff_valid),
       .handoff_ready_i    (handoff_ready),
@@ -855,18 +747,82 @@ module tsy_trk_miss
       .idle_o             (copies_idle)
   );
 
-  assign copy_snoop_ready  = snoop_in_ready[1];
+  assign copy_snoop_ready = snoop_in_ready[1];
 
-  // Tokens home: late arrivals, copies that left and owner tokens yielded
-  assign wb_in_valid       = {yield_wb_valid, copy_inject_valid, home_valid};
-  assign wb_in             = {yield_wb, copy_inject, home_head};
-  assign home_ready        = wb_in_ready[0];
-  assign copy_inject_ready = wb_in_ready[1];
-  assign yield_wb_ready    = wb_in_ready[2];
+  // ===========================================================================
+  // Capacity evictions
+  // ===========================================================================
+
+  tsy_trk_miss_evict u_evict (
+      .clk_i                (clk_i),
+      .rst_ni               (rst_ni),
+      .socket_id_i          (socket_id_i),
+      .home_lsb_i           (home_lsb_i),
+      .post_valid_i         (victim_valid),
+      .post_addr_i          (victim_addr),
+      .post_entry_i         (hand_entry),
+      .post_taken_o         (acq_evict),
+      .wake_vec_o           (evict_wake_vec),
+      .tc_req_valid_o       (evict_tc_req_valid),
+      .tc_req_ready_i       (port_in_ready[1]),
+      .tc_req_o             (evict_tc_req),
+      .tc_rsp_valid_i       (evict_tc_rsp_valid),
+      .tc_rsp_i             (tc_rsp_i[1]),
+      .lookup_valid_o       (evict_lookup_valid),
+      .lookup_take_i        (evict_lookup_take),
+      .lookup_addr_o        (evict_lookup_addr),
+      .lookup_answer_i      (evict_lookup_answer),
+      .lookup_i             (lookup_ev),
+      .snoop_valid_o        (evict_snoop_valid),
+      .snoop_ready_i        (snoop_in_ready[2]),
+      .snoop_o              (evict_snoop),
+      .snoop_done_valid_i   (evict_done_valid),
+      .snoop_done_slot_i    (evict_done_slot),
+      .snoop_done_has_data_i(snoop_done_has_data),
+      .snoop_done_dirty_i   (snoop_done_dirty),
+      .snoop_done_poison_i  (snoop_done_poison),
+      .snoop_done_data_i    (snoop_done_data),
+      .inject_valid_o       (evict_inject_valid),
+      .inject_ready_i       (evict_inject_ready),
+      .inject_o             (evict_inject),
+      .idle_o               (evict_idle)
+  );
+
+  // Token cache port TC_PORT_COPIES: answers are steered by tag id
+  assign port_in_valid      = {evict_tc_req_valid, copy_tc_req_valid};
+  assign port_in            = {evict_tc_req, copy_tc_req};
+  assign copy_tc_rsp_valid  = tc_rsp_valid_i[1] && (32'(tc_rsp_i[1].id) < EVICT_TAG_BASE);
+  assign evict_tc_rsp_valid = tc_rsp_valid_i[1] && (32'(tc_rsp_i[1].id) >= EVICT_TAG_BASE);
+  assign tc_rsp_ready_o[1]  = 1'b1;
+
+  tsy_trk_miss_merge #(
+      .WIDTH(TC_REQ_W)
+  ) u_port_merge (
+      .clk_i      (clk_i),
+      .rst_ni     (rst_ni),
+      .in_valid_i (port_in_valid),
+      .in_ready_o (port_in_ready),
+      .in_data_i  (port_in),
+      .out_valid_o(tc_req_valid_o[1]),
+      .out_ready_i(tc_req_ready_i[1]),
+      .out_data_o (tc_req_o[1])
+  );
+
+  // ===========================================================================
+  // Tokens out on CLS_WB
+  // ===========================================================================
+
+  // Late arrivals, copies that left, owner tokens yielded and evicted lines
+  assign wb_in_valid        = {evict_inject_valid, yield_wb_valid, copy_inject_valid, home_valid};
+  assign wb_in              = {evict_inject, yield_wb, copy_inject, home_head};
+  assign home_ready         = wb_in_ready[0];
+  assign copy_inject_ready  = wb_in_ready[1];
+  assign yield_wb_ready     = wb_in_ready[2];
+  assign evict_inject_ready = wb_in_ready[3];
 
   tsy_trk_miss_merge #(
       .WIDTH(PKT_W),
-      .N    (3)
+      .N    (4)
   ) u_wb_merge (
       .clk_i      (clk_i),
       .rst_ni     (rst_ni),
@@ -882,7 +838,8 @@ module tsy_trk_miss
   // Quiesce
   // ===========================================================================
 
-  assign idle_o = (busy == '0) && copies_idle && persist_idle && !collect_busy && !inject_wb_valid_o
+  assign idle_o = (busy == '0) && copies_idle && evict_idle && persist_idle && !collect_busy
+                  && !inject_wb_valid_o
                   && !inject_req_valid_o && !rsp_valid_o && !data_valid_o && !snoop_valid_o
                   && (tc_req_valid_o == '0);
 
@@ -892,26 +849,18 @@ module tsy_trk_miss
 
   logic unused_miss;
 
-  assign unused_miss = ^{attempts, alloc_req.opcode, r1_q.way, r1_q.state};
+  assign unused_miss = ^{attempts, alloc_req.opcode, copy_tc_rsp_ready};
 
   // ===========================================================================
   // Assertions
   // ===========================================================================
 
-  `TSY_ASSERT(
-      a_tc_req_hold, tc_req_valid_o[0] && !tc_req_ready_i[0] |=> tc_req_valid_o[0] && $stable
-                     (tc_req_o[0]), clk_i, rst_ni)
   `TSY_ASSERT(a_inject_req_hold,
               inject_req_valid_o && !inject_req_ready_i |=> inject_req_valid_o && $stable
               (inject_req_o), clk_i, rst_ni)
   `TSY_ASSERT(a_req_in_hold, req_valid_i && !req_ready_o |=> req_valid_i && $stable(req_i), clk_i,
               rst_ni)
-  `TSY_ASSERT_IF(a_release_status, r1_valid_q && r1_release,
-                 (r1_q.status == TRS_OK) || (r1_q.status == TRS_FREED), clk_i, rst_ni)
   `TSY_ASSERT_IF(a_ack_expected, ack_read_q, 32'(ack_entry) < N, clk_i, rst_ni)
-  `TSY_COVER(c_chain_link, r2_link, clk_i, rst_ni)
-  `TSY_COVER(c_chain_wake, wake_vec != '0, clk_i, rst_ni)
   `TSY_COVER(c_retry, retry_o, clk_i, rst_ni)
-  `TSY_ASSERT_IF(a_inherit_wakes, inherit, wake_vec != '0, clk_i, rst_ni)
 
 endmodule

@@ -38,16 +38,19 @@ module tsy_trk_miss_collect
     input  tsy_trk_handoff_t handoff_i,
 
     // Entry events
-    output logic              [         N-1:0] token_vec_o,
-    output tsy_trk_token_ev_t                  token_o,
-    output logic              [         N-1:0] snoop_done_vec_o,
-    output logic                               snoop_done_has_data_o,
-    output logic                               snoop_done_dirty_o,
-    output logic                               snoop_done_poison_o,
-    output logic                               copy_done_valid_o,
-    output logic              [COPY_IDX_W-1:0] copy_done_slot_o,
-    output logic              [         N-1:0] leave_vec_o,
-    output tsy_trk_leave_ev_t                  leave_o,
+    output logic              [          N-1:0] token_vec_o,
+    output tsy_trk_token_ev_t                   token_o,
+    output logic              [          N-1:0] snoop_done_vec_o,
+    output logic                                snoop_done_has_data_o,
+    output logic                                snoop_done_dirty_o,
+    output logic                                snoop_done_poison_o,
+    output logic                                copy_done_valid_o,
+    output logic              [ COPY_IDX_W-1:0] copy_done_slot_o,
+    output logic                                evict_done_valid_o,
+    output logic              [EVICT_IDX_W-1:0] evict_done_slot_o,
+    output logic              [     LINE_W-1:0] snoop_done_data_o,
+    output logic              [          N-1:0] leave_vec_o,
+    output tsy_trk_leave_ev_t                   leave_o,
 
     // Line buffer writes
     output logic              line_write_o,
@@ -160,13 +163,15 @@ module tsy_trk_miss_collect
   tsy_mesh_snp_done_t sd_q;
   logic               sd_entry;
   logic               sd_copy;
+  logic               sd_evict;
   logic               sd_advance;
   logic               sd_write;
 
-  assign sd_entry   = (32'(sd_q.id) < N);
-  assign sd_copy    = (32'(sd_q.id) >= COPY_SNOOP_BASE);
+  assign sd_entry = (32'(sd_q.id) < N);
+  assign sd_copy = (32'(sd_q.id) >= COPY_SNOOP_BASE) && (32'(sd_q.id) < EVICT_SNOOP_BASE);
+  assign sd_evict = (32'(sd_q.id) >= EVICT_SNOOP_BASE);
   assign sd_advance = sd_valid_q && !(sd_entry && sd_q.has_data && tk_write);
-  assign sd_write   = sd_advance && sd_entry && sd_q.has_data;
+  assign sd_write = sd_advance && sd_entry && sd_q.has_data;
   assign snoop_done_ready_o = !sd_valid_q || sd_advance;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -191,6 +196,9 @@ module tsy_trk_miss_collect
   assign snoop_done_poison_o   = sd_q.poison;
   assign copy_done_valid_o     = sd_advance && sd_copy;
   assign copy_done_slot_o      = COPY_IDX_W'(sd_q.id - AGENT_IDX_W'(COPY_SNOOP_BASE));
+  assign evict_done_valid_o    = sd_advance && sd_evict;
+  assign evict_done_slot_o     = EVICT_IDX_W'(sd_q.id - AGENT_IDX_W'(EVICT_SNOOP_BASE));
+  assign snoop_done_data_o     = sd_q.data;
 
   // ===========================================================================
   // Copies leaving lines held by entries
@@ -267,7 +275,7 @@ module tsy_trk_miss_collect
 
   `TSY_ASSERT_IF(
       a_snoop_done_id, snoop_done_valid_i,
-      (32'(snoop_done_i.id) < N) || ((32'(snoop_done_i.id) >= COPY_SNOOP_BASE) && (32'(snoop_done_i.id) < COPY_SNOOP_BASE + COPY_SLOTS)),
+      (32'(snoop_done_i.id) < N) || ((32'(snoop_done_i.id) >= COPY_SNOOP_BASE) && (32'(snoop_done_i.id) < EVICT_SNOOP_BASE + EVICT_SLOTS)),
       clk_i, rst_ni)
 
 endmodule

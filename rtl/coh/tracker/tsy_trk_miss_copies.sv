@@ -580,9 +580,11 @@ module tsy_trk_miss_copies
                   engine_wait_d[s] = (rsp_in_q.agent.kind == AGK_ENGINE);
                 end
               end
+              // The line is not held (no way, or a fenced set), so nothing
+              // changes. A write-back still takes its data before it
+              // completes, so the data never waits out the hold time.
               default: begin
-                // The line is not held, so there is nothing to update
-                phase_d[s] = CPH_RSP;
+                phase_d[s] = (write_back_q[s] && !data_here_d[s]) ? CPH_DRAIN : CPH_RSP;
               end
             endcase
           end
@@ -642,6 +644,11 @@ module tsy_trk_miss_copies
         end
         CPH_REL_WAIT: begin
           if (rsp_here) begin
+            phase_d[s] = CPH_RSP;
+          end
+        end
+        CPH_DRAIN: begin
+          if (data_here_d[s]) begin
             phase_d[s] = CPH_RSP;
           end
         end
@@ -727,6 +734,7 @@ module tsy_trk_miss_copies
   `TSY_ASSERT_IF(a_snoop_done_expected, snoop_done_valid_i,
                  phase_q[snoop_done_slot_i] == CPH_SNOOP, clk_i, rst_ni)
   `TSY_COVER(c_data_dropped, data_drop, clk_i, rst_ni)
+  `TSY_COVER(c_drain, phase_q[0] == CPH_DRAIN, clk_i, rst_ni)
   `TSY_COVER(c_handoff, handoff_valid_o && handoff_ready_i && handoff_accept_i, clk_i, rst_ni)
 
 endmodule

@@ -29,8 +29,10 @@ module tsy_trk_miss_entry
     input tsy_trk_acq_e                   acq_result_i,
     input tsy_tc_fields_t                 acq_fields_i,
     input logic           [RQE_IDX_W-1:0] acq_engine_i,
+    input logic                           acq_evict_i,
     input logic                           rel_done_i,
     input logic                           wake_i,
+    input logic                           evict_wake_i,
 
     // Request engine entries giving up their lines
     input logic                 engine_done_valid_i,
@@ -120,6 +122,8 @@ module tsy_trk_miss_entry
   logic [TIMEOUT_W-1:0] timer_d, timer_q;
   logic engine_wait_d, engine_wait_q;
   logic [RQE_IDX_W-1:0] engine_d, engine_q;
+  logic evict_wait_d, evict_wait_q;
+  logic fenced_d, fenced_q;
 
   // Snoop of the local copies: not started, waiting to issue, in flight, done
   typedef enum logic [1:0] {
@@ -248,6 +252,8 @@ module tsy_trk_miss_entry
     timer_d         = timer_q;
     engine_wait_d   = engine_wait_q;
     engine_d        = engine_q;
+    evict_wait_d    = evict_wait_q;
+    fenced_d        = fenced_q;
     snoop_d         = snoop_q;
     snoop_opcode_d  = snoop_opcode_q;
     snoop_mask_d    = snoop_mask_q;
@@ -373,6 +379,7 @@ module tsy_trk_miss_entry
           kick_d          = 1'b0;
           blocked_d       = 1'b0;
           hand_on_d       = 1'b0;
+          fenced_d        = 1'b0;
         end
       end
 
@@ -415,17 +422,20 @@ module tsy_trk_miss_entry
             ACQ_CHAIN: begin
               phase_d = MPH_CHAINED;
             end
+            // A fenced set answers with a poisoned line of zeros, which
+            // the cluster acknowledges like any other data
             ACQ_REFUSE: begin
               phase_d = MPH_REFUSE;
+              fenced_d = 1'b1;
               grant_d = '{
                   writeback: 1'b0,
-                  with_data: 1'b0,
-                  error: 1'b1,
+                  with_data: 1'b1,
+                  fenced: 1'b1,
                   cluster: cluster_q,
                   txn: txn_q,
-                  state: MST_I,
+                  state: write_kind ? MST_UC : MST_SC,
                   dirty: 1'b0,
-                  poison: 1'b0
+                  poison: 1'b1
               };
             end
             default: begin
@@ -433,14 +443,21 @@ module tsy_trk_miss_entry
               timer_d       = TIMEOUT_W'(RETRY_WAIT);
               engine_wait_d = (acq_result_i == ACQ_ENGINE);
               engine_d      = acq_engine_i;
+              evict_wait_d  = (acq_result_i == ACQ_FULL) && acq_evict_i;
             end
           endcase
         end
       end
 
+      // A fill whose victim is being evicted waits for that eviction alone
       MPH_RETRY: begin
-        if ((timer_q == '0) || (engine_wait_q && engine_done_valid_i
-                                && (engine_done_entry_i == engine_q))) begin
+        if (evict_wait_q) begin
+          if (evict_wake_i) begin
+            phase_d      = MPH_ACQ_REQ;
+            evict_wait_d = 1'b0;
+          end
+        end else if ((timer_q == '0) || (engine_wait_q && engine_done_valid_i
+                                         && (engine_done_entry_i == engine_q))) begin
           phase_d       = MPH_ACQ_REQ;
           engine_wait_d = 1'b0;
         end else begin
@@ -522,7 +539,7 @@ module tsy_trk_miss_entry
             grant_d = '{
                 writeback: 1'b1,
                 with_data: 1'b1,
-                error: 1'b0,
+                fenced: 1'b0,
                 cluster: cluster_q,
                 txn: txn_q,
                 state: MST_I,
@@ -569,7 +586,7 @@ module tsy_trk_miss_entry
           grant_d = '{
               writeback: 1'b0,
               with_data: !clean_hit,
-              error: 1'b0,
+              fenced: 1'b0,
               cluster: cluster_q,
               txn: txn_q,
               state: MST_SC,
@@ -595,7 +612,7 @@ module tsy_trk_miss_entry
 
       MPH_ACK_WAIT: begin
         if (ack_i) begin
-          phase_d = MPH_REL_REQ;
+          phase_d = fenced_q ? MPH_FREE : MPH_REL_REQ;
         end
       end
 
@@ -613,7 +630,7 @@ module tsy_trk_miss_entry
 
       MPH_REFUSE: begin
         if (grant_issue_i) begin
-          phase_d = MPH_FREE;
+          phase_d = MPH_ACK_WAIT;
         end
       end
 
@@ -680,6 +697,8 @@ module tsy_trk_miss_entry
       bcast_retry_q   <= 1'b0;
       snoop_q         <= SNP_IDLE;
       engine_wait_q   <= 1'b0;
+      evict_wait_q    <= 1'b0;
+      fenced_q        <= 1'b0;
       timer_q         <= '0;
       attempts_q      <= '0;
       lookup_want_q   <= 1'b0;
@@ -700,6 +719,8 @@ module tsy_trk_miss_entry
       bcast_retry_q   <= bcast_retry_d;
       snoop_q         <= snoop_d;
       engine_wait_q   <= engine_wait_d;
+      evict_wait_q    <= evict_wait_d;
+      fenced_q        <= fenced_d;
       timer_q         <= timer_d;
       attempts_q      <= attempts_d;
       lookup_want_q   <= lookup_want_d;
@@ -826,6 +847,9 @@ module tsy_trk_miss_entry
                  (phase_q == MPH_REL_WAIT) || (phase_q == MPH_YIELD_WAIT), clk_i, rst_ni)
   `TSY_ASSERT_IF(a_snoop_done_expected, snoop_done_valid_i, snoop_q == SNP_BUSY, clk_i, rst_ni)
   `TSY_ASSERT_IF(a_wake_chained, wake_i, phase_q == MPH_CHAINED, clk_i, rst_ni)
+  `TSY_ASSERT_IF(a_evict_wake_waiting, evict_wake_i, (phase_q == MPH_RETRY) && evict_wait_q, clk_i,
+                 rst_ni)
+  `TSY_ASSERT_IF(a_evict_wait_retry, evict_wait_q, phase_q == MPH_RETRY, clk_i, rst_ni)
   `TSY_ASSERT_IF(a_tokens_range, phase_q == MPH_ACTIVE, 32'(tokens_q) <= NUM_TOKENS, clk_i, rst_ni)
   `TSY_ASSERT_IF(a_lookup_expected, lookup_valid_i, lookup_wait_q, clk_i, rst_ni)
   `TSY_ASSERT_IF(a_query_expected, query_valid_i, query_wait_q, clk_i, rst_ni)

@@ -163,12 +163,12 @@ module tsy_trk_miss_grant
   assign data_o.state = grant_out_q.state;
   assign data_o.dirty = grant_out_q.dirty;
   assign data_o.poison = grant_out_q.poison;
-  assign data_o.data = line_read_data;
+  assign data_o.data = grant_out_q.fenced ? '0 : line_read_data;
 
   always_comb begin
     rsp_entry.cluster = grant_out_q.cluster;
     rsp_entry.txn     = grant_out_q.txn;
-    rsp_entry.opcode  = grant_out_q.error ? MRSP_ERROR : MRSP_COMP;
+    rsp_entry.opcode  = MRSP_COMP;
     rsp_entry.state   = grant_out_q.state;
     rsp_entry.dirty   = grant_out_q.dirty;
   end
@@ -199,7 +199,9 @@ module tsy_trk_miss_grant
   `TSY_ASSERT(a_yield_wb_hold, yield_wb_valid_o && !yield_wb_ready_i |=> yield_wb_valid_o && $stable
                                (yield_wb_o), clk_i, rst_ni)
   `TSY_ASSERT_IF(a_yield_wb_error_free, yield_wb_valid_o,
-                 grant_out_q.with_data && !grant_out_q.error, clk_i, rst_ni)
+                 grant_out_q.with_data && !grant_out_q.fenced, clk_i, rst_ni)
+  `TSY_ASSERT_IF(a_fenced_poison, grant_out_valid_q && grant_out_q.fenced,
+                 grant_out_q.with_data && grant_out_q.poison, clk_i, rst_ni)
   `TSY_COVER(c_yield_home, yield_wb_valid_o && yield_wb_ready_i, clk_i, rst_ni)
 
 endmodule

@@ -24,6 +24,12 @@ module tsy_trk_miss_persist
     input  logic [LINE_ADDR_W-1:0] alloc_addr_i,
     output logic                   alloc_lookup_o,
 
+    // Capacity evictions, looked up ahead of the entries
+    input  logic                   evict_lookup_valid_i,
+    output logic                   evict_lookup_take_o,
+    input  logic [LINE_ADDR_W-1:0] evict_lookup_addr_i,
+    output logic                   evict_lookup_answer_o,
+
     // Entry status
     input logic               [N-1:0][LINE_ADDR_W-1:0] addr_i,
     input logic               [N-1:0]                  write_kind_i,
@@ -97,6 +103,9 @@ module tsy_trk_miss_persist
   localparam int unsigned QUERY_EV_W = $bits(tsy_trk_query_ev_t);
   localparam int unsigned FIFO_CNT_W = $clog2(TABLE_INFLIGHT + 1);
 
+  // Order mark of an eviction lookup, one past the last entry
+  localparam logic [IDX_W-1:0] EVICT_MARK = IDX_W'(N);
+
   logic run_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -142,15 +151,25 @@ module tsy_trk_miss_persist
   logic             lk_load_open;
   logic [IDX_W-1:0] lk_load_entry;
 
-  assign lk_load_open   = (!lk_out_valid_q || lookup_ready_i) && lk_push_ready;
-  assign alloc_lookup_o = alloc_i && lk_load_open;
-  assign lk_sel_advance = lk_sel_valid && lk_load_open && !alloc_i;
-  assign lk_load_entry  = alloc_lookup_o ? alloc_entry_i : lk_sel_idx;
+  assign lk_load_open        = (!lk_out_valid_q || lookup_ready_i) && lk_push_ready;
+  assign alloc_lookup_o      = alloc_i && lk_load_open;
+  assign evict_lookup_take_o = evict_lookup_valid_i && lk_load_open && !alloc_i;
+  assign lk_sel_advance      = lk_sel_valid && lk_load_open && !alloc_i && !evict_lookup_valid_i;
+
+  always_comb begin
+    if (alloc_lookup_o) begin
+      lk_load_entry = alloc_entry_i;
+    end else if (evict_lookup_take_o) begin
+      lk_load_entry = EVICT_MARK;
+    end else begin
+      lk_load_entry = lk_sel_idx;
+    end
+  end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       lk_out_valid_q <= 1'b0;
-    end else if (lk_sel_advance || alloc_lookup_o) begin
+    end else if (lk_sel_advance || alloc_lookup_o || evict_lookup_take_o) begin
       lk_out_valid_q <= 1'b1;
     end else if (lookup_ready_i) begin
       lk_out_valid_q <= 1'b0;
@@ -160,6 +179,8 @@ module tsy_trk_miss_persist
   always_ff @(posedge clk_i) begin
     if (alloc_lookup_o) begin
       lk_out_addr_q <= alloc_addr_i;
+    end else if (evict_lookup_take_o) begin
+      lk_out_addr_q <= evict_lookup_addr_i;
     end else if (lk_sel_advance) begin
       lk_out_addr_q <= addr_i[lk_sel_idx];
     end
@@ -175,7 +196,7 @@ module tsy_trk_miss_persist
   ) u_lookup_order (
       .clk_i       (clk_i),
       .rst_ni      (rst_ni),
-      .push_valid_i(lk_sel_advance || alloc_lookup_o),
+      .push_valid_i(lk_sel_advance || alloc_lookup_o || evict_lookup_take_o),
       .push_ready_o(lk_push_ready),
       .push_data_i (lk_load_entry),
       .pop_valid_o (lk_pop_valid),
@@ -203,8 +224,10 @@ module tsy_trk_miss_persist
     end
   end
 
-  assign lookup_vec_o = lk_res_valid_q ? (N'(1) << lk_res_entry_q) : '0;
-  assign lookup_o     = lk_res_q;
+  assign lookup_vec_o = (lk_res_valid_q && (lk_res_entry_q != EVICT_MARK)) ? (N'(1) << lk_res_entry_q)
+                                                                          : '0;
+  assign evict_lookup_answer_o = lk_res_valid_q && (lk_res_entry_q == EVICT_MARK);
+  assign lookup_o = lk_res_q;
 
   // ===========================================================================
   // Reservations

@@ -20,6 +20,13 @@ package tsy_trk_miss_pkg;
   // Snoop ids of the copies slots sit above every tracker entry
   localparam int unsigned COPY_SNOOP_BASE = TRK_ENTRIES;
 
+  // Capacity evictions share the copies port, with tag ids and snoop ids
+  // above those of the copies slots
+  localparam int unsigned EVICT_SLOTS = 4;
+  localparam int unsigned EVICT_IDX_W = 2;
+  localparam int unsigned EVICT_TAG_BASE = COPY_SLOTS;
+  localparam int unsigned EVICT_SNOOP_BASE = COPY_SNOOP_BASE + COPY_SLOTS;
+
   // Wait before an acquire is tried again after a busy way or set
   localparam int unsigned RETRY_WAIT = 32;
 
@@ -96,7 +103,8 @@ package tsy_trk_miss_pkg;
     ACQ_CHAIN  = 3'd1,
     ACQ_ENGINE = 3'd2,
     ACQ_WAIT   = 3'd3,
-    ACQ_REFUSE = 3'd4
+    ACQ_REFUSE = 3'd4,
+    ACQ_FULL   = 3'd5
   } tsy_trk_acq_e;
 
   // ===========================================================================
@@ -116,8 +124,32 @@ package tsy_trk_miss_pkg;
     CPH_INJECT    = 4'd9,
     CPH_REL_REQ   = 4'd10,
     CPH_REL_WAIT  = 4'd11,
-    CPH_RSP       = 4'd12
+    CPH_RSP       = 4'd12,
+    CPH_DRAIN     = 4'd13
   } tsy_trk_copy_phase_e;
+
+  // ===========================================================================
+  // Capacity eviction phases
+  // ===========================================================================
+
+  typedef enum logic [3:0] {
+    EPH_FREE      = 4'd0,
+    EPH_ACQ_REQ   = 4'd1,
+    EPH_ACQ_WAIT  = 4'd2,
+    EPH_SNOOP_REQ = 4'd3,
+    EPH_SNOOP     = 4'd4,
+    EPH_DECIDE    = 4'd5,
+    EPH_SEND_PEER = 4'd6,
+    EPH_SEND_HOME = 4'd7,
+    EPH_REL_REQ   = 4'd8,
+    EPH_REL_WAIT  = 4'd9,
+    EPH_WAKE      = 4'd10,
+    EPH_HOLD      = 4'd11
+  } tsy_trk_evict_phase_e;
+
+  // Wait after an eviction that left the owner token to a write-back, long
+  // enough for that write-back to acquire again before the fill does
+  localparam int unsigned EVICT_HOLD = 2 * RETRY_WAIT;
 
   // ===========================================================================
   // Events and requests
@@ -166,11 +198,12 @@ package tsy_trk_miss_pkg;
     logic [RSV_IDX_W-1:0] rsv;
   } tsy_trk_query_ev_t;
 
-  // Grant of an entry to its cluster, or its owner token sent home
+  // Grant of an entry to its cluster, or its owner token sent home. A fenced
+  // grant carries a line of zeros with poison set.
   typedef struct packed {
     logic                 writeback;
     logic                 with_data;
-    logic                 error;
+    logic                 fenced;
     logic [CLUSTER_W-1:0] cluster;
     logic [TXN_ID_W-1:0]  txn;
     tsy_mstate_e          state;

@@ -1,0 +1,287 @@
+// =============================================================================
+// tsy_trk_miss_acquire.sv : miss-port acquires, releases and line chains
+// =============================================================================
+
+`include "tsy_assert.svh"
+
+module tsy_trk_miss_acquire
+  import tsy_pkg::*;
+  import tsy_tag_pkg::*;
+  import tsy_tcache_pkg::*;
+  import tsy_coh_pkg::*;
+  import tsy_trk_miss_pkg::*;
+#(
+    localparam int unsigned N     = TRK_MISS_ENTRIES,
+    localparam int unsigned IDX_W = TRK_MISS_IDX_W
+) (
+    input logic clk_i,
+    input logic rst_ni,
+
+    // Entry requests and status
+    input  logic           [N-1:0]                  want_tag_i,
+    input  logic           [N-1:0]                  tag_release_i,
+    input  tsy_tc_fields_t [N-1:0]                  release_fields_i,
+    input  logic           [N-1:0][LINE_ADDR_W-1:0] addr_i,
+    input  logic           [N-1:0]                  rel_wait_i,
+    input  logic           [N-1:0]                  yield_wait_i,
+    input  logic           [N-1:0]                  linkable_i,
+    output logic           [N-1:0]                  tag_take_o,
+
+    // New entries and inherited reservations
+    input logic             alloc_i,
+    input logic [IDX_W-1:0] alloc_entry_i,
+    input logic             inherit_i,
+
+    // Token cache port TC_PORT_MISS
+    output logic        tc_req_valid_o,
+    input  logic        tc_req_ready_i,
+    output tsy_tc_req_t tc_req_o,
+    input  logic        tc_rsp_valid_i,
+    output logic        tc_rsp_ready_o,
+    input  tsy_tc_rsp_t tc_rsp_i,
+
+    // Answers to the entries
+    output logic           [        N-1:0] acq_vec_o,
+    output logic           [        N-1:0] rel_done_vec_o,
+    output tsy_trk_acq_e                   acq_result_o,
+    output tsy_tc_fields_t                 acq_fields_o,
+    output logic           [RQE_IDX_W-1:0] acq_engine_o,
+
+    // Chains of waiting entries
+    output logic [    N-1:0]            wake_vec_o,
+    output logic [    N-1:0]            inherit_vec_o,
+    output logic [    N-1:0][IDX_W-1:0] next_o,
+    output logic [    N-1:0]            has_next_o,
+    output logic [    N-1:0][IDX_W-1:0] tail_o,
+    output logic                        hand_on_o,
+    output logic [IDX_W-1:0]            hand_entry_o,
+
+    // Victim of a full set, named by the acquire of entry hand_entry_o
+    output logic                   victim_valid_o,
+    output logic [LINE_ADDR_W-1:0] victim_addr_o,
+
+    // Entry unbound from its line
+    output logic                 done_valid_o,
+    output logic [TRK_IDX_W-1:0] done_entry_o
+);
+
+
+  logic                    tag_sel_valid;
+  logic        [IDX_W-1:0] tag_sel_idx;
+  logic                    tag_sel_advance;
+  logic                    tag_sel_release_q;
+  logic                    tag_out_valid_q;
+  tsy_tc_req_t             tag_out_q;
+
+  tsy_trk_miss_pick #(
+      .N(N)
+  ) u_tag_pick (
+      .clk_i        (clk_i),
+      .rst_ni       (rst_ni),
+      .want_i       (want_tag_i),
+      .take_o       (tag_take_o),
+      .sel_valid_o  (tag_sel_valid),
+      .sel_idx_o    (tag_sel_idx),
+      .sel_advance_i(tag_sel_advance)
+  );
+
+  // The phase moves on when taken, so the operation is kept with the pick
+  always_ff @(posedge clk_i) begin
+    if (tag_take_o != '0) begin
+      tag_sel_release_q <= ((tag_take_o & tag_release_i) != '0);
+    end
+  end
+
+  assign tag_sel_advance = tag_sel_valid && (!tag_out_valid_q || tc_req_ready_i);
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      tag_out_valid_q <= 1'b0;
+    end else if (tag_sel_advance) begin
+      tag_out_valid_q <= 1'b1;
+    end else if (tc_req_ready_i) begin
+      tag_out_valid_q <= 1'b0;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (tag_sel_advance) begin
+      tag_out_q.op          <= tag_sel_release_q ? TOP_RELEASE : TOP_ACQUIRE;
+      tag_out_q.addr        <= addr_i[tag_sel_idx];
+      tag_out_q.id          <= TAG_ID_W'(tag_sel_idx);
+      tag_out_q.agent.kind  <= AGK_TRACKER;
+      tag_out_q.agent.index <= AGENT_IDX_W'(tag_sel_idx);
+      tag_out_q.fields      <= tag_sel_release_q ? release_fields_i[tag_sel_idx] : '0;
+    end
+  end
+
+  assign tc_req_valid_o = tag_out_valid_q;
+  assign tc_req_o       = tag_out_q;
+  assign tc_rsp_ready_o = 1'b1;
+
+  // Response stage 1: the outcome of an acquire
+  logic                     r1_valid_q;
+  tsy_tc_rsp_t              r1_q;
+  logic         [IDX_W-1:0] r1_entry;
+  logic         [IDX_W-1:0] r1_head;
+  logic                     r1_release;
+  logic                     r1_yield;
+  logic                     r1_head_ok;
+  tsy_trk_acq_e             r1_result;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      r1_valid_q <= 1'b0;
+    end else begin
+      r1_valid_q <= tc_rsp_valid_i;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (tc_rsp_valid_i) begin
+      r1_q <= tc_rsp_i;
+    end
+  end
+
+  assign r1_entry = IDX_W'(r1_q.id);
+  assign r1_head = IDX_W'(r1_q.agent.index);
+  assign r1_release = rel_wait_i[r1_entry];
+  assign r1_yield = yield_wait_i[r1_entry];
+
+  // A waiter joins the chain of an entry that still holds the line
+  assign r1_head_ok = (r1_q.agent.kind == AGK_TRACKER) && (32'(r1_q.agent.index) < N)
+                      && linkable_i[r1_head] && (addr_i[r1_head] == r1_q.addr);
+
+  always_comb begin
+    unique case (r1_q.status)
+      TRS_ACQUIRED, TRS_ALLOCATED: r1_result = ACQ_BOUND;
+      TRS_BUSY: begin
+        if (r1_head_ok) begin
+          r1_result = ACQ_CHAIN;
+        end else if (r1_q.agent.kind == AGK_ENGINE) begin
+          r1_result = ACQ_ENGINE;
+        end else begin
+          r1_result = ACQ_WAIT;
+        end
+      end
+      TRS_POISON:                  r1_result = ACQ_REFUSE;
+      TRS_SET_FULL:                r1_result = ACQ_FULL;
+      default:                     r1_result = ACQ_WAIT;
+    endcase
+  end
+
+  // Response stage 2: entry update and the per-line chains
+  logic                             r2_valid_q;
+  logic                             r2_release_q;
+  logic                             r2_yield_q;
+  logic           [      IDX_W-1:0] r2_entry_q;
+  logic           [      IDX_W-1:0] r2_head_q;
+  tsy_trk_acq_e                     r2_result_q;
+  tsy_tc_fields_t                   r2_fields_q;
+  logic           [  RQE_IDX_W-1:0] r2_engine_q;
+  logic           [LINE_ADDR_W-1:0] r2_victim_q;
+  logic                             r2_hand_on;
+  logic                             r2_link;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      r2_valid_q <= 1'b0;
+    end else begin
+      r2_valid_q <= r1_valid_q;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (r1_valid_q) begin
+      r2_release_q <= r1_release;
+      r2_yield_q   <= r1_yield;
+      r2_entry_q   <= r1_entry;
+      r2_head_q    <= r1_head;
+      r2_result_q  <= r1_result;
+      r2_fields_q  <= r1_q.fields;
+      r2_engine_q  <= RQE_IDX_W'(r1_q.agent.index);
+      r2_victim_q  <= r1_q.addr;
+    end
+  end
+
+  assign acq_result_o = r2_result_q;
+  assign acq_fields_o = r2_fields_q;
+  assign acq_engine_o = r2_engine_q;
+  assign acq_vec_o = (r2_valid_q && !r2_release_q) ? (N'(1) << r2_entry_q) : '0;
+  assign rel_done_vec_o = (r2_valid_q && r2_release_q) ? (N'(1) << r2_entry_q) : '0;
+
+  // A finished or refused head hands the line to its first waiter. An entry
+  // that gave its line back to another socket keeps its waiters.
+  assign r2_hand_on   = r2_valid_q && ((r2_release_q && !r2_yield_q)
+                                       || (!r2_release_q && (r2_result_q == ACQ_REFUSE)));
+  assign r2_link = r2_valid_q && !r2_release_q && (r2_result_q == ACQ_CHAIN);
+
+  logic [    N-1:0][IDX_W-1:0] next_q;
+  logic [    N-1:0]            has_next_q;
+  logic [    N-1:0][IDX_W-1:0] tail_q;
+  logic [IDX_W-1:0]            hand_next;
+  logic [IDX_W-1:0]            link_tail;
+
+  assign hand_next = next_q[r2_entry_q];
+  assign link_tail = tail_q[r2_head_q];
+  assign wake_vec_o = (r2_hand_on && has_next_q[r2_entry_q]) ? (N'(1) << hand_next) : '0;
+  assign inherit_vec_o = inherit_i ? wake_vec_o : '0;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      has_next_q <= '0;
+    end else begin
+      if (alloc_i) begin
+        has_next_q[alloc_entry_i] <= 1'b0;
+      end
+      if (r2_hand_on) begin
+        has_next_q[r2_entry_q] <= 1'b0;
+      end
+      if (r2_link) begin
+        has_next_q[link_tail] <= 1'b1;
+      end
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (alloc_i) begin
+      tail_q[alloc_entry_i] <= alloc_entry_i;
+    end
+    if (r2_hand_on && has_next_q[r2_entry_q]) begin
+      tail_q[hand_next] <= tail_q[r2_entry_q];
+    end
+    if (r2_link) begin
+      next_q[link_tail] <= r2_entry_q;
+      tail_q[r2_head_q] <= tail_q[r2_entry_q];
+    end
+  end
+
+  assign done_valid_o   = r2_valid_q && r2_release_q;
+  assign done_entry_o   = TRK_IDX_W'(r2_entry_q);
+
+  assign next_o         = next_q;
+  assign has_next_o     = has_next_q;
+  assign tail_o         = tail_q;
+  assign hand_on_o      = r2_hand_on;
+  assign hand_entry_o   = r2_entry_q;
+  assign victim_valid_o = r2_valid_q && !r2_release_q && (r2_result_q == ACQ_FULL);
+  assign victim_addr_o  = r2_victim_q;
+
+  logic unused_acquire;
+
+  assign unused_acquire = ^{r1_q.way, r1_q.state};
+
+  // ===========================================================================
+  // Assertions
+  // ===========================================================================
+
+  `TSY_ASSERT(a_tc_req_hold, tc_req_valid_o && !tc_req_ready_i |=> tc_req_valid_o && $stable
+                             (tc_req_o), clk_i, rst_ni)
+  `TSY_ASSERT_IF(a_release_status, r1_valid_q && r1_release,
+                 (r1_q.status == TRS_OK) || (r1_q.status == TRS_FREED), clk_i, rst_ni)
+  `TSY_ASSERT_IF(a_inherit_wakes, inherit_i, wake_vec_o != '0, clk_i, rst_ni)
+  `TSY_COVER(c_chain_link, r2_link, clk_i, rst_ni)
+  `TSY_COVER(c_chain_wake, wake_vec_o != '0, clk_i, rst_ni)
+  `TSY_COVER(c_set_full, victim_valid_o, clk_i, rst_ni)
+
+endmodule
