@@ -797,6 +797,7 @@ module tb_req_tracker;
       "evict_owner_kept":  test_evict_owner_kept();
       "fenced_read":       test_fenced_read();
       "fenced_writeback":  test_fenced_writeback();
+      "evict_stress":      test_evict_stress();
       "all": begin
         test_read_miss();
         test_write_miss();
@@ -824,6 +825,7 @@ module tb_req_tracker;
         test_evict_limit();
         test_evict_changed();
         test_evict_owner_kept();
+        test_evict_stress();
         test_fenced_read();
         test_fenced_writeback();
       end

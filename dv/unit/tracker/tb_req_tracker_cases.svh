@@ -1133,3 +1133,105 @@
     wait_idle();
     check(home_q.size() == 0 && snoop_q.size() == 0, "fenced write-back changes nothing");
   endtask
+
+  // ===========================================================================
+  // Evictions under load
+  // ===========================================================================
+
+  // Eight reads of one set at a way limit of two, with every broadcast,
+  // snoop and grant answered after a random delay. Six lines must be
+  // evicted, each sending its one token home. Odd lines are served with the
+  // owner token, so their requester holds the line and the eviction must
+  // carry it home.
+  task automatic test_evict_stress();
+    localparam int unsigned Reads = 8;
+    line_t       lines[$];
+    int          granted;
+    int          homed;
+    int          waited;
+    bit          stop;
+    tsy_tc_rsp_t way;
+    int          present;
+
+    way_limit = 2;
+    for (int k = 0; k < Reads; k++) lines.push_back(set_line(50, 100 + k));
+    granted = 0;
+    homed   = 0;
+    stop    = 1'b0;
+
+    fork
+      begin
+        for (int k = 0; k < Reads; k++) send_req(k, 40 + k, MREQ_READ_SHARED, lines[k]);
+      end
+      while (!stop) begin
+        if (bcast_q.size() != 0) begin
+          tsy_pkt_t pkt = bcast_q.pop_front();
+          int       index = int'(pkt.hdr.addr >> 9) - 100;
+          void'(bcast_time_q.pop_front());
+          repeat ($urandom_range(0, 30)) @(posedge clk);
+          send_tokens(int'(pkt.hdr.tag), pkt.hdr.addr, 1, index[0], 1'b0, 1'b1, pattern(60 + index));
+        end else begin
+          @(posedge clk);
+        end
+      end
+      while (!stop) begin
+        if (snoop_q.size() != 0) begin
+          tsy_mesh_snp_req_t request = snoop_q.pop_front();
+          int                index = int'(request.addr >> 9) - 100;
+          check(request.opcode == MSNP_CLEAN_INV && count_line(lines, request.addr) == 1,
+                "only victims of the set are snooped");
+          repeat (SNOOP_DELAY + $urandom_range(0, 60)) @(posedge clk);
+          send_snoop_done(request, index[0], index[0], pattern(70 + index));
+        end else begin
+          @(posedge clk);
+        end
+      end
+      while (!stop) begin
+        if (data_q.size() != 0) begin
+          tsy_mesh_cdat_t grant = data_q.pop_front();
+          check(grant.state == (grant.cluster[0] ? MST_SO : MST_SC)
+                && grant.data == pattern(60 + int'(grant.cluster)), "read granted with its line");
+          repeat ($urandom_range(0, 20)) @(posedge clk);
+          send_ack(int'(grant.cluster), int'(grant.txn));
+          granted++;
+        end else begin
+          @(posedge clk);
+        end
+      end
+      while (!stop) begin
+        if (home_q.size() != 0) begin
+          tsy_pkt_t pkt = home_q.pop_front();
+          int       index = int'(pkt.hdr.addr >> 9) - 100;
+          check(pkt.hdr.tokens == 4'd1 && pkt.hdr.owner == index[0] && pkt.hdr.dst == 3'd1,
+                "an evicted line sends its token home");
+          check(!index[0] || (pkt.hdr.has_data && pkt.hdr.dirty && pkt.data == pattern(70 + index)),
+                "an owner token goes home with the requester's line");
+          homed++;
+        end else begin
+          @(posedge clk);
+        end
+      end
+      begin
+        waited = 0;
+        while ((granted < Reads || !idle) && waited < 20 * WAIT_LIMIT) begin
+          @(posedge clk);
+          waited++;
+        end
+        repeat (20) @(posedge clk);
+        stop = 1'b1;
+      end
+    join
+
+    check(granted == Reads, "every read of the full set granted");
+    present = 0;
+    foreach (lines[k]) begin
+      tc_lookup(lines[k], way);
+      if (way.status == TRS_OK) begin
+        present++;
+        check(way.fields.tokens == 4'd1, "a line left in the set holds its token");
+      end
+    end
+    check(present == 2 && homed == Reads - 2, "two lines stay and the others were evicted");
+    done_q.delete();
+    way_limit = TC_WAY_LIMIT_W'(TC_WAY_LIMIT_RST);
+  endtask
