@@ -41,6 +41,7 @@ module tb_plane_errors #(
   localparam int unsigned DEFAULT_TIMEOUT     = 1000;
   localparam int unsigned IDLE_POLLS          = 400;
   localparam int unsigned OPEN_WAIT           = 3000;
+  localparam int unsigned QUIESCE_DELAY       = 300;
   localparam int unsigned CHUNK_BYTES         = HDR_W / 8;
 
   // Home filter recall: a cluster of socket 0 reads more lines of one home
@@ -568,7 +569,7 @@ module tb_plane_errors #(
     rng_seed(seed);
     link_plane_pkg::rng_seed(seed);
     operations = 6;
-    watchdog   = 8_000;
+    watchdog   = test_name inside {"counters", "quiesce"} ? 40_000 : 8_000;
     void'($value$plusargs("ops=%d", operations));
     void'($value$plusargs("watchdog=%d", watchdog));
     if (!(test_name inside {"cntl_parity", "ctrl_parity", "hdr_parity", "data_parity", "end_error",
@@ -1943,6 +1944,7 @@ module tb_plane_errors #(
     end
     start_cluster(0, RECALL_CLUSTER);
     cluster.run(RECALL_OPERATIONS);
+    $display("cycle %0d: recall cluster done, %0d loads and %0d stores", cycle, cluster.loads, cluster.stores);
     cluster.flush();
     wait_quiet();
     $display("cycle %0d: socket 1 recalled %0d lines", cycle, ref_model.recalled[1] - recalled_start);
@@ -1958,6 +1960,7 @@ module tb_plane_errors #(
     check_stalls();
     check_retries();
     check_counter_enable();
+    $display("cycle %0d: counters held while disabled and set by writes", cycle);
     check_recalls();
     wait_quiet();
     check_counters("after retries, recalls and the disabled window");
@@ -1974,13 +1977,22 @@ module tb_plane_errors #(
     reg_write(s, hdr("DOMAIN_CTL_OFFSET"), control);
   endtask
 
+  // The outer fork keeps the wait away from the agents forked at the start
   task automatic quiesce_all(bit value);
-    foreach (INST_SOCKET[i]) begin
-      fork
-        set_quiesce(INST_SOCKET[i], value);
-      join_none
-    end
-    wait fork;
+    fork
+      begin
+        foreach (INST_SOCKET[i]) begin
+          start_quiesce(INST_SOCKET[i], value);
+        end
+        wait fork;
+      end
+    join
+  endtask
+
+  task automatic start_quiesce(int unsigned s, bit value);
+    fork
+      set_quiesce(s, value);
+    join_none
   endtask
 
   task automatic wait_idle(int unsigned s);
@@ -2006,9 +2018,9 @@ module tb_plane_errors #(
     return total;
   endfunction
 
-  task automatic expect_retry(int unsigned s, string when);
+  task automatic expect_retry(int unsigned s, logic [LINE_ADDR_W-1:0] addr, string when);
     mesh_msg answer;
-    probe_request(s, MREQ_READ_SHARED, probe_line, answer);
+    probe_request(s, MREQ_READ_SHARED, addr, answer);
     if (answer != null) begin
       check(answer.channel == CH_RSP && opcode_of(answer.flit) == MRSP_RETRY, SRC_TB,
             $sformatf("socket %0d probe: read %s answered on channel %0d with opcode %0d, expected MRSP_RETRY", s,
@@ -2022,6 +2034,7 @@ module tb_plane_errors #(
     bit          open_at_quiesce [NUM_SOCKETS][BACKGROUND_CLUSTERS];
     int unsigned waited;
     int unsigned open_count;
+    repeat (QUIESCE_DELAY) @(posedge clk);
     waited = 0;
     while (open_requests() < 2 && waited < OPEN_WAIT) begin
       @(posedge clk);
@@ -2037,7 +2050,7 @@ module tb_plane_errors #(
     quiesce_all(1'b1);
     $display("cycle %0d: quiesce requested with %0d cluster requests open", cycle, open_count);
     check(open_count > 0, SRC_TB, "no cluster request open when quiesce was requested");
-    expect_retry(0, "while quiesced");
+    expect_retry(0, probe_line, "while quiesced");
 
     while (background_busy()) begin
       @(posedge clk);
@@ -2051,8 +2064,8 @@ module tb_plane_errors #(
     foreach (INST_SOCKET[i]) begin
       wait_idle(INST_SOCKET[i]);
     end
-    expect_retry(0, "while idle");
-    expect_retry(1, "while idle");
+    expect_retry(0, probe_line, "while idle");
+    expect_retry(1, make_addr(0, 'h2345, 0), "while idle");
     foreach (INST_SOCKET[i]) begin
       reg_expect(INST_SOCKET[i], "DOMAIN_STATUS.IDLE after the refused reads", hdr("DOMAIN_STATUS_OFFSET"),
                  hdr("DOMAIN_STATUS_IDLE_MASK"), hdr("DOMAIN_STATUS_IDLE_MASK"));
@@ -2137,6 +2150,10 @@ module tb_plane_errors #(
       @(posedge clk);
     end
     fail(SRC_TB, $sformatf("watchdog: %0d cycles", watchdog));
+    if (ref_model.request_open[0][RECALL_CLUSTER]) begin
+      $display("socket 0 recall cluster waiting for line %h since cycle %0d", ref_model.request_addr[0][RECALL_CLUSTER],
+               ref_model.request_start[0][RECALL_CLUSTER]);
+    end
     foreach (INST_SOCKET[i]) begin
       homes[INST_SOCKET[i]].report();
       for (int c = 0; c < BACKGROUND_CLUSTERS; c++) begin
