@@ -20,6 +20,7 @@ module tsy_cxs_port
     output tsy_cxs_state_e tx_state_o,
     output tsy_cxs_state_e rx_state_o,
     output logic           tx_deact_hint_o,
+    output logic           halt_o,
     output tsy_link_err_t  err_o,
 
     // TX flits from the flit packer
@@ -99,6 +100,7 @@ module tsy_cxs_port
 
   assign tx_force_stop = !link_en_i || halt_q;
   assign rx_force_stop = !link_en_i || halt_q;
+  assign halt_o        = halt_q;
 
   // ===========================================================================
   // Transmitter

@@ -116,7 +116,9 @@ module tsy_link_agent
       .dlv_pkt_o  (dlv_pkt_o)
   );
 
-  assign staged_idle_o = inj_idle && (packer_idle == '1);
+  // Idle also waits for every packet sent to leave the peer, and for the own
+  // receive buffers to empty, so that nothing is on a link when all report idle
+  assign staged_idle_o = inj_idle && (packer_idle == '1) && (rx_empty_o == '1);
 
   // ===========================================================================
   // Ports
@@ -148,6 +150,7 @@ module tsy_link_agent
     logic                                peer_up;
 
     // Status
+    logic                                cxs_halt;
     tsy_link_err_t                       cxs_err;
     tsy_link_err_t                       rxb_err;
     logic                                link_down_req;
@@ -175,9 +178,11 @@ module tsy_link_agent
     end
 
     assign link_en       = link_en_i[p] && !fault_q;
-    // Only a fault takes the port out of routing. A cleared LINK_EN keeps
-    // copies staged in the packer for the next link-up.
-    assign port_up[p]    = !fault_q;
+    // A port disabled by software, held down by a receive fault or halted by
+    // a link error is absent. Its router copies are dropped, the packer
+    // discards what it had staged, and the receive buffer drops a packet left
+    // half received, so no head of another port waits on it.
+    assign port_up[p]    = link_en && !cxs_halt;
     assign both_run      = (tx_state_o[p] == CXS_RUN) && (rx_state_o[p] == CXS_RUN);
     assign lc_up_req     = link_req_i[p] && both_run;
 
@@ -230,6 +235,7 @@ module tsy_link_agent
         .tx_state_o           (tx_state_o[p]),
         .rx_state_o           (rx_state_o[p]),
         .tx_deact_hint_o      (peer_deact_hint_o[p]),
+        .halt_o               (cxs_halt),
         .err_o                (cxs_err),
         .tx_flit_valid_i      (tx_flit_valid),
         .tx_flit_ready_o      (tx_flit_ready),
@@ -281,7 +287,7 @@ module tsy_link_agent
         .clk_i            (clk_i),
         .rst_ni           (rst_ni),
         .socket_id_i      (socket_id_i),
-        .link_en_i        (link_en),
+        .link_en_i        (port_up[p]),
         .lc_up_req_i      (lc_up_req),
         .link_up_i        (link_up_i[p]),
         .crd_idle_i       (crd_idle_i),
@@ -313,7 +319,7 @@ module tsy_link_agent
     tsy_rx_buffer u_rx_buffer (
         .clk_i               (clk_i),
         .rst_ni              (rst_ni),
-        .link_en_i           (link_en),
+        .link_en_i           (port_up[p]),
         .rx_flit_valid_i     (rx_flit_valid),
         .rx_flit_data_i      (rx_flit_data),
         .rx_flit_cntl_i      (rx_flit_cntl),

@@ -293,9 +293,13 @@ package link_plane_pkg;
     int unsigned end_error_count [NUM_LINKS];
     int unsigned data_flip_count [NUM_LINKS];
 
+    // Links whose ports are absent: copies routed over them are dropped
+    link_mask_t  dead_links;
+
     function new();
-      next_id = 1;
-      pending = 0;
+      next_id    = 1;
+      pending    = 0;
+      dead_links = '0;
       foreach (per_seq[s]) begin
         per_seq[s] = 0;
       end
@@ -407,6 +411,14 @@ package link_plane_pkg;
       by_id[id] = rec;
       pending += $countones(rec.dst_mask);
       injected_count++;
+      if ((rec.link_mask & dead_links) != '0) begin
+        for (int unsigned k = 0; k < NUM_LINKS; k++) begin
+          if (dead_links[k]) begin
+            excuse(rec, beyond(rec, k));
+          end
+        end
+        rec.disturbed = 1'b1;
+      end
     endfunction
 
     function void saw_on_link(int unsigned link, tsy_hdr_t hdr);
@@ -565,17 +577,12 @@ package link_plane_pkg;
     // A link taken down or a socket reset: every delivery routed over one of
     // the links and still undelivered may be lost. The testbench calls this
     // when the links go down and again just before software sets LINK_EN,
-    // so the window ends there. Packets that the socket kept_src accepted
-    // from cycle kept_from on are kept out of the window.
-    function int unsigned excuse_links(link_mask_t links, int kept_src = -1,
-                                       longint unsigned kept_from = 0);
+    // so the window ends there.
+    function int unsigned excuse_links(link_mask_t links);
       int unsigned count;
       socket_mask_t mask;
       count = 0;
       foreach (by_id[id]) begin
-        if (int'(by_id[id].src) == kept_src && by_id[id].inject_cycle >= kept_from) begin
-          continue;
-        end
         if ((by_id[id].link_mask & links) != '0) begin
           mask = '0;
           for (int unsigned k = 0; k < NUM_LINKS; k++) begin

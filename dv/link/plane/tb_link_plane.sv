@@ -814,8 +814,11 @@ module tb_link_plane;
     for (int s = 0; s < socket_count; s++) begin
       queue_random(s, 150, 50);
     end
-    queue_hop(k, 40, 50);
     step(rand_range(20, 200));
+
+    // Packets for the link are queued just before the fault is armed, so
+    // that the link still carries some when it is
+    queue_hop(k, 40, 50);
     cntl_before = err_cntl_hits[sink][port];
     request_fault(k, kind, 5000, done);
     hold_all(1'b1);
@@ -975,6 +978,134 @@ module tb_link_plane;
     $display("link faults: %0d deliveries excused", excused_report);
   endtask
 
+  // A link faulted at one end and left down while the others carry traffic.
+  // The far end halts after its own link error, and both ends must drop what
+  // they would send on it instead of holding broadcasts on their other ports.
+  task automatic test_peer_fault();
+    int unsigned k;
+    int unsigned r;
+    int unsigned sink;
+    int unsigned peer;
+    int unsigned port;
+    int unsigned waited;
+    int unsigned excused;
+    bit          done;
+
+    set_latency(1, 6);
+    bring_up('1);
+    set_inject(100);
+    for (int s = 0; s < socket_count; s++) begin
+      queue_random(s, 100, 50);
+    end
+    step(rand_range(50, 300));
+
+    k    = rand32() % NUM_LINKS;
+    r    = reverse_link(k);
+    sink = link_sink(k);
+    peer = link_source(k);
+    port = link_port(k);
+    err_allow[sink][port] = '1;
+    err_allow[peer][port] = '1;
+    queue_hop(k, 40, 50);
+    request_fault(k, FAULT_HDR, 5000, done);
+    if (!done) begin
+      fail($sformatf("link %0d: header fault found no flit to apply to", k));
+      return;
+    end
+    mon_enable[k] = 1'b0;
+    mon_enable[r] = 1'b0;
+    sb.dead_links = (link_mask_t'(1) << k) | (link_mask_t'(1) << r);
+    excused       = sb.excuse_links(sb.dead_links);
+
+    // The peer records its own link error and stays in STOP
+    waited = 0;
+    while (!((err_seen[peer][port].out_of_sequence || err_seen[peer][port].deact_timeout) &&
+             tx_state[peer][port] == CXS_STOP && rx_state[peer][port] == CXS_STOP) &&
+           waited < int'(DEACT_CYCLES) + 3000) begin
+      step();
+      waited++;
+    end
+    if (!(err_seen[peer][port].out_of_sequence || err_seen[peer][port].deact_timeout)) begin
+      fail($sformatf("socket %0d port %0d: no link error at the peer of a faulted link (seen %b)",
+                     peer, port, err_seen[peer][port]));
+    end else if (tx_state[peer][port] != CXS_STOP || rx_state[peer][port] != CXS_STOP) begin
+      fail($sformatf("socket %0d port %0d: peer of a faulted link not in STOP (tx %s rx %s)",
+                     peer, port, tx_state[peer][port].name(), rx_state[peer][port].name()));
+    end else begin
+      passed_check();
+    end
+    $display("cycle %0d: link %0d->%0d faulted, peer error %b after %0d cycles, %0d deliveries at risk",
+             cycle, peer, sink, err_seen[peer][port], waited, excused);
+
+    // Traffic goes on without software touching the faulted link
+    for (int round = 0; round < 3; round++) begin
+      for (int s = 0; s < socket_count; s++) begin
+        queue_random(s, 200, 50);
+      end
+      drain(60000, "with a faulted link left down");
+    end
+    if (link_ack[sink][port] !== 1'b0 || link_ack[peer][port] !== 1'b0) begin
+      fail($sformatf("link %0d->%0d: acknowledged while left down", peer, sink));
+    end else begin
+      passed_check();
+    end
+
+    // Software recovers the link, which then carries traffic again
+    take_down(k);
+    step(4 * max_latency() + 100);
+    excused += sb.excuse_links(sb.dead_links);
+    sb.dead_links = '0;
+    bring_up(link_mask_t'(1) << k);
+    err_allow[sink][port] = '0;
+    err_allow[peer][port] = '0;
+    for (int s = 0; s < socket_count; s++) begin
+      queue_random(s, 200, 50);
+    end
+    queue_hop(k, 40, 50);
+    queue_hop(r, 40, 50);
+    drain(40000, "after the faulted link returns");
+    $display("faulted link: %0d deliveries excused", excused);
+  endtask
+
+  // One link left disabled by software while the others carry traffic
+  task automatic test_disabled();
+    int unsigned k;
+    int unsigned r;
+
+    set_latency(1, 6);
+    k = rand32() % NUM_LINKS;
+    r = reverse_link(k);
+    sb.dead_links = (link_mask_t'(1) << k) | (link_mask_t'(1) << r);
+    bring_up(~sb.dead_links);
+    set_inject(100);
+    $display("cycle %0d: link %0d<->%0d left disabled", cycle, link_source(k), link_sink(k));
+
+    for (int round = 0; round < 3; round++) begin
+      for (int s = 0; s < socket_count; s++) begin
+        queue_random(s, 200, 50);
+      end
+      queue_hop(k, 20, 50);
+      drain(60000, "with one link disabled");
+    end
+    if (tx_state[link_source(k)][link_port(k)] != CXS_STOP || link_down[link_source(k)][link_port(k)] !== 1'b1 ||
+        tx_state[link_source(r)][link_port(r)] != CXS_STOP || link_down[link_source(r)][link_port(r)] !== 1'b1) begin
+      fail($sformatf("link %0d<->%0d: disabled ports not in STOP with LINK_DOWN set", link_source(k), link_sink(k)));
+    end else begin
+      passed_check();
+    end
+
+    // Enabled later, the link carries everything routed over it
+    sb.dead_links = '0;
+    bring_up(link_mask_t'(1) << k);
+    for (int s = 0; s < socket_count; s++) begin
+      queue_random(s, 200, 50);
+    end
+    queue_hop(k, 40, 50);
+    queue_hop(r, 40, 50);
+    drain(40000, "after the disabled link is enabled");
+    $display("disabled link: %0d deliveries excused", sb.excused_marked);
+  endtask
+
   task automatic test_reset();
     int unsigned victim;
     int unsigned neighbor;
@@ -984,7 +1115,6 @@ module tb_link_plane;
     bit          refused;
     tsy_pkt_t    pkt;
     link_mask_t  links;
-    longint unsigned released;
 
     set_latency(1, 6);
     bring_up('1);
@@ -1017,6 +1147,7 @@ module tb_link_plane;
       inj_q[victim][c].delete();
     end
     excused = sb.excuse_links(links);
+    sb.dead_links = links;
     $display("cycle %0d: socket %0d reset, %0d deliveries at risk", cycle, victim, excused);
     step(10);
 
@@ -1028,7 +1159,6 @@ module tb_link_plane;
     end
     inj_valid[victim] = '1;
     rst_n[victim]     = 1'b1;
-    released          = cycle;
     @(posedge clk);
     refused = (inj_ready[victim] != '1);
     #1;
@@ -1064,7 +1194,8 @@ module tb_link_plane;
       take_down(link_index(victim, d));
     end
     step(4 * max_latency() + 100);
-    excused += sb.excuse_links(links, victim, released);
+    excused += sb.excuse_links(links);
+    sb.dead_links = '0;
     bring_up(links);
     for (int d = 0; d < port_count; d++) begin
       err_allow[victim][d]            = '0;
@@ -1076,15 +1207,22 @@ module tb_link_plane;
       queue_random(s, 100, 50);
     end
     drain(40000, "after reset");
+    // The victim's ports are absent until LINK_EN is set again, so what it
+    // took in the meantime is discarded and must not reach a socket
     for (int c = 0; c < class_count; c++) begin
       if (!sb.by_id.exists(ids[c])) begin
         fail($sformatf("socket %0d: packet of class %0d offered in the first cycle after reset never taken",
                        victim, c));
+      end else if (sb.by_id[ids[c]].got_mask != '0) begin
+        fail($sformatf("socket %0d: packet of class %0d taken while every link was disabled reached sockets %b",
+                       victim, c, sb.by_id[ids[c]].got_mask));
+      end else begin
+        passed_check();
       end
     end
     excused_report = excused;
-    $display("reset window: a delivery may be missing only if its route crosses one of socket %0d's six link directions and the packet was accepted before LINK_EN was set again, never for a packet socket %0d accepted after its reset",
-             victim, victim);
+    $display("reset window: a delivery may be missing only if its route crosses one of socket %0d's six link directions and the packet was accepted before LINK_EN was set again",
+             victim);
     $display("reset window: %0d deliveries excused (first-cycle injection %s)",
              excused, refused ? "refused at first" : "taken");
   endtask
@@ -1228,12 +1366,14 @@ module tb_link_plane;
     step(5);
 
     case (test_name)
-      "smoke":    test_smoke();
-      "random":   test_random();
-      "perf":     test_perf();
-      "faults":   test_faults();
-      "reset":    test_reset();
-      "reserved": test_reserved();
+      "smoke":      test_smoke();
+      "random":     test_random();
+      "perf":       test_perf();
+      "faults":     test_faults();
+      "reset":      test_reset();
+      "reserved":   test_reserved();
+      "peer_fault": test_peer_fault();
+      "disabled":   test_disabled();
       default:    fail($sformatf("unknown test %s", test_name));
     endcase
 

@@ -33,6 +33,7 @@ module tb_cxs_link;
   tsy_cxs_state_e tx_state[2];
   tsy_cxs_state_e rx_state[2];
   wire [1:0] tx_hint_seen;
+  wire [1:0] halt;
   tsy_link_err_t err[2];
 
   logic [1:0] snd_valid;
@@ -92,6 +93,7 @@ module tb_cxs_link;
         .tx_state_o           (tx_state[s]),
         .rx_state_o           (rx_state[s]),
         .tx_deact_hint_o      (tx_hint_seen[s]),
+        .halt_o               (halt[s]),
         .err_o                (err[s]),
         .tx_flit_valid_i      (snd_valid[s]),
         .tx_flit_ready_o      (snd_ready[s]),
@@ -573,6 +575,32 @@ module tb_cxs_link;
             end
           end
         end
+      end
+    end
+  end
+
+  // The halt rises with a sequence or time-out event, which is reported a
+  // cycle after the port acts on it, and holds until the enable is cleared
+  for (genvar s = 0; s < 2; s++) begin : g_halt
+    logic enable_q;
+    logic halt_q;
+
+    always @(posedge clk or negedge rst_n[s]) begin
+      if (!rst_n[s]) begin
+        enable_q <= 1'b0;
+        halt_q   <= 1'b0;
+      end else begin
+        if (halt[s] !== (enable_q && (halt_q || err[s].out_of_sequence || err[s].deact_timeout))) begin
+          fail($sformatf("side %0d halt_o %b after halt %b, enable %b and error %b", s, halt[s],
+                         halt_q, enable_q, err[s]));
+        end else if (halt_q && halt[s] && (tx_state[s] != CXS_STOP || rx_state[s] != CXS_STOP)) begin
+          fail($sformatf("side %0d halted with tx %s rx %s", s, tx_state[s].name(),
+                         rx_state[s].name()));
+        end else begin
+          checks++;
+        end
+        enable_q <= link_en[s];
+        halt_q   <= halt[s];
       end
     end
   end

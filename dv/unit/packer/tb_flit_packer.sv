@@ -159,7 +159,6 @@ module tb_flit_packer;
   typedef struct {
     tsy_pkt_t    pkt;
     bit          expect_error;
-    bit          droppable;
     int unsigned id;
     int unsigned cycle_in;
   } expect_t;
@@ -514,12 +513,6 @@ module tb_flit_packer;
     ready_since_start = 1'b1;
     check_starvation(q);
 
-    // Packets flushed by a link drop may be missing at the front only
-    while (expected[q].size() != 0 && expected[q][0].droppable && !same_packet(
-        expected[q][0], hdr, line
-    )) begin
-      void'(expected[q].pop_front());
-    end
     if (expected[q].size() == 0) begin
       fail($sformatf("queue %0d: packet %h not sent", q, hdr));
       return;
@@ -784,7 +777,6 @@ module tb_flit_packer;
         accepted[q]        = 1'b1;
         entry.pkt          = pkt[q];
         entry.expect_error = poison_next[q] && pkt[q].hdr.has_data;
-        entry.droppable    = 1'b0;
         entry.cycle_in     = cycle;
         entry.id           = pkt[q].hdr.addr[LINE_ADDR_W-1-:24];
         expected[q].push_back(entry);
@@ -844,10 +836,9 @@ module tb_flit_packer;
   endtask
 
   task automatic link_drop();
+    // Every staged packet is discarded, so none of them may be sent after the link returns
     link_en = 1'b0;
-    for (int q = 0; q < NUM_CQ; q++) begin
-      for (int i = 0; i < expected[q].size(); i++) expected[q][i].droppable = 1'b1;
-    end
+    for (int q = 0; q < NUM_CQ; q++) expected[q].delete();
     repeat ($urandom_range(
         2, 20
     )) begin

@@ -40,7 +40,7 @@ module tsy_flit_packer
     output tsy_cxs_cntl_t              tx_flit_cntl_o,
     output logic                       tx_packet_open_o,
 
-    // No packet staged and no flit on its way out
+    // No packet staged, no flit on its way out and none held by the peer
     output logic idle_o,
 
     // Counter events
@@ -108,7 +108,8 @@ module tsy_flit_packer
     ) u_stage (
         .clk_i       (clk_i),
         .rst_ni      (rst_ni),
-        .push_valid_i(pkt_valid_i[q] && active_q),
+        .flush_i     (!link_en_i),
+        .push_valid_i(pkt_valid_i[q] && active_q && link_en_i),
         .push_ready_o(stage_ready[q]),
         .push_pkt_i  (pkt_i[q]),
         .head_valid_o(head_valid[q]),
@@ -120,7 +121,8 @@ module tsy_flit_packer
     );
   end
 
-  assign pkt_ready_o = stage_ready & {NUM_CQ{active_q}};
+  // Staged packets are discarded while the link enable is low, and nothing is taken
+  assign pkt_ready_o = stage_ready & {NUM_CQ{active_q && link_en_i}};
 
   // Only the response and writeback queues hold lines
   assign unused_line_code = ^line_code[CQ_PER:CQ_REQ0];
@@ -140,6 +142,7 @@ module tsy_flit_packer
   logic [       NUM_CQ-1:0][1:0] hdr_take;
   logic [RXB_HDR_BANKS-1:0]      bank_take;
   logic [       NUM_DQ-1:0]      data_take;
+  logic                          credits_home;
 
   tsy_flit_packer_credits u_credits (
       .clk_i           (clk_i),
@@ -160,7 +163,8 @@ module tsy_flit_packer
       .hdr_shared_two_o(hdr_shared_two),
       .bank_one_o      (bank_one),
       .bank_prefer_o   (bank_prefer),
-      .data_one_o      (data_one)
+      .data_one_o      (data_one),
+      .all_home_o      (credits_home)
   );
 
   // ===========================================================================
@@ -244,8 +248,13 @@ module tsy_flit_packer
       .count_o     (out_count)
   );
 
+  // Idle also waits for the peer to free every packet sent
+  logic pipe_empty;
+
+  assign pipe_empty      = (staged == '0) && !flit_valid && !build_valid && !out_valid;
+
   assign out_empty       = !out_valid;
-  assign idle_o          = (staged == '0) && !flit_valid && !build_valid && !out_valid;
+  assign idle_o          = pipe_empty && credits_home;
   assign tx_flit_valid_o = out_valid && !flushing;
   assign tx_flit_data_o  = out_head.data;
   assign tx_flit_cntl_o  = out_head.cntl;

@@ -32,7 +32,10 @@ module tsy_flit_packer_credits
     output logic                     hdr_shared_two_o,
     output logic [RXB_HDR_BANKS-1:0] bank_one_o,
     output logic                     bank_prefer_o,
-    output logic [       NUM_DQ-1:0] data_one_o
+    output logic [       NUM_DQ-1:0] data_one_o,
+
+    // Every packet sent has left the peer receive buffer
+    output logic all_home_o
 );
 
   localparam int unsigned RSV_W = 4;
@@ -180,6 +183,9 @@ module tsy_flit_packer_credits
       data_one_o[d] = (data_rsv_q[d] != '0) || (data_shared_q != '0);
     end
   end
+
+  // Every stored packet holds one bank credit until it leaves the peer buffer
+  assign all_home_o = !init_seen_q || (bank_q == {RXB_HDR_BANKS{CRD_CNT_W'(RXB_HDR_PER_BANK)}});
 
   // ===========================================================================
   // Assertions

@@ -13,6 +13,9 @@ module tsy_flit_packer_stage
     input logic clk_i,
     input logic rst_ni,
 
+    // Discard every staged packet
+    input logic flush_i,
+
     // Packets from the router
     input  logic     push_valid_i,
     output logic     push_ready_o,
@@ -38,8 +41,11 @@ module tsy_flit_packer_stage
   tsy_pk_entry_t                                  push_entry;
   tsy_pk_entry_t                                  fifo_entry;
   logic                                           fifo_valid;
+  logic                                           fifo_ready;
   logic                                           fifo_pop;
-  logic          [$clog2(STAGE_FIFO_DEPTH+1)-1:0] unused_fifo_count;
+  logic          [$clog2(STAGE_FIFO_DEPTH+1)-1:0] fifo_count;
+  logic                                           dropping;
+  logic                                           drop_q;
 
   assign push_entry.end_error = push_pkt_i.end_error;
   assign push_entry.hdr       = push_pkt_i.hdr;
@@ -50,14 +56,27 @@ module tsy_flit_packer_stage
   ) u_fifo (
       .clk_i       (clk_i),
       .rst_ni      (rst_ni),
-      .push_valid_i(push_valid_i),
-      .push_ready_o(push_ready_o),
+      .push_valid_i(push_valid_i && !dropping),
+      .push_ready_o(fifo_ready),
       .push_data_i (push_entry),
       .pop_valid_o (fifo_valid),
       .pop_ready_i (fifo_pop),
       .pop_data_o  (fifo_entry),
-      .count_o     (unused_fifo_count)
+      .count_o     (fifo_count)
   );
+
+  assign push_ready_o = fifo_ready && !dropping;
+
+  // A flush empties the FIFO one entry a cycle, so it is held until the last one is out
+  assign dropping = flush_i || drop_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      drop_q <= 1'b0;
+    end else begin
+      drop_q <= dropping && (fifo_count > 1);
+    end
+  end
 
   // ===========================================================================
   // Window of two
@@ -70,7 +89,7 @@ module tsy_flit_packer_stage
   logic          [1:0] held;
   logic          [1:0] avail;
 
-  assign fifo_pop = fifo_valid && !window_valid_q[1];
+  assign fifo_pop = fifo_valid && (dropping || !window_valid_q[1]);
 
   always_comb begin
     held              = 2'(window_valid_q[0]) + 2'(window_valid_q[1]);
@@ -79,8 +98,8 @@ module tsy_flit_packer_stage
     compact[1]        = window_valid_q[1] ? window_q[1] : fifo_entry;
     compact[2]        = fifo_entry;
 
-    window_valid_d[0] = (avail > pop_count_i);
-    window_valid_d[1] = (avail > pop_count_i + 2'd1);
+    window_valid_d[0] = !dropping && (avail > pop_count_i);
+    window_valid_d[1] = !dropping && (avail > pop_count_i + 2'd1);
     unique case (pop_count_i)
       2'd0: begin
         window_d[0] = compact[0];
@@ -164,6 +183,10 @@ module tsy_flit_packer_stage
         write_ptr_q  <= '0;
         read_ptr_q   <= '0;
         line_count_q <= '0;
+      end else if (dropping) begin
+        write_ptr_q  <= '0;
+        read_ptr_q   <= '0;
+        line_count_q <= '0;
       end else begin
         if (line_write_q) begin
           write_ptr_q <= (write_ptr_q == LINE_PTR_W'(LINE_DEPTH - 1)) ? '0 : write_ptr_q + 1'b1;
@@ -207,6 +230,7 @@ module tsy_flit_packer_stage
   // ===========================================================================
 
   `TSY_ASSERT(a_pop_held, pop_count_i <= held, clk_i, rst_ni)
+  `TSY_ASSERT_IF(a_drop_quiet, dropping, pop_count_i == '0 && !line_pop_i, clk_i, rst_ni)
   `TSY_ASSERT(a_window_order, window_valid_q[1] |-> window_valid_q[0], clk_i, rst_ni)
   `TSY_ASSERT_KNOWN(a_head_valid_known, head_valid_o, clk_i, rst_ni)
 
