@@ -35,89 +35,54 @@ module tsy_trk_miss_pick #(
   // Helpers
   // ===========================================================================
 
-  function automatic group_vec_t decode(local_idx_t idx);
-    decode = '0;
-    decode[idx] = 1'b1;
-  endfunction
-
-  // Entries above idx, empty for the last one
-  function automatic group_vec_t above(local_idx_t idx);
-    above = ~((decode(idx) << 1) - 1'b1);
-  endfunction
-
-  function automatic local_idx_t lowest(group_vec_t vec);
-    lowest = '0;
-    for (int i = GROUP - 1; i >= 0; i--) begin
-      if (vec[i]) begin
-        lowest = LOCAL_W'(i);
-      end
-    end
+  function automatic group_vec_t lowest(group_vec_t vec);
+    lowest = vec & ~(vec - 1'b1);
   endfunction
 
   // First set bit at or above the start mask, wrapping round
-  function automatic local_idx_t first_from(group_vec_t vec, group_vec_t start);
+  function automatic group_vec_t first_from(group_vec_t vec, group_vec_t start);
     first_from = ((vec & start) != '0) ? lowest(vec & start) : lowest(vec);
   endfunction
 
+  // Entries above a one-hot, empty for the last one
+  function automatic group_vec_t above(group_vec_t onehot);
+    above = ~((onehot << 1) - 1'b1);
+  endfunction
+
+  function automatic local_idx_t encode(group_vec_t onehot);
+    encode = '0;
+    for (int unsigned i = 0; i < GROUP; i++) begin
+      encode |= {LOCAL_W{onehot[i]}} & LOCAL_W'(i);
+    end
+  endfunction
+
   // ===========================================================================
-  // Group candidates
+  // Group winners
   // ===========================================================================
-  // Each group keeps two registered candidates: the first wanting entry from
-  // its pointer, used while the group waits, and the first after the current
-  // choice, used in the cycle after the group was taken. The second lets one
-  // group give an entry every cycle although its choice is a cycle old.
+  // Every group finds its own winner from its own pointer while the groups
+  // that want compete round-robin, so no search spans all N entries.
 
   logic       [PADDED-1:0] want_all;
   group_vec_t              want_group  [GROUPS];
   group_vec_t              start_q     [GROUPS];
-  logic                    stay_valid_q[GROUPS];
-  local_idx_t              stay_idx_q  [GROUPS];
-  logic                    move_valid_q[GROUPS];
-  local_idx_t              move_idx_q  [GROUPS];
-  logic       [GROUPS-1:0] taken_q;
+  local_idx_t              win_idx     [GROUPS];
+  group_vec_t              win_onehot  [GROUPS];
+  logic       [GROUPS-1:0] group_wants;
   logic       [GROUPS-1:0] taken;
-  logic                    cur_valid   [GROUPS];
-  local_idx_t              cur_idx     [GROUPS];
-  group_vec_t              cur_onehot  [GROUPS];
-  logic       [GROUPS-1:0] ready;
 
   assign want_all = PADDED'(want_i);
 
   for (genvar g = 0; g < GROUPS; g++) begin : g_group
-    group_vec_t move_want;
-    group_vec_t move_start;
-
-    assign want_group[g] = want_all[g*GROUP+:GROUP];
-
-    // Current choice
-    assign cur_valid[g]  = taken_q[g] ? move_valid_q[g] : stay_valid_q[g];
-    assign cur_idx[g]    = taken_q[g] ? move_idx_q[g] : stay_idx_q[g];
-    assign cur_onehot[g] = decode(cur_idx[g]);
-
-    // The choice is a cycle old, so it is offered only while it still wants
-    assign ready[g]      = cur_valid[g] && ((want_group[g] & cur_onehot[g]) != '0);
-
-    // Candidate for the cycle after a take
-    assign move_want     = want_group[g] & ~cur_onehot[g];
-    assign move_start    = above(cur_idx[g]);
+    assign want_group[g]  = want_all[g*GROUP+:GROUP];
+    assign group_wants[g] = (want_group[g] != '0);
+    assign win_onehot[g]  = first_from(want_group[g], start_q[g]);
+    assign win_idx[g]     = encode(win_onehot[g]);
 
     always_ff @(posedge clk_i or negedge rst_ni) begin
       if (!rst_ni) begin
-        start_q[g]      <= '1;
-        stay_valid_q[g] <= 1'b0;
-        stay_idx_q[g]   <= '0;
-        move_valid_q[g] <= 1'b0;
-        move_idx_q[g]   <= '0;
-        taken_q[g]      <= 1'b0;
-      end else begin
-        if (taken[g]) begin
-          start_q[g] <= move_start;
-        end
-        stay_valid_q[g] <= (want_group[g] != '0);
-        stay_idx_q[g]   <= first_from(want_group[g], start_q[g]);
-        move_valid_q[g] <= (move_want != '0);
-        move_idx_q[g]   <= first_from(move_want, move_start);
-        taken_q[g]      <= taken[g];
+        start_q[g] <= '1;
+      end else if (taken[g]) begin
+        start_q[g] <= above(win_onehot[g]);
       end
     end
   end
@@ -140,7 +105,7 @@ module tsy_trk_miss_pick #(
   ) u_group_arb (
       .clk_i      (clk_i),
       .rst_ni     (rst_ni),
-      .req_i      (ready),
+      .req_i      (group_wants),
       .advance_i  (take),
       .gnt_o      (group_grant),
       .gnt_idx_o  (group_idx),
@@ -152,7 +117,7 @@ module tsy_trk_miss_pick #(
   always_comb begin
     grant_local = '0;
     for (int g = 0; g < GROUPS; g++) begin
-      grant_local |= {LOCAL_W{group_grant[g]}} & cur_idx[g];
+      grant_local |= {LOCAL_W{group_grant[g]}} & win_idx[g];
     end
   end
 
@@ -161,7 +126,7 @@ module tsy_trk_miss_pick #(
   assign taken = take ? group_grant : '0;
 
   for (genvar i = 0; i < N; i++) begin : g_take
-    assign take_o[i] = taken[i/GROUP] && cur_onehot[i/GROUP][i%GROUP];
+    assign take_o[i] = taken[i/GROUP] && win_onehot[i/GROUP][i%GROUP];
   end
 
   // ===========================================================================
