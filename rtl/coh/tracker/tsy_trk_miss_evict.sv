@@ -90,7 +90,6 @@ module tsy_trk_miss_evict
   // Split of the tokens between the persistent requester and the home
   logic [          S-1:0][TOKEN_W-1:0] peer_tokens_q;
   logic [          S-1:0]              peer_owner_q;
-  logic [          S-1:0]              peer_send_q;
   logic [          S-1:0][TOKEN_W-1:0] home_tokens_q;
   logic [          S-1:0]              home_owner_q;
   logic [          S-1:0]              home_send_q;
@@ -661,7 +660,6 @@ module tsy_trk_miss_evict
         kept_q[s]        <= keep_owner[s];
         peer_tokens_q[s] <= plan_peer_tokens[s];
         peer_owner_q[s]  <= plan_peer_owner[s];
-        peer_send_q[s]   <= !keep_owner[s] && (plan_peer_tokens[s] != '0);
         home_tokens_q[s] <= plan_home_tokens[s];
         home_owner_q[s]  <= plan_home_owner[s];
         home_send_q[s]   <= !keep_owner[s] && (plan_home_tokens[s] != '0);
@@ -674,7 +672,7 @@ module tsy_trk_miss_evict
 
   logic unused_evict;
 
-  assign unused_evict = ^{tag_grant, snoop_grant, send_grant, wake_want, peer_send_q, rsp_q.addr,
+  assign unused_evict = ^{tag_grant, snoop_grant, send_grant, rsp_q.addr,
                           rsp_q.way, rsp_q.state, rsp_q.agent, lookup_i.active};
 
   // ===========================================================================
