@@ -547,8 +547,12 @@ module tsy_trk_miss_evict
           if (rsp_here) begin
             unique case (rsp_q.status)
               TRS_ACQUIRED: begin
-                lookup_want_d[s] = 1'b1;
-                phase_d[s] = (rsp_q.fields.presence != '0) ? EPH_SNOOP_REQ : EPH_DECIDE;
+                if (rsp_q.fields.presence != '0) begin
+                  phase_d[s] = EPH_SNOOP_REQ;
+                end else begin
+                  phase_d[s]       = EPH_DECIDE;
+                  lookup_want_d[s] = 1'b1;
+                end
               end
               TRS_ALLOCATED: begin
                 phase_d[s] = EPH_REL_REQ;
@@ -564,9 +568,12 @@ module tsy_trk_miss_evict
             phase_d[s] = EPH_SNOOP;
           end
         end
+        // The table is asked only once the copies are gone, since a snoop
+        // can take long enough for another socket's request to activate
         EPH_SNOOP: begin
           if (snoop_done_valid_i && (snoop_done_slot_i == EVICT_IDX_W'(s))) begin
-            phase_d[s] = EPH_DECIDE;
+            phase_d[s]       = EPH_DECIDE;
+            lookup_want_d[s] = 1'b1;
           end
         end
         EPH_DECIDE: begin
