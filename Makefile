@@ -19,7 +19,7 @@ SHIPPED = tsy_link_agent:rtl/tsy_link_agent.f \
           tsy_scb:rtl/scb.f
 
 
-.PHONY: all lint test elab synth model sim mutants clean
+.PHONY: all lint test elab synth model sim mutants coverage clean
 
 all: lint test elab
 
@@ -83,6 +83,15 @@ synth: | $(BUILD)
 # -----------------------------------------------------------------------------
 mutants: | $(BUILD)
 	dv/mutants/run_mutants.py $(BUILD)/mutants $(JOBS)
+
+# -----------------------------------------------------------------------------
+# Line and branch coverage of the unit testbenches in Verilator, outside CI
+# -----------------------------------------------------------------------------
+coverage: | $(BUILD)
+	@status=0; VERILATOR_COVERAGE=1 TEST_LISTS='dv/unit/*/tests.list' \
+	  dv/bin/run_tests $(BUILD)/coverage verilator $(JOBS) "$(TESTS)" || status=1; \
+	dv/bin/coverage_summary $(BUILD)/coverage/coverage | tee $(BUILD)/coverage/summary.txt || status=1; \
+	exit $$status
 
 # -----------------------------------------------------------------------------
 # Protocol models, outside CI
