@@ -661,6 +661,10 @@ class plane_home;
   int unsigned        next_txn;
   bit                 txn_busy [256];
   int unsigned        memory_latency;
+  int unsigned        write_latency;
+
+  // A stalled home leaves every queued request unserved
+  bit                 stalled;
 
   longint unsigned    home_snoops;
   longint unsigned    retries;
@@ -674,6 +678,8 @@ class plane_home;
     answers        = new();
     answers.retry_is_snoop = 1;
     memory_latency = 80;
+    write_latency  = 4;
+    stalled        = 0;
   endfunction
 
   function home_line line_of(logic [LINE_ADDR_W-1:0] addr);
@@ -775,6 +781,9 @@ class plane_home;
     bit          done;
     line = line_of(addr);
     while (line.queue.size() > 0) begin
+      while (stalled) begin
+        tick();
+      end
       entry = line.queue.pop_front();
       serve(entry, done);
       if (!done) begin
@@ -1030,7 +1039,7 @@ class plane_home;
         memory[entry.addr] = dat.data;
         bridge_writes++;
         trace(entry.addr, $sformatf("home %0d memory written by the bridge", socket));
-        idle(4);
+        idle(write_latency);
         mesh.send(CH_RSP, rsp_flit(HOME_NODE, entry.src, entry.txn, MRSP_WRITE_ACK, MST_I, 0));
       end
 

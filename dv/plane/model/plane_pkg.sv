@@ -195,12 +195,21 @@ package plane_pkg;
     longint unsigned owner_since;
     int unsigned     pdeacts    [NUM_SOCKETS];
 
+    // Eviction and recall: a bridge's MSNP_CLEAN_INV since the socket last
+    // received tokens, the home's own recall, and writes open at its home
+    bit              clean_inv  [NUM_SOCKETS];
+    bit              recall_active;
+    bit              recall_yielded;
+    longint unsigned recall_cycle;
+    int unsigned     home_writes;
+
     function new(logic [LINE_ADDR_W-1:0] addr);
       for (int s = 0; s < NUM_SOCKETS; s++) begin
         held[s]       = 0;
         pact_valid[s] = 0;
         pacts[s]      = '{0, 0};
         pdeacts[s]    = 0;
+        clean_inv[s]  = 0;
         for (int c = 0; c < NUM_CLUSTERS; c++) begin
           copy[s][c] = MST_I;
         end
@@ -210,6 +219,10 @@ package plane_pkg;
       owner_flight        = 0;
       owner_since         = 0;
       flight              = 0;
+      recall_active       = 0;
+      recall_yielded      = 0;
+      recall_cycle        = 0;
+      home_writes         = 0;
       value               = initial_value(addr);
     endfunction
   endclass
@@ -257,6 +270,15 @@ package plane_pkg;
     longint unsigned completed     [NUM_SOCKETS];
     longint unsigned completed_bridge [NUM_SOCKETS];
 
+    // Token cache evictions per socket: tokens sent home on CLS_WB after the
+    // bridge snooped the line out of its clusters
+    longint unsigned tc_evictions  [NUM_SOCKETS];
+
+    // Lines of the bridge's MREQ_WRITE_LINE requests still waiting for
+    // MRSP_WRITE_ACK, by socket and txn
+    logic [LINE_ADDR_W-1:0] write_line [NUM_SOCKETS][256];
+    bit              write_open    [NUM_SOCKETS][256];
+
     // Cover points, counted by name and reported at the end
     int unsigned     cover_count [string];
 
@@ -276,6 +298,10 @@ package plane_pkg;
         recalled[s]         = 0;
         completed[s]        = 0;
         completed_bridge[s] = 0;
+        tc_evictions[s]     = 0;
+        for (int txn = 0; txn < 256; txn++) begin
+          write_open[s][txn] = 0;
+        end
         for (int c = 0; c < NUM_CLUSTERS; c++) begin
           request_open[s][c]   = 0;
           request_bridge[s][c] = 0;
@@ -311,7 +337,9 @@ package plane_pkg;
                 "cp_persistent_two_active", "cp_store_remote", "cp_store_home",
                 "cp_persistent_read", "cp_persistent_write", "cp_persistent_marked",
                 "cp_tokens_to_persistent", "cp_late_response", "cp_queued_at_deact",
-                "cp_split_at_escalation"};
+                "cp_split_at_escalation", "cp_tc_evict", "cp_tc_evict_owner", "cp_recall",
+                "cp_recall_dirty", "cp_recall_under_persistent", "cp_recall_transient_race",
+                "cp_recall_writeback"};
       foreach (names[i]) begin
         if (!cover_count.exists(names[i])) begin
           cover_count[names[i]] = 0;
@@ -479,6 +507,9 @@ package plane_pkg;
       end
       if (!outbound && socket != hdr.src) begin
         if (activate) begin
+          if (socket == home_of(hdr.addr) && line.recall_active) begin
+            line.recall_yielded = 1;
+          end
           table_activate(socket, hdr.src, slot, hdr.addr, hdr.pwrite);
         end else begin
           table_deactivate(socket, hdr.src, slot, hdr.addr);
@@ -493,6 +524,13 @@ package plane_pkg;
       end
       trace(hdr.addr, $sformatf("%s from %0d slot %0d write %0d", activate ? "OP_PACT" : "OP_PDEACT",
                                 socket, slot, hdr.pwrite));
+
+      if (slot == PT_RECALL_SLOT) begin
+        check(socket == home_of(hdr.addr) && (hdr.pwrite || !activate), SRC_REF,
+              $sformatf("line %h: socket %0d sends %s in the recall entry, write %0d", hdr.addr, socket,
+                        activate ? "OP_PACT" : "OP_PDEACT", hdr.pwrite));
+        observe_recall(socket, activate, hdr.addr, line);
+      end
 
       if (activate) begin
         marker = marked_owner(socket, hdr.addr, table_lag);
@@ -513,10 +551,10 @@ package plane_pkg;
         line.pact_valid[socket] = 1;
         line.pact_cycle[socket] = cycle;
         line.pacts[socket][hdr.pwrite]++;
-        escalations++;
         if (slot == PT_RECALL_SLOT) begin
           recalled[socket]++;
         end else begin
+          escalations++;
           escalated[socket]++;
         end
       end else begin
@@ -534,6 +572,39 @@ package plane_pkg;
         line.pact_valid[socket] = own_entry(socket, hdr.addr);
         line.pdeacts[socket]++;
       end
+    endfunction
+
+    // A recall starts at the home and ends with every token and the data
+    // there, so no other socket is left holding a copy
+    function void observe_recall(int unsigned socket, bit activate, logic [LINE_ADDR_W-1:0] addr,
+                                 plane_line line);
+      if (activate) begin
+        hit("cp_recall");
+        line.recall_yielded = 0;
+        for (int t = 0; t < NUM_SOCKETS; t++) begin
+          for (int e = 0; e < PT_ENTRIES; e++) begin
+            if (t != int'(socket) && ptable[socket][t][e].valid && ptable[socket][t][e].line == addr) begin
+              hit("cp_recall_under_persistent");
+              line.recall_yielded = 1;
+            end
+          end
+        end
+        if (line.home_writes > 0) begin
+          hit("cp_recall_writeback");
+        end
+        line.recall_active = 1;
+        line.recall_cycle  = cycle;
+        trace(addr, $sformatf("recall by the home %0d", socket));
+        return;
+      end
+      // A recall that met another socket's persistent request may yield to
+      // it and end early
+      if (!line.recall_yielded) begin
+        check(line.held[socket] == NUM_TOKENS && line.owner_socket == int'(socket), SRC_REF,
+              $sformatf("line %h: recall of socket %0d ends with %0d tokens home, owner token at socket %0d",
+                        addr, socket, line.held[socket], line.owner_socket));
+      end
+      line.recall_active = 0;
     endfunction
 
     // A transient request is skipped or stopped while the sender's table
@@ -582,6 +653,11 @@ package plane_pkg;
             if (!hdr.has_data) hit("cp_tokens_without_data");
             if (hdr.cls == CLS_WB) hit("cp_tokens_writeback");
             if (int'(hdr.tokens) == line.held[socket]) hit("cp_tokens_last_token");
+            if (hdr.cls == CLS_WB && line.clean_inv[socket]) begin
+              hit("cp_tc_evict");
+              if (hdr.owner) hit("cp_tc_evict_owner");
+              tc_evictions[socket]++;
+            end
             trace(hdr.addr, $sformatf("tokens %0d owner %0d dirty %0d data %0d from %0d to %0d",
                                       hdr.tokens, hdr.owner, hdr.dirty, hdr.has_data, hdr.src, hdr.dst));
             if (hdr.tokens > line.held[socket]) begin
@@ -610,6 +686,11 @@ package plane_pkg;
             end
             check_conservation(hdr.addr, line);
           end else if (!outbound && socket == hdr.dst) begin
+            line.clean_inv[socket] = 0;
+            if (socket == home_of(hdr.addr) && line.recall_active) begin
+              if (hdr.cls == CLS_WB) hit("cp_recall_writeback");
+              if (hdr.owner && hdr.dirty) hit("cp_recall_dirty");
+            end
             if (hdr.cls == CLS_RSP && socket != home_of(hdr.addr)) begin
               if (own_entry(socket, hdr.addr)) begin
                 hit("cp_tokens_to_persistent");
@@ -640,6 +721,9 @@ package plane_pkg;
         OP_GETS, OP_GETM: begin
           if (outbound && socket == hdr.src) begin
             observe_transient(socket, hdr);
+            if (line.recall_active && port == 0) begin
+              hit("cp_recall_transient_race");
+            end
             if (port == 0) begin
               hit(hdr.opcode == OP_GETS ? "cp_request_gets" : "cp_request_getm");
             end
@@ -714,9 +798,20 @@ package plane_pkg;
       tsy_mrsp_t rsp;
       tsy_msnp_t snp;
       tsy_mdat_t dat;
+      plane_line target;
       case (channel)
         CH_REQ: begin
           req = tsy_mreq_t'(flit[$bits(tsy_mreq_t)-1:0]);
+          if (dir == DIR_FROM_BRIDGE && req.opcode == MREQ_WRITE_LINE) begin
+            if (write_open[socket][req.txn]) begin
+              target = line_of(write_line[socket][req.txn]);
+              target.home_writes--;
+            end
+            write_line[socket][req.txn] = req.addr;
+            write_open[socket][req.txn] = 1;
+            target = line_of(req.addr);
+            target.home_writes++;
+          end
           if (req.src < NUM_CLUSTERS) begin
             if (req.opcode inside {MREQ_WRITE_BACK, MREQ_EVICT}) begin
               plane_line line;
@@ -731,8 +826,21 @@ package plane_pkg;
             end
           end
         end
+        CH_SNP: begin
+          snp = tsy_msnp_t'(flit[$bits(tsy_msnp_t)-1:0]);
+          if (dir == DIR_FROM_BRIDGE && snp.tgt < NUM_CLUSTERS && snp.opcode == MSNP_CLEAN_INV &&
+              home_of(snp.addr) != socket) begin
+            target = line_of(snp.addr);
+            target.clean_inv[socket] = 1;
+          end
+        end
         CH_RSP: begin
           rsp = tsy_mrsp_t'(flit[$bits(tsy_mrsp_t)-1:0]);
+          if (dir == DIR_TO_BRIDGE && rsp.opcode == MRSP_WRITE_ACK && write_open[socket][rsp.txn]) begin
+            target = line_of(write_line[socket][rsp.txn]);
+            target.home_writes--;
+            write_open[socket][rsp.txn] = 0;
+          end
           if (dir == DIR_FROM_BRIDGE && rsp.tgt == HOME_NODE) begin
             if (rsp.opcode == MRSP_RETRY) hit("cp_home_retry");
             if (rsp.opcode == MRSP_SNP_RESP && rsp.state == MST_SC) hit("cp_home_shared");

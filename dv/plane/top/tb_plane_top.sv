@@ -61,6 +61,7 @@ module tb_plane_top #(
   logic [APB_DATA_W-1:0] prdata  [NUM_SOCKETS];
   logic                  pslverr [NUM_SOCKETS];
   logic                  irq     [NUM_SOCKETS];
+  int unsigned           apb_waits [NUM_SOCKETS];
 
   // ===========================================================================
   // Test settings and agents
@@ -413,6 +414,10 @@ module tb_plane_top #(
         directed = 1;
         watchdog = 20_000;
       end
+      "tc_evict", "tc_evict_persist", "hf_recall", "hf_recall_full", "hf_recall_persist", "hf_recall_race",
+      "hf_recall_writeback", "wb_sink": begin
+        configure_evict();
+      end
       "contention": begin
         hop_latency   = 40;
         clusters_used = NUM_CLUSTERS;
@@ -539,6 +544,7 @@ module tb_plane_top #(
   endtask
 
   `include "plane_traffic.svh"
+  `include "plane_evict.svh"
 
   // Write-backs of the flush and late tokens sent home may still cross the
   // links, so the plane must stay settled for a few hops
@@ -605,6 +611,7 @@ module tb_plane_top #(
       return;
     end
     ref_model.observe_packet(socket, port, outbound, pkt);
+    log_tokens(socket, outbound, hdr);
 
     if (outbound) begin
       packets_sent[socket * NUM_PORTS + port]++;
@@ -751,7 +758,8 @@ module tb_plane_top #(
       @(posedge clk);
       #1;
     end
-    rdata = prdata[s];
+    rdata        = prdata[s];
+    apb_waits[s] = waits;
     check(pslverr[s] === 1'b0, SRC_TB, $sformatf("socket %0d: pslverr_o on access to %h", s, addr));
     @(posedge clk);
     #1;
@@ -1214,13 +1222,26 @@ module tb_plane_top #(
   task automatic first_access(int unsigned s);
     int unsigned value;
     reg_read(s, hdr("ID_OFFSET"), value);
-    check(value == hdr("ID_RESET"), SRC_TB,
-          $sformatf("socket %0d: ID reads %h in the first cycle after reset", s, value));
+    check(value == hdr("ID_RESET") && apb_waits[s] == 0, SRC_TB,
+          $sformatf("socket %0d: ID reads %h with %0d wait states in the first cycle after reset", s, value,
+                    apb_waits[s]));
+  endtask
+
+  // A home snoop sent with the first snoop credit is held until the arrays
+  // are cleared, then finds every token home
+  task automatic first_home_snoop(int unsigned s);
+    logic [LINE_W-1:0] data;
+    bit                granted;
+    bit                with_data;
+    homes[s].snoop_bridge(make_addr(s, 960 + s, 0), 1'b1, granted, with_data, data);
+    check(granted && !with_data, SRC_TB,
+          $sformatf("socket %0d: home snoop after reset answered with grant %0d, data %0d", s, granted, with_data));
   endtask
 
   task automatic start_first_access(int unsigned s);
     fork
       first_access(s);
+      first_home_snoop(s);
     join_none
   endtask
 
@@ -1629,11 +1650,17 @@ module tb_plane_top #(
       run_contention();
     end else if (directed) begin
       setup_persist_scenario();
+      setup_evict_scenario();
       plan_scenario();
       plan_top_scenario();
       plan_persist_scenario();
-      run_scenario();
+      plan_evict_scenario();
+      fork
+        run_scenario();
+        run_evict_side();
+      join
       check_top_scenario();
+      check_evict_scenario();
     end else begin
       run_traffic();
     end
@@ -1659,6 +1686,8 @@ module tb_plane_top #(
 
   task check_after_drain();
     check_escalation_counters();
+    check_recall_counters();
+    check_memory();
     check_persist_scenario();
     if (test_name == "contention") begin
       report_contention();

@@ -1,0 +1,557 @@
+// =============================================================================
+// plane_evict.svh : eviction, recall and writeback sink scenarios
+// =============================================================================
+
+  // ===========================================================================
+  // Tag array geometry of the plane build
+  // ===========================================================================
+
+  localparam int unsigned TC_BANK_W = $clog2(TC_BANKS);
+  localparam int unsigned TC_SET_W  = $clog2(TC_LINES_INST / TC_WAYS / TC_BANKS);
+  localparam int unsigned HF_BANK_W = $clog2(HF_BANKS);
+  localparam int unsigned HF_SET_W  = $clog2(HF_LINES_INST / HF_WAYS / HF_BANKS);
+
+  localparam int unsigned EVICT_SOCKET  = 2;
+  localparam int unsigned TC_LOW        = 'h0A4;
+  localparam int unsigned TC_LOW_OTHER  = 'h0AC;
+  localparam int unsigned HF_LOW        = 'h1D8;
+  localparam int unsigned RECALL_HOME   = 0;
+  localparam int unsigned PERSIST_HOME  = 6;
+  localparam int unsigned SLOW_SNOOP    = 1500;
+  localparam int unsigned SINK_LINES    = 4;
+  localparam int unsigned SINK_STALL    = 2500;
+  localparam int unsigned OTHER_SET_MAX = 1000;
+
+  // Bank and set of a line as one number, per array
+  function automatic int unsigned tc_slot(logic [LINE_ADDR_W-1:0] addr);
+    logic [TC_BANK_W-1:0] bank;
+    logic [TC_SET_W-1:0]  set;
+    bank = addr[TC_BANK_W-1:0] ^ addr[TC_BANK_W+TC_SET_W +: TC_BANK_W];
+    set  = addr[TC_BANK_W +: TC_SET_W];
+    return int'(set) * TC_BANKS + int'(bank);
+  endfunction
+
+  function automatic int unsigned hf_slot(logic [LINE_ADDR_W-1:0] addr);
+    logic [HF_BANK_W-1:0] bank;
+    logic [HF_SET_W-1:0]  set;
+    bank = addr[HF_BANK_W-1:0] ^ addr[HF_BANK_W+HF_SET_W +: HF_BANK_W];
+    set  = addr[HF_BANK_W +: HF_SET_W];
+    return int'(set) * HF_BANKS + int'(bank);
+  endfunction
+
+  // Line of plane 0 at `home` whose eleven low bits are `low`, so lines of
+  // one `low` share their set in both arrays. The variant bits change the
+  // plane hash, and bits 41:40 take it back to plane 0.
+  function automatic logic [LINE_ADDR_W-1:0] set_line(int unsigned home, int unsigned low,
+                                                      int unsigned variant);
+    logic [LINE_ADDR_W-1:0] addr;
+    addr = '0;
+    addr[HOME_LSB - LINE_OFFSET_W +: SOCKET_W] = SOCKET_W'(home);
+    addr[10:0]     = 11'(low);
+    addr[12 +: 16] = 16'(variant);
+    addr[41:40]    = plane_of(addr);
+    return addr;
+  endfunction
+
+  // ===========================================================================
+  // Settings and packet log
+  // ===========================================================================
+
+  int unsigned            way_limit;
+  logic [LINE_ADDR_W-1:0] evict_lines [$];
+  logic [LINE_ADDR_W-1:0] new_lines   [$];
+  bit                     side_stop;
+
+  // Token packets of watched lines, as the creating socket sends them
+  typedef struct {
+    longint unsigned cycle;
+    int unsigned     src;
+    int unsigned     dst;
+    tsy_cls_e        cls;
+    int unsigned     tokens;
+    bit              owner;
+  } token_send_t;
+
+  bit                     token_watch [logic [LINE_ADDR_W-1:0]];
+  token_send_t            token_log   [logic [LINE_ADDR_W-1:0]][$];
+  bit                     sink_window;
+  int unsigned            sink_arrivals;
+  bit                     sink_line [logic [LINE_ADDR_W-1:0]];
+
+  function bit evict_test();
+    return test_name inside {"tc_evict", "tc_evict_persist", "hf_recall", "hf_recall_full",
+                             "hf_recall_persist", "hf_recall_race", "hf_recall_writeback", "wb_sink"};
+  endfunction
+
+  function void configure_evict();
+    directed    = 1;
+    watchdog    = 40_000;
+    cache_lines = 64;
+    if (!$value$plusargs("ways=%d", way_limit)) begin
+      way_limit = TC_WAY_LIMIT_RST;
+    end
+    if (test_name == "hf_recall_persist") begin
+      bound    = 20_000;
+      watchdog = 60_000;
+    end
+  endfunction
+
+  function void log_tokens(int unsigned socket, bit outbound, tsy_hdr_t hdr);
+    if (hdr.opcode != OP_TOKENS) begin
+      return;
+    end
+    if (outbound && int'(hdr.src) == int'(socket) && token_watch.exists(hdr.addr)) begin
+      token_log[hdr.addr].push_back('{cycle: cycle, src: hdr.src, dst: hdr.dst, cls: tsy_cls_e'(hdr.cls),
+                                      tokens: hdr.tokens, owner: hdr.owner});
+    end
+    if (!outbound && sink_window && hdr.cls == CLS_WB && int'(hdr.dst) == int'(socket) &&
+        sink_line.exists(hdr.addr)) begin
+      sink_arrivals++;
+    end
+  endfunction
+
+  // ===========================================================================
+  // Register setup
+  // ===========================================================================
+
+  // Writes out of range are clamped to 1 and 16
+  task automatic set_way_limit(int unsigned s, int unsigned ways);
+    reg_write(s, hdr("TC_WAY_LIMIT_OFFSET"), 0);
+    reg_expect(s, "TC_WAY_LIMIT after writing 0", hdr("TC_WAY_LIMIT_OFFSET"), '1, 1);
+    reg_write(s, hdr("TC_WAY_LIMIT_OFFSET"), 31);
+    reg_expect(s, "TC_WAY_LIMIT after writing 31", hdr("TC_WAY_LIMIT_OFFSET"), '1, TC_WAYS);
+    reg_write(s, hdr("TC_WAY_LIMIT_OFFSET"), ways);
+    reg_expect(s, "TC_WAY_LIMIT", hdr("TC_WAY_LIMIT_OFFSET"), '1, ways);
+  endtask
+
+  task setup_evict_scenario();
+    case (test_name)
+      "tc_evict": begin
+        set_way_limit(EVICT_SOCKET, way_limit);
+      end
+      "tc_evict_persist": begin
+        set_way_limit(EVICT_SOCKET, 1);
+        set_timeout(4, 60);
+      end
+      "hf_recall_persist": begin
+        set_timeout(1, 60);
+        clusters[3][0].snoop_delay = 2 * SLOW_SNOOP;
+      end
+      "hf_recall_writeback": begin
+        homes[RECALL_HOME].write_latency = SLOW_SNOOP;
+      end
+      default: ;
+    endcase
+  endtask
+
+  // ===========================================================================
+  // Directed steps
+  // ===========================================================================
+
+  // Remote socket, never the home, for the i-th line of a recall test
+  function int unsigned holder_of(int unsigned home, int unsigned i);
+    int unsigned socket;
+    socket = (home + 1 + i % (NUM_SOCKETS - 1)) % NUM_SOCKETS;
+    return socket;
+  endfunction
+
+  // Sixteen lines of one home filter set, each held at a remote socket
+  function void park_lines(int unsigned home, int unsigned variant, bit stores, longint unsigned spacing);
+    for (int i = 0; i < int'(HF_WAYS); i++) begin
+      logic [LINE_ADDR_W-1:0] line;
+      line = set_line(home, HF_LOW, variant + i);
+      evict_lines.push_back(line);
+      add_step(i * spacing, holder_of(home, i), 4 + i / (NUM_SOCKETS - 1),
+               stores || i % 4 == 0 ? STEP_STORE : STEP_LOAD, line);
+    end
+  endfunction
+
+  // Further lines of the same set, each needing a recall
+  function void fill_set(int unsigned home, int unsigned variant, int unsigned count, longint unsigned at,
+                         longint unsigned spacing);
+    for (int i = 0; i < int'(count); i++) begin
+      logic [LINE_ADDR_W-1:0] line;
+      line = set_line(home, HF_LOW, variant + i);
+      new_lines.push_back(line);
+      add_step(at + i * spacing, holder_of(home, i + 3), 8 + i / (NUM_SOCKETS - 1), STEP_LOAD, line);
+    end
+  endfunction
+
+  function void plan_evict_scenario();
+    logic [LINE_ADDR_W-1:0] line;
+    int unsigned            count;
+    evict_lines.delete();
+    new_lines.delete();
+    case (test_name)
+      // Lines of four homes in one token cache set of socket 2, every other
+      // one written. With one way the first two lines are the side task's.
+      "tc_evict": begin
+        count = way_limit + 4;
+        for (int i = 0; i < int'(count); i++) begin
+          line = set_line(4 + i % 4, TC_LOW, 'h300 + i);
+          evict_lines.push_back(line);
+          if (way_limit > 1 || i >= 2) begin
+            add_step((way_limit > 1 ? 0 : 3000) + i * 120, EVICT_SOCKET, i % NUM_CLUSTERS,
+                     i % 2 == 0 ? STEP_STORE : STEP_LOAD, line);
+          end
+        end
+        foreach (evict_lines[i]) begin
+          add_step(8000 + i * 40, 6, 0, STEP_LOAD, evict_lines[i]);
+        end
+        add_step(9000, EVICT_SOCKET, 15, STEP_LOAD, evict_lines[0]);
+      end
+
+      "tc_evict_persist": begin
+        evict_lines.push_back(set_line(5, TC_LOW, 'h310));
+        evict_lines.push_back(set_line(6, TC_LOW, 'h311));
+        footprint.push_back(evict_lines[0]);
+        footprint.push_back(evict_lines[1]);
+        token_watch[evict_lines[0]] = 1;
+      end
+
+      "hf_recall": begin
+        park_lines(RECALL_HOME, 'h320, 0, 80);
+        fill_set(RECALL_HOME, 'h330, 4, 1500, 80);
+        foreach (evict_lines[i]) begin
+          add_step(3500 + i * 30, RECALL_HOME, 3, STEP_LOAD, evict_lines[i]);
+        end
+        for (int i = 0; i < 4; i++) begin
+          add_step(3500 + i * 200, 5, 9, STEP_STORE, evict_lines[i]);
+        end
+      end
+
+      // Every way of the set is recalled at once, while other sockets ask for
+      // four of the victims
+      "hf_recall_full": begin
+        park_lines(RECALL_HOME, 'h340, 0, 60);
+        fill_set(RECALL_HOME, 'h350, HF_WAYS, 1500, 0);
+        for (int i = 0; i < 4; i++) begin
+          add_step(1500, holder_of(RECALL_HOME, i + 1), 12, STEP_STORE, evict_lines[i]);
+        end
+      end
+
+      // Socket 1's persistent write on the first line is held by a stalled
+      // cluster of socket 3 while the set is recalled
+      "hf_recall_persist": begin
+        line = set_line(PERSIST_HOME, HF_LOW, 'h360);
+        evict_lines.push_back(line);
+        add_step(0, 3, 0, STEP_STORE, line);
+        for (int i = 1; i < int'(HF_WAYS); i++) begin
+          line = set_line(PERSIST_HOME, HF_LOW, 'h360 + i);
+          evict_lines.push_back(line);
+          add_step(100 + i * 60, holder_of(PERSIST_HOME, i), 4 + i / (NUM_SOCKETS - 1), STEP_LOAD, line);
+        end
+        add_step(1400, 1, 0, STEP_STORE, evict_lines[0]);
+        fill_set(PERSIST_HOME, 'h370, HF_WAYS, 1800, 20);
+      end
+
+      "hf_recall_race": begin
+        park_lines(RECALL_HOME, 'h380, 0, 60);
+        fill_set(RECALL_HOME, 'h390, 8, 1400, 60);
+      end
+
+      // Dirty lines leave their holders while the set is recalled and the
+      // local home is slow to write
+      "hf_recall_writeback": begin
+        park_lines(RECALL_HOME, 'h3A0, 1, 80);
+        foreach (evict_lines[i]) begin
+          add_step(2000 + i * 40, holder_of(RECALL_HOME, i), 4 + i / (NUM_SOCKETS - 1), STEP_EVICT,
+                   evict_lines[i]);
+        end
+        fill_set(RECALL_HOME, 'h3B0, HF_WAYS, 2000, 25);
+      end
+
+      "wb_sink": begin
+        for (int s = 1; s < NUM_SOCKETS; s++) begin
+          for (int c = 0; c < int'(SINK_LINES); c++) begin
+            line = make_addr(RECALL_HOME, 700 + s * SINK_LINES + c, 0);
+            evict_lines.push_back(line);
+            sink_line[line] = 1;
+            footprint.push_back(line);
+          end
+        end
+      end
+
+      default: ;
+    endcase
+  endfunction
+
+  // ===========================================================================
+  // Scenarios that need more than timed steps
+  // ===========================================================================
+
+  // A fill behind a slow victim waits, and a fill of another set does not
+  task side_tc_stall();
+    logic [LINE_ADDR_W-1:0] other;
+    longint unsigned        victim_done;
+    longint unsigned        other_start;
+    longint unsigned        other_done;
+    other = set_line(4, TC_LOW_OTHER, 'h3F0);
+    footprint.push_back(other);
+    clusters[EVICT_SOCKET][0].store(evict_lines[0]);
+    clusters[EVICT_SOCKET][0].snoop_delay = SLOW_SNOOP;
+    fork
+      begin
+        clusters[EVICT_SOCKET][1].load(evict_lines[1]);
+        victim_done = cycle;
+      end
+      begin
+        repeat (100) @(posedge clk);
+        other_start = cycle;
+        clusters[EVICT_SOCKET][14].load(other);
+        other_done = cycle;
+      end
+    join
+    clusters[EVICT_SOCKET][0].snoop_delay = 0;
+    $display("tc_evict: fill behind the slow victim done at cycle %0d, other set %0d cycles from cycle %0d",
+             victim_done, other_done - other_start, other_start);
+    check(other_done < victim_done && other_done - other_start < OTHER_SET_MAX, SRC_TB,
+          $sformatf("tc_evict: a fill of another set took %0d cycles and ended at cycle %0d, the fill behind the slow victim at %0d",
+                    other_done - other_start, other_done, victim_done));
+  endtask
+
+  // Socket 4's persistent write arrives while socket 2 evicts the line
+  task side_tc_persist();
+    clusters[EVICT_SOCKET][0].store(evict_lines[0]);
+    clusters[EVICT_SOCKET][0].snoop_delay = SLOW_SNOOP;
+    fork
+      clusters[EVICT_SOCKET][1].load(evict_lines[1]);
+      begin
+        repeat (50) @(posedge clk);
+        clusters[4][0].store(evict_lines[0]);
+      end
+    join
+    clusters[EVICT_SOCKET][0].snoop_delay = 0;
+  endtask
+
+  // Readers that load and drop the first eight parked lines, so transient
+  // requests meet every recall of them
+  task automatic spinner(int unsigned s, int unsigned c, logic [LINE_ADDR_W-1:0] line);
+    while (!side_stop) begin
+      clusters[s][c].load(line);
+      clusters[s][c].idle(rand_range(10, 40));
+      clusters[s][c].evict(line);
+    end
+  endtask
+
+  task automatic start_spinner(int unsigned s, int unsigned c, logic [LINE_ADDR_W-1:0] line);
+    fork
+      spinner(s, c, line);
+    join_none
+  endtask
+
+  task side_recall_race();
+    side_stop = 0;
+    repeat (1200) @(posedge clk);
+    fork
+      begin
+        for (int i = 0; i < 8; i++) begin
+          start_spinner(holder_of(RECALL_HOME, i + 2), 13 + i % 2, evict_lines[i]);
+        end
+        wait fork;
+      end
+      begin
+        repeat (4000) @(posedge clk);
+        side_stop = 1;
+      end
+    join
+  endtask
+
+  task automatic start_sink_op(int unsigned k, bit store);
+    fork
+      if (store) begin
+        clusters[1 + k / SINK_LINES][4 + k % SINK_LINES].store(evict_lines[k]);
+      end else begin
+        clusters[1 + k / SINK_LINES][4 + k % SINK_LINES].evict(evict_lines[k]);
+      end
+    join_none
+  endtask
+
+  // Each socket writes back four dirty lines at once while the home's mesh
+  // takes no request and its home serves nothing
+  task side_wb_sink();
+    logic [LINE_ADDR_W-1:0] crossing [2];
+    longint unsigned        crossing_done [2];
+    longint unsigned        stall_end;
+    crossing = '{make_addr(1, 790, 0), make_addr(3, 791, 0)};
+    footprint.push_back(crossing[0]);
+    footprint.push_back(crossing[1]);
+
+    fork
+      begin
+        foreach (evict_lines[i]) begin
+          start_sink_op(i, 1'b1);
+        end
+        wait fork;
+      end
+    join
+    repeat (200) @(posedge clk);
+
+    // Stall and burst
+    meshes[RECALL_HOME].backpressure[CH_REQ] = 100;
+    homes[RECALL_HOME].stalled = 1;
+    sink_window   = 1;
+    sink_arrivals = 0;
+    stall_end     = cycle + SINK_STALL;
+    foreach (evict_lines[i]) begin
+      start_sink_op(i, 1'b0);
+    end
+
+    // Responses from homes 1 and 3 cross socket 0 on their way to 2 and 4
+    repeat (50) @(posedge clk);
+    crossing_done = '{0, 0};
+    fork
+      begin
+        clusters[2][12].load(crossing[0]);
+        crossing_done[0] = cycle;
+      end
+      begin
+        clusters[4][12].load(crossing[1]);
+        crossing_done[1] = cycle;
+      end
+    join_none
+    while (cycle < stall_end) begin
+      @(posedge clk);
+    end
+    $display("wb_sink: %0d of %0d writebacks arrived at socket %0d during the stall, crossing reads done at cycles %0d and %0d, stall until %0d",
+             sink_arrivals, evict_lines.size(), RECALL_HOME, crossing_done[0], crossing_done[1], stall_end);
+    check(sink_arrivals == evict_lines.size(), SRC_TB,
+          $sformatf("wb_sink: %0d of %0d writebacks reached socket %0d while its home stalled", sink_arrivals,
+                    evict_lines.size(), RECALL_HOME));
+    check(crossing_done[0] != 0 && crossing_done[1] != 0, SRC_TB,
+          "wb_sink: a read crossing the stalled home socket did not complete during the stall");
+
+    sink_window = 0;
+    meshes[RECALL_HOME].backpressure[CH_REQ] = 0;
+    homes[RECALL_HOME].stalled = 0;
+    wait fork;
+  endtask
+
+  task run_evict_side();
+    case (test_name)
+      "tc_evict":         if (way_limit == 1) side_tc_stall();
+      "tc_evict_persist": side_tc_persist();
+      "hf_recall_race":   side_recall_race();
+      "wb_sink":          side_wb_sink();
+      default: ;
+    endcase
+  endtask
+
+  // ===========================================================================
+  // Checks
+  // ===========================================================================
+
+  // Lines of the test's set that a socket still holds tokens for
+  function int unsigned lines_held(int unsigned s);
+    int unsigned held;
+    held = 0;
+    foreach (evict_lines[i]) begin
+      if (ref_model.held_by(evict_lines[i], s) > 0) begin
+        held++;
+      end
+    end
+    return held;
+  endfunction
+
+  task check_evict_scenario();
+    logic [LINE_ADDR_W-1:0] line;
+    longint unsigned        pact_at;
+    int unsigned            after;
+    if (!evict_test()) begin
+      return;
+    end
+    repeat (20 * (hop_latency + 20)) @(posedge clk);
+    case (test_name)
+      "tc_evict": begin
+        foreach (evict_lines[i]) begin
+          check(tc_slot(evict_lines[i]) == tc_slot(evict_lines[0]), SRC_TB,
+                $sformatf("tc_evict: line %h is not in the set of line %h", evict_lines[i], evict_lines[0]));
+        end
+        $display("tc_evict: %0d ways, %0d lines, %0d evictions at socket %0d, %0d lines held at the end",
+                 way_limit, evict_lines.size(), ref_model.tc_evictions[EVICT_SOCKET], EVICT_SOCKET,
+                 lines_held(EVICT_SOCKET));
+        check(lines_held(EVICT_SOCKET) <= way_limit, SRC_TB,
+              $sformatf("tc_evict: socket %0d holds tokens of %0d lines of one set with %0d ways", EVICT_SOCKET,
+                        lines_held(EVICT_SOCKET), way_limit));
+        check(ref_model.tc_evictions[EVICT_SOCKET] >= evict_lines.size() - way_limit, SRC_TB,
+              $sformatf("tc_evict: %0d evictions at socket %0d, at least %0d expected",
+                        ref_model.tc_evictions[EVICT_SOCKET], EVICT_SOCKET, evict_lines.size() - way_limit));
+        expect_cover("cp_tc_evict_owner");
+      end
+
+      // Tokens that socket 2 sends once socket 4's write is known go to
+      // socket 4, never home
+      "tc_evict_persist": begin
+        line = evict_lines[0];
+        expect_escalation(line, 4, 1);
+        pact_at = ref_model.line_of(line).pact_cycle[4];
+        after   = 0;
+        for (int i = 0; token_log.exists(line) && i < token_log[line].size(); i++) begin
+          if (token_log[line][i].src == EVICT_SOCKET && token_log[line][i].cycle > pact_at + table_lag) begin
+            after++;
+            check(token_log[line][i].dst == 4 && token_log[line][i].cls == CLS_RSP, SRC_TB,
+                  $sformatf("line %h: socket %0d sends %0d tokens to socket %0d on class %0d at cycle %0d, under the persistent write of socket 4 from cycle %0d",
+                            line, EVICT_SOCKET, token_log[line][i].tokens, token_log[line][i].dst,
+                            token_log[line][i].cls, token_log[line][i].cycle, pact_at));
+          end
+        end
+        check(after > 0, SRC_TB,
+              $sformatf("tc_evict_persist: socket %0d sent no tokens of line %h after the persistent write", EVICT_SOCKET,
+                        line));
+        check(clusters[4][0].stores == 1, SRC_TB, "tc_evict_persist: the writer at socket 4 did not store");
+      end
+
+      "hf_recall", "hf_recall_full", "hf_recall_race", "hf_recall_writeback": begin
+        foreach (evict_lines[i]) begin
+          check(hf_slot(evict_lines[i]) == hf_slot(evict_lines[0]), SRC_TB,
+                $sformatf("%s: line %h is not in the home filter set of line %h", test_name, evict_lines[i],
+                          evict_lines[0]));
+        end
+        $display("%s: %0d recalls by socket %0d for %0d new lines", test_name, ref_model.recalled[RECALL_HOME],
+                 RECALL_HOME, new_lines.size());
+        if (test_name != "hf_recall_writeback") begin
+          check(ref_model.recalled[RECALL_HOME] >= new_lines.size(), SRC_TB,
+                $sformatf("%s: %0d recalls by socket %0d, at least %0d expected", test_name,
+                          ref_model.recalled[RECALL_HOME], RECALL_HOME, new_lines.size()));
+        end
+        case (test_name)
+          "hf_recall":           expect_cover("cp_recall_dirty");
+          "hf_recall_race":      expect_cover("cp_recall_transient_race");
+          "hf_recall_writeback": expect_cover("cp_recall_writeback");
+          default: ;
+        endcase
+      end
+
+      "hf_recall_persist": begin
+        expect_escalation(evict_lines[0], 1, 1);
+        expect_cover("cp_recall_under_persistent");
+        check(clusters[1][0].stores == 1, SRC_TB, "hf_recall_persist: the writer at socket 1 did not store");
+      end
+
+      default: ;
+    endcase
+  endtask
+
+  // Each OP_PACT in the recall entry is one recall
+  task check_recall_counters();
+    int unsigned value;
+    for (int s = 0; s < NUM_SOCKETS; s++) begin
+      reg_read(s, hdr("CNT_RECALLS_OFFSET"), value);
+      check(value == ref_model.recalled[s], SRC_TB,
+            $sformatf("socket %0d: CNT_RECALLS reads %0d, %0d OP_PACT of the recall entry sent", s, value,
+                      ref_model.recalled[s]));
+    end
+  endtask
+
+  // With every copy flushed and every token home, memory holds the latest
+  // store, because dirty data always reaches the local home
+  function void check_memory();
+    if (!evict_test()) begin
+      return;
+    end
+    foreach (footprint[i]) begin
+      check(homes[home_of(footprint[i])].read_memory(footprint[i]) == ref_model.line_of(footprint[i]).value,
+            SRC_TB, $sformatf("line %h: memory of home socket %0d is not the latest store at the end", footprint[i],
+                              home_of(footprint[i])));
+    end
+  endfunction
