@@ -42,6 +42,7 @@ module tb_plane_errors #(
   localparam int unsigned IDLE_POLLS          = 400;
   localparam int unsigned OPEN_WAIT           = 3000;
   localparam int unsigned QUIESCE_DELAY       = 300;
+  localparam int unsigned CREDIT_SETTLE       = 8;
   localparam int unsigned CHUNK_BYTES         = HDR_W / 8;
 
   // Home filter recall: a cluster of socket 0 reads more lines of one home
@@ -229,6 +230,14 @@ module tb_plane_errors #(
   int unsigned     requests_sent [NUM_INST][logic [LINE_ADDR_W-1:0]];
   int unsigned     quiet_count;
 
+  // Request credits the bridges return to their mesh, and how many of them
+  // came back while a quiesce held them
+  int unsigned     requests_in       [NUM_INST];
+  int unsigned     credits_out       [NUM_INST];
+  int              credit_base       [NUM_INST];
+  bit              credit_hold       [NUM_INST];
+  int unsigned     credits_in_hold   [NUM_INST];
+
   // ===========================================================================
   // Three bridges and their mesh ports
   // ===========================================================================
@@ -297,6 +306,24 @@ module tb_plane_errors #(
       .pslverr_o             (pslverr[i])
     );
 
+    always @(posedge clk) begin
+      if (rst_n !== 1'b1) begin
+        requests_in[i]     <= 0;
+        credits_out[i]     <= 0;
+        credits_in_hold[i] <= 0;
+      end else begin
+        if (mesh_if.rx_valid[CH_REQ] === 1'b1) begin
+          requests_in[i] <= requests_in[i] + 1;
+        end
+        if (mesh_if.rx_crd[CH_REQ] === 1'b1) begin
+          credits_out[i] <= credits_out[i] + 1;
+          if (credit_hold[i]) begin
+            credits_in_hold[i] <= credits_in_hold[i] + 1;
+          end
+        end
+      end
+    end
+
     // Interrupt stays low where it is not enabled
     always @(posedge clk) begin
       if (rst_n === 1'b1 && irq_quiet[i]) begin
@@ -331,7 +358,10 @@ module tb_plane_errors #(
 
     // The receive buffer stores a packet some cycles before its head is
     // read. The word is caught at the edge that writes it and flipped at the
-    // falling edge after, so it never races the write or a read.
+    // falling edge after, so it never races the write or a read. Verilator
+    // builds the link agent as a hierarchical block, which a reference
+    // cannot enter, so the stored-word tests run in Poppy only.
+`ifndef VERILATOR
     for (genvar d = 0; d < NUM_PORTS; d++) begin : g_rx_flip
       for (genvar b = 0; b < RXB_HDR_BANKS; b++) begin : g_hdr
         int unsigned slot;
@@ -375,6 +405,7 @@ module tb_plane_errors #(
         end
       end
     end
+`endif
   end
 
   // ===========================================================================
@@ -569,13 +600,13 @@ module tb_plane_errors #(
     rng_seed(seed);
     link_plane_pkg::rng_seed(seed);
     operations = 6;
-    watchdog   = test_name inside {"counters", "quiesce"} ? 40_000 : 8_000;
+    watchdog   = test_name inside {"counters", "recalls", "quiesce"} ? 12_000 : 8_000;
     void'($value$plusargs("ops=%d", operations));
     void'($value$plusargs("watchdog=%d", watchdog));
     if (!(test_name inside {"cntl_parity", "ctrl_parity", "hdr_parity", "data_parity", "end_error",
                             "sequence", "deact_timeout", "store_single", "hdr_double", "line_double",
                             "tc_single", "hf_single", "tc_double", "hf_double", "tokens", "bad_request",
-                            "not_joined", "counters", "quiesce"})) begin
+                            "not_joined", "counters", "recalls", "quiesce"})) begin
       fail(SRC_TB, $sformatf("unknown test %s", test_name));
     end
     for (int k = 0; k < NUM_LINKS; k++) begin
@@ -592,6 +623,7 @@ module tb_plane_errors #(
     peer_lean[LINK_0_TO_2] = test_name == "counters";
     for (int i = 0; i < NUM_INST; i++) begin
       irq_quiet[i]      = 1'b1;
+      credit_hold[i]    = 1'b0;
       crdgnt_flip[i]    = '0;
       activereq_flip[i] = '0;
       for (int d = 0; d < NUM_PORTS; d++) begin
@@ -1961,9 +1993,12 @@ module tb_plane_errors #(
     check_retries();
     check_counter_enable();
     $display("cycle %0d: counters held while disabled and set by writes", cycle);
-    check_recalls();
+  endtask
+
+  task automatic test_recalls();
     wait_quiet();
-    check_counters("after retries, recalls and the disabled window");
+    check_counters("before the recalls");
+    check_recalls();
   endtask
 
   // ===========================================================================
@@ -2028,12 +2063,26 @@ module tb_plane_errors #(
     end
   endtask
 
+  // A read of a remote line while quiesced is either held in the mesh for
+  // want of a credit or refused. It is sent only while the mesh holds a
+  // credit, because a held read would be answered after the resume.
+  task automatic probe_quiesced(int unsigned s, logic [LINE_ADDR_W-1:0] addr, string when);
+    if (meshes[s].rx_credits[CH_REQ] == 0 || meshes[s].to_bridge[CH_REQ].size() != 0) begin
+      $display("cycle %0d: socket %0d mesh holds no request credit %s", cycle, s, when);
+      return;
+    end
+    expect_retry(s, addr, when);
+  endtask
+
   // The clusters stop starting operations and every socket is quiesced
-  // while some requests are still open. Their write-backs and evicts go on.
+  // while some requests are open. Requests taken before complete, and the
+  // write-backs and evicts of the flushes that follow wait for credits.
   task automatic test_quiesce();
-    bit          open_at_quiesce [NUM_SOCKETS][BACKGROUND_CLUSTERS];
-    int unsigned waited;
-    int unsigned open_count;
+    bit              open_at_quiesce  [NUM_SOCKETS][BACKGROUND_CLUSTERS];
+    longint unsigned start_at_quiesce [NUM_SOCKETS][BACKGROUND_CLUSTERS];
+    int unsigned     waited;
+    int unsigned     open_count;
+    bit              pending;
     repeat (QUIESCE_DELAY) @(posedge clk);
     waited = 0;
     while (open_requests() < 2 && waited < OPEN_WAIT) begin
@@ -2043,35 +2092,58 @@ module tb_plane_errors #(
     foreach (INST_SOCKET[i]) begin
       for (int c = 0; c < BACKGROUND_CLUSTERS; c++) begin
         clusters[INST_SOCKET[i]][c].stop = 1'b1;
-        open_at_quiesce[INST_SOCKET[i]][c] = ref_model.request_open[INST_SOCKET[i]][c];
+      end
+    end
+    repeat (CREDIT_SETTLE) @(posedge clk);
+    foreach (INST_SOCKET[i]) begin
+      for (int c = 0; c < BACKGROUND_CLUSTERS; c++) begin
+        open_at_quiesce[INST_SOCKET[i]][c]  = ref_model.request_open[INST_SOCKET[i]][c];
+        start_at_quiesce[INST_SOCKET[i]][c] = ref_model.request_start[INST_SOCKET[i]][c];
       end
     end
     open_count = open_requests();
     quiesce_all(1'b1);
+    repeat (CREDIT_SETTLE) @(posedge clk);
+    foreach (INST_SOCKET[i]) begin
+      credit_hold[i] = 1'b1;
+    end
     $display("cycle %0d: quiesce requested with %0d cluster requests open", cycle, open_count);
     check(open_count > 0, SRC_TB, "no cluster request open when quiesce was requested");
-    expect_retry(0, probe_line, "while quiesced");
+    probe_quiesced(0, probe_line, "while quiesced");
 
-    while (background_busy()) begin
-      @(posedge clk);
-    end
-    foreach (INST_SOCKET[i]) begin
-      for (int c = 0; c < BACKGROUND_CLUSTERS; c++) begin
-        check(!(open_at_quiesce[INST_SOCKET[i]][c] && ref_model.request_open[INST_SOCKET[i]][c]), SRC_TB,
-              $sformatf("socket %0d cluster %0d: request open at the quiesce never completed", INST_SOCKET[i], c));
+    // Every request open at the quiesce completes
+    waited = 0;
+    do begin
+      pending = 1'b0;
+      foreach (INST_SOCKET[i]) begin
+        for (int c = 0; c < BACKGROUND_CLUSTERS; c++) begin
+          pending |= open_at_quiesce[INST_SOCKET[i]][c] && ref_model.request_open[INST_SOCKET[i]][c] &&
+                     ref_model.request_start[INST_SOCKET[i]][c] == start_at_quiesce[INST_SOCKET[i]][c];
+        end
       end
-    end
+      @(posedge clk);
+      waited++;
+    end while (pending && waited < ANSWER_LIMIT);
+    check(!pending, SRC_TB, $sformatf("requests open at the quiesce still open after %0d cycles", waited));
     foreach (INST_SOCKET[i]) begin
       wait_idle(INST_SOCKET[i]);
     end
-    expect_retry(0, probe_line, "while idle");
-    expect_retry(1, make_addr(0, 'h2345, 0), "while idle");
+    probe_quiesced(0, probe_line, "while idle");
+    probe_quiesced(1, make_addr(0, 'h2345, 0), "while idle");
     foreach (INST_SOCKET[i]) begin
-      reg_expect(INST_SOCKET[i], "DOMAIN_STATUS.IDLE after the refused reads", hdr("DOMAIN_STATUS_OFFSET"),
-                 hdr("DOMAIN_STATUS_IDLE_MASK"), hdr("DOMAIN_STATUS_IDLE_MASK"));
+      wait_idle(INST_SOCKET[i]);
       check_no_record(INST_SOCKET[i], 0);
+      $display("cycle %0d: socket %0d idle with %0d requests waiting in the mesh", cycle, INST_SOCKET[i],
+               meshes[INST_SOCKET[i]].to_bridge[CH_REQ].size());
     end
 
+    // Credits popped while quiesced are owed and come back after the resume
+    foreach (INST_SOCKET[i]) begin
+      credit_hold[i] = 1'b0;
+      check(credits_in_hold[i] == 0, SRC_TB,
+            $sformatf("socket %0d: %0d request credits returned to the mesh while quiesced", INST_SOCKET[i],
+                      credits_in_hold[i]));
+    end
     quiesce_all(1'b0);
     foreach (INST_SOCKET[i]) begin
       reg_expect(INST_SOCKET[i], "DOMAIN_STATUS after the resume", hdr("DOMAIN_STATUS_OFFSET"),
@@ -2082,6 +2154,15 @@ module tb_plane_errors #(
       end
     end
     probe_clean_read(0, probe_line);
+  endtask
+
+  // Every request credit is back with the mesh once the links are quiet
+  task automatic check_mesh_credits();
+    foreach (INST_SOCKET[i]) begin
+      check(int'(credits_out[i] - requests_in[i]) == credit_base[i], SRC_TB,
+            $sformatf("socket %0d: the mesh holds %0d request credits at the end, %0d before the traffic",
+                      INST_SOCKET[i], int'(credits_out[i] - requests_in[i]), credit_base[i]));
+    end
   endtask
 
   // ===========================================================================
@@ -2111,6 +2192,7 @@ module tb_plane_errors #(
       "tokens":        test_tokens();
       "bad_request":   test_bad_request();
       "counters":      test_counters();
+      "recalls":       test_recalls();
       "quiesce":       test_quiesce();
       default:         test_not_joined();
     endcase
@@ -2206,6 +2288,9 @@ module tb_plane_errors #(
     end
     early_mask = test_name == "not_joined" ? all_mask & ~(1 << 3) : all_mask;
     bring_up(early_mask);
+    foreach (INST_SOCKET[i]) begin
+      credit_base[i] = int'(credits_out[i] - requests_in[i]);
+    end
     case (test_name)
       "cntl_parity", "hdr_parity": set_timeout(0, LONG_TIMEOUT);
       "end_error", "hdr_double":   set_timeout(0, SHORT_TIMEOUT);
@@ -2226,7 +2311,7 @@ module tb_plane_errors #(
         before_groups = GROUP_ALL;
         beside_groups = GROUP_PORT1 | GROUP_LOCAL;
       end
-      "sequence", "deact_timeout", "counters": begin
+      "sequence", "deact_timeout", "counters", "recalls": begin
         before_groups = GROUP_ALL;
         beside_groups = 0;
       end
@@ -2253,7 +2338,11 @@ module tb_plane_errors #(
       probe_clean_read(0, probe_line);
     end
     wait_background("after the fault");
-    if (test_name == "counters") begin
+    if (test_name == "quiesce") begin
+      wait_quiet();
+      check_mesh_credits();
+    end
+    if (test_name inside {"counters", "recalls"}) begin
       wait_quiet();
       check_counters("at the end");
     end

@@ -5,11 +5,8 @@
 `verilator_config
 
 // The large coherence and link units are built once and shared by the three
-// bridges. The tag arrays and the receive buffers stay flat, because the
-// testbench flips bits in their RAM wrappers by hierarchical reference, so
-// the link agent is split into its packers, router and CXS ports.
+// bridges. The tag arrays stay flat, because the testbench flips bits in
+// their RAM wrappers by hierarchical reference.
 hier_block -module "tsy_req_tracker"
 hier_block -module "tsy_req_engine"
-hier_block -module "tsy_flit_packer"
-hier_block -module "tsy_router"
-hier_block -module "tsy_cxs_port"
+hier_block -module "tsy_link_agent"
