@@ -281,6 +281,7 @@ module tsy_scb
   logic               [  FILTER_WBUF_W-1:0]                  filter_write_ack;
 
   tsy_mesh_err_t                                             mesh_err;
+  logic                                                      mesh_idle;
 
   // ===========================================================================
   // Between the coherence units
@@ -403,6 +404,7 @@ module tsy_scb
       .engine_idle_i    (engine_idle && arrival_idle),
       .persist_idle_i   (ptable_idle),
       .staged_idle_i    (staged_idle),
+      .mesh_idle_i      (mesh_idle),
       .req_timeout_o    (req_timeout),
       .tc_way_limit_o   (tc_way_limit),
       .home_node_o      (home_node),
@@ -611,7 +613,8 @@ module tsy_scb
       .engine_snoop_done_valid_o (engine_snoop_done_valid),
       .engine_snoop_done_ready_i (engine_snoop_done_ready),
       .engine_snoop_done_o       (engine_snoop_done),
-      .err_o                     (mesh_err)
+      .err_o                     (mesh_err),
+      .idle_o                    (mesh_idle)
   );
 
   // ===========================================================================

@@ -69,6 +69,7 @@ module tsy_ctrl
     input logic engine_idle_i,
     input logic persist_idle_i,
     input logic staged_idle_i,
+    input logic mesh_idle_i,
 
     // Coherence configuration
     output logic [  TIMEOUT_W-1:0] req_timeout_o,
@@ -238,7 +239,8 @@ module tsy_ctrl
       idle_q     <= 1'b0;
     end else begin
       join_ack_q <= join_ack_q | (join_req_q & (&link_ready));
-      idle_q     <= quiesce_req_q & tracker_idle_i & engine_idle_i & persist_idle_i & staged_idle_i;
+      idle_q     <= quiesce_req_q & tracker_idle_i & engine_idle_i & persist_idle_i & staged_idle_i
+                    & mesh_idle_i;
     end
   end
 

@@ -121,7 +121,11 @@ module tsy_mesh_if
     output tsy_mesh_snp_done_t engine_snoop_done_o,
 
     // Refused cluster requests
-    output tsy_mesh_err_t err_o
+    output tsy_mesh_err_t err_o,
+
+    // No accepted cluster request or home snoop waits, and no unit offers a
+    // flit to the mesh
+    output logic idle_o
 );
 
   // ===========================================================================
@@ -187,7 +191,8 @@ module tsy_mesh_if
   // Cluster requests
   // ===========================================================================
 
-  logic       unused_req_arrival_valid;
+  logic       req_arrival_valid;
+  logic       req_enter;
   tsy_mreq_t  req_arrival;
   req_entry_t req_arrival_entry;
   logic       req_head_valid;
@@ -198,6 +203,8 @@ module tsy_mesh_if
   logic       refusal_valid;
   logic       refusal_ready;
 
+  // Quiesce keeps the request credits back, so new cluster requests wait in
+  // the mesh. One that arrives on an earlier credit is still checked below.
   tsy_mesh_rx_chan #(
       .FLIT_BITS (REQ_BITS),
       .ENTRY_BITS(REQ_ENTRY_BITS)
@@ -207,10 +214,12 @@ module tsy_mesh_if
       .mesh_valid_i    (mesh_rx_req_valid_i),
       .mesh_flit_i     (mesh_rx_req_flit_i),
       .mesh_crd_o      (mesh_rx_req_crd_o),
-      .arrival_valid_o (unused_req_arrival_valid),
+      .crd_hold_i      (quiesce_req_i),
+      .arrival_valid_o (req_arrival_valid),
       .arrival_flit_o  (req_arrival),
       .arrival_bypass_i(1'b0),
       .arrival_entry_i (req_arrival_entry),
+      .arrival_push_o  (req_enter),
       .pop_valid_o     (req_head_valid),
       .pop_ready_i     (req_head_ready),
       .pop_entry_o     (req_head)
@@ -274,6 +283,26 @@ module tsy_mesh_if
 
   assign err_o = err_q;
 
+  // Accepted requests in the queue
+  // The verdict is taken when a flit enters the queue, so a request accepted
+  // just before QUIESCE_REQ was set still waits here for the tracker and must
+  // keep the bridge from reporting idle.
+  localparam int unsigned WAIT_W = $clog2(MESH_CREDITS + 1);
+
+  logic [WAIT_W-1:0] accepted_d, accepted_q;
+
+  assign accepted_d = accepted_q
+      + WAIT_W'(req_enter && (req_arrival_entry.verdict == VERDICT_ACCEPT))
+      - WAIT_W'(tracker_req_valid_o && tracker_req_ready_i);
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      accepted_q <= '0;
+    end else begin
+      accepted_q <= accepted_d;
+    end
+  end
+
   // ===========================================================================
   // Home snoops
   // ===========================================================================
@@ -282,6 +311,7 @@ module tsy_mesh_if
   logic           home_snoop_arrival_valid;
   tsy_mesh_hsnp_t home_snoop_entry;
   logic           unused_home_snoop_nodes;
+  logic           unused_home_snoop_push;
 
   assign home_snoop_entry.txn    = home_snoop_arrival.txn;
   assign home_snoop_entry.opcode = home_snoop_arrival.opcode;
@@ -297,10 +327,12 @@ module tsy_mesh_if
       .mesh_valid_i    (mesh_rx_snp_valid_i),
       .mesh_flit_i     (mesh_rx_snp_flit_i),
       .mesh_crd_o      (mesh_rx_snp_crd_o),
+      .crd_hold_i      (1'b0),
       .arrival_valid_o (home_snoop_arrival_valid),
       .arrival_flit_o  (home_snoop_arrival),
       .arrival_bypass_i(1'b0),
       .arrival_entry_i (home_snoop_entry),
+      .arrival_push_o  (unused_home_snoop_push),
       .pop_valid_o     (tracker_home_snoop_valid_o),
       .pop_ready_i     (tracker_home_snoop_ready_i),
       .pop_entry_o     (tracker_home_snoop_o)
@@ -320,6 +352,7 @@ module tsy_mesh_if
   logic      rsp_head_engine;
   logic      rsp_head_filter;
   logic      unused_rsp_head_fields;
+  logic      unused_rsp_push;
 
   // Snoop answers skip the queue, so they never wait behind other traffic
   assign rsp_to_snoop = rsp_arrival_valid && (rsp_arrival.opcode == MRSP_SNP_RESP) && is_snoop_txn(
@@ -335,10 +368,12 @@ module tsy_mesh_if
       .mesh_valid_i    (mesh_rx_rsp_valid_i),
       .mesh_flit_i     (mesh_rx_rsp_flit_i),
       .mesh_crd_o      (mesh_rx_rsp_crd_o),
+      .crd_hold_i      (1'b0),
       .arrival_valid_o (rsp_arrival_valid),
       .arrival_flit_o  (rsp_arrival),
       .arrival_bypass_i(rsp_to_snoop),
       .arrival_entry_i (rsp_arrival),
+      .arrival_push_o  (unused_rsp_push),
       .pop_valid_o     (rsp_head_valid),
       .pop_ready_i     (rsp_head_ready),
       .pop_entry_o     (rsp_head)
@@ -383,6 +418,7 @@ module tsy_mesh_if
   logic      dat_head_write;
   logic      dat_head_engine;
   logic      unused_dat_head_target;
+  logic      unused_dat_push;
 
   assign dat_to_snoop = dat_arrival_valid && (dat_arrival.opcode == MDAT_SNP_RESP_DATA)
       && is_snoop_txn(
@@ -398,10 +434,12 @@ module tsy_mesh_if
       .mesh_valid_i    (mesh_rx_dat_valid_i),
       .mesh_flit_i     (mesh_rx_dat_flit_i),
       .mesh_crd_o      (mesh_rx_dat_crd_o),
+      .crd_hold_i      (1'b0),
       .arrival_valid_o (dat_arrival_valid),
       .arrival_flit_o  (dat_arrival),
       .arrival_bypass_i(dat_to_snoop),
       .arrival_entry_i (dat_arrival),
+      .arrival_push_o  (unused_dat_push),
       .pop_valid_o     (dat_head_valid),
       .pop_ready_i     (dat_head_ready),
       .pop_entry_o     (dat_head)
@@ -677,6 +715,20 @@ module tsy_mesh_if
   );
 
   // ===========================================================================
+  // Idle for quiesce
+  // ===========================================================================
+
+  // Refusals are left out, because clusters keep retrying while quiesced
+  logic units_offer;
+
+  assign units_offer = (rsp_source_valid[RSP_FROM_REFUSAL-1:0] != '0) || (dat_source_valid != '0)
+      || engine_req_valid_i || filter_req_valid_i;
+
+  assign idle_o = (accepted_q == '0) && !units_offer
+      && !(req_arrival_valid && (req_arrival_entry.verdict == VERDICT_ACCEPT))
+      && !home_snoop_arrival_valid && !tracker_home_snoop_valid_o;
+
+  // ===========================================================================
   // Assertions
   // ===========================================================================
 
@@ -701,5 +753,6 @@ module tsy_mesh_if
                  rst_ni)
   `TSY_ASSERT_KNOWN(a_tracker_req_valid_known, tracker_req_valid_o, clk_i, rst_ni)
   `TSY_ASSERT_KNOWN(a_join_known, join_ack_i, clk_i, rst_ni)
+  `TSY_ASSERT_IF(a_accepted_head, tracker_req_valid_o, accepted_q != '0, clk_i, rst_ni)
 
 endmodule

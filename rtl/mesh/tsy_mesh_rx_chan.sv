@@ -19,12 +19,14 @@ module tsy_mesh_rx_chan
     input  logic                 mesh_valid_i,
     input  logic [FLIT_BITS-1:0] mesh_flit_i,
     output logic                 mesh_crd_o,
+    input  logic                 crd_hold_i,
 
     // Registered arrival, taken by the FIFO unless consumed at once
     output logic                  arrival_valid_o,
     output logic [ FLIT_BITS-1:0] arrival_flit_o,
     input  logic                  arrival_bypass_i,
     input  logic [ENTRY_BITS-1:0] arrival_entry_i,
+    output logic                  arrival_push_o,
 
     // Queue head
     output logic                  pop_valid_o,
@@ -63,6 +65,7 @@ module tsy_mesh_rx_chan
 
   assign arrival_valid_o = arrival_valid_q;
   assign arrival_flit_o  = arrival_flit_q;
+  assign arrival_push_o  = push && push_ready;
 
   // ===========================================================================
   // Queue
@@ -95,13 +98,14 @@ module tsy_mesh_rx_chan
   // ===========================================================================
 
   // The owed count starts full, so the 15 initial credits leave one a cycle
-  // from the first cycle after reset, exactly like credits freed later.
+  // from the first cycle after reset, exactly like credits freed later. A hold
+  // keeps every freed credit owed until it is released.
   logic [COUNT_W-1:0] owed_d, owed_q;
   logic crd_d, crd_q;
   logic [COUNT_W-1:0] freed;
 
   assign freed  = COUNT_W'(pop) + COUNT_W'(arrival_valid_q && arrival_bypass_i);
-  assign crd_d  = (owed_q != '0);
+  assign crd_d  = (owed_q != '0) && !crd_hold_i;
   assign owed_d = owed_q - COUNT_W'(crd_d) + freed;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin

@@ -51,6 +51,7 @@ module tb_ctrl_linkup;
   logic                                      engine_idle;
   logic                                      persist_idle;
   logic                                      staged_idle;
+  logic                                      mesh_idle;
   logic           [      TIMEOUT_W-1:0]      req_timeout;
   logic           [                4:0]      tc_way_limit;
   logic           [      NODE_ID_W-1:0]      home_node;
@@ -106,6 +107,7 @@ module tb_ctrl_linkup;
       .engine_idle_i    (engine_idle),
       .persist_idle_i   (persist_idle),
       .staged_idle_i    (staged_idle),
+      .mesh_idle_i      (mesh_idle),
       .req_timeout_o    (req_timeout),
       .tc_way_limit_o   (tc_way_limit),
       .home_node_o      (home_node),
@@ -374,7 +376,7 @@ module tb_ctrl_linkup;
       ack_seen <= m_ack;
       if ((shadow_domain_ctl & mask_join_req) != 0 && all_up) exp_join <= 1'b1;
       exp_idle <= (shadow_domain_ctl & mask_quiesce_req) != 0 && tracker_idle && engine_idle
-                  && persist_idle && staged_idle;
+                  && persist_idle && staged_idle && mesh_idle;
     end
   end
 
@@ -565,12 +567,14 @@ module tb_ctrl_linkup;
       engine_idle  = 1'($urandom);
       persist_idle = 1'($urandom);
       staged_idle  = ($urandom_range(0, 3) != 0);
+      mesh_idle    = ($urandom_range(0, 3) != 0);
       read(off_domain_status, word);
     end
     tracker_idle = 1'b1;
     engine_idle  = 1'b1;
     persist_idle = 1'b1;
     staged_idle  = 1'b1;
+    mesh_idle    = 1'b1;
     read(off_domain_status, word);
     read(off_domain_status, word);
     expect_eq("IDLE when every unit is idle", mget(word, mask_idle), 1);
@@ -636,6 +640,7 @@ module tb_ctrl_linkup;
     engine_idle = 1'b0;
     persist_idle = 1'b0;
     staged_idle = 1'b0;
+    mesh_idle   = 1'b0;
     load_header();
     shadow_domain_ctl = hdr("DOMAIN_CTL_RESET");
     for (int d = 0; d < PORTS; d++) shadow_link_ctl[d] = hdr("LINK_CTL_RESET");

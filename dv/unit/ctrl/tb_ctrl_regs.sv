@@ -62,6 +62,7 @@ module tb_ctrl_regs;
   logic                                      engine_idle;
   logic                                      persist_idle;
   logic                                      staged_idle;
+  logic                                      mesh_idle;
   logic           [      TIMEOUT_W-1:0]      req_timeout;
   logic           [                4:0]      tc_way_limit;
   logic           [      NODE_ID_W-1:0]      home_node;
@@ -111,6 +112,7 @@ module tb_ctrl_regs;
       .engine_idle_i    (engine_idle),
       .persist_idle_i   (persist_idle),
       .staged_idle_i    (staged_idle),
+      .mesh_idle_i      (mesh_idle),
       .req_timeout_o    (req_timeout),
       .tc_way_limit_o   (tc_way_limit),
       .home_node_o      (home_node),
@@ -692,7 +694,7 @@ module tb_ctrl_regs;
     end
     if ((m_rw[off_domain_ctl] & mask_join_req) != 0 && all_ready) m_join_ack = 1'b1;
     m_idle = (m_rw[off_domain_ctl] & mask_quiesce_req) != 0 && tracker_idle && engine_idle
-             && persist_idle && staged_idle;
+             && persist_idle && staged_idle && mesh_idle;
     for (int d = 0; d < PORTS; d++) begin
       link_status_next[d] = 0;
       link_status_next[d] = mput(link_status_next[d], mask_link_ack, link_ack[d]);
@@ -917,6 +919,7 @@ module tb_ctrl_regs;
     engine_idle  = ($urandom_range(0, 3) != 0);
     persist_idle = ($urandom_range(0, 3) != 0);
     staged_idle  = ($urandom_range(0, 3) != 0);
+    mesh_idle    = ($urandom_range(0, 3) != 0);
   endtask
 
   // ===========================================================================

@@ -104,6 +104,10 @@ module tb_mesh_if;
 
   // Outbound inputs
   logic               [   NUM_DRIVEN-1:0] src_valid;
+  logic                                   idle;
+  int unsigned                            requests_sent_now;
+  int unsigned                            snoops_sent_now;
+  int unsigned                            idle_cycles;
   logic               [   NUM_DRIVEN-1:0] src_ready;
   logic               [   NUM_DRIVEN-1:0] src_taken;
   tsy_mesh_ereq_t                         engine_req;
@@ -218,7 +222,8 @@ module tb_mesh_if;
       .engine_snoop_done_valid_o (dst_valid[DST_ENGINE_DONE]),
       .engine_snoop_done_ready_i (dst_ready[DST_ENGINE_DONE]),
       .engine_snoop_done_o       (engine_snoop_done),
-      .err_o                     (err)
+      .err_o                     (err),
+      .idle_o                    (idle)
   );
 
   initial clk = 1'b0;
@@ -237,6 +242,7 @@ module tb_mesh_if;
     item_t       item;
     int unsigned due;
     bit          refused;
+    bit          bad;
     item_t       refusal;
     int          err_code;
   } send_t;
@@ -282,6 +288,9 @@ module tb_mesh_if;
   int unsigned wait_cycles        [NUM_DRIVEN + 2];
   bit          generate_on;
   bit          requests_on;
+  bit          requests_paused;
+  int unsigned quiesce_age;
+  int unsigned held_back;
   bit          in_reset;
   int unsigned since_reset;
   int unsigned completions;
@@ -367,11 +376,39 @@ module tb_mesh_if;
     send_q[ch].push_back(entry);
   endfunction
 
+  // The checks of a cluster request, taken when it is sent. The testbench
+  // changes the join and quiesce inputs only while no request is on its way.
+  function automatic void decide_request(ref send_t entry);
+    tsy_mreq_t flit;
+    tsy_mrsp_t refusal;
+    flit           = tsy_mreq_t'(entry.flit[REQ_BITS-1:0]);
+    refusal        = '0;
+    refusal.src    = bridge_node;
+    refusal.tgt    = flit.src;
+    refusal.txn    = flit.txn;
+    refusal.state  = MST_I;
+    entry.refused  = 1'b0;
+    entry.err_code = 0;
+    if (!join_ack) begin
+      refusal.opcode = MRSP_ERROR;
+      entry.refused  = 1'b1;
+      entry.err_code = 'h12;
+    end else if (entry.bad) begin
+      refusal.opcode = MRSP_ERROR;
+      entry.refused  = 1'b1;
+      entry.err_code = 'h11;
+    end else if (quiesce_req && (flit.opcode inside {MREQ_READ_SHARED, MREQ_READ_UNIQUE,
+                                                      MREQ_CLEAN_UNIQUE})) begin
+      refusal.opcode = MRSP_RETRY;
+      entry.refused  = 1'b1;
+    end
+    entry.refusal = ITEM_BITS'(refusal);
+  endfunction
+
   // A cluster request with its expected outcome
   function automatic void make_cluster_request();
     tsy_mreq_t       flit;
     tsy_mesh_creq_t  item;
-    tsy_mrsp_t       refusal;
     send_t           entry;
     int unsigned     kind;
     bit              bad;
@@ -414,25 +451,8 @@ module tb_mesh_if;
     item.addr      = flit.addr;
     entry.item     = ITEM_BITS'(item);
 
-    refusal        = '0;
-    refusal.src    = bridge_node;
-    refusal.tgt    = flit.src;
-    refusal.txn    = flit.txn;
-    refusal.state  = MST_I;
-    if (!join_ack) begin
-      refusal.opcode = MRSP_ERROR;
-      entry.refused  = 1'b1;
-      entry.err_code = 'h12;
-    end else if (bad) begin
-      refusal.opcode = MRSP_ERROR;
-      entry.refused  = 1'b1;
-      entry.err_code = 'h11;
-    end else if (quiesce_req && (flit.opcode inside {MREQ_READ_SHARED, MREQ_READ_UNIQUE,
-                                                      MREQ_CLEAN_UNIQUE})) begin
-      refusal.opcode = MRSP_RETRY;
-      entry.refused  = 1'b1;
-    end
-    entry.refusal = ITEM_BITS'(refusal);
+    entry.bad      = bad;
+    entry.refusal  = '0;
     send_q[CH_REQ].push_back(entry);
 
     // A write-back is followed by its data whatever the answer
@@ -981,6 +1001,16 @@ module tb_mesh_if;
       end
     end
 
+    // No request credit leaves from the cycle after quiesce is requested
+    if (quiesce_req && quiesce_age >= 1) begin
+      checks++;
+      if (rx_crd[CH_REQ]) begin
+        fail($sformatf("request credit returned %0d cycles into the quiesce", quiesce_age));
+      end
+    end
+    quiesce_age = quiesce_req ? quiesce_age + 1 : 0;
+    held_back += (quiesce_req && mesh_held[CH_REQ] == 0 && send_q[CH_REQ].size() != 0);
+
     // Items offered through the reset are taken in the first cycle after it
     if (since_reset == 1) begin
       for (int ch = 0; ch < NUM_CH; ch++) begin
@@ -1004,6 +1034,18 @@ module tb_mesh_if;
         fail("no snoop request taken in the first cycle after reset");
       end
     end
+
+    // Idle for quiesce: no accepted request or home snoop left for the tracker
+    // and no unit offering a flit. Flits sent in this cycle reach the bridge at
+    // the next edge.
+    checks++;
+    if (idle !== ((expect_in[DST_TRACKER_REQ].size() == requests_sent_now)
+                  && (expect_in[DST_HOME_SNOOP].size() == snoops_sent_now) && (src_valid == '0))) begin
+      fail($sformatf("idle_o %b with %0d accepted requests and %0d home snoops waiting, sources %b",
+                     idle, expect_in[DST_TRACKER_REQ].size() - requests_sent_now,
+                     expect_in[DST_HOME_SNOOP].size() - snoops_sent_now, src_valid));
+    end
+    idle_cycles += (idle === 1'b1);
 
     // Flits from the bridge, each on a credit granted in an earlier cycle
     for (int ch = 0; ch < NUM_CH; ch++) begin
@@ -1114,6 +1156,9 @@ module tb_mesh_if;
     if (in_reset || mesh_held[ch] == 0 || $urandom_range(1, 100) > send_rate[ch]) begin
       return;
     end
+    if (ch == CH_REQ && requests_paused) begin
+      return;
+    end
     from_answer = (answer_q[ch].size() > 0) && (answer_q[ch][0].due <= cycle);
     if (!from_answer && send_q[ch].size() == 0) begin
       return;
@@ -1129,6 +1174,9 @@ module tb_mesh_if;
     endcase
 
     // Expected results of the flit, from the moment it is sent
+    if (ch == CH_REQ && !from_answer) begin
+      decide_request(entry);
+    end
     if (from_answer) begin
       mark_answered(ch, entry.flit);
     end else if (entry.refused) begin
@@ -1140,6 +1188,11 @@ module tb_mesh_if;
       end
     end else begin
       expect_in[entry.dst].push_back(entry.item);
+      if (entry.dst == DST_TRACKER_REQ) begin
+        requests_sent_now++;
+      end else if (entry.dst == DST_HOME_SNOOP) begin
+        snoops_sent_now++;
+      end
     end
   endtask
 
@@ -1169,6 +1222,9 @@ module tb_mesh_if;
 
   // New inputs after the edge
   task automatic drive();
+    requests_sent_now = 0;
+    snoops_sent_now   = 0;
+
     // Credits the mesh grants to the bridge, never more than 15 outstanding
     for (int ch = 0; ch < NUM_CH; ch++) begin
       tx_crd[ch] = 1'b0;
@@ -1288,6 +1344,21 @@ module tb_mesh_if;
     requests_on = 1'b1;
   endtask
 
+  // Stops sending requests and lets those already sent come out, so that the
+  // join and quiesce inputs can change while none is on its way
+  task automatic settle_requests();
+    requests_paused = 1'b1;
+    for (
+        int unsigned i = 0;
+        i < DRAIN_LIMIT
+         && (expect_in[DST_TRACKER_REQ].size() + expect_out[SRC_REFUSAL].size() != 0);
+        i++
+    ) begin
+      step();
+    end
+    repeat (4) step();
+  endtask
+
   task automatic run_phase(int unsigned cycles, int unsigned ready_min, int unsigned credit_min);
     randomize_rates(ready_min, credit_min);
     repeat (cycles) step();
@@ -1317,6 +1388,10 @@ module tb_mesh_if;
     engine_completions = 0;
     data_completions   = 0;
     refusals           = 0;
+    idle_cycles        = 0;
+    requests_paused    = 1'b0;
+    quiesce_age        = 0;
+    held_back          = 0;
     generate_on        = 1'b0;
     requests_on        = 1'b1;
     in_reset           = 1'b1;
@@ -1362,12 +1437,19 @@ module tb_mesh_if;
       run_phase(phase_cycles, 0, 5);
     end
 
-    // Quiesce: reads are retried
+    // Quiesce: the request credits are held back, so requests wait in the
+    // mesh, and a read that arrives on an earlier credit is retried
     drain_requests();
     quiesce_req = 1'b1;
     run_phase(phase_cycles, 20, 20);
-    drain_requests();
-    quiesce_req = 1'b0;
+    settle_requests();
+    checks++;
+    if (held_back == 0) begin
+      fail("no request waited for a credit while quiesced");
+    end
+    quiesce_req     = 1'b0;
+    requests_paused = 1'b0;
+    $display("quiesce: %0d cycles with requests waiting for a credit", held_back);
 
     // Credit starvation on every transmit channel
     randomize_rates(20, 20);
@@ -1440,10 +1522,10 @@ module tb_mesh_if;
       end
     end
 
-    $display("snoop completions %0d (with data %0d), refusals %0d", completions, data_completions,
-             refusals);
+    $display("snoop completions %0d (with data %0d), refusals %0d, idle cycles %0d", completions,
+             data_completions, refusals, idle_cycles);
     checks++;
-    if (completions == 0 || data_completions == 0 || refusals == 0) begin
+    if (completions == 0 || data_completions == 0 || refusals == 0 || idle_cycles == 0) begin
       fail("traffic did not reach every case");
     end
 
