@@ -340,7 +340,11 @@ module tsy_scb
   logic                                                      yield_valid;
   logic                                                      yield_ready;
   tsy_trk_yield_t                                            yield;
-  logic                                                      unused_recall_ready;
+  logic                                                      recall_valid;
+  logic                                                      recall_ready;
+  logic                                                      recall_deactivate;
+  logic               [    LINE_ADDR_W-1:0]                  recall_addr;
+  logic                                                      tracker_recall;
 
   // Writeback injection sources
   logic               [     WB_SOURCES-1:0]                  wb_valid;
@@ -399,7 +403,7 @@ module tsy_scb
       .stat_crd_stall_i (stat_crd_stall),
       .retry_i          (tracker_retry),
       .escalation_i     (tracker_escalation),
-      .recall_i         (1'b0),
+      .recall_i         (tracker_recall),
       .tracker_idle_i   (tracker_idle),
       .engine_idle_i    (engine_idle && arrival_idle),
       .persist_idle_i   (ptable_idle),
@@ -731,10 +735,10 @@ module tsy_scb
       .miss_slot_i          (miss_slot),
       .miss_write_i         (miss_write),
       .miss_addr_i          (miss_addr),
-      .recall_valid_i       (1'b0),
-      .recall_ready_o       (unused_recall_ready),
-      .recall_deactivate_i  (1'b0),
-      .recall_addr_i        ('0),
+      .recall_valid_i       (recall_valid),
+      .recall_ready_o       (recall_ready),
+      .recall_deactivate_i  (recall_deactivate),
+      .recall_addr_i        (recall_addr),
       .lookup_valid_i       (lookup_valid),
       .lookup_addr_i        (lookup_addr),
       .lookup_result_valid_o(lookup_result_valid),
@@ -863,6 +867,13 @@ module tsy_scb
       .kick_valid_o           (tracker_kick_valid),
       .kick_ready_i           (tracker_kick_ready),
       .kick_o                 (tracker_kick),
+      .hf_watch_valid_i       (hf_rsp_valid & hf_rsp_ready),
+      .hf_watch_i             (hf_rsp),
+      .recall_valid_o         (recall_valid),
+      .recall_ready_i         (recall_ready),
+      .recall_deactivate_o    (recall_deactivate),
+      .recall_addr_o          (recall_addr),
+      .recall_o               (tracker_recall),
       .retry_o                (tracker_retry),
       .escalation_o           (tracker_escalation),
       .idle_o                 (tracker_idle)

@@ -28,6 +28,8 @@ module tb_trk_home;
 
   localparam int unsigned PORT_CHECK = 0;
   localparam int unsigned PORT_ENGINE = HF_PORT_ENGINE;
+  localparam int unsigned PORT_SINK = HF_PORT_ARRIVAL;
+  localparam tsy_agent_t SINK_AGENT = '{kind: AGK_PORT, index: AGENT_IDX_W'(HF_PORT_ARRIVAL)};
 
   typedef logic [LINE_W-1:0] line_t;
   typedef logic [LINE_ADDR_W-1:0] addr_t;
@@ -61,7 +63,18 @@ module tb_trk_home;
     tsy_trk_tokens_t tokens;
     int              line;
     longint          due;
+    bit              direct;
   } flight_t;
+
+  // Writeback sink on the arrival port of the filter
+  typedef enum int {
+    SINK_IDLE,
+    SINK_ACQUIRE,
+    SINK_RELEASE,
+    SINK_WRITE,
+    SINK_CLEAR,
+    SINK_CLEAR_RELEASE
+  } sink_state_e;
 
   typedef struct {
     int     entry;
@@ -79,6 +92,7 @@ module tb_trk_home;
     bit             cancelled;
     bit             sent;
     bit             forward;
+    bit             pending;
     int             dest;
     tsy_hf_fields_t left;
     longint         due;
@@ -159,6 +173,15 @@ module tb_trk_home;
   logic                                    kick_ready;
   tsy_ptable_action_t                      kick;
 
+  // Recall entry and the victims that start it
+  logic               [    HF_NUM_REQ-1:0] victim_valid;
+  addr_t              [    HF_NUM_REQ-1:0] victim_addr;
+  logic                                    recall_valid;
+  logic                                    recall_ready;
+  logic                                    recall_deactivate;
+  addr_t                                   recall_addr;
+  logic                                    recall;
+
   // Lowest free slot, offered while one is free
   logic               [      PT_SLOTS-1:0] slot_busy;
   logic                                    pact_open;
@@ -190,6 +213,8 @@ module tb_trk_home;
   logic                          dut_hf_req_valid;
   tsy_hf_req_t                   dut_hf_req;
   logic                          dut_hf_rsp_ready;
+  logic                          sink_req_valid;
+  tsy_hf_req_t                   sink_req;
 
   always_comb begin
     hf_req_valid               = '0;
@@ -198,6 +223,8 @@ module tb_trk_home;
     hf_req[PORT_CHECK]         = check_req;
     hf_req_valid[PORT_ENGINE]  = engine_req_valid;
     hf_req[PORT_ENGINE]        = engine_req;
+    hf_req_valid[PORT_SINK]    = sink_req_valid;
+    hf_req[PORT_SINK]          = sink_req;
     hf_rsp_ready               = '1;
     hf_req_valid[HF_PORT_HOME] = dut_hf_req_valid;
     hf_req[HF_PORT_HOME]       = dut_hf_req;
@@ -283,16 +310,50 @@ module tb_trk_home;
       .kick_valid_o           (kick_valid),
       .kick_ready_i           (kick_ready),
       .kick_o                 (kick),
+      .victim_valid_i         (victim_valid),
+      .victim_addr_i          (victim_addr),
+      .recall_valid_o         (recall_valid),
+      .recall_ready_i         (recall_ready),
+      .recall_deactivate_o    (recall_deactivate),
+      .recall_addr_o          (recall_addr),
+      .recall_o               (recall),
       .retry_o                (retry),
       .escalation_o           (escalation),
       .idle_o                 (idle)
   );
 
+  // Every full set names its victim. The testbench can name the line of a
+  // writeback in the sink on the sink's port, as its set full would.
+  logic  victim_poke;
+  addr_t victim_poke_addr;
+
+  for (genvar p = 0; p < HF_NUM_REQ; p++) begin : g_victim
+    if (p == PORT_SINK) begin : g_poke
+      assign victim_valid[p] = victim_poke;
+      assign victim_addr[p]  = victim_poke_addr;
+    end else begin : g_full
+      assign victim_valid[p] = hf_rsp_valid[p] && hf_rsp_ready[p]
+                               && (hf_rsp[p].status == TRS_SET_FULL);
+      assign victim_addr[p] = hf_rsp[p].addr;
+    end
+  end
+
   // Entries that still collect take a yield
   logic [TRK_SNOOP_RSV-1:0] entry_collecting;
 
+  // Entries whose recall waits for its acquire answer, and recalls that
+  // have given their line up to another socket
+  logic [TRK_SNOOP_RSV-1:0] entry_recall_acquire;
+  logic [TRK_SNOOP_RSV-1:0] entry_recall_yielded;
+  logic [TRK_SNOOP_RSV-1:0] entry_recall_yielded_q;
+
   for (genvar i = 0; i < TRK_SNOOP_RSV; i++) begin : g_collecting
     assign entry_collecting[i] = u_dut.g_entry[i].u_entry.collecting;
+    assign entry_recall_yielded[i] = u_dut.g_entry[i].u_entry.recall_q
+                                     && u_dut.g_entry[i].u_entry.yield_q;
+    assign entry_recall_acquire[i] = u_dut.g_entry[i].u_entry.recall_open_q
+                                     && (u_dut.g_entry[i].u_entry.state_q
+                                         == tsy_trk_home_pkg::HS_ACQ_WAIT);
   end
 
   initial clk = 1'b0;
@@ -315,57 +376,70 @@ module tb_trk_home;
   int             write_delay_max;
   bit             traffic_on;
   bit             evict_in_drain;
+  bit             checking;
   int             line_stride;
   int             table_ready_pct;
   int             other_pct;
   int             deaf_pct;
   int             warmup_cycles;
   bit             deaf_all;
+  int             sink_pct;
+  int             sink_delay_min;
+  int             sink_delay_max;
+  bit             recall_all;
+  bit             sink_poke;
 
   // ===========================================================================
   // Model state
   // ===========================================================================
 
-  addr_t          line_addr         [    MAX_LINES];
-  line_t          latest            [    MAX_LINES];
-  line_t          memory            [    MAX_LINES];
-  int             remote_tokens     [    MAX_LINES] [NUM_SOCKETS];
-  bit             remote_owner      [    MAX_LINES] [NUM_SOCKETS];
-  bit             remote_dirty      [    MAX_LINES];
-  int             flight_tokens     [    MAX_LINES];
-  bit             flight_owner      [    MAX_LINES];
-  snoop_state_e   snoop_state       [    MAX_LINES];
-  bit             snoop_unique      [    MAX_LINES];
-  longint         snoop_due         [    MAX_LINES];
-  int             snoop_queue       [            $];
+  addr_t          line_addr            [    MAX_LINES];
+  line_t          latest               [    MAX_LINES];
+  line_t          memory               [    MAX_LINES];
+  int             remote_tokens        [    MAX_LINES] [NUM_SOCKETS];
+  bit             remote_owner         [    MAX_LINES] [NUM_SOCKETS];
+  bit             remote_dirty         [    MAX_LINES];
+  int             flight_tokens        [    MAX_LINES];
+  bit             flight_owner         [    MAX_LINES];
+  snoop_state_e   snoop_state          [    MAX_LINES];
+  bit             snoop_unique         [    MAX_LINES];
+  longint         snoop_due            [    MAX_LINES];
+  int             snoop_queue          [            $];
   int             snoops_out;
-  remote_req_t    remote_reqs       [            $];
-  flight_t        flights           [            $];
-  write_t         writes            [            $];
-  engine_t        engines           [ ENGINE_SLOTS];
+  remote_req_t    remote_reqs          [            $];
+  flight_t        flights              [            $];
+  write_t         writes               [            $];
+  engine_t        engines              [ ENGINE_SLOTS];
   bit             engine_req_busy;
+  sink_state_e    sink_state;
+  flight_t        sink_flight;
+  tsy_hf_fields_t sink_fields;
+  bit             sink_sent;
+  bit             sink_req_busy;
+  longint         sink_due;
+  bit             recalled             [    MAX_LINES];
   tsy_hf_fields_t home_left;
 
   // Persistent table of this socket, own socket zero
-  bit             pt_valid          [    MAX_LINES] [NUM_SOCKETS];
-  bit             pt_write          [    MAX_LINES] [NUM_SOCKETS];
-  bit             pt_marked         [    MAX_LINES] [NUM_SOCKETS];
-  longint         pt_mark_time      [    MAX_LINES] [NUM_SOCKETS];
-  longint         pt_until          [    MAX_LINES] [NUM_SOCKETS];
-  int             slot_line         [     PT_SLOTS];
-  bit             deaf              [    MAX_LINES];
-  longint         other_seen        [    MAX_LINES];
-  ask_t           lookups           [            $];
-  ask_t           queries           [            $];
+  bit             pt_valid             [    MAX_LINES] [NUM_SOCKETS];
+  bit             pt_write             [    MAX_LINES] [NUM_SOCKETS];
+  bit             pt_marked            [    MAX_LINES] [NUM_SOCKETS];
+  longint         pt_mark_time         [    MAX_LINES] [NUM_SOCKETS];
+  longint         pt_until             [    MAX_LINES] [NUM_SOCKETS];
+  int             slot_line            [     PT_SLOTS];
+  bit             deaf                 [    MAX_LINES];
+  longint         other_seen           [    MAX_LINES];
+  ask_t           lookups              [            $];
+  ask_t           queries              [            $];
   bit             yield_hold;
-  longint         yield_due         [TRK_SNOOP_RSV];
+  longint         yield_due            [TRK_SNOOP_RSV];
 
   // Per request of the local home
-  int             request_pacts     [    MAX_LINES];
-  int             request_bcasts    [    MAX_LINES];
-  longint         request_start     [    MAX_LINES];
+  int             request_pacts        [    MAX_LINES];
+  int             request_bcasts       [    MAX_LINES];
+  longint         request_start        [    MAX_LINES];
   // The snoop outstanding at the activation is still unanswered
-  bit             waiting_grant     [    MAX_LINES];
+  bit             waiting_grant        [    MAX_LINES];
 
   longint         cycle;
   int             errors;
@@ -396,6 +470,27 @@ module tb_trk_home;
   int             count_yield_taken;
   int             count_forward;
   int             count_other;
+  int             count_recall_act;
+  int             count_recall_deact;
+  int             count_recall_event;
+  int             count_recall_one;
+  int             count_recall_several;
+  int             count_recall_dirty;
+  int             count_recall_bound;
+  int             count_recall_pending;
+  int             count_recall_yield;
+  int             count_freed;
+  int             count_sink;
+  int             count_victim;
+  int             count_recall_start;
+  int             count_sink_handed;
+
+  // Line of the active recall, or -1
+  int             recall_line;
+
+  // Victim line an engine entry is sent after, or -1
+  int             race_line;
+  bit             recall_races;
 
   function automatic void fail(string msg);
     errors++;
@@ -520,6 +615,7 @@ module tb_trk_home;
     );
     flight.line = l;
     flight.due = cycle + $urandom_range(1, flight_delay_max);
+    flight.direct = 1'b0;
     remote_tokens[l][s] -= count;
     if (owner) begin
       remote_owner[l][s] = 1'b0;
@@ -700,6 +796,10 @@ module tb_trk_home;
     if (engine_req_valid && hf_req_ready[PORT_ENGINE]) begin
       engine_req_busy = 1'b0;
     end
+    if (sink_req_valid && hf_req_ready[PORT_SINK]) begin
+      sink_req_busy = 1'b0;
+    end
+    victim_poke <= 1'b0;
     if (check_req_valid && hf_req_ready[PORT_CHECK]) begin
       check_pending = 1'b0;
     end
@@ -720,8 +820,10 @@ module tb_trk_home;
       check(!marked_since(l, cycle - MARK_SLACK), $sformatf(
             "line %0d: activated while a marked entry waits", l));
       check(request_pacts[l] <= 1, $sformatf("line %0d: one request made persistent twice", l));
+      // A write queued for an earlier unique snoop can still be taken once
+      // a shared one waits, and serves it as well
       if (snoop_state[l] != SNP_IDLE) begin
-        check(pact_write == snoop_unique[l], $sformatf(
+        check(pact_write == snoop_unique[l] || pact_write, $sformatf(
               "line %0d: persistent %s for a %s snoop",
               l,
               pact_write ? "write" : "read",
@@ -762,6 +864,92 @@ module tb_trk_home;
     if (escalation) begin
       count_escalation++;
     end
+    if (recall_valid && recall_ready) begin
+      int l;
+      l = line_of(recall_addr);
+      if (!recall_deactivate) begin
+        int holders;
+        count_recall_act++;
+        check(recall_line < 0, $sformatf(
+              "line %0d: second recall while line %0d recalls", l, recall_line));
+        check(!pt_valid[l][0], $sformatf("line %0d: recall over an own entry", l));
+        check(!marked_since(l, cycle - MARK_SLACK), $sformatf(
+              "line %0d: recall activated while a marked entry waits", l));
+        holders = 0;
+        for (int s = 1; s < NUM_SOCKETS; s++) begin
+          holders += (remote_tokens[l][s] > 0);
+        end
+        if (holders == 1) count_recall_one++;
+        if (holders > 1) count_recall_several++;
+        if (remote_dirty[l] && remote_has_owner(l)) count_recall_dirty++;
+        recall_line    = l;
+        recalled[l]    = 1'b1;
+        pt_valid[l][0] = 1'b1;
+        pt_write[l][0] = 1'b1;
+        pt_marked[l][0] = 1'b0;
+      end else begin
+        count_recall_deact++;
+        check(recall_line == l, $sformatf("line %0d: recall deactivate for line %0d", l, recall_line
+              ));
+        check(pt_valid[l][0], $sformatf("line %0d: recall deactivate without an entry", l));
+        pt_deactivate(l, 0);
+        recall_line = -1;
+      end
+    end
+    if (recall) begin
+      count_recall_event++;
+    end
+    count_victim += $countones(victim_valid);
+    if (u_dut.recall_alloc) begin
+      count_recall_start++;
+      // Half the recalls race an engine entry for the victim
+      if (recall_races && $urandom_range(0, 1) == 0) begin
+        race_line = line_of(u_dut.victim_addr);
+      end
+    end
+
+    // A freed way has every token home and memory current
+    foreach (hf_rsp_valid[p]) begin
+      if (hf_rsp_valid[p] && hf_rsp[p].status == TRS_FREED && (p == HF_PORT_HOME || p == PORT_SINK))
+          begin
+        int l;
+        l = line_of(hf_rsp[p].addr);
+        count_freed++;
+        check(remote_total(l) == 0 && flight_tokens[l] == 0, $sformatf(
+              "line %0d: way freed with %0d tokens away", l, remote_total(l) + flight_tokens[l]));
+        check(memory[l] == latest[l], $sformatf("line %0d: way freed with memory stale", l));
+      end
+    end
+    if (hf_rsp_valid[HF_PORT_HOME]) begin
+      int row;
+      row = int'(hf_rsp[HF_PORT_HOME].id) - TRK_HOME_BASE;
+      if (row >= 0 && row < TRK_SNOOP_RSV && entry_recall_acquire[row]) begin
+        if (hf_rsp[HF_PORT_HOME].status == TRS_BUSY) begin
+          count_recall_bound++;
+        end
+        if (hf_rsp[HF_PORT_HOME].status inside {TRS_ACQUIRED, TRS_ALLOCATED}
+            && hf_rsp[HF_PORT_HOME].fields.write_pending) begin
+          count_recall_pending++;
+        end
+        // Another socket's persistent request can meet the recall before
+        // the recall entry is active
+        if (recall_races && hf_rsp[HF_PORT_HOME].status == TRS_ACQUIRED && $urandom_range(
+                0, 2
+            ) == 0) begin
+          int l;
+          int o;
+          l = line_of(hf_rsp[HF_PORT_HOME].addr);
+          o = $urandom_range(1, NUM_SOCKETS - 1);
+          if (!pt_valid[l][o]) begin
+            count_other++;
+            pt_valid[l][o]  = 1'b1;
+            pt_write[l][o]  = $urandom_range(0, 1);
+            pt_marked[l][o] = 1'b0;
+            pt_until[l][o]  = cycle + $urandom_range(200, 1500);
+          end
+        end
+      end
+    end
     if (lookup_valid && lookup_ready) begin
       count_lookup++;
       lookups.push_back('{line: line_of(lookup_addr), due: cycle + 2});
@@ -784,6 +972,10 @@ module tb_trk_home;
       check(!pt_valid[l][0], $sformatf("line %0d: broadcast while persistent", l));
     end
     for (int e = 0; e < TRK_SNOOP_RSV; e++) begin
+      if (entry_recall_yielded[e] && !entry_recall_yielded_q[e]) begin
+        count_recall_yield++;
+      end
+      entry_recall_yielded_q[e] = entry_recall_yielded[e];
       if (u_dut.entry_yield[e] && entry_collecting[e]) begin
         count_yield_taken++;
         if (yield_due[e] == 0) begin
@@ -899,6 +1091,7 @@ module tb_trk_home;
             end else if (engines[e].shared && !engines[e].owner) begin
               engines[e].tokens = 0;
             end
+            engines[e].pending = hf_rsp[PORT_ENGINE].fields.write_pending;
             if (hf_rsp[PORT_ENGINE].fields.write_pending || engines[e].tokens == 0) begin
               engines[e].tokens = int'(hf_rsp[PORT_ENGINE].fields.tokens);
               engines[e].owner  = hf_rsp[PORT_ENGINE].fields.owner;
@@ -952,7 +1145,11 @@ module tb_trk_home;
         check(!hf_rsp[PORT_CHECK].fields.write_pending, $sformatf(
               "line %0d: write pending after the drain", l));
         check(hf_rsp[PORT_CHECK].agent.kind == AGK_NONE, $sformatf(
-              "line %0d: agent left bound after the drain", l));
+              "line %0d: agent %s %0d left bound after the drain",
+              l,
+              hf_rsp[PORT_CHECK].agent.kind.name(),
+              hf_rsp[PORT_CHECK].agent.index
+              ));
       end
       check(home_tokens + remote_total(l) == NUM_TOKENS, $sformatf(
             "line %0d: %0d tokens home and %0d away", l, home_tokens, remote_total(l)));
@@ -973,7 +1170,7 @@ module tb_trk_home;
     end
 
     // Remote evictions and stores
-    if ((traffic_on || evict_in_drain) && $urandom_range(0, 999) < evict_pct) begin
+    if ((traffic_on || (evict_in_drain && !checking)) && $urandom_range(0, 999) < evict_pct) begin
       int l;
       int s;
       l = $urandom_range(0, num_lines - 1);
@@ -996,6 +1193,102 @@ module tb_trk_home;
           remote_dirty[l] = 1'b1;
         end
       end
+    end
+
+    // Dirty writebacks go to the sink now and then, which hands them to the
+    // bridge only when a tracker holds the way
+    if (sink_state == SINK_IDLE) begin
+      for (int i = 0; i < flights.size(); i++) begin
+        if (flights[i].due <= cycle && !flights[i].direct
+            && flights[i].tokens.pkt.hdr.cls == CLS_WB && flights[i].tokens.pkt.hdr.dirty
+            && $urandom_range(
+                0, 99
+            ) < sink_pct) begin
+          sink_flight = flights[i];
+          sink_state  = SINK_ACQUIRE;
+          sink_sent   = 1'b0;
+          sink_due    = cycle;
+          flights.delete(i);
+          break;
+        end
+      end
+    end
+    if (hf_rsp_valid[PORT_SINK]) begin
+      int l;
+      l         = sink_flight.line;
+      sink_sent = 1'b0;
+      unique case (sink_state)
+        SINK_ACQUIRE: begin
+          if (hf_rsp[PORT_SINK].status == TRS_BUSY
+              && hf_rsp[PORT_SINK].agent.kind == AGK_TRACKER) begin
+            count_sink_handed++;
+            sink_flight.direct = 1'b1;
+            sink_flight.due    = cycle;
+            flights.push_front(sink_flight);
+            sink_state = SINK_IDLE;
+          end else if (hf_rsp[PORT_SINK].status inside {TRS_ACQUIRED, TRS_ALLOCATED}) begin
+            count_sink++;
+            check(hf_rsp[PORT_SINK].status == TRS_ACQUIRED, $sformatf(
+                  "line %0d: writeback sunk into a new way", l));
+            sink_fields = hf_rsp[PORT_SINK].fields;
+            sink_fields.tokens = sink_fields.tokens + TOKEN_W'(sink_flight.tokens.pkt.hdr.tokens);
+            sink_fields.owner = 1'b1;
+            sink_fields.write_pending = 1'b1;
+            flight_tokens[l] -= int'(sink_flight.tokens.pkt.hdr.tokens);
+            flight_owner[l] = 1'b0;
+            sink_state = SINK_RELEASE;
+          end else begin
+            check(hf_rsp[PORT_SINK].status == TRS_BUSY, $sformatf(
+                  "line %0d: sink acquire %s", l, hf_rsp[PORT_SINK].status.name()));
+            sink_due = cycle + 20;
+          end
+        end
+        SINK_RELEASE: begin
+          check(hf_rsp[PORT_SINK].status == TRS_OK, $sformatf(
+                "line %0d: sink release %s", l, hf_rsp[PORT_SINK].status.name()));
+          sink_state = SINK_WRITE;
+          sink_due   = cycle + $urandom_range(sink_delay_min, sink_delay_max);
+          if (sink_poke) begin
+            victim_poke      <= 1'b1;
+            victim_poke_addr <= line_addr[l];
+          end
+        end
+        SINK_CLEAR: begin
+          if (hf_rsp[PORT_SINK].status == TRS_ACQUIRED) begin
+            sink_fields = hf_rsp[PORT_SINK].fields;
+            sink_fields.write_pending = 1'b0;
+            sink_state = SINK_CLEAR_RELEASE;
+          end else begin
+            check(hf_rsp[PORT_SINK].status == TRS_BUSY, $sformatf(
+                  "line %0d: sink clear %s", l, hf_rsp[PORT_SINK].status.name()));
+            sink_due = cycle + 20;
+          end
+        end
+        SINK_CLEAR_RELEASE: begin
+          check(hf_rsp[PORT_SINK].status inside {TRS_OK, TRS_FREED}, $sformatf(
+                "line %0d: sink clear release %s", l, hf_rsp[PORT_SINK].status.name()));
+          sink_state = SINK_IDLE;
+        end
+        default: fail("sink answer with nothing outstanding");
+      endcase
+    end
+    if (sink_state == SINK_WRITE && sink_due <= cycle
+        && snoop_state[sink_flight.line] != SNP_SENT) begin
+      memory[sink_flight.line] = sink_flight.tokens.pkt.data;
+      sink_state = SINK_CLEAR;
+      sink_due = cycle;
+    end
+    if (!sink_sent && !sink_req_busy && sink_due <= cycle
+        && sink_state inside {SINK_ACQUIRE, SINK_RELEASE, SINK_CLEAR, SINK_CLEAR_RELEASE}) begin
+      sink_sent     = 1'b1;
+      sink_req_busy = 1'b1;
+      sink_req <= '{
+          op: (sink_state inside {SINK_ACQUIRE, SINK_CLEAR}) ? TOP_ACQUIRE : TOP_RELEASE,
+          addr: line_addr[sink_flight.line],
+          id: 8'(200),
+          agent: SINK_AGENT,
+          fields: sink_fields
+      };
     end
 
     // Tokens in flight to the bridge
@@ -1034,6 +1327,10 @@ module tb_trk_home;
           l = other_line();
           if (l < 0 || engine_of(l) >= 0 || $urandom_range(0, 99) >= FORWARD_PCT) begin
             l = ($urandom_range(0, 999) < engine_pct) ? $urandom_range(0, num_lines - 1) : -1;
+          end
+          if (race_line >= 0 && !engine_req_busy) begin
+            l         = race_line;
+            race_line = -1;
           end
           if (traffic_on && !engine_req_busy && l >= 0) begin
             int s;
@@ -1109,7 +1406,7 @@ module tb_trk_home;
             tsy_hf_fields_t fields;
             fields.tokens        = TOKEN_W'(engines[e].tokens);
             fields.owner         = engines[e].owner;
-            fields.write_pending = 1'b0;
+            fields.write_pending = engines[e].pending;
             engines[e].sent      = 1'b1;
             engine_req_busy      = 1'b1;
             engine_req <= '{
@@ -1160,6 +1457,7 @@ module tb_trk_home;
     home_snoop_valid <= snoop_hold;
     tokens_valid     <= tokens_hold;
     engine_req_valid <= engine_req_busy;
+    sink_req_valid   <= sink_req_busy;
     check_req_valid  <= check_pending;
     home_rsp_ready   <= ($urandom_range(0, 99) < ready_pct);
     home_data_ready  <= ($urandom_range(0, 99) < ready_pct);
@@ -1172,6 +1470,7 @@ module tb_trk_home;
     query_ready      <= ($urandom_range(0, 99) < table_ready_pct);
     lookup_ready     <= ($urandom_range(0, 99) < table_ready_pct);
     kick_ready       <= ($urandom_range(0, 99) < ready_pct);
+    recall_ready     <= ($urandom_range(0, 99) < table_ready_pct);
   endtask
 
   always @(posedge clk) begin
@@ -1195,6 +1494,7 @@ module tb_trk_home;
       if (engines[e].state != ENG_IDLE) return 1'b0;
     end
     return remote_reqs.size() == 0 && flights.size() == 0 && writes.size() == 0
+           && sink_state == SINK_IDLE
            && lookups.size() == 0 && queries.size() == 0 && !tokens_hold && !snoop_hold
            && !yield_hold && idle;
   endfunction
@@ -1202,27 +1502,36 @@ module tb_trk_home;
   initial begin
     errors = 0;
     checks = 0;
-    cycle  = 0;
+    checking = 1'b0;
+    cycle = 0;
     if (!$value$plusargs("seed=%d", seed)) seed = 1;
     if (!$value$plusargs("test=%s", test_name)) test_name = "random";
     void'($urandom(seed));
 
-    num_lines        = 12;
-    traffic_cycles   = 20000;
-    ready_pct        = 90;
-    snoop_pct        = 20;
-    engine_pct       = 20;
-    evict_pct        = 10;
-    remote_delay_max = 60;
-    flight_delay_max = 40;
-    write_delay_max  = 60;
-    req_timeout      = 300;
-    line_stride      = 37;
-    evict_in_drain   = 1'b0;
-    other_pct        = 0;
-    deaf_pct         = 0;
-    warmup_cycles    = 0;
-    deaf_all         = 1'b0;
+    num_lines              = 12;
+    traffic_cycles         = 20000;
+    ready_pct              = 90;
+    snoop_pct              = 20;
+    engine_pct             = 20;
+    evict_pct              = 10;
+    remote_delay_max       = 60;
+    flight_delay_max       = 40;
+    write_delay_max        = 60;
+    req_timeout            = 300;
+    line_stride            = 37;
+    evict_in_drain         = 1'b0;
+    other_pct              = 0;
+    deaf_pct               = 0;
+    warmup_cycles          = 0;
+    deaf_all               = 1'b0;
+    sink_pct               = 0;
+    sink_delay_min         = 4;
+    sink_delay_max         = 60;
+    recall_all             = 1'b0;
+    recall_races           = 1'b0;
+    sink_poke              = 1'b0;
+    race_line              = -1;
+    entry_recall_yielded_q = '0;
     unique case (test_name)
       "random": begin
       end
@@ -1244,6 +1553,56 @@ module tb_trk_home;
         snoop_pct      = 3;
         evict_pct      = 2;
         evict_in_drain = 1'b1;
+      end
+      "recall": begin
+        // Every line in one set, with the tokens of most of them at remote
+        // sockets that answer no broadcast, so only recalls free a way
+        num_lines      = 20;
+        line_stride    = 256;
+        warmup_cycles  = 4000;
+        engine_pct     = 300;
+        snoop_pct      = 4;
+        evict_pct      = 2;
+        evict_in_drain = 1'b1;
+      end
+      "recall_race": begin
+        // Recalls meet engine entries on the victim, other sockets'
+        // persistent requests and transient broadcasts of the same line
+        num_lines      = 20;
+        line_stride    = 256;
+        engine_pct     = 300;
+        snoop_pct      = 5;
+        evict_pct      = 2;
+        other_pct      = 40;
+        evict_in_drain = 1'b1;
+        req_timeout    = 600;
+        recall_races   = 1'b1;
+      end
+      "recall_sink": begin
+        // Writebacks sit long in the sink, so victims are often write-pending
+        num_lines      = 20;
+        line_stride    = 256;
+        engine_pct     = 300;
+        snoop_pct      = 4;
+        evict_pct      = 40;
+        evict_in_drain = 1'b1;
+        warmup_cycles  = 4000;
+        sink_pct       = 100;
+        sink_delay_min = 1000;
+        sink_delay_max = 3000;
+        sink_poke      = 1'b1;
+      end
+      "recall_all": begin
+        // More lines of one set than ways, every one of them wanted, so
+        // every way of the set is recalled in turn
+        num_lines      = MAX_LINES;
+        line_stride    = 256;
+        engine_pct     = 600;
+        snoop_pct      = 8;
+        evict_pct      = 1;
+        evict_in_drain = 1'b1;
+        recall_all     = 1'b1;
+        traffic_cycles = 60000;
       end
       "escalate": begin
         // Tokens go out to the remote sockets first, which then answer no
@@ -1293,6 +1652,14 @@ module tb_trk_home;
     check_req_valid       = 1'b0;
     check_req             = '0;
     engine_req_busy       = 1'b0;
+    sink_req_valid        = 1'b0;
+    sink_req              = '0;
+    victim_poke           = 1'b0;
+    victim_poke_addr      = '0;
+    sink_req_busy         = 1'b0;
+    sink_state            = SINK_IDLE;
+    sink_sent             = 1'b0;
+    sink_fields           = '0;
     check_pending         = 1'b0;
     tokens_hold           = 1'b0;
     snoop_hold            = 1'b0;
@@ -1308,6 +1675,8 @@ module tb_trk_home;
     query_ready           = 1'b0;
     lookup_ready          = 1'b0;
     kick_ready            = 1'b0;
+    recall_ready          = 1'b0;
+    recall_line           = -1;
     lookup_result_valid   = 1'b0;
     lookup_active         = 1'b0;
     lookup_socket         = '0;
@@ -1339,6 +1708,7 @@ module tb_trk_home;
       request_bcasts[l] = 0;
       request_start[l]  = 0;
       waiting_grant[l]  = 1'b0;
+      recalled[l]       = 1'b0;
       for (int s = 0; s < NUM_SOCKETS; s++) begin
         remote_tokens[l][s] = 0;
         remote_owner[l][s]  = 1'b0;
@@ -1354,6 +1724,7 @@ module tb_trk_home;
       engines[e].line    = -1;
       engines[e].forward = 1'b0;
       engines[e].dest    = 0;
+      engines[e].pending = 1'b0;
     end
 
     repeat (5) @(posedge clk);
@@ -1406,6 +1777,16 @@ module tb_trk_home;
         end
       end
     end
+    // Evictions stop once the drain is done, so the lines hold still
+    checking = 1'b1;
+    begin
+      int waited;
+      waited = 0;
+      while (!drained() && waited < DRAIN_LIMIT) begin
+        @(posedge clk);
+        waited++;
+      end
+    end
     repeat (20) @(posedge clk);
     for (int l = 0; l < num_lines; l++) begin
       check_line    = l;
@@ -1425,11 +1806,44 @@ module tb_trk_home;
              count_pact, count_pdeact, count_escalation, count_marked);
     $display("table: %0d lookups, %0d kicks, %0d yields sent, %0d taken, %0d forwards, %0d others",
              count_lookup, count_kick, count_yield, count_yield_taken, count_forward, count_other);
+    $display("recalls: %0d activations, %0d deactivations, %0d events, %0d ways freed",
+             count_recall_act, count_recall_deact, count_recall_event, count_freed);
+    $display("recalls: one holder %0d, several %0d, dirty %0d, bound %0d, pending %0d, yielded %0d",
+             count_recall_one, count_recall_several, count_recall_dirty, count_recall_bound,
+             count_recall_pending, count_recall_yield);
+    check(recall_line < 0, "recall entry still active after the drain");
+    check(count_recall_act == count_recall_deact, "recall activations and deactivations differ");
+    check(count_recall_event == count_recall_deact, "recall events and deactivations differ");
+    $display("sink: %0d writebacks sunk, %0d handed to a tracker", count_sink, count_sink_handed);
+    $display("victims named %0d, recalls started %0d", count_victim, count_recall_start);
     for (int i = 0; i < PT_SLOTS; i++) begin
       check(slot_line[i] < 0, $sformatf("slot %0d still held after the drain", i));
     end
     check(count_escalation == count_pact, "escalation pulses and activations differ");
     check(count_pdeact == count_pact, "activations and deactivations differ");
+    if (test_name == "recall") begin
+      check(count_recall_one > 0, "no recall of a line at one socket");
+      check(count_recall_several > 0, "no recall of a line at several sockets");
+      check(count_recall_dirty > 0, "no recall of dirty data");
+    end
+    if (test_name == "recall_race") begin
+      check(count_recall_bound > 0, "no recall found its line bound");
+      check(count_recall_yield > 0, "no recall gave its line up to another socket");
+      check(count_recall_act > 0, "no recall was made");
+    end
+    if (test_name == "recall_sink") begin
+      check(count_recall_pending > 0, "no recall met a writeback in the sink");
+      check(count_sink > 0, "no writeback was sunk");
+    end
+    if (recall_all) begin
+      int distinct;
+      distinct = 0;
+      for (int l = 0; l < num_lines; l++) begin
+        distinct += recalled[l];
+      end
+      $display("lines recalled %0d of %0d", distinct, num_lines);
+      check(distinct >= HF_WAYS, "fewer lines recalled than the set has ways");
+    end
     if (test_name == "escalate") begin
       check(count_pact > 0, "no request escalated");
     end
@@ -1444,6 +1858,7 @@ module tb_trk_home;
     if (test_name == "set_full") begin
       $display("full sets met %0d", count_set_full);
       check(count_set_full > 0, "no acquire found its set full");
+      check(count_recall_act > 0, "no recall was made");
     end
 
     if (errors == 0) begin

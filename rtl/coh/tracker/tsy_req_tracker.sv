@@ -141,7 +141,18 @@ module tsy_req_tracker
     input  logic               kick_ready_i,
     output tsy_ptable_action_t kick_o,
 
+    // Home filter answers of every port, watched for full sets
+    input logic        [HF_NUM_REQ-1:0] hf_watch_valid_i,
+    input tsy_hf_rsp_t [HF_NUM_REQ-1:0] hf_watch_i,
+
+    // Recall entry of the persistent table
+    output logic                   recall_valid_o,
+    input  logic                   recall_ready_i,
+    output logic                   recall_deactivate_o,
+    output logic [LINE_ADDR_W-1:0] recall_addr_o,
+
     // Counters and quiesce
+    output logic recall_o,
     output logic retry_o,
     output logic escalation_o,
     output logic idle_o
@@ -291,6 +302,19 @@ module tsy_req_tracker
   // Home-snoop path
   // ===========================================================================
 
+  // A full set names the line to evict, whichever port met it
+  logic [HF_NUM_REQ-1:0]                  victim_valid;
+  logic [HF_NUM_REQ-1:0][LINE_ADDR_W-1:0] victim_addr;
+
+  logic [HF_NUM_REQ-1:0]                  unused_watch;
+
+  for (genvar p = 0; p < HF_NUM_REQ; p++) begin : g_victim
+    assign victim_valid[p] = hf_watch_valid_i[p] && (hf_watch_i[p].status == TRS_SET_FULL);
+    assign victim_addr[p] = hf_watch_i[p].addr;
+    assign unused_watch[p] = ^{hf_watch_i[p].id, hf_watch_i[p].way, hf_watch_i[p].state,
+                               hf_watch_i[p].agent, hf_watch_i[p].fields};
+  end
+
   logic     home_inject_valid;
   logic     home_inject_ready;
   tsy_pkt_t home_inject;
@@ -361,6 +385,13 @@ module tsy_req_tracker
       .kick_valid_o           (path_kick_valid[PATH_HOME]),
       .kick_ready_i           (path_kick_ready[PATH_HOME]),
       .kick_o                 (home_kick),
+      .victim_valid_i         (victim_valid),
+      .victim_addr_i          (victim_addr),
+      .recall_valid_o         (recall_valid_o),
+      .recall_ready_i         (recall_ready_i),
+      .recall_deactivate_o    (recall_deactivate_o),
+      .recall_addr_o          (recall_addr_o),
+      .recall_o               (recall_o),
       .retry_o                (home_retry),
       .escalation_o           (home_escalation),
       .idle_o                 (home_idle)
@@ -664,7 +695,8 @@ module tsy_req_tracker
   `TSY_ASSERT_KNOWN(a_valid_known, {rsp_valid_o, data_valid_o, snoop_valid_o, inject_req_valid_o,
                                     inject_wb_valid_o, tc_req_valid_o}, clk_i, rst_ni)
   `TSY_ASSERT_KNOWN(a_table_known, {miss_valid_o, query_valid_o, lookup_valid_o, kick_valid_o,
-                                    yield_ready_o, escalation_o}, clk_i, rst_ni)
+                                    yield_ready_o, escalation_o, recall_valid_o, recall_o}, clk_i,
+                    rst_ni)
   `TSY_ASSERT_KNOWN(a_done_known, done_valid_o, clk_i, rst_ni)
   `TSY_ASSERT_KNOWN(a_idle_known, idle_o, clk_i, rst_ni)
 

@@ -103,6 +103,16 @@ module tsy_trk_home
     input  logic               kick_ready_i,
     output tsy_ptable_action_t kick_o,
 
+    // Victims named by full home filter sets, and the recall entry
+    input logic [HF_NUM_REQ-1:0]                  victim_valid_i,
+    input logic [HF_NUM_REQ-1:0][LINE_ADDR_W-1:0] victim_addr_i,
+
+    output logic                   recall_valid_o,
+    input  logic                   recall_ready_i,
+    output logic                   recall_deactivate_o,
+    output logic [LINE_ADDR_W-1:0] recall_addr_o,
+
+    output logic recall_o,
     output logic retry_o,
     output logic escalation_o,
     output logic idle_o
@@ -136,6 +146,7 @@ module tsy_trk_home
   // ===========================================================================
 
   logic                 [      N-1:0]                  entry_busy;
+  logic                 [      N-1:0]                  entry_recall;
   logic                 [      N-1:0]                  entry_bindable;
   logic                 [      N-1:0][LINE_ADDR_W-1:0] entry_addr;
   logic                 [      N-1:0]                  entry_hf_valid;
@@ -186,6 +197,7 @@ module tsy_trk_home
   logic                 [PSLOT_W-1:0]                  pact_slot;
   logic                 [      N-1:0]                  pdeact_grant;
   logic                 [      N-1:0]                  entry_yield;
+
 
   // ===========================================================================
   // Snoop and token intake
@@ -268,6 +280,25 @@ module tsy_trk_home
   assign tokens_pop    = (tokens_head_valid && tokens_hit) || tokens_alloc;
   assign tokens_target = tokens_hit ? tokens_match : free_first;
 
+  logic                   victim_valid;
+  logic [LINE_ADDR_W-1:0] victim_addr;
+  logic                   victim_pop;
+
+  // A recall takes a free entry last, one at a time. A victim whose line has
+  // an entry already has an agent, so it is dropped.
+  logic [          N-1:0] victim_match;
+  logic                   victim_hit;
+  logic                   recall_alloc;
+
+  for (genvar i = 0; i < N; i++) begin : g_victim_match
+    assign victim_match[i] = entry_busy[i] && (entry_addr[i] == victim_addr);
+  end
+
+  assign victim_hit = (victim_match != '0);
+  assign recall_alloc = victim_valid && !victim_hit && (entry_recall == '0) && free_any
+                        && !snoop_alloc && !tokens_alloc;
+  assign victim_pop = recall_alloc || (victim_valid && victim_hit);
+
   tsy_trk_home_grant_t tokens_grant;
 
   assign tokens_grant.count    = tokens_head.pkt.hdr.tokens;
@@ -277,7 +308,7 @@ module tsy_trk_home
   assign tokens_grant.has_data = tokens_head.pkt.hdr.has_data;
 
   for (genvar i = 0; i < N; i++) begin : g_intake
-    assign entry_alloc[i]  = (snoop_alloc || tokens_alloc) && free_first[i];
+    assign entry_alloc[i]  = (snoop_alloc || tokens_alloc || recall_alloc) && free_first[i];
     assign entry_bind[i]   = (snoop_bind && snoop_match[i]) || (snoop_alloc && free_first[i]);
     assign entry_tokens[i] = tokens_pop && tokens_target[i];
   end
@@ -285,7 +316,15 @@ module tsy_trk_home
   logic [LINE_ADDR_W-1:0] alloc_addr;
   logic [ HOME_IDX_W-1:0] tokens_row;
 
-  assign alloc_addr = snoop_alloc ? snoop_head.addr : tokens_head.pkt.hdr.addr;
+  always_comb begin
+    if (snoop_alloc) begin
+      alloc_addr = snoop_head.addr;
+    end else if (tokens_alloc) begin
+      alloc_addr = tokens_head.pkt.hdr.addr;
+    end else begin
+      alloc_addr = victim_addr;
+    end
+  end
 
   always_comb begin
     tokens_row = '0;
@@ -317,6 +356,7 @@ module tsy_trk_home
         .req_timeout_i  (req_timeout_i),
         .alloc_i        (entry_alloc[i]),
         .alloc_addr_i   (alloc_addr),
+        .alloc_recall_i (recall_alloc),
         .bind_i         (entry_bind[i]),
         .bind_txn_i     (snoop_head.txn),
         .bind_unique_i  (snoop_head.opcode == MSNP_HOME_UNIQUE),
@@ -346,12 +386,13 @@ module tsy_trk_home
         .pact_write_o   (entry_pact_write[i]),
         .pact_grant_i   (pact_grant[i]),
         .pact_accept_i  (pact_accept[i]),
-        .pact_slot_i    (pact_slot),
+        .pact_slot_i    (entry_recall[i] ? PSLOT_W'(PT_RECALL_SLOT) : pact_slot),
         .pdeact_valid_o (entry_pdeact[i]),
         .pdeact_grant_i (pdeact_grant[i]),
         .pdeact_slot_o  (entry_pdeact_slot[i]),
         .yield_i        (entry_yield[i]),
         .busy_o         (entry_busy[i]),
+        .recall_o       (entry_recall[i]),
         .bindable_o     (entry_bindable[i]),
         .addr_o         (entry_addr[i]),
         .hf_valid_o     (entry_hf_valid[i]),
@@ -384,7 +425,13 @@ module tsy_trk_home
       .run_i                (run_q),
       .socket_id_i          (socket_id_i),
       .entry_busy_i         (entry_busy),
+      .entry_recall_i       (entry_recall),
       .entry_addr_i         (entry_addr),
+      .victim_valid_i       (victim_valid_i),
+      .victim_addr_i        (victim_addr_i),
+      .victim_valid_o       (victim_valid),
+      .victim_addr_o        (victim_addr),
+      .victim_pop_i         (victim_pop),
       .entry_lookup_i       (entry_lookup),
       .entry_lookup_grant_o (lookup_grant),
       .entry_lookup_done_o  (lookup_done),
@@ -432,6 +479,11 @@ module tsy_trk_home
       .kick_valid_o         (kick_valid_o),
       .kick_ready_i         (kick_ready_i),
       .kick_o               (kick_o),
+      .recall_valid_o       (recall_valid_o),
+      .recall_ready_i       (recall_ready_i),
+      .recall_deactivate_o  (recall_deactivate_o),
+      .recall_addr_o        (recall_addr_o),
+      .recall_o             (recall_o),
       .escalation_o         (escalation_o),
       .idle_o               (table_idle)
   );
@@ -885,10 +937,12 @@ module tsy_trk_home
   `TSY_ASSERT_KNOWN(a_handshakes_known, {home_snoop_ready_o, home_rsp_valid_o, home_data_valid_o,
                                          hf_req_valid_o, hf_rsp_ready_o, inject_req_valid_o,
                                          tokens_ready_o, cancel_valid_o, done_valid_o,
-                                         home_write_valid_o, retry_o, idle_o}, clk_i, rst_ni)
+                                         home_write_valid_o, recall_valid_o, recall_o, retry_o,
+                                         idle_o}, clk_i, rst_ni)
 
   `TSY_COVER(c_snoop_bind, snoop_bind, clk_i, rst_ni)
   `TSY_COVER(c_tokens_alloc, tokens_alloc, clk_i, rst_ni)
+  `TSY_COVER(c_recall_alloc, recall_alloc, clk_i, rst_ni)
   `TSY_COVER(c_cancel, cancel_push, clk_i, rst_ni)
   `TSY_COVER(c_home_write, read_valid_q && read_q.write, clk_i, rst_ni)
   `TSY_COVER(c_data_answer, read_valid_q && !read_q.write, clk_i, rst_ni)

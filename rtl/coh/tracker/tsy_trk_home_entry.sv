@@ -18,6 +18,7 @@ module tsy_trk_home_entry
     // Allocation for a snoop or for tokens of a line without an entry
     input logic                   alloc_i,
     input logic [LINE_ADDR_W-1:0] alloc_addr_i,
+    input logic                   alloc_recall_i,
 
     // Snoop bound to this entry
     input logic                bind_i,
@@ -70,6 +71,7 @@ module tsy_trk_home_entry
     input logic yield_i,
 
     output logic                   busy_o,
+    output logic                   recall_o,
     output logic                   bindable_o,
     output logic [LINE_ADDR_W-1:0] addr_o,
 
@@ -154,6 +156,10 @@ module tsy_trk_home_entry
   // Persistent request answered its snoop
   logic served_d, served_q;
 
+  // Home filter eviction: the entry recalls the line, and still wants it
+  logic recall_d, recall_q;
+  logic recall_open_d, recall_open_q;
+
   // ===========================================================================
   // Derived state
   // ===========================================================================
@@ -213,7 +219,8 @@ module tsy_trk_home_entry
   assign attempts_left = (32'(attempts_q) < ATTEMPTS_PERSIST);
 
   // Broadcasts wait for the line's lookup and stop once the entry escalates
-  assign transient = collecting && checked_q && !escalated && !yield_q && attempts_left;
+  assign transient = collecting && checked_q && !escalated && !yield_q && attempts_left
+                     && !recall_q;
   assign timing = collecting && !yield_q && !expired_q && !resend_go_q && !lookup_busy
                   && (escalated || (bcast_sent_q && !bcast_q && !bcast_grant_i));
 
@@ -262,6 +269,8 @@ module tsy_trk_home_entry
     yield_d        = yield_q;
     yielded_d      = yielded_q;
     served_d       = served_q;
+    recall_d       = recall_q;
+    recall_open_d  = recall_open_q;
     escalate       = 1'b0;
     lookup_start   = 1'b0;
     kick_o         = 1'b0;
@@ -333,10 +342,21 @@ module tsy_trk_home_entry
           yield_d        = 1'b0;
           yielded_d      = 1'b0;
           served_d       = 1'b0;
+          recall_d       = alloc_recall_i;
+          recall_open_d  = alloc_recall_i;
+          if (alloc_recall_i) begin
+            need_d = NEED_UNIQUE;
+          end
         end
       end
 
       HS_ACTIVE: begin
+        // A recall is done once every token is home and the data written
+        if (recall_open_q && satisfied && !writing && !filter_wp_q) begin
+          recall_open_d = 1'b0;
+          served_d      = 1'b1;
+        end
+
         // Answer the snoop once the line is settled. Dirty data must reach
         // memory first, so the home is told to retry while it is written.
         if (snoop_q && !answer_q) begin
@@ -430,12 +450,21 @@ module tsy_trk_home_entry
       end
     endcase
 
-    // Snoop bound to the entry. A unique snoop cannot be served by a
-    // persistent read, so it is retried and the read is wound up.
-    if (bind_i) begin
-      snoop_d = 1'b1;
-      txn_d   = bind_txn_i;
-      need_d  = bind_unique_i ? NEED_UNIQUE : NEED_SHARED;
+    // Snoop bound to the entry. A persistent request that already has its
+    // slot serves the new snoop as well, so that a retry of it finds the
+    // request. One still waiting for its slot is withdrawn. A unique
+    // snoop cannot be served by a persistent read, so it is retried and the
+    // read is wound up. A recall keeps its need for all eight tokens and
+    // retries every snoop.
+    if (bind_i && recall_q) begin
+      txn_d         = bind_txn_i;
+      answer_d      = 1'b1;
+      answer_kind_d = ANS_RETRY;
+    end else if (bind_i) begin
+      snoop_d  = 1'b1;
+      txn_d    = bind_txn_i;
+      need_d   = bind_unique_i ? NEED_UNIQUE : NEED_SHARED;
+      served_d = served_q && !slot_fixed;
       if (bind_unique_i && slot_fixed && !slot_write) begin
         snoop_d       = 1'b0;
         answer_d      = 1'b1;
@@ -518,6 +547,17 @@ module tsy_trk_home_entry
           expired_d     = 1'b0;
           checked_d     = 1'b0;
           lookup_start  = 1'b1;
+
+          // A recall goes persistent at once. A line whose writeback is
+          // still in the sink is released as found, because the sink
+          // needs the way to clear write-pending. A recall that has gone
+          // persistent before a yield winds its request up then.
+          if (recall_open_q && hf_rsp_fields_i.write_pending) begin
+            recall_open_d = 1'b0;
+            served_d      = 1'b1;
+          end else if (recall_open_q && (hf_rsp_fields_i.tokens != TOKEN_W'(NUM_TOKENS))) begin
+            escalate = !escalated;
+          end
         end
         TRS_BUSY: begin
           // An engine entry gives the line back when cancelled. Any other
@@ -549,6 +589,13 @@ module tsy_trk_home_entry
           end
         end
       endcase
+
+      // A recall gives up on a line that found an agent or lost its way.
+      // Its persistent request, if any, is wound up.
+      if (recall_open_q && !(hf_rsp_status_i inside {TRS_ALLOCATED, TRS_ACQUIRED})) begin
+        recall_open_d = 1'b0;
+        served_d      = 1'b1;
+      end
     end
 
     if (hf_rsp_valid_i && (state_q == HS_REL_WAIT)) begin
@@ -584,9 +631,12 @@ module tsy_trk_home_entry
       attempts_d = '0;
     end
 
-    // An entry never goes free with tokens or a snoop in hand
+    // An entry never goes free with tokens or a snoop in hand, nor with an
+    // answer still to send
     if ((state_d == HS_FREE) && has_work) begin
       state_d = HS_ACQUIRE;
+    end else if ((state_d == HS_FREE) && (state_q != HS_FREE) && answer_d) begin
+      state_d = HS_UNBOUND;
     end
   end
 
@@ -626,6 +676,8 @@ module tsy_trk_home_entry
       yield_q        <= 1'b0;
       yielded_q      <= 1'b0;
       served_q       <= 1'b0;
+      recall_q       <= 1'b0;
+      recall_open_q  <= 1'b0;
     end else begin
       state_q        <= state_d;
       addr_q         <= addr_d;
@@ -661,6 +713,8 @@ module tsy_trk_home_entry
       yield_q        <= yield_d;
       yielded_q      <= yielded_d;
       served_q       <= served_d;
+      recall_q       <= recall_d;
+      recall_open_q  <= recall_open_d;
     end
   end
 
@@ -697,6 +751,7 @@ module tsy_trk_home_entry
   // ===========================================================================
 
   assign busy_o = (state_q != HS_FREE);
+  assign recall_o = busy_o && recall_q;
   assign bindable_o = busy_o && !snoop_q && !answer_q;
   assign addr_o = addr_q;
 

@@ -163,6 +163,6 @@ module tsy_trk_home_persist
   `TSY_ASSERT_IF(a_pact_grant, pact_grant_i, pact_valid_o, clk_i, rst_ni)
   `TSY_ASSERT_IF(a_pact_accept, pact_accept_i, phase_q == PP_ACT_WAIT, clk_i, rst_ni)
   `TSY_ASSERT_IF(a_pdeact_grant, pdeact_grant_i, pdeact_valid_o, clk_i, rst_ni)
-  `TSY_ASSERT_IF(a_slot_range, phase_q == PP_HELD, 32'(slot_q) < PT_SLOTS, clk_i, rst_ni)
+  `TSY_ASSERT_IF(a_slot_range, phase_q == PP_HELD, 32'(slot_q) < PT_ENTRIES, clk_i, rst_ni)
 
 endmodule

@@ -34,6 +34,9 @@ package tsy_trk_home_pkg;
   // flight is enough for one request a cycle
   localparam int unsigned HOME_TABLE_DEPTH = 4;
 
+  // Victims of full home filter sets waiting for the recall entry
+  localparam int unsigned HOME_VICTIMS = 2;
+
   // ===========================================================================
   // Entry state
   // ===========================================================================

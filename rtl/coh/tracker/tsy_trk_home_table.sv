@@ -6,6 +6,7 @@
 
 module tsy_trk_home_table
   import tsy_pkg::*;
+  import tsy_hfilter_pkg::*;
   import tsy_ptable_pkg::*;
   import tsy_coh_pkg::*;
   import tsy_trk_home_pkg::*;
@@ -18,7 +19,15 @@ module tsy_trk_home_table
 
     // Entry side
     input logic [HOME_ENTRIES-1:0]                  entry_busy_i,
+    input logic [HOME_ENTRIES-1:0]                  entry_recall_i,
     input logic [HOME_ENTRIES-1:0][LINE_ADDR_W-1:0] entry_addr_i,
+
+    // Victims of full sets, offered to a free entry as a recall
+    input  logic [ HF_NUM_REQ-1:0]                  victim_valid_i,
+    input  logic [ HF_NUM_REQ-1:0][LINE_ADDR_W-1:0] victim_addr_i,
+    output logic                                    victim_valid_o,
+    output logic [LINE_ADDR_W-1:0]                  victim_addr_o,
+    input  logic                                    victim_pop_i,
 
     input  logic [HOME_ENTRIES-1:0] entry_lookup_i,
     output logic [HOME_ENTRIES-1:0] entry_lookup_grant_o,
@@ -79,6 +88,12 @@ module tsy_trk_home_table
     input  logic               kick_ready_i,
     output tsy_ptable_action_t kick_o,
 
+    output logic                   recall_valid_o,
+    input  logic                   recall_ready_i,
+    output logic                   recall_deactivate_o,
+    output logic [LINE_ADDR_W-1:0] recall_addr_o,
+
+    output logic recall_o,
     output logic escalation_o,
     output logic idle_o
 );
@@ -87,13 +102,20 @@ module tsy_trk_home_table
   localparam int unsigned QCNT_W = $clog2(HOME_QUEUE_DEPTH + 1);
   localparam int unsigned PACT_W = $bits(tsy_trk_home_pact_t);
   localparam int unsigned ACTION_W = $bits(tsy_ptable_action_t);
+  localparam int unsigned VICTIM_IDX_W = $clog2(HF_NUM_REQ);
+
+  // Grants and acceptance of the recall entry, shared with the slot streams
+  logic [         N-1:0] recall_act_grant;
+  logic [         N-1:0] recall_deact_grant;
+  logic                  recall_accept;
+  logic [HOME_IDX_W-1:0] recall_entry_q;
 
   // ===========================================================================
   // Lookups and marked checks
   // ===========================================================================
 
-  logic lookup_idle;
-  logic query_idle;
+  logic                  lookup_idle;
+  logic                  query_idle;
 
   tsy_trk_home_ask u_lookup (
       .clk_i         (clk_i),
@@ -146,7 +168,7 @@ module tsy_trk_home_table
   ) u_pact_arb (
       .clk_i      (clk_i),
       .rst_ni     (rst_ni),
-      .req_i      (entry_pact_i),
+      .req_i      (entry_pact_i & ~entry_recall_i),
       .advance_i  (pact_push),
       .gnt_o      (pact_pick),
       .gnt_idx_o  (pact_pick_idx),
@@ -154,7 +176,7 @@ module tsy_trk_home_table
   );
 
   assign pact_push            = pact_pick_valid && pact_push_ready;
-  assign entry_pact_grant_o   = pact_push ? pact_pick : '0;
+  assign entry_pact_grant_o   = (pact_push ? pact_pick : '0) | recall_act_grant;
   assign pact_push_data.entry = pact_pick_idx;
   assign pact_push_data.write = entry_pact_write_i[pact_pick_idx];
   assign pact_push_data.addr  = entry_addr_i[pact_pick_idx];
@@ -179,7 +201,8 @@ module tsy_trk_home_table
   assign pact_take    = pact_valid_o && pact_ready_i;
 
   for (genvar i = 0; i < N; i++) begin : g_pact_accept
-    assign entry_pact_accept_o[i] = pact_take && (pact_head.entry == HOME_IDX_W'(i));
+    assign entry_pact_accept_o[i] = (pact_take && (pact_head.entry == HOME_IDX_W'(i)))
+                                    || (recall_accept && (recall_entry_q == HOME_IDX_W'(i)));
   end
 
   assign entry_pact_slot_o = pact_slot_i;
@@ -200,7 +223,7 @@ module tsy_trk_home_table
   ) u_pdeact_arb (
       .clk_i      (clk_i),
       .rst_ni     (rst_ni),
-      .req_i      (entry_pdeact_i),
+      .req_i      (entry_pdeact_i & ~entry_recall_i),
       .advance_i  (pdeact_push),
       .gnt_o      (pdeact_pick),
       .gnt_idx_o  (pdeact_pick_idx),
@@ -208,7 +231,7 @@ module tsy_trk_home_table
   );
 
   assign pdeact_push          = pdeact_pick_valid && pdeact_push_ready;
-  assign entry_pdeact_grant_o = pdeact_push ? pdeact_pick : '0;
+  assign entry_pdeact_grant_o = (pdeact_push ? pdeact_pick : '0) | recall_deact_grant;
 
   tsy_fifo #(
       .WIDTH(PSLOT_W),
@@ -224,6 +247,179 @@ module tsy_trk_home_table
       .pop_data_o  (pdeact_slot_o),
       .count_o     (pdeact_count)
   );
+
+  // ===========================================================================
+  // Victims of full sets
+  // ===========================================================================
+
+  // Victims are hints. One is taken a cycle and the others are dropped,
+  // because the requester that met the full set acquires again and names a
+  // victim again.
+  logic [  HF_NUM_REQ-1:0]                  victim_in_q;
+  logic [  HF_NUM_REQ-1:0][LINE_ADDR_W-1:0] victim_in_addr_q;
+  logic [  HF_NUM_REQ-1:0]                  victim_pick;
+  logic [VICTIM_IDX_W-1:0]                  victim_pick_idx;
+  logic                                     victim_pick_valid;
+  logic                                     victim_new_q;
+  logic [ LINE_ADDR_W-1:0]                  victim_new_addr_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      victim_in_q       <= '0;
+      victim_in_addr_q  <= '0;
+      victim_new_q      <= 1'b0;
+      victim_new_addr_q <= '0;
+    end else begin
+      victim_in_q  <= run_i ? victim_valid_i : '0;
+      victim_new_q <= victim_pick_valid;
+      for (int unsigned p = 0; p < HF_NUM_REQ; p++) begin
+        if (victim_valid_i[p]) begin
+          victim_in_addr_q[p] <= victim_addr_i[p];
+        end
+      end
+      if (victim_pick_valid) begin
+        victim_new_addr_q <= victim_in_addr_q[victim_pick_idx];
+      end
+    end
+  end
+
+  tsy_rr_arb #(
+      .N(HF_NUM_REQ)
+  ) u_victim_arb (
+      .clk_i      (clk_i),
+      .rst_ni     (rst_ni),
+      .req_i      (victim_in_q),
+      .advance_i  (victim_pick_valid),
+      .gnt_o      (victim_pick),
+      .gnt_idx_o  (victim_pick_idx),
+      .gnt_valid_o(victim_pick_valid)
+  );
+
+  logic unused_victim_pick;
+  assign unused_victim_pick = ^victim_pick;
+
+  // A victim already waiting or held by an entry is not kept twice
+  logic [HOME_VICTIMS-1:0]                  victim_q;
+  logic [HOME_VICTIMS-1:0]                  victim_d;
+  logic [HOME_VICTIMS-1:0][LINE_ADDR_W-1:0] victim_addr_q;
+  logic [HOME_VICTIMS-1:0]                  victim_head;
+  logic [HOME_VICTIMS-1:0]                  victim_free;
+  logic [HOME_VICTIMS-1:0]                  victim_known_slot;
+  logic [           N-1:0]                  victim_known_entry;
+  logic                                     victim_store;
+
+  for (genvar v = 0; v < HOME_VICTIMS; v++) begin : g_victim_known
+    assign victim_known_slot[v] = victim_q[v] && (victim_addr_q[v] == victim_new_addr_q);
+  end
+
+  for (genvar i = 0; i < N; i++) begin : g_victim_entry
+    assign victim_known_entry[i] = entry_busy_i[i] && (entry_addr_i[i] == victim_new_addr_q);
+  end
+
+  assign victim_head = victim_q & (~victim_q + 1'b1);
+  assign victim_free = ~victim_q & (victim_q + 1'b1);
+  assign victim_store = victim_new_q && (victim_known_slot == '0) && (victim_known_entry == '0)
+                        && (victim_q != '1);
+
+  always_comb begin
+    victim_d = victim_q;
+    if (victim_pop_i) begin
+      victim_d = victim_d & ~victim_head;
+    end
+    if (victim_store) begin
+      victim_d = victim_d | victim_free;
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      victim_q      <= '0;
+      victim_addr_q <= '0;
+    end else begin
+      victim_q <= victim_d;
+      for (int unsigned v = 0; v < HOME_VICTIMS; v++) begin
+        if (victim_store && victim_free[v]) begin
+          victim_addr_q[v] <= victim_new_addr_q;
+        end
+      end
+    end
+  end
+
+  always_comb begin
+    victim_addr_o = '0;
+    for (int unsigned v = 0; v < HOME_VICTIMS; v++) begin
+      if (victim_head[v]) begin
+        victim_addr_o = victim_addr_q[v];
+      end
+    end
+  end
+
+  assign victim_valid_o = (victim_q != '0);
+
+  // ===========================================================================
+  // Recall entry
+  // ===========================================================================
+
+  // One recall runs at a time, so its activate and deactivate pass one
+  // register in order. The deactivate is granted only when the table takes
+  // it, so that the entry, and any later activate for the same line, waits
+  // behind it.
+  logic                   recall_valid_q;
+  logic                   recall_deact_q;
+  logic [LINE_ADDR_W-1:0] recall_addr_q;
+  logic                   recall_act_want;
+  logic                   recall_deact_want;
+  logic                   recall_load;
+  logic                   recall_take;
+  logic [ HOME_IDX_W-1:0] recall_row;
+  logic                   recall_event_q;
+
+  always_comb begin
+    recall_row = '0;
+    for (int unsigned i = 0; i < N; i++) begin
+      if (entry_recall_i[i]) begin
+        recall_row = HOME_IDX_W'(i);
+      end
+    end
+  end
+
+  assign recall_act_want   = (entry_recall_i & entry_pact_i) != '0;
+  assign recall_deact_want = (entry_recall_i & entry_pdeact_i) != '0;
+  assign recall_load       = run_i && !recall_valid_q;
+  assign recall_act_grant  = (recall_load && recall_act_want) ? entry_recall_i : '0;
+  assign recall_take       = recall_valid_q && recall_ready_i;
+  assign recall_accept     = recall_take && !recall_deact_q;
+
+  for (genvar i = 0; i < N; i++) begin : g_recall_deact
+    assign recall_deact_grant[i] = recall_take && recall_deact_q
+                                   && (recall_entry_q == HOME_IDX_W'(i));
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      recall_valid_q <= 1'b0;
+      recall_deact_q <= 1'b0;
+      recall_entry_q <= '0;
+      recall_addr_q  <= '0;
+      recall_event_q <= 1'b0;
+    end else begin
+      recall_event_q <= recall_take && recall_deact_q;
+      if (recall_take) begin
+        recall_valid_q <= 1'b0;
+      end
+      if (recall_load && (recall_act_want || recall_deact_want)) begin
+        recall_valid_q <= 1'b1;
+        recall_deact_q <= recall_deact_want;
+        recall_entry_q <= recall_row;
+        recall_addr_q  <= entry_addr_i[recall_row];
+      end
+    end
+  end
+
+  assign recall_valid_o      = recall_valid_q;
+  assign recall_deactivate_o = recall_deact_q;
+  assign recall_addr_o       = recall_addr_q;
+  assign recall_o            = recall_event_q;
 
   // ===========================================================================
   // Kicks
@@ -334,7 +530,8 @@ module tsy_trk_home_table
 
   assign escalation_o = escalation_q;
   assign idle_o = lookup_idle && query_idle && (pact_count == '0) && (pdeact_count == '0)
-                  && (kick_q == '0) && (kick_count == '0);
+                  && (kick_q == '0) && (kick_count == '0) && (victim_in_q == '0)
+                  && !victim_new_q && (victim_q == '0) && !recall_valid_q;
 
   // ===========================================================================
   // Assertions
@@ -344,6 +541,11 @@ module tsy_trk_home_table
                  (entry_kick_i), clk_i, rst_ni)
   `TSY_ASSERT_IF(a_pact_slot, pact_take, 32'(pact_slot_i) < PT_SLOTS, clk_i, rst_ni)
   `TSY_ASSERT_IF(a_yield_index, yield_valid_i, 32'(yield_entry_i) < N, clk_i, rst_ni)
+  `TSY_ASSERT(a_one_recall, $onehot0(entry_recall_i), clk_i, rst_ni)
+  `TSY_ASSERT_IF(a_recall_act_deact, recall_act_want, !recall_deact_want, clk_i, rst_ni)
+  `TSY_ASSERT_IF(a_victim_pop, victim_pop_i, victim_valid_o, clk_i, rst_ni)
+  `TSY_ASSERT_IF(a_recall_hold, recall_valid_o && !recall_ready_i,
+                 ##1 recall_valid_o && $stable({recall_deactivate_o, recall_addr_o}), clk_i, rst_ni)
 
   `TSY_ASSERT_IF(a_pact_hold, pact_valid_o && !pact_ready_i,
                  ##1 pact_valid_o && $stable({pact_write_o, pact_addr_o}), clk_i, rst_ni)
@@ -353,9 +555,12 @@ module tsy_trk_home_table
                  clk_i, rst_ni)
 
   `TSY_ASSERT_KNOWN(a_table_known, {pact_valid_o, pdeact_valid_o, query_valid_o, lookup_valid_o,
-                                    yield_ready_o, kick_valid_o, escalation_o}, clk_i, rst_ni)
+                                    yield_ready_o, kick_valid_o, escalation_o, recall_valid_o,
+                                    recall_o, victim_valid_o}, clk_i, rst_ni)
 
   `TSY_COVER(c_kick, kick_push, clk_i, rst_ni)
   `TSY_COVER(c_yield, entry_yield_o != '0, clk_i, rst_ni)
+  `TSY_COVER(c_victim_store, victim_store, clk_i, rst_ni)
+  `TSY_COVER(c_recall_done, recall_event_q, clk_i, rst_ni)
 
 endmodule
