@@ -697,6 +697,31 @@ module tb_arrival;
     end
   endtask
 
+  // A double error in way 0 of the line's filter set fences the set at
+  // its next access
+  int fence_bank;
+  int fence_set;
+
+  initial fence_bank = -1;
+
+  for (genvar b = 0; b < HF_BANKS; b++) begin : g_fence
+    always @(posedge clk) begin
+      if (fence_bank == b) begin
+        u_hfilter.u_array.g_bank[b].u_bank.g_way[0].u_ram.memory_q[fence_set] ^= 'b11;
+        fence_bank = -1;
+      end
+    end
+  end
+
+  task automatic hf_fence(line_t addr);
+    localparam int unsigned SETS = TB_LINES / (HF_BANKS * HF_WAYS);
+    localparam int unsigned BANK_BITS = $clog2(HF_BANKS);
+    localparam int unsigned SET_BITS = $clog2(SETS);
+    fence_set  = int'((addr >> BANK_BITS) & (SETS - 1));
+    fence_bank = int'((addr ^ (addr >> (BANK_BITS + SET_BITS))) & (HF_BANKS - 1));
+    while (fence_bank >= 0) @(posedge clk);
+  endtask
+
   task automatic wait_until_idle(string what);
     int waited;
     waited = 0;
@@ -724,6 +749,7 @@ module tb_arrival;
     line_t                    local_engine;
     line_t                    local_over;
     line_t                    local_write;
+    line_t                    local_fenced;
     logic        [LINE_W-1:0] data;
     tsy_tc_rsp_t              tc_answer;
     tsy_hf_rsp_t              hf_answer;
@@ -737,6 +763,7 @@ module tb_arrival;
     local_engine   = random_line(1'b1);
     local_over     = random_line(1'b1);
     local_write    = random_line(1'b1);
+    local_fenced   = random_line(1'b1);
 
     // Remote line with no way: home on CLS_WB, fields kept
     data           = random_data();
@@ -852,6 +879,26 @@ module tb_arrival;
       seen_writes.delete();
       seen_done.delete();
     end
+
+    // Fenced filter set: dirty data still reaches memory, the tokens are
+    // reported. Last, because the set stays fenced.
+    hf_home_count(local_fenced, 6, 1'b0, 1'b0, 14);
+    hf_fence(local_fenced);
+    data = random_data();
+    wb_queue.push_back(arrival_pkt(CLS_WB, local_fenced, 2, 1'b1, 1'b1, data));
+    wait_until_idle("fenced set");
+    check(
+        seen_writes.size() == 1 && seen_writes[0].addr == local_fenced
+          && seen_writes[0].data == data,
+        "dirty line of a fenced set not written home");
+    check(
+        seen_errors.size() == 1 && seen_errors[0].code == ERR_TOKENS_CODE
+          && seen_errors[0].addr == local_fenced,
+        "tokens of a fenced set not reported");
+    check(seen_tokens.size() == 0 && seen_injects.size() == 0, "tokens of a fenced set went on");
+    hf_expect(local_fenced, TRS_POISON, 0, 1'b0, 1'b0);
+    seen_writes.delete();
+    seen_errors.delete();
     check(seen_errors.size() == 0 && seen_tokens.size() == 0 && seen_injects.size() == 0,
           "unexpected output at the end");
     expect_no_kick("empty table");

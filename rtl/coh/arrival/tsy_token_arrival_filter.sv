@@ -359,10 +359,17 @@ module tsy_token_arrival_filter
             write_valid_o       = rsp_meta.dirty;
             free_valid_o        = !rsp_meta.dirty;
             err_valid_o         = rsp_over;
+          end else if (hf_rsp_i.status == TRS_POISON) begin
+            // A fenced set cannot count the tokens, so they are reported.
+            // Dirty data still reaches memory, and the write-pending clear
+            // that follows finds the set fenced and ends there.
+            write_valid_o = rsp_meta.dirty;
+            free_valid_o  = !rsp_meta.dirty;
+            err_valid_o   = (rsp_meta.tokens != '0);
           end else begin
             // No way means all eight tokens are home already
             free_valid_o = 1'b1;
-            err_valid_o  = (hf_rsp_i.status != TRS_POISON) && (rsp_meta.tokens != '0);
+            err_valid_o  = (rsp_meta.tokens != '0);
           end
         end
         ID_CLEAR_ACQUIRE: begin
