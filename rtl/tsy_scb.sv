@@ -346,6 +346,11 @@ module tsy_scb
   logic               [    LINE_ADDR_W-1:0]                  recall_addr;
   logic                                                      tracker_recall;
 
+  // Response injection sources: engine and tracker
+  logic               [                1:0]                  rsp_src_valid;
+  logic               [                1:0]                  rsp_src_ready;
+  tsy_pkt_t           [                1:0]                  rsp_src_pkt;
+
   // Writeback injection sources
   logic               [     WB_SOURCES-1:0]                  wb_valid;
   logic               [     WB_SOURCES-1:0]                  wb_ready;
@@ -505,6 +510,19 @@ module tsy_scb
   // ---------------------------------------------------------------------------
   // Writeback merge
   // ---------------------------------------------------------------------------
+
+  tsy_scb_merge #(
+      .NUM_SRC(2)
+  ) u_rsp_merge (
+      .clk_i         (clk_i),
+      .rst_ni        (rst_ni),
+      .src_valid_i   (rsp_src_valid),
+      .src_ready_o   (rsp_src_ready),
+      .src_pkt_i     (rsp_src_pkt),
+      .merged_valid_o(inj_valid[INJ_RSP]),
+      .merged_ready_i(inj_ready[INJ_RSP]),
+      .merged_pkt_o  (inj_pkt[INJ_RSP])
+  );
 
   tsy_scb_merge #(
       .NUM_SRC(WB_SOURCES)
@@ -829,6 +847,9 @@ module tsy_scb
       .inject_wb_valid_o      (wb_valid[WB_FROM_TRACKER]),
       .inject_wb_ready_i      (wb_ready[WB_FROM_TRACKER]),
       .inject_wb_o            (wb_pkt[WB_FROM_TRACKER]),
+      .inject_rsp_valid_o     (rsp_src_valid[1]),
+      .inject_rsp_ready_i     (rsp_src_ready[1]),
+      .inject_rsp_o           (rsp_src_pkt[1]),
       .tokens_valid_i         (tokens_valid),
       .tokens_ready_o         (tokens_ready),
       .tokens_i               (tokens),
@@ -938,9 +959,9 @@ module tsy_scb
       .snoop_done_valid_i   (engine_snoop_done_valid),
       .snoop_done_ready_o   (engine_snoop_done_ready),
       .snoop_done_i         (engine_snoop_done),
-      .inject_rsp_valid_o   (inj_valid[INJ_RSP]),
-      .inject_rsp_ready_i   (inj_ready[INJ_RSP]),
-      .inject_rsp_o         (inj_pkt[INJ_RSP]),
+      .inject_rsp_valid_o   (rsp_src_valid[0]),
+      .inject_rsp_ready_i   (rsp_src_ready[0]),
+      .inject_rsp_o         (rsp_src_pkt[0]),
       .cancel_valid_i       (cancel_valid),
       .cancel_ready_o       (cancel_ready),
       .cancel_i             (cancel),

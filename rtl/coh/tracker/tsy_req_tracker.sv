@@ -87,6 +87,10 @@ module tsy_req_tracker
     input  logic     inject_wb_ready_i,
     output tsy_pkt_t inject_wb_o,
 
+    output logic     inject_rsp_valid_o,
+    input  logic     inject_rsp_ready_i,
+    output tsy_pkt_t inject_rsp_o,
+
     // Token arrival
     input  logic            tokens_valid_i,
     output logic            tokens_ready_o,
@@ -258,6 +262,9 @@ module tsy_req_tracker
       .inject_wb_valid_o    (inject_wb_valid_o),
       .inject_wb_ready_i    (inject_wb_ready_i),
       .inject_wb_o          (inject_wb_o),
+      .inject_rsp_valid_o   (inject_rsp_valid_o),
+      .inject_rsp_ready_i   (inject_rsp_ready_i),
+      .inject_rsp_o         (inject_rsp_o),
       .tokens_valid_i       (tokens_valid_i && !tokens_home),
       .tokens_ready_o       (miss_tokens_ready),
       .tokens_i             (tokens_i),
@@ -693,7 +700,8 @@ module tsy_req_tracker
   `TSY_ASSERT_KNOWN(a_ready_known, {req_ready_o, ack_ready_o, write_data_ready_o, tokens_ready_o,
                                     snoop_done_ready_o, tc_rsp_ready_o}, clk_i, rst_ni)
   `TSY_ASSERT_KNOWN(a_valid_known, {rsp_valid_o, data_valid_o, snoop_valid_o, inject_req_valid_o,
-                                    inject_wb_valid_o, tc_req_valid_o}, clk_i, rst_ni)
+                                    inject_wb_valid_o, inject_rsp_valid_o, tc_req_valid_o}, clk_i,
+                    rst_ni)
   `TSY_ASSERT_KNOWN(a_table_known, {miss_valid_o, query_valid_o, lookup_valid_o, kick_valid_o,
                                     yield_ready_o, escalation_o, recall_valid_o, recall_o}, clk_i,
                     rst_ni)
