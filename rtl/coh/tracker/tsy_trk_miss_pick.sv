@@ -59,8 +59,8 @@ module tsy_trk_miss_pick #(
   // ===========================================================================
   // Group winners
   // ===========================================================================
-  // Every group finds its own winner from its own pointer while the groups
-  // that want compete round-robin, so no search spans all N entries.
+  // Each group finds a winner from its pointer while the groups that want
+  // compete round-robin, so no search spans all N entries.
 
   logic       [PADDED-1:0] want_all;
   group_vec_t              want_group  [GROUPS];
