@@ -254,6 +254,32 @@ module tb_ctrl_regs;
     return mask;
   endfunction
 
+  // The header itself, to check the package's copy of its values
+  import "DPI-C" function int tsy_regs_lookup(
+    input  string       name,
+    input  int          index,
+    output int unsigned value
+  );
+
+  function automatic void check_header_copy();
+    string       name;
+    int unsigned base;
+    int unsigned stride;
+    int unsigned value;
+    int          indices;
+    for (int unsigned entry = 0; entry < REGS_ENTRIES; entry++) begin
+      regs_entry(entry, name, base, stride);
+      indices = (stride != 0) ? 4 : 1;
+      for (int index = 0; index < indices; index++) begin
+        if (tsy_regs_lookup(name, index, value) == 0) begin
+          fail($sformatf("register header has no value %s", name));
+        end else begin
+          expect_eq($sformatf("header copy of %s(%0d)", name, index), hdr(name, index), value);
+        end
+      end
+    end
+  endfunction
+
   function automatic void load_header();
     int unsigned rw;
     string p;
@@ -1184,6 +1210,7 @@ module tb_ctrl_regs;
     drive_apb();
     drive_events();
     load_header();
+    check_header_copy();
     model_reset();
     repeat (3) @(posedge clk);
     #1 rst_n = 1'b1;
