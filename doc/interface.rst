@@ -299,14 +299,28 @@ discarded.
 
 Clearing ``LINK_EN`` at any time forces both directions to STOP at once and
 clears the CXS credit counters, the class credits and the credits owed. On
-the transmit side, packets not yet placed in a flit stay staged for the next
-link-up, but packets already placed in flits are discarded together with the
-credit returns they carry. On the receive side, the flits still in the
-landing buffer drain and count against new grants until they have left, but
-their packets are discarded, as is a packet half received. Packets already
-stored are still delivered and owe no credit when they leave. Because
-packets are lost, ``LINK_EN`` is cleared under traffic only after a quiesce
-(section 8.4) or a fatal link error.
+the transmit side, every packet staged for the port and every flit not yet
+sent is discarded, together with the credit returns they carry. The peer
+gets its credits back through ``OP_LC_UP`` at the next link-up. On the
+receive side, the flits still in the landing buffer drain and count against
+new grants until they have left, but their packets are discarded, as is a
+packet half received. Packets already stored are still delivered and owe no
+credit when they leave. Because packets are lost, ``LINK_EN`` is cleared
+under traffic only after a quiesce (section 8.4) or a fatal link error.
+
+A port is absent to the router while ``LINK_EN`` is clear, while a fatal
+receive error (0x01, 0x03) holds it down, and while a link error (0x06,
+0x07) holds it in STOP. An absent port behaves as a cleared ``LINK_EN`` in
+both directions. A copy that the router would send on it is discarded at
+once, as if it had been taken, so the packet's other copies are not held.
+A port that is being brought up, or that was taken down through
+``LINK_REQ`` with ``LINK_EN`` still set, is present, and its packets stay
+staged until it runs. A control parity error (0x02) leaves the port
+present. The port is present again once software has cleared ``LINK_EN``
+and set it again. No error is recorded for a discarded copy. A broadcast
+that cannot cross an absent port never reaches the sockets behind it, so a
+plane with a link down completes only the requests whose tokens are all on
+its side.
 
 ``LINK_EN`` must then stay low for at least four cycles and for longer than
 the link's latency plus the two synchronizer stages, so that both ends see
@@ -699,6 +713,14 @@ the first check that applies decides the answer.
    and ``MREQ_CLEAN_UNIQUE`` are answered with ``MRSP_RETRY``, and the
    cluster sends the request again later. No error is recorded.
 
+While ``QUIESCE_REQ`` is set the bridge also returns no credit on the
+request channel. The credits of requests it takes in that time are owed and
+are returned, one a cycle, once ``QUIESCE_REQ`` is cleared. New cluster
+requests therefore wait in the mesh and are never dropped. The hold starts
+with the first credit after the cycle in which ``QUIESCE_REQ`` is written,
+so only requests sent on the (at most 15) credits that the mesh already
+holds reach check 3.
+
 ``MREQ_WRITE_BACK`` and ``MREQ_EVICT`` that pass the first two checks are
 always accepted. A cluster whose ``MREQ_WRITE_BACK`` was refused may still
 send its ``MDAT_WRITE_DATA``, which the bridge discards. Write data that
@@ -732,6 +754,10 @@ testbench models check them.
    again until it gets another answer.
 8. ``MRSP_WRITE_ACK`` is sent only once every later request of the line at
    the local home sees the written data.
+9. A cluster sends the ``MDAT_WRITE_DATA`` of a write-back only after the
+   ``MREQ_WRITE_BACK`` itself has been sent. The data channel keeps its
+   credits during a quiesce, and data whose request still waits for a
+   request credit would be discarded after 64 cycles (section 4.4).
 
 ============================================================================
 5 Token Protocol
@@ -812,6 +838,17 @@ copies of a remote line, or the local home's copies of a local line.
    data home and keeps its other tokens, unless the owner token is its only
    token. Then it invalidates the other copies first and sends everything
    home.
+9. A socket evicts a remote line from a full token cache set by snooping
+   every local copy with ``MSNP_CLEAN_INV`` and then looking the line up in
+   its persistent table. Under another socket's active persistent write it
+   sends every token to that requester, with the data when the owner token
+   is among them. Under another socket's active persistent read it sends
+   the owner token with the data to the requester, and the other tokens
+   home without data. In every other case it sends every token home on
+   ``CLS_WB`` with the data and the dirty flag when the owner token is among
+   them. When the owner token is held but the snoop returns no data, the
+   responsible copy's write-back is on its way, and that write-back sends
+   the tokens home by rule 8.
 
 5.3 Persistent requests
 -----------------------
@@ -838,6 +875,20 @@ socket holds at most one entry per line.
 - A recall takes a line that has no local agent, evicting it from the home
   filter with a persistent write in the recall entry. It depends only on
   token caches, never on another home filter.
+
+A home socket recalls the victim of a full home filter set that one of its
+agents has met. It runs one recall at a time. The recall sends ``OP_PACT``
+as a write in the recall entry at once, without a transient attempt. Other
+sockets answer by rule 7, and dirty data that reaches the home is written to
+the local home. Once all eight tokens are home and the write is
+acknowledged, the way is freed and the home sends ``OP_PDEACT`` for the
+recall entry. A recall is given up without any message when the victim's
+line has meanwhile been bound by another agent, when it is write-pending, or
+when the set has been fenced. A home snoop of a line being recalled is
+answered with ``MRSP_RETRY``, and requests of other lines of the set retry
+until the freed way is taken. While another socket's persistent request is
+active on the victim, the recall yields as any home entry does and
+continues once that request has been deactivated.
 
 5.4 The local home and the bridge
 ---------------------------------
@@ -987,7 +1038,15 @@ Where the order is free, every order gives the stated outcome.
    * - An eviction under another socket's persistent request
      - Under a persistent write the evicted tokens and data go to the
        requester. Under a persistent read the owner token and data go to
-       the requester and the other tokens go home.
+       the requester and the other tokens go home (rule 9). Tokens of a
+       cluster's own eviction go home and are forwarded from there.
+   * - A recall and a home snoop or remote request of its line
+     - The home snoop is retried until the recall has ended. A remote
+       transient request is ignored once the recall entry is active (rule
+       3).
+   * - A recall and a writeback of its line
+     - Order free. The data is written to the local home, and the way is
+       freed only after ``MRSP_WRITE_ACK``.
    * - A cluster eviction and a bridge snoop
      - Order free. The cluster answers the snoop with ``MST_I`` (rule 3 of
        section 4.5). A tracker uses the written data. A request-engine entry
@@ -1104,8 +1163,7 @@ are reserved for further controls, error records and counters.
 
 The fields of each register are listed below. Counters are 32 bits, wrap,
 and count only while ``CNT_CTL.ENABLE`` is set. A value written to a counter
-replaces the events of the same cycle. ``CNT_BYTES`` adds the packet bytes of
-a flit in the cycle the flit is sent.
+replaces the events of the same cycle.
 
 ===============================  =======  ======  ===============
 Field                            Bits     Access  Reset
@@ -1172,9 +1230,51 @@ its landing buffer.
 ``JOIN_ACK`` is set when ``JOIN_REQ`` is set and all three links have
 ``LINK_ACK`` and ``LINK_UP``. It stays set until reset, because leaving the
 domain is not supported. A write to ``TC_WAY_LIMIT`` below 1 or above 16
-is clamped to that range. ``IDLE`` is set while ``QUIESCE_REQ`` is set, no
-tracker, request-engine entry or own persistent entry is busy, token arrival
-holds no packet, and no packet or credit return is staged for a link.
+is clamped to that range.
+
+``IDLE`` is set while all of the following hold:
+
+1. ``QUIESCE_REQ`` is set.
+2. No request-tracker entry is busy, which covers local misses, home snoops,
+   recalls, write-backs, evicts and capacity evictions.
+3. No request-engine entry is busy and its intake holds no request.
+4. Token arrival holds no packet and no write buffer is busy.
+5. The persistent table has no message in its update pipeline or waiting to
+   enter it, and no queued action or broadcast.
+6. The mesh interface holds no accepted cluster request and no home snoop,
+   and no unit offers a flit to the mesh. Refused requests are not counted.
+7. No packet or credit return is staged for a link.
+8. Every packet sent on a present link has left the peer's receive buffer
+   (all class credits are back), and every receive buffer of the instance
+   is empty.
+
+Because owed credits are returned after ``LINK_CFG.CRD_IDLE`` idle cycles,
+``IDLE`` can rise up to ``CRD_IDLE`` cycles plus one link round trip after
+the last packet has left. A receiver returns no credit for a packet that it
+discards on a header or control parity error, so the sender on that link
+reports ``IDLE`` only once its own port is absent (section 3.2).
+
+The counters count the events listed below.
+
+=====================  ======================================================
+Counter                Event
+=====================  ======================================================
+``CNT_FLITS[d]``       A valid flit on CXS port ``d``, link-control flits
+                       included
+``CNT_BYTES[d]``       16 bytes for every chunk of such a flit that belongs
+                       to a packet. Idle chunks add nothing.
+``CNT_STALLS[d]``      A cycle in which a packet staged for port ``d`` waits
+                       for class credit, at most one a cycle
+``CNT_RETRIES``        A transient request broadcast again after
+                       ``REQ_TIMEOUT``, once per broadcast
+``CNT_ESCALATIONS``    An ``OP_PACT`` of a miss or home snoop (``pslot`` 0
+                       to 3)
+``CNT_RECALLS``        A finished recall, counted when its ``OP_PDEACT``
+                       (``pslot`` 4) is taken by the persistent table
+=====================  ======================================================
+
+``CNT_RETRIES`` and ``CNT_ESCALATIONS`` take one event a cycle from each of
+two sources, so an event can be counted one cycle late but is never lost.
 
 ``CONFIG.TC_LINES_LOG2`` and ``HF_LINES_LOG2`` read log2 of the token cache
 and home filter lines as built (parameters ``TC_LINES_INST`` and
@@ -1200,10 +1300,22 @@ Counter                            Updated at the second clock edge after
 ---------------------------
 
 Cluster requests are refused before ``JOIN_ACK`` and served after it
-(section 4.4). Home snoops are served out of reset, because an empty home filter means all tokens are home.
-Quiesce stops new local requests as described in section 4.4 and drains the
-trackers. A link may be taken down only while every instance of the plane
-reports ``IDLE``.
+(section 4.4). Home snoops are served out of reset, because an empty home
+filter means all tokens are home.
+
+Setting ``QUIESCE_REQ`` withholds the request-channel credits and retries
+reads as described in section 4.4, while write-backs, evicts, snoop answers,
+acknowledges and the local home's channels keep flowing, so every request
+already taken completes. ``IDLE`` then follows section 8.3. Clearing
+``QUIESCE_REQ`` clears ``IDLE`` and resumes service at once, and the owed
+request credits leave one a cycle. ``JOIN_ACK`` stays set through a quiesce,
+and credits are withheld whether or not the domain has been joined.
+
+A link may be taken down only while every instance of the plane reports
+``IDLE``. Its ports are then absent (section 3.2), so software must keep
+``QUIESCE_REQ`` set on every instance until the link is up again with
+``LINK_UP`` set on both ends. A link that is down does not hold ``IDLE``
+low.
 
 8.5 Link-up sequence
 --------------------
@@ -1273,8 +1385,10 @@ Code  Condition                         Class  Action
                                                ``poison`` set
 0x05  Packet ends with ENDERROR         Fatal  Packet discarded, credits
                                                owed at once
-0x06  Link out of sequence              Fatal  Port forced to STOP
-0x07  DEACTIVATE timeout                Fatal  Port forced to STOP
+0x06  Link out of sequence              Fatal  Port forced to STOP and
+                                               absent to the router until
+                                               software clears ``LINK_EN``
+0x07  DEACTIVATE timeout                Fatal  As code 0x06
 0x08  Single-bit error in a stored      Corr.  Corrected and counted
       header or line
 0x09  Double-bit error in a stored      Fatal  Packet discarded, credits
@@ -1300,17 +1414,27 @@ Code  Condition                         Class  Action
 ====  ================================  =====  ==============================
 
 A cluster read or clean-unique request for a line of a fenced token cache
-set completes with ``MDAT_COMP_DATA`` carrying ``poison``, and a write-back or
-evict of such a line completes with ``MRSP_COMP`` and changes nothing. A home
-snoop of a line of a fenced home filter set is answered with
-``MDAT_SNP_RESP_DATA`` in ``MST_SC`` with ``poison`` set. A remote request
-that meets a fenced set is ignored.
+set completes with ``MDAT_COMP_DATA`` carrying ``poison`` and a line of
+zeros, in ``MST_SC`` for ``MREQ_READ_SHARED`` and in ``MST_UC`` with
+``dirty`` clear otherwise, and the cluster acknowledges it as usual. A
+write-back or evict of such a line completes with ``MRSP_COMP`` in
+``MST_I`` and changes nothing, after the write-back's data has been taken. A
+home snoop of a line of a fenced home filter set is answered with
+``MDAT_SNP_RESP_DATA`` in ``MST_SC`` with ``poison`` set. Tokens that reach
+the home for such a line are reported under code 0x10, and their dirty data
+is still written to the local home. A remote request that meets a fenced set
+is ignored, and a recall of a line in a fenced set is given up.
 
 Poison that arrives in a packet or a mesh data flit is carried with the line
 and is not an error of this block.
 
-While a fatal receive error (0x01 or 0x03) holds a port down, packets that
-would leave on that port are discarded at once, and the other ports carry
-traffic as before. The port returns when software clears its ``LINK_EN``. A
-control or valid parity error is recorded once per flit. Tokens in the
-discarded packets are lost, which is why both codes are fatal.
+While a fatal receive error (0x01, 0x03) or a link error (0x06, 0x07) keeps
+a port absent, packets that would leave on that port are discarded at once
+(section 3.2), and the other ports carry traffic as before. The port returns
+when software clears its ``LINK_EN`` and brings it up again. A control or
+valid parity error is recorded once per flit. Tokens in the discarded
+packets are lost, which is why these codes are fatal.
+
+A link error is reported as one event per code and port in a cycle, and
+token arrival reports at most one code 0x10 a cycle, so several such errors
+of one cycle add one to ``COUNT``.
