@@ -59,10 +59,11 @@ Control                  ``tsy_ctrl``           APB registers, link and
 The top module ``tsy_scb`` connects the units by name. The router's three
 request sinks feed the intake lanes of the request engine, its persistent
 sink feeds the persistent table, and its response and writeback sinks feed
-the token arrival logic. Requests are injected by the tracker, responses by
-the engine and persistent messages by the table. The tracker and the token
-arrival logic both send tokens home on ``CLS_WB``, and a round-robin merge
-(``tsy_scb_merge``) holds its pick until the router takes it. The
+the token arrival logic. Requests are injected by the tracker and persistent
+messages by the table. Responses come from the engine and from the
+tracker's capacity evictions, and tokens home on ``CLS_WB`` from the tracker
+and the token arrival logic. Each class has a round-robin merge
+(``tsy_scb_merge``), which holds its pick until the router takes it. The
 token cache and home filter take their line counts from the parameters
 ``TC_LINES_INST`` and ``HF_LINES_INST``, which the control unit reports in
 ``CONFIG``.
@@ -274,11 +275,14 @@ port's internal link enable low until software clears ``LINK_EN``.
 ``link_ack_o`` is the internal link enable with both directions in RUN and
 ``peer_up_o``. ``link_down_o`` is a register that is 1 out of reset, clears
 in the cycle after ``link_ack_o`` and is set again when either direction
-leaves RUN or the internal link enable falls. ``staged_idle_o`` is high while
-the router's injection FIFOs are empty and no packer holds a staged packet
-or a flit on its way to the CXS port. Because link-control credit returns
-also pass through the packer, it can fall for a few cycles after the last
-packet while owed credits are returned.
+leaves RUN or the internal link enable falls. A port whose internal link
+enable is low or whose CXS port raises ``halt_o`` after a link error is
+absent (section 3.4). ``staged_idle_o`` is high while the router's injection
+FIFOs are empty, no packer holds a staged packet or a flit on its way to the
+CXS port, every present port has all its class credits back, and every
+receive buffer is empty. Because link-control credit returns also pass
+through the packer, it can fall for a few cycles after the last packet while
+owed credits are returned.
 
 2.6 Persistent table
 --------------------
@@ -297,7 +301,7 @@ Port group                   Dir  Peer                         Content
 ``miss_*``                   in   Request tracker              Activate or
                                                                deactivate of
                                                                slots 0 to 3
-``recall_*``                 in   Home filter                  Activate or
+``recall_*``                 in   Request tracker, home path   Activate or
                                                                deactivate of
                                                                slot 4, always
                                                                a write
@@ -423,8 +427,12 @@ completes at once. A completion carries the line, the dirty and poison flags
 from the data answer, and the state of every cluster, with ``MST_I`` for
 clusters that were not snooped.
 
-The control unit has no error input for the mesh interface yet, so
-``err_o`` is not recorded.
+While ``quiesce_req_i`` is high the request channel returns no credit.
+The credits of requests popped meanwhile are owed and leave one a cycle once
+it falls. Each request is checked as it enters the queue, so one accepted
+just before the quiesce still waits there, and ``idle_o`` stays low while
+such a request or a home snoop waits, or while any unit offers a flit to the
+mesh. Refusals do not hold ``idle_o`` low.
 
 2.8 Token cache and home filter
 -------------------------------
@@ -524,6 +532,10 @@ pulse carries one entry a cycle and has no ready.
      - out
      - Writeback merge
      - Tokens home
+   * - ``inject_rsp_*``
+     - out
+     - Response merge
+     - Evicted tokens for a persistent requester
    * - ``tokens_*``
      - in
      - Token arrival
@@ -548,7 +560,15 @@ pulse carries one entry a cycle and has no ready.
      - out
      - Persistent table
      - Slots and marked lines
-   * - ``retry_o``, ``escalation_o``
+   * - ``recall_*``
+     - out
+     - Persistent table
+     - Recall entry, activate and deactivate
+   * - ``hf_watch_*`` [3:0]
+     - in
+     - Home filter responses
+     - Victims of full sets, from every port
+   * - ``retry_o``, ``escalation_o``, ``recall_o``
      - out
      - Control
      - Counter events
@@ -757,9 +777,8 @@ a pending way bound to it. A remote request that finds the way bound to a
 tracker is deferred behind it, and one that finds it bound to a
 request-engine entry, or finds no free entry, is ignored (rule 3 of section
 I-5.2). A local miss that finds the way bound to an engine entry, or gets
-``TRS_SET_BUSY``, retries. On ``TRS_SET_FULL`` the tracker is to evict the
-returned victim before it acquires again. That eviction is not built yet,
-and a full set is retried (section 3.5).
+``TRS_SET_BUSY``, retries. On ``TRS_SET_FULL`` the tracker evicts the
+returned victim before it acquires again (section 3.5.1).
 
 3.2 Home filter bank
 --------------------
@@ -769,11 +788,11 @@ as the token cache, with all 16 ways open to allocation. A way holds the
 tag, a state (invalid, valid, fenced), the tokens at home (0 to 8, where
 eight is held only while write-pending), the owner token at home,
 write-pending, and the agent. A miss means all eight tokens are at home, so
-an allocated way starts with eight tokens and the owner token. An acquire
-that gets ``TRS_SET_FULL`` is to start a recall of the returned victim in the
-recall entry of the persistent table. Recalls are not built yet, and the
-agents answer a full set as sections 3.5 to 3.7 give. A release that leaves eight tokens
-home and no write pending frees the way. The home filter has four requester
+an allocated way starts with eight tokens and the owner token. The agent
+that gets ``TRS_SET_FULL`` answers as sections 3.5 to 3.7 give, and the
+tracker, which watches every home filter response port, recalls the
+returned victim (section 3.5.2). A release that leaves eight tokens home and
+no write pending frees the way. The home filter has four requester
 ports and 32 write buffers for its writes to the local home.
 
 3.3 Receive buffer
@@ -805,9 +824,10 @@ Head     Up to four decoded packets per queue are prefetched into
 
 A fatal parity error drops the flit's packets and any straddling packet,
 and every later flit until the link enable falls, and raises
-``link_down_req_o`` until then. A low link enable clears the credits owed
-and holds them at zero, clears ``peer_up_o``, and drops and frees a packet
-half received. Stored packets stay and may be popped.
+``link_down_req_o`` until then. The buffer's link enable is low while the
+port is absent (section 3.4). It clears the credits owed and holds them at
+zero, clears ``peer_up_o``, and drops and frees a packet half received.
+Stored packets stay and may be popped.
 
 3.4 Router and packer
 ---------------------
@@ -816,11 +836,12 @@ The router stores no packets. Each receive-buffer head gets a copy mask over
 the three ports and the local sink, set from the routing rules of section
 I-3.8, and the router tracks which copies have been accepted. The head is
 popped in the cycle its last copy is accepted. A copy is never routed back
-to the port it arrived on. A port held down by a fatal receive error (codes
-0x01 and 0x03) is treated as absent until software clears ``LINK_EN``, so its
-copies count as accepted at once and no head waits on it. Copies staged in
-its packer before the fault stay there for the next link-up, as with a
-cleared ``LINK_EN``. Every packer queue takes copies of its credit
+to the port it arrived on. A port that is disabled, held down by a fatal
+receive error or halted by a link error (the CXS port's ``halt_o``) is
+treated as absent. Its copies are dropped as if accepted, so no head waits
+on it, and its packer discards what it had staged. The link agent forms the
+presence from ``LINK_EN``, the fault flag and ``halt_o`` and gives it to the
+packer and the receive buffer as their link enable. Every packer queue takes copies of its credit
 queue from the three arrival ports and local injection, and a copy on offer
 stays until it is accepted, so no credit queue waits on another. ``bcast``
 decides broadcast for every class. Requests follow the tree of their lane
@@ -849,8 +870,10 @@ priority of section I-3.4, and the build stage places the chunks, fills
 ``bank`` and ``crd`` and forms CXSCNTL. The starvation count counts starts
 of the persistent, response and writeback classes while a request head holds
 its credits. A low link enable drops the flits in the pipeline and the
-output queue, with their packets and credit returns, while the staging
-queues keep theirs.
+output queue and every packet in the staging queues, with their credit
+returns, and the packer takes no new packet and clears its class credits
+until the enable rises. The packer reports staged idle only once the peer
+has freed every packet sent, that is with every class credit back.
 
 3.5 Request tracker
 -------------------
@@ -882,10 +905,15 @@ are one 176 x 512 RAM. A second RAM of 4,096 x 8 is indexed by cluster and
 and read when ``MRSP_COMP_ACK`` arrives, which finds the entry in one cycle
 without a compare over the entries.
 
-Every resource that the entries share picks one entry a cycle round-robin.
-The pick is registered, and the payload is then read from the registered
-index into a registered output, so every resource moves one transfer a
-cycle. The shared resources are listed below.
+Every resource that the entries share picks one entry a cycle
+(``tsy_trk_miss_pick``). The 176 entries form eleven groups of 16. Each
+group finds its first wanting entry at or above its own pointer, and a
+round-robin over the groups that want chooses one group, all in the cycle of
+the take. A take moves the group's pointer past the entry and the group
+round-robin past the group, so an entry that keeps wanting is taken within
+176 takes. The index is registered, and the payload is then read from it
+into a registered output, so every resource moves one transfer a cycle. The
+shared resources are listed below.
 
 ========================  ====================================================
 Resource                  Use
@@ -927,19 +955,24 @@ holds the line
                                         (32) cycles, or on that entry's done
                                         pulse.
 Any other ``TRS_BUSY``,                 Acquire again after ``RETRY_WAIT``
-``TRS_SET_FULL``, ``TRS_SET_BUSY``      cycles.
-``TRS_POISON``                          ``MRSP_ERROR`` to the cluster. The
-                                        entry is freed without a release, and
-                                        its first waiter is woken.
+``TRS_SET_BUSY``                        cycles.
+``TRS_SET_FULL``                        The victim is posted to an eviction
+                                        slot. The entry acquires again on
+                                        that slot's wake, or after
+                                        ``RETRY_WAIT`` cycles when the post
+                                        was refused.
+``TRS_POISON``                          ``MDAT_COMP_DATA`` with poison and a
+                                        line of zeros, then the acknowledge.
+                                        The entry is freed without a
+                                        release, and its first waiter is
+                                        woken.
 ======================================  ======================================
 
 A waiter joins the chain of a head that still holds the line (collecting,
 granting, waiting for the acknowledge or about to release) when the lines
 match. The head keeps the chain's tail. When the head's release is answered,
 its first waiter takes over the tail and acquires again. A waiter that meets
-another head on that acquire appends its whole chain to it. Capacity
-eviction on ``TRS_SET_FULL`` is not built, and a full set is retried like a
-busy one.
+another head on that acquire appends its whole chain to it.
 
 An entry collects tokens while it is in the active phase and its grant has
 not been decided. A read has what it needs with the owner token, or with one
@@ -990,7 +1023,65 @@ way completes at once. Otherwise the slot applies rule 8 as in section 5.1.
 When the owner token is the only token, the other copies are snooped with
 ``MSNP_CLEAN_INV`` before everything goes home. The cluster gets
 ``MRSP_COMP`` with ``MST_I`` once the release has been answered or the
-hand-over accepted. Snoops of the slots carry ids 192 to 207.
+hand-over accepted. A write-back or evict whose acquire finds a fenced set,
+or no way and no room, completes with ``MRSP_COMP`` and changes nothing,
+after a write-back has taken its data. Snoops of the slots carry ids 192 to
+207.
+
+A miss entry that gets ``TRS_SET_FULL`` posts the victim to one of four
+eviction slots (``EVICT_SLOTS``) in its second response stage and waits
+unbound, so entries of other sets go on. The eviction slots are separate
+from the write-back slots, which a cluster request takes at the intake and
+can hold for a long time. A post is taken when a slot is free and no slot
+holds the same line, and the entry then waits for that slot's wake without a
+timer. The slots share token cache port 5 with the write-back slots through
+a round-robin merge and bind the way as agent ``{AGK_PORT, 5}``. Their tag
+ids are 16 to 19 (``EVICT_TAG_BASE``) and their snoop ids 208 to 211
+(``EVICT_SNOOP_BASE``). The outcomes of a slot's acquire are listed below.
+
+======================================  ======================================
+Answer                                  Action
+======================================  ======================================
+``TRS_ACQUIRED``                        Evict
+``TRS_ALLOCATED``                       The victim has left the set. The
+                                        empty way is released, which frees
+                                        it.
+``TRS_BUSY``, ``TRS_SET_FULL``,         Given up
+``TRS_SET_BUSY``, ``TRS_POISON``
+======================================  ======================================
+
+Every outcome ends with a wake of the fill, which acquires again. To evict,
+the slot snoops every present copy with one ``MSNP_CLEAN_INV`` and, once the
+snoop is answered, looks the line up in the persistent table. The lookup
+follows the snoop because a slow copy can take long enough for another
+socket's request to activate meanwhile. One eviction lookup is in flight,
+ahead of the entries' lookups. The tokens are then sent as listed below,
+and the release writes empty fields, which frees the way.
+
+======================================  ======================================
+Other socket's request, owner token     Sent
+======================================  ======================================
+None                                    Every token home on ``CLS_WB``, the
+                                        line and dirty flag with the owner
+                                        token
+Write                                   Every token to the requester on
+                                        ``CLS_RSP``, the line with the owner
+                                        token
+Read, owner token held                  Owner token and line to the
+                                        requester on ``CLS_RSP``, the other
+                                        tokens home without data
+Read, no owner token                    Every token home
+======================================  ======================================
+
+Packets to a requester carry its ``pslot`` as tag, and the tracker's
+``inject_rsp`` merges with the engine's at the top. When the way holds the
+owner token but the snoop answer brings no data, the responsible copy's
+write-back is on its way. The slot then sends nothing, releases the way with
+every token and the responsible copy as the only present copy, and waits
+``EVICT_HOLD`` (64) cycles before it wakes the fill, so that the write-back
+slot, which retries every 32 cycles, takes the way first and sends
+everything home. Without the hold the fill's next eviction could win the way
+every time.
 
 3.5.2 Home path
 ~~~~~~~~~~~~~~~
@@ -1041,8 +1132,8 @@ owner token
                                             entry is cancelled
 ``TRS_BUSY`` with another agent             Snoop kept. Acquire again after
                                             ``HOME_BACKOFF`` (16) cycles.
-``TRS_SET_FULL``, ``TRS_SET_BUSY``          ``MRSP_RETRY``. Recalls come with
-                                            the persistent table.
+``TRS_SET_FULL``, ``TRS_SET_BUSY``          ``MRSP_RETRY``. The victim of a
+                                            full set is recalled.
 ``TRS_POISON``                              ``MDAT_SNP_RESP_DATA``,
                                             ``MST_SC``, poison set, line of
                                             zeros
@@ -1077,6 +1168,43 @@ and on ``TRS_POISON`` it drops them, because the fenced set cannot take them
 and the filter has already reported the error. An entry taken for tokens
 alone acquires the way, adds the tokens, writes dirty data and releases. An
 entry pulses ``done`` one cycle after its release answer.
+
+The home path watches every home filter response port (``hf_watch_*``).
+A ``TRS_SET_FULL`` names a victim, whichever agent met the full set, and the
+victims of one cycle are registered and one is taken round-robin, the others
+dropped. A victim is dropped when its line already waits or has a home entry,
+and otherwise waits in one of two victim registers (``HOME_VICTIMS``).
+Victims are hints, because the agent that met the full set acquires again
+and names a victim again. A victim starts a recall when no recall runs and
+a home entry is free in a cycle in which no snoop or token packet takes one,
+so at most one of the 16 entries recalls. The recall entry acquires the
+victim's way, and its outcomes are listed below.
+
+==========================================  ==================================
+Acquire answer                              Recall
+==========================================  ==================================
+``TRS_ACQUIRED`` with write-pending         Released as found and given up
+``TRS_ACQUIRED``, fewer than eight tokens   Persistent at once in the recall
+home                                        entry, without a broadcast
+``TRS_ALLOCATED``, or eight tokens home     Released at once, which frees the
+                                            way
+``TRS_BUSY``, ``TRS_SET_FULL``,             Given up, and a persistent request
+``TRS_SET_BUSY``, ``TRS_POISON``            already held is deactivated
+==========================================  ==================================
+
+The persistent request is a write in slot 4, asked through the ``recall_*``
+port after the marked check. Tokens reach the entry through token arrival
+because it holds the way, and dirty data is written through ``home_write``.
+Once all eight tokens are home and no write is in flight, the entry releases
+the way, which frees it, and then deactivates. The activate and deactivate
+pass one register towards the table in order, and the deactivate is granted
+only when the table takes it, so a later activate of the line by a new entry
+cannot overtake it. ``recall_o`` pulses when the table takes the deactivate.
+A home snoop that binds to the recall entry is answered with ``MRSP_RETRY``
+at once. Under another socket's active request the recall entry yields as
+any escalated home entry does. The recall holds only its victim's way and
+waits only on token caches of other sockets and on the write buffers, which
+drain on their own, so it cannot deadlock with the local home.
 
 3.5.3 Persistent requests
 ~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -1115,6 +1243,9 @@ all eight tokens does not inherit a read. A home-path entry that has
 escalated keeps the way and its tokens across retried snoops until the snoop
 sent again binds and is answered, then releases to the filter and
 deactivates, so a retried home snoop always finds its persistent request.
+A snoop that binds after such a request has served an earlier snoop, and
+while the request already has its slot, is served by it as well, so the
+entry does not deactivate before that snoop is answered.
 
 While another socket's request is active, an entry that holds the way and
 still collects gives the line up when the engine sends a yield, and sets a
@@ -1227,8 +1358,9 @@ Answer                                     Action
 ``TRS_BUSY``, a port                       Deferred. Acquires again at the
                                            next poll.
 ``TRS_BUSY``, an engine entry              Dropped
-``TRS_SET_FULL``, ``TRS_SET_BUSY``,        Dropped without a done pulse. No
-``TRS_POISON``                             recall is started.
+``TRS_SET_FULL``, ``TRS_SET_BUSY``,        Dropped without a done pulse. The
+``TRS_POISON``                             tracker recalls the victim of a
+                                           full home filter set.
 ``TRS_ALLOCATED`` in the token cache       The new pending way is released,
                                            which frees it, and the request is
                                            dropped.
@@ -1347,8 +1479,10 @@ Answer                                   Action
 ``TRS_SET_FULL``, ``TRS_SET_BUSY``       Reported and dropped, dirty data
                                          included, because all eight tokens
                                          are at home already
-``TRS_POISON``                           Dropped without a report, because
-                                         the filter reports the fenced set
+``TRS_POISON``                           Reported, and dirty data still
+                                         written to the local home. The
+                                         write-pending clear that follows
+                                         meets the fenced set and ends.
 =======================================  =====================================
 
 The home filter port issues releases first, because they unbind ways that
@@ -1384,19 +1518,22 @@ The budget of an unloaded traversal is listed below with what has been
 measured. Each figure includes the SECDED stages and the split compare of
 the pipelines above. The link-to-link figure is measured by
 ``link_plane_perf`` from the receive pins to the transmit pins of the next
-hop, and the router itself adds no cycle.
+hop, and the router itself adds no cycle. The mesh and link figures are
+measured by ``scb_latency`` from the mesh port to the link pins and back,
+at the requester and at the home.
 
 =================================  ======  ================================
 Traversal                          Budget  Measured
 =================================  ======  ================================
-Mesh to link                       14      Not yet measured
+Mesh to link                       14      23 (requester), 13 (home)
 Link to link (pass-through)        10      11 (16-byte), 12 (80-byte)
-Link to mesh                       14      Not yet measured
+Link to mesh                       14      24 (requester), 22 (home)
 Limit for any traversal            24
 =================================  ======  ================================
 
-The pass-through is one cycle over its budget. It is within the limit of
-24, which applies to a whole bridge traversal.
+The requester's traversals and the home's link to mesh exceed their
+budgets of 14 and the pass-through exceeds its budget by one cycle. All are
+within the limit of 24, which applies to a whole bridge traversal.
 
 3.9 Timing
 ----------
@@ -1441,48 +1578,63 @@ yet been checked against the behavioural ones.
 Timing is judged by the layout estimate of synthesis. It counts the clock
 tree, the port buffers, placed wires and the buffering of wide nets.
 Synthesis trades spare time for area, so a met slack is small by design.
-The timer slack of the netlist is given beside it for reference. It takes
-an ideal clock and wires by fan-out, and leaves wide nets unbuffered, so it
-reads far worse where one gate drives many macro pins (the tag-array
-addresses) and on paths from input ports.
+The timer slack of the netlist, which takes an ideal clock and wires by
+fan-out, reads far worse where one gate drives many macro pins and is not
+used to judge timing.
 
-The results of ``make synth`` on the RTL of this repository are listed
-below. Areas include the macros.
+The results of ``make synth`` are listed below with the commit of the tree
+each was measured on. Areas include the macros.
 
-================  =====================  ==========  ==========  ==========  =========
-Unit              Top module             Slack (ps)  Timer (ps)  Area (um²)  Cells
-================  =====================  ==========  ==========  ==========  =========
-CXS port          ``tsy_cxs_port``       588         620         764         4,588
-Flit packer       ``tsy_flit_packer``    4           -123        9,374       61,971
-Receive buffer    ``tsy_rx_buffer``      9           -217        18,739      104,832
-Router            ``tsy_router``         5           56          4,781       33,804
-Link agent        ``tsy_link_agent``     9           -333        90,493      540,793
-Mesh interface    ``tsy_mesh_if``        59          -27         12,684      72,109
-Token cache       ``tsy_tcache``         1           -278        180,292     338,373
-Home filter       ``tsy_hfilter``        9           -603        104,138     115,258
-Persistent table  ``tsy_ptable``         7           -142        4,030       30,611
-Request tracker   ``tsy_req_tracker``    -391        -1351       66,835      378,172
-Request engine    ``tsy_req_engine``     15          -377        21,278      145,717
-Token arrival     ``tsy_token_arrival``  31          -87         11,198      55,992
-Control           ``tsy_ctrl``           28          100         814         4,487
-Whole instance    ``tsy_scb``            -568        -1892       482,279     1,623,120
-================  =====================  ==========  ==========  ==========  =========
+================  =====================  ==========  ==========  =========  =======
+Unit              Top module             Slack (ps)  Area (um²)  Cells      Tree
+================  =====================  ==========  ==========  =========  =======
+CXS port          ``tsy_cxs_port``       588         764         4,588      869a10f
+Flit packer       ``tsy_flit_packer``    17          9,360       62,348     135207c
+Receive buffer    ``tsy_rx_buffer``      9           18,739      104,832    135207c
+Router            ``tsy_router``         5           4,781       33,804     869a10f
+Link agent        ``tsy_link_agent``     9           90,493      540,793    869a10f
+Mesh interface    ``tsy_mesh_if``        59          12,684      72,109     869a10f
+Token cache       ``tsy_tcache``         1           180,292     338,373    869a10f
+Home filter       ``tsy_hfilter``        9           104,138     115,258    869a10f
+Persistent table  ``tsy_ptable``         7           4,030       30,611     869a10f
+Request tracker   ``tsy_req_tracker``    3           68,692      388,090    135207c
+Request engine    ``tsy_req_engine``     15          21,278      145,717    6e8d99c
+Token arrival     ``tsy_token_arrival``  31          11,198      55,992     869a10f
+Control           ``tsy_ctrl``           28          814         4,487      869a10f
+Whole instance    ``tsy_scb``            -96         485,537     1,647,334  135207c
+================  =====================  ==========  ==========  =========  =======
 
-The request tracker is the only unit that misses alone. Each of its
-176-entry picks forms its wants from the entries' state and chooses among
-them in one cycle (-391 ps to the lookup pick, -338 ps to the broadcast
-pick), and the free entry is chosen from the incoming request in the same
-cycle (-59 ps). Two outputs, ``done_valid_o[1]`` (-174 ps) and
-``tokens_ready_o`` (-93 ps), are reached through logic and use up the
-output budget. In the whole instance the mesh interface's request queue
-feeds that free-entry choice, which misses by 568 ps, and the picks miss by
-up to 553 ps. The APB read (-93 ps) and a receive buffer credit output
-(-36 ps) miss only in the whole top, because synthesis aims at the
-reachable period there once the tracker misses. Every other unit meets
-450 MHz alone. A later build of the tracker alone, after its table-request
-flag moved into a flop, misses by 582 ps at the grant pick. The figures of
-its other paths move with its worst one, because synthesis relaxes the
-whole unit once that path is out of reach.
+No source of the request engine changed between 6e8d99c and 135207c. Every
+unit meets 450 MHz alone. The tracker's worst path runs from the home path's
+token queue to ``done_valid_o[1]``, and no pick is among its 15 worst paths.
+The recalls of the home path, the tracker's response injection, the quiesce
+hold of the mesh interface and the fenced-set change of token arrival came
+after these runs and have not been synthesized.
+
+The whole instance misses on the paths listed below. No tracker path misses
+there, and the APB read meets by 124 ps.
+
+=============================================  ==========  ===================
+Path                                           Slack (ps)  Cause
+=============================================  ==========  ===================
+``u_ctrl/link_ctl_q`` to a packer's            -96 to -88  The link enable
+``link_en_i`` (ports 1, 0, 2)                              reaches the
+                                                           packer's schedule
+                                                           and credit returns
+                                                           in one cycle
+``u_ctrl/link_cfg_q`` to a packer's            -77         The idle threshold
+``crd_idle_i``                                             is compared in the
+                                                           same cycle
+Receive buffer ``u_credits.owed_q`` to         -24         Owed count, packer
+``rtn_owed_o``                                             clamp and returned
+                                                           count in one cycle
+                                                           across two units
+                                                           (+9 alone)
+=============================================  ==========  ===================
+
+Only the last of these is listed in ``syn/known_misses.txt``, so ``make
+synth`` fails on the first two. They came with the packer's logic for absent
+ports, whose link enable is formed without a register in the link agent.
 
 ============================================================================
 4 Credit Loops
