@@ -243,7 +243,17 @@ checked, and a request still open past it fails the test at once. The
 model counts the ``OP_PACT`` broadcasts and the completed requests of every
 socket, and the verdict prints them. At the end of every test,
 ``CNT_ESCALATIONS`` of each socket must equal the ``OP_PACT`` broadcasts of
-its miss slots.
+its miss slots, and ``CNT_RECALLS`` those of its recall entry.
+
+Recalls are checked as follows. An ``OP_PACT`` or ``OP_PDEACT`` in the
+recall entry (``pslot`` 4) must come from the line's home socket, and its
+``OP_PACT`` must be a write. When the home sends the recall's
+``OP_PDEACT``, it must hold all eight tokens, the owner token among them.
+Recalls are counted apart from escalations, so the escalation share of
+section I5.5 counts only miss slots. A token cache eviction is counted when
+a socket that is not the home sends tokens on ``CLS_WB`` after its bridge
+sent ``MSNP_CLEAN_INV`` for the line and before it received tokens of the
+line again.
 
 1.3 Ideal bridge and planted faults
 -----------------------------------
@@ -315,11 +325,17 @@ the sequence before any socket takes the next:
    check that both states read RUN, and set ``LINK_UP``.
 5. Set ``JOIN_REQ`` and poll ``DOMAIN_STATUS`` until ``JOIN_ACK`` is 1.
 
-Expected register values come from ``include/tsy_scb_regs.h`` through DPI,
-except ``CONFIG.TC_LINES_LOG2`` and ``HF_LINES_LOG2``, which are expected to
-report the array sizes of the build (12 for the 4,096-line builds, 15 at
-full size). Every APB access must complete without a wait state and without
-``pslverr_o``. While ``rst_ni`` is low, every mesh valid and credit output
+Expected register values come from a copy of ``include/tsy_scb_regs.h``
+in ``dv/unit/ctrl/tb_ctrl_pkg.sv``, so that the plane testbenches import no
+DPI function, except ``CONFIG.TC_LINES_LOG2`` and ``HF_LINES_LOG2``, which
+are expected to report the array sizes of the build (12 for the 4,096-line
+builds, 15 at full size). ``ctrl_regs`` compares every value of that copy
+with the header itself through DPI at the start of each run, so a header
+change that is not copied fails it. Every APB access must complete without
+a wait state and without ``pslverr_o``. The APB task starts every setup
+phase while the clock is low, and waits for the falling edge when it is
+called with the clock high, so a caller woken by a rising edge never places
+a setup phase in the edge that the bridge samples. While ``rst_ni`` is low, every mesh valid and credit output
 and ``irq_o`` must be low, and the CXS monitors check the CXS outputs.
 
 When a test fails, the testbench prints a failure case: the first error with
@@ -331,7 +347,7 @@ line it names, and the last flits at each bridge's mesh port.
 
 Every test reads ``+seed``, seeds one random stream, runs under a cycle
 watchdog and ends with one verdict line and ``$finish``. One test is run with
-``make sim TB=plane_model_small SIM=poppy BUILD=build/planedv``, all tests of
+``make sim TB=plane_model_small BUILD=build/planedv``, all tests of
 the ideal bridge with ``make test TESTS=^plane_model`` and all tests of the
 RTL plane with ``make test TESTS=^scb_``. The plusargs are listed below.
 
@@ -377,10 +393,12 @@ memory in its front end. The plane testbench instantiates ``plane_scb``,
 and in the clean-clone run of ``.ci/run`` the build took 1,967 s of
 processor time. Every Verilator seed of the ``scb_*`` plane tests then ran
 its traffic and stopped on the control unit's assertion
-``a_apb_setup_then_access``, because the testbench's APB task can start a
+``a_apb_setup_then_access``, because the testbench's APB task could start a
 setup phase in the timestep of a rising edge, which the separately built
-bridge sees at that edge. These seeds are listed in ``dv/known_issues.list``
-until the setup phase is aligned to a falling edge.
+bridge sees at that edge. The task now starts the setup phase while the
+clock is low (section 1.4). No Verilator run of the plane tests on that
+change is recorded here, and their seeds stay in ``dv/known_issues.list``
+until one is.
 
 The builds below were measured one at a time on the shared eight-core
 machine under a load of 25 to 45, so their processor times are high by
@@ -443,23 +461,77 @@ Test and seed                   Result   Verilator s  4-state s
 ``scb_throughput`` 1            Fail     30           107
 ==============================  =======  ===========  ===========
 
-The second seeds of ``scb_small``, ``scb_reset`` and ``scb_random_init`` run
-in Verilator only (``ONE_SIMULATOR_SEEDS`` in ``dv/bin/run_tests``), because
-they are the longest random runs and Verilator runs them faster. Their first
-seeds run in both simulators, so each test still runs in both.
+The first seed of every test runs in both simulators. Its further seeds run
+in one simulator only, the one that took less processor time for them in the
+CI run of commit 32de24f. The choice is made by test name in
+``dv/bin/run_tests`` and is listed below.
 
-The clean-clone CI run before these changes took 26.5 minutes on eight idle
-cores, with ``make test`` at 21 minutes and 163 minutes of processor time
-(95 of them Verilator builds). The changes were not measured in a clean-clone
-run. From the figures above, ``make test`` is expected to need about 105
-minutes of processor time without the plane in Verilator and about 135 with
-it, that is 13 and 17 minutes on eight cores, and CI about 18 and 22 minutes
-with lint beside the tests. On two cores CI is expected to take about 70 and
-85 minutes, within the limit of 120. The aim of ten minutes is not reached. The next steps are
-parameter-free hierarchical blocks for the replicated units inside the bridge
-(tag banks, link ports, tracker and engine entries), which would shrink both
-the plane build and ``tb_scb_smoke``, and fewer four-state seeds of the
-long plane tests.
+=================================  ==============  ========================
+Tests                              Further seeds   Processor time of the
+                                   in              further seeds
+=================================  ==============  ========================
+``scb_*``                          Verilator       About 15 ms a cycle
+                                                   against 20 ms and a
+                                                   30 s build a run
+``link_plane_*``                   Verilator       40 s against 123 s
+``engine_*``                       Verilator       50 s against 80 s
+``tcache_*``, ``hfilter_*``,       Verilator       32 s against 55 s
+``tracker_*``
+``plane_model_*``                  4-state         15 s against 84 s
+``trk_home_*``                     4-state         41 s against 46 s
+``router*``                        4-state         27 s against 51 s
+=================================  ==============  ========================
+
+This saves about 280 s of processor time a CI run. A plusarg or option of a
+``tests.list`` line that is prefixed with a simulator's name reaches that
+simulator only (``tools/README.rst``), and ``dv/mutants/run_mutants.py``
+honours the same prefix.
+
+``dv/bin/run_tests`` starts the Verilator builds first, longest first, and
+gives the builds of ``tb_plane_top`` and ``tb_plane_errors`` one compile job
+per core, because every plane run in Verilator waits for them. The runs
+follow, the four-state ones first, each sorted with the plane first. Runs
+are admitted in memory slots of 2 GB, because a plane run in the four-state
+simulator peaked at 1.8 GB, and a plane build takes two slots. The
+Verilator run-time library is compiled once per test folder and copied into
+the later builds, which saved 16 s a build.
+
+A ``tests.list`` line can ask the four-state simulator for a two-state
+random start of one part, for example the bridge inside ``plane_scb``, with
+the options given in ``tools/README.rst``. The runner then leaves out the
+random register start that every other run gets.
+``scb_link_up`` seed 1 passed that way with 40,481 checks, in 52.6 s of
+processor time and 1.4 GB against 54.5 s and 1.8 GB for the four-state
+start. No test line uses it yet.
+
+The processor time of the CI run of commit 32de24f is listed below.
+
+==================================  =====  ==============
+Part                                Items  Processor time
+==================================  =====  ==============
+Verilator builds                    23     106 min
+Four-state runs                     323    72 min
+Verilator runs                      326    46 min
+``make mutants`` (M22 proof alone)  1      about 30 min
+==================================  =====  ==============
+
+By testbench, ``tb_plane_top`` took 2,080 s to build, 1,634 s of Verilator
+runs and 3,207 s of four-state runs, 115 processor minutes in all, which is
+more than the 90-minute aim for the whole run. ``tb_plane_errors`` took
+1,103, 449 and 421 s and ``tb_link_plane`` 700, 68 and 201 s. Every other
+testbench took below 400 s. The changes of this section and of section 6.3
+remove about 35 processor minutes. No clean-clone CI run after them is
+recorded. The new plane, error and link plane tests of sections 4.1 and 7.3
+add about 30 runs.
+
+1.7 Coverage
+------------
+
+``make coverage`` builds the unit testbenches (``dv/unit/*/tests.list``) in
+Verilator with line coverage, runs every seed, merges the results and writes
+the hit lines and branches of every RTL folder to
+``BUILD/coverage/summary.txt``. A branch is an if, else or case arm. The
+target is outside CI, and no summary is recorded in this plan yet.
 
 ============================================================================
 2 Readings of the Specification
@@ -548,7 +620,7 @@ The self-test results are listed below, with the cycles and the Verilator
 wall-clock seconds of the longest seed on a shared two-core machine. Every
 test passed every seed in both simulators, and every planted fault was
 reported by the reference model. A further five seeds of the random and
-directed tests passed in Poppy. The remote read took 84 cycles from request
+directed tests passed in the four-state simulator. The remote read took 84 cycles from request
 to data with zero hop latency and 80-cycle memory, the longest contention
 wait was 5,626 cycles, and no request escalated, because the ideal bridge
 never fails a request.
@@ -559,7 +631,7 @@ never fails a request.
 
    * - Test
      - Seeds
-     - Poppy
+     - 4-state
      - Verilator
      - Cycles
      - Verilator s
@@ -670,7 +742,8 @@ never fails a request.
 -------------------
 
 The link-side unit tests, the link plane test and the unit tests of the
-units that have landed run without the plane top. Their state in Poppy is
+units that have landed run without the plane top. Their state in the
+four-state simulator is
 listed below (144 runs, all passing). In Verilator only the link plane test
 was run for this plan, and its 16 runs passed. An earlier Verilator run of
 ``link_plane_random`` had failed on all three seeds (a delivery dropped or
@@ -683,7 +756,7 @@ changed before it was taken) on a commit since superseded.
    * - Test
      - Seeds
      - Covers
-     - Poppy
+     - 4-state
      - Verilator
    * - ``fifo``, ``secded``
      - 1-3
@@ -758,7 +831,7 @@ changed before it was taken) on a commit since superseded.
 3.3 Plane tests on the RTL
 --------------------------
 
-The plane tests of section 4.1 were run in Poppy by ``make test`` on a clean
+The plane tests of section 4.1 were run in the four-state simulator by ``make test`` on a clean
 clone of the repository, eight runs at once on an eight-core machine. Their
 results are listed below with the cycles of the longest seed and its
 wall-clock seconds. Verilator builds the plane of eight bridges
@@ -771,9 +844,9 @@ there.
 
    * - Test
      - Seeds
-     - Poppy
+     - 4-state
      - Cycles
-     - Poppy s
+     - 4-state s
    * - ``scb_remote_read``
      - 1
      - Pass
@@ -902,8 +975,8 @@ since persistent requests were built (section 3.4).
 ----------------------------------
 
 The persistent-request tests of section 4.1 and the random tests that had
-hung before were run in Poppy, one seed at a time, by the runner that
-``make sim TB=<test> SIM=poppy`` calls, on a shared and heavily loaded
+hung before were run in the four-state simulator, one seed at a time, by
+the runner that ``make sim TB=<test>`` calls, on a shared and heavily loaded
 machine while the persistent-request RTL was being committed. Each row names the commit that the run was built
 from. A commit marked ``+`` means that the tree also held RTL changes that
 were committed shortly after it. The results are listed below.
@@ -914,7 +987,7 @@ were committed shortly after it. The results are listed below.
 
    * - Test
      - Seed
-     - Poppy
+     - 4-state
      - Cycles
      - OP_PACT
      - Built from
@@ -1018,6 +1091,111 @@ tokens without that data, and no packet, grant or load carried stale data.
 A read decided before the owner token arrived may return stale memory, so
 the model now checks home data only for reads that reach the local home at
 least ``+table_lag`` cycles after the owner token, and the test passes.
+
+3.5 Unit tests of eviction, recall and absent ports
+---------------------------------------------------
+
+The unit tests below were added with capacity eviction, recalls, absent
+link ports and the quiesce credit hold. The tracker testbench drives
+``way_limit_i`` from ``+way_limit``, can hold token cache port 5, and fences
+a set by flipping two bits of way 0 in its RAM model. The home path
+testbench runs the real home filter with a sink model on the arrival port
+and a model of the recall entry.
+
+.. list-table:: Eviction, recall and link unit tests
+   :header-rows: 1
+   :widths: 30 10 60
+
+   * - Test
+     - Seeds
+     - Checks
+   * - ``tracker_evict_copies``
+     - 1, 2
+     - Way limit 1. A victim with two copies and a dirty owner gets one
+       ``MSNP_CLEAN_INV`` to both, nothing is broadcast meanwhile, five
+       tokens go home with the owner token, dirty flag and snooped line, the
+       way is freed and the fill served.
+   * - ``tracker_evict_persist_write``, ``tracker_evict_persist_read``
+     - 1, 2
+     - Under socket 5's persistent write all eight tokens, the owner token
+       and the dirty line go to socket 5 with its ``pslot`` as tag. Under its
+       persistent read the owner token and line go to socket 5 and the other
+       five tokens home without data.
+   * - ``tracker_evict_other_sets``
+     - 1, 2
+     - A read of another set is broadcast and served while the fill waits
+       for its unanswered victim snoop.
+   * - ``tracker_evict_limit_1``, ``_8``, ``_16``
+     - 1, 2
+     - The set filled to the way limit, exactly one line evicted, the fill
+       served.
+   * - ``tracker_evict_changed``
+     - 1, 2
+     - The victim is bound by another agent before the slot acquires it. No
+       snoop and no tokens for 200 cycles, then the eviction once unbound.
+   * - ``tracker_evict_owner_kept``
+     - 1, 2
+     - The responsible copy answers without data because its write-back is
+       in flight. The write-back sends the four tokens home with its line,
+       the fill completes and the way is freed.
+   * - ``tracker_fenced_read``, ``tracker_fenced_writeback``
+     - 1, 2
+     - A read and a clean unique of a fenced set get a poisoned line of
+       zeros in ``MST_SC`` and ``MST_UC`` with no broadcast and no
+       ``MRSP_ERROR``. A write-back and an evict get ``MRSP_COMP`` and send
+       nothing home.
+   * - ``tracker_evict_stress``
+     - 1, 2
+     - Eight reads of one set at way limit 2, every broadcast, snoop and
+       grant answered after a random delay. All eight are granted, two lines
+       keep their tokens and six are evicted, each sending its token home.
+   * - ``trk_home_recall``
+     - 1-3
+     - 20 lines of one set whose remote sockets answer no broadcast: recalls
+       of lines held at one socket and at several, with dirty data
+   * - ``trk_home_recall_race``
+     - 1-3
+     - Recalls meet engine entries on the victim, other sockets' persistent
+       requests and transient requests.
+   * - ``trk_home_recall_sink``
+     - 1, 2
+     - Writebacks stay 1,000 to 3,000 cycles in the sink, so recalls meet
+       write-pending victims.
+   * - ``trk_home_recall_all``
+     - 1, 2
+     - 32 lines of one set, so every way is recalled in turn
+   * - ``link_plane_peer_fault``
+     - 1-3
+     - A header fault on one direction of a link. The far end records 0x06
+       or 0x07 and stays in STOP. Over three rounds of 1,600 random packets
+       every delivery that avoids the link arrives and every socket reports
+       nothing staged. The restored link then carries traffic.
+   * - ``link_plane_disabled``
+     - 1-3
+     - One link left with ``LINK_EN`` clear on both ends under the same
+       traffic and checks, then brought up and used.
+   * - ``link_plane_reset``, ``packer_random``
+     - 1-3, 1-4
+     - Packets staged when a link enable falls are never sent afterwards.
+   * - ``mesh_*``
+     - 3 to 4 each
+     - In every cycle, no request credit leaves from the cycle after
+       ``QUIESCE_REQ`` is set, idle is low while the mesh interface holds a
+       request or home snoop or offers a flit, a read on an earlier credit
+       gets ``MRSP_RETRY``, and at the end the mesh holds all 15 credits.
+
+Every home path test also checks that a way freed by the home path or the
+sink has every token home and memory current, that recall activations,
+deactivations and ``recall_o`` pulses agree, and that no recall entry stays
+active after the drain. ``arrival_directed`` gained a fenced home filter set.
+The CXS port tests check in every cycle that ``halt_o`` rises with a
+sequence or time-out error and holds until ``LINK_EN`` is cleared.
+
+The 62 ``tracker_*`` runs passed in both simulators (``make test
+TESTS='^tracker_'``) on commit 9da73aa, and ``tracker_evict_stress`` passed
+seeds 1 to 4 in the four-state simulator. The four link tests above fail on
+the tree before commit 5559dc0. No other result of these tests on the
+committed RTL is recorded in this plan.
 
 ============================================================================
 4 Tests
@@ -1174,9 +1352,93 @@ two figures of section I5.5 that the README lists.
      - Prints the share of requests that escalate against the target of
        under 1% and fails at or above it
 
-The tests of the first plan that need recalls or fault injection on the RTL
-(``plane_hot_line``, ``plane_false_sharing`` and DR-04) are not built yet.
-Their scenarios run on the ideal bridge under the names of section 3.1.
+The eviction and recall tests below fill one set of a token cache or home
+filter. At the 4,096-line size the token cache bank is line address bits
+[2:0] XOR [10:8] and the set bits [7:3], and the home filter bank is bits
+[1:0] XOR [9:8] and the set bits [7:2]. The tests keep the low eleven bits
+of a line fixed and vary bits 27:12. After the drain, the local home's
+memory must hold the latest store of every line of the test.
+
+.. list-table:: Eviction and recall tests on the RTL
+   :header-rows: 1
+   :widths: 22 42 36
+
+   * - Test
+     - Stimulus
+     - Checks
+   * - ``scb_tc_evict_ways1``, ``_ways8``, ``_ways16``
+     - ``TC_WAY_LIMIT`` of socket 2 set to 1, 8 or 16 (writes of 0 and 31
+       must read back 1 and 16). Socket 2 fills the limit plus 4 lines of
+       homes 4 to 7 in one set, every other line written. Socket 6 then
+       reads them all and socket 2 reads the first again. With one way, the
+       first line's holder answers snoops 1,500 cycles late while another
+       cluster fills the set and a third fills a line of the next set.
+     - Socket 2 ends with tokens of at most the limit of lines of the set,
+       and at least 4 evictions are seen, one with the owner token. With one
+       way the fill of the other set completes within 1,000 cycles and
+       before the fill behind the slow victim. Every load the latest store.
+   * - ``scb_tc_evict_persist``
+     - Socket 2 (one way) writes line A, whose holder answers snoops 1,500
+       cycles late, then fills line B of the same set. 50 cycles later
+       socket 4 (``REQ_TIMEOUT`` of 60) writes A and escalates.
+     - Socket 4 sends a persistent write. Every token packet of A that
+       socket 2 sends more than ``table_lag`` cycles after it goes to socket
+       4 on ``CLS_RSP``. Socket 4 stores.
+   * - ``scb_hf_recall``
+     - 16 lines of home 0 in one home filter set held at remote sockets,
+       every fourth written, then 4 more lines, then home reads of the 16
+       and remote writes of 4
+     - At least 4 recalls, dirty data returned in a recall
+       (``cp_recall_dirty``), ``CNT_RECALLS`` equal to the recalls seen
+   * - ``scb_hf_recall_full``
+     - 16 lines held, then 16 new lines of the set requested in one cycle,
+       while 4 other sockets write 4 of the victims
+     - At least 16 recalls, no request waits over the bound
+   * - ``scb_hf_recall_persist``
+     - Home 6. Socket 3 writes line V, whose holder answers snoops 3,000
+       cycles late, 15 more lines are held, socket 1 (``REQ_TIMEOUT`` of
+       60) writes V and escalates, then 16 new lines of the set. Bound
+       20,000 cycles.
+     - Socket 1 stores, and a recall of V is sent while socket 1's entry is
+       valid (``cp_recall_under_persistent``)
+   * - ``scb_hf_recall_race``
+     - 16 lines held. From cycle 1,200, for 4,000 cycles, readers at other
+       sockets load and drop the first 8 while 8 new lines are requested.
+     - At least 8 recalls, a transient request of a line sent while its
+       recall is active (``cp_recall_transient_race``)
+   * - ``scb_hf_recall_writeback``
+     - 16 lines written at remote sockets. From cycle 2,000 the holders
+       write them back one every 40 cycles while 16 new lines are
+       requested, and the local home of socket 0 takes 1,500 cycles a write.
+     - A recall meets an open write of its line or a writeback of it
+       (``cp_recall_writeback``)
+   * - ``scb_wb_sink``
+     - Sockets 1 to 7 each write 4 lines of home 0. Socket 0's mesh then
+       returns no request credit and its local home serves nothing for
+       2,500 cycles, while all 28 lines are written back and sockets 2 and
+       4 read lines of homes 1 and 3 whose answers pass through socket 0.
+     - All 28 writebacks reach socket 0 and both crossing reads complete
+       during the stall, memory holds every store at the end
+
+``scb_reset`` also requires the first APB access after each reset to
+complete without a wait state, and sends a ``MSNP_HOME_UNIQUE`` of a local
+line at every socket on the first snoop credit after each reset. It must be
+answered with ``MRSP_SNP_RESP`` in ``MST_UC`` once the arrays are cleared.
+The local home model has a write latency (default 4 cycles from
+``MDAT_WRITE_DATA`` to ``MRSP_WRITE_ACK``) and a stall that leaves every
+queued request unserved.
+
+The scenarios of ``plane_hot_line`` and ``plane_false_sharing`` of the first
+plan run on the ideal bridge under the names of section 3.1.
+
+No result of the tests above on the committed RTL is recorded in this plan.
+``scb_hf_recall`` seed 1 was run in the four-state simulator on a tree
+between commits b9576ec and 331cd71 with the home path's recall files laid
+over it. Every testbench and reference-model check passed (10 recalls, dirty
+data returned, ``CNT_RECALLS`` equal to the recalls seen, memory current),
+but the engine's assertion ``a_acquire_line`` failed 9 times, because a
+``TRS_SET_FULL`` answer carries the victim's line. The assertion is not
+changed in the committed RTL.
 
 4.2 Design review tests
 -----------------------
@@ -1222,13 +1484,13 @@ The tests of the first review are listed below.
      - A remote store of a dirty home line meets a home cluster load at
        offsets of 0 to 20 cycles (``plane_model_engine_vs_home``); no hang,
        latest store everywhere
-     - Pass in Poppy, see 3.3
+     - Pass in the four-state simulator, see 3.3
    * - DR-08
      - ``scb_writeback_crossing``
      - A remote dirty write-back home meets a home cluster load and store at
        offsets of 0 to 12 cycles (``plane_model_writeback_crossing``);
        checked against the shadow memory
-     - Pass in Poppy, see 3.3
+     - Pass in the four-state simulator, see 3.3
    * - DR-09
      - ``plane_two_writers_home``
      - Sockets 2 and 5 store a line homed at 5 in the same cycles, twenty
@@ -1278,12 +1540,12 @@ The cases of the second review are listed below, one line each.
      - ``scb_writeback_crossing``
      - A pending write meets a newer home store; memory ends with the newer
        value
-     - Pass in Poppy, see 3.3
+     - Pass in the four-state simulator, see 3.3
    * - R2-2
      - ``scb_engine_vs_home``
      - A cancelled entry holds dirty data; the data reaches memory before the
        retried snoop completes
-     - Pass in Poppy, see 3.3
+     - Pass in the four-state simulator, see 3.3
    * - R2-3
      - ``rxbuf_stall``
      - Single starts with outputs stalled; no lost packet, the landing buffer
@@ -1351,47 +1613,55 @@ runs. The ideal bridge hits every counted point except those of persistent
 requests and late responses, because it never escalates or retries. Those
 marked planned need the RTL.
 
-=============================  ======================================  ========
-Cover point                    Covers                                  State
-=============================  ======================================  ========
-``cp_tokens_owner_dirty``      Owner token with dirty data             Counted
-``cp_tokens_owner_clean``      Owner token with clean data (R2-4)      Counted
-``cp_tokens_shared_data``      Non-owner token with data (rule 1)      Counted
-``cp_tokens_without_data``     Tokens without data                     Counted
-``cp_tokens_writeback``        Tokens on ``CLS_WB``                    Counted
-``cp_tokens_last_token``       A socket sends its last token           Counted
-``cp_grant_sc``                Grant ``MST_SC``                        Counted
-``cp_grant_so``                Grant ``MST_SO``                        Counted
-``cp_grant_uc``                Grant ``MST_UC``                        Counted
-``cp_grant_ud``                Grant ``MST_UD``                        Counted
-``cp_clean_unique_kept``       ``MRSP_COMP`` to a present copy         Counted
-``cp_home_shared``             Home snoop answered ``MST_SC``          Counted
-``cp_home_unique``             Home snoop answered ``MST_UC``          Counted
-``cp_home_data``               Home snoop answered with data           Counted
-``cp_home_retry``              Home snoop answered ``MRSP_RETRY``      Counted
-``cp_request_gets``            ``OP_GETS`` broadcast                   Counted
-``cp_request_getm``            ``OP_GETM`` broadcast                   Counted
-``cp_store_remote``            Store to a remote line                  Counted
-``cp_store_home``              Store to a local line                   Counted
-``cp_persistent_active``       ``OP_PACT`` sent                        Counted
-``cp_persistent_two_active``   Two persistent requests on one line     Counted
-``cp_persistent_read``         ``OP_PACT`` of a read                   Counted
-``cp_persistent_write``        ``OP_PACT`` of a write                  Counted
-``cp_persistent_marked``       An entry marked at a deactivation       Counted
-``cp_tokens_to_persistent``    Tokens reach an own active request      Counted
-``cp_queued_at_deact``         Request queued at a deactivation        Counted
-``cp_split_at_escalation``     Escalation with tokens split between    Counted
-                               two remote sockets
-``cp_deferred_request``        Request deferred behind a tracker       Planned
-``cp_engine_cancel``           Home snoop cancels an engine entry      Planned
-``cp_write_pending_retry``     Home snoop retried for write-pending    Planned
-``cp_late_response``           Tokens for a line with no tracker       Counted
-``cp_persistent_marking``      Activation waits for a marked entry     Planned
-``cp_eviction_persistent``     Eviction under a persistent request     Planned
-``cp_recall``                  Home filter recall                      Planned
-``cp_credit_empty``            Each mesh channel out of credit         Planned
-``cp_activate_race``           Credits before ``CXSACTIVEACK``         Planned
-=============================  ======================================  ========
+==============================  ======================================  ========
+Cover point                     Covers                                  State
+==============================  ======================================  ========
+``cp_tokens_owner_dirty``       Owner token with dirty data             Counted
+``cp_tokens_owner_clean``       Owner token with clean data (R2-4)      Counted
+``cp_tokens_shared_data``       Non-owner token with data (rule 1)      Counted
+``cp_tokens_without_data``      Tokens without data                     Counted
+``cp_tokens_writeback``         Tokens on ``CLS_WB``                    Counted
+``cp_tokens_last_token``        A socket sends its last token           Counted
+``cp_grant_sc``                 Grant ``MST_SC``                        Counted
+``cp_grant_so``                 Grant ``MST_SO``                        Counted
+``cp_grant_uc``                 Grant ``MST_UC``                        Counted
+``cp_grant_ud``                 Grant ``MST_UD``                        Counted
+``cp_clean_unique_kept``        ``MRSP_COMP`` to a present copy         Counted
+``cp_home_shared``              Home snoop answered ``MST_SC``          Counted
+``cp_home_unique``              Home snoop answered ``MST_UC``          Counted
+``cp_home_data``                Home snoop answered with data           Counted
+``cp_home_retry``               Home snoop answered ``MRSP_RETRY``      Counted
+``cp_request_gets``             ``OP_GETS`` broadcast                   Counted
+``cp_request_getm``             ``OP_GETM`` broadcast                   Counted
+``cp_store_remote``             Store to a remote line                  Counted
+``cp_store_home``               Store to a local line                   Counted
+``cp_persistent_active``        ``OP_PACT`` sent                        Counted
+``cp_persistent_two_active``    Two persistent requests on one line     Counted
+``cp_persistent_read``          ``OP_PACT`` of a read                   Counted
+``cp_persistent_write``         ``OP_PACT`` of a write                  Counted
+``cp_persistent_marked``        An entry marked at a deactivation       Counted
+``cp_tokens_to_persistent``     Tokens reach an own active request      Counted
+``cp_queued_at_deact``          Request queued at a deactivation        Counted
+``cp_split_at_escalation``      Escalation with tokens split between    Counted
+                                two remote sockets
+``cp_deferred_request``         Request deferred behind a tracker       Planned
+``cp_engine_cancel``            Home snoop cancels an engine entry      Planned
+``cp_write_pending_retry``      Home snoop retried for write-pending    Planned
+``cp_late_response``            Tokens for a line with no tracker       Counted
+``cp_persistent_marking``       Activation waits for a marked entry     Planned
+``cp_tc_evict``                 Token cache eviction                    Counted
+``cp_tc_evict_owner``           Eviction with the owner token           Counted
+``cp_recall``                   Home filter recall                      Counted
+``cp_recall_dirty``             Dirty owner token home during its       Counted
+                                recall
+``cp_recall_under_persistent``  Recall while another socket's entry     Counted
+                                for the line is valid at the home
+``cp_recall_transient_race``    Transient request during its recall     Counted
+``cp_recall_writeback``         Recall meets an open write or a         Counted
+                                ``CLS_WB`` of its line
+``cp_credit_empty``             Each mesh channel out of credit         Planned
+``cp_activate_race``            Credits before ``CXSACTIVEACK``         Planned
+==============================  ======================================  ========
 
 ============================================================================
 6 Mutants
@@ -1490,7 +1760,8 @@ Request engine               128          2      1        M29, M30
 
 ``make mutants`` runs every named test once without a fault, then every
 row, as many at once as there are cores (``JOBS``). A row runs its test
-with the test's first seed in Poppy, the faster simulator for every test
+with the test's first seed in the four-state simulator, the faster one for
+every test
 named today. One seed of these unit tests took 1 to 11 s there in the first
 run of the table, while the Verilator builds of the packer, CXS port and
 control testbenches took 64 s or more of processor time each. A run
@@ -1505,8 +1776,8 @@ Verdict           Meaning
 ================  ==========================================================
 Killed            The testbench reported a failure of any kind, including
                   an assertion and its own cycle watchdog
-Equivalent        The test passed, and eqy proves the changed module equal
-                  to the committed one at its ports
+Equivalent        The test passed, and a proof shows the changed module
+                  equal to the committed one at its ports
 Waived            The test passed, and the note gives the reason (at most
                   two rows)
 Listed            The test passed, and the known-issues list names the row
@@ -1516,27 +1787,35 @@ Failed            The test passed with none of the above, the copy did not
                   the test fails without the fault
 ================  ==========================================================
 
-The equivalence proof is run again by every ``make mutants``. It reads the
-module with and without the fault, flattens both, maps memories to logic,
-makes asynchronous resets synchronous and compares the two at the module's
-own ports in one partition. The ``abc pdr`` engine gives an unbounded proof
-over every input sequence, resets included.
+The equivalence proof is run again by every ``make mutants``. Yosys reads
+the module with and without the fault, maps memories to logic, makes
+asynchronous resets synchronous and builds a miter of the two at the
+module's own ports, in which every register starts at zero and the reset is
+a free input. ABC proves the miter's output never set by property-directed
+reachability (``pdr``), an unbounded proof over every input sequence,
+resets included. Only a proved property passes. A failed step, a
+counterexample or the limit of 600 s fails the row. On a fault of the same
+module that is not equivalent (``answer_q`` of ``tsy_trk_home_entry`` reset
+to 1), ``pdr`` gave a counterexample in frame 2 within 0.2 s. The earlier
+proof, which compared the two modules in one partition, had not ended on
+M22 within 30 minutes.
 
 6.4 Results today
 -----------------
 
-The whole table was run with ``make mutants`` on a clean clone of the
-repository, on an eight-core machine with nothing else running. All 30 rows
-passed in 3.9 minutes, most of it the eqy proofs of M20 and M22. The
-verdicts are listed below. Every killed row failed its test with the first
-seed.
+The whole table was run with ``make mutants`` and ``JOBS=4`` on the shared
+machine under load. All 30 rows passed in 467 s of wall-clock time and 220 s
+of processor time, against about 30 minutes before the miter proof, with
+M02 still waived. A later run of rows M02, M20 and M22 alone proved all
+three equivalent in 136 s of processor time (32 s, about 45 s and 43 s for
+the proofs). The verdicts are listed below. Every killed row failed its test with the
+first seed.
 
 =====  ================  ================  ===============  =====================
 Row    Unit              Operator          Test             Verdict
 =====  ================  ================  ===============  =====================
 M01    CXS port          ``reset_flip``    cxs_traffic      Killed
-M02    CXS port          ``reset_flip``    cxs_traffic      Waived, reset value
-                                                            never read
+M02    CXS port          ``reset_flip``    cxs_traffic      Equivalent
 M03    CXS port          ``drop_not``      cxs_traffic      Killed
 M04    Flit packer       ``eq_ne``         packer_random    Killed
 M05    Flit packer       ``ternary_swap``  packer_random    Killed
@@ -1572,8 +1851,8 @@ M07 and M08 escape the unit's random test and are caught by the reset and
 parity tests named in the table, and M30 escapes the engine's random test
 and is caught by its table test. M02, M10, M20 and M22 flip the reset value
 of a register that is written before it is read, so no test can see them.
-M20 and M22 are proved equivalent. The proofs of M02 and M10 did not end
-within 30 minutes, so both are waived, which uses both waivers.
+M02, M20 and M22 are proved equivalent. The proof of M10 does not end
+within 600 s, so it is waived, and one waiver is left.
 
 ============================================================================
 7 Error Paths
@@ -1700,69 +1979,137 @@ under ``u_hfilter`` for the home filter.
      - As above with code 0x12. Socket 3 then takes part in the traffic
        after the fault.
 
+The further tests below cover the remaining codes, the counters, recalls
+and quiesce. Stored-word errors are planted by flipping bits in the receive
+buffer RAMs of ``u_link_agent.g_port[d].u_rx_buffer``.
+
+.. list-table:: Further error path tests
+   :header-rows: 1
+   :widths: 20 40 40
+
+   * - Test
+     - Fault and probe
+     - Checks
+   * - ``errors_ctrl_parity``
+     - The CRDGNT check bit of socket 0 port 0 wrong for one cycle, then the
+       ACTIVEREQ check bit for one and for two cycles
+     - Record 0x02 with ``FATAL``, the port and a count of one, the port
+       keeps running, one cycle of ACTIVEREQ disagreement records nothing,
+       interrupt
+   * - ``errors_sequence``
+     - The absent peer of socket 3 port 0 drops CXSACTIVEACK in RUN
+     - Record 0x06, ``TX_STATE`` STOP with ``LINK_DOWN``, interrupt,
+       recovery by the link-up sequence of section I8.5, traffic after
+   * - ``errors_deact_timeout``
+     - The absent peer of socket 3 port 0 drops CXSACTIVEREQ and keeps its
+       credits, ``DEACT_TIMEOUT`` of 300
+     - Nothing recorded 20 cycles before the limit, with ``RX_STATE``
+       DEACTIVATE, then record 0x07, ``RX_STATE`` STOP, interrupt, recovery
+   * - ``errors_store_single``
+     - One bit of a stored request header at socket 1 port 0
+     - ``ERR1`` record 0x08 with the port and a count of one, ``ERR0``
+       clear, ``ERR1`` interrupt, the read completes
+   * - ``errors_hdr_double``
+     - Two bits of the same header
+     - ``ERR0`` record 0x09 with ``FATAL``, the port keeps running, the read
+       completes after its timeout
+   * - ``errors_line_double``
+     - Two bits of the stored answer line at socket 0 port 0
+     - Poisoned data to the cluster, record 0x0A (deferred), the port keeps
+       running
+   * - ``errors_tc_single``, ``errors_hf_single``
+     - One bit of a token cache set of socket 0, or of a home filter set of
+       socket 1
+     - ``ERR1`` record 0x0B with way, set, bank and line address, correct
+       read data, interrupt enable, status and clear of both records
+   * - ``errors_tokens``
+     - ``OP_TOKENS`` from the absent peer of socket 0 port 1 for a local line
+       that has no home filter way
+     - Record 0x10 with the line address, ``INFO`` zero, a count of one,
+       interrupt
+   * - ``errors_counters``
+     - Traffic with one peer that offers one header slot a queue and returns
+       credits every 64 cycles, a read under a ``REQ_TIMEOUT`` of 20, and a
+       window with ``CNT_CTL.ENABLE`` clear
+     - ``CNT_FLITS`` and ``CNT_BYTES`` of every port equal the testbench's
+       count at the pins after 120 quiet cycles and at the end.
+       ``CNT_STALLS`` above zero and at most the cycles elapsed behind that
+       peer, zero elsewhere. ``CNT_RETRIES`` exact in the window,
+       ``CNT_ESCALATIONS`` and ``CNT_RECALLS`` equal to the reference
+       model, nothing counted while disabled, a write sets the counter.
+   * - ``errors_recalls``
+     - One cluster of socket 0 uses 20 lines of one home filter set of
+       socket 1, with ``TC_WAY_LIMIT`` 16 at socket 0
+     - ``CNT_RECALLS`` of socket 1 equal to the reference model
+   * - ``errors_quiesce``
+     - The clusters stop starting operations, and 8 cycles later all three
+       sockets are quiesced at once with cluster requests open, then resumed
+     - Every open request completes, ``IDLE`` reads 1 on all three, no
+       request credit reaches the mesh from 8 cycles after the
+       ``QUIESCE_REQ`` write until the resume, a read on a credit the mesh
+       still holds gets ``MRSP_RETRY`` and records nothing, clearing
+       ``QUIESCE_REQ`` clears ``IDLE``, the requests held in the mesh are
+       taken after it, and the mesh holds its link-up credits again once the
+       links are quiet
+
 7.4 Results today
 -----------------
 
-The tests were run with seed 1 on the committed RTL. The results are listed
-below with the cycles of the Poppy run.
+The tests were run with seed 1 in the four-state simulator by ``make test
+TESTS='^errors_...'``, on the RTL of commit 6e8d99c with the
+testbench of commit d1d55ed. The results are listed below. Later runs of
+single tests on newer trees are given after the table.
 
-.. list-table:: Error path results
-   :header-rows: 1
-   :widths: 24 12 14 12 38
+==========================  ======  ==============================================
+Test                        Result  Finding
+==========================  ======  ==============================================
+``errors_cntl_parity``      Pass
+``errors_ctrl_parity``      Pass
+``errors_hdr_parity``       Pass
+``errors_data_parity``      Pass
+``errors_end_error``        Pass
+``errors_sequence``         Pass
+``errors_deact_timeout``    Pass    0x07 recorded 309 cycles after CXSACTIVEREQ
+                                    fell
+``errors_store_single``     Pass
+``errors_hdr_double``       Pass
+``errors_line_double``      Pass
+``errors_tc_single``        Pass
+``errors_hf_single``        Pass
+``errors_tc_double``        Fail    Reads of the fenced set answered with
+                                    ``MRSP_ERROR``
+``errors_hf_double``        Pass
+``errors_tokens``           Pass
+``errors_bad_request``      Pass
+``errors_not_joined``       Pass
+``errors_counters``         Pass    ``CNT_STALLS`` 105 behind the lean peer,
+                                    one retry in the window
+``errors_recalls``          Fail    The engine's assertion ``a_acquire_line``
+                                    at cycle 5,530, and a request open since
+                                    cycle 5,489 never answered
+``errors_quiesce``          Fail    Request credits returned while quiesced
+==========================  ======  ==============================================
 
-   * - Test
-     - Poppy
-     - Verilator
-     - Cycles
-     - Finding
-   * - ``errors_cntl_parity``
-     - Fail
-     - Fail
-     - 8,000
-     - One corrupted flit counted as two errors, and socket 1's port 1
-       requests stop once port 0 is down
-   * - ``errors_hdr_parity``
-     - Fail
-     - Fail
-     - 8,000
-     - Socket 1's port 1 requests stop once port 0 is down
-   * - ``errors_data_parity``
-     - Pass
-     - Pass
-     - 3,332
-     -
-   * - ``errors_end_error``
-     - Pass
-     - Pass
-     - 3,423
-     -
-   * - ``errors_tc_double``
-     - Fail
-     - Fail
-     - 3,303
-     - Both reads of the fenced set answered with ``MRSP_ERROR``, the
-       record as expected
-   * - ``errors_hf_double``
-     - Pass
-     - Pass
-     - 3,543
-     -
-   * - ``errors_bad_request``
-     - Pass
-     - Pass
-     - 3,303
-     -
-   * - ``errors_not_joined``
-     - Pass
-     - Pass
-     - 3,181
-     -
+``errors_tc_double`` passed on commit 9da73aa, which answers a fenced set
+with poisoned data. ``errors_quiesce``, ``errors_sequence``,
+``errors_deact_timeout`` and ``errors_counters`` passed on a tree that held
+commit a2aa087, which withholds the request credits. ``errors_recalls``
+needs the engine's assertion to accept a ``TRS_SET_FULL`` answer, which
+carries the victim's line, and that change is not in the committed RTL.
 
-A passing run takes about 55 seconds of processor time in Poppy, and 37
-seconds of wall-clock time on an idle machine. Verilator builds the
+In Verilator, ``tsy_link_agent`` is a hierarchical block of this testbench,
+which a hierarchical reference cannot enter, so the receive buffer backdoor
+is left out of that build. ``errors_store_single``, ``errors_hdr_double``
+and ``errors_line_double`` therefore fail there with no stored word flipped.
+For the same reason ``plane_scb`` cannot be the block here, because the tag
+array backdoor reaches into it.
+
+A passing run takes about 55 seconds of processor time in the four-state
+simulator, and 37 seconds of wall-clock time on an idle machine. Verilator builds the
 testbench hierarchically (``tb_plane_errors.vlt``). The tracker, the request
 engine and the link agent are built once for the three bridges, and the tag
 arrays are left flat for the backdoor. The build took 23 minutes of
 wall-clock time on the shared machine, and a passing run takes 16 to 19
 seconds of processor time. Verilator stops at the first error, so its
-failing runs end before Poppy's, with the same first finding.
+failing runs end before the four-state simulator's, with the same first
+finding.
