@@ -19,11 +19,10 @@ The unit tests named below run in ``make test``. A test that passes has
 passed on every seed in both simulators, unless its row says otherwise. The
 link plane test runs eight link agents as a 3-cube. The ``plane_model_*``
 scenarios run on the testbench's ideal bridge and cover no RTL. The
-``scb_*`` plane tests run eight ``tsy_scb`` instances in Poppy only, because
-the Verilator build of that plane exceeds the test budget. Persistent
-requests, capacity eviction and recalls are not built, so a row whose cover
-needs them is not yet covered. The full-size synthesis has not been run. The protocol models run in
-``make model``, outside CI, and their results are in section 3.
+``scb_*`` plane tests run eight ``tsy_scb`` instances, with their first seed
+in both simulators and further seeds in Verilator (section 1.6 of the test
+plan). The protocol models run in ``make model``, outside CI, and their
+results are in section 3.
 
 ============================================================================
 1 First Review
@@ -69,8 +68,10 @@ The findings of the first review are listed below.
      - Critical
      - ``TC_WAY_LIMIT`` holds token-cache use to 8 of 16 ways by default,
        so recalls need about half a slot on average.
-     - Plane throughput test reports the recall rate and slot occupancy.
-       Not yet run.
+     - Recalls are built. ``trk_home_recall`` and ``trk_home_recall_all``
+       recall lines of full sets in the unit testbench, and the plane tests
+       ``scb_hf_recall_*`` fill a home filter set. No recall rate or slot
+       occupancy under throughput traffic is recorded.
    * - DR-04
      - Sockets 4 and 5 fill every slot with escalations for lines homed at
        the other, both filter sets are full, and no slot is left for the
@@ -78,8 +79,10 @@ The findings of the first review are listed below.
      - Critical
      - Recalls have their own entry (see R2-6) and wait only on token
        caches.
-     - ``ptable_recall`` passes. Directed plane test with full slots and
-       full filter sets at two homes not yet run.
+     - ``ptable_recall`` passes. ``trk_home_recall_race`` and
+       ``scb_hf_recall_persist`` run recalls beside other sockets'
+       persistent requests. A directed plane test with full slots and full
+       filter sets at two homes is not written. Open.
    * - DR-05
      - Two writers in one socket each need their own persistent turn, which
        doubles the wait to about 10,200 cycles.
@@ -96,10 +99,11 @@ The findings of the first review are listed below.
      - Raw tag compare in parallel with the syndrome, with replay on a
        corrected error. Token-cache and filter entries name the line's
        agent in place of a CAM (microarchitecture, section 3).
-     - ``make synth`` at full size and 450 MHz: every unit but the request
-       tracker meets alone, and the tag arrays meet with 1 and 9 ps of
-       estimated slack. The tracker's 176-entry picks miss by up to 582 ps.
-       Open.
+     - ``make synth`` at full size and 450 MHz: every unit meets alone, the
+       tag arrays with 1 and 9 ps of estimated slack and the request tracker
+       with 3 ps since its picks work in groups of 16. The whole instance
+       misses by 96 ps on the link enable into the packers, and no tracker
+       path misses there. Open.
    * - DR-07
      - The local home locks a line for a local ReadUnique and snoops the
        bridge, while a request-engine entry for the same line waits for its
@@ -149,9 +153,10 @@ The findings of the first review are listed below.
      - Uncorrectable errors in token-cache and filter sets are fatal, and
        the set is fenced so later requests complete with poison.
      - ``tcache_ecc_double`` and ``hfilter_ecc_double`` pass, and so does
-       ``errors_hf_double`` at the top level. ``errors_tc_double`` fails,
-       because a read of a fenced token cache set is answered with
-       ``MRSP_ERROR`` instead of poisoned data. Open.
+       ``errors_hf_double`` at the top level. ``tracker_fenced_read`` and
+       ``tracker_fenced_writeback`` pass, and ``errors_tc_double`` passed
+       on commit 9da73aa, which answers a read of a fenced set with a
+       poisoned line.
    * - DR-12
      - After a neighbor's reset, one side waits in DEACTIVATE for ever with
        ACK high, and the other grants credits to a dead transmitter on a
@@ -176,7 +181,9 @@ The findings of the first review are listed below.
      - Major
      - REQ and its check bit pass through one synchronizer, and an error
        needs two cycles of disagreement.
-     - ``cxs_race`` and ``cxs_parity`` pass.
+     - ``cxs_race`` and ``cxs_parity`` pass. ``errors_ctrl_parity`` checks
+       at the top level that one cycle of disagreement records nothing and
+       two record code 0x02.
    * - DR-15
      - After a CXSCNTL parity error the receiver cannot tell which classes
        the discarded packets used, so their credits never return.
@@ -185,6 +192,8 @@ The findings of the first review are listed below.
        next link-up.
      - ``rxbuf_parity`` passes. ``link_plane_faults`` passes in one
        simulator, with Verilator runs still being fixed.
+       ``link_plane_peer_fault`` leaves a faulted link down under traffic
+       (row A-7).
 
 ============================================================================
 2 Second Review
@@ -265,8 +274,8 @@ The cases of the second review are listed below.
        the transient attempts while the table holds a valid entry for the
        line (section 5.5).
      - ``ptable_full_table`` and ``ptable_marking_order`` pass. The marking
-       model bounds a request at two others served. The plane contention
-       test, which measures the cycles, is not yet run. Open.
+       model bounds a request at two others served. ``scb_contention``
+       measures a longest wait of 6,766 cycles against 8,000.
 
 ============================================================================
 3 Protocol Models
@@ -451,7 +460,8 @@ The findings made while the units were designed are listed below.
        remote reads hit in the socket. This stays open until the plane
        throughput test has run.
      - ``router_lanes`` (3.00 requests a cycle with every lane loaded, 1.00
-       on the single-sink router), plane throughput test not yet run.
+       on the single-sink router). ``scb_throughput`` measures 0.261
+       completed remote reads a cycle against 0.45. Open.
    * - A-2
      - A cluster request refused by the mesh interface (code 0x11 or 0x12)
        is answered with ``MRSP_ERROR``, but the control unit has no error
@@ -515,3 +525,30 @@ The findings made while the units were designed are listed below.
      - ``engine_table`` and ``engine_random``, which snoop copies that are
        being written back, pass in one simulator. No tracker test holds a
        write-back behind an engine entry.
+   * - A-7
+     - A port held in STOP by a link error (0x06, 0x07) at the far end of a
+       faulted link, or a link left disabled, was not absent to its router.
+       Broadcasts staged for it filled its packer and held the copies for
+       the other ports, and the staged packets were sent after the next
+       link-up.
+     - Critical
+     - A port that is disabled, held down by a fatal receive error or
+       halted by a link error is absent. Its copies are dropped as if
+       accepted, and its packer and receive buffer discard what they hold
+       (section 3.2).
+     - ``link_plane_peer_fault``, ``link_plane_disabled``,
+       ``link_plane_reset`` and ``packer_random`` fail on the tree before
+       the fix. Results on the committed RTL are not recorded.
+   * - A-8
+     - Quiesce answered new reads with ``MRSP_RETRY`` but kept returning
+       request credits, and ``IDLE`` could be reported while a request
+       accepted just before the quiesce still waited in the mesh interface.
+     - Major
+     - While ``QUIESCE_REQ`` is set no request credit is returned, and
+       ``IDLE`` waits for the mesh interface's accepted requests and home
+       snoops and for every link to be drained (sections 4.4 and 8.3). A
+       cluster sends write-back data only after its request (section 4.5,
+       rule 9).
+     - ``mesh_*`` check the credit hold and idle in every cycle.
+       ``errors_quiesce`` failed on commit 6e8d99c with credits returned
+       while quiesced, and passed on a tree holding the fix.
