@@ -37,17 +37,18 @@ Tansy-SCB is a socket coherence bridge for eight-socket servers. One instance jo
 | Flit packer: per-queue staging, class arbitration, class, bank and data credits, piggybacked returns | RTL and unit tests |
 | Receive buffer: 16-flit landing buffer, two header banks, line store with SECDED, per-queue credits | RTL and unit tests |
 | Router: dimension-order unicast, rotated binomial-tree broadcast, pass-through, one local sink per credit queue | RTL and unit tests |
-| Link agent: router and three ports, tested as a plane of eight | RTL and plane test |
+| Link agent: router and three ports, disabled, faulted and halted ports treated as absent, tested as a plane of eight | RTL and plane test |
 | Persistent-request table: 8 sockets by 4 slots plus a recall entry, five lookup ports, periodic re-send of forwarding actions | RTL, unit tests and plane tests |
-| Mesh interface: four credited channels each way, snoop fan-out and collection, request checks | RTL and unit tests |
+| Mesh interface: four credited channels each way, snoop fan-out and collection, request checks, request credits withheld while quiesced | RTL and unit tests |
 | Socket token cache and home token filter: shared SECDED bank pipeline with bypass, single replay and fencing | RTL and unit tests |
-| Request tracker: 176 local-miss entries with per-line chains, 16 home-snoop entries, write-back and evict slots, escalation to persistent requests, yields | RTL, unit tests and plane tests |
+| Request tracker: 176 local-miss entries with per-line chains, 16 home-snoop entries, write-back and evict slots, four capacity eviction slots, home filter recalls, escalation to persistent requests, yields | RTL, unit tests and plane tests |
 | Incoming request engine: three-lane intake with the persistent check, 96 entries, reads through the local home, cancel by home snoops, persistent forwarding | RTL, unit tests and plane tests |
 | Token arrival: rule 5 delivery with forwarding at the home, writeback sink with 32 write buffers | RTL, unit tests and plane tests |
 | Control: APB4 register file, link-up and domain join, error records with five coherence sources, counters, interrupt; C header `include/tsy_scb_regs.h` | RTL and unit tests |
 | Top level `tsy_scb` | RTL, smoke test at full array size, plane of eight instances in the testbench |
-| Token cache eviction, home filter recall | not built |
-| Quiesce | wired, not tested at the top level |
+| Token cache eviction, home filter recall | RTL, unit tests and plane tests |
+| Quiesce | RTL, unit tests and error-path test |
+| Error paths: every code of the error table, records, interrupt and counters | RTL and error-path tests of three instances |
 
 ## Measured results
 
@@ -61,45 +62,45 @@ The figures below come from `make test` on the RTL of this repository. The perfo
 | Unloaded cycles added per bridge traversal (requester mesh to link, home link to mesh, home mesh to link, requester link to mesh) | at most 24 | 23, 22, 13, 24 | `scb_latency` (`make test`) |
 | Local request delivery, three lanes loaded | about 3.2 (budget) | 3.00 a cycle | `router_lanes` (`make test`) |
 | Completed remote reads per cycle per instance, one plane, 40-cycle hops, 80-cycle memory | at least 0.45 | 0.261, not met | `scb_throughput` (`make test`) |
-| Remote reads per cycle through one tracker, unit testbench | at least 0.45 | 0.498 | `tracker_throughput` (`make test`) |
+| Remote reads per cycle through one tracker, unit testbench | at least 0.45 | 0.532 | `tracker_throughput` (`make test`) |
 | Incoming requests taken per cycle by the engine intake, unit testbench | about 3.2 (budget) | 2.54 | `engine_throughput` (`make test`) |
 | Longest wait, eight sockets writing four lines, four writers per socket per line | at most 8,000 cycles | 6,766 | `scb_contention` (`make test`) |
 | Escalations under uniform random remote traffic | under 1% | 0.56% (3 of 532) | `scb_escalation` (`make test`) |
 | Token cache bank rate, every port busy | about 0.53 operations per cycle per bank | about 0.55 | `tcache_throughput` (`make test`) |
+| Processor time of the whole mutant table, four jobs | | 220 s (467 s of wall-clock time on a loaded machine) | `make mutants` |
 
 ## Synthesis
 
-`make synth` synthesizes each unit alone and then the whole `tsy_scb` at full size (both token arrays at 32K lines) for ASAP7 at 450 MHz (2,222 ps) at the slow corner, from one set of constraints in `syn/`. Arrays over 4,096 bits go to the PDK's SRAM and register-file macros through the synthesis versions of the RAM wrappers in `syn/ram`. The slack is the layout estimate of synthesis, by which timing is judged. The timer slack of the netlist (ideal clock, wide nets unbuffered) is given for reference. Areas include the macros. Section 3.9 of `doc/microarchitecture.rst` gives the budgets.
+`make synth` synthesizes each unit alone and then the whole `tsy_scb` at full size (both token arrays at 32K lines) for ASAP7 at 450 MHz (2,222 ps) at the slow corner, from one set of constraints in `syn/`. Arrays over 4,096 bits go to the PDK's SRAM and register-file macros through the synthesis versions of the RAM wrappers in `syn/ram`. The slack is the layout estimate of synthesis, by which timing is judged. Areas include the macros. Section 3.9 of `doc/microarchitecture.rst` gives the budgets.
 
-| Unit | Top module | Slack (ps) | Timer slack (ps) | Area (um²) | Cells | Macros |
-|---|---|---|---|---|---|---|
-| CXS port | `tsy_cxs_port` | 588 | 620 | 764 | 4,588 | 0 |
-| Flit packer | `tsy_flit_packer` | 4 | -123 | 9,374 | 61,971 | 0 |
-| Receive buffer | `tsy_rx_buffer` | 9 | -217 | 18,739 | 104,832 | 15 |
-| Router | `tsy_router` | 5 | 56 | 4,781 | 33,804 | 0 |
-| Link agent | `tsy_link_agent` | 9 | -333 | 90,493 | 540,793 | 45 |
-| Mesh interface | `tsy_mesh_if` | 59 | -27 | 12,684 | 72,109 | 8 |
-| Token cache | `tsy_tcache` | 1 | -278 | 180,292 | 338,373 | 384 |
-| Home filter | `tsy_hfilter` | 9 | -603 | 104,138 | 115,258 | 256 |
-| Persistent table | `tsy_ptable` | 7 | -142 | 4,030 | 30,611 | 0 |
-| Request tracker | `tsy_req_tracker` | -391 | -1351 | 66,835 | 378,172 | 64 |
-| Request engine | `tsy_req_engine` | 15 | -377 | 21,278 | 145,717 | 8 |
-| Token arrival | `tsy_token_arrival` | 31 | -87 | 11,198 | 55,992 | 11 |
-| Control | `tsy_ctrl` | 28 | 100 | 814 | 4,487 | 0 |
-| Whole instance | `tsy_scb` | -568 | -1892 | 482,279 | 1,623,120 | 1520 |
+The results are listed below with the commit of the tree each was measured on.
 
-Every unit meets 450 MHz alone except the request tracker. The whole instance misses by 568 ps, on the paths listed below, which are the known misses of `syn/known_misses.txt` and the cases in the known issues. `make synth` exits non-zero on any other path that misses. The table was measured on the tree of commit 869a10f with the tracker changes up to f98bfb2. The tracker built alone again after 10faf3e misses by 582 ps (an entry's `phase_q` to `u_miss.u_grant.u_grant_pick.sel_idx_q`), with `req_i` to `u_miss.free_idx_q` at -432 ps, `done_valid_o[1]` at -298 ps, `tokens_ready_o` at -252 ps, `snoop_done_ready_o` at -114 ps and `inject_req_ready_i` to `u_miss.retry_q` at -82 ps, because synthesis relaxes the whole unit once its worst path is out of reach. One run took 1,378 s of wall-clock time (649 s of it for the whole top) and at most 3.6 GB, with two threads.
+| Unit | Top module | Slack (ps) | Area (um²) | Cells | Tree |
+|---|---|---|---|---|---|
+| CXS port | `tsy_cxs_port` | 588 | 764 | 4,588 | 869a10f |
+| Flit packer | `tsy_flit_packer` | 17 | 9,360 | 62,348 | 135207c |
+| Receive buffer | `tsy_rx_buffer` | 9 | 18,739 | 104,832 | 135207c |
+| Router | `tsy_router` | 5 | 4,781 | 33,804 | 869a10f |
+| Link agent | `tsy_link_agent` | 9 | 90,493 | 540,793 | 869a10f |
+| Mesh interface | `tsy_mesh_if` | 59 | 12,684 | 72,109 | 869a10f |
+| Token cache | `tsy_tcache` | 1 | 180,292 | 338,373 | 869a10f |
+| Home filter | `tsy_hfilter` | 9 | 104,138 | 115,258 | 869a10f |
+| Persistent table | `tsy_ptable` | 7 | 4,030 | 30,611 | 869a10f |
+| Request tracker | `tsy_req_tracker` | 3 | 68,692 | 388,090 | 135207c |
+| Request engine | `tsy_req_engine` | 15 | 21,278 | 145,717 | 6e8d99c |
+| Token arrival | `tsy_token_arrival` | 31 | 11,198 | 55,992 | 869a10f |
+| Control | `tsy_ctrl` | 28 | 814 | 4,487 | 869a10f |
+| Whole instance | `tsy_scb` | -96 | 485,537 | 1,647,334 | 135207c |
+
+Every unit meets 450 MHz alone. The request tracker picks its entries in groups of 16 with a round-robin over the groups, and no tracker path misses in the whole instance. No source of the request engine changed between 6e8d99c and 135207c. The home path's recalls, the tracker's response injection, the quiesce credit hold and the fenced-set change of token arrival came after these runs and have not been synthesized. The whole top took 2,195 s of wall-clock time with two threads on a loaded machine and at most 3.4 GB.
+
+The whole instance misses on the paths listed below. Only the last is listed in `syn/known_misses.txt`, so `make synth` fails on the first two.
 
 | Top | Path | Slack (ps) |
 |---|---|---|
-| `tsy_req_tracker` | an entry's `phase_q` to `u_miss.u_persist.u_lookup_pick.sel_idx_q` (also `u_bcast_pick` -338, `u_query_pick` -334, `u_grant_pick` -283) | -391 |
-| `tsy_req_tracker` | `u_home.u_snoop_queue` to the output `done_valid_o[1]` | -174 |
-| `tsy_req_tracker` | an entry's `phase_q` to the output `tokens_ready_o` | -93 |
-| `tsy_req_tracker` | input `req_i` to `u_miss.free_idx_q` | -59 |
-| `tsy_scb` | `u_mesh_if/u_rx_req.u_queue` read pointer to `u_tracker/u_miss.free_idx_q` | -568 |
-| `tsy_scb` | an entry's `phase_q` to `u_tracker/u_miss.u_snoop_pick.sel_idx_q` (also `u_bcast_pick` -449, `u_tag_pick` -409) | -553 |
-| `tsy_scb` | APB `paddr_i` to `prdata_o` (met alone, +28) | -93 |
-| `tsy_scb` | receive buffer `u_credits.owed_q` to `rtn_owed_o` (met alone, +9) | -36 |
+| `tsy_scb` | `u_ctrl/link_ctl_q` to a packer's `link_en_i` (ports 1, 0, 2) | -96, -91, -88 |
+| `tsy_scb` | `u_ctrl/link_cfg_q` to a packer's `crd_idle_i` | -77 |
+| `tsy_scb` | receive buffer `u_credits.owed_q` to `rtn_owed_o` (met alone, +9) | -24 |
 
 ## Use
 
@@ -109,10 +110,11 @@ make test     # every testbench in both simulators, with a pass/fail summary
 make elab     # the synthesis reader's check for latches, loops, undriven and multiply driven nets
 make synth    # every unit and the full top at 450 MHz, slow corner (outside CI, about 20 minutes)
 make mutants  # the drawn one-line RTL faults, each applied to a copy and run against its test
+make coverage # the unit testbenches in Verilator with line and branch coverage per RTL folder (outside CI)
 make model    # the Murphi protocol models (outside CI; needs the rumur package)
 ```
 
-CI runs `.ci/run`, which calls `make lint` beside `make test`, then `make mutants` and `make elab`, with the parallelism taken from the core count. On an eight-core machine with nothing else running, a clean-clone run of `make test` took 29 minutes for 649 seed runs (about 224 minutes of processor time, most of it Verilator builds and plane runs). The mutants took about 4 minutes before the home-snoop entry grew, and the equivalence proof of mutant M22 on that entry now takes about 30 minutes of its own. Short-running testbenches compile at -O0 and long-running ones at -O1, and the eight-bridge plane is built hierarchically (section 1.6 of `doc/test_plan.rst`). The tools, their versions and their command lines are described in `tools/README.rst`.
+CI runs `.ci/run`, which calls `make lint` beside `make test`, then `make mutants` and `make elab`, with the parallelism taken from the core count. On an eight-core machine with nothing else running, a clean-clone run of `make test` took 29 minutes for 649 seed runs (about 224 minutes of processor time, most of it Verilator builds and plane runs). Since then the first seed of every test runs in both simulators and its further seeds in one, the Verilator builds start longest first, and the mutant equivalence proofs run on a miter of the faulted module, so `make mutants` takes about 4 processor minutes. No clean-clone run after these changes is recorded. Short-running testbenches compile at -O0 and long-running ones at -O1, and the eight-bridge plane is built hierarchically (section 1.6 of `doc/test_plan.rst`). The tools, their versions and their command lines are described in `tools/README.rst`.
 
 ## Layout
 
