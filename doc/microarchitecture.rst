@@ -923,10 +923,10 @@ Token cache port 4        ``TOP_ACQUIRE`` and ``TOP_RELEASE`` of the entries.
 Broadcast output          ``OP_GETS`` and ``OP_GETM`` with the entry index as
                           tag, merged with the home path's broadcasts.
 Cluster snoops            Snoops of the entries, merged round-robin with the
-                          snoops of the write-back slots.
+                          snoops of the write-back and eviction slots.
 Grants                    ``MDAT_COMP_DATA`` with the line read from the
-                          buffer, or ``MRSP_COMP`` and ``MRSP_ERROR``, merged
-                          with the completions of the write-back slots.
+                          buffer, or ``MRSP_COMP``, merged with the
+                          completions of the write-back slots.
 Line buffer write port    One write a cycle, with tokens first, then snoop
                           data, then data handed over by a write-back slot.
 ========================  ====================================================
