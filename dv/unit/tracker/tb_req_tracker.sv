@@ -64,6 +64,8 @@ module tb_req_tracker;
   tsy_pkt_t inject_req;
   logic inject_wb_valid, inject_wb_ready;
   tsy_pkt_t inject_wb;
+  logic inject_rsp_valid, inject_rsp_ready;
+  tsy_pkt_t inject_rsp;
   logic tokens_valid, tokens_ready;
   tsy_trk_tokens_t tokens;
   logic cancel_valid, cancel_ready;
@@ -154,6 +156,9 @@ module tb_req_tracker;
       .inject_wb_valid_o      (inject_wb_valid),
       .inject_wb_ready_i      (inject_wb_ready),
       .inject_wb_o            (inject_wb),
+      .inject_rsp_valid_o     (inject_rsp_valid),
+      .inject_rsp_ready_i     (inject_rsp_ready),
+      .inject_rsp_o           (inject_rsp),
       .tokens_valid_i         (tokens_valid),
       .tokens_ready_o         (tokens_ready),
       .tokens_i               (tokens),
@@ -192,6 +197,13 @@ module tb_req_tracker;
       .kick_valid_o           (kick_valid),
       .kick_ready_i           (kick_ready),
       .kick_o                 (kick),
+      .hf_watch_valid_i       ('0),
+      .hf_watch_i             ('0),
+      .recall_valid_o         (),
+      .recall_ready_i         (1'b1),
+      .recall_deactivate_o    (),
+      .recall_addr_o          (),
+      .recall_o               (),
       .retry_o                (retry),
       .escalation_o           (escalation),
       .idle_o                 (idle)
@@ -281,6 +293,7 @@ module tb_req_tracker;
   assign snoop_ready           = 1'b1;
   assign inject_req_ready      = 1'b1;
   assign inject_wb_ready       = 1'b1;
+  assign inject_rsp_ready      = 1'b1;
   assign cancel_ready          = 1'b1;
   assign home_write_ready      = 1'b1;
   assign home_snoop_valid      = 1'b0;
@@ -404,6 +417,7 @@ module tb_req_tracker;
 
   tsy_pkt_t bcast_q[$];
   tsy_pkt_t home_q[$];
+  tsy_pkt_t peer_q[$];
   tsy_mesh_cdat_t data_q[$];
   tsy_mesh_crsp_t rsp_q[$];
   tsy_mesh_snp_req_t snoop_q[$];
@@ -420,6 +434,7 @@ module tb_req_tracker;
         bcast_time_q.push_back(cycle);
       end
       if (inject_wb_valid && inject_wb_ready) home_q.push_back(inject_wb);
+      if (inject_rsp_valid && inject_rsp_ready) peer_q.push_back(inject_rsp);
       if (data_valid && data_ready) data_q.push_back(data);
       if (rsp_valid && rsp_ready) rsp_q.push_back(rsp);
       if (snoop_valid && snoop_ready) snoop_q.push_back(snoop);
@@ -668,6 +683,16 @@ module tb_req_tracker;
     pkt = (home_q.size() != 0) ? home_q.pop_front() : '0;
   endtask
 
+  task automatic wait_peer(output tsy_pkt_t pkt);
+    int waited = 0;
+    while (peer_q.size() == 0 && waited < WAIT_LIMIT) begin
+      @(posedge clk);
+      waited++;
+    end
+    check(peer_q.size() != 0, "tokens sent to a persistent requester");
+    pkt = (peer_q.size() != 0) ? peer_q.pop_front() : '0;
+  endtask
+
   task automatic wait_done(int entry);
     int waited = 0;
     while (done_q.size() == 0 && waited < WAIT_LIMIT) begin
@@ -839,6 +864,7 @@ module tb_req_tracker;
     repeat (10) @(posedge clk);
     check(bcast_q.size() == 0, "no broadcast left unchecked");
     check(home_q.size() == 0, "no tokens home left unchecked");
+    check(peer_q.size() == 0, "no tokens to a requester left unchecked");
     check(data_q.size() == 0, "no CompData left unchecked");
     check(rsp_q.size() == 0, "no response left unchecked");
     check(snoop_q.size() == 0, "no snoop left unchecked");

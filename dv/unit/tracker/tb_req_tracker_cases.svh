@@ -938,9 +938,10 @@
     expect_evict_snoop(victim, write ? 16'h0010 : 16'h0006, request);
     send_snoop_done(request, 1'b1, write, pattern(42));
 
-    wait_home(pkt);
-    check(pkt.hdr.cls == CLS_WB && pkt.hdr.dst == 3'd5 && pkt.hdr.addr == victim
-          && pkt.hdr.tag == TAG_W'(2), "owner token goes to the persistent requester");
+    wait_peer(pkt);
+    check(pkt.hdr.cls == CLS_RSP && pkt.hdr.opcode == OP_TOKENS && pkt.hdr.dst == 3'd5
+          && pkt.hdr.addr == victim && pkt.hdr.tag == TAG_W'(2),
+          "owner token goes to the persistent requester on CLS_RSP");
     check(pkt.hdr.owner && pkt.hdr.has_data && pkt.data == pattern(42) && pkt.hdr.dirty == write,
           "the line goes with the owner token");
     if (write) begin
@@ -948,8 +949,11 @@
     end else begin
       check(pkt.hdr.tokens == 4'd1, "a persistent read gets the owner token only");
       wait_home(pkt);
-      check(pkt.hdr.dst == 3'd1 && pkt.hdr.tokens == 4'd5 && !pkt.hdr.owner
+      check(pkt.hdr.cls == CLS_WB && pkt.hdr.dst == 3'd1 && pkt.hdr.tokens == 4'd5 && !pkt.hdr.owner
             && !pkt.hdr.has_data, "the other tokens go home without the line");
+    end
+    if (write) begin
+      check(home_q.size() == 0, "nothing goes home under a persistent write");
     end
 
     serve_read(fill, 2, 21, 43);

@@ -68,6 +68,10 @@ module tsy_trk_miss
     input  logic     inject_wb_ready_i,
     output tsy_pkt_t inject_wb_o,
 
+    output logic     inject_rsp_valid_o,
+    input  logic     inject_rsp_ready_i,
+    output tsy_pkt_t inject_rsp_o,
+
     // Tokens for entries below TRK_HOME_BASE
     input  logic            tokens_valid_i,
     output logic            tokens_ready_o,
@@ -782,9 +786,12 @@ module tsy_trk_miss
       .snoop_done_dirty_i   (snoop_done_dirty),
       .snoop_done_poison_i  (snoop_done_poison),
       .snoop_done_data_i    (snoop_done_data),
-      .inject_valid_o       (evict_inject_valid),
-      .inject_ready_i       (evict_inject_ready),
-      .inject_o             (evict_inject),
+      .home_valid_o         (evict_inject_valid),
+      .home_ready_i         (evict_inject_ready),
+      .home_o               (evict_inject),
+      .peer_valid_o         (inject_rsp_valid_o),
+      .peer_ready_i         (inject_rsp_ready_i),
+      .peer_o               (inject_rsp_o),
       .idle_o               (evict_idle)
   );
 
@@ -839,7 +846,7 @@ module tsy_trk_miss
   // ===========================================================================
 
   assign idle_o = (busy == '0) && copies_idle && evict_idle && persist_idle && !collect_busy
-                  && !inject_wb_valid_o
+                  && !inject_wb_valid_o && !inject_rsp_valid_o
                   && !inject_req_valid_o && !rsp_valid_o && !data_valid_o && !snoop_valid_o
                   && (tc_req_valid_o == '0);
 

@@ -56,10 +56,14 @@ module tsy_trk_miss_evict
     input logic                   snoop_done_poison_i,
     input logic [     LINE_W-1:0] snoop_done_data_i,
 
-    // Tokens sent home or to a persistent requester
-    output logic     inject_valid_o,
-    input  logic     inject_ready_i,
-    output tsy_pkt_t inject_o,
+    // Tokens sent home on CLS_WB, or to a persistent requester on CLS_RSP
+    output logic     home_valid_o,
+    input  logic     home_ready_i,
+    output tsy_pkt_t home_o,
+
+    output logic     peer_valid_o,
+    input  logic     peer_ready_i,
+    output tsy_pkt_t peer_o,
 
     output logic idle_o
 );
@@ -376,7 +380,7 @@ module tsy_trk_miss_evict
       .gnt_valid_o(send_any)
   );
 
-  assign send_done     = send_valid_q && inject_ready_i;
+  assign send_done     = send_valid_q && (send_peer_q ? peer_ready_i : home_ready_i);
   assign send_pick     = send_any && (!send_valid_q || send_done);
   assign ram_read      = send_pick;
   assign ram_read_slot = send_slot;
@@ -404,6 +408,7 @@ module tsy_trk_miss_evict
   logic [    TOKEN_W-1:0] out_tokens;
   logic                   out_owner;
   logic [LINE_ADDR_W-1:0] out_addr;
+  tsy_pkt_t               out_pkt;
 
   assign out_addr = addr_q[send_slot_q];
 
@@ -421,9 +426,8 @@ module tsy_trk_miss_evict
     end
   end
 
-  assign inject_valid_o = send_valid_q;
-  assign inject_o = tokens_pkt(
-      CLS_WB,
+  assign out_pkt = tokens_pkt(
+      send_peer_q ? CLS_RSP : CLS_WB,
       socket_id_i,
       out_dst,
       out_tag,
@@ -435,6 +439,11 @@ module tsy_trk_miss_evict
       out_owner,
       ram_read_data
   );
+
+  assign home_valid_o = send_valid_q && !send_peer_q;
+  assign home_o       = out_pkt;
+  assign peer_valid_o = send_valid_q && send_peer_q;
+  assign peer_o       = out_pkt;
 
   // ===========================================================================
   // Wakes
@@ -690,8 +699,10 @@ module tsy_trk_miss_evict
                              (tc_req_o), clk_i, rst_ni)
   `TSY_ASSERT(a_snoop_hold, snoop_valid_o && !snoop_ready_i |=> snoop_valid_o && $stable(snoop_o),
               clk_i, rst_ni)
-  `TSY_ASSERT(a_inject_hold, inject_valid_o && !inject_ready_i |=> inject_valid_o && $stable
-                             (inject_o), clk_i, rst_ni)
+  `TSY_ASSERT(a_home_hold, home_valid_o && !home_ready_i |=> home_valid_o && $stable(home_o), clk_i,
+              rst_ni)
+  `TSY_ASSERT(a_peer_hold, peer_valid_o && !peer_ready_i |=> peer_valid_o && $stable(peer_o), clk_i,
+              rst_ni)
   `TSY_ASSERT(a_lookup_hold, lookup_valid_o && !lookup_take_i |=> lookup_valid_o && $stable
                              (lookup_addr_o), clk_i, rst_ni)
   `TSY_ASSERT_IF(a_rsp_expected, rsp_valid_q,
@@ -705,7 +716,7 @@ module tsy_trk_miss_evict
   `TSY_ASSERT_IF(a_one_slot_a_line, post_taken_o, same_line == '0, clk_i, rst_ni)
   `TSY_COVER(c_owner_kept, (phase_q[0] == EPH_DECIDE) && lookup_done_q[0] && keep_owner[0], clk_i,
              rst_ni)
-  `TSY_COVER(c_to_peer, send_done && send_peer_q, clk_i, rst_ni)
+  `TSY_COVER(c_to_peer, peer_valid_o && peer_ready_i, clk_i, rst_ni)
   `TSY_COVER(c_post_refused, post_valid_i && !post_taken_o, clk_i, rst_ni)
 
 endmodule
