@@ -92,6 +92,17 @@ module tsy_link_agent
   logic                                 inj_idle;
   logic     [NUM_PORTS-1:0]             packer_idle;
 
+  // Credit idle limit, registered like the presence of a port
+  logic     [          7:0]             crd_idle_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      crd_idle_q <= '0;
+    end else begin
+      crd_idle_q <= crd_idle_i;
+    end
+  end
+
   // ===========================================================================
   // Router
   // ===========================================================================
@@ -158,6 +169,8 @@ module tsy_link_agent
     // Link control
     logic fault_d, fault_q;
     logic link_en;
+    logic present;
+    logic port_up_q;
     logic tx_active_req;
     logic both_run;
     logic lc_up_req;
@@ -182,7 +195,12 @@ module tsy_link_agent
     // a link error is absent. Its router copies are dropped, the packer
     // discards what it had staged, and the receive buffer drops a packet left
     // half received, so no head of another port waits on it.
-    assign port_up[p]    = link_en && !cxs_halt;
+    assign present       = link_en && !cxs_halt;
+
+    // The router and the packer see the presence a cycle late, which keeps the
+    // control register off the packer's credit return path. Copies taken in
+    // that cycle are discarded with the rest of the staging.
+    assign port_up[p]    = port_up_q;
     assign both_run      = (tx_state_o[p] == CXS_RUN) && (rx_state_o[p] == CXS_RUN);
     assign lc_up_req     = link_req_i[p] && both_run;
 
@@ -206,9 +224,11 @@ module tsy_link_agent
       if (!rst_ni) begin
         fault_q     <= 1'b0;
         link_down_q <= 1'b1;
+        port_up_q   <= 1'b0;
       end else begin
         fault_q     <= fault_d;
         link_down_q <= link_down_d;
+        port_up_q   <= present;
       end
     end
 
@@ -290,7 +310,7 @@ module tsy_link_agent
         .link_en_i        (port_up[p]),
         .lc_up_req_i      (lc_up_req),
         .link_up_i        (link_up_i[p]),
-        .crd_idle_i       (crd_idle_i),
+        .crd_idle_i       (crd_idle_q),
         .req_starve_i     (req_starve_i),
         .pkt_valid_i      (tx_valid[p]),
         .pkt_ready_o      (tx_ready[p]),
@@ -319,7 +339,7 @@ module tsy_link_agent
     tsy_rx_buffer u_rx_buffer (
         .clk_i               (clk_i),
         .rst_ni              (rst_ni),
-        .link_en_i           (port_up[p]),
+        .link_en_i           (present),
         .rx_flit_valid_i     (rx_flit_valid),
         .rx_flit_data_i      (rx_flit_data),
         .rx_flit_cntl_i      (rx_flit_cntl),
