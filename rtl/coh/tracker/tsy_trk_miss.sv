@@ -291,7 +291,8 @@ module tsy_trk_miss
   logic             copy_alloc_ready;
   logic             free_valid_q;
   logic [IDX_W-1:0] free_idx_q;
-  logic [    N-1:0] free_avail;
+  logic [    N-1:0] free_all;
+  logic [    N-1:0] free_rest;
   logic             alloc;
 
   assign req_copy    = (req_i.opcode == MREQ_WRITE_BACK) || (req_i.opcode == MREQ_EVICT);
@@ -310,21 +311,24 @@ module tsy_trk_miss
     endcase
   end
 
-  assign alloc_vec  = alloc ? (N'(1) << free_idx_q) : '0;
+  assign alloc_vec = alloc ? (N'(1) << free_idx_q) : '0;
 
-  // The next free entry is picked a cycle ahead, without the one taken now
-  assign free_avail = ~busy & ~alloc_vec;
+  // The next free entry is picked a cycle ahead. Both candidates, with and
+  // without the entry on offer, come from state alone, so the request only
+  // drives the final 2:1 choice and never the 176-entry search.
+  assign free_all  = ~busy;
+  assign free_rest = ~busy & ~(N'(1) << free_idx_q);
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       free_valid_q <= 1'b0;
     end else begin
-      free_valid_q <= (free_avail != '0);
+      free_valid_q <= alloc ? (free_rest != '0) : (free_all != '0);
     end
   end
 
   always_ff @(posedge clk_i) begin
-    free_idx_q <= lowest(free_avail);
+    free_idx_q <= alloc ? lowest(free_rest) : lowest(free_all);
   end
 
   // Acknowledge map: cluster and txn of every request name its entry
