@@ -102,8 +102,9 @@ The findings of the first review are listed below.
      - ``make synth`` at full size and 450 MHz: every unit meets alone, the
        tag arrays with 1 and 9 ps of estimated slack and the request tracker
        with 3 ps since its picks work in groups of 16. The whole instance
-       misses by 96 ps on the link enable into the packers, and no tracker
-       path misses there. Open.
+       misses by 96 ps on the link enable into the packers, which now comes
+       from a flop but has not been synthesized again, and no tracker path
+       misses there. Open.
    * - DR-07
      - The local home locks a line for a local ReadUnique and snoops the
        bridge, while a request-engine entry for the same line waits for its

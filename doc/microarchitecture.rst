@@ -840,8 +840,12 @@ to the port it arrived on. A port that is disabled, held down by a fatal
 receive error or halted by a link error (the CXS port's ``halt_o``) is
 treated as absent. Its copies are dropped as if accepted, so no head waits
 on it, and its packer discards what it had staged. The link agent forms the
-presence from ``LINK_EN``, the fault flag and ``halt_o`` and gives it to the
-packer and the receive buffer as their link enable. Every packer queue takes copies of its credit
+presence from ``LINK_EN``, the fault flag and ``halt_o``. The receive buffer
+takes it directly as its link enable, and the router and the packer take it
+from a flop one cycle later, so that ``LINK_CTL`` does not reach the packer's
+credit returns in the same cycle. A copy that the packer takes in that cycle
+is discarded with the rest of its staging. ``LINK_CFG.CRD_IDLE`` is
+registered in the link agent for the same reason. Every packer queue takes copies of its credit
 queue from the three arrival ports and local injection, and a copy on offer
 stays until it is accepted, so no credit queue waits on another. ``bcast``
 decides broadcast for every class. Requests follow the tree of their lane
@@ -1632,9 +1636,10 @@ Receive buffer ``u_credits.owed_q`` to         -24         Owed count, packer
                                                            (+9 alone)
 =============================================  ==========  ===================
 
-Only the last of these is listed in ``syn/known_misses.txt``, so ``make
-synth`` fails on the first two. They came with the packer's logic for absent
-ports, whose link enable is formed without a register in the link agent.
+The first two came with the packer's logic for absent ports. The link agent
+has since given the packers their link enable and idle threshold from flops
+(commit c221d31), which has not been synthesized. Only the last path is
+listed in ``syn/known_misses.txt``.
 
 ============================================================================
 4 Credit Loops

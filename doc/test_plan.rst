@@ -1438,7 +1438,14 @@ over it. Every testbench and reference-model check passed (10 recalls, dirty
 data returned, ``CNT_RECALLS`` equal to the recalls seen, memory current),
 but the engine's assertion ``a_acquire_line`` failed 9 times, because a
 ``TRS_SET_FULL`` answer carries the victim's line. The assertion is not
-changed in the committed RTL.
+changed in the committed RTL. ``scb_hf_recall_writeback`` seed 1 failed only
+on its cover point ``cp_recall_writeback``, because the writebacks of its
+stimulus bring every token of their lines home before the set is full, so
+those ways free themselves and no recall meets a writeback.
+``scb_tc_evict_persist`` seed 1 failed on the tree of commit b9576ec, whose
+eviction sent the tokens home on ``CLS_WB`` under another socket's
+persistent write. Commit bac0edf sends them to the requester on ``CLS_RSP``,
+and no run after it is recorded.
 
 4.2 Design review tests
 -----------------------

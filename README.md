@@ -94,7 +94,7 @@ The results are listed below with the commit of the tree each was measured on.
 
 Every unit meets 450 MHz alone. The request tracker picks its entries in groups of 16 with a round-robin over the groups, and no tracker path misses in the whole instance. No source of the request engine changed between 6e8d99c and 135207c. The home path's recalls, the tracker's response injection, the quiesce credit hold and the fenced-set change of token arrival came after these runs and have not been synthesized. The whole top took 2,195 s of wall-clock time with two threads on a loaded machine and at most 3.4 GB.
 
-The whole instance misses on the paths listed below. Only the last is listed in `syn/known_misses.txt`, so `make synth` fails on the first two.
+The whole instance misses on the paths listed below. The first two came with the packer's logic for absent ports. The link agent has since given the packers their link enable and idle threshold from flops (commit c221d31), which has not been synthesized. Only the last path is listed in `syn/known_misses.txt`.
 
 | Top | Path | Slack (ps) |
 |---|---|---|
