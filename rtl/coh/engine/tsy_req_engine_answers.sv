@@ -446,10 +446,13 @@ module tsy_req_engine_answers
                  (hf_rsp_q.status == TRS_OK) || (hf_rsp_q.status == TRS_FREED), clk_i, rst_ni)
   `TSY_ASSERT_IF(a_acquire_waiting, acquire_rsp_valid_q, state_i[acquire_index] == RQE_ACQ_WAIT,
                  clk_i, rst_ni)
-  `TSY_ASSERT_IF(
-      a_acquire_line, acquire_rsp_valid_q,
-      entry_i[acquire_index].local_line && (acquire_rsp_q.addr == entry_i[acquire_index].addr),
-      clk_i, rst_ni)
+  // A full set answers with the victim's line
+  logic acquire_line_ok;
+  assign acquire_line_ok = (acquire_rsp_q.status == TRS_SET_FULL)
+                           || (acquire_rsp_q.addr == entry_i[acquire_index].addr);
+
+  `TSY_ASSERT_IF(a_acquire_line, acquire_rsp_valid_q,
+                 entry_i[acquire_index].local_line && acquire_line_ok, clk_i, rst_ni)
   `TSY_ASSERT_IF(a_snoop_line, snoop_done_valid_i, snoop_done_i.addr == entry_i[snoop_index].addr,
                  clk_i, rst_ni)
   `TSY_ASSERT_IF(a_snoop_done_known, snoop_done_valid_i, !$isunknown(snoop_done_i.id), clk_i,
