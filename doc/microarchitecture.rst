@@ -902,8 +902,10 @@ both paths as ``retry_o`` does. Section 3.5.3 describes escalation.
 ~~~~~~~~~~~~~~~
 
 Each entry is a state machine in flops. A cluster request takes the lowest
-free entry, which is picked one cycle ahead from the busy vector, and a
-request is accepted in the cycle it arrives. The line buffers of all entries
+free entry, and a request is accepted in the cycle it arrives. Two
+candidates are computed one cycle ahead from the entries' state alone, the
+lowest free entry and the lowest free entry other than the one on offer,
+so the incoming request drives only the choice between them. The line buffers of all entries
 are one 176 x 512 RAM. A second RAM of 4,096 x 8 is indexed by cluster and
 ``txn``. It is written with the entry index when a request takes an entry,
 and read when ``MRSP_COMP_ACK`` arrives, which finds the entry in one cycle

@@ -519,7 +519,9 @@ By testbench, ``tb_plane_top`` took 2,080 s to build, 1,634 s of Verilator
 runs and 3,207 s of four-state runs, 115 processor minutes in all, which is
 more than the 90-minute aim for the whole run. ``tb_plane_errors`` took
 1,103, 449 and 421 s and ``tb_link_plane`` 700, 68 and 201 s. Every other
-testbench took below 400 s. The changes of this section and of section 6.3
+testbench took below 400 s. Every Verilator plane run of that CI run stopped
+early on the APB assertion, most at about 1,100 cycles, so these runs will
+cost more once they run to the end. The changes of this section and of section 6.3
 remove about 35 processor minutes. No clean-clone CI run after them is
 recorded. The new plane, error and link plane tests of sections 4.1 and 7.3
 add about 30 runs.
@@ -530,8 +532,37 @@ add about 30 runs.
 ``make coverage`` builds the unit testbenches (``dv/unit/*/tests.list``) in
 Verilator with line coverage, runs every seed, merges the results and writes
 the hit lines and branches of every RTL folder to
-``BUILD/coverage/summary.txt``. A branch is an if, else or case arm. The
-target is outside CI, and no summary is recorded in this plan yet.
+``BUILD/coverage/summary.txt``. A branch is an if, else or case arm, and
+an arm that several testbenches hold is counted once. The target is outside
+CI. Code that the testbench of another unit reaches is counted in its own
+folder as well.
+
+The summary of a ``make coverage`` run on commit 5801cbe with the branch count of commit
+b706c48 is listed below. All 265 unit runs passed, in 3,674 s of processor
+time. The RTL changes after 5801cbe are not in it.
+
+===================================  ===================  ===================
+RTL folder                           Lines hit            Branches hit
+===================================  ===================  ===================
+``coh/arrival``                      335 of 345 (97.1%)   243 of 254 (95.7%)
+``coh/common``                       382 of 384 (99.5%)   256 of 261 (98.1%)
+``coh/engine``                       522 of 522 (100%)    414 of 414 (100%)
+``coh/ptable``                       222 of 222 (100%)    183 of 183 (100%)
+``coh/tcache``                       2 of 2 (100%)        3 of 3 (100%)
+``coh/tracker``                      1,874 of 1,936       1,781 of 1,864
+                                     (96.8%)              (95.5%)
+``common``                           68 of 86 (79.1%)     59 of 59 (100%)
+``ctrl``                             280 of 280 (100%)    193 of 193 (100%)
+``cxs``                              220 of 225 (97.8%)   216 of 222 (97.3%)
+``link``                             28 of 30 (93.3%)     6 of 8 (75.0%)
+``link/packer``                      350 of 351 (99.7%)   263 of 267 (98.5%)
+``link/rxbuf``                       398 of 398 (100%)    270 of 270 (100%)
+``mesh``                             271 of 271 (100%)    166 of 166 (100%)
+``router``                           99 of 107 (92.5%)    71 of 78 (91.0%)
+Top (``rtl/tsy_scb.sv``)             25 of 25 (100%)      13 of 13 (100%)
+All                                  5,076 of 5,184       4,137 of 4,255
+                                     (97.9%)              (97.2%)
+===================================  ===================  ===================
 
 ============================================================================
 2 Readings of the Specification
@@ -1192,10 +1223,12 @@ The CXS port tests check in every cycle that ``halt_o`` rises with a
 sequence or time-out error and holds until ``LINK_EN`` is cleared.
 
 The 62 ``tracker_*`` runs passed in both simulators (``make test
-TESTS='^tracker_'``) on commit 9da73aa, and ``tracker_evict_stress`` passed
-seeds 1 to 4 in the four-state simulator. The four link tests above fail on
-the tree before commit 5559dc0. No other result of these tests on the
-committed RTL is recorded in this plan.
+TESTS='^tracker_'``) on commit 9da73aa, all 64 passed in the four-state
+simulator on commit 2732235, and ``tracker_evict_stress`` passed seeds 1 to
+4 there. Every ``trk_home_*``, ``arrival_*`` and ``engine_*`` test passed in
+both simulators on the working tree that held the recalls, with seeds 4 to
+10 of the recall tests in the four-state simulator as well. The four link
+tests above fail on the tree before commit 5559dc0.
 
 ============================================================================
 4 Tests
@@ -1431,21 +1464,39 @@ queued request unserved.
 The scenarios of ``plane_hot_line`` and ``plane_false_sharing`` of the first
 plan run on the ideal bridge under the names of section 3.1.
 
-No result of the tests above on the committed RTL is recorded in this plan.
-``scb_hf_recall`` seed 1 was run in the four-state simulator on a tree
-between commits b9576ec and 331cd71 with the home path's recall files laid
-over it. Every testbench and reference-model check passed (10 recalls, dirty
-data returned, ``CNT_RECALLS`` equal to the recalls seen, memory current),
-but the engine's assertion ``a_acquire_line`` failed 9 times, because a
-``TRS_SET_FULL`` answer carries the victim's line. The assertion is not
-changed in the committed RTL. ``scb_hf_recall_writeback`` seed 1 failed only
-on its cover point ``cp_recall_writeback``, because the writebacks of its
-stimulus bring every token of their lines home before the set is full, so
-those ways free themselves and no recall meets a writeback.
-``scb_tc_evict_persist`` seed 1 failed on the tree of commit b9576ec, whose
-eviction sent the tokens home on ``CLS_WB`` under another socket's
-persistent write. Commit bac0edf sends them to the requester on ``CLS_RSP``,
-and no run after it is recorded.
+The tests above were run with seed 1 in the four-state simulator on working
+trees of this revision that held the eviction and recall RTL. The results
+are listed below.
+
+==============================  ======  ======================================
+Test                            Result  Finding
+==============================  ======  ======================================
+``scb_tc_evict_ways1``          Pass    5 evictions at socket 2, 10,898 cycles
+``scb_tc_evict_ways8``          Pass
+``scb_tc_evict_ways16``         Pass
+``scb_tc_evict_persist``        Pass    3,415 cycles, with the tracker's
+                                        ``CLS_RSP`` output
+``scb_hf_recall``               Pass    10 recalls by socket 0 for 4 new lines
+``scb_hf_recall_full``          Pass    16 recalls for 16 new lines
+``scb_hf_recall_persist``       Pass
+``scb_hf_recall_race``          Fail    ``cp_recall_transient_race`` not hit
+``scb_hf_recall_writeback``     Fail    ``cp_recall_writeback`` not hit
+==============================  ======  ======================================
+
+The two failures are of coverage only, and every other check of both tests
+passes. In ``scb_hf_recall_writeback`` the writebacks bring every token of
+their lines home before the set is full, so those ways free themselves and
+no recall is needed. A writeback meets a recall only when another socket
+still holds tokens of the line as the recall starts. A victim whose dirty
+writeback is still in the home sink is not recalled at all, so that case
+cannot count the point. Before commit bac0edf, ``scb_tc_evict_persist``
+failed because the eviction sent the tokens home on ``CLS_WB`` under
+another socket's persistent write, and before commit f26f024 the recall
+tests stopped on the engine's assertion ``a_acquire_line``, which did not
+accept the victim's line in a ``TRS_SET_FULL`` answer. ``scb_small`` (seeds
+1 and 2), ``scb_large``, ``scb_persist_dr09``, ``scb_persist_read_write``
+and ``scb_persist_two_sockets`` passed on trees of this revision as well. No
+clean-clone run of these tests is recorded.
 
 4.2 Design review tests
 -----------------------
@@ -2101,8 +2152,9 @@ Test                        Result  Finding
 with poisoned data. ``errors_quiesce``, ``errors_sequence``,
 ``errors_deact_timeout`` and ``errors_counters`` passed on a tree that held
 commit a2aa087, which withholds the request credits. ``errors_recalls``
-needs the engine's assertion to accept a ``TRS_SET_FULL`` answer, which
-carries the victim's line, and that change is not in the committed RTL.
+stopped on the engine's assertion ``a_acquire_line``, which commit f26f024
+changed to accept the victim's line of a ``TRS_SET_FULL`` answer. No run of
+it after that commit is recorded.
 
 In Verilator, ``tsy_link_agent`` is a hierarchical block of this testbench,
 which a hierarchical reference cannot enter, so the receive buffer backdoor

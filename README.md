@@ -68,6 +68,7 @@ The figures below come from `make test` on the RTL of this repository. The perfo
 | Escalations under uniform random remote traffic | under 1% | 0.56% (3 of 532) | `scb_escalation` (`make test`) |
 | Token cache bank rate, every port busy | about 0.53 operations per cycle per bank | about 0.55 | `tcache_throughput` (`make test`) |
 | Processor time of the whole mutant table, four jobs | | 220 s (467 s of wall-clock time on a loaded machine) | `make mutants` |
+| Lines and branches hit by the unit testbenches, whole RTL | | 97.9% of lines, 97.2% of branches | `make coverage` |
 
 ## Synthesis
 
