@@ -198,6 +198,7 @@ package plane_pkg;
     // Eviction and recall: a bridge's MSNP_CLEAN_INV since the socket last
     // received tokens, the home's own recall, and writes open at its home
     bit              clean_inv  [NUM_SOCKETS];
+    bit              asking     [NUM_SOCKETS];
     bit              recall_active;
     bit              recall_yielded;
     longint unsigned recall_cycle;
@@ -210,6 +211,7 @@ package plane_pkg;
         pacts[s]      = '{0, 0};
         pdeacts[s]    = 0;
         clean_inv[s]  = 0;
+        asking[s]     = 0;
         for (int c = 0; c < NUM_CLUSTERS; c++) begin
           copy[s][c] = MST_I;
         end
@@ -592,6 +594,11 @@ package plane_pkg;
         if (line.home_writes > 0) begin
           hit("cp_recall_writeback");
         end
+        for (int t = 0; t < NUM_SOCKETS; t++) begin
+          if (line.asking[t]) begin
+            hit("cp_recall_transient_race");
+          end
+        end
         line.recall_active = 1;
         line.recall_cycle  = cycle;
         trace(addr, $sformatf("recall by the home %0d", socket));
@@ -687,6 +694,7 @@ package plane_pkg;
             check_conservation(hdr.addr, line);
           end else if (!outbound && socket == hdr.dst) begin
             line.clean_inv[socket] = 0;
+            line.asking[socket]    = 0;
             if (socket == home_of(hdr.addr) && line.recall_active) begin
               if (hdr.cls == CLS_WB) hit("cp_recall_writeback");
               if (hdr.owner && hdr.dirty) hit("cp_recall_dirty");
@@ -721,8 +729,11 @@ package plane_pkg;
         OP_GETS, OP_GETM: begin
           if (outbound && socket == hdr.src) begin
             observe_transient(socket, hdr);
-            if (line.recall_active && port == 0) begin
-              hit("cp_recall_transient_race");
+            if (port == 0) begin
+              line.asking[socket] = 1;
+              if (line.recall_active) begin
+                hit("cp_recall_transient_race");
+              end
             end
             if (port == 0) begin
               hit(hdr.opcode == OP_GETS ? "cp_request_gets" : "cp_request_getm");

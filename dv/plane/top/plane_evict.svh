@@ -250,14 +250,10 @@
         fill_set(RECALL_HOME, 'h390, 8, 1400, 60);
       end
 
-      // Dirty lines leave their holders while the set is recalled and the
-      // local home is slow to write
+      // The set is recalled while the local home is slow to write, and the
+      // side task writes back each dirty line as its recall starts
       "hf_recall_writeback": begin
         park_lines(RECALL_HOME, 'h3A0, 1, 80);
-        foreach (evict_lines[i]) begin
-          add_step(2000 + i * 40, holder_of(RECALL_HOME, i), 4 + i / (NUM_SOCKETS - 1), STEP_EVICT,
-                   evict_lines[i]);
-        end
         fill_set(RECALL_HOME, 'h3B0, HF_WAYS, 2000, 25);
       end
 
@@ -324,8 +320,9 @@
     clusters[EVICT_SOCKET][0].snoop_delay = 0;
   endtask
 
-  // Readers that load and drop the first eight parked lines, so transient
-  // requests meet every recall of them
+  // Readers that load and drop every parked line, so transient requests
+  // meet the recalls. A line that an engine entry holds is not recalled, so
+  // a line left alone would take every recall.
   task automatic spinner(int unsigned s, int unsigned c, logic [LINE_ADDR_W-1:0] line);
     while (!side_stop) begin
       clusters[s][c].load(line);
@@ -345,8 +342,8 @@
     repeat (1200) @(posedge clk);
     fork
       begin
-        for (int i = 0; i < 8; i++) begin
-          start_spinner(holder_of(RECALL_HOME, i + 2), 13 + i % 2, evict_lines[i]);
+        foreach (evict_lines[i]) begin
+          start_spinner(holder_of(RECALL_HOME, i + 2), 12 + i / (NUM_SOCKETS - 1), evict_lines[i]);
         end
         wait fork;
       end
@@ -427,11 +424,42 @@
     wait fork;
   endtask
 
+  task automatic start_writeback(int unsigned i);
+    fork
+      clusters[holder_of(RECALL_HOME, i)][4 + i / (NUM_SOCKETS - 1)].evict(evict_lines[i]);
+    join_none
+  endtask
+
+  // Each holder writes its line back in the cycle its recall leaves the
+  // home, so the writeback crosses the recall on the links
+  task side_recall_writeback();
+    bit done [HF_WAYS];
+    foreach (done[i]) begin
+      done[i] = 0;
+    end
+    fork
+      begin
+        repeat (1900) @(posedge clk);
+        for (int n = 0; n < 6000; n++) begin
+          @(posedge clk);
+          foreach (evict_lines[i]) begin
+            if (!done[i] && ref_model.line_of(evict_lines[i]).recall_active) begin
+              done[i] = 1;
+              start_writeback(i);
+            end
+          end
+        end
+        wait fork;
+      end
+    join
+  endtask
+
   task run_evict_side();
     case (test_name)
       "tc_evict":         if (way_limit == 1) side_tc_stall();
       "tc_evict_persist": side_tc_persist();
       "hf_recall_race":   side_recall_race();
+      "hf_recall_writeback": side_recall_writeback();
       "wb_sink":          side_wb_sink();
       default: ;
     endcase
