@@ -1436,9 +1436,10 @@ memory must hold the latest store of every line of the test.
        valid (``cp_recall_under_persistent``)
    * - ``scb_hf_recall_race``
      - 16 lines held. From cycle 1,200, for 4,000 cycles, readers at other
-       sockets load and drop the first 8 while 8 new lines are requested.
-     - At least 8 recalls, a transient request of a line sent while its
-       recall is active (``cp_recall_transient_race``)
+       sockets load and drop every one of them while 8 new lines are
+       requested.
+     - At least 8 recalls, and a recall meets a transient request of its
+       line (``cp_recall_transient_race``)
    * - ``scb_hf_recall_writeback``
      - 16 lines written at remote sockets. From cycle 2,000 the holders
        write them back one every 40 cycles while 16 new lines are
@@ -1480,13 +1481,21 @@ Test                            Result  Finding
 ``scb_hf_recall_full``          Pass    16 recalls for 16 new lines
 ``scb_hf_recall_persist``       Pass
 ``scb_hf_recall_race``          Fail    ``cp_recall_transient_race`` not hit
-``scb_hf_recall_writeback``     Fail    ``cp_recall_writeback`` not hit
+``scb_hf_recall_writeback``     Fail    A read of a new line of the set waited
+                                        8,045 cycles against the bound of
+                                        8,000
 ==============================  ======  ======================================
 
-The two failures are of coverage only, and every other check of both tests
-passes. In ``scb_hf_recall_writeback`` the writebacks bring every token of
-their lines home before the set is full, so those ways free themselves and
-no recall is needed. A writeback meets a recall only when another socket
+The failure of ``scb_hf_recall_race`` is of coverage only, and every other
+check passes. ``scb_hf_recall_writeback`` first failed only on its cover
+point ``cp_recall_writeback``. In its later form each holder writes its
+line back in the cycle the recall's ``OP_PACT`` leaves the home, and seed 1
+then failed at cycle 10,175 because the read of socket 5 waited 8,045 cycles
+after its escalation while the bridge of socket 0 sent nothing on its mesh
+after cycle 3,820 and its local home still held a line of the set busy.
+Whether the bridge or the local home model stops is not yet known. In the
+first form the writebacks bring every token of their lines home before the
+set is full, so those ways free themselves and no recall is needed. A writeback meets a recall only when another socket
 still holds tokens of the line as the recall starts. A victim whose dirty
 writeback is still in the home sink is not recalled at all, so that case
 cannot count the point. Before commit bac0edf, ``scb_tc_evict_persist``
@@ -1530,9 +1539,9 @@ The tests of the first review are listed below.
        other while both filter sets are full; both complete
      - Unit test, see 3.2; plane test not written
    * - DR-05
-     - ``plane_contention``
+     - ``scb_contention``
      - Four writers a socket on four lines, longest wait under 8,000
-     - Written
+     - Pass, 6,766 cycles
    * - DR-06
      - Full-size synthesis
      - Worst paths at 450 MHz
@@ -1560,10 +1569,10 @@ The tests of the first review are listed below.
        (``plane_model_flag_spin``); escalations and load latency counted
      - Fails, see 3.3
    * - DR-11
-     - ``plane_ecc_fence``
+     - ``errors_tc_double``, ``errors_hf_double``
      - Double-bit errors in a token-cache and a filter set; later requests
        of the set complete with poison
-     - Not written
+     - See 7.4
    * - DR-12
      - ``cxs_reset``, ``cxs_timeout``, ``link_plane_reset``
      - Neighbor reset in mid-traffic, link brought up again
@@ -1714,7 +1723,9 @@ Cover point                     Covers                                  State
                                 recall
 ``cp_recall_under_persistent``  Recall while another socket's entry     Counted
                                 for the line is valid at the home
-``cp_recall_transient_race``    Transient request during its recall     Counted
+``cp_recall_transient_race``    Transient request of the line sent      Counted
+                                during its recall, or a recall sent
+                                while one is unanswered
 ``cp_recall_writeback``         Recall meets an open write or a         Counted
                                 ``CLS_WB`` of its line
 ``cp_credit_empty``             Each mesh channel out of credit         Planned
@@ -2113,48 +2124,53 @@ buffer RAMs of ``u_link_agent.g_port[d].u_rx_buffer``.
 7.4 Results today
 -----------------
 
-The tests were run with seed 1 in the four-state simulator by ``make test
-TESTS='^errors_...'``, on the RTL of commit 6e8d99c with the
-testbench of commit d1d55ed. The results are listed below. Later runs of
-single tests on newer trees are given after the table.
+The tests were run with seed 1 in both simulators by ``make test
+TESTS='^errors_...'``, on the RTL of commit 6e8d99c with the testbench of
+commit d1d55ed. The results are listed below. Later runs of single tests on
+newer trees are given after the table.
 
-==========================  ======  ==============================================
-Test                        Result  Finding
-==========================  ======  ==============================================
-``errors_cntl_parity``      Pass
-``errors_ctrl_parity``      Pass
-``errors_hdr_parity``       Pass
-``errors_data_parity``      Pass
-``errors_end_error``        Pass
-``errors_sequence``         Pass
-``errors_deact_timeout``    Pass    0x07 recorded 309 cycles after CXSACTIVEREQ
-                                    fell
-``errors_store_single``     Pass
-``errors_hdr_double``       Pass
-``errors_line_double``      Pass
-``errors_tc_single``        Pass
-``errors_hf_single``        Pass
-``errors_tc_double``        Fail    Reads of the fenced set answered with
-                                    ``MRSP_ERROR``
-``errors_hf_double``        Pass
-``errors_tokens``           Pass
-``errors_bad_request``      Pass
-``errors_not_joined``       Pass
-``errors_counters``         Pass    ``CNT_STALLS`` 105 behind the lean peer,
-                                    one retry in the window
-``errors_recalls``          Fail    The engine's assertion ``a_acquire_line``
-                                    at cycle 5,530, and a request open since
-                                    cycle 5,489 never answered
-``errors_quiesce``          Fail    Request credits returned while quiesced
-==========================  ======  ==============================================
+==========================  =======  =========  ======================================
+Test                        4-state  Verilator  Finding
+==========================  =======  =========  ======================================
+``errors_cntl_parity``      Pass     Pass
+``errors_ctrl_parity``      Pass     Pass
+``errors_hdr_parity``       Pass     Pass
+``errors_data_parity``      Pass     Pass
+``errors_end_error``        Pass     Pass
+``errors_sequence``         Pass     Pass
+``errors_deact_timeout``    Pass     Pass       0x07 recorded 309 cycles after
+                                                CXSACTIVEREQ fell
+``errors_store_single``     Pass     Fail       No stored word flipped in Verilator
+``errors_hdr_double``       Pass     Fail       As above
+``errors_line_double``      Pass     Fail       As above
+``errors_tc_single``        Pass     Pass
+``errors_hf_single``        Pass     Pass
+``errors_tc_double``        Fail     Fail       Reads of the fenced set answered
+                                                with ``MRSP_ERROR``
+``errors_hf_double``        Pass     Pass
+``errors_tokens``           Pass     Pass
+``errors_bad_request``      Pass     Pass
+``errors_not_joined``       Pass     Pass
+``errors_counters``         Pass     Pass       ``CNT_STALLS`` 105 behind the lean
+                                                peer, one retry in the window
+``errors_recalls``          Fail     Fail       The engine's assertion
+                                                ``a_acquire_line`` at cycle 5,530,
+                                                and a request open since cycle
+                                                5,489 never answered
+``errors_quiesce``          Fail     Fail       Request credits returned while
+                                                quiesced
+==========================  =======  =========  ======================================
 
-``errors_tc_double`` passed on commit 9da73aa, which answers a fenced set
-with poisoned data. ``errors_quiesce``, ``errors_sequence``,
-``errors_deact_timeout`` and ``errors_counters`` passed on a tree that held
-commit a2aa087, which withholds the request credits. ``errors_recalls``
-stopped on the engine's assertion ``a_acquire_line``, which commit f26f024
-changed to accept the victim's line of a ``TRS_SET_FULL`` answer. No run of
-it after that commit is recorded.
+``errors_tc_double`` passed in the four-state simulator on commits 9da73aa
+and 2732235, which answer a fenced set with poisoned data.
+``errors_quiesce``, ``errors_sequence``, ``errors_deact_timeout`` and
+``errors_counters`` passed there on a tree that held commit a2aa087, which
+withholds the request credits. With commit f26f024, whose engine check
+accepts the victim's line of a ``TRS_SET_FULL`` answer, ``errors_recalls``
+no longer fails its assertion, but needs more than its watchdog of 12,000
+cycles. With ``+watchdog=50000`` it passed at cycle 16,843 with 7 recalls
+at socket 1, because the 20 lines of one set share 16 ways and most of the
+80 operations wait for a recall.
 
 In Verilator, ``tsy_link_agent`` is a hierarchical block of this testbench,
 which a hierarchical reference cannot enter, so the receive buffer backdoor
