@@ -279,13 +279,30 @@ class plane_mesh;
     end
   endfunction
 
+  // Write-back data whose MREQ_WRITE_BACK still waits for a request credit
+  function bit request_waiting(mflit_t data);
+    if (opcode_of(data) != MDAT_WRITE_DATA || src_of(data) >= NUM_CLUSTERS) begin
+      return 0;
+    end
+    foreach (to_bridge[CH_REQ][i]) begin
+      if (src_of(to_bridge[CH_REQ][i]) == src_of(data) && txn_of(to_bridge[CH_REQ][i]) == txn_of(data) &&
+          opcode_of(to_bridge[CH_REQ][i]) == MREQ_WRITE_BACK) begin
+        return 1;
+      end
+    end
+    return 0;
+  endfunction
+
+  // Channels are driven in order, so a write-back's data may leave in the
+  // cycle its request leaves, never before
   function void drive();
     for (int ch = 0; ch < NUM_CH; ch++) begin
       vif.rx_valid[ch] = 1'b0;
       vif.rx_flit[ch]  = '0;
       vif.tx_crd[ch]   = 1'b0;
       if (vif.rst_n) begin
-        if (rx_credits[ch] > 0 && to_bridge[ch].size() > 0) begin
+        if (rx_credits[ch] > 0 && to_bridge[ch].size() > 0 &&
+            !(ch == CH_DAT && request_waiting(to_bridge[ch][0]))) begin
           vif.rx_valid[ch] = 1'b1;
           vif.rx_flit[ch]  = to_bridge[ch].pop_front();
           rx_credits[ch]--;
