@@ -77,8 +77,10 @@ with a programmable probability for backpressure.
 A cluster issues loads and stores on a footprint given by the test and keeps
 a cache of programmable size with the states of section I4.2. It evicts a
 random line when full and at random, always with ``MREQ_EVICT`` or
-``MREQ_WRITE_BACK`` and its data, performs one access to a new line before
-it answers a snoop of that line, and answers snoops while it waits for its
+``MREQ_WRITE_BACK`` and its data, and the fabric holds the data of a
+write-back until its request has left on a request credit (section I4.5,
+rule 9). It performs one access to a new line before it answers a snoop of
+that line, and answers snoops while it waits for its
 own requests. A store writes the cluster's own 64-bit word of the line, so
 false sharing is real sharing at line size.
 
@@ -396,9 +398,12 @@ its traffic and stopped on the control unit's assertion
 ``a_apb_setup_then_access``, because the testbench's APB task could start a
 setup phase in the timestep of a rising edge, which the separately built
 bridge sees at that edge. The task now starts the setup phase while the
-clock is low (section 1.4). No Verilator run of the plane tests on that
-change is recorded here, and their seeds stay in ``dv/known_issues.list``
-until one is.
+clock is low (section 1.4). With that change, on the RTL of commit 6e8d99c,
+every registered seed of the ``scb_*`` tests of the first two tables of
+section 4.1 passed in Verilator except ``scb_throughput``, which measured
+0.259 reads a cycle against its target. That build took 2,050 s of processor
+time on the loaded machine. The eviction and recall tests have not been
+built in Verilator yet.
 
 The builds below were measured one at a time on the shared eight-core
 machine under a load of 25 to 45, so their processor times are high by
@@ -865,9 +870,8 @@ changed before it was taken) on a commit since superseded.
 The plane tests of section 4.1 were run in the four-state simulator by ``make test`` on a clean
 clone of the repository, eight runs at once on an eight-core machine. Their
 results are listed below with the cycles of the longest seed and its
-wall-clock seconds. Verilator builds the plane of eight bridges
-hierarchically (section 1.6), and its seeds stop on the APB race described
-there.
+wall-clock seconds. The Verilator runs of the plane are given in section
+1.6.
 
 .. list-table:: Plane tests on the RTL
    :header-rows: 1
@@ -1472,9 +1476,12 @@ are listed below.
 ==============================  ======  ======================================
 Test                            Result  Finding
 ==============================  ======  ======================================
-``scb_tc_evict_ways1``          Pass    5 evictions at socket 2, 10,898 cycles
-``scb_tc_evict_ways8``          Pass
-``scb_tc_evict_ways16``         Pass
+``scb_tc_evict_ways1``          Pass    5 evictions at socket 2, the other
+                                        set filled in 191 cycles, the fill
+                                        behind the slow victim done at cycle
+                                        2,122
+``scb_tc_evict_ways8``          Pass    5 evictions, 8 lines held
+``scb_tc_evict_ways16``         Pass    5 evictions, 16 lines held
 ``scb_tc_evict_persist``        Pass    3,415 cycles, with the tracker's
                                         ``CLS_RSP`` output
 ``scb_hf_recall``               Pass    10 recalls by socket 0 for 4 new lines
@@ -1484,6 +1491,9 @@ Test                            Result  Finding
 ``scb_hf_recall_writeback``     Fail    A read of a new line of the set waited
                                         8,045 cycles against the bound of
                                         8,000
+``scb_wb_sink``                 Pass    28 of 28 writebacks arrive during the
+                                        stall, the crossing reads end at
+                                        cycles 770 and 795
 ==============================  ======  ======================================
 
 The failure of ``scb_hf_recall_race`` is of coverage only, and every other
