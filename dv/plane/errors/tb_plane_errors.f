@@ -1,6 +1,5 @@
 -f rtl/scb.f
 +incdir+dv/plane/model
-dv/unit/ctrl/tsy_scb_regs_dpi.c
 dv/unit/ctrl/tb_ctrl_pkg.sv
 dv/plane/model/plane_pkg.sv
 dv/plane/model/plane_mesh_if.sv

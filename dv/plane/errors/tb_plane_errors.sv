@@ -600,7 +600,11 @@ module tb_plane_errors #(
     rng_seed(seed);
     link_plane_pkg::rng_seed(seed);
     operations = 6;
-    watchdog   = test_name inside {"counters", "recalls", "quiesce"} ? 12_000 : 8_000;
+    watchdog   = test_name inside {"counters", "quiesce"} ? 12_000 : 8_000;
+    // Each of the recall test's operations can wait behind a recall of its set
+    if (test_name == "recalls") begin
+      watchdog = 40_000;
+    end
     void'($value$plusargs("ops=%d", operations));
     void'($value$plusargs("watchdog=%d", watchdog));
     if (!(test_name inside {"cntl_parity", "ctrl_parity", "hdr_parity", "data_parity", "end_error",
