@@ -2171,16 +2171,16 @@ Test                        4-state  Verilator  Finding
                                                 quiesced
 ==========================  =======  =========  ======================================
 
-``errors_tc_double`` passed in the four-state simulator on commits 9da73aa
-and 2732235, which answer a fenced set with poisoned data.
-``errors_quiesce``, ``errors_sequence``, ``errors_deact_timeout`` and
-``errors_counters`` passed there on a tree that held commit a2aa087, which
-withholds the request credits. With commit f26f024, whose engine check
-accepts the victim's line of a ``TRS_SET_FULL`` answer, ``errors_recalls``
-no longer fails its assertion, but needs more than its watchdog of 12,000
-cycles. With ``+watchdog=50000`` it passed at cycle 16,843 with 7 recalls
-at socket 1, because the 20 lines of one set share 16 ways and most of the
-80 operations wait for a recall.
+On commit 911eb67 every test passed in the four-state simulator except
+``errors_recalls``, ``errors_tc_double`` and ``errors_quiesce`` included.
+``errors_recalls`` still failed there on the engine's assertion
+``a_acquire_line`` from cycle 5,723. With commit f26f024, whose engine check
+accepts the victim's line of a ``TRS_SET_FULL`` answer, it no longer fails
+its assertion, but needs more than the watchdog of 12,000 cycles that it had
+then. With ``+watchdog=50000`` it passed at cycle 16,843 with 7 recalls at
+socket 1, because the 20 lines of one set share 16 ways and most of the 80
+operations wait for a recall. Its watchdog is now 40,000 cycles, and no run
+with it is recorded.
 
 In Verilator, ``tsy_link_agent`` is a hierarchical block of this testbench,
 which a hierarchical reference cannot enter, so the receive buffer backdoor
