@@ -373,6 +373,7 @@ module tb_trk_home;
   int             evict_pct;
   int             remote_delay_max;
   int             flight_delay_max;
+  int             write_delay_min;
   int             write_delay_max;
   bit             traffic_on;
   bit             evict_in_drain;
@@ -479,14 +480,16 @@ module tb_trk_home;
   int             count_recall_bound;
   int             count_recall_pending;
   int             count_recall_yield;
+  int             count_recall_overlap;
   int             count_freed;
   int             count_sink;
   int             count_victim;
   int             count_recall_start;
   int             count_sink_handed;
 
-  // Line of the active recall, or -1
+  // Line of the active recall, and of the last one ended, or -1
   int             recall_line;
+  int             recall_last;
 
   // Victim line an engine entry is sent after, or -1
   int             race_line;
@@ -781,7 +784,7 @@ module tb_trk_home;
       write.entry = int'(home_write.entry);
       write.line  = line_of(home_write.addr);
       write.data  = home_write.data;
-      write.due   = cycle + $urandom_range(4, write_delay_max);
+      write.due   = cycle + $urandom_range(write_delay_min, write_delay_max);
       check(!home_write.poison, "home write poisoned");
       check(home_write.data == latest[write.line], $sformatf(
             "line %0d: home write of a stale line", write.line));
@@ -882,6 +885,12 @@ module tb_trk_home;
         if (holders == 1) count_recall_one++;
         if (holders > 1) count_recall_several++;
         if (remote_dirty[l] && remote_has_owner(l)) count_recall_dirty++;
+        foreach (writes[i]) begin
+          if (writes[i].line == recall_last) begin
+            count_recall_overlap++;
+            break;
+          end
+        end
         recall_line    = l;
         recalled[l]    = 1'b1;
         pt_valid[l][0] = 1'b1;
@@ -894,6 +903,7 @@ module tb_trk_home;
         check(pt_valid[l][0], $sformatf("line %0d: recall deactivate without an entry", l));
         pt_deactivate(l, 0);
         recall_line = -1;
+        recall_last = l;
       end
     end
     if (recall) begin
@@ -1516,6 +1526,7 @@ module tb_trk_home;
     evict_pct              = 10;
     remote_delay_max       = 60;
     flight_delay_max       = 40;
+    write_delay_min        = 4;
     write_delay_max        = 60;
     req_timeout            = 300;
     line_stride            = 37;
@@ -1591,6 +1602,19 @@ module tb_trk_home;
         sink_delay_min = 1000;
         sink_delay_max = 3000;
         sink_poke      = 1'b1;
+      end
+      "recall_slow_write": begin
+        // Home writes take longer than a recall, so the next recall must
+        // start while the last one's dirty data is still being written
+        num_lines       = 20;
+        line_stride     = 256;
+        warmup_cycles   = 4000;
+        engine_pct      = 300;
+        snoop_pct       = 4;
+        evict_pct       = 2;
+        evict_in_drain  = 1'b1;
+        write_delay_min = 1000;
+        write_delay_max = 1500;
       end
       "recall_all": begin
         // More lines of one set than ways, every one of them wanted, so
@@ -1677,6 +1701,7 @@ module tb_trk_home;
     kick_ready            = 1'b0;
     recall_ready          = 1'b0;
     recall_line           = -1;
+    recall_last           = -1;
     lookup_result_valid   = 1'b0;
     lookup_active         = 1'b0;
     lookup_socket         = '0;
@@ -1814,6 +1839,7 @@ module tb_trk_home;
     check(recall_line < 0, "recall entry still active after the drain");
     check(count_recall_act == count_recall_deact, "recall activations and deactivations differ");
     check(count_recall_event == count_recall_deact, "recall events and deactivations differ");
+    $display("recalls started during the last one's home write: %0d", count_recall_overlap);
     $display("sink: %0d writebacks sunk, %0d handed to a tracker", count_sink, count_sink_handed);
     $display("victims named %0d, recalls started %0d", count_victim, count_recall_start);
     for (int i = 0; i < PT_SLOTS; i++) begin
@@ -1830,6 +1856,10 @@ module tb_trk_home;
       check(count_recall_bound > 0, "no recall found its line bound");
       check(count_recall_yield > 0, "no recall gave its line up to another socket");
       check(count_recall_act > 0, "no recall was made");
+    end
+    if (test_name == "recall_slow_write") begin
+      check(count_recall_dirty > 0, "no recall of dirty data");
+      check(count_recall_overlap > 0, "no recall started during the home write of the last one");
     end
     if (test_name == "recall_sink") begin
       check(count_recall_pending > 0, "no recall met a writeback in the sink");

@@ -228,7 +228,9 @@ module tsy_trk_home_entry
   assign token_work_d = (held_tokens_d != '0) || held_owner_d || write_needed_d;
   assign has_work = snoop_d || token_work_d || persist_work;
 
-  assign finish = served_q && (state_q == HS_UNBOUND);
+  // A finished recall winds its request up while it still holds the way,
+  // so that the next recall can start during its home write
+  assign finish = served_q && ((state_q == HS_UNBOUND) || (recall_q && !recall_open_q));
 
   // ===========================================================================
   // Next state
@@ -351,8 +353,9 @@ module tsy_trk_home_entry
       end
 
       HS_ACTIVE: begin
-        // A recall is done once every token is home and the data written
-        if (recall_open_q && satisfied && !writing && !filter_wp_q) begin
+        // A recall is done once every token is home. Dirty data still in
+        // the sink is written under the way, which is released after it.
+        if (recall_open_q && satisfied && !filter_wp_q) begin
           recall_open_d = 1'b0;
           served_d      = 1'b1;
         end
@@ -626,9 +629,14 @@ module tsy_trk_home_entry
       lookup_bound_d = (state_q != HS_UNBOUND);
     end
 
+    // A recall that is over hands the recall entry on and goes on as an
+    // ordinary entry until its home write is acknowledged
     if (persist_cleared) begin
       served_d   = 1'b0;
       attempts_d = '0;
+      if (!recall_open_q) begin
+        recall_d = 1'b0;
+      end
     end
 
     // An entry never goes free with tokens or a snoop in hand, nor with an
