@@ -294,9 +294,23 @@ module tsy_trk_home
     assign victim_match[i] = entry_busy[i] && (entry_addr[i] == victim_addr);
   end
 
+  // Busy entries are counted a cycle late, which only moves the reserve
+  logic [HOME_IDX_W:0] busy_count_q;
+  logic                recall_room;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      busy_count_q <= '0;
+    end else begin
+      busy_count_q <= (HOME_IDX_W + 1)'($countones(entry_busy));
+    end
+  end
+
+  assign recall_room = (busy_count_q < (HOME_IDX_W + 1)'(N - HOME_SPARE));
+
   assign victim_hit = (victim_match != '0);
   assign recall_alloc = victim_valid && !victim_hit && (entry_recall == '0) && free_any
-                        && !snoop_alloc && !tokens_alloc;
+                        && recall_room && !snoop_alloc && !tokens_alloc;
   assign victim_pop = recall_alloc || (victim_valid && victim_hit);
 
   tsy_trk_home_grant_t tokens_grant;
@@ -943,6 +957,8 @@ module tsy_trk_home
   `TSY_COVER(c_snoop_bind, snoop_bind, clk_i, rst_ni)
   `TSY_COVER(c_tokens_alloc, tokens_alloc, clk_i, rst_ni)
   `TSY_COVER(c_recall_alloc, recall_alloc, clk_i, rst_ni)
+  `TSY_COVER(c_recall_spare, victim_valid && (entry_recall == '0) && free_any && !recall_room,
+             clk_i, rst_ni)
   `TSY_COVER(c_cancel, cancel_push, clk_i, rst_ni)
   `TSY_COVER(c_home_write, read_valid_q && read_q.write, clk_i, rst_ni)
   `TSY_COVER(c_data_answer, read_valid_q && !read_q.write, clk_i, rst_ni)

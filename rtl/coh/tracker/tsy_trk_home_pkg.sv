@@ -37,6 +37,11 @@ package tsy_trk_home_pkg;
   // Victims of full home filter sets waiting for the recall entry
   localparam int unsigned HOME_VICTIMS = 2;
 
+  // Entries a recall leaves free for snoops and tokens. Finished recalls
+  // keep their entries through slow home writes, so without a reserve they
+  // could hold every entry.
+  localparam int unsigned HOME_SPARE = 4;
+
   // ===========================================================================
   // Entry state
   // ===========================================================================
