@@ -1201,8 +1201,11 @@ home                                        entry, without a broadcast
 The persistent request is a write in slot 4, asked through the ``recall_*``
 port after the marked check. Tokens reach the entry through token arrival
 because it holds the way, and dirty data is written through ``home_write``.
-Once all eight tokens are home and no write is in flight, the entry releases
-the way, which frees it, and then deactivates. The activate and deactivate
+Once all eight tokens are home, the entry deactivates at once and gives the
+recall slot up. It keeps the way as an ordinary entry until its dirty data is
+acknowledged, and then releases the way, which frees it. The next recall can
+start meanwhile, provided four home entries (``HOME_SPARE``) stay free for
+snoops and tokens, so recalls overlap slow home writes. The activate and deactivate
 pass one register towards the table in order, and the deactivate is granted
 only when the table takes it, so a later activate of the line by a new entry
 cannot overtake it. ``recall_o`` pulses when the table takes the deactivate.

@@ -1199,6 +1199,11 @@ and a model of the recall entry.
    * - ``trk_home_recall_all``
      - 1, 2
      - 32 lines of one set, so every way is recalled in turn
+   * - ``trk_home_recall_slow_write``
+     - 1, 2
+     - The recall scenario with home writes of 1,000 to 1,500 cycles. A
+       recall must start while the home write of the previous recalled line
+       is still outstanding (14 and 12 of 26 and 35 recalls did)
    * - ``link_plane_peer_fault``
      - 1-3
      - A header fault on one direction of a link. The far end records 0x06
@@ -1487,23 +1492,24 @@ Test                            Result  Finding
 ``scb_hf_recall``               Pass    10 recalls by socket 0 for 4 new lines
 ``scb_hf_recall_full``          Pass    16 recalls for 16 new lines
 ``scb_hf_recall_persist``       Pass
-``scb_hf_recall_race``          Fail    ``cp_recall_transient_race`` not hit
-``scb_hf_recall_writeback``     Fail    A read of a new line of the set waited
-                                        8,045 cycles against the bound of
-                                        8,000
+``scb_hf_recall_race``          Pass    21 recalls, cycle 13,247, longest
+                                        wait 2,445
+``scb_hf_recall_writeback``     Pass    22 recalls, cycle 12,803, longest
+                                        wait 2,973
 ``scb_wb_sink``                 Pass    28 of 28 writebacks arrive during the
                                         stall, the crossing reads end at
                                         cycles 770 and 795
 ==============================  ======  ======================================
 
-The failure of ``scb_hf_recall_race`` is of coverage only, and every other
-check passes. ``scb_hf_recall_writeback`` first failed only on its cover
-point ``cp_recall_writeback``. In its later form each holder writes its
-line back in the cycle the recall's ``OP_PACT`` leaves the home, and seed 1
-then failed at cycle 10,175 because the read of socket 5 waited 8,045 cycles
-after its escalation while the bridge of socket 0 sent nothing on its mesh
-after cycle 3,820 and its local home still held a line of the set busy.
-Whether the bridge or the local home model stops is not yet known. In the
+``scb_hf_recall_race`` first failed on its cover point only, and
+``scb_hf_recall_writeback`` first failed on its cover point
+``cp_recall_writeback``. In its later form each holder writes its line back
+in the cycle the recall's ``OP_PACT`` leaves the home, and seed 1 then failed
+at cycle 10,175 because the read of socket 5 waited 8,045 cycles. The home
+path held the recall slot until the local home acknowledged the recalled
+line's dirty data, 1,500 cycles in this test, so 16 recalls ran one after
+another. A recall now hands the slot on once every token is home (commit
+5eab9f3), and both tests pass with their cover points hit. In the
 first form the writebacks bring every token of their lines home before the
 set is full, so those ways free themselves and no recall is needed. A writeback meets a recall only when another socket
 still holds tokens of the line as the recall starts. A victim whose dirty
