@@ -68,7 +68,7 @@ The figures below come from `make test` on the RTL of this repository. The perfo
 | Escalations under uniform random remote traffic | under 1% | 0.56% (3 of 532) | `scb_escalation` (`make test`) |
 | Token cache bank rate, every port busy | about 0.53 operations per cycle per bank | about 0.55 | `tcache_throughput` (`make test`) |
 | Processor time of the whole mutant table, four jobs | | 220 s (467 s of wall-clock time on a loaded machine) | `make mutants` |
-| Lines and branches hit by the unit testbenches, whole RTL | | 97.9% of lines, 97.2% of branches | `make coverage` |
+| Lines and branches hit by the unit testbenches, whole RTL | at least 90% | 97.9% of lines, 97.2% of branches | `make coverage` |
 
 ## Synthesis
 
@@ -115,7 +115,7 @@ make coverage # the unit testbenches in Verilator with line and branch coverage 
 make model    # the Murphi protocol models (outside CI; needs the rumur package)
 ```
 
-CI runs `.ci/run`, which calls `make lint` beside `make test`, then `make mutants` and `make elab`, with the parallelism taken from the core count. On an eight-core machine with nothing else running, a clean-clone run of `make test` took 29 minutes for 649 seed runs (about 224 minutes of processor time, most of it Verilator builds and plane runs). Since then the first seed of every test runs in both simulators and its further seeds in one, the Verilator builds start longest first, and the mutant equivalence proofs run on a miter of the faulted module, so `make mutants` takes about 4 processor minutes. No clean-clone run after these changes is recorded. Short-running testbenches compile at -O0 and long-running ones at -O1, and the eight-bridge plane is built hierarchically (section 1.6 of `doc/test_plan.rst`). The tools, their versions and their command lines are described in `tools/README.rst`.
+CI runs `.ci/run`, which calls `make lint` beside `make test`, then `make mutants` and `make elab`, with the parallelism taken from the core count. On an eight-core machine with nothing else running, a clean-clone run of `make test` took 29 minutes for 649 seed runs (about 224 minutes of processor time, most of it Verilator builds and plane runs). Since then the first seed of every test runs in both simulators and its further seeds in one, the Verilator builds start longest first, and the mutant equivalence proofs run on a miter of the faulted module, so `make mutants` takes about 4 processor minutes. A clean-clone rehearsal of this revision was cut short by a full disk and a second one is described in the known issues. Short-running testbenches compile at -O0 and long-running ones at -O1, and the eight-bridge plane is built hierarchically (section 1.6 of `doc/test_plan.rst`). The tools, their versions and their command lines are described in `tools/README.rst`.
 
 ## Layout
 
@@ -139,25 +139,27 @@ CI runs `.ci/run`, which calls `make lint` beside `make test`, then `make mutant
 
 Each line is an open item with its reason. Tests listed in `dv/known_issues.list` fail as expected and do not fail CI.
 
-- `scb_throughput` measures 0.261 completed remote reads per cycle per instance against 0.45, which stays a miss after two rounds of work on it. The link model first held each link at 0.17 flits a cycle, because 15 CXS credits cannot cover a credit loop of two 40-cycle hops, and the performance tests now use its link-layer mode. Inside the bridge, every remote read costs five writing operations in the home filter at the home (intake acquire, engine take and release, arrival acquire and release of the evicted token), each holding a bank's single-port RAM for two cycles, and each tag-array port offers one operation at a time, so the engine's home filter port gets about 0.52 operations a cycle through. The evict slots are nearly all busy, the engine intake would need 1.05 lookups per lane a cycle at the target, and a queue of two operations per bank and port raised the rate to 0.307 in a trial copy. These changes are not made.
+- `scb_throughput` measures 0.26 completed remote reads per cycle per instance against 0.45 (0.261 in the four-state simulator, 0.259 in Verilator), which stays a miss after two rounds of work on it. The link model first held each link at 0.17 flits a cycle, because 15 CXS credits cannot cover a credit loop of two 40-cycle hops, and the performance tests now use its link-layer mode. Inside the bridge, every remote read costs five writing operations in the home filter at the home (intake acquire, engine take and release, arrival acquire and release of the evicted token), each holding a bank's single-port RAM for two cycles, and each tag-array port offers one operation at a time, so the engine's home filter port gets about 0.52 operations a cycle through. The evict slots are nearly all busy, the engine intake would need 1.05 lookups per lane a cycle at the target, and a queue of two operations per bank and port raised the rate to 0.307 in a trial copy. These changes are not made.
+- The stored-word error tests (`errors_store_single`, `errors_hdr_double`, `errors_line_double`) flip a bit in the receive buffer's RAM by hierarchical reference, which cannot enter the link agent when Verilator builds it as a hierarchical block, so they fail in Verilator and pass in the four-state simulator.
+- The two-state random start of the four-state simulator (a trial in its current release) is wired into the runner, but no test line uses it. `scb_random_init` with the bridge's flops started from two-state random values passed with seed 5 (440 s of processor time) and stopped on an internal fault of the simulator with seed 3, so the plane tests start from the simulator's four-state random register contents instead.
+- On a heavily loaded machine the four-state simulator twice reported an internal fault, started again and reached the runner's 900 s limit (`scb_small` seed 1, `scb_random_init` with the two-state start). Run again alone, `scb_small` passed.
+- The eviction, recall and write-back sink scenarios of the plane (`scb_tc_evict_*`, `scb_hf_recall*`, `scb_wb_sink`) pass in the four-state simulator, but their first Verilator build failed on an include path, fixed in this revision, so they had not run in Verilator and are listed in `dv/known_issues.list` for it.
+- A recall victim is a hint: while two victims wait, a third full-set answer names none, and the requester only retries. A forwarding entry that finds its line's set full polls again every 256 cycles, so a persistent requester of a line without a way can wait behind other requests that take the freed way first.
+- Tokens of a cluster write-back under another socket's persistent request go home and are forwarded from there by rule 5. Only capacity evictions send them straight to the requester.
 - A transient request whose `REQ_TIMEOUT` is shorter than the loaded read latency is broadcast again while its tokens are on their way, and the home serves the read twice. The second token goes home from the requester.
-- Token cache eviction and home filter recall are not built. A full set is retried by the tracker, dropped by the engine and answered with a retry by the home-snoop path, so a footprint above the way limit stops completing. A forwarding entry that finds a local line's set full retries at every poll, and nothing starts a recall.
-- Verilator builds the eight-bridge plane hierarchically, one parameter-free bridge `plane_scb` compiled once for the eight instances (about 2,000 s of processor time in CI). Every plane test there runs its traffic but then stops on the control unit's assertion `a_apb_setup_then_access`, because the testbench's APB task can start a setup phase in the timestep of a rising edge, which a separately built bridge sees at that edge. The plane tests are therefore listed as failing in Verilator. Starting the setup phase at a falling edge should cure it, but was not run in both simulators before this revision.
-- A clean-clone run of `.ci/run` took 29 minutes for `make test` on eight otherwise idle cores (about 224 minutes of processor time: 106 in Verilator builds, 61 in the four-state plane runs, 35 in the Verilator plane runs), plus the mutants, whose equivalence proof of M22 alone takes about 30 minutes, against the aim of about ten. On two cores that is about two hours, at the limit. The largest single costs are the Verilator builds of the plane (33 processor minutes) and of the error-path testbench (17), whose C++ holds every tag bank, link port and tracker and engine entry once per instance.
+- CI takes far longer than the aim of about ten minutes on eight cores. In a clean-clone rehearsal of this revision on the otherwise idle eight-core machine, `make test` had run for over 30 minutes before the Verilator build of the error-path testbench (three bridges, tag arrays flat so that the error tests can reach them) had finished, because its front end and one generated C++ file each run on a single core for about 15 minutes. The plane's build is the next longest. The earlier measured run of `make test` took 214 processor-minutes, about 35 of which were saved since by the mutant proof by miter (M22 from over 30 minutes to 43 s), seeds after the first in one simulator and the shared Verilator run-time library, while the eviction, recall, error and link tests added about as much again. On two cores that is near the 120-minute limit. Further cuts (a hierarchical link agent in the error testbench with the backdoor moved, merged directed plane scenarios, fewer plane runs) are not made.
 - The three request sinks deliver at most 3.0 requests a cycle and the engine intake took 2.54 a cycle in its unit test, against about 3.2 in the budget (design review row A-1 stays open).
 - A local-line request that can take no tokens holds a request-engine entry for one acquire and release, because the engine does not look local lines up before it allocates. This keeps the home's link-to-mesh traversal at 22 cycles.
-- A request to a line of a fenced token cache set is answered with `MRSP_ERROR` by the tracker, where the specification asks for completion with poison (`errors_tc_double` fails). Tokens that reach the home for a line of a fenced home filter set are dropped.
-- A port held down by a fatal receive error is treated as absent by its router, but the peer's port, held in STOP after its own link error (0x06 or 0x07), is not, so the peer's packer staging for that port can fill and hold broadcasts on its other ports. Packets of a faulted port's staging queues stay there until the next link-up. A link that software leaves disabled while the others carry traffic holds broadcasts the same way.
 - Kicks of token arrival leave when the home filter answers the acquire, not when the release is answered, so an engine acquire can overtake the release and then waits up to 256 cycles for its next poll. A forward that finds nothing to send (an owner token without a responsible copy, a snoop without data) relies on the table's re-send every 128 cycles. Repeated actions merge only into the eight reserved entries, so while those are full an action takes a transient entry.
 - The plane reference model allows the bridge's table 100 cycles of lag behind the link pins in its marked-entry and rule 6 checks, and skips its check of the local home's data for reads that reach the home within 100 cycles of the owner token's return. A bridge read without the owner token may pass a dirty write still inside token arrival, whose data the engine drops, but a read sent after the line became write-pending would be hidden in that window too. The lowest-socket-first activation order is followed by the model but not checked from the pins.
-- `tsy_trk_miss.sv` holds about 920 lines, over the house limit of about 600 lines of logic per module file.
-- The plane tests start from the random register contents that the simulator runner gives every run, not from the two-state random start of the bridge's flops alone.
+- Several modules exceed the house limit of about 600 lines per file: `tsy_trk_miss.sv` (about 880 lines), `tsy_trk_miss_entry.sv` (about 860) and `tsy_trk_miss_evict.sv` (about 720), each with comments and declarations included.
+- The full-size eviction test of one bridge (`tb_scb_smoke`) is not written, because a single bridge has no link peer to take tokens from. Evictions and recalls are tested in the plane at its 4,096-line arrays, forced into single sets.
+- Several link errors of one code on one port in one cycle add one to the record's count, and token arrival reports one code 0x10 a cycle.
 - The local home model does not keep the data of a snoop data answer for later reads, which the specification allows, so that path is not exercised.
 - Finite response and writeback credits are not covered by any protocol model, so the case where the two classes wait on each other through redirected tokens is settled in the specification but not checked.
 - The message models cover one line with two active sockets and a bystander, and three contending sockets only in the persistent-table model. Slot limits, recalls and several clusters per socket are not modelled.
-- The request tracker misses 450 MHz by 391 ps alone and the whole instance by 568 ps (`make synth`, slow corner). Its 176-entry picks choose from the entries' state in the same cycle, and the free entry is chosen from the incoming mesh request in the same cycle. The APB read and a receive buffer credit output meet alone and miss only in the whole top, where synthesis relaxes the clock around the tracker.
+- The whole instance missed 450 MHz by 96 ps at 135207c (`make synth`, slow corner), on the link control register's paths to the packers, which now come from flops (c221d31). The recalls, the tracker's response injection and those flops have not been synthesized since, and the receive buffer's credit output still misses by 24 ps in the whole top (met alone).
 - `make synth` is not part of CI because one run takes about 23 minutes. The macro versions of the RAM wrappers in `syn/ram` have not been checked against the behavioural wrappers, and the macro Liberty files exist at the typical corner only.
-- Line and branch coverage, formal proofs in CI and place and route are not set up yet. The CXS port's bounded proof (`dv/formal/cxs/`, depth 36) is run by hand with SymbiYosys and is not part of CI.
-- Two mutants (M02, M10) are waived, because each flips a reset value that is never read and their equivalence proofs did not finish in 30 minutes.
-- Quiesce and the retry counter are wired at the top level but not tested there. The escalation counter is compared with the `OP_PACT` broadcasts at the end of every plane test, and the recall counter stays at zero until recalls exist.
+- Coverage and formal proofs are not in CI. `make coverage` (97.9% of lines and 97.2% of branches hit by the unit testbenches) costs about 61 processor-minutes, more than the CI run can carry, and the CXS port's bounded proof (`dv/formal/cxs/`, depth 36) is run by hand with SymbiYosys. Place and route is not set up.
+- Mutant M10 is waived, because it flips a value that is never read and its equivalence proof does not finish in 600 s.
 - `tsy_tcache` and `tsy_hfilter` list the shared bank pipeline in both file lists, so a build that takes both must name those files once.
