@@ -143,6 +143,7 @@ Each line is an open item with its reason. Tests listed in `dv/known_issues.list
 - The stored-word error tests (`errors_store_single`, `errors_hdr_double`, `errors_line_double`) flip a bit in the receive buffer's RAM by hierarchical reference, which cannot enter the link agent when Verilator builds it as a hierarchical block, so they fail in Verilator and pass in the four-state simulator.
 - The two-state random start of the four-state simulator (a trial in its current release) is wired into the runner, but no test line uses it. `scb_random_init` with the bridge's flops started from two-state random values passed with seed 5 (440 s of processor time) and stopped on an internal fault of the simulator with seed 3, so the plane tests start from the simulator's four-state random register contents instead.
 - On a heavily loaded machine the four-state simulator twice reported an internal fault, started again and reached the runner's 900 s limit (`scb_small` seed 1, `scb_random_init` with the two-state start). Run again alone, `scb_small` passed.
+- The error tests `errors_recalls`, `errors_quiesce`, `errors_tc_double` and `errors_counters` pass in the four-state simulator on this revision, but have not run in Verilator on its RTL, because that build of the error-path testbench takes over 30 minutes, so they are listed in `dv/known_issues.list` for Verilator.
 - A recall victim is a hint: while two victims wait, a third full-set answer names none, and the requester only retries. A forwarding entry that finds its line's set full polls again every 256 cycles, so a persistent requester of a line without a way can wait behind other requests that take the freed way first.
 - Tokens of a cluster write-back under another socket's persistent request go home and are forwarded from there by rule 5. Only capacity evictions send them straight to the requester.
 - A transient request whose `REQ_TIMEOUT` is shorter than the loaded read latency is broadcast again while its tokens are on their way, and the home serves the read twice. The second token goes home from the requester.
