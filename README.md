@@ -147,7 +147,7 @@ Each line is an open item with its reason. Tests listed in `dv/known_issues.list
 - A recall victim is a hint: while two victims wait, a third full-set answer names none, and the requester only retries. A forwarding entry that finds its line's set full polls again every 256 cycles, so a persistent requester of a line without a way can wait behind other requests that take the freed way first.
 - Tokens of a cluster write-back under another socket's persistent request go home and are forwarded from there by rule 5. Only capacity evictions send them straight to the requester.
 - A transient request whose `REQ_TIMEOUT` is shorter than the loaded read latency is broadcast again while its tokens are on their way, and the home serves the read twice. The second token goes home from the requester.
-- CI takes far longer than the aim of about ten minutes on eight cores. In a clean-clone rehearsal of this revision on the otherwise idle eight-core machine, `make test` had run for over 30 minutes before the Verilator build of the error-path testbench (three bridges, tag arrays flat so that the error tests can reach them) had finished, because its front end and one generated C++ file each run on a single core for about 15 minutes. The plane's build is the next longest. The earlier measured run of `make test` took 214 processor-minutes, about 35 of which were saved since by the mutant proof by miter (M22 from over 30 minutes to 43 s), seeds after the first in one simulator and the shared Verilator run-time library, while the eviction, recall, error and link tests added about as much again. On two cores that is near the 120-minute limit. Further cuts (a hierarchical link agent in the error testbench with the backdoor moved, merged directed plane scenarios, fewer plane runs) are not made.
+- CI takes far longer than the aim of about ten minutes on eight cores. In a clean-clone rehearsal of this revision on the otherwise idle eight-core machine, the Verilator build of the error-path testbench (three bridges, tag arrays flat so that the error tests can reach them) was still running after 50 minutes, mostly on a single core in its front end and in one generated C++ file, while every other test of `make test` had ended, so a CI run takes about an hour here. The plane's build is the next longest. The earlier measured run of `make test` took 214 processor-minutes, about 35 of which were saved since by the mutant proof by miter (M22 from over 30 minutes to 43 s), seeds after the first in one simulator and the shared Verilator run-time library, while the eviction, recall, error and link tests added about as much again. On two cores that is near the 120-minute limit. Further cuts (a hierarchical link agent in the error testbench with the backdoor moved, merged directed plane scenarios, fewer plane runs) are not made.
 - The three request sinks deliver at most 3.0 requests a cycle and the engine intake took 2.54 a cycle in its unit test, against about 3.2 in the budget (design review row A-1 stays open).
 - A local-line request that can take no tokens holds a request-engine entry for one acquire and release, because the engine does not look local lines up before it allocates. This keeps the home's link-to-mesh traversal at 22 cycles.
 - Kicks of token arrival leave when the home filter answers the acquire, not when the release is answered, so an engine acquire can overtake the release and then waits up to 256 cycles for its next poll. A forward that finds nothing to send (an owner token without a responsible copy, a snoop without data) relies on the table's re-send every 128 cycles. Repeated actions merge only into the eight reserved entries, so while those are full an action takes a transient entry.
