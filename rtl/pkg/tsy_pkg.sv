@@ -103,6 +103,7 @@ package tsy_pkg;
   localparam int unsigned CQ_W             = 3;
   localparam int unsigned NUM_LANES        = 3;
   localparam int unsigned LANE_W           = 2;
+  localparam int unsigned LANE_SINKS       = 2;
   localparam int unsigned NUM_DQ           = 2;
 
   // Header slots reserved per credit queue, and the shared pool. A reserve
