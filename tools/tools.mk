@@ -3,6 +3,10 @@
 # =============================================================================
 
 POPPY     ?= poppy
+
+# Simulators by kind, the names that test lists, results and the mutant table
+# use: the four-state event simulator and Verilator
+SIM_KINDS  = fourstate verilator
 GATESYN   ?= gatesyn
 VERILATOR ?= verilator
 SLANG     ?= slang
@@ -19,7 +23,7 @@ ELAB_RUN   = $(GATESYN) lint --rules chip --no-latches --top
 LINT_VERILATOR = $(VERILATOR) --lint-only -Wall -Wno-fatal --assert rtl/lint/verilator.vlt
 LINT_SLANG     = $(SLANG) --quiet --error-limit=50
 
-export SIM_RUN POPPY VERILATOR
+export SIM_RUN POPPY VERILATOR SIM_KINDS
 
 # Synthesis of one top: gatesyn under a memory cap, threads shared with others
 SYNTH_RUN       = tools/run_synth
