@@ -3,7 +3,7 @@
 # =============================================================================
 
 BUILD  ?= build
-SIMS   ?= poppy verilator
+SIMS   ?= $(SIM_KINDS)
 JOBS   ?= $(shell nproc)
 TESTS  ?= .
 
@@ -43,9 +43,9 @@ lint: | $(BUILD)
 test: | $(BUILD)
 	dv/bin/run_tests $(BUILD)/test "$(SIMS)" $(JOBS) "$(TESTS)"
 
-# One testbench: make sim TB=name SIM=poppy SEED=1
+# One testbench in one simulator: make sim TB=name SIM=fourstate
 sim: | $(BUILD)
-	dv/bin/run_tests $(BUILD)/sim "$(or $(SIM),poppy)" 1 "^$(TB)$$"
+	dv/bin/run_tests $(BUILD)/sim "$(or $(SIM),$(firstword $(SIM_KINDS)))" 1 "^$(TB)$$"
 
 # -----------------------------------------------------------------------------
 # Elaboration by the synthesis reader

@@ -97,7 +97,7 @@ def plusargs_for(info, sim):
     chosen = []
     for token in info["plusargs"]:
         prefix, _, rest = token.partition(":")
-        if prefix in ("poppy", "verilator"):
+        if prefix in ("fourstate", "verilator"):
             if prefix == sim:
                 chosen.append(rest)
         else:
@@ -147,7 +147,7 @@ def run_copy(key, test, sim, info, work, timeout, change=None):
             with open(target, "w") as handle:
                 handle.write("\n".join(lines))
         env = dict(os.environ, SIM_TIMEOUT=str(timeout), SIM_ERROR_LIMIT=str(ERROR_LIMIT),
-                   POPPY_THREADS="1", VERILATOR_BUILD_JOBS="1", SIM_RUN="tools/run_sim")
+                   FOURSTATE_THREADS="1", VERILATOR_BUILD_JOBS="1", SIM_RUN="tools/run_sim")
         start = time.time()
         subprocess.run(["tools/run_sim", sim, test, info["top"], info["filelist"], "out",
                         info["seed"]] + plusargs_for(info, sim), cwd=folder, env=env,
