@@ -19,7 +19,7 @@ SHIPPED = tsy_link_agent:rtl/tsy_link_agent.f \
           tsy_scb:rtl/scb.f
 
 
-.PHONY: all lint test elab synth model sim mutants coverage clean
+.PHONY: all lint test elab synth model sim mutants coverage formal clean
 
 all: lint test elab
 
@@ -92,6 +92,12 @@ coverage: | $(BUILD)
 	  dv/bin/run_tests $(BUILD)/coverage verilator $(JOBS) "$(TESTS)" || status=1; \
 	dv/bin/coverage_summary $(BUILD)/coverage/coverage | tee $(BUILD)/coverage/summary.txt || status=1; \
 	exit $$status
+
+# -----------------------------------------------------------------------------
+# Formal proofs: every task of dv/formal/*/*.sby, each under a wall-clock limit
+# -----------------------------------------------------------------------------
+formal: | $(BUILD)
+	dv/formal/run_formal $(BUILD)/formal $(JOBS)
 
 # -----------------------------------------------------------------------------
 # Protocol models, outside CI

@@ -7,6 +7,7 @@ GATESYN   ?= gatesyn
 VERILATOR ?= verilator
 SLANG     ?= slang
 RUMUR     ?= rumur
+SBY       ?= sby
 MODEL_CC  ?= cc
 
 # One test in one simulator, several seeds
@@ -19,7 +20,7 @@ ELAB_RUN   = $(GATESYN) lint --rules chip --no-latches --top
 LINT_VERILATOR = $(VERILATOR) --lint-only -Wall -Wno-fatal --assert rtl/lint/verilator.vlt
 LINT_SLANG     = $(SLANG) --quiet --error-limit=50
 
-export SIM_RUN POPPY VERILATOR
+export SIM_RUN POPPY VERILATOR SBY
 
 # Synthesis of one top: gatesyn under a memory cap, threads shared with others
 SYNTH_RUN       = tools/run_synth

@@ -113,6 +113,7 @@ make synth    # every unit and the full top at 450 MHz, slow corner (outside CI,
 make mutants  # the drawn one-line RTL faults, each applied to a copy and run against its test
 make coverage # the unit testbenches in Verilator with line and branch coverage per RTL folder (outside CI)
 make model    # the Murphi protocol models (outside CI; needs the rumur package)
+make formal   # every proof task of dv/formal, each under a wall-clock limit, with a pass/fail summary
 ```
 
 CI runs `.ci/run`, which calls `make lint` beside `make test`, then `make mutants` and `make elab`, with the parallelism taken from the core count. On an eight-core machine with nothing else running, a clean-clone run of `make test` took 29 minutes for 649 seed runs (about 224 minutes of processor time, most of it Verilator builds and plane runs). Since then the first seed of every test runs in both simulators and its further seeds in one, the Verilator builds start longest first, and the mutant equivalence proofs run on a miter of the faulted module, so `make mutants` takes about 4 processor minutes. A clean-clone rehearsal of this revision was cut short by a full disk and a second one is described in the known issues. Short-running testbenches compile at -O0 and long-running ones at -O1, and the eight-bridge plane is built hierarchically (section 1.6 of `doc/test_plan.rst`). The tools, their versions and their command lines are described in `tools/README.rst`.
