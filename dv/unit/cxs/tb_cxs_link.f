@@ -3,3 +3,5 @@
 dv/unit/cxs/tb_cxs_delay.sv
 dv/unit/cxs/tb_cxs_monitor.sv
 dv/unit/cxs/tb_cxs_link.sv
+dv/unit/cxs/tb_cxs_props.sv
+dv/unit/cxs/tb_cxs_bind.sv
