@@ -1,7 +1,9 @@
 # =============================================================================
-# cxs_port.sby : bounded proof of the CXS port rules
+# cxs_port.sby : CXS port rules, bounded to 28 cycles
 # =============================================================================
-# Run from this folder: sby -f cxs_port.sby (tasks bmc and cover).
+# abc pdr proved every rule but the two parity rules unbounded within 10
+# minutes on a loaded machine, too long for CI, so the proof stays bounded.
+# Depth 36 also passes and takes about twice the processor time of depth 28.
 
 [tasks]
 bmc
@@ -9,7 +11,7 @@ cover
 
 [options]
 bmc: mode bmc
-bmc: depth 36
+bmc: depth 28
 cover: mode cover
 cover: depth 30
 multiclock off

@@ -242,11 +242,10 @@ module tb_rxbuf_props
 
   always_comb begin
     if (rst_ni) begin
-      k_drained_after_traffic : cover (drained && (consumed_q[CQ_RSP] != '0)
-                                       && (consumed_q[NUM_CQ+RXB_HDR_BANKS+DQ_RSP] != '0));
       k_two_ends : cover (ext_end[0].valid && ext_end[1].valid);
       k_discard : cover ((hdr_free_mask != '0) && (hdr_taken != '0));
-      k_line_freed : cover (line_free_mask != '0);
+      k_owed : cover (owed != '0);
+      k_pop : cover ((pkt_valid_o & pkt_pop_i) != '0);
     end
   end
 
