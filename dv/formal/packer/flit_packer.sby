@@ -1,9 +1,10 @@
 # =============================================================================
 # flit_packer.sby : flit packer framing and peer credits, bounded
 # =============================================================================
-# Bounded at 10 cycles: the first flit leaves in cycle 6, a carried line ends
-# in cycle 7 and a shared pool runs dry in cycle 8. PDR did not close the
-# proof within three minutes, and cycle 10 alone took over a minute.
+# Bounded at 9 cycles: the first flit leaves in cycle 6, two ends share a flit
+# in cycle 7, and a carried line ends and a shared pool runs dry in cycle 8.
+# PDR did not close the proof within three minutes, and the tenth cycle alone
+# took about two processor-minutes.
 # Line contents are cut at the builder, where they take no part in framing.
 
 [tasks]
@@ -12,9 +13,9 @@ cover
 
 [options]
 bmc: mode bmc
-bmc: depth 10
+bmc: depth 9
 cover: mode cover
-cover: depth 10
+cover: depth 9
 multiclock off
 
 [engines]
