@@ -2204,3 +2204,88 @@ wall-clock time on the shared machine, and a passing run takes 16 to 19
 seconds of processor time. Verilator stops at the first error, so its
 failing runs end before the four-state simulator's, with the same first
 finding.
+
+============================================================================
+8 Formal Proofs
+============================================================================
+
+8.2 Flit packer and tag bank
+----------------------------
+
+The flit packer and the tag bank pipeline each have a harness in
+``dv/formal/packer/`` and ``dv/formal/tagbank/``, run by ``make formal``
+with SymbiYosys and the yices solver. Each file has a ``bmc`` task and a
+``cover`` task, and a cover point that is not reached fails its task. The
+same properties run as concurrent assertions in the unit testbenches, in
+checkers bound into ``tsy_flit_packer`` (``dv/unit/packer/``) and into every
+``tsy_tag_bank`` (``dv/unit/tcache/``). In a proof they are immediate
+assertions on the checker's state, because Yosys takes no implication.
+
+The packer harness drives a router that holds each offer until it is taken
+and gives each queue its own class, and a peer that announces its credits
+once per link enable and returns only credits it holds. Every other input is
+free, the link enable included. Line contents are cut at the flit builder,
+since framing and credits never depend on them. The tag bank harness sets
+two sets, two ways, two requesters with two responses each, two-bit tags and
+two-bit fields, all by parameters of ``tsy_tag_bank``. Every requester names
+an agent. Its RAM wrapper is replaced by a model that may flip one bit of
+every word it reads, so that correction, write-back and replay are reached.
+The model of a line and of a way follows one line and one way chosen freely
+in the reset cycle, which stands for every line and way.
+
+The properties are listed below.
+
+=====================  ===========================================================
+Property               Statement
+=====================  ===========================================================
+``p_frame``            Every flit sent marks, in chunk order, exactly the ends
+                       due to it: the end of a carried line in the chunk where
+                       it started, then the end of each header-only packet in
+                       its own chunk. No start comes before a carried end, only
+                       the last start holds a line, and the counts of starts
+                       and ends are at most two.
+``p_no_gap``           While a packet is open, the port is never left without a
+                       flit when it is ready.
+``p_class_known``      Every packet sent belongs to a credit queue or is a
+                       link-control packet, and none of a class is sent before
+                       the peer's link-up packet.
+``p_credits``          Class credits never go below zero: the packets the peer
+                       holds never exceed 128 per header bank, and the headers
+                       and lines over each class reserve fit the shared pools.
+``p_line_order``       Every operation on a line gets the answer that the
+                       earlier completed operations on that line give, with the
+                       way, state, agent and fields they wrote. This holds
+                       across the stage-5 bypass and after a replay.
+``p_way_binding``      A way is bound to at most one agent. An allocation takes
+                       a free way, an acquire takes an unbound one, and only
+                       the bound agent writes or releases it.
+=====================  ===========================================================
+
+Both proofs are bounded, with the depths and times below. The abc ``pdr``
+engine did not close either proof within three minutes, and the next cycle
+past each depth took one to three processor-minutes. The depths were chosen
+so that each property has been exercised: in the packer the first flit
+leaves in cycle 6, two ends share a flit in cycle 7, and a carried line ends
+and a shared pool runs dry in cycle 8. In the tag bank the first operation
+completes in cycle 9, a bypassed hit in cycle 10, a set-full answer in cycle
+11 and a replayed operation on a written line in cycle 15. Times are
+processor seconds of the ``make formal`` run on the shared machine.
+
+========================  ==========  =====  =======  ===========  =============
+File                      Task        Mode   Depth    Result       Time (s)
+========================  ==========  =====  =======  ===========  =============
+``flit_packer.sby``       ``bmc``     bmc    9        Pass         46
+``flit_packer.sby``       ``cover``   cover  9        All reached  18
+``tag_bank.sby``          ``bmc``     bmc    16       Pass         76
+``tag_bank.sby``          ``cover``   cover  16       All reached  64
+========================  ==========  =====  =======  ===========  =============
+
+The four tasks take about 204 processor seconds, over the 150 planned for
+them. The proofs depend on these boundaries. The tag bank harness reads the
+stage-4 operation (``t4_op_q``) and the stage-5 registers (``t5_valid_q``,
+``t5_rsp_valid_q``, ``t5_rsp_q``, ``t5_set_q``, ``t5_tag_q``), names the
+RAM instances ``g_way[w].u_ram`` to drive their upsets, and does not read
+``tsy_tag_array``. The packer harness names the builder's ``line`` and
+``line_error`` nets for its cut, and otherwise uses the ports of
+``tsy_flit_packer``. Two-bit read upsets, which fence a set, are not in the
+proof, and the model of a set stops at its first poison answer.
