@@ -80,7 +80,8 @@ module tb_tag_bank_check
     bit    ok;
     line_t line;
     present     = lines.exists(key);
-    line        = present ? lines[key] : '{default: '0};
+    line        = '{way: '0, state: TST_INVALID, agent: '0, fields: '0};
+    if (present) line = lines[key];
     bound_match = present && (line.agent.kind != AGK_NONE) && (line.agent == done_op_agent_q);
     shows       = 1'b0;
     ok          = 1'b1;
@@ -151,7 +152,8 @@ module tb_tag_bank_check
     bit   live;
     way_t way;
     live = ways.exists(key);
-    way  = live ? ways[key] : '{default: '0};
+    way  = '{tag: '0, bound: 1'b0, agent: '0};
+    if (live) way = ways[key];
     unique case (done_status_i)
       TRS_ALLOCATED: return !live;
       TRS_ACQUIRED: return live && !way.bound && (way.tag == done_tag_i);
