@@ -7,4 +7,5 @@ rtl/coh/tcache/tsy_tcache.sv
 rtl/coh/ptable/tsy_ptable_pkg.sv
 rtl/coh/common/tsy_coh_pkg.sv
 -f rtl/arrival.f
+dv/unit/arrival/tsy_token_arrival_cover.sv
 dv/unit/arrival/tb_arrival.sv

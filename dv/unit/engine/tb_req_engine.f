@@ -13,4 +13,5 @@ rtl/coh/engine/tsy_req_engine_entries.sv
 rtl/coh/engine/tsy_req_engine_answers.sv
 rtl/coh/engine/tsy_req_engine_forward.sv
 rtl/coh/engine/tsy_req_engine.sv
+dv/unit/engine/tsy_req_engine_cover.sv
 dv/unit/engine/tb_req_engine.sv
