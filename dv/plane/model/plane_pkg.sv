@@ -204,6 +204,9 @@ package plane_pkg;
     longint unsigned recall_cycle;
     int unsigned     home_writes;
 
+    // Response packets of the line in flight to each socket
+    int unsigned     responses_to [NUM_SOCKETS];
+
     function new(logic [LINE_ADDR_W-1:0] addr);
       for (int s = 0; s < NUM_SOCKETS; s++) begin
         held[s]       = 0;
@@ -212,6 +215,7 @@ package plane_pkg;
         pdeacts[s]    = 0;
         clean_inv[s]  = 0;
         asking[s]     = 0;
+        responses_to[s] = 0;
         for (int c = 0; c < NUM_CLUSTERS; c++) begin
           copy[s][c] = MST_I;
         end
@@ -241,6 +245,56 @@ package plane_pkg;
 
   localparam int unsigned BCAST_PACT   = 0;
   localparam int unsigned BCAST_PDEACT = 1;
+
+  // Cover points of the reference model, as named in the test plan and in
+  // dv/cover_points.list
+  localparam int unsigned NUM_COVER_POINTS = 36;
+  localparam string COVER_NAMES[NUM_COVER_POINTS] = '{
+      "cp_tokens_owner_dirty",
+      "cp_tokens_owner_clean",
+      "cp_tokens_shared_data",
+      "cp_tokens_without_data",
+      "cp_tokens_writeback",
+      "cp_tokens_last_token",
+      "cp_grant_sc",
+      "cp_grant_so",
+      "cp_grant_uc",
+      "cp_grant_ud",
+      "cp_clean_unique_kept",
+      "cp_home_shared",
+      "cp_home_unique",
+      "cp_home_data",
+      "cp_home_retry",
+      "cp_request_gets",
+      "cp_request_getm",
+      "cp_store_remote",
+      "cp_store_home",
+      "cp_persistent_active",
+      "cp_persistent_two_active",
+      "cp_persistent_read",
+      "cp_persistent_write",
+      "cp_persistent_marked",
+      "cp_tokens_to_persistent",
+      "cp_queued_at_deact",
+      "cp_split_at_escalation",
+      "cp_pact_over_response",
+      "cp_late_response",
+      "cp_tc_evict",
+      "cp_tc_evict_owner",
+      "cp_recall",
+      "cp_recall_dirty",
+      "cp_recall_under_persistent",
+      "cp_recall_transient_race",
+      "cp_recall_writeback"
+  };
+
+  // The cover group is left to the four-state simulator, because with a
+  // covergroup declared Verilator 5.052 no longer finds std::mailbox
+`ifndef VERILATOR
+  covergroup plane_cover with function sample (int unsigned index);
+    coverpoint index {bins point[] = {[0 : NUM_COVER_POINTS - 1]};}
+  endgroup
+`endif
 
   class plane_ref_model;
 
@@ -281,8 +335,13 @@ package plane_pkg;
     logic [LINE_ADDR_W-1:0] write_line [NUM_SOCKETS][256];
     bit              write_open    [NUM_SOCKETS][256];
 
-    // Cover points, counted by name and reported at the end
+    // Cover points, counted by name and sampled into the cover group by
+    // their place in COVER_NAMES
     int unsigned     cover_count [string];
+    int unsigned     cover_index [string];
+`ifndef VERILATOR
+    plane_cover      cover_group;
+`endif
 
     // Statistics
     longint unsigned packets_seen;
@@ -291,6 +350,9 @@ package plane_pkg;
     longint unsigned escalations;
 
     function new();
+`ifndef VERILATOR
+      cover_group = new();
+`endif
       declare_cover();
       wait_bound  = 8000;
       check_bound = 0;
@@ -321,37 +383,27 @@ package plane_pkg;
     endfunction
 
     function void hit(string name);
-      if (cover_count.exists(name)) begin
-        cover_count[name]++;
-      end else begin
-        cover_count[name] = 1;
+      if (!cover_index.exists(name)) begin
+        fail(SRC_REF, $sformatf("cover point %s is not declared", name));
+        return;
       end
+      cover_count[name]++;
+`ifndef VERILATOR
+      cover_group.sample(cover_index[name]);
+`endif
     endfunction
 
-    // Every cover point named in the test plan, zero until hit
     function void declare_cover();
-      string names [$];
-      names = '{"cp_tokens_owner_dirty", "cp_tokens_owner_clean", "cp_tokens_shared_data",
-                "cp_tokens_without_data", "cp_tokens_writeback", "cp_tokens_last_token",
-                "cp_grant_sc", "cp_grant_so", "cp_grant_uc", "cp_grant_ud", "cp_clean_unique_kept",
-                "cp_home_shared", "cp_home_unique", "cp_home_data", "cp_home_retry",
-                "cp_request_gets", "cp_request_getm", "cp_persistent_active",
-                "cp_persistent_two_active", "cp_store_remote", "cp_store_home",
-                "cp_persistent_read", "cp_persistent_write", "cp_persistent_marked",
-                "cp_tokens_to_persistent", "cp_late_response", "cp_queued_at_deact",
-                "cp_split_at_escalation", "cp_tc_evict", "cp_tc_evict_owner", "cp_recall",
-                "cp_recall_dirty", "cp_recall_under_persistent", "cp_recall_transient_race",
-                "cp_recall_writeback"};
-      foreach (names[i]) begin
-        if (!cover_count.exists(names[i])) begin
-          cover_count[names[i]] = 0;
-        end
+      foreach (COVER_NAMES[i]) begin
+        cover_index[COVER_NAMES[i]] = i;
+        cover_count[COVER_NAMES[i]] = 0;
       end
     endfunction
 
-    function void report_cover();
-      foreach (cover_count[name]) begin
-        $display("cover %s %0d", name, cover_count[name]);
+    // One line a point, read by the coverage summary of the run
+    function void report_cover(string bench);
+      foreach (COVER_NAMES[i]) begin
+        $display("COVER %s %0d %s", COVER_NAMES[i], cover_count[COVER_NAMES[i]], bench);
       end
     endfunction
 
@@ -541,6 +593,9 @@ package plane_pkg;
                         hdr.addr, socket, marker));
         hit("cp_persistent_active");
         hit(hdr.pwrite ? "cp_persistent_write" : "cp_persistent_read");
+        if (slot != PT_RECALL_SLOT && line.responses_to[socket] > 0) begin
+          hit("cp_pact_over_response");
+        end
         if (line.held[socket] > 0 && line.held[socket] < NUM_TOKENS) begin
           for (int t = 0; t < NUM_SOCKETS; t++) begin
             if (t != int'(socket) && t != int'(home_of(hdr.addr)) && line.held[t] > 0) begin
@@ -684,6 +739,9 @@ package plane_pkg;
             end
             line.held[socket] -= hdr.tokens;
             line.flight       += hdr.tokens;
+            if (hdr.cls == CLS_RSP) begin
+              line.responses_to[hdr.dst]++;
+            end
             if (line.held[socket] == 0) begin
               for (int c = 0; c < NUM_CLUSTERS; c++) begin
                 check(line.copy[socket][c] == MST_I, SRC_REF,
@@ -695,6 +753,9 @@ package plane_pkg;
           end else if (!outbound && socket == hdr.dst) begin
             line.clean_inv[socket] = 0;
             line.asking[socket]    = 0;
+            if (hdr.cls == CLS_RSP && line.responses_to[socket] > 0) begin
+              line.responses_to[socket]--;
+            end
             if (socket == home_of(hdr.addr) && line.recall_active) begin
               if (hdr.cls == CLS_WB) hit("cp_recall_writeback");
               if (hdr.owner && hdr.dirty) hit("cp_recall_dirty");

@@ -264,9 +264,7 @@ module tb_plane_model;
     $display("test %s seed %0d: %0d cycles, %0d loads, %0d stores, %0d cluster snoops, %0d home retries, %0d packets, %0d transactions, longest wait %0d",
              test_name, seed, cycle, loads, stores, snoops, retries, bridge.packets,
              bridge.transactions, ref_model.longest_wait);
-    if ($test$plusargs("cover")) begin
-      ref_model.report_cover();
-    end
+    ref_model.report_cover("tb_plane_model");
     if (expect_fault) begin
       $display("planted fault %s applied %0d times, seen %0d times by the reference model and %0d by the agents",
                fault_name, bridge.faults_applied, ref_detections, agent_detections);

@@ -1604,9 +1604,7 @@ module tb_plane_top #(
       $display("socket %0d: %0d cluster requests completed (%0d through the bridge), %0d escalations", s,
                ref_model.completed[s], ref_model.completed_bridge[s], ref_model.escalated[s]);
     end
-    if ($test$plusargs("cover")) begin
-      ref_model.report_cover();
-    end
+    ref_model.report_cover("tb_plane_top");
     if (error_count != 0) begin
       report_failure();
     end
