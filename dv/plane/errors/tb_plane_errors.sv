@@ -199,18 +199,19 @@ module tb_plane_errors #(
   int unsigned fault_count  [NUM_LINKS];
   bit          arrive_check [NUM_LINKS];
 
-  // Backdoor request: flip bits of way 0 of one set
-  int          flip_tc_inst;
-  int          flip_hf_inst;
+  // Backdoor requests, held until the flip is done: flip bits of way 0 of
+  // one tag set, or of the next header or line stored on a port
+  logic        tc_flip       [NUM_INST];
+  logic        hf_flip       [NUM_INST];
+  logic        rx_flip       [NUM_INST];
+  wire  [31:0] rx_flip_count [NUM_INST];
   int unsigned flip_bank;
   int unsigned flip_set;
   int unsigned flip_mask;
-
-  // Backdoor request: flip bits of the next header or line stored on a port
-  int          flip_rx_inst;
   int unsigned flip_rx_port;
   bit          flip_rx_line;
-  int unsigned flip_rx_done;
+  int          flip_rx_inst;
+  int unsigned flip_rx_base;
 
   // Check bits inverted at the bridge inputs
   logic [NUM_PORTS-1:0] crdgnt_flip    [NUM_INST];
@@ -303,7 +304,16 @@ module tb_plane_errors #(
       .pstrb_i               (pstrb[i]),
       .pready_o              (pready[i]),
       .prdata_o              (prdata[i]),
-      .pslverr_o             (pslverr[i])
+      .pslverr_o             (pslverr[i]),
+      .tc_flip_i             (tc_flip[i]),
+      .hf_flip_i             (hf_flip[i]),
+      .tag_flip_bank_i       (flip_bank),
+      .tag_flip_set_i        (flip_set),
+      .rx_flip_i             (rx_flip[i]),
+      .rx_flip_port_i        (flip_rx_port),
+      .rx_flip_line_i        (flip_rx_line),
+      .flip_mask_i           (flip_mask),
+      .rx_flip_count_o       (rx_flip_count[i])
     );
 
     always @(posedge clk) begin
@@ -330,82 +340,6 @@ module tb_plane_errors #(
         check(irq[i] === 1'b0, SRC_TB, $sformatf("socket %0d: irq_o high with IRQ_ENABLE clear", S));
       end
     end
-
-    // -------------------------------------------------------------------------
-    // Backdoor faults in the tag arrays
-    // -------------------------------------------------------------------------
-
-    // The RAM wrappers hold one word per set and way. The flip is written at
-    // a rising edge while no access of that set is in flight, so the next
-    // read of the set finds the double error.
-    for (genvar b = 0; b < TC_BANKS; b++) begin : g_tc_flip
-      always @(posedge clk) begin
-        if (flip_tc_inst == i && flip_bank == b) begin
-          u_bridge.u_scb.u_scb.u_tcache.u_array.g_bank[b].u_bank.g_way[0].u_ram.memory_q[flip_set] ^= flip_mask;
-          flip_tc_inst = -1;
-        end
-      end
-    end
-
-    for (genvar b = 0; b < HF_BANKS; b++) begin : g_hf_flip
-      always @(posedge clk) begin
-        if (flip_hf_inst == i && flip_bank == b) begin
-          u_bridge.u_scb.u_scb.u_hfilter.u_array.g_bank[b].u_bank.g_way[0].u_ram.memory_q[flip_set] ^= flip_mask;
-          flip_hf_inst = -1;
-        end
-      end
-    end
-
-    // The receive buffer stores a packet some cycles before its head is
-    // read. The word is caught at the edge that writes it and flipped at the
-    // falling edge after, so it never races the write or a read. Verilator
-    // builds the link agent as a hierarchical block, which a reference
-    // cannot enter, so the stored-word tests run in Poppy only.
-`ifndef VERILATOR
-    for (genvar d = 0; d < NUM_PORTS; d++) begin : g_rx_flip
-      for (genvar b = 0; b < RXB_HDR_BANKS; b++) begin : g_hdr
-        int unsigned slot;
-        bit          due = 1'b0;
-
-        always @(posedge clk) begin
-          if (flip_rx_inst == i && flip_rx_port == d && !flip_rx_line &&
-              u_bridge.u_scb.u_scb.u_link_agent.g_port[d].u_rx_buffer.g_bank[b].u_store.u_ram.write_en_i === 1'b1) begin
-            slot         = u_bridge.u_scb.u_scb.u_link_agent.g_port[d].u_rx_buffer.g_bank[b].u_store.u_ram.write_addr_i;
-            due          = 1'b1;
-            flip_rx_inst = -1;
-          end
-        end
-
-        always @(negedge clk) begin
-          if (due) begin
-            u_bridge.u_scb.u_scb.u_link_agent.g_port[d].u_rx_buffer.g_bank[b].u_store.u_ram.memory_q[slot] ^= flip_mask;
-            due = 1'b0;
-            flip_rx_done++;
-          end
-        end
-      end
-
-      int unsigned line_slot;
-      bit          line_due = 1'b0;
-
-      always @(posedge clk) begin
-        if (flip_rx_inst == i && flip_rx_port == d && flip_rx_line &&
-            u_bridge.u_scb.u_scb.u_link_agent.g_port[d].u_rx_buffer.u_line_store.u_ram.write_en_i === 1'b1) begin
-          line_slot    = u_bridge.u_scb.u_scb.u_link_agent.g_port[d].u_rx_buffer.u_line_store.u_ram.write_addr_i;
-          line_due     = 1'b1;
-          flip_rx_inst = -1;
-        end
-      end
-
-      always @(negedge clk) begin
-        if (line_due) begin
-          u_bridge.u_scb.u_scb.u_link_agent.g_port[d].u_rx_buffer.u_line_store.u_ram.memory_q[line_slot] ^= flip_mask;
-          line_due = 1'b0;
-          flip_rx_done++;
-        end
-      end
-    end
-`endif
   end
 
   // ===========================================================================
@@ -630,15 +564,20 @@ module tb_plane_errors #(
       credit_hold[i]    = 1'b0;
       crdgnt_flip[i]    = '0;
       activereq_flip[i] = '0;
+      tc_flip[i]        = 1'b0;
+      hf_flip[i]        = 1'b0;
+      rx_flip[i]        = 1'b0;
       for (int d = 0; d < NUM_PORTS; d++) begin
         flits_sent[i][d] = 0;
         bytes_sent[i][d] = 0;
       end
     end
-    flip_tc_inst = -1;
-    flip_hf_inst = -1;
-    flip_rx_inst = -1;
-    flip_rx_done = 0;
+    flip_bank    = 0;
+    flip_set     = 0;
+    flip_rx_port = 0;
+    flip_rx_line = 1'b0;
+    flip_rx_inst = 0;
+    flip_rx_base = 0;
     flip_mask    = DOUBLE_FLIP;
   endfunction
 
@@ -1369,10 +1308,11 @@ module tb_plane_errors #(
     int unsigned set;
     enable_irq(0);
     tc_location(probe_line, bank, set);
-    flip_bank    = bank;
-    flip_set     = set;
-    flip_tc_inst = inst_of(0);
+    flip_bank           = bank;
+    flip_set            = set;
+    tc_flip[inst_of(0)] = 1'b1;
     repeat (2) @(posedge clk);
+    tc_flip[inst_of(0)] = 1'b0;
     foreach (lost_lines[n]) begin
       poisoned_read(0, lost_lines[n]);
       if (n == 0) begin
@@ -1415,10 +1355,11 @@ module tb_plane_errors #(
     int unsigned set;
     enable_irq(1);
     hf_location(probe_line, bank, set);
-    flip_bank    = bank;
-    flip_set     = set;
-    flip_hf_inst = inst_of(1);
+    flip_bank           = bank;
+    flip_set            = set;
+    hf_flip[inst_of(1)] = 1'b1;
     repeat (2) @(posedge clk);
+    hf_flip[inst_of(1)] = 1'b0;
     foreach (lost_lines[n]) begin
       fenced_home_snoop(1, lost_lines[n]);
       if (n == 0) begin
@@ -1681,22 +1622,24 @@ module tb_plane_errors #(
   // ===========================================================================
 
   task automatic arm_rx_flip(int unsigned s, int unsigned d, bit line, int unsigned mask);
-    flip_mask    = mask;
-    flip_rx_port = d;
-    flip_rx_line = line;
-    flip_rx_done = 0;
-    flip_rx_inst = inst_of(s);
+    flip_mask             = mask;
+    flip_rx_port          = d;
+    flip_rx_line          = line;
+    flip_rx_inst          = inst_of(s);
+    flip_rx_base          = rx_flip_count[flip_rx_inst];
+    rx_flip[flip_rx_inst] = 1'b1;
   endtask
 
   task automatic wait_rx_flip(int unsigned limit);
     int unsigned waited;
     waited = 0;
-    while (flip_rx_done == 0 && waited < limit) begin
+    while (rx_flip_count[flip_rx_inst] == flip_rx_base && waited < limit) begin
       @(posedge clk);
       waited++;
     end
-    flip_rx_inst = -1;
-    check(flip_rx_done == 1, SRC_TB, $sformatf("%0d stored words flipped, expected 1", flip_rx_done));
+    rx_flip[flip_rx_inst] = 1'b0;
+    check(rx_flip_count[flip_rx_inst] - flip_rx_base == 1, SRC_TB,
+          $sformatf("%0d stored words flipped, expected 1", rx_flip_count[flip_rx_inst] - flip_rx_base));
   endtask
 
   function automatic record_t store_record(int unsigned record, int unsigned code, bit fatal, int unsigned port);
@@ -1787,11 +1730,13 @@ module tb_plane_errors #(
     flip_bank = bank;
     flip_set  = set;
     if (filter) begin
-      flip_hf_inst = i;
+      hf_flip[i] = 1'b1;
     end else begin
-      flip_tc_inst = i;
+      tc_flip[i] = 1'b1;
     end
     repeat (2) @(posedge clk);
+    hf_flip[i] = 1'b0;
+    tc_flip[i] = 1'b0;
     probe_clean_read(0, probe_line);
     repeat (RECORD_DELAY) @(posedge clk);
     expected            = link_record(CODE_TAG_SINGLE, 1'b0, 0);

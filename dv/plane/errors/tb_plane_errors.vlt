@@ -4,9 +4,6 @@
 
 `verilator_config
 
-// The large coherence and link units are built once and shared by the three
-// bridges. The tag arrays stay flat, because the testbench flips bits in
-// their RAM wrappers by hierarchical reference.
-hier_block -module "tsy_req_tracker"
-hier_block -module "tsy_req_engine"
-hier_block -module "tsy_link_agent"
+// The bridge is built once, as for the plane, and shared by the three
+// instances. The backdoor of the stored words sits inside the block.
+hier_block -module "plane_scb"

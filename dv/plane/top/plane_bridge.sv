@@ -55,7 +55,17 @@ module plane_bridge
   input  logic [3:0]                              pstrb_i,
   output logic                                    pready_o,
   output logic [31:0]                             prdata_o,
-  output logic                                    pslverr_o
+  output logic                                    pslverr_o,
+
+  input  logic                                    tc_flip_i,
+  input  logic                                    hf_flip_i,
+  input  logic [31:0]                             tag_flip_bank_i,
+  input  logic [31:0]                             tag_flip_set_i,
+  input  logic                                    rx_flip_i,
+  input  logic [31:0]                             rx_flip_port_i,
+  input  logic                                    rx_flip_line_i,
+  input  logic [31:0]                             flip_mask_i,
+  output logic [31:0]                             rx_flip_count_o
 );
 
   // Kept out of line, so the simulator builds the bridge once for all
@@ -157,7 +167,16 @@ module plane_bridge
     .pprot_i               (3'b000),
     .pready_o              (pready_o),
     .prdata_o              (prdata_o),
-    .pslverr_o             (pslverr_o)
+    .pslverr_o             (pslverr_o),
+    .tc_flip_i             (tc_flip_i),
+    .hf_flip_i             (hf_flip_i),
+    .tag_flip_bank_i       (tag_flip_bank_i),
+    .tag_flip_set_i        (tag_flip_set_i),
+    .rx_flip_i             (rx_flip_i),
+    .rx_flip_port_i        (rx_flip_port_i),
+    .rx_flip_line_i        (rx_flip_line_i),
+    .flip_mask_i           (flip_mask_i),
+    .rx_flip_count_o       (rx_flip_count_o)
   );
 
 endmodule

@@ -90,7 +90,18 @@ module plane_scb
     input  logic [           2:0] pprot_i,
     output logic                  pready_o,
     output logic [APB_DATA_W-1:0] prdata_o,
-    output logic                  pslverr_o
+    output logic                  pslverr_o,
+
+    // Backdoor of the error tests, tied low elsewhere
+    input  logic        tc_flip_i,
+    input  logic        hf_flip_i,
+    input  logic [31:0] tag_flip_bank_i,
+    input  logic [31:0] tag_flip_set_i,
+    input  logic        rx_flip_i,
+    input  logic [31:0] rx_flip_port_i,
+    input  logic        rx_flip_line_i,
+    input  logic [31:0] flip_mask_i,
+    output logic [31:0] rx_flip_count_o
 );
 
   // No parameters, so the simulator can build it once for all eight bridges
@@ -168,5 +179,117 @@ module plane_scb
       .prdata_o             (prdata_o),
       .pslverr_o            (pslverr_o)
   );
+
+  // ===========================================================================
+  // Backdoor faults in the stored words
+  // ===========================================================================
+
+  // The backdoor sits inside the wrapper, because the simulator builds the
+  // wrapper apart from the testbench and a reference from outside cannot
+  // reach into it. A request is a level that flips one word, once, until it
+  // is lowered again.
+  logic tc_flip_taken;
+  logic hf_flip_taken;
+  logic tc_flip_due;
+  logic hf_flip_due;
+
+  assign tc_flip_due = tc_flip_i === 1'b1 && tc_flip_taken === 1'b0;
+  assign hf_flip_due = hf_flip_i === 1'b1 && hf_flip_taken === 1'b0;
+
+  always @(posedge clk_i) begin
+    tc_flip_taken <= tc_flip_i === 1'b1;
+    hf_flip_taken <= hf_flip_i === 1'b1;
+  end
+
+  // Tag arrays: way 0 of one set, written at a rising edge while no access
+  // of that set is in flight, so the next read of the set finds the error
+  for (genvar b = 0; b < TC_BANKS; b++) begin : g_tc_flip
+    always @(posedge clk_i) begin
+      if (tc_flip_due && tag_flip_bank_i == b) begin
+        u_scb.u_tcache.u_array.g_bank[b].u_bank.g_way[0].u_ram.memory_q[tag_flip_set_i] ^= flip_mask_i;
+      end
+    end
+  end
+
+  for (genvar b = 0; b < HF_BANKS; b++) begin : g_hf_flip
+    always @(posedge clk_i) begin
+      if (hf_flip_due && tag_flip_bank_i == b) begin
+        u_scb.u_hfilter.u_array.g_bank[b].u_bank.g_way[0].u_ram.memory_q[tag_flip_set_i] ^= flip_mask_i;
+      end
+    end
+  end
+
+  // Receive buffers: the next header or line stored on one port. The word
+  // is caught at the edge that writes it and flipped at the falling edge
+  // after, so it never races the write or a read.
+  localparam int unsigned RX_STORES = RXB_HDR_BANKS + 1;
+
+  logic [NUM_PORTS-1:0][RX_STORES-1:0]       rx_write;
+  logic [NUM_PORTS-1:0][RX_STORES-1:0][31:0] rx_write_slot;
+  logic                                      rx_flip_taken;
+  logic [31:0]                               rx_catch_count;
+  logic [31:0]                               rx_catch_port;
+  logic [31:0]                               rx_catch_store;
+  logic [31:0]                               rx_catch_slot;
+  logic                                      rx_due;
+
+  assign rx_due = rx_catch_count != rx_flip_count_o;
+
+  for (genvar d = 0; d < NUM_PORTS; d++) begin : g_rx_flip
+    for (genvar b = 0; b < RXB_HDR_BANKS; b++) begin : g_hdr
+      assign rx_write[d][b]      = u_scb.u_link_agent.g_port[d].u_rx_buffer.g_bank[b].u_store.u_ram.write_en_i;
+      assign rx_write_slot[d][b] = 32'(u_scb.u_link_agent.g_port[d].u_rx_buffer.g_bank[b].u_store.u_ram.write_addr_i);
+
+      always @(negedge clk_i) begin
+        if (rx_due && rx_catch_port == d && rx_catch_store == b) begin
+          u_scb.u_link_agent.g_port[d].u_rx_buffer.g_bank[b].u_store.u_ram.memory_q[rx_catch_slot] ^= flip_mask_i;
+        end
+      end
+    end
+
+    assign rx_write[d][RXB_HDR_BANKS]      = u_scb.u_link_agent.g_port[d].u_rx_buffer.u_line_store.u_ram.write_en_i;
+    assign rx_write_slot[d][RXB_HDR_BANKS] =
+        32'(u_scb.u_link_agent.g_port[d].u_rx_buffer.u_line_store.u_ram.write_addr_i);
+
+    always @(negedge clk_i) begin
+      if (rx_due && rx_catch_port == d && rx_catch_store == RXB_HDR_BANKS) begin
+        u_scb.u_link_agent.g_port[d].u_rx_buffer.u_line_store.u_ram.memory_q[rx_catch_slot] ^= flip_mask_i;
+      end
+    end
+  end
+
+  // Catch the first header bank written at the edge, or the line store
+  always @(posedge clk_i) begin
+    bit found;
+    found = 1'b0;
+    if (rst_ni !== 1'b1) begin
+      rx_flip_taken  <= 1'b0;
+      rx_catch_count <= '0;
+    end else if (rx_flip_i !== 1'b1) begin
+      rx_flip_taken <= 1'b0;
+    end else if (rx_flip_taken === 1'b0 && rx_flip_port_i < NUM_PORTS) begin
+      for (int unsigned store = 0; store < RX_STORES; store++) begin
+        if (!found && rx_write[rx_flip_port_i][store] === 1'b1 &&
+            (store == RXB_HDR_BANKS) == rx_flip_line_i) begin
+          found = 1'b1;
+          rx_catch_port  <= rx_flip_port_i;
+          rx_catch_store <= store;
+          rx_catch_slot  <= rx_write_slot[rx_flip_port_i][store];
+        end
+      end
+      if (found) begin
+        rx_flip_taken  <= 1'b1;
+        rx_catch_count <= rx_catch_count + 1;
+      end
+    end
+  end
+
+  always @(negedge clk_i) begin
+    if (rst_ni !== 1'b1) begin
+      rx_flip_count_o <= '0;
+    end else begin
+      rx_flip_count_o <= rx_catch_count;
+    end
+  end
 
 endmodule

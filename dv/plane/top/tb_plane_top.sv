@@ -197,7 +197,16 @@ module tb_plane_top #(
       .pstrb_i               (pstrb[s]),
       .pready_o              (pready[s]),
       .prdata_o              (prdata[s]),
-      .pslverr_o             (pslverr[s])
+      .pslverr_o             (pslverr[s]),
+      .tc_flip_i             (1'b0),
+      .hf_flip_i             (1'b0),
+      .tag_flip_bank_i       ('0),
+      .tag_flip_set_i        ('0),
+      .rx_flip_i             (1'b0),
+      .rx_flip_port_i        ('0),
+      .rx_flip_line_i        (1'b0),
+      .flip_mask_i           ('0),
+      .rx_flip_count_o       ()
     );
 
     // Mesh flits at the bridge pins

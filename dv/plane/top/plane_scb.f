@@ -1,0 +1,2 @@
+-f rtl/scb.f
+dv/plane/top/plane_scb.sv
