@@ -2204,3 +2204,198 @@ wall-clock time on the shared machine, and a passing run takes 16 to 19
 seconds of processor time. Verilator stops at the first error, so its
 failing runs end before the four-state simulator's, with the same first
 finding.
+
+============================================================================
+8 Formal Proofs
+============================================================================
+
+``make formal`` runs every task of every ``dv/formal/*/*.sby`` with
+SymbiYosys through ``dv/formal/run_formal``, ``JOBS`` tasks at once, each
+under a wall-clock limit of ``FORMAL_LIMIT`` seconds (600 by default). A
+task passes only when SymbiYosys reports PASS. A failed, undecided or
+timed-out task, a folder without a ``.sby`` file and a missing tool all fail
+the run, which ends with the line ``formal: N passed, M failed``. Tasks
+listed in ``dv/formal/known_issues.list`` may fail without failing the run,
+and a listed task that passes is reported. A new folder under ``dv/formal/``
+is picked up without any change to the runner.
+
+The proof tool takes immediate assertions and clocked assertions of one
+expression, so every proved property is written in one of these forms. A
+clocked assertion is sampled at a clock edge and judged in the step after,
+so a bounded task of depth N checks it on cycles 0 to N-2, and an immediate
+assertion on cycles 0 to N-1. The CXS port's proof uses immediate
+assertions, the persistent table's and the receive buffer's clocked ones.
+The same properties are written as concurrent SVA in checker modules that
+are bound into the unit testbenches, where they run in both simulators:
+under ``FORMAL`` a checker gives the proof form, otherwise the simulation
+form. Rules of the environment (offers held until taken, legal persistent
+messages, credit returns no larger than owed) are assumptions in a proof and
+assertions in simulation. Expected values come from shadow models in the
+checkers, written from the unit's rules alone.
+
+The files are listed below.
+
+======================================  =====================================
+File                                    Contents
+======================================  =====================================
+``dv/formal/run_formal``                Runner, limits, summary and known
+                                        issues
+``dv/formal/cxs/``                      CXS port against a legal peer
+``dv/formal/ptable/``                   Persistent table harness, sized
+                                        small
+``dv/formal/rxbuf/``                    Receive buffer fed by a sender within
+                                        its credits, RAM proof model
+``dv/unit/cxs/tb_cxs_props.sv``         CXS port rules as concurrent SVA
+``dv/unit/ptable/tb_ptable_props.sv``   Shadow table and table properties,
+                                        both forms
+``dv/unit/rxbuf/tb_rxbuf_props.sv``     Slot and credit accounting, both
+                                        forms
+======================================  =====================================
+
+8.1 CXS port
+------------
+
+``fv_cxs_port`` drives one ``tsy_cxs_port`` from a legal peer whose REQ
+check bit may lag by one cycle, with free flits and a software model that
+holds the link disabled for four cycles at least. It checks the rules of the
+CXS handshake, credits and check bits on both directions, that a legal peer
+never causes a parity or sequence error, and that the states follow the
+handshake wires. ``tb_cxs_props`` states the port-side rules on the pins of
+every port of ``tb_cxs_link``. The rules that need a legal peer (no parity
+or sequence error, no grant to a falling REQ, no flit into a full landing
+buffer) stay in the proof only, because the testbench injects those faults.
+
+Task ``bmc`` is bounded to 28 cycles (cycles 0 to 27 checked) and task
+``cover`` reaches every cover point within 30. The depth was 36 when the
+proof was run by hand, and depth 36 passes on this revision too (151 s of
+processor time), but it costs about twice depth 28, beyond the share of the
+formal run that the CXS port can take. ``abc pdr`` proved every rule but the
+two parity rules (``a_tx_datachk``, ``a_rx_clean_flit``) without a bound, in
+ten minutes on the loaded machine, which is too long for CI, so the proof
+stays bounded.
+
+8.2 Persistent table
+--------------------
+
+``fv_ptable`` drives ``tsy_ptable`` with two sockets that send (own socket 1
+and remote socket 0), two lines (addresses 0 and 1), action and broadcast
+queues of two entries and a re-send period of 2. Every message, lookup,
+query and ready is free within the rules of the environment: a socket
+activates a free slot, a miss slot only on a line that no other miss slot of
+the same socket holds, a remote deactivate names the line of its entry, and
+offers hold until taken. One lookup port is checked, because the five are
+copies of one generate body. ``tb_ptable_props`` keeps a shadow table
+updated at every accepted message and checks the properties below.
+
+=============================  ============================================
+Property                       Statement
+=============================  ============================================
+``one_active_per_line``        No two entries of the active set name one
+                               line.
+``active_lowest``              The active set equals the valid entry of the
+                               lowest socket, then lowest slot, of every
+                               line in the shadow table, one stage late.
+``lookup_lowest``              A lookup answers three cycles later with that
+                               entry, seeing every update accepted before
+                               it.
+``action_lowest``              An update sends an action exactly when the
+                               active entry of its line changes, naming the
+                               new one. A re-send names another socket's
+                               active entry.
+``marked_after_deactivate``    The marked bits equal the shadow's, where a
+                               deactivate marks every other valid entry of
+                               its line. A query answers with them.
+``update_order``               The table's valid bits, lines and kinds
+                               equal the shadow's one cycle late, so no
+                               deactivate overtakes its activate, the bypass
+                               of a deactivate right behind its activate
+                               included.
+``inject_order``               Own broadcasts leave in the order accepted,
+                               a deactivate with the line of its entry.
+=============================  ============================================
+
+Task ``bmc`` is bounded to 10 cycles, so its properties are checked on
+cycles 0 to 8. Task ``cover`` reaches, within 11 cycles, a deactivate right
+behind its activate (cycle 4), an active entry moving from one socket to the
+other (5), a lookup hit (6), a mark on a valid entry (8), a query that finds
+a mark (10) and a re-send (10). A query after a mark and a re-send lie past
+the bounded proof, and only the simulation checks them. A table that never
+marks, planted in a copy of the RTL, failed ``marked_after_deactivate`` at
+depth 10 and passed at depth 9. Each step past 10 roughly
+doubles the solver's time. Sockets 2 to 7 send nothing, so their entries
+stay free, and no line address differs above bit 0.
+
+8.3 Receive buffer
+------------------
+
+``fv_rxbuf`` drives the full-size ``tsy_rx_buffer`` with flits built from
+free choices: up to two starts a flit in ascending chunks, 16-byte packets
+of every class and 80-byte response and writeback packets that straddle into
+the next flit, link-control packets, ENDERROR on any end, and free pops and
+credit returns. The sender holds two header credits per queue, three per
+bank and two per data queue, and sends only within them. The link stays
+enabled and carries no parity error. In ``fv_ram_1r1w.sv`` the RAM returns a
+free word every cycle, the same one in every RAM of the buffer, so a stored
+header may come back uncorrectable and its packet is dropped.
+``tb_rxbuf_props`` follows every header and line slot from allocation to
+release, and every header, bank and data credit from the packet end that
+consumed it to its return.
+
+=============================  ============================================
+Property                       Statement
+=============================  ============================================
+``slot_taken_free``            A slot is allocated only while free.
+``slot_freed_once``            A slot is released only while in use, the
+                               release of a packet discarded in the cycle it
+                               is stored included.
+``slot_lists``                 Each store's free list is full exactly when
+                               none of its slots is in use.
+``credit_once``                Per credit queue, bank and data queue, the
+                               credits owed plus those returned never exceed
+                               those consumed, so no credit is returned
+                               twice and none to a queue with nothing
+                               outstanding.
+``slot_none_lost``             After eight cycles with no flit, no head and
+                               no open packet, every slot is free.
+``credit_none_lost``           At the same point the credits owed plus those
+                               returned equal those consumed.
+=============================  ============================================
+
+Task ``bmc`` is bounded to 8 cycles, so its properties are checked on cycles
+0 to 6. Within them a packet lands, is stored or discarded at its end (cycle
+3), is read and may be dropped, and reaches its head and is popped (cycle 6
+and later). ``slot_none_lost`` and ``credit_none_lost`` need eight quiet
+cycles after the last packet, which lie beyond the bound, so they are not
+proved. They are checked in simulation, where the drained state held in 40
+cycles of one ``rxbuf_dual`` run (seed 1). The link enable and fatal errors
+are not covered by the proof. Reserved credits are the sender's. The receive
+buffer returns every credit to the queue, bank and data queue that spent it,
+which simulation checks once the buffer has drained (``credit_none_lost``),
+and the sender's use of its reserve before the shared pool belongs to the
+packer's proof.
+
+8.4 Results today
+-----------------
+
+The results of one ``make formal JOBS=2`` on this revision are listed
+below. They were taken on a shared machine under a load average of about 40
+on eight cores, where processor times run longer than on an idle machine.
+
+========================  =====  =====  ======  ========  =============
+Task                      Mode   Depth  Result  Wall (s)  Processor (s)
+========================  =====  =====  ======  ========  =============
+``cxs/cxs_port_bmc``      bmc    28     Pass    229       88
+``cxs/cxs_port_cover``    cover  30     Pass    53        19
+``ptable/ptable_bmc``     bmc    10     Pass    109       53
+``ptable/ptable_cover``   cover  11     Pass    36        13
+``rxbuf/rxbuf_bmc``       bmc    8      Pass    113       42
+``rxbuf/rxbuf_cover``     cover  7      Pass    123       65
+========================  =====  =====  ======  ========  =============
+
+The six tasks took 280 s of processor time, more than the 150 s share that
+these three units were given of the five processor-minutes of the whole
+formal run. No proof is complete (unbounded), and none found a fault in the
+RTL. The simulation forms passed in every ``ptable_*``, ``rxbuf_*`` and
+``cxs_*`` test in both simulators (``make test SIMS=poppy`` and ``make test
+SIMS=verilator`` with ``TESTS='^ptable_|^rxbuf_|^cxs_'``), and a fault
+planted in a copy of each checker fired in the four-state simulator.
