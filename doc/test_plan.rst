@@ -2269,19 +2269,22 @@ leaves in cycle 6, two ends share a flit in cycle 7, and a carried line ends
 and a shared pool runs dry in cycle 8. In the tag bank the first operation
 completes in cycle 9, a bypassed hit in cycle 10, a set-full answer in cycle
 11 and a replayed operation on a written line in cycle 15. Times are
-processor seconds of the ``make formal`` run on the shared machine.
+processor seconds of SymbiYosys runs of each file from a build folder, on the
+shared machine with a load average near 40.
 
 ========================  ==========  =====  =======  ===========  =============
 File                      Task        Mode   Depth    Result       Time (s)
 ========================  ==========  =====  =======  ===========  =============
-``flit_packer.sby``       ``bmc``     bmc    9        Pass         46
-``flit_packer.sby``       ``cover``   cover  9        All reached  18
-``tag_bank.sby``          ``bmc``     bmc    16       Pass         76
-``tag_bank.sby``          ``cover``   cover  16       All reached  64
+``flit_packer.sby``       ``bmc``     bmc    9        Pass         48
+``flit_packer.sby``       ``cover``   cover  9        All reached  19
+``tag_bank.sby``          ``bmc``     bmc    16       Pass         16
+``tag_bank.sby``          ``cover``   cover  16       All reached  4
 ========================  ==========  =====  =======  ===========  =============
 
-The four tasks take about 204 processor seconds, over the 150 planned for
-them. The proofs depend on these boundaries. The tag bank harness reads the
+The four tasks took 87 processor seconds together, against 150 planned for
+them. An earlier run of the same tag bank tasks measured 76 and 64 seconds,
+so the times vary by several times with the load. The proofs depend on these
+boundaries. The tag bank harness reads the
 stage-4 operation (``t4_op_q``) and the stage-5 registers (``t5_valid_q``,
 ``t5_rsp_valid_q``, ``t5_rsp_q``, ``t5_set_q``, ``t5_tag_q``), names the
 RAM instances ``g_way[w].u_ram`` to drive their upsets, and does not read
