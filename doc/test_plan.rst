@@ -2272,16 +2272,17 @@ completes in cycle 9, a bypassed hit in cycle 10, a set-full answer in cycle
 processor seconds of SymbiYosys runs of each file from a build folder, on the
 shared machine with a load average near 40.
 
-========================  ==========  =====  =======  ===========  =============
-File                      Task        Mode   Depth    Result       Time (s)
-========================  ==========  =====  =======  ===========  =============
-``flit_packer.sby``       ``bmc``     bmc    9        Pass         48
-``flit_packer.sby``       ``cover``   cover  9        All reached  19
-``tag_bank.sby``          ``bmc``     bmc    16       Pass         16
-``tag_bank.sby``          ``cover``   cover  16       All reached  4
-========================  ==========  =====  =======  ===========  =============
+=============================  =========  =====  =====  ===========  ========
+File                           Task       Mode   Depth  Result       Time (s)
+=============================  =========  =====  =====  ===========  ========
+``flit_packer.sby``            ``bmc``    bmc    9      Pass         48
+``flit_packer.sby``            ``cover``  cover  9      All reached  19
+``tag_bank.sby``               ``bmc``    bmc    16     Pass         16
+``tag_bank.sby``               ``cover``  cover  16     All reached  4
+``tag_bank_double_upset.sby``  ``bmc``    bmc    16     Fail (15)    10
+=============================  =========  =====  =====  ===========  ========
 
-The four tasks took 87 processor seconds together, against 150 planned for
+The four tasks that pass took 87 processor seconds together, against 150 planned for
 them. An earlier run of the same tag bank tasks measured 76 and 64 seconds,
 so the times vary by several times with the load. The proofs depend on these
 boundaries. The tag bank harness reads the
@@ -2290,5 +2291,16 @@ stage-4 operation (``t4_op_q``) and the stage-5 registers (``t5_valid_q``,
 RAM instances ``g_way[w].u_ram`` to drive their upsets, and does not read
 ``tsy_tag_array``. The packer harness names the builder's ``line`` and
 ``line_error`` nets for its cut, and otherwise uses the ports of
-``tsy_flit_packer``. Two-bit read upsets, which fence a set, are not in the
-proof, and the model of a set stops at its first poison answer.
+``tsy_flit_packer``.
+
+``tag_bank_double_upset.sby`` runs the same tag bank harness with read upsets
+of up to two bits, which the bank must answer by fencing the set, and the
+model of a set stops at its first poison answer. It fails ``p_line_order``
+in cycle 15 (10 processor seconds) and is a known issue. In the trace, line 3
+of set 0 is allocated in way 1 in cycle 11. An acquire of that line then
+reads way 0 with a two-bit upset, whose raw compare also hits, so stage 3
+selects way 0. In cycle 13 a write of line 2 to way 0 is in stage 5, and its
+bypass clears both the hit and the uncorrected flag of way 0 in stage 4. The
+set is not fenced, the hit in way 1 is lost, and the acquire is answered
+``TRS_SET_BUSY`` in cycle 14 where ``TRS_BUSY`` is due. With a free way in
+the set, the same sequence would allocate the line a second time.
