@@ -1,7 +1,8 @@
 # =============================================================================
-# Makefile : lint, test, elab, synth and model targets
+# Makefile : lint, test, coverage, formal, elab, synth and model targets
 # =============================================================================
 
+SHELL  := /bin/bash
 BUILD  ?= build
 SIMS   ?= $(SIM_KINDS)
 JOBS   ?= $(shell nproc)
@@ -85,13 +86,13 @@ mutants: | $(BUILD)
 	dv/mutants/run_mutants.py $(BUILD)/mutants $(JOBS)
 
 # -----------------------------------------------------------------------------
-# Line and branch coverage of the unit testbenches in Verilator, outside CI
+# Line, branch and cover point coverage of the make test run
 # -----------------------------------------------------------------------------
+# Every Verilator build of make test records coverage, so this target only
+# merges and checks what the test runs wrote.
 coverage: | $(BUILD)
-	@status=0; VERILATOR_COVERAGE=1 TEST_LISTS='dv/unit/*/tests.list' \
-	  dv/bin/run_tests $(BUILD)/coverage verilator $(JOBS) "$(TESTS)" || status=1; \
-	dv/bin/coverage_summary $(BUILD)/coverage/coverage | tee $(BUILD)/coverage/summary.txt || status=1; \
-	exit $$status
+	dv/bin/coverage_summary $(BUILD)/test --jobs $(JOBS) | tee $(BUILD)/coverage.txt; \
+	  exit $${PIPESTATUS[0]}
 
 # -----------------------------------------------------------------------------
 # Formal proofs: every task of dv/formal/*/*.sby, each under a wall-clock limit
