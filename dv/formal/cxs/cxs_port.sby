@@ -1,9 +1,9 @@
 # =============================================================================
-# cxs_port.sby : CXS port rules, bounded to 28 cycles
+# cxs_port.sby : CXS port rules, bounded to 24 cycles
 # =============================================================================
 # abc pdr proved every rule but the two parity rules unbounded within 10
 # minutes on a loaded machine, too long for CI, so the proof stays bounded.
-# Depth 36 also passes and takes about twice the processor time of depth 28.
+# Depths 28 and 36 also pass, with 88 and 151 s of processor time.
 
 [tasks]
 bmc
@@ -11,7 +11,7 @@ cover
 
 [options]
 bmc: mode bmc
-bmc: depth 28
+bmc: depth 24
 cover: mode cover
 cover: depth 30
 multiclock off

@@ -19,7 +19,8 @@ cover: depth 7
 multiclock off
 
 [engines]
-smtbmc bitwuzla
+bmc: smtbmc bitwuzla
+cover: smtbmc yices
 
 [script]
 read_slang -D SYNTHESIS -D FORMAL -I . tsy_pkg.sv tsy_secded_pkg.sv tsy_fifo.sv tsy_rr_arb.sv tsy_secded_enc.sv tsy_secded_dec.sv fv_ram_1r1w.sv tsy_rxb_pkg.sv tsy_rxb_landing.sv tsy_rxb_extract.sv tsy_rxb_slot_store.sv tsy_rxb_commit.sv tsy_rxb_queues.sv tsy_rxb_heads.sv tsy_rxb_credits.sv tsy_rx_buffer.sv tb_rxbuf_props.sv tb_rxbuf_bind.sv fv_rxbuf.sv --top fv_rxbuf

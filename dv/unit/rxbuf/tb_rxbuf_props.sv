@@ -5,8 +5,8 @@
 // Bound into tsy_rx_buffer. Every header and line slot is followed from its
 // allocation to its release, and every class, bank and data credit from the
 // packet end that consumed it to its return. Each property is stated twice: as
-// concurrent SVA for the simulators, and under FORMAL as a clocked assertion
-// of one expression, the form the proof tool takes.
+// concurrent SVA for the simulators, and under FORMAL as an immediate
+// assertion, a form the proof tool takes.
 
 module tb_rxbuf_props
   import tsy_pkg::*;
@@ -227,18 +227,19 @@ module tb_rxbuf_props
 `ifdef FORMAL
 
   // ===========================================================================
-  // Proof forms, one expression each
+  // Proof forms, immediate so that a bound of N checks cycles 0 to N-1
   // ===========================================================================
 
-  f_slot_taken_free : assert property (@(posedge clk_i) !rst_ni || slots_taken_free);
-  f_slot_freed_once : assert property (@(posedge clk_i) !rst_ni || slots_freed_once);
-  f_slot_lists : assert property (@(posedge clk_i) !rst_ni || slots_listed);
-  f_slot_none_lost :
-  assert property (@(posedge clk_i) !rst_ni || !drained
-                   || ((hdr_used_q == '0) && (line_used_q == '0)));
-  f_credit_once : assert property (@(posedge clk_i) !rst_ni || stale_q || credits_bounded);
-  f_credit_none_lost :
-  assert property (@(posedge clk_i) !rst_ni || stale_q || !drained || credits_balanced);
+  always_comb begin
+    if (rst_ni) begin
+      f_slot_taken_free : assert (slots_taken_free);
+      f_slot_freed_once : assert (slots_freed_once);
+      f_slot_lists : assert (slots_listed);
+      f_slot_none_lost : assert (!drained || ((hdr_used_q == '0) && (line_used_q == '0)));
+      f_credit_once : assert (stale_q || credits_bounded);
+      f_credit_none_lost : assert (stale_q || !drained || credits_balanced);
+    end
+  end
 
   always_comb begin
     if (rst_ni) begin
