@@ -2223,8 +2223,8 @@ The proof tool takes immediate assertions and clocked assertions of one
 expression, so every proved property is written in one of these forms. A
 clocked assertion is sampled at a clock edge and judged in the step after,
 so a bounded task of depth N checks it on cycles 0 to N-2, and an immediate
-assertion on cycles 0 to N-1. The CXS port's proof uses immediate
-assertions, the persistent table's and the receive buffer's clocked ones.
+assertion on cycles 0 to N-1. The CXS port's and the receive buffer's
+proofs use immediate assertions, the persistent table's clocked ones.
 The same properties are written as concurrent SVA in checker modules that
 are bound into the unit testbenches, where they run in both simulators:
 under ``FORMAL`` a checker gives the proof form, otherwise the simulation
@@ -2265,14 +2265,15 @@ every port of ``tb_cxs_link``. The rules that need a legal peer (no parity
 or sequence error, no grant to a falling REQ, no flit into a full landing
 buffer) stay in the proof only, because the testbench injects those faults.
 
-Task ``bmc`` is bounded to 28 cycles (cycles 0 to 27 checked) and task
-``cover`` reaches every cover point within 30. The depth was 36 when the
-proof was run by hand, and depth 36 passes on this revision too (151 s of
-processor time), but it costs about twice depth 28, beyond the share of the
-formal run that the CXS port can take. ``abc pdr`` proved every rule but the
-two parity rules (``a_tx_datachk``, ``a_rx_clean_flit``) without a bound, in
-ten minutes on the loaded machine, which is too long for CI, so the proof
-stays bounded.
+Task ``bmc`` is bounded to 24 cycles (cycles 0 to 23 checked) and task
+``cover`` reaches every cover point within 30, a flit on each side by cycle
+16 and a receiver deactivating at cycle 18. The depth was 36 when the proof
+was run by hand. On this revision depth 36 passed with 151 s of processor
+time and depth 28 with 88 s, both more than the share of the formal run that
+the CXS port can take. ``abc pdr`` proved every rule but the two parity
+rules (``a_tx_datachk``, ``a_rx_clean_flit``) without a bound, in ten
+minutes on the loaded machine, which is too long for CI, so the proof stays
+bounded.
 
 8.2 Persistent table
 --------------------
@@ -2361,38 +2362,46 @@ Property                       Statement
                                returned equal those consumed.
 =============================  ============================================
 
-Task ``bmc`` is bounded to 8 cycles, so its properties are checked on cycles
-0 to 6. Within them a packet lands, is stored or discarded at its end (cycle
-3), is read and may be dropped, and reaches its head and is popped (cycle 6
-and later). ``slot_none_lost`` and ``credit_none_lost`` need eight quiet
-cycles after the last packet, which lie beyond the bound, so they are not
-proved. They are checked in simulation, where the drained state held in 40
-cycles of one ``rxbuf_dual`` run (seed 1). The link enable and fatal errors
-are not covered by the proof. Reserved credits are the sender's. The receive
-buffer returns every credit to the queue, bank and data queue that spent it,
-which simulation checks once the buffer has drained (``credit_none_lost``),
-and the sender's use of its reserve before the shared pool belongs to the
+Task ``cover`` reaches, within 7 cycles, two packet ends in one flit and a
+packet discarded in the cycle it is stored (cycle 3), a credit owed (4) and
+a pop (6). Task ``bmc`` is bounded to 8 cycles, and its properties are
+checked on cycles 0 to 7. Within them a packet lands, is stored or discarded
+at its end (cycle 3), is read and may be dropped, reaches its head and is
+popped (cycle 6 and later), and owes its credits (cycle 7). Two faults
+planted in a copy of the RTL were found: a pop that releases its header slot
+in bank 0 whatever its bank failed ``slot_freed_once``, and a pop that owes
+its bank credit to bank 0 failed ``credit_once`` at cycle 7. With clocked
+assertions, which reach cycle 6 only, the second was missed.
+``slot_none_lost`` and ``credit_none_lost`` need eight quiet cycles after
+the last packet, which lie beyond the bound, so they are not proved. They
+are checked in simulation, where the drained state held in 40 cycles of one
+``rxbuf_dual`` run (seed 1). The link enable and fatal errors are not
+covered by the proof. Reserved credits are the sender's. The receive buffer
+returns every credit to the queue, bank and data queue that spent it, which
+simulation checks once the buffer has drained (``credit_none_lost``), and
+the sender's use of its reserve before the shared pool belongs to the
 packer's proof.
 
 8.4 Results today
 -----------------
 
 The results of one ``make formal JOBS=2`` on this revision are listed
-below. They were taken on a shared machine under a load average of about 40
-on eight cores, where processor times run longer than on an idle machine.
+below. They were taken on a shared machine under a load average of about 27
+on eight cores, where processor times run longer than on an idle machine,
+and the same task varied by up to a third between runs.
 
 ========================  =====  =====  ======  ========  =============
 Task                      Mode   Depth  Result  Wall (s)  Processor (s)
 ========================  =====  =====  ======  ========  =============
-``cxs/cxs_port_bmc``      bmc    28     Pass    229       88
-``cxs/cxs_port_cover``    cover  30     Pass    53        19
-``ptable/ptable_bmc``     bmc    10     Pass    109       53
-``ptable/ptable_cover``   cover  11     Pass    36        13
-``rxbuf/rxbuf_bmc``       bmc    8      Pass    113       42
-``rxbuf/rxbuf_cover``     cover  7      Pass    123       65
+``cxs/cxs_port_bmc``      bmc    24     Pass    180       71
+``cxs/cxs_port_cover``    cover  30     Pass    50        23
+``ptable/ptable_bmc``     bmc    10     Pass    170       73
+``ptable/ptable_cover``   cover  11     Pass    30        14
+``rxbuf/rxbuf_bmc``       bmc    8      Pass    133       89
+``rxbuf/rxbuf_cover``     cover  7      Pass    41        23
 ========================  =====  =====  ======  ========  =============
 
-The six tasks took 280 s of processor time, more than the 150 s share that
+The six tasks took 293 s of processor time, about twice the 150 s share that
 these three units were given of the five processor-minutes of the whole
 formal run. No proof is complete (unbounded), and none found a fault in the
 RTL. The simulation forms passed in every ``ptable_*``, ``rxbuf_*`` and
