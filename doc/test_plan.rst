@@ -534,40 +534,91 @@ add about 30 runs.
 1.7 Coverage
 ------------
 
-``make coverage`` builds the unit testbenches (``dv/unit/*/tests.list``) in
-Verilator with line coverage, runs every seed, merges the results and writes
-the hit lines and branches of every RTL folder to
-``BUILD/coverage/summary.txt``. A branch is an if, else or case arm, and
-an arm that several testbenches hold is counted once. The target is outside
-CI. Code that the testbench of another unit reaches is counted in its own
-folder as well.
+Every Verilator build of ``make test`` is made with line coverage and with
+the user coverage that counts ``cover property`` matches, and every
+Verilator run writes ``BUILD/test/coverage/NAME.sSEED.dat``. The Verilator
+runs of the unit and plane tests are therefore the coverage run. ``make
+coverage`` runs ``dv/bin/coverage_summary BUILD/test`` after them, which
+reads the coverage file of every Verilator run in ``BUILD/test/results`` and
+the log of every run of either simulator. Coverage files of runs that are
+not in the results, left by an earlier run, are not read.
 
-The summary of a ``make coverage`` run on commit 5801cbe with the branch count of commit
-b706c48 is listed below. All 265 unit runs passed, in 3,674 s of processor
-time. The RTL changes after 5801cbe are not in it.
+Lines and branches are counted over the files of ``rtl/scb.f``, which make
+up ``tsy_scb``, with one row for each RTL folder and one for the whole
+design. A line is a source line that a coverage point spans. A branch is an
+if, else, else-if or case arm, or an arm of the conditional operator, and
+two arms on one line are told apart by their column. A point that several
+testbenches, instances or parameter sets hold is counted once and is hit
+when any run hit it. Code of a unit that the testbench of another unit
+reaches is counted as well. Verilator places no coverage point in a
+continuous assignment or a package function, so a module made only of
+continuous assignments is not measured. Such modules are named as
+unmeasured in ``dv/coverage_exclusions.list``, and every exclusion of lines
+is written there with its reason.
 
-===================================  ===================  ===================
-RTL folder                           Lines hit            Branches hit
-===================================  ===================  ===================
-``coh/arrival``                      335 of 345 (97.1%)   243 of 254 (95.7%)
-``coh/common``                       382 of 384 (99.5%)   256 of 261 (98.1%)
-``coh/engine``                       522 of 522 (100%)    414 of 414 (100%)
-``coh/ptable``                       222 of 222 (100%)    183 of 183 (100%)
-``coh/tcache``                       2 of 2 (100%)        3 of 3 (100%)
-``coh/tracker``                      1,874 of 1,936       1,781 of 1,864
-                                     (96.8%)              (95.5%)
-``common``                           68 of 86 (79.1%)     59 of 59 (100%)
-``ctrl``                             280 of 280 (100%)    193 of 193 (100%)
-``cxs``                              220 of 225 (97.8%)   216 of 222 (97.3%)
-``link``                             28 of 30 (93.3%)     6 of 8 (75.0%)
-``link/packer``                      350 of 351 (99.7%)   263 of 267 (98.5%)
-``link/rxbuf``                       398 of 398 (100%)    270 of 270 (100%)
-``mesh``                             271 of 271 (100%)    166 of 166 (100%)
-``router``                           99 of 107 (92.5%)    71 of 78 (91.0%)
-Top (``rtl/tsy_scb.sv``)             25 of 25 (100%)      13 of 13 (100%)
-All                                  5,076 of 5,184       4,137 of 4,255
-                                     (97.9%)              (97.2%)
-===================================  ===================  ===================
+The summary prints the table of folders, the exclusions and the cover
+points of section 5, and exits with status 1 in the cases below.
+
+* Lines or branches of the whole design are below 90%.
+* The run left no coverage file, or a Verilator run that passed left none.
+* A line of a coverage file, a ``COVER`` line of a log, the cover point list
+  or the exclusion list cannot be parsed.
+* A module of ``rtl/scb.f`` has no coverage point and is not listed as
+  unmeasured, a module listed as unmeasured has points, or an exclusion
+  matches no point.
+* A listed cover point was never hit in the testbenches named for it, a
+  cover property of the list is in no coverage file, a testbench of the
+  model points has no log with ``COVER`` lines, or a ``COVER`` line names a
+  point that is not listed.
+
+The summary reads the files in four processes. On 300 copies of the
+coverage file of ``scb_smoke`` (one full-size ``tsy_scb``, 620 kB each) it
+took 8 s of wall-clock time and 4 s of processor time on the loaded
+machine, where ``verilator_coverage --write-info`` took 70 s for the same
+files.
+
+The unit tests below were run in Verilator on this revision with coverage
+on, as the test run will make them, each with every seed of its
+``tests.list`` line: 179 runs of the engine, tracker, home tracker, token
+arrival, persistent table, mesh interface and CXS port tests, and 61 runs of
+the FIFO, SECDED, router, receive buffer, flit packer, link-up and write-back
+merge tests, with ``scb_smoke`` seeds 1 to 3 from a build of the same RTL.
+They were run by ``dv/bin/run_tests``, the runner of ``make test``, with
+``VERILATOR_COVERAGE=1`` and with
+``--coverage-user`` added through ``VERILATOR``, because ``tools/run_sim``
+passes ``--coverage-line`` alone. Every run passed. The token cache, home
+filter and register testbenches (``tb_tcache``, ``tb_hfilter``,
+``tb_tcache_full``, ``tb_ctrl_regs``) were not built for it, and no plane
+test was built in Verilator, so the plane runs will add to these figures.
+The summary of these runs and of the twelve plane logs of section 5, read
+as one run, is listed below. It read 243 coverage files and 256 logs in
+2.4 s of wall-clock time, and passed. The figures are not those of the
+earlier summary, which counted the records of ``verilator_coverage
+--write-info``. That export gives a case or else-if arm as a branch only
+when its line holds another point, repeats an if arm on every line it spans
+that holds another point, and counts every cover property as a line.
+
+===================================  ========================  ========================
+RTL folder                           Lines hit                 Branches hit
+===================================  ========================  ========================
+``coh/arrival``                      339 of 349 (97.1%)        107 of 110 (97.3%)
+``coh/common``                       362 of 384 (94.3%)        103 of 114 (90.4%)
+``coh/engine``                       522 of 522 (100%)         213 of 213 (100%)
+``coh/hfilter``                      No points                 No points
+``coh/ptable``                       222 of 222 (100%)         79 of 79 (100%)
+``coh/tcache``                       2 of 2 (100%)             2 of 2 (100%)
+``coh/tracker``                      1,971 of 2,031 (97.0%)    875 of 913 (95.8%)
+``common``                           68 of 68 (100%)           33 of 33 (100%)
+``ctrl``                             257 of 281 (91.5%)        73 of 89 (82.0%)
+``cxs``                              220 of 221 (99.5%)        90 of 91 (98.9%)
+``link``                             35 of 37 (94.6%)          10 of 12 (83.3%)
+``link/packer``                      350 of 351 (99.7%)        129 of 132 (97.7%)
+``link/rxbuf``                       398 of 398 (100%)         111 of 111 (100%)
+``mesh``                             276 of 276 (100%)         74 of 74 (100%)
+``router``                           99 of 99 (100%)           35 of 35 (100%)
+Top (``rtl/tsy_scb.sv``)             25 of 25 (100%)           8 of 8 (100%)
+All                                  5,146 of 5,266 (97.7%)    1,942 of 2,016 (96.3%)
+===================================  ========================  ========================
 
 ============================================================================
 2 Readings of the Specification
@@ -1690,63 +1741,135 @@ the plane link models will provide.
 5 Cover Points
 ============================================================================
 
-The reference model counts the cover points below and prints them with
-``+cover``. Each must be hit by some registered test once the bridge RTL
-runs. The ideal bridge hits every counted point except those of persistent
-requests and late responses, because it never escalates or retries. Those
-marked planned need the RTL.
+Cover points come from two sources. The reference model counts the points
+that are seen at the ports of the plane, samples them into the cover group
+``plane_cover``, and prints one line a point at the end of every run of
+``tb_plane_model`` and ``tb_plane_top`` (``COVER NAME COUNT TESTBENCH``).
+The cover group is built by the four-state simulator only, because with a
+covergroup declared Verilator 5.052 no longer finds ``std::mailbox``, which
+the agents use. Points inside a unit are ``cover property`` statements,
+bound into the RTL by a cover file in the unit's testbench folder
+(``dv/unit/*/tsy_*_cover.sv``) or written in the RTL with ``TSY_COVER``.
+Verilator counts their matches in the coverage file of each run.
 
-==============================  ======================================  ========
-Cover point                     Covers                                  State
-==============================  ======================================  ========
-``cp_tokens_owner_dirty``       Owner token with dirty data             Counted
-``cp_tokens_owner_clean``       Owner token with clean data (R2-4)      Counted
-``cp_tokens_shared_data``       Non-owner token with data (rule 1)      Counted
-``cp_tokens_without_data``      Tokens without data                     Counted
-``cp_tokens_writeback``         Tokens on ``CLS_WB``                    Counted
-``cp_tokens_last_token``        A socket sends its last token           Counted
-``cp_grant_sc``                 Grant ``MST_SC``                        Counted
-``cp_grant_so``                 Grant ``MST_SO``                        Counted
-``cp_grant_uc``                 Grant ``MST_UC``                        Counted
-``cp_grant_ud``                 Grant ``MST_UD``                        Counted
-``cp_clean_unique_kept``        ``MRSP_COMP`` to a present copy         Counted
-``cp_home_shared``              Home snoop answered ``MST_SC``          Counted
-``cp_home_unique``              Home snoop answered ``MST_UC``          Counted
-``cp_home_data``                Home snoop answered with data           Counted
-``cp_home_retry``               Home snoop answered ``MRSP_RETRY``      Counted
-``cp_request_gets``             ``OP_GETS`` broadcast                   Counted
-``cp_request_getm``             ``OP_GETM`` broadcast                   Counted
-``cp_store_remote``             Store to a remote line                  Counted
-``cp_store_home``               Store to a local line                   Counted
-``cp_persistent_active``        ``OP_PACT`` sent                        Counted
-``cp_persistent_two_active``    Two persistent requests on one line     Counted
-``cp_persistent_read``          ``OP_PACT`` of a read                   Counted
-``cp_persistent_write``         ``OP_PACT`` of a write                  Counted
-``cp_persistent_marked``        An entry marked at a deactivation       Counted
-``cp_tokens_to_persistent``     Tokens reach an own active request      Counted
-``cp_queued_at_deact``          Request queued at a deactivation        Counted
-``cp_split_at_escalation``      Escalation with tokens split between    Counted
-                                two remote sockets
-``cp_deferred_request``         Request deferred behind a tracker       Planned
-``cp_engine_cancel``            Home snoop cancels an engine entry      Planned
-``cp_write_pending_retry``      Home snoop retried for write-pending    Planned
-``cp_late_response``            Tokens for a line with no tracker       Counted
-``cp_persistent_marking``       Activation waits for a marked entry     Planned
-``cp_tc_evict``                 Token cache eviction                    Counted
-``cp_tc_evict_owner``           Eviction with the owner token           Counted
-``cp_recall``                   Home filter recall                      Counted
-``cp_recall_dirty``             Dirty owner token home during its       Counted
-                                recall
-``cp_recall_under_persistent``  Recall while another socket's entry     Counted
-                                for the line is valid at the home
-``cp_recall_transient_race``    Transient request of the line sent      Counted
+``dv/cover_points.list`` names every point that the coverage summary checks
+(section 1.7), with its source and the testbenches whose runs count. The
+model's points count only in ``tb_plane_top``, because the ideal bridge of
+``tb_plane_model`` is not the RTL. The model points are listed below with
+their hits, and the number of runs that hit them, in the twelve plane runs
+given at the end of this section.
+
+==============================  ========================================  ======  ====
+Cover point                     Covers                                      Hits  Runs
+==============================  ========================================  ======  ====
+``cp_tokens_owner_dirty``       Owner token with dirty data                   50    12
+``cp_tokens_owner_clean``       Owner token with clean data (R2-4)           292    12
+``cp_tokens_shared_data``       Non-owner token with data (rule 1)           727    12
+``cp_tokens_without_data``      Tokens without data                          683    12
+``cp_tokens_writeback``         Tokens on ``CLS_WB``                         756    12
+``cp_tokens_last_token``        A socket sends its last token                857    12
+``cp_grant_sc``                 Grant ``MST_SC``                             766    12
+``cp_grant_so``                 Grant ``MST_SO``                              84     5
+``cp_grant_uc``                 Grant ``MST_UC``                              43    12
+``cp_grant_ud``                 Grant ``MST_UD``                              18     5
+``cp_clean_unique_kept``        ``MRSP_COMP`` to a present copy                1     1
+``cp_home_shared``              Home snoop answered ``MST_SC``                 6     2
+``cp_home_unique``              Home snoop answered ``MST_UC``                66    12
+``cp_home_data``                Home snoop answered with data                  5     4
+``cp_home_retry``               Home snoop answered ``MRSP_RETRY``            35     4
+``cp_request_gets``             ``OP_GETS`` broadcast                        897    12
+``cp_request_getm``             ``OP_GETM`` broadcast                         56    12
+``cp_store_remote``             Store to a remote line                        59    12
+``cp_store_home``               Store to a local line                          2     1
+``cp_persistent_active``        ``OP_PACT`` sent                             245    11
+``cp_persistent_two_active``    Two persistent requests on one line           92     7
+``cp_persistent_read``          ``OP_PACT`` of a read                        121    10
+``cp_persistent_write``         ``OP_PACT`` of a write                       124    10
+``cp_persistent_marked``        An entry marked at a deactivation              9     6
+``cp_tokens_to_persistent``     Tokens reach an own active request           119    11
+``cp_queued_at_deact``          Request queued at a deactivation               1     1
+``cp_split_at_escalation``      Escalation with tokens split between two      96     6
+                                remote sockets
+``cp_pact_over_response``       ``OP_PACT`` sent while a response of the      21     7
+                                line is in flight to the sender
+``cp_late_response``            Tokens for a line with no tracker             70     7
+``cp_tc_evict``                 Token cache eviction                           3     2
+``cp_tc_evict_owner``           Eviction with the owner token                  1     1
+``cp_recall``                   Home filter recall                           113     4
+``cp_recall_dirty``             Dirty owner token home during its recall      24     4
+``cp_recall_under_persistent``  Recall while another socket's entry for        1     1
+                                the line is valid at the home
+``cp_recall_transient_race``    Transient request of the line sent            11     2
                                 during its recall, or a recall sent
                                 while one is unanswered
-``cp_recall_writeback``         Recall meets an open write or a         Counted
+``cp_recall_writeback``         Recall meets an open write or a               18     2
                                 ``CLS_WB`` of its line
-``cp_credit_empty``             Each mesh channel out of credit         Planned
-``cp_activate_race``            Credits before ``CXSACTIVEACK``         Planned
-==============================  ======================================  ========
+==============================  ========================================  ======  ====
+
+The property points are listed below, with the unit testbench that holds
+each, and their hits (cycles in which the property matched, summed over
+the four channels for ``cp_credit_empty``) and runs in the Verilator unit
+runs of section 1.7.
+
+=============================  ======================================  ==================  ======  ====
+Cover point                    Covers                                  Testbench             Hits  Runs
+=============================  ======================================  ==================  ======  ====
+``cp_deferred_request``        An engine entry deferred on an acquire  ``tb_req_engine``       13     4
+                               answer that names a tracker
+``cp_engine_cancel``           A home snoop cancels a live engine      ``tb_req_engine``        6     2
+                               entry
+``cp_write_pending_retry``     A bound home snoop answered with a      ``tb_trk_home``       2747    29
+                               retry while the line's dirty data is
+                               written to memory
+``cp_persistent_marking``      A query finds a marked entry, so the    ``tb_ptable``        49779    19
+                               querying slot waits to activate
+``cp_ptable_two_on_line``      An activation of a line that another    ``tb_ptable``        17135    21
+                               valid entry holds
+``cp_tokens_no_tracker``       Remote tokens whose line has no         ``tb_arrival``         694    11
+                               tracker entry, sent home
+``cp_evict_to_persistent``     Eviction tokens sent to another         ``tb_req_tracker``       6     5
+                               socket's persistent request
+                               (``c_to_peer`` in the RTL)
+``cp_activate_race``           A credit received in ACTIVATE, before   ``tb_cxs_link``        650    13
+                               or with ``CXSACTIVEACK``
+                               (``c_tx_credit_in_activate`` in the
+                               RTL)
+``cp_credit_empty_req``,       A transmit channel (request, response,  ``tb_mesh_if``      282645    12
+``_rsp``, ``_dat``, ``_snp``   data, snoop) holding a flit with no
+                               credit left
+=============================  ======================================  ==================  ======  ====
+
+The corner cases of the requirements are covered by the points below.
+
+==============================================  ===============================
+Corner case                                     Cover points
+==============================================  ===============================
+Tokens arriving for a line with no tracker      ``cp_late_response``,
+                                                ``cp_tokens_no_tracker``
+A persistent request activating while a         ``cp_pact_over_response``,
+transient response is in flight                 ``cp_tokens_to_persistent``
+Two persistent requests on one line             ``cp_persistent_two_active``,
+                                                ``cp_ptable_two_on_line``
+An eviction of a line under an active           ``cp_evict_to_persistent``,
+persistent request                              ``cp_recall_under_persistent``
+Credits racing CXSACTIVEACK during ACTIVATE     ``cp_activate_race``
+==============================================  ===============================
+
+The model points were counted on this revision in twelve runs of
+``tb_plane_top`` in the four-state simulator, seed 1 each, made by
+``tools/run_sim`` one at a time on the loaded machine:
+``scb_persist_inflight``, ``scb_persist_late_tokens``,
+``scb_persist_two_sockets``, ``scb_persist_deferral``,
+``scb_persist_deact_queued``, ``scb_persist_read_write``,
+``scb_tc_evict_persist``, ``scb_hf_recall``, ``scb_hf_recall_race``,
+``scb_hf_recall_writeback``, ``scb_hf_recall_persist`` and
+``scb_home_snoop``. All twelve passed and together hit every model point. A
+run of ``scb_writeback`` reached the runner's 900 s limit after the
+simulator reported an internal fault and started again, as described in the
+README, and the other plane tests were not run for this count. The new point
+``cp_pact_over_response`` was hit in seven runs, first in
+``scb_persist_inflight``. The property points were counted in the Verilator
+unit runs of section 1.7, and every one of them was hit.
 
 ============================================================================
 6 Mutants
