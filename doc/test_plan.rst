@@ -365,7 +365,6 @@ Plusarg            Meaning
 ``+watchdog=N``    Cycle limit (400,000 for ``tb_plane_model``, 15,000 to
                    40,000 for ``tb_plane_top``)
 ``+trace=ADDR``    Print every event of one line (hexadecimal line address)
-``+cover``         Print the cover point counts
 ``+latency=N``     Link hop latency in cycles (``tb_plane_top``)
 ``+readers=N``     Loads outstanding per cluster in ``scb_throughput``
 ``+window=N``      Measured cycles in ``scb_throughput`` (default 1,500)
