@@ -576,39 +576,34 @@ took 8 s of wall-clock time and 4 s of processor time on the loaded
 machine, where ``verilator_coverage --write-info`` took 70 s for the same
 files.
 
-The unit tests below were run in Verilator on this revision with coverage
-on, as the test run will make them, each with every seed of its
-``tests.list`` line: 179 runs of the engine, tracker, home tracker, token
-arrival, persistent table, mesh interface and CXS port tests, and 61 runs of
-the FIFO, SECDED, router, receive buffer, flit packer, link-up and write-back
-merge tests, with ``scb_smoke`` seeds 1 to 3 from a build of the same RTL.
-They were run by ``dv/bin/run_tests``, the runner of ``make test``, with
-``VERILATOR_COVERAGE=1`` and with
-``--coverage-user`` added through ``VERILATOR``, because ``tools/run_sim``
-passes ``--coverage-line`` alone. Every run passed. The token cache, home
-filter and register testbenches (``tb_tcache``, ``tb_hfilter``,
-``tb_tcache_full``, ``tb_ctrl_regs``) were not built for it, and no plane
-test was built in Verilator, so the plane runs will add to these figures.
-The summary of these runs and of the twelve plane logs of section 5, read
-as one run, is listed below. It read 243 coverage files and 256 logs in
-2.4 s of wall-clock time, and passed. The figures are not those of the
-earlier summary, which counted the records of ``verilator_coverage
---write-info``. That export gives a case or else-if arm as a branch only
-when its line holds another point, repeats an if arm on every line it spans
-that holds another point, and counts every cover property as a line.
+Every unit test of ``dv/unit/*/tests.list`` was run in Verilator on this
+revision with coverage on, as the test run will make them, each with every
+seed of its line (277 runs). They were run by ``dv/bin/run_tests``, the
+runner of ``make test``, in four parts with ``VERILATOR_COVERAGE=1`` and
+with ``--coverage-user`` added through ``VERILATOR``, because
+``tools/run_sim`` passes ``--coverage-line`` alone. Every run passed. No
+plane test was built in Verilator, so the plane runs will add to these
+figures. The summary of these runs and of the twelve plane logs of section
+5, read as one run, is listed below. It read 277 coverage files and 290
+logs in 1.8 to 2.1 s of wall-clock time and 1.9 s of processor time, and
+passed. The figures are not those of the earlier summary, which counted the
+records of ``verilator_coverage --write-info``. That export gives a case or
+else-if arm as a branch only when its line holds another point, repeats an
+if arm on every line it spans that holds another point, and counts every
+cover property as a line.
 
 ===================================  ========================  ========================
 RTL folder                           Lines hit                 Branches hit
 ===================================  ========================  ========================
 ``coh/arrival``                      339 of 349 (97.1%)        107 of 110 (97.3%)
-``coh/common``                       362 of 384 (94.3%)        103 of 114 (90.4%)
+``coh/common``                       382 of 384 (99.5%)        111 of 114 (97.4%)
 ``coh/engine``                       522 of 522 (100%)         213 of 213 (100%)
 ``coh/hfilter``                      No points                 No points
 ``coh/ptable``                       222 of 222 (100%)         79 of 79 (100%)
 ``coh/tcache``                       2 of 2 (100%)             2 of 2 (100%)
 ``coh/tracker``                      1,971 of 2,031 (97.0%)    875 of 913 (95.8%)
 ``common``                           68 of 68 (100%)           33 of 33 (100%)
-``ctrl``                             257 of 281 (91.5%)        73 of 89 (82.0%)
+``ctrl``                             281 of 281 (100%)         89 of 89 (100%)
 ``cxs``                              220 of 221 (99.5%)        90 of 91 (98.9%)
 ``link``                             35 of 37 (94.6%)          10 of 12 (83.3%)
 ``link/packer``                      350 of 351 (99.7%)        129 of 132 (97.7%)
@@ -616,7 +611,7 @@ RTL folder                           Lines hit                 Branches hit
 ``mesh``                             276 of 276 (100%)         74 of 74 (100%)
 ``router``                           99 of 99 (100%)           35 of 35 (100%)
 Top (``rtl/tsy_scb.sv``)             25 of 25 (100%)           8 of 8 (100%)
-All                                  5,146 of 5,266 (97.7%)    1,942 of 2,016 (96.3%)
+All                                  5,190 of 5,266 (98.6%)    1,966 of 2,016 (97.5%)
 ===================================  ========================  ========================
 
 ============================================================================
