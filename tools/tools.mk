@@ -31,3 +31,11 @@ SYNTH_THREADS  ?= 2
 SYNTH_MEMORY_KB ?= 6291456
 
 export SYNTH_THREADS SYNTH_MEMORY_KB GATESYN
+
+# Layout of one unit: the stock OpenROAD flow with laypnr as its OpenROAD,
+# then eqcheck on the routed netlist
+PNR_RUN          = tools/run_pnr
+PNR_OPENROAD_EXE ?= laypnr
+EQCHECK          ?= eqcheck
+
+export PNR_OPENROAD_EXE EQCHECK
