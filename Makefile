@@ -1,5 +1,5 @@
 # =============================================================================
-# Makefile : lint, test, elab, synth and model targets
+# Makefile : lint, test, elab, synth, layout and model targets
 # =============================================================================
 
 BUILD  ?= build
@@ -19,7 +19,7 @@ SHIPPED = tsy_link_agent:rtl/tsy_link_agent.f \
           tsy_scb:rtl/scb.f
 
 
-.PHONY: all lint test elab synth model sim mutants coverage clean
+.PHONY: all lint test elab synth pnr model sim mutants coverage clean
 
 all: lint test elab
 
@@ -76,6 +76,30 @@ synth: | $(BUILD)
 	syn/check_timing.py $(BUILD)/synth syn/known_misses.txt $(SYNTH_UNITS) $(SYNTH_TOP) \
 	  > $(BUILD)/synth/timing.txt || status=1; \
 	cat $(BUILD)/synth/timing.txt; \
+	exit $$status
+
+# -----------------------------------------------------------------------------
+# Layout: each unit synthesized, placed, routed at two corners and proved
+# -----------------------------------------------------------------------------
+# The whole instance is far past what one run can lay out, so every unit runs
+# alone, one after another. The token cache and the home filter are cut to
+# 4K lines.
+PNR_UNITS  = tsy_cxs_port tsy_ctrl tsy_ptable tsy_router tsy_flit_packer \
+             tsy_rx_buffer tsy_mesh_if tsy_token_arrival tsy_req_engine \
+             tsy_hfilter tsy_tcache tsy_req_tracker tsy_link_agent
+PNR_CONFIG = syn/pnr/config.mk
+NUM_CORES ?= 4
+
+PNR_PARAMETERS_tsy_tcache  = LINES=4096
+PNR_PARAMETERS_tsy_hfilter = LINES=4096
+
+pnr: | $(BUILD)
+	@status=0; \
+	$(foreach top,$(PNR_UNITS),PNR_PARAMETERS='$(PNR_PARAMETERS_$(top))' NUM_CORES=$(NUM_CORES) \
+	  $(PNR_RUN) $(top) $(BUILD)/pnr/$(top) $(SYNTH_SDC) rtl/scb.f $(SYNTH_RAMS) $(PNR_CONFIG) \
+	  || status=1;) \
+	syn/pnr/check_pnr.py $(BUILD)/pnr $(PNR_UNITS) > $(BUILD)/pnr/figures.txt || status=1; \
+	cat $(BUILD)/pnr/figures.txt; \
 	exit $$status
 
 # -----------------------------------------------------------------------------

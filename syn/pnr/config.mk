@@ -1,0 +1,50 @@
+# =============================================================================
+# config.mk : layout settings for one unit on ASAP7
+# =============================================================================
+# Set by the caller: PNR_UNIT (top module), PNR_NETLIST (synthesized netlist)
+# and PNR_SDC (constraints).
+
+export PLATFORM            = asap7
+export DESIGN_NAME         = $(PNR_UNIT)
+export DESIGN_NICKNAME     = $(PNR_UNIT)
+export SYNTH_NETLIST_FILES = $(PNR_NETLIST)
+export SDC_FILE            = $(PNR_SDC)
+
+# -----------------------------------------------------------------------------
+# Corners: slow (SS, 0.63 V, 100 C) and fast (FF, 0.77 V, 0 C)
+# -----------------------------------------------------------------------------
+export CORNER       = WC
+export CORNERS      = WC BC
+export WC_LIB_FILES = $(WC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
+export BC_LIB_FILES = $(BC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
+
+# -----------------------------------------------------------------------------
+# Macros behind the synthesis RAM wrappers
+# -----------------------------------------------------------------------------
+# The macros have Liberty at one corner only, so both corners read that file.
+PNR_MACROS           = fakeram7_256x32 fakeregfile_128x64
+export ADDITIONAL_LEFS = $(foreach macro,$(PNR_MACROS),$(PLATFORM_DIR)/lef/$(macro).lef)
+export ADDITIONAL_LIBS = $(foreach macro,$(PNR_MACROS),$(PLATFORM_DIR)/lib/NLDM/$(macro).lib)
+export MACRO_PLACE_HALO = 2 2
+export GDS_ALLOW_EMPTY  = fake.*
+
+# -----------------------------------------------------------------------------
+# Floorplan and placement
+# -----------------------------------------------------------------------------
+export CORE_UTILIZATION  ?= 45
+export CORE_ASPECT_RATIO  = 1
+export CORE_MARGIN        = 2
+export PLACE_DENSITY     ?= 0.60
+
+# The units have wide flit ports (over 2,000 pins on a small block), so pins
+# take every track of their layers.
+export PLACE_PINS_ARGS    = -min_distance 1 -min_distance_in_tracks
+
+# -----------------------------------------------------------------------------
+# Timing repair
+# -----------------------------------------------------------------------------
+export SETUP_SLACK_MARGIN = 0
+export HOLD_SLACK_MARGIN  = 10
+
+# Per-corner slack and route figures for the project's check
+export POST_FINAL_REPORT_TCL := $(abspath $(dir $(lastword $(MAKEFILE_LIST))))/corner_report.tcl
