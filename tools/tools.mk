@@ -39,3 +39,6 @@ PNR_OPENROAD_EXE ?= laypnr
 EQCHECK          ?= eqcheck
 
 export PNR_OPENROAD_EXE EQCHECK
+
+# One test on a synthesized netlist, four states from X, with the kit's cells
+GATE_RUN = tools/run_gate
