@@ -1,5 +1,5 @@
 # =============================================================================
-# Makefile : lint, test, elab, synth, layout and model targets
+# Makefile : lint, test, elab, synth, layout, gate and model targets
 # =============================================================================
 
 BUILD  ?= build
@@ -19,7 +19,7 @@ SHIPPED = tsy_link_agent:rtl/tsy_link_agent.f \
           tsy_scb:rtl/scb.f
 
 
-.PHONY: all lint test elab synth pnr model sim mutants coverage clean
+.PHONY: all lint test elab synth pnr gate model sim mutants coverage clean
 
 all: lint test elab
 
@@ -101,6 +101,19 @@ pnr: | $(BUILD)
 	syn/pnr/check_pnr.py $(BUILD)/pnr $(PNR_UNITS) > $(BUILD)/pnr/figures.txt || status=1; \
 	cat $(BUILD)/pnr/figures.txt; \
 	exit $$status
+
+# -----------------------------------------------------------------------------
+# Gate level: the CXS port's netlist in its own testbench, started from X
+# -----------------------------------------------------------------------------
+GATE_UNIT = tsy_cxs_port
+GATE_TB   = tb_cxs_link
+GATE_LIST = syn/pnr/gate_cxs.f
+GATE_SEED = 1
+
+gate: | $(BUILD)
+	$(SYNTH_RUN) $(GATE_UNIT) $(BUILD)/gate/synth $(SYNTH_SDC) rtl/scb.f $(SYNTH_RAMS)
+	$(GATE_RUN) $(BUILD)/gate/synth/netlist.v $(GATE_LIST) $(GATE_TB) \
+	  $(BUILD)/gate/cxs_traffic.log $(GATE_SEED) +test=traffic
 
 # -----------------------------------------------------------------------------
 # Mutants: one-line faults applied to copies, each run against its test
