@@ -4,8 +4,9 @@
 # =============================================================================
 """Usage: check_pnr.py PNR_DIR UNIT..
 
-Reads each unit's figures from PNR_DIR/UNIT: the flow's corner report and
-route metrics, the step times and the proof's exit code. A unit passes when
+Reads each unit's figures from PNR_DIR/UNIT: the synthesis summary, the
+flow's corner report and route metrics, the step times and the proof's exit
+code. Layout cells leave out fillers and taps. A unit passes when
 every net with two or more pins is routed, the router reports no DRC
 violation, setup and hold slack are not negative at either corner, and the
 routed netlist was proved equal to the RTL."""
@@ -49,13 +50,15 @@ def check_unit(pnr_dir, unit, errors):
     figures_path = flow / "reports" / "asap7" / unit / "base" / "pnr_figures.txt"
     route_path = flow / "logs" / "asap7" / unit / "base" / "5_2_route.json"
     time_path = base / "time.txt"
-    for path in (figures_path, route_path, time_path):
+    synth_path = base / "synth" / "summary.txt"
+    for path in (figures_path, route_path, time_path, synth_path):
         if not path.is_file():
             errors.append(f"{unit}: missing {path}")
             return None
 
     figures, _ = read_pairs(figures_path)
     times, _ = read_pairs(time_path)
+    synth, _ = read_pairs(synth_path)
     try:
         route = json.loads(route_path.read_text())
     except json.JSONDecodeError as error:
@@ -63,6 +66,7 @@ def check_unit(pnr_dir, unit, errors):
         return None
 
     row = {"unit": unit}
+    row["synth cells"] = number(synth, "cells", errors, unit, int)
     row["cells"] = number(figures, "cells", errors, unit, int)
     row["area"] = number(figures, "area", errors, unit)
     for corner in CORNERS:
@@ -110,9 +114,9 @@ def main():
         if row is not None:
             rows.append(row)
 
-    columns = ("unit", "cells", "area", "setup WC", "hold WC", "setup BC", "hold BC",
+    columns = ("unit", "synth cells", "cells", "area", "setup WC", "hold WC", "setup BC", "hold BC",
                "drc", "nets", "seconds", "proof")
-    headers = ("unit", "cells", "area um2", "setup WC ps", "hold WC ps", "setup BC ps",
+    headers = ("unit", "synth cells", "layout cells", "area um2", "setup WC ps", "hold WC ps", "setup BC ps",
                "hold BC ps", "DRC", "routed nets", "seconds", "proof")
     table = [headers]
     for row in rows:
