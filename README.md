@@ -103,6 +103,25 @@ The whole instance misses on the paths listed below. The first two came with the
 | `tsy_scb` | `u_ctrl/link_cfg_q` to a packer's `crd_idle_i` | -77 |
 | `tsy_scb` | receive buffer `u_credits.owed_q` to `rtn_owed_o` (met alone, +9) | -24 |
 
+## Place and route
+
+`make pnr` takes each unit of `PNR_UNITS` in the Makefile, one after another, from synthesis through the stock OpenROAD flow on ASAP7 to a routed layout, and then proves the routed netlist equal to the unit's RTL. The whole instance has about 1.6 million cells at full size, far past the 40,000 cells that one layout run is meant to carry, so it is laid out unit by unit. The token cache and the home filter are cut to 4K lines by their `LINES` parameter (`PNR_PARAMETERS_tsy_tcache` and `PNR_PARAMETERS_tsy_hfilter` in the Makefile, given to synthesis as top parameters). Every unit uses one set of layout settings (`syn/pnr/config.mk`) and the synthesis constraints (`syn/tsy_scb.sdc`, with separate minimum and maximum delays on every port), at 450 MHz and at the slow (WC) and fast (BC) corners. `syn/pnr/check_pnr.py` prints a table per unit and fails on a missing report or figure, an unrouted net, a wiring fault, a DRC violation of the router, a negative setup or hold slack at either corner, or a proof that did not end in equality. The tools behind each step are described in `tools/README.rst`.
+
+The units below were laid out with `make pnr PNR_UNITS='...'` and four cores on a shared machine, and are listed with the commit of the tree each was run on. Layout cells count the port buffers and repair cells and leave out fillers and taps. Seconds are wall-clock time for synthesis, layout and proof together.
+
+| Unit | Top module | Synthesis cells | Layout cells | Area (um²) | Setup WC (ps) | Hold WC (ps) | Setup BC (ps) | Hold BC (ps) | DRC | Routed nets | Proof | Seconds | Tree |
+|---|---|---|---|---|---|---|---|---|---|---|---|---|---|
+| CXS port | `tsy_cxs_port` | 4,595 | 7,190 | 960 | 678 | 45 | 760 | 26 | 0 | 8,351 of 8,351 | equal | 80 | 7852aa6 |
+| Control | `tsy_ctrl` | 4,516 | 5,581 | 906 | 270 | 17 | 558 | 27 | 0 | 6,197 of 6,197 | equal | 96 | 7852aa6 |
+| Persistent table | `tsy_ptable` | 30,611 | 34,185 | 4,312 | 318 | 30 | 654 | 36 | 0 | 34,632 of 34,632 | equal | 233 | 7852aa6 |
+| Router | `tsy_router` | 33,932 | 76,587 | 8,105 | 58 | 41 | 451 | 33 | 0 | 89,717 of 89,717 | equal | 927 | 7852aa6 |
+
+The router has 29,587 ports, so its die is sized for its pins (12% utilization against 45% for the other units), and its port buffers more than double its cell count. Its proof took 337 s of the 927.
+
+The other units of `PNR_UNITS` (flit packer, receive buffer, mesh interface, token arrival, request engine, home filter and token cache at 4K lines, request tracker and link agent) have not been laid out, because each takes tens of minutes on a shared machine. A plain `make pnr` runs all of them.
+
+`make gate` synthesizes the CXS port and runs `cxs_traffic` (seed 1) on its netlist in the four-state simulator with the PDK's cell models, every flop starting at X. A check bound to the port (`syn/pnr/cxs_port_known.sv`) fails the run if any control output is unknown on a clock edge after the first one out of reset. It passed on the tree 7852aa6, with 6,253 checked edges in each of the two ports. With the reset pins of every flop of the netlist tied off by hand, the same check reported unknown outputs and the run failed. No test of the whole `tsy_scb` runs at gate level.
+
 ## Use
 
 ```
@@ -110,6 +129,8 @@ make lint     # Verilator -Wall and slang on each shipped build
 make test     # every testbench in both simulators, with a pass/fail summary
 make elab     # the synthesis reader's check for latches, loops, undriven and multiply driven nets
 make synth    # every unit and the full top at 450 MHz, slow corner (outside CI, about 20 minutes)
+make pnr      # each unit placed, routed at both corners and proved equal to its RTL (outside CI)
+make gate     # the CXS port's netlist in its traffic test, started from X (outside CI)
 make mutants  # the drawn one-line RTL faults, each applied to a copy and run against its test
 make coverage # the unit testbenches in Verilator with line and branch coverage per RTL folder (outside CI)
 make model    # the Murphi protocol models (outside CI; needs the rumur package)
@@ -133,6 +154,7 @@ CI runs `.ci/run`, which calls `make lint` beside `make test`, then `make mutant
 | `include/` | the register header for software |
 | `doc/` | specification (`interface.rst`), microarchitecture, design review table and test plan |
 | `syn/` | constraints, synthesis RAM wrappers, known timing misses and the timing check |
+| `syn/pnr/` | layout settings, the corner report, the check of routed units and the gate-level check |
 | `tools/` | tool include, simulation and synthesis runners, and tool notes |
 
 ## Known issues
@@ -160,6 +182,7 @@ Each line is an open item with its reason. Tests listed in `dv/known_issues.list
 - The message models cover one line with two active sockets and a bystander, and three contending sockets only in the persistent-table model. Slot limits, recalls and several clusters per socket are not modelled.
 - The whole instance missed 450 MHz by 96 ps at 135207c (`make synth`, slow corner), on the link control register's paths to the packers, which now come from flops (c221d31). The recalls, the tracker's response injection and those flops have not been synthesized since, and the receive buffer's credit output still misses by 24 ps in the whole top (met alone).
 - `make synth` is not part of CI because one run takes about 23 minutes. The macro versions of the RAM wrappers in `syn/ram` have not been checked against the behavioural wrappers, and the macro Liberty files exist at the typical corner only.
-- Coverage and formal proofs are not in CI. `make coverage` (97.9% of lines and 97.2% of branches hit by the unit testbenches) costs about 61 processor-minutes, more than the CI run can carry, and the CXS port's bounded proof (`dv/formal/cxs/`, depth 36) is run by hand with SymbiYosys. Place and route is not set up.
+- Coverage and formal proofs are not in CI. `make coverage` (97.9% of lines and 97.2% of branches hit by the unit testbenches) costs about 61 processor-minutes, more than the CI run can carry, and the CXS port's bounded proof (`dv/formal/cxs/`, depth 36) is run by hand with SymbiYosys. `make pnr` and `make gate` are not part of CI either.
+- Nine of the thirteen units have not been through `make pnr`, among them the home filter and token cache at 4K lines, whose macros are timed at the fast corner with their only (typical) Liberty file. No unit's layout is checked beyond the router's own DRC, and the proof of a routed netlist is made with free registers (`tools/README.rst`).
 - Mutant M10 is waived, because it flips a value that is never read and its equivalence proof does not finish in 600 s.
 - `tsy_tcache` and `tsy_hfilter` list the shared bank pipeline in both file lists, so a build that takes both must name those files once.
