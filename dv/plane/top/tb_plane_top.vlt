@@ -8,3 +8,6 @@
 // flat build ran out of memory in its front end. The block must have no
 // parameters, since a parameterized one is flattened without a warning.
 hier_block -module "plane_scb"
+
+// Coverage is counted on the RTL only
+coverage_off -file "dv/*"
