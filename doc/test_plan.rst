@@ -386,13 +386,32 @@ seeds run longer. The list is kept in ``dv/bin/run_tests``. The compiler's
 default ``-Os`` took three to sixteen times the processor time of ``-O0``
 on the same file, and ``-O0`` code ran three to four times slower.
 
-The plane of eight bridges is built hierarchically. ``tb_plane_top.vlt``
-makes ``plane_scb``, a wrapper of ``tsy_scb`` at the array sizes of the plane
-tests, a block that is compiled once and shared by the eight instances. The
-wrapper has no parameters, because Verilator 5.052 flattens a block that has
-parameters without a warning, and the flat build of the plane ran out of
-memory in its front end. The plane testbench instantiates ``plane_scb``,
-and in the clean-clone run of ``.ci/run`` the build took 1,967 s of
+The plane of eight bridges and the error-path testbench of three are built
+with ``plane_scb``, a wrapper of ``tsy_scb`` at the array sizes of the plane
+tests, as a separately compiled block. ``tb_plane_top.vlt`` and
+``tb_plane_errors.vlt`` name it, and the runner builds it once a test
+folder as a library that both testbenches and all eleven instances share
+(``tools/README.rst``). The wrapper has no parameters, because Verilator
+5.052 flattens a block that has parameters without a warning, and the flat
+build of the plane ran out of memory in its front end. Before this, the
+plane used Verilator's own hierarchical build, whose generated makefile
+ran the block's front end twice at once in one folder and compiled the
+block's C++ twice. A clean-clone CI run once failed that way, with the
+top's build re-entering itself 17 levels deep. The error-path testbench
+built the tracker, the request engine and the link agent as blocks and kept
+the tag arrays flat for its backdoor, and that build ran over 70 processor
+minutes, mostly on one core.
+
+The backdoor of the error tests now sits inside ``plane_scb``, behind
+test-only ports of the wrapper that ``tb_plane_top`` ties low. A request
+port held high flips bits of way 0 of one token cache or home filter set at
+the next rising edge, or of the next header or line written into the
+receive buffer of one port, at the falling edge after the write, exactly
+once until the port is lowered again. The wrapper counts the receive-buffer
+flips on an output. The RTL has no test ports.
+
+With the earlier hierarchical build, in the clean-clone run of ``.ci/run``,
+the build took 1,967 s of
 processor time. Every Verilator seed of the ``scb_*`` plane tests then ran
 its traffic and stopped on the control unit's assertion
 ``a_apb_setup_then_access``, because the testbench's APB task could start a
@@ -465,6 +484,41 @@ Test and seed                   Result   Verilator s  4-state s
 ``scb_small`` 1                 Fail     323          328
 ``scb_throughput`` 1            Fail     30           107
 ==============================  =======  ===========  ===========
+
+The shared block was measured with coverage on, as CI will build it, by
+``tools/run_sim`` with four compile jobs, one build at a time, under a load
+of 40 to 70 on the eight-core machine. The figures are listed below.
+
+==============================  =====  ===========  ===========  ===========
+Build                           C++    Processor s  Wall-clock   Largest
+                                                    s            process
+==============================  =====  ===========  ===========  ===========
+``plane_scb`` block             -O1    1,188        3,066        1.65 GB
+``tb_plane_errors`` testbench   -O0    over 1,950   over 2,700   4.8 GB
+==============================  =====  ===========  ===========  ===========
+
+The block's front end took 70 s of processor time and 0.93 GB, and wrote
+150 MB of C++ (88 MB without coverage), which Verilator groups into one
+compile unit of fast code and one of slow code for each job. The earlier
+hierarchical build of the whole plane took 2,050 s without coverage, and
+on a two-module design Verilator's generated makefile compiled a block's
+C++ twice. The testbench side of ``tb_plane_top`` has not been built
+against the library yet. System time was 477 s of the block's total,
+because the machine was short of memory. The largest process is the
+largest compile seen by sampling, not a measured peak.
+
+The testbench side of ``tb_plane_errors`` is dominated by one function of
+246 MB of C++, the main ``initial`` block, into which every test task and
+every register access it calls is expanded in place, as for
+``tb_ctrl_regs``. That unit compiles on one core, and its compile had
+taken 27 minutes of processor time and 4.8 GB when the measurement was
+stopped, unfinished. The testbench's front end took about 330 s of
+processor time and 3.1 GB. Verilator refuses
+``no_inline_task`` for a task that uses module variables (``IMPURE``), so
+keeping the tasks out of line needs the test sequences moved into class
+methods, which is not done. Coverage of the testbench files is switched off
+in both configurations (``coverage_off``), which took 14 MB off that
+function.
 
 The first seed of every test runs in both simulators. Its further seeds run
 in one simulator only, the one that took less processor time for them in the
@@ -2188,19 +2242,22 @@ socket 1, because the 20 lines of one set share 16 ways and most of the 80
 operations wait for a recall. Its watchdog is now 40,000 cycles, and no run
 with it is recorded.
 
-In Verilator, ``tsy_link_agent`` is a hierarchical block of this testbench,
-which a hierarchical reference cannot enter, so the receive buffer backdoor
-is left out of that build. ``errors_store_single``, ``errors_hdr_double``
-and ``errors_line_double`` therefore fail there with no stored word flipped.
-For the same reason ``plane_scb`` cannot be the block here, because the tag
-array backdoor reaches into it.
+In Verilator the three stored-word tests failed with no stored word
+flipped, because the link agent was a separately built block that a
+hierarchical reference from the testbench cannot enter. The backdoor has
+since moved into ``plane_scb`` (section 1.6), which is now the one block of
+this testbench, and the testbench asks for a flip through the wrapper's
+test-only ports. With that change all 20 tests passed in the four-state
+simulator with seed 1 on the tree of commit e01c461, run one or two at a
+time by ``make test SIMS=poppy`` on the loaded machine. Two of them
+(``errors_hf_single``, ``errors_tc_double``) first ended at the 900 s
+limit after the simulator reported an internal fault and started again,
+and passed when run again with fewer threads.
 
 A passing run takes about 55 seconds of processor time in the four-state
-simulator, and 37 seconds of wall-clock time on an idle machine. Verilator builds the
-testbench hierarchically (``tb_plane_errors.vlt``). The tracker, the request
-engine and the link agent are built once for the three bridges, and the tag
-arrays are left flat for the backdoor. The build took 23 minutes of
-wall-clock time on the shared machine, and a passing run takes 16 to 19
-seconds of processor time. Verilator stops at the first error, so its
-failing runs end before the four-state simulator's, with the same first
-finding.
+simulator, and 37 seconds of wall-clock time on an idle machine. Verilator
+builds the testbench with ``plane_scb`` as its block (section 1.6). With the
+earlier blocks (tracker, request engine and link agent, with the tag arrays
+flat) a passing run took 16 to 19 seconds of processor time. Verilator stops
+at the first error, so its failing runs end before the four-state
+simulator's, with the same first finding.
