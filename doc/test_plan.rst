@@ -2366,7 +2366,7 @@ since moved into ``plane_scb`` (section 1.6), which is now the one block of
 this testbench, and the testbench asks for a flip through the wrapper's
 test-only ports. With that change all 20 tests passed in the four-state
 simulator with seed 1 on the tree of commit e01c461, run one or two at a
-time by ``make test SIMS=poppy`` on the loaded machine. Two of them
+time by ``make test SIMS=fourstate`` on the loaded machine. Two of them
 (``errors_hf_single``, ``errors_tc_double``) first ended at the 900 s
 limit after the simulator reported an internal fault and started again,
 and passed when run again with fewer threads.
@@ -2579,7 +2579,7 @@ The six tasks took 293 s of processor time, about twice the 150 s share that
 these three units were given of the five processor-minutes of the whole
 formal run. No proof is complete (unbounded), and none found a fault in the
 RTL. The simulation forms passed in every ``ptable_*``, ``rxbuf_*`` and
-``cxs_*`` test in both simulators (``make test SIMS=poppy`` and ``make test
+``cxs_*`` test in both simulators (``make test SIMS=fourstate`` and ``make test
 SIMS=verilator`` with ``TESTS='^ptable_|^rxbuf_|^cxs_'``), and a fault
 planted in a copy of each checker fired in the four-state simulator.
 

@@ -93,9 +93,9 @@ def check_unit(pnr_dir, unit, errors):
         if row["drc"] != 0:
             errors.append(f"{unit}: {row['drc']} router DRC violations")
 
-    steps = [number(times, key, errors, unit, int) for key in ("synth", "flow", "eqcheck")]
+    steps = [number(times, key, errors, unit, int) for key in ("synth", "flow", "proof")]
     row["seconds"] = sum(steps) if None not in steps else None
-    proof = number(times, "eqcheck_exit", errors, unit, int)
+    proof = number(times, "proof_exit", errors, unit, int)
     row["proof"] = {None: None, 0: "equal"}.get(proof, f"exit {proof}")
     if proof is not None and proof != 0:
         errors.append(f"{unit}: equivalence not proved (exit {proof})")
