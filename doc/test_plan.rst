@@ -401,6 +401,27 @@ built the tracker, the request engine and the link agent as blocks and kept
 the tag arrays flat for its backdoor, and that build ran over 70 processor
 minutes, mostly on one core.
 
+Every Verilator testbench is built with line, branch and cover point
+coverage (``--coverage-line --coverage-user``), and all its seeds run on that
+build, so the Verilator runs of ``make test`` are also the coverage run that
+``make coverage`` checks (section 1.7). The ``plane_scb`` library is the
+exception and is built without coverage. A library built with coverage
+registers its points with its own model, which is destroyed before the
+testbench writes its coverage file at the end of the run, and that write
+then faulted in every plane run. The RTL's lines and branches are therefore
+counted from the unit testbenches, which instantiate every unit, and the
+plane tests add their model cover points from their logs.
+
+The error-path testbench is not built by Verilator. Its test sequences are
+tasks that use module variables and wait on the clock, which Verilator
+expands in place, so the testbench's main ``initial`` block became one C++
+function of 246 MB. Its compile ran on one core for over 2,800 s of
+processor time and was stopped unfinished, which is more than the whole CI
+budget. Moving the sequences into class methods, which Verilator keeps out
+of line, would remove the expansion and has not been done. Every
+``errors_*`` test runs in the four-state simulator, and its Verilator runs
+are recorded as not built and listed in ``dv/known_issues.list``.
+
 The backdoor of the error tests now sits inside ``plane_scb``, behind
 test-only ports of the wrapper that ``tb_plane_top`` ties low. A request
 port held high flips bits of way 0 of one token cache or home filter set at
