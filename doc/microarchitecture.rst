@@ -305,9 +305,9 @@ Port group                   Dir  Peer                         Content
                                                                deactivate of
                                                                slot 4, always
                                                                a write
-``lookup_*``                 in,  Engine lanes 0 to 2, token   Active entry
-                             out  arrival, tracker             of a line, five
-                                                               ports
+``lookup_*``                 in,  Engine request sinks 0 to   Active entry
+                             out  5, token arrival, tracker    of a line,
+                                                               eight ports
 ``query_*``                  in,  Request tracker              Marked entry
                              out                               of a line
 ``action_*``                 out  Request engine, through the  Forwarding
@@ -485,11 +485,13 @@ Status             Meaning
 
 These three units exchange tokens, cancels and done pulses among themselves
 and own fixed requester ports of the tag arrays. The token cache ports are
-0 to 2 for the engine intake lanes, 3 for token arrival, 4 and 5 for the
-tracker's local misses and copies, 6 for engine entries and 7 for
-persistent forwarding. The home filter ports are 0 for the engine intake,
-1 for token arrival, 2 for the tracker's home snoops and 3 for engine
-entries. Tracker entries 0 to 175 serve local misses and 176 to 191 home
+3 for token arrival, 4 and 5 for the tracker's local misses and copies, 6
+for engine entries and 7 for persistent forwarding. The home filter ports
+are 1 for token arrival, 2 for the tracker's home snoops and 3 for engine
+entries. The engine intake has one request stream per bank of each array.
+In ``tsy_scb`` these streams take normal ports of their own above the
+others (token cache ports 8 and up, home filter ports 4 and up), and token
+cache ports 0 to 2 and home filter port 0 are unused. Tracker entries 0 to 175 serve local misses and 176 to 191 home
 snoops, and a broadcast's requester tag is the tracker entry index. A done
 pulse carries one entry a cycle and has no ready.
 
@@ -577,9 +579,9 @@ pulse carries one entry a cycle and has no ready.
      - Control
      - No entry busy
 
-``tsy_req_engine`` is the request proxy. It takes the three request lanes
-(``req_*`` [2:0], header only) from the router. Its other ports are listed
-below.
+``tsy_req_engine`` is the request proxy. It takes two request sinks of each
+of the three lanes (``req_*`` [2:0][1:0], header only) from the router. Its
+other ports are listed below.
 
 .. list-table:: Request engine ports
    :header-rows: 1
@@ -589,14 +591,22 @@ below.
      - Dir
      - Peer
      - Content
-   * - ``tc_*`` [4:0]
+   * - ``tc_ik_*`` [``TC_BANKS``-1:0]
      - out
-     - Token cache ports 7, 6, 2, 1, 0
-     - Intake lanes, entries, forwarding
-   * - ``hf_*`` [1:0]
+     - Token cache, one stream per bank
+     - Intake lookups
+   * - ``hf_ik_*`` [``HF_BANKS``-1:0]
      - out
-     - Home filter ports 3, 0
-     - Intake, entries
+     - Home filter, one stream per bank
+     - Intake acquires
+   * - ``tc_*`` [1:0]
+     - out
+     - Token cache ports 7, 6
+     - Entries, forwarding
+   * - ``hf_*``
+     - out
+     - Home filter port 3
+     - Entries
    * - ``mesh_req_*``, ``write_data_*``, ``ack_*``
      - out
      - Mesh interface
@@ -1292,37 +1302,53 @@ answers every snoop that binds to it meanwhile with ``MRSP_RETRY``.
 ------------------
 
 The engine serves requests from other sockets for lines that this socket
-holds. Its intake takes the three request lanes, and its 96 entries each
-serve one request from the acquire of the line to the release.
+holds. Its intake takes two request sinks of each lane, and its 96 entries
+each serve one request from the acquire of the line to the release.
 
-Each lane accepts one request a cycle while it has one of its 16 lookup
-slots (``RQE_SLOTS``) free and room in both of its lookup queues. A remote
-line is looked up on the lane's own token cache port. The lookup id is the
-lane and the slot. A lookup answer takes an entry when the way is bound to a
-tracker or a port, or when it holds what the request asks for (tokens for
+Each of the six sinks accepts one request a cycle while it has one of its 16
+slots (``RQE_SLOTS``) free and room in its two-entry input register. The
+router's ready therefore depends on registers alone. A slot keeps the
+request's write flag, source socket and tag until the request is dropped or
+takes an entry. From the input register each request is steered to the
+queue of its bank, the token cache bank of a remote line or the home filter
+bank of a local line, with the bank function of the tag arrays. Each of the
+24 queues (``RQE_BANK_DEPTH`` = 4) takes requests from several sinks in one
+cycle. Sinks that meet at one queue enter it in an order that rotates every
+cycle, and a sink whose request finds no place left waits in its input
+register. A busy bank therefore holds back only requests to that bank.
+
+A token cache queue offers its head as a ``TOP_LOOKUP`` on the bank's
+intake stream, one a cycle. The lookup id is the sink and the slot. The
+answers of each bank are queued two deep, so the array's ready comes from a
+register. A lookup answer takes an entry when the way is bound to a tracker
+or a port, or when it holds what the request asks for (tokens for
 ``OP_GETM``, the owner token for ``OP_GETS``). A way bound to an engine entry
 drops the request. Answers that take an entry compete for one allocation a
-cycle, round-robin over the three lanes, and get the lowest free entry below
-88. Answers that drop the request are consumed at once.
+cycle, round-robin over the banks, and get the lowest free entry below 88.
+Answers that drop the request are consumed at once, so no bank waits on
+another.
 
 A local line is not looked up, which keeps the home's link-to-mesh traversal
-within its budget. The local requests of the three lanes pass a round-robin
-and take the highest free entry below 88 at once, in the same cycle as a
-remote allocation, and the intake sends that entry's ``TOP_ACQUIRE`` on home
-filter port 0. When only one entry is free, the remote answer gets it. A
-local request that can take nothing costs an entry for the acquire and the
-release. With no free entry every request that needs one is dropped (rule 3
-of section I-5.2). Entries 88 to 95 (``RQE_PERSIST_RSV``) serve only
-forwarding.
+within its budget. The heads of the home filter queues pass a round-robin
+over the banks whose acquire register is free, and one of them a cycle takes
+the highest free entry below 88 at once, in the same cycle as a remote
+allocation. The entry's ``TOP_ACQUIRE`` then waits in its bank's acquire
+register for the bank's intake stream. The acquire answers of the banks are
+merged one a cycle for the entries. When only one entry is free, the remote
+answer gets it. A local request that can take nothing costs an entry for
+the acquire and the release. With no free entry every request that needs
+one is dropped (rule 3 of section I-5.2). Entries 88 to 95
+(``RQE_PERSIST_RSV``) serve only forwarding.
 
-Every request is also looked up on its lane's persistent-table port when it
+Every request is also looked up on its sink's persistent-table port when it
 is accepted, and the answer returns three cycles later. A request is ignored
 when the line has an active persistent entry of any socket (rule 3). A
-remote lookup answer waits at the head of its lane queue for that check, and
-a blocked request takes no entry. A local request takes its entry and sends
-its acquire before the check returns, so the home's traversal does not grow.
-The check reaches the entry before the acquire answer, and a blocked entry
-releases the way as found, or frees at once when the way is busy.
+remote lookup answer waits at the head of its bank's answer queue for that
+check, and a blocked request takes no entry. A local request takes its entry
+and sends its acquire before the check returns, so the home's traversal
+does not grow. The check reaches the entry before the acquire answer, and a
+blocked entry releases the way as found, or frees at once when the way is
+busy.
 
 Every stream out of the entries has a round-robin pick over the 96 entries
 and a one-entry hold register, so each stream moves one entry a cycle. The
@@ -1862,7 +1888,7 @@ Query              None                         Whether a marked entry of the
                                                 an own activate.
 =================  ===========================  =============================
 
-The table has five lookup ports (``PT_LOOKUPS``), one for each intake lane
+The table has eight lookup ports (``PT_LOOKUPS``), one for each request sink
 of the request engine, one for token arrival and one for the tracker, and one
 query port for the tracker. Each port has its own compare and pick. Lookups
 and queries answer after a fixed three cycles, cannot be refused, and see

@@ -11,6 +11,7 @@ module tb_req_engine;
   import tsy_hfilter_pkg::*;
   import tsy_ptable_pkg::*;
   import tsy_coh_pkg::*;
+  import tsy_req_engine_pkg::*;
 
   // ===========================================================================
   // Settings
@@ -21,8 +22,18 @@ module tb_req_engine;
   localparam logic [SOCKET_W-1:0] SOCKET = 3'd2;
   // Home socket in PA[14:12], line address bits [8:6]
   localparam logic [HOME_LSB_BITS-1:0] HOME_LSB = 6'd12;
-  localparam int unsigned TB_TC_PORT = TC_PORT_MISS;
-  localparam int unsigned TB_HF_PORT = HF_PORT_HOME;
+  // Array ports: one per bank for the engine's intake streams, then the
+  // other owners
+  localparam int unsigned TB_TC_ARRIVAL = TC_BANKS;
+  localparam int unsigned TB_TC_PORT = TC_BANKS + 1;
+  localparam int unsigned TB_TC_COPIES = TC_BANKS + 2;
+  localparam int unsigned TB_TC_ENGINE = TC_BANKS + 3;
+  localparam int unsigned TB_TC_FORWARD = TC_BANKS + 4;
+  localparam int unsigned TB_TC_PORTS = TC_BANKS + 5;
+  localparam int unsigned TB_HF_ARRIVAL = HF_BANKS;
+  localparam int unsigned TB_HF_PORT = HF_BANKS + 1;
+  localparam int unsigned TB_HF_ENGINE = HF_BANKS + 2;
+  localparam int unsigned TB_HF_PORTS = HF_BANKS + 3;
   localparam int unsigned TRACKER = 5;
   localparam int unsigned BACKLOG = 512;
 
@@ -90,25 +101,25 @@ module tb_req_engine;
 
   logic               [ TIMEOUT_W-1:0]                req_timeout;
 
-  logic               [ NUM_LANES-1:0]                req_valid;
-  logic               [ NUM_LANES-1:0]                req_ready;
-  tsy_hdr_t           [ NUM_LANES-1:0]                req;
+  logic               [RQE_SOURCES-1:0][LANE_SINKS-1:0] req_valid;
+  logic               [RQE_SOURCES-1:0][LANE_SINKS-1:0] req_ready;
+  tsy_hdr_t           [ NUM_LANES-1:0][LANE_SINKS-1:0] req;
 
-  logic               [TC_NUM_REQ-1:0]                tc_req_valid;
-  logic               [TC_NUM_REQ-1:0]                tc_req_ready;
-  tsy_tc_req_t        [TC_NUM_REQ-1:0]                tc_req;
-  logic               [TC_NUM_REQ-1:0]                tc_rsp_valid;
-  logic               [TC_NUM_REQ-1:0]                tc_rsp_ready;
-  tsy_tc_rsp_t        [TC_NUM_REQ-1:0]                tc_rsp;
+  logic               [TB_TC_PORTS-1:0]                tc_req_valid;
+  logic               [TB_TC_PORTS-1:0]                tc_req_ready;
+  tsy_tc_req_t        [TB_TC_PORTS-1:0]                tc_req;
+  logic               [TB_TC_PORTS-1:0]                tc_rsp_valid;
+  logic               [TB_TC_PORTS-1:0]                tc_rsp_ready;
+  tsy_tc_rsp_t        [TB_TC_PORTS-1:0]                tc_rsp;
   logic                                               tc_ready;
   tsy_tag_err_t                                       tc_err;
 
-  logic               [HF_NUM_REQ-1:0]                hf_req_valid;
-  logic               [HF_NUM_REQ-1:0]                hf_req_ready;
-  tsy_hf_req_t        [HF_NUM_REQ-1:0]                hf_req;
-  logic               [HF_NUM_REQ-1:0]                hf_rsp_valid;
-  logic               [HF_NUM_REQ-1:0]                hf_rsp_ready;
-  tsy_hf_rsp_t        [HF_NUM_REQ-1:0]                hf_rsp;
+  logic               [TB_HF_PORTS-1:0]                hf_req_valid;
+  logic               [TB_HF_PORTS-1:0]                hf_req_ready;
+  tsy_hf_req_t        [TB_HF_PORTS-1:0]                hf_req;
+  logic               [TB_HF_PORTS-1:0]                hf_rsp_valid;
+  logic               [TB_HF_PORTS-1:0]                hf_rsp_ready;
+  tsy_hf_rsp_t        [TB_HF_PORTS-1:0]                hf_rsp;
   logic                                               hf_ready;
   tsy_tag_err_t                                       hf_err;
 
@@ -146,13 +157,13 @@ module tb_req_engine;
   logic                                               action_valid;
   logic                                               action_ready;
   tsy_ptable_action_t                                 action;
-  logic               [ NUM_LANES-1:0]                lookup_valid;
-  logic               [ NUM_LANES-1:0][LINE_ADDR_W-1:0] lookup_addr;
-  logic               [ NUM_LANES-1:0]                lookup_result_valid;
-  logic               [ NUM_LANES-1:0]                lookup_active;
-  logic               [ NUM_LANES-1:0][   SOCKET_W-1:0] lookup_socket;
-  logic               [ NUM_LANES-1:0][    PSLOT_W-1:0] lookup_slot;
-  logic               [ NUM_LANES-1:0]                lookup_write;
+  logic               [RQE_SOURCES-1:0]                lookup_valid;
+  logic               [RQE_SOURCES-1:0][LINE_ADDR_W-1:0] lookup_addr;
+  logic               [RQE_SOURCES-1:0]                lookup_result_valid;
+  logic               [RQE_SOURCES-1:0]                lookup_active;
+  logic               [RQE_SOURCES-1:0][   SOCKET_W-1:0] lookup_socket;
+  logic               [RQE_SOURCES-1:0][    PSLOT_W-1:0] lookup_slot;
+  logic               [RQE_SOURCES-1:0]                lookup_write;
   logic                                               yield_valid;
   logic                                               yield_ready;
   tsy_trk_yield_t                                     yield;
@@ -165,20 +176,20 @@ module tb_req_engine;
   logic                                               tb_hf_valid;
   tsy_hf_req_t                                        tb_hf_req;
 
-  assign tc_req_valid[TC_PORT_ARRIVAL] = 1'b0;
-  assign tc_req[TC_PORT_ARRIVAL]       = '0;
-  assign tc_req_valid[TC_PORT_COPIES]  = 1'b0;
-  assign tc_req[TC_PORT_COPIES]        = '0;
+  assign tc_req_valid[TB_TC_ARRIVAL] = 1'b0;
+  assign tc_req[TB_TC_ARRIVAL]       = '0;
+  assign tc_req_valid[TB_TC_COPIES]  = 1'b0;
+  assign tc_req[TB_TC_COPIES]        = '0;
   assign tc_req_valid[TB_TC_PORT]      = tb_tc_valid;
   assign tc_req[TB_TC_PORT]            = tb_tc_req;
-  assign tc_rsp_ready[TC_PORT_ARRIVAL] = 1'b1;
-  assign tc_rsp_ready[TC_PORT_COPIES]  = 1'b1;
+  assign tc_rsp_ready[TB_TC_ARRIVAL] = 1'b1;
+  assign tc_rsp_ready[TB_TC_COPIES]  = 1'b1;
   assign tc_rsp_ready[TB_TC_PORT]      = 1'b1;
-  assign hf_req_valid[HF_PORT_ARRIVAL] = 1'b0;
-  assign hf_req[HF_PORT_ARRIVAL]       = '0;
+  assign hf_req_valid[TB_HF_ARRIVAL] = 1'b0;
+  assign hf_req[TB_HF_ARRIVAL]       = '0;
   assign hf_req_valid[TB_HF_PORT]      = tb_hf_valid;
   assign hf_req[TB_HF_PORT]            = tb_hf_req;
-  assign hf_rsp_ready[HF_PORT_ARRIVAL] = 1'b1;
+  assign hf_rsp_ready[TB_HF_ARRIVAL] = 1'b1;
   assign hf_rsp_ready[TB_HF_PORT]      = 1'b1;
 
   tsy_req_engine u_dut (
@@ -190,26 +201,30 @@ module tb_req_engine;
       .req_valid_i(req_valid),
       .req_ready_o(req_ready),
       .req_i(req),
-      .tc_req_valid_o({
-        tc_req_valid[TC_PORT_FORWARD], tc_req_valid[TC_PORT_ENGINE], tc_req_valid[2:0]
-      }),
-      .tc_req_ready_i({
-        tc_req_ready[TC_PORT_FORWARD], tc_req_ready[TC_PORT_ENGINE], tc_req_ready[2:0]
-      }),
-      .tc_req_o({tc_req[TC_PORT_FORWARD], tc_req[TC_PORT_ENGINE], tc_req[2:0]}),
-      .tc_rsp_valid_i({
-        tc_rsp_valid[TC_PORT_FORWARD], tc_rsp_valid[TC_PORT_ENGINE], tc_rsp_valid[2:0]
-      }),
-      .tc_rsp_ready_o({
-        tc_rsp_ready[TC_PORT_FORWARD], tc_rsp_ready[TC_PORT_ENGINE], tc_rsp_ready[2:0]
-      }),
-      .tc_rsp_i({tc_rsp[TC_PORT_FORWARD], tc_rsp[TC_PORT_ENGINE], tc_rsp[2:0]}),
-      .hf_req_valid_o({hf_req_valid[HF_PORT_ENGINE], hf_req_valid[HF_PORT_INTAKE]}),
-      .hf_req_ready_i({hf_req_ready[HF_PORT_ENGINE], hf_req_ready[HF_PORT_INTAKE]}),
-      .hf_req_o({hf_req[HF_PORT_ENGINE], hf_req[HF_PORT_INTAKE]}),
-      .hf_rsp_valid_i({hf_rsp_valid[HF_PORT_ENGINE], hf_rsp_valid[HF_PORT_INTAKE]}),
-      .hf_rsp_ready_o({hf_rsp_ready[HF_PORT_ENGINE], hf_rsp_ready[HF_PORT_INTAKE]}),
-      .hf_rsp_i({hf_rsp[HF_PORT_ENGINE], hf_rsp[HF_PORT_INTAKE]}),
+      .tc_ik_req_valid_o(tc_req_valid[TC_BANKS-1:0]),
+      .tc_ik_req_ready_i(tc_req_ready[TC_BANKS-1:0]),
+      .tc_ik_req_o(tc_req[TC_BANKS-1:0]),
+      .tc_ik_rsp_valid_i(tc_rsp_valid[TC_BANKS-1:0]),
+      .tc_ik_rsp_ready_o(tc_rsp_ready[TC_BANKS-1:0]),
+      .tc_ik_rsp_i(tc_rsp[TC_BANKS-1:0]),
+      .hf_ik_req_valid_o(hf_req_valid[HF_BANKS-1:0]),
+      .hf_ik_req_ready_i(hf_req_ready[HF_BANKS-1:0]),
+      .hf_ik_req_o(hf_req[HF_BANKS-1:0]),
+      .hf_ik_rsp_valid_i(hf_rsp_valid[HF_BANKS-1:0]),
+      .hf_ik_rsp_ready_o(hf_rsp_ready[HF_BANKS-1:0]),
+      .hf_ik_rsp_i(hf_rsp[HF_BANKS-1:0]),
+      .tc_req_valid_o({tc_req_valid[TB_TC_FORWARD], tc_req_valid[TB_TC_ENGINE]}),
+      .tc_req_ready_i({tc_req_ready[TB_TC_FORWARD], tc_req_ready[TB_TC_ENGINE]}),
+      .tc_req_o({tc_req[TB_TC_FORWARD], tc_req[TB_TC_ENGINE]}),
+      .tc_rsp_valid_i({tc_rsp_valid[TB_TC_FORWARD], tc_rsp_valid[TB_TC_ENGINE]}),
+      .tc_rsp_ready_o({tc_rsp_ready[TB_TC_FORWARD], tc_rsp_ready[TB_TC_ENGINE]}),
+      .tc_rsp_i({tc_rsp[TB_TC_FORWARD], tc_rsp[TB_TC_ENGINE]}),
+      .hf_req_valid_o(hf_req_valid[TB_HF_ENGINE]),
+      .hf_req_ready_i(hf_req_ready[TB_HF_ENGINE]),
+      .hf_req_o(hf_req[TB_HF_ENGINE]),
+      .hf_rsp_valid_i(hf_rsp_valid[TB_HF_ENGINE]),
+      .hf_rsp_ready_o(hf_rsp_ready[TB_HF_ENGINE]),
+      .hf_rsp_i(hf_rsp[TB_HF_ENGINE]),
       .mesh_req_valid_o(mesh_req_valid),
       .mesh_req_ready_i(mesh_req_ready),
       .mesh_req_o(mesh_req),
@@ -257,8 +272,11 @@ module tb_req_engine;
       .idle_o(idle)
   );
 
+  // Until the arrays have their banked intake ports, each intake stream
+  // has a normal port of its own and offers lines of one bank only
   tsy_tcache #(
-      .LINES(LINES)
+      .LINES  (LINES),
+      .NUM_REQ(TB_TC_PORTS)
   ) u_tcache (
       .clk_i      (clk),
       .rst_ni     (rst_n),
@@ -274,7 +292,8 @@ module tb_req_engine;
   );
 
   tsy_hfilter #(
-      .LINES(LINES)
+      .LINES  (LINES),
+      .NUM_REQ(TB_HF_PORTS)
   ) u_hfilter (
       .clk_i      (clk),
       .rst_ni     (rst_n),
@@ -301,10 +320,11 @@ module tb_req_engine;
   line_model_t                     lines            [     addr_t];
   request_t                        requests         [int];
   int                              answered_packets;
+  int                              accepted;
   int                              done_pulses;
 
   // Stream queues driven by the cycle process
-  tsy_hdr_t                        lane_q           [  NUM_LANES] [$];
+  tsy_hdr_t                        source_q         [RQE_SOURCES] [$];
   tsy_tc_req_t                     tb_tc_q          [          $];
   tsy_tc_rsp_t                     tb_tc_rsp_q      [          $];
   tsy_hf_req_t                     tb_hf_q          [          $];
@@ -366,9 +386,9 @@ module tb_req_engine;
   // ===========================================================================
 
   task automatic drive_inputs();
-    for (int lane = 0; lane < NUM_LANES; lane++) begin
-      req_valid[lane] = (lane_q[lane].size() > 0);
-      req[lane]       = (lane_q[lane].size() > 0) ? lane_q[lane][0] : '0;
+    for (int s = 0; s < RQE_SOURCES; s++) begin
+      req_valid[s/LANE_SINKS][s%LANE_SINKS] = (source_q[s].size() > 0);
+      req[s/LANE_SINKS][s%LANE_SINKS]       = (source_q[s].size() > 0) ? source_q[s][0] : '0;
     end
 
     tb_tc_valid        = (tb_tc_q.size() > 0);
@@ -434,9 +454,10 @@ module tb_req_engine;
 
   task automatic sample_transfers();
     // Requests
-    for (int lane = 0; lane < NUM_LANES; lane++) begin
-      if (req_valid[lane] && req_ready[lane]) begin
-        void'(lane_q[lane].pop_front());
+    for (int s = 0; s < RQE_SOURCES; s++) begin
+      if (req_valid[s/LANE_SINKS][s%LANE_SINKS] && req_ready[s/LANE_SINKS][s%LANE_SINKS]) begin
+        void'(source_q[s].pop_front());
+        accepted++;
         accept_cycle = cycle;
       end
     end
@@ -478,9 +499,9 @@ module tb_req_engine;
     if (cancel_valid && cancel_ready) void'(cancel_q.pop_front());
     if (action_valid && action_ready) void'(action_q.pop_front());
     if (yield_valid && yield_ready) yields.push_back(yield);
-    for (int lane = 0; lane < NUM_LANES; lane++) begin
-      if (lookup_valid[lane]) begin
-        lookup_q.push_back('{time_due: cycle + 3, lane: lane, addr: lookup_addr[lane]});
+    for (int s = 0; s < RQE_SOURCES; s++) begin
+      if (lookup_valid[s]) begin
+        lookup_q.push_back('{time_due: cycle + 3, lane: s, addr: lookup_addr[s]});
       end
     end
     if (done_valid) done_pulses++;
@@ -788,8 +809,15 @@ module tb_req_engine;
     header.addr   = addr;
     next_tag++;
     requests[key] = '{addr: addr, write: write, persistent: 1'b0, answers: 0};
-    lane_q[lane_of(addr)].push_back(header);
+    source_q[lane_of(addr) * LANE_SINKS + $urandom_range(LANE_SINKS - 1)].push_back(header);
   endtask
+
+  function automatic int backlog();
+    int count;
+    count = 0;
+    for (int s = 0; s < RQE_SOURCES; s++) count += source_q[s].size();
+    return count;
+  endfunction
 
   task automatic wait_idle();
     int quiet;
@@ -797,7 +825,7 @@ module tb_req_engine;
     while (quiet < 20) begin
       @(posedge clk);
       if (idle && (read_q.size() == 0) && (snoop_q.size() == 0) && (write_ack_q.size() == 0)
-          && (lane_q[0].size() == 0) && (lane_q[1].size() == 0) && (lane_q[2].size() == 0)
+          && (backlog() == 0)
           && (action_q.size() == 0)) begin
         quiet++;
       end else begin
@@ -1072,7 +1100,7 @@ module tb_req_engine;
     for (int i = 0; i < count; i++) begin
       // Tags come round again after 1792 requests, so the queue is held well
       // below that to avoid sending a tag whose first request is still queued
-      while ((lane_q[0].size() + lane_q[1].size() + lane_q[2].size()) >= BACKLOG) begin
+      while (backlog() >= BACKLOG) begin
         @(posedge clk);
       end
       send_request(addrs[$urandom_range(addrs.size()-1)], chance(50));
@@ -1083,33 +1111,44 @@ module tb_req_engine;
     wait_idle();
   endtask
 
-  // Requests for lines this socket does not hold, every lane every cycle,
-  // followed by reads of held lines that each take an entry
+  // Requests for uniformly drawn lines on every sink, most of them remote
+  // lines that this socket does not hold, then reads of held lines that
+  // each take an entry
   task automatic test_throughput();
     addr_t addr;
-    int    per_lane[NUM_LANES];
-    int    sent;
+    int    taken;
     int    start;
     int    index;
+    int    local_count;
+    bit    drained;
     real   rate;
-    index = 0;
-    sent  = 0;
-    while (sent < 3 * 400) begin
-      addr = make_addr(1'b0, 300 + index++);
-      if (per_lane[lane_of(addr)] < 400) begin
-        per_lane[lane_of(addr)]++;
+    local_count = 0;
+    // Requester tags come round again after 1792 requests
+    for (int i = 0; i < RQE_SOURCES * 280; i++) begin
+      addr = addr_t'({$urandom(), $urandom()}) & addr_t'(32'h3FFF_FFFF);
+      if (lines.exists(addr)) continue;
+      if (addr[8:6] == SOCKET) begin
+        setup_line(addr, 1'b1, NUM_TOKENS, 1'b1, 1'b0, 1'b1, 1'b0, 1'b0);
+        local_count++;
+      end else begin
         lines[addr] = '{default: 0};
         lines[addr].data = line_pattern(addr);
-        send_request(addr, chance(50));
-        sent++;
       end
+      send_request(addr, chance(50));
     end
-    start = cycle;
-    while ((lane_q[0].size() + lane_q[1].size() + lane_q[2].size()) > 0) @(posedge clk);
-    rate = real'(sent) / real'(cycle - start);
-    $display("intake: %0d dropped requests in %0d cycles, %0.2f a cycle", sent, cycle - start,
-             rate);
-    check(rate >= 2.0, "intake below two requests a cycle");
+
+    // Measured while every sink still has requests waiting
+    start   = cycle;
+    taken   = accepted;
+    drained = 1'b0;
+    while (!drained) begin
+      @(posedge clk);
+      for (int s = 0; s < RQE_SOURCES; s++) drained |= (source_q[s].size() == 0);
+    end
+    rate = real'(accepted - taken) / real'(cycle - start);
+    $display("intake: %0d requests (%0d local lines) taken in %0d cycles, %0.2f a cycle",
+             accepted - taken, local_count, cycle - start, rate);
+    check(rate >= 3.5, "intake below 3.5 requests a cycle");
     wait_idle();
 
     for (int i = 0; i < 64; i++) begin
@@ -1542,7 +1581,7 @@ module tb_req_engine;
       end
     end
     for (int i = 0; i < count; i++) begin
-      while ((lane_q[0].size() + lane_q[1].size() + lane_q[2].size()) >= BACKLOG) begin
+      while (backlog() >= BACKLOG) begin
         @(posedge clk);
       end
       send_request(addrs[$urandom_range(addrs.size()-1)], chance(50));

@@ -45,9 +45,9 @@ module tsy_req_engine_entry
 
     // Persistent table check of a local request, and a later action that
     // replaces the request this forwarding entry serves
-    input tsy_rqe_check_t  [NUM_LANES-1:0] check_i,
-    input logic                            merge_i,
-    input tsy_rqe_target_t                 merge_target_i,
+    input tsy_rqe_check_t  [RQE_SOURCES-1:0] check_i,
+    input logic                              merge_i,
+    input tsy_rqe_target_t                   merge_target_i,
 
     // Line that a persistent request now holds
     input logic                   persist_valid_i,
@@ -112,10 +112,10 @@ module tsy_req_engine_entry
   always_comb begin
     check_hit     = 1'b0;
     check_blocked = 1'b0;
-    for (int lane = 0; lane < NUM_LANES; lane++) begin
-      if (check_i[lane].valid && (check_i[lane].index == index_i)) begin
+    for (int source = 0; source < RQE_SOURCES; source++) begin
+      if (check_i[source].valid && (check_i[source].index == index_i)) begin
         check_hit     = 1'b1;
-        check_blocked = check_i[lane].blocked;
+        check_blocked = check_i[source].blocked;
       end
     end
   end

@@ -16,20 +16,26 @@ package tsy_req_engine_pkg;
   // Transient requests take the entries below the persistent reserve
   localparam int unsigned RQE_TRANSIENT = RQE_ENTRIES - RQE_PERSIST_RSV;
 
-  // Lookups of one lane waiting for their tag-array answer
+  // Request sources, two sinks of every lane, sink major within a lane
+  localparam int unsigned RQE_SOURCES = NUM_LANES * LANE_SINKS;
+  localparam int unsigned RQE_SOURCE_W = 3;
+
+  // Requests of one source waiting for their tag-array answer
   localparam int unsigned RQE_SLOTS = 16;
   localparam int unsigned RQE_SLOT_W = 4;
+
+  // Intake queue of every token cache and home filter bank
+  localparam int unsigned RQE_BANK_DEPTH = 4;
 
   // Deferred entries try their acquire again at this interval
   localparam int unsigned RQE_POLL_W = 8;
 
-  // Requester ports of the engine, in the order of its tag-array port arrays
-  localparam int unsigned RQE_TC_PORTS = 5;
-  localparam int unsigned RQE_TC_ENGINE = 3;
-  localparam int unsigned RQE_TC_FORWARD = 4;
-  localparam int unsigned RQE_HF_PORTS = 2;
-  localparam int unsigned RQE_HF_INTAKE = 0;
-  localparam int unsigned RQE_HF_ENGINE = 1;
+  // Requester ports of the entries, beside the banked intake ports
+  localparam int unsigned RQE_TC_PORTS = 2;
+  localparam int unsigned RQE_TC_ENGINE = 0;
+  localparam int unsigned RQE_TC_FORWARD = 1;
+  localparam int unsigned RQE_HF_PORTS = 1;
+  localparam int unsigned RQE_HF_ENGINE = 0;
 
   // ===========================================================================
   // Entry states

@@ -38,11 +38,11 @@ Tansy-SCB is a socket coherence bridge for eight-socket servers. One instance jo
 | Receive buffer: 16-flit landing buffer, two header banks, line store with SECDED, per-queue credits | RTL and unit tests |
 | Router: dimension-order unicast, rotated binomial-tree broadcast, pass-through, one local sink per credit queue | RTL and unit tests |
 | Link agent: router and three ports, disabled, faulted and halted ports treated as absent, tested as a plane of eight | RTL and plane test |
-| Persistent-request table: 8 sockets by 4 slots plus a recall entry, five lookup ports, periodic re-send of forwarding actions | RTL, unit tests and plane tests |
+| Persistent-request table: 8 sockets by 4 slots plus a recall entry, eight lookup ports, periodic re-send of forwarding actions | RTL, unit tests and plane tests |
 | Mesh interface: four credited channels each way, snoop fan-out and collection, request checks, request credits withheld while quiesced | RTL and unit tests |
 | Socket token cache and home token filter: shared SECDED bank pipeline with bypass, single replay and fencing | RTL and unit tests |
 | Request tracker: 176 local-miss entries with per-line chains, 16 home-snoop entries, write-back and evict slots, four capacity eviction slots, home filter recalls, escalation to persistent requests, yields | RTL, unit tests and plane tests |
-| Incoming request engine: three-lane intake with the persistent check, 96 entries, reads through the local home, cancel by home snoops, persistent forwarding | RTL, unit tests and plane tests |
+| Incoming request engine: intake of two sinks per lane through a queue per tag-array bank, with the persistent check, 96 entries, reads through the local home, cancel by home snoops, persistent forwarding | RTL, unit tests and plane tests |
 | Token arrival: rule 5 delivery with forwarding at the home, writeback sink with 32 write buffers | RTL, unit tests and plane tests |
 | Control: APB4 register file, link-up and domain join, error records with five coherence sources, counters, interrupt; C header `include/tsy_scb_regs.h` | RTL and unit tests |
 | Top level `tsy_scb` | RTL, smoke test at full array size, plane of eight instances in the testbench |
@@ -63,7 +63,7 @@ The figures below come from `make test` on the RTL of this repository. The perfo
 | Local request delivery, three lanes loaded | about 3.2 (budget) | 3.00 a cycle | `router_lanes` (`make test`) |
 | Completed remote reads per cycle per instance, one plane, 40-cycle hops, 80-cycle memory | at least 0.45 | 0.261, not met | `scb_throughput` (`make test`) |
 | Remote reads per cycle through one tracker, unit testbench | at least 0.45 | 0.532 | `tracker_throughput` (`make test`) |
-| Incoming requests taken per cycle by the engine intake, unit testbench | about 3.2 (budget) | 2.54 | `engine_throughput` (`make test`) |
+| Incoming requests taken per cycle by the engine intake, uniform lines on all six sinks, unit testbench | at least 3.5 | 4.57 (four-state simulator), 4.27 (Verilator) | `engine_throughput` (`make test`) |
 | Longest wait, eight sockets writing four lines, four writers per socket per line | at most 8,000 cycles | 6,766 | `scb_contention` (`make test`) |
 | Escalations under uniform random remote traffic | under 1% | 0.56% (3 of 532) | `scb_escalation` (`make test`) |
 | Token cache bank rate, every port busy | about 0.53 operations per cycle per bank | about 0.55 | `tcache_throughput` (`make test`) |
