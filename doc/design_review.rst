@@ -556,3 +556,33 @@ The findings made while the units were designed are listed below.
      - ``mesh_*`` check the credit hold and idle in every cycle.
        ``errors_quiesce`` failed on commit 6e8d99c with credits returned
        while quiesced, and passed on a tree holding the fix.
+
+============================================================================
+5 Review of the Throughput Changes
+============================================================================
+
+The cases of the review of the throughput changes that concern the request
+engine are listed below.
+
+.. list-table:: Throughput review
+   :header-rows: 1
+   :widths: 7 33 8 30 22
+
+   * - ID
+     - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - DR-16
+     - Entry E has handed the data and all eight tokens of a local line to
+       the data stage and not yet released, when a home snoop finds E bound
+       and cancels it, taking the eight tokens back for a local writer.
+     - Checked, no change
+     - A cancel that finds the entry's tokens in the data stage, or the
+       entry releasing, is ignored (microarchitecture section 3.6). The
+       snoop's acquire finds the way bound and is retried until E
+       releases, and the release writes the home count that E kept.
+     - ``engine_handover`` passes in both simulators (cancel while the
+       response waits in the data stage, and after it has left), and fails
+       when the engine applies such a cancel. The plane race test is not
+       written.

@@ -1425,8 +1425,10 @@ or was cancelled. An entry that never bound the way does not pulse.
 A cancel from the home path is registered and applied one cycle later. It
 takes effect when the entry serves a local line with that address and is
 anywhere from its acquire in flight to the hand-over of its tokens to the
-data stage. A cancel that finds the tokens in the data stage is ignored,
-because they are being sent. A cancelled entry that has not yet sent its
+data stage. A cancel that finds the tokens in the data stage, or the entry
+releasing, is ignored, because they are being sent. The home snoop's
+acquire then finds the way bound and is retried until the release, which
+writes the home count that the entry kept. A cancelled entry that has not yet sent its
 read still sends it, acknowledges it, writes dirty data with
 ``MREQ_WRITE_LINE``, waits for ``MRSP_WRITE_ACK``, and releases the way with
 the home count and owner token found at the acquire. A cancel that arrives

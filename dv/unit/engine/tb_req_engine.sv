@@ -354,6 +354,7 @@ module tb_req_engine;
   int                              read_cycle;
   int                              write_lines      [     addr_t];
   bit                              hold_reads;
+  bit                              hold_inject;
   int                              ready_percent;
   int                              delay_max;
 
@@ -400,7 +401,7 @@ module tb_req_engine;
     ack_ready          = chance(ready_percent);
     write_data_ready   = chance(ready_percent);
     snoop_ready        = chance(ready_percent);
-    inject_ready       = chance(ready_percent);
+    inject_ready       = chance(ready_percent) && !hold_inject;
 
     read_data_valid    = (read_q.size() > 0) && (read_q[0].time_due <= cycle) && !hold_reads;
     read_data          = (read_q.size() > 0) ? read_q[0].data : '0;
@@ -1079,6 +1080,74 @@ module tb_req_engine;
     end
   endtask
 
+  // A home snoop that finds a local line bound to an entry that has handed
+  // its data and all eight tokens to the data stage: the cancel is ignored,
+  // the snoop's acquire finds the way busy until the entry releases, and
+  // then reads the true home count. In the first round the response waits
+  // in the data stage, in the second it has left.
+  task automatic test_handover();
+    addr_t           addr;
+    int              entry;
+    int              found;
+    int              tries;
+    tsy_rqe_cancel_t request;
+    tsy_hf_rsp_t     answer;
+    int              home_tracker;
+    home_tracker = TRK_HOME_BASE + 1;
+    for (int round = 0; round < 2; round++) begin
+      lines.delete();
+      addr = make_addr(1'b1, 20 + round);
+      setup_line(addr, 1'b1, NUM_TOKENS, 1'b1, 1'b0, 1'b1, 1'b0, 1'b0);
+      hold_inject = (round == 0);
+      writes_seen = 0;
+      send_request(addr, 1'b1);
+      if (round == 0) begin
+        do @(posedge clk); while (!(inject_valid && inject.hdr.addr == addr));
+      end else begin
+        do @(posedge clk); while (lines[addr].answers == 0);
+      end
+      found = 0;
+      for (int e = 0; e < RQE_ENTRIES; e++) begin
+        if (read_addr[e] == addr) begin
+          found++;
+          entry = e;
+        end
+      end
+      check(found == 1, $sformatf("entry of line %h not found", addr));
+      request.entry = RQE_IDX_W'(entry);
+      request.addr  = addr;
+      cancel_q.push_back(request);
+      repeat (10) @(posedge clk);
+
+      // The snoop's acquire is refused while the entry holds the way
+      if (round == 0) begin
+        hf_op(TOP_ACQUIRE, addr, tracker_agent(home_tracker), '0, answer);
+        check(answer.status == TRS_BUSY && answer.agent.kind == AGK_ENGINE
+              && answer.agent.index == AGENT_IDX_W'(entry), $sformatf(
+              "snoop acquire beside a handed-over entry: %s", answer.status.name()));
+        hold_inject = 1'b0;
+      end
+      tries = 0;
+      do begin
+        hf_op(TOP_ACQUIRE, addr, tracker_agent(home_tracker), '0, answer);
+        if (answer.status != TRS_ACQUIRED) repeat (8) @(posedge clk);
+        tries++;
+      end while (answer.status != TRS_ACQUIRED && tries < 100);
+      check(answer.status == TRS_ACQUIRED, "snoop acquire after the release");
+      check(answer.fields.tokens == '0 && !answer.fields.owner && !answer.fields.write_pending,
+            $sformatf("home count after the release: %0d tokens, owner %0d",
+                      answer.fields.tokens, answer.fields.owner));
+      hf_op(TOP_RELEASE, addr, tracker_agent(home_tracker), answer.fields, answer);
+      tracker_done_q.push_back(TRK_IDX_W'(home_tracker));
+      wait_idle();
+      check(lines[addr].answers == 1 && lines[addr].sent_tokens == NUM_TOKENS
+            && lines[addr].sent_owner == 1 && writes_seen == 0, $sformatf(
+            "handed-over entry, round %0d: %0d answers %0d tokens %0d writes", round,
+            lines[addr].answers, lines[addr].sent_tokens, writes_seen));
+      check_lines();
+    end
+  endtask
+
   // Many requests on shared lines from every lane, with random stalls
   task automatic test_random(int count);
     addr_t addrs[$];
@@ -1629,6 +1698,7 @@ module tb_req_engine;
     yield_percent = 100;
     delay_max     = 4;
     hold_reads    = 1'b0;
+    hold_inject   = 1'b0;
     repeat (5) @(posedge clk);
     rst_n = 1'b1;
     while (!(tc_ready && hf_ready)) @(posedge clk);
@@ -1640,6 +1710,9 @@ module tb_req_engine;
       end
       "defer": begin
         test_defer();
+      end
+      "handover": begin
+        test_handover();
       end
       "cancel": begin
         test_cancel();
