@@ -1085,8 +1085,8 @@ every register at its reset value, and empties the token cache, home filter
 and persistent table.
 
 The first cycle after reset accepts an APB access and starts the mesh credit
-returns. The token cache and home filter clear their arrays in the first 512
-cycles after reset, and requests and home snoops accepted in that time are
+returns. The token cache and home filter clear their arrays in the first 256
+cycles after reset (one cycle per set of a bank at full size), and requests and home snoops accepted in that time are
 served after it. The links stay in STOP until software brings them up
 (section 8.5).
 

@@ -439,8 +439,59 @@ mesh. Refusals do not hold ``idle_o`` low.
 
 ``tsy_tcache`` and ``tsy_hfilter`` share one banked tag array. Each has a set
 of requester ports (8 for the token cache, 4 for the home filter), each a
-request stream and a response stream, plus ``ready_o``, which is low while
-the sets are cleared after reset, and ``err_o``. A request carries an
+request stream and a response stream, a banked intake port, ``ready_o``,
+which is low while the sets are cleared after reset, and ``err_o``. A
+requester port takes a request into a queue of two per bank, and its ready
+depends only on the queue of the bank that the presented request goes to,
+so a busy bank holds back only that port's requests to it. Requests of one
+port to one bank leave their queue in order, and every request of a line
+goes to the line's bank, so each port's requests of one line are served in
+order.
+
+The banked intake port has one request stream and one response stream per
+bank, each with the request or response fields of a requester port. The
+token cache names them ``tc_ik_*`` and the home filter ``hf_ik_*``, and each
+is indexed by bank. A request on stream ``b`` must be for a line of bank
+``b``, as ``tsy_tag_pkg::tag_bank`` gives it. Each stream has its own
+queue of two in its bank, so a bank takes at most one intake request a
+cycle. The ports are listed below, with ``B`` the number of banks and ``T``
+the token cache (``tc``) or home filter (``hf``).
+
+.. list-table:: Banked intake port
+   :header-rows: 1
+
+   * - Port
+     - Dir
+     - Width
+     - Meaning
+   * - ``T_ik_req_valid_i``
+     - in
+     - ``[B-1:0]``
+     - Request for a line of the bank
+   * - ``T_ik_req_ready_o``
+     - out
+     - ``[B-1:0]``
+     - Room in the bank's intake queue
+   * - ``T_ik_req_i``
+     - in
+     - ``tsy_tc_req_t`` or ``tsy_hf_req_t`` ``[B-1:0]``
+     - Operation, line, ``id``, agent and fields
+   * - ``T_ik_rsp_valid_o``
+     - out
+     - ``[B-1:0]``
+     - Response of the bank
+   * - ``T_ik_rsp_ready_i``
+     - in
+     - ``[B-1:0]``
+     - Response taken
+   * - ``T_ik_rsp_o``
+     - out
+     - ``tsy_tc_rsp_t`` or ``tsy_hf_rsp_t`` ``[B-1:0]``
+     - Status, line, way, state, agent and fields
+
+The bank of a line is ``tag_bank(addr, BANK_W, SET_W)`` with ``BANK_W`` and
+``SET_W`` from ``tag_bank_w(BANKS)`` and ``tag_set_w(LINES, WAYS, BANKS)``
+of the same package. A request carries an
 operation, the line, an 8-bit ``id`` returned with the response, the agent
 (``tsy_agent_t``) and the fields to write. The agent kinds are none, tracker,
 request-engine entry, and port, which is a requester port bound for a short
@@ -697,9 +748,13 @@ token cache, request engine, home filter, mesh interface.
 3.1 Token cache bank
 --------------------
 
-The token cache has eight banks of 256 sets by 16 ways. The bank is the low
-three bits of the line address XORed with the low three bits of the tag, so
-strided lines spread over the banks, and the set is the next eight bits.
+The token cache has 16 banks (``TC_BANKS``) of 128 sets by 16 ways at its
+full size of 32K lines, and the builds cut to 4K lines keep the 16 banks
+with 16 sets each. The bank is the low four bits of the line address XORed
+with the low four bits of the tag, so strided lines spread over the banks,
+and the set is the next seven bits. The function ``tag_bank`` of
+``tsy_tag_pkg`` gives the bank of a line for every array size, and the
+request engine steers its intake with it.
 Each way is its own single-port RAM behind ``tsy_ram_1rw``, so one way can be
 written without a mask. A way holds the fields below, protected by SECDED
 per way.
@@ -725,9 +780,11 @@ serializes them. The stages are listed below.
 ======  ===================================================================
 Stage   Work
 ======  ===================================================================
-T0      Issue. Replays first, then the requester ports in fixed priority,
-        the lowest port first and the last two ports in round-robin. A
-        port issues only while it holds a response credit for the bank.
+T0      Issue. Replays first, then the heads of the port queues of the
+        bank, the intake queue among them, in round-robin. An empty queue
+        passes its port's request straight to the arbiter, so the queue
+        adds no cycle to an unloaded operation. A port issues only while it
+        holds a response credit for the bank.
 T1      RAM read of the 16 ways of the set. The single RAM port serves the
         T5 write first, and a read that meets it waits in T1, which is the
         only stall.
@@ -767,7 +824,8 @@ Each port has a response queue of four (``TC_RSP_DEPTH``) per bank and one
 credit per entry, so a response never waits on the pipeline. The responses
 of the banks are merged per port in round-robin, so a port sees its
 responses in order per bank but not across banks, and matches them by
-``id``. The array reports one error event a cycle, uncorrectable first and
+``id``. An intake stream's responses are those of its bank alone and come
+in order. The array reports one error event a cycle, uncorrectable first and
 then the lowest bank, with a count of the other banks' events of that
 cycle.
 
@@ -783,8 +841,9 @@ returned victim before it acquires again (section 3.5.1).
 3.2 Home filter bank
 --------------------
 
-The home filter has four banks of 512 sets by 16 ways in the same pipeline
-as the token cache, with all 16 ways open to allocation. A way holds the
+The home filter has 8 banks (``HF_BANKS``) of 256 sets by 16 ways at its
+full size, and 32 sets a bank in the builds cut to 4K lines, in the same
+pipeline as the token cache, with all 16 ways open to allocation. A way holds the
 tag, a state (invalid, valid, fenced), the tokens at home (0 to 8, where
 eight is held only while write-pending), the owner token at home,
 write-pending, and the agent. A miss means all eight tokens are at home, so

@@ -191,6 +191,19 @@ module tsy_scb
   tsy_tag_err_t                                              hf_err;
   logic                                                      hf_ready;
 
+  logic               [       TC_BANKS-1:0]                  tc_ik_req_valid;
+  logic               [       TC_BANKS-1:0]                  tc_ik_req_ready;
+  tsy_tc_req_t        [       TC_BANKS-1:0]                  tc_ik_req;
+  logic               [       TC_BANKS-1:0]                  tc_ik_rsp_valid;
+  logic               [       TC_BANKS-1:0]                  tc_ik_rsp_ready;
+  tsy_tc_rsp_t        [       TC_BANKS-1:0]                  tc_ik_rsp;
+  logic               [       HF_BANKS-1:0]                  hf_ik_req_valid;
+  logic               [       HF_BANKS-1:0]                  hf_ik_req_ready;
+  tsy_hf_req_t        [       HF_BANKS-1:0]                  hf_ik_req;
+  logic               [       HF_BANKS-1:0]                  hf_ik_rsp_valid;
+  logic               [       HF_BANKS-1:0]                  hf_ik_rsp_ready;
+  tsy_hf_rsp_t        [       HF_BANKS-1:0]                  hf_ik_rsp;
+
   // Tracker side
   logic               [   TRK_TC_PORTS-1:0]                  trk_tc_req_valid;
   logic               [   TRK_TC_PORTS-1:0]                  trk_tc_req_ready;
@@ -646,33 +659,57 @@ module tsy_scb
   tsy_tcache #(
       .LINES(TC_LINES_INST)
   ) u_tcache (
-      .clk_i      (clk_i),
-      .rst_ni     (rst_ni),
-      .ready_o    (tc_ready),
-      .way_limit_i(TC_WAY_LIMIT_W'(tc_way_limit)),
-      .req_valid_i(tc_req_valid),
-      .req_ready_o(tc_req_ready),
-      .req_i      (tc_req),
-      .rsp_valid_o(tc_rsp_valid),
-      .rsp_ready_i(tc_rsp_ready),
-      .rsp_o      (tc_rsp),
-      .err_o      (tc_err)
+      .clk_i            (clk_i),
+      .rst_ni           (rst_ni),
+      .ready_o          (tc_ready),
+      .way_limit_i      (TC_WAY_LIMIT_W'(tc_way_limit)),
+      .req_valid_i      (tc_req_valid),
+      .req_ready_o      (tc_req_ready),
+      .req_i            (tc_req),
+      .rsp_valid_o      (tc_rsp_valid),
+      .rsp_ready_i      (tc_rsp_ready),
+      .rsp_o            (tc_rsp),
+      .tc_ik_req_valid_i(tc_ik_req_valid),
+      .tc_ik_req_ready_o(tc_ik_req_ready),
+      .tc_ik_req_i      (tc_ik_req),
+      .tc_ik_rsp_valid_o(tc_ik_rsp_valid),
+      .tc_ik_rsp_ready_i(tc_ik_rsp_ready),
+      .tc_ik_rsp_o      (tc_ik_rsp),
+      .err_o            (tc_err)
   );
 
   tsy_hfilter #(
       .LINES(HF_LINES_INST)
   ) u_hfilter (
-      .clk_i      (clk_i),
-      .rst_ni     (rst_ni),
-      .ready_o    (hf_ready),
-      .req_valid_i(hf_req_valid),
-      .req_ready_o(hf_req_ready),
-      .req_i      (hf_req),
-      .rsp_valid_o(hf_rsp_valid),
-      .rsp_ready_i(hf_rsp_ready),
-      .rsp_o      (hf_rsp),
-      .err_o      (hf_err)
+      .clk_i            (clk_i),
+      .rst_ni           (rst_ni),
+      .ready_o          (hf_ready),
+      .req_valid_i      (hf_req_valid),
+      .req_ready_o      (hf_req_ready),
+      .req_i            (hf_req),
+      .rsp_valid_o      (hf_rsp_valid),
+      .rsp_ready_i      (hf_rsp_ready),
+      .rsp_o            (hf_rsp),
+      .hf_ik_req_valid_i(hf_ik_req_valid),
+      .hf_ik_req_ready_o(hf_ik_req_ready),
+      .hf_ik_req_i      (hf_ik_req),
+      .hf_ik_rsp_valid_o(hf_ik_rsp_valid),
+      .hf_ik_rsp_ready_i(hf_ik_rsp_ready),
+      .hf_ik_rsp_o      (hf_ik_rsp),
+      .err_o            (hf_err)
   );
+
+  // Banked intake ports, engine side not yet connected
+  assign tc_ik_req_valid = '0;
+  assign tc_ik_req       = '0;
+  assign tc_ik_rsp_ready = '1;
+  assign hf_ik_req_valid = '0;
+  assign hf_ik_req       = '0;
+  assign hf_ik_rsp_ready = '1;
+
+  logic unused_intake;
+  assign unused_intake = ^{tc_ik_req_ready, tc_ik_rsp_valid, tc_ik_rsp, hf_ik_req_ready,
+                           hf_ik_rsp_valid, hf_ik_rsp};
 
   // Requests offered while the arrays clear simply wait on their ready
   logic unused_array_ready;

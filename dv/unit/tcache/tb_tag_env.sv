@@ -32,6 +32,14 @@ module tb_tag_env
   localparam int unsigned WATCHDOG = 400000;
   localparam int unsigned STUCK_LIMIT = 2000;
   localparam int unsigned FOOT_TAGS = 24;
+  localparam int unsigned QUEUE_DEPTH = 2;
+
+  // Requester ports, then the intake port of every bank
+  localparam int unsigned TB_PORTS = NUM_REQ + BANKS;
+
+  // Operations per cycle at 0.45 remote reads a cycle
+  localparam real TC_DEMAND = 4.5;
+  localparam real HF_DEMAND = 1.35;
 
   typedef logic [LINE_ADDR_W-1:0] addr_t;
   typedef logic [26:0] fields_t;
@@ -65,6 +73,15 @@ module tb_tag_env
     int    index;
   } bound_t;
 
+  typedef struct {
+    int      op;
+    addr_t   addr;
+    int      id;
+    int      kind;
+    int      index;
+    fields_t fields;
+  } request_t;
+
   // ===========================================================================
   // Device under test
   // ===========================================================================
@@ -73,29 +90,29 @@ module tb_tag_env
   logic                                                rst_n;
   logic                                                ready;
   logic            [TC_WAY_LIMIT_W-1:0]                way_limit;
-  logic            [       NUM_REQ-1:0]                req_valid;
-  logic            [       NUM_REQ-1:0]                req_ready;
-  tsy_tag_op_e     [       NUM_REQ-1:0]                req_op;
-  addr_t           [       NUM_REQ-1:0]                req_addr;
-  logic            [       NUM_REQ-1:0][ TAG_ID_W-1:0] req_id;
-  tsy_agent_t      [       NUM_REQ-1:0]                req_agent;
-  fields_t         [       NUM_REQ-1:0]                req_fields;
-  logic            [       NUM_REQ-1:0]                rsp_valid;
-  logic            [       NUM_REQ-1:0]                rsp_ready;
-  tsy_tag_status_e [       NUM_REQ-1:0]                rsp_status;
-  logic            [       NUM_REQ-1:0][ TAG_ID_W-1:0] rsp_id;
-  addr_t           [       NUM_REQ-1:0]                rsp_addr;
-  logic            [       NUM_REQ-1:0][TAG_WAY_W-1:0] rsp_way;
-  tsy_tag_state_e  [       NUM_REQ-1:0]                rsp_state;
-  tsy_agent_t      [       NUM_REQ-1:0]                rsp_agent;
-  fields_t         [       NUM_REQ-1:0]                rsp_fields;
+  logic            [      TB_PORTS-1:0]                req_valid;
+  logic            [      TB_PORTS-1:0]                req_ready;
+  tsy_tag_op_e     [      TB_PORTS-1:0]                req_op;
+  addr_t           [      TB_PORTS-1:0]                req_addr;
+  logic            [      TB_PORTS-1:0][ TAG_ID_W-1:0] req_id;
+  tsy_agent_t      [      TB_PORTS-1:0]                req_agent;
+  fields_t         [      TB_PORTS-1:0]                req_fields;
+  logic            [      TB_PORTS-1:0]                rsp_valid;
+  logic            [      TB_PORTS-1:0]                rsp_ready;
+  tsy_tag_status_e [      TB_PORTS-1:0]                rsp_status;
+  logic            [      TB_PORTS-1:0][ TAG_ID_W-1:0] rsp_id;
+  addr_t           [      TB_PORTS-1:0]                rsp_addr;
+  logic            [      TB_PORTS-1:0][TAG_WAY_W-1:0] rsp_way;
+  tsy_tag_state_e  [      TB_PORTS-1:0]                rsp_state;
+  tsy_agent_t      [      TB_PORTS-1:0]                rsp_agent;
+  fields_t         [      TB_PORTS-1:0]                rsp_fields;
   tsy_tag_err_t                                        err;
 
   if (HF) begin : g_dut
-    tsy_hf_req_t [NUM_REQ-1:0] req;
-    tsy_hf_rsp_t [NUM_REQ-1:0] rsp;
+    tsy_hf_req_t [TB_PORTS-1:0] req;
+    tsy_hf_rsp_t [TB_PORTS-1:0] rsp;
 
-    for (genvar p = 0; p < NUM_REQ; p++) begin : g_port
+    for (genvar p = 0; p < TB_PORTS; p++) begin : g_port
       assign req[p].op     = req_op[p];
       assign req[p].addr   = req_addr[p];
       assign req[p].id     = req_id[p];
@@ -117,19 +134,25 @@ module tb_tag_env
         .clk_i      (clk),
         .rst_ni     (rst_n),
         .ready_o    (ready),
-        .req_valid_i(req_valid),
-        .req_ready_o(req_ready),
-        .req_i      (req),
-        .rsp_valid_o(rsp_valid),
-        .rsp_ready_i(rsp_ready),
-        .rsp_o      (rsp),
+        .req_valid_i(req_valid[NUM_REQ-1:0]),
+        .req_ready_o(req_ready[NUM_REQ-1:0]),
+        .req_i      (req[NUM_REQ-1:0]),
+        .rsp_valid_o(rsp_valid[NUM_REQ-1:0]),
+        .rsp_ready_i(rsp_ready[NUM_REQ-1:0]),
+        .rsp_o      (rsp[NUM_REQ-1:0]),
+        .hf_ik_req_valid_i(req_valid[TB_PORTS-1:NUM_REQ]),
+        .hf_ik_req_ready_o(req_ready[TB_PORTS-1:NUM_REQ]),
+        .hf_ik_req_i      (req[TB_PORTS-1:NUM_REQ]),
+        .hf_ik_rsp_valid_o(rsp_valid[TB_PORTS-1:NUM_REQ]),
+        .hf_ik_rsp_ready_i(rsp_ready[TB_PORTS-1:NUM_REQ]),
+        .hf_ik_rsp_o      (rsp[TB_PORTS-1:NUM_REQ]),
         .err_o      (err)
     );
   end else begin : g_dut
-    tsy_tc_req_t [NUM_REQ-1:0] req;
-    tsy_tc_rsp_t [NUM_REQ-1:0] rsp;
+    tsy_tc_req_t [TB_PORTS-1:0] req;
+    tsy_tc_rsp_t [TB_PORTS-1:0] rsp;
 
-    for (genvar p = 0; p < NUM_REQ; p++) begin : g_port
+    for (genvar p = 0; p < TB_PORTS; p++) begin : g_port
       assign req[p].op     = req_op[p];
       assign req[p].addr   = req_addr[p];
       assign req[p].id     = req_id[p];
@@ -152,12 +175,18 @@ module tb_tag_env
         .rst_ni     (rst_n),
         .ready_o    (ready),
         .way_limit_i(way_limit),
-        .req_valid_i(req_valid),
-        .req_ready_o(req_ready),
-        .req_i      (req),
-        .rsp_valid_o(rsp_valid),
-        .rsp_ready_i(rsp_ready),
-        .rsp_o      (rsp),
+        .req_valid_i(req_valid[NUM_REQ-1:0]),
+        .req_ready_o(req_ready[NUM_REQ-1:0]),
+        .req_i      (req[NUM_REQ-1:0]),
+        .rsp_valid_o(rsp_valid[NUM_REQ-1:0]),
+        .rsp_ready_i(rsp_ready[NUM_REQ-1:0]),
+        .rsp_o      (rsp[NUM_REQ-1:0]),
+        .tc_ik_req_valid_i(req_valid[TB_PORTS-1:NUM_REQ]),
+        .tc_ik_req_ready_o(req_ready[TB_PORTS-1:NUM_REQ]),
+        .tc_ik_req_i      (req[TB_PORTS-1:NUM_REQ]),
+        .tc_ik_rsp_valid_o(rsp_valid[TB_PORTS-1:NUM_REQ]),
+        .tc_ik_rsp_ready_i(rsp_ready[TB_PORTS-1:NUM_REQ]),
+        .tc_ik_rsp_o      (rsp[TB_PORTS-1:NUM_REQ]),
         .err_o      (err)
     );
   end
@@ -212,6 +241,13 @@ module tb_tag_env
     end
   end
 
+  // Operations leaving the port queues of each bank, in the bank's order
+  logic [BANKS-1:0][NUM_REQ:0] bank_take;
+
+  for (genvar b = 0; b < BANKS; b++) begin : g_take
+    assign bank_take[b] = g_dut.u_dut.u_array.g_bank[b].u_bank.u_issue.take;
+  end
+
   // ===========================================================================
   // Reference model
   // ===========================================================================
@@ -221,16 +257,17 @@ module tb_tag_env
   bit          fenced           [  BANKS] [SETS];
   bit          fence_pending    [  BANKS] [SETS];
   int          fence_way        [  BANKS] [SETS];
-  expect_t     expected         [NUM_REQ] [int];
+  expect_t     expected         [TB_PORTS] [int];
   expect_t     unc_expected     [      $];
-  bound_t      bound            [NUM_REQ] [   $];
+  bound_t      bound            [TB_PORTS] [   $];
+  request_t    queued           [TB_PORTS] [BANKS] [$];
   int unsigned checks;
   int unsigned errors;
   int unsigned cycle;
   int unsigned accepted;
   int unsigned corrected_seen;
   int unsigned status_seen      [     16];
-  int          status_of        [NUM_REQ] [int];
+  int          status_of        [TB_PORTS] [int];
   int unsigned uncorrected_seen;
   int unsigned stuck_seen;
   int          limit_value;
@@ -289,9 +326,10 @@ module tb_tag_env
         end
       end
     end
-    for (int p = 0; p < NUM_REQ; p++) begin
+    for (int p = 0; p < TB_PORTS; p++) begin
       expected[p].delete();
       bound[p].delete();
+      for (int b = 0; b < BANKS; b++) queued[p][b].delete();
     end
     unc_expected.delete();
   endfunction
@@ -447,7 +485,9 @@ module tb_tag_env
   bit                 spread;
   bit                 paused;
   logic        [63:0] tag_base;
-  int unsigned        next_id    [NUM_REQ];
+  int unsigned        next_id    [TB_PORTS];
+  int                 hot_pct;
+  int                 intake_pct;
 
   function automatic addr_t pick_addr();
     int b;
@@ -460,6 +500,20 @@ module tb_tag_env
     b = $urandom_range(0, foot_banks - 1);
     s = ($urandom_range(0, foot_sets - 1) * set_stride) % SETS;
     return make_addr(b, s, tag_base + 64'($urandom_range(0, FOOT_TAGS - 1)));
+  endfunction
+
+  // A port's line: the intake port of a bank keeps to its bank, and a hot
+  // bank draws a share of the other ports' traffic
+  function automatic addr_t pick_port_addr(int p);
+    addr_t a;
+    a = pick_addr();
+    if (p >= NUM_REQ) begin
+      return make_addr(p - NUM_REQ, set_of(a), tag_of(a));
+    end
+    if ($urandom_range(0, 99) < hot_pct) begin
+      return make_addr(0, set_of(a), tag_of(a));
+    end
+    return a;
   endfunction
 
   function automatic fields_t pick_fields(bit free_bias);
@@ -492,7 +546,7 @@ module tb_tag_env
       drive_directed();
       return;
     end
-    if (paused || $urandom_range(0, 99) >= load_pct) begin
+    if (paused || $urandom_range(0, 99) >= ((p >= NUM_REQ) ? intake_pct : load_pct)) begin
       req_valid[p] = 1'b0;
       return;
     end
@@ -504,7 +558,7 @@ module tb_tag_env
         kind: tsy_agent_kind_e'((p % 3) + 1),
         index: AGENT_IDX_W'(p * 8 + agent_slot)
     };
-    req_addr[p] = pick_addr();
+    req_addr[p] = pick_port_addr(p);
     req_fields[p] = pick_fields(1'b0);
     choice = $urandom_range(0, 99);
     acquire_end = lookup_pct + (100 - lookup_pct) * 35 / 75;
@@ -753,7 +807,7 @@ module tb_tag_env
   // Cycle engine: drive after the rising edge, observe at the falling edge
   // ===========================================================================
 
-  logic        [NUM_REQ-1:0] taken;
+  logic        [TB_PORTS-1:0] taken;
   int unsigned               stuck;
   bit                        engine_on;
   int                        accept_cycle  [int];
@@ -762,27 +816,80 @@ module tb_tag_env
   function automatic int outstanding();
     int n;
     n = 0;
-    for (int p = 0; p < NUM_REQ; p++) n += expected[p].num();
+    for (int p = 0; p < TB_PORTS; p++) begin
+      n += expected[p].num();
+      for (int b = 0; b < BANKS; b++) n += queued[p][b].size();
+    end
     return n;
   endfunction
 
+  // A request enters its port's queue of its bank, and the model takes it
+  // when the bank does
   function automatic void accept_port(int p);
+    int b;
+    b = bank_of(req_addr[p]);
     if (expected[p].exists(int'(req_id[p]))) begin
       fail($sformatf("port %0d reuses id %0d", p, req_id[p]));
     end
-    expected[p][int'(req_id[p])] = model_apply(p, req_op[p], req_addr[p], req_agent[p].kind,
-                                               req_agent[p].index, req_fields[p]);
+    for (int i = 0; i < queued[p][b].size(); i++) begin
+      if (queued[p][b][i].id == int'(req_id[p])) begin
+        fail($sformatf("port %0d reuses id %0d", p, req_id[p]));
+      end
+    end
+    queued[p][b].push_back('{
+        op: int'(req_op[p]),
+        addr: req_addr[p],
+        id: int'(req_id[p]),
+        kind: int'(req_agent[p].kind),
+        index: int'(req_agent[p].index),
+        fields: req_fields[p]
+    });
     if (p == 0) accept_cycle[int'(req_id[p])] = cycle;
     taken[p] = 1'b1;
     accepted++;
   endfunction
 
+  function automatic void bank_takes(int b);
+    request_t r;
+    int       p;
+    for (int local_port = 0; local_port <= NUM_REQ; local_port++) begin
+      if (!bank_take[b][local_port]) continue;
+      p = (local_port == NUM_REQ) ? NUM_REQ + b : local_port;
+      if (queued[p][b].size() == 0) begin
+        fail($sformatf("bank %0d took from port %0d, which has nothing queued", b, p));
+        continue;
+      end
+      r = queued[p][b].pop_front();
+      expected[p][r.id] = model_apply(p, r.op, r.addr, r.kind, r.index, r.fields);
+    end
+  endfunction
+
+  // A port's ready depends only on its queue for the bank of its request
+  function automatic void check_ready(int p);
+    int b;
+    bit want;
+    if (!req_valid[p] || taken[p] || !ready) return;
+    b = bank_of(req_addr[p]);
+    want = (queued[p][b].size() < QUEUE_DEPTH);
+    checks++;
+    if (req_ready[p] != want) begin
+      fail($sformatf("port %0d: ready %0d with %0d queued for bank %0d", p, req_ready[p],
+                     queued[p][b].size(), b));
+    end
+  endfunction
+
   function automatic void observe();
-    for (int p = 0; p < NUM_REQ; p++) begin
+    for (int p = 0; p < TB_PORTS; p++) begin
+      check_ready(p);
+    end
+    for (int p = 0; p < TB_PORTS; p++) begin
       if (req_valid[p] && req_ready[p]) accept_port(p);
     end
+    for (int b = 0; b < BANKS; b++) begin
+      bank_takes(b);
+    end
     stuck++;
-    for (int p = 0; p < NUM_REQ; p++) begin
+    for (int p = 0; p < TB_PORTS; p++) begin
       if (rsp_valid[p] && rsp_ready[p]) begin
         if (p == 0) response_cycle[int'(rsp_id[p])] = cycle;
         check_response(p);
@@ -799,7 +906,7 @@ module tb_tag_env
 
   function automatic void drive_cycle();
     cycle++;
-    for (int p = 0; p < NUM_REQ; p++) begin
+    for (int p = 0; p < TB_PORTS; p++) begin
       if (taken[p]) req_valid[p] = 1'b0;
       taken[p] = 1'b0;
       if (!req_valid[p]) drive_port(p);
@@ -1028,14 +1135,16 @@ module tb_tag_env
     // Every port offering an operation every cycle, responses always taken,
     // with mostly lookups as in the remote-read budget
     load_pct   = 100;
+    intake_pct = 100;
     ready_pct  = 100;
     lookup_pct = 65;
     spread     = 1'b1;
     start      = accepted;
     wait_cycles(cycles);
     rate   = real'(accepted - start) / real'(cycles) / real'(BANKS);
-    budget = HF ? 0.35 : 0.53;
-    $display("throughput: %0.3f operations per cycle per bank (budget %0.2f)", rate, budget);
+    budget = (HF ? HF_DEMAND : TC_DEMAND) / real'(BANKS);
+    $display("throughput: %0.3f operations per cycle per bank, %0.2f per cycle (budget %0.3f)",
+             rate, rate * real'(BANKS), budget);
     checks++;
     if (rate < budget) fail($sformatf("throughput %0.3f below %0.2f", rate, budget));
   endtask
@@ -1119,7 +1228,9 @@ module tb_tag_env
     tag_base = tag_base << 5;
     limit_value = TC_WAY_LIMIT_RST;
     way_limit = TC_WAY_LIMIT_W'(limit_value);
-    for (int p = 0; p < NUM_REQ; p++) next_id[p] = $urandom;
+    for (int p = 0; p < TB_PORTS; p++) next_id[p] = $urandom;
+    hot_pct = 0;
+    intake_pct = 30;
     req_valid = '0;
     rsp_ready = '0;
     req_op = '{default: TOP_LOOKUP};
@@ -1149,6 +1260,19 @@ module tb_tag_env
         foot_banks = BANKS;
         foot_sets  = 1;
         test_ecc_single(6000);
+      end
+      "intake": begin
+        // Every bank's intake port busy beside lighter port traffic
+        intake_pct = 100;
+        load_pct   = 30;
+        test_random(6000, 1'b0);
+      end
+      "hot_bank": begin
+        // Most port traffic to one bank, which must not hold up the others
+        hot_pct   = 70;
+        load_pct  = 90;
+        ready_pct = 50;
+        test_random(6000, 1'b0);
       end
       "ecc_double": test_ecc_double(6000);
       "ecc_stuck": begin

@@ -14,6 +14,7 @@ module tsy_tag_bank
     parameter  int unsigned                FIELDS_W      = 27,
     parameter  int unsigned                NUM_REQ       = 4,
     parameter  int unsigned                RSP_DEPTH     = 4,
+    parameter  int unsigned                QUEUE_DEPTH   = 2,
     parameter  bit                         ALLOC_PENDING = 1'b1,
     parameter  logic        [FIELDS_W-1:0] ALLOC_FIELDS  = '0,
     localparam int unsigned                SET_IDX_W     = $clog2(SETS),
@@ -243,16 +244,21 @@ module tsy_tag_bank
     assign port_op[p] = op;
   end
 
-  assign issue_enable = !sweeping_q && !replay_event && !(t1_valid_q && t1_stall);
+  logic intake_enable;
+
+  assign intake_enable = !sweeping_q;
+  assign issue_enable  = !sweeping_q && !replay_event && !(t1_valid_q && t1_stall);
 
   tsy_tag_issue #(
       .OP_W        (OP_W),
       .NUM_REQ     (NUM_REQ),
       .RSP_DEPTH   (RSP_DEPTH),
-      .REPLAY_DEPTH(REPLAY_DEPTH)
+      .REPLAY_DEPTH(REPLAY_DEPTH),
+      .QUEUE_DEPTH (QUEUE_DEPTH)
   ) u_issue (
       .clk_i          (clk_i),
       .rst_ni         (rst_ni),
+      .intake_enable_i(intake_enable),
       .issue_enable_i (issue_enable),
       .req_valid_i    (req_valid_i),
       .req_ready_o    (req_ready_o),

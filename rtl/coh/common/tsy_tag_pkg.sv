@@ -69,6 +69,31 @@ package tsy_tag_pkg;
   localparam int unsigned TAG_WAY_W = 4;
   localparam int unsigned TAG_BANK_W = 4;
 
+  // ===========================================================================
+  // Bank and set of a line
+  // ===========================================================================
+
+  // Index widths of an array of lines, ways and banks, all powers of two
+  function automatic int unsigned tag_bank_w(int unsigned banks);
+    return (banks > 1) ? $clog2(banks) : 1;
+  endfunction
+
+  function automatic int unsigned tag_set_w(int unsigned lines, int unsigned ways,
+                                            int unsigned banks);
+    return $clog2(lines) - $clog2(ways) - $clog2(banks);
+  endfunction
+
+  // The low address bits XORed with the low tag bits, so strided lines
+  // spread over the banks. Callers pass constant widths.
+  function automatic logic [TAG_BANK_W-1:0] tag_bank(logic [LINE_ADDR_W-1:0] addr,
+                                                     int unsigned bank_w, int unsigned set_w);
+    logic [LINE_ADDR_W-1:0] folded;
+    logic [LINE_ADDR_W-1:0] mask;
+    folded = addr ^ (addr >> (bank_w + set_w));
+    mask   = (LINE_ADDR_W'(1) << bank_w) - 1'b1;
+    return TAG_BANK_W'(folded & mask);
+  endfunction
+
   // One event a cycle; extra counts the events of other banks in that cycle
   typedef struct packed {
     logic                      valid;

@@ -40,7 +40,7 @@ Tansy-SCB is a socket coherence bridge for eight-socket servers. One instance jo
 | Link agent: router and three ports, disabled, faulted and halted ports treated as absent, tested as a plane of eight | RTL and plane test |
 | Persistent-request table: 8 sockets by 4 slots plus a recall entry, five lookup ports, periodic re-send of forwarding actions | RTL, unit tests and plane tests |
 | Mesh interface: four credited channels each way, snoop fan-out and collection, request checks, request credits withheld while quiesced | RTL and unit tests |
-| Socket token cache and home token filter: shared SECDED bank pipeline with bypass, single replay and fencing | RTL and unit tests |
+| Socket token cache and home token filter: shared SECDED bank pipeline with bypass, single replay and fencing, 16 and 8 banks, a request queue per port and bank, a banked intake port | RTL and unit tests |
 | Request tracker: 176 local-miss entries with per-line chains, 16 home-snoop entries, write-back and evict slots, four capacity eviction slots, home filter recalls, escalation to persistent requests, yields | RTL, unit tests and plane tests |
 | Incoming request engine: three-lane intake with the persistent check, 96 entries, reads through the local home, cancel by home snoops, persistent forwarding | RTL, unit tests and plane tests |
 | Token arrival: rule 5 delivery with forwarding at the home, writeback sink with 32 write buffers | RTL, unit tests and plane tests |
@@ -66,7 +66,8 @@ The figures below come from `make test` on the RTL of this repository. The perfo
 | Incoming requests taken per cycle by the engine intake, unit testbench | about 3.2 (budget) | 2.54 | `engine_throughput` (`make test`) |
 | Longest wait, eight sockets writing four lines, four writers per socket per line | at most 8,000 cycles | 6,766 | `scb_contention` (`make test`) |
 | Escalations under uniform random remote traffic | under 1% | 0.56% (3 of 532) | `scb_escalation` (`make test`) |
-| Token cache bank rate, every port busy | about 0.53 operations per cycle per bank | about 0.55 | `tcache_throughput` (`make test`) |
+| Token cache bank rate, every port and intake stream busy, 16 banks | at least 0.281 operations per cycle per bank (4.5 a cycle) | 0.883 | `tcache_throughput` (`make test`) |
+| Home filter bank rate, every port and intake stream busy, 8 banks | at least 0.169 operations per cycle per bank (1.35 a cycle) | 0.845 | `hfilter_throughput` (`make test`) |
 | Processor time of the whole mutant table, four jobs | | 220 s (467 s of wall-clock time on a loaded machine) | `make mutants` |
 | Lines and branches hit by the unit testbenches, whole RTL | at least 90% | 97.9% of lines, 97.2% of branches | `make coverage` |
 
