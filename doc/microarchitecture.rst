@@ -439,8 +439,59 @@ mesh. Refusals do not hold ``idle_o`` low.
 
 ``tsy_tcache`` and ``tsy_hfilter`` share one banked tag array. Each has a set
 of requester ports (8 for the token cache, 4 for the home filter), each a
-request stream and a response stream, plus ``ready_o``, which is low while
-the sets are cleared after reset, and ``err_o``. A request carries an
+request stream and a response stream, a banked intake port, ``ready_o``,
+which is low while the sets are cleared after reset, and ``err_o``. A
+requester port takes a request into a queue of two per bank, and its ready
+depends only on the queue of the bank that the presented request goes to,
+so a busy bank holds back only that port's requests to it. Requests of one
+port to one bank leave their queue in order, and every request of a line
+goes to the line's bank, so each port's requests of one line are served in
+order.
+
+The banked intake port has one request stream and one response stream per
+bank, each with the request or response fields of a requester port. The
+token cache names them ``tc_ik_*`` and the home filter ``hf_ik_*``, and each
+is indexed by bank. A request on stream ``b`` must be for a line of bank
+``b``, as ``tsy_tag_pkg::tag_bank`` gives it. Each stream has its own
+queue of two in its bank, so a bank takes at most one intake request a
+cycle. The ports are listed below, with ``B`` the number of banks and ``T``
+the token cache (``tc``) or home filter (``hf``).
+
+.. list-table:: Banked intake port
+   :header-rows: 1
+
+   * - Port
+     - Dir
+     - Width
+     - Meaning
+   * - ``T_ik_req_valid_i``
+     - in
+     - ``[B-1:0]``
+     - Request for a line of the bank
+   * - ``T_ik_req_ready_o``
+     - out
+     - ``[B-1:0]``
+     - Room in the bank's intake queue
+   * - ``T_ik_req_i``
+     - in
+     - ``tsy_tc_req_t`` or ``tsy_hf_req_t`` ``[B-1:0]``
+     - Operation, line, ``id``, agent and fields
+   * - ``T_ik_rsp_valid_o``
+     - out
+     - ``[B-1:0]``
+     - Response of the bank
+   * - ``T_ik_rsp_ready_i``
+     - in
+     - ``[B-1:0]``
+     - Response taken
+   * - ``T_ik_rsp_o``
+     - out
+     - ``tsy_tc_rsp_t`` or ``tsy_hf_rsp_t`` ``[B-1:0]``
+     - Status, line, way, state, agent and fields
+
+The bank of a line is ``tag_bank(addr, BANK_W, SET_W)`` with ``BANK_W`` and
+``SET_W`` from ``tag_bank_w(BANKS)`` and ``tag_set_w(LINES, WAYS, BANKS)``
+of the same package. A request carries an
 operation, the line, an 8-bit ``id`` returned with the response, the agent
 (``tsy_agent_t``) and the fields to write. The agent kinds are none, tracker,
 request-engine entry, and port, which is a requester port bound for a short
@@ -488,11 +539,12 @@ and own fixed requester ports of the tag arrays. The token cache ports are
 3 for token arrival, 4 and 5 for the tracker's local misses and copies, 6
 for engine entries and 7 for persistent forwarding. The home filter ports
 are 1 for token arrival, 2 for the tracker's home snoops and 3 for engine
-entries. The engine intake has one request stream per bank of each array.
-In ``tsy_scb`` these streams take normal ports of their own above the
-others (token cache ports 8 and up, home filter ports 4 and up), and token
-cache ports 0 to 2 and home filter port 0 are unused. Tracker entries 0 to 175 serve local misses and 176 to 191 home
-snoops, and a broadcast's requester tag is the tracker entry index. A done
+entries. The engine intake owns the banked intake ports of both arrays,
+and token cache ports 0 to 2 and home filter port 0 are unused. The
+tracker's recall victims come from the set-full answers of every home filter
+port, and the intake's acquire answers, one bank a cycle, are watched in
+place of home filter port 0. Tracker entries 0 to 175 serve local misses and
+176 to 191 home snoops, and a broadcast's requester tag is the tracker entry index. A done
 pulse carries one entry a cycle and has no ready.
 
 ``tsy_req_tracker`` is the home proxy. Its ports besides the straps
@@ -707,9 +759,13 @@ token cache, request engine, home filter, mesh interface.
 3.1 Token cache bank
 --------------------
 
-The token cache has eight banks of 256 sets by 16 ways. The bank is the low
-three bits of the line address XORed with the low three bits of the tag, so
-strided lines spread over the banks, and the set is the next eight bits.
+The token cache has 16 banks (``TC_BANKS``) of 128 sets by 16 ways at its
+full size of 32K lines, and the builds cut to 4K lines keep the 16 banks
+with 16 sets each. The bank is the low four bits of the line address XORed
+with the low four bits of the tag, so strided lines spread over the banks,
+and the set is the next seven bits. The function ``tag_bank`` of
+``tsy_tag_pkg`` gives the bank of a line for every array size, and the
+request engine steers its intake with it.
 Each way is its own single-port RAM behind ``tsy_ram_1rw``, so one way can be
 written without a mask. A way holds the fields below, protected by SECDED
 per way.
@@ -735,9 +791,11 @@ serializes them. The stages are listed below.
 ======  ===================================================================
 Stage   Work
 ======  ===================================================================
-T0      Issue. Replays first, then the requester ports in fixed priority,
-        the lowest port first and the last two ports in round-robin. A
-        port issues only while it holds a response credit for the bank.
+T0      Issue. Replays first, then the heads of the port queues of the
+        bank, the intake queue among them, in round-robin. An empty queue
+        passes its port's request straight to the arbiter, so the queue
+        adds no cycle to an unloaded operation. A port issues only while it
+        holds a response credit for the bank.
 T1      RAM read of the 16 ways of the set. The single RAM port serves the
         T5 write first, and a read that meets it waits in T1, which is the
         only stall.
@@ -777,7 +835,8 @@ Each port has a response queue of four (``TC_RSP_DEPTH``) per bank and one
 credit per entry, so a response never waits on the pipeline. The responses
 of the banks are merged per port in round-robin, so a port sees its
 responses in order per bank but not across banks, and matches them by
-``id``. The array reports one error event a cycle, uncorrectable first and
+``id``. An intake stream's responses are those of its bank alone and come
+in order. The array reports one error event a cycle, uncorrectable first and
 then the lowest bank, with a count of the other banks' events of that
 cycle.
 
@@ -793,8 +852,9 @@ returned victim before it acquires again (section 3.5.1).
 3.2 Home filter bank
 --------------------
 
-The home filter has four banks of 512 sets by 16 ways in the same pipeline
-as the token cache, with all 16 ways open to allocation. A way holds the
+The home filter has 8 banks (``HF_BANKS``) of 256 sets by 16 ways at its
+full size, and 32 sets a bank in the builds cut to 4K lines, in the same
+pipeline as the token cache, with all 16 ways open to allocation. A way holds the
 tag, a state (invalid, valid, fenced), the tokens at home (0 to 8, where
 eight is held only while write-pending), the owner token at home,
 write-pending, and the agent. A miss means all eight tokens are at home, so
@@ -1358,8 +1418,7 @@ streams are listed below.
 Stream                      Use
 ==========================  ==================================================
 Token cache port 6          Acquire and release of remote lines
-Home filter port 3          Acquire, take (``TOP_WRITE``) and release of
-                            local lines
+Home filter port 3          Acquire and release of local lines
 ``mesh_req``                Reads, and ``MREQ_WRITE_LINE`` of a cancelled
                             entry, with ``txn`` = entry
 ``ack``                     ``MRSP_COMP_ACK`` of each read
@@ -1378,9 +1437,12 @@ A remote entry issues its own ``TOP_ACQUIRE`` and decides again on the
 answer, also after a lookup that showed a tracker. Deferral is decided on
 the acquire answer, which narrows the race with the tracker's done pulse.
 With the way bound, the entry applies the tables of section 5. A local
-line's tokens are taken off the home count with ``TOP_WRITE``, then the
-line is read through the local home, ``MRSP_COMP_ACK`` is sent, and the
-tokens are injected. A remote line's copies are snooped before the tokens
+line is read through the local home as soon as the acquire answer has
+decided, ``MRSP_COMP_ACK`` is sent, and the tokens are injected. The tokens
+stay counted on the way while it is bound, because every other agent that
+changes the count acquires the way first and finds it busy, and the release
+writes the count that the entry kept. A remote read therefore costs the
+home filter the intake's acquire and the entry's release. A remote line's copies are snooped before the tokens
 are sent. The entry then releases the way and pulses ``done``. The other
 outcomes of an acquire are listed below.
 
@@ -1428,13 +1490,13 @@ anywhere from its acquire in flight to the hand-over of its tokens to the
 data stage. A cancel that finds the tokens in the data stage, or the entry
 releasing, is ignored, because they are being sent. The home snoop's
 acquire then finds the way bound and is retried until the release, which
-writes the home count that the entry kept. A cancelled entry that has not yet sent its
-read still sends it, acknowledges it, writes dirty data with
+writes the home count that the entry kept. A cancelled entry that has not
+yet sent its read still sends it, acknowledges it, writes dirty data with
 ``MREQ_WRITE_LINE``, waits for ``MRSP_WRITE_ACK``, and releases the way with
 the home count and owner token found at the acquire. A cancel that arrives
-while the take is in flight releases with those fields right after the
-take's answer, without a read. The write-pending flag is always released as
-found.
+while the acquire is in flight releases with those fields right after the
+acquire's answer, without a read. The write-pending flag is always released
+as found.
 
 An action whose active entry belongs to another socket takes a forwarding
 entry, the lowest free entry of the reserve, or the lowest free transient

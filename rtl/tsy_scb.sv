@@ -102,12 +102,8 @@ module tsy_scb
   // Sizes
   // ===========================================================================
 
-  // Engine intake streams on normal ports above the others, one per bank,
-  // until the arrays have their banked intake ports
-  localparam int unsigned TC_PORTS = TC_NUM_REQ + TC_BANKS;
-  localparam int unsigned HF_PORTS = HF_NUM_REQ + HF_BANKS;
-  localparam int unsigned TC_PORT_BANK0 = TC_NUM_REQ;
-  localparam int unsigned HF_PORT_BANK0 = HF_NUM_REQ;
+  localparam int unsigned TC_PORTS = TC_NUM_REQ;
+  localparam int unsigned HF_PORTS = HF_NUM_REQ;
   localparam int unsigned TRK_TC_PORTS = 2;
   localparam int unsigned RQE_TC_PORTS = 2;
   localparam int unsigned RQE_HF_PORTS = 1;
@@ -195,6 +191,19 @@ module tsy_scb
   tsy_tag_err_t                                              hf_err;
   logic                                                      hf_ready;
 
+  logic               [       TC_BANKS-1:0]                  tc_ik_req_valid;
+  logic               [       TC_BANKS-1:0]                  tc_ik_req_ready;
+  tsy_tc_req_t        [       TC_BANKS-1:0]                  tc_ik_req;
+  logic               [       TC_BANKS-1:0]                  tc_ik_rsp_valid;
+  logic               [       TC_BANKS-1:0]                  tc_ik_rsp_ready;
+  tsy_tc_rsp_t        [       TC_BANKS-1:0]                  tc_ik_rsp;
+  logic               [       HF_BANKS-1:0]                  hf_ik_req_valid;
+  logic               [       HF_BANKS-1:0]                  hf_ik_req_ready;
+  tsy_hf_req_t        [       HF_BANKS-1:0]                  hf_ik_req;
+  logic               [       HF_BANKS-1:0]                  hf_ik_rsp_valid;
+  logic               [       HF_BANKS-1:0]                  hf_ik_rsp_ready;
+  tsy_hf_rsp_t        [       HF_BANKS-1:0]                  hf_ik_rsp;
+
   // Tracker side
   logic               [   TRK_TC_PORTS-1:0]                  trk_tc_req_valid;
   logic               [   TRK_TC_PORTS-1:0]                  trk_tc_req_ready;
@@ -204,18 +213,6 @@ module tsy_scb
   tsy_tc_rsp_t        [   TRK_TC_PORTS-1:0]                  trk_tc_rsp;
 
   // Engine side
-  logic               [       TC_BANKS-1:0]                  rqe_tc_ik_req_valid;
-  logic               [       TC_BANKS-1:0]                  rqe_tc_ik_req_ready;
-  tsy_tc_req_t        [       TC_BANKS-1:0]                  rqe_tc_ik_req;
-  logic               [       TC_BANKS-1:0]                  rqe_tc_ik_rsp_valid;
-  logic               [       TC_BANKS-1:0]                  rqe_tc_ik_rsp_ready;
-  tsy_tc_rsp_t        [       TC_BANKS-1:0]                  rqe_tc_ik_rsp;
-  logic               [       HF_BANKS-1:0]                  rqe_hf_ik_req_valid;
-  logic               [       HF_BANKS-1:0]                  rqe_hf_ik_req_ready;
-  tsy_hf_req_t        [       HF_BANKS-1:0]                  rqe_hf_ik_req;
-  logic               [       HF_BANKS-1:0]                  rqe_hf_ik_rsp_valid;
-  logic               [       HF_BANKS-1:0]                  rqe_hf_ik_rsp_ready;
-  tsy_hf_rsp_t        [       HF_BANKS-1:0]                  rqe_hf_ik_rsp;
   logic               [   RQE_TC_PORTS-1:0]                  rqe_tc_req_valid;
   logic               [   RQE_TC_PORTS-1:0]                  rqe_tc_req_ready;
   tsy_tc_req_t        [   RQE_TC_PORTS-1:0]                  rqe_tc_req;
@@ -660,36 +657,46 @@ module tsy_scb
   // ===========================================================================
 
   tsy_tcache #(
-      .LINES  (TC_LINES_INST),
-      .NUM_REQ(TC_PORTS)
+      .LINES(TC_LINES_INST)
   ) u_tcache (
-      .clk_i      (clk_i),
-      .rst_ni     (rst_ni),
-      .ready_o    (tc_ready),
-      .way_limit_i(TC_WAY_LIMIT_W'(tc_way_limit)),
-      .req_valid_i(tc_req_valid),
-      .req_ready_o(tc_req_ready),
-      .req_i      (tc_req),
-      .rsp_valid_o(tc_rsp_valid),
-      .rsp_ready_i(tc_rsp_ready),
-      .rsp_o      (tc_rsp),
-      .err_o      (tc_err)
+      .clk_i            (clk_i),
+      .rst_ni           (rst_ni),
+      .ready_o          (tc_ready),
+      .way_limit_i      (TC_WAY_LIMIT_W'(tc_way_limit)),
+      .req_valid_i      (tc_req_valid),
+      .req_ready_o      (tc_req_ready),
+      .req_i            (tc_req),
+      .rsp_valid_o      (tc_rsp_valid),
+      .rsp_ready_i      (tc_rsp_ready),
+      .rsp_o            (tc_rsp),
+      .tc_ik_req_valid_i(tc_ik_req_valid),
+      .tc_ik_req_ready_o(tc_ik_req_ready),
+      .tc_ik_req_i      (tc_ik_req),
+      .tc_ik_rsp_valid_o(tc_ik_rsp_valid),
+      .tc_ik_rsp_ready_i(tc_ik_rsp_ready),
+      .tc_ik_rsp_o      (tc_ik_rsp),
+      .err_o            (tc_err)
   );
 
   tsy_hfilter #(
-      .LINES  (HF_LINES_INST),
-      .NUM_REQ(HF_PORTS)
+      .LINES(HF_LINES_INST)
   ) u_hfilter (
-      .clk_i      (clk_i),
-      .rst_ni     (rst_ni),
-      .ready_o    (hf_ready),
-      .req_valid_i(hf_req_valid),
-      .req_ready_o(hf_req_ready),
-      .req_i      (hf_req),
-      .rsp_valid_o(hf_rsp_valid),
-      .rsp_ready_i(hf_rsp_ready),
-      .rsp_o      (hf_rsp),
-      .err_o      (hf_err)
+      .clk_i            (clk_i),
+      .rst_ni           (rst_ni),
+      .ready_o          (hf_ready),
+      .req_valid_i      (hf_req_valid),
+      .req_ready_o      (hf_req_ready),
+      .req_i            (hf_req),
+      .rsp_valid_o      (hf_rsp_valid),
+      .rsp_ready_i      (hf_rsp_ready),
+      .rsp_o            (hf_rsp),
+      .hf_ik_req_valid_i(hf_ik_req_valid),
+      .hf_ik_req_ready_o(hf_ik_req_ready),
+      .hf_ik_req_i      (hf_ik_req),
+      .hf_ik_rsp_valid_o(hf_ik_rsp_valid),
+      .hf_ik_rsp_ready_i(hf_ik_rsp_ready),
+      .hf_ik_rsp_o      (hf_ik_rsp),
+      .err_o            (hf_err)
   );
 
   // Requests offered while the arrays clear simply wait on their ready
@@ -707,17 +714,6 @@ module tsy_scb
     assign tc_req_valid[PORT] = 1'b0;
     assign tc_req[PORT]       = '0;
     assign tc_rsp_ready[PORT] = 1'b1;
-  end
-
-  for (genvar bank = 0; bank < TC_BANKS; bank++) begin : g_tc_bank
-    localparam int unsigned PORT = TC_PORT_BANK0 + bank;
-
-    assign tc_req_valid[PORT]        = rqe_tc_ik_req_valid[bank];
-    assign tc_req[PORT]              = rqe_tc_ik_req[bank];
-    assign rqe_tc_ik_req_ready[bank] = tc_req_ready[PORT];
-    assign rqe_tc_ik_rsp_valid[bank] = tc_rsp_valid[PORT];
-    assign rqe_tc_ik_rsp[bank]       = tc_rsp[PORT];
-    assign tc_rsp_ready[PORT]        = rqe_tc_ik_rsp_ready[bank];
   end
 
   assign tc_req_valid[TC_PORT_ENGINE]              = rqe_tc_req_valid[RQE_TC_ENGINE];
@@ -763,22 +759,11 @@ module tsy_scb
     hf_watch_valid[HF_PORT_INTAKE] = 1'b0;
     hf_watch[HF_PORT_INTAKE]       = '0;
     for (int bank = 0; bank < HF_BANKS; bank++) begin
-      if (rqe_hf_ik_rsp_valid[bank] && rqe_hf_ik_rsp_ready[bank]) begin
+      if (hf_ik_rsp_valid[bank] && hf_ik_rsp_ready[bank]) begin
         hf_watch_valid[HF_PORT_INTAKE] = 1'b1;
-        hf_watch[HF_PORT_INTAKE]       = rqe_hf_ik_rsp[bank];
+        hf_watch[HF_PORT_INTAKE]       = hf_ik_rsp[bank];
       end
     end
-  end
-
-  for (genvar bank = 0; bank < HF_BANKS; bank++) begin : g_hf_bank
-    localparam int unsigned PORT = HF_PORT_BANK0 + bank;
-
-    assign hf_req_valid[PORT]        = rqe_hf_ik_req_valid[bank];
-    assign hf_req[PORT]              = rqe_hf_ik_req[bank];
-    assign rqe_hf_ik_req_ready[bank] = hf_req_ready[PORT];
-    assign rqe_hf_ik_rsp_valid[bank] = hf_rsp_valid[PORT];
-    assign rqe_hf_ik_rsp[bank]       = hf_rsp[PORT];
-    assign hf_rsp_ready[PORT]        = rqe_hf_ik_rsp_ready[bank];
   end
 
   assign hf_req_valid[HF_PORT_ENGINE]    = rqe_hf_req_valid[RQE_HF_ENGINE];
@@ -990,18 +975,18 @@ module tsy_scb
       .req_valid_i          (engine_lane_valid),
       .req_ready_o          (engine_lane_ready),
       .req_i                (engine_lane_hdr),
-      .tc_ik_req_valid_o    (rqe_tc_ik_req_valid),
-      .tc_ik_req_ready_i    (rqe_tc_ik_req_ready),
-      .tc_ik_req_o          (rqe_tc_ik_req),
-      .tc_ik_rsp_valid_i    (rqe_tc_ik_rsp_valid),
-      .tc_ik_rsp_ready_o    (rqe_tc_ik_rsp_ready),
-      .tc_ik_rsp_i          (rqe_tc_ik_rsp),
-      .hf_ik_req_valid_o    (rqe_hf_ik_req_valid),
-      .hf_ik_req_ready_i    (rqe_hf_ik_req_ready),
-      .hf_ik_req_o          (rqe_hf_ik_req),
-      .hf_ik_rsp_valid_i    (rqe_hf_ik_rsp_valid),
-      .hf_ik_rsp_ready_o    (rqe_hf_ik_rsp_ready),
-      .hf_ik_rsp_i          (rqe_hf_ik_rsp),
+      .tc_ik_req_valid_o    (tc_ik_req_valid),
+      .tc_ik_req_ready_i    (tc_ik_req_ready),
+      .tc_ik_req_o          (tc_ik_req),
+      .tc_ik_rsp_valid_i    (tc_ik_rsp_valid),
+      .tc_ik_rsp_ready_o    (tc_ik_rsp_ready),
+      .tc_ik_rsp_i          (tc_ik_rsp),
+      .hf_ik_req_valid_o    (hf_ik_req_valid),
+      .hf_ik_req_ready_i    (hf_ik_req_ready),
+      .hf_ik_req_o          (hf_ik_req),
+      .hf_ik_rsp_valid_i    (hf_ik_rsp_valid),
+      .hf_ik_rsp_ready_o    (hf_ik_rsp_ready),
+      .hf_ik_rsp_i          (hf_ik_rsp),
       .tc_req_valid_o       (rqe_tc_req_valid),
       .tc_req_ready_i       (rqe_tc_req_ready),
       .tc_req_o             (rqe_tc_req),

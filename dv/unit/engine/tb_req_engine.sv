@@ -22,18 +22,18 @@ module tb_req_engine;
   localparam logic [SOCKET_W-1:0] SOCKET = 3'd2;
   // Home socket in PA[14:12], line address bits [8:6]
   localparam logic [HOME_LSB_BITS-1:0] HOME_LSB = 6'd12;
-  // Array ports: one per bank for the engine's intake streams, then the
-  // other owners
-  localparam int unsigned TB_TC_ARRIVAL = TC_BANKS;
-  localparam int unsigned TB_TC_PORT = TC_BANKS + 1;
-  localparam int unsigned TB_TC_COPIES = TC_BANKS + 2;
-  localparam int unsigned TB_TC_ENGINE = TC_BANKS + 3;
-  localparam int unsigned TB_TC_FORWARD = TC_BANKS + 4;
-  localparam int unsigned TB_TC_PORTS = TC_BANKS + 5;
-  localparam int unsigned TB_HF_ARRIVAL = HF_BANKS;
-  localparam int unsigned TB_HF_PORT = HF_BANKS + 1;
-  localparam int unsigned TB_HF_ENGINE = HF_BANKS + 2;
-  localparam int unsigned TB_HF_PORTS = HF_BANKS + 3;
+  // Array ports of the other owners; the testbench sets up lines on the
+  // miss and home ports
+  localparam int unsigned TB_TC_ARRIVAL = TC_PORT_ARRIVAL;
+  localparam int unsigned TB_TC_PORT = TC_PORT_MISS;
+  localparam int unsigned TB_TC_COPIES = TC_PORT_COPIES;
+  localparam int unsigned TB_TC_ENGINE = TC_PORT_ENGINE;
+  localparam int unsigned TB_TC_FORWARD = TC_PORT_FORWARD;
+  localparam int unsigned TB_TC_PORTS = TC_NUM_REQ;
+  localparam int unsigned TB_HF_ARRIVAL = HF_PORT_ARRIVAL;
+  localparam int unsigned TB_HF_PORT = HF_PORT_HOME;
+  localparam int unsigned TB_HF_ENGINE = HF_PORT_ENGINE;
+  localparam int unsigned TB_HF_PORTS = HF_NUM_REQ;
   localparam int unsigned TRACKER = 5;
   localparam int unsigned BACKLOG = 512;
 
@@ -121,6 +121,19 @@ module tb_req_engine;
   logic               [TB_HF_PORTS-1:0]                hf_rsp_ready;
   tsy_hf_rsp_t        [TB_HF_PORTS-1:0]                hf_rsp;
   logic                                               hf_ready;
+
+  logic               [  TC_BANKS-1:0]                tc_ik_req_valid;
+  logic               [  TC_BANKS-1:0]                tc_ik_req_ready;
+  tsy_tc_req_t        [  TC_BANKS-1:0]                tc_ik_req;
+  logic               [  TC_BANKS-1:0]                tc_ik_rsp_valid;
+  logic               [  TC_BANKS-1:0]                tc_ik_rsp_ready;
+  tsy_tc_rsp_t        [  TC_BANKS-1:0]                tc_ik_rsp;
+  logic               [  HF_BANKS-1:0]                hf_ik_req_valid;
+  logic               [  HF_BANKS-1:0]                hf_ik_req_ready;
+  tsy_hf_req_t        [  HF_BANKS-1:0]                hf_ik_req;
+  logic               [  HF_BANKS-1:0]                hf_ik_rsp_valid;
+  logic               [  HF_BANKS-1:0]                hf_ik_rsp_ready;
+  tsy_hf_rsp_t        [  HF_BANKS-1:0]                hf_ik_rsp;
   tsy_tag_err_t                                       hf_err;
 
   logic                                               mesh_req_valid;
@@ -176,6 +189,16 @@ module tb_req_engine;
   logic                                               tb_hf_valid;
   tsy_hf_req_t                                        tb_hf_req;
 
+  // The former intake ports stay unused
+  for (genvar p = 0; p < NUM_LANES; p++) begin : g_unused_intake
+    assign tc_req_valid[TC_PORT_INTAKE0+p] = 1'b0;
+    assign tc_req[TC_PORT_INTAKE0+p]       = '0;
+    assign tc_rsp_ready[TC_PORT_INTAKE0+p] = 1'b1;
+  end
+  assign hf_req_valid[HF_PORT_INTAKE] = 1'b0;
+  assign hf_req[HF_PORT_INTAKE]       = '0;
+  assign hf_rsp_ready[HF_PORT_INTAKE] = 1'b1;
+
   assign tc_req_valid[TB_TC_ARRIVAL] = 1'b0;
   assign tc_req[TB_TC_ARRIVAL]       = '0;
   assign tc_req_valid[TB_TC_COPIES]  = 1'b0;
@@ -192,7 +215,10 @@ module tb_req_engine;
   assign hf_rsp_ready[TB_HF_ARRIVAL] = 1'b1;
   assign hf_rsp_ready[TB_HF_PORT]      = 1'b1;
 
-  tsy_req_engine u_dut (
+  tsy_req_engine #(
+      .TC_LINES_INST(LINES),
+      .HF_LINES_INST(LINES)
+  ) u_dut (
       .clk_i(clk),
       .rst_ni(rst_n),
       .socket_id_i(SOCKET),
@@ -201,18 +227,18 @@ module tb_req_engine;
       .req_valid_i(req_valid),
       .req_ready_o(req_ready),
       .req_i(req),
-      .tc_ik_req_valid_o(tc_req_valid[TC_BANKS-1:0]),
-      .tc_ik_req_ready_i(tc_req_ready[TC_BANKS-1:0]),
-      .tc_ik_req_o(tc_req[TC_BANKS-1:0]),
-      .tc_ik_rsp_valid_i(tc_rsp_valid[TC_BANKS-1:0]),
-      .tc_ik_rsp_ready_o(tc_rsp_ready[TC_BANKS-1:0]),
-      .tc_ik_rsp_i(tc_rsp[TC_BANKS-1:0]),
-      .hf_ik_req_valid_o(hf_req_valid[HF_BANKS-1:0]),
-      .hf_ik_req_ready_i(hf_req_ready[HF_BANKS-1:0]),
-      .hf_ik_req_o(hf_req[HF_BANKS-1:0]),
-      .hf_ik_rsp_valid_i(hf_rsp_valid[HF_BANKS-1:0]),
-      .hf_ik_rsp_ready_o(hf_rsp_ready[HF_BANKS-1:0]),
-      .hf_ik_rsp_i(hf_rsp[HF_BANKS-1:0]),
+      .tc_ik_req_valid_o(tc_ik_req_valid),
+      .tc_ik_req_ready_i(tc_ik_req_ready),
+      .tc_ik_req_o(tc_ik_req),
+      .tc_ik_rsp_valid_i(tc_ik_rsp_valid),
+      .tc_ik_rsp_ready_o(tc_ik_rsp_ready),
+      .tc_ik_rsp_i(tc_ik_rsp),
+      .hf_ik_req_valid_o(hf_ik_req_valid),
+      .hf_ik_req_ready_i(hf_ik_req_ready),
+      .hf_ik_req_o(hf_ik_req),
+      .hf_ik_rsp_valid_i(hf_ik_rsp_valid),
+      .hf_ik_rsp_ready_o(hf_ik_rsp_ready),
+      .hf_ik_rsp_i(hf_ik_rsp),
       .tc_req_valid_o({tc_req_valid[TB_TC_FORWARD], tc_req_valid[TB_TC_ENGINE]}),
       .tc_req_ready_i({tc_req_ready[TB_TC_FORWARD], tc_req_ready[TB_TC_ENGINE]}),
       .tc_req_o({tc_req[TB_TC_FORWARD], tc_req[TB_TC_ENGINE]}),
@@ -272,11 +298,8 @@ module tb_req_engine;
       .idle_o(idle)
   );
 
-  // Until the arrays have their banked intake ports, each intake stream
-  // has a normal port of its own and offers lines of one bank only
   tsy_tcache #(
-      .LINES  (LINES),
-      .NUM_REQ(TB_TC_PORTS)
+      .LINES(LINES)
   ) u_tcache (
       .clk_i      (clk),
       .rst_ni     (rst_n),
@@ -288,12 +311,17 @@ module tb_req_engine;
       .rsp_valid_o(tc_rsp_valid),
       .rsp_ready_i(tc_rsp_ready),
       .rsp_o      (tc_rsp),
+      .tc_ik_req_valid_i(tc_ik_req_valid),
+      .tc_ik_req_ready_o(tc_ik_req_ready),
+      .tc_ik_req_i(tc_ik_req),
+      .tc_ik_rsp_valid_o(tc_ik_rsp_valid),
+      .tc_ik_rsp_ready_i(tc_ik_rsp_ready),
+      .tc_ik_rsp_o(tc_ik_rsp),
       .err_o      (tc_err)
   );
 
   tsy_hfilter #(
-      .LINES  (LINES),
-      .NUM_REQ(TB_HF_PORTS)
+      .LINES(LINES)
   ) u_hfilter (
       .clk_i      (clk),
       .rst_ni     (rst_n),
@@ -304,6 +332,12 @@ module tb_req_engine;
       .rsp_valid_o(hf_rsp_valid),
       .rsp_ready_i(hf_rsp_ready),
       .rsp_o      (hf_rsp),
+      .hf_ik_req_valid_i(hf_ik_req_valid),
+      .hf_ik_req_ready_o(hf_ik_req_ready),
+      .hf_ik_req_i(hf_ik_req),
+      .hf_ik_rsp_valid_o(hf_ik_rsp_valid),
+      .hf_ik_rsp_ready_i(hf_ik_rsp_ready),
+      .hf_ik_rsp_o(hf_ik_rsp),
       .err_o      (hf_err)
   );
 
@@ -321,6 +355,9 @@ module tb_req_engine;
   request_t                        requests         [int];
   int                              answered_packets;
   int                              accepted;
+  int                              hf_acquires;
+  int                              hf_writes;
+  int                              hf_releases;
   int                              done_pulses;
 
   // Stream queues driven by the cycle process
@@ -506,6 +543,19 @@ module tb_req_engine;
       end
     end
     if (done_valid) done_pulses++;
+
+    // Home filter operations of the engine
+    for (int b = 0; b < HF_BANKS; b++) begin
+      if (hf_ik_req_valid[b] && hf_ik_req_ready[b]) hf_acquires++;
+    end
+    if (hf_req_valid[TB_HF_ENGINE] && hf_req_ready[TB_HF_ENGINE]) begin
+      unique case (hf_req[TB_HF_ENGINE].op)
+        TOP_ACQUIRE: hf_acquires++;
+        TOP_WRITE:   hf_writes++;
+        TOP_RELEASE: hf_releases++;
+        default:     fail("lookup on the engine's home filter port");
+      endcase
+    end
     check(!(tc_err.valid || hf_err.valid), "tag array error");
   endtask
 
@@ -1077,6 +1127,37 @@ module tb_req_engine;
         // The tokens went back home, as the final check sees
       end
       check_lines();
+    end
+  endtask
+
+  // Reads of local lines cost the home filter one acquire and one release
+  // each, whether they take tokens or nothing
+  task automatic test_home_ops();
+    addr_t addrs[$];
+    addr_t addr;
+    int    tokens;
+    for (int i = 0; i < 96; i++) begin
+      addr   = make_addr(1'b1, 7000 + i);
+      tokens = (i < 64) ? NUM_TOKENS - (i % 4) : 0;
+      setup_line(addr, 1'b1, tokens, tokens != 0, 1'b0, 1'b1, 1'b0, held_in_array(
+                 1'b1, tokens, tokens != 0, 1'b0));
+      addrs.push_back(addr);
+    end
+    wait_idle();
+    hf_acquires = 0;
+    hf_writes   = 0;
+    hf_releases = 0;
+    foreach (addrs[i]) begin
+      send_request(addrs[i], 1'b0);
+      if (chance(50)) @(posedge clk);
+    end
+    wait_idle();
+    check(hf_acquires == addrs.size() && hf_releases == addrs.size() && hf_writes == 0,
+          $sformatf("%0d reads: %0d acquires, %0d writes, %0d releases", addrs.size(),
+                    hf_acquires, hf_writes, hf_releases));
+    foreach (addrs[i]) begin
+      check(lines[addrs[i]].answers == int'(i < 64), $sformatf(
+            "read of line %h: %0d answers", addrs[i], lines[addrs[i]].answers));
     end
   endtask
 
@@ -1710,6 +1791,9 @@ module tb_req_engine;
       end
       "defer": begin
         test_defer();
+      end
+      "home_ops": begin
+        test_home_ops();
       end
       "handover": begin
         test_handover();

@@ -302,7 +302,7 @@ module tsy_req_engine
 
     assign tag_op = (state[e] == RQE_ACQ_REQ) || (state[e] == RQE_REL_REQ);
     assign tc_request[e] = tag_op && !entry[e].local_line && !entry[e].forward;
-    assign hf_request[e] = (tag_op || (state[e] == RQE_TAKE_REQ)) && entry[e].local_line;
+    assign hf_request[e] = tag_op && entry[e].local_line;
     assign mesh_req_request[e] = (state[e] == RQE_READ_REQ) || (state[e] == RQE_WLINE_REQ);
     assign ack_request[e] = (state[e] == RQE_ACK_REQ);
     assign snoop_request[e] = (state[e] == RQE_SNOOP_REQ);
@@ -377,11 +377,6 @@ module tsy_req_engine
     hf_req_o[RQE_HF_ENGINE].agent.kind  = AGK_ENGINE;
     hf_req_o[RQE_HF_ENGINE].agent.index = AGENT_IDX_W'(hf_index);
     unique case (state[hf_index])
-      RQE_TAKE_REQ: begin
-        hf_req_o[RQE_HF_ENGINE].op            = TOP_WRITE;
-        hf_req_o[RQE_HF_ENGINE].fields.tokens = entry[hf_index].keep.tokens;
-        hf_req_o[RQE_HF_ENGINE].fields.owner  = entry[hf_index].keep.owner;
-      end
       RQE_REL_REQ: begin
         hf_req_o[RQE_HF_ENGINE].op = TOP_RELEASE;
         hf_req_o[RQE_HF_ENGINE].fields.tokens        = entry[hf_index].cancelled
@@ -653,7 +648,7 @@ module tsy_req_engine
 
   always_comb begin
     unique case (cancel_state)
-      RQE_ACQ_WAIT, RQE_TAKE_REQ, RQE_READ_REQ, RQE_READ_WAIT, RQE_ACK_REQ: begin
+      RQE_ACQ_WAIT, RQE_READ_REQ, RQE_READ_WAIT, RQE_ACK_REQ: begin
         cancel_open = 1'b1;
       end
       RQE_SEND_REQ: begin

@@ -235,9 +235,8 @@ module tsy_req_engine_answers
     end
   end
 
-  // The fields before the take are kept so that a cancel can restore them.
-  // The take's own answer is dropped, because the read leaves as soon as the
-  // take has entered the bank, which orders it before any later operation.
+  // The fields found by the acquire are kept so that a cancel can restore
+  // them
   always_comb begin
     hf_answer_o       = '0;
     hf_answer_o.valid = hf_rsp_valid_q;

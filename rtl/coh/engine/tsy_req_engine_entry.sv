@@ -194,11 +194,6 @@ module tsy_req_engine_entry
           state_d = RQE_DEFER;
         end
       end
-      RQE_TAKE_REQ: begin
-        if (tag_taken_i) begin
-          state_d = RQE_READ_REQ;
-        end
-      end
       RQE_READ_REQ, RQE_WLINE_REQ: begin
         if (mesh_req_taken_i) begin
           state_d = (state_q == RQE_READ_REQ) ? RQE_READ_WAIT : RQE_WDATA_REQ;

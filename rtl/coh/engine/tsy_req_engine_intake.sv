@@ -75,10 +75,10 @@ module tsy_req_engine_intake
   localparam int unsigned QUEUE_W = $clog2(QUEUES);
   localparam int unsigned RANK_W = $clog2(RQE_SOURCES);
   localparam int unsigned QUEUE_CNT_W = $clog2(RQE_BANK_DEPTH + 1);
-  localparam int unsigned TC_BANK_W = $clog2(TC_BANKS);
-  localparam int unsigned HF_BANK_W = $clog2(HF_BANKS);
-  localparam int unsigned TC_SET_W = $clog2(TC_LINES_INST / TC_WAYS / TC_BANKS);
-  localparam int unsigned HF_SET_W = $clog2(HF_LINES_INST / HF_WAYS / HF_BANKS);
+  localparam int unsigned TC_BANK_W = tag_bank_w(TC_BANKS);
+  localparam int unsigned HF_BANK_W = tag_bank_w(HF_BANKS);
+  localparam int unsigned TC_SET_W = tag_set_w(TC_LINES_INST, TC_WAYS, TC_BANKS);
+  localparam int unsigned HF_SET_W = tag_set_w(HF_LINES_INST, HF_WAYS, HF_BANKS);
   localparam int unsigned FIFO_CNT_W = 2;
   localparam int unsigned LOOKUP_STAGES = 3;
 
@@ -107,16 +107,14 @@ module tsy_req_engine_intake
     logic [LINE_ADDR_W-1:0] addr;
   } acquire_t;
 
-  // Bank of a line, the same split as the tag array's
-  /* verilator lint_off UNUSEDSIGNAL */
+  // Bank of a line, by the tag arrays' own function
   function automatic logic [TC_BANK_W-1:0] tc_bank_of(logic [LINE_ADDR_W-1:0] addr);
-    return addr[TC_BANK_W-1:0] ^ addr[TC_BANK_W+TC_SET_W+:TC_BANK_W];
+    return TC_BANK_W'(tag_bank(addr, TC_BANK_W, TC_SET_W));
   endfunction
 
   function automatic logic [HF_BANK_W-1:0] hf_bank_of(logic [LINE_ADDR_W-1:0] addr);
-    return addr[HF_BANK_W-1:0] ^ addr[HF_BANK_W+HF_SET_W+:HF_BANK_W];
+    return HF_BANK_W'(tag_bank(addr, HF_BANK_W, HF_SET_W));
   endfunction
-  /* verilator lint_on UNUSEDSIGNAL */
 
   // ===========================================================================
   // Sources: slot store and input registers
