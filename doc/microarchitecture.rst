@@ -1484,6 +1484,15 @@ flag of the read data. Poison is sent only with data. An entry that held the
 way pulses ``done`` after its release answer, whether it answered, dropped
 or was cancelled. An entry that never bound the way does not pulse.
 
+A transient entry of a local line does not wait for its release answer. It
+pulses ``done`` and is free as soon as the home filter port has taken the
+release, so a local request that can take nothing holds its entry only for
+the acquire and the release. The release carries a flag above the entry
+number in its id, and its answer is dropped, because the entry may already
+serve another request. This is safe because the only agents that wait on
+the done pulse of such an entry are forwarding entries, which acquire on the
+same port, and the port keeps one line's requests in order.
+
 A cancel from the home path is registered and applied one cycle later. It
 takes effect when the entry serves a local line with that address and is
 anywhere from its acquire in flight to the hand-over of its tokens to the

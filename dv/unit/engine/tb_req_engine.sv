@@ -358,6 +358,9 @@ module tb_req_engine;
   int                              hf_acquires;
   int                              hf_writes;
   int                              hf_releases;
+  int                              release_cycle    [RQE_ENTRIES];
+  int                              released_entries;
+  int                              longest_hold;
   int                              done_pulses;
 
   // Stream queues driven by the cycle process
@@ -555,6 +558,21 @@ module tb_req_engine;
         TOP_RELEASE: hf_releases++;
         default:     fail("lookup on the engine's home filter port");
       endcase
+    end
+
+    // Cycles from a transient entry's release of a local line to its done
+    // pulse, which frees it
+    if (hf_req_valid[TB_HF_ENGINE] && hf_req_ready[TB_HF_ENGINE]
+        && (hf_req[TB_HF_ENGINE].op == TOP_RELEASE)
+        && !u_dut.entry[hf_req[TB_HF_ENGINE].agent.index[RQE_IDX_W-1:0]].forward) begin
+      release_cycle[hf_req[TB_HF_ENGINE].agent.index[RQE_IDX_W-1:0]] = cycle;
+    end
+    if (done_valid && (release_cycle[done_entry] >= 0)) begin
+      if (cycle - release_cycle[done_entry] > longest_hold) begin
+        longest_hold = cycle - release_cycle[done_entry];
+      end
+      release_cycle[done_entry] = -1;
+      released_entries++;
     end
     check(!(tc_err.valid || hf_err.valid), "tag array error");
   endtask
@@ -1131,7 +1149,8 @@ module tb_req_engine;
   endtask
 
   // Reads of local lines cost the home filter one acquire and one release
-  // each, whether they take tokens or nothing
+  // each, whether they take tokens or nothing, and an entry is free once its
+  // release has entered the bank, without waiting for the answer
   task automatic test_home_ops();
     addr_t addrs[$];
     addr_t addr;
@@ -1144,9 +1163,11 @@ module tb_req_engine;
       addrs.push_back(addr);
     end
     wait_idle();
-    hf_acquires = 0;
-    hf_writes   = 0;
-    hf_releases = 0;
+    hf_acquires      = 0;
+    hf_writes        = 0;
+    hf_releases      = 0;
+    released_entries = 0;
+    longest_hold     = 0;
     foreach (addrs[i]) begin
       send_request(addrs[i], 1'b0);
       if (chance(50)) @(posedge clk);
@@ -1155,6 +1176,9 @@ module tb_req_engine;
     check(hf_acquires == addrs.size() && hf_releases == addrs.size() && hf_writes == 0,
           $sformatf("%0d reads: %0d acquires, %0d writes, %0d releases", addrs.size(),
                     hf_acquires, hf_writes, hf_releases));
+    check(released_entries == addrs.size() && longest_hold <= 2, $sformatf(
+          "%0d entries freed after their release, the longest %0d cycles later",
+          released_entries, longest_hold));
     foreach (addrs[i]) begin
       check(lines[addrs[i]].answers == int'(i < 64), $sformatf(
             "read of line %h: %0d answers", addrs[i], lines[addrs[i]].answers));
@@ -1772,6 +1796,7 @@ module tb_req_engine;
 
   initial begin
     if (!$value$plusargs("seed=%d", seed)) seed = 1;
+    foreach (release_cycle[e]) release_cycle[e] = -1;
     if (!$value$plusargs("test=%s", test_name)) test_name = "table";
     void'($urandom(seed));
     req_timeout   = 16'd300;

@@ -379,6 +379,7 @@ module tsy_req_engine
     unique case (state[hf_index])
       RQE_REL_REQ: begin
         hf_req_o[RQE_HF_ENGINE].op = TOP_RELEASE;
+        hf_req_o[RQE_HF_ENGINE].id[RQE_QUIET_BIT] = !entry[hf_index].forward;
         hf_req_o[RQE_HF_ENGINE].fields.tokens        = entry[hf_index].cancelled
                                                        ? entry[hf_index].restore_tokens
                                                        : entry[hf_index].keep.tokens;

@@ -241,9 +241,12 @@ module tsy_req_engine_entry
           state_d = RQE_REL_REQ;
         end
       end
+      // A transient entry of a local line is done once its release has
+      // entered the bank. Only forwarding entries wait on its done pulse for
+      // the line, and they acquire on the same port behind the release.
       RQE_REL_REQ: begin
         if (tag_taken_i) begin
-          state_d = RQE_REL_WAIT;
+          state_d = (entry_q.local_line && !entry_q.forward) ? RQE_DONE_REQ : RQE_REL_WAIT;
         end
       end
       RQE_DONE_REQ: begin

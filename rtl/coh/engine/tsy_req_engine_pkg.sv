@@ -30,6 +30,10 @@ package tsy_req_engine_pkg;
   // Deferred entries try their acquire again at this interval
   localparam int unsigned RQE_POLL_W = 8;
 
+  // Release of a local line whose answer is not waited for, a flag above
+  // the entry in the tag-array id
+  localparam int unsigned RQE_QUIET_BIT = RQE_IDX_W;
+
   // Requester ports of the entries, beside the banked intake ports
   localparam int unsigned RQE_TC_PORTS = 2;
   localparam int unsigned RQE_TC_ENGINE = 0;
