@@ -510,26 +510,38 @@ Operation         Effect
                   instead when the fields show nothing left (no tokens and no
                   cluster copy in the token cache, all eight tokens home and
                   no write pending in the home filter).
+``TOP_FILL``      As ``TOP_ACQUIRE``, but a line without a way may take any
+                  free way, above the way limit too. When the set already
+                  holds as many lines as the limit allows, the set's victim
+                  is named in the response.
+``TOP_RETURN``    Home filter only. Adds the request's tokens to the line's
+                  unbound way and ORs in its owner token. The way is freed
+                  when all eight tokens are then home with no write pending.
+                  A way bound to an agent is left as it is and the agent is
+                  returned, so that the tokens can be delivered to it.
 ================  ============================================================
 
 Every response carries a status, the line, the way, and its state, agent
 and fields. The statuses are listed below.
 
-=================  ===========================================================
-Status             Meaning
-=================  ===========================================================
-``TRS_OK``         Lookup hit, or write or release done
-``TRS_MISS``       Lookup found no way
-``TRS_ACQUIRED``   A valid way is now bound to the agent
-``TRS_ALLOCATED``  A new way was allocated and bound
-``TRS_BUSY``       The way is bound to another agent, which is returned
-``TRS_SET_FULL``   No free way. The victim's line and fields are returned for
-                   the requester to evict, and nothing changes.
-``TRS_SET_BUSY``   No free way and every way below the limit has an agent
-``TRS_NOT_BOUND``  Write or release by an agent that does not hold the way
-``TRS_FREED``      Release freed the way
-``TRS_POISON``     The set is fenced after an uncorrectable error
-=================  ===========================================================
+====================  ===========================================================
+Status                Meaning
+====================  ===========================================================
+``TRS_OK``            Lookup hit, or write or release done
+``TRS_MISS``          Lookup found no way
+``TRS_ACQUIRED``      A valid way is now bound to the agent
+``TRS_ALLOCATED``     A new way was allocated and bound
+``TRS_BUSY``          The way is bound to another agent, which is returned
+``TRS_SET_FULL``      No free way. The victim's line and fields are returned for
+                      the requester to evict, and nothing changes.
+``TRS_SET_BUSY``      No free way and every way below the limit has an agent
+``TRS_NOT_BOUND``     Write or release by an agent that does not hold the way
+``TRS_FREED``         Release freed the way
+``TRS_POISON``        The set is fenced after an uncorrectable error
+``TRS_ALLOC_VICTIM``  A fill allocated and bound a new way, and the set holds
+                      more lines than the limit. The victim's line, way, state,
+                      agent and fields are returned as for ``TRS_SET_FULL``.
+====================  ===========================================================
 
 2.9 Request tracker, request engine and token arrival
 -----------------------------------------------------
@@ -792,7 +804,8 @@ T2      Raw tag compare of every way, in parallel with the SECDED syndrome
         of every way.
 T3      Hit select, the masks of free ways (invalid) and evictable ways
         (valid with no agent), both limited to the ways below
-        ``TC_WAY_LIMIT``, and the error summary. A way with a correctable
+        ``TC_WAY_LIMIT`` and both again over all ways for fills, the count
+        of live ways against the limit, and the error summary. A way with a correctable
         error is compared again on its corrected tag and state, because
         its raw compare can be wrong.
 T4      The operation of section 2.8. The free way is the lowest one, and
@@ -838,6 +851,22 @@ I-5.2). A local miss that finds the way bound to an engine entry, or gets
 ``TRS_SET_BUSY``, retries. On ``TRS_SET_FULL`` the tracker evicts the
 returned victim before it acquires again (section 3.5.1).
 
+A fill (``TOP_FILL``) takes the lowest free way of its set, above the way
+limit too, so it waits only when all 16 ways are taken. When the set
+already holds as many live lines (pending or valid) as ``TC_WAY_LIMIT``
+allows, the response is ``TRS_ALLOC_VICTIM`` and names the set's victim,
+which the requester posts to an eviction slot. The victim is a valid way
+with no agent, taken round-robin over all 16 ways, so a pending line or a
+line already bound to an eviction is never named. The eviction's acquire
+binds the victim, which keeps its way until the release after its tokens
+have left. When no way qualifies, the fill is answered ``TRS_ALLOCATED``
+and the set stays above its limit until a later fill names a victim. A
+fill that finds no free way is answered as an acquire, with
+``TRS_SET_FULL`` and a victim from any way, or ``TRS_SET_BUSY``. T3
+compares the count of live ways, one less and one more with the limit,
+and T4 picks the comparison that matches the way written in T5, so the
+count needs no adder after the bypass.
+
 3.2 Home filter bank
 --------------------
 
@@ -853,6 +882,27 @@ tracker, which watches every home filter response port, recalls the
 returned victim (section 3.5.2). A release that leaves eight tokens home and
 no write pending frees the way. The home filter has four requester
 ports and 32 write buffers for its writes to the local home.
+
+A token return (``TOP_RETURN``) is one writing operation. It carries the
+returned tokens and owner token in its fields, and its answers are listed
+below. T4 forms the sum of the stored and returned tokens both from the way
+as read and from a write of the same line in T5, and selects one of them
+with the bypass, so the adder is not behind the bypass select.
+
+=================  ============================================================
+Answer             Case
+=================  ============================================================
+``TRS_OK``         Tokens added to the unbound way, owner token ORed in
+``TRS_FREED``      All eight tokens home and no write pending, way freed
+``TRS_BUSY``       The way is bound to an agent, which is returned for
+                   delivery by rule 5. Nothing changes.
+``TRS_MISS``       No way. Every token is already home, so the return is a
+                   protocol error of the requester.
+``TRS_NOT_BOUND``  The sum would pass eight. Nothing changes.
+``TRS_POISON``     The set is fenced
+=================  ============================================================
+
+The token cache answers ``TOP_RETURN`` with ``TRS_NOT_BOUND``.
 
 3.3 Receive buffer
 ------------------

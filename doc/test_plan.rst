@@ -858,9 +858,11 @@ changed before it was taken) on a commit since superseded.
      - Persistent table, recall entry (DR-04), four slots (R2-6)
      - Pass
      - Not run
-   * - ``tcache_*``, ``hfilter_*`` (13 tests)
+   * - ``tcache_*``, ``hfilter_*`` (21 tests)
      - 1 to 3 each
-     - Token cache and home filter banks, pipeline cases (M-5, M-6)
+     - Token cache and home filter banks, pipeline cases (M-5, M-6), port
+       queues per bank, the banked intake port, fills over the way limit,
+       token returns
      - Pass
      - Not run
 

@@ -444,6 +444,86 @@ module tb_tag_env
           end
         end
       end
+      TOP_FILL: begin
+        int live;
+        if (hit >= 0 && model[b][s][hit].kind != AGK_NONE) begin
+          e.status = TRS_BUSY;
+          take_entry(e, model[b][s][hit], hit);
+        end else if (hit >= 0) begin
+          model[b][s][hit].kind = kind;
+          model[b][s][hit].index = index;
+          e.status = TRS_ACQUIRED;
+          take_entry(e, model[b][s][hit], hit);
+        end else begin
+          // Any way may be taken, and the victim is a valid unbound way
+          free = -1;
+          live = 0;
+          for (int w = WAYS - 1; w >= 0; w--) begin
+            if (model[b][s][w].state == TST_INVALID) free = w;
+            if (is_live(model[b][s][w].state)) live++;
+          end
+          victim = -1;
+          for (int k = 0; k < WAYS; k++) begin
+            int w;
+            w = (rr[b] + k) % WAYS;
+            if (victim < 0 && model[b][s][w].state == TST_VALID && model[b][s][w].kind == AGK_NONE)
+            begin
+              victim = w;
+            end
+          end
+          if (free >= 0) begin
+            model[b][s][free] = '{
+                tag: t,
+                state: HF ? TST_VALID : TST_PENDING,
+                kind: kind,
+                index: index,
+                fields: alloc_fields()
+            };
+            if (live >= limit && victim >= 0) begin
+              e.status = TRS_ALLOC_VICTIM;
+              e.addr   = make_addr(b, s, model[b][s][victim].tag);
+              take_entry(e, model[b][s][victim], victim);
+              rr[b] = (victim + 1) % WAYS;
+            end else begin
+              e.status = TRS_ALLOCATED;
+              take_entry(e, model[b][s][free], free);
+            end
+          end else if (victim >= 0) begin
+            e.status = TRS_SET_FULL;
+            e.addr   = make_addr(b, s, model[b][s][victim].tag);
+            take_entry(e, model[b][s][victim], victim);
+            rr[b] = (victim + 1) % WAYS;
+          end else begin
+            e.status = TRS_SET_BUSY;
+          end
+        end
+      end
+      TOP_RETURN: begin
+        // Home filter only: tokens back to an unbound way
+        int sum;
+        if (!HF) begin
+          e.status = TRS_NOT_BOUND;
+          if (hit >= 0) take_entry(e, model[b][s][hit], hit);
+        end else if (hit < 0) begin
+          e.status = TRS_MISS;
+        end else if (model[b][s][hit].kind != AGK_NONE) begin
+          e.status = TRS_BUSY;
+          take_entry(e, model[b][s][hit], hit);
+        end else begin
+          sum = int'(model[b][s][hit].fields[5:2]) + int'(fields[5:2]);
+          if (sum > 8) begin
+            e.status = TRS_NOT_BOUND;
+          end else if (sum == 8 && !model[b][s][hit].fields[0]) begin
+            model[b][s][hit] = '{tag: '0, state: TST_INVALID, kind: 0, index: 0, fields: '0};
+            e.status = TRS_FREED;
+          end else begin
+            model[b][s][hit].fields[5:2] = 4'(sum);
+            model[b][s][hit].fields[1] = model[b][s][hit].fields[1] | fields[1];
+            e.status = TRS_OK;
+          end
+          take_entry(e, model[b][s][hit], hit);
+        end
+      end
       default: begin
         if (hit >= 0 && model[b][s][hit].kind != AGK_NONE && model[b][s][hit].kind == kind
             && model[b][s][hit].index == index) begin
@@ -487,6 +567,7 @@ module tb_tag_env
   logic        [63:0] tag_base;
   int unsigned        next_id    [TB_PORTS];
   int                 hot_pct;
+  int                 fill_pct;
   int                 intake_pct;
 
   function automatic addr_t pick_addr();
@@ -566,6 +647,13 @@ module tb_tag_env
       req_op[p] = TOP_LOOKUP;
     end else if (choice < acquire_end) begin
       req_op[p] = TOP_ACQUIRE;
+      if (fill_pct > 0 && $urandom_range(0, 99) < fill_pct) begin
+        req_op[p] = HF ? TOP_RETURN : TOP_FILL;
+        if (HF) begin
+          req_fields[p][5:2] = 4'($urandom_range(1, 4));
+          req_fields[p][1]   = 1'($urandom_range(0, 1));
+        end
+      end
     end else begin
       req_op[p] = (choice < acquire_end + (100 - acquire_end) * 15 / 40) ? TOP_WRITE : TOP_RELEASE;
       if (bound[p].size() != 0 && $urandom_range(0, 9) < 8) begin
@@ -632,7 +720,7 @@ module tb_tag_env
     end
 
     // Bindings as the agents see them
-    if (e.status == TRS_ACQUIRED || e.status == TRS_ALLOCATED) begin
+    if (e.status == TRS_ACQUIRED || e.status == TRS_ALLOCATED || e.status == TRS_ALLOC_VICTIM) begin
       bound[p].push_back('{addr: e.req_addr, kind: e.req_kind, index: e.req_index});
     end else if (e.op == TOP_RELEASE && (e.status == TRS_FREED || e.status == TRS_OK)) begin
       for (int i = bound[p].size() - 1; i >= 0; i--) begin
@@ -753,6 +841,7 @@ module tb_tag_env
     int    agent_index;
     int    id;
     int    flip_bits;
+    fields_t fields;
   } directed_t;
 
   directed_t directed_q         [$];
@@ -760,14 +849,16 @@ module tb_tag_env
   int        directed_flip_set;
   int        directed_flip_way;
 
-  function automatic int push_directed(int op, addr_t addr, int agent_index, int flip = 0);
+  function automatic int push_directed(int op, addr_t addr, int agent_index, int flip = 0,
+                                       fields_t fields = '0);
     directed_t d;
     d = '{
         op: op,
         addr: addr,
         agent_index: agent_index,
         id: int'(TAG_ID_W'(next_id[0])),
-        flip_bits: flip
+        flip_bits: flip,
+        fields: fields
     };
     next_id[0]++;
     directed_q.push_back(d);
@@ -800,7 +891,7 @@ module tb_tag_env
     req_id[0]     = TAG_ID_W'(d.id);
     req_addr[0]   = d.addr;
     req_agent[0]  = '{kind: AGK_TRACKER, index: AGENT_IDX_W'(d.agent_index)};
-    req_fields[0] = '0;
+    req_fields[0] = d.fields;
   endfunction
 
   // ===========================================================================
@@ -1200,6 +1291,103 @@ module tb_tag_env
     if (corrected_seen != 1) fail($sformatf("%0d corrected errors, expected 1", corrected_seen));
   endtask
 
+  // Fills over the way limit of one set (token cache)
+  task automatic test_fill_limit();
+    addr_t   line     [WAYS + 1];
+    int      id       [WAYS + 1];
+    int      id_extra;
+    int      bank;
+    int      set;
+    fields_t kept;
+    drain();
+    limit_value = 4;
+    way_limit   = TC_WAY_LIMIT_W'(limit_value);
+    wait_cycles(2);
+    paused = 1'b1;
+    bank = $urandom_range(0, BANKS - 1);
+    set  = $urandom_range(0, SETS - 1);
+    for (int i = 0; i <= WAYS; i++) line[i] = make_addr(bank, set, tag_base + 64'(100 + i));
+    kept = '0;
+    kept[26:23] = 4'd1;
+
+    // Four lines fill the set to its limit, three of them valid and unbound
+    for (int i = 0; i < 4; i++) id[i] = push_directed(TOP_FILL, line[i], 1 + i);
+    for (int i = 0; i < 3; i++) void'(push_directed(TOP_RELEASE, line[i], 1 + i, 0, kept));
+    drain();
+    for (int i = 0; i < 4; i++) expect_status(id[i], TRS_ALLOCATED, "fill below the limit");
+
+    // At the limit a fill takes a way above it and names a victim
+    id[4] = push_directed(TOP_FILL, line[4], 5);
+    drain();
+    expect_status(id[4], TRS_ALLOC_VICTIM, "fill at the limit");
+
+    // Victims bound to an eviction and pending ways are never named
+    for (int i = 0; i < 3; i++) void'(push_directed(TOP_ACQUIRE, line[i], 40 + i));
+    id[5] = push_directed(TOP_FILL, line[5], 6);
+    drain();
+    expect_status(id[5], TRS_ALLOCATED, "fill over the limit with no free victim");
+
+    // The rest of the ways fill, and then the set is full
+    for (int i = 6; i < WAYS; i++) id[i] = push_directed(TOP_FILL, line[i], 1 + i);
+    id[WAYS] = push_directed(TOP_FILL, line[WAYS], 30);
+    drain();
+    for (int i = 6; i < WAYS; i++) expect_status(id[i], TRS_ALLOCATED, "fill of a way above the limit");
+    expect_status(id[WAYS], TRS_SET_BUSY, "fill of a set with every way bound");
+    void'(push_directed(TOP_RELEASE, line[6], 7, 0, kept));
+    id_extra = push_directed(TOP_FILL, line[WAYS], 30);
+    drain();
+    expect_status(id_extra, TRS_SET_FULL, "fill of a set with all 16 ways taken");
+    paused = 1'b0;
+  endtask
+
+  // Token returns to the home filter
+  task automatic test_return();
+    addr_t   line [4];
+    int      id   [8];
+    int      bank;
+    int      set;
+    fields_t some;
+    fields_t two;
+    fields_t one_owner;
+    drain();
+    paused = 1'b1;
+    bank = $urandom_range(0, BANKS - 1);
+    set  = $urandom_range(0, SETS - 1);
+    for (int i = 0; i < 4; i++) line[i] = make_addr(bank, set, tag_base + 64'(200 + i));
+    some = '0;
+    some[5:2] = 4'd5;
+    two = '0;
+    two[5:2] = 4'd2;
+    one_owner = '0;
+    one_owner[5:2] = 4'd1;
+    one_owner[1] = 1'b1;
+
+    // Five tokens home and unbound: two come back, then the last with the owner
+    void'(push_directed(TOP_ACQUIRE, line[0], 1));
+    void'(push_directed(TOP_RELEASE, line[0], 1, 0, some));
+    id[0] = push_directed(TOP_RETURN, line[0], 0, 0, two);
+    id[1] = push_directed(TOP_RETURN, line[0], 0, 0, one_owner);
+    // A bound way names its agent, and a line without a way misses
+    void'(push_directed(TOP_ACQUIRE, line[1], 2));
+    id[2] = push_directed(TOP_RETURN, line[1], 0, 0, two);
+    id[3] = push_directed(TOP_RETURN, line[2], 0, 0, two);
+    // With a write pending the way stays at eight, and a ninth token is refused
+    some[0] = 1'b1;
+    some[5:2] = 4'd6;
+    void'(push_directed(TOP_ACQUIRE, line[3], 3));
+    void'(push_directed(TOP_RELEASE, line[3], 3, 0, some));
+    id[4] = push_directed(TOP_RETURN, line[3], 0, 0, two);
+    id[5] = push_directed(TOP_RETURN, line[3], 0, 0, one_owner);
+    drain();
+    expect_status(id[0], TRS_OK, "return of two tokens");
+    expect_status(id[1], TRS_FREED, "return of the last token");
+    expect_status(id[2], TRS_BUSY, "return to a bound way");
+    expect_status(id[3], TRS_MISS, "return to a line without a way");
+    expect_status(id[4], TRS_OK, "return to eight with a write pending");
+    expect_status(id[5], TRS_NOT_BOUND, "return past eight");
+    paused = 1'b0;
+  endtask
+
   initial begin
     rst_n = 1'b0;
     if (!$value$plusargs("seed=%d", seed)) seed = 1;
@@ -1230,6 +1418,7 @@ module tb_tag_env
     way_limit = TC_WAY_LIMIT_W'(limit_value);
     for (int p = 0; p < TB_PORTS; p++) next_id[p] = $urandom;
     hot_pct = 0;
+    fill_pct = 40;
     intake_pct = 30;
     req_valid = '0;
     rsp_ready = '0;
@@ -1284,17 +1473,27 @@ module tb_tag_env
       end
       "throughput": test_throughput(3000);
       "pipe_cases": test_pipe_cases();
+      "fill_limit": begin
+        if (HF) fail("fill_limit is a token cache test");
+        test_fill_limit();
+        test_random(4000, 1'b0);
+      end
+      "return": begin
+        if (!HF) fail("return is a home filter test");
+        test_return();
+        test_random(4000, 1'b0);
+      end
       default: fail($sformatf("unknown test %s", test_name));
     endcase
 
     drain();
     check_contents();
     $display(
-        "responses: ok %0d miss %0d acquired %0d allocated %0d busy %0d set_full %0d set_busy %0d not_bound %0d freed %0d poison %0d",
+        "responses: ok %0d miss %0d acquired %0d allocated %0d busy %0d set_full %0d set_busy %0d not_bound %0d freed %0d poison %0d alloc_victim %0d",
         status_seen[TRS_OK], status_seen[TRS_MISS], status_seen[TRS_ACQUIRED],
         status_seen[TRS_ALLOCATED], status_seen[TRS_BUSY], status_seen[TRS_SET_FULL],
         status_seen[TRS_SET_BUSY], status_seen[TRS_NOT_BOUND], status_seen[TRS_FREED],
-        status_seen[TRS_POISON]);
+        status_seen[TRS_POISON], status_seen[TRS_ALLOC_VICTIM]);
     $display("array errors: corrected %0d uncorrected %0d stuck %0d", corrected_seen,
              uncorrected_seen, stuck_seen);
 

@@ -17,6 +17,10 @@ module tsy_tag_array
     parameter  int unsigned                      QUEUE_DEPTH   = 2,
     parameter  bit                               ALLOC_PENDING = 1'b1,
     parameter  logic        [      FIELDS_W-1:0] ALLOC_FIELDS  = '0,
+    parameter  bit                               RETURN_EN     = 1'b0,
+    parameter  int unsigned                      TOKENS_LSB    = 2,
+    parameter  int unsigned                      OWNER_BIT     = 1,
+    parameter  int unsigned                      PENDING_BIT   = 0,
     parameter  logic        [TAG_ERR_CODE_W-1:0] UNC_CODE      = ERR_CODE_TAG_CORRECTED,
     localparam int unsigned                      SETS          = LINES / WAYS / BANKS,
     localparam int unsigned                      BANK_W        = tag_bank_w(BANKS),
@@ -172,7 +176,11 @@ module tsy_tag_array
         .RSP_DEPTH    (RSP_DEPTH),
         .QUEUE_DEPTH  (QUEUE_DEPTH),
         .ALLOC_PENDING(ALLOC_PENDING),
-        .ALLOC_FIELDS (ALLOC_FIELDS)
+        .ALLOC_FIELDS (ALLOC_FIELDS),
+        .RETURN_EN    (RETURN_EN),
+        .TOKENS_LSB   (TOKENS_LSB),
+        .OWNER_BIT    (OWNER_BIT),
+        .PENDING_BIT  (PENDING_BIT)
     ) u_bank (
         .clk_i            (clk_i),
         .rst_ni           (rst_ni),

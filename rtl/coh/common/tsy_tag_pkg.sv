@@ -13,24 +13,27 @@ package tsy_tag_pkg;
   // Requester tag returned with every response
   localparam int unsigned TAG_ID_W = 8;
 
-  typedef enum logic [1:0] {
-    TOP_LOOKUP  = 2'd0,
-    TOP_ACQUIRE = 2'd1,
-    TOP_WRITE   = 2'd2,
-    TOP_RELEASE = 2'd3
+  typedef enum logic [2:0] {
+    TOP_LOOKUP  = 3'd0,
+    TOP_ACQUIRE = 3'd1,
+    TOP_WRITE   = 3'd2,
+    TOP_RELEASE = 3'd3,
+    TOP_FILL    = 3'd4,
+    TOP_RETURN  = 3'd5
   } tsy_tag_op_e;
 
   typedef enum logic [3:0] {
-    TRS_OK        = 4'd0,
-    TRS_MISS      = 4'd1,
-    TRS_ACQUIRED  = 4'd2,
-    TRS_ALLOCATED = 4'd3,
-    TRS_BUSY      = 4'd4,
-    TRS_SET_FULL  = 4'd5,
-    TRS_SET_BUSY  = 4'd6,
-    TRS_NOT_BOUND = 4'd7,
-    TRS_FREED     = 4'd8,
-    TRS_POISON    = 4'd9
+    TRS_OK           = 4'd0,
+    TRS_MISS         = 4'd1,
+    TRS_ACQUIRED     = 4'd2,
+    TRS_ALLOCATED    = 4'd3,
+    TRS_BUSY         = 4'd4,
+    TRS_SET_FULL     = 4'd5,
+    TRS_SET_BUSY     = 4'd6,
+    TRS_NOT_BOUND    = 4'd7,
+    TRS_FREED        = 4'd8,
+    TRS_POISON       = 4'd9,
+    TRS_ALLOC_VICTIM = 4'd10
   } tsy_tag_status_e;
 
   // ===========================================================================

@@ -118,6 +118,10 @@ module tsy_hfilter
       .RSP_DEPTH    (RSP_DEPTH),
       .ALLOC_PENDING(1'b0),
       .ALLOC_FIELDS (HF_ALLOC_FIELDS),
+      .RETURN_EN    (1'b1),
+      .TOKENS_LSB   (HF_TOKENS_LSB),
+      .OWNER_BIT    (HF_OWNER_BIT),
+      .PENDING_BIT  (HF_PENDING_BIT),
       .UNC_CODE     (ERR_CODE_HF_UNCORRECTED)
   ) u_array (
       .clk_i          (clk_i),
