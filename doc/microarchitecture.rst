@@ -1621,8 +1621,29 @@ issue queue (four entries) is full.
 A remote line is looked up on token cache port 3. ``TRS_OK`` with a tracker
 agent hands the packet unchanged to that entry, and any other answer sends
 it home on ``CLS_WB`` with the own socket as source and the tag, line and
-flags kept. A local line is acquired at once on home filter port 1 as
-agent ``{AGK_PORT, 1}``. The answers are listed below.
+flags kept. A local packet without dirty data returns its tokens in one
+operation, ``TOP_RETURN`` on home filter port 1, whose answers are listed
+below.
+
+=======================================  =====================================
+Answer                                   Action
+=======================================  =====================================
+``TRS_OK``, ``TRS_FREED``                Tokens added and the owner token
+                                         or-ed in, the way freed when all
+                                         eight are home with no write pending
+``TRS_BUSY``, a tracker                  Packet handed to that entry
+``TRS_BUSY``, an engine entry or a port  Tried again no earlier than
+                                         ``ARR_RETRY_DELAY`` (16) cycles later
+``TRS_NOT_BOUND``                        Tried again as an acquire, because
+                                         the home count would pass eight
+``TRS_MISS``, ``TRS_POISON``             Reported when the packet has tokens,
+                                         because all eight are home already
+                                         or the set is fenced
+=======================================  =====================================
+
+A local packet with dirty data keeps the writeback sink's path. Its line is
+acquired on home filter port 1 as agent ``{AGK_PORT, 1}``, with the answers
+listed below.
 
 =======================================  =====================================
 Answer                                   Action
@@ -1666,8 +1687,9 @@ lookup showed another socket's active entry, a kick with that entry is
 pushed into a two-entry queue, which drops a kick when it is full. ``idle_o`` is high when
 no slot or write buffer is busy, every queue is empty and no tag operation
 is in flight. The unit takes one packet a cycle through the token cache
-(1.00 measured by ``arrival_throughput``). A local packet that is sunk takes
-two home filter operations.
+(1.00 measured by ``arrival_throughput``). A local packet without dirty data
+takes one home filter operation, and a dirty one takes four (acquire and
+release, then again for the write-pending clear).
 
 3.8 Latency
 -----------
