@@ -463,8 +463,8 @@ The findings made while the units were designed are listed below.
      - ``router_lanes`` (3.00 requests a cycle with every lane loaded, 1.00
        on the single-sink router). The engine intake takes two sinks per
        lane through a queue per tag-array bank, and ``engine_throughput``
-       measures 4.57 requests a cycle (4.27 in Verilator) for uniform lines
-       against at least 3.5. ``scb_throughput`` measures 0.261 completed
+       measures 6.00 requests a cycle for uniform lines, every sink every
+       cycle, against at least 3.5. ``scb_throughput`` measures 0.261 completed
        remote reads a cycle against 0.45. Closed for the intake.
    * - A-2
      - A cluster request refused by the mesh interface (code 0x11 or 0x12)

@@ -43,7 +43,7 @@ Tansy-SCB is a socket coherence bridge for eight-socket servers. One instance jo
 | Socket token cache and home token filter: shared SECDED bank pipeline with bypass, single replay and fencing, 16 and 8 banks, a request queue per port and bank, a banked intake port | RTL and unit tests |
 | Request tracker: 176 local-miss entries with per-line chains, 16 home-snoop entries, write-back and evict slots, four capacity eviction slots, home filter recalls, escalation to persistent requests, yields | RTL, unit tests and plane tests |
 | Incoming request engine: intake of two sinks per lane through a queue per tag-array bank, with the persistent check, 96 entries, reads through the local home, cancel by home snoops, persistent forwarding | RTL, unit tests and plane tests |
-| Token arrival: rule 5 delivery with forwarding at the home, writeback sink with 32 write buffers | RTL, unit tests and plane tests |
+| Token arrival: rule 5 delivery with forwarding at the home, clean token returns in one home filter operation, writeback sink with 32 write buffers | RTL, unit tests and plane tests |
 | Control: APB4 register file, link-up and domain join, error records with five coherence sources, counters, interrupt; C header `include/tsy_scb_regs.h` | RTL and unit tests |
 | Top level `tsy_scb` | RTL, smoke test at full array size, plane of eight instances in the testbench |
 | Token cache eviction, home filter recall | RTL, unit tests and plane tests |
@@ -63,7 +63,7 @@ The figures below come from `make test` on the RTL of this repository. The perfo
 | Local request delivery, three lanes loaded | about 3.2 (budget) | 3.00 a cycle | `router_lanes` (`make test`) |
 | Completed remote reads per cycle per instance, one plane, 40-cycle hops, 80-cycle memory | at least 0.45 | 0.261, not met | `scb_throughput` (`make test`) |
 | Remote reads per cycle through one tracker, unit testbench | at least 0.45 | 0.532 | `tracker_throughput` (`make test`) |
-| Incoming requests taken per cycle by the engine intake, uniform lines on all six sinks, unit testbench | at least 3.5 | 4.57 (four-state simulator), 4.27 (Verilator) | `engine_throughput` (`make test`) |
+| Incoming requests taken per cycle by the engine intake, uniform lines on all six sinks, unit testbench | at least 3.5 | 6.00, every sink every cycle (four-state simulator) | `engine_throughput` (`make test`) |
 | Longest wait, eight sockets writing four lines, four writers per socket per line | at most 8,000 cycles | 6,766 | `scb_contention` (`make test`) |
 | Escalations under uniform random remote traffic | under 1% | 0.56% (3 of 532) | `scb_escalation` (`make test`) |
 | Token cache bank rate, every port and intake stream busy, 16 banks | at least 0.281 operations per cycle per bank (4.5 a cycle) | 0.883 | `tcache_throughput` (`make test`) |
