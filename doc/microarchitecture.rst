@@ -1707,7 +1707,7 @@ Traversal                          Budget  Measured
 =================================  ======  ================================
 Mesh to link                       14      23 (requester), 13 (home)
 Link to link (pass-through)        10      11 (16-byte), 12 (80-byte)
-Link to mesh                       14      24 (requester), 22 (home)
+Link to mesh                       14      24 (requester), 20 (home)
 Limit for any traversal            24
 =================================  ======  ================================
 

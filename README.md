@@ -59,9 +59,9 @@ The figures below come from `make test` on the RTL of this repository. The perfo
 | Packet bytes per valid flit, 1:1 stream of 16- and 80-byte packets | at least 56 of 64 | 58.05 to 58.44 | `packer_efficiency` (`make test`) |
 | The same, across a plane of eight link agents with 40-cycle hops | at least 56 of 64 | 58.90 to 59.44 | `link_plane_perf` (`make test`) |
 | Pass-through latency, receive pins to transmit pins | about 10 cycles (aim) | 11 cycles (16-byte), 12 (80-byte) | `link_plane_perf` (`make test`) |
-| Unloaded cycles added per bridge traversal (requester mesh to link, home link to mesh, home mesh to link, requester link to mesh) | at most 24 | 23, 22, 13, 24 | `scb_latency` (`make test`) |
+| Unloaded cycles added per bridge traversal (requester mesh to link, home link to mesh, home mesh to link, requester link to mesh) | at most 24 | 23, 20, 13, 24 | `scb_latency` (`make test`) |
 | Local request delivery, three lanes loaded | about 3.2 (budget) | 3.00 a cycle | `router_lanes` (`make test`) |
-| Completed remote reads per cycle per instance, one plane, 40-cycle hops, 80-cycle memory | at least 0.45 | 0.261, not met | `scb_throughput` (`make test`) |
+| Completed remote reads per cycle per instance, one plane, 40-cycle hops, 80-cycle memory | at least 0.45 | 0.407 (lowest instance 0.391), four-state simulator, not met | `scb_throughput` (`make test`) |
 | Remote reads per cycle through one tracker, unit testbench | at least 0.45 | 0.532 | `tracker_throughput` (`make test`) |
 | Incoming requests taken per cycle by the engine intake, uniform lines on all six sinks, unit testbench | at least 3.5 | 6.00, every sink every cycle (four-state simulator) | `engine_throughput` (`make test`) |
 | Longest wait, eight sockets writing four lines, four writers per socket per line | at most 8,000 cycles | 6,766 | `scb_contention` (`make test`) |
@@ -140,7 +140,7 @@ CI runs `.ci/run`, which calls `make lint` beside `make test`, then `make mutant
 
 Each line is an open item with its reason. Tests listed in `dv/known_issues.list` fail as expected and do not fail CI.
 
-- `scb_throughput` measures 0.26 completed remote reads per cycle per instance against 0.45 (0.261 in the four-state simulator, 0.259 in Verilator), which stays a miss after two rounds of work on it. The link model first held each link at 0.17 flits a cycle, because 15 CXS credits cannot cover a credit loop of two 40-cycle hops, and the performance tests now use its link-layer mode. Inside the bridge, every remote read costs five writing operations in the home filter at the home (intake acquire, engine take and release, arrival acquire and release of the evicted token), each holding a bank's single-port RAM for two cycles, and each tag-array port offers one operation at a time, so the engine's home filter port gets about 0.52 operations a cycle through. The evict slots are nearly all busy, the engine intake would need 1.05 lookups per lane a cycle at the target, and a queue of two operations per bank and port raised the rate to 0.307 in a trial copy. These changes are not made.
+- `scb_throughput` measures 0.407 completed remote reads per cycle per instance against 0.45 (lowest instance 0.391, four-state simulator, seed 1), up from 0.261. The performance tests use the link model's link-layer mode, because 15 CXS credits cannot cover a credit loop of two 40-cycle hops. The tag arrays now have per-bank port queues and banked intake ports, the engine takes each lane's requests through a queue per bank, and a remote read costs the home filter three operations at the home (intake acquire, engine release, token return). The router's second request sink of each lane is not yet connected in `tsy_scb`, so each lane still delivers one request a cycle, and the token cache fill over the way limit and the tracker's 192 miss entries and background evictions are not yet in this tree. This figure has not been measured in Verilator.
 - The tag arrays' banked intake ports, the token cache's fill over the way limit (`TOP_FILL`, answered `TRS_ALLOC_VICTIM` with the set's victim) and the home filter's token return in one operation (`TOP_RETURN`) are built and covered by the unit tests, but `tsy_scb` ties the intake ports off and no unit issues the two operations yet, so the plane tests and `scb_throughput` do not exercise them.
 - The stored-word error tests (`errors_store_single`, `errors_hdr_double`, `errors_line_double`) flip a bit in the receive buffer's RAM by hierarchical reference, which cannot enter the link agent when Verilator builds it as a hierarchical block, so they fail in Verilator and pass in the four-state simulator.
 - The two-state random start of the four-state simulator (a trial in its current release) is wired into the runner, but no test line uses it. `scb_random_init` with the bridge's flops started from two-state random values passed with seed 5 (440 s of processor time) and stopped on an internal fault of the simulator with seed 3, so the plane tests start from the simulator's four-state random register contents instead.
@@ -151,7 +151,7 @@ Each line is an open item with its reason. Tests listed in `dv/known_issues.list
 - A transient request whose `REQ_TIMEOUT` is shorter than the loaded read latency is broadcast again while its tokens are on their way, and the home serves the read twice. The second token goes home from the requester.
 - CI takes far longer than the aim of about ten minutes on eight cores. In a clean-clone rehearsal of this revision on the otherwise idle eight-core machine, the Verilator build of the error-path testbench (three bridges, tag arrays flat so that the error tests can reach them) was still running after 50 minutes, mostly on a single core in its front end and in one generated C++ file, while every other test of `make test` had ended, so a CI run takes about an hour here. The plane's build is the next longest. The earlier measured run of `make test` took 214 processor-minutes, about 35 of which were saved since by the mutant proof by miter (M22 from over 30 minutes to 43 s), seeds after the first in one simulator and the shared Verilator run-time library, while the eviction, recall, error and link tests added about as much again. On two cores that is near the 120-minute limit. Further cuts (a hierarchical link agent in the error testbench with the backdoor moved, merged directed plane scenarios, fewer plane runs) are not made.
 - The three request sinks deliver at most 3.0 requests a cycle and the engine intake took 2.54 a cycle in its unit test, against about 3.2 in the budget (design review row A-1 stays open).
-- A local-line request that can take no tokens holds a request-engine entry for one acquire and release, because the engine does not look local lines up before it allocates. This keeps the home's link-to-mesh traversal at 22 cycles.
+- A local-line request that can take no tokens still takes a request-engine entry, because the engine does not look local lines up before it allocates, which keeps the home's link-to-mesh traversal at 20 cycles. The entry is freed as soon as its release has entered the home filter bank.
 - Kicks of token arrival leave when the home filter answers the acquire, not when the release is answered, so an engine acquire can overtake the release and then waits up to 256 cycles for its next poll. A forward that finds nothing to send (an owner token without a responsible copy, a snoop without data) relies on the table's re-send every 128 cycles. Repeated actions merge only into the eight reserved entries, so while those are full an action takes a transient entry.
 - The plane reference model allows the bridge's table 100 cycles of lag behind the link pins in its marked-entry and rule 6 checks, and skips its check of the local home's data for reads that reach the home within 100 cycles of the owner token's return. A bridge read without the owner token may pass a dirty write still inside token arrival, whose data the engine drops, but a read sent after the line became write-pending would be hidden in that window too. The lowest-socket-first activation order is followed by the model but not checked from the pins.
 - Several modules exceed the house limit of about 600 lines per file: `tsy_trk_miss.sv` (about 880 lines), `tsy_trk_miss_entry.sv` (about 860) and `tsy_trk_miss_evict.sv` (about 720), each with comments and declarations included.
