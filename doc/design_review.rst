@@ -464,7 +464,7 @@ The findings made while the units were designed are listed below.
        on the single-sink router). The engine intake takes two sinks per
        lane through a queue per tag-array bank, and ``engine_throughput``
        measures 6.00 requests a cycle for uniform lines, every sink every
-       cycle, against at least 3.5. ``scb_throughput`` measures 0.407 completed
+       cycle (5.82 in Verilator), against at least 3.5. ``scb_throughput`` measures 0.407 completed
        remote reads a cycle against 0.45. Closed for the intake.
    * - A-2
      - A cluster request refused by the mesh interface (code 0x11 or 0x12)
