@@ -305,9 +305,9 @@ Port group                   Dir  Peer                         Content
                                                                deactivate of
                                                                slot 4, always
                                                                a write
-``lookup_*``                 in,  Engine lanes 0 to 2, token   Active entry
-                             out  arrival, tracker             of a line, five
-                                                               ports
+``lookup_*``                 in,  Engine request sinks 0 to   Active entry
+                             out  5, token arrival, tracker    of a line,
+                                                               eight ports
 ``query_*``                  in,  Request tracker              Marked entry
                              out                               of a line
 ``action_*``                 out  Request engine, through the  Forwarding
@@ -439,8 +439,59 @@ mesh. Refusals do not hold ``idle_o`` low.
 
 ``tsy_tcache`` and ``tsy_hfilter`` share one banked tag array. Each has a set
 of requester ports (8 for the token cache, 4 for the home filter), each a
-request stream and a response stream, plus ``ready_o``, which is low while
-the sets are cleared after reset, and ``err_o``. A request carries an
+request stream and a response stream, a banked intake port, ``ready_o``,
+which is low while the sets are cleared after reset, and ``err_o``. A
+requester port takes a request into a queue of two per bank, and its ready
+depends only on the queue of the bank that the presented request goes to,
+so a busy bank holds back only that port's requests to it. Requests of one
+port to one bank leave their queue in order, and every request of a line
+goes to the line's bank, so each port's requests of one line are served in
+order.
+
+The banked intake port has one request stream and one response stream per
+bank, each with the request or response fields of a requester port. The
+token cache names them ``tc_ik_*`` and the home filter ``hf_ik_*``, and each
+is indexed by bank. A request on stream ``b`` must be for a line of bank
+``b``, as ``tsy_tag_pkg::tag_bank`` gives it. Each stream has its own
+queue of two in its bank, so a bank takes at most one intake request a
+cycle. The ports are listed below, with ``B`` the number of banks and ``T``
+the token cache (``tc``) or home filter (``hf``).
+
+.. list-table:: Banked intake port
+   :header-rows: 1
+
+   * - Port
+     - Dir
+     - Width
+     - Meaning
+   * - ``T_ik_req_valid_i``
+     - in
+     - ``[B-1:0]``
+     - Request for a line of the bank
+   * - ``T_ik_req_ready_o``
+     - out
+     - ``[B-1:0]``
+     - Room in the bank's intake queue
+   * - ``T_ik_req_i``
+     - in
+     - ``tsy_tc_req_t`` or ``tsy_hf_req_t`` ``[B-1:0]``
+     - Operation, line, ``id``, agent and fields
+   * - ``T_ik_rsp_valid_o``
+     - out
+     - ``[B-1:0]``
+     - Response of the bank
+   * - ``T_ik_rsp_ready_i``
+     - in
+     - ``[B-1:0]``
+     - Response taken
+   * - ``T_ik_rsp_o``
+     - out
+     - ``tsy_tc_rsp_t`` or ``tsy_hf_rsp_t`` ``[B-1:0]``
+     - Status, line, way, state, agent and fields
+
+The bank of a line is ``tag_bank(addr, BANK_W, SET_W)`` with ``BANK_W`` and
+``SET_W`` from ``tag_bank_w(BANKS)`` and ``tag_set_w(LINES, WAYS, BANKS)``
+of the same package. A request carries an
 operation, the line, an 8-bit ``id`` returned with the response, the agent
 (``tsy_agent_t``) and the fields to write. The agent kinds are none, tracker,
 request-engine entry, and port, which is a requester port bound for a short
@@ -459,38 +510,53 @@ Operation         Effect
                   instead when the fields show nothing left (no tokens and no
                   cluster copy in the token cache, all eight tokens home and
                   no write pending in the home filter).
+``TOP_FILL``      As ``TOP_ACQUIRE``, but a line without a way may take any
+                  free way, above the way limit too. When the set already
+                  holds as many lines as the limit allows, the set's victim
+                  is named in the response.
+``TOP_RETURN``    Home filter only. Adds the request's tokens to the line's
+                  unbound way and ORs in its owner token. The way is freed
+                  when all eight tokens are then home with no write pending.
+                  A way bound to an agent is left as it is and the agent is
+                  returned, so that the tokens can be delivered to it.
 ================  ============================================================
 
 Every response carries a status, the line, the way, and its state, agent
 and fields. The statuses are listed below.
 
-=================  ===========================================================
-Status             Meaning
-=================  ===========================================================
-``TRS_OK``         Lookup hit, or write or release done
-``TRS_MISS``       Lookup found no way
-``TRS_ACQUIRED``   A valid way is now bound to the agent
-``TRS_ALLOCATED``  A new way was allocated and bound
-``TRS_BUSY``       The way is bound to another agent, which is returned
-``TRS_SET_FULL``   No free way. The victim's line and fields are returned for
-                   the requester to evict, and nothing changes.
-``TRS_SET_BUSY``   No free way and every way below the limit has an agent
-``TRS_NOT_BOUND``  Write or release by an agent that does not hold the way
-``TRS_FREED``      Release freed the way
-``TRS_POISON``     The set is fenced after an uncorrectable error
-=================  ===========================================================
+====================  ===========================================================
+Status                Meaning
+====================  ===========================================================
+``TRS_OK``            Lookup hit, or write or release done
+``TRS_MISS``          Lookup found no way
+``TRS_ACQUIRED``      A valid way is now bound to the agent
+``TRS_ALLOCATED``     A new way was allocated and bound
+``TRS_BUSY``          The way is bound to another agent, which is returned
+``TRS_SET_FULL``      No free way. The victim's line and fields are returned for
+                      the requester to evict, and nothing changes.
+``TRS_SET_BUSY``      No free way and every way below the limit has an agent
+``TRS_NOT_BOUND``     Write or release by an agent that does not hold the way
+``TRS_FREED``         Release freed the way
+``TRS_POISON``        The set is fenced after an uncorrectable error
+``TRS_ALLOC_VICTIM``  A fill allocated and bound a new way, and the set holds
+                      more lines than the limit. The victim's line, way, state,
+                      agent and fields are returned as for ``TRS_SET_FULL``.
+====================  ===========================================================
 
 2.9 Request tracker, request engine and token arrival
 -----------------------------------------------------
 
 These three units exchange tokens, cancels and done pulses among themselves
 and own fixed requester ports of the tag arrays. The token cache ports are
-0 to 2 for the engine intake lanes, 3 for token arrival, 4 and 5 for the
-tracker's local misses and copies, 6 for engine entries and 7 for
-persistent forwarding. The home filter ports are 0 for the engine intake,
-1 for token arrival, 2 for the tracker's home snoops and 3 for engine
-entries. Tracker entries 0 to 175 serve local misses and 176 to 191 home
-snoops, and a broadcast's requester tag is the tracker entry index. A done
+3 for token arrival, 4 and 5 for the tracker's local misses and copies, 6
+for engine entries and 7 for persistent forwarding. The home filter ports
+are 1 for token arrival, 2 for the tracker's home snoops and 3 for engine
+entries. The engine intake owns the banked intake ports of both arrays,
+and token cache ports 0 to 2 and home filter port 0 are unused. The
+tracker's recall victims come from the set-full answers of every home filter
+port, and the intake's acquire answers, one bank a cycle, are watched in
+place of home filter port 0. Tracker entries 0 to 175 serve local misses and
+176 to 191 home snoops, and a broadcast's requester tag is the tracker entry index. A done
 pulse carries one entry a cycle and has no ready.
 
 ``tsy_req_tracker`` is the home proxy. Its ports besides the straps
@@ -577,9 +643,9 @@ pulse carries one entry a cycle and has no ready.
      - Control
      - No entry busy
 
-``tsy_req_engine`` is the request proxy. It takes the three request lanes
-(``req_*`` [2:0], header only) from the router. Its other ports are listed
-below.
+``tsy_req_engine`` is the request proxy. It takes two request sinks of each
+of the three lanes (``req_*`` [2:0][1:0], header only) from the router. Its
+other ports are listed below.
 
 .. list-table:: Request engine ports
    :header-rows: 1
@@ -589,14 +655,22 @@ below.
      - Dir
      - Peer
      - Content
-   * - ``tc_*`` [4:0]
+   * - ``tc_ik_*`` [``TC_BANKS``-1:0]
      - out
-     - Token cache ports 7, 6, 2, 1, 0
-     - Intake lanes, entries, forwarding
-   * - ``hf_*`` [1:0]
+     - Token cache, one stream per bank
+     - Intake lookups
+   * - ``hf_ik_*`` [``HF_BANKS``-1:0]
      - out
-     - Home filter ports 3, 0
-     - Intake, entries
+     - Home filter, one stream per bank
+     - Intake acquires
+   * - ``tc_*`` [1:0]
+     - out
+     - Token cache ports 7, 6
+     - Entries, forwarding
+   * - ``hf_*``
+     - out
+     - Home filter port 3
+     - Entries
    * - ``mesh_req_*``, ``write_data_*``, ``ack_*``
      - out
      - Mesh interface
@@ -697,9 +771,13 @@ token cache, request engine, home filter, mesh interface.
 3.1 Token cache bank
 --------------------
 
-The token cache has eight banks of 256 sets by 16 ways. The bank is the low
-three bits of the line address XORed with the low three bits of the tag, so
-strided lines spread over the banks, and the set is the next eight bits.
+The token cache has 16 banks (``TC_BANKS``) of 128 sets by 16 ways at its
+full size of 32K lines, and the builds cut to 4K lines keep the 16 banks
+with 16 sets each. The bank is the low four bits of the line address XORed
+with the low four bits of the tag, so strided lines spread over the banks,
+and the set is the next seven bits. The function ``tag_bank`` of
+``tsy_tag_pkg`` gives the bank of a line for every array size, and the
+request engine steers its intake with it.
 Each way is its own single-port RAM behind ``tsy_ram_1rw``, so one way can be
 written without a mask. A way holds the fields below, protected by SECDED
 per way.
@@ -725,9 +803,11 @@ serializes them. The stages are listed below.
 ======  ===================================================================
 Stage   Work
 ======  ===================================================================
-T0      Issue. Replays first, then the requester ports in fixed priority,
-        the lowest port first and the last two ports in round-robin. A
-        port issues only while it holds a response credit for the bank.
+T0      Issue. Replays first, then the heads of the port queues of the
+        bank, the intake queue among them, in round-robin. An empty queue
+        passes its port's request straight to the arbiter, so the queue
+        adds no cycle to an unloaded operation. A port issues only while it
+        holds a response credit for the bank.
 T1      RAM read of the 16 ways of the set. The single RAM port serves the
         T5 write first, and a read that meets it waits in T1, which is the
         only stall.
@@ -735,7 +815,8 @@ T2      Raw tag compare of every way, in parallel with the SECDED syndrome
         of every way.
 T3      Hit select, the masks of free ways (invalid) and evictable ways
         (valid with no agent), both limited to the ways below
-        ``TC_WAY_LIMIT``, and the error summary. A way with a correctable
+        ``TC_WAY_LIMIT`` and both again over all ways for fills, the count
+        of live ways against the limit, and the error summary. A way with a correctable
         error is compared again on its corrected tag and state, because
         its raw compare can be wrong.
 T4      The operation of section 2.8. The free way is the lowest one, and
@@ -767,7 +848,8 @@ Each port has a response queue of four (``TC_RSP_DEPTH``) per bank and one
 credit per entry, so a response never waits on the pipeline. The responses
 of the banks are merged per port in round-robin, so a port sees its
 responses in order per bank but not across banks, and matches them by
-``id``. The array reports one error event a cycle, uncorrectable first and
+``id``. An intake stream's responses are those of its bank alone and come
+in order. The array reports one error event a cycle, uncorrectable first and
 then the lowest bank, with a count of the other banks' events of that
 cycle.
 
@@ -780,11 +862,28 @@ I-5.2). A local miss that finds the way bound to an engine entry, or gets
 ``TRS_SET_BUSY``, retries. On ``TRS_SET_FULL`` the tracker evicts the
 returned victim before it acquires again (section 3.5.1).
 
+A fill (``TOP_FILL``) takes the lowest free way of its set, above the way
+limit too, so it waits only when all 16 ways are taken. When the set
+already holds as many live lines (pending or valid) as ``TC_WAY_LIMIT``
+allows, the response is ``TRS_ALLOC_VICTIM`` and names the set's victim,
+which the requester posts to an eviction slot. The victim is a valid way
+with no agent, taken round-robin over all 16 ways, so a pending line or a
+line already bound to an eviction is never named. The eviction's acquire
+binds the victim, which keeps its way until the release after its tokens
+have left. When no way qualifies, the fill is answered ``TRS_ALLOCATED``
+and the set stays above its limit until a later fill names a victim. A
+fill that finds no free way is answered as an acquire, with
+``TRS_SET_FULL`` and a victim from any way, or ``TRS_SET_BUSY``. T3
+compares the count of live ways, one less and one more with the limit,
+and T4 picks the comparison that matches the way written in T5, so the
+count needs no adder after the bypass.
+
 3.2 Home filter bank
 --------------------
 
-The home filter has four banks of 512 sets by 16 ways in the same pipeline
-as the token cache, with all 16 ways open to allocation. A way holds the
+The home filter has 8 banks (``HF_BANKS``) of 256 sets by 16 ways at its
+full size, and 32 sets a bank in the builds cut to 4K lines, in the same
+pipeline as the token cache, with all 16 ways open to allocation. A way holds the
 tag, a state (invalid, valid, fenced), the tokens at home (0 to 8, where
 eight is held only while write-pending), the owner token at home,
 write-pending, and the agent. A miss means all eight tokens are at home, so
@@ -794,6 +893,27 @@ tracker, which watches every home filter response port, recalls the
 returned victim (section 3.5.2). A release that leaves eight tokens home and
 no write pending frees the way. The home filter has four requester
 ports and 32 write buffers for its writes to the local home.
+
+A token return (``TOP_RETURN``) is one writing operation. It carries the
+returned tokens and owner token in its fields, and its answers are listed
+below. T4 forms the sum of the stored and returned tokens both from the way
+as read and from a write of the same line in T5, and selects one of them
+with the bypass, so the adder is not behind the bypass select.
+
+=================  ============================================================
+Answer             Case
+=================  ============================================================
+``TRS_OK``         Tokens added to the unbound way, owner token ORed in
+``TRS_FREED``      All eight tokens home and no write pending, way freed
+``TRS_BUSY``       The way is bound to an agent, which is returned for
+                   delivery by rule 5. Nothing changes.
+``TRS_MISS``       No way. Every token is already home, so the return is a
+                   protocol error of the requester.
+``TRS_NOT_BOUND``  The sum would pass eight. Nothing changes.
+``TRS_POISON``     The set is fenced
+=================  ============================================================
+
+The token cache answers ``TOP_RETURN`` with ``TRS_NOT_BOUND``.
 
 3.3 Receive buffer
 ------------------
@@ -1292,37 +1412,53 @@ answers every snoop that binds to it meanwhile with ``MRSP_RETRY``.
 ------------------
 
 The engine serves requests from other sockets for lines that this socket
-holds. Its intake takes the three request lanes, and its 96 entries each
-serve one request from the acquire of the line to the release.
+holds. Its intake takes two request sinks of each lane, and its 96 entries
+each serve one request from the acquire of the line to the release.
 
-Each lane accepts one request a cycle while it has one of its 16 lookup
-slots (``RQE_SLOTS``) free and room in both of its lookup queues. A remote
-line is looked up on the lane's own token cache port. The lookup id is the
-lane and the slot. A lookup answer takes an entry when the way is bound to a
-tracker or a port, or when it holds what the request asks for (tokens for
+Each of the six sinks accepts one request a cycle while it has one of its 16
+slots (``RQE_SLOTS``) free and room in its two-entry input register. The
+router's ready therefore depends on registers alone. A slot keeps the
+request's write flag, source socket and tag until the request is dropped or
+takes an entry. From the input register each request is steered to the
+queue of its bank, the token cache bank of a remote line or the home filter
+bank of a local line, with the bank function of the tag arrays. Each of the
+24 queues (``RQE_BANK_DEPTH`` = 4) takes requests from several sinks in one
+cycle. Sinks that meet at one queue enter it in an order that rotates every
+cycle, and a sink whose request finds no place left waits in its input
+register. A busy bank therefore holds back only requests to that bank.
+
+A token cache queue offers its head as a ``TOP_LOOKUP`` on the bank's
+intake stream, one a cycle. The lookup id is the sink and the slot. The
+answers of each bank are queued two deep, so the array's ready comes from a
+register. A lookup answer takes an entry when the way is bound to a tracker
+or a port, or when it holds what the request asks for (tokens for
 ``OP_GETM``, the owner token for ``OP_GETS``). A way bound to an engine entry
 drops the request. Answers that take an entry compete for one allocation a
-cycle, round-robin over the three lanes, and get the lowest free entry below
-88. Answers that drop the request are consumed at once.
+cycle, round-robin over the banks, and get the lowest free entry below 88.
+Answers that drop the request are consumed at once, so no bank waits on
+another.
 
 A local line is not looked up, which keeps the home's link-to-mesh traversal
-within its budget. The local requests of the three lanes pass a round-robin
-and take the highest free entry below 88 at once, in the same cycle as a
-remote allocation, and the intake sends that entry's ``TOP_ACQUIRE`` on home
-filter port 0. When only one entry is free, the remote answer gets it. A
-local request that can take nothing costs an entry for the acquire and the
-release. With no free entry every request that needs one is dropped (rule 3
-of section I-5.2). Entries 88 to 95 (``RQE_PERSIST_RSV``) serve only
-forwarding.
+within its budget. The heads of the home filter queues pass a round-robin
+over the banks whose acquire register is free, and one of them a cycle takes
+the highest free entry below 88 at once, in the same cycle as a remote
+allocation. The entry's ``TOP_ACQUIRE`` then waits in its bank's acquire
+register for the bank's intake stream. The acquire answers of the banks are
+merged one a cycle for the entries. When only one entry is free, the remote
+answer gets it. A local request that can take nothing costs an entry for
+the acquire and the release. With no free entry every request that needs
+one is dropped (rule 3 of section I-5.2). Entries 88 to 95
+(``RQE_PERSIST_RSV``) serve only forwarding.
 
-Every request is also looked up on its lane's persistent-table port when it
+Every request is also looked up on its sink's persistent-table port when it
 is accepted, and the answer returns three cycles later. A request is ignored
 when the line has an active persistent entry of any socket (rule 3). A
-remote lookup answer waits at the head of its lane queue for that check, and
-a blocked request takes no entry. A local request takes its entry and sends
-its acquire before the check returns, so the home's traversal does not grow.
-The check reaches the entry before the acquire answer, and a blocked entry
-releases the way as found, or frees at once when the way is busy.
+remote lookup answer waits at the head of its bank's answer queue for that
+check, and a blocked request takes no entry. A local request takes its entry
+and sends its acquire before the check returns, so the home's traversal
+does not grow. The check reaches the entry before the acquire answer, and a
+blocked entry releases the way as found, or frees at once when the way is
+busy.
 
 Every stream out of the entries has a round-robin pick over the 96 entries
 and a one-entry hold register, so each stream moves one entry a cycle. The
@@ -1332,8 +1468,7 @@ streams are listed below.
 Stream                      Use
 ==========================  ==================================================
 Token cache port 6          Acquire and release of remote lines
-Home filter port 3          Acquire, take (``TOP_WRITE``) and release of
-                            local lines
+Home filter port 3          Acquire and release of local lines
 ``mesh_req``                Reads, and ``MREQ_WRITE_LINE`` of a cancelled
                             entry, with ``txn`` = entry
 ``ack``                     ``MRSP_COMP_ACK`` of each read
@@ -1352,9 +1487,12 @@ A remote entry issues its own ``TOP_ACQUIRE`` and decides again on the
 answer, also after a lookup that showed a tracker. Deferral is decided on
 the acquire answer, which narrows the race with the tracker's done pulse.
 With the way bound, the entry applies the tables of section 5. A local
-line's tokens are taken off the home count with ``TOP_WRITE``, then the
-line is read through the local home, ``MRSP_COMP_ACK`` is sent, and the
-tokens are injected. A remote line's copies are snooped before the tokens
+line is read through the local home as soon as the acquire answer has
+decided, ``MRSP_COMP_ACK`` is sent, and the tokens are injected. The tokens
+stay counted on the way while it is bound, because every other agent that
+changes the count acquires the way first and finds it busy, and the release
+writes the count that the entry kept. A remote read therefore costs the
+home filter the intake's acquire and the entry's release. A remote line's copies are snooped before the tokens
 are sent. The entry then releases the way and pulses ``done``. The other
 outcomes of an acquire are listed below.
 
@@ -1396,17 +1534,28 @@ flag of the read data. Poison is sent only with data. An entry that held the
 way pulses ``done`` after its release answer, whether it answered, dropped
 or was cancelled. An entry that never bound the way does not pulse.
 
+A transient entry of a local line does not wait for its release answer. It
+pulses ``done`` and is free as soon as the home filter port has taken the
+release, so a local request that can take nothing holds its entry only for
+the acquire and the release. The release carries a flag above the entry
+number in its id, and its answer is dropped, because the entry may already
+serve another request. This is safe because the only agents that wait on
+the done pulse of such an entry are forwarding entries, which acquire on the
+same port, and the port keeps one line's requests in order.
+
 A cancel from the home path is registered and applied one cycle later. It
 takes effect when the entry serves a local line with that address and is
 anywhere from its acquire in flight to the hand-over of its tokens to the
-data stage. A cancel that finds the tokens in the data stage is ignored,
-because they are being sent. A cancelled entry that has not yet sent its
-read still sends it, acknowledges it, writes dirty data with
+data stage. A cancel that finds the tokens in the data stage, or the entry
+releasing, is ignored, because they are being sent. The home snoop's
+acquire then finds the way bound and is retried until the release, which
+writes the home count that the entry kept. A cancelled entry that has not
+yet sent its read still sends it, acknowledges it, writes dirty data with
 ``MREQ_WRITE_LINE``, waits for ``MRSP_WRITE_ACK``, and releases the way with
 the home count and owner token found at the acquire. A cancel that arrives
-while the take is in flight releases with those fields right after the
-take's answer, without a read. The write-pending flag is always released as
-found.
+while the acquire is in flight releases with those fields right after the
+acquire's answer, without a read. The write-pending flag is always released
+as found.
 
 An action whose active entry belongs to another socket takes a forwarding
 entry, the lowest free entry of the reserve, or the lowest free transient
@@ -1472,8 +1621,29 @@ issue queue (four entries) is full.
 A remote line is looked up on token cache port 3. ``TRS_OK`` with a tracker
 agent hands the packet unchanged to that entry, and any other answer sends
 it home on ``CLS_WB`` with the own socket as source and the tag, line and
-flags kept. A local line is acquired at once on home filter port 1 as
-agent ``{AGK_PORT, 1}``. The answers are listed below.
+flags kept. A local packet without dirty data returns its tokens in one
+operation, ``TOP_RETURN`` on home filter port 1, whose answers are listed
+below.
+
+=======================================  =====================================
+Answer                                   Action
+=======================================  =====================================
+``TRS_OK``, ``TRS_FREED``                Tokens added and the owner token
+                                         or-ed in, the way freed when all
+                                         eight are home with no write pending
+``TRS_BUSY``, a tracker                  Packet handed to that entry
+``TRS_BUSY``, an engine entry or a port  Tried again no earlier than
+                                         ``ARR_RETRY_DELAY`` (16) cycles later
+``TRS_NOT_BOUND``                        Tried again as an acquire, because
+                                         the home count would pass eight
+``TRS_MISS``, ``TRS_POISON``             Reported when the packet has tokens,
+                                         because all eight are home already
+                                         or the set is fenced
+=======================================  =====================================
+
+A local packet with dirty data keeps the writeback sink's path. Its line is
+acquired on home filter port 1 as agent ``{AGK_PORT, 1}``, with the answers
+listed below.
 
 =======================================  =====================================
 Answer                                   Action
@@ -1517,8 +1687,9 @@ lookup showed another socket's active entry, a kick with that entry is
 pushed into a two-entry queue, which drops a kick when it is full. ``idle_o`` is high when
 no slot or write buffer is busy, every queue is empty and no tag operation
 is in flight. The unit takes one packet a cycle through the token cache
-(1.00 measured by ``arrival_throughput``). A local packet that is sunk takes
-two home filter operations.
+(1.00 measured by ``arrival_throughput``). A local packet without dirty data
+takes one home filter operation, and a dirty one takes four (acquire and
+release, then again for the write-pending clear).
 
 3.8 Latency
 -----------
@@ -1536,7 +1707,7 @@ Traversal                          Budget  Measured
 =================================  ======  ================================
 Mesh to link                       14      23 (requester), 13 (home)
 Link to link (pass-through)        10      11 (16-byte), 12 (80-byte)
-Link to mesh                       14      24 (requester), 22 (home)
+Link to mesh                       14      24 (requester), 20 (home)
 Limit for any traversal            24
 =================================  ======  ================================
 
@@ -1862,7 +2033,7 @@ Query              None                         Whether a marked entry of the
                                                 an own activate.
 =================  ===========================  =============================
 
-The table has five lookup ports (``PT_LOOKUPS``), one for each intake lane
+The table has eight lookup ports (``PT_LOOKUPS``), one for each request sink
 of the request engine, one for token arrival and one for the tracker, and one
 query port for the tracker. Each port has its own compare and pick. Lookups
 and queries answer after a fixed three cycles, cannot be refused, and see
