@@ -453,15 +453,16 @@ The findings made while the units were designed are listed below.
        takes one packet a cycle, so requests back up into the receive
        buffers and the throughput target cannot be met.
      - Critical
-     - The router has one local sink per credit queue, so the three request
-       lanes deliver up to three requests a cycle and a stalled lane holds
-       back no other. Note that 0.45 reads a cycle from each of seven
-       sockets is 3.15 broadcasts a cycle, above the three that the lanes
-       and the engine intake can take, so the target is met only if some
-       remote reads hit in the socket. This stays open until the plane
-       throughput test has run.
-     - ``router_lanes`` (3.00 requests a cycle with every lane loaded, 1.00
-       on the single-sink router). ``scb_throughput`` measures 0.261
+     - The router has one local sink per credit queue and a second sink for
+       each request lane, so the three lanes deliver up to six requests a
+       cycle and a stalled lane holds back no other (microarchitecture
+       section 3.4). The request engine does not yet take the second sinks,
+       which ``tsy_scb`` holds idle, and with one sink a lane the 3.15
+       broadcasts a cycle are above the three that the lanes can take. This
+       stays open until the plane throughput test has run with both sinks.
+     - ``router_lanes`` (6.00 requests a cycle with every lane loaded from
+       every arrival port, 3.00 on the router with one sink a lane, which
+       fails the test's floor of 5). ``scb_throughput`` measures 0.261
        completed remote reads a cycle against 0.45. Open.
    * - A-2
      - A cluster request refused by the mesh interface (code 0x11 or 0x12)

@@ -210,8 +210,11 @@ Port                        Dir  Type                     Meaning
 ----------
 
 ``tsy_router`` connects three receive buffers, three packers and the local
-ports. Local injection has one port per class, indexed by ``tsy_cls_e``, and
-local delivery has one sink per credit queue, indexed by ``tsy_cq_e``.
+ports. Local injection has one port per class, indexed by ``tsy_cls_e``.
+Local delivery has one sink per credit queue, indexed by ``tsy_cq_e``, and a
+second sink for each request lane, indexed by lane. The parameter
+``REQ_SINKS`` (default ``LANE_SINKS``, 2) sets the sinks in use per request
+lane, and a value of 1 holds every second sink idle.
 
 ==========================  ===  =======================  ===================
 Port                        Dir  Type                     Meaning
@@ -232,15 +235,20 @@ Port                        Dir  Type                     Meaning
 ``dlv_valid_o``             out  [5:0]                    Local delivery
 ``dlv_ready_i``             in   [5:0]                    Sink takes it
 ``dlv_pkt_o``               out  ``tsy_pkt_t`` x 6        Packets
+``dlv_req2_valid_o``        out  [2:0]                    Second sink of each
+                                                          request lane
+``dlv_req2_ready_i``        in   [2:0]                    Sink takes it
+``dlv_req2_pkt_o``          out  ``tsy_pkt_t`` x 3        Packets
 ==========================  ===  =======================  ===================
 
 2.5 Link agent
 --------------
 
 ``tsy_link_agent`` wraps the four link units. Its CXS ports are the top-level
-CXS ports of section I-2.3, and its local ports are those of the router. The
-three request sinks (``CQ_REQ0`` to ``CQ_REQ2``) carry only the header and
-feed the intake lanes of the request engine. ``CQ_PER`` goes to the
+CXS ports of section I-2.3, and its local ports and ``REQ_SINKS`` are those
+of the router. The six request sinks, two for each lane (``CQ_REQ0`` to
+``CQ_REQ2`` on ``dlv_*`` and the lanes of ``dlv_req2_*``), carry only the
+header and feed slots 0 and 1 of the request engine's intake lanes. ``CQ_PER`` goes to the
 persistent table, and ``CQ_RSP`` and ``CQ_WB`` go to the token arrival
 logic. Its control and status ports are listed below.
 
@@ -859,10 +867,21 @@ unicast to the own socket is delivered locally. Requests and persistent
 messages carry only their header. Each credit queue has its own local sink,
 which takes one packet a cycle from the heads of that queue at the three
 arrival ports and from local injection, under a round-robin arbiter that
-holds a copy on offer until it is accepted. The three request lanes
-therefore deliver up to three requests a cycle, and a stalled sink holds
-back only its own queue. Every valid, ready and pop is low in reset and in
-the first cycle after it.
+holds a copy on offer until it is accepted. A stalled sink holds back only
+its own queue.
+
+Each request lane has two local sinks, so the three lanes deliver up to six
+requests a cycle. The two sinks of a lane are independent valid and ready
+streams, because requests need no order, and each holds a copy on offer until
+it is accepted. A copy held by either sink is kept out of the round-robin
+pick, the first free sink takes the first request in round-robin order and
+the other free sink the next request after it, and both picks use the
+lane's one round-robin pointer. The pointer then moves past the accepted
+source that came last in that order. The picks depend on the head valids,
+routes and copy masks and on registered sink state, never on the readies, so
+the second sink adds only a second priority pick of four requests to the
+arbitration path. Every valid, ready and pop is low in reset and in the
+first cycle after it.
 
 The packer keeps, per credit queue, a four-entry header queue and a
 two-entry head window, so two starts of one flit may come from one queue.

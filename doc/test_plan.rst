@@ -780,8 +780,8 @@ never fails a request.
 The link-side unit tests, the link plane test and the unit tests of the
 units that have landed run without the plane top. Their state in the
 four-state simulator is
-listed below (144 runs, all passing). In Verilator only the link plane test
-was run for this plan, and its 16 runs passed. An earlier Verilator run of
+listed below (144 runs, all passing). In Verilator only the link plane and
+router tests were run for this plan, and their 37 runs passed. An earlier Verilator run of
 ``link_plane_random`` had failed on all three seeds (a delivery dropped or
 changed before it was taken) on a commit since superseded.
 
@@ -829,7 +829,13 @@ changed before it was taken) on a commit since superseded.
      - 1-9
      - Unicast, tree broadcast, pass-through
      - Pass
-     - Not run
+     - Pass
+   * - ``router_lanes``, ``router_linkdown``
+     - 1-3
+     - Two local sinks per request lane (at least 5 requests a cycle), a
+       port taken down under traffic
+     - Pass
+     - Pass
    * - ``link_plane_smoke``, ``link_plane_random``, ``link_plane_faults``,
        ``link_plane_reset``
      - 1-3

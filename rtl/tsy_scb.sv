@@ -447,7 +447,18 @@ module tsy_scb
   // Link agent
   // ===========================================================================
 
-  tsy_link_agent u_link_agent (
+  // Second request sinks off, until the engine has a second slot per lane
+  localparam int unsigned REQ_SINKS_USED = 1;
+
+  logic     [NUM_LANES-1:0] dlv_req2_valid;
+  tsy_pkt_t [NUM_LANES-1:0] dlv_req2_pkt;
+  logic                     unused_dlv_req2;
+
+  assign unused_dlv_req2 = ^{dlv_req2_valid, dlv_req2_pkt};
+
+  tsy_link_agent #(
+      .REQ_SINKS(REQ_SINKS_USED)
+  ) u_link_agent (
       .clk_i                (clk_i),
       .rst_ni               (rst_ni),
       .socket_id_i          (socket_id_i),
@@ -474,6 +485,9 @@ module tsy_scb
       .dlv_valid_o          (dlv_valid),
       .dlv_ready_i          (dlv_ready),
       .dlv_pkt_o            (dlv_pkt),
+      .dlv_req2_valid_o     (dlv_req2_valid),
+      .dlv_req2_ready_i     ('0),
+      .dlv_req2_pkt_o       (dlv_req2_pkt),
       .staged_idle_o        (staged_idle),
       .cxs_tx_valid_o       (cxs_tx_valid_o),
       .cxs_tx_validchk_o    (cxs_tx_validchk_o),

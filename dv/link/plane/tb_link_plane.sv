@@ -49,6 +49,9 @@ module tb_link_plane;
   logic [NUM_CQ-1:0]                dlv_valid       [NUM_SOCKETS];
   logic [NUM_CQ-1:0]                dlv_ready       [NUM_SOCKETS];
   tsy_pkt_t [NUM_CQ-1:0]            dlv_pkt         [NUM_SOCKETS];
+  logic [NUM_LANES-1:0]             dlv2_valid      [NUM_SOCKETS];
+  logic [NUM_LANES-1:0]             dlv2_ready      [NUM_SOCKETS];
+  tsy_pkt_t [NUM_LANES-1:0]         dlv2_pkt        [NUM_SOCKETS];
   logic                             staged_idle     [NUM_SOCKETS];
 
   // ===========================================================================
@@ -113,6 +116,7 @@ module tb_link_plane;
   int unsigned     link_count   = NUM_LINKS;
   int unsigned     class_count  = NUM_CLS;
   int unsigned     queue_count  = NUM_CQ;
+  int unsigned     lane_count   = NUM_LANES;
 
   int unsigned     seed;
   string           test_name;
@@ -150,6 +154,9 @@ module tb_link_plane;
       .dlv_valid_o           (dlv_valid[s]),
       .dlv_ready_i           (dlv_ready[s]),
       .dlv_pkt_o             (dlv_pkt[s]),
+      .dlv_req2_valid_o      (dlv2_valid[s]),
+      .dlv_req2_ready_i      (dlv2_ready[s]),
+      .dlv_req2_pkt_o        (dlv2_pkt[s]),
       .staged_idle_o         (staged_idle[s]),
       .cxs_tx_valid_o        (tx_valid[s]),
       .cxs_tx_validchk_o     (tx_validchk[s]),
@@ -211,8 +218,34 @@ module tb_link_plane;
         else fail($sformatf("socket %0d: delivery %0d dropped or changed before it was taken", s, c));
     end
 
+    // Second sinks of the request lanes
+    for (genvar q = 0; q < NUM_LANES; q++) begin : g_lane
+      logic     valid;
+      logic     ready;
+      tsy_pkt_t pkt;
+      logic     held_q;
+      tsy_pkt_t held_pkt_q;
+
+      assign valid = dlv2_valid[s][q];
+      assign ready = dlv2_ready[s][q];
+      assign pkt   = dlv2_pkt[s][q];
+
+      always @(posedge clk or negedge rst_n[s]) begin
+        if (!rst_n[s]) begin
+          held_q <= 1'b0;
+        end else begin
+          held_q     <= valid && !ready;
+          held_pkt_q <= pkt;
+        end
+      end
+
+      a_dlv2_hold: assert property (@(posedge clk) disable iff (!rst_n[s])
+        held_q |-> valid && pkt === held_pkt_q)
+        else fail($sformatf("socket %0d: second delivery %0d dropped or changed before it was taken", s, q));
+    end
+
     a_quiet_in_reset: assert property (@(posedge clk)
-      !rst_n[s] |-> inj_ready[s] == '0 && dlv_valid[s] == '0)
+      !rst_n[s] |-> inj_ready[s] == '0 && dlv_valid[s] == '0 && dlv2_valid[s] == '0)
       else fail($sformatf("socket %0d: ready or valid high in reset", s));
   end
 
@@ -336,6 +369,12 @@ module tb_link_plane;
           sb.delivered(s, c, dlv_pkt[s][c]);
         end
         dlv_ready[s][c] <= chance(ready_percent[s][c]);
+      end
+      for (int q = 0; q < lane_count; q++) begin
+        if (rst_n[s] === 1'b1 && dlv2_valid[s][q] === 1'b1 && dlv2_ready[s][q]) begin
+          sb.delivered(s, q, dlv2_pkt[s][q]);
+        end
+        dlv2_ready[s][q] <= chance(ready_percent[s][q]);
       end
     end
   end
@@ -1331,6 +1370,7 @@ module tb_link_plane;
       inj_valid[s]       = '0;
       inj_pkt[s]         = '0;
       dlv_ready[s]       = '0;
+      dlv2_ready[s]      = '0;
       inject_percent[s]  = 100;
       inject_hold[s]     = 1'b0;
       for (int c = 0; c < queue_count; c++) begin

@@ -36,7 +36,7 @@ Tansy-SCB is a socket coherence bridge for eight-socket servers. One instance jo
 | CXS Issue B port: 512-bit flits, two packets per flit, Explicit_Credit_Return, odd byte parity | RTL and unit tests |
 | Flit packer: per-queue staging, class arbitration, class, bank and data credits, piggybacked returns | RTL and unit tests |
 | Receive buffer: 16-flit landing buffer, two header banks, line store with SECDED, per-queue credits | RTL and unit tests |
-| Router: dimension-order unicast, rotated binomial-tree broadcast, pass-through, one local sink per credit queue | RTL and unit tests |
+| Router: dimension-order unicast, rotated binomial-tree broadcast, pass-through, one local sink per credit queue and two per request lane | RTL and unit tests |
 | Link agent: router and three ports, disabled, faulted and halted ports treated as absent, tested as a plane of eight | RTL and plane test |
 | Persistent-request table: 8 sockets by 4 slots plus a recall entry, five lookup ports, periodic re-send of forwarding actions | RTL, unit tests and plane tests |
 | Mesh interface: four credited channels each way, snoop fan-out and collection, request checks, request credits withheld while quiesced | RTL and unit tests |
@@ -60,7 +60,7 @@ The figures below come from `make test` on the RTL of this repository. The perfo
 | The same, across a plane of eight link agents with 40-cycle hops | at least 56 of 64 | 58.90 to 59.44 | `link_plane_perf` (`make test`) |
 | Pass-through latency, receive pins to transmit pins | about 10 cycles (aim) | 11 cycles (16-byte), 12 (80-byte) | `link_plane_perf` (`make test`) |
 | Unloaded cycles added per bridge traversal (requester mesh to link, home link to mesh, home mesh to link, requester link to mesh) | at most 24 | 23, 22, 13, 24 | `scb_latency` (`make test`) |
-| Local request delivery, three lanes loaded | about 3.2 (budget) | 3.00 a cycle | `router_lanes` (`make test`) |
+| Local request delivery, three lanes loaded from every arrival port | at least 5 (budget 3.15 on six sinks) | 6.00 a cycle | `router_lanes` (`make test`) |
 | Completed remote reads per cycle per instance, one plane, 40-cycle hops, 80-cycle memory | at least 0.45 | 0.261, not met | `scb_throughput` (`make test`) |
 | Remote reads per cycle through one tracker, unit testbench | at least 0.45 | 0.532 | `tracker_throughput` (`make test`) |
 | Incoming requests taken per cycle by the engine intake, unit testbench | about 3.2 (budget) | 2.54 | `engine_throughput` (`make test`) |
