@@ -462,8 +462,9 @@ The findings made while the units were designed are listed below.
        stays open until the plane throughput test has run with both sinks.
      - ``router_lanes`` (6.00 requests a cycle with every lane loaded from
        every arrival port, 3.00 on the router with one sink a lane, which
-       fails the test's floor of 5). ``scb_throughput`` measures 0.261
-       completed remote reads a cycle against 0.45. Open.
+       fails the test's floor of 5). ``scb_throughput`` measures 0.256
+       completed remote reads a cycle against 0.45, with the second sinks
+       idle. Open.
    * - A-2
      - A cluster request refused by the mesh interface (code 0x11 or 0x12)
        is answered with ``MRSP_ERROR``, but the control unit has no error
@@ -554,3 +555,50 @@ The findings made while the units were designed are listed below.
      - ``mesh_*`` check the credit hold and idle in every cycle.
        ``errors_quiesce`` failed on commit 6e8d99c with credits returned
        while quiesced, and passed on a tree holding the fix.
+
+============================================================================
+5 Review of the Throughput Changes
+============================================================================
+
+The request path, tag banks, home filter operations, background evictions
+and miss entries were changed so that one plane can reach 0.45 reads a cycle
+per instance. One reviewer worked cases through the changed plan and
+recomputed its budget. The cases that concern the link side are listed
+below.
+
+.. list-table:: Throughput review
+   :header-rows: 1
+   :widths: 7 33 8 30 22
+
+   * - ID
+     - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - DR-18
+     - At the target each instance delivers 3.15 local request copies,
+       forwards 1.8 broadcast copies and takes 1.54 unicast arrivals a
+       cycle. If every copy read its header, that would be 6.5 reads a
+       cycle against the two read ports of each link.
+     - Target miss
+     - Each queue head is read once into a register that serves every copy
+       (microarchitecture section 3.3). The receive buffer already worked
+       this way, so no RTL changed. It now counts its header reads in
+       ``hdr_read_count_q`` for the testbenches' probes.
+     - ``link_plane_smoke``, ``link_plane_random``, ``link_plane_perf``
+       and ``link_plane_reserved`` pass, each checking that every receive
+       buffer's header reads equal the packets that crossed its link.
+       ``scb_throughput`` does not yet report the reads.
+   * - DR-20
+     - If the CXS credits crossed the 40-cycle hop both ways, 15 credits
+       would carry 0.18 flits a cycle against the 0.78 needed at the
+       target.
+     - Target miss
+     - Each port faces a link layer at each end of the hop, which ends the
+       credit loop and returns a credit within about 19 cycles (section
+       3.1). The link model's link-layer mode (``+link_layer``) works this
+       way, and the performance tests run in it.
+     - ``link_plane_perf`` passes with ``+link_layer``, measuring 0.93 to
+       0.95 flits a cycle on a saturated link (0.18 without the mode).
+       ``scb_throughput``, ``scb_contention`` and ``scb_escalation`` run in
+       that mode.

@@ -209,6 +209,14 @@ CXS_PROTOCOL_TYPE         Not present
 CXS_LAST                  Not present
 ========================  =========================  ========================
 
+Each port connects to a CXS link layer beside the instance, and the peer
+instance connects to the link layer at the other end of the hop. The CXS
+credit loop therefore ends at the link layer at each end of the hop, and the
+hop latency lies between the two link layers, outside the loop. At the
+throughput target a link carries 0.78 flits a cycle, so with 15 credits the
+link layer must return each credit within about 19 cycles of its flit and
+buffer the flits in flight on the hop.
+
 CXSCNTL uses the layout of the AMBA CXS Protocol Specification, Issue B,
 section 4.2.1, for two packets per flit.
 

@@ -830,6 +830,12 @@ Head     Up to four decoded packets per queue are prefetched into
          credits.
 =======  ===================================================================
 
+Each header is read from its bank once, when its queue issues it, and the
+decoded packet waits in the head registers until the router has taken every
+copy, so a packet costs one header read however many copies leave. The
+header reads since reset are counted in ``hdr_read_count_q``, a register
+that exists only in simulation, for the testbenches' probes.
+
 A fatal parity error drops the flit's packets and any straddling packet,
 and every later flit until the link enable falls, and raises
 ``link_down_req_o`` until then. The buffer's link enable is low while the

@@ -781,9 +781,10 @@ The link-side unit tests, the link plane test and the unit tests of the
 units that have landed run without the plane top. Their state in the
 four-state simulator is
 listed below (144 runs, all passing). In Verilator only the link plane and
-router tests were run for this plan, and their 37 runs passed. An earlier Verilator run of
-``link_plane_random`` had failed on all three seeds (a delivery dropped or
-changed before it was taken) on a commit since superseded.
+router tests were run for this plan, and their 37 runs passed. An earlier
+Verilator run of ``link_plane_random`` had failed on all three seeds (a
+delivery dropped or changed before it was taken) on a commit since
+superseded.
 
 .. list-table:: Unit and link tests
    :header-rows: 1
@@ -839,12 +840,14 @@ changed before it was taken) on a commit since superseded.
    * - ``link_plane_smoke``, ``link_plane_random``, ``link_plane_faults``,
        ``link_plane_reset``
      - 1-3
-     - Eight link agents in a cube, faults (DR-15), reset (DR-12)
+     - Eight link agents in a cube, faults (DR-15), reset (DR-12), and in
+       smoke and random one header read per received packet (DR-18)
      - Pass
      - Pass
    * - ``link_plane_perf``, ``link_plane_reserved``
      - 1-2
-     - Link throughput, requests on reserved credits (DR-01)
+     - Link throughput in the link-layer mode (DR-20), requests on
+       reserved credits (DR-01), one header read per received packet
      - Pass
      - Pass
    * - ``ctrl_regs``, ``ctrl_linkup``

@@ -57,11 +57,12 @@ The figures below come from `make test` on the RTL of this repository. The perfo
 | Figure | Target | Measured | Test |
 |---|---|---|---|
 | Packet bytes per valid flit, 1:1 stream of 16- and 80-byte packets | at least 56 of 64 | 58.05 to 58.44 | `packer_efficiency` (`make test`) |
-| The same, across a plane of eight link agents with 40-cycle hops | at least 56 of 64 | 58.90 to 59.44 | `link_plane_perf` (`make test`) |
+| The same, across a plane of eight link agents with 40-cycle hops and the link-layer mode | at least 56 of 64 | 56.64 | `link_plane_perf` (`make test`) |
+| Flits per cycle on one saturated link of that plane | at least 0.78 (budget) | 0.93 to 0.95 | `link_plane_perf` (`make test`) |
 | Pass-through latency, receive pins to transmit pins | about 10 cycles (aim) | 11 cycles (16-byte), 12 (80-byte) | `link_plane_perf` (`make test`) |
 | Unloaded cycles added per bridge traversal (requester mesh to link, home link to mesh, home mesh to link, requester link to mesh) | at most 24 | 23, 22, 13, 24 | `scb_latency` (`make test`) |
 | Local request delivery, three lanes loaded from every arrival port | at least 5 (budget 3.15 on six sinks) | 6.00 a cycle | `router_lanes` (`make test`) |
-| Completed remote reads per cycle per instance, one plane, 40-cycle hops, 80-cycle memory | at least 0.45 | 0.261, not met | `scb_throughput` (`make test`) |
+| Completed remote reads per cycle per instance, one plane, 40-cycle hops, 80-cycle memory | at least 0.45 | 0.256, not met (four-state simulator, second request sinks idle) | `scb_throughput` (`make test`) |
 | Remote reads per cycle through one tracker, unit testbench | at least 0.45 | 0.532 | `tracker_throughput` (`make test`) |
 | Incoming requests taken per cycle by the engine intake, unit testbench | about 3.2 (budget) | 2.54 | `engine_throughput` (`make test`) |
 | Longest wait, eight sockets writing four lines, four writers per socket per line | at most 8,000 cycles | 6,766 | `scb_contention` (`make test`) |
@@ -139,7 +140,7 @@ CI runs `.ci/run`, which calls `make lint` beside `make test`, then `make mutant
 
 Each line is an open item with its reason. Tests listed in `dv/known_issues.list` fail as expected and do not fail CI.
 
-- `scb_throughput` measures 0.26 completed remote reads per cycle per instance against 0.45 (0.261 in the four-state simulator, 0.259 in Verilator), which stays a miss after two rounds of work on it. The link model first held each link at 0.17 flits a cycle, because 15 CXS credits cannot cover a credit loop of two 40-cycle hops, and the performance tests now use its link-layer mode. Inside the bridge, every remote read costs five writing operations in the home filter at the home (intake acquire, engine take and release, arrival acquire and release of the evicted token), each holding a bank's single-port RAM for two cycles, and each tag-array port offers one operation at a time, so the engine's home filter port gets about 0.52 operations a cycle through. The evict slots are nearly all busy, the engine intake would need 1.05 lookups per lane a cycle at the target, and a queue of two operations per bank and port raised the rate to 0.307 in a trial copy. These changes are not made.
+- `scb_throughput` measures 0.26 completed remote reads per cycle per instance against 0.45 (0.256 in the four-state simulator with the second request sinks idle, 0.259 in Verilator before them), which stays a miss after two rounds of work on it. The link model first held each link at 0.17 flits a cycle, because 15 CXS credits cannot cover a credit loop of two 40-cycle hops, and the performance tests now use its link-layer mode. Inside the bridge, every remote read costs five writing operations in the home filter at the home (intake acquire, engine take and release, arrival acquire and release of the evicted token), each holding a bank's single-port RAM for two cycles, and each tag-array port offers one operation at a time, so the engine's home filter port gets about 0.52 operations a cycle through. The evict slots are nearly all busy, the engine intake would need 1.05 lookups per lane a cycle at the target, and a queue of two operations per bank and port raised the rate to 0.307 in a trial copy. These changes are not made.
 - The stored-word error tests (`errors_store_single`, `errors_hdr_double`, `errors_line_double`) flip a bit in the receive buffer's RAM by hierarchical reference, which cannot enter the link agent when Verilator builds it as a hierarchical block, so they fail in Verilator and pass in the four-state simulator.
 - The two-state random start of the four-state simulator (a trial in its current release) is wired into the runner, but no test line uses it. `scb_random_init` with the bridge's flops started from two-state random values passed with seed 5 (440 s of processor time) and stopped on an internal fault of the simulator with seed 3, so the plane tests start from the simulator's four-state random register contents instead.
 - On a heavily loaded machine the four-state simulator twice reported an internal fault, started again and reached the runner's 900 s limit (`scb_small` seed 1, `scb_random_init` with the two-state start). Run again alone, `scb_small` passed.
