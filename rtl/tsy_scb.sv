@@ -460,7 +460,13 @@ module tsy_scb
   // Link agent
   // ===========================================================================
 
-  tsy_link_agent u_link_agent (
+  logic     [NUM_LANES-1:0] dlv_req2_valid;
+  logic     [NUM_LANES-1:0] dlv_req2_ready;
+  tsy_pkt_t [NUM_LANES-1:0] dlv_req2_pkt;
+
+  tsy_link_agent #(
+      .REQ_SINKS(LANE_SINKS)
+  ) u_link_agent (
       .clk_i                (clk_i),
       .rst_ni               (rst_ni),
       .socket_id_i          (socket_id_i),
@@ -487,6 +493,9 @@ module tsy_scb
       .dlv_valid_o          (dlv_valid),
       .dlv_ready_i          (dlv_ready),
       .dlv_pkt_o            (dlv_pkt),
+      .dlv_req2_valid_o     (dlv_req2_valid),
+      .dlv_req2_ready_i     (dlv_req2_ready),
+      .dlv_req2_pkt_o       (dlv_req2_pkt),
       .staged_idle_o        (staged_idle),
       .cxs_tx_valid_o       (cxs_tx_valid_o),
       .cxs_tx_validchk_o    (cxs_tx_validchk_o),
@@ -947,7 +956,6 @@ module tsy_scb
   logic     [NUM_LANES-1:0][LANE_SINKS-1:0] engine_lane_valid;
   logic     [NUM_LANES-1:0][LANE_SINKS-1:0] engine_lane_ready;
   tsy_hdr_t [NUM_LANES-1:0][LANE_SINKS-1:0] engine_lane_hdr;
-  logic     [NUM_LANES-1:0]                 unused_second_ready;
 
   // Request lanes carry only their header
   for (genvar lane = 0; lane < NUM_LANES; lane++) begin : g_lane
@@ -957,10 +965,9 @@ module tsy_scb
     assign engine_lane_hdr[lane][0]   = dlv_pkt[QUEUE].hdr;
     assign dlv_ready[QUEUE]           = engine_lane_ready[lane][0];
 
-    // Second sink of the lane not yet from the router
-    assign engine_lane_valid[lane][1] = 1'b0;
-    assign engine_lane_hdr[lane][1]   = '0;
-    assign unused_second_ready[lane]  = engine_lane_ready[lane][1];
+    assign engine_lane_valid[lane][1] = dlv_req2_valid[lane];
+    assign engine_lane_hdr[lane][1]   = dlv_req2_pkt[lane].hdr;
+    assign dlv_req2_ready[lane]       = engine_lane_ready[lane][1];
   end
 
   tsy_req_engine #(
