@@ -553,3 +553,40 @@ The findings made while the units were designed are listed below.
      - ``mesh_*`` check the credit hold and idle in every cycle.
        ``errors_quiesce`` failed on commit 6e8d99c with credits returned
        while quiesced, and passed on a tree holding the fix.
+
+============================================================================
+5 Review of the Throughput Changes
+============================================================================
+
+The plan's changes for the throughput target were reviewed in the same way.
+The rows of the request tracker are listed below.
+
+.. list-table:: Throughput review, request tracker
+   :header-rows: 1
+   :widths: 7 33 8 30 22
+
+   * - ID
+     - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - DR-17
+     - Retried home snoops and a recall hold every home entry. A new home
+       snoop waits at the head of the snoop queue for an entry, and the
+       snoops sent again, which would free the entries, wait behind it.
+     - Critical
+     - A snoop that finds fewer than two free entries is answered with
+       ``MRSP_RETRY`` at once. The last entry is left to tokens, which
+       cannot be retried.
+     - ``trk_home_full_retry`` fails on the tree before the fix and passes
+       with it.
+   * - DR-19
+     - At the way limit of 8 a recall of about 300 cycles is needed for
+       0.8% of remote reads, more than one reserved slot can carry.
+     - Target miss
+     - A recall takes an ordinary slot while the reserved one is held, up to
+       five at once. An acquire that finds its set full fails, and the snoop
+       is answered with ``MRSP_RETRY`` and sent again.
+     - ``trk_home_recall_slots`` fails on the tree before the fix and
+       passes with it. The slot occupancy of the plane throughput test is
+       not yet reported.

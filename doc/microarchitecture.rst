@@ -1098,9 +1098,17 @@ Snoops and tokens enter through two-entry queues. A line has at most one
 entry, found by comparing the line with the 16 entry address registers.
 The ``entry`` field of delivered tokens is not used. A snoop of a line that
 has an entry binds to it once that entry has no snoop or answer pending,
-and any other snoop takes a free entry. Tokens of a line without an entry
-take a free entry in a cycle in which no snoop takes one. The ports stay
-closed until the first edge after reset.
+and any other snoop takes a free entry while at least two are free. Tokens
+of a line without an entry take a free entry in a cycle in which no snoop
+takes one. The ports stay closed until the first edge after reset.
+
+A snoop that finds fewer than two free entries is answered with
+``MRSP_RETRY`` at once and leaves the snoop queue. Retried snoops and
+recalls can hold every entry, and a snoop waiting at the head of the queue
+would block the snoops sent again that free them. The last free entry is
+left to tokens, because tokens cannot be retried, and tokens waiting at the
+head of their queue would block the tokens of every held entry. Entry
+answers take the answer queue ahead of such a retry.
 
 Every shared resource is picked round-robin over the 16 entries into a
 two-entry queue. The resources are listed below.
@@ -1164,8 +1172,7 @@ An entry with no snoop pending releases its tokens to the filter as soon as
 it holds what the last snoop asked for and no write is in flight. The snoop
 sent again is then answered from the filter at once. An entry that still
 lacks tokens keeps collecting, and the snoop sent again binds to it.
-Releasing early keeps entries free, and 16 retried lines therefore cannot
-hold every entry while a new snoop waits. The release writes every token
+Releasing early keeps entries free. The writes every token
 held, the owner token and the write-pending flag found at the acquire.
 Tokens that arrive while the release is in flight are kept, and the entry
 acquires the way again after the release answer. An entry that cannot bind
@@ -1181,10 +1188,12 @@ victims of one cycle are registered and one is taken round-robin, the others
 dropped. A victim is dropped when its line already waits or has a home entry,
 and otherwise waits in one of two victim registers (``HOME_VICTIMS``).
 Victims are hints, because the agent that met the full set acquires again
-and names a victim again. A victim starts a recall when no recall runs and
-a home entry is free in a cycle in which no snoop or token packet takes one,
-so at most one of the 16 entries recalls. The recall entry acquires the
-victim's way, and its outcomes are listed below.
+and names a victim again. A victim starts a recall when fewer than five
+recalls run (``HOME_RECALLS``) and a home entry is free in a cycle in which
+no snoop or token packet takes one. The first recall holds the reserved
+slot 4, and a recall started while slot 4 is held asks for an ordinary slot
+as an escalated entry does. A recall entry acquires the victim's way, and
+its outcomes are listed below.
 
 ==========================================  ==================================
 Acquire answer                              Recall
@@ -1198,17 +1207,19 @@ home                                        entry, without a broadcast
 ``TRS_SET_BUSY``, ``TRS_POISON``            already held is deactivated
 ==========================================  ==================================
 
-The persistent request is a write in slot 4, asked through the ``recall_*``
-port after the marked check. Tokens reach the entry through token arrival
+The persistent request is a write, asked after the marked check through the
+``recall_*`` port for slot 4 or through ``pact_*`` for an ordinary slot. Tokens reach the entry through token arrival
 because it holds the way, and dirty data is written through ``home_write``.
-Once all eight tokens are home, the entry deactivates at once and gives the
-recall slot up. It keeps the way as an ordinary entry until its dirty data is
+Once all eight tokens are home, the entry deactivates at once and gives its
+slot up. It keeps the way as an ordinary entry until its dirty data is
 acknowledged, and then releases the way, which frees it. The next recall can
 start meanwhile, provided four home entries (``HOME_SPARE``) stay free for
 snoops and tokens, so recalls overlap slow home writes. The activate and deactivate
 pass one register towards the table in order, and the deactivate is granted
 only when the table takes it, so a later activate of the line by a new entry
-cannot overtake it. ``recall_o`` pulses when the table takes the deactivate.
+cannot overtake it. ``recall_o`` pulses when the table takes the deactivate
+of slot 4. A recall on an ordinary slot is counted as the slot is, with an
+``escalation_o`` pulse at its activate.
 A home snoop that binds to the recall entry is answered with ``MRSP_RETRY``
 at once. Under another socket's active request the recall entry yields as
 any escalated home entry does. The recall holds only its victim's way and

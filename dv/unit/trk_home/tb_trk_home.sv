@@ -16,7 +16,7 @@ module tb_trk_home;
   // ===========================================================================
 
   localparam int unsigned HF_LINES_TB = 1024;
-  localparam int unsigned MAX_LINES = 32;
+  localparam int unsigned MAX_LINES = 64;
   localparam int unsigned ENGINE_SLOTS = 4;
   localparam int unsigned SNOOP_CREDITS = 15;
   localparam int unsigned DRAIN_LIMIT = 200000;
@@ -25,6 +25,7 @@ module tb_trk_home;
   localparam int unsigned MARK_SLACK = 10;
   localparam int unsigned KICK_SLACK = 200;
   localparam int unsigned FORWARD_PCT = 20;
+  localparam int unsigned REFUSE_LIMIT = 100;
 
   localparam int unsigned PORT_CHECK = 0;
   localparam int unsigned PORT_ENGINE = HF_PORT_ENGINE;
@@ -347,7 +348,13 @@ module tb_trk_home;
   logic [TRK_SNOOP_RSV-1:0] entry_recall_yielded;
   logic [TRK_SNOOP_RSV-1:0] entry_recall_yielded_q;
 
+  // Entry and persistent phases, shown when the drain fails
+  tsy_trk_home_pkg::tsy_trk_home_state_e [TRK_SNOOP_RSV-1:0] entry_state;
+  tsy_trk_home_pkg::tsy_trk_home_phase_e [TRK_SNOOP_RSV-1:0] entry_phase;
+
   for (genvar i = 0; i < TRK_SNOOP_RSV; i++) begin : g_collecting
+    assign entry_state[i] = u_dut.g_entry[i].u_entry.state_q;
+    assign entry_phase[i] = u_dut.g_entry[i].u_entry.u_persist.phase_q;
     assign entry_collecting[i] = u_dut.g_entry[i].u_entry.collecting;
     assign entry_recall_yielded[i] = u_dut.g_entry[i].u_entry.recall_q
                                      && u_dut.g_entry[i].u_entry.yield_q;
@@ -379,6 +386,7 @@ module tb_trk_home;
   bit             evict_in_drain;
   bit             checking;
   int             line_stride;
+  int             line_groups;
   int             table_ready_pct;
   int             other_pct;
   int             deaf_pct;
@@ -389,6 +397,7 @@ module tb_trk_home;
   int             sink_delay_max;
   bit             recall_all;
   bit             sink_poke;
+  bit             resend_hold;
 
   // ===========================================================================
   // Model state
@@ -419,6 +428,8 @@ module tb_trk_home;
   bit             sink_req_busy;
   longint         sink_due;
   bit             recalled             [    MAX_LINES];
+  bit             forward_hold         [    MAX_LINES];
+  int             poke_line;
   tsy_hf_fields_t home_left;
 
   // Persistent table of this socket, own socket zero
@@ -428,6 +439,7 @@ module tb_trk_home;
   longint         pt_mark_time         [    MAX_LINES] [NUM_SOCKETS];
   longint         pt_until             [    MAX_LINES] [NUM_SOCKETS];
   int             slot_line            [     PT_SLOTS];
+  bit             slot_recall          [     PT_SLOTS];
   bit             deaf                 [    MAX_LINES];
   longint         other_seen           [    MAX_LINES];
   ask_t           lookups              [            $];
@@ -486,6 +498,10 @@ module tb_trk_home;
   int             count_victim;
   int             count_recall_start;
   int             count_sink_handed;
+  int             count_refused;
+  int             count_recall_slot;
+  int             recalls_now;
+  int             recalls_most;
 
   // Line of the active recall, and of the last one ended, or -1
   int             recall_line;
@@ -803,6 +819,11 @@ module tb_trk_home;
       sink_req_busy = 1'b0;
     end
     victim_poke <= 1'b0;
+    if (poke_line >= 0) begin
+      victim_poke      <= 1'b1;
+      victim_poke_addr <= line_addr[poke_line];
+      poke_line = -1;
+    end
     if (check_req_valid && hf_req_ready[PORT_CHECK]) begin
       check_pending = 1'b0;
     end
@@ -811,7 +832,29 @@ module tb_trk_home;
     end
 
     // Persistent table
-    if (pact_valid && pact_ready) begin
+    if (pact_valid && pact_ready && u_dut.entry_recall[u_dut.u_table.pact_head.entry]) begin
+      int l;
+      int slot;
+      // A recall on an ordinary slot, while another holds the reserved one
+      l    = line_of(pact_addr);
+      slot = int'(pact_slot);
+      // Counted as an escalation, as its slot is
+      count_recall_slot++;
+      count_pact++;
+      recalls_now++;
+      check(pact_write, $sformatf("line %0d: recall as a persistent read", l));
+      check(!pt_valid[l][0], $sformatf("line %0d: recall over an own entry", l));
+      check(slot_line[slot] < 0, $sformatf("slot %0d granted twice", slot));
+      check(!marked_since(l, cycle - MARK_SLACK), $sformatf(
+            "line %0d: recall activated while a marked entry waits", l));
+      recalled[l]       = 1'b1;
+      pt_valid[l][0]    = 1'b1;
+      pt_write[l][0]    = 1'b1;
+      pt_marked[l][0]   = 1'b0;
+      slot_line[slot]   = l;
+      slot_recall[slot] = 1'b1;
+      slot_busy[slot] <= 1'b1;
+    end else if (pact_valid && pact_ready) begin
       int l;
       int slot;
       l    = line_of(pact_addr);
@@ -852,10 +895,19 @@ module tb_trk_home;
       int l;
       int slot;
       slot = int'(pdeact_slot);
-      count_pdeact++;
       if (slot >= PT_SLOTS || slot_line[slot] < 0) begin
         fail($sformatf("deactivate of free slot %0d", slot));
+      end else if (slot_recall[slot]) begin
+        l = slot_line[slot];
+        count_pdeact++;
+        recalls_now--;
+        check(pt_valid[l][0], $sformatf("line %0d: recall deactivate without an entry", l));
+        pt_deactivate(l, 0);
+        slot_line[slot]   = -1;
+        slot_recall[slot] = 1'b0;
+        slot_busy[slot] <= 1'b0;
       end else begin
+        count_pdeact++;
         l = slot_line[slot];
         check(pt_valid[l][0], $sformatf("line %0d: deactivate without an entry", l));
         check(!waiting_grant[l], $sformatf("line %0d: deactivated before a grant", l));
@@ -892,6 +944,7 @@ module tb_trk_home;
           end
         end
         recall_line    = l;
+        recalls_now++;
         recalled[l]    = 1'b1;
         pt_valid[l][0] = 1'b1;
         pt_write[l][0] = 1'b1;
@@ -902,12 +955,16 @@ module tb_trk_home;
               ));
         check(pt_valid[l][0], $sformatf("line %0d: recall deactivate without an entry", l));
         pt_deactivate(l, 0);
+        recalls_now--;
         recall_line = -1;
         recall_last = l;
       end
     end
     if (recall) begin
       count_recall_event++;
+    end
+    if (recalls_now > recalls_most) begin
+      recalls_most = recalls_now;
     end
     count_victim += $countones(victim_valid);
     if (u_dut.recall_alloc) begin
@@ -1058,7 +1115,7 @@ module tb_trk_home;
 
     // Remote holders forward to this socket's active request
     for (int l = 0; l < num_lines; l++) begin
-      if (active_socket(l) == 0 && $urandom_range(0, 7) == 0) begin
+      if (active_socket(l) == 0 && !forward_hold[l] && $urandom_range(0, 7) == 0) begin
         int s;
         s = $urandom_range(1, NUM_SOCKETS - 1);
         if (pt_write[l][0] && remote_tokens[l][s] > 0) begin
@@ -1448,7 +1505,7 @@ module tb_trk_home;
       end
     end
     for (int l = 0; l < num_lines; l++) begin
-      if (snoop_state[l] == SNP_WAIT && snoop_due[l] <= cycle) begin
+      if (snoop_state[l] == SNP_WAIT && snoop_due[l] <= cycle && !resend_hold) begin
         snoop_state[l] = SNP_QUEUED;
         snoop_queue.push_back(l);
       end
@@ -1495,6 +1552,112 @@ module tb_trk_home;
   // Sequence
   // ===========================================================================
 
+  // Every entry held by retried snoops and a recall, then a snoop for
+  // another line sent ahead of their re-sends
+  task automatic fill_with_retries();
+    int     lines     [$];
+    int     recall_l;
+    int     new_l;
+    int     waited;
+    bit     all_waiting;
+    traffic_on = 1'b0;
+    deaf_all   = 1'b0;
+    while (engine_req_busy || engines.sum() with (int'(item.state != ENG_IDLE)) != 0
+           || flights.size() != 0 || !idle) begin
+      @(posedge clk);
+    end
+    for (int l = 0; l < num_lines; l++) begin
+      if (remote_total(l) > 0) begin
+        lines.push_back(l);
+      end
+    end
+    if (lines.size() < TRK_SNOOP_RSV + 1) begin
+      fail($sformatf("%0d lines with tokens away, too few to fill the entries", lines.size()));
+      return;
+    end
+
+    // Recall of a line whose holders do not forward yet
+    recall_l               = lines[0];
+    forward_hold[recall_l] = 1'b1;
+    poke_line              = recall_l;
+    waited                 = 0;
+    while (u_dut.entry_recall == '0 && waited < 1000) begin
+      @(posedge clk);
+      waited++;
+    end
+    check(u_dut.entry_recall != '0, "no recall entry taken");
+
+    // Unique snoops of lines that another socket holds persistently
+    resend_hold = 1'b1;
+    for (int k = 1; k < TRK_SNOOP_RSV; k++) begin
+      int l;
+      int o;
+      l = lines[k];
+      o = $urandom_range(1, NUM_SOCKETS - 1);
+      count_other++;
+      pt_valid[l][o]    = 1'b1;
+      pt_write[l][o]    = 1'b1;
+      pt_marked[l][o]   = 1'b0;
+      pt_until[l][o]    = cycle + 6000;
+      snoop_state[l]    = SNP_QUEUED;
+      snoop_unique[l]   = 1'b1;
+      request_pacts[l]  = 0;
+      request_bcasts[l] = 0;
+      request_start[l]  = cycle;
+      snoop_queue.push_back(l);
+      count_snoops++;
+    end
+    // Snoops leave the last entry to tokens, so the last snoop can be
+    // retried without an entry
+    waited = 0;
+    all_waiting = 1'b0;
+    while (!all_waiting && waited < 4000) begin
+      @(posedge clk);
+      waited++;
+      all_waiting = ($countones(u_dut.entry_busy) >= TRK_SNOOP_RSV - 1);
+      for (int k = 1; k < TRK_SNOOP_RSV; k++) begin
+        all_waiting &= (snoop_state[lines[k]] == SNP_WAIT);
+      end
+    end
+    check(all_waiting, "entries not held by retried snoops and the recall");
+
+    // A new line, sent ahead of the re-sends
+    new_l = -1;
+    for (int l = 0; l < num_lines; l++) begin
+      bit used;
+      used = 1'b0;
+      for (int k = 0; k < TRK_SNOOP_RSV; k++) begin
+        used |= (lines[k] == l);
+      end
+      if (!used && new_l < 0) begin
+        new_l = l;
+      end
+    end
+    snoop_state[new_l]    = SNP_QUEUED;
+    snoop_unique[new_l]   = $urandom_range(0, 1);
+    request_pacts[new_l]  = 0;
+    request_bcasts[new_l] = 0;
+    request_start[new_l]  = cycle;
+    snoop_queue.push_back(new_l);
+    count_snoops++;
+    waited = 0;
+    while (snoop_state[new_l] inside {SNP_QUEUED, SNP_SENT} && waited < REFUSE_LIMIT) begin
+      @(posedge clk);
+      waited++;
+    end
+    if (snoop_state[new_l] == SNP_WAIT && $countones(u_dut.entry_busy) >= TRK_SNOOP_RSV - 1) begin
+      count_refused++;
+    end
+    check(snoop_state[new_l] == SNP_WAIT, $sformatf(
+          "line %0d: snoop not retried within %0d cycles while every entry is held",
+          new_l,
+          REFUSE_LIMIT
+          ));
+
+    resend_hold            = 1'b0;
+    forward_hold[recall_l] = 1'b0;
+  endtask
+
   function automatic bit drained();
     if (snoops_out != 0 || snoop_queue.size() != 0) return 1'b0;
     for (int l = 0; l < num_lines; l++) begin
@@ -1530,6 +1693,7 @@ module tb_trk_home;
     write_delay_max        = 60;
     req_timeout            = 300;
     line_stride            = 37;
+    line_groups            = 1;
     evict_in_drain         = 1'b0;
     other_pct              = 0;
     deaf_pct               = 0;
@@ -1541,6 +1705,8 @@ module tb_trk_home;
     recall_all             = 1'b0;
     recall_races           = 1'b0;
     sink_poke              = 1'b0;
+    resend_hold            = 1'b0;
+    poke_line              = -1;
     race_line              = -1;
     entry_recall_yielded_q = '0;
     unique case (test_name)
@@ -1589,6 +1755,18 @@ module tb_trk_home;
         req_timeout    = 600;
         recall_races   = 1'b1;
       end
+      "recall_slots": begin
+        // Three full sets whose holders answer no broadcast, so recalls
+        // overlap and the later ones take ordinary slots
+        num_lines      = 60;
+        line_stride    = 256;
+        line_groups    = 3;
+        warmup_cycles  = 4000;
+        engine_pct     = 600;
+        snoop_pct      = 6;
+        evict_pct      = 2;
+        evict_in_drain = 1'b1;
+      end
       "recall_sink": begin
         // Writebacks sit long in the sink, so victims are often write-pending
         num_lines      = 20;
@@ -1619,7 +1797,7 @@ module tb_trk_home;
       "recall_all": begin
         // More lines of one set than ways, every one of them wanted, so
         // every way of the set is recalled in turn
-        num_lines      = MAX_LINES;
+        num_lines      = 32;
         line_stride    = 256;
         engine_pct     = 600;
         snoop_pct      = 8;
@@ -1644,6 +1822,16 @@ module tb_trk_home;
         // A timeout well above the yield limit, so that only the yield
         // itself can release a collecting entry in time
         req_timeout = 1000;
+      end
+      "full_retry": begin
+        // Tokens go out first, then every entry is filled as in
+        // fill_with_retries
+        num_lines      = 32;
+        warmup_cycles  = 4000;
+        engine_pct     = 300;
+        snoop_pct      = 0;
+        evict_pct      = 0;
+        traffic_cycles = 0;
       end
       "crowd": begin
         // More lines than entries, so snoops and stray tokens wait for one
@@ -1710,15 +1898,19 @@ module tb_trk_home;
     query_result_valid    = 1'b0;
     query_marked          = 1'b0;
     for (int i = 0; i < PT_SLOTS; i++) begin
-      slot_line[i] = -1;
+      slot_line[i]   = -1;
+      slot_recall[i] = 1'b0;
     end
+    recalls_now  = 0;
+    recalls_most = 0;
     for (int e = 0; e < TRK_SNOOP_RSV; e++) begin
       yield_due[e] = 0;
     end
 
     for (int l = 0; l < MAX_LINES; l++) begin
       // Lines of this socket spread over the banks and sets
-      line_addr[l]      = addr_t'(64'h40000 + l * line_stride);
+      // Groups of lines sit in sets of their own
+      line_addr[l]      = addr_t'(64'h40000 + (l % line_groups) + (l / line_groups) * line_stride);
       latest[l]         = new_value();
       memory[l]         = latest[l];
       remote_dirty[l]   = 1'b0;
@@ -1734,6 +1926,7 @@ module tb_trk_home;
       request_start[l]  = 0;
       waiting_grant[l]  = 1'b0;
       recalled[l]       = 1'b0;
+      forward_hold[l]   = 1'b0;
       for (int s = 0; s < NUM_SOCKETS; s++) begin
         remote_tokens[l][s] = 0;
         remote_owner[l][s]  = 1'b0;
@@ -1774,6 +1967,9 @@ module tb_trk_home;
         deaf[l] = 1'b1;
       end
     end
+    if (test_name == "full_retry") begin
+      fill_with_retries();
+    end
     repeat (traffic_cycles) @(posedge clk);
     traffic_on = 1'b0;
 
@@ -1795,6 +1991,11 @@ module tb_trk_home;
              writes.size(),
              idle
              ));
+        for (int e = 0; e < TRK_SNOOP_RSV; e++) begin
+          $display("  entry %0d state %s recall %0d persist %s line %0d", e,
+                   entry_state[e].name(), u_dut.entry_recall[e], entry_phase[e].name(),
+                   line_of(u_dut.entry_addr[e]));
+        end
         for (int l = 0; l < num_lines; l++) begin
           if (snoop_state[l] != SNP_IDLE) begin
             $display("  line %0d snoop state %0d unique %0d", l, snoop_state[l], snoop_unique[l]);
@@ -1861,6 +2062,13 @@ module tb_trk_home;
       check(count_recall_dirty > 0, "no recall of dirty data");
       check(count_recall_overlap > 0, "no recall started during the home write of the last one");
     end
+    $display("recalls on ordinary slots %0d, most at once %0d", count_recall_slot, recalls_most);
+    check(recalls_now == 0, "recalls still active after the drain");
+    if (test_name == "recall_slots") begin
+      check(count_victim > 0, "no full set named a victim");
+      check(count_recall_slot > 0, "no recall took an ordinary slot");
+      check(recalls_most > 1, "recalls never overlapped");
+    end
     if (test_name == "recall_sink") begin
       check(count_recall_pending > 0, "no recall met a writeback in the sink");
       check(count_sink > 0, "no writeback was sunk");
@@ -1873,6 +2081,11 @@ module tb_trk_home;
       end
       $display("lines recalled %0d of %0d", distinct, num_lines);
       check(distinct >= HF_WAYS, "fewer lines recalled than the set has ways");
+    end
+    if (test_name == "full_retry") begin
+      $display("snoops retried with every entry held: %0d", count_refused);
+      check(count_refused > 0, "no snoop was retried with every entry held");
+      check(count_recall_act > 0, "no recall was made");
     end
     if (test_name == "escalate") begin
       check(count_pact > 0, "no request escalated");
