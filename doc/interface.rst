@@ -45,7 +45,7 @@ Constant                      Value       Meaning
 ``NUM_SOCKETS``               8           Sockets in the domain
 ``NUM_CLUSTERS``              16          Caching clusters per socket
 ``NUM_TOKENS``                8           Tokens per line, one owner token
-``TRK_ENTRIES``               192         Outstanding local misses
+``TRK_ENTRIES``               208         Tracker entries, 192 local misses
 ``RQE_ENTRIES``               96          Remote requests served at once
 ``TC_LINES``, ``TC_WAYS``     32,768, 16  Token cache lines and ways
 ``HF_LINES``, ``HF_WAYS``     32,768, 16  Home filter lines and ways

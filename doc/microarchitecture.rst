@@ -489,7 +489,7 @@ and own fixed requester ports of the tag arrays. The token cache ports are
 tracker's local misses and copies, 6 for engine entries and 7 for
 persistent forwarding. The home filter ports are 0 for the engine intake,
 1 for token arrival, 2 for the tracker's home snoops and 3 for engine
-entries. Tracker entries 0 to 175 serve local misses and 176 to 191 home
+entries. Tracker entries 0 to 191 serve local misses and 192 to 207 home
 snoops, and a broadcast's requester tag is the tracker entry index. A done
 pulse carries one entry a cycle and has no ready.
 
@@ -882,10 +882,10 @@ has freed every packet sent, that is with every class credit back.
 3.5 Request tracker
 -------------------
 
-The tracker holds the miss path (176 entries for cluster requests of remote
+The tracker holds the miss path (192 entries for cluster requests of remote
 lines) and the home path (16 entries for home snoops). A unit top merges
 their broadcasts into one registered ``CLS_REQ`` output under a round-robin
-arbiter, steers arriving tokens to the home path when the entry index is 176
+arbiter, steers arriving tokens to the home path when the entry index is 192
 or above, and sends the done pulses of the two paths on separate lanes. When
 both paths resend a request in one cycle, ``retry_o`` pulses in that cycle
 and once more in a later one. The unit top also owns the tracker's side of
@@ -906,18 +906,18 @@ free entry, and a request is accepted in the cycle it arrives. Two
 candidates are computed one cycle ahead from the entries' state alone, the
 lowest free entry and the lowest free entry other than the one on offer,
 so the incoming request drives only the choice between them. The line buffers of all entries
-are one 176 x 512 RAM. A second RAM of 4,096 x 8 is indexed by cluster and
+are one 192 x 512 RAM. A second RAM of 4,096 x 8 is indexed by cluster and
 ``txn``. It is written with the entry index when a request takes an entry,
 and read when ``MRSP_COMP_ACK`` arrives, which finds the entry in one cycle
 without a compare over the entries.
 
 Every resource that the entries share picks one entry a cycle
-(``tsy_trk_miss_pick``). The 176 entries form eleven groups of 16. Each
+(``tsy_trk_miss_pick``). The 192 entries form twelve groups of 16. Each
 group finds its first wanting entry at or above its own pointer, and a
 round-robin over the groups that want chooses one group, all in the cycle of
 the take. A take moves the group's pointer past the entry and the group
 round-robin past the group, so an entry that keeps wanting is taken within
-176 takes. The index is registered, and the payload is then read from it
+192 takes. The index is registered, and the payload is then read from it
 into a registered output, so every resource moves one transfer a cycle. The
 shared resources are listed below.
 
@@ -1031,8 +1031,8 @@ When the owner token is the only token, the other copies are snooped with
 ``MRSP_COMP`` with ``MST_I`` once the release has been answered or the
 hand-over accepted. A write-back or evict whose acquire finds a fenced set,
 or no way and no room, completes with ``MRSP_COMP`` and changes nothing,
-after a write-back has taken its data. Snoops of the slots carry ids 192 to
-207.
+after a write-back has taken its data. Snoops of the slots carry ids 208 to
+223.
 
 A miss entry that gets ``TRS_SET_FULL`` posts the victim to one of four
 eviction slots (``EVICT_SLOTS``) in its second response stage and waits
@@ -1042,7 +1042,7 @@ can hold for a long time. A post is taken when a slot is free and no slot
 holds the same line, and the entry then waits for that slot's wake without a
 timer. The slots share token cache port 5 with the write-back slots through
 a round-robin merge and bind the way as agent ``{AGK_PORT, 5}``. Their tag
-ids are 16 to 19 (``EVICT_TAG_BASE``) and their snoop ids 208 to 211
+ids are 16 to 19 (``EVICT_TAG_BASE``) and their snoop ids 224 to 227
 (``EVICT_SNOOP_BASE``). The outcomes of a slot's acquire are listed below.
 
 ======================================  ======================================
@@ -1092,7 +1092,7 @@ every time.
 3.5.2 Home path
 ~~~~~~~~~~~~~~~
 
-The home path serves home snoops with tracker entries 176 to 191. Each entry
+The home path serves home snoops with tracker entries 192 to 207. Each entry
 is a state machine in flops, and the lines it holds are one 16 x 512 RAM.
 Snoops and tokens enter through two-entry queues. A line has at most one
 entry, found by comparing the line with the 16 entry address registers.
@@ -1117,14 +1117,14 @@ two-entry queue. The resources are listed below.
 Resource                    Use
 ==========================  ==================================================
 Home filter port 2          Acquire and release with agent ``{AGK_TRACKER,
-                            176 + entry}``
+                            192 + entry}``
 Answers without data        ``MRSP_SNP_RESP`` and ``MRSP_RETRY``
 Line buffer read            Data answers and home writes. The line lands one
                             cycle after the read, and the read is issued only
                             when its queue has room counting the read in
                             flight.
 Broadcasts                  ``OP_GETS`` and ``OP_GETM`` with tag
-                            ``176 + entry``
+                            ``192 + entry``
 Cancels                     Cancels of request-engine entries
 ==========================  ==================================================
 

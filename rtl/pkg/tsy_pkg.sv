@@ -31,7 +31,7 @@ package tsy_pkg;
   // ===========================================================================
 
   // Request tracker (home proxy)
-  localparam int unsigned TRK_ENTRIES      = 192;
+  localparam int unsigned TRK_ENTRIES      = 208;
   localparam int unsigned TRK_IDX_W        = 8;
   localparam int unsigned TRK_SNOOP_RSV    = 16;
 
