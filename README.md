@@ -62,7 +62,7 @@ The figures below come from `make test` on the RTL of this repository. The perfo
 | Unloaded cycles added per bridge traversal (requester mesh to link, home link to mesh, home mesh to link, requester link to mesh) | at most 24 | 23, 22, 13, 24 | `scb_latency` (`make test`) |
 | Local request delivery, three lanes loaded | about 3.2 (budget) | 3.00 a cycle | `router_lanes` (`make test`) |
 | Completed remote reads per cycle per instance, one plane, 40-cycle hops, 80-cycle memory | at least 0.45 | 0.261, not met | `scb_throughput` (`make test`) |
-| Remote reads per cycle through one tracker, unit testbench | at least 0.45 | 0.532 | `tracker_throughput` (`make test`) |
+| Remote reads per cycle through one tracker, unit testbench | at least 0.45 | 0.560 | `tracker_throughput` (`make test`) |
 | Incoming requests taken per cycle by the engine intake, unit testbench | about 3.2 (budget) | 2.54 | `engine_throughput` (`make test`) |
 | Longest wait, eight sockets writing four lines, four writers per socket per line | at most 8,000 cycles | 6,766 | `scb_contention` (`make test`) |
 | Escalations under uniform random remote traffic | under 1% | 0.56% (3 of 532) | `scb_escalation` (`make test`) |
@@ -87,13 +87,13 @@ The results are listed below with the commit of the tree each was measured on.
 | Token cache | `tsy_tcache` | 1 | 180,292 | 338,373 | 869a10f |
 | Home filter | `tsy_hfilter` | 9 | 104,138 | 115,258 | 869a10f |
 | Persistent table | `tsy_ptable` | 7 | 4,030 | 30,611 | 869a10f |
-| Request tracker | `tsy_req_tracker` | 3 | 68,692 | 388,090 | 135207c |
+| Request tracker | `tsy_req_tracker` | 29 | 73,062 | 423,024 | bf19fb4 |
 | Request engine | `tsy_req_engine` | 15 | 21,278 | 145,717 | 6e8d99c |
 | Token arrival | `tsy_token_arrival` | 31 | 11,198 | 55,992 | 869a10f |
 | Control | `tsy_ctrl` | 28 | 814 | 4,487 | 869a10f |
 | Whole instance | `tsy_scb` | -96 | 485,537 | 1,647,334 | 135207c |
 
-Every unit meets 450 MHz alone. The request tracker picks its entries in groups of 16 with a round-robin over the groups, and no tracker path misses in the whole instance. No source of the request engine changed between 6e8d99c and 135207c. The home path's recalls, the tracker's response injection, the quiesce credit hold and the fenced-set change of token arrival came after these runs and have not been synthesized. The whole top took 2,195 s of wall-clock time with two threads on a loaded machine and at most 3.4 GB.
+Every unit meets 450 MHz alone. The request tracker picks its 192 miss entries in twelve groups of 16 with a round-robin over the groups. Its worst estimated path runs from the home path's token queue to the done pulse, and no pick is among its 16 worst estimated paths. The timer's worst path, with wide nets unbuffered, is the grant pick's payload read from the registered index, at -262 ps. No tracker path missed in the whole instance at 135207c, and the whole instance has not been synthesized with the 192 miss entries. No source of the request engine changed between 6e8d99c and 135207c. The home path's recalls, the tracker's response injection, the quiesce credit hold and the fenced-set change of token arrival came after these runs and have not been synthesized. The whole top took 2,195 s of wall-clock time with two threads on a loaded machine and at most 3.4 GB.
 
 The whole instance misses on the paths listed below. The first two came with the packer's logic for absent ports. The link agent has since given the packers their link enable and idle threshold from flops (commit c221d31), which has not been synthesized. Only the last path is listed in `syn/known_misses.txt`.
 
