@@ -580,13 +580,3 @@ The rows of the request tracker are listed below.
        cannot be retried.
      - ``trk_home_full_retry`` fails on the tree before the fix and passes
        with it.
-   * - DR-19
-     - At the way limit of 8 a recall of about 300 cycles is needed for
-       0.8% of remote reads, more than one reserved slot can carry.
-     - Target miss
-     - A recall takes an ordinary slot while the reserved one is held, up to
-       five at once. An acquire that finds its set full fails, and the snoop
-       is answered with ``MRSP_RETRY`` and sent again.
-     - ``trk_home_recall_slots`` fails on the tree before the fix and
-       passes with it. The slot occupancy of the plane throughput test is
-       not yet reported.

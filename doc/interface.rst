@@ -1267,8 +1267,8 @@ Counter                Event
                        for class credit, at most one a cycle
 ``CNT_RETRIES``        A transient request broadcast again after
                        ``REQ_TIMEOUT``, once per broadcast
-``CNT_ESCALATIONS``    An ``OP_PACT`` of a miss, home snoop or recall in
-                       ``pslot`` 0 to 3
+``CNT_ESCALATIONS``    An ``OP_PACT`` of a miss or home snoop (``pslot`` 0
+                       to 3)
 ``CNT_RECALLS``        A finished recall, counted when its ``OP_PDEACT``
                        (``pslot`` 4) is taken by the persistent table
 =====================  ======================================================

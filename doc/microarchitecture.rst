@@ -1188,12 +1188,10 @@ victims of one cycle are registered and one is taken round-robin, the others
 dropped. A victim is dropped when its line already waits or has a home entry,
 and otherwise waits in one of two victim registers (``HOME_VICTIMS``).
 Victims are hints, because the agent that met the full set acquires again
-and names a victim again. A victim starts a recall when fewer than five
-recalls run (``HOME_RECALLS``) and a home entry is free in a cycle in which
-no snoop or token packet takes one. The first recall holds the reserved
-slot 4, and a recall started while slot 4 is held asks for an ordinary slot
-as an escalated entry does. A recall entry acquires the victim's way, and
-its outcomes are listed below.
+and names a victim again. A victim starts a recall when no recall runs and
+a home entry is free in a cycle in which no snoop or token packet takes one,
+so at most one of the 16 entries recalls. The recall entry acquires the
+victim's way, and its outcomes are listed below.
 
 ==========================================  ==================================
 Acquire answer                              Recall
@@ -1207,19 +1205,17 @@ home                                        entry, without a broadcast
 ``TRS_SET_BUSY``, ``TRS_POISON``            already held is deactivated
 ==========================================  ==================================
 
-The persistent request is a write, asked after the marked check through the
-``recall_*`` port for slot 4 or through ``pact_*`` for an ordinary slot. Tokens reach the entry through token arrival
+The persistent request is a write in slot 4, asked through the ``recall_*``
+port after the marked check. Tokens reach the entry through token arrival
 because it holds the way, and dirty data is written through ``home_write``.
-Once all eight tokens are home, the entry deactivates at once and gives its
-slot up. It keeps the way as an ordinary entry until its dirty data is
+Once all eight tokens are home, the entry deactivates at once and gives the
+recall slot up. It keeps the way as an ordinary entry until its dirty data is
 acknowledged, and then releases the way, which frees it. The next recall can
 start meanwhile, provided four home entries (``HOME_SPARE``) stay free for
 snoops and tokens, so recalls overlap slow home writes. The activate and deactivate
 pass one register towards the table in order, and the deactivate is granted
 only when the table takes it, so a later activate of the line by a new entry
-cannot overtake it. ``recall_o`` pulses when the table takes the deactivate
-of slot 4. A recall on an ordinary slot is counted as the slot is, with an
-``escalation_o`` pulse at its activate.
+cannot overtake it. ``recall_o`` pulses when the table takes the deactivate.
 A home snoop that binds to the recall entry is answered with ``MRSP_RETRY``
 at once. Under another socket's active request the recall entry yields as
 any escalated home entry does. The recall holds only its victim's way and

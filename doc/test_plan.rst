@@ -1213,14 +1213,6 @@ and a model of the recall entry.
        of another line, sent ahead of the re-sends, must be answered with
        ``MRSP_RETRY`` within 100 cycles. The test fails on the tree before
        the change, where that snoop waits at the head of the snoop queue.
-   * - ``trk_home_recall_slots``
-     - 1-3
-     - Three full sets of 20 lines each, whose remote sockets answer no
-       broadcast after the warm-up. Recalls must overlap and some must take
-       an ordinary slot while slot 4 is held. The test fails on the tree
-       before the change, which runs one recall at a time and under this
-       load also stops with every entry held and a token packet of a line
-       without an entry at the head of the token queue.
    * - ``link_plane_peer_fault``
      - 1-3
      - A header fault on one direction of a link. The far end records 0x06

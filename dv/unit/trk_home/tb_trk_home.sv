@@ -16,7 +16,7 @@ module tb_trk_home;
   // ===========================================================================
 
   localparam int unsigned HF_LINES_TB = 1024;
-  localparam int unsigned MAX_LINES = 64;
+  localparam int unsigned MAX_LINES = 32;
   localparam int unsigned ENGINE_SLOTS = 4;
   localparam int unsigned SNOOP_CREDITS = 15;
   localparam int unsigned DRAIN_LIMIT = 200000;
@@ -386,7 +386,6 @@ module tb_trk_home;
   bit             evict_in_drain;
   bit             checking;
   int             line_stride;
-  int             line_groups;
   int             table_ready_pct;
   int             other_pct;
   int             deaf_pct;
@@ -439,7 +438,6 @@ module tb_trk_home;
   longint         pt_mark_time         [    MAX_LINES] [NUM_SOCKETS];
   longint         pt_until             [    MAX_LINES] [NUM_SOCKETS];
   int             slot_line            [     PT_SLOTS];
-  bit             slot_recall          [     PT_SLOTS];
   bit             deaf                 [    MAX_LINES];
   longint         other_seen           [    MAX_LINES];
   ask_t           lookups              [            $];
@@ -499,9 +497,6 @@ module tb_trk_home;
   int             count_recall_start;
   int             count_sink_handed;
   int             count_refused;
-  int             count_recall_slot;
-  int             recalls_now;
-  int             recalls_most;
 
   // Line of the active recall, and of the last one ended, or -1
   int             recall_line;
@@ -832,29 +827,7 @@ module tb_trk_home;
     end
 
     // Persistent table
-    if (pact_valid && pact_ready && u_dut.entry_recall[u_dut.u_table.pact_head.entry]) begin
-      int l;
-      int slot;
-      // A recall on an ordinary slot, while another holds the reserved one
-      l    = line_of(pact_addr);
-      slot = int'(pact_slot);
-      // Counted as an escalation, as its slot is
-      count_recall_slot++;
-      count_pact++;
-      recalls_now++;
-      check(pact_write, $sformatf("line %0d: recall as a persistent read", l));
-      check(!pt_valid[l][0], $sformatf("line %0d: recall over an own entry", l));
-      check(slot_line[slot] < 0, $sformatf("slot %0d granted twice", slot));
-      check(!marked_since(l, cycle - MARK_SLACK), $sformatf(
-            "line %0d: recall activated while a marked entry waits", l));
-      recalled[l]       = 1'b1;
-      pt_valid[l][0]    = 1'b1;
-      pt_write[l][0]    = 1'b1;
-      pt_marked[l][0]   = 1'b0;
-      slot_line[slot]   = l;
-      slot_recall[slot] = 1'b1;
-      slot_busy[slot] <= 1'b1;
-    end else if (pact_valid && pact_ready) begin
+    if (pact_valid && pact_ready) begin
       int l;
       int slot;
       l    = line_of(pact_addr);
@@ -895,19 +868,10 @@ module tb_trk_home;
       int l;
       int slot;
       slot = int'(pdeact_slot);
+      count_pdeact++;
       if (slot >= PT_SLOTS || slot_line[slot] < 0) begin
         fail($sformatf("deactivate of free slot %0d", slot));
-      end else if (slot_recall[slot]) begin
-        l = slot_line[slot];
-        count_pdeact++;
-        recalls_now--;
-        check(pt_valid[l][0], $sformatf("line %0d: recall deactivate without an entry", l));
-        pt_deactivate(l, 0);
-        slot_line[slot]   = -1;
-        slot_recall[slot] = 1'b0;
-        slot_busy[slot] <= 1'b0;
       end else begin
-        count_pdeact++;
         l = slot_line[slot];
         check(pt_valid[l][0], $sformatf("line %0d: deactivate without an entry", l));
         check(!waiting_grant[l], $sformatf("line %0d: deactivated before a grant", l));
@@ -944,7 +908,6 @@ module tb_trk_home;
           end
         end
         recall_line    = l;
-        recalls_now++;
         recalled[l]    = 1'b1;
         pt_valid[l][0] = 1'b1;
         pt_write[l][0] = 1'b1;
@@ -955,7 +918,6 @@ module tb_trk_home;
               ));
         check(pt_valid[l][0], $sformatf("line %0d: recall deactivate without an entry", l));
         pt_deactivate(l, 0);
-        recalls_now--;
         recall_line = -1;
         recall_last = l;
       end
@@ -963,9 +925,7 @@ module tb_trk_home;
     if (recall) begin
       count_recall_event++;
     end
-    if (recalls_now > recalls_most) begin
-      recalls_most = recalls_now;
-    end
+
     count_victim += $countones(victim_valid);
     if (u_dut.recall_alloc) begin
       count_recall_start++;
@@ -1693,7 +1653,6 @@ module tb_trk_home;
     write_delay_max        = 60;
     req_timeout            = 300;
     line_stride            = 37;
-    line_groups            = 1;
     evict_in_drain         = 1'b0;
     other_pct              = 0;
     deaf_pct               = 0;
@@ -1754,18 +1713,6 @@ module tb_trk_home;
         evict_in_drain = 1'b1;
         req_timeout    = 600;
         recall_races   = 1'b1;
-      end
-      "recall_slots": begin
-        // Three full sets whose holders answer no broadcast, so recalls
-        // overlap and the later ones take ordinary slots
-        num_lines      = 60;
-        line_stride    = 256;
-        line_groups    = 3;
-        warmup_cycles  = 4000;
-        engine_pct     = 600;
-        snoop_pct      = 6;
-        evict_pct      = 2;
-        evict_in_drain = 1'b1;
       end
       "recall_sink": begin
         // Writebacks sit long in the sink, so victims are often write-pending
@@ -1898,19 +1845,15 @@ module tb_trk_home;
     query_result_valid    = 1'b0;
     query_marked          = 1'b0;
     for (int i = 0; i < PT_SLOTS; i++) begin
-      slot_line[i]   = -1;
-      slot_recall[i] = 1'b0;
+      slot_line[i] = -1;
     end
-    recalls_now  = 0;
-    recalls_most = 0;
     for (int e = 0; e < TRK_SNOOP_RSV; e++) begin
       yield_due[e] = 0;
     end
 
     for (int l = 0; l < MAX_LINES; l++) begin
       // Lines of this socket spread over the banks and sets
-      // Groups of lines sit in sets of their own
-      line_addr[l]      = addr_t'(64'h40000 + (l % line_groups) + (l / line_groups) * line_stride);
+      line_addr[l]      = addr_t'(64'h40000 + l * line_stride);
       latest[l]         = new_value();
       memory[l]         = latest[l];
       remote_dirty[l]   = 1'b0;
@@ -2061,13 +2004,6 @@ module tb_trk_home;
     if (test_name == "recall_slow_write") begin
       check(count_recall_dirty > 0, "no recall of dirty data");
       check(count_recall_overlap > 0, "no recall started during the home write of the last one");
-    end
-    $display("recalls on ordinary slots %0d, most at once %0d", count_recall_slot, recalls_most);
-    check(recalls_now == 0, "recalls still active after the drain");
-    if (test_name == "recall_slots") begin
-      check(count_victim > 0, "no full set named a victim");
-      check(count_recall_slot > 0, "no recall took an ordinary slot");
-      check(recalls_most > 1, "recalls never overlapped");
     end
     if (test_name == "recall_sink") begin
       check(count_recall_pending > 0, "no recall met a writeback in the sink");

@@ -294,16 +294,11 @@ module tsy_trk_home
   logic [LINE_ADDR_W-1:0] victim_addr;
   logic                   victim_pop;
 
-  // A recall takes a free entry last. The first holds the reserved slot and
-  // the others wait for ordinary slots. A victim whose line has an entry
-  // already has an agent, so it is dropped.
+  // A recall takes a free entry last, one at a time. A victim whose line has
+  // an entry already has an agent, so it is dropped.
   logic [          N-1:0] victim_match;
   logic                   victim_hit;
   logic                   recall_alloc;
-  logic [          N-1:0] recall_port_q;
-  logic [          N-1:0] entry_port;
-  logic                   port_free;
-  logic                   recall_open;
 
   for (genvar i = 0; i < N; i++) begin : g_victim_match
     assign victim_match[i] = entry_busy[i] && (entry_addr[i] == victim_addr);
@@ -323,20 +318,8 @@ module tsy_trk_home
 
   assign recall_room = (busy_count_q < (HOME_IDX_W + 1)'(N - HOME_SPARE));
 
-  assign entry_port  = entry_recall & recall_port_q;
-  assign port_free   = (entry_port == '0);
-  assign recall_open = ($countones(entry_recall) < HOME_RECALLS);
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      recall_port_q <= '0;
-    end else if (recall_alloc) begin
-      recall_port_q <= (recall_port_q & ~free_first) | (port_free ? free_first : '0);
-    end
-  end
-
   assign victim_hit = (victim_match != '0);
-  assign recall_alloc = victim_valid && !victim_hit && recall_open && free_any
+  assign recall_alloc = victim_valid && !victim_hit && (entry_recall == '0) && free_any
                         && recall_room && !snoop_alloc && !tokens_alloc;
   assign victim_pop = recall_alloc || (victim_valid && victim_hit);
 
@@ -427,7 +410,7 @@ module tsy_trk_home
         .pact_write_o   (entry_pact_write[i]),
         .pact_grant_i   (pact_grant[i]),
         .pact_accept_i  (pact_accept[i]),
-        .pact_slot_i    (entry_port[i] ? PSLOT_W'(PT_RECALL_SLOT) : pact_slot),
+        .pact_slot_i    (entry_recall[i] ? PSLOT_W'(PT_RECALL_SLOT) : pact_slot),
         .pdeact_valid_o (entry_pdeact[i]),
         .pdeact_grant_i (pdeact_grant[i]),
         .pdeact_slot_o  (entry_pdeact_slot[i]),
@@ -467,7 +450,6 @@ module tsy_trk_home
       .socket_id_i          (socket_id_i),
       .entry_busy_i         (entry_busy),
       .entry_recall_i       (entry_recall),
-      .entry_port_i         (entry_port),
       .entry_addr_i         (entry_addr),
       .victim_valid_i       (victim_valid_i),
       .victim_addr_i        (victim_addr_i),
@@ -988,8 +970,7 @@ module tsy_trk_home
   `TSY_COVER(c_tokens_alloc, tokens_alloc, clk_i, rst_ni)
   `TSY_COVER(c_snoop_refuse, refuse_push, clk_i, rst_ni)
   `TSY_COVER(c_recall_alloc, recall_alloc, clk_i, rst_ni)
-  `TSY_COVER(c_recall_ordinary_slot, recall_alloc && !port_free, clk_i, rst_ni)
-  `TSY_COVER(c_recall_spare, victim_valid && recall_open && free_any && !recall_room,
+  `TSY_COVER(c_recall_spare, victim_valid && (entry_recall == '0) && free_any && !recall_room,
              clk_i, rst_ni)
   `TSY_COVER(c_cancel, cancel_push, clk_i, rst_ni)
   `TSY_COVER(c_home_write, read_valid_q && read_q.write, clk_i, rst_ni)

@@ -34,11 +34,8 @@ package tsy_trk_home_pkg;
   // flight is enough for one request a cycle
   localparam int unsigned HOME_TABLE_DEPTH = 4;
 
-  // Victims of full home filter sets waiting for a recall entry
+  // Victims of full home filter sets waiting for the recall entry
   localparam int unsigned HOME_VICTIMS = 2;
-
-  // Recalls at once: the reserved slot and every ordinary slot
-  localparam int unsigned HOME_RECALLS = PT_ENTRIES;
 
   // Entries a recall leaves free for snoops and tokens. Finished recalls
   // keep their entries through slow home writes, so without a reserve they

@@ -20,7 +20,6 @@ module tsy_trk_home_table
     // Entry side
     input logic [HOME_ENTRIES-1:0]                  entry_busy_i,
     input logic [HOME_ENTRIES-1:0]                  entry_recall_i,
-    input logic [HOME_ENTRIES-1:0]                  entry_port_i,
     input logic [HOME_ENTRIES-1:0][LINE_ADDR_W-1:0] entry_addr_i,
 
     // Victims of full sets, offered to a free entry as a recall
@@ -169,7 +168,7 @@ module tsy_trk_home_table
   ) u_pact_arb (
       .clk_i      (clk_i),
       .rst_ni     (rst_ni),
-      .req_i      (entry_pact_i & ~entry_port_i),
+      .req_i      (entry_pact_i & ~entry_recall_i),
       .advance_i  (pact_push),
       .gnt_o      (pact_pick),
       .gnt_idx_o  (pact_pick_idx),
@@ -224,7 +223,7 @@ module tsy_trk_home_table
   ) u_pdeact_arb (
       .clk_i      (clk_i),
       .rst_ni     (rst_ni),
-      .req_i      (entry_pdeact_i & ~entry_port_i),
+      .req_i      (entry_pdeact_i & ~entry_recall_i),
       .advance_i  (pdeact_push),
       .gnt_o      (pdeact_pick),
       .gnt_idx_o  (pdeact_pick_idx),
@@ -361,8 +360,8 @@ module tsy_trk_home_table
   // Recall entry
   // ===========================================================================
 
-  // One recall holds the reserved slot, so its activate and deactivate pass
-  // one register in order. Further recalls take ordinary slots. The deactivate is granted only when the table takes
+  // One recall runs at a time, so its activate and deactivate pass one
+  // register in order. The deactivate is granted only when the table takes
   // it, so that the entry, and any later activate for the same line, waits
   // behind it.
   logic                   recall_valid_q;
@@ -378,16 +377,16 @@ module tsy_trk_home_table
   always_comb begin
     recall_row = '0;
     for (int unsigned i = 0; i < N; i++) begin
-      if (entry_port_i[i]) begin
+      if (entry_recall_i[i]) begin
         recall_row = HOME_IDX_W'(i);
       end
     end
   end
 
-  assign recall_act_want   = (entry_port_i & entry_pact_i) != '0;
-  assign recall_deact_want = (entry_port_i & entry_pdeact_i) != '0;
+  assign recall_act_want   = (entry_recall_i & entry_pact_i) != '0;
+  assign recall_deact_want = (entry_recall_i & entry_pdeact_i) != '0;
   assign recall_load       = run_i && !recall_valid_q;
-  assign recall_act_grant  = (recall_load && recall_act_want) ? entry_port_i : '0;
+  assign recall_act_grant  = (recall_load && recall_act_want) ? entry_recall_i : '0;
   assign recall_take       = recall_valid_q && recall_ready_i;
   assign recall_accept     = recall_take && !recall_deact_q;
 
@@ -542,8 +541,7 @@ module tsy_trk_home_table
                  (entry_kick_i), clk_i, rst_ni)
   `TSY_ASSERT_IF(a_pact_slot, pact_take, 32'(pact_slot_i) < PT_SLOTS, clk_i, rst_ni)
   `TSY_ASSERT_IF(a_yield_index, yield_valid_i, 32'(yield_entry_i) < N, clk_i, rst_ni)
-  `TSY_ASSERT(a_one_recall_port, $onehot0(entry_port_i), clk_i, rst_ni)
-  `TSY_ASSERT(a_port_recall, (entry_port_i & ~entry_recall_i) == '0, clk_i, rst_ni)
+  `TSY_ASSERT(a_one_recall, $onehot0(entry_recall_i), clk_i, rst_ni)
   `TSY_ASSERT_IF(a_recall_act_deact, recall_act_want, !recall_deact_want, clk_i, rst_ni)
   `TSY_ASSERT_IF(a_victim_pop, victim_pop_i, victim_valid_o, clk_i, rst_ni)
   `TSY_ASSERT_IF(a_recall_hold, recall_valid_o && !recall_ready_i,
