@@ -1248,17 +1248,18 @@ both simulators on the working tree that held the recalls, with seeds 4 to
 10 of the recall tests in the four-state simulator as well. The four link
 tests above fail on the tree before commit 5559dc0.
 
-With 192 miss entries, the immediate retry of a home snoop that finds no
-free entry and recalls on ordinary slots, all 99 ``tracker_*`` and
-``trk_home_*`` runs passed in both simulators on the tree of commit bf19fb4.
-``tracker_throughput`` measured 0.560 reads a cycle there. Of the plane tests
-in the four-state simulator, ``scb_small``, ``scb_engine_vs_home``,
-``scb_tc_evict_ways8`` and ``scb_hf_recall`` passed on that tree, and
+With 192 miss entries and the immediate retry of a home snoop that finds no
+free entry, all 32 ``trk_home_*`` and 64 ``tracker_*`` runs passed in both
+simulators on the tree of commit 6bacc49, where ``tracker_throughput``
+measured 0.560 reads a cycle. Of the plane tests in the four-state
+simulator, ``scb_home_snoop``, ``scb_persist_dr09``, ``scb_hf_recall``,
+``scb_hf_recall_full``, ``scb_hf_recall_persist``, ``scb_hf_recall_race``,
+``scb_hf_recall_writeback``, ``scb_wb_sink`` and ``scb_engine_vs_home``
+passed on that tree. On the tree of commit bf19fb4, which also let recalls
+take ordinary slots, ``scb_small`` and ``scb_tc_evict_ways8`` passed and
 ``scb_throughput`` measured 0.259 completed remote reads a cycle per
-instance (lowest socket 0.244) against 0.45. ``scb_home_snoop``,
-``scb_writeback_crossing`` and ``scb_persist_dr09`` passed on an earlier
-form of the recall change, which counted recalls on ordinary slots in
-``CNT_RECALLS`` and failed ``scb_hf_recall`` on that count.
+instance (lowest socket 0.244) against 0.45. The other plane tests have not
+been run on these trees.
 
 ============================================================================
 4 Tests

@@ -93,7 +93,7 @@ The results are listed below with the commit of the tree each was measured on.
 | Control | `tsy_ctrl` | 28 | 814 | 4,487 | 869a10f |
 | Whole instance | `tsy_scb` | -96 | 485,537 | 1,647,334 | 135207c |
 
-Every unit meets 450 MHz alone. The request tracker picks its 192 miss entries in twelve groups of 16 with a round-robin over the groups. Its worst estimated path runs from the home path's token queue to the done pulse, and no pick is among its 16 worst estimated paths. The timer's worst path, with wide nets unbuffered, is the grant pick's payload read from the registered index, at -262 ps. No tracker path missed in the whole instance at 135207c, and the whole instance has not been synthesized with the 192 miss entries. No source of the request engine changed between 6e8d99c and 135207c. The home path's recalls, the tracker's response injection, the quiesce credit hold and the fenced-set change of token arrival came after these runs and have not been synthesized. The whole top took 2,195 s of wall-clock time with two threads on a loaded machine and at most 3.4 GB.
+Every unit meets 450 MHz alone. The tracker's row was measured on a tree whose home path also let recalls take ordinary slots. The request tracker picks its 192 miss entries in twelve groups of 16 with a round-robin over the groups. Its worst estimated path runs from the home path's token queue to the done pulse, and no pick is among its 16 worst estimated paths. The timer's worst path, with wide nets unbuffered, is the grant pick's payload read from the registered index, at -262 ps. No tracker path missed in the whole instance at 135207c, and the whole instance has not been synthesized with the 192 miss entries. No source of the request engine changed between 6e8d99c and 135207c. The home path's recalls, the tracker's response injection, the quiesce credit hold and the fenced-set change of token arrival came after these runs and have not been synthesized. The whole top took 2,195 s of wall-clock time with two threads on a loaded machine and at most 3.4 GB.
 
 The whole instance misses on the paths listed below. The first two came with the packer's logic for absent ports. The link agent has since given the packers their link enable and idle threshold from flops (commit c221d31), which has not been synthesized. Only the last path is listed in `syn/known_misses.txt`.
 
