@@ -1255,11 +1255,12 @@ measured 0.560 reads a cycle. Of the plane tests in the four-state
 simulator, ``scb_home_snoop``, ``scb_persist_dr09``, ``scb_hf_recall``,
 ``scb_hf_recall_full``, ``scb_hf_recall_persist``, ``scb_hf_recall_race``,
 ``scb_hf_recall_writeback``, ``scb_wb_sink`` and ``scb_engine_vs_home``
-passed on that tree. On the tree of commit bf19fb4, which also let recalls
-take ordinary slots, ``scb_small`` and ``scb_tc_evict_ways8`` passed and
-``scb_throughput`` measured 0.259 completed remote reads a cycle per
-instance (lowest socket 0.244) against 0.45. The other plane tests have not
-been run on these trees.
+passed on that tree, as did ``scb_small``, ``scb_writeback_crossing``,
+``scb_remote_read``, ``scb_remote_write``, ``scb_local_hit``,
+``scb_writeback``, ``scb_flag_spin``, ``scb_link_up``, ``scb_backpressure``,
+``scb_reset`` and ``scb_random_init``. ``scb_throughput`` measured 0.259
+completed remote reads a cycle per instance (lowest socket 0.244) against
+0.45. The other plane tests have not been run on this tree.
 
 ============================================================================
 4 Tests
