@@ -1258,7 +1258,8 @@ simulator, ``scb_home_snoop``, ``scb_persist_dr09``, ``scb_hf_recall``,
 passed on that tree, as did ``scb_small``, ``scb_writeback_crossing``,
 ``scb_remote_read``, ``scb_remote_write``, ``scb_local_hit``,
 ``scb_writeback``, ``scb_flag_spin``, ``scb_link_up``, ``scb_backpressure``,
-``scb_reset`` and ``scb_random_init``. ``scb_throughput`` measured 0.259
+``scb_reset``, ``scb_random_init`` and the four ``scb_tc_evict*`` tests.
+``scb_throughput`` measured 0.259
 completed remote reads a cycle per instance (lowest socket 0.244) against
 0.45. The other plane tests have not been run on this tree.
 
