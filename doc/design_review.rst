@@ -612,3 +612,13 @@ recomputed its budget. The cases are listed below.
        0.95 flits a cycle on a saturated link (0.18 without the mode).
        ``scb_throughput``, ``scb_contention`` and ``scb_escalation`` run in
        that mode.
+   * - DR-17
+     - Retried home snoops and a recall hold every home entry. A new home
+       snoop waits at the head of the snoop queue for an entry, and the
+       snoops sent again, which would free the entries, wait behind it.
+     - Critical
+     - A snoop that finds fewer than two free entries is answered with
+       ``MRSP_RETRY`` at once. The last entry is left to tokens, which
+       cannot be retried.
+     - ``trk_home_full_retry`` fails on the tree before the fix and passes
+       with it.
