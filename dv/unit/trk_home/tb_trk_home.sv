@@ -232,6 +232,11 @@ module tb_trk_home;
     hf_rsp_ready[HF_PORT_HOME] = dut_hf_rsp_ready;
   end
 
+  // Banked intake ports, unused here
+  logic        [HF_BANKS-1:0] unused_hf_ik_req_ready;
+  logic        [HF_BANKS-1:0] unused_hf_ik_rsp_valid;
+  tsy_hf_rsp_t [HF_BANKS-1:0] unused_hf_ik_rsp;
+
   tsy_hfilter #(
       .LINES(HF_LINES_TB)
   ) u_hfilter (
@@ -244,6 +249,12 @@ module tb_trk_home;
       .rsp_valid_o(hf_rsp_valid),
       .rsp_ready_i(hf_rsp_ready),
       .rsp_o      (hf_rsp),
+      .hf_ik_req_valid_i('0),
+      .hf_ik_req_ready_o(unused_hf_ik_req_ready),
+      .hf_ik_req_i('0),
+      .hf_ik_rsp_valid_o(unused_hf_ik_rsp_valid),
+      .hf_ik_rsp_ready_i('1),
+      .hf_ik_rsp_o(unused_hf_ik_rsp),
       .err_o      (hf_err)
   );
 
