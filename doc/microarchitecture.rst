@@ -1684,9 +1684,10 @@ synchronizer. The straps ``socket_id_i`` and ``plane_id_i`` are stable
 while the instance is out of reset.
 
 Arrays over 4,096 bits are placed in PDK macros by the synthesis versions
-of the two RAM wrappers in ``syn/ram``. A single-port array is tiled from
-``fakeram7_256x32`` and a two-port array from ``fakeregfile_128x64``, in
-columns of the macro width and banks of the macro depth, with a registered
+of the two RAM wrappers in ``syn/ram``. A single-port array of up to 128
+words (a token cache way) is tiled from ``fakeram7_128x64``, a deeper one
+from ``fakeram7_256x32``, and a two-port array from ``fakeregfile_128x64``,
+in columns of the macro width and banks of the macro depth, with a registered
 bank select on the read data. Smaller arrays and every ``tsy_fifo`` stay
 in flops. The landing buffer (16 by 535 bits) and the mesh data queue
 (7,602 bits) are flop FIFOs by design. The macro Liberty files exist at
