@@ -61,7 +61,7 @@ The figures below come from `make test` on the RTL of this repository. The perfo
 | Pass-through latency, receive pins to transmit pins | about 10 cycles (aim) | 11 cycles (16-byte), 12 (80-byte) | `link_plane_perf` (`make test`) |
 | Unloaded cycles added per bridge traversal (requester mesh to link, home link to mesh, home mesh to link, requester link to mesh) | at most 24 | 23, 22, 13, 24 | `scb_latency` (`make test`) |
 | Local request delivery, three lanes loaded | about 3.2 (budget) | 3.00 a cycle | `router_lanes` (`make test`) |
-| Completed remote reads per cycle per instance, one plane, 40-cycle hops, 80-cycle memory | at least 0.45 | 0.261, not met | `scb_throughput` (`make test`) |
+| Completed remote reads per cycle per instance, one plane, 40-cycle hops, 80-cycle memory | at least 0.45 | 0.400, not met | `scb_throughput` (`make test`) |
 | Remote reads per cycle through one tracker, unit testbench | at least 0.45 | 0.532 | `tracker_throughput` (`make test`) |
 | Incoming requests taken per cycle by the engine intake, unit testbench | about 3.2 (budget) | 2.54 | `engine_throughput` (`make test`) |
 | Longest wait, eight sockets writing four lines, four writers per socket per line | at most 8,000 cycles | 6,766 | `scb_contention` (`make test`) |
@@ -85,8 +85,8 @@ The results are listed below with the commit of the tree each was measured on.
 | Router | `tsy_router` | 5 | 4,781 | 33,804 | 869a10f |
 | Link agent | `tsy_link_agent` | 9 | 90,493 | 540,793 | 869a10f |
 | Mesh interface | `tsy_mesh_if` | 59 | 12,684 | 72,109 | 869a10f |
-| Token cache | `tsy_tcache` | 1 | 180,292 | 338,373 | 869a10f |
-| Home filter | `tsy_hfilter` | 9 | 104,138 | 115,258 | 869a10f |
+| Token cache | `tsy_tcache` | 37 | 290,748 | 798,626 | 7c5898e |
+| Home filter | `tsy_hfilter` | 1 | 123,985 | 256,291 | e0c5f6b |
 | Persistent table | `tsy_ptable` | 7 | 4,030 | 30,611 | 869a10f |
 | Request tracker | `tsy_req_tracker` | 3 | 68,692 | 388,090 | 135207c |
 | Request engine | `tsy_req_engine` | 15 | 21,278 | 145,717 | 6e8d99c |
@@ -140,7 +140,7 @@ CI runs `.ci/run`, which calls `make lint` beside `make test`, then `make mutant
 
 Each line is an open item with its reason. Tests listed in `dv/known_issues.list` fail as expected and do not fail CI.
 
-- `scb_throughput` measures 0.26 completed remote reads per cycle per instance against 0.45 (0.261 in the four-state simulator, 0.259 in Verilator), which stays a miss after two rounds of work on it. The link model first held each link at 0.17 flits a cycle, because 15 CXS credits cannot cover a credit loop of two 40-cycle hops, and the performance tests now use its link-layer mode. Inside the bridge, every remote read costs five writing operations in the home filter at the home (intake acquire, engine take and release, arrival acquire and release of the evicted token), each holding a bank's single-port RAM for two cycles, and each tag-array port offers one operation at a time, so the engine's home filter port gets about 0.52 operations a cycle through. The evict slots are nearly all busy, the engine intake would need 1.05 lookups per lane a cycle at the target, and a queue of two operations per bank and port raised the rate to 0.307 in a trial copy. These changes are not made.
+- `scb_throughput` measures 0.400 completed remote reads per cycle per instance against 0.45 in the four-state simulator (0.261 before the token cache went to 16 banks and the home filter to 8, with a queue of two per port and bank), and has not been run in Verilator on this revision. The request engine still reaches the token cache through its three lane ports and the home filter through one port, because the banked intake ports are tied off, and a remote read still costs five writing home filter operations at the home, as the token return in one operation is not issued yet.
 - The tag arrays' banked intake ports, the token cache's fill over the way limit (`TOP_FILL`, answered `TRS_ALLOC_VICTIM` with the set's victim) and the home filter's token return in one operation (`TOP_RETURN`) are built and covered by the unit tests, but `tsy_scb` ties the intake ports off and no unit issues the two operations yet, so the plane tests and `scb_throughput` do not exercise them.
 - The stored-word error tests (`errors_store_single`, `errors_hdr_double`, `errors_line_double`) flip a bit in the receive buffer's RAM by hierarchical reference, which cannot enter the link agent when Verilator builds it as a hierarchical block, so they fail in Verilator and pass in the four-state simulator.
 - The two-state random start of the four-state simulator (a trial in its current release) is wired into the runner, but no test line uses it. `scb_random_init` with the bridge's flops started from two-state random values passed with seed 5 (440 s of processor time) and stopped on an internal fault of the simulator with seed 3, so the plane tests start from the simulator's four-state random register contents instead.
