@@ -86,8 +86,8 @@ The results are listed below with the commit of the tree each was measured on.
 | Router | `tsy_router` | 5 | 4,781 | 33,804 | 869a10f |
 | Link agent | `tsy_link_agent` | 9 | 90,493 | 540,793 | 869a10f |
 | Mesh interface | `tsy_mesh_if` | 59 | 12,684 | 72,109 | 869a10f |
-| Token cache | `tsy_tcache` | 1 | 180,292 | 338,373 | 869a10f |
-| Home filter | `tsy_hfilter` | 9 | 104,138 | 115,258 | 869a10f |
+| Token cache | `tsy_tcache` | 37 | 290,748 | 798,626 | 7c5898e |
+| Home filter | `tsy_hfilter` | 1 | 123,985 | 256,291 | e0c5f6b |
 | Persistent table | `tsy_ptable` | 7 | 4,030 | 30,611 | 869a10f |
 | Request tracker | `tsy_req_tracker` | 29 | 73,062 | 423,024 | bf19fb4 |
 | Request engine | `tsy_req_engine` | 15 | 21,278 | 145,717 | 6e8d99c |
