@@ -149,7 +149,9 @@ def run_copy(key, test, sim, info, work, timeout, change=None):
         env = dict(os.environ, SIM_TIMEOUT=str(timeout), SIM_ERROR_LIMIT=str(ERROR_LIMIT),
                    FOURSTATE_THREADS="1", VERILATOR_BUILD_JOBS="1", SIM_RUN="tools/run_sim")
         start = time.time()
-        subprocess.run(["tools/run_sim", sim, test, info["top"], info["filelist"], "out",
+        # Through bash, not by its own path: another thread's fork can still
+        # hold this copy's script open for writing, and exec then fails busy
+        subprocess.run(["bash", "tools/run_sim", sim, test, info["top"], info["filelist"], "out",
                         info["seed"]] + plusargs_for(info, sim), cwd=folder, env=env,
                        stdout=subprocess.DEVNULL, stderr=subprocess.DEVNULL, check=False)
         seconds = time.time() - start
