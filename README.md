@@ -137,7 +137,7 @@ make model    # the Murphi protocol models (outside CI; needs the rumur package)
 make formal   # every proof task of dv/formal, each under a wall-clock limit, with a pass/fail summary
 ```
 
-CI runs `.ci/run`, which calls `make lint` beside `make test`, then `make coverage`, `make formal`, `make mutants` and `make elab`, with the parallelism taken from the core count, and prints its own wall-clock and processor time at the end. Every Verilator testbench is built once, with line, branch and cover point coverage, and all its seeds run on that build, so `make coverage` only merges and checks what the test runs wrote. The bridge wrapper of the plane tests is built once as a Verilator library and linked into the plane testbench (section 1.6 of `doc/test_plan.rst`). A clean-clone run of `.ci/run` with `time` on the eight-core machine took 41 minutes (2,471 s) of wall-clock time and 229 processor-minutes, against the aim of 30 minutes and 100 processor-minutes (known issues). The tools, their versions and their command lines are described in `tools/README.rst`.
+CI runs `.ci/run`, which calls `make lint` beside `make test`, then `make coverage`, `make formal`, `make mutants` and `make elab`, with the parallelism taken from the core count, and prints its own wall-clock and processor time at the end. Every Verilator testbench is built once, with line, branch and cover point coverage, and all its seeds run on that build, so `make coverage` only merges and checks what the test runs wrote. The bridge wrapper of the plane tests is built once as a Verilator library and linked into the plane testbench (section 1.6 of `doc/test_plan.rst`). A clean-clone run of `.ci/run` with `time` on the otherwise idle eight-core machine took 27 minutes (1,642 s) of wall-clock time and 190 processor-minutes, against the aim of 30 minutes and 100 processor-minutes (known issues). The tools, their versions and their command lines are described in `tools/README.rst`.
 
 ## Layout
 
@@ -168,7 +168,7 @@ Each line is an open item with its reason. Tests listed in `dv/known_issues.list
 - A recall victim is a hint: while two victims wait, a third full-set answer names none, and the requester only retries. A forwarding entry that finds its line's set full polls again every 256 cycles, so a persistent requester of a line without a way can wait behind other requests that take the freed way first.
 - Tokens of a cluster write-back under another socket's persistent request go home and are forwarded from there by rule 5. Only capacity evictions send them straight to the requester.
 - A transient request whose `REQ_TIMEOUT` is shorter than the loaded read latency is broadcast again while its tokens are on their way, and the home serves the read twice. The second token goes home from the requester.
-- CI misses its time budget. A clean-clone `.ci/run` on the otherwise idle eight-core machine took 41 minutes of wall-clock time and 229 processor-minutes, against 30 minutes and 100 processor-minutes, so a two-core machine would need about two hours, near the 120-minute limit. The Verilator builds took about 83 processor-minutes (the bridge library 862 s, the eight flat link agents of `tb_link_plane` 797 s, the plane testbench top 648 s, `tb_scb_smoke` 441 s, `tb_ctrl_regs` 400 s, `tb_req_tracker` 312 s, `tb_req_engine` 280 s), the four-state runs 83, and the formal proofs about 7. Further cuts are not made: the link agent as a library block of the link plane, the testbench tasks of `tb_plane_top` and `tb_ctrl_regs` moved into class methods so that Verilator stops expanding them in place, and shorter plane runs in the four-state simulator.
+- CI misses its processor-time budget. A clean-clone `.ci/run` on the otherwise idle eight-core machine took 27 minutes of wall-clock time, within the aim of 30, but 190 processor-minutes against 100, so a two-core machine would need over 90 minutes, close to the 120-minute limit. The Verilator builds took 75 processor-minutes (`tb_link_plane` with eight flat link agents 736 s, the bridge library 627 s, the plane testbench top 611 s, `tb_ctrl_regs` 418 s, `tb_scb_smoke` 391 s, `tb_req_tracker` 261 s, `tb_req_engine` 242 s), the Verilator runs 42, the four-state runs 64, and the formal proofs 4.5. Cuts not yet made: the link agent as a library block of the link plane, the testbench tasks of `tb_plane_top` and `tb_ctrl_regs` moved into class methods so that Verilator stops expanding them in place, and shorter plane runs in the four-state simulator. Only two clean-clone runs were made, the first on a tree before the last fixes of the runner.
 - The three request sinks deliver at most 3.0 requests a cycle and the engine intake took 2.54 a cycle in its unit test, against about 3.2 in the budget (design review row A-1 stays open).
 - A local-line request that can take no tokens holds a request-engine entry for one acquire and release, because the engine does not look local lines up before it allocates. This keeps the home's link-to-mesh traversal at 22 cycles.
 - Kicks of token arrival leave when the home filter answers the acquire, not when the release is answered, so an engine acquire can overtake the release and then waits up to 256 cycles for its next poll. A forward that finds nothing to send (an owner token without a responsible copy, a snoop without data) relies on the table's re-send every 128 cycles. Repeated actions merge only into the eight reserved entries, so while those are full an action takes a transient entry.
