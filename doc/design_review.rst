@@ -453,16 +453,16 @@ The findings made while the units were designed are listed below.
        takes one packet a cycle, so requests back up into the receive
        buffers and the throughput target cannot be met.
      - Critical
-     - The router has one local sink per credit queue, so the three request
-       lanes deliver up to three requests a cycle and a stalled lane holds
-       back no other. Note that 0.45 reads a cycle from each of seven
-       sockets is 3.15 broadcasts a cycle, above the three that the lanes
-       and the engine intake can take, so the target is met only if some
-       remote reads hit in the socket. This stays open until the plane
-       throughput test has run.
-     - ``router_lanes`` (3.00 requests a cycle with every lane loaded, 1.00
-       on the single-sink router). ``scb_throughput`` measures 0.261
-       completed remote reads a cycle against 0.45. Open.
+     - The router has one local sink per credit queue and a second sink for
+       each request lane, so the three lanes deliver up to six requests a
+       cycle and a stalled lane holds back no other (microarchitecture
+       section 3.4). The engine intake takes both sinks of every lane
+       through a queue per tag-array bank.
+     - ``router_lanes`` (6.00 requests a cycle with every lane loaded from
+       every arrival port, 3.00 on the router with one sink a lane, which
+       fails the test's floor of 5), and ``engine_throughput`` (6.00
+       requests a cycle for uniform lines, every sink every cycle, 5.82 in
+       Verilator, against at least 3.5). Closed for the request path.
    * - A-2
      - A cluster request refused by the mesh interface (code 0x11 or 0x12)
        is answered with ``MRSP_ERROR``, but the control unit has no error
@@ -553,3 +553,72 @@ The findings made while the units were designed are listed below.
      - ``mesh_*`` check the credit hold and idle in every cycle.
        ``errors_quiesce`` failed on commit 6e8d99c with credits returned
        while quiesced, and passed on a tree holding the fix.
+
+============================================================================
+5 Review of the Throughput Changes
+============================================================================
+
+The request path, tag banks, home filter operations, background evictions
+and miss entries were changed so that one plane can reach 0.45 reads a cycle
+per instance. One reviewer worked cases through the changed plan and
+recomputed its budget. The cases are listed below.
+
+.. list-table:: Throughput review
+   :header-rows: 1
+   :widths: 7 33 8 30 22
+
+   * - ID
+     - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - DR-16
+     - Entry E has handed the data and all eight tokens of a local line to
+       the data stage and not yet released, when a home snoop finds E bound
+       and cancels it, taking the eight tokens back for a local writer.
+     - Checked, no change
+     - A cancel that finds the entry's tokens in the data stage, or the
+       entry releasing, is ignored (microarchitecture section 3.6). The
+       snoop's acquire finds the way bound and is retried until E
+       releases, and the release writes the home count that E kept.
+     - ``engine_handover`` passes in both simulators (cancel while the
+       response waits in the data stage, and after it has left), and fails
+       when the engine applies such a cancel. The plane race test is not
+       written.
+   * - DR-18
+     - At the target each instance delivers 3.15 local request copies,
+       forwards 1.8 broadcast copies and takes 1.54 unicast arrivals a
+       cycle. If every copy read its header, that would be 6.5 reads a
+       cycle against the two read ports of each link.
+     - Target miss
+     - Each queue head is read once into a register that serves every copy
+       (microarchitecture section 3.3). The receive buffer already worked
+       this way, so no RTL changed. It now counts its header reads in
+       ``hdr_read_count_q`` for the testbenches' probes.
+     - ``link_plane_smoke``, ``link_plane_random``, ``link_plane_perf``
+       and ``link_plane_reserved`` pass, each checking that every receive
+       buffer's header reads equal the packets that crossed its link.
+       ``scb_throughput`` does not yet report the reads.
+   * - DR-20
+     - If the CXS credits crossed the 40-cycle hop both ways, 15 credits
+       would carry 0.18 flits a cycle against the 0.78 needed at the
+       target.
+     - Target miss
+     - Each port faces a link layer at each end of the hop, which ends the
+       credit loop and returns a credit within about 19 cycles (section
+       3.1). The link model's link-layer mode (``+link_layer``) works this
+       way, and the performance tests run in it.
+     - ``link_plane_perf`` passes with ``+link_layer``, measuring 0.93 to
+       0.95 flits a cycle on a saturated link (0.18 without the mode).
+       ``scb_throughput``, ``scb_contention`` and ``scb_escalation`` run in
+       that mode.
+   * - DR-17
+     - Retried home snoops and a recall hold every home entry. A new home
+       snoop waits at the head of the snoop queue for an entry, and the
+       snoops sent again, which would free the entries, wait behind it.
+     - Critical
+     - A snoop that finds fewer than two free entries is answered with
+       ``MRSP_RETRY`` at once. The last entry is left to tokens, which
+       cannot be retried.
+     - ``trk_home_full_retry`` fails on the tree before the fix and passes
+       with it.

@@ -45,7 +45,7 @@ Constant                      Value       Meaning
 ``NUM_SOCKETS``               8           Sockets in the domain
 ``NUM_CLUSTERS``              16          Caching clusters per socket
 ``NUM_TOKENS``                8           Tokens per line, one owner token
-``TRK_ENTRIES``               192         Outstanding local misses
+``TRK_ENTRIES``               208         Tracker entries, 192 local misses
 ``RQE_ENTRIES``               96          Remote requests served at once
 ``TC_LINES``, ``TC_WAYS``     32,768, 16  Token cache lines and ways
 ``HF_LINES``, ``HF_WAYS``     32,768, 16  Home filter lines and ways
@@ -208,6 +208,14 @@ CXSERRORFULLPKT           True
 CXS_PROTOCOL_TYPE         Not present
 CXS_LAST                  Not present
 ========================  =========================  ========================
+
+Each port connects to a CXS link layer beside the instance, and the peer
+instance connects to the link layer at the other end of the hop. The CXS
+credit loop therefore ends at the link layer at each end of the hop, and the
+hop latency lies between the two link layers, outside the loop. At the
+throughput target a link carries 0.78 flits a cycle, so with 15 credits the
+link layer must return each credit within about 19 cycles of its flit and
+buffer the flits in flight on the hop.
 
 CXSCNTL uses the layout of the AMBA CXS Protocol Specification, Issue B,
 section 4.2.1, for two packets per flit.
@@ -1085,8 +1093,8 @@ every register at its reset value, and empties the token cache, home filter
 and persistent table.
 
 The first cycle after reset accepts an APB access and starts the mesh credit
-returns. The token cache and home filter clear their arrays in the first 512
-cycles after reset, and requests and home snoops accepted in that time are
+returns. The token cache and home filter clear their arrays in the first 256
+cycles after reset (one cycle per set of a bank at full size), and requests and home snoops accepted in that time are
 served after it. The links stay in STOP until software brings them up
 (section 8.5).
 

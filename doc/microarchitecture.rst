@@ -210,8 +210,11 @@ Port                        Dir  Type                     Meaning
 ----------
 
 ``tsy_router`` connects three receive buffers, three packers and the local
-ports. Local injection has one port per class, indexed by ``tsy_cls_e``, and
-local delivery has one sink per credit queue, indexed by ``tsy_cq_e``.
+ports. Local injection has one port per class, indexed by ``tsy_cls_e``.
+Local delivery has one sink per credit queue, indexed by ``tsy_cq_e``, and a
+second sink for each request lane, indexed by lane. The parameter
+``REQ_SINKS`` (default ``LANE_SINKS``, 2) sets the sinks in use per request
+lane, and a value of 1 holds every second sink idle.
 
 ==========================  ===  =======================  ===================
 Port                        Dir  Type                     Meaning
@@ -232,15 +235,20 @@ Port                        Dir  Type                     Meaning
 ``dlv_valid_o``             out  [5:0]                    Local delivery
 ``dlv_ready_i``             in   [5:0]                    Sink takes it
 ``dlv_pkt_o``               out  ``tsy_pkt_t`` x 6        Packets
+``dlv_req2_valid_o``        out  [2:0]                    Second sink of each
+                                                          request lane
+``dlv_req2_ready_i``        in   [2:0]                    Sink takes it
+``dlv_req2_pkt_o``          out  ``tsy_pkt_t`` x 3        Packets
 ==========================  ===  =======================  ===================
 
 2.5 Link agent
 --------------
 
 ``tsy_link_agent`` wraps the four link units. Its CXS ports are the top-level
-CXS ports of section I-2.3, and its local ports are those of the router. The
-three request sinks (``CQ_REQ0`` to ``CQ_REQ2``) carry only the header and
-feed the intake lanes of the request engine. ``CQ_PER`` goes to the
+CXS ports of section I-2.3, and its local ports and ``REQ_SINKS`` are those
+of the router. The six request sinks, two for each lane (``CQ_REQ0`` to
+``CQ_REQ2`` on ``dlv_*`` and the lanes of ``dlv_req2_*``), carry only the
+header and feed slots 0 and 1 of the request engine's intake lanes. ``CQ_PER`` goes to the
 persistent table, and ``CQ_RSP`` and ``CQ_WB`` go to the token arrival
 logic. Its control and status ports are listed below.
 
@@ -305,9 +313,9 @@ Port group                   Dir  Peer                         Content
                                                                deactivate of
                                                                slot 4, always
                                                                a write
-``lookup_*``                 in,  Engine lanes 0 to 2, token   Active entry
-                             out  arrival, tracker             of a line, five
-                                                               ports
+``lookup_*``                 in,  Engine request sinks 0 to   Active entry
+                             out  5, token arrival, tracker    of a line,
+                                                               eight ports
 ``query_*``                  in,  Request tracker              Marked entry
                              out                               of a line
 ``action_*``                 out  Request engine, through the  Forwarding
@@ -439,8 +447,59 @@ mesh. Refusals do not hold ``idle_o`` low.
 
 ``tsy_tcache`` and ``tsy_hfilter`` share one banked tag array. Each has a set
 of requester ports (8 for the token cache, 4 for the home filter), each a
-request stream and a response stream, plus ``ready_o``, which is low while
-the sets are cleared after reset, and ``err_o``. A request carries an
+request stream and a response stream, a banked intake port, ``ready_o``,
+which is low while the sets are cleared after reset, and ``err_o``. A
+requester port takes a request into a queue of two per bank, and its ready
+depends only on the queue of the bank that the presented request goes to,
+so a busy bank holds back only that port's requests to it. Requests of one
+port to one bank leave their queue in order, and every request of a line
+goes to the line's bank, so each port's requests of one line are served in
+order.
+
+The banked intake port has one request stream and one response stream per
+bank, each with the request or response fields of a requester port. The
+token cache names them ``tc_ik_*`` and the home filter ``hf_ik_*``, and each
+is indexed by bank. A request on stream ``b`` must be for a line of bank
+``b``, as ``tsy_tag_pkg::tag_bank`` gives it. Each stream has its own
+queue of two in its bank, so a bank takes at most one intake request a
+cycle. The ports are listed below, with ``B`` the number of banks and ``T``
+the token cache (``tc``) or home filter (``hf``).
+
+.. list-table:: Banked intake port
+   :header-rows: 1
+
+   * - Port
+     - Dir
+     - Width
+     - Meaning
+   * - ``T_ik_req_valid_i``
+     - in
+     - ``[B-1:0]``
+     - Request for a line of the bank
+   * - ``T_ik_req_ready_o``
+     - out
+     - ``[B-1:0]``
+     - Room in the bank's intake queue
+   * - ``T_ik_req_i``
+     - in
+     - ``tsy_tc_req_t`` or ``tsy_hf_req_t`` ``[B-1:0]``
+     - Operation, line, ``id``, agent and fields
+   * - ``T_ik_rsp_valid_o``
+     - out
+     - ``[B-1:0]``
+     - Response of the bank
+   * - ``T_ik_rsp_ready_i``
+     - in
+     - ``[B-1:0]``
+     - Response taken
+   * - ``T_ik_rsp_o``
+     - out
+     - ``tsy_tc_rsp_t`` or ``tsy_hf_rsp_t`` ``[B-1:0]``
+     - Status, line, way, state, agent and fields
+
+The bank of a line is ``tag_bank(addr, BANK_W, SET_W)`` with ``BANK_W`` and
+``SET_W`` from ``tag_bank_w(BANKS)`` and ``tag_set_w(LINES, WAYS, BANKS)``
+of the same package. A request carries an
 operation, the line, an 8-bit ``id`` returned with the response, the agent
 (``tsy_agent_t``) and the fields to write. The agent kinds are none, tracker,
 request-engine entry, and port, which is a requester port bound for a short
@@ -459,38 +518,53 @@ Operation         Effect
                   instead when the fields show nothing left (no tokens and no
                   cluster copy in the token cache, all eight tokens home and
                   no write pending in the home filter).
+``TOP_FILL``      As ``TOP_ACQUIRE``, but a line without a way may take any
+                  free way, above the way limit too. When the set already
+                  holds as many lines as the limit allows, the set's victim
+                  is named in the response.
+``TOP_RETURN``    Home filter only. Adds the request's tokens to the line's
+                  unbound way and ORs in its owner token. The way is freed
+                  when all eight tokens are then home with no write pending.
+                  A way bound to an agent is left as it is and the agent is
+                  returned, so that the tokens can be delivered to it.
 ================  ============================================================
 
 Every response carries a status, the line, the way, and its state, agent
 and fields. The statuses are listed below.
 
-=================  ===========================================================
-Status             Meaning
-=================  ===========================================================
-``TRS_OK``         Lookup hit, or write or release done
-``TRS_MISS``       Lookup found no way
-``TRS_ACQUIRED``   A valid way is now bound to the agent
-``TRS_ALLOCATED``  A new way was allocated and bound
-``TRS_BUSY``       The way is bound to another agent, which is returned
-``TRS_SET_FULL``   No free way. The victim's line and fields are returned for
-                   the requester to evict, and nothing changes.
-``TRS_SET_BUSY``   No free way and every way below the limit has an agent
-``TRS_NOT_BOUND``  Write or release by an agent that does not hold the way
-``TRS_FREED``      Release freed the way
-``TRS_POISON``     The set is fenced after an uncorrectable error
-=================  ===========================================================
+====================  ===========================================================
+Status                Meaning
+====================  ===========================================================
+``TRS_OK``            Lookup hit, or write or release done
+``TRS_MISS``          Lookup found no way
+``TRS_ACQUIRED``      A valid way is now bound to the agent
+``TRS_ALLOCATED``     A new way was allocated and bound
+``TRS_BUSY``          The way is bound to another agent, which is returned
+``TRS_SET_FULL``      No free way. The victim's line and fields are returned for
+                      the requester to evict, and nothing changes.
+``TRS_SET_BUSY``      No free way and every way below the limit has an agent
+``TRS_NOT_BOUND``     Write or release by an agent that does not hold the way
+``TRS_FREED``         Release freed the way
+``TRS_POISON``        The set is fenced after an uncorrectable error
+``TRS_ALLOC_VICTIM``  A fill allocated and bound a new way, and the set holds
+                      more lines than the limit. The victim's line, way, state,
+                      agent and fields are returned as for ``TRS_SET_FULL``.
+====================  ===========================================================
 
 2.9 Request tracker, request engine and token arrival
 -----------------------------------------------------
 
 These three units exchange tokens, cancels and done pulses among themselves
 and own fixed requester ports of the tag arrays. The token cache ports are
-0 to 2 for the engine intake lanes, 3 for token arrival, 4 and 5 for the
-tracker's local misses and copies, 6 for engine entries and 7 for
-persistent forwarding. The home filter ports are 0 for the engine intake,
-1 for token arrival, 2 for the tracker's home snoops and 3 for engine
-entries. Tracker entries 0 to 175 serve local misses and 176 to 191 home
-snoops, and a broadcast's requester tag is the tracker entry index. A done
+3 for token arrival, 4 and 5 for the tracker's local misses and copies, 6
+for engine entries and 7 for persistent forwarding. The home filter ports
+are 1 for token arrival, 2 for the tracker's home snoops and 3 for engine
+entries. The engine intake owns the banked intake ports of both arrays,
+and token cache ports 0 to 2 and home filter port 0 are unused. The
+tracker's recall victims come from the set-full answers of every home filter
+port, and the intake's acquire answers, one bank a cycle, are watched in
+place of home filter port 0. Tracker entries 0 to 191 serve local misses and
+192 to 207 home snoops, and a broadcast's requester tag is the tracker entry index. A done
 pulse carries one entry a cycle and has no ready.
 
 ``tsy_req_tracker`` is the home proxy. Its ports besides the straps
@@ -577,9 +651,9 @@ pulse carries one entry a cycle and has no ready.
      - Control
      - No entry busy
 
-``tsy_req_engine`` is the request proxy. It takes the three request lanes
-(``req_*`` [2:0], header only) from the router. Its other ports are listed
-below.
+``tsy_req_engine`` is the request proxy. It takes two request sinks of each
+of the three lanes (``req_*`` [2:0][1:0], header only) from the router. Its
+other ports are listed below.
 
 .. list-table:: Request engine ports
    :header-rows: 1
@@ -589,14 +663,22 @@ below.
      - Dir
      - Peer
      - Content
-   * - ``tc_*`` [4:0]
+   * - ``tc_ik_*`` [``TC_BANKS``-1:0]
      - out
-     - Token cache ports 7, 6, 2, 1, 0
-     - Intake lanes, entries, forwarding
-   * - ``hf_*`` [1:0]
+     - Token cache, one stream per bank
+     - Intake lookups
+   * - ``hf_ik_*`` [``HF_BANKS``-1:0]
      - out
-     - Home filter ports 3, 0
-     - Intake, entries
+     - Home filter, one stream per bank
+     - Intake acquires
+   * - ``tc_*`` [1:0]
+     - out
+     - Token cache ports 7, 6
+     - Entries, forwarding
+   * - ``hf_*``
+     - out
+     - Home filter port 3
+     - Entries
    * - ``mesh_req_*``, ``write_data_*``, ``ack_*``
      - out
      - Mesh interface
@@ -697,9 +779,13 @@ token cache, request engine, home filter, mesh interface.
 3.1 Token cache bank
 --------------------
 
-The token cache has eight banks of 256 sets by 16 ways. The bank is the low
-three bits of the line address XORed with the low three bits of the tag, so
-strided lines spread over the banks, and the set is the next eight bits.
+The token cache has 16 banks (``TC_BANKS``) of 128 sets by 16 ways at its
+full size of 32K lines, and the builds cut to 4K lines keep the 16 banks
+with 16 sets each. The bank is the low four bits of the line address XORed
+with the low four bits of the tag, so strided lines spread over the banks,
+and the set is the next seven bits. The function ``tag_bank`` of
+``tsy_tag_pkg`` gives the bank of a line for every array size, and the
+request engine steers its intake with it.
 Each way is its own single-port RAM behind ``tsy_ram_1rw``, so one way can be
 written without a mask. A way holds the fields below, protected by SECDED
 per way.
@@ -725,9 +811,11 @@ serializes them. The stages are listed below.
 ======  ===================================================================
 Stage   Work
 ======  ===================================================================
-T0      Issue. Replays first, then the requester ports in fixed priority,
-        the lowest port first and the last two ports in round-robin. A
-        port issues only while it holds a response credit for the bank.
+T0      Issue. Replays first, then the heads of the port queues of the
+        bank, the intake queue among them, in round-robin. An empty queue
+        passes its port's request straight to the arbiter, so the queue
+        adds no cycle to an unloaded operation. A port issues only while it
+        holds a response credit for the bank.
 T1      RAM read of the 16 ways of the set. The single RAM port serves the
         T5 write first, and a read that meets it waits in T1, which is the
         only stall.
@@ -735,7 +823,8 @@ T2      Raw tag compare of every way, in parallel with the SECDED syndrome
         of every way.
 T3      Hit select, the masks of free ways (invalid) and evictable ways
         (valid with no agent), both limited to the ways below
-        ``TC_WAY_LIMIT``, and the error summary. A way with a correctable
+        ``TC_WAY_LIMIT`` and both again over all ways for fills, the count
+        of live ways against the limit, and the error summary. A way with a correctable
         error is compared again on its corrected tag and state, because
         its raw compare can be wrong.
 T4      The operation of section 2.8. The free way is the lowest one, and
@@ -767,7 +856,8 @@ Each port has a response queue of four (``TC_RSP_DEPTH``) per bank and one
 credit per entry, so a response never waits on the pipeline. The responses
 of the banks are merged per port in round-robin, so a port sees its
 responses in order per bank but not across banks, and matches them by
-``id``. The array reports one error event a cycle, uncorrectable first and
+``id``. An intake stream's responses are those of its bank alone and come
+in order. The array reports one error event a cycle, uncorrectable first and
 then the lowest bank, with a count of the other banks' events of that
 cycle.
 
@@ -780,11 +870,28 @@ I-5.2). A local miss that finds the way bound to an engine entry, or gets
 ``TRS_SET_BUSY``, retries. On ``TRS_SET_FULL`` the tracker evicts the
 returned victim before it acquires again (section 3.5.1).
 
+A fill (``TOP_FILL``) takes the lowest free way of its set, above the way
+limit too, so it waits only when all 16 ways are taken. When the set
+already holds as many live lines (pending or valid) as ``TC_WAY_LIMIT``
+allows, the response is ``TRS_ALLOC_VICTIM`` and names the set's victim,
+which the requester posts to an eviction slot. The victim is a valid way
+with no agent, taken round-robin over all 16 ways, so a pending line or a
+line already bound to an eviction is never named. The eviction's acquire
+binds the victim, which keeps its way until the release after its tokens
+have left. When no way qualifies, the fill is answered ``TRS_ALLOCATED``
+and the set stays above its limit until a later fill names a victim. A
+fill that finds no free way is answered as an acquire, with
+``TRS_SET_FULL`` and a victim from any way, or ``TRS_SET_BUSY``. T3
+compares the count of live ways, one less and one more with the limit,
+and T4 picks the comparison that matches the way written in T5, so the
+count needs no adder after the bypass.
+
 3.2 Home filter bank
 --------------------
 
-The home filter has four banks of 512 sets by 16 ways in the same pipeline
-as the token cache, with all 16 ways open to allocation. A way holds the
+The home filter has 8 banks (``HF_BANKS``) of 256 sets by 16 ways at its
+full size, and 32 sets a bank in the builds cut to 4K lines, in the same
+pipeline as the token cache, with all 16 ways open to allocation. A way holds the
 tag, a state (invalid, valid, fenced), the tokens at home (0 to 8, where
 eight is held only while write-pending), the owner token at home,
 write-pending, and the agent. A miss means all eight tokens are at home, so
@@ -794,6 +901,27 @@ tracker, which watches every home filter response port, recalls the
 returned victim (section 3.5.2). A release that leaves eight tokens home and
 no write pending frees the way. The home filter has four requester
 ports and 32 write buffers for its writes to the local home.
+
+A token return (``TOP_RETURN``) is one writing operation. It carries the
+returned tokens and owner token in its fields, and its answers are listed
+below. T4 forms the sum of the stored and returned tokens both from the way
+as read and from a write of the same line in T5, and selects one of them
+with the bypass, so the adder is not behind the bypass select.
+
+=================  ============================================================
+Answer             Case
+=================  ============================================================
+``TRS_OK``         Tokens added to the unbound way, owner token ORed in
+``TRS_FREED``      All eight tokens home and no write pending, way freed
+``TRS_BUSY``       The way is bound to an agent, which is returned for
+                   delivery by rule 5. Nothing changes.
+``TRS_MISS``       No way. Every token is already home, so the return is a
+                   protocol error of the requester.
+``TRS_NOT_BOUND``  The sum would pass eight. Nothing changes.
+``TRS_POISON``     The set is fenced
+=================  ============================================================
+
+The token cache answers ``TOP_RETURN`` with ``TRS_NOT_BOUND``.
 
 3.3 Receive buffer
 ------------------
@@ -821,6 +949,12 @@ Head     Up to four decoded packets per queue are prefetched into
          registers for the router, and a pop frees the slots and owes the
          credits.
 =======  ===================================================================
+
+Each header is read from its bank once, when its queue issues it, and the
+decoded packet waits in the head registers until the router has taken every
+copy, so a packet costs one header read however many copies leave. The
+header reads since reset are counted in ``hdr_read_count_q``, a register
+that exists only in simulation, for the testbenches' probes.
 
 A fatal parity error drops the flit's packets and any straddling packet,
 and every later flit until the link enable falls, and raises
@@ -859,10 +993,21 @@ unicast to the own socket is delivered locally. Requests and persistent
 messages carry only their header. Each credit queue has its own local sink,
 which takes one packet a cycle from the heads of that queue at the three
 arrival ports and from local injection, under a round-robin arbiter that
-holds a copy on offer until it is accepted. The three request lanes
-therefore deliver up to three requests a cycle, and a stalled sink holds
-back only its own queue. Every valid, ready and pop is low in reset and in
-the first cycle after it.
+holds a copy on offer until it is accepted. A stalled sink holds back only
+its own queue.
+
+Each request lane has two local sinks, so the three lanes deliver up to six
+requests a cycle. The two sinks of a lane are independent valid and ready
+streams, because requests need no order, and each holds a copy on offer until
+it is accepted. A copy held by either sink is kept out of the round-robin
+pick, the first free sink takes the first request in round-robin order and
+the other free sink the next request after it, and both picks use the
+lane's one round-robin pointer. The pointer then moves past the accepted
+source that came last in that order. The picks depend on the head valids,
+routes and copy masks and on registered sink state, never on the readies, so
+the second sink adds only a second priority pick of four requests to the
+arbitration path. Every valid, ready and pop is low in reset and in the
+first cycle after it.
 
 The packer keeps, per credit queue, a four-entry header queue and a
 two-entry head window, so two starts of one flit may come from one queue.
@@ -882,10 +1027,10 @@ has freed every packet sent, that is with every class credit back.
 3.5 Request tracker
 -------------------
 
-The tracker holds the miss path (176 entries for cluster requests of remote
+The tracker holds the miss path (192 entries for cluster requests of remote
 lines) and the home path (16 entries for home snoops). A unit top merges
 their broadcasts into one registered ``CLS_REQ`` output under a round-robin
-arbiter, steers arriving tokens to the home path when the entry index is 176
+arbiter, steers arriving tokens to the home path when the entry index is 192
 or above, and sends the done pulses of the two paths on separate lanes. When
 both paths resend a request in one cycle, ``retry_o`` pulses in that cycle
 and once more in a later one. The unit top also owns the tracker's side of
@@ -906,18 +1051,18 @@ free entry, and a request is accepted in the cycle it arrives. Two
 candidates are computed one cycle ahead from the entries' state alone, the
 lowest free entry and the lowest free entry other than the one on offer,
 so the incoming request drives only the choice between them. The line buffers of all entries
-are one 176 x 512 RAM. A second RAM of 4,096 x 8 is indexed by cluster and
+are one 192 x 512 RAM. A second RAM of 4,096 x 8 is indexed by cluster and
 ``txn``. It is written with the entry index when a request takes an entry,
 and read when ``MRSP_COMP_ACK`` arrives, which finds the entry in one cycle
 without a compare over the entries.
 
 Every resource that the entries share picks one entry a cycle
-(``tsy_trk_miss_pick``). The 176 entries form eleven groups of 16. Each
+(``tsy_trk_miss_pick``). The 192 entries form twelve groups of 16. Each
 group finds its first wanting entry at or above its own pointer, and a
 round-robin over the groups that want chooses one group, all in the cycle of
 the take. A take moves the group's pointer past the entry and the group
 round-robin past the group, so an entry that keeps wanting is taken within
-176 takes. The index is registered, and the payload is then read from it
+192 takes. The index is registered, and the payload is then read from it
 into a registered output, so every resource moves one transfer a cycle. The
 shared resources are listed below.
 
@@ -1031,8 +1176,8 @@ When the owner token is the only token, the other copies are snooped with
 ``MRSP_COMP`` with ``MST_I`` once the release has been answered or the
 hand-over accepted. A write-back or evict whose acquire finds a fenced set,
 or no way and no room, completes with ``MRSP_COMP`` and changes nothing,
-after a write-back has taken its data. Snoops of the slots carry ids 192 to
-207.
+after a write-back has taken its data. Snoops of the slots carry ids 208 to
+223.
 
 A miss entry that gets ``TRS_SET_FULL`` posts the victim to one of four
 eviction slots (``EVICT_SLOTS``) in its second response stage and waits
@@ -1042,7 +1187,7 @@ can hold for a long time. A post is taken when a slot is free and no slot
 holds the same line, and the entry then waits for that slot's wake without a
 timer. The slots share token cache port 5 with the write-back slots through
 a round-robin merge and bind the way as agent ``{AGK_PORT, 5}``. Their tag
-ids are 16 to 19 (``EVICT_TAG_BASE``) and their snoop ids 208 to 211
+ids are 16 to 19 (``EVICT_TAG_BASE``) and their snoop ids 224 to 227
 (``EVICT_SNOOP_BASE``). The outcomes of a slot's acquire are listed below.
 
 ======================================  ======================================
@@ -1092,15 +1237,23 @@ every time.
 3.5.2 Home path
 ~~~~~~~~~~~~~~~
 
-The home path serves home snoops with tracker entries 176 to 191. Each entry
+The home path serves home snoops with tracker entries 192 to 207. Each entry
 is a state machine in flops, and the lines it holds are one 16 x 512 RAM.
 Snoops and tokens enter through two-entry queues. A line has at most one
 entry, found by comparing the line with the 16 entry address registers.
 The ``entry`` field of delivered tokens is not used. A snoop of a line that
 has an entry binds to it once that entry has no snoop or answer pending,
-and any other snoop takes a free entry. Tokens of a line without an entry
-take a free entry in a cycle in which no snoop takes one. The ports stay
-closed until the first edge after reset.
+and any other snoop takes a free entry while at least two are free. Tokens
+of a line without an entry take a free entry in a cycle in which no snoop
+takes one. The ports stay closed until the first edge after reset.
+
+A snoop that finds fewer than two free entries is answered with
+``MRSP_RETRY`` at once and leaves the snoop queue. Retried snoops and
+recalls can hold every entry, and a snoop waiting at the head of the queue
+would block the snoops sent again that free them. The last free entry is
+left to tokens, because tokens cannot be retried, and tokens waiting at the
+head of their queue would block the tokens of every held entry. Entry
+answers take the answer queue ahead of such a retry.
 
 Every shared resource is picked round-robin over the 16 entries into a
 two-entry queue. The resources are listed below.
@@ -1109,14 +1262,14 @@ two-entry queue. The resources are listed below.
 Resource                    Use
 ==========================  ==================================================
 Home filter port 2          Acquire and release with agent ``{AGK_TRACKER,
-                            176 + entry}``
+                            192 + entry}``
 Answers without data        ``MRSP_SNP_RESP`` and ``MRSP_RETRY``
 Line buffer read            Data answers and home writes. The line lands one
                             cycle after the read, and the read is issued only
                             when its queue has room counting the read in
                             flight.
 Broadcasts                  ``OP_GETS`` and ``OP_GETM`` with tag
-                            ``176 + entry``
+                            ``192 + entry``
 Cancels                     Cancels of request-engine entries
 ==========================  ==================================================
 
@@ -1164,8 +1317,7 @@ An entry with no snoop pending releases its tokens to the filter as soon as
 it holds what the last snoop asked for and no write is in flight. The snoop
 sent again is then answered from the filter at once. An entry that still
 lacks tokens keeps collecting, and the snoop sent again binds to it.
-Releasing early keeps entries free, and 16 retried lines therefore cannot
-hold every entry while a new snoop waits. The release writes every token
+Releasing early keeps entries free. The writes every token
 held, the owner token and the write-pending flag found at the acquire.
 Tokens that arrive while the release is in flight are kept, and the entry
 acquires the way again after the release answer. An entry that cannot bind
@@ -1292,37 +1444,53 @@ answers every snoop that binds to it meanwhile with ``MRSP_RETRY``.
 ------------------
 
 The engine serves requests from other sockets for lines that this socket
-holds. Its intake takes the three request lanes, and its 96 entries each
-serve one request from the acquire of the line to the release.
+holds. Its intake takes two request sinks of each lane, and its 96 entries
+each serve one request from the acquire of the line to the release.
 
-Each lane accepts one request a cycle while it has one of its 16 lookup
-slots (``RQE_SLOTS``) free and room in both of its lookup queues. A remote
-line is looked up on the lane's own token cache port. The lookup id is the
-lane and the slot. A lookup answer takes an entry when the way is bound to a
-tracker or a port, or when it holds what the request asks for (tokens for
+Each of the six sinks accepts one request a cycle while it has one of its 16
+slots (``RQE_SLOTS``) free and room in its two-entry input register. The
+router's ready therefore depends on registers alone. A slot keeps the
+request's write flag, source socket and tag until the request is dropped or
+takes an entry. From the input register each request is steered to the
+queue of its bank, the token cache bank of a remote line or the home filter
+bank of a local line, with the bank function of the tag arrays. Each of the
+24 queues (``RQE_BANK_DEPTH`` = 4) takes requests from several sinks in one
+cycle. Sinks that meet at one queue enter it in an order that rotates every
+cycle, and a sink whose request finds no place left waits in its input
+register. A busy bank therefore holds back only requests to that bank.
+
+A token cache queue offers its head as a ``TOP_LOOKUP`` on the bank's
+intake stream, one a cycle. The lookup id is the sink and the slot. The
+answers of each bank are queued two deep, so the array's ready comes from a
+register. A lookup answer takes an entry when the way is bound to a tracker
+or a port, or when it holds what the request asks for (tokens for
 ``OP_GETM``, the owner token for ``OP_GETS``). A way bound to an engine entry
 drops the request. Answers that take an entry compete for one allocation a
-cycle, round-robin over the three lanes, and get the lowest free entry below
-88. Answers that drop the request are consumed at once.
+cycle, round-robin over the banks, and get the lowest free entry below 88.
+Answers that drop the request are consumed at once, so no bank waits on
+another.
 
 A local line is not looked up, which keeps the home's link-to-mesh traversal
-within its budget. The local requests of the three lanes pass a round-robin
-and take the highest free entry below 88 at once, in the same cycle as a
-remote allocation, and the intake sends that entry's ``TOP_ACQUIRE`` on home
-filter port 0. When only one entry is free, the remote answer gets it. A
-local request that can take nothing costs an entry for the acquire and the
-release. With no free entry every request that needs one is dropped (rule 3
-of section I-5.2). Entries 88 to 95 (``RQE_PERSIST_RSV``) serve only
-forwarding.
+within its budget. The heads of the home filter queues pass a round-robin
+over the banks whose acquire register is free, and one of them a cycle takes
+the highest free entry below 88 at once, in the same cycle as a remote
+allocation. The entry's ``TOP_ACQUIRE`` then waits in its bank's acquire
+register for the bank's intake stream. The acquire answers of the banks are
+merged one a cycle for the entries. When only one entry is free, the remote
+answer gets it. A local request that can take nothing costs an entry for
+the acquire and the release. With no free entry every request that needs
+one is dropped (rule 3 of section I-5.2). Entries 88 to 95
+(``RQE_PERSIST_RSV``) serve only forwarding.
 
-Every request is also looked up on its lane's persistent-table port when it
+Every request is also looked up on its sink's persistent-table port when it
 is accepted, and the answer returns three cycles later. A request is ignored
 when the line has an active persistent entry of any socket (rule 3). A
-remote lookup answer waits at the head of its lane queue for that check, and
-a blocked request takes no entry. A local request takes its entry and sends
-its acquire before the check returns, so the home's traversal does not grow.
-The check reaches the entry before the acquire answer, and a blocked entry
-releases the way as found, or frees at once when the way is busy.
+remote lookup answer waits at the head of its bank's answer queue for that
+check, and a blocked request takes no entry. A local request takes its entry
+and sends its acquire before the check returns, so the home's traversal
+does not grow. The check reaches the entry before the acquire answer, and a
+blocked entry releases the way as found, or frees at once when the way is
+busy.
 
 Every stream out of the entries has a round-robin pick over the 96 entries
 and a one-entry hold register, so each stream moves one entry a cycle. The
@@ -1332,8 +1500,7 @@ streams are listed below.
 Stream                      Use
 ==========================  ==================================================
 Token cache port 6          Acquire and release of remote lines
-Home filter port 3          Acquire, take (``TOP_WRITE``) and release of
-                            local lines
+Home filter port 3          Acquire and release of local lines
 ``mesh_req``                Reads, and ``MREQ_WRITE_LINE`` of a cancelled
                             entry, with ``txn`` = entry
 ``ack``                     ``MRSP_COMP_ACK`` of each read
@@ -1352,9 +1519,12 @@ A remote entry issues its own ``TOP_ACQUIRE`` and decides again on the
 answer, also after a lookup that showed a tracker. Deferral is decided on
 the acquire answer, which narrows the race with the tracker's done pulse.
 With the way bound, the entry applies the tables of section 5. A local
-line's tokens are taken off the home count with ``TOP_WRITE``, then the
-line is read through the local home, ``MRSP_COMP_ACK`` is sent, and the
-tokens are injected. A remote line's copies are snooped before the tokens
+line is read through the local home as soon as the acquire answer has
+decided, ``MRSP_COMP_ACK`` is sent, and the tokens are injected. The tokens
+stay counted on the way while it is bound, because every other agent that
+changes the count acquires the way first and finds it busy, and the release
+writes the count that the entry kept. A remote read therefore costs the
+home filter the intake's acquire and the entry's release. A remote line's copies are snooped before the tokens
 are sent. The entry then releases the way and pulses ``done``. The other
 outcomes of an acquire are listed below.
 
@@ -1396,17 +1566,28 @@ flag of the read data. Poison is sent only with data. An entry that held the
 way pulses ``done`` after its release answer, whether it answered, dropped
 or was cancelled. An entry that never bound the way does not pulse.
 
+A transient entry of a local line does not wait for its release answer. It
+pulses ``done`` and is free as soon as the home filter port has taken the
+release, so a local request that can take nothing holds its entry only for
+the acquire and the release. The release carries a flag above the entry
+number in its id, and its answer is dropped, because the entry may already
+serve another request. This is safe because the only agents that wait on
+the done pulse of such an entry are forwarding entries, which acquire on the
+same port, and the port keeps one line's requests in order.
+
 A cancel from the home path is registered and applied one cycle later. It
 takes effect when the entry serves a local line with that address and is
 anywhere from its acquire in flight to the hand-over of its tokens to the
-data stage. A cancel that finds the tokens in the data stage is ignored,
-because they are being sent. A cancelled entry that has not yet sent its
-read still sends it, acknowledges it, writes dirty data with
+data stage. A cancel that finds the tokens in the data stage, or the entry
+releasing, is ignored, because they are being sent. The home snoop's
+acquire then finds the way bound and is retried until the release, which
+writes the home count that the entry kept. A cancelled entry that has not
+yet sent its read still sends it, acknowledges it, writes dirty data with
 ``MREQ_WRITE_LINE``, waits for ``MRSP_WRITE_ACK``, and releases the way with
 the home count and owner token found at the acquire. A cancel that arrives
-while the take is in flight releases with those fields right after the
-take's answer, without a read. The write-pending flag is always released as
-found.
+while the acquire is in flight releases with those fields right after the
+acquire's answer, without a read. The write-pending flag is always released
+as found.
 
 An action whose active entry belongs to another socket takes a forwarding
 entry, the lowest free entry of the reserve, or the lowest free transient
@@ -1472,8 +1653,29 @@ issue queue (four entries) is full.
 A remote line is looked up on token cache port 3. ``TRS_OK`` with a tracker
 agent hands the packet unchanged to that entry, and any other answer sends
 it home on ``CLS_WB`` with the own socket as source and the tag, line and
-flags kept. A local line is acquired at once on home filter port 1 as
-agent ``{AGK_PORT, 1}``. The answers are listed below.
+flags kept. A local packet without dirty data returns its tokens in one
+operation, ``TOP_RETURN`` on home filter port 1, whose answers are listed
+below.
+
+=======================================  =====================================
+Answer                                   Action
+=======================================  =====================================
+``TRS_OK``, ``TRS_FREED``                Tokens added and the owner token
+                                         or-ed in, the way freed when all
+                                         eight are home with no write pending
+``TRS_BUSY``, a tracker                  Packet handed to that entry
+``TRS_BUSY``, an engine entry or a port  Tried again no earlier than
+                                         ``ARR_RETRY_DELAY`` (16) cycles later
+``TRS_NOT_BOUND``                        Tried again as an acquire, because
+                                         the home count would pass eight
+``TRS_MISS``, ``TRS_POISON``             Reported when the packet has tokens,
+                                         because all eight are home already
+                                         or the set is fenced
+=======================================  =====================================
+
+A local packet with dirty data keeps the writeback sink's path. Its line is
+acquired on home filter port 1 as agent ``{AGK_PORT, 1}``, with the answers
+listed below.
 
 =======================================  =====================================
 Answer                                   Action
@@ -1517,8 +1719,9 @@ lookup showed another socket's active entry, a kick with that entry is
 pushed into a two-entry queue, which drops a kick when it is full. ``idle_o`` is high when
 no slot or write buffer is busy, every queue is empty and no tag operation
 is in flight. The unit takes one packet a cycle through the token cache
-(1.00 measured by ``arrival_throughput``). A local packet that is sunk takes
-two home filter operations.
+(1.00 measured by ``arrival_throughput``). A local packet without dirty data
+takes one home filter operation, and a dirty one takes four (acquire and
+release, then again for the write-pending clear).
 
 3.8 Latency
 -----------
@@ -1536,7 +1739,7 @@ Traversal                          Budget  Measured
 =================================  ======  ================================
 Mesh to link                       14      23 (requester), 13 (home)
 Link to link (pass-through)        10      11 (16-byte), 12 (80-byte)
-Link to mesh                       14      24 (requester), 22 (home)
+Link to mesh                       14      24 (requester), 20 (home)
 Limit for any traversal            24
 =================================  ======  ================================
 
@@ -1575,9 +1778,10 @@ synchronizer. The straps ``socket_id_i`` and ``plane_id_i`` are stable
 while the instance is out of reset.
 
 Arrays over 4,096 bits are placed in PDK macros by the synthesis versions
-of the two RAM wrappers in ``syn/ram``. A single-port array is tiled from
-``fakeram7_256x32`` and a two-port array from ``fakeregfile_128x64``, in
-columns of the macro width and banks of the macro depth, with a registered
+of the two RAM wrappers in ``syn/ram``. A single-port array of up to 128
+words (a token cache way) is tiled from ``fakeram7_128x64``, a deeper one
+from ``fakeram7_256x32``, and a two-port array from ``fakeregfile_128x64``,
+in columns of the macro width and banks of the macro depth, with a registered
 bank select on the read data. Smaller arrays and every ``tsy_fifo`` stay
 in flops. The landing buffer (16 by 535 bits) and the mesh data queue
 (7,602 bits) are flop FIFOs by design. The macro Liberty files exist at
@@ -1862,7 +2066,7 @@ Query              None                         Whether a marked entry of the
                                                 an own activate.
 =================  ===========================  =============================
 
-The table has five lookup ports (``PT_LOOKUPS``), one for each intake lane
+The table has eight lookup ports (``PT_LOOKUPS``), one for each request sink
 of the request engine, one for token arrival and one for the tracker, and one
 query port for the tracker. Each port has its own compare and pick. Lookups
 and queries answer after a fixed three cycles, cannot be refused, and see

@@ -900,10 +900,11 @@ never fails a request.
 The link-side unit tests, the link plane test and the unit tests of the
 units that have landed run without the plane top. Their state in the
 four-state simulator is
-listed below (144 runs, all passing). In Verilator only the link plane test
-was run for this plan, and its 16 runs passed. An earlier Verilator run of
-``link_plane_random`` had failed on all three seeds (a delivery dropped or
-changed before it was taken) on a commit since superseded.
+listed below (144 runs, all passing). In Verilator only the link plane and
+router tests were run for this plan, and their 37 runs passed. An earlier
+Verilator run of ``link_plane_random`` had failed on all three seeds (a
+delivery dropped or changed before it was taken) on a commit since
+superseded.
 
 .. list-table:: Unit and link tests
    :header-rows: 1
@@ -949,16 +950,24 @@ changed before it was taken) on a commit since superseded.
      - 1-9
      - Unicast, tree broadcast, pass-through
      - Pass
-     - Not run
+     - Pass
+   * - ``router_lanes``, ``router_linkdown``
+     - 1-3
+     - Two local sinks per request lane (at least 5 requests a cycle), a
+       port taken down under traffic
+     - Pass
+     - Pass
    * - ``link_plane_smoke``, ``link_plane_random``, ``link_plane_faults``,
        ``link_plane_reset``
      - 1-3
-     - Eight link agents in a cube, faults (DR-15), reset (DR-12)
+     - Eight link agents in a cube, faults (DR-15), reset (DR-12), and in
+       smoke and random one header read per received packet (DR-18)
      - Pass
      - Pass
    * - ``link_plane_perf``, ``link_plane_reserved``
      - 1-2
-     - Link throughput, requests on reserved credits (DR-01)
+     - Link throughput in the link-layer mode (DR-20), requests on
+       reserved credits (DR-01), one header read per received packet
      - Pass
      - Pass
    * - ``ctrl_regs``, ``ctrl_linkup``
@@ -978,9 +987,11 @@ changed before it was taken) on a commit since superseded.
      - Persistent table, recall entry (DR-04), four slots (R2-6)
      - Pass
      - Not run
-   * - ``tcache_*``, ``hfilter_*`` (13 tests)
+   * - ``tcache_*``, ``hfilter_*`` (21 tests)
      - 1 to 3 each
-     - Token cache and home filter banks, pipeline cases (M-5, M-6)
+     - Token cache and home filter banks, pipeline cases (M-5, M-6), port
+       queues per bank, the banked intake port, fills over the way limit,
+       token returns
      - Pass
      - Not run
 
@@ -1324,6 +1335,15 @@ and a model of the recall entry.
      - The recall scenario with home writes of 1,000 to 1,500 cycles. A
        recall must start while the home write of the previous recalled line
        is still outstanding (14 and 12 of 26 and 35 recalls did)
+   * - ``trk_home_full_retry``
+     - 1-3
+     - Tokens of 32 lines go out first. A recall whose holders do not
+       forward yet and unique snoops of 15 lines under other sockets'
+       persistent requests then take every entry that snoops may take, and
+       the snoops are retried while their re-sends are held back. A snoop
+       of another line, sent ahead of the re-sends, must be answered with
+       ``MRSP_RETRY`` within 100 cycles. The test fails on the tree before
+       the change, where that snoop waits at the head of the snoop queue.
    * - ``link_plane_peer_fault``
      - 1-3
      - A header fault on one direction of a link. The far end records 0x06
@@ -1358,6 +1378,21 @@ simulator on commit 2732235, and ``tracker_evict_stress`` passed seeds 1 to
 both simulators on the working tree that held the recalls, with seeds 4 to
 10 of the recall tests in the four-state simulator as well. The four link
 tests above fail on the tree before commit 5559dc0.
+
+With 192 miss entries and the immediate retry of a home snoop that finds no
+free entry, all 32 ``trk_home_*`` and 64 ``tracker_*`` runs passed in both
+simulators on the tree of commit 6bacc49, where ``tracker_throughput``
+measured 0.560 reads a cycle. Of the plane tests in the four-state
+simulator, ``scb_home_snoop``, ``scb_persist_dr09``, ``scb_hf_recall``,
+``scb_hf_recall_full``, ``scb_hf_recall_persist``, ``scb_hf_recall_race``,
+``scb_hf_recall_writeback``, ``scb_wb_sink`` and ``scb_engine_vs_home``
+passed on that tree, as did ``scb_small``, ``scb_writeback_crossing``,
+``scb_remote_read``, ``scb_remote_write``, ``scb_local_hit``,
+``scb_writeback``, ``scb_flag_spin``, ``scb_link_up``, ``scb_backpressure``,
+``scb_reset``, ``scb_random_init`` and the four ``scb_tc_evict*`` tests.
+``scb_throughput`` measured 0.259
+completed remote reads a cycle per instance (lowest socket 0.244) against
+0.45. The other plane tests have not been run on this tree.
 
 ============================================================================
 4 Tests

@@ -105,14 +105,14 @@ module tsy_scb
   localparam int unsigned TC_PORTS = TC_NUM_REQ;
   localparam int unsigned HF_PORTS = HF_NUM_REQ;
   localparam int unsigned TRK_TC_PORTS = 2;
-  localparam int unsigned RQE_TC_PORTS = 5;
-  localparam int unsigned RQE_HF_PORTS = 2;
+  localparam int unsigned RQE_TC_PORTS = 2;
+  localparam int unsigned RQE_HF_PORTS = 1;
+  localparam int unsigned RQE_SOURCES = NUM_LANES * LANE_SINKS;
 
-  // Engine side port order: intake lanes, entries, forwarding
-  localparam int unsigned RQE_TC_ENGINE = NUM_LANES;
-  localparam int unsigned RQE_TC_FORWARD = NUM_LANES + 1;
-  localparam int unsigned RQE_HF_INTAKE = 0;
-  localparam int unsigned RQE_HF_ENGINE = 1;
+  // Engine side port order: entries, forwarding
+  localparam int unsigned RQE_TC_ENGINE = 0;
+  localparam int unsigned RQE_TC_FORWARD = 1;
+  localparam int unsigned RQE_HF_ENGINE = 0;
 
   localparam int unsigned WB_SOURCES = 2;
   localparam int unsigned WB_FROM_TRACKER = 0;
@@ -190,6 +190,19 @@ module tsy_scb
   tsy_hf_rsp_t        [       HF_PORTS-1:0]                  hf_rsp;
   tsy_tag_err_t                                              hf_err;
   logic                                                      hf_ready;
+
+  logic               [       TC_BANKS-1:0]                  tc_ik_req_valid;
+  logic               [       TC_BANKS-1:0]                  tc_ik_req_ready;
+  tsy_tc_req_t        [       TC_BANKS-1:0]                  tc_ik_req;
+  logic               [       TC_BANKS-1:0]                  tc_ik_rsp_valid;
+  logic               [       TC_BANKS-1:0]                  tc_ik_rsp_ready;
+  tsy_tc_rsp_t        [       TC_BANKS-1:0]                  tc_ik_rsp;
+  logic               [       HF_BANKS-1:0]                  hf_ik_req_valid;
+  logic               [       HF_BANKS-1:0]                  hf_ik_req_ready;
+  tsy_hf_req_t        [       HF_BANKS-1:0]                  hf_ik_req;
+  logic               [       HF_BANKS-1:0]                  hf_ik_rsp_valid;
+  logic               [       HF_BANKS-1:0]                  hf_ik_rsp_ready;
+  tsy_hf_rsp_t        [       HF_BANKS-1:0]                  hf_ik_rsp;
 
   // Tracker side
   logic               [   TRK_TC_PORTS-1:0]                  trk_tc_req_valid;
@@ -447,7 +460,13 @@ module tsy_scb
   // Link agent
   // ===========================================================================
 
-  tsy_link_agent u_link_agent (
+  logic     [NUM_LANES-1:0] dlv_req2_valid;
+  logic     [NUM_LANES-1:0] dlv_req2_ready;
+  tsy_pkt_t [NUM_LANES-1:0] dlv_req2_pkt;
+
+  tsy_link_agent #(
+      .REQ_SINKS(LANE_SINKS)
+  ) u_link_agent (
       .clk_i                (clk_i),
       .rst_ni               (rst_ni),
       .socket_id_i          (socket_id_i),
@@ -474,6 +493,9 @@ module tsy_scb
       .dlv_valid_o          (dlv_valid),
       .dlv_ready_i          (dlv_ready),
       .dlv_pkt_o            (dlv_pkt),
+      .dlv_req2_valid_o     (dlv_req2_valid),
+      .dlv_req2_ready_i     (dlv_req2_ready),
+      .dlv_req2_pkt_o       (dlv_req2_pkt),
       .staged_idle_o        (staged_idle),
       .cxs_tx_valid_o       (cxs_tx_valid_o),
       .cxs_tx_validchk_o    (cxs_tx_validchk_o),
@@ -646,32 +668,44 @@ module tsy_scb
   tsy_tcache #(
       .LINES(TC_LINES_INST)
   ) u_tcache (
-      .clk_i      (clk_i),
-      .rst_ni     (rst_ni),
-      .ready_o    (tc_ready),
-      .way_limit_i(TC_WAY_LIMIT_W'(tc_way_limit)),
-      .req_valid_i(tc_req_valid),
-      .req_ready_o(tc_req_ready),
-      .req_i      (tc_req),
-      .rsp_valid_o(tc_rsp_valid),
-      .rsp_ready_i(tc_rsp_ready),
-      .rsp_o      (tc_rsp),
-      .err_o      (tc_err)
+      .clk_i            (clk_i),
+      .rst_ni           (rst_ni),
+      .ready_o          (tc_ready),
+      .way_limit_i      (TC_WAY_LIMIT_W'(tc_way_limit)),
+      .req_valid_i      (tc_req_valid),
+      .req_ready_o      (tc_req_ready),
+      .req_i            (tc_req),
+      .rsp_valid_o      (tc_rsp_valid),
+      .rsp_ready_i      (tc_rsp_ready),
+      .rsp_o            (tc_rsp),
+      .tc_ik_req_valid_i(tc_ik_req_valid),
+      .tc_ik_req_ready_o(tc_ik_req_ready),
+      .tc_ik_req_i      (tc_ik_req),
+      .tc_ik_rsp_valid_o(tc_ik_rsp_valid),
+      .tc_ik_rsp_ready_i(tc_ik_rsp_ready),
+      .tc_ik_rsp_o      (tc_ik_rsp),
+      .err_o            (tc_err)
   );
 
   tsy_hfilter #(
       .LINES(HF_LINES_INST)
   ) u_hfilter (
-      .clk_i      (clk_i),
-      .rst_ni     (rst_ni),
-      .ready_o    (hf_ready),
-      .req_valid_i(hf_req_valid),
-      .req_ready_o(hf_req_ready),
-      .req_i      (hf_req),
-      .rsp_valid_o(hf_rsp_valid),
-      .rsp_ready_i(hf_rsp_ready),
-      .rsp_o      (hf_rsp),
-      .err_o      (hf_err)
+      .clk_i            (clk_i),
+      .rst_ni           (rst_ni),
+      .ready_o          (hf_ready),
+      .req_valid_i      (hf_req_valid),
+      .req_ready_o      (hf_req_ready),
+      .req_i            (hf_req),
+      .rsp_valid_o      (hf_rsp_valid),
+      .rsp_ready_i      (hf_rsp_ready),
+      .rsp_o            (hf_rsp),
+      .hf_ik_req_valid_i(hf_ik_req_valid),
+      .hf_ik_req_ready_o(hf_ik_req_ready),
+      .hf_ik_req_i      (hf_ik_req),
+      .hf_ik_rsp_valid_o(hf_ik_rsp_valid),
+      .hf_ik_rsp_ready_i(hf_ik_rsp_ready),
+      .hf_ik_rsp_o      (hf_ik_rsp),
+      .err_o            (hf_err)
   );
 
   // Requests offered while the arrays clear simply wait on their ready
@@ -682,15 +716,13 @@ module tsy_scb
   // Token cache port owners
   // ---------------------------------------------------------------------------
 
+  // Former per-lane intake ports are unused
   for (genvar lane = 0; lane < NUM_LANES; lane++) begin : g_tc_intake
     localparam int unsigned PORT = TC_PORT_INTAKE0 + lane;
 
-    assign tc_req_valid[PORT]     = rqe_tc_req_valid[lane];
-    assign tc_req[PORT]           = rqe_tc_req[lane];
-    assign rqe_tc_req_ready[lane] = tc_req_ready[PORT];
-    assign rqe_tc_rsp_valid[lane] = tc_rsp_valid[PORT];
-    assign rqe_tc_rsp[lane]       = tc_rsp[PORT];
-    assign tc_rsp_ready[PORT]     = rqe_tc_rsp_ready[lane];
+    assign tc_req_valid[PORT] = 1'b0;
+    assign tc_req[PORT]       = '0;
+    assign tc_rsp_ready[PORT] = 1'b1;
   end
 
   assign tc_req_valid[TC_PORT_ENGINE]              = rqe_tc_req_valid[RQE_TC_ENGINE];
@@ -719,19 +751,36 @@ module tsy_scb
   // Home filter port owners
   // ---------------------------------------------------------------------------
 
-  assign hf_req_valid[HF_PORT_INTAKE]              = rqe_hf_req_valid[RQE_HF_INTAKE];
-  assign hf_req[HF_PORT_INTAKE]                    = rqe_hf_req[RQE_HF_INTAKE];
-  assign rqe_hf_req_ready[RQE_HF_INTAKE]           = hf_req_ready[HF_PORT_INTAKE];
-  assign rqe_hf_rsp_valid[RQE_HF_INTAKE]           = hf_rsp_valid[HF_PORT_INTAKE];
-  assign rqe_hf_rsp[RQE_HF_INTAKE]                 = hf_rsp[HF_PORT_INTAKE];
-  assign hf_rsp_ready[HF_PORT_INTAKE]              = rqe_hf_rsp_ready[RQE_HF_INTAKE];
+  // Former intake port is unused
+  assign hf_req_valid[HF_PORT_INTAKE]              = 1'b0;
+  assign hf_req[HF_PORT_INTAKE]                    = '0;
+  assign hf_rsp_ready[HF_PORT_INTAKE]              = 1'b1;
 
-  assign hf_req_valid[HF_PORT_ENGINE]              = rqe_hf_req_valid[RQE_HF_ENGINE];
-  assign hf_req[HF_PORT_ENGINE]                    = rqe_hf_req[RQE_HF_ENGINE];
-  assign rqe_hf_req_ready[RQE_HF_ENGINE]           = hf_req_ready[HF_PORT_ENGINE];
-  assign rqe_hf_rsp_valid[RQE_HF_ENGINE]           = hf_rsp_valid[HF_PORT_ENGINE];
-  assign rqe_hf_rsp[RQE_HF_ENGINE]                 = hf_rsp[HF_PORT_ENGINE];
-  assign hf_rsp_ready[HF_PORT_ENGINE]              = rqe_hf_rsp_ready[RQE_HF_ENGINE];
+  // Set-full answers of every port go to the tracker's recall victims. The
+  // engine takes one bank's acquire answer a cycle, which is watched in
+  // place of the former intake port.
+  logic        [HF_NUM_REQ-1:0] hf_watch_valid;
+  tsy_hf_rsp_t [HF_NUM_REQ-1:0] hf_watch;
+
+  always_comb begin
+    hf_watch_valid                 = hf_rsp_valid[HF_NUM_REQ-1:0] & hf_rsp_ready[HF_NUM_REQ-1:0];
+    hf_watch                       = hf_rsp[HF_NUM_REQ-1:0];
+    hf_watch_valid[HF_PORT_INTAKE] = 1'b0;
+    hf_watch[HF_PORT_INTAKE]       = '0;
+    for (int bank = 0; bank < HF_BANKS; bank++) begin
+      if (hf_ik_rsp_valid[bank] && hf_ik_rsp_ready[bank]) begin
+        hf_watch_valid[HF_PORT_INTAKE] = 1'b1;
+        hf_watch[HF_PORT_INTAKE]       = hf_ik_rsp[bank];
+      end
+    end
+  end
+
+  assign hf_req_valid[HF_PORT_ENGINE]    = rqe_hf_req_valid[RQE_HF_ENGINE];
+  assign hf_req[HF_PORT_ENGINE]          = rqe_hf_req[RQE_HF_ENGINE];
+  assign rqe_hf_req_ready[RQE_HF_ENGINE] = hf_req_ready[HF_PORT_ENGINE];
+  assign rqe_hf_rsp_valid[RQE_HF_ENGINE] = hf_rsp_valid[HF_PORT_ENGINE];
+  assign rqe_hf_rsp[RQE_HF_ENGINE]       = hf_rsp[HF_PORT_ENGINE];
+  assign hf_rsp_ready[HF_PORT_ENGINE]    = rqe_hf_rsp_ready[RQE_HF_ENGINE];
 
   // ===========================================================================
   // Persistent table
@@ -888,8 +937,8 @@ module tsy_scb
       .kick_valid_o           (tracker_kick_valid),
       .kick_ready_i           (tracker_kick_ready),
       .kick_o                 (tracker_kick),
-      .hf_watch_valid_i       (hf_rsp_valid & hf_rsp_ready),
-      .hf_watch_i             (hf_rsp),
+      .hf_watch_valid_i       (hf_watch_valid),
+      .hf_watch_i             (hf_watch),
       .recall_valid_o         (recall_valid),
       .recall_ready_i         (recall_ready),
       .recall_deactivate_o    (recall_deactivate),
@@ -904,20 +953,27 @@ module tsy_scb
   // Request engine
   // ===========================================================================
 
-  logic     [NUM_LANES-1:0] engine_lane_valid;
-  logic     [NUM_LANES-1:0] engine_lane_ready;
-  tsy_hdr_t [NUM_LANES-1:0] engine_lane_hdr;
+  logic     [NUM_LANES-1:0][LANE_SINKS-1:0] engine_lane_valid;
+  logic     [NUM_LANES-1:0][LANE_SINKS-1:0] engine_lane_ready;
+  tsy_hdr_t [NUM_LANES-1:0][LANE_SINKS-1:0] engine_lane_hdr;
 
   // Request lanes carry only their header
   for (genvar lane = 0; lane < NUM_LANES; lane++) begin : g_lane
     localparam int unsigned QUEUE = int'(CQ_REQ0) + lane;
 
-    assign engine_lane_valid[lane] = dlv_valid[QUEUE];
-    assign engine_lane_hdr[lane]   = dlv_pkt[QUEUE].hdr;
-    assign dlv_ready[QUEUE]        = engine_lane_ready[lane];
+    assign engine_lane_valid[lane][0] = dlv_valid[QUEUE];
+    assign engine_lane_hdr[lane][0]   = dlv_pkt[QUEUE].hdr;
+    assign dlv_ready[QUEUE]           = engine_lane_ready[lane][0];
+
+    assign engine_lane_valid[lane][1] = dlv_req2_valid[lane];
+    assign engine_lane_hdr[lane][1]   = dlv_req2_pkt[lane].hdr;
+    assign dlv_req2_ready[lane]       = engine_lane_ready[lane][1];
   end
 
-  tsy_req_engine u_engine (
+  tsy_req_engine #(
+      .TC_LINES_INST(TC_LINES_INST),
+      .HF_LINES_INST(HF_LINES_INST)
+  ) u_engine (
       .clk_i                (clk_i),
       .rst_ni               (rst_ni),
       .socket_id_i          (socket_id_i),
@@ -926,6 +982,18 @@ module tsy_scb
       .req_valid_i          (engine_lane_valid),
       .req_ready_o          (engine_lane_ready),
       .req_i                (engine_lane_hdr),
+      .tc_ik_req_valid_o    (tc_ik_req_valid),
+      .tc_ik_req_ready_i    (tc_ik_req_ready),
+      .tc_ik_req_o          (tc_ik_req),
+      .tc_ik_rsp_valid_i    (tc_ik_rsp_valid),
+      .tc_ik_rsp_ready_o    (tc_ik_rsp_ready),
+      .tc_ik_rsp_i          (tc_ik_rsp),
+      .hf_ik_req_valid_o    (hf_ik_req_valid),
+      .hf_ik_req_ready_i    (hf_ik_req_ready),
+      .hf_ik_req_o          (hf_ik_req),
+      .hf_ik_rsp_valid_i    (hf_ik_rsp_valid),
+      .hf_ik_rsp_ready_o    (hf_ik_rsp_ready),
+      .hf_ik_rsp_i          (hf_ik_rsp),
       .tc_req_valid_o       (rqe_tc_req_valid),
       .tc_req_ready_i       (rqe_tc_req_ready),
       .tc_req_o             (rqe_tc_req),
@@ -972,13 +1040,13 @@ module tsy_scb
       .action_valid_i       (action_valid),
       .action_ready_o       (action_ready),
       .action_i             (action),
-      .lookup_valid_o       (lookup_valid[PT_LOOKUP_INTAKE0+:NUM_LANES]),
-      .lookup_addr_o        (lookup_addr[PT_LOOKUP_INTAKE0+:NUM_LANES]),
-      .lookup_result_valid_i(lookup_result_valid[PT_LOOKUP_INTAKE0+:NUM_LANES]),
-      .lookup_active_i      (lookup_active[PT_LOOKUP_INTAKE0+:NUM_LANES]),
-      .lookup_socket_i      (lookup_socket[PT_LOOKUP_INTAKE0+:NUM_LANES]),
-      .lookup_slot_i        (lookup_slot[PT_LOOKUP_INTAKE0+:NUM_LANES]),
-      .lookup_write_i       (lookup_write[PT_LOOKUP_INTAKE0+:NUM_LANES]),
+      .lookup_valid_o       (lookup_valid[PT_LOOKUP_INTAKE0+:RQE_SOURCES]),
+      .lookup_addr_o        (lookup_addr[PT_LOOKUP_INTAKE0+:RQE_SOURCES]),
+      .lookup_result_valid_i(lookup_result_valid[PT_LOOKUP_INTAKE0+:RQE_SOURCES]),
+      .lookup_active_i      (lookup_active[PT_LOOKUP_INTAKE0+:RQE_SOURCES]),
+      .lookup_socket_i      (lookup_socket[PT_LOOKUP_INTAKE0+:RQE_SOURCES]),
+      .lookup_slot_i        (lookup_slot[PT_LOOKUP_INTAKE0+:RQE_SOURCES]),
+      .lookup_write_i       (lookup_write[PT_LOOKUP_INTAKE0+:RQE_SOURCES]),
       .yield_valid_o        (yield_valid),
       .yield_ready_i        (yield_ready),
       .yield_o              (yield),

@@ -6,7 +6,10 @@
 
 module tsy_link_agent
   import tsy_pkg::*;
-(
+#(
+    // Local sinks in use per request lane, 1 leaves the second sinks idle
+    parameter int unsigned REQ_SINKS = LANE_SINKS
+) (
     input logic clk_i,
     input logic rst_ni,
 
@@ -39,6 +42,11 @@ module tsy_link_agent
     input  logic     [ NUM_CQ-1:0] dlv_ready_i,
     output tsy_pkt_t [ NUM_CQ-1:0] dlv_pkt_o,
     output logic                   staged_idle_o,
+
+    // Second local sink of each request lane
+    output logic     [NUM_LANES-1:0] dlv_req2_valid_o,
+    input  logic     [NUM_LANES-1:0] dlv_req2_ready_i,
+    output tsy_pkt_t [NUM_LANES-1:0] dlv_req2_pkt_o,
 
     // CXS interfaces, one element per port
     output logic [NUM_PORTS-1:0]                    cxs_tx_valid_o,
@@ -107,24 +115,29 @@ module tsy_link_agent
   // Router
   // ===========================================================================
 
-  tsy_router u_router (
-      .clk_i      (clk_i),
-      .rst_ni     (rst_ni),
-      .socket_id_i(socket_id_i),
-      .port_up_i  (port_up),
-      .rx_valid_i (rx_valid),
-      .rx_pkt_i   (rx_pkt),
-      .rx_pop_o   (rx_pop),
-      .tx_valid_o (tx_valid),
-      .tx_pkt_o   (tx_pkt),
-      .tx_ready_i (tx_ready),
-      .inj_valid_i(inj_valid_i),
-      .inj_ready_o(inj_ready_o),
-      .inj_pkt_i  (inj_pkt_i),
-      .inj_idle_o (inj_idle),
-      .dlv_valid_o(dlv_valid_o),
-      .dlv_ready_i(dlv_ready_i),
-      .dlv_pkt_o  (dlv_pkt_o)
+  tsy_router #(
+      .REQ_SINKS(REQ_SINKS)
+  ) u_router (
+      .clk_i           (clk_i),
+      .rst_ni          (rst_ni),
+      .socket_id_i     (socket_id_i),
+      .port_up_i       (port_up),
+      .rx_valid_i      (rx_valid),
+      .rx_pkt_i        (rx_pkt),
+      .rx_pop_o        (rx_pop),
+      .tx_valid_o      (tx_valid),
+      .tx_pkt_o        (tx_pkt),
+      .tx_ready_i      (tx_ready),
+      .inj_valid_i     (inj_valid_i),
+      .inj_ready_o     (inj_ready_o),
+      .inj_pkt_i       (inj_pkt_i),
+      .inj_idle_o      (inj_idle),
+      .dlv_valid_o     (dlv_valid_o),
+      .dlv_ready_i     (dlv_ready_i),
+      .dlv_pkt_o       (dlv_pkt_o),
+      .dlv_req2_valid_o(dlv_req2_valid_o),
+      .dlv_req2_ready_i(dlv_req2_ready_i),
+      .dlv_req2_pkt_o  (dlv_req2_pkt_o)
   );
 
   // Idle also waits for every packet sent to leave the peer, and for the own

@@ -31,7 +31,7 @@ package tsy_pkg;
   // ===========================================================================
 
   // Request tracker (home proxy)
-  localparam int unsigned TRK_ENTRIES      = 192;
+  localparam int unsigned TRK_ENTRIES      = 208;
   localparam int unsigned TRK_IDX_W        = 8;
   localparam int unsigned TRK_SNOOP_RSV    = 16;
 
@@ -55,13 +55,13 @@ package tsy_pkg;
   // Socket token cache
   localparam int unsigned TC_LINES         = 32768;
   localparam int unsigned TC_WAYS          = 16;
-  localparam int unsigned TC_BANKS         = 8;
+  localparam int unsigned TC_BANKS         = 16;
   localparam int unsigned TC_WAY_LIMIT_RST = 8;
 
   // Home token filter
   localparam int unsigned HF_LINES         = 32768;
   localparam int unsigned HF_WAYS          = 16;
-  localparam int unsigned HF_BANKS         = 4;
+  localparam int unsigned HF_BANKS         = 8;
 
   // Timers
   localparam int unsigned TIMEOUT_W        = 16;

@@ -6,7 +6,10 @@
 
 module tsy_router
   import tsy_pkg::*;
-(
+#(
+  // Local sinks in use per request lane, 1 leaves the second sinks idle
+  parameter int unsigned REQ_SINKS = LANE_SINKS
+) (
   input logic clk_i,
   input logic rst_ni,
 
@@ -34,7 +37,12 @@ module tsy_router
   // Local delivery, one sink per credit queue
   output logic     [NUM_CQ-1:0] dlv_valid_o,
   input  logic     [NUM_CQ-1:0] dlv_ready_i,
-  output tsy_pkt_t [NUM_CQ-1:0] dlv_pkt_o
+  output tsy_pkt_t [NUM_CQ-1:0] dlv_pkt_o,
+
+  // Second local sink of each request lane
+  output logic     [NUM_LANES-1:0] dlv_req2_valid_o,
+  input  logic     [NUM_LANES-1:0] dlv_req2_ready_i,
+  output tsy_pkt_t [NUM_LANES-1:0] dlv_req2_pkt_o
 );
 
   // ===========================================================================
@@ -390,15 +398,58 @@ module tsy_router
   // ===========================================================================
 
   // Each credit queue has its own sink, so a stalled request lane never holds
-  // back another lane or class.
-  logic [NUM_CQ-1:0][NUM_SRC-1:0] sink_grant;
-  logic [NUM_CQ-1:0]              sink_accept;
+  // back another lane or class. A request lane has a second sink, and its two
+  // sinks are independent streams, because requests need no order.
+  logic [NUM_CQ-1:0][NUM_SRC-1:0] sink_taken;
 
-  for (genvar q = 0; q < NUM_CQ; q++) begin : g_sink
+  for (genvar q = 0; q < NUM_LANES; q++) begin : g_lane_sink
+    logic [   NUM_SRC-1:0]            request;
+    logic [LANE_SINKS-1:0]            valid;
+    logic [LANE_SINKS-1:0]            ready;
+    logic [LANE_SINKS-1:0][SRC_W-1:0] select;
+
+    for (genvar s = 0; s < NUM_SRC; s++) begin : g_src
+      assign request[s] = src_pending[s][q][DEST_LOCAL];
+    end
+
+    tsy_router_lane_sink #(
+      .N    (NUM_SRC),
+      .SINKS(REQ_SINKS)
+    ) u_sink (
+      .clk_i    (clk_i),
+      .rst_ni   (rst_ni),
+      .request_i(request),
+      .valid_o  (valid),
+      .ready_i  (ready),
+      .select_o (select),
+      .taken_o  (sink_taken[q])
+    );
+
+    assign ready               = {dlv_req2_ready_i[q], dlv_ready_i[q]};
+    assign dlv_valid_o[q]      = valid[0];
+    assign dlv_pkt_o[q]        = src_pkt[select[0]][q];
+    assign dlv_req2_valid_o[q] = valid[1];
+    assign dlv_req2_pkt_o[q]   = src_pkt[select[1]][q];
+
+    `TSY_ASSERT(a_dlv_held,
+                (dlv_valid_o[q] && !dlv_ready_i[q]) |=> (dlv_valid_o[q] && $stable(dlv_pkt_o[q])),
+                clk_i, rst_ni)
+    `TSY_ASSERT(a_dlv2_held, (dlv_req2_valid_o[q] && !dlv_req2_ready_i[q]) |=> (
+                dlv_req2_valid_o[q] && $stable(dlv_req2_pkt_o[q])), clk_i, rst_ni)
+    `TSY_ASSERT(a_dlv_queue, !dlv_valid_o[q] || cq_of(dlv_pkt_o[q].hdr.cls, dlv_pkt_o[q].hdr.lane
+                ) == tsy_cq_e'(q), clk_i, rst_ni)
+    `TSY_ASSERT(a_dlv2_queue, !dlv_req2_valid_o[q] || cq_of(
+                dlv_req2_pkt_o[q].hdr.cls, dlv_req2_pkt_o[q].hdr.lane) == tsy_cq_e'(q), clk_i,
+                rst_ni)
+  end
+
+  for (genvar q = NUM_LANES; q < NUM_CQ; q++) begin : g_sink
     logic [NUM_SRC-1:0] request;
     logic [NUM_SRC-1:0] arb_grant;
     logic [  SRC_W-1:0] arb_index;
     logic               unused_arb_valid;
+    logic [NUM_SRC-1:0] grant;
+    logic               accept;
     logic hold_d, hold_q;
     logic [SRC_W-1:0] hold_src_d, hold_src_q;
     logic             use_hold;
@@ -414,7 +465,7 @@ module tsy_router
       .clk_i      (clk_i),
       .rst_ni     (rst_ni),
       .req_i      (request),
-      .advance_i  (sink_accept[q]),
+      .advance_i  (accept),
       .gnt_o      (arb_grant),
       .gnt_idx_o  (arb_index),
       .gnt_valid_o(unused_arb_valid)
@@ -425,10 +476,11 @@ module tsy_router
     assign select   = use_hold ? hold_src_q : arb_index;
 
     always_comb begin
-      sink_grant[q]  = use_hold ? NUM_SRC'(1) << hold_src_q : arb_grant;
+      grant          = use_hold ? NUM_SRC'(1) << hold_src_q : arb_grant;
       dlv_valid_o[q] = (request != '0);
       dlv_pkt_o[q]   = src_pkt[select][q];
-      sink_accept[q] = dlv_valid_o[q] && dlv_ready_i[q];
+      accept         = dlv_valid_o[q] && dlv_ready_i[q];
+      sink_taken[q]  = accept ? grant : '0;
       hold_d         = dlv_valid_o[q] && !dlv_ready_i[q];
       hold_src_d     = select;
     end
@@ -448,7 +500,7 @@ module tsy_router
                 clk_i, rst_ni)
     `TSY_ASSERT(a_dlv_queue, !dlv_valid_o[q] || cq_of(dlv_pkt_o[q].hdr.cls, dlv_pkt_o[q].hdr.lane
                 ) == tsy_cq_e'(q), clk_i, rst_ni)
-    `TSY_ASSERT(a_grant_onehot, $onehot0(sink_grant[q]), clk_i, rst_ni)
+    `TSY_ASSERT(a_grant_onehot, $onehot0(grant), clk_i, rst_ni)
   end
 
   // ===========================================================================
@@ -460,7 +512,7 @@ module tsy_router
       for (genvar o = 0; o < NUM_PORTS; o++) begin : g_port
         assign src_accept[s][q][o] = port_accept[o][q] && port_grant[o][q][s];
       end
-      assign src_accept[s][q][DEST_LOCAL] = sink_accept[q] && sink_grant[q][s];
+      assign src_accept[s][q][DEST_LOCAL] = sink_taken[q][s];
 
       `TSY_ASSERT(a_accept_pending, (src_accept[s][q] & ~src_pending[s][q]) == '0, clk_i, rst_ni)
     end

@@ -23,10 +23,13 @@ module tsy_ram_1rw #(
   // Macro tiling
   // ===========================================================================
 
+  // Arrays of up to 128 words take the 128 x 64 macro, which a 128-set tag
+  // bank fills, and deeper ones the 256 x 32 macro
   localparam int unsigned FLOP_LIMIT_BITS = 4096;
-  localparam int unsigned MACRO_DEPTH = 256;
-  localparam int unsigned MACRO_WIDTH = 32;
-  localparam int unsigned MACRO_ADDR_W = 8;
+  localparam bit SHALLOW = (DEPTH <= 128);
+  localparam int unsigned MACRO_DEPTH = SHALLOW ? 128 : 256;
+  localparam int unsigned MACRO_WIDTH = SHALLOW ? 64 : 32;
+  localparam int unsigned MACRO_ADDR_W = SHALLOW ? 7 : 8;
   localparam int unsigned BANKS = (DEPTH + MACRO_DEPTH - 1) / MACRO_DEPTH;
   localparam int unsigned COLUMNS = (WIDTH + MACRO_WIDTH - 1) / MACRO_WIDTH;
   localparam int unsigned BANK_W = (BANKS > 1) ? $clog2(BANKS) : 1;
@@ -76,14 +79,25 @@ module tsy_ram_1rw #(
       assign chip_enable = enable_i && (bank == BANK_W'(b));
 
       for (genvar c = 0; c < COLUMNS; c++) begin : g_column
-        fakeram7_256x32 u_macro (
-            .clk    (clk_i),
-            .ce_in  (chip_enable),
-            .we_in  (write_i),
-            .addr_in(macro_addr),
-            .wd_in  (padded_write_data[c*MACRO_WIDTH+:MACRO_WIDTH]),
-            .rd_out (bank_read_data[b][c*MACRO_WIDTH+:MACRO_WIDTH])
-        );
+        if (SHALLOW) begin : g_shallow
+          fakeram7_128x64 u_macro (
+              .clk    (clk_i),
+              .ce_in  (chip_enable),
+              .we_in  (write_i),
+              .addr_in(macro_addr),
+              .wd_in  (padded_write_data[c*MACRO_WIDTH+:MACRO_WIDTH]),
+              .rd_out (bank_read_data[b][c*MACRO_WIDTH+:MACRO_WIDTH])
+          );
+        end else begin : g_deep
+          fakeram7_256x32 u_macro (
+              .clk    (clk_i),
+              .ce_in  (chip_enable),
+              .we_in  (write_i),
+              .addr_in(macro_addr),
+              .wd_in  (padded_write_data[c*MACRO_WIDTH+:MACRO_WIDTH]),
+              .rd_out (bank_read_data[b][c*MACRO_WIDTH+:MACRO_WIDTH])
+          );
+        end
       end
     end
 

@@ -188,6 +188,13 @@ module cxs_monitor
         if (parser.role_hdr[i] && sb != null) begin
           sb.saw_on_link(link_i, parser.owner[i]);
         end
+        if (parser.role_hdr[i]) begin
+          if (parser.owner[i].cls == CLS_LINK) begin
+            link_control[link_i]++;
+          end else if (parser.owner[i].cls < NUM_CLS) begin
+            link_class[link_i][parser.owner[i].cls]++;
+          end
+        end
       end
       parser.done_q.delete();
       link_flits[link_i]++;

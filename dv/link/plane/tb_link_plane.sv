@@ -16,6 +16,8 @@ module tb_link_plane;
   localparam int unsigned PACKING_GOAL   = 56;
   localparam int unsigned COUNTER_SETTLE = 200;
   localparam int unsigned IDLE_SETTLE    = 400;
+  localparam int unsigned READ_COUNT_W   = 40;
+  localparam real         LINK_RATE_GOAL = 0.78;
 
   // ===========================================================================
   // Clock, reset and agent control
@@ -49,7 +51,13 @@ module tb_link_plane;
   logic [NUM_CQ-1:0]                dlv_valid       [NUM_SOCKETS];
   logic [NUM_CQ-1:0]                dlv_ready       [NUM_SOCKETS];
   tsy_pkt_t [NUM_CQ-1:0]            dlv_pkt         [NUM_SOCKETS];
+  logic [NUM_LANES-1:0]             dlv2_valid      [NUM_SOCKETS];
+  logic [NUM_LANES-1:0]             dlv2_ready      [NUM_SOCKETS];
+  tsy_pkt_t [NUM_LANES-1:0]         dlv2_pkt        [NUM_SOCKETS];
   logic                             staged_idle     [NUM_SOCKETS];
+
+  // Header reads of each receive buffer since its reset, probed inside the agent
+  logic [NUM_PORTS-1:0][READ_COUNT_W-1:0] hdr_reads  [NUM_SOCKETS];
 
   // ===========================================================================
   // CXS pins, per socket and port
@@ -113,6 +121,7 @@ module tb_link_plane;
   int unsigned     link_count   = NUM_LINKS;
   int unsigned     class_count  = NUM_CLS;
   int unsigned     queue_count  = NUM_CQ;
+  int unsigned     lane_count   = NUM_LANES;
 
   int unsigned     seed;
   string           test_name;
@@ -150,6 +159,9 @@ module tb_link_plane;
       .dlv_valid_o           (dlv_valid[s]),
       .dlv_ready_i           (dlv_ready[s]),
       .dlv_pkt_o             (dlv_pkt[s]),
+      .dlv_req2_valid_o      (dlv2_valid[s]),
+      .dlv_req2_ready_i      (dlv2_ready[s]),
+      .dlv_req2_pkt_o        (dlv2_pkt[s]),
       .staged_idle_o         (staged_idle[s]),
       .cxs_tx_valid_o        (tx_valid[s]),
       .cxs_tx_validchk_o     (tx_validchk[s]),
@@ -183,6 +195,10 @@ module tb_link_plane;
       .cxs_rx_deacthint_o    (rx_deacthint[s])
     );
 
+    for (genvar p = 0; p < NUM_PORTS; p++) begin : g_probe
+      assign hdr_reads[s][p] = u_agent.g_port[p].u_rx_buffer.hdr_read_count_q;
+    end
+
     // Local ports follow the valid and ready rules
     for (genvar c = 0; c < NUM_CQ; c++) begin : g_queue
       logic     valid;
@@ -211,8 +227,34 @@ module tb_link_plane;
         else fail($sformatf("socket %0d: delivery %0d dropped or changed before it was taken", s, c));
     end
 
+    // Second sinks of the request lanes
+    for (genvar q = 0; q < NUM_LANES; q++) begin : g_lane
+      logic     valid;
+      logic     ready;
+      tsy_pkt_t pkt;
+      logic     held_q;
+      tsy_pkt_t held_pkt_q;
+
+      assign valid = dlv2_valid[s][q];
+      assign ready = dlv2_ready[s][q];
+      assign pkt   = dlv2_pkt[s][q];
+
+      always @(posedge clk or negedge rst_n[s]) begin
+        if (!rst_n[s]) begin
+          held_q <= 1'b0;
+        end else begin
+          held_q     <= valid && !ready;
+          held_pkt_q <= pkt;
+        end
+      end
+
+      a_dlv2_hold: assert property (@(posedge clk) disable iff (!rst_n[s])
+        held_q |-> valid && pkt === held_pkt_q)
+        else fail($sformatf("socket %0d: second delivery %0d dropped or changed before it was taken", s, q));
+    end
+
     a_quiet_in_reset: assert property (@(posedge clk)
-      !rst_n[s] |-> inj_ready[s] == '0 && dlv_valid[s] == '0)
+      !rst_n[s] |-> inj_ready[s] == '0 && dlv_valid[s] == '0 && dlv2_valid[s] == '0)
       else fail($sformatf("socket %0d: ready or valid high in reset", s));
   end
 
@@ -337,6 +379,24 @@ module tb_link_plane;
         end
         dlv_ready[s][c] <= chance(ready_percent[s][c]);
       end
+      for (int q = 0; q < lane_count; q++) begin
+        if (rst_n[s] === 1'b1 && dlv2_valid[s][q] === 1'b1 && dlv2_ready[s][q]) begin
+          sb.delivered(s, q, dlv2_pkt[s][q]);
+        end
+        dlv2_ready[s][q] <= chance(ready_percent[s][q]);
+      end
+    end
+  end
+
+  // Cycles in which the watched link sent a flit
+  bit              watching;
+  int unsigned     watch_socket;
+  int unsigned     watch_port;
+  longint unsigned watch_cycles[$];
+
+  always @(posedge clk) begin
+    if (watching && tx_valid[watch_socket][watch_port] === 1'b1) begin
+      watch_cycles.push_back(cycle);
     end
   end
 
@@ -689,6 +749,39 @@ module tb_link_plane;
     end
   endtask
 
+  // A receive buffer reads each stored header once, however many copies
+  // leave, so with no fault or reset its reads equal the packets that
+  // crossed the link into it. Link-control packets are consumed unread.
+  task automatic check_header_reads();
+    int unsigned     sink;
+    int unsigned     port;
+    longint unsigned packets;
+    longint unsigned reads;
+    longint unsigned all_packets;
+    longint unsigned all_reads;
+    all_packets = 0;
+    all_reads   = 0;
+    for (int k = 0; k < link_count; k++) begin
+      sink    = link_sink(k);
+      port    = link_port(k);
+      packets = 0;
+      for (int c = 0; c < class_count; c++) begin
+        packets += link_class[k][c];
+      end
+      reads = longint'(hdr_reads[sink][port]);
+      all_packets += packets;
+      all_reads   += reads;
+      if (reads != packets) begin
+        fail($sformatf("socket %0d port %0d: %0d header reads for %0d packets received",
+                       sink, port, reads, packets));
+      end else begin
+        passed_check();
+      end
+    end
+    $display("header reads: %0d for %0d packets on %0d links, %0.3f a link a cycle",
+             all_reads, all_packets, link_count, real'(all_reads) / (real'(link_count) * cycle));
+  endtask
+
   // ===========================================================================
   // Tests
   // ===========================================================================
@@ -725,6 +818,10 @@ module tb_link_plane;
     check_stats = 1'b1;
   endtask
 
+  function automatic bit link_layer_mode();
+    return $test$plusargs("link_layer");
+  endfunction
+
   task automatic test_perf();
     int unsigned     packets;
     longint unsigned flits_before;
@@ -738,6 +835,9 @@ module tb_link_plane;
     int unsigned     second;
     longint          latency;
     longint          best;
+    int unsigned     low;
+    int unsigned     high;
+    real             rate;
 
     if (!$value$plusargs("packets=%d", packets)) begin
       packets = 400;
@@ -753,10 +853,35 @@ module tb_link_plane;
     flits_before = link_flits[first];
     bytes_before = link_bytes[first];
     set_inject(100);
+    watch_socket = 0;
+    watch_port   = 0;
+    watch_cycles.delete();
+    watching     = 1'b1;
     for (int unsigned i = 0; i < packets; i++) begin
       queue_packet(0, sb.make_packet(0, (rand32() % 2) ? CLS_RSP : CLS_WB, i[0], 1));
     end
     drain(40 * packets + 20000, "stream");
+    watching = 1'b0;
+
+    // Flit rate over the middle of the stream, clear of its start and of the
+    // credit returns after it. Only the link-layer mode can reach the goal,
+    // because otherwise the 15 CXS credits cross the hop both ways.
+    low  = watch_cycles.size() / 10;
+    high = watch_cycles.size() * 9 / 10;
+    if (high <= low + 1) begin
+      fail($sformatf("stream: %0d flits, too few to measure a rate", watch_cycles.size()));
+    end else begin
+      rate = real'(high - low) / real'(watch_cycles[high] - watch_cycles[low]);
+      $display("stream rate: %0.2f flits a cycle (goal %0.2f with +link_layer, link layer %s)",
+               rate, LINK_RATE_GOAL, link_layer_mode() ? "on" : "off");
+      if (!link_layer_mode()) begin
+        $display("stream rate not checked: the goal holds only with +link_layer");
+      end else if (rate < LINK_RATE_GOAL) begin
+        fail($sformatf("stream rate %0.2f flits a cycle, below %0.2f", rate, LINK_RATE_GOAL));
+      end else begin
+        passed_check();
+      end
+    end
     flits = link_flits[first] - flits_before;
     bytes = link_bytes[first] - bytes_before;
     efficiency = (flits == 0) ? 0.0 : real'(bytes) / real'(flits);
@@ -1316,6 +1441,9 @@ module tb_link_plane;
     cycle          = 0;
     check_stats    = 1'b0;
     excused_report = 0;
+    watching       = 1'b0;
+    watch_socket   = 0;
+    watch_port     = 0;
 
     // Reset falls after time zero so that every asynchronous reset sees an edge
     rst_n           = '1;
@@ -1331,6 +1459,7 @@ module tb_link_plane;
       inj_valid[s]       = '0;
       inj_pkt[s]         = '0;
       dlv_ready[s]       = '0;
+      dlv2_ready[s]      = '0;
       inject_percent[s]  = 100;
       inject_hold[s]     = 1'b0;
       for (int c = 0; c < queue_count; c++) begin
@@ -1380,6 +1509,7 @@ module tb_link_plane;
     check_links_running();
     if (check_stats) begin
       check_counters();
+      check_header_reads();
     end
     excused_missing = sb.final_check();
     $display("%s: %0d packets injected, %0d deliveries (req %0d per %0d rsp %0d wb %0d), %0d excused and lost, %0d cycles",

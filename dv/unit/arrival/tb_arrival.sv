@@ -212,6 +212,14 @@ module tb_arrival;
       .idle_o                   (idle)
   );
 
+  // The engine's banked intake ports stay idle
+  logic        [TC_BANKS-1:0] unused_tc_ik_req_ready;
+  logic        [TC_BANKS-1:0] unused_tc_ik_rsp_valid;
+  tsy_tc_rsp_t [TC_BANKS-1:0] unused_tc_ik_rsp;
+  logic        [HF_BANKS-1:0] unused_hf_ik_req_ready;
+  logic        [HF_BANKS-1:0] unused_hf_ik_rsp_valid;
+  tsy_hf_rsp_t [HF_BANKS-1:0] unused_hf_ik_rsp;
+
   tsy_tcache #(
       .LINES(TB_LINES)
   ) u_tcache (
@@ -225,6 +233,12 @@ module tb_arrival;
       .rsp_valid_o(tc_rsp_valid),
       .rsp_ready_i(tc_rsp_ready),
       .rsp_o      (tc_rsp),
+      .tc_ik_req_valid_i('0),
+      .tc_ik_req_ready_o(unused_tc_ik_req_ready),
+      .tc_ik_req_i('0),
+      .tc_ik_rsp_valid_o(unused_tc_ik_rsp_valid),
+      .tc_ik_rsp_ready_i('1),
+      .tc_ik_rsp_o(unused_tc_ik_rsp),
       .err_o      (tc_err)
   );
 
@@ -240,6 +254,12 @@ module tb_arrival;
       .rsp_valid_o(hf_rsp_valid),
       .rsp_ready_i(hf_rsp_ready),
       .rsp_o      (hf_rsp),
+      .hf_ik_req_valid_i('0),
+      .hf_ik_req_ready_o(unused_hf_ik_req_ready),
+      .hf_ik_req_i('0),
+      .hf_ik_rsp_valid_o(unused_hf_ik_rsp_valid),
+      .hf_ik_rsp_ready_i('1),
+      .hf_ik_rsp_o(unused_hf_ik_rsp),
       .err_o      (hf_err)
   );
 
@@ -293,6 +313,8 @@ module tb_arrival;
   int                 ack_min;
   int                 ack_max;
   bit                 hold_acks;
+  int                 filter_ops;
+  int                 filter_returns;
   int                 kick_ready_pct;
   bit                 hold_kicks;
 
@@ -382,6 +404,16 @@ module tb_arrival;
   // ===========================================================================
   // Stream models, all on the rising edge
   // ===========================================================================
+
+  // Home filter operations of the unit
+  always @(posedge clk) begin
+    if (rst_n && dut_hf_req_valid && hf_req_ready[HF_PORT_ARRIVAL]) begin
+      filter_ops <= filter_ops + 1;
+      if (dut_hf_req.op == TOP_RETURN) begin
+        filter_returns <= filter_returns + 1;
+      end
+    end
+  end
 
   always @(posedge clk) begin
     cycle <= cycle + 1;
@@ -755,6 +787,8 @@ module tb_arrival;
     tsy_hf_rsp_t              hf_answer;
     tsy_pkt_t                 pkt;
     int                       waited;
+    int                       ops_before;
+    int                       returns_before;
 
     remote_free    = random_line(1'b0);
     remote_tracked = random_line(1'b0);
@@ -805,11 +839,24 @@ module tb_arrival;
     seen_tokens.delete();
     hf_expect(local_tracked, TRS_OK, NUM_TOKENS, 1'b1, 1'b0);
 
-    // Sink: clean tokens, then the owner with dirty data
+    // Sink: clean tokens in one return, then the owner with dirty data
     hf_home_count(local_sink, 5, 1'b0, 1'b0, 4);
+    ops_before = filter_ops;
+    returns_before = filter_returns;
     wb_queue.push_back(arrival_pkt(CLS_WB, local_sink, 2, 1'b0, 1'b0, '0));
     wait_until_idle("sink, clean");
+    check(filter_ops - ops_before == 1 && filter_returns - returns_before == 1, $sformatf(
+          "clean tokens took %0d home filter operations, %0d returns", filter_ops - ops_before,
+          filter_returns - returns_before));
     hf_expect(local_sink, TRS_OK, 7, 1'b0, 1'b0);
+
+    // The last token home without data frees the way in the same return
+    ops_before = filter_ops;
+    wb_queue.push_back(arrival_pkt(CLS_WB, local_sink, 1, 1'b0, 1'b0, '0));
+    wait_until_idle("sink, last token");
+    check(filter_ops - ops_before == 1, "last clean token took more than one operation");
+    hf_expect(local_sink, TRS_MISS, 0, 1'b0, 1'b0);
+    hf_home_count(local_sink, 7, 1'b0, 1'b0, 4);
     hold_acks = 1'b1;
     data      = random_data();
     wb_queue.push_back(arrival_pkt(CLS_WB, local_sink, 1, 1'b1, 1'b1, data));

@@ -7,6 +7,7 @@ rtl/coh/ptable/tsy_ptable_pkg.sv
 rtl/coh/common/tsy_coh_pkg.sv
 rtl/coh/engine/tsy_req_engine_pkg.sv
 rtl/coh/engine/tsy_req_engine_pick.sv
+rtl/coh/engine/tsy_req_engine_queue.sv
 rtl/coh/engine/tsy_req_engine_intake.sv
 rtl/coh/engine/tsy_req_engine_entry.sv
 rtl/coh/engine/tsy_req_engine_entries.sv

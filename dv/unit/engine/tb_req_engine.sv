@@ -11,6 +11,7 @@ module tb_req_engine;
   import tsy_hfilter_pkg::*;
   import tsy_ptable_pkg::*;
   import tsy_coh_pkg::*;
+  import tsy_req_engine_pkg::*;
 
   // ===========================================================================
   // Settings
@@ -21,8 +22,18 @@ module tb_req_engine;
   localparam logic [SOCKET_W-1:0] SOCKET = 3'd2;
   // Home socket in PA[14:12], line address bits [8:6]
   localparam logic [HOME_LSB_BITS-1:0] HOME_LSB = 6'd12;
+  // Array ports of the other owners; the testbench sets up lines on the
+  // miss and home ports
+  localparam int unsigned TB_TC_ARRIVAL = TC_PORT_ARRIVAL;
   localparam int unsigned TB_TC_PORT = TC_PORT_MISS;
+  localparam int unsigned TB_TC_COPIES = TC_PORT_COPIES;
+  localparam int unsigned TB_TC_ENGINE = TC_PORT_ENGINE;
+  localparam int unsigned TB_TC_FORWARD = TC_PORT_FORWARD;
+  localparam int unsigned TB_TC_PORTS = TC_NUM_REQ;
+  localparam int unsigned TB_HF_ARRIVAL = HF_PORT_ARRIVAL;
   localparam int unsigned TB_HF_PORT = HF_PORT_HOME;
+  localparam int unsigned TB_HF_ENGINE = HF_PORT_ENGINE;
+  localparam int unsigned TB_HF_PORTS = HF_NUM_REQ;
   localparam int unsigned TRACKER = 5;
   localparam int unsigned BACKLOG = 512;
 
@@ -90,26 +101,39 @@ module tb_req_engine;
 
   logic               [ TIMEOUT_W-1:0]                req_timeout;
 
-  logic               [ NUM_LANES-1:0]                req_valid;
-  logic               [ NUM_LANES-1:0]                req_ready;
-  tsy_hdr_t           [ NUM_LANES-1:0]                req;
+  logic               [RQE_SOURCES-1:0][LANE_SINKS-1:0] req_valid;
+  logic               [RQE_SOURCES-1:0][LANE_SINKS-1:0] req_ready;
+  tsy_hdr_t           [ NUM_LANES-1:0][LANE_SINKS-1:0] req;
 
-  logic               [TC_NUM_REQ-1:0]                tc_req_valid;
-  logic               [TC_NUM_REQ-1:0]                tc_req_ready;
-  tsy_tc_req_t        [TC_NUM_REQ-1:0]                tc_req;
-  logic               [TC_NUM_REQ-1:0]                tc_rsp_valid;
-  logic               [TC_NUM_REQ-1:0]                tc_rsp_ready;
-  tsy_tc_rsp_t        [TC_NUM_REQ-1:0]                tc_rsp;
+  logic               [TB_TC_PORTS-1:0]                tc_req_valid;
+  logic               [TB_TC_PORTS-1:0]                tc_req_ready;
+  tsy_tc_req_t        [TB_TC_PORTS-1:0]                tc_req;
+  logic               [TB_TC_PORTS-1:0]                tc_rsp_valid;
+  logic               [TB_TC_PORTS-1:0]                tc_rsp_ready;
+  tsy_tc_rsp_t        [TB_TC_PORTS-1:0]                tc_rsp;
   logic                                               tc_ready;
   tsy_tag_err_t                                       tc_err;
 
-  logic               [HF_NUM_REQ-1:0]                hf_req_valid;
-  logic               [HF_NUM_REQ-1:0]                hf_req_ready;
-  tsy_hf_req_t        [HF_NUM_REQ-1:0]                hf_req;
-  logic               [HF_NUM_REQ-1:0]                hf_rsp_valid;
-  logic               [HF_NUM_REQ-1:0]                hf_rsp_ready;
-  tsy_hf_rsp_t        [HF_NUM_REQ-1:0]                hf_rsp;
+  logic               [TB_HF_PORTS-1:0]                hf_req_valid;
+  logic               [TB_HF_PORTS-1:0]                hf_req_ready;
+  tsy_hf_req_t        [TB_HF_PORTS-1:0]                hf_req;
+  logic               [TB_HF_PORTS-1:0]                hf_rsp_valid;
+  logic               [TB_HF_PORTS-1:0]                hf_rsp_ready;
+  tsy_hf_rsp_t        [TB_HF_PORTS-1:0]                hf_rsp;
   logic                                               hf_ready;
+
+  logic               [  TC_BANKS-1:0]                tc_ik_req_valid;
+  logic               [  TC_BANKS-1:0]                tc_ik_req_ready;
+  tsy_tc_req_t        [  TC_BANKS-1:0]                tc_ik_req;
+  logic               [  TC_BANKS-1:0]                tc_ik_rsp_valid;
+  logic               [  TC_BANKS-1:0]                tc_ik_rsp_ready;
+  tsy_tc_rsp_t        [  TC_BANKS-1:0]                tc_ik_rsp;
+  logic               [  HF_BANKS-1:0]                hf_ik_req_valid;
+  logic               [  HF_BANKS-1:0]                hf_ik_req_ready;
+  tsy_hf_req_t        [  HF_BANKS-1:0]                hf_ik_req;
+  logic               [  HF_BANKS-1:0]                hf_ik_rsp_valid;
+  logic               [  HF_BANKS-1:0]                hf_ik_rsp_ready;
+  tsy_hf_rsp_t        [  HF_BANKS-1:0]                hf_ik_rsp;
   tsy_tag_err_t                                       hf_err;
 
   logic                                               mesh_req_valid;
@@ -146,13 +170,13 @@ module tb_req_engine;
   logic                                               action_valid;
   logic                                               action_ready;
   tsy_ptable_action_t                                 action;
-  logic               [ NUM_LANES-1:0]                lookup_valid;
-  logic               [ NUM_LANES-1:0][LINE_ADDR_W-1:0] lookup_addr;
-  logic               [ NUM_LANES-1:0]                lookup_result_valid;
-  logic               [ NUM_LANES-1:0]                lookup_active;
-  logic               [ NUM_LANES-1:0][   SOCKET_W-1:0] lookup_socket;
-  logic               [ NUM_LANES-1:0][    PSLOT_W-1:0] lookup_slot;
-  logic               [ NUM_LANES-1:0]                lookup_write;
+  logic               [RQE_SOURCES-1:0]                lookup_valid;
+  logic               [RQE_SOURCES-1:0][LINE_ADDR_W-1:0] lookup_addr;
+  logic               [RQE_SOURCES-1:0]                lookup_result_valid;
+  logic               [RQE_SOURCES-1:0]                lookup_active;
+  logic               [RQE_SOURCES-1:0][   SOCKET_W-1:0] lookup_socket;
+  logic               [RQE_SOURCES-1:0][    PSLOT_W-1:0] lookup_slot;
+  logic               [RQE_SOURCES-1:0]                lookup_write;
   logic                                               yield_valid;
   logic                                               yield_ready;
   tsy_trk_yield_t                                     yield;
@@ -165,23 +189,36 @@ module tb_req_engine;
   logic                                               tb_hf_valid;
   tsy_hf_req_t                                        tb_hf_req;
 
-  assign tc_req_valid[TC_PORT_ARRIVAL] = 1'b0;
-  assign tc_req[TC_PORT_ARRIVAL]       = '0;
-  assign tc_req_valid[TC_PORT_COPIES]  = 1'b0;
-  assign tc_req[TC_PORT_COPIES]        = '0;
+  // The former intake ports stay unused
+  for (genvar p = 0; p < NUM_LANES; p++) begin : g_unused_intake
+    assign tc_req_valid[TC_PORT_INTAKE0+p] = 1'b0;
+    assign tc_req[TC_PORT_INTAKE0+p]       = '0;
+    assign tc_rsp_ready[TC_PORT_INTAKE0+p] = 1'b1;
+  end
+  assign hf_req_valid[HF_PORT_INTAKE] = 1'b0;
+  assign hf_req[HF_PORT_INTAKE]       = '0;
+  assign hf_rsp_ready[HF_PORT_INTAKE] = 1'b1;
+
+  assign tc_req_valid[TB_TC_ARRIVAL] = 1'b0;
+  assign tc_req[TB_TC_ARRIVAL]       = '0;
+  assign tc_req_valid[TB_TC_COPIES]  = 1'b0;
+  assign tc_req[TB_TC_COPIES]        = '0;
   assign tc_req_valid[TB_TC_PORT]      = tb_tc_valid;
   assign tc_req[TB_TC_PORT]            = tb_tc_req;
-  assign tc_rsp_ready[TC_PORT_ARRIVAL] = 1'b1;
-  assign tc_rsp_ready[TC_PORT_COPIES]  = 1'b1;
+  assign tc_rsp_ready[TB_TC_ARRIVAL] = 1'b1;
+  assign tc_rsp_ready[TB_TC_COPIES]  = 1'b1;
   assign tc_rsp_ready[TB_TC_PORT]      = 1'b1;
-  assign hf_req_valid[HF_PORT_ARRIVAL] = 1'b0;
-  assign hf_req[HF_PORT_ARRIVAL]       = '0;
+  assign hf_req_valid[TB_HF_ARRIVAL] = 1'b0;
+  assign hf_req[TB_HF_ARRIVAL]       = '0;
   assign hf_req_valid[TB_HF_PORT]      = tb_hf_valid;
   assign hf_req[TB_HF_PORT]            = tb_hf_req;
-  assign hf_rsp_ready[HF_PORT_ARRIVAL] = 1'b1;
+  assign hf_rsp_ready[TB_HF_ARRIVAL] = 1'b1;
   assign hf_rsp_ready[TB_HF_PORT]      = 1'b1;
 
-  tsy_req_engine u_dut (
+  tsy_req_engine #(
+      .TC_LINES_INST(LINES),
+      .HF_LINES_INST(LINES)
+  ) u_dut (
       .clk_i(clk),
       .rst_ni(rst_n),
       .socket_id_i(SOCKET),
@@ -190,26 +227,30 @@ module tb_req_engine;
       .req_valid_i(req_valid),
       .req_ready_o(req_ready),
       .req_i(req),
-      .tc_req_valid_o({
-        tc_req_valid[TC_PORT_FORWARD], tc_req_valid[TC_PORT_ENGINE], tc_req_valid[2:0]
-      }),
-      .tc_req_ready_i({
-        tc_req_ready[TC_PORT_FORWARD], tc_req_ready[TC_PORT_ENGINE], tc_req_ready[2:0]
-      }),
-      .tc_req_o({tc_req[TC_PORT_FORWARD], tc_req[TC_PORT_ENGINE], tc_req[2:0]}),
-      .tc_rsp_valid_i({
-        tc_rsp_valid[TC_PORT_FORWARD], tc_rsp_valid[TC_PORT_ENGINE], tc_rsp_valid[2:0]
-      }),
-      .tc_rsp_ready_o({
-        tc_rsp_ready[TC_PORT_FORWARD], tc_rsp_ready[TC_PORT_ENGINE], tc_rsp_ready[2:0]
-      }),
-      .tc_rsp_i({tc_rsp[TC_PORT_FORWARD], tc_rsp[TC_PORT_ENGINE], tc_rsp[2:0]}),
-      .hf_req_valid_o({hf_req_valid[HF_PORT_ENGINE], hf_req_valid[HF_PORT_INTAKE]}),
-      .hf_req_ready_i({hf_req_ready[HF_PORT_ENGINE], hf_req_ready[HF_PORT_INTAKE]}),
-      .hf_req_o({hf_req[HF_PORT_ENGINE], hf_req[HF_PORT_INTAKE]}),
-      .hf_rsp_valid_i({hf_rsp_valid[HF_PORT_ENGINE], hf_rsp_valid[HF_PORT_INTAKE]}),
-      .hf_rsp_ready_o({hf_rsp_ready[HF_PORT_ENGINE], hf_rsp_ready[HF_PORT_INTAKE]}),
-      .hf_rsp_i({hf_rsp[HF_PORT_ENGINE], hf_rsp[HF_PORT_INTAKE]}),
+      .tc_ik_req_valid_o(tc_ik_req_valid),
+      .tc_ik_req_ready_i(tc_ik_req_ready),
+      .tc_ik_req_o(tc_ik_req),
+      .tc_ik_rsp_valid_i(tc_ik_rsp_valid),
+      .tc_ik_rsp_ready_o(tc_ik_rsp_ready),
+      .tc_ik_rsp_i(tc_ik_rsp),
+      .hf_ik_req_valid_o(hf_ik_req_valid),
+      .hf_ik_req_ready_i(hf_ik_req_ready),
+      .hf_ik_req_o(hf_ik_req),
+      .hf_ik_rsp_valid_i(hf_ik_rsp_valid),
+      .hf_ik_rsp_ready_o(hf_ik_rsp_ready),
+      .hf_ik_rsp_i(hf_ik_rsp),
+      .tc_req_valid_o({tc_req_valid[TB_TC_FORWARD], tc_req_valid[TB_TC_ENGINE]}),
+      .tc_req_ready_i({tc_req_ready[TB_TC_FORWARD], tc_req_ready[TB_TC_ENGINE]}),
+      .tc_req_o({tc_req[TB_TC_FORWARD], tc_req[TB_TC_ENGINE]}),
+      .tc_rsp_valid_i({tc_rsp_valid[TB_TC_FORWARD], tc_rsp_valid[TB_TC_ENGINE]}),
+      .tc_rsp_ready_o({tc_rsp_ready[TB_TC_FORWARD], tc_rsp_ready[TB_TC_ENGINE]}),
+      .tc_rsp_i({tc_rsp[TB_TC_FORWARD], tc_rsp[TB_TC_ENGINE]}),
+      .hf_req_valid_o(hf_req_valid[TB_HF_ENGINE]),
+      .hf_req_ready_i(hf_req_ready[TB_HF_ENGINE]),
+      .hf_req_o(hf_req[TB_HF_ENGINE]),
+      .hf_rsp_valid_i(hf_rsp_valid[TB_HF_ENGINE]),
+      .hf_rsp_ready_o(hf_rsp_ready[TB_HF_ENGINE]),
+      .hf_rsp_i(hf_rsp[TB_HF_ENGINE]),
       .mesh_req_valid_o(mesh_req_valid),
       .mesh_req_ready_i(mesh_req_ready),
       .mesh_req_o(mesh_req),
@@ -270,6 +311,12 @@ module tb_req_engine;
       .rsp_valid_o(tc_rsp_valid),
       .rsp_ready_i(tc_rsp_ready),
       .rsp_o      (tc_rsp),
+      .tc_ik_req_valid_i(tc_ik_req_valid),
+      .tc_ik_req_ready_o(tc_ik_req_ready),
+      .tc_ik_req_i(tc_ik_req),
+      .tc_ik_rsp_valid_o(tc_ik_rsp_valid),
+      .tc_ik_rsp_ready_i(tc_ik_rsp_ready),
+      .tc_ik_rsp_o(tc_ik_rsp),
       .err_o      (tc_err)
   );
 
@@ -285,6 +332,12 @@ module tb_req_engine;
       .rsp_valid_o(hf_rsp_valid),
       .rsp_ready_i(hf_rsp_ready),
       .rsp_o      (hf_rsp),
+      .hf_ik_req_valid_i(hf_ik_req_valid),
+      .hf_ik_req_ready_o(hf_ik_req_ready),
+      .hf_ik_req_i(hf_ik_req),
+      .hf_ik_rsp_valid_o(hf_ik_rsp_valid),
+      .hf_ik_rsp_ready_i(hf_ik_rsp_ready),
+      .hf_ik_rsp_o(hf_ik_rsp),
       .err_o      (hf_err)
   );
 
@@ -301,10 +354,17 @@ module tb_req_engine;
   line_model_t                     lines            [     addr_t];
   request_t                        requests         [int];
   int                              answered_packets;
+  int                              accepted;
+  int                              hf_acquires;
+  int                              hf_writes;
+  int                              hf_releases;
+  int                              release_cycle    [RQE_ENTRIES];
+  int                              released_entries;
+  int                              longest_hold;
   int                              done_pulses;
 
   // Stream queues driven by the cycle process
-  tsy_hdr_t                        lane_q           [  NUM_LANES] [$];
+  tsy_hdr_t                        source_q         [RQE_SOURCES] [$];
   tsy_tc_req_t                     tb_tc_q          [          $];
   tsy_tc_rsp_t                     tb_tc_rsp_q      [          $];
   tsy_hf_req_t                     tb_hf_q          [          $];
@@ -334,6 +394,7 @@ module tb_req_engine;
   int                              read_cycle;
   int                              write_lines      [     addr_t];
   bit                              hold_reads;
+  bit                              hold_inject;
   int                              ready_percent;
   int                              delay_max;
 
@@ -366,9 +427,9 @@ module tb_req_engine;
   // ===========================================================================
 
   task automatic drive_inputs();
-    for (int lane = 0; lane < NUM_LANES; lane++) begin
-      req_valid[lane] = (lane_q[lane].size() > 0);
-      req[lane]       = (lane_q[lane].size() > 0) ? lane_q[lane][0] : '0;
+    for (int s = 0; s < RQE_SOURCES; s++) begin
+      req_valid[s/LANE_SINKS][s%LANE_SINKS] = (source_q[s].size() > 0);
+      req[s/LANE_SINKS][s%LANE_SINKS]       = (source_q[s].size() > 0) ? source_q[s][0] : '0;
     end
 
     tb_tc_valid        = (tb_tc_q.size() > 0);
@@ -380,7 +441,7 @@ module tb_req_engine;
     ack_ready          = chance(ready_percent);
     write_data_ready   = chance(ready_percent);
     snoop_ready        = chance(ready_percent);
-    inject_ready       = chance(ready_percent);
+    inject_ready       = chance(ready_percent) && !hold_inject;
 
     read_data_valid    = (read_q.size() > 0) && (read_q[0].time_due <= cycle) && !hold_reads;
     read_data          = (read_q.size() > 0) ? read_q[0].data : '0;
@@ -434,9 +495,10 @@ module tb_req_engine;
 
   task automatic sample_transfers();
     // Requests
-    for (int lane = 0; lane < NUM_LANES; lane++) begin
-      if (req_valid[lane] && req_ready[lane]) begin
-        void'(lane_q[lane].pop_front());
+    for (int s = 0; s < RQE_SOURCES; s++) begin
+      if (req_valid[s/LANE_SINKS][s%LANE_SINKS] && req_ready[s/LANE_SINKS][s%LANE_SINKS]) begin
+        void'(source_q[s].pop_front());
+        accepted++;
         accept_cycle = cycle;
       end
     end
@@ -478,12 +540,40 @@ module tb_req_engine;
     if (cancel_valid && cancel_ready) void'(cancel_q.pop_front());
     if (action_valid && action_ready) void'(action_q.pop_front());
     if (yield_valid && yield_ready) yields.push_back(yield);
-    for (int lane = 0; lane < NUM_LANES; lane++) begin
-      if (lookup_valid[lane]) begin
-        lookup_q.push_back('{time_due: cycle + 3, lane: lane, addr: lookup_addr[lane]});
+    for (int s = 0; s < RQE_SOURCES; s++) begin
+      if (lookup_valid[s]) begin
+        lookup_q.push_back('{time_due: cycle + 3, lane: s, addr: lookup_addr[s]});
       end
     end
     if (done_valid) done_pulses++;
+
+    // Home filter operations of the engine
+    for (int b = 0; b < HF_BANKS; b++) begin
+      if (hf_ik_req_valid[b] && hf_ik_req_ready[b]) hf_acquires++;
+    end
+    if (hf_req_valid[TB_HF_ENGINE] && hf_req_ready[TB_HF_ENGINE]) begin
+      unique case (hf_req[TB_HF_ENGINE].op)
+        TOP_ACQUIRE: hf_acquires++;
+        TOP_WRITE:   hf_writes++;
+        TOP_RELEASE: hf_releases++;
+        default:     fail("lookup on the engine's home filter port");
+      endcase
+    end
+
+    // Cycles from a transient entry's release of a local line to its done
+    // pulse, which frees it
+    if (hf_req_valid[TB_HF_ENGINE] && hf_req_ready[TB_HF_ENGINE]
+        && (hf_req[TB_HF_ENGINE].op == TOP_RELEASE)
+        && !u_dut.entry[hf_req[TB_HF_ENGINE].agent.index[RQE_IDX_W-1:0]].forward) begin
+      release_cycle[hf_req[TB_HF_ENGINE].agent.index[RQE_IDX_W-1:0]] = cycle;
+    end
+    if (done_valid && (release_cycle[done_entry] >= 0)) begin
+      if (cycle - release_cycle[done_entry] > longest_hold) begin
+        longest_hold = cycle - release_cycle[done_entry];
+      end
+      release_cycle[done_entry] = -1;
+      released_entries++;
+    end
     check(!(tc_err.valid || hf_err.valid), "tag array error");
   endtask
 
@@ -788,8 +878,15 @@ module tb_req_engine;
     header.addr   = addr;
     next_tag++;
     requests[key] = '{addr: addr, write: write, persistent: 1'b0, answers: 0};
-    lane_q[lane_of(addr)].push_back(header);
+    source_q[lane_of(addr) * LANE_SINKS + $urandom_range(LANE_SINKS - 1)].push_back(header);
   endtask
+
+  function automatic int backlog();
+    int count;
+    count = 0;
+    for (int s = 0; s < RQE_SOURCES; s++) count += source_q[s].size();
+    return count;
+  endfunction
 
   task automatic wait_idle();
     int quiet;
@@ -797,7 +894,7 @@ module tb_req_engine;
     while (quiet < 20) begin
       @(posedge clk);
       if (idle && (read_q.size() == 0) && (snoop_q.size() == 0) && (write_ack_q.size() == 0)
-          && (lane_q[0].size() == 0) && (lane_q[1].size() == 0) && (lane_q[2].size() == 0)
+          && (backlog() == 0)
           && (action_q.size() == 0)) begin
         quiet++;
       end else begin
@@ -1051,6 +1148,111 @@ module tb_req_engine;
     end
   endtask
 
+  // Reads of local lines cost the home filter one acquire and one release
+  // each, whether they take tokens or nothing, and an entry is free once its
+  // release has entered the bank, without waiting for the answer
+  task automatic test_home_ops();
+    addr_t addrs[$];
+    addr_t addr;
+    int    tokens;
+    for (int i = 0; i < 96; i++) begin
+      addr   = make_addr(1'b1, 7000 + i);
+      tokens = (i < 64) ? NUM_TOKENS - (i % 4) : 0;
+      setup_line(addr, 1'b1, tokens, tokens != 0, 1'b0, 1'b1, 1'b0, held_in_array(
+                 1'b1, tokens, tokens != 0, 1'b0));
+      addrs.push_back(addr);
+    end
+    wait_idle();
+    hf_acquires      = 0;
+    hf_writes        = 0;
+    hf_releases      = 0;
+    released_entries = 0;
+    longest_hold     = 0;
+    foreach (addrs[i]) begin
+      send_request(addrs[i], 1'b0);
+      if (chance(50)) @(posedge clk);
+    end
+    wait_idle();
+    check(hf_acquires == addrs.size() && hf_releases == addrs.size() && hf_writes == 0,
+          $sformatf("%0d reads: %0d acquires, %0d writes, %0d releases", addrs.size(),
+                    hf_acquires, hf_writes, hf_releases));
+    check(released_entries == addrs.size() && longest_hold <= 2, $sformatf(
+          "%0d entries freed after their release, the longest %0d cycles later",
+          released_entries, longest_hold));
+    foreach (addrs[i]) begin
+      check(lines[addrs[i]].answers == int'(i < 64), $sformatf(
+            "read of line %h: %0d answers", addrs[i], lines[addrs[i]].answers));
+    end
+  endtask
+
+  // A home snoop that finds a local line bound to an entry that has handed
+  // its data and all eight tokens to the data stage: the cancel is ignored,
+  // the snoop's acquire finds the way busy until the entry releases, and
+  // then reads the true home count. In the first round the response waits
+  // in the data stage, in the second it has left.
+  task automatic test_handover();
+    addr_t           addr;
+    int              entry;
+    int              found;
+    int              tries;
+    tsy_rqe_cancel_t request;
+    tsy_hf_rsp_t     answer;
+    int              home_tracker;
+    home_tracker = TRK_HOME_BASE + 1;
+    for (int round = 0; round < 2; round++) begin
+      lines.delete();
+      addr = make_addr(1'b1, 20 + round);
+      setup_line(addr, 1'b1, NUM_TOKENS, 1'b1, 1'b0, 1'b1, 1'b0, 1'b0);
+      hold_inject = (round == 0);
+      writes_seen = 0;
+      send_request(addr, 1'b1);
+      if (round == 0) begin
+        do @(posedge clk); while (!(inject_valid && inject.hdr.addr == addr));
+      end else begin
+        do @(posedge clk); while (lines[addr].answers == 0);
+      end
+      found = 0;
+      for (int e = 0; e < RQE_ENTRIES; e++) begin
+        if (read_addr[e] == addr) begin
+          found++;
+          entry = e;
+        end
+      end
+      check(found == 1, $sformatf("entry of line %h not found", addr));
+      request.entry = RQE_IDX_W'(entry);
+      request.addr  = addr;
+      cancel_q.push_back(request);
+      repeat (10) @(posedge clk);
+
+      // The snoop's acquire is refused while the entry holds the way
+      if (round == 0) begin
+        hf_op(TOP_ACQUIRE, addr, tracker_agent(home_tracker), '0, answer);
+        check(answer.status == TRS_BUSY && answer.agent.kind == AGK_ENGINE
+              && answer.agent.index == AGENT_IDX_W'(entry), $sformatf(
+              "snoop acquire beside a handed-over entry: %s", answer.status.name()));
+        hold_inject = 1'b0;
+      end
+      tries = 0;
+      do begin
+        hf_op(TOP_ACQUIRE, addr, tracker_agent(home_tracker), '0, answer);
+        if (answer.status != TRS_ACQUIRED) repeat (8) @(posedge clk);
+        tries++;
+      end while (answer.status != TRS_ACQUIRED && tries < 100);
+      check(answer.status == TRS_ACQUIRED, "snoop acquire after the release");
+      check(answer.fields.tokens == '0 && !answer.fields.owner && !answer.fields.write_pending,
+            $sformatf("home count after the release: %0d tokens, owner %0d",
+                      answer.fields.tokens, answer.fields.owner));
+      hf_op(TOP_RELEASE, addr, tracker_agent(home_tracker), answer.fields, answer);
+      tracker_done_q.push_back(TRK_IDX_W'(home_tracker));
+      wait_idle();
+      check(lines[addr].answers == 1 && lines[addr].sent_tokens == NUM_TOKENS
+            && lines[addr].sent_owner == 1 && writes_seen == 0, $sformatf(
+            "handed-over entry, round %0d: %0d answers %0d tokens %0d writes", round,
+            lines[addr].answers, lines[addr].sent_tokens, writes_seen));
+      check_lines();
+    end
+  endtask
+
   // Many requests on shared lines from every lane, with random stalls
   task automatic test_random(int count);
     addr_t addrs[$];
@@ -1072,7 +1274,7 @@ module tb_req_engine;
     for (int i = 0; i < count; i++) begin
       // Tags come round again after 1792 requests, so the queue is held well
       // below that to avoid sending a tag whose first request is still queued
-      while ((lane_q[0].size() + lane_q[1].size() + lane_q[2].size()) >= BACKLOG) begin
+      while (backlog() >= BACKLOG) begin
         @(posedge clk);
       end
       send_request(addrs[$urandom_range(addrs.size()-1)], chance(50));
@@ -1083,33 +1285,44 @@ module tb_req_engine;
     wait_idle();
   endtask
 
-  // Requests for lines this socket does not hold, every lane every cycle,
-  // followed by reads of held lines that each take an entry
+  // Requests for uniformly drawn lines on every sink, most of them remote
+  // lines that this socket does not hold, then reads of held lines that
+  // each take an entry
   task automatic test_throughput();
     addr_t addr;
-    int    per_lane[NUM_LANES];
-    int    sent;
+    int    taken;
     int    start;
     int    index;
+    int    local_count;
+    bit    drained;
     real   rate;
-    index = 0;
-    sent  = 0;
-    while (sent < 3 * 400) begin
-      addr = make_addr(1'b0, 300 + index++);
-      if (per_lane[lane_of(addr)] < 400) begin
-        per_lane[lane_of(addr)]++;
+    local_count = 0;
+    // Requester tags come round again after 1792 requests
+    for (int i = 0; i < RQE_SOURCES * 280; i++) begin
+      addr = addr_t'({$urandom(), $urandom()}) & addr_t'(32'h3FFF_FFFF);
+      if (lines.exists(addr)) continue;
+      if (addr[8:6] == SOCKET) begin
+        setup_line(addr, 1'b1, NUM_TOKENS, 1'b1, 1'b0, 1'b1, 1'b0, 1'b0);
+        local_count++;
+      end else begin
         lines[addr] = '{default: 0};
         lines[addr].data = line_pattern(addr);
-        send_request(addr, chance(50));
-        sent++;
       end
+      send_request(addr, chance(50));
     end
-    start = cycle;
-    while ((lane_q[0].size() + lane_q[1].size() + lane_q[2].size()) > 0) @(posedge clk);
-    rate = real'(sent) / real'(cycle - start);
-    $display("intake: %0d dropped requests in %0d cycles, %0.2f a cycle", sent, cycle - start,
-             rate);
-    check(rate >= 2.0, "intake below two requests a cycle");
+
+    // Measured while every sink still has requests waiting
+    start   = cycle;
+    taken   = accepted;
+    drained = 1'b0;
+    while (!drained) begin
+      @(posedge clk);
+      for (int s = 0; s < RQE_SOURCES; s++) drained |= (source_q[s].size() == 0);
+    end
+    rate = real'(accepted - taken) / real'(cycle - start);
+    $display("intake: %0d requests (%0d local lines) taken in %0d cycles, %0.2f a cycle",
+             accepted - taken, local_count, cycle - start, rate);
+    check(rate >= 3.5, "intake below 3.5 requests a cycle");
     wait_idle();
 
     for (int i = 0; i < 64; i++) begin
@@ -1542,7 +1755,7 @@ module tb_req_engine;
       end
     end
     for (int i = 0; i < count; i++) begin
-      while ((lane_q[0].size() + lane_q[1].size() + lane_q[2].size()) >= BACKLOG) begin
+      while (backlog() >= BACKLOG) begin
         @(posedge clk);
       end
       send_request(addrs[$urandom_range(addrs.size()-1)], chance(50));
@@ -1583,6 +1796,7 @@ module tb_req_engine;
 
   initial begin
     if (!$value$plusargs("seed=%d", seed)) seed = 1;
+    foreach (release_cycle[e]) release_cycle[e] = -1;
     if (!$value$plusargs("test=%s", test_name)) test_name = "table";
     void'($urandom(seed));
     req_timeout   = 16'd300;
@@ -1590,6 +1804,7 @@ module tb_req_engine;
     yield_percent = 100;
     delay_max     = 4;
     hold_reads    = 1'b0;
+    hold_inject   = 1'b0;
     repeat (5) @(posedge clk);
     rst_n = 1'b1;
     while (!(tc_ready && hf_ready)) @(posedge clk);
@@ -1601,6 +1816,12 @@ module tb_req_engine;
       end
       "defer": begin
         test_defer();
+      end
+      "home_ops": begin
+        test_home_ops();
+      end
+      "handover": begin
+        test_handover();
       end
       "cancel": begin
         test_cancel();

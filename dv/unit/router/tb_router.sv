@@ -22,7 +22,7 @@ module tb_router;
   localparam int unsigned POP_LAG_LIMIT = 2;
   localparam int unsigned LANE_CYCLES = 2000;
   localparam int unsigned LANE_WARMUP = 20;
-  localparam real LANE_RATE_MIN = 2.9;
+  localparam real LANE_RATE_MIN = 5.0;
   localparam int unsigned DOWN_CYCLES = 3000;
   localparam int unsigned WATCHDOG = 40000;
 
@@ -47,6 +47,9 @@ module tb_router;
   logic     [   NUM_CQ-1:0]             dlv_valid;
   logic     [   NUM_CQ-1:0]             dlv_ready;
   tsy_pkt_t [   NUM_CQ-1:0]             dlv_pkt;
+  logic     [NUM_LANES-1:0]             dlv2_valid;
+  logic     [NUM_LANES-1:0]             dlv2_ready;
+  tsy_pkt_t [NUM_LANES-1:0]             dlv2_pkt;
 
   tsy_router dut (
     .clk_i      (clk),
@@ -65,7 +68,10 @@ module tb_router;
     .inj_idle_o (inj_idle),
     .dlv_valid_o(dlv_valid),
     .dlv_ready_i(dlv_ready),
-    .dlv_pkt_o  (dlv_pkt)
+    .dlv_pkt_o  (dlv_pkt),
+    .dlv_req2_valid_o(dlv2_valid),
+    .dlv_req2_ready_i(dlv2_ready),
+    .dlv_req2_pkt_o  (dlv2_pkt)
   );
 
   initial clk = 1'b0;
@@ -104,6 +110,7 @@ module tb_router;
   int unsigned                  inj_rate;
   int unsigned                  ready_max;
   int unsigned                  ready_rate     [NUM_DEST_KEYS];
+  int unsigned                  ready2_rate    [    NUM_LANES];
   bit                           generate_on;
 
   // Measurements
@@ -116,6 +123,7 @@ module tb_router;
   int unsigned                  link_in_count;
   bit                           measure_rate;
   int unsigned                  lane_count;
+  int unsigned                  lane2_count;
   bit                           measure_lanes;
 
   // Request lanes only, every packet a broadcast, for the local delivery rate
@@ -316,6 +324,8 @@ module tb_router;
   tsy_pkt_t [NUM_PORTS-1:0][NUM_CQ-1:0] tx_shown;
   bit       [   NUM_CQ-1:0]             dlv_waiting;
   tsy_pkt_t [   NUM_CQ-1:0]             dlv_shown;
+  bit       [NUM_LANES-1:0]             dlv2_waiting;
+  tsy_pkt_t [NUM_LANES-1:0]             dlv2_shown;
 
   task automatic check_held();
     for (int o = 0; o < port_count; o++) begin
@@ -342,6 +352,17 @@ module tb_router;
       dlv_waiting[q] = dlv_valid[q] && !dlv_ready[q];
       dlv_shown[q]   = dlv_pkt[q];
     end
+    for (int q = 0; q < NUM_LANES; q++) begin
+      if (dlv2_waiting[q]) begin
+        checks++;
+        if (!dlv2_valid[q] || dlv2_pkt[q] !== dlv2_shown[q]) begin
+          $error("cycle %0d: second sink %0d dropped or changed a copy on show", cycle, q);
+          errors++;
+        end
+      end
+      dlv2_waiting[q] = dlv2_valid[q] && !dlv2_ready[q];
+      dlv2_shown[q]   = dlv2_pkt[q];
+    end
   endtask
 
   // Sampled before the edge; transfers happen at the edge
@@ -364,8 +385,24 @@ module tb_router;
         check_copy(NUM_PORTS * NUM_CQ + q, dlv_pkt[q], $sformatf("sink %0d", q));
       end
     end
+
+    // The two sinks of a lane share its expected copies; one head's copy
+    // may show on only one of them
+    for (int q = 0; q < NUM_LANES; q++) begin
+      if (dlv2_valid[q] && dlv_valid[q]) begin
+        checks++;
+        if (dlv2_pkt[q].hdr.rsvd == dlv_pkt[q].hdr.rsvd) begin
+          $error("cycle %0d: lane %0d shows one copy on both sinks", cycle, q);
+          errors++;
+        end
+      end
+      if (dlv2_valid[q] && dlv2_ready[q]) begin
+        check_copy(NUM_PORTS * NUM_CQ + q, dlv2_pkt[q], $sformatf("second sink %0d", q));
+      end
+    end
     if (measure_lanes) begin
       lane_count += $countones(dlv_valid[NUM_LANES-1:0] & dlv_ready[NUM_LANES-1:0]);
+      lane2_count += $countones(dlv2_valid & dlv2_ready);
     end
 
     // Heads leave exactly when their last copy has gone
@@ -455,6 +492,9 @@ module tb_router;
     for (int q = 0; q < queue_count; q++) begin
       dlv_ready[q] = $urandom_range(0, 99) < ready_rate[NUM_PORTS*NUM_CQ+q];
     end
+    for (int q = 0; q < NUM_LANES; q++) begin
+      dlv2_ready[q] = $urandom_range(0, 99) < ready2_rate[q];
+    end
   endtask
 
   // ===========================================================================
@@ -482,14 +522,18 @@ module tb_router;
     rx_valid    = '0;
     inj_valid   = '0;
     popped      = '0;
-    tx_waiting  = '0;
-    dlv_waiting = '0;
-    injected    = '0;
+    tx_waiting   = '0;
+    dlv_waiting  = '0;
+    dlv2_waiting = '0;
+    injected     = '0;
   endtask
 
   task automatic set_ready_rates(int unsigned low, int unsigned high);
     for (int d = 0; d < NUM_DEST_KEYS; d++) begin
       ready_rate[d] = $urandom_range(low, high);
+    end
+    for (int q = 0; q < NUM_LANES; q++) begin
+      ready2_rate[q] = $urandom_range(low, high);
     end
   endtask
 
@@ -508,15 +552,17 @@ module tb_router;
   task automatic reset_now(int unsigned cycles);
     rst_n = 1'b0;
     clear_model();
-    tx_ready  = '1;
-    dlv_ready = '1;
+    tx_ready   = '1;
+    dlv_ready  = '1;
+    dlv2_ready = '1;
     for (int c = 0; c < class_count; c++) begin
       present_inj(c);
     end
     repeat (cycles) begin
       @(negedge clk);
       checks++;
-      if (inj_ready != '0 || tx_valid != '0 || dlv_valid != '0 || rx_pop != '0) begin
+      if (inj_ready != '0 || tx_valid != '0 || dlv_valid != '0 || dlv2_valid != '0
+          || rx_pop != '0) begin
         $error("cycle %0d: handshake output high in reset", cycle);
         errors++;
       end
@@ -586,9 +632,9 @@ module tb_router;
     measure_lanes = 1'b1;
     repeat (cycles) step();
     measure_lanes = 1'b0;
-    rate = real'(lane_count) / LANE_CYCLES;
-    $display("local request delivery: %0d in %0d cycles, %0.2f a cycle", lane_count, LANE_CYCLES,
-             rate);
+    rate = real'(lane_count + lane2_count) / LANE_CYCLES;
+    $display("local request delivery: %0d in %0d cycles, %0.2f a cycle (%0d on second sinks)",
+             lane_count + lane2_count, LANE_CYCLES, rate, lane2_count);
     checks++;
     if (rate < LANE_RATE_MIN) begin
       $error("local request delivery %0.2f a cycle, below %0.2f", rate, LANE_RATE_MIN);
@@ -649,6 +695,7 @@ module tb_router;
     measure_pass   = 1'b0;
     measure_rate   = 1'b0;
     lane_count     = 0;
+    lane2_count    = 0;
     measure_lanes  = 1'b0;
     lanes_only     = 1'b0;
     rx_queue_on    = '1;
@@ -657,6 +704,7 @@ module tb_router;
     port_up        = '1;
     tx_waiting     = '0;
     dlv_waiting    = '0;
+    dlv2_waiting   = '0;
     for (int p = 0; p < port_count; p++) begin
       for (int q = 0; q < queue_count; q++) begin
         rx_pkt[p][q] = '0;

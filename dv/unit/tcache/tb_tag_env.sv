@@ -32,6 +32,14 @@ module tb_tag_env
   localparam int unsigned WATCHDOG = 400000;
   localparam int unsigned STUCK_LIMIT = 2000;
   localparam int unsigned FOOT_TAGS = 24;
+  localparam int unsigned QUEUE_DEPTH = 2;
+
+  // Requester ports, then the intake port of every bank
+  localparam int unsigned TB_PORTS = NUM_REQ + BANKS;
+
+  // Operations per cycle at 0.45 remote reads a cycle
+  localparam real TC_DEMAND = 4.5;
+  localparam real HF_DEMAND = 1.35;
 
   typedef logic [LINE_ADDR_W-1:0] addr_t;
   typedef logic [26:0] fields_t;
@@ -65,6 +73,15 @@ module tb_tag_env
     int    index;
   } bound_t;
 
+  typedef struct {
+    int      op;
+    addr_t   addr;
+    int      id;
+    int      kind;
+    int      index;
+    fields_t fields;
+  } request_t;
+
   // ===========================================================================
   // Device under test
   // ===========================================================================
@@ -73,29 +90,29 @@ module tb_tag_env
   logic                                                rst_n;
   logic                                                ready;
   logic            [TC_WAY_LIMIT_W-1:0]                way_limit;
-  logic            [       NUM_REQ-1:0]                req_valid;
-  logic            [       NUM_REQ-1:0]                req_ready;
-  tsy_tag_op_e     [       NUM_REQ-1:0]                req_op;
-  addr_t           [       NUM_REQ-1:0]                req_addr;
-  logic            [       NUM_REQ-1:0][ TAG_ID_W-1:0] req_id;
-  tsy_agent_t      [       NUM_REQ-1:0]                req_agent;
-  fields_t         [       NUM_REQ-1:0]                req_fields;
-  logic            [       NUM_REQ-1:0]                rsp_valid;
-  logic            [       NUM_REQ-1:0]                rsp_ready;
-  tsy_tag_status_e [       NUM_REQ-1:0]                rsp_status;
-  logic            [       NUM_REQ-1:0][ TAG_ID_W-1:0] rsp_id;
-  addr_t           [       NUM_REQ-1:0]                rsp_addr;
-  logic            [       NUM_REQ-1:0][TAG_WAY_W-1:0] rsp_way;
-  tsy_tag_state_e  [       NUM_REQ-1:0]                rsp_state;
-  tsy_agent_t      [       NUM_REQ-1:0]                rsp_agent;
-  fields_t         [       NUM_REQ-1:0]                rsp_fields;
+  logic            [      TB_PORTS-1:0]                req_valid;
+  logic            [      TB_PORTS-1:0]                req_ready;
+  tsy_tag_op_e     [      TB_PORTS-1:0]                req_op;
+  addr_t           [      TB_PORTS-1:0]                req_addr;
+  logic            [      TB_PORTS-1:0][ TAG_ID_W-1:0] req_id;
+  tsy_agent_t      [      TB_PORTS-1:0]                req_agent;
+  fields_t         [      TB_PORTS-1:0]                req_fields;
+  logic            [      TB_PORTS-1:0]                rsp_valid;
+  logic            [      TB_PORTS-1:0]                rsp_ready;
+  tsy_tag_status_e [      TB_PORTS-1:0]                rsp_status;
+  logic            [      TB_PORTS-1:0][ TAG_ID_W-1:0] rsp_id;
+  addr_t           [      TB_PORTS-1:0]                rsp_addr;
+  logic            [      TB_PORTS-1:0][TAG_WAY_W-1:0] rsp_way;
+  tsy_tag_state_e  [      TB_PORTS-1:0]                rsp_state;
+  tsy_agent_t      [      TB_PORTS-1:0]                rsp_agent;
+  fields_t         [      TB_PORTS-1:0]                rsp_fields;
   tsy_tag_err_t                                        err;
 
   if (HF) begin : g_dut
-    tsy_hf_req_t [NUM_REQ-1:0] req;
-    tsy_hf_rsp_t [NUM_REQ-1:0] rsp;
+    tsy_hf_req_t [TB_PORTS-1:0] req;
+    tsy_hf_rsp_t [TB_PORTS-1:0] rsp;
 
-    for (genvar p = 0; p < NUM_REQ; p++) begin : g_port
+    for (genvar p = 0; p < TB_PORTS; p++) begin : g_port
       assign req[p].op     = req_op[p];
       assign req[p].addr   = req_addr[p];
       assign req[p].id     = req_id[p];
@@ -117,19 +134,25 @@ module tb_tag_env
         .clk_i      (clk),
         .rst_ni     (rst_n),
         .ready_o    (ready),
-        .req_valid_i(req_valid),
-        .req_ready_o(req_ready),
-        .req_i      (req),
-        .rsp_valid_o(rsp_valid),
-        .rsp_ready_i(rsp_ready),
-        .rsp_o      (rsp),
+        .req_valid_i(req_valid[NUM_REQ-1:0]),
+        .req_ready_o(req_ready[NUM_REQ-1:0]),
+        .req_i      (req[NUM_REQ-1:0]),
+        .rsp_valid_o(rsp_valid[NUM_REQ-1:0]),
+        .rsp_ready_i(rsp_ready[NUM_REQ-1:0]),
+        .rsp_o      (rsp[NUM_REQ-1:0]),
+        .hf_ik_req_valid_i(req_valid[TB_PORTS-1:NUM_REQ]),
+        .hf_ik_req_ready_o(req_ready[TB_PORTS-1:NUM_REQ]),
+        .hf_ik_req_i      (req[TB_PORTS-1:NUM_REQ]),
+        .hf_ik_rsp_valid_o(rsp_valid[TB_PORTS-1:NUM_REQ]),
+        .hf_ik_rsp_ready_i(rsp_ready[TB_PORTS-1:NUM_REQ]),
+        .hf_ik_rsp_o      (rsp[TB_PORTS-1:NUM_REQ]),
         .err_o      (err)
     );
   end else begin : g_dut
-    tsy_tc_req_t [NUM_REQ-1:0] req;
-    tsy_tc_rsp_t [NUM_REQ-1:0] rsp;
+    tsy_tc_req_t [TB_PORTS-1:0] req;
+    tsy_tc_rsp_t [TB_PORTS-1:0] rsp;
 
-    for (genvar p = 0; p < NUM_REQ; p++) begin : g_port
+    for (genvar p = 0; p < TB_PORTS; p++) begin : g_port
       assign req[p].op     = req_op[p];
       assign req[p].addr   = req_addr[p];
       assign req[p].id     = req_id[p];
@@ -152,12 +175,18 @@ module tb_tag_env
         .rst_ni     (rst_n),
         .ready_o    (ready),
         .way_limit_i(way_limit),
-        .req_valid_i(req_valid),
-        .req_ready_o(req_ready),
-        .req_i      (req),
-        .rsp_valid_o(rsp_valid),
-        .rsp_ready_i(rsp_ready),
-        .rsp_o      (rsp),
+        .req_valid_i(req_valid[NUM_REQ-1:0]),
+        .req_ready_o(req_ready[NUM_REQ-1:0]),
+        .req_i      (req[NUM_REQ-1:0]),
+        .rsp_valid_o(rsp_valid[NUM_REQ-1:0]),
+        .rsp_ready_i(rsp_ready[NUM_REQ-1:0]),
+        .rsp_o      (rsp[NUM_REQ-1:0]),
+        .tc_ik_req_valid_i(req_valid[TB_PORTS-1:NUM_REQ]),
+        .tc_ik_req_ready_o(req_ready[TB_PORTS-1:NUM_REQ]),
+        .tc_ik_req_i      (req[TB_PORTS-1:NUM_REQ]),
+        .tc_ik_rsp_valid_o(rsp_valid[TB_PORTS-1:NUM_REQ]),
+        .tc_ik_rsp_ready_i(rsp_ready[TB_PORTS-1:NUM_REQ]),
+        .tc_ik_rsp_o      (rsp[TB_PORTS-1:NUM_REQ]),
         .err_o      (err)
     );
   end
@@ -212,6 +241,13 @@ module tb_tag_env
     end
   end
 
+  // Operations leaving the port queues of each bank, in the bank's order
+  logic [BANKS-1:0][NUM_REQ:0] bank_take;
+
+  for (genvar b = 0; b < BANKS; b++) begin : g_take
+    assign bank_take[b] = g_dut.u_dut.u_array.g_bank[b].u_bank.u_issue.take;
+  end
+
   // ===========================================================================
   // Reference model
   // ===========================================================================
@@ -221,16 +257,17 @@ module tb_tag_env
   bit          fenced           [  BANKS] [SETS];
   bit          fence_pending    [  BANKS] [SETS];
   int          fence_way        [  BANKS] [SETS];
-  expect_t     expected         [NUM_REQ] [int];
+  expect_t     expected         [TB_PORTS] [int];
   expect_t     unc_expected     [      $];
-  bound_t      bound            [NUM_REQ] [   $];
+  bound_t      bound            [TB_PORTS] [   $];
+  request_t    queued           [TB_PORTS] [BANKS] [$];
   int unsigned checks;
   int unsigned errors;
   int unsigned cycle;
   int unsigned accepted;
   int unsigned corrected_seen;
   int unsigned status_seen      [     16];
-  int          status_of        [NUM_REQ] [int];
+  int          status_of        [TB_PORTS] [int];
   int unsigned uncorrected_seen;
   int unsigned stuck_seen;
   int          limit_value;
@@ -289,9 +326,10 @@ module tb_tag_env
         end
       end
     end
-    for (int p = 0; p < NUM_REQ; p++) begin
+    for (int p = 0; p < TB_PORTS; p++) begin
       expected[p].delete();
       bound[p].delete();
+      for (int b = 0; b < BANKS; b++) queued[p][b].delete();
     end
     unc_expected.delete();
   endfunction
@@ -406,6 +444,86 @@ module tb_tag_env
           end
         end
       end
+      TOP_FILL: begin
+        int live;
+        if (hit >= 0 && model[b][s][hit].kind != AGK_NONE) begin
+          e.status = TRS_BUSY;
+          take_entry(e, model[b][s][hit], hit);
+        end else if (hit >= 0) begin
+          model[b][s][hit].kind = kind;
+          model[b][s][hit].index = index;
+          e.status = TRS_ACQUIRED;
+          take_entry(e, model[b][s][hit], hit);
+        end else begin
+          // Any way may be taken, and the victim is a valid unbound way
+          free = -1;
+          live = 0;
+          for (int w = WAYS - 1; w >= 0; w--) begin
+            if (model[b][s][w].state == TST_INVALID) free = w;
+            if (is_live(model[b][s][w].state)) live++;
+          end
+          victim = -1;
+          for (int k = 0; k < WAYS; k++) begin
+            int w;
+            w = (rr[b] + k) % WAYS;
+            if (victim < 0 && model[b][s][w].state == TST_VALID && model[b][s][w].kind == AGK_NONE)
+            begin
+              victim = w;
+            end
+          end
+          if (free >= 0) begin
+            model[b][s][free] = '{
+                tag: t,
+                state: HF ? TST_VALID : TST_PENDING,
+                kind: kind,
+                index: index,
+                fields: alloc_fields()
+            };
+            if (live >= limit && victim >= 0) begin
+              e.status = TRS_ALLOC_VICTIM;
+              e.addr   = make_addr(b, s, model[b][s][victim].tag);
+              take_entry(e, model[b][s][victim], victim);
+              rr[b] = (victim + 1) % WAYS;
+            end else begin
+              e.status = TRS_ALLOCATED;
+              take_entry(e, model[b][s][free], free);
+            end
+          end else if (victim >= 0) begin
+            e.status = TRS_SET_FULL;
+            e.addr   = make_addr(b, s, model[b][s][victim].tag);
+            take_entry(e, model[b][s][victim], victim);
+            rr[b] = (victim + 1) % WAYS;
+          end else begin
+            e.status = TRS_SET_BUSY;
+          end
+        end
+      end
+      TOP_RETURN: begin
+        // Home filter only: tokens back to an unbound way
+        int sum;
+        if (!HF) begin
+          e.status = TRS_NOT_BOUND;
+          if (hit >= 0) take_entry(e, model[b][s][hit], hit);
+        end else if (hit < 0) begin
+          e.status = TRS_MISS;
+        end else if (model[b][s][hit].kind != AGK_NONE) begin
+          e.status = TRS_BUSY;
+          take_entry(e, model[b][s][hit], hit);
+        end else begin
+          sum = int'(model[b][s][hit].fields[5:2]) + int'(fields[5:2]);
+          if (sum > 8) begin
+            e.status = TRS_NOT_BOUND;
+          end else if (sum == 8 && !model[b][s][hit].fields[0]) begin
+            model[b][s][hit] = '{tag: '0, state: TST_INVALID, kind: 0, index: 0, fields: '0};
+            e.status = TRS_FREED;
+          end else begin
+            model[b][s][hit].fields[5:2] = 4'(sum);
+            model[b][s][hit].fields[1] = model[b][s][hit].fields[1] | fields[1];
+            e.status = TRS_OK;
+          end
+          take_entry(e, model[b][s][hit], hit);
+        end
+      end
       default: begin
         if (hit >= 0 && model[b][s][hit].kind != AGK_NONE && model[b][s][hit].kind == kind
             && model[b][s][hit].index == index) begin
@@ -447,7 +565,10 @@ module tb_tag_env
   bit                 spread;
   bit                 paused;
   logic        [63:0] tag_base;
-  int unsigned        next_id    [NUM_REQ];
+  int unsigned        next_id    [TB_PORTS];
+  int                 hot_pct;
+  int                 fill_pct;
+  int                 intake_pct;
 
   function automatic addr_t pick_addr();
     int b;
@@ -460,6 +581,20 @@ module tb_tag_env
     b = $urandom_range(0, foot_banks - 1);
     s = ($urandom_range(0, foot_sets - 1) * set_stride) % SETS;
     return make_addr(b, s, tag_base + 64'($urandom_range(0, FOOT_TAGS - 1)));
+  endfunction
+
+  // A port's line: the intake port of a bank keeps to its bank, and a hot
+  // bank draws a share of the other ports' traffic
+  function automatic addr_t pick_port_addr(int p);
+    addr_t a;
+    a = pick_addr();
+    if (p >= NUM_REQ) begin
+      return make_addr(p - NUM_REQ, set_of(a), tag_of(a));
+    end
+    if ($urandom_range(0, 99) < hot_pct) begin
+      return make_addr(0, set_of(a), tag_of(a));
+    end
+    return a;
   endfunction
 
   function automatic fields_t pick_fields(bit free_bias);
@@ -492,7 +627,7 @@ module tb_tag_env
       drive_directed();
       return;
     end
-    if (paused || $urandom_range(0, 99) >= load_pct) begin
+    if (paused || $urandom_range(0, 99) >= ((p >= NUM_REQ) ? intake_pct : load_pct)) begin
       req_valid[p] = 1'b0;
       return;
     end
@@ -504,7 +639,7 @@ module tb_tag_env
         kind: tsy_agent_kind_e'((p % 3) + 1),
         index: AGENT_IDX_W'(p * 8 + agent_slot)
     };
-    req_addr[p] = pick_addr();
+    req_addr[p] = pick_port_addr(p);
     req_fields[p] = pick_fields(1'b0);
     choice = $urandom_range(0, 99);
     acquire_end = lookup_pct + (100 - lookup_pct) * 35 / 75;
@@ -512,6 +647,13 @@ module tb_tag_env
       req_op[p] = TOP_LOOKUP;
     end else if (choice < acquire_end) begin
       req_op[p] = TOP_ACQUIRE;
+      if (fill_pct > 0 && $urandom_range(0, 99) < fill_pct) begin
+        req_op[p] = HF ? TOP_RETURN : TOP_FILL;
+        if (HF) begin
+          req_fields[p][5:2] = 4'($urandom_range(1, 4));
+          req_fields[p][1]   = 1'($urandom_range(0, 1));
+        end
+      end
     end else begin
       req_op[p] = (choice < acquire_end + (100 - acquire_end) * 15 / 40) ? TOP_WRITE : TOP_RELEASE;
       if (bound[p].size() != 0 && $urandom_range(0, 9) < 8) begin
@@ -578,7 +720,7 @@ module tb_tag_env
     end
 
     // Bindings as the agents see them
-    if (e.status == TRS_ACQUIRED || e.status == TRS_ALLOCATED) begin
+    if (e.status == TRS_ACQUIRED || e.status == TRS_ALLOCATED || e.status == TRS_ALLOC_VICTIM) begin
       bound[p].push_back('{addr: e.req_addr, kind: e.req_kind, index: e.req_index});
     end else if (e.op == TOP_RELEASE && (e.status == TRS_FREED || e.status == TRS_OK)) begin
       for (int i = bound[p].size() - 1; i >= 0; i--) begin
@@ -699,6 +841,7 @@ module tb_tag_env
     int    agent_index;
     int    id;
     int    flip_bits;
+    fields_t fields;
   } directed_t;
 
   directed_t directed_q         [$];
@@ -706,14 +849,16 @@ module tb_tag_env
   int        directed_flip_set;
   int        directed_flip_way;
 
-  function automatic int push_directed(int op, addr_t addr, int agent_index, int flip = 0);
+  function automatic int push_directed(int op, addr_t addr, int agent_index, int flip = 0,
+                                       fields_t fields = '0);
     directed_t d;
     d = '{
         op: op,
         addr: addr,
         agent_index: agent_index,
         id: int'(TAG_ID_W'(next_id[0])),
-        flip_bits: flip
+        flip_bits: flip,
+        fields: fields
     };
     next_id[0]++;
     directed_q.push_back(d);
@@ -746,14 +891,14 @@ module tb_tag_env
     req_id[0]     = TAG_ID_W'(d.id);
     req_addr[0]   = d.addr;
     req_agent[0]  = '{kind: AGK_TRACKER, index: AGENT_IDX_W'(d.agent_index)};
-    req_fields[0] = '0;
+    req_fields[0] = d.fields;
   endfunction
 
   // ===========================================================================
   // Cycle engine: drive after the rising edge, observe at the falling edge
   // ===========================================================================
 
-  logic        [NUM_REQ-1:0] taken;
+  logic        [TB_PORTS-1:0] taken;
   int unsigned               stuck;
   bit                        engine_on;
   int                        accept_cycle  [int];
@@ -762,27 +907,80 @@ module tb_tag_env
   function automatic int outstanding();
     int n;
     n = 0;
-    for (int p = 0; p < NUM_REQ; p++) n += expected[p].num();
+    for (int p = 0; p < TB_PORTS; p++) begin
+      n += expected[p].num();
+      for (int b = 0; b < BANKS; b++) n += queued[p][b].size();
+    end
     return n;
   endfunction
 
+  // A request enters its port's queue of its bank, and the model takes it
+  // when the bank does
   function automatic void accept_port(int p);
+    int b;
+    b = bank_of(req_addr[p]);
     if (expected[p].exists(int'(req_id[p]))) begin
       fail($sformatf("port %0d reuses id %0d", p, req_id[p]));
     end
-    expected[p][int'(req_id[p])] = model_apply(p, req_op[p], req_addr[p], req_agent[p].kind,
-                                               req_agent[p].index, req_fields[p]);
+    for (int i = 0; i < queued[p][b].size(); i++) begin
+      if (queued[p][b][i].id == int'(req_id[p])) begin
+        fail($sformatf("port %0d reuses id %0d", p, req_id[p]));
+      end
+    end
+    queued[p][b].push_back('{
+        op: int'(req_op[p]),
+        addr: req_addr[p],
+        id: int'(req_id[p]),
+        kind: int'(req_agent[p].kind),
+        index: int'(req_agent[p].index),
+        fields: req_fields[p]
+    });
     if (p == 0) accept_cycle[int'(req_id[p])] = cycle;
     taken[p] = 1'b1;
     accepted++;
   endfunction
 
+  function automatic void bank_takes(int b);
+    request_t r;
+    int       p;
+    for (int local_port = 0; local_port <= NUM_REQ; local_port++) begin
+      if (!bank_take[b][local_port]) continue;
+      p = (local_port == NUM_REQ) ? NUM_REQ + b : local_port;
+      if (queued[p][b].size() == 0) begin
+        fail($sformatf("bank %0d took from port %0d, which has nothing queued", b, p));
+        continue;
+      end
+      r = queued[p][b].pop_front();
+      expected[p][r.id] = model_apply(p, r.op, r.addr, r.kind, r.index, r.fields);
+    end
+  endfunction
+
+  // A port's ready depends only on its queue for the bank of its request
+  function automatic void check_ready(int p);
+    int b;
+    bit want;
+    if (!req_valid[p] || taken[p] || !ready) return;
+    b = bank_of(req_addr[p]);
+    want = (queued[p][b].size() < QUEUE_DEPTH);
+    checks++;
+    if (req_ready[p] != want) begin
+      fail($sformatf("port %0d: ready %0d with %0d queued for bank %0d", p, req_ready[p],
+                     queued[p][b].size(), b));
+    end
+  endfunction
+
   function automatic void observe();
-    for (int p = 0; p < NUM_REQ; p++) begin
+    for (int p = 0; p < TB_PORTS; p++) begin
+      check_ready(p);
+    end
+    for (int p = 0; p < TB_PORTS; p++) begin
       if (req_valid[p] && req_ready[p]) accept_port(p);
     end
+    for (int b = 0; b < BANKS; b++) begin
+      bank_takes(b);
+    end
     stuck++;
-    for (int p = 0; p < NUM_REQ; p++) begin
+    for (int p = 0; p < TB_PORTS; p++) begin
       if (rsp_valid[p] && rsp_ready[p]) begin
         if (p == 0) response_cycle[int'(rsp_id[p])] = cycle;
         check_response(p);
@@ -799,7 +997,7 @@ module tb_tag_env
 
   function automatic void drive_cycle();
     cycle++;
-    for (int p = 0; p < NUM_REQ; p++) begin
+    for (int p = 0; p < TB_PORTS; p++) begin
       if (taken[p]) req_valid[p] = 1'b0;
       taken[p] = 1'b0;
       if (!req_valid[p]) drive_port(p);
@@ -1028,14 +1226,16 @@ module tb_tag_env
     // Every port offering an operation every cycle, responses always taken,
     // with mostly lookups as in the remote-read budget
     load_pct   = 100;
+    intake_pct = 100;
     ready_pct  = 100;
     lookup_pct = 65;
     spread     = 1'b1;
     start      = accepted;
     wait_cycles(cycles);
     rate   = real'(accepted - start) / real'(cycles) / real'(BANKS);
-    budget = HF ? 0.35 : 0.53;
-    $display("throughput: %0.3f operations per cycle per bank (budget %0.2f)", rate, budget);
+    budget = (HF ? HF_DEMAND : TC_DEMAND) / real'(BANKS);
+    $display("throughput: %0.3f operations per cycle per bank, %0.2f per cycle (budget %0.3f)",
+             rate, rate * real'(BANKS), budget);
     checks++;
     if (rate < budget) fail($sformatf("throughput %0.3f below %0.2f", rate, budget));
   endtask
@@ -1091,6 +1291,103 @@ module tb_tag_env
     if (corrected_seen != 1) fail($sformatf("%0d corrected errors, expected 1", corrected_seen));
   endtask
 
+  // Fills over the way limit of one set (token cache)
+  task automatic test_fill_limit();
+    addr_t   line     [WAYS + 1];
+    int      id       [WAYS + 1];
+    int      id_extra;
+    int      bank;
+    int      set;
+    fields_t kept;
+    drain();
+    limit_value = 4;
+    way_limit   = TC_WAY_LIMIT_W'(limit_value);
+    wait_cycles(2);
+    paused = 1'b1;
+    bank = $urandom_range(0, BANKS - 1);
+    set  = $urandom_range(0, SETS - 1);
+    for (int i = 0; i <= WAYS; i++) line[i] = make_addr(bank, set, tag_base + 64'(100 + i));
+    kept = '0;
+    kept[26:23] = 4'd1;
+
+    // Four lines fill the set to its limit, three of them valid and unbound
+    for (int i = 0; i < 4; i++) id[i] = push_directed(TOP_FILL, line[i], 1 + i);
+    for (int i = 0; i < 3; i++) void'(push_directed(TOP_RELEASE, line[i], 1 + i, 0, kept));
+    drain();
+    for (int i = 0; i < 4; i++) expect_status(id[i], TRS_ALLOCATED, "fill below the limit");
+
+    // At the limit a fill takes a way above it and names a victim
+    id[4] = push_directed(TOP_FILL, line[4], 5);
+    drain();
+    expect_status(id[4], TRS_ALLOC_VICTIM, "fill at the limit");
+
+    // Victims bound to an eviction and pending ways are never named
+    for (int i = 0; i < 3; i++) void'(push_directed(TOP_ACQUIRE, line[i], 40 + i));
+    id[5] = push_directed(TOP_FILL, line[5], 6);
+    drain();
+    expect_status(id[5], TRS_ALLOCATED, "fill over the limit with no free victim");
+
+    // The rest of the ways fill, and then the set is full
+    for (int i = 6; i < WAYS; i++) id[i] = push_directed(TOP_FILL, line[i], 1 + i);
+    id[WAYS] = push_directed(TOP_FILL, line[WAYS], 30);
+    drain();
+    for (int i = 6; i < WAYS; i++) expect_status(id[i], TRS_ALLOCATED, "fill of a way above the limit");
+    expect_status(id[WAYS], TRS_SET_BUSY, "fill of a set with every way bound");
+    void'(push_directed(TOP_RELEASE, line[6], 7, 0, kept));
+    id_extra = push_directed(TOP_FILL, line[WAYS], 30);
+    drain();
+    expect_status(id_extra, TRS_SET_FULL, "fill of a set with all 16 ways taken");
+    paused = 1'b0;
+  endtask
+
+  // Token returns to the home filter
+  task automatic test_return();
+    addr_t   line [4];
+    int      id   [8];
+    int      bank;
+    int      set;
+    fields_t some;
+    fields_t two;
+    fields_t one_owner;
+    drain();
+    paused = 1'b1;
+    bank = $urandom_range(0, BANKS - 1);
+    set  = $urandom_range(0, SETS - 1);
+    for (int i = 0; i < 4; i++) line[i] = make_addr(bank, set, tag_base + 64'(200 + i));
+    some = '0;
+    some[5:2] = 4'd5;
+    two = '0;
+    two[5:2] = 4'd2;
+    one_owner = '0;
+    one_owner[5:2] = 4'd1;
+    one_owner[1] = 1'b1;
+
+    // Five tokens home and unbound: two come back, then the last with the owner
+    void'(push_directed(TOP_ACQUIRE, line[0], 1));
+    void'(push_directed(TOP_RELEASE, line[0], 1, 0, some));
+    id[0] = push_directed(TOP_RETURN, line[0], 0, 0, two);
+    id[1] = push_directed(TOP_RETURN, line[0], 0, 0, one_owner);
+    // A bound way names its agent, and a line without a way misses
+    void'(push_directed(TOP_ACQUIRE, line[1], 2));
+    id[2] = push_directed(TOP_RETURN, line[1], 0, 0, two);
+    id[3] = push_directed(TOP_RETURN, line[2], 0, 0, two);
+    // With a write pending the way stays at eight, and a ninth token is refused
+    some[0] = 1'b1;
+    some[5:2] = 4'd6;
+    void'(push_directed(TOP_ACQUIRE, line[3], 3));
+    void'(push_directed(TOP_RELEASE, line[3], 3, 0, some));
+    id[4] = push_directed(TOP_RETURN, line[3], 0, 0, two);
+    id[5] = push_directed(TOP_RETURN, line[3], 0, 0, one_owner);
+    drain();
+    expect_status(id[0], TRS_OK, "return of two tokens");
+    expect_status(id[1], TRS_FREED, "return of the last token");
+    expect_status(id[2], TRS_BUSY, "return to a bound way");
+    expect_status(id[3], TRS_MISS, "return to a line without a way");
+    expect_status(id[4], TRS_OK, "return to eight with a write pending");
+    expect_status(id[5], TRS_NOT_BOUND, "return past eight");
+    paused = 1'b0;
+  endtask
+
   initial begin
     rst_n = 1'b0;
     if (!$value$plusargs("seed=%d", seed)) seed = 1;
@@ -1119,7 +1416,10 @@ module tb_tag_env
     tag_base = tag_base << 5;
     limit_value = TC_WAY_LIMIT_RST;
     way_limit = TC_WAY_LIMIT_W'(limit_value);
-    for (int p = 0; p < NUM_REQ; p++) next_id[p] = $urandom;
+    for (int p = 0; p < TB_PORTS; p++) next_id[p] = $urandom;
+    hot_pct = 0;
+    fill_pct = 40;
+    intake_pct = 30;
     req_valid = '0;
     rsp_ready = '0;
     req_op = '{default: TOP_LOOKUP};
@@ -1150,6 +1450,19 @@ module tb_tag_env
         foot_sets  = 1;
         test_ecc_single(6000);
       end
+      "intake": begin
+        // Every bank's intake port busy beside lighter port traffic
+        intake_pct = 100;
+        load_pct   = 30;
+        test_random(6000, 1'b0);
+      end
+      "hot_bank": begin
+        // Most port traffic to one bank, which must not hold up the others
+        hot_pct   = 70;
+        load_pct  = 90;
+        ready_pct = 50;
+        test_random(6000, 1'b0);
+      end
       "ecc_double": test_ecc_double(6000);
       "ecc_stuck": begin
         // One set per bank, as replays reorder the sets of a bank against the
@@ -1160,17 +1473,27 @@ module tb_tag_env
       end
       "throughput": test_throughput(3000);
       "pipe_cases": test_pipe_cases();
+      "fill_limit": begin
+        if (HF) fail("fill_limit is a token cache test");
+        test_fill_limit();
+        test_random(4000, 1'b0);
+      end
+      "return": begin
+        if (!HF) fail("return is a home filter test");
+        test_return();
+        test_random(4000, 1'b0);
+      end
       default: fail($sformatf("unknown test %s", test_name));
     endcase
 
     drain();
     check_contents();
     $display(
-        "responses: ok %0d miss %0d acquired %0d allocated %0d busy %0d set_full %0d set_busy %0d not_bound %0d freed %0d poison %0d",
+        "responses: ok %0d miss %0d acquired %0d allocated %0d busy %0d set_full %0d set_busy %0d not_bound %0d freed %0d poison %0d alloc_victim %0d",
         status_seen[TRS_OK], status_seen[TRS_MISS], status_seen[TRS_ACQUIRED],
         status_seen[TRS_ALLOCATED], status_seen[TRS_BUSY], status_seen[TRS_SET_FULL],
         status_seen[TRS_SET_BUSY], status_seen[TRS_NOT_BOUND], status_seen[TRS_FREED],
-        status_seen[TRS_POISON]);
+        status_seen[TRS_POISON], status_seen[TRS_ALLOC_VICTIM]);
     $display("array errors: corrected %0d uncorrected %0d stuck %0d", corrected_seen,
              uncorrected_seen, stuck_seen);
 

@@ -209,6 +209,14 @@ module tb_req_tracker;
       .idle_o                 (idle)
   );
 
+  // Banked intake ports, unused here
+  logic        [TC_BANKS-1:0] unused_tc_ik_req_ready;
+  logic        [TC_BANKS-1:0] unused_tc_ik_rsp_valid;
+  tsy_tc_rsp_t [TC_BANKS-1:0] unused_tc_ik_rsp;
+  logic        [HF_BANKS-1:0] unused_hf_ik_req_ready;
+  logic        [HF_BANKS-1:0] unused_hf_ik_rsp_valid;
+  tsy_hf_rsp_t [HF_BANKS-1:0] unused_hf_ik_rsp;
+
   tsy_tcache #(
       .LINES(TB_LINES)
   ) u_tcache (
@@ -222,6 +230,12 @@ module tb_req_tracker;
       .rsp_valid_o(tc_rsp_valid),
       .rsp_ready_i(tc_rsp_ready),
       .rsp_o      (tc_rsp),
+      .tc_ik_req_valid_i('0),
+      .tc_ik_req_ready_o(unused_tc_ik_req_ready),
+      .tc_ik_req_i('0),
+      .tc_ik_rsp_valid_o(unused_tc_ik_rsp_valid),
+      .tc_ik_rsp_ready_i('1),
+      .tc_ik_rsp_o(unused_tc_ik_rsp),
       .err_o      (tc_err)
   );
 
@@ -237,6 +251,12 @@ module tb_req_tracker;
       .rsp_valid_o(hf_rsp_valid),
       .rsp_ready_i(hf_rsp_ready),
       .rsp_o      (hf_rsp),
+      .hf_ik_req_valid_i('0),
+      .hf_ik_req_ready_o(unused_hf_ik_req_ready),
+      .hf_ik_req_i('0),
+      .hf_ik_rsp_valid_o(unused_hf_ik_rsp_valid),
+      .hf_ik_rsp_ready_i('1),
+      .hf_ik_rsp_o(unused_hf_ik_rsp),
       .err_o      (hf_err)
   );
 

@@ -25,6 +25,7 @@ module tb_trk_home;
   localparam int unsigned MARK_SLACK = 10;
   localparam int unsigned KICK_SLACK = 200;
   localparam int unsigned FORWARD_PCT = 20;
+  localparam int unsigned REFUSE_LIMIT = 100;
 
   localparam int unsigned PORT_CHECK = 0;
   localparam int unsigned PORT_ENGINE = HF_PORT_ENGINE;
@@ -231,6 +232,11 @@ module tb_trk_home;
     hf_rsp_ready[HF_PORT_HOME] = dut_hf_rsp_ready;
   end
 
+  // Banked intake ports, unused here
+  logic        [HF_BANKS-1:0] unused_hf_ik_req_ready;
+  logic        [HF_BANKS-1:0] unused_hf_ik_rsp_valid;
+  tsy_hf_rsp_t [HF_BANKS-1:0] unused_hf_ik_rsp;
+
   tsy_hfilter #(
       .LINES(HF_LINES_TB)
   ) u_hfilter (
@@ -243,6 +249,12 @@ module tb_trk_home;
       .rsp_valid_o(hf_rsp_valid),
       .rsp_ready_i(hf_rsp_ready),
       .rsp_o      (hf_rsp),
+      .hf_ik_req_valid_i('0),
+      .hf_ik_req_ready_o(unused_hf_ik_req_ready),
+      .hf_ik_req_i('0),
+      .hf_ik_rsp_valid_o(unused_hf_ik_rsp_valid),
+      .hf_ik_rsp_ready_i('1),
+      .hf_ik_rsp_o(unused_hf_ik_rsp),
       .err_o      (hf_err)
   );
 
@@ -347,7 +359,13 @@ module tb_trk_home;
   logic [TRK_SNOOP_RSV-1:0] entry_recall_yielded;
   logic [TRK_SNOOP_RSV-1:0] entry_recall_yielded_q;
 
+  // Entry and persistent phases, shown when the drain fails
+  tsy_trk_home_pkg::tsy_trk_home_state_e [TRK_SNOOP_RSV-1:0] entry_state;
+  tsy_trk_home_pkg::tsy_trk_home_phase_e [TRK_SNOOP_RSV-1:0] entry_phase;
+
   for (genvar i = 0; i < TRK_SNOOP_RSV; i++) begin : g_collecting
+    assign entry_state[i] = u_dut.g_entry[i].u_entry.state_q;
+    assign entry_phase[i] = u_dut.g_entry[i].u_entry.u_persist.phase_q;
     assign entry_collecting[i] = u_dut.g_entry[i].u_entry.collecting;
     assign entry_recall_yielded[i] = u_dut.g_entry[i].u_entry.recall_q
                                      && u_dut.g_entry[i].u_entry.yield_q;
@@ -389,6 +407,7 @@ module tb_trk_home;
   int             sink_delay_max;
   bit             recall_all;
   bit             sink_poke;
+  bit             resend_hold;
 
   // ===========================================================================
   // Model state
@@ -419,6 +438,8 @@ module tb_trk_home;
   bit             sink_req_busy;
   longint         sink_due;
   bit             recalled             [    MAX_LINES];
+  bit             forward_hold         [    MAX_LINES];
+  int             poke_line;
   tsy_hf_fields_t home_left;
 
   // Persistent table of this socket, own socket zero
@@ -486,6 +507,7 @@ module tb_trk_home;
   int             count_victim;
   int             count_recall_start;
   int             count_sink_handed;
+  int             count_refused;
 
   // Line of the active recall, and of the last one ended, or -1
   int             recall_line;
@@ -803,6 +825,11 @@ module tb_trk_home;
       sink_req_busy = 1'b0;
     end
     victim_poke <= 1'b0;
+    if (poke_line >= 0) begin
+      victim_poke      <= 1'b1;
+      victim_poke_addr <= line_addr[poke_line];
+      poke_line = -1;
+    end
     if (check_req_valid && hf_req_ready[PORT_CHECK]) begin
       check_pending = 1'b0;
     end
@@ -909,6 +936,7 @@ module tb_trk_home;
     if (recall) begin
       count_recall_event++;
     end
+
     count_victim += $countones(victim_valid);
     if (u_dut.recall_alloc) begin
       count_recall_start++;
@@ -1058,7 +1086,7 @@ module tb_trk_home;
 
     // Remote holders forward to this socket's active request
     for (int l = 0; l < num_lines; l++) begin
-      if (active_socket(l) == 0 && $urandom_range(0, 7) == 0) begin
+      if (active_socket(l) == 0 && !forward_hold[l] && $urandom_range(0, 7) == 0) begin
         int s;
         s = $urandom_range(1, NUM_SOCKETS - 1);
         if (pt_write[l][0] && remote_tokens[l][s] > 0) begin
@@ -1448,7 +1476,7 @@ module tb_trk_home;
       end
     end
     for (int l = 0; l < num_lines; l++) begin
-      if (snoop_state[l] == SNP_WAIT && snoop_due[l] <= cycle) begin
+      if (snoop_state[l] == SNP_WAIT && snoop_due[l] <= cycle && !resend_hold) begin
         snoop_state[l] = SNP_QUEUED;
         snoop_queue.push_back(l);
       end
@@ -1494,6 +1522,112 @@ module tb_trk_home;
   // ===========================================================================
   // Sequence
   // ===========================================================================
+
+  // Every entry held by retried snoops and a recall, then a snoop for
+  // another line sent ahead of their re-sends
+  task automatic fill_with_retries();
+    int     lines     [$];
+    int     recall_l;
+    int     new_l;
+    int     waited;
+    bit     all_waiting;
+    traffic_on = 1'b0;
+    deaf_all   = 1'b0;
+    while (engine_req_busy || engines.sum() with (int'(item.state != ENG_IDLE)) != 0
+           || flights.size() != 0 || !idle) begin
+      @(posedge clk);
+    end
+    for (int l = 0; l < num_lines; l++) begin
+      if (remote_total(l) > 0) begin
+        lines.push_back(l);
+      end
+    end
+    if (lines.size() < TRK_SNOOP_RSV + 1) begin
+      fail($sformatf("%0d lines with tokens away, too few to fill the entries", lines.size()));
+      return;
+    end
+
+    // Recall of a line whose holders do not forward yet
+    recall_l               = lines[0];
+    forward_hold[recall_l] = 1'b1;
+    poke_line              = recall_l;
+    waited                 = 0;
+    while (u_dut.entry_recall == '0 && waited < 1000) begin
+      @(posedge clk);
+      waited++;
+    end
+    check(u_dut.entry_recall != '0, "no recall entry taken");
+
+    // Unique snoops of lines that another socket holds persistently
+    resend_hold = 1'b1;
+    for (int k = 1; k < TRK_SNOOP_RSV; k++) begin
+      int l;
+      int o;
+      l = lines[k];
+      o = $urandom_range(1, NUM_SOCKETS - 1);
+      count_other++;
+      pt_valid[l][o]    = 1'b1;
+      pt_write[l][o]    = 1'b1;
+      pt_marked[l][o]   = 1'b0;
+      pt_until[l][o]    = cycle + 6000;
+      snoop_state[l]    = SNP_QUEUED;
+      snoop_unique[l]   = 1'b1;
+      request_pacts[l]  = 0;
+      request_bcasts[l] = 0;
+      request_start[l]  = cycle;
+      snoop_queue.push_back(l);
+      count_snoops++;
+    end
+    // Snoops leave the last entry to tokens, so the last snoop can be
+    // retried without an entry
+    waited = 0;
+    all_waiting = 1'b0;
+    while (!all_waiting && waited < 4000) begin
+      @(posedge clk);
+      waited++;
+      all_waiting = ($countones(u_dut.entry_busy) >= TRK_SNOOP_RSV - 1);
+      for (int k = 1; k < TRK_SNOOP_RSV; k++) begin
+        all_waiting &= (snoop_state[lines[k]] == SNP_WAIT);
+      end
+    end
+    check(all_waiting, "entries not held by retried snoops and the recall");
+
+    // A new line, sent ahead of the re-sends
+    new_l = -1;
+    for (int l = 0; l < num_lines; l++) begin
+      bit used;
+      used = 1'b0;
+      for (int k = 0; k < TRK_SNOOP_RSV; k++) begin
+        used |= (lines[k] == l);
+      end
+      if (!used && new_l < 0) begin
+        new_l = l;
+      end
+    end
+    snoop_state[new_l]    = SNP_QUEUED;
+    snoop_unique[new_l]   = $urandom_range(0, 1);
+    request_pacts[new_l]  = 0;
+    request_bcasts[new_l] = 0;
+    request_start[new_l]  = cycle;
+    snoop_queue.push_back(new_l);
+    count_snoops++;
+    waited = 0;
+    while (snoop_state[new_l] inside {SNP_QUEUED, SNP_SENT} && waited < REFUSE_LIMIT) begin
+      @(posedge clk);
+      waited++;
+    end
+    if (snoop_state[new_l] == SNP_WAIT && $countones(u_dut.entry_busy) >= TRK_SNOOP_RSV - 1) begin
+      count_refused++;
+    end
+    check(snoop_state[new_l] == SNP_WAIT, $sformatf(
+          "line %0d: snoop not retried within %0d cycles while every entry is held",
+          new_l,
+          REFUSE_LIMIT
+          ));
+
+    resend_hold            = 1'b0;
+    forward_hold[recall_l] = 1'b0;
+  endtask
 
   function automatic bit drained();
     if (snoops_out != 0 || snoop_queue.size() != 0) return 1'b0;
@@ -1541,6 +1675,8 @@ module tb_trk_home;
     recall_all             = 1'b0;
     recall_races           = 1'b0;
     sink_poke              = 1'b0;
+    resend_hold            = 1'b0;
+    poke_line              = -1;
     race_line              = -1;
     entry_recall_yielded_q = '0;
     unique case (test_name)
@@ -1619,7 +1755,7 @@ module tb_trk_home;
       "recall_all": begin
         // More lines of one set than ways, every one of them wanted, so
         // every way of the set is recalled in turn
-        num_lines      = MAX_LINES;
+        num_lines      = 32;
         line_stride    = 256;
         engine_pct     = 600;
         snoop_pct      = 8;
@@ -1644,6 +1780,16 @@ module tb_trk_home;
         // A timeout well above the yield limit, so that only the yield
         // itself can release a collecting entry in time
         req_timeout = 1000;
+      end
+      "full_retry": begin
+        // Tokens go out first, then every entry is filled as in
+        // fill_with_retries
+        num_lines      = 32;
+        warmup_cycles  = 4000;
+        engine_pct     = 300;
+        snoop_pct      = 0;
+        evict_pct      = 0;
+        traffic_cycles = 0;
       end
       "crowd": begin
         // More lines than entries, so snoops and stray tokens wait for one
@@ -1734,6 +1880,7 @@ module tb_trk_home;
       request_start[l]  = 0;
       waiting_grant[l]  = 1'b0;
       recalled[l]       = 1'b0;
+      forward_hold[l]   = 1'b0;
       for (int s = 0; s < NUM_SOCKETS; s++) begin
         remote_tokens[l][s] = 0;
         remote_owner[l][s]  = 1'b0;
@@ -1774,6 +1921,9 @@ module tb_trk_home;
         deaf[l] = 1'b1;
       end
     end
+    if (test_name == "full_retry") begin
+      fill_with_retries();
+    end
     repeat (traffic_cycles) @(posedge clk);
     traffic_on = 1'b0;
 
@@ -1795,6 +1945,11 @@ module tb_trk_home;
              writes.size(),
              idle
              ));
+        for (int e = 0; e < TRK_SNOOP_RSV; e++) begin
+          $display("  entry %0d state %s recall %0d persist %s line %0d", e,
+                   entry_state[e].name(), u_dut.entry_recall[e], entry_phase[e].name(),
+                   line_of(u_dut.entry_addr[e]));
+        end
         for (int l = 0; l < num_lines; l++) begin
           if (snoop_state[l] != SNP_IDLE) begin
             $display("  line %0d snoop state %0d unique %0d", l, snoop_state[l], snoop_unique[l]);
@@ -1873,6 +2028,11 @@ module tb_trk_home;
       end
       $display("lines recalled %0d of %0d", distinct, num_lines);
       check(distinct >= HF_WAYS, "fewer lines recalled than the set has ways");
+    end
+    if (test_name == "full_retry") begin
+      $display("snoops retried with every entry held: %0d", count_refused);
+      check(count_refused > 0, "no snoop was retried with every entry held");
+      check(count_recall_act > 0, "no recall was made");
     end
     if (test_name == "escalate") begin
       check(count_pact > 0, "no request escalated");

@@ -224,6 +224,14 @@ module tsy_token_arrival_filter
   // The queue is in push order, so only its head can be ripe first
   assign retry_ripe = (ARR_STAMP_W'(now_q - retry_head.stamp) >= ARR_STAMP_W'(ARR_RETRY_DELAY));
 
+  // A packet without dirty data returns its tokens in one operation, and a
+  // dirty one takes the way for the sink's write
+  logic          [ARR_SLOT_W-1:0] sink_slot;
+  tsy_arr_meta_t                  sink_meta;
+
+  assign sink_slot = pick_retry ? retry_head.index[ARR_SLOT_W-1:0] : acquire_head;
+  assign sink_meta = meta_i[sink_slot];
+
   assign credit_ok = (credit_q != '0);
   assign load = !req_valid_q || hf_req_ready_i;
 
@@ -265,14 +273,16 @@ module tsy_token_arrival_filter
         req_d.addr = wbuf_addr_i[retry_head.index[FILTER_WBUF_W-1:0]];
         id.kind    = ID_CLEAR_ACQUIRE;
         id.index   = retry_head.index;
-      end else if (pick_retry) begin
-        req_d.addr = meta_i[retry_head.index[ARR_SLOT_W-1:0]].addr;
-        id.kind    = ID_SINK_ACQUIRE;
-        id.index   = retry_head.index;
       end else begin
-        req_d.addr = meta_i[acquire_head].addr;
+        req_d.addr = sink_meta.addr;
         id.kind    = ID_SINK_ACQUIRE;
-        id.index   = ARR_INDEX_W'(acquire_head);
+        id.index   = ARR_INDEX_W'(sink_slot);
+        if (!sink_meta.dirty && !(pick_retry && retry_head.acquire)) begin
+          req_d.op            = TOP_RETURN;
+          req_d.fields.tokens = sink_meta.tokens;
+          req_d.fields.owner  = sink_meta.owner;
+          id.kind             = ID_SINK_RETURN;
+        end
       end
       req_d.id = TAG_ID_W'(id);
     end
@@ -372,6 +382,34 @@ module tsy_token_arrival_filter
             err_valid_o  = (rsp_meta.tokens != '0);
           end
         end
+        ID_SINK_RETURN: begin
+          unique case (hf_rsp_i.status)
+            TRS_BUSY: begin
+              if (hf_rsp_i.agent.kind == AGK_TRACKER) begin
+                deliver_push  = 1'b1;
+                taken_valid_o = 1'b1;
+              end else begin
+                retry_push = 1'b1;
+              end
+            end
+            TRS_OK, TRS_FREED: begin
+              taken_valid_o = 1'b1;
+              free_valid_o  = 1'b1;
+            end
+            TRS_NOT_BOUND: begin
+              // The home count would pass eight, which the acquire path
+              // reports and sets to eight
+              retry_push       = 1'b1;
+              retry_in.acquire = 1'b1;
+            end
+            default: begin
+              // No way means all eight tokens are home already, and a
+              // fenced set cannot count them
+              free_valid_o = 1'b1;
+              err_valid_o  = (rsp_meta.tokens != '0);
+            end
+          endcase
+        end
         ID_CLEAR_ACQUIRE: begin
           if (rsp_busy) begin
             retry_push     = 1'b1;
@@ -393,7 +431,8 @@ module tsy_token_arrival_filter
   end
 
   assign credit_back_rsp = rsp_fire
-                           && ((rsp_id.kind == ID_SINK_ACQUIRE) || (rsp_id.kind == ID_CLEAR_ACQUIRE))
+                           && ((rsp_id.kind == ID_SINK_ACQUIRE) || (rsp_id.kind == ID_CLEAR_ACQUIRE)
+                               || (rsp_id.kind == ID_SINK_RETURN))
                            && !release_push && !deliver_push;
 
   // ===========================================================================

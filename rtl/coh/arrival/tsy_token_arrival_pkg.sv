@@ -18,7 +18,7 @@ package tsy_token_arrival_pkg;
   localparam int unsigned ARR_SLOT_W = 5;
 
   // Slot or write buffer carried in a requester id
-  localparam int unsigned ARR_INDEX_W = TAG_ID_W - 2;
+  localparam int unsigned ARR_INDEX_W = TAG_ID_W - 3;
 
   // Tag operations whose answers the unit can always take
   localparam int unsigned ARR_LOOKUP_CREDITS = 16;
@@ -42,11 +42,12 @@ package tsy_token_arrival_pkg;
   // Requester ids
   // ===========================================================================
 
-  typedef enum logic [1:0] {
-    ID_SINK_ACQUIRE  = 2'd0,
-    ID_SINK_RELEASE  = 2'd1,
-    ID_CLEAR_ACQUIRE = 2'd2,
-    ID_CLEAR_RELEASE = 2'd3
+  typedef enum logic [2:0] {
+    ID_SINK_ACQUIRE  = 3'd0,
+    ID_SINK_RELEASE  = 3'd1,
+    ID_CLEAR_ACQUIRE = 3'd2,
+    ID_CLEAR_RELEASE = 3'd3,
+    ID_SINK_RETURN   = 3'd4
   } tsy_arr_id_kind_e;
 
   // Sink operations carry a slot, write-pending clears a write buffer
@@ -80,8 +81,10 @@ package tsy_token_arrival_pkg;
     tsy_hf_fields_t         fields;
   } tsy_arr_release_t;
 
+  // A return that would pass eight tokens is tried again as an acquire
   typedef struct packed {
     logic                   clear;
+    logic                   acquire;
     logic [ARR_INDEX_W-1:0] index;
     logic [ARR_STAMP_W-1:0] stamp;
   } tsy_arr_retry_t;

@@ -37,8 +37,8 @@ package tsy_coh_pkg;
 
   // Persistent table lookups
   localparam int unsigned PT_LOOKUP_INTAKE0 = 0;
-  localparam int unsigned PT_LOOKUP_ARRIVAL = 3;
-  localparam int unsigned PT_LOOKUP_TRACKER = 4;
+  localparam int unsigned PT_LOOKUP_ARRIVAL = 6;
+  localparam int unsigned PT_LOOKUP_TRACKER = 7;
 
   // ===========================================================================
   // Streams

@@ -14,12 +14,17 @@ module tsy_tag_array
     parameter  int unsigned                      FIELDS_W      = 27,
     parameter  int unsigned                      NUM_REQ       = 4,
     parameter  int unsigned                      RSP_DEPTH     = 4,
+    parameter  int unsigned                      QUEUE_DEPTH   = 2,
     parameter  bit                               ALLOC_PENDING = 1'b1,
     parameter  logic        [      FIELDS_W-1:0] ALLOC_FIELDS  = '0,
+    parameter  bit                               RETURN_EN     = 1'b0,
+    parameter  int unsigned                      TOKENS_LSB    = 2,
+    parameter  int unsigned                      OWNER_BIT     = 1,
+    parameter  int unsigned                      PENDING_BIT   = 0,
     parameter  logic        [TAG_ERR_CODE_W-1:0] UNC_CODE      = ERR_CODE_TAG_CORRECTED,
     localparam int unsigned                      SETS          = LINES / WAYS / BANKS,
-    localparam int unsigned                      BANK_W        = (BANKS > 1) ? $clog2(BANKS) : 1,
-    localparam int unsigned                      SET_IDX_W     = $clog2(SETS),
+    localparam int unsigned                      BANK_W        = tag_bank_w(BANKS),
+    localparam int unsigned                      SET_IDX_W     = tag_set_w(LINES, WAYS, BANKS),
     localparam int unsigned                      WAY_IDX_W     = $clog2(WAYS)
 ) (
     input logic clk_i,
@@ -48,17 +53,38 @@ module tsy_tag_array
     output tsy_agent_t      [NUM_REQ-1:0]                  rsp_agent_o,
     output logic            [NUM_REQ-1:0][   FIELDS_W-1:0] rsp_fields_o,
 
+    // Banked intake port, one stream each way per bank
+    input  logic        [BANKS-1:0]                  ik_req_valid_i,
+    output logic        [BANKS-1:0]                  ik_req_ready_o,
+    input  tsy_tag_op_e [BANKS-1:0]                  ik_req_op_i,
+    input  logic        [BANKS-1:0][LINE_ADDR_W-1:0] ik_req_addr_i,
+    input  logic        [BANKS-1:0][   TAG_ID_W-1:0] ik_req_id_i,
+    input  tsy_agent_t  [BANKS-1:0]                  ik_req_agent_i,
+    input  logic        [BANKS-1:0][   FIELDS_W-1:0] ik_req_fields_i,
+    input  logic        [BANKS-1:0]                  ik_req_free_i,
+
+    output logic            [BANKS-1:0]                  ik_rsp_valid_o,
+    input  logic            [BANKS-1:0]                  ik_rsp_ready_i,
+    output tsy_tag_status_e [BANKS-1:0]                  ik_rsp_status_o,
+    output logic            [BANKS-1:0][   TAG_ID_W-1:0] ik_rsp_id_o,
+    output logic            [BANKS-1:0][LINE_ADDR_W-1:0] ik_rsp_addr_o,
+    output logic            [BANKS-1:0][  TAG_WAY_W-1:0] ik_rsp_way_o,
+    output tsy_tag_state_e  [BANKS-1:0]                  ik_rsp_state_o,
+    output tsy_agent_t      [BANKS-1:0]                  ik_rsp_agent_o,
+    output logic            [BANKS-1:0][   FIELDS_W-1:0] ik_rsp_fields_o,
+
     output tsy_tag_err_t err_o
 );
 
   localparam int unsigned LINE_TAG_W = LINE_ADDR_W - BANK_W - SET_IDX_W;
 
+  // Bank ports: the requester ports, then the intake port of the bank
+  localparam int unsigned BANK_PORTS = NUM_REQ + 1;
+  localparam int unsigned INTAKE = NUM_REQ;
+
   // ===========================================================================
   // Line address split
   // ===========================================================================
-
-  // Bank from the low address bits folded with the low tag bits, so strided
-  // lines spread over the banks; the set index is taken as it is.
 
   function automatic logic [LINE_ADDR_W-1:0] addr_of(
       logic [LINE_TAG_W-1:0] tag, logic [SET_IDX_W-1:0] set, logic [BANK_W-1:0] bank);
@@ -70,7 +96,7 @@ module tsy_tag_array
   logic [NUM_REQ-1:0][LINE_TAG_W-1:0] req_tag;
 
   for (genvar p = 0; p < NUM_REQ; p++) begin : g_split
-    assign req_bank[p] = req_addr_i[p][BANK_W-1:0] ^ req_addr_i[p][BANK_W+SET_IDX_W+:BANK_W];
+    assign req_bank[p] = BANK_W'(tag_bank(req_addr_i[p], BANK_W, SET_IDX_W));
     assign req_set[p]  = req_addr_i[p][BANK_W+:SET_IDX_W];
     assign req_tag[p]  = req_addr_i[p][LINE_ADDR_W-1:BANK_W+SET_IDX_W];
   end
@@ -80,18 +106,25 @@ module tsy_tag_array
   // ===========================================================================
 
   logic            [BANKS-1:0]                                 bank_ready;
-  logic            [BANKS-1:0][   NUM_REQ-1:0]                 bank_req_valid;
-  logic            [BANKS-1:0][   NUM_REQ-1:0]                 bank_req_ready;
-  logic            [BANKS-1:0][   NUM_REQ-1:0]                 bank_rsp_valid;
-  logic            [BANKS-1:0][   NUM_REQ-1:0]                 bank_rsp_ready;
-  tsy_tag_status_e [BANKS-1:0][   NUM_REQ-1:0]                 bank_rsp_status;
-  logic            [BANKS-1:0][   NUM_REQ-1:0][  TAG_ID_W-1:0] bank_rsp_id;
-  logic            [BANKS-1:0][   NUM_REQ-1:0][LINE_TAG_W-1:0] bank_rsp_tag;
-  logic            [BANKS-1:0][   NUM_REQ-1:0][ SET_IDX_W-1:0] bank_rsp_set;
-  logic            [BANKS-1:0][   NUM_REQ-1:0][ WAY_IDX_W-1:0] bank_rsp_way;
-  tsy_tag_state_e  [BANKS-1:0][   NUM_REQ-1:0]                 bank_rsp_state;
-  tsy_agent_t      [BANKS-1:0][   NUM_REQ-1:0]                 bank_rsp_agent;
-  logic            [BANKS-1:0][   NUM_REQ-1:0][  FIELDS_W-1:0] bank_rsp_fields;
+  logic            [BANKS-1:0][BANK_PORTS-1:0]                 bank_req_valid;
+  logic            [BANKS-1:0][BANK_PORTS-1:0]                 bank_req_ready;
+  logic            [BANKS-1:0][BANK_PORTS-1:0]                 bank_rsp_valid;
+  logic            [BANKS-1:0][BANK_PORTS-1:0]                 bank_rsp_ready;
+  tsy_tag_status_e [BANKS-1:0][BANK_PORTS-1:0]                 bank_rsp_status;
+  logic            [BANKS-1:0][BANK_PORTS-1:0][  TAG_ID_W-1:0] bank_rsp_id;
+  logic            [BANKS-1:0][BANK_PORTS-1:0][LINE_TAG_W-1:0] bank_rsp_tag;
+  logic            [BANKS-1:0][BANK_PORTS-1:0][ SET_IDX_W-1:0] bank_rsp_set;
+  logic            [BANKS-1:0][BANK_PORTS-1:0][ WAY_IDX_W-1:0] bank_rsp_way;
+  tsy_tag_state_e  [BANKS-1:0][BANK_PORTS-1:0]                 bank_rsp_state;
+  tsy_agent_t      [BANKS-1:0][BANK_PORTS-1:0]                 bank_rsp_agent;
+  logic            [BANKS-1:0][BANK_PORTS-1:0][  FIELDS_W-1:0] bank_rsp_fields;
+  tsy_tag_op_e     [BANKS-1:0][BANK_PORTS-1:0]                 bank_req_op;
+  logic            [BANKS-1:0][BANK_PORTS-1:0][LINE_TAG_W-1:0] bank_req_tag;
+  logic            [BANKS-1:0][BANK_PORTS-1:0][ SET_IDX_W-1:0] bank_req_set;
+  tsy_agent_t      [BANKS-1:0][BANK_PORTS-1:0]                 bank_req_agent;
+  logic            [BANKS-1:0][BANK_PORTS-1:0][  TAG_ID_W-1:0] bank_req_id;
+  logic            [BANKS-1:0][BANK_PORTS-1:0][  FIELDS_W-1:0] bank_req_fields;
+  logic            [BANKS-1:0][BANK_PORTS-1:0]                 bank_req_free;
   logic            [BANKS-1:0]                                 bank_err_valid;
   logic            [BANKS-1:0]                                 bank_err_unc;
   logic            [BANKS-1:0][ SET_IDX_W-1:0]                 bank_err_set;
@@ -100,18 +133,54 @@ module tsy_tag_array
 
   for (genvar b = 0; b < BANKS; b++) begin : g_bank
     for (genvar p = 0; p < NUM_REQ; p++) begin : g_route
-      assign bank_req_valid[b][p] = req_valid_i[p] && (req_bank[p] == BANK_W'(b));
+      assign bank_req_valid[b][p]  = req_valid_i[p] && (req_bank[p] == BANK_W'(b));
+      assign bank_req_op[b][p]     = req_op_i[p];
+      assign bank_req_tag[b][p]    = req_tag[p];
+      assign bank_req_set[b][p]    = req_set[p];
+      assign bank_req_agent[b][p]  = req_agent_i[p];
+      assign bank_req_id[b][p]     = req_id_i[p];
+      assign bank_req_fields[b][p] = req_fields_i[p];
+      assign bank_req_free[b][p]   = req_free_i[p];
     end
+
+    // Intake port
+    assign bank_req_valid[b][INTAKE] = ik_req_valid_i[b];
+    assign bank_req_op[b][INTAKE] = ik_req_op_i[b];
+    assign bank_req_tag[b][INTAKE] = ik_req_addr_i[b][LINE_ADDR_W-1:BANK_W+SET_IDX_W];
+    assign bank_req_set[b][INTAKE] = ik_req_addr_i[b][BANK_W+:SET_IDX_W];
+    assign bank_req_agent[b][INTAKE] = ik_req_agent_i[b];
+    assign bank_req_id[b][INTAKE] = ik_req_id_i[b];
+    assign bank_req_fields[b][INTAKE] = ik_req_fields_i[b];
+    assign bank_req_free[b][INTAKE] = ik_req_free_i[b];
+    assign ik_req_ready_o[b] = bank_req_ready[b][INTAKE];
+
+    assign ik_rsp_valid_o[b] = bank_rsp_valid[b][INTAKE];
+    assign bank_rsp_ready[b][INTAKE] = ik_rsp_ready_i[b];
+    assign ik_rsp_status_o[b] = bank_rsp_status[b][INTAKE];
+    assign ik_rsp_id_o[b] = bank_rsp_id[b][INTAKE];
+    assign ik_rsp_addr_o[b] = addr_of(bank_rsp_tag[b][INTAKE], bank_rsp_set[b][INTAKE], BANK_W'(b));
+    assign ik_rsp_way_o[b] = TAG_WAY_W'(bank_rsp_way[b][INTAKE]);
+    assign ik_rsp_state_o[b] = bank_rsp_state[b][INTAKE];
+    assign ik_rsp_agent_o[b] = bank_rsp_agent[b][INTAKE];
+    assign ik_rsp_fields_o[b] = bank_rsp_fields[b][INTAKE];
+
+    `TSY_ASSERT_IF(a_intake_bank, ik_req_valid_i[b], tag_bank(ik_req_addr_i[b], BANK_W, SET_IDX_W
+                   ) == TAG_BANK_W'(b), clk_i, rst_ni)
 
     tsy_tag_bank #(
         .SETS         (SETS),
         .WAYS         (WAYS),
         .LINE_TAG_W   (LINE_TAG_W),
         .FIELDS_W     (FIELDS_W),
-        .NUM_REQ      (NUM_REQ),
+        .NUM_REQ      (BANK_PORTS),
         .RSP_DEPTH    (RSP_DEPTH),
+        .QUEUE_DEPTH  (QUEUE_DEPTH),
         .ALLOC_PENDING(ALLOC_PENDING),
-        .ALLOC_FIELDS (ALLOC_FIELDS)
+        .ALLOC_FIELDS (ALLOC_FIELDS),
+        .RETURN_EN    (RETURN_EN),
+        .TOKENS_LSB   (TOKENS_LSB),
+        .OWNER_BIT    (OWNER_BIT),
+        .PENDING_BIT  (PENDING_BIT)
     ) u_bank (
         .clk_i            (clk_i),
         .rst_ni           (rst_ni),
@@ -119,13 +188,13 @@ module tsy_tag_array
         .way_limit_i      (way_limit_i),
         .req_valid_i      (bank_req_valid[b]),
         .req_ready_o      (bank_req_ready[b]),
-        .req_op_i         (req_op_i),
-        .req_tag_i        (req_tag),
-        .req_set_i        (req_set),
-        .req_agent_i      (req_agent_i),
-        .req_id_i         (req_id_i),
-        .req_fields_i     (req_fields_i),
-        .req_free_i       (req_free_i),
+        .req_op_i         (bank_req_op[b]),
+        .req_tag_i        (bank_req_tag[b]),
+        .req_set_i        (bank_req_set[b]),
+        .req_agent_i      (bank_req_agent[b]),
+        .req_id_i         (bank_req_id[b]),
+        .req_fields_i     (bank_req_fields[b]),
+        .req_free_i       (bank_req_free[b]),
         .rsp_valid_o      (bank_rsp_valid[b]),
         .rsp_ready_i      (bank_rsp_ready[b]),
         .rsp_status_o     (bank_rsp_status[b]),
@@ -235,5 +304,10 @@ module tsy_tag_array
     `TSY_ASSERT_IF(a_req_stable, req_valid_i[p] && !req_ready_o[p],
                    ##1 (req_valid_i[p] && $stable(req_addr_i[p])), clk_i, rst_ni)
   end
+  for (genvar b = 0; b < BANKS; b++) begin : g_intake_assert
+    `TSY_ASSERT_IF(a_intake_stable, ik_req_valid_i[b] && !ik_req_ready_o[b],
+                   ##1 (ik_req_valid_i[b] && $stable(ik_req_addr_i[b])), clk_i, rst_ni)
+  end
+  `TSY_ASSERT(a_bank_count, BANKS <= (1 << TAG_BANK_W), clk_i, rst_ni)
 
 endmodule

@@ -14,8 +14,14 @@ module tsy_tag_bank
     parameter  int unsigned                FIELDS_W      = 27,
     parameter  int unsigned                NUM_REQ       = 4,
     parameter  int unsigned                RSP_DEPTH     = 4,
+    parameter  int unsigned                QUEUE_DEPTH   = 2,
     parameter  bit                         ALLOC_PENDING = 1'b1,
     parameter  logic        [FIELDS_W-1:0] ALLOC_FIELDS  = '0,
+    // Token return: home filter tokens, owner and write-pending bits
+    parameter  bit                         RETURN_EN     = 1'b0,
+    parameter  int unsigned                TOKENS_LSB    = 2,
+    parameter  int unsigned                OWNER_BIT     = 1,
+    parameter  int unsigned                PENDING_BIT   = 0,
     localparam int unsigned                SET_IDX_W     = $clog2(SETS),
     localparam int unsigned                WAY_IDX_W     = $clog2(WAYS),
     localparam int unsigned                REQ_IDX_W     = (NUM_REQ > 1) ? $clog2(NUM_REQ) : 1
@@ -130,6 +136,8 @@ module tsy_tag_bank
   logic [SET_IDX_W-1:0] sweep_set_q;
   logic [     WAYS-1:0] limit_mask_d;
   logic [     WAYS-1:0] limit_mask_q;
+  logic [  WAY_IDX_W:0] limit_d;
+  logic [  WAY_IDX_W:0] limit_q;
 
   always_comb begin
     logic [WAY_IDX_W:0] limit;
@@ -142,6 +150,7 @@ module tsy_tag_bank
     for (int w = 0; w < WAYS; w++) begin
       limit_mask_d[w] = (32'(w) < 32'(limit));
     end
+    limit_d = limit;
   end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -149,8 +158,10 @@ module tsy_tag_bank
       sweeping_q   <= 1'b1;
       sweep_set_q  <= '0;
       limit_mask_q <= '1;
+      limit_q      <= (WAY_IDX_W + 1)'(WAYS);
     end else begin
       limit_mask_q <= limit_mask_d;
+      limit_q      <= limit_d;
       if (sweeping_q) begin
         sweep_set_q <= sweep_set_q + 1'b1;
         if (sweep_set_q == SET_IDX_W'(SETS - 1)) begin
@@ -184,6 +195,9 @@ module tsy_tag_bank
   entry_t t4_hit_entry_d, t4_hit_entry_q;
   logic [WAYS-1:0] t4_free_d, t4_free_q;
   logic [WAYS-1:0] t4_evict_d, t4_evict_q;
+  logic [WAYS-1:0] t4_free_all_d, t4_free_all_q;
+  logic [WAYS-1:0] t4_evict_all_d, t4_evict_all_q;
+  logic [2:0] t4_at_limit_d, t4_at_limit_q;
   logic t4_fenced_d, t4_fenced_q;
   logic [WAYS-1:0] t4_corr_d, t4_corr_q;
   logic [WAYS-1:0] t4_unc_d, t4_unc_q;
@@ -243,16 +257,21 @@ module tsy_tag_bank
     assign port_op[p] = op;
   end
 
-  assign issue_enable = !sweeping_q && !replay_event && !(t1_valid_q && t1_stall);
+  logic intake_enable;
+
+  assign intake_enable = !sweeping_q;
+  assign issue_enable  = !sweeping_q && !replay_event && !(t1_valid_q && t1_stall);
 
   tsy_tag_issue #(
       .OP_W        (OP_W),
       .NUM_REQ     (NUM_REQ),
       .RSP_DEPTH   (RSP_DEPTH),
-      .REPLAY_DEPTH(REPLAY_DEPTH)
+      .REPLAY_DEPTH(REPLAY_DEPTH),
+      .QUEUE_DEPTH (QUEUE_DEPTH)
   ) u_issue (
       .clk_i          (clk_i),
       .rst_ni         (rst_ni),
+      .intake_enable_i(intake_enable),
       .issue_enable_i (issue_enable),
       .req_valid_i    (req_valid_i),
       .req_ready_o    (req_ready_o),
@@ -412,13 +431,27 @@ module tsy_tag_bank
     t4_hit_entry_d = t3_view[t4_hit_way_d];
     t4_fenced_d    = 1'b0;
     for (int w = 0; w < WAYS; w++) begin
-      t4_free_d[w] = (t3_view[w].state == TST_INVALID) && limit_mask_q[w];
-      t4_evict_d[w] = (t3_view[w].state == TST_VALID) && (t3_view[w].agent.kind == AGK_NONE)
-                      && limit_mask_q[w];
+      t4_free_all_d[w] = (t3_view[w].state == TST_INVALID);
+      t4_evict_all_d[w] = (t3_view[w].state == TST_VALID) && (t3_view[w].agent.kind == AGK_NONE);
+      t4_free_d[w] = t4_free_all_d[w] && limit_mask_q[w];
+      t4_evict_d[w] = t4_evict_all_d[w] && limit_mask_q[w];
       if (t3_view[w].state == TST_FENCED) begin
         t4_fenced_d = 1'b1;
       end
     end
+  end
+
+  // Live ways against the limit, for the count one lower, as read and one
+  // higher, so that stage 4 only selects after its bypass
+  always_comb begin
+    logic [WAY_IDX_W+1:0] count;
+    count = '0;
+    for (int w = 0; w < WAYS; w++) begin
+      count += (WAY_IDX_W + 2)'(live(t3_view[w].state));
+    end
+    t4_at_limit_d[0] = (count >= (WAY_IDX_W + 2)'(limit_q) + 1'b1);
+    t4_at_limit_d[1] = (count >= (WAY_IDX_W + 2)'(limit_q));
+    t4_at_limit_d[2] = (count + 1'b1 >= (WAY_IDX_W + 2)'(limit_q));
   end
 
   assign t4_valid_d = t3_valid_q && !drop_t3;
@@ -435,6 +468,12 @@ module tsy_tag_bank
   entry_t                 hit_entry;
   logic   [     WAYS-1:0] free_mask;
   logic   [     WAYS-1:0] evict_mask;
+  logic   [     WAYS-1:0] free_all_mask;
+  logic   [     WAYS-1:0] evict_all_mask;
+  logic   [     WAYS-1:0] victim_mask;
+  logic                   at_limit;
+  logic                   fill;
+  logic   [WAY_IDX_W-1:0] fill_way;
   logic                   fenced;
   logic   [     WAYS-1:0] corr_mask;
   logic   [     WAYS-1:0] unc_mask;
@@ -449,15 +488,18 @@ module tsy_tag_bank
 
   // Patch the selected state with the write now in stage 5
   always_comb begin
-    view       = t4_view_q;
-    hit        = t4_hit_any_q;
-    hit_way    = t4_hit_way_q;
-    hit_entry  = t4_hit_entry_q;
-    free_mask  = t4_free_q;
-    evict_mask = t4_evict_q;
-    fenced     = t4_fenced_q;
-    corr_mask  = t4_corr_q;
-    unc_mask   = t4_unc_q;
+    view           = t4_view_q;
+    hit            = t4_hit_any_q;
+    hit_way        = t4_hit_way_q;
+    hit_entry      = t4_hit_entry_q;
+    free_mask      = t4_free_q;
+    evict_mask     = t4_evict_q;
+    free_all_mask  = t4_free_all_q;
+    evict_all_mask = t4_evict_all_q;
+    at_limit       = t4_at_limit_q[1];
+    fenced         = t4_fenced_q;
+    corr_mask      = t4_corr_q;
+    unc_mask       = t4_unc_q;
     if (t4_bypass && t5_whole_q) begin
       view      = t5_data_q;
       fenced    = t4_fenced_q || t5_fence_q;
@@ -468,8 +510,16 @@ module tsy_tag_bank
       free_mask[t5_way_q] = (t5_entry_q.state == TST_INVALID) && limit_mask_q[t5_way_q];
       evict_mask[t5_way_q] = (t5_entry_q.state == TST_VALID) && (t5_entry_q.agent.kind == AGK_NONE)
                              && limit_mask_q[t5_way_q];
+      free_all_mask[t5_way_q] = (t5_entry_q.state == TST_INVALID);
+      evict_all_mask[t5_way_q] = (t5_entry_q.state == TST_VALID)
+                                 && (t5_entry_q.agent.kind == AGK_NONE);
+      if (live(t5_entry_q.state) && !live(t4_view_q[t5_way_q].state)) begin
+        at_limit = t4_at_limit_q[2];
+      end else if (!live(t5_entry_q.state) && live(t4_view_q[t5_way_q].state)) begin
+        at_limit = t4_at_limit_q[0];
+      end
       corr_mask[t5_way_q] = 1'b0;
-      unc_mask[t5_way_q] = 1'b0;
+      unc_mask[t5_way_q]  = 1'b0;
       if (t4_same_line && live(t5_entry_q.state)) begin
         hit       = 1'b1;
         hit_way   = t5_way_q;
@@ -480,14 +530,34 @@ module tsy_tag_bank
     end
   end
 
-  // Free way: the lowest invalid one; victim: round-robin from the pointer
+  // Free way: the lowest invalid one; victim: round-robin from the pointer.
+  // A fill may take any way, and its victim may sit in any way.
+  assign fill = (t4_op_q.op == TOP_FILL);
+
   always_comb begin
-    free_way = lowest(free_mask);
+    free_way    = lowest(free_mask);
+    fill_way    = lowest(free_all_mask);
+    victim_mask = fill ? evict_all_mask : evict_mask;
     for (int w = 0; w < WAYS; w++) begin
-      evict_upper[w] = evict_mask[w] && (32'(w) >= 32'(rr_q));
+      evict_upper[w] = victim_mask[w] && (32'(w) >= 32'(rr_q));
     end
-    victim_way = (evict_upper != '0) ? lowest(evict_upper) : lowest(evict_mask);
+    victim_way = (evict_upper != '0) ? lowest(evict_upper) : lowest(victim_mask);
   end
+
+  // Token return sums, from the registered way and from the bypassed one
+  localparam int unsigned RETURN_SUM_W = TOKEN_W + 1;
+
+  logic                    return_bypass;
+  logic [RETURN_SUM_W-1:0] return_sum_read;
+  logic [RETURN_SUM_W-1:0] return_sum_bypass;
+  logic [RETURN_SUM_W-1:0] return_sum;
+
+  assign return_bypass = t4_bypass && !t5_whole_q && t4_same_line && live(t5_entry_q.state);
+  assign return_sum_read = RETURN_SUM_W'(t4_hit_entry_q.fields[TOKENS_LSB+:TOKEN_W])
+                           + RETURN_SUM_W'(t4_op_q.fields[TOKENS_LSB+:TOKEN_W]);
+  assign return_sum_bypass = RETURN_SUM_W'(t5_entry_q.fields[TOKENS_LSB+:TOKEN_W])
+                             + RETURN_SUM_W'(t4_op_q.fields[TOKENS_LSB+:TOKEN_W]);
+  assign return_sum = return_bypass ? return_sum_bypass : return_sum_read;
 
   assign agent_match = hit && (hit_entry.agent.kind != AGK_NONE)
                        && (hit_entry.agent == t4_op_q.agent);
@@ -569,6 +639,56 @@ module tsy_tag_bank
             t5_rsp_d.status = TRS_SET_BUSY;
           end
         end
+        TOP_FILL: begin
+          if (hit && (hit_entry.agent.kind != AGK_NONE)) begin
+            t5_rsp_d.status = TRS_BUSY;
+          end else if (hit) begin
+            t5_rsp_d.status = TRS_ACQUIRED;
+            new_entry.agent = t4_op_q.agent;
+            single          = 1'b1;
+          end else if (free_all_mask != '0) begin
+            t5_rsp_d.status  = TRS_ALLOCATED;
+            new_entry.tag    = t4_op_q.tag;
+            new_entry.state  = ALLOC_PENDING ? TST_PENDING : TST_VALID;
+            new_entry.agent  = t4_op_q.agent;
+            new_entry.fields = ALLOC_FIELDS;
+            t5_way_d         = fill_way;
+            single           = 1'b1;
+            if (at_limit && (victim_mask != '0)) begin
+              t5_rsp_d.status = TRS_ALLOC_VICTIM;
+              t5_rsp_d.tag    = view[victim_way].tag;
+              rr_d            = victim_way + 1'b1;
+            end
+          end else if (victim_mask != '0) begin
+            t5_rsp_d.status = TRS_SET_FULL;
+            t5_rsp_d.tag    = view[victim_way].tag;
+            t5_way_d        = victim_way;
+            rr_d            = victim_way + 1'b1;
+          end else begin
+            t5_rsp_d.status = TRS_SET_BUSY;
+          end
+        end
+        TOP_RETURN: begin
+          if (!RETURN_EN) begin
+            t5_rsp_d.status = TRS_NOT_BOUND;
+          end else if (!hit) begin
+            t5_rsp_d.status = TRS_MISS;
+          end else if (hit_entry.agent.kind != AGK_NONE) begin
+            t5_rsp_d.status = TRS_BUSY;
+          end else if (return_sum > RETURN_SUM_W'(NUM_TOKENS)) begin
+            t5_rsp_d.status = TRS_NOT_BOUND;
+          end else if ((return_sum == RETURN_SUM_W'(NUM_TOKENS))
+                       && !hit_entry.fields[PENDING_BIT]) begin
+            t5_rsp_d.status = TRS_FREED;
+            new_entry       = '0;
+            single          = 1'b1;
+          end else begin
+            t5_rsp_d.status = TRS_OK;
+            new_entry.fields[TOKENS_LSB+:TOKEN_W] = TOKEN_W'(return_sum);
+            new_entry.fields[OWNER_BIT] = hit_entry.fields[OWNER_BIT] || t4_op_q.fields[OWNER_BIT];
+            single = 1'b1;
+          end
+        end
         TOP_WRITE: begin
           if (agent_match) begin
             t5_rsp_d.status  = TRS_OK;
@@ -623,7 +743,7 @@ module tsy_tag_bank
         t5_rsp_d.agent  = new_entry.agent;
         t5_rsp_d.fields = new_entry.fields;
       end
-      TRS_SET_FULL: begin
+      TRS_SET_FULL, TRS_ALLOC_VICTIM: begin
         t5_rsp_d.way    = victim_way;
         t5_rsp_d.state  = view[victim_way].state;
         t5_rsp_d.agent  = view[victim_way].agent;
@@ -745,6 +865,9 @@ module tsy_tag_bank
     t4_hit_entry_q <= t4_hit_entry_d;
     t4_free_q      <= t4_free_d;
     t4_evict_q     <= t4_evict_d;
+    t4_free_all_q  <= t4_free_all_d;
+    t4_evict_all_q <= t4_evict_all_d;
+    t4_at_limit_q  <= t4_at_limit_d;
     t4_fenced_q    <= t4_fenced_d;
     t4_corr_q      <= t4_corr_d;
     t4_unc_q       <= t4_unc_d;

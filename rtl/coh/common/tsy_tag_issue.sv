@@ -9,16 +9,21 @@ module tsy_tag_issue #(
     parameter  int unsigned NUM_REQ      = 4,
     parameter  int unsigned RSP_DEPTH    = 4,
     parameter  int unsigned REPLAY_DEPTH = 4,
+    parameter  int unsigned QUEUE_DEPTH  = 2,
     localparam int unsigned CREDIT_W     = $clog2(RSP_DEPTH + 1),
-    localparam int unsigned REPLAY_CNT_W = $clog2(REPLAY_DEPTH + 1)
+    localparam int unsigned REPLAY_CNT_W = $clog2(REPLAY_DEPTH + 1),
+    localparam int unsigned QUEUE_CNT_W  = $clog2(QUEUE_DEPTH + 1)
 ) (
     input logic clk_i,
     input logic rst_ni,
 
+    // Requests taken into the port queues (sweep done)
+    input logic intake_enable_i,
+
     // Issue allowed this cycle (sweep done, stage 1 free, no replay event)
     input logic issue_enable_i,
 
-    // Requester ports
+    // Requester ports, already steered to this bank
     input  logic [NUM_REQ-1:0]           req_valid_i,
     output logic [NUM_REQ-1:0]           req_ready_o,
     input  logic [NUM_REQ-1:0][OP_W-1:0] req_op_i,
@@ -39,73 +44,74 @@ module tsy_tag_issue #(
 );
 
   // ===========================================================================
+  // Port queues
+  // ===========================================================================
+
+  // A request waits in its port's queue of this bank, so a port never stalls
+  // on a bank other than the one its request goes to. An empty queue passes
+  // the request straight to the arbiter, which keeps the unloaded latency.
+  logic [NUM_REQ-1:0][QUEUE_DEPTH-1:0][OP_W-1:0] queue_d;
+  logic [NUM_REQ-1:0][QUEUE_DEPTH-1:0][OP_W-1:0] queue_q;
+  logic [NUM_REQ-1:0][QUEUE_CNT_W-1:0]           queue_count_d;
+  logic [NUM_REQ-1:0][QUEUE_CNT_W-1:0]           queue_count_q;
+  logic [NUM_REQ-1:0]                            head_valid;
+  logic [NUM_REQ-1:0][       OP_W-1:0]           candidate_op;
+  logic [NUM_REQ-1:0]                            candidate_valid;
+  logic [NUM_REQ-1:0]                            push;
+  logic [NUM_REQ-1:0]                            pop;
+  logic [NUM_REQ-1:0]                            take;
+
+  for (genvar p = 0; p < NUM_REQ; p++) begin : g_queue
+    assign head_valid[p]      = (queue_count_q[p] != '0);
+    assign candidate_valid[p] = head_valid[p] || req_valid_i[p];
+    assign candidate_op[p]    = head_valid[p] ? queue_q[p][0] : req_op_i[p];
+    assign req_ready_o[p]     = intake_enable_i && (queue_count_q[p] != QUEUE_CNT_W'(QUEUE_DEPTH));
+    assign pop[p]             = take[p] && head_valid[p];
+    assign push[p]            = req_valid_i[p] && req_ready_o[p] && !(take[p] && !head_valid[p]);
+
+    always_comb begin
+      logic [QUEUE_CNT_W-1:0] slot;
+      queue_d[p]       = queue_q[p];
+      queue_count_d[p] = queue_count_q[p];
+      if (pop[p]) begin
+        for (int i = 0; i < QUEUE_DEPTH - 1; i++) begin
+          queue_d[p][i] = queue_q[p][i+1];
+        end
+      end
+      slot = queue_count_q[p] - QUEUE_CNT_W'(pop[p]);
+      if (push[p]) begin
+        queue_d[p][slot[$clog2(QUEUE_DEPTH)-1:0]] = req_op_i[p];
+      end
+      queue_count_d[p] = slot + QUEUE_CNT_W'(push[p]);
+    end
+
+    `TSY_ASSERT(a_queue_range, queue_count_q[p] <= QUEUE_CNT_W'(QUEUE_DEPTH), clk_i, rst_ni)
+    `TSY_ASSERT_IF(a_take_candidate, take[p], candidate_valid[p], clk_i, rst_ni)
+  end
+
+  // ===========================================================================
   // Response credits
   // ===========================================================================
 
   logic [NUM_REQ-1:0][CREDIT_W-1:0] credit_d;
   logic [NUM_REQ-1:0][CREDIT_W-1:0] credit_q;
   logic [NUM_REQ-1:0]               eligible;
-  logic [NUM_REQ-1:0]               grant;
-  logic [NUM_REQ-1:0]               accept;
 
   for (genvar p = 0; p < NUM_REQ; p++) begin : g_credit
-    assign eligible[p] = req_valid_i[p] && (credit_q[p] != '0);
-    assign accept[p]   = req_ready_o[p] && req_valid_i[p];
+    assign eligible[p] = candidate_valid[p] && (credit_q[p] != '0);
 
     always_comb begin
       credit_d[p] = credit_q[p];
-      if (accept[p] && !credit_return_i[p]) begin
+      if (take[p] && !credit_return_i[p]) begin
         credit_d[p] = credit_q[p] - 1'b1;
-      end else if (!accept[p] && credit_return_i[p]) begin
+      end else if (!take[p] && credit_return_i[p]) begin
         credit_d[p] = credit_q[p] + 1'b1;
       end
     end
 
     `TSY_ASSERT(a_credit_range, credit_q[p] <= CREDIT_W'(RSP_DEPTH), clk_i, rst_ni)
     `TSY_ASSERT_IF(a_return_owed, credit_return_i[p],
-                   credit_q[p] != CREDIT_W'(RSP_DEPTH) || accept[p], clk_i, rst_ni)
-  end
-
-  // ===========================================================================
-  // Port arbitration
-  // ===========================================================================
-
-  // Lower ports win outright; the last two share round-robin
-  localparam int unsigned FIXED_PORTS = (NUM_REQ > 2) ? NUM_REQ - 2 : 0;
-
-  logic rr_prefer_last_d;
-  logic rr_prefer_last_q;
-
-  always_comb begin
-    grant = '0;
-    if (NUM_REQ == 1) begin
-      grant[0] = eligible[0];
-    end else begin
-      for (int p = FIXED_PORTS - 1; p >= 0; p--) begin
-        if (eligible[p]) begin
-          grant    = '0;
-          grant[p] = 1'b1;
-        end
-      end
-      if (grant == '0) begin
-        if (eligible[NUM_REQ-1] && (rr_prefer_last_q || !eligible[NUM_REQ-2])) begin
-          grant[NUM_REQ-1] = 1'b1;
-        end else if (eligible[NUM_REQ-2]) begin
-          grant[NUM_REQ-2] = 1'b1;
-        end
-      end
-    end
-  end
-
-  always_comb begin
-    rr_prefer_last_d = rr_prefer_last_q;
-    if (NUM_REQ > 1) begin
-      if (accept[NUM_REQ-1]) begin
-        rr_prefer_last_d = 1'b0;
-      end else if (accept[NUM_REQ-2]) begin
-        rr_prefer_last_d = 1'b1;
-      end
-    end
+                   credit_q[p] != CREDIT_W'(RSP_DEPTH) || take[p], clk_i, rst_ni)
   end
 
   // ===========================================================================
@@ -150,26 +156,46 @@ module tsy_tag_issue #(
   end
 
   // ===========================================================================
+  // Port arbitration, round-robin over every port
+  // ===========================================================================
+
+  localparam int unsigned PORT_W = (NUM_REQ > 1) ? $clog2(NUM_REQ) : 1;
+
+  logic               issue_open;
+  logic [NUM_REQ-1:0] grant;
+  logic [ PORT_W-1:0] unused_grant_index;
+  logic               unused_grant_valid;
+
+  assign issue_open = issue_enable_i && (replay_count_q == '0);
+
+  tsy_rr_arb #(
+      .N(NUM_REQ)
+  ) u_arb (
+      .clk_i      (clk_i),
+      .rst_ni     (rst_ni),
+      .req_i      (eligible),
+      .advance_i  (issue_open),
+      .gnt_o      (grant),
+      .gnt_idx_o  (unused_grant_index),
+      .gnt_valid_o(unused_grant_valid)
+  );
+
+  assign take = issue_open ? grant : '0;
+
+  // ===========================================================================
   // Issue
   // ===========================================================================
 
   always_comb begin
-    req_ready_o = '0;
-    if (issue_enable_i && (replay_count_q == '0)) begin
-      req_ready_o = grant;
-    end
-  end
-
-  always_comb begin
     issue_op_o = replay_q[0];
     for (int p = 0; p < NUM_REQ; p++) begin
-      if (grant[p] && (replay_count_q == '0)) begin
-        issue_op_o = req_op_i[p];
+      if (take[p]) begin
+        issue_op_o = candidate_op[p];
       end
     end
   end
 
-  assign issue_valid_o  = replay_pop || (accept != '0);
+  assign issue_valid_o  = replay_pop || (take != '0);
   assign issue_replay_o = replay_pop;
   assign replay_count_o = replay_count_q;
 
@@ -179,22 +205,23 @@ module tsy_tag_issue #(
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      credit_q         <= {NUM_REQ{CREDIT_W'(RSP_DEPTH)}};
-      rr_prefer_last_q <= 1'b0;
-      replay_count_q   <= '0;
+      credit_q       <= {NUM_REQ{CREDIT_W'(RSP_DEPTH)}};
+      replay_count_q <= '0;
+      queue_count_q  <= '0;
     end else begin
-      credit_q         <= credit_d;
-      rr_prefer_last_q <= rr_prefer_last_d;
-      replay_count_q   <= replay_count_d;
+      credit_q       <= credit_d;
+      replay_count_q <= replay_count_d;
+      queue_count_q  <= queue_count_d;
     end
   end
 
-  // Replay payloads, not reset
+  // Replay and queue payloads, not reset
   always_ff @(posedge clk_i) begin
     replay_q <= replay_d;
+    queue_q  <= queue_d;
   end
 
-  `TSY_ASSERT(a_grant_onehot, $onehot0(grant), clk_i, rst_ni)
+  `TSY_ASSERT(a_take_onehot, $onehot0(take), clk_i, rst_ni)
   `TSY_ASSERT(a_replay_room, 32'(replay_count_q) + 32'(push_count) <= REPLAY_DEPTH, clk_i, rst_ni)
   `TSY_ASSERT_IF(a_push_without_issue, push_count != '0, !issue_enable_i, clk_i, rst_ni)
 

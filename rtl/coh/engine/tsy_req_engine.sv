@@ -13,7 +13,10 @@ module tsy_req_engine
   import tsy_ptable_pkg::*;
   import tsy_coh_pkg::*;
   import tsy_req_engine_pkg::*;
-(
+#(
+    parameter int unsigned TC_LINES_INST = TC_LINES,
+    parameter int unsigned HF_LINES_INST = HF_LINES
+) (
     input logic clk_i,
     input logic rst_ni,
 
@@ -21,12 +24,28 @@ module tsy_req_engine
     input logic [HOME_LSB_BITS-1:0] home_lsb_i,
     input logic [    TIMEOUT_W-1:0] req_timeout_i,
 
-    // Incoming requests, one stream per lane, header only
-    input  logic     [NUM_LANES-1:0] req_valid_i,
-    output logic     [NUM_LANES-1:0] req_ready_o,
-    input  tsy_hdr_t [NUM_LANES-1:0] req_i,
+    // Incoming requests, two sinks per lane, header only
+    input  logic     [NUM_LANES-1:0][LANE_SINKS-1:0] req_valid_i,
+    output logic     [NUM_LANES-1:0][LANE_SINKS-1:0] req_ready_o,
+    input  tsy_hdr_t [NUM_LANES-1:0][LANE_SINKS-1:0] req_i,
 
-    // Token cache ports: intake lanes 0 to 2, entries, forwarding
+    // Token cache intake lookups, one stream per bank
+    output logic        [TC_BANKS-1:0] tc_ik_req_valid_o,
+    input  logic        [TC_BANKS-1:0] tc_ik_req_ready_i,
+    output tsy_tc_req_t [TC_BANKS-1:0] tc_ik_req_o,
+    input  logic        [TC_BANKS-1:0] tc_ik_rsp_valid_i,
+    output logic        [TC_BANKS-1:0] tc_ik_rsp_ready_o,
+    input  tsy_tc_rsp_t [TC_BANKS-1:0] tc_ik_rsp_i,
+
+    // Home filter intake acquires, one stream per bank
+    output logic        [HF_BANKS-1:0] hf_ik_req_valid_o,
+    input  logic        [HF_BANKS-1:0] hf_ik_req_ready_i,
+    output tsy_hf_req_t [HF_BANKS-1:0] hf_ik_req_o,
+    input  logic        [HF_BANKS-1:0] hf_ik_rsp_valid_i,
+    output logic        [HF_BANKS-1:0] hf_ik_rsp_ready_o,
+    input  tsy_hf_rsp_t [HF_BANKS-1:0] hf_ik_rsp_i,
+
+    // Token cache ports: entries, forwarding
     output logic        [RQE_TC_PORTS-1:0] tc_req_valid_o,
     input  logic        [RQE_TC_PORTS-1:0] tc_req_ready_i,
     output tsy_tc_req_t [RQE_TC_PORTS-1:0] tc_req_o,
@@ -34,7 +53,7 @@ module tsy_req_engine
     output logic        [RQE_TC_PORTS-1:0] tc_rsp_ready_o,
     input  tsy_tc_rsp_t [RQE_TC_PORTS-1:0] tc_rsp_i,
 
-    // Home filter ports: intake, entries
+    // Home filter port of the entries
     output logic        [RQE_HF_PORTS-1:0] hf_req_valid_o,
     input  logic        [RQE_HF_PORTS-1:0] hf_req_ready_i,
     output tsy_hf_req_t [RQE_HF_PORTS-1:0] hf_req_o,
@@ -92,14 +111,14 @@ module tsy_req_engine
     output logic               action_ready_o,
     input  tsy_ptable_action_t action_i,
 
-    // Persistent table lookups, one per lane
-    output logic [NUM_LANES-1:0]                  lookup_valid_o,
-    output logic [NUM_LANES-1:0][LINE_ADDR_W-1:0] lookup_addr_o,
-    input  logic [NUM_LANES-1:0]                  lookup_result_valid_i,
-    input  logic [NUM_LANES-1:0]                  lookup_active_i,
-    input  logic [NUM_LANES-1:0][   SOCKET_W-1:0] lookup_socket_i,
-    input  logic [NUM_LANES-1:0][    PSLOT_W-1:0] lookup_slot_i,
-    input  logic [NUM_LANES-1:0]                  lookup_write_i,
+    // Persistent table lookups, one per request sink
+    output logic [RQE_SOURCES-1:0]                  lookup_valid_o,
+    output logic [RQE_SOURCES-1:0][LINE_ADDR_W-1:0] lookup_addr_o,
+    input  logic [RQE_SOURCES-1:0]                  lookup_result_valid_i,
+    input  logic [RQE_SOURCES-1:0]                  lookup_active_i,
+    input  logic [RQE_SOURCES-1:0][   SOCKET_W-1:0] lookup_socket_i,
+    input  logic [RQE_SOURCES-1:0][    PSLOT_W-1:0] lookup_slot_i,
+    input  logic [RQE_SOURCES-1:0]                  lookup_write_i,
 
     // Tracker entries asked to give their line back
     output logic           yield_valid_o,
@@ -126,17 +145,23 @@ module tsy_req_engine
   // Intake
   // ===========================================================================
 
-  logic                           alloc_valid;
-  logic                           alloc_free;
-  logic                           local_alloc_valid;
-  logic                           local_free;
-  logic           [RQE_IDX_W-1:0] local_index;
-  tsy_rqe_alloc_t                 local_alloc;
-  tsy_rqe_alloc_t                 alloc;
-  tsy_rqe_check_t [NUM_LANES-1:0] check;
-  logic                           intake_idle;
+  logic                             alloc_valid;
+  logic                             alloc_free;
+  logic                             local_alloc_valid;
+  logic                             local_free;
+  logic           [  RQE_IDX_W-1:0] local_index;
+  tsy_rqe_alloc_t                   local_alloc;
+  tsy_rqe_alloc_t                   alloc;
+  tsy_rqe_check_t [RQE_SOURCES-1:0] check;
+  logic                             intake_idle;
+  logic                             acquire_rsp_valid;
+  logic                             acquire_rsp_ready;
+  tsy_hf_rsp_t                      acquire_rsp;
 
-  tsy_req_engine_intake u_intake (
+  tsy_req_engine_intake #(
+      .TC_LINES_INST(TC_LINES_INST),
+      .HF_LINES_INST(HF_LINES_INST)
+  ) u_intake (
       .clk_i                (clk_i),
       .rst_ni               (rst_ni),
       .run_i                (run_q),
@@ -145,15 +170,21 @@ module tsy_req_engine
       .req_valid_i          (req_valid_i),
       .req_ready_o          (req_ready_o),
       .req_i                (req_i),
-      .tc_req_valid_o       (tc_req_valid_o[NUM_LANES-1:0]),
-      .tc_req_ready_i       (tc_req_ready_i[NUM_LANES-1:0]),
-      .tc_req_o             (tc_req_o[NUM_LANES-1:0]),
-      .tc_rsp_valid_i       (tc_rsp_valid_i[NUM_LANES-1:0]),
-      .tc_rsp_ready_o       (tc_rsp_ready_o[NUM_LANES-1:0]),
-      .tc_rsp_i             (tc_rsp_i[NUM_LANES-1:0]),
-      .hf_req_valid_o       (hf_req_valid_o[RQE_HF_INTAKE]),
-      .hf_req_ready_i       (hf_req_ready_i[RQE_HF_INTAKE]),
-      .hf_req_o             (hf_req_o[RQE_HF_INTAKE]),
+      .tc_ik_req_valid_o    (tc_ik_req_valid_o),
+      .tc_ik_req_ready_i    (tc_ik_req_ready_i),
+      .tc_ik_req_o          (tc_ik_req_o),
+      .tc_ik_rsp_valid_i    (tc_ik_rsp_valid_i),
+      .tc_ik_rsp_ready_o    (tc_ik_rsp_ready_o),
+      .tc_ik_rsp_i          (tc_ik_rsp_i),
+      .hf_ik_req_valid_o    (hf_ik_req_valid_o),
+      .hf_ik_req_ready_i    (hf_ik_req_ready_i),
+      .hf_ik_req_o          (hf_ik_req_o),
+      .hf_ik_rsp_valid_i    (hf_ik_rsp_valid_i),
+      .hf_ik_rsp_ready_o    (hf_ik_rsp_ready_o),
+      .hf_ik_rsp_i          (hf_ik_rsp_i),
+      .acquire_rsp_valid_o  (acquire_rsp_valid),
+      .acquire_rsp_ready_i  (acquire_rsp_ready),
+      .acquire_rsp_o        (acquire_rsp),
       .alloc_valid_o        (alloc_valid),
       .alloc_free_i         (alloc_free),
       .alloc_o              (alloc),
@@ -271,7 +302,7 @@ module tsy_req_engine
 
     assign tag_op = (state[e] == RQE_ACQ_REQ) || (state[e] == RQE_REL_REQ);
     assign tc_request[e] = tag_op && !entry[e].local_line && !entry[e].forward;
-    assign hf_request[e] = (tag_op || (state[e] == RQE_TAKE_REQ)) && entry[e].local_line;
+    assign hf_request[e] = tag_op && entry[e].local_line;
     assign mesh_req_request[e] = (state[e] == RQE_READ_REQ) || (state[e] == RQE_WLINE_REQ);
     assign ack_request[e] = (state[e] == RQE_ACK_REQ);
     assign snoop_request[e] = (state[e] == RQE_SNOOP_REQ);
@@ -346,13 +377,9 @@ module tsy_req_engine
     hf_req_o[RQE_HF_ENGINE].agent.kind  = AGK_ENGINE;
     hf_req_o[RQE_HF_ENGINE].agent.index = AGENT_IDX_W'(hf_index);
     unique case (state[hf_index])
-      RQE_TAKE_REQ: begin
-        hf_req_o[RQE_HF_ENGINE].op            = TOP_WRITE;
-        hf_req_o[RQE_HF_ENGINE].fields.tokens = entry[hf_index].keep.tokens;
-        hf_req_o[RQE_HF_ENGINE].fields.owner  = entry[hf_index].keep.owner;
-      end
       RQE_REL_REQ: begin
         hf_req_o[RQE_HF_ENGINE].op = TOP_RELEASE;
+        hf_req_o[RQE_HF_ENGINE].id[RQE_QUIET_BIT] = !entry[hf_index].forward;
         hf_req_o[RQE_HF_ENGINE].fields.tokens        = entry[hf_index].cancelled
                                                        ? entry[hf_index].restore_tokens
                                                        : entry[hf_index].keep.tokens;
@@ -480,9 +507,9 @@ module tsy_req_engine
       .hf_rsp_valid_i     (hf_rsp_valid_i[RQE_HF_ENGINE]),
       .hf_rsp_ready_o     (hf_rsp_ready_o[RQE_HF_ENGINE]),
       .hf_rsp_i           (hf_rsp_i[RQE_HF_ENGINE]),
-      .acquire_rsp_valid_i(hf_rsp_valid_i[RQE_HF_INTAKE]),
-      .acquire_rsp_ready_o(hf_rsp_ready_o[RQE_HF_INTAKE]),
-      .acquire_rsp_i      (hf_rsp_i[RQE_HF_INTAKE]),
+      .acquire_rsp_valid_i(acquire_rsp_valid),
+      .acquire_rsp_ready_o(acquire_rsp_ready),
+      .acquire_rsp_i      (acquire_rsp),
       .read_data_valid_i  (read_data_valid_i),
       .read_data_ready_o  (read_data_ready_o),
       .read_data_i        (read_data_i),
@@ -622,7 +649,7 @@ module tsy_req_engine
 
   always_comb begin
     unique case (cancel_state)
-      RQE_ACQ_WAIT, RQE_TAKE_REQ, RQE_READ_REQ, RQE_READ_WAIT, RQE_ACK_REQ: begin
+      RQE_ACQ_WAIT, RQE_READ_REQ, RQE_READ_WAIT, RQE_ACK_REQ: begin
         cancel_open = 1'b1;
       end
       RQE_SEND_REQ: begin

@@ -210,9 +210,11 @@ module tsy_req_engine_answers
   end
 
   logic              [RQE_IDX_W-1:0] hf_index;
+  logic                              hf_quiet;
   tsy_rqe_decision_t                 hf_decision;
 
   assign hf_index = hf_rsp_q.id[RQE_IDX_W-1:0];
+  assign hf_quiet = hf_rsp_q.id[RQE_QUIET_BIT];
 
   always_comb begin
     if (entry_i[hf_index].forward) begin
@@ -235,12 +237,12 @@ module tsy_req_engine_answers
     end
   end
 
-  // The fields before the take are kept so that a cancel can restore them.
-  // The take's own answer is dropped, because the read leaves as soon as the
-  // take has entered the bank, which orders it before any later operation.
+  // The fields found by the acquire are kept so that a cancel can restore
+  // them. A quiet release was not waited for, and its entry may already
+  // serve another request.
   always_comb begin
     hf_answer_o       = '0;
-    hf_answer_o.valid = hf_rsp_valid_q;
+    hf_answer_o.valid = hf_rsp_valid_q && !hf_quiet;
     hf_answer_o.index = hf_index;
     unique case (state_i[hf_index])
       RQE_ACQ_WAIT: begin
@@ -418,7 +420,6 @@ module tsy_req_engine_answers
     forward_rsp_q.addr,
     forward_rsp_q.way,
     forward_rsp_q.state,
-    hf_rsp_q.id[TAG_ID_W-1:RQE_IDX_W],
     hf_rsp_q.addr,
     hf_rsp_q.way,
     hf_rsp_q.state,
@@ -442,7 +443,8 @@ module tsy_req_engine_answers
                  rst_ni)
   `TSY_ASSERT_IF(a_tc_answer_entry, tc_rsp_valid_q,
                  !entry_i[tc_index].forward && !entry_i[tc_index].local_line, clk_i, rst_ni)
-  `TSY_ASSERT_IF(a_hf_write_bound, hf_rsp_valid_q && (state_i[hf_index] != RQE_ACQ_WAIT),
+  `TSY_ASSERT_IF(a_hf_write_bound,
+                 hf_rsp_valid_q && (hf_quiet || (state_i[hf_index] != RQE_ACQ_WAIT)),
                  (hf_rsp_q.status == TRS_OK) || (hf_rsp_q.status == TRS_FREED), clk_i, rst_ni)
   `TSY_ASSERT_IF(a_acquire_waiting, acquire_rsp_valid_q, state_i[acquire_index] == RQE_ACQ_WAIT,
                  clk_i, rst_ni)

@@ -39,7 +39,7 @@ module tsy_req_engine_entries
     input logic [LINE_ADDR_W-1:0] persist_addr_i,
 
     // Persistent table checks of local entries
-    input tsy_rqe_check_t [NUM_LANES-1:0] check_i,
+    input tsy_rqe_check_t [RQE_SOURCES-1:0] check_i,
 
     // Streams that took an entry's request this cycle
     input logic [RQE_ENTRIES-1:0] tc_taken_i,

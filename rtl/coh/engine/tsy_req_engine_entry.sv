@@ -45,9 +45,9 @@ module tsy_req_engine_entry
 
     // Persistent table check of a local request, and a later action that
     // replaces the request this forwarding entry serves
-    input tsy_rqe_check_t  [NUM_LANES-1:0] check_i,
-    input logic                            merge_i,
-    input tsy_rqe_target_t                 merge_target_i,
+    input tsy_rqe_check_t  [RQE_SOURCES-1:0] check_i,
+    input logic                              merge_i,
+    input tsy_rqe_target_t                   merge_target_i,
 
     // Line that a persistent request now holds
     input logic                   persist_valid_i,
@@ -112,10 +112,10 @@ module tsy_req_engine_entry
   always_comb begin
     check_hit     = 1'b0;
     check_blocked = 1'b0;
-    for (int lane = 0; lane < NUM_LANES; lane++) begin
-      if (check_i[lane].valid && (check_i[lane].index == index_i)) begin
+    for (int source = 0; source < RQE_SOURCES; source++) begin
+      if (check_i[source].valid && (check_i[source].index == index_i)) begin
         check_hit     = 1'b1;
-        check_blocked = check_i[lane].blocked;
+        check_blocked = check_i[source].blocked;
       end
     end
   end
@@ -194,11 +194,6 @@ module tsy_req_engine_entry
           state_d = RQE_DEFER;
         end
       end
-      RQE_TAKE_REQ: begin
-        if (tag_taken_i) begin
-          state_d = RQE_READ_REQ;
-        end
-      end
       RQE_READ_REQ, RQE_WLINE_REQ: begin
         if (mesh_req_taken_i) begin
           state_d = (state_q == RQE_READ_REQ) ? RQE_READ_WAIT : RQE_WDATA_REQ;
@@ -246,9 +241,12 @@ module tsy_req_engine_entry
           state_d = RQE_REL_REQ;
         end
       end
+      // A transient entry of a local line is done once its release has
+      // entered the bank. Only forwarding entries wait on its done pulse for
+      // the line, and they acquire on the same port behind the release.
       RQE_REL_REQ: begin
         if (tag_taken_i) begin
-          state_d = RQE_REL_WAIT;
+          state_d = (entry_q.local_line && !entry_q.forward) ? RQE_DONE_REQ : RQE_REL_WAIT;
         end
       end
       RQE_DONE_REQ: begin

@@ -1,5 +1,5 @@
 // =============================================================================
-// tsy_req_engine_intake.sv : request lanes, lookups and entry requests
+// tsy_req_engine_intake.sv : request sinks, bank queues and entry requests
 // =============================================================================
 
 `include "tsy_assert.svh"
@@ -11,7 +11,10 @@ module tsy_req_engine_intake
   import tsy_tcache_pkg::*;
   import tsy_hfilter_pkg::*;
   import tsy_req_engine_pkg::*;
-(
+#(
+    parameter int unsigned TC_LINES_INST = TC_LINES,
+    parameter int unsigned HF_LINES_INST = HF_LINES
+) (
     input logic clk_i,
     input logic rst_ni,
 
@@ -19,23 +22,31 @@ module tsy_req_engine_intake
     input logic [     SOCKET_W-1:0] socket_id_i,
     input logic [HOME_LSB_BITS-1:0] home_lsb_i,
 
-    // Incoming requests, one stream per lane
-    input  logic     [NUM_LANES-1:0] req_valid_i,
-    output logic     [NUM_LANES-1:0] req_ready_o,
-    input  tsy_hdr_t [NUM_LANES-1:0] req_i,
+    // Incoming requests, two sinks per lane
+    input  logic     [NUM_LANES-1:0][LANE_SINKS-1:0] req_valid_i,
+    output logic     [NUM_LANES-1:0][LANE_SINKS-1:0] req_ready_o,
+    input  tsy_hdr_t [NUM_LANES-1:0][LANE_SINKS-1:0] req_i,
 
-    // Token cache lookups, one port per lane
-    output logic        [NUM_LANES-1:0] tc_req_valid_o,
-    input  logic        [NUM_LANES-1:0] tc_req_ready_i,
-    output tsy_tc_req_t [NUM_LANES-1:0] tc_req_o,
-    input  logic        [NUM_LANES-1:0] tc_rsp_valid_i,
-    output logic        [NUM_LANES-1:0] tc_rsp_ready_o,
-    input  tsy_tc_rsp_t [NUM_LANES-1:0] tc_rsp_i,
+    // Token cache lookups, one stream per bank
+    output logic        [TC_BANKS-1:0] tc_ik_req_valid_o,
+    input  logic        [TC_BANKS-1:0] tc_ik_req_ready_i,
+    output tsy_tc_req_t [TC_BANKS-1:0] tc_ik_req_o,
+    input  logic        [TC_BANKS-1:0] tc_ik_rsp_valid_i,
+    output logic        [TC_BANKS-1:0] tc_ik_rsp_ready_o,
+    input  tsy_tc_rsp_t [TC_BANKS-1:0] tc_ik_rsp_i,
 
-    // Acquires of new local entries; the answers go to the entries
-    output logic        hf_req_valid_o,
-    input  logic        hf_req_ready_i,
-    output tsy_hf_req_t hf_req_o,
+    // Home filter acquires of new local entries, one stream per bank
+    output logic        [HF_BANKS-1:0] hf_ik_req_valid_o,
+    input  logic        [HF_BANKS-1:0] hf_ik_req_ready_i,
+    output tsy_hf_req_t [HF_BANKS-1:0] hf_ik_req_o,
+    input  logic        [HF_BANKS-1:0] hf_ik_rsp_valid_i,
+    output logic        [HF_BANKS-1:0] hf_ik_rsp_ready_o,
+    input  tsy_hf_rsp_t [HF_BANKS-1:0] hf_ik_rsp_i,
+
+    // Acquire answers of the banks, one a cycle, for the entries
+    output logic        acquire_rsp_valid_o,
+    input  logic        acquire_rsp_ready_i,
+    output tsy_hf_rsp_t acquire_rsp_o,
 
     // Remote request worth an entry; refused when no transient entry is free
     output logic           alloc_valid_o,
@@ -48,205 +59,290 @@ module tsy_req_engine_intake
     input  logic           [RQE_IDX_W-1:0] local_index_i,
     output tsy_rqe_alloc_t                 local_alloc_o,
 
-    // Persistent table lookups, one per lane, answered three cycles later
-    output logic [NUM_LANES-1:0]                  lookup_valid_o,
-    output logic [NUM_LANES-1:0][LINE_ADDR_W-1:0] lookup_addr_o,
-    input  logic [NUM_LANES-1:0]                  lookup_result_valid_i,
-    input  logic [NUM_LANES-1:0]                  lookup_active_i,
+    // Persistent table lookups, one per source, answered three cycles later
+    output logic [RQE_SOURCES-1:0]                  lookup_valid_o,
+    output logic [RQE_SOURCES-1:0][LINE_ADDR_W-1:0] lookup_addr_o,
+    input  logic [RQE_SOURCES-1:0]                  lookup_result_valid_i,
+    input  logic [RQE_SOURCES-1:0]                  lookup_active_i,
 
     // Check results of local entries allocated before their lookup returned
-    output tsy_rqe_check_t [NUM_LANES-1:0] check_o,
+    output tsy_rqe_check_t [RQE_SOURCES-1:0] check_o,
 
     output logic idle_o
 );
 
-  localparam int unsigned SOURCE_W = $clog2(NUM_LANES);
-  localparam int unsigned LOOKUP_W = LANE_W + RQE_SLOT_W + LINE_ADDR_W;
-  localparam int unsigned ACQUIRE_W = RQE_IDX_W + LINE_ADDR_W;
-  localparam int unsigned TC_RSP_W = $bits(tsy_tc_rsp_t);
+  localparam int unsigned QUEUES = TC_BANKS + HF_BANKS;
+  localparam int unsigned QUEUE_W = $clog2(QUEUES);
+  localparam int unsigned RANK_W = $clog2(RQE_SOURCES);
+  localparam int unsigned QUEUE_CNT_W = $clog2(RQE_BANK_DEPTH + 1);
+  localparam int unsigned TC_BANK_W = tag_bank_w(TC_BANKS);
+  localparam int unsigned HF_BANK_W = tag_bank_w(HF_BANKS);
+  localparam int unsigned TC_SET_W = tag_set_w(TC_LINES_INST, TC_WAYS, TC_BANKS);
+  localparam int unsigned HF_SET_W = tag_set_w(HF_LINES_INST, HF_WAYS, HF_BANKS);
   localparam int unsigned FIFO_CNT_W = 2;
   localparam int unsigned LOOKUP_STAGES = 3;
 
   typedef struct packed {
-    logic [LANE_W-1:0]      lane;
-    logic [RQE_SLOT_W-1:0]  slot;
-    logic [LINE_ADDR_W-1:0] addr;
+    logic [RQE_SOURCE_W-1:0] source;
+    logic [RQE_SLOT_W-1:0]   slot;
+    logic [LINE_ADDR_W-1:0]  addr;
   } lookup_t;
+
+  localparam int unsigned LOOKUP_W = $bits(lookup_t);
+
+  // Lookup answer kept until the entry decision: whether it is worth an
+  // entry for a read and for a write
+  typedef struct packed {
+    logic [RQE_SOURCE_W-1:0] source;
+    logic [RQE_SLOT_W-1:0]   slot;
+    logic [LINE_ADDR_W-1:0]  addr;
+    logic                    takes_read;
+    logic                    takes_write;
+  } answer_t;
+
+  localparam int unsigned ANSWER_W = $bits(answer_t);
 
   typedef struct packed {
     logic [RQE_IDX_W-1:0]   entry;
     logic [LINE_ADDR_W-1:0] addr;
   } acquire_t;
 
+  // Bank of a line, by the tag arrays' own function
+  function automatic logic [TC_BANK_W-1:0] tc_bank_of(logic [LINE_ADDR_W-1:0] addr);
+    return TC_BANK_W'(tag_bank(addr, TC_BANK_W, TC_SET_W));
+  endfunction
+
+  function automatic logic [HF_BANK_W-1:0] hf_bank_of(logic [LINE_ADDR_W-1:0] addr);
+    return HF_BANK_W'(tag_bank(addr, HF_BANK_W, HF_SET_W));
+  endfunction
+
   // ===========================================================================
-  // Lanes: slot store and lookup queues
+  // Sources: slot store and input registers
   // ===========================================================================
 
-  logic          [NUM_LANES-1:0][ RQE_SLOTS-1:0]                slot_busy_q;
-  logic          [NUM_LANES-1:0][ RQE_SLOTS-1:0]                slot_set;
-  logic          [NUM_LANES-1:0][ RQE_SLOTS-1:0]                slot_clear;
-  tsy_rqe_slot_t [NUM_LANES-1:0][ RQE_SLOTS-1:0]                slot_q;
+  tsy_hdr_t      [RQE_SOURCES-1:0]                                req;
+  logic          [RQE_SOURCES-1:0]                                req_valid;
+  logic          [RQE_SOURCES-1:0]                                req_ready;
+
+  logic          [RQE_SOURCES-1:0][ RQE_SLOTS-1:0]                slot_busy_q;
+  logic          [RQE_SOURCES-1:0][ RQE_SLOTS-1:0]                slot_set;
+  logic          [RQE_SOURCES-1:0][ RQE_SLOTS-1:0]                slot_clear;
+  tsy_rqe_slot_t [RQE_SOURCES-1:0][ RQE_SLOTS-1:0]                slot_q;
 
   // Persistent table check of each slot, and the entry of a local request
   // that was taken before the check returned
-  logic          [NUM_LANES-1:0][ RQE_SLOTS-1:0]                checked_q;
-  logic          [NUM_LANES-1:0][ RQE_SLOTS-1:0]                blocked_q;
-  logic          [NUM_LANES-1:0][ RQE_SLOTS-1:0]                taken_q;
-  logic          [NUM_LANES-1:0][ RQE_SLOTS-1:0]                allocated_q;
-  logic          [NUM_LANES-1:0][ RQE_SLOTS-1:0][RQE_IDX_W-1:0] slot_entry_q;
+  logic          [RQE_SOURCES-1:0][ RQE_SLOTS-1:0]                checked_q;
+  logic          [RQE_SOURCES-1:0][ RQE_SLOTS-1:0]                blocked_q;
+  logic          [RQE_SOURCES-1:0][ RQE_SLOTS-1:0]                taken_q;
+  logic          [RQE_SOURCES-1:0][ RQE_SLOTS-1:0]                allocated_q;
+  logic          [RQE_SOURCES-1:0][ RQE_SLOTS-1:0][RQE_IDX_W-1:0] slot_entry_q;
 
-  logic          [NUM_LANES-1:0]                                lane_accept;
-  logic          [NUM_LANES-1:0]                                lane_local;
-  logic          [NUM_LANES-1:0][RQE_SLOT_W-1:0]                lane_slot;
-  logic          [NUM_LANES-1:0]                                lane_slot_free;
-  lookup_t       [NUM_LANES-1:0]                                lane_lookup;
-
-  logic          [NUM_LANES-1:0]                                remote_push_ready;
-  logic          [NUM_LANES-1:0]                                local_push_ready;
-  logic          [NUM_LANES-1:0]                                local_pop_valid;
-  logic          [NUM_LANES-1:0]                                local_pop;
-  lookup_t       [NUM_LANES-1:0]                                local_head;
-  lookup_t       [NUM_LANES-1:0]                                remote_head;
-  logic          [NUM_LANES-1:0][FIFO_CNT_W-1:0]                unused_remote_count;
-  logic          [NUM_LANES-1:0][FIFO_CNT_W-1:0]                unused_local_count;
+  logic          [RQE_SOURCES-1:0]                                accept;
+  logic          [RQE_SOURCES-1:0][RQE_SLOT_W-1:0]                free_slot;
+  logic          [RQE_SOURCES-1:0]                                slot_free;
+  lookup_t       [RQE_SOURCES-1:0]                                arriving;
+  logic          [RQE_SOURCES-1:0]                                input_ready;
+  logic          [RQE_SOURCES-1:0]                                head_valid;
+  lookup_t       [RQE_SOURCES-1:0]                                head;
+  logic          [RQE_SOURCES-1:0]                                steer;
+  logic          [RQE_SOURCES-1:0][FIFO_CNT_W-1:0]                unused_input_count;
 
   for (genvar lane = 0; lane < NUM_LANES; lane++) begin : g_lane
+    for (genvar sink = 0; sink < LANE_SINKS; sink++) begin : g_sink
+      assign req[lane*LANE_SINKS+sink]       = req_i[lane][sink];
+      assign req_valid[lane*LANE_SINKS+sink] = req_valid_i[lane][sink];
+      assign req_ready_o[lane][sink]         = req_ready[lane*LANE_SINKS+sink];
+    end
+  end
+
+  for (genvar s = 0; s < RQE_SOURCES; s++) begin : g_source
 
     // Lowest free slot
     always_comb begin
-      lane_slot[lane]      = '0;
-      lane_slot_free[lane] = 1'b0;
+      free_slot[s] = '0;
+      slot_free[s] = 1'b0;
       for (int slot = RQE_SLOTS - 1; slot >= 0; slot--) begin
-        if (!slot_busy_q[lane][slot]) begin
-          lane_slot[lane]      = RQE_SLOT_W'(slot);
-          lane_slot_free[lane] = 1'b1;
+        if (!slot_busy_q[s][slot]) begin
+          free_slot[s] = RQE_SLOT_W'(slot);
+          slot_free[s] = 1'b1;
         end
       end
     end
 
-    // Both queues must have room, because the line decides which one is used
-    assign req_ready_o[lane] = run_i && lane_slot_free[lane] && remote_push_ready[lane]
-                               && local_push_ready[lane];
-    assign lane_accept[lane] = req_valid_i[lane] && req_ready_o[lane];
-    assign lane_local[lane] = (home_of(req_i[lane].addr, home_lsb_i) == socket_id_i);
+    assign req_ready[s] = run_i && slot_free[s] && input_ready[s];
+    assign accept[s]    = req_valid[s] && req_ready[s];
 
-    assign lane_lookup[lane].lane = LANE_W'(lane);
-    assign lane_lookup[lane].slot = lane_slot[lane];
-    assign lane_lookup[lane].addr = req_i[lane].addr;
+    assign arriving[s].source = RQE_SOURCE_W'(s);
+    assign arriving[s].slot = free_slot[s];
+    assign arriving[s].addr = req[s].addr;
 
     always_comb begin
-      slot_set[lane] = '0;
-      slot_set[lane][lane_slot[lane]] = lane_accept[lane];
+      slot_set[s] = '0;
+      slot_set[s][free_slot[s]] = accept[s];
     end
 
     always_ff @(posedge clk_i) begin
-      if (lane_accept[lane]) begin
-        slot_q[lane][lane_slot[lane]].write <= (req_i[lane].opcode == OP_GETM);
-        slot_q[lane][lane_slot[lane]].src   <= req_i[lane].src;
-        slot_q[lane][lane_slot[lane]].tag   <= req_i[lane].tag;
+      if (accept[s]) begin
+        slot_q[s][free_slot[s]].write <= (req[s].opcode == OP_GETM);
+        slot_q[s][free_slot[s]].src   <= req[s].src;
+        slot_q[s][free_slot[s]].tag   <= req[s].tag;
       end
-    end
-
-    tsy_fifo #(
-        .WIDTH(LOOKUP_W),
-        .DEPTH(2)
-    ) u_remote_fifo (
-        .clk_i       (clk_i),
-        .rst_ni      (rst_ni),
-        .push_valid_i(lane_accept[lane] && !lane_local[lane]),
-        .push_ready_o(remote_push_ready[lane]),
-        .push_data_i (lane_lookup[lane]),
-        .pop_valid_o (tc_req_valid_o[lane]),
-        .pop_ready_i (tc_req_ready_i[lane]),
-        .pop_data_o  (remote_head[lane]),
-        .count_o     (unused_remote_count[lane])
-    );
-
-    tsy_fifo #(
-        .WIDTH(LOOKUP_W),
-        .DEPTH(2)
-    ) u_local_fifo (
-        .clk_i       (clk_i),
-        .rst_ni      (rst_ni),
-        .push_valid_i(lane_accept[lane] && lane_local[lane]),
-        .push_ready_o(local_push_ready[lane]),
-        .push_data_i (lane_lookup[lane]),
-        .pop_valid_o (local_pop_valid[lane]),
-        .pop_ready_i (local_pop[lane]),
-        .pop_data_o  (local_head[lane]),
-        .count_o     (unused_local_count[lane])
-    );
-
-    always_comb begin
-      tc_req_o[lane]      = '0;
-      tc_req_o[lane].op   = TOP_LOOKUP;
-      tc_req_o[lane].addr = tc_req_valid_o[lane] ? remote_head[lane].addr : '0;
-      tc_req_o[lane].id   = TAG_ID_W'({remote_head[lane].lane, remote_head[lane].slot});
     end
 
     always_ff @(posedge clk_i or negedge rst_ni) begin
       if (!rst_ni) begin
-        slot_busy_q[lane] <= '0;
+        slot_busy_q[s] <= '0;
       end else begin
-        slot_busy_q[lane] <= (slot_busy_q[lane] | slot_set[lane]) & ~slot_clear[lane];
+        slot_busy_q[s] <= (slot_busy_q[s] | slot_set[s]) & ~slot_clear[s];
       end
+    end
+
+    // The router's ready comes from the count of this register stage alone
+    tsy_fifo #(
+        .WIDTH(LOOKUP_W),
+        .DEPTH(2)
+    ) u_input (
+        .clk_i       (clk_i),
+        .rst_ni      (rst_ni),
+        .push_valid_i(accept[s]),
+        .push_ready_o(input_ready[s]),
+        .push_data_i (arriving[s]),
+        .pop_valid_o (head_valid[s]),
+        .pop_ready_i (steer[s]),
+        .pop_data_o  (head[s]),
+        .count_o     (unused_input_count[s])
+    );
+  end
+
+  // ===========================================================================
+  // Steering to the bank queues
+  // ===========================================================================
+
+  // Token cache banks take the low queues and home filter banks the rest.
+  // Sources that meet at one queue enter it in a rotating order, and each
+  // enters only while a place is left for its rank.
+  logic    [ RQE_SOURCES-1:0][     QUEUE_W-1:0] target;
+  logic    [ RQE_SOURCES-1:0][RQE_SOURCE_W-1:0] order;
+  logic    [ RQE_SOURCES-1:0][      RANK_W-1:0] rank;
+  logic    [RQE_SOURCE_W-1:0]                   rotate_q;
+  logic    [      QUEUES-1:0][ QUEUE_CNT_W-1:0] queue_free;
+  logic    [      QUEUES-1:0][ RQE_SOURCES-1:0] queue_push;
+  logic    [      QUEUES-1:0]                   queue_valid;
+  logic    [      QUEUES-1:0]                   queue_pop;
+  lookup_t [      QUEUES-1:0]                   queue_head;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      rotate_q <= '0;
+    end else begin
+      rotate_q <= (rotate_q == RQE_SOURCE_W'(RQE_SOURCES - 1)) ? '0 : rotate_q + 1'b1;
+    end
+  end
+
+  for (genvar s = 0; s < RQE_SOURCES; s++) begin : g_target
+    logic local_line;
+
+    assign local_line = (home_of(head[s].addr, home_lsb_i) == socket_id_i);
+    assign target[s] = local_line ? QUEUE_W'(TC_BANKS + int'(hf_bank_of(
+        head[s].addr
+    ))) : QUEUE_W'(tc_bank_of(
+        head[s].addr
+    ));
+    assign order[s]   = (RQE_SOURCE_W'(s) >= rotate_q)
+                        ? RQE_SOURCE_W'(s) - rotate_q
+                        : RQE_SOURCE_W'(s + RQE_SOURCES) - rotate_q;
+
+    always_comb begin
+      rank[s] = '0;
+      for (int t = 0; t < RQE_SOURCES; t++) begin
+        if ((t != s) && head_valid[t] && (target[t] == target[s]) && (order[t] < order[s])) begin
+          rank[s] += RANK_W'(1);
+        end
+      end
+    end
+
+    assign steer[s] = run_i && head_valid[s] && (QUEUE_CNT_W'(rank[s]) < queue_free[target[s]]);
+  end
+
+  for (genvar q = 0; q < QUEUES; q++) begin : g_queue
+    for (genvar s = 0; s < RQE_SOURCES; s++) begin : g_push
+      assign queue_push[q][s] = steer[s] && (target[s] == QUEUE_W'(q));
+    end
+
+    tsy_req_engine_queue #(
+        .SOURCES(RQE_SOURCES),
+        .DEPTH  (RQE_BANK_DEPTH),
+        .WIDTH  (LOOKUP_W)
+    ) u_queue (
+        .clk_i      (clk_i),
+        .rst_ni     (rst_ni),
+        .push_i     (queue_push[q]),
+        .rank_i     (rank),
+        .data_i     (head),
+        .free_o     (queue_free[q]),
+        .pop_valid_o(queue_valid[q]),
+        .pop_ready_i(queue_pop[q]),
+        .pop_data_o (queue_head[q])
+    );
+  end
+
+  // ===========================================================================
+  // Token cache banks: lookups
+  // ===========================================================================
+
+  for (genvar b = 0; b < TC_BANKS; b++) begin : g_tc_bank
+    assign tc_ik_req_valid_o[b] = queue_valid[b];
+    assign queue_pop[b]         = tc_ik_req_ready_i[b];
+
+    always_comb begin
+      tc_ik_req_o[b]      = '0;
+      tc_ik_req_o[b].op   = TOP_LOOKUP;
+      tc_ik_req_o[b].addr = queue_valid[b] ? queue_head[b].addr : '0;
+      tc_ik_req_o[b].id   = TAG_ID_W'({queue_head[b].source, queue_head[b].slot});
     end
   end
 
   // ===========================================================================
-  // Local lines of the three lanes
+  // Home filter banks: one local entry a cycle, then its acquire
   // ===========================================================================
 
-  logic    [ NUM_LANES-1:0] local_grant;
-  logic    [    LANE_W-1:0] local_grant_index;
-  logic                     local_grant_valid;
-  logic                     merge_ready;
-  logic                     local_valid;
+  logic     [ HF_BANKS-1:0] acquire_valid_q;
+  acquire_t [ HF_BANKS-1:0] acquire_q;
+  logic     [ HF_BANKS-1:0] acquire_room;
+  logic     [ HF_BANKS-1:0] local_request;
+  logic     [ HF_BANKS-1:0] local_grant;
+  logic     [HF_BANK_W-1:0] local_grant_index;
   logic                     local_taken;
   lookup_t                  local_merged;
-  logic    [FIFO_CNT_W-1:0] unused_merged_count;
+
+  for (genvar b = 0; b < HF_BANKS; b++) begin : g_hf_request
+    assign acquire_room[b]       = !acquire_valid_q[b] || hf_ik_req_ready_i[b];
+    assign local_request[b]      = run_i && queue_valid[TC_BANKS+b] && acquire_room[b];
+    assign queue_pop[TC_BANKS+b] = local_grant[b];
+  end
 
   tsy_rr_arb #(
-      .N(NUM_LANES)
+      .N(HF_BANKS)
   ) u_local_arb (
       .clk_i      (clk_i),
       .rst_ni     (rst_ni),
-      .req_i      (local_pop_valid),
-      .advance_i  (merge_ready),
+      .req_i      (local_request),
+      .advance_i  (1'b1),
       .gnt_o      (local_grant),
       .gnt_idx_o  (local_grant_index),
-      .gnt_valid_o(local_grant_valid)
+      .gnt_valid_o(local_taken)
   );
 
-  assign local_pop = local_grant & {NUM_LANES{merge_ready}};
+  assign local_merged = queue_head[TC_BANKS+int'(local_grant_index)];
 
-  tsy_fifo #(
-      .WIDTH(LOOKUP_W),
-      .DEPTH(2)
-  ) u_local_merge_fifo (
-      .clk_i       (clk_i),
-      .rst_ni      (rst_ni),
-      .push_valid_i(local_grant_valid),
-      .push_ready_o(merge_ready),
-      .push_data_i (local_head[local_grant_index]),
-      .pop_valid_o (local_valid),
-      .pop_ready_i (local_taken),
-      .pop_data_o  (local_merged),
-      .count_o     (unused_merged_count)
-  );
-
-  tsy_rqe_slot_t                  local_header;
-  logic                           local_checked;
-  logic                           local_blocked;
-  logic                           acquire_push_ready;
-  acquire_t                       acquire_new;
-  acquire_t                       acquire_head;
-  logic          [FIFO_CNT_W-1:0] unused_acquire_count;
+  tsy_rqe_slot_t local_header;
+  logic          local_checked;
+  logic          local_blocked;
 
   // Header of the local request
-  assign local_header = slot_q[local_merged.lane][local_merged.slot];
-  assign local_checked = checked_q[local_merged.lane][local_merged.slot];
-  assign local_blocked = local_checked && blocked_q[local_merged.lane][local_merged.slot];
+  assign local_header = slot_q[local_merged.source][local_merged.slot];
+  assign local_checked = checked_q[local_merged.source][local_merged.slot];
+  assign local_blocked = local_checked && blocked_q[local_merged.source][local_merged.slot];
   assign local_alloc_o.local_line = 1'b1;
   assign local_alloc_o.forward = 1'b0;
   assign local_alloc_o.checked = local_checked;
@@ -257,258 +353,290 @@ module tsy_req_engine_intake
 
   // With no transient entry free, or with a persistent request active for
   // the line, the request is ignored (rule 3)
-  assign local_taken = local_valid && acquire_push_ready;
   assign local_alloc_valid_o = local_taken && local_free_i && !local_blocked;
 
   // A local line is not looked up in the home filter. It takes an entry at
-  // once, and the entry's acquire goes out on this port, so tokens are only
+  // once, and its acquire binds the way to that entry, so tokens are only
   // ever taken on an acquire answer and never on a lookup that a tracker may
   // since have overtaken.
-  assign acquire_new.entry = local_index_i;
-  assign acquire_new.addr = local_merged.addr;
+  for (genvar b = 0; b < HF_BANKS; b++) begin : g_acquire
+    always_ff @(posedge clk_i or negedge rst_ni) begin
+      if (!rst_ni) begin
+        acquire_valid_q[b] <= 1'b0;
+      end else if (local_grant[b]) begin
+        acquire_valid_q[b] <= local_alloc_valid_o;
+      end else if (hf_ik_req_ready_i[b]) begin
+        acquire_valid_q[b] <= 1'b0;
+      end
+    end
 
-  tsy_fifo #(
-      .WIDTH(ACQUIRE_W),
-      .DEPTH(2)
-  ) u_acquire_fifo (
-      .clk_i       (clk_i),
-      .rst_ni      (rst_ni),
-      .push_valid_i(local_alloc_valid_o),
-      .push_ready_o(acquire_push_ready),
-      .push_data_i (acquire_new),
-      .pop_valid_o (hf_req_valid_o),
-      .pop_ready_i (hf_req_ready_i),
-      .pop_data_o  (acquire_head),
-      .count_o     (unused_acquire_count)
+    always_ff @(posedge clk_i) begin
+      if (local_grant[b]) begin
+        acquire_q[b].entry <= local_index_i;
+        acquire_q[b].addr  <= local_merged.addr;
+      end
+    end
+
+    assign hf_ik_req_valid_o[b] = acquire_valid_q[b];
+
+    always_comb begin
+      hf_ik_req_o[b]             = '0;
+      hf_ik_req_o[b].op          = TOP_ACQUIRE;
+      hf_ik_req_o[b].addr        = acquire_valid_q[b] ? acquire_q[b].addr : '0;
+      hf_ik_req_o[b].id          = TAG_ID_W'(acquire_q[b].entry);
+      hf_ik_req_o[b].agent.kind  = AGK_ENGINE;
+      hf_ik_req_o[b].agent.index = AGENT_IDX_W'(acquire_q[b].entry);
+    end
+  end
+
+  // Acquire answers of the banks, one a cycle
+  logic [ HF_BANKS-1:0] acquire_grant;
+  logic [HF_BANK_W-1:0] acquire_grant_index;
+
+  tsy_rr_arb #(
+      .N(HF_BANKS)
+  ) u_acquire_arb (
+      .clk_i      (clk_i),
+      .rst_ni     (rst_ni),
+      .req_i      (hf_ik_rsp_valid_i & {HF_BANKS{run_i}}),
+      .advance_i  (acquire_rsp_ready_i),
+      .gnt_o      (acquire_grant),
+      .gnt_idx_o  (acquire_grant_index),
+      .gnt_valid_o(acquire_rsp_valid_o)
   );
 
-  always_comb begin
-    hf_req_o             = '0;
-    hf_req_o.op          = TOP_ACQUIRE;
-    hf_req_o.addr        = hf_req_valid_o ? acquire_head.addr : '0;
-    hf_req_o.id          = TAG_ID_W'(acquire_head.entry);
-    hf_req_o.agent.kind  = AGK_ENGINE;
-    hf_req_o.agent.index = AGENT_IDX_W'(acquire_head.entry);
-  end
+  assign hf_ik_rsp_ready_o = acquire_grant & {HF_BANKS{acquire_rsp_ready_i}};
+  assign acquire_rsp_o     = hf_ik_rsp_i[acquire_grant_index];
 
   // ===========================================================================
   // Rule 3: no transient request while a persistent request holds the line
   // ===========================================================================
 
-  logic           [NUM_LANES-1:0][LOOKUP_STAGES-1:0]                 lookup_pending_q;
-  logic           [NUM_LANES-1:0][LOOKUP_STAGES-1:0][RQE_SLOT_W-1:0] lookup_slot_q;
-  logic           [NUM_LANES-1:0]                                    result_valid;
-  logic           [NUM_LANES-1:0][   RQE_SLOT_W-1:0]                 result_slot;
-  logic           [NUM_LANES-1:0]                                    result_taken;
-  logic           [NUM_LANES-1:0][    RQE_SLOTS-1:0]                 local_take;
-  tsy_rqe_check_t [NUM_LANES-1:0]                                    check_d;
-  logic           [NUM_LANES-1:0]                                    check_valid_q;
-  logic           [NUM_LANES-1:0][    RQE_IDX_W-1:0]                 check_index_q;
-  logic           [NUM_LANES-1:0]                                    check_blocked_q;
+  logic           [RQE_SOURCES-1:0][LOOKUP_STAGES-1:0]                 lookup_pending_q;
+  logic           [RQE_SOURCES-1:0][LOOKUP_STAGES-1:0][RQE_SLOT_W-1:0] lookup_slot_q;
+  logic           [RQE_SOURCES-1:0]                                    result_valid;
+  logic           [RQE_SOURCES-1:0][   RQE_SLOT_W-1:0]                 result_slot;
+  logic           [RQE_SOURCES-1:0]                                    result_taken;
+  logic           [RQE_SOURCES-1:0][    RQE_SLOTS-1:0]                 local_take;
+  tsy_rqe_check_t [RQE_SOURCES-1:0]                                    check_d;
+  logic           [RQE_SOURCES-1:0]                                    check_valid_q;
+  logic           [RQE_SOURCES-1:0][    RQE_IDX_W-1:0]                 check_index_q;
+  logic           [RQE_SOURCES-1:0]                                    check_blocked_q;
 
-  for (genvar lane = 0; lane < NUM_LANES; lane++) begin : g_check
-    assign lookup_valid_o[lane] = lane_accept[lane];
-    assign lookup_addr_o[lane]  = lane_accept[lane] ? req_i[lane].addr : '0;
+  for (genvar s = 0; s < RQE_SOURCES; s++) begin : g_check
+    assign lookup_valid_o[s] = accept[s];
+    assign lookup_addr_o[s]  = accept[s] ? req[s].addr : '0;
 
     // Slot of the lookup that the table answers this cycle
     always_ff @(posedge clk_i or negedge rst_ni) begin
       if (!rst_ni) begin
-        lookup_pending_q[lane] <= '0;
+        lookup_pending_q[s] <= '0;
       end else begin
-        lookup_pending_q[lane] <= {lookup_pending_q[lane][LOOKUP_STAGES-2:0], lane_accept[lane]};
+        lookup_pending_q[s] <= {lookup_pending_q[s][LOOKUP_STAGES-2:0], accept[s]};
       end
     end
 
     always_ff @(posedge clk_i) begin
-      lookup_slot_q[lane] <= {lookup_slot_q[lane][LOOKUP_STAGES-2:0], lane_slot[lane]};
+      lookup_slot_q[s] <= {lookup_slot_q[s][LOOKUP_STAGES-2:0], free_slot[s]};
     end
 
-    assign result_valid[lane] = lookup_pending_q[lane][LOOKUP_STAGES-1];
-    assign result_slot[lane]  = lookup_slot_q[lane][LOOKUP_STAGES-1];
+    assign result_valid[s] = lookup_pending_q[s][LOOKUP_STAGES-1];
+    assign result_slot[s]  = lookup_slot_q[s][LOOKUP_STAGES-1];
 
     always_comb begin
-      local_take[lane] = '0;
-      local_take[lane][local_merged.slot] = local_taken && (local_merged.lane == LANE_W'(lane));
+      local_take[s] = '0;
+      local_take[s][local_merged.slot] = local_taken && (local_merged.source == RQE_SOURCE_W'(s));
     end
 
     // A local request taken before its check has an entry that must learn
     // the result, because its acquire is already on the way
-    assign result_taken[lane] = taken_q[lane][result_slot[lane]]
-                                || local_take[lane][result_slot[lane]];
+    assign result_taken[s] = taken_q[s][result_slot[s]] || local_take[s][result_slot[s]];
 
     always_comb begin
-      check_d[lane]         = '0;
-      check_d[lane].blocked = lookup_active_i[lane];
-      if (taken_q[lane][result_slot[lane]]) begin
-        check_d[lane].valid = result_valid[lane] && allocated_q[lane][result_slot[lane]];
-        check_d[lane].index = slot_entry_q[lane][result_slot[lane]];
+      check_d[s]         = '0;
+      check_d[s].blocked = lookup_active_i[s];
+      if (taken_q[s][result_slot[s]]) begin
+        check_d[s].valid = result_valid[s] && allocated_q[s][result_slot[s]];
+        check_d[s].index = slot_entry_q[s][result_slot[s]];
       end else begin
-        check_d[lane].valid = result_valid[lane] && local_take[lane][result_slot[lane]]
-                              && local_alloc_valid_o;
-        check_d[lane].index = local_index_i;
+        check_d[s].valid = result_valid[s] && local_take[s][result_slot[s]] && local_alloc_valid_o;
+        check_d[s].index = local_index_i;
       end
     end
 
     always_ff @(posedge clk_i or negedge rst_ni) begin
       if (!rst_ni) begin
-        check_valid_q[lane] <= 1'b0;
+        check_valid_q[s] <= 1'b0;
       end else begin
-        check_valid_q[lane] <= check_d[lane].valid;
+        check_valid_q[s] <= check_d[s].valid;
       end
     end
 
     always_ff @(posedge clk_i) begin
-      check_index_q[lane]   <= check_d[lane].index;
-      check_blocked_q[lane] <= check_d[lane].blocked;
+      check_index_q[s]   <= check_d[s].index;
+      check_blocked_q[s] <= check_d[s].blocked;
     end
 
-    assign check_o[lane].valid   = check_valid_q[lane];
-    assign check_o[lane].index   = check_index_q[lane];
-    assign check_o[lane].blocked = check_blocked_q[lane];
+    assign check_o[s].valid   = check_valid_q[s];
+    assign check_o[s].index   = check_index_q[s];
+    assign check_o[s].blocked = check_blocked_q[s];
 
     // Check flags of every slot, cleared when the slot is taken again
     for (genvar slot = 0; slot < RQE_SLOTS; slot++) begin : g_slot
       logic result_hit;
 
-      assign result_hit = result_valid[lane] && (result_slot[lane] == RQE_SLOT_W'(slot));
+      assign result_hit = result_valid[s] && (result_slot[s] == RQE_SLOT_W'(slot));
 
       always_ff @(posedge clk_i or negedge rst_ni) begin
         if (!rst_ni) begin
-          checked_q[lane][slot]   <= 1'b0;
-          blocked_q[lane][slot]   <= 1'b0;
-          taken_q[lane][slot]     <= 1'b0;
-          allocated_q[lane][slot] <= 1'b0;
-        end else if (slot_set[lane][slot]) begin
-          checked_q[lane][slot]   <= 1'b0;
-          blocked_q[lane][slot]   <= 1'b0;
-          taken_q[lane][slot]     <= 1'b0;
-          allocated_q[lane][slot] <= 1'b0;
+          checked_q[s][slot]   <= 1'b0;
+          blocked_q[s][slot]   <= 1'b0;
+          taken_q[s][slot]     <= 1'b0;
+          allocated_q[s][slot] <= 1'b0;
+        end else if (slot_set[s][slot]) begin
+          checked_q[s][slot]   <= 1'b0;
+          blocked_q[s][slot]   <= 1'b0;
+          taken_q[s][slot]     <= 1'b0;
+          allocated_q[s][slot] <= 1'b0;
         end else begin
           if (result_hit) begin
-            checked_q[lane][slot] <= 1'b1;
-            blocked_q[lane][slot] <= lookup_active_i[lane];
+            checked_q[s][slot] <= 1'b1;
+            blocked_q[s][slot] <= lookup_active_i[s];
           end
-          if (local_take[lane][slot]) begin
-            taken_q[lane][slot]     <= 1'b1;
-            allocated_q[lane][slot] <= local_alloc_valid_o;
+          if (local_take[s][slot]) begin
+            taken_q[s][slot]     <= 1'b1;
+            allocated_q[s][slot] <= local_alloc_valid_o;
           end
         end
       end
 
       always_ff @(posedge clk_i) begin
-        if (local_take[lane][slot]) begin
-          slot_entry_q[lane][slot] <= local_index_i;
+        if (local_take[s][slot]) begin
+          slot_entry_q[s][slot] <= local_index_i;
         end
       end
     end
   end
 
   // ===========================================================================
-  // Lookup answers of remote lines
+  // Lookup answers of the token cache banks
   // ===========================================================================
 
-  logic        [NUM_LANES-1:0]                 answer_push_ready;
-  logic        [NUM_LANES-1:0]                 answer_valid;
-  logic        [NUM_LANES-1:0]                 answer_pop;
-  logic        [NUM_LANES-1:0][FIFO_CNT_W-1:0] unused_answer_count;
-  tsy_tc_rsp_t [NUM_LANES-1:0]                 tc_answer;
+  logic    [TC_BANKS-1:0]                 answer_push_ready;
+  logic    [TC_BANKS-1:0]                 answer_valid;
+  logic    [TC_BANKS-1:0]                 answer_pop;
+  logic    [TC_BANKS-1:0][FIFO_CNT_W-1:0] unused_answer_count;
+  answer_t [TC_BANKS-1:0]                 answer_in;
+  answer_t [TC_BANKS-1:0]                 answer;
 
   // Answers are queued, so the ready to the array comes from a register
-  for (genvar lane = 0; lane < NUM_LANES; lane++) begin : g_tc_answer
-    assign tc_rsp_ready_o[lane] = run_i && answer_push_ready[lane];
+  for (genvar b = 0; b < TC_BANKS; b++) begin : g_tc_answer
+    assign tc_ik_rsp_ready_o[b] = run_i && answer_push_ready[b];
+
+    assign answer_in[b].source = tc_ik_rsp_i[b].id[RQE_SLOT_W+:RQE_SOURCE_W];
+    assign answer_in[b].slot = tc_ik_rsp_i[b].id[RQE_SLOT_W-1:0];
+    assign answer_in[b].addr = tc_ik_rsp_i[b].addr;
+    assign answer_in[b].takes_read = tc_lookup_takes(
+        tc_ik_rsp_i[b].status,
+        tc_ik_rsp_i[b].agent.kind,
+        tc_ik_rsp_i[b].fields.tokens,
+        tc_ik_rsp_i[b].fields.owner,
+        1'b0
+    );
+    assign answer_in[b].takes_write = tc_lookup_takes(
+        tc_ik_rsp_i[b].status,
+        tc_ik_rsp_i[b].agent.kind,
+        tc_ik_rsp_i[b].fields.tokens,
+        tc_ik_rsp_i[b].fields.owner,
+        1'b1
+    );
 
     tsy_fifo #(
-        .WIDTH(TC_RSP_W),
+        .WIDTH(ANSWER_W),
         .DEPTH(2)
     ) u_fifo (
         .clk_i       (clk_i),
         .rst_ni      (rst_ni),
-        .push_valid_i(tc_rsp_valid_i[lane] && run_i),
-        .push_ready_o(answer_push_ready[lane]),
-        .push_data_i (tc_rsp_i[lane]),
-        .pop_valid_o (answer_valid[lane]),
-        .pop_ready_i (answer_pop[lane]),
-        .pop_data_o  (tc_answer[lane]),
-        .count_o     (unused_answer_count[lane])
+        .push_valid_i(tc_ik_rsp_valid_i[b] && run_i),
+        .push_ready_o(answer_push_ready[b]),
+        .push_data_i (answer_in[b]),
+        .pop_valid_o (answer_valid[b]),
+        .pop_ready_i (answer_pop[b]),
+        .pop_data_o  (answer[b]),
+        .count_o     (unused_answer_count[b])
     );
   end
 
-  // Slot and header of each answer
-  logic           [NUM_LANES-1:0][RQE_SLOT_W-1:0] answer_slot;
-  tsy_rqe_slot_t  [NUM_LANES-1:0]                 answer_header;
-  logic           [NUM_LANES-1:0]                 answer_takes;
-  logic           [NUM_LANES-1:0]                 answer_checked;
-  tsy_rqe_alloc_t [NUM_LANES-1:0]                 answer_alloc;
+  // Check flags and request kind of each answer
+  logic [TC_BANKS-1:0] answer_takes;
+  logic [TC_BANKS-1:0] answer_checked;
 
-  for (genvar lane = 0; lane < NUM_LANES; lane++) begin : g_answer
-    assign answer_slot[lane] = tc_answer[lane].id[RQE_SLOT_W-1:0];
-    assign answer_header[lane] = slot_q[lane][answer_slot[lane]];
-    assign answer_takes[lane] = !blocked_q[lane][answer_slot[lane]] && tc_lookup_takes(
-        tc_answer[lane].status,
-        tc_answer[lane].agent.kind,
-        tc_answer[lane].fields.tokens,
-        tc_answer[lane].fields.owner,
-        answer_header[lane].write
-    );
-    assign answer_checked[lane] = answer_valid[lane] && checked_q[lane][answer_slot[lane]];
-    assign answer_alloc[lane].local_line = 1'b0;
-    assign answer_alloc[lane].forward = 1'b0;
-    assign answer_alloc[lane].checked = 1'b1;
-    assign answer_alloc[lane].write = answer_header[lane].write;
-    assign answer_alloc[lane].src = answer_header[lane].src;
-    assign answer_alloc[lane].tag = answer_header[lane].tag;
-    assign answer_alloc[lane].addr = tc_answer[lane].addr;
+  for (genvar b = 0; b < TC_BANKS; b++) begin : g_answer
+    logic write;
+
+    assign write = slot_q[answer[b].source][answer[b].slot].write;
+    assign answer_takes[b] = !blocked_q[answer[b].source][answer[b].slot]
+                             && (write ? answer[b].takes_write : answer[b].takes_read);
+    assign answer_checked[b] = answer_valid[b] && checked_q[answer[b].source][answer[b].slot];
   end
 
   // ===========================================================================
   // One remote entry a cycle
   // ===========================================================================
 
-  logic [NUM_LANES-1:0] alloc_request;
-  logic [NUM_LANES-1:0] alloc_grant;
-  logic [ SOURCE_W-1:0] unused_grant_index;
-  logic                 alloc_grant_valid;
+  logic          [ TC_BANKS-1:0] alloc_request;
+  logic          [ TC_BANKS-1:0] alloc_grant;
+  logic          [TC_BANK_W-1:0] alloc_grant_index;
+  logic                          alloc_grant_valid;
+  answer_t                       alloc_answer;
+  tsy_rqe_slot_t                 alloc_header;
 
   // An answer waits at the head of its queue until the check has returned
   assign alloc_request = answer_checked & answer_takes;
 
   tsy_rr_arb #(
-      .N(NUM_LANES)
+      .N(TC_BANKS)
   ) u_alloc_arb (
       .clk_i      (clk_i),
       .rst_ni     (rst_ni),
       .req_i      (alloc_request),
       .advance_i  (1'b1),
       .gnt_o      (alloc_grant),
-      .gnt_idx_o  (unused_grant_index),
+      .gnt_idx_o  (alloc_grant_index),
       .gnt_valid_o(alloc_grant_valid)
   );
 
   // With no transient entry free every request is ignored (rule 3)
-  assign answer_pop = answer_checked & (~answer_takes | alloc_grant | {NUM_LANES{!alloc_free_i}});
+  assign answer_pop = answer_checked & (~answer_takes | alloc_grant | {TC_BANKS{!alloc_free_i}});
 
   assign alloc_valid_o = alloc_grant_valid && alloc_free_i;
+  assign alloc_answer = answer[alloc_grant_index];
+  assign alloc_header = slot_q[alloc_answer.source][alloc_answer.slot];
 
   always_comb begin
-    alloc_o = '0;
-    for (int lane = 0; lane < NUM_LANES; lane++) begin
-      alloc_o |= alloc_grant[lane] ? answer_alloc[lane] : '0;
-    end
+    alloc_o            = '0;
+    alloc_o.local_line = 1'b0;
+    alloc_o.forward    = 1'b0;
+    alloc_o.checked    = 1'b1;
+    alloc_o.write      = alloc_header.write;
+    alloc_o.src        = alloc_header.src;
+    alloc_o.tag        = alloc_header.tag;
+    alloc_o.addr       = alloc_answer.addr;
   end
 
   always_comb begin
     slot_clear = '0;
-    for (int lane = 0; lane < NUM_LANES; lane++) begin
-      if (answer_pop[lane]) begin
-        slot_clear[lane][answer_slot[lane]] = 1'b1;
+    for (int b = 0; b < TC_BANKS; b++) begin
+      if (answer_pop[b]) begin
+        slot_clear[answer[b].source][answer[b].slot] = 1'b1;
       end
     end
     if (local_taken && local_checked) begin
-      slot_clear[local_merged.lane][local_merged.slot] = 1'b1;
+      slot_clear[local_merged.source][local_merged.slot] = 1'b1;
     end
-    for (int lane = 0; lane < NUM_LANES; lane++) begin
-      if (result_valid[lane] && result_taken[lane]) begin
-        slot_clear[lane][result_slot[lane]] = 1'b1;
+    for (int s = 0; s < RQE_SOURCES; s++) begin
+      if (result_valid[s] && result_taken[s]) begin
+        slot_clear[s][result_slot[s]] = 1'b1;
       end
     end
   end
@@ -517,43 +645,47 @@ module tsy_req_engine_intake
 
   logic unused_counts;
 
-  assign unused_counts = ^{
-    unused_remote_count,
-    unused_local_count,
-    unused_merged_count,
-    unused_acquire_count,
-    unused_answer_count,
-    unused_grant_index
-  };
+  assign unused_counts = ^{unused_input_count, unused_answer_count, alloc_answer.takes_read,
+                           alloc_answer.takes_write};
 
   // ===========================================================================
   // Checks
   // ===========================================================================
 
-  for (genvar lane = 0; lane < NUM_LANES; lane++) begin : g_assert
-    `TSY_ASSERT_IF(a_request_opcode, req_valid_i[lane],
-                   (req_i[lane].opcode == OP_GETS) || (req_i[lane].opcode == OP_GETM), clk_i,
-                   rst_ni)
-    `TSY_ASSERT_IF(a_request_stable, req_valid_i[lane] && !req_ready_o[lane],
-                   ##1 req_valid_i[lane] && $stable(req_i[lane]), clk_i, rst_ni)
-    `TSY_ASSERT_IF(a_tc_answer_slot_busy, answer_valid[lane], slot_busy_q[lane][answer_slot[lane]],
-                   clk_i, rst_ni)
-    `TSY_ASSERT_IF(a_tc_req_stable, tc_req_valid_o[lane] && !tc_req_ready_i[lane],
-                   ##1 tc_req_valid_o[lane] && $stable(tc_req_o[lane]), clk_i, rst_ni)
+  for (genvar s = 0; s < RQE_SOURCES; s++) begin : g_assert
+    `TSY_ASSERT_IF(a_request_opcode, req_valid[s],
+                   (req[s].opcode == OP_GETS) || (req[s].opcode == OP_GETM), clk_i, rst_ni)
+    `TSY_ASSERT_IF(a_request_stable, req_valid[s] && !req_ready[s],
+                   ##1 req_valid[s] && $stable(req[s]), clk_i, rst_ni)
+    `TSY_ASSERT(a_lookup_answered, lookup_result_valid_i[s] == result_valid[s], clk_i, rst_ni)
+    `TSY_ASSERT_IF(a_result_slot_busy, result_valid[s],
+                   slot_busy_q[s][result_slot[s]] && !checked_q[s][result_slot[s]], clk_i, rst_ni)
+    `TSY_ASSERT_IF(a_head_slot_busy, head_valid[s], slot_busy_q[s][head[s].slot], clk_i, rst_ni)
   end
-  `TSY_ASSERT_IF(a_local_slot_busy, local_valid, slot_busy_q[local_merged.lane][local_merged.slot],
+  for (genvar b = 0; b < TC_BANKS; b++) begin : g_assert_tc
+    `TSY_ASSERT_IF(a_tc_answer_slot_busy, answer_valid[b],
+                   slot_busy_q[answer[b].source][answer[b].slot], clk_i, rst_ni)
+    `TSY_ASSERT_IF(a_tc_req_stable, tc_ik_req_valid_o[b] && !tc_ik_req_ready_i[b],
+                   ##1 tc_ik_req_valid_o[b] && $stable(tc_ik_req_o[b]), clk_i, rst_ni)
+    `TSY_ASSERT_IF(a_tc_req_bank, tc_ik_req_valid_o[b], tc_bank_of(tc_ik_req_o[b].addr
+                   ) == TC_BANK_W'(b), clk_i, rst_ni)
+    `TSY_ASSERT_IF(a_tc_answer_source, tc_ik_rsp_valid_i[b],
+                   32'(tc_ik_rsp_i[b].id[RQE_SLOT_W+:RQE_SOURCE_W]) < RQE_SOURCES, clk_i, rst_ni)
+  end
+  for (genvar b = 0; b < HF_BANKS; b++) begin : g_assert_hf
+    `TSY_ASSERT_IF(a_hf_req_stable, hf_ik_req_valid_o[b] && !hf_ik_req_ready_i[b],
+                   ##1 hf_ik_req_valid_o[b] && $stable(hf_ik_req_o[b]), clk_i, rst_ni)
+    `TSY_ASSERT_IF(a_hf_req_bank, hf_ik_req_valid_o[b], hf_bank_of(hf_ik_req_o[b].addr
+                   ) == HF_BANK_W'(b), clk_i, rst_ni)
+  end
+  `TSY_ASSERT_IF(a_local_slot_busy, local_taken,
+                 slot_busy_q[local_merged.source][local_merged.slot], clk_i, rst_ni)
+  `TSY_ASSERT_IF(a_local_line, local_taken, home_of(local_merged.addr, home_lsb_i) == socket_id_i,
                  clk_i, rst_ni)
-  `TSY_ASSERT_IF(
-      a_slot_cleared_once, local_taken,
-      !answer_pop[local_merged.lane] || (answer_slot[local_merged.lane] != local_merged.slot),
-      clk_i, rst_ni)
-  for (genvar lane = 0; lane < NUM_LANES; lane++) begin : g_assert_check
-    `TSY_ASSERT(a_lookup_answered, lookup_result_valid_i[lane] == result_valid[lane], clk_i, rst_ni)
-    `TSY_ASSERT_IF(a_result_slot_busy, result_valid[lane],
-                   slot_busy_q[lane][result_slot[lane]] && !checked_q[lane][result_slot[lane]],
+  for (genvar b = 0; b < TC_BANKS; b++) begin : g_assert_clear
+    `TSY_ASSERT_IF(a_slot_cleared_once, local_taken && answer_pop[b],
+                   {answer[b].source, answer[b].slot} != {local_merged.source, local_merged.slot},
                    clk_i, rst_ni)
   end
-  `TSY_ASSERT_IF(a_hf_req_stable, hf_req_valid_o && !hf_req_ready_i, ##1 hf_req_valid_o && $stable
-                                                                     (hf_req_o), clk_i, rst_ni)
 
 endmodule

@@ -16,20 +16,30 @@ package tsy_req_engine_pkg;
   // Transient requests take the entries below the persistent reserve
   localparam int unsigned RQE_TRANSIENT = RQE_ENTRIES - RQE_PERSIST_RSV;
 
-  // Lookups of one lane waiting for their tag-array answer
+  // Request sources, two sinks of every lane, sink major within a lane
+  localparam int unsigned RQE_SOURCES = NUM_LANES * LANE_SINKS;
+  localparam int unsigned RQE_SOURCE_W = 3;
+
+  // Requests of one source waiting for their tag-array answer
   localparam int unsigned RQE_SLOTS = 16;
   localparam int unsigned RQE_SLOT_W = 4;
+
+  // Intake queue of every token cache and home filter bank
+  localparam int unsigned RQE_BANK_DEPTH = 4;
 
   // Deferred entries try their acquire again at this interval
   localparam int unsigned RQE_POLL_W = 8;
 
-  // Requester ports of the engine, in the order of its tag-array port arrays
-  localparam int unsigned RQE_TC_PORTS = 5;
-  localparam int unsigned RQE_TC_ENGINE = 3;
-  localparam int unsigned RQE_TC_FORWARD = 4;
-  localparam int unsigned RQE_HF_PORTS = 2;
-  localparam int unsigned RQE_HF_INTAKE = 0;
-  localparam int unsigned RQE_HF_ENGINE = 1;
+  // Release of a local line whose answer is not waited for, a flag above
+  // the entry in the tag-array id
+  localparam int unsigned RQE_QUIET_BIT = RQE_IDX_W;
+
+  // Requester ports of the entries, beside the banked intake ports
+  localparam int unsigned RQE_TC_PORTS = 2;
+  localparam int unsigned RQE_TC_ENGINE = 0;
+  localparam int unsigned RQE_TC_FORWARD = 1;
+  localparam int unsigned RQE_HF_PORTS = 1;
+  localparam int unsigned RQE_HF_ENGINE = 0;
 
   // ===========================================================================
   // Entry states
@@ -40,20 +50,19 @@ package tsy_req_engine_pkg;
     RQE_ACQ_REQ    = 5'd1,
     RQE_ACQ_WAIT   = 5'd2,
     RQE_DEFER      = 5'd3,
-    RQE_TAKE_REQ   = 5'd4,
-    RQE_YIELD_REQ  = 5'd5,
-    RQE_READ_REQ   = 5'd6,
-    RQE_READ_WAIT  = 5'd7,
-    RQE_ACK_REQ    = 5'd8,
-    RQE_SNOOP_REQ  = 5'd9,
-    RQE_SNOOP_WAIT = 5'd10,
-    RQE_SEND_REQ   = 5'd11,
-    RQE_WLINE_REQ  = 5'd12,
-    RQE_WDATA_REQ  = 5'd13,
-    RQE_WACK_WAIT  = 5'd14,
-    RQE_REL_REQ    = 5'd15,
-    RQE_REL_WAIT   = 5'd16,
-    RQE_DONE_REQ   = 5'd17
+    RQE_YIELD_REQ  = 5'd4,
+    RQE_READ_REQ   = 5'd5,
+    RQE_READ_WAIT  = 5'd6,
+    RQE_ACK_REQ    = 5'd7,
+    RQE_SNOOP_REQ  = 5'd8,
+    RQE_SNOOP_WAIT = 5'd9,
+    RQE_SEND_REQ   = 5'd10,
+    RQE_WLINE_REQ  = 5'd11,
+    RQE_WDATA_REQ  = 5'd12,
+    RQE_WACK_WAIT  = 5'd13,
+    RQE_REL_REQ    = 5'd14,
+    RQE_REL_WAIT   = 5'd15,
+    RQE_DONE_REQ   = 5'd16
   } tsy_rqe_state_e;
 
   // ===========================================================================
@@ -201,7 +210,9 @@ package tsy_req_engine_pkg;
   endfunction
 
   // Local line, section 5.2 of the microarchitecture. A request that the
-  // persistent table check blocked takes nothing, like a cancelled one.
+  // persistent table check blocked takes nothing, like a cancelled one. The
+  // tokens stay on the bound way until the release writes what is kept, so
+  // the read goes out at once.
   function automatic tsy_rqe_decision_t hf_decide(tsy_tag_status_e status, tsy_agent_t agent,
                                                   tsy_hf_fields_t fields, logic write,
                                                   logic cancelled);
@@ -219,12 +230,12 @@ package tsy_req_engine_pkg;
       decision.next = RQE_REL_REQ;
       if (!fields.write_pending && !cancelled) begin
         if (!write && fields.owner && (fields.tokens >= TOKEN_W'(2))) begin
-          decision.next           = RQE_TAKE_REQ;
+          decision.next           = RQE_READ_REQ;
           decision.plan.tokens    = TOKEN_W'(1);
           decision.plan.with_data = 1'b1;
           decision.keep.tokens    = fields.tokens - TOKEN_W'(1);
         end else if (fields.owner || (write && (fields.tokens != '0))) begin
-          decision.next               = RQE_TAKE_REQ;
+          decision.next               = RQE_READ_REQ;
           decision.plan.tokens        = fields.tokens;
           decision.plan.owner         = fields.owner;
           decision.plan.with_data     = fields.owner;
@@ -315,7 +326,7 @@ package tsy_req_engine_pkg;
           decision.keep.owner = fields.owner;
           decision.next = RQE_REL_REQ;
           if (fields.owner) begin
-            decision.next               = RQE_TAKE_REQ;
+            decision.next               = RQE_READ_REQ;
             decision.plan.tokens        = TOKEN_W'(1);
             decision.plan.owner         = 1'b1;
             decision.plan.with_data     = 1'b1;

@@ -28,6 +28,11 @@ package tsy_hfilter_pkg;
 
   localparam int unsigned HF_FIELDS_W = $bits(tsy_hf_fields_t);
 
+  // Field positions for the token return
+  localparam int unsigned HF_PENDING_BIT = 0;
+  localparam int unsigned HF_OWNER_BIT = 1;
+  localparam int unsigned HF_TOKENS_LSB = 2;
+
   // A new way starts with every token home, as a miss reads
   localparam tsy_hf_fields_t HF_ALLOC_FIELDS = '{
       tokens: TOKEN_W'(NUM_TOKENS),

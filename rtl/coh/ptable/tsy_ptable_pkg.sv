@@ -23,9 +23,9 @@ package tsy_ptable_pkg;
   localparam int unsigned PT_SRC_MISS = 1;
   localparam int unsigned PT_SRC_RECALL = 2;
 
-  // Lookup ports, one for each engine intake lane, token arrival and the
+  // Lookup ports, one for each engine request sink, token arrival and the
   // request tracker
-  localparam int unsigned PT_LOOKUPS = 5;
+  localparam int unsigned PT_LOOKUPS = 8;
 
   // ===========================================================================
   // Messages and results

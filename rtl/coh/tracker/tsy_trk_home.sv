@@ -252,9 +252,12 @@ module tsy_trk_home
   logic [N-1:0] tokens_match;
   logic [N-1:0] free_first;
   logic         free_any;
+  logic         free_two;
   logic         snoop_hit;
   logic         snoop_bind;
   logic         snoop_alloc;
+  logic         snoop_refuse;
+  logic         refuse_push;
   logic         tokens_hit;
   logic         tokens_alloc;
   logic [N-1:0] tokens_target;
@@ -266,14 +269,21 @@ module tsy_trk_home
 
   assign free_first    = ~entry_busy & (entry_busy + 1'b1);
   assign free_any      = (entry_busy != '1);
+  assign free_two      = ((~entry_busy & ~free_first) != '0);
 
   // A snoop binds to the line's entry or takes a free one. Tokens take a
   // free entry only when no snoop does in the same cycle, to keep one entry
   // per line.
   assign snoop_hit     = (snoop_match != '0);
   assign snoop_bind    = snoop_head_valid && snoop_hit && ((snoop_match & entry_bindable) != '0);
-  assign snoop_alloc   = snoop_head_valid && !snoop_hit && free_any;
-  assign snoop_pop     = snoop_bind || snoop_alloc;
+  assign snoop_alloc   = snoop_head_valid && !snoop_hit && free_two;
+  assign snoop_pop     = snoop_bind || snoop_alloc || refuse_push;
+
+  // A snoop that finds no free entry is retried at once. Waiting at the
+  // head would block the snoops sent again that free the entries. Snoops
+  // leave the last entry to tokens, which cannot be retried and would
+  // otherwise block the tokens of every held entry behind them.
+  assign snoop_refuse  = snoop_head_valid && !snoop_hit && !free_two;
 
   assign tokens_hit    = (tokens_match != '0);
   assign tokens_alloc  = tokens_head_valid && !tokens_hit && free_any && !snoop_alloc;
@@ -594,20 +604,22 @@ module tsy_trk_home
       .clk_i      (clk_i),
       .rst_ni     (rst_ni),
       .req_i      (entry_answer_valid),
-      .advance_i  (answer_push),
+      .advance_i  (answer_push && !refuse_push),
       .gnt_o      (answer_pick),
       .gnt_idx_o  (answer_pick_idx),
       .gnt_valid_o(answer_pick_valid)
   );
 
-  assign answer_push  = answer_pick_valid && answer_push_ready;
-  assign answer_grant = answer_push ? answer_pick : '0;
+  // Refused snoops take the answer queue when no entry answers
+  assign refuse_push  = snoop_refuse && answer_push_ready && !answer_pick_valid;
+  assign answer_push  = (answer_pick_valid && answer_push_ready) || refuse_push;
+  assign answer_grant = (answer_pick_valid && answer_push_ready) ? answer_pick : '0;
 
   always_comb begin
     answer_push_data       = '0;
-    answer_push_data.txn   = entry_answer_txn[answer_pick_idx];
+    answer_push_data.txn   = refuse_push ? snoop_head.txn : entry_answer_txn[answer_pick_idx];
     answer_push_data.dirty = 1'b0;
-    unique case (entry_answer_kind[answer_pick_idx])
+    unique case (refuse_push ? ANS_RETRY : entry_answer_kind[answer_pick_idx])
       ANS_SHARED: begin
         answer_push_data.opcode = MRSP_SNP_RESP;
         answer_push_data.state  = MST_SC;
@@ -956,6 +968,7 @@ module tsy_trk_home
 
   `TSY_COVER(c_snoop_bind, snoop_bind, clk_i, rst_ni)
   `TSY_COVER(c_tokens_alloc, tokens_alloc, clk_i, rst_ni)
+  `TSY_COVER(c_snoop_refuse, refuse_push, clk_i, rst_ni)
   `TSY_COVER(c_recall_alloc, recall_alloc, clk_i, rst_ni)
   `TSY_COVER(c_recall_spare, victim_valid && (entry_recall == '0) && free_any && !recall_room,
              clk_i, rst_ni)

@@ -315,7 +315,7 @@ module tsy_trk_miss
 
   // The next free entry is picked a cycle ahead. Both candidates, with and
   // without the entry on offer, come from state alone, so the request only
-  // drives the final 2:1 choice and never the 176-entry search.
+  // drives the final 2:1 choice and never the 192-entry search.
   assign free_all  = ~busy;
   assign free_rest = ~busy & ~(N'(1) << free_idx_q);
 

@@ -215,7 +215,7 @@ module tsy_trk_miss_entry
   // collecting no longer needs the table
   assign transient = (esc_q == ESC_NONE);
   // Kept in a flop from the next phase, which takes the phase decode off the
-  // path into the 176-entry picks
+  // path into the 192-entry picks
   assign seeking_d = (phase_d != MPH_FREE) && (phase_d != MPH_GRANT) && (phase_d != MPH_ACK_WAIT)
                      && (phase_d != MPH_REL_REQ) && (phase_d != MPH_REL_WAIT)
                      && (phase_d != MPH_REFUSE);

@@ -5,7 +5,7 @@
 `include "tsy_assert.svh"
 
 module tsy_trk_miss_pick #(
-    parameter  int unsigned N     = 176,
+    parameter  int unsigned N     = 192,
     localparam int unsigned IDX_W = (N > 1) ? $clog2(N) : 1
 ) (
     input logic clk_i,

@@ -261,6 +261,22 @@ module tsy_rx_buffer
     end
   end
 
+`ifndef SYNTHESIS
+  // Header reads since reset, read by the testbenches' occupancy probes. Each
+  // packet is read once, and its head register serves every copy.
+  localparam int unsigned READ_COUNT_W = 40;
+
+  logic [READ_COUNT_W-1:0] hdr_read_count_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      hdr_read_count_q <= '0;
+    end else begin
+      hdr_read_count_q <= hdr_read_count_q + READ_COUNT_W'($countones(hdr_read_en));
+    end
+  end
+`endif
+
   // ===========================================================================
   // Decode stage
   // ===========================================================================
