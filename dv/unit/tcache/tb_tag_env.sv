@@ -268,6 +268,8 @@ module tb_tag_env
   int unsigned corrected_seen;
   int unsigned status_seen      [     16];
   int          status_of        [TB_PORTS] [int];
+  int          way_of           [TB_PORTS] [int];
+  addr_t       addr_of          [TB_PORTS] [int];
   int unsigned uncorrected_seen;
   int unsigned stuck_seen;
   int          limit_value;
@@ -689,6 +691,8 @@ module tb_tag_env
     checks++;
     status_seen[e.status]++;
     status_of[p][id] = int'(rsp_status[p]);
+    way_of[p][id] = int'(rsp_way[p]);
+    addr_of[p][id] = rsp_addr[p];
     if (int'(rsp_status[p]) != e.status || rsp_addr[p] != e.addr || int'(rsp_way[p]) != e.way
         || int'(rsp_state[p]) != e.state || int'(rsp_agent[p].kind) != e.kind
         || int'(rsp_agent[p].index) != e.index || rsp_fields[p][FW-1:0] != e.fields[FW-1:0]) begin
@@ -836,12 +840,13 @@ module tb_tag_env
   // ===========================================================================
 
   typedef struct {
-    int    op;
-    addr_t addr;
-    int    agent_index;
-    int    id;
-    int    flip_bits;
-    fields_t fields;
+    int                op;
+    addr_t             addr;
+    int                agent_index;
+    int                id;
+    int                flip_bits;
+    fields_t           fields;
+    logic [WORD_W-1:0] flip_mask;
   } directed_t;
 
   directed_t directed_q         [$];
@@ -850,7 +855,7 @@ module tb_tag_env
   int        directed_flip_way;
 
   function automatic int push_directed(int op, addr_t addr, int agent_index, int flip = 0,
-                                       fields_t fields = '0);
+                                       fields_t fields = '0, logic [WORD_W-1:0] mask = '0);
     directed_t d;
     d = '{
         op: op,
@@ -858,7 +863,8 @@ module tb_tag_env
         agent_index: agent_index,
         id: int'(TAG_ID_W'(next_id[0])),
         flip_bits: flip,
-        fields: fields
+        fields: fields,
+        flip_mask: mask
     };
     next_id[0]++;
     directed_q.push_back(d);
@@ -885,6 +891,12 @@ module tb_tag_env
     d = directed_q.pop_front();
     if (d.flip_bits != 0) begin
       flip_now(directed_flip_bank, directed_flip_set, directed_flip_way, d.flip_bits);
+    end else if (d.flip_mask != '0) begin
+      flip_bank = directed_flip_bank;
+      flip_set = directed_flip_set;
+      flip_way = directed_flip_way;
+      flip_mask = d.flip_mask;
+      flip_request = !flip_request;
     end
     req_valid[0]  = 1'b1;
     req_op[0]     = tsy_tag_op_e'(d.op);
@@ -1316,10 +1328,23 @@ module tb_tag_env
     drain();
     for (int i = 0; i < 4; i++) expect_status(id[i], TRS_ALLOCATED, "fill below the limit");
 
-    // At the limit a fill takes a way above it and names a victim
+    // At the limit a fill takes a way above it and names a valid unbound victim
     id[4] = push_directed(TOP_FILL, line[4], 5);
+    id_extra = push_directed(TOP_LOOKUP, line[4], 0);
     drain();
     expect_status(id[4], TRS_ALLOC_VICTIM, "fill at the limit");
+    checks++;
+    if (addr_of[0][id[4]] != line[0] && addr_of[0][id[4]] != line[1]
+        && addr_of[0][id[4]] != line[2]) begin
+      fail($sformatf("fill at the limit named %h, not one of the valid unbound lines",
+                     addr_of[0][id[4]]));
+    end
+    expect_status(id_extra, TRS_OK, "lookup of the line filled at the limit");
+    checks++;
+    if (way_of[0][id_extra] < limit_value) begin
+      fail($sformatf("fill at the limit took way %0d, below the limit of %0d", way_of[0][id_extra],
+                     limit_value));
+    end
 
     // Victims bound to an eviction and pending ways are never named
     for (int i = 0; i < 3; i++) void'(push_directed(TOP_ACQUIRE, line[i], 40 + i));
@@ -1337,6 +1362,11 @@ module tb_tag_env
     id_extra = push_directed(TOP_FILL, line[WAYS], 30);
     drain();
     expect_status(id_extra, TRS_SET_FULL, "fill of a set with all 16 ways taken");
+
+    // The token cache takes no token return
+    id_extra = push_directed(TOP_RETURN, line[0], 0, 0, kept);
+    drain();
+    expect_status(id_extra, TRS_NOT_BOUND, "token return to the token cache");
     paused = 1'b0;
   endtask
 
@@ -1385,6 +1415,102 @@ module tb_tag_env
     expect_status(id[3], TRS_MISS, "return to a line without a way");
     expect_status(id[4], TRS_OK, "return to eight with a write pending");
     expect_status(id[5], TRS_NOT_BOUND, "return past eight");
+
+    // A fenced set answers poison
+    set = (set + 1) % SETS;
+    line[0] = make_addr(bank, set, tag_base + 64'(210));
+    some = '0;
+    some[5:2] = 4'd5;
+    void'(push_directed(TOP_ACQUIRE, line[0], 1));
+    void'(push_directed(TOP_RELEASE, line[0], 1, 0, some));
+    drain();
+    directed_flip_bank = bank;
+    directed_flip_set = set;
+    directed_flip_way = 0;
+    if (!fenced[bank][set]) begin
+      fence_way[bank][set] = 0;
+      fence_pending[bank][set] = 1'b1;
+    end
+    id[6] = push_directed(TOP_RETURN, line[0], 0, 2, two);
+    drain();
+    expect_status(id[6], TRS_POISON, "return to a fenced set");
+    paused = 1'b0;
+  endtask
+
+  // A two-bit upset turns the tag of one way into the line of a younger
+  // acquire, between the reads of an older acquire of that way and of the
+  // younger one. The older one rewrites the way in stage 5 while the younger
+  // one is in stage 4, and the younger one must still find its line.
+  task automatic test_double_upset();
+    logic    [      63:0] tag;
+    logic    [WORD_W-1:0] mask;
+    addr_t                line;
+    addr_t                other;
+    addr_t                elsewhere;
+    fields_t              kept;
+    int                   id       [6];
+    int                   bank;
+    int                   set;
+    drain();
+    paused = 1'b1;
+
+    // A bank and set outside the random footprint, so both lines start alone
+    bank = BANKS - 1;
+    set = 1;
+    tag = tag_base + 64'd512;
+    line = make_addr(bank, set, tag);
+    other = make_addr(bank, set, tag ^ 64'h0c0);
+    elsewhere = make_addr(0, set, tag);
+    kept = '0;
+    if (HF) kept[5:2] = 4'd5;
+    else kept[26:23] = 4'd1;
+
+    id[0] = push_directed(TOP_ACQUIRE, other, 1);
+    void'(push_directed(TOP_RELEASE, other, 1, 0, kept));
+    id[1] = push_directed(TOP_ACQUIRE, line, 2);
+    void'(push_directed(TOP_RELEASE, line, 2, 0, kept));
+    drain();
+    expect_status(id[0], TRS_ALLOCATED, "double upset: first line");
+    expect_status(id[1], TRS_ALLOCATED, "double upset: second line");
+    checks++;
+    if (way_of[0][id[0]] >= way_of[0][id[1]]) begin
+      fail($sformatf("double upset: lines in ways %0d and %0d, the first must be lower",
+                     way_of[0][id[0]], way_of[0][id[1]]));
+    end
+
+    // Two stored tag bits of the first line's way, applied one cycle after
+    // the second acquire is offered, which falls between the two reads
+    mask = '0;
+    mask[ENTRY_W-TAG_BITS+6] = 1'b1;
+    mask[ENTRY_W-TAG_BITS+7] = 1'b1;
+    directed_flip_bank = bank;
+    directed_flip_set = set;
+    directed_flip_way = way_of[0][id[0]];
+    id[2] = push_directed(TOP_ACQUIRE, other, 3);
+    id[3] = push_directed(TOP_ACQUIRE, line, 4);
+    void'(push_directed(TOP_LOOKUP, elsewhere, 0, 0, '0, mask));
+    id[4] = push_directed(TOP_LOOKUP, line, 0);
+    drain();
+    expect_status(id[2], TRS_ACQUIRED, "double upset: acquire of the rewritten way");
+    expect_status(id[3], TRS_ACQUIRED, "double upset: acquire behind the upset way");
+    expect_status(id[4], TRS_OK, "double upset: lookup of the line");
+    checks++;
+    if (way_of[0][id[3]] != way_of[0][id[1]] || way_of[0][id[4]] != way_of[0][id[1]]) begin
+      fail($sformatf("double upset: line found in ways %0d and %0d, held in way %0d",
+                     way_of[0][id[3]], way_of[0][id[4]], way_of[0][id[1]]));
+    end
+
+    // The same timing with an upset that makes the way read as fenced: the
+    // younger lookup must not be answered with poison
+    mask = '0;
+    mask[ENTRY_W-TAG_BITS-2] = 1'b1;
+    mask[0] = 1'b1;
+    id[2] = push_directed(TOP_WRITE, other, 3, 0, kept);
+    id[3] = push_directed(TOP_LOOKUP, line, 0);
+    void'(push_directed(TOP_LOOKUP, elsewhere, 0, 0, '0, mask));
+    drain();
+    expect_status(id[2], TRS_OK, "double upset: write of the bound way");
+    expect_status(id[3], TRS_OK, "double upset: lookup behind a way read as fenced");
     paused = 1'b0;
   endtask
 
@@ -1482,6 +1608,10 @@ module tb_tag_env
         if (!HF) fail("return is a home filter test");
         test_return();
         test_random(4000, 1'b0);
+      end
+      "double_upset": begin
+        test_double_upset();
+        test_random(2000, 1'b0);
       end
       default: fail($sformatf("unknown test %s", test_name));
     endcase
