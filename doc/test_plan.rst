@@ -987,11 +987,12 @@ superseded.
      - Persistent table, recall entry (DR-04), four slots (R2-6)
      - Pass
      - Not run
-   * - ``tcache_*``, ``hfilter_*`` (21 tests)
+   * - ``tcache_*``, ``hfilter_*`` (23 tests)
      - 1 to 3 each
      - Token cache and home filter banks, pipeline cases (M-5, M-6), port
        queues per bank, the banked intake port, fills over the way limit,
-       token returns
+       every token return answer, two-bit upsets of a way that a stage-5
+       write hides
      - Pass
      - Not run
 
@@ -2646,10 +2647,13 @@ The flit packer and the tag bank pipeline each have a harness in
 ``dv/formal/packer/`` and ``dv/formal/tagbank/``, run by ``make formal``
 with SymbiYosys and the yices solver. Each file has a ``bmc`` task and a
 ``cover`` task, and a cover point that is not reached fails its task. The
-same properties run as concurrent assertions in the unit testbenches, in
-checkers bound into ``tsy_flit_packer`` (``dv/unit/packer/``) and into every
-``tsy_tag_bank`` (``dv/unit/tcache/``). In a proof they are immediate
-assertions on the checker's state, because Yosys takes no implication.
+same properties run in the unit testbenches. The packer's are concurrent
+assertions in a checker bound into ``tsy_flit_packer`` (``dv/unit/packer/``).
+The tag bank has one checker, ``tb_tag_bank_check`` (``dv/unit/tcache/``),
+which simulation binds into every ``tsy_tag_bank`` and the proof harness
+instantiates beside its bank. In a proof the properties are immediate
+assertions on the checker's state, because Yosys takes no implication, and
+the tag bank checker uses that form in both.
 
 The packer harness drives a router that holds each offer until it is taken
 and gives each queue its own class, and a peer that announces its credits
@@ -2657,11 +2661,19 @@ once per link enable and returns only credits it holds. Every other input is
 free, the link enable included. Line contents are cut at the flit builder,
 since framing and credits never depend on them. The tag bank harness sets
 two sets, two ways, two requesters with two responses each, two-bit tags and
-two-bit fields, all by parameters of ``tsy_tag_bank``. Every requester names
-an agent. Its RAM wrapper is replaced by a model that may flip one bit of
-every word it reads, so that correction, write-back and replay are reached.
-The model of a line and of a way follows one line and one way chosen freely
-in the reset cycle, which stands for every line and way.
+six-bit fields, all by parameters of ``tsy_tag_bank``. It builds the bank in
+the token cache form (pending allocations with empty fields, no token
+return) or, with ``FV_HOME_FILTER``, in the home filter form (valid
+allocations with eight tokens and the owner token, token returns). Every
+requester names an agent and sends a defined operation, and the way limit
+is chosen freely in the reset cycle and kept. The RAM wrapper is replaced
+by a model that may flip one bit of every word it reads, so that
+correction, write-back and replay are reached. The checker keeps a copy of
+every way of the bank, built from the completed operations alone, and
+derives from it the one answer each operation may get: the hit, the lowest
+free way below the limit for an acquire and over every way for a fill, the
+count of live ways against the limit, and the ways that may be named as a
+victim (valid and with no agent, below the limit for an acquire).
 
 The properties are listed below.
 
@@ -2682,13 +2694,19 @@ Property               Statement
 ``p_credits``          Class credits never go below zero: the packets the peer
                        holds never exceed 128 per header bank, and the headers
                        and lines over each class reserve fit the shared pools.
-``p_line_order``       Every operation on a line gets the answer that the
-                       earlier completed operations on that line give, with the
-                       way, state, agent and fields they wrote. This holds
-                       across the stage-5 bypass and after a replay.
-``p_way_binding``      A way is bound to at most one agent. An allocation takes
-                       a free way, an acquire takes an unbound one, and only
+``p_line_order``       Every operation gets the answer that the earlier
+                       completed operations of its set give, with the way,
+                       state, agent and fields they wrote: the allocated way,
+                       the victim and its line for ``TRS_SET_FULL`` and
+                       ``TRS_ALLOC_VICTIM``, and the token sum of a return.
+                       This holds across the stage-5 bypass and after a
+                       replay. A way is bound to at most one agent, and only
                        the bound agent writes or releases it.
+``p_poison_reported``  ``TRS_POISON`` is answered only in a set already fenced
+                       or by the operation that reports an uncorrectable error
+                       in that set.
+``p_fence_kept``       Every operation of a fenced set is answered
+                       ``TRS_POISON``.
 =====================  ===========================================================
 
 Both proofs are bounded, with the depths and times below. The abc ``pdr``
@@ -2697,29 +2715,34 @@ past each depth took one to three processor-minutes. The depths were chosen
 so that each property has been exercised: in the packer the first flit
 leaves in cycle 6, two ends share a flit in cycle 7, and a carried line ends
 and a shared pool runs dry in cycle 8. In the tag bank the first operation
-completes in cycle 9, a bypassed hit in cycle 10, a set-full answer in cycle
-11 and a replayed operation on a written line in cycle 15. Times are
-processor seconds of SymbiYosys runs of each file from a build folder, on the
-shared machine with a load average near 40.
+completes in cycle 9, a bypassed hit and a token return to a bound way in
+cycle 10, a set-full answer, a fill that names a victim and the other token
+return answers in cycle 11, and a replayed operation on a written line in
+cycle 15. Times are processor seconds of SymbiYosys runs of each task from a
+build folder, on the shared machine with a load average near 40.
 
-=============================  =========  =====  =====  ===========  ========
-File                           Task       Mode   Depth  Result       Time (s)
-=============================  =========  =====  =====  ===========  ========
-``flit_packer.sby``            ``bmc``    bmc    9      Pass         48
-``flit_packer.sby``            ``cover``  cover  9      All reached  19
-``tag_bank.sby``               ``bmc``    bmc    16     Pass         16
-``tag_bank.sby``               ``cover``  cover  16     All reached  4
-``tag_bank_double_upset.sby``  ``bmc``    bmc    16     Fail (15)    10
-=============================  =========  =====  =====  ===========  ========
+=============================  ================  =====  =====  ===========  ========
+File                           Task              Mode   Depth  Result       Time (s)
+=============================  ================  =====  =====  ===========  ========
+``flit_packer.sby``            ``bmc``           bmc    9      Pass         48
+``flit_packer.sby``            ``cover``         cover  9      All reached  19
+``tag_bank.sby``               ``bmc``           bmc    16     Pass         59
+``tag_bank.sby``               ``cover``         cover  16     All reached  5
+``tag_bank.sby``               ``return_bmc``    bmc    16     Pass         150
+``tag_bank.sby``               ``return_cover``  cover  16     All reached  7
+``tag_bank_double_upset.sby``  ``bmc``           bmc    16     Fail
+=============================  ================  =====  =====  ===========  ========
 
-The four tasks that pass took 87 processor seconds together, against 150 planned for
-them. An earlier run of the same tag bank tasks measured 76 and 64 seconds,
-so the times vary by several times with the load. The proofs depend on these
-boundaries. The tag bank harness reads the
-stage-4 operation (``t4_op_q``) and the stage-5 registers (``t5_valid_q``,
-``t5_rsp_valid_q``, ``t5_rsp_q``, ``t5_set_q``, ``t5_tag_q``), names the
-RAM instances ``g_way[w].u_ram`` to drive their upsets, and does not read
-``tsy_tag_array``. The packer harness names the builder's ``line`` and
+The six tasks that pass took 288 processor seconds together, against 150
+planned for them. The home filter form doubled the tag bank's share, and
+its ``return_bmc`` task took 973 s of wall-clock time on the loaded
+machine, past the 600 s limit of ``make formal``. An earlier run of the
+token cache tasks measured 76 and 64 seconds, so the times vary by several
+times with the load. The proofs depend on these boundaries. The tag bank
+harness reads the stage-4 operation (``t4_op_q``) and the stage-5 registers
+(``t5_valid_q``, ``t5_rsp_valid_q``, ``t5_rsp_q``, ``t5_set_q``,
+``t5_tag_q``), names the RAM instances ``g_way[w].u_ram`` to drive their
+upsets, and does not read ``tsy_tag_array``. The packer harness names the builder's ``line`` and
 ``line_error`` nets for its cut, and otherwise uses the ports of
 ``tsy_flit_packer``.
 
