@@ -826,7 +826,9 @@ T3      Hit select, the masks of free ways (invalid) and evictable ways
         ``TC_WAY_LIMIT`` and both again over all ways for fills, the count
         of live ways against the limit, and the error summary. A way with a correctable
         error is compared again on its corrected tag and state, because
-        its raw compare can be wrong.
+        its raw compare can be wrong. A way with an uncorrectable error
+        never hits, because a T5 write of that way would clear its error
+        in T4 and leave a false hit in place of the real one.
 T4      The operation of section 2.8. The free way is the lowest one, and
         the victim is taken round-robin per bank. On a correctable error
         the set is written back and the operation, with every younger

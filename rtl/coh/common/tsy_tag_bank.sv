@@ -401,11 +401,14 @@ module tsy_tag_bank
 
   // A corrected way is compared again on its corrected tag and state, beside
   // the bypass compare. Its raw compare can be wrong, and a replayed operation
-  // goes on with the corrected word instead of replaying again.
+  // goes on with the corrected word instead of replaying again. A way with an
+  // uncorrectable error never hits. Its raw compare can match another line,
+  // and a stage-5 write of that way in stage 4 would then clear both the
+  // error and the only hit, losing the real hit in another way.
   always_comb begin
     for (int w = 0; w < WAYS; w++) begin
       t3_fixed_hit[w] = (t3_view_q[w].tag == t3_op_q.tag) && live(t3_view_q[w].state);
-      t3_read_hit[w]  = t3_corr_q[w] ? t3_fixed_hit[w] : t3_hit_q[w];
+      t3_read_hit[w]  = t3_corr_q[w] ? t3_fixed_hit[w] : (t3_hit_q[w] && !t3_unc_q[w]);
     end
   end
 
@@ -435,7 +438,8 @@ module tsy_tag_bank
       t4_evict_all_d[w] = (t3_view[w].state == TST_VALID) && (t3_view[w].agent.kind == AGK_NONE);
       t4_free_d[w] = t4_free_all_d[w] && limit_mask_q[w];
       t4_evict_d[w] = t4_evict_all_d[w] && limit_mask_q[w];
-      if (t3_view[w].state == TST_FENCED) begin
+      // The state of a way with an uncorrectable error is not trusted, as for its hit
+      if ((t3_view[w].state == TST_FENCED) && !t4_unc_d[w]) begin
         t4_fenced_d = 1'b1;
       end
     end
