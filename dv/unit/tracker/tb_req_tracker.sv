@@ -13,6 +13,12 @@ module tb_req_tracker;
   import tsy_coh_pkg::*;
 
   localparam int unsigned TB_LINES = 1024;
+
+  // Token cache bank and set fields of a line address
+  localparam int unsigned TB_BANK_W = $clog2(TC_BANKS);
+  localparam int unsigned TB_SET_W = $clog2(TB_LINES) - $clog2(TC_WAYS) - TB_BANK_W;
+  localparam int unsigned SET_LINE_K_LSB = TB_SET_W + 2 * TB_BANK_W;
+
   localparam int unsigned WAIT_LIMIT = 3000;
   localparam int unsigned WATCHDOG = 200000;
   localparam int unsigned SNOOP_DELAY = 6;

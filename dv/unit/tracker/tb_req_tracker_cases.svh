@@ -862,9 +862,14 @@
   // ===========================================================================
 
   // Lines of one bank and set (group 0 to 63) of the 1,024-line token cache,
-  // distinct per k. All of them have socket 1 as their home.
+  // distinct per k. The tag bits that fold into the bank stay fixed, so k
+  // starts above them. All of them have socket 1 as their home.
   function automatic line_t set_line(int group, int k);
-    return line_t'((k << 9) | (1 << 6) | (group & 63));
+    return line_t'((k << SET_LINE_K_LSB) | (1 << 6) | (group & 63));
+  endfunction
+
+  function automatic int set_line_k(line_t line);
+    return int'(line >> SET_LINE_K_LSB);
   endfunction
 
   // A read that broadcasts and is served with one token and the line
@@ -1092,8 +1097,8 @@
   // ===========================================================================
 
   task automatic fence(line_t line);
-    fence_set  = int'(line[5:3]);
-    fence_bank = int'(line[2:0] ^ line[8:6]);
+    fence_set  = int'(line[TB_BANK_W+:TB_SET_W]);
+    fence_bank = int'(line[TB_BANK_W-1:0] ^ line[TB_BANK_W+TB_SET_W+:TB_BANK_W]);
     repeat (3) @(posedge clk);
   endtask
 
@@ -1170,7 +1175,7 @@
       while (!stop) begin
         if (bcast_q.size() != 0) begin
           tsy_pkt_t pkt = bcast_q.pop_front();
-          int       index = int'(pkt.hdr.addr >> 9) - 100;
+          int       index = set_line_k(pkt.hdr.addr) - 100;
           void'(bcast_time_q.pop_front());
           repeat ($urandom_range(0, 30)) @(posedge clk);
           send_tokens(int'(pkt.hdr.tag), pkt.hdr.addr, 1, index[0], 1'b0, 1'b1, pattern(60 + index));
@@ -1181,7 +1186,7 @@
       while (!stop) begin
         if (snoop_q.size() != 0) begin
           tsy_mesh_snp_req_t request = snoop_q.pop_front();
-          int                index = int'(request.addr >> 9) - 100;
+          int                index = set_line_k(request.addr) - 100;
           check(request.opcode == MSNP_CLEAN_INV && count_line(lines, request.addr) == 1,
                 "only victims of the set are snooped");
           repeat (SNOOP_DELAY + $urandom_range(0, 60)) @(posedge clk);
@@ -1205,7 +1210,7 @@
       while (!stop) begin
         if (home_q.size() != 0) begin
           tsy_pkt_t pkt = home_q.pop_front();
-          int       index = int'(pkt.hdr.addr >> 9) - 100;
+          int       index = set_line_k(pkt.hdr.addr) - 100;
           check(pkt.hdr.tokens == 4'd1 && pkt.hdr.owner == index[0] && pkt.hdr.dst == 3'd1,
                 "an evicted line sends its token home");
           check(!index[0] || (pkt.hdr.has_data && pkt.hdr.dirty && pkt.data == pattern(70 + index)),

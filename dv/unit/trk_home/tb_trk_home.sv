@@ -16,6 +16,11 @@ module tb_trk_home;
   // ===========================================================================
 
   localparam int unsigned HF_LINES_TB = 1024;
+
+  // Line stride that keeps one filter set: above the set and bank fields
+  // and the tag bits folded into the bank
+  localparam int unsigned HF_BANK_W = $clog2(HF_BANKS);
+  localparam int unsigned ONE_SET_STRIDE = 1 << ($clog2(HF_LINES_TB) - $clog2(HF_WAYS) + HF_BANK_W);
   localparam int unsigned MAX_LINES = 32;
   localparam int unsigned ENGINE_SLOTS = 4;
   localparam int unsigned SNOOP_CREDITS = 15;
@@ -1695,7 +1700,7 @@ module tb_trk_home;
       "set_full": begin
         // Every line in one filter set, so acquires find the set full
         num_lines      = 20;
-        line_stride    = 256;
+        line_stride    = ONE_SET_STRIDE;
         engine_pct     = 200;
         snoop_pct      = 3;
         evict_pct      = 2;
@@ -1705,7 +1710,7 @@ module tb_trk_home;
         // Every line in one set, with the tokens of most of them at remote
         // sockets that answer no broadcast, so only recalls free a way
         num_lines      = 20;
-        line_stride    = 256;
+        line_stride    = ONE_SET_STRIDE;
         warmup_cycles  = 4000;
         engine_pct     = 300;
         snoop_pct      = 4;
@@ -1716,7 +1721,7 @@ module tb_trk_home;
         // Recalls meet engine entries on the victim, other sockets'
         // persistent requests and transient broadcasts of the same line
         num_lines      = 20;
-        line_stride    = 256;
+        line_stride    = ONE_SET_STRIDE;
         engine_pct     = 300;
         snoop_pct      = 5;
         evict_pct      = 2;
@@ -1728,7 +1733,7 @@ module tb_trk_home;
       "recall_sink": begin
         // Writebacks sit long in the sink, so victims are often write-pending
         num_lines      = 20;
-        line_stride    = 256;
+        line_stride    = ONE_SET_STRIDE;
         engine_pct     = 300;
         snoop_pct      = 4;
         evict_pct      = 40;
@@ -1743,7 +1748,7 @@ module tb_trk_home;
         // Home writes take longer than a recall, so the next recall must
         // start while the last one's dirty data is still being written
         num_lines       = 20;
-        line_stride     = 256;
+        line_stride     = ONE_SET_STRIDE;
         warmup_cycles   = 4000;
         engine_pct      = 300;
         snoop_pct       = 4;
@@ -1756,7 +1761,7 @@ module tb_trk_home;
         // More lines of one set than ways, every one of them wanted, so
         // every way of the set is recalled in turn
         num_lines      = 32;
-        line_stride    = 256;
+        line_stride    = ONE_SET_STRIDE;
         engine_pct     = 600;
         snoop_pct      = 8;
         evict_pct      = 1;
