@@ -867,8 +867,9 @@ a pending way bound to it. A remote request that finds the way bound to a
 tracker is deferred behind it, and one that finds it bound to a
 request-engine entry, or finds no free entry, is ignored (rule 3 of section
 I-5.2). A local miss that finds the way bound to an engine entry, or gets
-``TRS_SET_BUSY``, retries. On ``TRS_SET_FULL`` the tracker evicts the
-returned victim before it acquires again (section 3.5.1).
+``TRS_SET_BUSY``, retries. The tracker's acquires are fills, and on
+``TRS_SET_FULL`` it evicts the returned victim before it acquires again
+(section 3.5.1).
 
 A fill (``TOP_FILL``) takes the lowest free way of its set, above the way
 limit too, so it waits only when all 16 ways are taken. When the set
@@ -1096,10 +1097,12 @@ The answers to an entry's acquire are listed below.
 ======================================  ======================================
 Answer                                  Action
 ======================================  ======================================
-``TRS_ACQUIRED``, ``TRS_ALLOCATED``     Collect. A read without the owner
-                                        token, or a unique or clean-unique
+``TRS_ACQUIRED``, ``TRS_ALLOCATED``,    Collect. A read without the owner
+``TRS_ALLOC_VICTIM``                    token, or a unique or clean-unique
                                         request without all eight tokens, is
-                                        broadcast.
+                                        broadcast. The victim of
+                                        ``TRS_ALLOC_VICTIM`` is posted to an
+                                        eviction slot.
 ``TRS_BUSY``, a miss entry that still   Join that entry's chain.
 holds the line
 ``TRS_BUSY``, an engine entry           Acquire again after ``RETRY_WAIT``
@@ -1107,7 +1110,7 @@ holds the line
                                         pulse.
 Any other ``TRS_BUSY``,                 Acquire again after ``RETRY_WAIT``
 ``TRS_SET_BUSY``                        cycles.
-``TRS_SET_FULL``                        The victim is posted to an eviction
+``TRS_SET_FULL`` (all 16 ways taken)    The victim is posted to an eviction
                                         slot. The entry acquires again on
                                         that slot's wake, or after
                                         ``RETRY_WAIT`` cycles when the post
@@ -1179,15 +1182,29 @@ or no way and no room, completes with ``MRSP_COMP`` and changes nothing,
 after a write-back has taken its data. Snoops of the slots carry ids 208 to
 223.
 
-A miss entry that gets ``TRS_SET_FULL`` posts the victim to one of four
-eviction slots (``EVICT_SLOTS``) in its second response stage and waits
-unbound, so entries of other sets go on. The eviction slots are separate
-from the write-back slots, which a cluster request takes at the intake and
-can hold for a long time. A post is taken when a slot is free and no slot
-holds the same line, and the entry then waits for that slot's wake without a
-timer. The slots share token cache port 5 with the write-back slots through
-a round-robin merge and bind the way as agent ``{AGK_PORT, 5}``. Their tag
-ids are 16 to 19 (``EVICT_TAG_BASE``) and their snoop ids 224 to 227
+Capacity evictions run in the background in 32 eviction slots
+(``EVICT_SLOTS``). Every acquire of a miss entry is a fill (``TOP_FILL``),
+so a fill waits only when all 16 ways of its set are taken. The second
+response stage posts a victim in three cases, one a cycle:
+
+* ``TRS_ALLOC_VICTIM``: the fill has its way above the limit and goes on at
+  once, and the victim brings the set back to its limit.
+* ``TRS_SET_FULL``: the entry waits unbound for the slot's wake, so entries
+  of other sets go on.
+* The release of an entry that owes its set an eviction: its own line is
+  posted. An entry owes one when its fill was answered ``TRS_ALLOCATED`` in
+  a way at or above ``TC_WAY_LIMIT`` (every way below the limit was live and
+  none could be named), or when its victim found no free slot. A waiter that
+  takes the line over takes the debt with it.
+
+A post is taken when a slot is free and no slot holds the same line. A
+refused ``TRS_SET_FULL`` post retries on the entry's timer. The eviction
+slots are separate from the write-back slots, which a cluster request takes
+at the intake and can hold for a long time. The slots share token cache
+port 5 with the write-back slots through a round-robin merge and bind the
+way as agent ``{AGK_PORT, 5}``, so the victim stays in its way, and is found
+by lookups, until its tokens have left. Their tag ids are 16 to 47
+(``EVICT_TAG_BASE``) and their snoop ids 224 to 255
 (``EVICT_SNOOP_BASE``). The outcomes of a slot's acquire are listed below.
 
 ======================================  ======================================
@@ -1197,11 +1214,17 @@ Answer                                  Action
 ``TRS_ALLOCATED``                       The victim has left the set. The
                                         empty way is released, which frees
                                         it.
-``TRS_BUSY``, ``TRS_SET_FULL``,         Given up
-``TRS_SET_BUSY``, ``TRS_POISON``
+``TRS_BUSY`` on a background eviction   The slot takes the fill's own line
+                                        as its victim and acquires it every
+                                        ``RETRY_WAIT`` cycles until the fill
+                                        has released it.
+Any other ``TRS_BUSY``,                 Given up
+``TRS_SET_FULL``, ``TRS_SET_BUSY``,
+``TRS_POISON``
 ======================================  ======================================
 
-Every outcome ends with a wake of the fill, which acquires again. To evict,
+A slot with a waiting fill ends with a wake of the fill, which acquires
+again. To evict,
 the slot snoops every present copy with one ``MSNP_CLEAN_INV`` and, once the
 snoop is answered, looks the line up in the persistent table. The lookup
 follows the snoop because a slow copy can take long enough for another

@@ -19,6 +19,9 @@ module tb_req_tracker;
   localparam int unsigned TB_SET_W = $clog2(TB_LINES) - $clog2(TC_WAYS) - TB_BANK_W;
   localparam int unsigned SET_LINE_K_LSB = TB_SET_W + 2 * TB_BANK_W;
 
+  // Background eviction slots of the tracker
+  localparam int unsigned EVICTION_SLOTS = 32;
+
   localparam int unsigned WAIT_LIMIT = 3000;
   localparam int unsigned WATCHDOG = 200000;
   localparam int unsigned SNOOP_DELAY = 6;
@@ -114,6 +117,7 @@ module tb_req_tracker;
       .socket_id_i            (SOCKET),
       .home_lsb_i             (HOME_LSB),
       .req_timeout_i          (req_timeout),
+      .way_limit_i            (way_limit),
       .req_valid_i            (req_valid),
       .req_ready_o            (req_ready),
       .req_i                  (req),
@@ -849,6 +853,10 @@ module tb_req_tracker;
       "fenced_read":       test_fenced_read();
       "fenced_writeback":  test_fenced_writeback();
       "evict_stress":      test_evict_stress();
+      "evict_queue_full":  test_evict_queue_full();
+      "evict_victim_read": test_evict_victim_read();
+      "evict_victim_persist": test_evict_victim_persist();
+      "evict_all_ways":    test_evict_all_ways();
       "all": begin
         test_read_miss();
         test_write_miss();

@@ -872,6 +872,10 @@
     return int'(line >> SET_LINE_K_LSB);
   endfunction
 
+  function automatic int set_line_k_group(line_t line);
+    return int'(line & 63);
+  endfunction
+
   // A read that broadcasts and is served with one token and the line
   task automatic serve_read(line_t line, int cluster, int txn, int seed);
     tsy_pkt_t       pkt;
@@ -909,7 +913,10 @@
     send_req(3, 20, MREQ_READ_SHARED, fill);
     expect_evict_snoop(victim, 16'h0024, request);
     repeat (30) @(posedge clk);
-    check(bcast_q.size() == 0 && home_q.size() == 0, "fill waits while the victim drains");
+    check(bcast_q.size() == 1 && home_q.size() == 0, "fill broadcasts while the victim drains");
+    tc_lookup(victim, way);
+    check(way.status == TRS_OK && way.agent.kind == AGK_PORT && way.fields.tokens == 4'd5,
+          "victim stays in its way, bound to the eviction, until its tokens leave");
 
     send_snoop_done(request, 1'b1, 1'b1, pattern(40));
     wait_home(pkt);
@@ -968,7 +975,8 @@
     way_limit = TC_WAY_LIMIT_W'(TC_WAY_LIMIT_RST);
   endtask
 
-  // A fill waiting for its victim holds nothing that another set needs
+  // An eviction waiting on its snoop holds back neither its fill nor a fill
+  // of another set
   task automatic test_evict_other_sets();
     line_t             victim = set_line(43, 100);
     line_t             fill = set_line(43, 101);
@@ -980,16 +988,16 @@
     tc_preset(victim, fields(2, 1'b0, 1'b0, 16'h0001, 0, 1'b0));
     send_req(5, 22, MREQ_READ_SHARED, fill);
     expect_evict_snoop(victim, 16'h0001, request);
+    serve_read(fill, 5, 22, 45);
 
     send_req(6, 23, MREQ_READ_SHARED, other);
     serve_read(other, 6, 23, 44);
-    check(home_q.size() == 0, "victim still held while the other set was served");
+    check(home_q.size() == 0, "victim still held while both fills were served");
 
     send_snoop_done(request, 1'b0, 1'b0, '0);
     wait_home(pkt);
     check(pkt.hdr.addr == victim && pkt.hdr.tokens == 4'd2 && !pkt.hdr.owner && !pkt.hdr.has_data,
           "victim without the owner token sends its tokens home without data");
-    serve_read(fill, 5, 22, 45);
     way_limit = TC_WAY_LIMIT_W'(TC_WAY_LIMIT_RST);
   endtask
 
@@ -1027,8 +1035,8 @@
     check(victims == 1, "exactly one line evicted");
   endtask
 
-  // The victim is bound before the eviction acquires it: the eviction gives
-  // up, and the fill evicts once the set has an unbound line again
+  // The victim is bound before the eviction acquires it. The fill goes on,
+  // and the eviction takes the fill's own line once the fill has released it.
   task automatic test_evict_changed();
     line_t             victim = set_line(46, 100);
     line_t             fill = set_line(46, 101);
@@ -1049,15 +1057,21 @@
 
     repeat (200) @(posedge clk);
     check(snoop_q.size() == 0 && home_q.size() == 0, "bound victim is not evicted");
-    check(bcast_q.size() == 0, "fill waits for a way");
+    check(bcast_q.size() == 1, "fill broadcasts without waiting for a way");
 
     tc_op(TOP_RELEASE, victim, fields(3, 1'b0, 1'b0, 16'h0002, 1, 1'b0), result);
     check(result.status == TRS_OK, "testbench unbinds the victim");
-    expect_evict_snoop(victim, 16'h0002, request);
+    serve_read(fill, 8, 25, 47);
+    expect_evict_snoop(fill, 16'h0100, request);
     send_snoop_done(request, 1'b0, 1'b0, '0);
     wait_home(pkt);
-    check(pkt.hdr.addr == victim && pkt.hdr.tokens == 4'd3, "victim evicted after all");
-    serve_read(fill, 8, 25, 47);
+    check(pkt.hdr.addr == fill && pkt.hdr.tokens == 4'd1 && !pkt.hdr.owner,
+          "the fill's line is evicted in place of the bound victim");
+    wait_idle();
+    tc_lookup(victim, result);
+    check(result.status == TRS_OK && result.fields.tokens == 4'd3, "the victim stays");
+    tc_lookup(fill, result);
+    check(result.status == TRS_MISS, "the fill's way freed");
     way_limit = TC_WAY_LIMIT_W'(TC_WAY_LIMIT_RST);
   endtask
 
@@ -1089,6 +1103,193 @@
     serve_read(fill, 9, 26, 49);
     tc_lookup(victim, way);
     check(way.status == TRS_MISS, "victim's way freed");
+    way_limit = TC_WAY_LIMIT_W'(TC_WAY_LIMIT_RST);
+  endtask
+
+  // ===========================================================================
+  // Background evictions
+  // ===========================================================================
+
+  // Every eviction slot holds a victim whose snoop is not answered. A further
+  // fill at its way limit is still served, and since its victim found no
+  // slot, its own line is evicted after its release.
+  task automatic test_evict_queue_full();
+    localparam int unsigned Sets = EVICTION_SLOTS + 1;
+    tsy_mesh_snp_req_t requests[$];
+    tsy_mesh_snp_req_t request;
+    tsy_mesh_cdat_t    grant;
+    tsy_pkt_t          pkt;
+    tsy_tc_rsp_t       way;
+    line_t             last_fill = set_line(Sets - 1, 301);
+    int                entry;
+    int                homed;
+
+    way_limit = 1;
+    for (int s = 0; s < Sets; s++) begin
+      tc_preset(set_line(s, 300), fields(1, 1'b0, 1'b0, 16'h0001, 0, 1'b0));
+    end
+
+    // Fills of the first sets, each served while its victim's snoop waits
+    for (int s = 0; s < Sets - 1; s++) begin
+      send_req(1 + s % 8, 100 + s, MREQ_READ_SHARED, set_line(s, 301));
+    end
+    for (int s = 0; s < Sets - 1; s++) begin
+      wait_snoop(request);
+      check(request.addr == set_line(set_line_k_group(request.addr), 300),
+            "each fill's victim is snooped");
+      requests.push_back(request);
+    end
+    for (int s = 0; s < Sets - 1; s++) begin
+      wait_bcast(pkt);
+      send_tokens(int'(pkt.hdr.tag), pkt.hdr.addr, 1, 1'b0, 1'b0, 1'b1, pattern(200));
+    end
+    for (int s = 0; s < Sets - 1; s++) begin
+      wait_data(grant);
+      send_ack(int'(grant.cluster), int'(grant.txn));
+    end
+    repeat (50) @(posedge clk);
+    check(snoop_q.size() == 0 && home_q.size() == 0, "every slot waits on its snoop");
+
+    // One more fill, with every slot taken
+    send_req(9, 99, MREQ_READ_SHARED, last_fill);
+    wait_bcast(pkt);
+    entry = int'(pkt.hdr.tag);
+    check(pkt.hdr.addr == last_fill, "the fill is broadcast while every slot is taken");
+    send_tokens(entry, last_fill, 1, 1'b0, 1'b0, 1'b1, pattern(201));
+    wait_data(grant);
+    check(grant.cluster == 4'd9 && grant.txn == 8'd99, "the fill is granted");
+    repeat (50) @(posedge clk);
+    check(snoop_q.size() == 0, "its victim is not evicted");
+
+    // The slots drain, then the fill releases its line
+    foreach (requests[k]) send_snoop_done(requests[k], 1'b0, 1'b0, '0);
+    homed = 0;
+    for (int s = 0; s < Sets - 1; s++) begin
+      wait_home(pkt);
+      check(pkt.hdr.tokens == 4'd1 && set_line_k(pkt.hdr.addr) == 300, "a victim's token goes home");
+      homed++;
+    end
+    send_ack(9, 99);
+    wait_done(entry);
+    expect_evict_snoop(last_fill, 16'h0200, request);
+    send_snoop_done(request, 1'b0, 1'b0, '0);
+    wait_home(pkt);
+    check(pkt.hdr.addr == last_fill && pkt.hdr.tokens == 4'd1, "the fill's own line goes home");
+    wait_idle();
+
+    check(homed == Sets - 1, "every posted victim evicted");
+    for (int s = 0; s < Sets; s++) begin
+      tc_lookup(set_line(s, 300), way);
+      check((way.status == TRS_OK) == (s == Sets - 1), "victims gone, the unposted one kept");
+      tc_lookup(set_line(s, 301), way);
+      check((way.status == TRS_OK) == (s != Sets - 1), "fills kept, the last one evicted");
+    end
+    way_limit = TC_WAY_LIMIT_W'(TC_WAY_LIMIT_RST);
+  endtask
+
+  // A lookup and a cluster read of the victim while its eviction waits on
+  // the snoop: the lookup finds the line bound to the eviction, and the read
+  // is broadcast only after the victim's tokens have gone home
+  task automatic test_evict_victim_read();
+    line_t             victim = set_line(51, 100);
+    line_t             fill = set_line(51, 101);
+    tsy_mesh_snp_req_t request;
+    tsy_mesh_snp_req_t second;
+    tsy_pkt_t          pkt;
+    tsy_tc_rsp_t       way;
+
+    way_limit = 1;
+    tc_preset(victim, fields(2, 1'b0, 1'b0, 16'h0004, 0, 1'b0));
+    send_req(5, 60, MREQ_READ_SHARED, fill);
+    expect_evict_snoop(victim, 16'h0004, request);
+    tc_lookup(victim, way);
+    check(way.status == TRS_OK && way.agent.kind == AGK_PORT && way.fields.tokens == 4'd2,
+          "lookup finds the victim bound to its eviction");
+    serve_read(fill, 5, 60, 61);
+
+    send_req(6, 61, MREQ_READ_SHARED, victim);
+    repeat (200) @(posedge clk);
+    check(bcast_q.size() == 0, "read of the victim waits for its eviction");
+    send_snoop_done(request, 1'b0, 1'b0, '0);
+    wait_home(pkt);
+    check(pkt.hdr.addr == victim && pkt.hdr.tokens == 4'd2 && !pkt.hdr.has_data,
+          "victim's tokens go home");
+
+    // The read refills the set, whose victim is now the fill's line
+    expect_evict_snoop(fill, 16'h0020, second);
+    serve_read(victim, 6, 61, 62);
+    send_snoop_done(second, 1'b0, 1'b0, '0);
+    wait_home(pkt);
+    check(pkt.hdr.addr == fill && pkt.hdr.tokens == 4'd1, "the fill's line evicted in turn");
+    wait_idle();
+    way_limit = TC_WAY_LIMIT_W'(TC_WAY_LIMIT_RST);
+  endtask
+
+  // Another socket's persistent write activates for the victim while its
+  // eviction waits on the snoop, so every token goes to that socket
+  task automatic test_evict_victim_persist();
+    line_t             victim = set_line(52, 100);
+    line_t             fill = set_line(52, 101);
+    tsy_mesh_snp_req_t request;
+    tsy_pkt_t          pkt;
+    tsy_tc_rsp_t       way;
+
+    way_limit = 1;
+    tc_preset(victim, fields(3, 1'b1, 1'b1, 16'h0008, 3, 1'b1));
+    send_req(2, 62, MREQ_READ_SHARED, fill);
+    expect_evict_snoop(victim, 16'h0008, request);
+    serve_read(fill, 2, 62, 63);
+    repeat (20) @(posedge clk);
+    pt_active[victim] = '{1'b1, 3'd6, PSLOT_W'(1), 1'b1};
+    send_snoop_done(request, 1'b1, 1'b1, pattern(64));
+
+    wait_peer(pkt);
+    check(pkt.hdr.cls == CLS_RSP && pkt.hdr.dst == 3'd6 && pkt.hdr.addr == victim
+          && pkt.hdr.tag == TAG_W'(1) && pkt.hdr.tokens == 4'd3 && pkt.hdr.owner
+          && pkt.hdr.has_data && pkt.hdr.dirty && pkt.data == pattern(64),
+          "every token and the line go to the persistent writer");
+    wait_idle();
+    check(home_q.size() == 0, "nothing goes home");
+    tc_lookup(victim, way);
+    check(way.status == TRS_MISS, "victim's way freed");
+    table_clear(victim);
+    way_limit = TC_WAY_LIMIT_W'(TC_WAY_LIMIT_RST);
+  endtask
+
+  // Every one of the 16 ways holds a line, so the fill waits for a victim to
+  // leave before it is broadcast
+  task automatic test_evict_all_ways();
+    line_t             lines[$];
+    line_t             fill = set_line(53, 200);
+    tsy_mesh_snp_req_t request;
+    tsy_pkt_t          pkt;
+    tsy_tc_rsp_t       way;
+
+    way_limit = TC_WAY_LIMIT_W'(TC_WAYS);
+    for (int k = 0; k < TC_WAYS; k++) begin
+      lines.push_back(set_line(53, 100 + k));
+      tc_preset(lines[k], fields(1, 1'b0, 1'b0, 16'h0001, 0, 1'b0));
+    end
+    way_limit = 4;
+    send_req(7, 63, MREQ_READ_SHARED, fill);
+    wait_snoop(request);
+    check(count_line(lines, request.addr) == 1, "victim is a line of the full set");
+    repeat (100) @(posedge clk);
+    check(bcast_q.size() == 0, "fill waits while all 16 ways are taken");
+    send_snoop_done(request, 1'b0, 1'b0, '0);
+    wait_home(pkt);
+    check(pkt.hdr.addr == request.addr && pkt.hdr.tokens == 4'd1, "victim's token goes home");
+    serve_read(fill, 7, 63, 65);
+    tc_lookup(fill, way);
+    check(way.status == TRS_OK, "fill holds the freed way");
+
+    // The set is still above its limit, so the refill named the next victim
+    wait_snoop(request);
+    check(count_line(lines, request.addr) == 1, "the refill names another line of the set");
+    send_snoop_done(request, 1'b0, 1'b0, '0);
+    wait_home(pkt);
+    check(pkt.hdr.addr == request.addr && pkt.hdr.tokens == 4'd1, "that line's token goes home");
+    wait_idle();
     way_limit = TC_WAY_LIMIT_W'(TC_WAY_LIMIT_RST);
   endtask
 

@@ -27,6 +27,9 @@ module tsy_trk_miss_acquire
     input  logic           [N-1:0]                  linkable_i,
     output logic           [N-1:0]                  tag_take_o,
 
+    // Token cache way limit register
+    input logic [TC_WAY_LIMIT_W-1:0] way_limit_i,
+
     // New entries and inherited reservations
     input logic             alloc_i,
     input logic [IDX_W-1:0] alloc_entry_i,
@@ -56,9 +59,13 @@ module tsy_trk_miss_acquire
     output logic                        hand_on_o,
     output logic [IDX_W-1:0]            hand_entry_o,
 
-    // Victim of a full set, named by the acquire of entry hand_entry_o
+    // Victim named by the acquire of entry hand_entry_o. The entry waits for
+    // the eviction only when its set was full.
     output logic                   victim_valid_o,
+    output logic                   victim_wait_o,
     output logic [LINE_ADDR_W-1:0] victim_addr_o,
+    output logic [LINE_ADDR_W-1:0] victim_fill_addr_o,
+    input  logic                   victim_taken_i,
 
     // Entry unbound from its line
     output logic                 done_valid_o,
@@ -106,7 +113,7 @@ module tsy_trk_miss_acquire
 
   always_ff @(posedge clk_i) begin
     if (tag_sel_advance) begin
-      tag_out_q.op          <= tag_sel_release_q ? TOP_RELEASE : TOP_ACQUIRE;
+      tag_out_q.op          <= tag_sel_release_q ? TOP_RELEASE : TOP_FILL;
       tag_out_q.addr        <= addr_i[tag_sel_idx];
       tag_out_q.id          <= TAG_ID_W'(tag_sel_idx);
       tag_out_q.agent.kind  <= AGK_TRACKER;
@@ -128,6 +135,7 @@ module tsy_trk_miss_acquire
   logic                     r1_yield;
   logic                     r1_head_ok;
   tsy_trk_acq_e             r1_result;
+  logic                     r1_victim;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -154,7 +162,7 @@ module tsy_trk_miss_acquire
 
   always_comb begin
     unique case (r1_q.status)
-      TRS_ACQUIRED, TRS_ALLOCATED: r1_result = ACQ_BOUND;
+      TRS_ACQUIRED, TRS_ALLOCATED, TRS_ALLOC_VICTIM: r1_result = ACQ_BOUND;
       TRS_BUSY: begin
         if (r1_head_ok) begin
           r1_result = ACQ_CHAIN;
@@ -164,11 +172,39 @@ module tsy_trk_miss_acquire
           r1_result = ACQ_WAIT;
         end
       end
-      TRS_POISON:                  r1_result = ACQ_REFUSE;
-      TRS_SET_FULL:                r1_result = ACQ_FULL;
-      default:                     r1_result = ACQ_WAIT;
+      TRS_POISON:                                    r1_result = ACQ_REFUSE;
+      TRS_SET_FULL:                                  r1_result = ACQ_FULL;
+      default:                                       r1_result = ACQ_WAIT;
     endcase
   end
+
+  // A fill above the way limit is answered with the victim's way, so its own
+  // fields are those of a new allocation
+  assign r1_victim = (r1_q.status == TRS_ALLOC_VICTIM);
+
+  // A fill placed at or above the way limit without a victim found every way
+  // below the limit live and none of them evictable. Its own line is evicted
+  // after its release instead, as is the line of a fill whose victim found
+  // no eviction slot, so that a burst of fills to one set cannot leave the
+  // set above its limit.
+  localparam int unsigned LIMIT_W = TAG_WAY_W + 1;
+
+  logic [LIMIT_W-1:0] limit_q;
+  logic               r1_over;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      limit_q <= LIMIT_W'(TC_WAYS);
+    end else if (way_limit_i == '0) begin
+      limit_q <= LIMIT_W'(1);
+    end else if (32'(way_limit_i) > TC_WAYS) begin
+      limit_q <= LIMIT_W'(TC_WAYS);
+    end else begin
+      limit_q <= LIMIT_W'(way_limit_i);
+    end
+  end
+
+  assign r1_over = (r1_q.status == TRS_ALLOCATED) && (LIMIT_W'(r1_q.way) >= limit_q);
 
   // Response stage 2: entry update and the per-line chains
   logic                             r2_valid_q;
@@ -180,6 +216,10 @@ module tsy_trk_miss_acquire
   tsy_tc_fields_t                   r2_fields_q;
   logic           [  RQE_IDX_W-1:0] r2_engine_q;
   logic           [LINE_ADDR_W-1:0] r2_victim_q;
+  logic                             r2_post_q;
+  logic                             r2_over_q;
+  logic                             r2_freed_q;
+  logic           [LINE_ADDR_W-1:0] r2_own_q;
   logic                             r2_hand_on;
   logic                             r2_link;
 
@@ -198,7 +238,11 @@ module tsy_trk_miss_acquire
       r2_entry_q   <= r1_entry;
       r2_head_q    <= r1_head;
       r2_result_q  <= r1_result;
-      r2_fields_q  <= r1_q.fields;
+      r2_fields_q  <= r1_victim ? '0 : r1_q.fields;
+      r2_post_q    <= r1_victim;
+      r2_over_q    <= r1_over;
+      r2_freed_q   <= (r1_q.status == TRS_FREED);
+      r2_own_q     <= addr_i[r1_entry];
       r2_engine_q  <= RQE_IDX_W'(r1_q.agent.index);
       r2_victim_q  <= r1_q.addr;
     end
@@ -256,20 +300,53 @@ module tsy_trk_miss_acquire
     end
   end
 
-  assign done_valid_o   = r2_valid_q && r2_release_q;
-  assign done_entry_o   = TRK_IDX_W'(r2_entry_q);
+  // Entries that owe their set an eviction. A waiter that takes the line
+  // over takes the debt with it.
+  logic [N-1:0] trim_q;
+  logic         r2_trim;
+  logic         r2_trim_post;
 
-  assign next_o         = next_q;
-  assign has_next_o     = has_next_q;
-  assign tail_o         = tail_q;
-  assign hand_on_o      = r2_hand_on;
-  assign hand_entry_o   = r2_entry_q;
-  assign victim_valid_o = r2_valid_q && !r2_release_q && (r2_result_q == ACQ_FULL);
-  assign victim_addr_o  = r2_victim_q;
+  assign r2_trim      = r2_valid_q && r2_release_q && !r2_yield_q && trim_q[r2_entry_q];
+  assign r2_trim_post = r2_trim && !r2_freed_q && !has_next_q[r2_entry_q];
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      trim_q <= '0;
+    end else begin
+      if (alloc_i) begin
+        trim_q[alloc_entry_i] <= 1'b0;
+      end
+      if (r2_valid_q && !r2_release_q && (r2_result_q == ACQ_BOUND)
+          && (r2_over_q || (r2_post_q && !victim_taken_i))) begin
+        trim_q[r2_entry_q] <= 1'b1;
+      end
+      if (r2_valid_q && r2_release_q) begin
+        trim_q[r2_entry_q] <= 1'b0;
+      end
+      if (r2_trim && !r2_freed_q && has_next_q[r2_entry_q]) begin
+        trim_q[hand_next] <= 1'b1;
+      end
+    end
+  end
+
+  assign done_valid_o = r2_valid_q && r2_release_q;
+  assign done_entry_o = TRK_IDX_W'(r2_entry_q);
+
+  assign next_o = next_q;
+  assign has_next_o = has_next_q;
+  assign tail_o = tail_q;
+  assign hand_on_o = r2_hand_on;
+  assign hand_entry_o = r2_entry_q;
+
+  assign victim_valid_o = (r2_valid_q && !r2_release_q && ((r2_result_q == ACQ_FULL) || r2_post_q))
+                          || r2_trim_post;
+  assign victim_wait_o = !r2_release_q && (r2_result_q == ACQ_FULL);
+  assign victim_addr_o = r2_victim_q;
+  assign victim_fill_addr_o = r2_own_q;
 
   logic unused_acquire;
 
-  assign unused_acquire = ^{r1_q.way, r1_q.state};
+  assign unused_acquire = ^{r1_q.state};
 
   // ===========================================================================
   // Assertions
@@ -282,6 +359,10 @@ module tsy_trk_miss_acquire
   `TSY_ASSERT_IF(a_inherit_wakes, inherit_i, wake_vec_o != '0, clk_i, rst_ni)
   `TSY_COVER(c_chain_link, r2_link, clk_i, rst_ni)
   `TSY_COVER(c_chain_wake, wake_vec_o != '0, clk_i, rst_ni)
-  `TSY_COVER(c_set_full, victim_valid_o, clk_i, rst_ni)
+  `TSY_COVER(c_set_full, victim_valid_o && victim_wait_o, clk_i, rst_ni)
+  `TSY_COVER(c_fill_victim, victim_valid_o && !victim_wait_o && !r2_release_q, clk_i, rst_ni)
+  `TSY_COVER(c_fill_trim, r2_trim_post, clk_i, rst_ni)
+  `TSY_ASSERT_IF(a_release_own_line, r1_valid_q && r1_release, r1_q.addr == addr_i[r1_entry],
+                 clk_i, rst_ni)
 
 endmodule

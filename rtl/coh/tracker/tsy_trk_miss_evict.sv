@@ -21,9 +21,11 @@ module tsy_trk_miss_evict
     input logic [     SOCKET_W-1:0] socket_id_i,
     input logic [HOME_LSB_BITS-1:0] home_lsb_i,
 
-    // Victims named by full sets
+    // Victims named by fills, woken at the end when their set was full
     input  logic                   post_valid_i,
+    input  logic                   post_wait_i,
     input  logic [LINE_ADDR_W-1:0] post_addr_i,
+    input  logic [LINE_ADDR_W-1:0] post_fill_addr_i,
     input  logic [      IDX_W-1:0] post_entry_i,
     output logic                   post_taken_o,
 
@@ -79,10 +81,13 @@ module tsy_trk_miss_evict
 
   logic               [S-1:0][LINE_ADDR_W-1:0] addr_q;
   logic               [S-1:0][      IDX_W-1:0] waiter_q;
+  logic               [S-1:0]                  waiter_valid_q;
+  logic               [S-1:0][LINE_ADDR_W-1:0] fill_addr_q;
   tsy_tc_fields_t     [S-1:0]                  fields_q;
   tsy_tc_fields_t     [S-1:0]                  release_q;
   tsy_trk_lookup_ev_t [S-1:0]                  peer_q;
 
+  logic               [S-1:0]                  retarget;
   logic [S-1:0] lookup_want_d, lookup_want_q;
   logic [S-1:0] lookup_done_d, lookup_done_q;
   logic [S-1:0][HOLD_W-1:0] hold_d, hold_q;
@@ -125,14 +130,22 @@ module tsy_trk_miss_evict
     end
   end
 
-  // A victim already under eviction is not taken twice, and its fill retries
-  // on its own timer
+  // A victim already under eviction is not taken twice, and a waiting fill
+  // retries on its own timer. A victim that finds every slot taken is
+  // dropped, and its set stays above the way limit until a later fill.
   assign post_taken_o = post_valid_i && (free_vec != '0) && (same_line == '0);
 
   always_ff @(posedge clk_i) begin
     if (post_taken_o) begin
-      addr_q[post_slot]   <= post_addr_i;
-      waiter_q[post_slot] <= post_entry_i;
+      addr_q[post_slot]         <= post_addr_i;
+      waiter_q[post_slot]       <= post_entry_i;
+      waiter_valid_q[post_slot] <= post_wait_i;
+      fill_addr_q[post_slot]    <= post_fill_addr_i;
+    end
+    for (int unsigned s = 0; s < S; s++) begin
+      if (retarget[s]) begin
+        addr_q[s] <= fill_addr_q[s];
+      end
     end
   end
 
@@ -352,6 +365,7 @@ module tsy_trk_miss_evict
 
   logic [          S-1:0] send_want;
   logic [          S-1:0] send_grant;
+  logic [          S-1:0] send_to_peer;
   logic [EVICT_IDX_W-1:0] send_slot;
   logic                   send_any;
   logic                   send_pick;
@@ -362,6 +376,7 @@ module tsy_trk_miss_evict
 
   always_comb begin
     for (int unsigned s = 0; s < S; s++) begin
+      send_to_peer[s] = (phase_q[s] == EPH_SEND_PEER);
       // The slot in the stage leaves its phase only when the stage is taken
       send_want[s] = ((phase_q[s] == EPH_SEND_PEER) || (phase_q[s] == EPH_SEND_HOME))
                      && !(send_valid_q && (send_slot_q == EVICT_IDX_W'(s)));
@@ -398,17 +413,17 @@ module tsy_trk_miss_evict
   always_ff @(posedge clk_i) begin
     if (send_pick) begin
       send_slot_q <= send_slot;
-      send_peer_q <= (phase_q[send_slot] == EPH_SEND_PEER);
+      send_peer_q <= ((send_grant & send_to_peer) != '0);
     end
   end
 
   // The line goes with the owner token, whichever way that token goes
-  logic [   SOCKET_W-1:0] out_dst;
-  logic [      TAG_W-1:0] out_tag;
-  logic [    TOKEN_W-1:0] out_tokens;
-  logic                   out_owner;
-  logic [LINE_ADDR_W-1:0] out_addr;
-  tsy_pkt_t               out_pkt;
+  logic     [   SOCKET_W-1:0] out_dst;
+  logic     [      TAG_W-1:0] out_tag;
+  logic     [    TOKEN_W-1:0] out_tokens;
+  logic                       out_owner;
+  logic     [LINE_ADDR_W-1:0] out_addr;
+  tsy_pkt_t                   out_pkt;
 
   assign out_addr = addr_q[send_slot_q];
 
@@ -441,9 +456,9 @@ module tsy_trk_miss_evict
   );
 
   assign home_valid_o = send_valid_q && !send_peer_q;
-  assign home_o       = out_pkt;
+  assign home_o = out_pkt;
   assign peer_valid_o = send_valid_q && send_peer_q;
-  assign peer_o       = out_pkt;
+  assign peer_o = out_pkt;
 
   // ===========================================================================
   // Wakes
@@ -525,6 +540,7 @@ module tsy_trk_miss_evict
     lookup_want_d = lookup_want_q;
     lookup_done_d = lookup_done_q;
     hold_d        = hold_q;
+    retarget      = '0;
 
     for (int unsigned s = 0; s < S; s++) begin
       logic rsp_here;
@@ -566,8 +582,20 @@ module tsy_trk_miss_evict
               TRS_ALLOCATED: begin
                 phase_d[s] = EPH_REL_REQ;
               end
+              // A background eviction whose victim was bound meanwhile
+              // evicts the line of its fill instead, once that line is
+              // released
+              TRS_BUSY: begin
+                if (waiter_valid_q[s]) begin
+                  phase_d[s] = EPH_WAKE;
+                end else begin
+                  phase_d[s]  = EPH_RETRY;
+                  hold_d[s]   = HOLD_W'(RETRY_WAIT);
+                  retarget[s] = 1'b1;
+                end
+              end
               default: begin
-                phase_d[s] = EPH_WAKE;
+                phase_d[s] = waiter_valid_q[s] ? EPH_WAKE : EPH_FREE;
               end
             endcase
           end
@@ -615,13 +643,25 @@ module tsy_trk_miss_evict
         end
         EPH_REL_WAIT: begin
           if (rsp_here) begin
-            phase_d[s] = kept_q[s] ? EPH_HOLD : EPH_WAKE;
-            hold_d[s]  = HOLD_W'(EVICT_HOLD);
+            if (kept_q[s]) begin
+              phase_d[s] = EPH_HOLD;
+            end else begin
+              phase_d[s] = waiter_valid_q[s] ? EPH_WAKE : EPH_FREE;
+            end
+            hold_d[s] = HOLD_W'(EVICT_HOLD);
           end
         end
+        EPH_RETRY: begin
+          if (hold_q[s] == '0) begin
+            phase_d[s] = EPH_ACQ_REQ;
+          end else begin
+            hold_d[s] = hold_q[s] - 1'b1;
+          end
+        end
+        // The slot keeps the line meanwhile, so the line is not posted again
         EPH_HOLD: begin
           if (hold_q[s] == '0) begin
-            phase_d[s] = EPH_WAKE;
+            phase_d[s] = waiter_valid_q[s] ? EPH_WAKE : EPH_FREE;
           end else begin
             hold_d[s] = hold_q[s] - 1'b1;
           end
@@ -688,7 +728,7 @@ module tsy_trk_miss_evict
 
   logic unused_evict;
 
-  assign unused_evict = ^{tag_grant, snoop_grant, send_grant, rsp_q.addr,
+  assign unused_evict = ^{tag_grant, snoop_grant, rsp_q.addr,
                           rsp_q.way, rsp_q.state, rsp_q.agent, lookup_i.active};
 
   // ===========================================================================
@@ -699,10 +739,10 @@ module tsy_trk_miss_evict
                              (tc_req_o), clk_i, rst_ni)
   `TSY_ASSERT(a_snoop_hold, snoop_valid_o && !snoop_ready_i |=> snoop_valid_o && $stable(snoop_o),
               clk_i, rst_ni)
-  `TSY_ASSERT(a_home_hold, home_valid_o && !home_ready_i |=> home_valid_o && $stable(home_o), clk_i,
-              rst_ni)
-  `TSY_ASSERT(a_peer_hold, peer_valid_o && !peer_ready_i |=> peer_valid_o && $stable(peer_o), clk_i,
-              rst_ni)
+  `TSY_ASSERT(a_home_hold, home_valid_o && !home_ready_i |=> home_valid_o && $stable(home_o),
+              clk_i, rst_ni)
+  `TSY_ASSERT(a_peer_hold, peer_valid_o && !peer_ready_i |=> peer_valid_o && $stable(peer_o),
+              clk_i, rst_ni)
   `TSY_ASSERT(a_lookup_hold, lookup_valid_o && !lookup_take_i |=> lookup_valid_o && $stable
                              (lookup_addr_o), clk_i, rst_ni)
   `TSY_ASSERT_IF(a_rsp_expected, rsp_valid_q,
@@ -717,6 +757,9 @@ module tsy_trk_miss_evict
   `TSY_COVER(c_owner_kept, (phase_q[0] == EPH_DECIDE) && lookup_done_q[0] && keep_owner[0], clk_i,
              rst_ni)
   `TSY_COVER(c_to_peer, peer_valid_o && peer_ready_i, clk_i, rst_ni)
+  `TSY_ASSERT_IF(a_wake_has_waiter, phase_q[wake_slot] == EPH_WAKE, waiter_valid_q[wake_slot],
+                 clk_i, rst_ni)
   `TSY_COVER(c_post_refused, post_valid_i && !post_taken_o, clk_i, rst_ni)
+  `TSY_COVER(c_post_dropped, post_valid_i && !post_wait_i && (free_vec == '0), clk_i, rst_ni)
 
 endmodule

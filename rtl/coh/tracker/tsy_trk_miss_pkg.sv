@@ -22,8 +22,8 @@ package tsy_trk_miss_pkg;
 
   // Capacity evictions share the copies port, with tag ids and snoop ids
   // above those of the copies slots
-  localparam int unsigned EVICT_SLOTS = 4;
-  localparam int unsigned EVICT_IDX_W = 2;
+  localparam int unsigned EVICT_SLOTS = 32;
+  localparam int unsigned EVICT_IDX_W = 5;
   localparam int unsigned EVICT_TAG_BASE = COPY_SLOTS;
   localparam int unsigned EVICT_SNOOP_BASE = COPY_SNOOP_BASE + COPY_SLOTS;
 
@@ -144,7 +144,8 @@ package tsy_trk_miss_pkg;
     EPH_REL_REQ   = 4'd8,
     EPH_REL_WAIT  = 4'd9,
     EPH_WAKE      = 4'd10,
-    EPH_HOLD      = 4'd11
+    EPH_HOLD      = 4'd11,
+    EPH_RETRY     = 4'd12
   } tsy_trk_evict_phase_e;
 
   // Wait after an eviction that left the owner token to a write-back, long

@@ -41,7 +41,7 @@ Tansy-SCB is a socket coherence bridge for eight-socket servers. One instance jo
 | Persistent-request table: 8 sockets by 4 slots plus a recall entry, eight lookup ports, periodic re-send of forwarding actions | RTL, unit tests and plane tests |
 | Mesh interface: four credited channels each way, snoop fan-out and collection, request checks, request credits withheld while quiesced | RTL and unit tests |
 | Socket token cache and home token filter: shared SECDED bank pipeline with bypass, single replay and fencing, 16 and 8 banks, a request queue per port and bank, a banked intake port | RTL and unit tests |
-| Request tracker: 192 local-miss entries with per-line chains, 16 home-snoop entries, write-back and evict slots, four capacity eviction slots, home filter recalls, escalation to persistent requests, yields | RTL, unit tests and plane tests |
+| Request tracker: 192 local-miss entries with per-line chains, 16 home-snoop entries, write-back and evict slots, 32 background eviction slots, home filter recalls, escalation to persistent requests, yields | RTL, unit tests and plane tests |
 | Incoming request engine: intake of two sinks per lane through a queue per tag-array bank, with the persistent check, 96 entries, reads through the local home, cancel by home snoops, persistent forwarding | RTL, unit tests and plane tests |
 | Token arrival: rule 5 delivery with forwarding at the home, clean token returns in one home filter operation, writeback sink with 32 write buffers | RTL, unit tests and plane tests |
 | Control: APB4 register file, link-up and domain join, error records with five coherence sources, counters, interrupt; C header `include/tsy_scb_regs.h` | RTL and unit tests |
