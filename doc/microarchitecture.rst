@@ -1064,8 +1064,17 @@ round-robin over the groups that want chooses one group, all in the cycle of
 the take. A take moves the group's pointer past the entry and the group
 round-robin past the group, so an entry that keeps wanting is taken within
 192 takes. The index is registered, and the payload is then read from it
-into a registered output, so every resource moves one transfer a cycle. The
-shared resources are listed below.
+into a registered output, so every resource moves one transfer a cycle.
+
+The grant output reads a wide payload (the grant and the line address), so it
+picks with ``tsy_trk_miss_prepick`` instead. Each group registers two
+candidates with their payloads, the first wanting entry from its pointer and
+the first after the one on offer, which is offered in the cycle after a
+take. A candidate is offered only while its entry still wants, and the
+round-robin over the groups selects among registers straight into the output
+register. The grant of an entry that wants must stay unchanged until it is
+taken. A grant leaves two cycles after its entry starts to want, as with the
+plain pick. The shared resources are listed below.
 
 ========================  ====================================================
 Resource                  Use

@@ -1,6 +1,7 @@
 rtl/coh/tracker/tsy_trk_miss_pkg.sv
 rtl/coh/tracker/tsy_trk_home_pkg.sv
 rtl/coh/tracker/tsy_trk_miss_pick.sv
+rtl/coh/tracker/tsy_trk_miss_prepick.sv
 rtl/coh/tracker/tsy_trk_miss_merge.sv
 rtl/coh/tracker/tsy_trk_miss_entry.sv
 rtl/coh/tracker/tsy_trk_miss_collect.sv

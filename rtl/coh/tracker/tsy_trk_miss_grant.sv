@@ -51,6 +51,8 @@ module tsy_trk_miss_grant
 );
 
   localparam int unsigned CRSP_W = $bits(tsy_mesh_crsp_t);
+  localparam int unsigned GRANT_W = $bits(tsy_trk_grant_t);
+  localparam int unsigned PAYLOAD_W = GRANT_W + LINE_ADDR_W;
 
   // ===========================================================================
   // Line buffers
@@ -78,29 +80,40 @@ module tsy_trk_miss_grant
   // Pick and output register
   // ===========================================================================
 
-  logic                                         grant_sel_valid;
-  logic           [      IDX_W-1:0]             grant_sel_idx;
-  logic                                         grant_sel_advance;
-  logic                                         grant_out_valid_q;
-  tsy_trk_grant_t                               grant_out_q;
-  logic           [LINE_ADDR_W-1:0]             grant_addr_q;
-  logic           [      IDX_W-1:0]             grant_entry_q;
-  logic                                         grant_out_taken;
-  logic           [            1:0]             rsp_in_valid;
-  logic           [            1:0]             rsp_in_ready;
-  logic           [            1:0][CRSP_W-1:0] rsp_in;
-  tsy_mesh_crsp_t                               rsp_entry;
+  logic           [          N-1:0][PAYLOAD_W-1:0] grant_payload;
+  logic                                            grant_sel_valid;
+  logic           [      IDX_W-1:0]                grant_sel_idx;
+  logic           [  PAYLOAD_W-1:0]                grant_sel_payload;
+  logic                                            grant_sel_advance;
+  logic                                            grant_out_valid_q;
+  tsy_trk_grant_t                                  grant_out_q;
+  logic           [LINE_ADDR_W-1:0]                grant_addr_q;
+  logic           [      IDX_W-1:0]                grant_entry_q;
+  logic                                            grant_out_taken;
+  logic           [            1:0]                rsp_in_valid;
+  logic           [            1:0]                rsp_in_ready;
+  logic           [            1:0][   CRSP_W-1:0] rsp_in;
+  tsy_mesh_crsp_t                                  rsp_entry;
 
-  tsy_trk_miss_pick #(
-      .N(N)
+  for (genvar e = 0; e < N; e++) begin : g_payload
+    assign grant_payload[e] = {grant_i[e], addr_i[e]};
+  end
+
+  // The grant and line of the picked entry come from registers of its group,
+  // so no select spans all entries
+  tsy_trk_miss_prepick #(
+      .N(N),
+      .W(PAYLOAD_W)
   ) u_grant_pick (
       .clk_i        (clk_i),
       .rst_ni       (rst_ni),
       .want_i       (want_grant_i),
+      .payload_i    (grant_payload),
       .take_o       (grant_take_o),
       .sel_valid_o  (grant_sel_valid),
       .sel_idx_o    (grant_sel_idx),
-      .sel_advance_i(grant_sel_advance)
+      .sel_payload_o(grant_sel_payload),
+      .sel_take_i   (grant_sel_advance)
   );
 
   // An owner token given back on a yield leaves on CLS_WB with the line
@@ -130,8 +143,8 @@ module tsy_trk_miss_grant
 
   always_ff @(posedge clk_i) begin
     if (grant_sel_advance) begin
-      grant_out_q   <= grant_i[grant_sel_idx];
-      grant_addr_q  <= addr_i[grant_sel_idx];
+      grant_out_q   <= tsy_trk_grant_t'(grant_sel_payload[PAYLOAD_W-1:LINE_ADDR_W]);
+      grant_addr_q  <= grant_sel_payload[LINE_ADDR_W-1:0];
       grant_entry_q <= grant_sel_idx;
     end
   end
