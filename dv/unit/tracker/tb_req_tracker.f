@@ -22,6 +22,7 @@ rtl/coh/tracker/tsy_trk_home_persist.sv
 rtl/coh/tracker/tsy_trk_home_entry.sv
 rtl/coh/tracker/tsy_trk_home_ask.sv
 rtl/coh/tracker/tsy_trk_home_table.sv
+rtl/coh/tracker/tsy_trk_home_out.sv
 rtl/coh/tracker/tsy_trk_home.sv
 rtl/coh/tracker/tsy_req_tracker.sv
 +incdir+dv/unit/tracker

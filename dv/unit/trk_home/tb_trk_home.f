@@ -8,6 +8,7 @@ rtl/coh/tracker/tsy_trk_home_persist.sv
 rtl/coh/tracker/tsy_trk_home_entry.sv
 rtl/coh/tracker/tsy_trk_home_ask.sv
 rtl/coh/tracker/tsy_trk_home_table.sv
+rtl/coh/tracker/tsy_trk_home_out.sv
 rtl/coh/tracker/tsy_trk_home.sv
 dv/unit/trk_home/tsy_trk_home_cover.sv
 dv/unit/trk_home/tb_trk_home.sv

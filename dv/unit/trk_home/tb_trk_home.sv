@@ -1009,9 +1009,9 @@ module tb_trk_home;
       check(other_seen[l] + KICK_SLACK >= cycle, $sformatf(
             "line %0d: kick long after another socket's request", l));
     end
-    if (u_dut.bcast_push) begin
+    if (u_dut.u_out.bcast_push) begin
       int l;
-      l = line_of(u_dut.bcast_push_data.addr);
+      l = line_of(u_dut.u_out.bcast_push_data.addr);
       check(!pt_valid[l][0], $sformatf("line %0d: broadcast while persistent", l));
     end
     for (int e = 0; e < TRK_SNOOP_RSV; e++) begin

@@ -120,15 +120,8 @@ module tsy_trk_home
 
   localparam int unsigned N = HOME_ENTRIES;
   localparam int unsigned QCNT_W = $clog2(HOME_QUEUE_DEPTH + 1);
-  localparam int unsigned ROOM_W = QCNT_W + 1;
   localparam int unsigned HSNP_W = $bits(tsy_mesh_hsnp_t);
   localparam int unsigned TOKENS_W = $bits(tsy_trk_tokens_t);
-  localparam int unsigned HF_REQ_W = $bits(tsy_hf_req_t);
-  localparam int unsigned HRSP_W = $bits(tsy_mesh_hrsp_t);
-  localparam int unsigned HDAT_W = $bits(tsy_mesh_hdat_t);
-  localparam int unsigned HWRITE_W = $bits(tsy_home_write_t);
-  localparam int unsigned BCAST_W = $bits(tsy_trk_home_bcast_t);
-  localparam int unsigned CANCEL_W = $bits(tsy_rqe_cancel_t);
 
   // Ports stay closed until the first edge after reset
   logic run_q;
@@ -513,360 +506,62 @@ module tsy_trk_home
   );
 
   // ===========================================================================
-  // Line buffers
+  // Line buffers and output queues
   // ===========================================================================
 
-  logic                  read_en;
-  logic [HOME_IDX_W-1:0] read_row;
-  logic [    LINE_W-1:0] read_data;
+  logic out_idle;
+  logic resend;
 
-  tsy_ram_1r1w #(
-      .WIDTH(LINE_W),
-      .DEPTH(N)
-  ) u_lines (
-      .clk_i       (clk_i),
-      .rst_ni      (rst_ni),
-      .write_en_i  (tokens_pop && tokens_head.pkt.hdr.has_data),
-      .write_addr_i(tokens_row),
-      .write_data_i(tokens_head.pkt.data),
-      .read_en_i   (read_en),
-      .read_addr_i (read_row),
-      .read_data_o (read_data)
-  );
-
-  // ===========================================================================
-  // Home filter requests
-  // ===========================================================================
-
-  logic        [         N-1:0] hf_pick;
-  logic        [HOME_IDX_W-1:0] hf_pick_idx;
-  logic                         hf_pick_valid;
-  logic                         hf_push_ready;
-  logic                         hf_push;
-  tsy_hf_req_t                  hf_push_data;
-
-  tsy_rr_arb #(
-      .N(N)
-  ) u_hf_arb (
-      .clk_i      (clk_i),
-      .rst_ni     (rst_ni),
-      .req_i      (entry_hf_valid),
-      .advance_i  (hf_push),
-      .gnt_o      (hf_pick),
-      .gnt_idx_o  (hf_pick_idx),
-      .gnt_valid_o(hf_pick_valid)
-  );
-
-  assign hf_push  = hf_pick_valid && hf_push_ready;
-  assign hf_grant = hf_push ? hf_pick : '0;
-
-  always_comb begin
-    hf_push_data             = '0;
-    hf_push_data.op          = entry_hf_op[hf_pick_idx];
-    hf_push_data.addr        = entry_addr[hf_pick_idx];
-    hf_push_data.id          = TAG_ID_W'(TRK_HOME_BASE) + TAG_ID_W'(hf_pick_idx);
-    hf_push_data.agent.kind  = AGK_TRACKER;
-    hf_push_data.agent.index = AGENT_IDX_W'(TRK_HOME_BASE) + AGENT_IDX_W'(hf_pick_idx);
-    hf_push_data.fields      = entry_hf_fields[hf_pick_idx];
-  end
-
-  logic [QCNT_W-1:0] hf_count;
-
-  tsy_fifo #(
-      .WIDTH(HF_REQ_W),
-      .DEPTH(HOME_QUEUE_DEPTH)
-  ) u_hf_queue (
-      .clk_i       (clk_i),
-      .rst_ni      (rst_ni),
-      .push_valid_i(hf_push),
-      .push_ready_o(hf_push_ready),
-      .push_data_i (hf_push_data),
-      .pop_valid_o (hf_req_valid_o),
-      .pop_ready_i (hf_req_ready_i),
-      .pop_data_o  (hf_req_o),
-      .count_o     (hf_count)
-  );
-
-  // ===========================================================================
-  // Answers without data
-  // ===========================================================================
-
-  logic           [         N-1:0] answer_pick;
-  logic           [HOME_IDX_W-1:0] answer_pick_idx;
-  logic                            answer_pick_valid;
-  logic                            answer_push_ready;
-  logic                            answer_push;
-  tsy_mesh_hrsp_t                  answer_push_data;
-
-  tsy_rr_arb #(
-      .N(N)
-  ) u_answer_arb (
-      .clk_i      (clk_i),
-      .rst_ni     (rst_ni),
-      .req_i      (entry_answer_valid),
-      .advance_i  (answer_push && !refuse_push),
-      .gnt_o      (answer_pick),
-      .gnt_idx_o  (answer_pick_idx),
-      .gnt_valid_o(answer_pick_valid)
-  );
-
-  // Refused snoops take the answer queue when no entry answers
-  assign refuse_push  = snoop_refuse && answer_push_ready && !answer_pick_valid;
-  assign answer_push  = (answer_pick_valid && answer_push_ready) || refuse_push;
-  assign answer_grant = (answer_pick_valid && answer_push_ready) ? answer_pick : '0;
-
-  always_comb begin
-    answer_push_data       = '0;
-    answer_push_data.txn   = refuse_push ? snoop_head.txn : entry_answer_txn[answer_pick_idx];
-    answer_push_data.dirty = 1'b0;
-    unique case (refuse_push ? ANS_RETRY : entry_answer_kind[answer_pick_idx])
-      ANS_SHARED: begin
-        answer_push_data.opcode = MRSP_SNP_RESP;
-        answer_push_data.state  = MST_SC;
-      end
-      ANS_UNIQUE: begin
-        answer_push_data.opcode = MRSP_SNP_RESP;
-        answer_push_data.state  = MST_UC;
-      end
-      default: begin
-        answer_push_data.opcode = MRSP_RETRY;
-        answer_push_data.state  = MST_I;
-      end
-    endcase
-  end
-
-  logic [QCNT_W-1:0] answer_count;
-
-  tsy_fifo #(
-      .WIDTH(HRSP_W),
-      .DEPTH(HOME_QUEUE_DEPTH)
-  ) u_answer_queue (
-      .clk_i       (clk_i),
-      .rst_ni      (rst_ni),
-      .push_valid_i(answer_push),
-      .push_ready_o(answer_push_ready),
-      .push_data_i (answer_push_data),
-      .pop_valid_o (home_rsp_valid_o),
-      .pop_ready_i (home_rsp_ready_i),
-      .pop_data_o  (home_rsp_o),
-      .count_o     (answer_count)
-  );
-
-  // ===========================================================================
-  // Line buffer reads: answers with data and home writes
-  // ===========================================================================
-
-  logic                            read_valid_q;
-  tsy_trk_home_read_t              read_q;
-  tsy_trk_home_read_t              read_d;
-  logic               [QCNT_W-1:0] home_data_count;
-  logic               [QCNT_W-1:0] home_write_count;
-  logic                            home_data_room;
-  logic                            home_write_room;
-
-  // Room is counted with the read in flight, so a read never waits for it
-  assign home_data_room  = (ROOM_W'(home_data_count) + ROOM_W'(read_valid_q && !read_q.write))
-                           < ROOM_W'(HOME_QUEUE_DEPTH);
-  assign home_write_room = (ROOM_W'(home_write_count) + ROOM_W'(read_valid_q && read_q.write))
-                           < ROOM_W'(HOME_QUEUE_DEPTH);
-
-  logic [         N-1:0] data_request;
-  logic [         N-1:0] data_pick;
-  logic [HOME_IDX_W-1:0] data_pick_idx;
-  logic                  data_pick_valid;
-
-  for (genvar i = 0; i < N; i++) begin : g_data_request
-    assign data_request[i] = entry_data_valid[i]
-                             && (entry_data_write[i] ? home_write_room : home_data_room);
-  end
-
-  tsy_rr_arb #(
-      .N(N)
-  ) u_data_arb (
-      .clk_i      (clk_i),
-      .rst_ni     (rst_ni),
-      .req_i      (data_request),
-      .advance_i  (read_en),
-      .gnt_o      (data_pick),
-      .gnt_idx_o  (data_pick_idx),
-      .gnt_valid_o(data_pick_valid)
-  );
-
-  assign read_en    = data_pick_valid;
-  assign read_row   = data_pick_idx;
-  assign data_grant = read_en ? data_pick : '0;
-
-  always_comb begin
-    read_d = '0;
-    read_d.write = entry_data_write[data_pick_idx];
-    read_d.zero   = !entry_data_write[data_pick_idx]
-                    && (entry_answer_kind[data_pick_idx] == ANS_POISON);
-    read_d.poison = entry_data_poison[data_pick_idx];
-    read_d.entry = data_pick_idx;
-    read_d.txn = entry_answer_txn[data_pick_idx];
-    read_d.addr = entry_addr[data_pick_idx];
-  end
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      read_valid_q <= 1'b0;
-      read_q       <= '0;
-    end else begin
-      read_valid_q <= read_en;
-      if (read_en) begin
-        read_q <= read_d;
-      end
-    end
-  end
-
-  // Line read lands one cycle later
-  tsy_mesh_hdat_t  home_data_push;
-  tsy_home_write_t home_write_push;
-  logic            home_data_push_ready;
-  logic            home_write_push_ready;
-
-  always_comb begin
-    home_data_push         = '0;
-    home_data_push.txn     = read_q.txn;
-    home_data_push.state   = MST_SC;
-    home_data_push.dirty   = 1'b0;
-    home_data_push.poison  = read_q.poison;
-    home_data_push.data    = read_q.zero ? '0 : read_data;
-
-    home_write_push        = '0;
-    home_write_push.entry  = TRK_IDX_W'(TRK_HOME_BASE) + TRK_IDX_W'(read_q.entry);
-    home_write_push.addr   = read_q.addr;
-    home_write_push.poison = read_q.poison;
-    home_write_push.data   = read_data;
-  end
-
-  tsy_fifo #(
-      .WIDTH(HDAT_W),
-      .DEPTH(HOME_QUEUE_DEPTH)
-  ) u_home_data_queue (
-      .clk_i       (clk_i),
-      .rst_ni      (rst_ni),
-      .push_valid_i(read_valid_q && !read_q.write),
-      .push_ready_o(home_data_push_ready),
-      .push_data_i (home_data_push),
-      .pop_valid_o (home_data_valid_o),
-      .pop_ready_i (home_data_ready_i),
-      .pop_data_o  (home_data_o),
-      .count_o     (home_data_count)
-  );
-
-  tsy_fifo #(
-      .WIDTH(HWRITE_W),
-      .DEPTH(HOME_QUEUE_DEPTH)
-  ) u_home_write_queue (
-      .clk_i       (clk_i),
-      .rst_ni      (rst_ni),
-      .push_valid_i(read_valid_q && read_q.write),
-      .push_ready_o(home_write_push_ready),
-      .push_data_i (home_write_push),
-      .pop_valid_o (home_write_valid_o),
-      .pop_ready_i (home_write_ready_i),
-      .pop_data_o  (home_write_o),
-      .count_o     (home_write_count)
-  );
-
-  // ===========================================================================
-  // Broadcasts
-  // ===========================================================================
-
-  logic                [         N-1:0] bcast_pick;
-  logic                [HOME_IDX_W-1:0] bcast_pick_idx;
-  logic                                 bcast_pick_valid;
-  logic                                 bcast_push_ready;
-  logic                                 bcast_push;
-  tsy_trk_home_bcast_t                  bcast_push_data;
-  tsy_trk_home_bcast_t                  bcast_head;
-  logic                [    QCNT_W-1:0] bcast_count;
-
-  tsy_rr_arb #(
-      .N(N)
-  ) u_bcast_arb (
-      .clk_i      (clk_i),
-      .rst_ni     (rst_ni),
-      .req_i      (entry_bcast_valid),
-      .advance_i  (bcast_push),
-      .gnt_o      (bcast_pick),
-      .gnt_idx_o  (bcast_pick_idx),
-      .gnt_valid_o(bcast_pick_valid)
-  );
-
-  assign bcast_push = bcast_pick_valid && bcast_push_ready;
-  assign bcast_grant = bcast_push ? bcast_pick : '0;
-
-  assign bcast_push_data.write = entry_bcast_write[bcast_pick_idx];
-  assign bcast_push_data.entry = bcast_pick_idx;
-  assign bcast_push_data.addr = entry_addr[bcast_pick_idx];
-
-  tsy_fifo #(
-      .WIDTH(BCAST_W),
-      .DEPTH(HOME_QUEUE_DEPTH)
-  ) u_bcast_queue (
-      .clk_i       (clk_i),
-      .rst_ni      (rst_ni),
-      .push_valid_i(bcast_push),
-      .push_ready_o(bcast_push_ready),
-      .push_data_i (bcast_push_data),
-      .pop_valid_o (inject_req_valid_o),
-      .pop_ready_i (inject_req_ready_i),
-      .pop_data_o  (bcast_head),
-      .count_o     (bcast_count)
-  );
-
-  assign inject_req_o = request_pkt(
-      bcast_head.write,
-      socket_id_i,
-      TAG_W'(TRK_HOME_BASE) + TAG_W'(bcast_head.entry),
-      bcast_head.addr
-  );
-
-  // ===========================================================================
-  // Cancels of request-engine entries
-  // ===========================================================================
-
-  logic            [         N-1:0] cancel_pick;
-  logic            [HOME_IDX_W-1:0] cancel_pick_idx;
-  logic                             cancel_pick_valid;
-  logic                             cancel_push_ready;
-  logic                             cancel_push;
-  tsy_rqe_cancel_t                  cancel_push_data;
-  logic            [    QCNT_W-1:0] cancel_count;
-
-  tsy_rr_arb #(
-      .N(N)
-  ) u_cancel_arb (
-      .clk_i      (clk_i),
-      .rst_ni     (rst_ni),
-      .req_i      (entry_cancel_valid),
-      .advance_i  (cancel_push),
-      .gnt_o      (cancel_pick),
-      .gnt_idx_o  (cancel_pick_idx),
-      .gnt_valid_o(cancel_pick_valid)
-  );
-
-  assign cancel_push = cancel_pick_valid && cancel_push_ready;
-  assign cancel_grant = cancel_push ? cancel_pick : '0;
-
-  assign cancel_push_data.entry = entry_cancel_entry[cancel_pick_idx];
-  assign cancel_push_data.addr = entry_addr[cancel_pick_idx];
-
-  tsy_fifo #(
-      .WIDTH(CANCEL_W),
-      .DEPTH(HOME_QUEUE_DEPTH)
-  ) u_cancel_queue (
-      .clk_i       (clk_i),
-      .rst_ni      (rst_ni),
-      .push_valid_i(cancel_push),
-      .push_ready_o(cancel_push_ready),
-      .push_data_i (cancel_push_data),
-      .pop_valid_o (cancel_valid_o),
-      .pop_ready_i (cancel_ready_i),
-      .pop_data_o  (cancel_o),
-      .count_o     (cancel_count)
+  tsy_trk_home_out u_out (
+      .clk_i               (clk_i),
+      .rst_ni              (rst_ni),
+      .socket_id_i         (socket_id_i),
+      .entry_addr_i        (entry_addr),
+      .entry_hf_valid_i    (entry_hf_valid),
+      .entry_hf_op_i       (entry_hf_op),
+      .entry_hf_fields_i   (entry_hf_fields),
+      .entry_answer_valid_i(entry_answer_valid),
+      .entry_answer_kind_i (entry_answer_kind),
+      .entry_answer_txn_i  (entry_answer_txn),
+      .entry_data_valid_i  (entry_data_valid),
+      .entry_data_write_i  (entry_data_write),
+      .entry_data_poison_i (entry_data_poison),
+      .entry_bcast_valid_i (entry_bcast_valid),
+      .entry_bcast_write_i (entry_bcast_write),
+      .entry_bcast_resend_i(entry_bcast_resend),
+      .entry_cancel_valid_i(entry_cancel_valid),
+      .entry_cancel_entry_i(entry_cancel_entry),
+      .hf_grant_o          (hf_grant),
+      .answer_grant_o      (answer_grant),
+      .data_grant_o        (data_grant),
+      .bcast_grant_o       (bcast_grant),
+      .cancel_grant_o      (cancel_grant),
+      .refuse_i            (snoop_refuse),
+      .refuse_txn_i        (snoop_head.txn),
+      .refuse_push_o       (refuse_push),
+      .line_write_i        (tokens_pop && tokens_head.pkt.hdr.has_data),
+      .line_row_i          (tokens_row),
+      .line_data_i         (tokens_head.pkt.data),
+      .hf_req_valid_o      (hf_req_valid_o),
+      .hf_req_ready_i      (hf_req_ready_i),
+      .hf_req_o            (hf_req_o),
+      .home_rsp_valid_o    (home_rsp_valid_o),
+      .home_rsp_ready_i    (home_rsp_ready_i),
+      .home_rsp_o          (home_rsp_o),
+      .home_data_valid_o   (home_data_valid_o),
+      .home_data_ready_i   (home_data_ready_i),
+      .home_data_o         (home_data_o),
+      .home_write_valid_o  (home_write_valid_o),
+      .home_write_ready_i  (home_write_ready_i),
+      .home_write_o        (home_write_o),
+      .inject_req_valid_o  (inject_req_valid_o),
+      .inject_req_ready_i  (inject_req_ready_i),
+      .inject_req_o        (inject_req_o),
+      .cancel_valid_o      (cancel_valid_o),
+      .cancel_ready_i      (cancel_ready_i),
+      .cancel_o            (cancel_o),
+      .resend_o            (resend),
+      .idle_o              (out_idle)
   );
 
   // ===========================================================================
@@ -889,11 +584,8 @@ module tsy_trk_home
     assign done_keep[k] = done_valid_q[k] && !entry_tokens[done_row_q[k]];
   end
 
-  assign idle_d = (entry_busy == '0) && (snoop_count == '0) && (tokens_count == '0)
-                  && (hf_count == '0) && (answer_count == '0) && !read_valid_q
-                  && (home_data_count == '0) && (home_write_count == '0)
-                  && (bcast_count == '0) && (cancel_count == '0) && table_idle
-                  && (done_valid_q == '0);
+  assign idle_d = (entry_busy == '0) && (snoop_count == '0) && (tokens_count == '0) && out_idle
+                  && table_idle && (done_valid_q == '0);
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -904,7 +596,7 @@ module tsy_trk_home
     end else begin
       done_valid_q <= {done_keep[HOME_DONE_DELAY-2:0], (entry_released != '0)};
       done_row_q   <= {done_row_q[HOME_DONE_DELAY-2:0], rsp_row};
-      retry_q      <= bcast_push && entry_bcast_resend[bcast_pick_idx];
+      retry_q      <= resend;
       idle_q       <= idle_d;
     end
   end
@@ -938,10 +630,6 @@ module tsy_trk_home
       a_write_done_ours, home_write_done_valid_i,
       (32'(home_write_done_entry_i) >= TRK_HOME_BASE) && (32'(home_write_done_entry_i) < TRK_HOME_BASE + N),
       clk_i, rst_ni)
-  `TSY_ASSERT_IF(a_home_data_room, read_valid_q && !read_q.write, home_data_push_ready, clk_i,
-                 rst_ni)
-  `TSY_ASSERT_IF(a_home_write_room, read_valid_q && read_q.write, home_write_push_ready, clk_i,
-                 rst_ni)
   `TSY_ASSERT_IF(a_snoop_opcode, snoop_head_valid,
                  (snoop_head.opcode == MSNP_HOME_SHARED) || (snoop_head.opcode == MSNP_HOME_UNIQUE),
                  clk_i, rst_ni)
@@ -972,8 +660,5 @@ module tsy_trk_home
   `TSY_COVER(c_recall_alloc, recall_alloc, clk_i, rst_ni)
   `TSY_COVER(c_recall_spare, victim_valid && (entry_recall == '0) && free_any && !recall_room,
              clk_i, rst_ni)
-  `TSY_COVER(c_cancel, cancel_push, clk_i, rst_ni)
-  `TSY_COVER(c_home_write, read_valid_q && read_q.write, clk_i, rst_ni)
-  `TSY_COVER(c_data_answer, read_valid_q && !read_q.write, clk_i, rst_ni)
 
 endmodule
