@@ -202,7 +202,24 @@ package plane_pkg;
     bit              recall_active;
     bit              recall_yielded;
     longint unsigned recall_cycle;
+    int              recall_slot;
     int unsigned     home_writes;
+
+    // Home snoops and request-engine reads at the home: a transient attempt
+    // of the home since its snoop was last granted, the home's snoops open,
+    // a bridge read waiting for the local home, and the data of that read
+    // not yet sent on
+    bit              home_tried;
+    int unsigned     home_snoops_open;
+    bit              engine_read_open;
+    bit              engine_data_held;
+    longint unsigned engine_data_at;
+
+    // Persistent table of each socket: last change of an entry of the line
+    longint unsigned table_changed [NUM_SOCKETS];
+
+    // First MSNP_CLEAN_INV of the socket's current eviction of the line
+    longint unsigned evict_since [NUM_SOCKETS];
 
     // Response packets of the line in flight to each socket
     int unsigned     responses_to [NUM_SOCKETS];
@@ -215,6 +232,8 @@ package plane_pkg;
         pdeacts[s]    = 0;
         clean_inv[s]  = 0;
         asking[s]     = 0;
+        table_changed[s] = 0;
+        evict_since[s]   = 0;
         responses_to[s] = 0;
         for (int c = 0; c < NUM_CLUSTERS; c++) begin
           copy[s][c] = MST_I;
@@ -228,7 +247,13 @@ package plane_pkg;
       recall_active       = 0;
       recall_yielded      = 0;
       recall_cycle        = 0;
+      recall_slot         = -1;
       home_writes         = 0;
+      home_tried          = 0;
+      home_snoops_open    = 0;
+      engine_read_open    = 0;
+      engine_data_held    = 0;
+      engine_data_at      = 0;
       value               = initial_value(addr);
     endfunction
   endclass
@@ -248,7 +273,7 @@ package plane_pkg;
 
   // Cover points of the reference model, as named in the test plan and in
   // dv/cover_points.list
-  localparam int unsigned NUM_COVER_POINTS = 36;
+  localparam int unsigned NUM_COVER_POINTS = 42;
   localparam string COVER_NAMES[NUM_COVER_POINTS] = '{
       "cp_tokens_owner_dirty",
       "cp_tokens_owner_clean",
@@ -285,7 +310,13 @@ package plane_pkg;
       "cp_recall_dirty",
       "cp_recall_under_persistent",
       "cp_recall_transient_race",
-      "cp_recall_writeback"
+      "cp_recall_writeback",
+      "cp_recall_other_slot",
+      "cp_engine_read_under_snoop",
+      "cp_snoop_after_engine_data",
+      "cp_late_response_home",
+      "cp_tokens_to_lowest",
+      "cp_credit_in_activate"
   };
 
   // The cover group is left to the four-state simulator, because with a
@@ -330,6 +361,19 @@ package plane_pkg;
     // bridge snooped the line out of its clusters
     longint unsigned tc_evictions  [NUM_SOCKETS];
 
+    // Occupancy seen at the pins, summed over finished intervals: cycles
+    // from the first MSNP_CLEAN_INV of an eviction to its tokens leaving,
+    // and from a recall's OP_PACT to its OP_PDEACT
+    longint unsigned evict_cycles  [NUM_SOCKETS];
+    longint unsigned recall_cycles [NUM_SOCKETS];
+    int unsigned     recalls_open  [NUM_SOCKETS];
+    int unsigned     recalls_peak  [NUM_SOCKETS];
+
+    // Lines of the local home's snoops of the bridge, by socket and txn
+    logic [LINE_ADDR_W-1:0] home_snoop_line [NUM_SOCKETS][256];
+    bit              home_snoop_open [NUM_SOCKETS][256];
+    logic [LINE_ADDR_W-1:0] bridge_read_line [NUM_SOCKETS][256];
+
     // Lines of the bridge's MREQ_WRITE_LINE requests still waiting for
     // MRSP_WRITE_ACK, by socket and txn
     logic [LINE_ADDR_W-1:0] write_line [NUM_SOCKETS][256];
@@ -363,8 +407,13 @@ package plane_pkg;
         completed[s]        = 0;
         completed_bridge[s] = 0;
         tc_evictions[s]     = 0;
+        evict_cycles[s]     = 0;
+        recall_cycles[s]    = 0;
+        recalls_open[s]     = 0;
+        recalls_peak[s]     = 0;
         for (int txn = 0; txn < 256; txn++) begin
-          write_open[s][txn] = 0;
+          write_open[s][txn]      = 0;
+          home_snoop_open[s][txn] = 0;
         end
         for (int c = 0; c < NUM_CLUSTERS; c++) begin
           request_open[s][c]   = 0;
@@ -495,6 +544,28 @@ package plane_pkg;
       return -1;
     endfunction
 
+    // Active socket of one table for the line once its entries for the line
+    // have not changed for `age` cycles, -2 while they may still be changing
+    function int settled_owner(int unsigned holder, logic [LINE_ADDR_W-1:0] addr, longint unsigned age);
+      if (line_of(addr).table_changed[holder] + age > cycle) begin
+        return -2;
+      end
+      return active_owner(holder, addr);
+    endfunction
+
+    function int unsigned entries_for(int unsigned holder, logic [LINE_ADDR_W-1:0] addr);
+      int unsigned count;
+      count = 0;
+      for (int t = 0; t < NUM_SOCKETS; t++) begin
+        for (int e = 0; e < PT_ENTRIES; e++) begin
+          if (ptable[holder][t][e].valid && ptable[holder][t][e].line == addr) begin
+            count++;
+          end
+        end
+      end
+      return count;
+    endfunction
+
     function bit own_entry(int unsigned socket, logic [LINE_ADDR_W-1:0] addr);
       for (int e = 0; e < PT_ENTRIES; e++) begin
         if (ptable[socket][socket][e].valid && ptable[socket][socket][e].line == addr) begin
@@ -506,6 +577,7 @@ package plane_pkg;
 
     function void table_activate(int unsigned holder, int unsigned sender, int unsigned slot,
                                  logic [LINE_ADDR_W-1:0] addr, bit write);
+      plane_line changed;
       for (int e = 0; e < PT_ENTRIES; e++) begin
         if (ptable[holder][sender][e].valid && ptable[holder][sender][e].line == addr) begin
           fail(SRC_REF, $sformatf("line %h: socket %0d activates slot %0d while its slot %0d holds the line (table of socket %0d)",
@@ -525,15 +597,20 @@ package plane_pkg;
       end
       ptable[holder][sender][slot] = '{valid: 1'b1, marked: 1'b0, write: write, line: addr,
                                        valid_at: cycle, marked_at: 0};
+      changed = line_of(addr);
+      changed.table_changed[holder] = cycle;
     endfunction
 
     function void table_deactivate(int unsigned holder, int unsigned sender, int unsigned slot,
                                    logic [LINE_ADDR_W-1:0] addr);
+      plane_line changed;
       check(ptable[holder][sender][slot].valid && ptable[holder][sender][slot].line == addr, SRC_REF,
             $sformatf("line %h: socket %0d deactivates slot %0d, which holds no entry for the line (table of socket %0d)",
                       addr, sender, slot, holder));
       ptable[holder][sender][slot].valid  = 1'b0;
       ptable[holder][sender][slot].marked = 1'b0;
+      changed = line_of(addr);
+      changed.table_changed[holder] = cycle;
       for (int t = 0; t < NUM_SOCKETS; t++) begin
         for (int e = 0; e < PT_ENTRIES; e++) begin
           if (ptable[holder][t][e].valid && ptable[holder][t][e].line == addr && !ptable[holder][t][e].marked) begin
@@ -549,10 +626,28 @@ package plane_pkg;
 
     // OP_PACT and OP_PDEACT: the sender's table at its first port, every other
     // table at arrival
+    // A recall is a persistent write of the home in the recall entry, or in
+    // a miss slot when the recall entry is busy. An escalated home snoop has
+    // broadcast at least once since the local home's snoop of the line was
+    // last granted, and a recall has not, because it starts only on a line
+    // without a local agent and sends no transient request.
+    function bit recall_of(int unsigned socket, bit activate, tsy_hdr_t hdr, plane_line line);
+      int unsigned slot;
+      slot = int'(hdr.pslot);
+      if (slot == PT_RECALL_SLOT) begin
+        return 1;
+      end
+      if (!activate) begin
+        return line.recall_slot == int'(slot);
+      end
+      return socket == home_of(hdr.addr) && hdr.pwrite && !line.home_tried;
+    endfunction
+
     function void observe_persistent(int unsigned socket, bit outbound, tsy_hdr_t hdr, plane_line line);
       int unsigned slot;
       bit          activate;
       int          marker;
+      bit          recall;
       slot     = int'(hdr.pslot);
       activate = hdr.opcode == OP_PACT;
       if (slot >= PT_ENTRIES) begin
@@ -579,10 +674,22 @@ package plane_pkg;
       trace(hdr.addr, $sformatf("%s from %0d slot %0d write %0d", activate ? "OP_PACT" : "OP_PDEACT",
                                 socket, slot, hdr.pwrite));
 
-      if (slot == PT_RECALL_SLOT) begin
+      recall = recall_of(socket, activate, hdr, line);
+      if (recall) begin
         check(socket == home_of(hdr.addr) && (hdr.pwrite || !activate), SRC_REF,
-              $sformatf("line %h: socket %0d sends %s in the recall entry, write %0d", hdr.addr, socket,
-                        activate ? "OP_PACT" : "OP_PDEACT", hdr.pwrite));
+              $sformatf("line %h: socket %0d sends %s of a recall in slot %0d, write %0d", hdr.addr, socket,
+                        activate ? "OP_PACT" : "OP_PDEACT", slot, hdr.pwrite));
+        if (activate) begin
+          check(line.recall_slot < 0, SRC_REF,
+                $sformatf("line %h: socket %0d recalls in slot %0d while its recall in slot %0d runs", hdr.addr,
+                          socket, slot, line.recall_slot));
+          line.recall_slot = slot;
+          if (slot != PT_RECALL_SLOT) begin
+            hit("cp_recall_other_slot");
+          end
+        end else begin
+          line.recall_slot = -1;
+        end
         observe_recall(socket, activate, hdr.addr, line);
       end
 
@@ -593,7 +700,7 @@ package plane_pkg;
                         hdr.addr, socket, marker));
         hit("cp_persistent_active");
         hit(hdr.pwrite ? "cp_persistent_write" : "cp_persistent_read");
-        if (slot != PT_RECALL_SLOT && line.responses_to[socket] > 0) begin
+        if (!recall && line.responses_to[socket] > 0) begin
           hit("cp_pact_over_response");
         end
         if (line.held[socket] > 0 && line.held[socket] < NUM_TOKENS) begin
@@ -608,7 +715,7 @@ package plane_pkg;
         line.pact_valid[socket] = 1;
         line.pact_cycle[socket] = cycle;
         line.pacts[socket][hdr.pwrite]++;
-        if (slot == PT_RECALL_SLOT) begin
+        if (recall) begin
           recalled[socket]++;
         end else begin
           escalations++;
@@ -656,8 +763,16 @@ package plane_pkg;
         end
         line.recall_active = 1;
         line.recall_cycle  = cycle;
+        recalls_open[socket]++;
+        if (recalls_open[socket] > recalls_peak[socket]) begin
+          recalls_peak[socket] = recalls_open[socket];
+        end
         trace(addr, $sformatf("recall by the home %0d", socket));
         return;
+      end
+      if (line.recall_active) begin
+        recall_cycles[socket] += cycle - line.recall_cycle;
+        recalls_open[socket]--;
       end
       // A recall that met another socket's persistent request may yield to
       // it and end early
@@ -719,6 +834,25 @@ package plane_pkg;
               hit("cp_tc_evict");
               if (hdr.owner) hit("cp_tc_evict_owner");
               tc_evictions[socket]++;
+              evict_cycles[socket] += cycle - line.evict_since[socket];
+            end
+
+            // Tokens answer only the active persistent request, which is the
+            // lowest socket's valid entry, once the sender's table is settled
+            if (hdr.cls == CLS_RSP) begin
+              int active;
+              active = settled_owner(socket, hdr.addr, table_lag);
+              if (active >= 0 && active != int'(socket)) begin
+                check(int'(hdr.dst) == active, SRC_REF,
+                      $sformatf("line %h: socket %0d sends %0d tokens to socket %0d while the persistent request of socket %0d is active in its table",
+                                hdr.addr, socket, hdr.tokens, hdr.dst, active));
+                if (entries_for(socket, hdr.addr) > 1) begin
+                  hit("cp_tokens_to_lowest");
+                end
+              end
+            end
+            if (socket == home_of(hdr.addr)) begin
+              line.engine_data_held = 0;
             end
             trace(hdr.addr, $sformatf("tokens %0d owner %0d dirty %0d data %0d from %0d to %0d",
                                       hdr.tokens, hdr.owner, hdr.dirty, hdr.has_data, hdr.src, hdr.dst));
@@ -760,6 +894,10 @@ package plane_pkg;
               if (hdr.cls == CLS_WB) hit("cp_recall_writeback");
               if (hdr.owner && hdr.dirty) hit("cp_recall_dirty");
             end
+            if (hdr.cls == CLS_RSP && socket == home_of(hdr.addr) && line.home_snoops_open == 0 &&
+                !line.home_tried && !line.recall_active && !own_entry(socket, hdr.addr)) begin
+              hit("cp_late_response_home");
+            end
             if (hdr.cls == CLS_RSP && socket != home_of(hdr.addr)) begin
               if (own_entry(socket, hdr.addr)) begin
                 hit("cp_tokens_to_persistent");
@@ -790,6 +928,9 @@ package plane_pkg;
         OP_GETS, OP_GETM: begin
           if (outbound && socket == hdr.src) begin
             observe_transient(socket, hdr);
+            if (socket == home_of(hdr.addr)) begin
+              line.home_tried = 1;
+            end
             if (port == 0) begin
               line.asking[socket] = 1;
               if (line.recall_active) begin
@@ -884,6 +1025,14 @@ package plane_pkg;
             target = line_of(req.addr);
             target.home_writes++;
           end
+          if (dir == DIR_FROM_BRIDGE && req.opcode inside {MREQ_READ_SHARED, MREQ_READ_UNIQUE} &&
+              home_of(req.addr) == socket) begin
+            target = line_of(req.addr);
+            target.engine_read_open = 1;
+            if (target.home_snoops_open > 0) begin
+              hit("cp_engine_read_under_snoop");
+            end
+          end
           if (req.src < NUM_CLUSTERS) begin
             if (req.opcode inside {MREQ_WRITE_BACK, MREQ_EVICT}) begin
               plane_line line;
@@ -903,7 +1052,23 @@ package plane_pkg;
           if (dir == DIR_FROM_BRIDGE && snp.tgt < NUM_CLUSTERS && snp.opcode == MSNP_CLEAN_INV &&
               home_of(snp.addr) != socket) begin
             target = line_of(snp.addr);
+            if (!target.clean_inv[socket]) begin
+              target.evict_since[socket] = cycle;
+            end
             target.clean_inv[socket] = 1;
+          end
+
+          // A home snoop that meets a request-engine entry of its line
+          if (dir == DIR_TO_BRIDGE && snp.src == HOME_NODE && snp.opcode inside {MSNP_HOME_SHARED, MSNP_HOME_UNIQUE}) begin
+            target = line_of(snp.addr);
+            if (target.engine_data_held) begin
+              hit("cp_snoop_after_engine_data");
+            end
+            if (!home_snoop_open[socket][snp.txn]) begin
+              target.home_snoops_open++;
+            end
+            home_snoop_line[socket][snp.txn] = snp.addr;
+            home_snoop_open[socket][snp.txn] = 1;
           end
         end
         CH_RSP: begin
@@ -912,6 +1077,9 @@ package plane_pkg;
             target = line_of(write_line[socket][rsp.txn]);
             target.home_writes--;
             write_open[socket][rsp.txn] = 0;
+          end
+          if (dir == DIR_FROM_BRIDGE && rsp.tgt == HOME_NODE && rsp.opcode inside {MRSP_SNP_RESP, MRSP_RETRY}) begin
+            home_snoop_answered(socket, rsp.txn, rsp.opcode == MRSP_SNP_RESP);
           end
           if (dir == DIR_FROM_BRIDGE && rsp.tgt == HOME_NODE) begin
             if (rsp.opcode == MRSP_RETRY) hit("cp_home_retry");
@@ -930,11 +1098,28 @@ package plane_pkg;
       if (channel == CH_DAT) begin
         dat = tsy_mdat_t'(flit);
         if (dir == DIR_FROM_BRIDGE && dat.tgt == HOME_NODE && dat.opcode == MDAT_SNP_RESP_DATA) begin
+          home_snoop_answered(socket, dat.txn, 1);
           hit("cp_home_data");
         end
         if (dat.tgt < NUM_CLUSTERS && dat.opcode == MDAT_COMP_DATA) begin
           request_done(socket, dat.tgt);
         end
+      end
+    endfunction
+
+    // A granted home snoop ends the home's attempts on the line, and any
+    // request-engine read of it is then over or cancelled
+    function void home_snoop_answered(int unsigned socket, int unsigned txn, bit granted);
+      plane_line target;
+      if (!home_snoop_open[socket][txn]) begin
+        return;
+      end
+      home_snoop_open[socket][txn] = 0;
+      target = line_of(home_snoop_line[socket][txn]);
+      target.home_snoops_open--;
+      if (granted) begin
+        target.home_tried       = 0;
+        target.engine_data_held = 0;
       end
     endfunction
 
@@ -962,6 +1147,12 @@ package plane_pkg;
     // it in cycle `asked`
     function void home_data(int unsigned socket, logic [LINE_ADDR_W-1:0] addr, logic [LINE_W-1:0] data,
                             longint unsigned asked);
+      plane_line line;
+      line = line_of(addr);
+      line.engine_read_open = 0;
+      line.engine_data_held = 1;
+      line.engine_data_at   = cycle;
+
       // Memory may be stale while the owner token is away, and the bridge
       // then drops the data. The owner token can also come home with dirty
       // data while the read is served, or shortly before the bridge sent it,
