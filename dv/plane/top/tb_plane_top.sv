@@ -404,14 +404,16 @@ module tb_plane_top #(
         directed    = 1;
         watchdog    = 20_000;
       end
-      "throughput": begin
-        hop_latency = 40;
-        watchdog    = 20_000;
+      "throughput", "throughput_evict": begin
+        configure_throughput();
       end
       "link_up", "remote_read", "remote_write", "local_hit", "writeback", "home_snoop",
       "writeback_crossing", "engine_vs_home", "flag_spin": begin
         directed = 1;
         watchdog = 15_000;
+      end
+      "engine_cancel_race": begin
+        watchdog = 40_000;
       end
       "persist_inflight": begin
         hop_latency = 40;
@@ -476,7 +478,7 @@ module tb_plane_top #(
 
   function void plan_footprint();
     footprint.delete();
-    if (test_name == "throughput") begin
+    if (throughput_test()) begin
       return;
     end
     if (test_name == "contention") begin
@@ -1129,92 +1131,8 @@ module tb_plane_top #(
     end
   endtask
 
-  // ===========================================================================
-  // Throughput
-  // ===========================================================================
-
-  bit          stop_readers;
-  int unsigned readers_active;
-
-  // Each reader loads and evicts its own remote lines, one at a time
-  task automatic reader(int unsigned s, int unsigned c, int unsigned r);
-    logic [LINE_ADDR_W-1:0] lines [$];
-    for (int i = 0; i < 8; i++) begin
-      int unsigned home;
-      home = (s + 1 + rand32() % (NUM_SOCKETS - 1)) % NUM_SOCKETS;
-      lines.push_back(make_addr(home, 4096 + ((s * NUM_CLUSTERS + c) * 32 + r) * 8 + i, 0));
-    end
-    readers_active++;
-    while (!stop_readers) begin
-      logic [LINE_ADDR_W-1:0] line;
-      line = lines[rand32() % lines.size()];
-      clusters[s][c].load(line);
-      clusters[s][c].evict(line);
-    end
-    readers_active--;
-  endtask
-
-  task automatic start_reader(int unsigned s, int unsigned c, int unsigned r);
-    fork
-      reader(s, c, r);
-    join_none
-  endtask
-
-  function longint unsigned loads_done(int unsigned s);
-    longint unsigned sum;
-    sum = 0;
-    for (int c = 0; c < NUM_CLUSTERS; c++) begin
-      sum += clusters[s][c].loads;
-    end
-    return sum;
-  endfunction
-
-  task run_throughput();
-    longint unsigned start_loads [NUM_SOCKETS];
-    longint unsigned start_sent  [NUM_LINKS];
-    longint unsigned start_cycle;
-    real             rate;
-    real             lowest;
-    real             sum;
-    for (int s = 0; s < NUM_SOCKETS; s++) begin
-      for (int c = 0; c < NUM_CLUSTERS; c++) begin
-        clusters[s][c].capacity = 1024;
-        for (int r = 0; r < int'(readers); r++) begin
-          start_reader(s, c, r);
-        end
-      end
-    end
-    repeat (500) @(posedge clk);
-    start_cycle = cycle;
-    for (int s = 0; s < NUM_SOCKETS; s++) begin
-      start_loads[s] = loads_done(s);
-    end
-    foreach (packets_sent[k]) begin
-      start_sent[k] = packets_sent[k];
-    end
-    repeat (window) @(posedge clk);
-    lowest = 1.0e9;
-    sum    = 0.0;
-    for (int s = 0; s < NUM_SOCKETS; s++) begin
-      rate   = real'(loads_done(s) - start_loads[s]) / real'(cycle - start_cycle);
-      sum   += rate;
-      lowest = rate < lowest ? rate : lowest;
-      $display("throughput: socket %0d completes %0.3f remote reads per cycle", s, rate);
-    end
-    for (int k = 0; k < NUM_LINKS; k++) begin
-      $display("throughput: link %0d->%0d carries %0.3f packets per cycle", k / NUM_PORTS,
-               (k / NUM_PORTS) ^ (1 << (k % NUM_PORTS)),
-               real'(packets_sent[k] - start_sent[k]) / real'(cycle - start_cycle));
-    end
-    $display("throughput: %0.3f remote reads per cycle per instance (lowest %0.3f), %0d readers a socket, 40-cycle hops, 80-cycle memory (make test TESTS=^scb_throughput$)",
-             sum / NUM_SOCKETS, lowest, readers * NUM_CLUSTERS);
-    check(sum / NUM_SOCKETS >= 0.45, SRC_TB,
-          $sformatf("throughput: %0.3f remote reads per cycle per instance, target 0.45", sum / NUM_SOCKETS));
-    stop_readers = 1'b1;
-    while (readers_active != 0) begin
-      @(posedge clk);
-    end
-  endtask
+  `include "plane_throughput.svh"
+  `include "plane_race.svh"
 
   // ===========================================================================
   // Reset of the whole plane
@@ -1649,8 +1567,10 @@ module tb_plane_top #(
   // ===========================================================================
 
   task run_test_body();
-    if (test_name == "throughput") begin
+    if (throughput_test()) begin
       run_throughput();
+    end else if (test_name == "engine_cancel_race") begin
+      run_engine_race();
     end else if (test_name == "latency") begin
       run_latency();
     end else if (test_name == "contention") begin
@@ -1713,6 +1633,7 @@ module tb_plane_top #(
     timing_on    = 1'b0;
     stop_readers = 1'b0;
     readers_active = 0;
+    window_on    = 1'b0;
     for (int s = 0; s < NUM_SOCKETS; s++) begin
       apb_idle(s);
       requests_made[s] = 0;
