@@ -221,6 +221,11 @@ package plane_pkg;
     // First MSNP_CLEAN_INV of the socket's current eviction of the line
     longint unsigned evict_since [NUM_SOCKETS];
 
+    // Steps of the socket's last miss: its first broadcast and the first
+    // tokens that reached it after that broadcast
+    longint unsigned ask_at      [NUM_SOCKETS];
+    longint unsigned answer_at   [NUM_SOCKETS];
+
     // Response packets of the line in flight to each socket
     int unsigned     responses_to [NUM_SOCKETS];
 
@@ -234,6 +239,8 @@ package plane_pkg;
         asking[s]     = 0;
         table_changed[s] = 0;
         evict_since[s]   = 0;
+        ask_at[s]        = 0;
+        answer_at[s]     = 0;
         responses_to[s] = 0;
         for (int c = 0; c < NUM_CLUSTERS; c++) begin
           copy[s][c] = MST_I;
@@ -885,6 +892,9 @@ package plane_pkg;
             end
             check_conservation(hdr.addr, line);
           end else if (!outbound && socket == hdr.dst) begin
+            if (line.asking[socket]) begin
+              line.answer_at[socket] = cycle;
+            end
             line.clean_inv[socket] = 0;
             line.asking[socket]    = 0;
             if (hdr.cls == CLS_RSP && line.responses_to[socket] > 0) begin
@@ -932,6 +942,9 @@ package plane_pkg;
               line.home_tried = 1;
             end
             if (port == 0) begin
+              if (!line.asking[socket]) begin
+                line.ask_at[socket] = cycle;
+              end
               line.asking[socket] = 1;
               if (line.recall_active) begin
                 hit("cp_recall_transient_race");

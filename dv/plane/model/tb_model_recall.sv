@@ -1,5 +1,5 @@
 // =============================================================================
-// tb_model_recall.sv : reference model on recalls in any slot
+// tb_model_recall.sv : reference model on recalls and persistent order
 // =============================================================================
 
 module tb_model_recall;
@@ -171,6 +171,12 @@ module tb_model_recall;
     tokens(2, HOME, line, CLS_WB, 1, 1'b0);
     persistent(2, line, 1'b0, 3, 1'b1);
     persistent(4, line, 1'b0, 0, 1'b1);
+
+    // A response that reaches the home after its own request has ended
+    line = make_addr(HOME, 10, 0);
+    share(3, line);
+    give_back(3, HOME, line, CLS_RSP);
+    expect_count("cp_late_response_home", ref_model.cover_count["cp_late_response_home"], 1);
 
     wait_cycles(SETTLE);
     ref_model.drain_check();

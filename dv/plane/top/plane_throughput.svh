@@ -8,8 +8,8 @@
   localparam int unsigned KEEP_FOOTPRINT  = 2;
   localparam int unsigned KEEP_POLL       = 256;
   localparam int unsigned KEEP_REPORT     = 2048;
-  localparam real         KEEP_FULL       = 0.95;
-  localparam real         KEEP_EVICTING   = 0.9;
+  localparam real         KEEP_FULL       = 0.9;
+  localparam real         KEEP_EVICTING   = 0.85;
 
   bit          stop_readers;
   int unsigned readers_active;
@@ -26,6 +26,12 @@
   logic [LINE_ADDR_W-1:0] keep_lines   [NUM_SOCKETS][$];
   bit                     keep_pending [NUM_SOCKETS][logic [LINE_ADDR_W-1:0]];
   longint unsigned        remote_reads [NUM_SOCKETS];
+
+  // Steps of the reads that end in the window, summed per socket: cluster
+  // request to the first broadcast, broadcast to the first tokens back, and
+  // tokens to the cluster's data
+  longint unsigned        step_sum   [NUM_SOCKETS][3];
+  longint unsigned        step_reads [NUM_SOCKETS];
 
   function bit throughput_test();
     return test_name inside {"throughput", "throughput_evict"};
@@ -123,6 +129,7 @@
     while (!stop_readers) begin
       logic [LINE_ADDR_W-1:0] line;
       int unsigned            tries;
+      longint unsigned        asked;
       tries = 0;
       do begin
         line = keep_lines[s][rand32() % keep_lines[s].size()];
@@ -133,15 +140,29 @@
       end while (keep_pending[s].exists(line) || ref_model.held_by(line, s) != 0);
       keep_pending[s][line] = 1;
       reads_open[s]++;
+      asked = cycle;
       clusters[s][c].load(line);
       reads_open[s]--;
       keep_pending[s].delete(line);
+      record_steps(s, line, asked);
       check(clusters[s][c].cache.exists(line), SRC_TB,
             $sformatf("throughput: socket %0d cluster %0d read of %h left no copy", s, c, line));
       remote_reads[s]++;
     end
     readers_active--;
   endtask
+
+  function void record_steps(int unsigned s, logic [LINE_ADDR_W-1:0] line, longint unsigned asked);
+    plane_line state;
+    state = ref_model.line_of(line);
+    if (!window_on || state.ask_at[s] < asked || state.answer_at[s] < state.ask_at[s]) begin
+      return;
+    end
+    step_sum[s][0] += state.ask_at[s] - asked;
+    step_sum[s][1] += state.answer_at[s] - state.ask_at[s];
+    step_sum[s][2] += cycle - state.answer_at[s];
+    step_reads[s]++;
+  endfunction
 
   task automatic start_keeper(int unsigned s, int unsigned c);
     fork
@@ -305,6 +326,14 @@
 
     foreach (value[s]) value[s] = real'(open_sum[s]) / span;
     report_figure("reads open (miss entries)", value, $sformatf("of %0d, counted at the clusters", MISS_ENTRIES));
+    if (test_name == "throughput") begin
+      foreach (value[s]) value[s] = step_reads[s] > 0 ? real'(step_sum[s][0]) / real'(step_reads[s]) : 0.0;
+      report_figure("request to first broadcast", value, "cycles a read");
+      foreach (value[s]) value[s] = step_reads[s] > 0 ? real'(step_sum[s][1]) / real'(step_reads[s]) : 0.0;
+      report_figure("broadcast to first tokens", value, "cycles a read");
+      foreach (value[s]) value[s] = step_reads[s] > 0 ? real'(step_sum[s][2]) / real'(step_reads[s]) : 0.0;
+      report_figure("tokens to the cluster's data", value, "cycles a read");
+    end
     foreach (value[s]) value[s] = real'(last.evict_cycles[s] - first.evict_cycles[s]) / span;
     report_figure("evictions in progress (slots)", value,
                   $sformatf("of %0d, first MSNP_CLEAN_INV to tokens leaving", EVICT_SLOTS));
@@ -375,6 +404,8 @@
       reads_open[s]   = 0;
       open_sum[s]     = 0;
       remote_reads[s] = 0;
+      step_reads[s]   = 0;
+      step_sum[s]     = '{0, 0, 0};
     end
     if (test_name == "throughput") begin
       plan_keep_lines();
