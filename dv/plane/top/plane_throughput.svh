@@ -8,7 +8,7 @@
   localparam int unsigned KEEP_FOOTPRINT  = 2;
   localparam int unsigned KEEP_POLL       = 256;
   localparam int unsigned KEEP_REPORT     = 2048;
-  localparam real         KEEP_FULL       = 0.9;
+  localparam real         KEEP_FULL       = 0.95;
   localparam real         KEEP_EVICTING   = 0.85;
 
   bit          stop_readers;
