@@ -6,9 +6,9 @@
   localparam int unsigned MISS_ENTRIES    = 192;
   localparam int unsigned EVICT_SLOTS     = 32;
   localparam int unsigned KEEP_FOOTPRINT  = 2;
-  localparam int unsigned KEEP_POLL       = 256;
+  localparam int unsigned KEEP_POLL       = 512;
   localparam int unsigned KEEP_REPORT     = 2048;
-  localparam real         KEEP_FULL       = 0.95;
+  localparam real         KEEP_FULL       = 0.9;
   localparam real         KEEP_EVICTING   = 0.85;
 
   bit          stop_readers;
@@ -170,43 +170,43 @@
     join_none
   endtask
 
-  function int unsigned keep_held(int unsigned s);
-    int unsigned held;
-    held = 0;
-    foreach (keep_lines[s][i]) begin
-      if (ref_model.held_by(keep_lines[s][i], s) > 0) begin
-        held++;
-      end
-    end
-    return held;
-  endfunction
-
-  // The window opens once every token cache holds its lines at the way limit
+  // The window opens once fills evict, which is when nearly as many lines
+  // leave the token caches as reads complete over the last polls. A count
+  // of lines held would not do, because a fill at the way limit evicts its
+  // victim long before its own tokens arrive.
   task keep_warmup();
     longint unsigned start;
-    int unsigned     lowest;
-    start = cycle;
+    longint unsigned reads;
+    longint unsigned evictions;
+    longint unsigned last_reads;
+    longint unsigned last_evictions;
+    start          = cycle;
+    last_reads     = 0;
+    last_evictions = 0;
     forever begin
       repeat (KEEP_POLL) @(posedge clk);
-      lowest = lines_at_limit();
+      reads     = 0;
+      evictions = 0;
       for (int s = 0; s < NUM_SOCKETS; s++) begin
-        int unsigned held;
-        held   = keep_held(s);
-        lowest = held < lowest ? held : lowest;
+        reads     += remote_reads[s];
+        evictions += ref_model.tc_evictions[s];
       end
       if ((cycle - start) % KEEP_REPORT < KEEP_POLL) begin
-        $display("throughput: cycle %0d, fewest lines held by a socket %0d of %0d", cycle, lowest, lines_at_limit());
+        $display("throughput: cycle %0d, %0d reads and %0d evictions in the last %0d cycles", cycle,
+                 reads - last_reads, evictions - last_evictions, KEEP_POLL);
       end
-      if (real'(lowest) >= KEEP_FULL * real'(lines_at_limit())) begin
-        $display("throughput: token caches at the way limit after %0d cycles (fewest lines held %0d of %0d)",
-                 cycle - start, lowest, lines_at_limit());
+      if (reads > last_reads && real'(evictions - last_evictions) >= KEEP_FULL * real'(reads - last_reads)) begin
+        $display("throughput: fills evict after %0d cycles (%0d evictions for %0d reads in the last %0d cycles)",
+                 cycle - start, evictions - last_evictions, reads - last_reads, KEEP_POLL);
         return;
       end
       if (cycle - start > warmup_max) begin
-        fail(SRC_TB, $sformatf("throughput: a socket holds %0d lines after %0d cycles, %0d at the way limit",
-                               lowest, cycle - start, lines_at_limit()));
+        fail(SRC_TB, $sformatf("throughput: fills do not evict after %0d cycles (%0d evictions for %0d reads in the last %0d cycles)",
+                               cycle - start, evictions - last_evictions, reads - last_reads, KEEP_POLL));
         return;
       end
+      last_reads     = reads;
+      last_evictions = evictions;
     end
   endtask
 
