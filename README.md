@@ -165,7 +165,7 @@ CI runs `.ci/run`, which calls `make lint` beside `make test`, then `make covera
 
 Each line is an open item with its reason. Tests listed in `dv/known_issues.list` fail as expected and do not fail CI.
 
-- `scb_throughput` runs the condition of the throughput budget: clusters keep the lines they read, and each socket reads lines of a footprint of twice its token cache at the way limit, so that every fill evicts. It measures 0.096 completed remote reads per cycle per instance against 0.45 (lowest instance 0.093, four-state simulator, seed 1), with 189 of the 192 reads open at the clusters. It reached about 0.3 while the token caches filled, and fell once they reached the way limit after about 9,500 cycles. That run opened its window when every socket held 95% of its token cache lines at the way limit, and counted 1,395 evictions for 1,555 reads in it. The window now opens as soon as evictions keep up with reads, and the figure has not been measured again since. The run takes about 12,000 cycles.
+- `scb_throughput` runs the condition of the throughput budget: clusters keep the lines they read, and each socket reads lines of a footprint of twice its token cache at the way limit, so that every fill evicts. It measures 0.096 completed remote reads per cycle per instance against 0.45 (lowest instance 0.093, four-state simulator, seed 1), with 189 of the 192 reads open at the clusters. It reached about 0.3 while the token caches filled, and fell once they reached the way limit after about 9,500 cycles. That run opened its window when every socket held 95% of its token cache lines at the way limit, and counted 1,395 evictions for 1,555 reads in it. The window now opens as soon as evictions keep up with reads, and the full-size footprint has not been measured again since. With the footprint cut to four sets of every bank (`+keep_sets=4`, seed 1) the test measures 0.086 (lowest 0.084), and a read waits on average 1,260 cycles from its cluster request to its first broadcast, 267 cycles from there to its first tokens and 24 cycles from those to its data. Evictions leave at the same 0.086 a cycle as reads complete, with about two in progress at the pins, so the reads wait for the token cache's evictions before they broadcast. The full-size run takes about 12,000 cycles.
 - `scb_throughput_evict` keeps the earlier workload, in which each cluster loads and evicts its own lines. It measures 0.407 completed remote reads per cycle per instance against 0.45 (lowest instance 0.393, four-state simulator, seed 1), up from 0.261. The performance tests use the link model's link-layer mode, because 15 CXS credits cannot cover a credit loop of two 40-cycle hops. The tag arrays now have per-bank port queues and banked intake ports, the engine takes each lane's requests through a queue per bank, and a remote read costs the home filter three operations at the home (intake acquire, engine release, token return). The router's second request sink of each lane is not yet connected in `tsy_scb`, so each lane still delivers one request a cycle, and the token cache fill over the way limit and the tracker's 192 miss entries and background evictions are not yet in this tree. This figure has not been measured in Verilator.
 - The tag arrays' banked intake ports, the token cache's fill over the way limit (`TOP_FILL`, answered `TRS_ALLOC_VICTIM` with the set's victim) and the home filter's token return in one operation (`TOP_RETURN`) are built and covered by the unit tests, but `tsy_scb` ties the intake ports off and no unit issues the two operations yet, so the plane tests and `scb_throughput` do not exercise them.
 - The stored-word error tests (`errors_store_single`, `errors_hdr_double`, `errors_line_double`) flip a bit in the receive buffer's RAM by hierarchical reference, which cannot enter the link agent when Verilator builds it as a hierarchical block, so they fail in Verilator and pass in the four-state simulator.
