@@ -6,10 +6,10 @@
   localparam int unsigned MISS_ENTRIES    = 192;
   localparam int unsigned EVICT_SLOTS     = 32;
   localparam int unsigned KEEP_FOOTPRINT  = 2;
-  localparam int unsigned KEEP_POLL       = 256;
+  localparam int unsigned KEEP_POLL       = 512;
   localparam int unsigned KEEP_REPORT     = 2048;
-  localparam real         KEEP_FULL       = 0.95;
-  localparam real         KEEP_EVICTING   = 0.9;
+  localparam real         KEEP_FULL       = 0.9;
+  localparam real         KEEP_EVICTING   = 0.85;
 
   bit          stop_readers;
   int unsigned readers_active;
@@ -26,6 +26,12 @@
   logic [LINE_ADDR_W-1:0] keep_lines   [NUM_SOCKETS][$];
   bit                     keep_pending [NUM_SOCKETS][logic [LINE_ADDR_W-1:0]];
   longint unsigned        remote_reads [NUM_SOCKETS];
+
+  // Steps of the reads that end in the window, summed per socket: cluster
+  // request to the first broadcast, broadcast to the first tokens back, and
+  // tokens to the cluster's data
+  longint unsigned        step_sum   [NUM_SOCKETS][3];
+  longint unsigned        step_reads [NUM_SOCKETS];
 
   function bit throughput_test();
     return test_name inside {"throughput", "throughput_evict"};
@@ -123,6 +129,7 @@
     while (!stop_readers) begin
       logic [LINE_ADDR_W-1:0] line;
       int unsigned            tries;
+      longint unsigned        asked;
       tries = 0;
       do begin
         line = keep_lines[s][rand32() % keep_lines[s].size()];
@@ -133,9 +140,11 @@
       end while (keep_pending[s].exists(line) || ref_model.held_by(line, s) != 0);
       keep_pending[s][line] = 1;
       reads_open[s]++;
+      asked = cycle;
       clusters[s][c].load(line);
       reads_open[s]--;
       keep_pending[s].delete(line);
+      record_steps(s, line, asked);
       check(clusters[s][c].cache.exists(line), SRC_TB,
             $sformatf("throughput: socket %0d cluster %0d read of %h left no copy", s, c, line));
       remote_reads[s]++;
@@ -143,49 +152,61 @@
     readers_active--;
   endtask
 
+  function void record_steps(int unsigned s, logic [LINE_ADDR_W-1:0] line, longint unsigned asked);
+    plane_line state;
+    state = ref_model.line_of(line);
+    if (!window_on || state.ask_at[s] < asked || state.answer_at[s] < state.ask_at[s]) begin
+      return;
+    end
+    step_sum[s][0] += state.ask_at[s] - asked;
+    step_sum[s][1] += state.answer_at[s] - state.ask_at[s];
+    step_sum[s][2] += cycle - state.answer_at[s];
+    step_reads[s]++;
+  endfunction
+
   task automatic start_keeper(int unsigned s, int unsigned c);
     fork
       keeper(s, c);
     join_none
   endtask
 
-  function int unsigned keep_held(int unsigned s);
-    int unsigned held;
-    held = 0;
-    foreach (keep_lines[s][i]) begin
-      if (ref_model.held_by(keep_lines[s][i], s) > 0) begin
-        held++;
-      end
-    end
-    return held;
-  endfunction
-
-  // The window opens once every token cache holds its lines at the way limit
+  // The window opens once fills evict, which is when nearly as many lines
+  // leave the token caches as reads complete over the last polls. A count
+  // of lines held would not do, because a fill at the way limit evicts its
+  // victim long before its own tokens arrive.
   task keep_warmup();
     longint unsigned start;
-    int unsigned     lowest;
-    start = cycle;
+    longint unsigned reads;
+    longint unsigned evictions;
+    longint unsigned last_reads;
+    longint unsigned last_evictions;
+    start          = cycle;
+    last_reads     = 0;
+    last_evictions = 0;
     forever begin
       repeat (KEEP_POLL) @(posedge clk);
-      lowest = lines_at_limit();
+      reads     = 0;
+      evictions = 0;
       for (int s = 0; s < NUM_SOCKETS; s++) begin
-        int unsigned held;
-        held   = keep_held(s);
-        lowest = held < lowest ? held : lowest;
+        reads     += remote_reads[s];
+        evictions += ref_model.tc_evictions[s];
       end
       if ((cycle - start) % KEEP_REPORT < KEEP_POLL) begin
-        $display("throughput: cycle %0d, fewest lines held by a socket %0d of %0d", cycle, lowest, lines_at_limit());
+        $display("throughput: cycle %0d, %0d reads and %0d evictions in the last %0d cycles", cycle,
+                 reads - last_reads, evictions - last_evictions, KEEP_POLL);
       end
-      if (real'(lowest) >= KEEP_FULL * real'(lines_at_limit())) begin
-        $display("throughput: token caches at the way limit after %0d cycles (fewest lines held %0d of %0d)",
-                 cycle - start, lowest, lines_at_limit());
+      if (reads > last_reads && real'(evictions - last_evictions) >= KEEP_FULL * real'(reads - last_reads)) begin
+        $display("throughput: fills evict after %0d cycles (%0d evictions for %0d reads in the last %0d cycles)",
+                 cycle - start, evictions - last_evictions, reads - last_reads, KEEP_POLL);
         return;
       end
       if (cycle - start > warmup_max) begin
-        fail(SRC_TB, $sformatf("throughput: a socket holds %0d lines after %0d cycles, %0d at the way limit",
-                               lowest, cycle - start, lines_at_limit()));
+        fail(SRC_TB, $sformatf("throughput: fills do not evict after %0d cycles (%0d evictions for %0d reads in the last %0d cycles)",
+                               cycle - start, evictions - last_evictions, reads - last_reads, KEEP_POLL));
         return;
       end
+      last_reads     = reads;
+      last_evictions = evictions;
     end
   endtask
 
@@ -305,6 +326,14 @@
 
     foreach (value[s]) value[s] = real'(open_sum[s]) / span;
     report_figure("reads open (miss entries)", value, $sformatf("of %0d, counted at the clusters", MISS_ENTRIES));
+    if (test_name == "throughput") begin
+      foreach (value[s]) value[s] = step_reads[s] > 0 ? real'(step_sum[s][0]) / real'(step_reads[s]) : 0.0;
+      report_figure("request to first broadcast", value, "cycles a read");
+      foreach (value[s]) value[s] = step_reads[s] > 0 ? real'(step_sum[s][1]) / real'(step_reads[s]) : 0.0;
+      report_figure("broadcast to first tokens", value, "cycles a read");
+      foreach (value[s]) value[s] = step_reads[s] > 0 ? real'(step_sum[s][2]) / real'(step_reads[s]) : 0.0;
+      report_figure("tokens to the cluster's data", value, "cycles a read");
+    end
     foreach (value[s]) value[s] = real'(last.evict_cycles[s] - first.evict_cycles[s]) / span;
     report_figure("evictions in progress (slots)", value,
                   $sformatf("of %0d, first MSNP_CLEAN_INV to tokens leaving", EVICT_SLOTS));
@@ -375,6 +404,8 @@
       reads_open[s]   = 0;
       open_sum[s]     = 0;
       remote_reads[s] = 0;
+      step_reads[s]   = 0;
+      step_sum[s]     = '{0, 0, 0};
     end
     if (test_name == "throughput") begin
       plan_keep_lines();
