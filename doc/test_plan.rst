@@ -2730,11 +2730,12 @@ File                           Task              Mode   Depth  Result       Time
 ``tag_bank.sby``               ``cover``         cover  16     All reached  5
 ``tag_bank.sby``               ``return_bmc``    bmc    16     Pass         150
 ``tag_bank.sby``               ``return_cover``  cover  16     All reached  7
-``tag_bank_double_upset.sby``  ``bmc``           bmc    16     Fail
+``tag_bank_double_upset.sby``  ``bmc``           bmc    16     Pass         53
+``tag_bank_double_upset.sby``  ``return_bmc``    bmc    16     Pass         55
 =============================  ================  =====  =====  ===========  ========
 
-The six tasks that pass took 288 processor seconds together, against 150
-planned for them. The home filter form doubled the tag bank's share, and
+The eight tasks took 396 processor seconds together, against 150 planned
+for them. The home filter form doubled the tag bank's share, and
 its ``return_bmc`` task took 973 s of wall-clock time on the loaded
 machine, past the 600 s limit of ``make formal``. An earlier run of the
 token cache tasks measured 76 and 64 seconds, so the times vary by several
@@ -2746,14 +2747,29 @@ upsets, and does not read ``tsy_tag_array``. The packer harness names the builde
 ``line_error`` nets for its cut, and otherwise uses the ports of
 ``tsy_flit_packer``.
 
-``tag_bank_double_upset.sby`` runs the same tag bank harness with read upsets
-of up to two bits, which the bank must answer by fencing the set, and the
-model of a set stops at its first poison answer. It fails ``p_line_order``
-in cycle 15 (10 processor seconds) and is a known issue. In the trace, line 3
-of set 0 is allocated in way 1 in cycle 11. An acquire of that line then
-reads way 0 with a two-bit upset, whose raw compare also hits, so stage 3
-selects way 0. In cycle 13 a write of line 2 to way 0 is in stage 5, and its
-bypass clears both the hit and the uncorrected flag of way 0 in stage 4. The
-set is not fenced, the hit in way 1 is lost, and the acquire is answered
-``TRS_SET_BUSY`` in cycle 14 where ``TRS_BUSY`` is due. With a free way in
-the set, the same sequence would allocate the line a second time.
+``tag_bank_double_upset.sby`` runs the same tag bank harness in both forms
+with read upsets of up to two bits, which the bank must answer by fencing
+the set. It found two faults of the bank, and the checker's model of a set
+stops at its first poison answer. In both, a way is read with an
+uncorrectable error while an older operation's stage-5 write of the same way
+is bypassed to the reader in stage 4. The bypass rightly clears the way's
+error, so the set is not fenced, but stage 3 had already used the unreadable
+word. In the first fault the upset turned the way's tag into the reader's
+line, so stage 3 selected that way as the hit, and the bypass then dropped
+the hit and lost the real one in another way: an acquire was answered
+``TRS_SET_BUSY`` where ``TRS_BUSY`` was due (``p_line_order``, cycle 15),
+and with a free way in the set the line was allocated a second time. In the
+second the upset made the way's state read as fenced, and the reader was
+answered ``TRS_POISON`` with no error reported and no fence written
+(``p_poison_reported``, cycle 10). Stage 3 now takes neither a hit nor a
+fenced state from a way with an uncorrectable error, and both tasks pass.
+The first fault needs depth 16, since depth 15 passed with only the second
+one mended. The yices engine took 531 processor seconds for the ``bmc`` task
+and did not finish the ``return_bmc`` task within 30 minutes of wall-clock
+time, so this file uses bitwuzla, which took 53 seconds for ``bmc``.
+
+The unit tests ``tcache_double_upset`` and ``hfilter_double_upset`` repeat
+both cases in the full bank. The testbench flips two stored bits of a way
+through the RAM model between the reads of two operations on the set, so
+that the older one rewrites the way while the younger one is in stage 4.
+Both tests failed on the bank before the change.

@@ -3,6 +3,8 @@
 # =============================================================================
 # Each read may flip up to two bits of a way, so that a way's raw compare can
 # match another line while a stage-5 write of that way is bypassed to it.
+# Bounded at 16 cycles, since the lost hit is first answered in cycle 15.
+# Bitwuzla took 53 processor seconds where yices took 531.
 
 [tasks]
 bmc tc
@@ -14,7 +16,7 @@ depth 16
 multiclock off
 
 [engines]
-smtbmc yices
+smtbmc bitwuzla
 
 [script]
 tc: read_slang -D FV_DOUBLE_UPSET -D SYNTHESIS -D FORMAL -I . tsy_pkg.sv tsy_secded_pkg.sv tsy_fifo.sv tsy_rr_arb.sv tsy_secded_enc.sv tsy_secded_dec.sv fv_ram_1rw.sv tsy_tag_pkg.sv tsy_tag_issue.sv tsy_tag_bank.sv tb_tag_bank_check.sv fv_tag_bank.sv --top fv_tag_bank
