@@ -86,8 +86,8 @@ The results are listed below with the commit of the tree each was measured on.
 | Router | `tsy_router` | 5 | 4,781 | 33,804 | 869a10f |
 | Link agent | `tsy_link_agent` | 9 | 90,493 | 540,793 | 869a10f |
 | Mesh interface | `tsy_mesh_if` | 59 | 12,684 | 72,109 | 869a10f |
-| Token cache | `tsy_tcache` | 37 | 290,748 | 798,626 | 7c5898e |
-| Home filter | `tsy_hfilter` | 1 | 123,985 | 256,291 | e0c5f6b |
+| Token cache | `tsy_tcache` | 28 | 290,922 | 801,141 | 193d60b |
+| Home filter | `tsy_hfilter` | 2 | 124,012 | 255,989 | 193d60b |
 | Persistent table | `tsy_ptable` | 7 | 4,030 | 30,611 | 869a10f |
 | Request tracker | `tsy_req_tracker` | 29 | 73,062 | 423,024 | bf19fb4 |
 | Request engine | `tsy_req_engine` | 15 | 21,278 | 145,717 | 6e8d99c |
@@ -95,7 +95,7 @@ The results are listed below with the commit of the tree each was measured on.
 | Control | `tsy_ctrl` | 28 | 814 | 4,487 | 869a10f |
 | Whole instance | `tsy_scb` | -96 | 485,537 | 1,647,334 | 135207c |
 
-Every unit meets 450 MHz alone. The tracker's row was measured on a tree whose home path also let recalls take ordinary slots. The request tracker picks its 192 miss entries in twelve groups of 16 with a round-robin over the groups. Its worst estimated path runs from the home path's token queue to the done pulse, and no pick is among its 16 worst estimated paths. The timer's worst path, with wide nets unbuffered, is the grant pick's payload read from the registered index, at -262 ps. No tracker path missed in the whole instance at 135207c, and the whole instance has not been synthesized with the 192 miss entries. No source of the request engine changed between 6e8d99c and 135207c. The home path's recalls, the tracker's response injection, the quiesce credit hold and the fenced-set change of token arrival came after these runs and have not been synthesized. The whole top took 2,195 s of wall-clock time with two threads on a loaded machine and at most 3.4 GB.
+Every unit meets 450 MHz alone. The home filter meets it by 2 ps, on its worst estimated path from a bank's response queue count to the merged response port. The timer's worst path of both tag arrays, with wide nets unbuffered, runs through the stage-4 bypass into the stage-5 set register, at -209 ps in the home filter and -384 ps in the token cache. The tracker's row was measured on a tree whose home path also let recalls take ordinary slots. The request tracker picks its 192 miss entries in twelve groups of 16 with a round-robin over the groups. Its worst estimated path runs from the home path's token queue to the done pulse, and no pick is among its 16 worst estimated paths. The timer's worst path, with wide nets unbuffered, is the grant pick's payload read from the registered index, at -262 ps. No tracker path missed in the whole instance at 135207c, and the whole instance has not been synthesized with the 192 miss entries. No source of the request engine changed between 6e8d99c and 135207c. The home path's recalls, the tracker's response injection, the quiesce credit hold and the fenced-set change of token arrival came after these runs and have not been synthesized. The whole top took 2,195 s of wall-clock time with two threads on a loaded machine and at most 3.4 GB.
 
 The whole instance misses on the paths listed below. The first two came with the packer's logic for absent ports. The link agent has since given the packers their link enable and idle threshold from flops (commit c221d31), which has not been synthesized. Only the last path is listed in `syn/known_misses.txt`.
 
