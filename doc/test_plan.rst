@@ -1278,9 +1278,10 @@ and a model of the recall entry.
    * - ``tracker_evict_copies``
      - 1, 2
      - Way limit 1. A victim with two copies and a dirty owner gets one
-       ``MSNP_CLEAN_INV`` to both, nothing is broadcast meanwhile, five
-       tokens go home with the owner token, dirty flag and snooped line, the
-       way is freed and the fill served.
+       ``MSNP_CLEAN_INV`` to both, the fill is broadcast meanwhile and the
+       victim stays in its way bound to the eviction, five tokens go home
+       with the owner token, dirty flag and snooped line, the way is freed
+       and the fill served.
    * - ``tracker_evict_persist_write``, ``tracker_evict_persist_read``
      - 1, 2
      - Under socket 5's persistent write all eight tokens, the owner token
@@ -1289,8 +1290,8 @@ and a model of the recall entry.
        five tokens home without data.
    * - ``tracker_evict_other_sets``
      - 1, 2
-     - A read of another set is broadcast and served while the fill waits
-       for its unanswered victim snoop.
+     - The fill and a read of another set are both broadcast and served
+       while the victim's snoop is unanswered.
    * - ``tracker_evict_limit_1``, ``_8``, ``_16``
      - 1, 2
      - The set filled to the way limit, exactly one line evicted, the fill
@@ -1298,7 +1299,9 @@ and a model of the recall entry.
    * - ``tracker_evict_changed``
      - 1, 2
      - The victim is bound by another agent before the slot acquires it. No
-       snoop and no tokens for 200 cycles, then the eviction once unbound.
+       snoop and no tokens for 200 cycles while the fill is broadcast, then
+       the fill's own line is evicted after its release and the victim
+       stays.
    * - ``tracker_evict_owner_kept``
      - 1, 2
      - The responsible copy answers without data because its write-back is
@@ -1315,6 +1318,28 @@ and a model of the recall entry.
      - Eight reads of one set at way limit 2, every broadcast, snoop and
        grant answered after a random delay. All eight are granted, two lines
        keep their tokens and six are evicted, each sending its token home.
+   * - ``tracker_evict_queue_full``
+     - 1, 2
+     - Way limit 1 in 33 sets. 32 fills each post a victim whose snoop is
+       held, so every eviction slot is taken. A 33rd fill is still broadcast
+       and granted, its victim is not snooped, and after its release its
+       own line is evicted. In the end every set holds one line.
+   * - ``tracker_evict_victim_read``
+     - 1, 2
+     - While the victim's snoop waits, a lookup finds it bound to the
+       eviction, and a cluster read of the victim is not broadcast until
+       the victim's tokens have gone home. The read's refill then evicts
+       the first fill's line.
+   * - ``tracker_evict_victim_persist``
+     - 1, 2
+     - Socket 6's persistent write activates for the victim while its snoop
+       waits. All three tokens, the owner token and the dirty line go to
+       socket 6, nothing goes home.
+   * - ``tracker_evict_all_ways``
+     - 1, 2
+     - All 16 ways hold lines at way limit 4. The fill is not broadcast
+       until its victim's token has gone home, and its refill names the
+       next victim.
    * - ``trk_home_recall``
      - 1-3
      - 20 lines of one set whose remote sockets answer no broadcast: recalls

@@ -89,13 +89,13 @@ The results are listed below with the commit of the tree each was measured on.
 | Token cache | `tsy_tcache` | 37 | 290,748 | 798,626 | 7c5898e |
 | Home filter | `tsy_hfilter` | 1 | 123,985 | 256,291 | e0c5f6b |
 | Persistent table | `tsy_ptable` | 7 | 4,030 | 30,611 | 869a10f |
-| Request tracker | `tsy_req_tracker` | 29 | 73,062 | 423,024 | bf19fb4 |
+| Request tracker | `tsy_req_tracker` | 5 | 80,414 | 460,152 | c0898d8 |
 | Request engine | `tsy_req_engine` | 15 | 21,278 | 145,717 | 6e8d99c |
 | Token arrival | `tsy_token_arrival` | 31 | 11,198 | 55,992 | 869a10f |
 | Control | `tsy_ctrl` | 28 | 814 | 4,487 | 869a10f |
 | Whole instance | `tsy_scb` | -96 | 485,537 | 1,647,334 | 135207c |
 
-Every unit meets 450 MHz alone. The tracker's row was measured on a tree whose home path also let recalls take ordinary slots. The request tracker picks its 192 miss entries in twelve groups of 16 with a round-robin over the groups. Its worst estimated path runs from the home path's token queue to the done pulse, and no pick is among its 16 worst estimated paths. The timer's worst path, with wide nets unbuffered, is the grant pick's payload read from the registered index, at -262 ps. No tracker path missed in the whole instance at 135207c, and the whole instance has not been synthesized with the 192 miss entries. No source of the request engine changed between 6e8d99c and 135207c. The home path's recalls, the tracker's response injection, the quiesce credit hold and the fenced-set change of token arrival came after these runs and have not been synthesized. The whole top took 2,195 s of wall-clock time with two threads on a loaded machine and at most 3.4 GB.
+Every unit meets 450 MHz alone. The tracker's row was measured with its 32 background eviction slots and the grant pick from registered group candidates, in 369 s of wall-clock time with two threads (`tools/run_synth tsy_req_tracker`, as `make synth` runs it). The request tracker picks its 192 miss entries in twelve groups of 16 with a round-robin over the groups. Its worst estimated path runs from the home path's token queue to the done pulse. The timer, with wide nets unbuffered, reports -1,078 ps from the miss path's registered free-entry candidate back to itself and -458 ps from that candidate to an entry's leave mask, and none of its 200 worst paths, down to -247 ps, passes through the grant pick. Before the grant pick was changed, the same run gave an estimated slack of 11 ps, and the timer's worst path was the eviction slots' token output pick at -358 ps. No tracker path missed in the whole instance at 135207c, and the whole instance has not been synthesized with the 192 miss entries. No source of the request engine changed between 6e8d99c and 135207c. The home path's recalls, the tracker's response injection, the quiesce credit hold and the fenced-set change of token arrival came after these runs and have not been synthesized. The whole top took 2,195 s of wall-clock time with two threads on a loaded machine and at most 3.4 GB.
 
 The whole instance misses on the paths listed below. The first two came with the packer's logic for absent ports. The link agent has since given the packers their link enable and idle threshold from flops (commit c221d31), which has not been synthesized. Only the last path is listed in `syn/known_misses.txt`.
 
