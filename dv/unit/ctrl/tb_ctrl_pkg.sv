@@ -246,7 +246,7 @@ package tb_ctrl_pkg;
   int unsigned regs_stride    [string];
   int unsigned header_missing = 0;
 
-  function automatic void regs_load();
+  function automatic void regs_load(); /*verilator no_inline_task*/
     string       name;
     int unsigned base;
     int unsigned stride;
@@ -257,7 +257,7 @@ package tb_ctrl_pkg;
     end
   endfunction
 
-  function automatic int unsigned hdr(string name, int index = 0);
+  function automatic int unsigned hdr(string name, int index = 0); /*verilator no_inline_task*/
     if (regs_base.size() == 0) begin
       regs_load();
     end

@@ -805,7 +805,7 @@ module tb_ctrl_regs;
              ) < 7) ? 4'hF : $urandom_range(0, 15));
   endfunction
 
-  task automatic drive_apb();
+  task automatic drive_apb(); /*verilator no_inline_task*/
     case (rq_state)
       RQ_SETUP, RQ_ACCESS: begin
         psel    = 1'b1;
@@ -903,7 +903,7 @@ module tb_ctrl_regs;
     inject_valid = 1'b1;
   endfunction
 
-  task automatic drive_events();
+  task automatic drive_events(); /*verilator no_inline_task*/
     for (int d = 0; d < PORTS; d++) begin
       link_err[d] = '0;
       if ($urandom_range(0, 999) < error_rate) begin
@@ -952,7 +952,7 @@ module tb_ctrl_regs;
   // Checks
   // ===========================================================================
 
-  task automatic check_outputs();
+  task automatic check_outputs(); /*verilator no_inline_task*/
     int unsigned expected;
     bit listed;
     for (int d = 0; d < PORTS; d++) begin
@@ -1000,7 +1000,7 @@ module tb_ctrl_regs;
     end
   endtask
 
-  task automatic check_in_reset();
+  task automatic check_in_reset(); /*verilator no_inline_task*/
     expect_eq("pready_o in reset", pready, 0);
     expect_eq("irq_o in reset", irq, 0);
     expect_eq("link_en_o in reset", link_en, 0);
@@ -1012,14 +1012,14 @@ module tb_ctrl_regs;
   // ===========================================================================
 
   // Read one register at once and compare it with a fixed value
-  task automatic expect_read(string what, int unsigned addr, int unsigned expected);
+  task automatic expect_read(string what, int unsigned addr, int unsigned expected); /*verilator no_inline_task*/
     queue_op(0, addr);
     while (ops.size() != 0 || rq_state != RQ_IDLE) run_cycle();
     expect_eq(what, last_read, expected);
   endtask
 
   // One mesh error into a cleared record 0, then every field it must show
-  task automatic check_mesh_error(int unsigned code);
+  task automatic check_mesh_error(int unsigned code); /*verilator no_inline_task*/
     tsy_coh_err_t    err;
     longint unsigned addr;
     int unsigned     status;
@@ -1056,7 +1056,7 @@ module tb_ctrl_regs;
   endtask
 
   // Several events of one source in a cycle, counted by their extras
-  task automatic check_extra_count();
+  task automatic check_extra_count(); /*verilator no_inline_task*/
     tsy_coh_err_t tcache;
     tsy_coh_err_t hfilter;
     int unsigned  status;
@@ -1137,7 +1137,7 @@ module tb_ctrl_regs;
   // Sequence
   // ===========================================================================
 
-  task automatic run_cycle();
+  task automatic run_cycle(); /*verilator no_inline_task*/
     bit access;
     drive_apb();
     drive_events();
@@ -1152,7 +1152,7 @@ module tb_ctrl_regs;
   endtask
 
   // Reset in mid-traffic, then a transfer whose setup phase is the first cycle after it
-  task automatic reset_pulse(int unsigned length);
+  task automatic reset_pulse(int unsigned length); /*verilator no_inline_task*/
     rst_n = 1'b0;
     psel = 1'b0;
     penable = 1'b0;

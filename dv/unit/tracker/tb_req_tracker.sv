@@ -490,7 +490,7 @@ module tb_req_tracker;
     if (!$value$plusargs("way_limit=%d", way_limit)) way_limit = TC_WAY_LIMIT_W'(TC_WAY_LIMIT_RST);
   end
 
-  task automatic send_req(int cluster, int txn, tsy_mreq_op_e opcode, line_t addr);
+  task automatic send_req(int cluster, int txn, tsy_mreq_op_e opcode, line_t addr); /*verilator no_inline_task*/
     @(negedge clk);
     req_valid   = 1'b1;
     req.cluster = CLUSTER_W'(cluster);
@@ -507,7 +507,7 @@ module tb_req_tracker;
     req_valid = 1'b0;
   endtask
 
-  task automatic send_ack(int cluster, int txn);
+  task automatic send_ack(int cluster, int txn); /*verilator no_inline_task*/
     @(negedge clk);
     ack_valid   = 1'b1;
     ack.cluster = CLUSTER_W'(cluster);
@@ -522,7 +522,7 @@ module tb_req_tracker;
     ack_valid = 1'b0;
   endtask
 
-  task automatic send_write_data(int cluster, int txn, bit dirty, logic [LINE_W-1:0] line);
+  task automatic send_write_data(int cluster, int txn, bit dirty, logic [LINE_W-1:0] line); /*verilator no_inline_task*/
     @(negedge clk);
     write_data_valid   = 1'b1;
     write_data.cluster = CLUSTER_W'(cluster);
@@ -541,7 +541,7 @@ module tb_req_tracker;
   endtask
 
   task automatic send_tokens(int entry, line_t addr, int count, bit owner, bit dirty, bit has_data,
-                             logic [LINE_W-1:0] line);
+                             logic [LINE_W-1:0] line); /*verilator no_inline_task*/
     @(negedge clk);
     tokens_valid = 1'b1;
     tokens.entry = TRK_IDX_W'(entry);
@@ -569,7 +569,7 @@ module tb_req_tracker;
   endtask
 
   task automatic send_snoop_done(tsy_mesh_snp_req_t request, bit has_data, bit dirty,
-                                 logic [LINE_W-1:0] line);
+                                 logic [LINE_W-1:0] line); /*verilator no_inline_task*/
     @(negedge clk);
     snoop_done_valid    = 1'b1;
     snoop_done          = '0;
@@ -588,7 +588,7 @@ module tb_req_tracker;
     snoop_done_valid = 1'b0;
   endtask
 
-  task automatic send_yield(int entry, line_t addr);
+  task automatic send_yield(int entry, line_t addr); /*verilator no_inline_task*/
     @(negedge clk);
     yield_valid     = 1'b1;
     yield_req.entry = TRK_IDX_W'(entry);
@@ -605,7 +605,7 @@ module tb_req_tracker;
 
   // One operation on the testbench's own token cache port
   task automatic tc_op(tsy_tag_op_e op, line_t addr, tsy_tc_fields_t fields,
-                       output tsy_tc_rsp_t result);
+                       output tsy_tc_rsp_t result); /*verilator no_inline_task*/
     int waited;
     @(negedge clk);
     tc_req_valid[TB_PORT]       = 1'b1;
@@ -633,7 +633,7 @@ module tb_req_tracker;
   endtask
 
   // Place a line in the token cache with the given fields
-  task automatic tc_preset(line_t addr, tsy_tc_fields_t fields);
+  task automatic tc_preset(line_t addr, tsy_tc_fields_t fields); /*verilator no_inline_task*/
     tsy_tc_rsp_t result;
     tc_op(TOP_ACQUIRE, addr, '0, result);
     check(result.status inside {TRS_ALLOCATED, TRS_ACQUIRED}, "preset acquire");
@@ -641,7 +641,7 @@ module tb_req_tracker;
     check(result.status == TRS_OK, "preset release");
   endtask
 
-  task automatic tc_lookup(line_t addr, output tsy_tc_rsp_t result);
+  task automatic tc_lookup(line_t addr, output tsy_tc_rsp_t result); /*verilator no_inline_task*/
     tc_op(TOP_LOOKUP, addr, '0, result);
   endtask
 
@@ -649,7 +649,7 @@ module tb_req_tracker;
   // Waits on the monitors
   // ===========================================================================
 
-  task automatic wait_bcast(output tsy_pkt_t pkt);
+  task automatic wait_bcast(output tsy_pkt_t pkt); /*verilator no_inline_task*/
     int waited = 0;
     while (bcast_q.size() == 0 && waited < WAIT_LIMIT) begin
       @(posedge clk);
@@ -663,7 +663,7 @@ module tb_req_tracker;
     end
   endtask
 
-  task automatic wait_data(output tsy_mesh_cdat_t item);
+  task automatic wait_data(output tsy_mesh_cdat_t item); /*verilator no_inline_task*/
     int waited = 0;
     while (data_q.size() == 0 && waited < WAIT_LIMIT) begin
       @(posedge clk);
@@ -673,7 +673,7 @@ module tb_req_tracker;
     item = (data_q.size() != 0) ? data_q.pop_front() : '0;
   endtask
 
-  task automatic wait_rsp(output tsy_mesh_crsp_t item);
+  task automatic wait_rsp(output tsy_mesh_crsp_t item); /*verilator no_inline_task*/
     int waited = 0;
     while (rsp_q.size() == 0 && waited < WAIT_LIMIT) begin
       @(posedge clk);
@@ -683,7 +683,7 @@ module tb_req_tracker;
     item = (rsp_q.size() != 0) ? rsp_q.pop_front() : '0;
   endtask
 
-  task automatic wait_snoop(output tsy_mesh_snp_req_t item);
+  task automatic wait_snoop(output tsy_mesh_snp_req_t item); /*verilator no_inline_task*/
     int waited = 0;
     while (snoop_q.size() == 0 && waited < WAIT_LIMIT) begin
       @(posedge clk);
@@ -693,7 +693,7 @@ module tb_req_tracker;
     item = (snoop_q.size() != 0) ? snoop_q.pop_front() : '0;
   endtask
 
-  task automatic wait_home(output tsy_pkt_t pkt);
+  task automatic wait_home(output tsy_pkt_t pkt); /*verilator no_inline_task*/
     int waited = 0;
     while (home_q.size() == 0 && waited < WAIT_LIMIT) begin
       @(posedge clk);
@@ -703,7 +703,7 @@ module tb_req_tracker;
     pkt = (home_q.size() != 0) ? home_q.pop_front() : '0;
   endtask
 
-  task automatic wait_peer(output tsy_pkt_t pkt);
+  task automatic wait_peer(output tsy_pkt_t pkt); /*verilator no_inline_task*/
     int waited = 0;
     while (peer_q.size() == 0 && waited < WAIT_LIMIT) begin
       @(posedge clk);
@@ -713,7 +713,7 @@ module tb_req_tracker;
     pkt = (peer_q.size() != 0) ? peer_q.pop_front() : '0;
   endtask
 
-  task automatic wait_done(int entry);
+  task automatic wait_done(int entry); /*verilator no_inline_task*/
     int waited = 0;
     while (done_q.size() == 0 && waited < WAIT_LIMIT) begin
       @(posedge clk);
@@ -725,7 +725,7 @@ module tb_req_tracker;
     end
   endtask
 
-  task automatic wait_idle();
+  task automatic wait_idle(); /*verilator no_inline_task*/
     int waited = 0;
     while (!idle && waited < WAIT_LIMIT) begin
       @(posedge clk);
@@ -734,7 +734,7 @@ module tb_req_tracker;
     check(idle, "tracker idle");
   endtask
 
-  task automatic wait_update(output pt_update_t item);
+  task automatic wait_update(output pt_update_t item); /*verilator no_inline_task*/
     int waited = 0;
     while (update_q.size() == 0 && waited < WAIT_LIMIT) begin
       @(posedge clk);
@@ -744,7 +744,7 @@ module tb_req_tracker;
     item = (update_q.size() != 0) ? update_q.pop_front() : '0;
   endtask
 
-  task automatic wait_kick(output tsy_ptable_action_t item);
+  task automatic wait_kick(output tsy_ptable_action_t item); /*verilator no_inline_task*/
     int waited = 0;
     while (kick_q.size() == 0 && waited < WAIT_LIMIT) begin
       @(posedge clk);
@@ -763,7 +763,7 @@ module tb_req_tracker;
   endfunction
 
   // Table state and monitors back to empty after a persistent case
-  task automatic table_clear(line_t addr);
+  task automatic table_clear(line_t addr); /*verilator no_inline_task*/
     pt_active.delete(addr);
     pt_marked.delete(addr);
     lookup_q.delete();

@@ -6,7 +6,7 @@
   // Misses that broadcast
   // ===========================================================================
 
-  task automatic test_read_miss();
+  task automatic test_read_miss(); /*verilator no_inline_task*/
     line_t          line = remote_line(1);
     tsy_pkt_t       pkt;
     tsy_mesh_cdat_t grant;
@@ -35,7 +35,7 @@
           "released way has the requester present");
   endtask
 
-  task automatic test_write_miss();
+  task automatic test_write_miss(); /*verilator no_inline_task*/
     line_t          line = remote_line(2);
     tsy_pkt_t       pkt;
     tsy_mesh_cdat_t grant;
@@ -71,7 +71,7 @@
   // Requests served by local copies
   // ===========================================================================
 
-  task automatic test_local_hit();
+  task automatic test_local_hit(); /*verilator no_inline_task*/
     line_t             line = remote_line(3);
     tsy_mesh_snp_req_t request;
     tsy_mesh_cdat_t    grant;
@@ -98,7 +98,7 @@
           && way.fields.responsible == 4'd1, "local hit adds the requester as a sharer");
   endtask
 
-  task automatic test_chain();
+  task automatic test_chain(); /*verilator no_inline_task*/
     line_t             line = remote_line(4);
     tsy_pkt_t          pkt;
     tsy_mesh_cdat_t    grant;
@@ -144,7 +144,7 @@
   // Timeout and late tokens
   // ===========================================================================
 
-  task automatic test_timeout();
+  task automatic test_timeout(); /*verilator no_inline_task*/
     line_t          line = remote_line(5);
     tsy_pkt_t       first;
     tsy_pkt_t       again;
@@ -172,7 +172,7 @@
     bcast_time_q.delete();
   endtask
 
-  task automatic test_late_tokens();
+  task automatic test_late_tokens(); /*verilator no_inline_task*/
     line_t          line = remote_line(6);
     tsy_pkt_t       pkt;
     tsy_pkt_t       home;
@@ -204,7 +204,7 @@
   // Copies leaving
   // ===========================================================================
 
-  task automatic test_evict_last();
+  task automatic test_evict_last(); /*verilator no_inline_task*/
     line_t          line = remote_line(7);
     tsy_pkt_t       home;
     tsy_mesh_crsp_t answer;
@@ -224,7 +224,7 @@
     check(way.status == TRS_MISS, "way freed after the last copy");
   endtask
 
-  task automatic test_wb_responsible();
+  task automatic test_wb_responsible(); /*verilator no_inline_task*/
     line_t          line = remote_line(8);
     tsy_pkt_t       home;
     tsy_mesh_crsp_t answer;
@@ -250,7 +250,7 @@
   // Hand-over, clean unique and throughput
   // ===========================================================================
 
-  task automatic test_wb_handoff();
+  task automatic test_wb_handoff(); /*verilator no_inline_task*/
     line_t             line = remote_line(9);
     tsy_mesh_snp_req_t request;
     tsy_mesh_crsp_t    answer;
@@ -284,7 +284,7 @@
           && way.fields.responsible == 4'd3, "requester alone holds the line");
   endtask
 
-  task automatic test_clean_unique();
+  task automatic test_clean_unique(); /*verilator no_inline_task*/
     line_t             line = remote_line(10);
     tsy_mesh_snp_req_t request;
     tsy_mesh_crsp_t    answer;
@@ -310,7 +310,7 @@
 
   // A read unique from the responsible cluster itself, once with another
   // sharer and once alone
-  task automatic test_unique_from_owner();
+  task automatic test_unique_from_owner(); /*verilator no_inline_task*/
     line_t             line;
     tsy_mesh_snp_req_t request;
     tsy_mesh_cdat_t    grant;
@@ -358,7 +358,7 @@
   localparam int unsigned RATE_SKIP = 100;
   localparam int unsigned RATE_DELAY = 100;
 
-  task automatic test_throughput();
+  task automatic test_throughput(); /*verilator no_inline_task*/
     int   first_cycle;
     int   last_cycle;
     int   done_before;
@@ -422,7 +422,7 @@
 
   // Two failed attempts make a read persistent, and it completes with the
   // tokens forwarded to it
-  task automatic test_escalation();
+  task automatic test_escalation(); /*verilator no_inline_task*/
     line_t          line = remote_line(13);
     tsy_pkt_t       first;
     tsy_pkt_t       again;
@@ -463,7 +463,7 @@
 
   // A line with an active entry skips the resend, kicks the request engine
   // and waits while a marked entry remains
-  task automatic test_skip_marked();
+  task automatic test_skip_marked(); /*verilator no_inline_task*/
     line_t              line = remote_line(14);
     tsy_ptable_action_t action;
     pt_update_t         update;
@@ -508,7 +508,7 @@
   // A yield of an entry that holds the owner token with the data only in its
   // line buffer sends that token home and gives the rest back to the way. The
   // entry waits unbound until its own request is active.
-  task automatic test_yield_home();
+  task automatic test_yield_home(); /*verilator no_inline_task*/
     line_t          line = remote_line(15);
     tsy_pkt_t       home;
     pt_update_t     update;
@@ -567,7 +567,7 @@
 
   // A yield leaves the owner token in the way while the responsible copy
   // lives. A yield that names another line is ignored.
-  task automatic test_yield_keep();
+  task automatic test_yield_keep(); /*verilator no_inline_task*/
     line_t             line = remote_line(16);
     pt_update_t        update;
     tsy_mesh_snp_req_t request;
@@ -615,7 +615,7 @@
   // The local requests queued when a persistent read has what it needs are
   // served under its slot. A request that joins later waits its turn and
   // needs no slot of its own.
-  task automatic test_chain_slot();
+  task automatic test_chain_slot(); /*verilator no_inline_task*/
     line_t             line = remote_line(18);
     tsy_pkt_t          first;
     tsy_pkt_t          again;
@@ -680,7 +680,7 @@
 
   // Persistent requests of different lines take the lowest free slots, and a
   // slot given back is granted again
-  task automatic test_slots();
+  task automatic test_slots(); /*verilator no_inline_task*/
     line_t          line_a = remote_line(19);
     line_t          line_b = remote_line(20);
     line_t          line_c = remote_line(21);
@@ -744,7 +744,7 @@
 
   // A yield of the owner token as the last token, with a copy still present,
   // invalidates that copy and then sends everything home
-  task automatic test_yield_last();
+  task automatic test_yield_last(); /*verilator no_inline_task*/
     line_t             line = remote_line(22);
     pt_update_t        update;
     tsy_mesh_crsp_t    answer;
@@ -795,7 +795,7 @@
 
   // A write behind the own read reservation of its line leaves the way to
   // the owner and waits for the reservation to end, then escalates as a write
-  task automatic test_write_behind_read();
+  task automatic test_write_behind_read(); /*verilator no_inline_task*/
     line_t             line = remote_line(24);
     pt_update_t        update;
     pt_update_t        second;
@@ -868,7 +868,7 @@
   endfunction
 
   // A read that broadcasts and is served with one token and the line
-  task automatic serve_read(line_t line, int cluster, int txn, int seed);
+  task automatic serve_read(line_t line, int cluster, int txn, int seed); /*verilator no_inline_task*/
     tsy_pkt_t       pkt;
     tsy_mesh_cdat_t grant;
     int             entry;
@@ -884,7 +884,7 @@
     wait_done(entry);
   endtask
 
-  task automatic expect_evict_snoop(line_t victim, int presence, output tsy_mesh_snp_req_t request);
+  task automatic expect_evict_snoop(line_t victim, int presence, output tsy_mesh_snp_req_t request); /*verilator no_inline_task*/
     wait_snoop(request);
     check(request.addr == victim && request.opcode == MSNP_CLEAN_INV,
           "victim's copies snooped with MSNP_CLEAN_INV");
@@ -892,7 +892,7 @@
     check(32'(request.id) >= TRK_ENTRIES + 16, "eviction snoop id above the copies slots");
   endtask
 
-  task automatic test_evict_copies();
+  task automatic test_evict_copies(); /*verilator no_inline_task*/
     line_t             victim = set_line(40, 100);
     line_t             fill = set_line(40, 101);
     tsy_mesh_snp_req_t request;
@@ -920,7 +920,7 @@
   endtask
 
   // Eviction under another socket's persistent write or read
-  task automatic test_evict_persist(bit write);
+  task automatic test_evict_persist(bit write); /*verilator no_inline_task*/
     line_t             victim = set_line(write ? 41 : 42, 100);
     line_t             fill = set_line(write ? 41 : 42, 101);
     tsy_mesh_snp_req_t request;
@@ -964,7 +964,7 @@
   endtask
 
   // A fill waiting for its victim holds nothing that another set needs
-  task automatic test_evict_other_sets();
+  task automatic test_evict_other_sets(); /*verilator no_inline_task*/
     line_t             victim = set_line(43, 100);
     line_t             fill = set_line(43, 101);
     line_t             other = set_line(44, 100);
@@ -989,7 +989,7 @@
   endtask
 
   // One eviction at the way limit of the run; the victim is any of the lines
-  task automatic test_evict_limit();
+  task automatic test_evict_limit(); /*verilator no_inline_task*/
     line_t             lines[$];
     line_t             fill = set_line(45, 200);
     tsy_mesh_snp_req_t request;
@@ -1024,7 +1024,7 @@
 
   // The victim is bound before the eviction acquires it: the eviction gives
   // up, and the fill evicts once the set has an unbound line again
-  task automatic test_evict_changed();
+  task automatic test_evict_changed(); /*verilator no_inline_task*/
     line_t             victim = set_line(46, 100);
     line_t             fill = set_line(46, 101);
     tsy_mesh_snp_req_t request;
@@ -1058,7 +1058,7 @@
 
   // The responsible copy is on its way back in a write-back when the
   // eviction snoops it, so the owner token waits for that write-back
-  task automatic test_evict_owner_kept();
+  task automatic test_evict_owner_kept(); /*verilator no_inline_task*/
     line_t             victim = set_line(47, 100);
     line_t             fill = set_line(47, 101);
     tsy_mesh_snp_req_t request;
@@ -1091,13 +1091,13 @@
   // Fenced sets
   // ===========================================================================
 
-  task automatic fence(line_t line);
+  task automatic fence(line_t line); /*verilator no_inline_task*/
     fence_set  = int'(line[5:3]);
     fence_bank = int'(line[2:0] ^ line[8:6]);
     repeat (3) @(posedge clk);
   endtask
 
-  task automatic test_fenced_read();
+  task automatic test_fenced_read(); /*verilator no_inline_task*/
     line_t          line = set_line(48, 100);
     tsy_mesh_cdat_t grant;
 
@@ -1119,7 +1119,7 @@
     check(bcast_q.size() == 0 && rsp_q.size() == 0, "nothing broadcast, no error response");
   endtask
 
-  task automatic test_fenced_writeback();
+  task automatic test_fenced_writeback(); /*verilator no_inline_task*/
     line_t          line = set_line(49, 100);
     tsy_mesh_crsp_t answer;
 
@@ -1147,7 +1147,7 @@
   // evicted, each sending its one token home. Odd lines are served with the
   // owner token, so their requester holds the line and the eviction must
   // carry it home.
-  task automatic test_evict_stress();
+  task automatic test_evict_stress(); /*verilator no_inline_task*/
     localparam int unsigned Reads = 8;
     line_t       lines[$];
     int          granted;
