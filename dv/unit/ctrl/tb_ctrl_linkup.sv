@@ -408,7 +408,7 @@ module tb_ctrl_linkup;
 
   int unsigned reads;
 
-  task automatic apb_idle();
+  task automatic apb_idle(); /*verilator no_inline_task*/
     psel    = 1'b0;
     penable = 1'b0;
     pwrite  = 1'($urandom);
@@ -419,7 +419,7 @@ module tb_ctrl_linkup;
 
   // Setup, access and check; the last read value goes to rdata
   task automatic apb(bit write, int unsigned addr, int unsigned wdata, output int unsigned rdata,
-                     input bit gap = 1);
+                     input bit gap = 1); /*verilator no_inline_task*/
     int unsigned expected;
     if (gap) begin
       repeat ($urandom_range(
@@ -476,17 +476,17 @@ module tb_ctrl_linkup;
     apb_idle();
   endtask
 
-  task automatic read(int unsigned addr, output int unsigned rdata);
+  task automatic read(int unsigned addr, output int unsigned rdata); /*verilator no_inline_task*/
     apb(0, addr, 0, rdata);
   endtask
 
-  task automatic write(int unsigned addr, int unsigned wdata);
+  task automatic write(int unsigned addr, int unsigned wdata); /*verilator no_inline_task*/
     int unsigned ignored;
     apb(1, addr, wdata, ignored, $urandom_range(0, 1));
   endtask
 
   // Read, change the masked bits, write back
-  task automatic modify(int unsigned addr, int unsigned mask, bit value);
+  task automatic modify(int unsigned addr, int unsigned mask, bit value); /*verilator no_inline_task*/
     int unsigned word;
     read(addr, word);
     write(addr, value ? (word | mask) : (word & ~mask));
@@ -496,7 +496,7 @@ module tb_ctrl_linkup;
   // Software sequences
   // ===========================================================================
 
-  task automatic shuffle(output int unsigned order[PORTS]);
+  task automatic shuffle(output int unsigned order[PORTS]); /*verilator no_inline_task*/
     for (int d = 0; d < PORTS; d++) order[d] = d;
     for (int d = PORTS - 1; d > 0; d--) begin
       int unsigned j;
@@ -509,7 +509,7 @@ module tb_ctrl_linkup;
   endtask
 
   // Link enable, link request, wait for acknowledge, link up
-  task automatic bring_up(output bit ok);
+  task automatic bring_up(output bit ok); /*verilator no_inline_task*/
     int unsigned order [PORTS];
     int unsigned word;
     bit          done  [PORTS];
@@ -543,7 +543,7 @@ module tb_ctrl_linkup;
     end
   endtask
 
-  task automatic join_domain();
+  task automatic join_domain(); /*verilator no_inline_task*/
     int unsigned word;
     int unsigned polls;
     polls = 0;
@@ -559,7 +559,7 @@ module tb_ctrl_linkup;
     expect_eq("JOIN_ACK after JOIN_REQ cleared", mget(word, mask_join_ack), 1);
   endtask
 
-  task automatic quiesce();
+  task automatic quiesce(); /*verilator no_inline_task*/
     int unsigned word;
     modify(off_domain_ctl, mask_quiesce_req, 1'b1);
     repeat (20) begin
@@ -581,7 +581,7 @@ module tb_ctrl_linkup;
   endtask
 
   // Link up and request cleared, wait for link down, then link enable cleared
-  task automatic take_down(int unsigned d);
+  task automatic take_down(int unsigned d); /*verilator no_inline_task*/
     int unsigned word;
     int unsigned polls;
     read(off_link_ctl[d], word);
@@ -606,7 +606,7 @@ module tb_ctrl_linkup;
     expect_eq("RX_EMPTY after link enable cleared", mget(word, mask_rx_empty), 1);
   endtask
 
-  task automatic reset_pulse();
+  task automatic reset_pulse(); /*verilator no_inline_task*/
     rst_n = 1'b0;
     apb_idle();
     repeat ($urandom_range(

@@ -690,7 +690,7 @@ module tb_mesh_if;
   endfunction
 
   // A new random item on one source
-  task automatic new_source_item(int src);
+  task automatic new_source_item(int src); /*verilator no_inline_task*/
     case (src)
       SRC_ENGINE_REQ: begin
         engine_req.entry = RQE_IDX_W'($urandom_range(0, RQE_ENTRIES - 1));
@@ -807,7 +807,7 @@ module tb_mesh_if;
   // ===========================================================================
 
   // Everything inside the bridge is lost in a reset
-  task automatic clear_model();
+  task automatic clear_model(); /*verilator no_inline_task*/
     for (int s = 0; s < NUM_SRC; s++) begin
       expect_out[s].delete();
     end
@@ -974,7 +974,7 @@ module tb_mesh_if;
   endfunction
 
   // Sample every transfer of this cycle
-  task automatic sample ();
+  task automatic sample (); /*verilator no_inline_task*/
     tsy_mrsp_t rsp;
     tsy_mdat_t dat;
 
@@ -1148,7 +1148,7 @@ module tb_mesh_if;
   endtask
 
   // Send one flit of a channel, snoop answers first
-  task automatic drive_channel(int ch);
+  task automatic drive_channel(int ch); /*verilator no_inline_task*/
     send_t     entry;
     bit        from_answer;
     tsy_mreq_t request;
@@ -1221,7 +1221,7 @@ module tb_mesh_if;
   endfunction
 
   // New inputs after the edge
-  task automatic drive();
+  task automatic drive(); /*verilator no_inline_task*/
     requests_sent_now = 0;
     snoops_sent_now   = 0;
 
@@ -1270,7 +1270,7 @@ module tb_mesh_if;
     end
   endtask
 
-  task automatic step();
+  task automatic step(); /*verilator no_inline_task*/
     @(negedge clk);
     sample ();
     @(posedge clk);
@@ -1283,7 +1283,7 @@ module tb_mesh_if;
   endtask
 
   // Reset in the middle of traffic, the requesters keep offering
-  task automatic reset_now(int unsigned cycles);
+  task automatic reset_now(int unsigned cycles); /*verilator no_inline_task*/
     rst_n    = 1'b0;
     in_reset = 1'b1;
     clear_model();
@@ -1298,7 +1298,7 @@ module tb_mesh_if;
   // ===========================================================================
 
   // A slow run caps every credit and ready rate
-  task automatic randomize_rates(int unsigned ready_min, int unsigned credit_min);
+  task automatic randomize_rates(int unsigned ready_min, int unsigned credit_min); /*verilator no_inline_task*/
     for (int ch = 0; ch < NUM_CH; ch++) begin
       crd_rate[ch]  = $urandom_range(credit_min, slow ? 30 : 100);
       send_rate[ch] = $urandom_range(30, 100);
@@ -1329,7 +1329,7 @@ module tb_mesh_if;
   endfunction
 
   // Lets every cluster request already sent come out before the checks change
-  task automatic drain_requests();
+  task automatic drain_requests(); /*verilator no_inline_task*/
     requests_on = 1'b0;
     for (
         int unsigned i = 0;
@@ -1346,7 +1346,7 @@ module tb_mesh_if;
 
   // Stops sending requests and lets those already sent come out, so that the
   // join and quiesce inputs can change while none is on its way
-  task automatic settle_requests();
+  task automatic settle_requests(); /*verilator no_inline_task*/
     requests_paused = 1'b1;
     for (
         int unsigned i = 0;
@@ -1359,7 +1359,7 @@ module tb_mesh_if;
     repeat (4) step();
   endtask
 
-  task automatic run_phase(int unsigned cycles, int unsigned ready_min, int unsigned credit_min);
+  task automatic run_phase(int unsigned cycles, int unsigned ready_min, int unsigned credit_min); /*verilator no_inline_task*/
     randomize_rates(ready_min, credit_min);
     repeat (cycles) step();
   endtask
