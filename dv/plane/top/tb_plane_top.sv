@@ -742,7 +742,7 @@ module tb_plane_top #(
   // wakes on a rising edge would otherwise race the bridge's sampling of
   // that same edge. The access ends just after the edge that completes it.
   task automatic apb_access(int unsigned s, bit write, int unsigned addr, int unsigned wdata,
-                            output int unsigned rdata);
+                            output int unsigned rdata); /*verilator no_inline_task*/
     int unsigned waits;
     if (clk !== 1'b0) begin
       @(negedge clk);
@@ -901,7 +901,7 @@ module tb_plane_top #(
   endtask
 
   // Every socket takes each step before any takes the next
-  task bring_up_plane();
+  task bring_up_plane(); /*verilator no_inline_task*/
     longint unsigned start;
     start = cycle;
     for (int k = 0; k < NUM_LINKS; k++) begin
@@ -983,7 +983,7 @@ module tb_plane_top #(
     join_none
   endtask
 
-  task check_link_status_up();
+  task check_link_status_up(); /*verilator no_inline_task*/
     for (int s = 0; s < NUM_SOCKETS; s++) begin
       for (int d = 0; d < NUM_PORTS; d++) begin
         int unsigned status;
@@ -1050,7 +1050,7 @@ module tb_plane_top #(
     endcase
   endfunction
 
-  task check_top_scenario();
+  task check_top_scenario(); /*verilator no_inline_task*/
     case (test_name)
       "local_hit": begin
         check(requests_made[2] == 1, SRC_TB,
@@ -1079,7 +1079,7 @@ module tb_plane_top #(
   endtask
 
   // One remote read at a time, each bridge traversal timed at the pins
-  task run_latency();
+  task run_latency(); /*verilator no_inline_task*/
     longint unsigned worst [4];
     longint unsigned total [4];
     string           names [4];
@@ -1169,7 +1169,7 @@ module tb_plane_top #(
     return sum;
   endfunction
 
-  task run_throughput();
+  task run_throughput(); /*verilator no_inline_task*/
     longint unsigned start_loads [NUM_SOCKETS];
     longint unsigned start_sent  [NUM_LINKS];
     longint unsigned start_cycle;
@@ -1256,7 +1256,7 @@ module tb_plane_top #(
 
   // Asserted at a falling edge, so the quiet-output check of the next rising
   // edge never races the assertion itself
-  task reset_plane();
+  task reset_plane(); /*verilator no_inline_task*/
     @(negedge clk);
     rst_n      = 1'b0;
     link_clear = 1'b1;
@@ -1278,7 +1278,7 @@ module tb_plane_top #(
 
   // Releases reset at a falling edge, with an APB setup phase on every
   // socket in the first cycle after it
-  task release_reset(bit access_at_once);
+  task release_reset(bit access_at_once); /*verilator no_inline_task*/
     @(negedge clk);
     rst_n = 1'b1;
     if (access_at_once) begin
@@ -1330,7 +1330,7 @@ module tb_plane_top #(
 
   // Shorter timeouts, stalled clusters and slow homes that make requests
   // escalate
-  task setup_persist_scenario();
+  task setup_persist_scenario(); /*verilator no_inline_task*/
     case (test_name)
       "persist_inflight": begin
         foreach (INFLIGHT_REQUESTERS[i]) begin
@@ -1452,7 +1452,7 @@ module tb_plane_top #(
   endfunction
 
   // What each scenario must have shown, after the drain
-  task check_persist_scenario();
+  task check_persist_scenario(); /*verilator no_inline_task*/
     logic [LINE_ADDR_W-1:0] line;
     longint unsigned        escalations;
     case (test_name)
@@ -1526,7 +1526,7 @@ module tb_plane_top #(
     join_none
   endtask
 
-  task run_contention();
+  task run_contention(); /*verilator no_inline_task*/
     for (int s = 0; s < NUM_SOCKETS; s++) begin
       for (int c = 0; c < NUM_CLUSTERS; c++) begin
         clusters[s][c].busy = 1;
@@ -1587,7 +1587,7 @@ module tb_plane_top #(
   // Verdict
   // ===========================================================================
 
-  task automatic finish_test(string reason);
+  task automatic finish_test(string reason); /*verilator no_inline_task*/
     longint unsigned loads;
     longint unsigned stores;
     longint unsigned snoops;
@@ -1648,7 +1648,7 @@ module tb_plane_top #(
   // Test sequence
   // ===========================================================================
 
-  task run_test_body();
+  task run_test_body(); /*verilator no_inline_task*/
     if (test_name == "throughput") begin
       run_throughput();
     end else if (test_name == "latency") begin
@@ -1691,7 +1691,7 @@ module tb_plane_top #(
     end
   endtask
 
-  task check_after_drain();
+  task check_after_drain(); /*verilator no_inline_task*/
     check_escalation_counters();
     check_recall_counters();
     check_memory();

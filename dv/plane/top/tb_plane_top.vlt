@@ -11,3 +11,9 @@ hier_block -module "plane_scb"
 
 // Coverage is counted on the RTL only
 coverage_off -file "dv/*"
+
+// Test tasks marked no_inline_task are built as functions of their own,
+// because expanded in place they made one C++ function too large to compile
+// in reasonable time. They use the testbench's variables, which the
+// simulator accepts under this warning.
+lint_off -rule IMPURE
