@@ -723,7 +723,7 @@ module tb_plane_errors #(
   endfunction
 
   // Random loads and stores on the chosen groups, every cache emptied after
-  task automatic start_background(int unsigned groups, int unsigned socket_mask);
+  task automatic start_background(int unsigned groups, int unsigned socket_mask); /*verilator no_inline_task*/
     foreach (INST_SOCKET[i]) begin
       int unsigned s;
       s = INST_SOCKET[i];
@@ -768,7 +768,7 @@ module tb_plane_errors #(
     return 1'b0;
   endfunction
 
-  task wait_background(string phase);
+  task wait_background(string phase); /*verilator no_inline_task*/
     longint unsigned start;
     int unsigned     waited;
     start = cycle;
@@ -810,7 +810,7 @@ module tb_plane_errors #(
   endtask
 
   task automatic apb_access(int unsigned s, bit write, int unsigned addr, int unsigned wdata,
-                            output int unsigned rdata);
+                            output int unsigned rdata); /*verilator no_inline_task*/
     int unsigned i;
     int unsigned waits;
     i = inst_of(s);
@@ -847,30 +847,30 @@ module tb_plane_errors #(
     apb_idle(i);
   endtask
 
-  task automatic reg_read(int unsigned s, int unsigned addr, output int unsigned value);
+  task automatic reg_read(int unsigned s, int unsigned addr, output int unsigned value); /*verilator no_inline_task*/
     apb_access(s, 1'b0, addr, 0, value);
   endtask
 
-  task automatic reg_write(int unsigned s, int unsigned addr, int unsigned value);
+  task automatic reg_write(int unsigned s, int unsigned addr, int unsigned value); /*verilator no_inline_task*/
     int unsigned ignored;
     apb_access(s, 1'b1, addr, value, ignored);
   endtask
 
   task automatic reg_expect(int unsigned s, string name, int unsigned addr, int unsigned mask,
-                            int unsigned expected);
+                            int unsigned expected); /*verilator no_inline_task*/
     int unsigned value;
     reg_read(s, addr, value);
     check((value & mask) == (expected & mask), SRC_TB,
           $sformatf("socket %0d: %s reads %h, expected %h under mask %h", s, name, value, expected, mask));
   endtask
 
-  task automatic set_bits(int unsigned s, int unsigned addr, int unsigned mask);
+  task automatic set_bits(int unsigned s, int unsigned addr, int unsigned mask); /*verilator no_inline_task*/
     int unsigned value;
     reg_read(s, addr, value);
     reg_write(s, addr, value | mask);
   endtask
 
-  task automatic enable_links(int unsigned s);
+  task automatic enable_links(int unsigned s); /*verilator no_inline_task*/
     int unsigned node;
     node = mput(0, hdr("MESH_NODE_HOME_NODE_MASK"), HOME_NODE);
     node = mput(node, hdr("MESH_NODE_BRIDGE_NODE_MASK"), BRIDGE_NODE);
@@ -882,14 +882,14 @@ module tb_plane_errors #(
     end
   endtask
 
-  task automatic request_links(int unsigned s);
+  task automatic request_links(int unsigned s); /*verilator no_inline_task*/
     for (int d = 0; d < NUM_PORTS; d++) begin
       set_bits(s, hdr("LINK_CTL_OFFSET", d), hdr("LINK_CTL_LINK_REQ_MASK"));
     end
   endtask
 
   // LINK_UP on each port once it shows LINK_ACK without LINK_DOWN
-  task automatic raise_links(int unsigned s);
+  task automatic raise_links(int unsigned s); /*verilator no_inline_task*/
     bit          done [NUM_PORTS];
     int unsigned polls;
     int unsigned status;
@@ -913,7 +913,7 @@ module tb_plane_errors #(
     check(polls < POLL_LIMIT, SRC_TB, $sformatf("socket %0d: links never acknowledged", s));
   endtask
 
-  task automatic join_domain(int unsigned s);
+  task automatic join_domain(int unsigned s); /*verilator no_inline_task*/
     int unsigned status;
     int unsigned polls;
     set_bits(s, hdr("DOMAIN_CTL_OFFSET"), hdr("DOMAIN_CTL_JOIN_REQ_MASK"));
@@ -938,7 +938,7 @@ module tb_plane_errors #(
   endtask
 
   // Every socket takes each step before any takes the next
-  task bring_up(int unsigned join_mask);
+  task bring_up(int unsigned join_mask); /*verilator no_inline_task*/
     longint unsigned start;
     start      = cycle;
     tap_enable = 1'b1;
@@ -955,11 +955,11 @@ module tb_plane_errors #(
     $display("cycle %0d: plane up after %0d cycles", cycle, cycle - start);
   endtask
 
-  task automatic set_timeout(int unsigned s, int unsigned cycles);
+  task automatic set_timeout(int unsigned s, int unsigned cycles); /*verilator no_inline_task*/
     reg_write(s, hdr("REQ_TIMEOUT_OFFSET"), cycles);
   endtask
 
-  task automatic enable_irq(int unsigned s);
+  task automatic enable_irq(int unsigned s); /*verilator no_inline_task*/
     irq_quiet[inst_of(s)] = 1'b0;
     reg_write(s, hdr("IRQ_ENABLE_OFFSET"), hdr("IRQ_ENABLE_ERR0_MASK"));
   endtask
@@ -1000,7 +1000,7 @@ module tb_plane_errors #(
     return hdr($sformatf("ERR%0d_%s_OFFSET", record, field));
   endfunction
 
-  task automatic wait_record(int unsigned s, int unsigned limit, int unsigned record = 0);
+  task automatic wait_record(int unsigned s, int unsigned limit, int unsigned record = 0); /*verilator no_inline_task*/
     int unsigned status;
     int unsigned polls;
     polls = 0;
@@ -1010,7 +1010,7 @@ module tb_plane_errors #(
     end while (mget(status, hdr("ERR_STATUS_VALID_MASK")) == 0 && polls < limit);
   endtask
 
-  task automatic check_record(int unsigned s, record_t expected);
+  task automatic check_record(int unsigned s, record_t expected); /*verilator no_inline_task*/
     int unsigned status;
     int unsigned info;
     int unsigned count;
@@ -1060,7 +1060,7 @@ module tb_plane_errors #(
   endtask
 
   // Status, then the write that clears the record and lowers the interrupt
-  task automatic check_interrupt(int unsigned s, int unsigned record = 0);
+  task automatic check_interrupt(int unsigned s, int unsigned record = 0); /*verilator no_inline_task*/
     int unsigned i;
     int unsigned source;
     i      = inst_of(s);
@@ -1077,7 +1077,7 @@ module tb_plane_errors #(
   endtask
 
   // A record that was not enabled holds VALID and raises nothing
-  task automatic check_quiet_record(int unsigned s, int unsigned code, int unsigned port);
+  task automatic check_quiet_record(int unsigned s, int unsigned code, int unsigned port); /*verilator no_inline_task*/
     int unsigned status;
     int unsigned info;
     reg_read(s, hdr("ERR0_STATUS_OFFSET"), status);
@@ -1092,14 +1092,14 @@ module tb_plane_errors #(
     check(irq[inst_of(s)] === 1'b0, SRC_TB, $sformatf("socket %0d: irq_o high while disabled", s));
   endtask
 
-  task automatic check_no_record(int unsigned s, int unsigned record);
+  task automatic check_no_record(int unsigned s, int unsigned record); /*verilator no_inline_task*/
     int unsigned status;
     reg_read(s, hdr($sformatf("ERR%0d_STATUS_OFFSET", record)), status);
     check(mget(status, hdr("ERR_STATUS_VALID_MASK")) == 0, SRC_TB,
           $sformatf("socket %0d: ERR%0d_STATUS %h, expected no error", s, record, status));
   endtask
 
-  task automatic link_status(int unsigned s, int unsigned d, output bit ack, output bit down);
+  task automatic link_status(int unsigned s, int unsigned d, output bit ack, output bit down); /*verilator no_inline_task*/
     int unsigned status;
     reg_read(s, hdr("LINK_STATUS_OFFSET", d), status);
     ack  = mget(status, hdr("LINK_STATUS_LINK_ACK_MASK"));
@@ -1113,14 +1113,14 @@ module tb_plane_errors #(
   // The probe is a cluster without an agent, so an answer that the cluster
   // model would reject reaches the test instead
   task automatic probe_send(int unsigned s, tsy_mreq_op_e opcode, logic [LINE_ADDR_W-1:0] addr,
-                            output int unsigned txn);
+                            output int unsigned txn); /*verilator no_inline_task*/
     probe_txn[s] = (probe_txn[s] + 1) % 256;
     txn          = probe_txn[s];
     meshes[s].send(CH_REQ, req_flit(PROBE, BRIDGE_NODE, txn, opcode, addr));
   endtask
 
   // The answer of one transaction, or null after `limit` cycles
-  task automatic probe_answer(int unsigned s, int unsigned txn, int unsigned limit, output mesh_msg answer);
+  task automatic probe_answer(int unsigned s, int unsigned txn, int unsigned limit, output mesh_msg answer); /*verilator no_inline_task*/
     mesh_msg msg;
     answer = null;
     for (int unsigned waited = 0; waited < limit && answer == null; waited++) begin
@@ -1140,7 +1140,7 @@ module tb_plane_errors #(
   endtask
 
   task automatic probe_request(int unsigned s, tsy_mreq_op_e opcode, logic [LINE_ADDR_W-1:0] addr,
-                               output mesh_msg answer);
+                               output mesh_msg answer); /*verilator no_inline_task*/
     int unsigned txn;
     probe_send(s, opcode, addr, txn);
     probe_answer(s, txn, ANSWER_LIMIT, answer);
@@ -1150,7 +1150,7 @@ module tb_plane_errors #(
 
   // A read of a remote line; the data answer is acknowledged and returned
   task automatic probe_read(int unsigned s, logic [LINE_ADDR_W-1:0] addr, output bit answered,
-                            output tsy_mdat_t data_answer, output tsy_mrsp_t rsp_answer);
+                            output tsy_mdat_t data_answer, output tsy_mrsp_t rsp_answer); /*verilator no_inline_task*/
     mesh_msg answer;
     answered    = 1'b0;
     data_answer = '0;
@@ -1169,7 +1169,7 @@ module tb_plane_errors #(
   endtask
 
   // A clean copy leaves with an evict, a responsible one with its data
-  task automatic probe_release(int unsigned s, logic [LINE_ADDR_W-1:0] addr, tsy_mdat_t held);
+  task automatic probe_release(int unsigned s, logic [LINE_ADDR_W-1:0] addr, tsy_mdat_t held); /*verilator no_inline_task*/
     mesh_msg   answer;
     tsy_mdat_t write;
     int unsigned txn;
@@ -1188,7 +1188,7 @@ module tb_plane_errors #(
   endtask
 
   // A clean read: the data is checked by the model and the copy released
-  task automatic probe_clean_read(int unsigned s, logic [LINE_ADDR_W-1:0] addr);
+  task automatic probe_clean_read(int unsigned s, logic [LINE_ADDR_W-1:0] addr); /*verilator no_inline_task*/
     bit        answered;
     tsy_mdat_t data_answer;
     tsy_mrsp_t rsp_answer;
@@ -1209,7 +1209,7 @@ module tb_plane_errors #(
   // Tests
   // ===========================================================================
 
-  task automatic wait_fault(int unsigned link, int unsigned limit);
+  task automatic wait_fault(int unsigned link, int unsigned limit); /*verilator no_inline_task*/
     int unsigned waited;
     waited = 0;
     while (fault_count[link] == 0 && waited < limit) begin
@@ -1224,7 +1224,7 @@ module tb_plane_errors #(
   // A control or header parity error on port 0 from socket 0 to socket 1.
   // The read that carries it is lost with the link, and its timeout is set
   // beyond the end of the test so that it never escalates.
-  task automatic test_link_down(int unsigned code, int unsigned fault);
+  task automatic test_link_down(int unsigned code, int unsigned fault); /*verilator no_inline_task*/
     record_t     expected;
     bit          ack;
     bit          down;
@@ -1257,7 +1257,7 @@ module tb_plane_errors #(
   endtask
 
   // Data parity on the answer from socket 1 to socket 0
-  task automatic test_data_parity();
+  task automatic test_data_parity(); /*verilator no_inline_task*/
     bit        answered;
     tsy_mdat_t data_answer;
     tsy_mrsp_t rsp_answer;
@@ -1282,7 +1282,7 @@ module tb_plane_errors #(
   endtask
 
   // ENDERROR on the read from socket 0 to socket 1, recovered by the timeout
-  task automatic test_end_error();
+  task automatic test_end_error(); /*verilator no_inline_task*/
     record_t     expected;
     int unsigned retries_before;
     int unsigned retries_after;
@@ -1302,7 +1302,7 @@ module tb_plane_errors #(
   endtask
 
   // Two reads that meet the fenced set of the token cache of socket 0
-  task automatic test_tc_double();
+  task automatic test_tc_double(); /*verilator no_inline_task*/
     record_t     expected;
     int unsigned bank;
     int unsigned set;
@@ -1332,7 +1332,7 @@ module tb_plane_errors #(
   endtask
 
   // A read of a line in a fenced token cache set completes with poison
-  task automatic poisoned_read(int unsigned s, logic [LINE_ADDR_W-1:0] addr);
+  task automatic poisoned_read(int unsigned s, logic [LINE_ADDR_W-1:0] addr); /*verilator no_inline_task*/
     bit        answered;
     tsy_mdat_t data_answer;
     tsy_mrsp_t rsp_answer;
@@ -1349,7 +1349,7 @@ module tb_plane_errors #(
   endtask
 
   // Two home snoops that meet the fenced set of the home filter of socket 1
-  task automatic test_hf_double();
+  task automatic test_hf_double(); /*verilator no_inline_task*/
     record_t     expected;
     int unsigned bank;
     int unsigned set;
@@ -1379,7 +1379,7 @@ module tb_plane_errors #(
   endtask
 
   // The snoop goes out under the home model's own transaction numbers
-  task automatic fenced_home_snoop(int unsigned s, logic [LINE_ADDR_W-1:0] addr);
+  task automatic fenced_home_snoop(int unsigned s, logic [LINE_ADDR_W-1:0] addr); /*verilator no_inline_task*/
     int unsigned txn;
     mesh_msg     answer;
     tsy_mdat_t   data_answer;
@@ -1408,7 +1408,7 @@ module tb_plane_errors #(
   endtask
 
   // A read of a local line and a cluster's line write, both refused
-  task automatic test_bad_request();
+  task automatic test_bad_request(); /*verilator no_inline_task*/
     mesh_msg   answer;
     record_t   expected;
     logic [LINE_ADDR_W-1:0] local_line;
@@ -1437,7 +1437,7 @@ module tb_plane_errors #(
   endfunction
 
   // Socket 3 is linked but has not joined
-  task automatic test_not_joined();
+  task automatic test_not_joined(); /*verilator no_inline_task*/
     mesh_msg answer;
     record_t expected;
     enable_irq(3);
@@ -1460,21 +1460,21 @@ module tb_plane_errors #(
   // ===========================================================================
 
   // Check bits inverted from one falling edge for a number of cycles
-  task automatic flip_crdgnt_check(int unsigned s, int unsigned d, int unsigned cycles);
+  task automatic flip_crdgnt_check(int unsigned s, int unsigned d, int unsigned cycles); /*verilator no_inline_task*/
     @(negedge clk);
     crdgnt_flip[inst_of(s)][d] = 1'b1;
     repeat (cycles) @(negedge clk);
     crdgnt_flip[inst_of(s)][d] = 1'b0;
   endtask
 
-  task automatic flip_activereq_check(int unsigned s, int unsigned d, int unsigned cycles);
+  task automatic flip_activereq_check(int unsigned s, int unsigned d, int unsigned cycles); /*verilator no_inline_task*/
     @(negedge clk);
     activereq_flip[inst_of(s)][d] = 1'b1;
     repeat (cycles) @(negedge clk);
     activereq_flip[inst_of(s)][d] = 1'b0;
   endtask
 
-  task automatic expect_port_running(int unsigned s, int unsigned d, string when);
+  task automatic expect_port_running(int unsigned s, int unsigned d, string when); /*verilator no_inline_task*/
     bit ack;
     bit down;
     link_status(s, d, ack, down);
@@ -1484,7 +1484,7 @@ module tb_plane_errors #(
 
   // Credit grant and activation request parity on port 0 of socket 0. One
   // cycle of a bad ACTIVEREQ check is tolerated, two are an error.
-  task automatic test_ctrl_parity();
+  task automatic test_ctrl_parity(); /*verilator no_inline_task*/
     record_t expected;
     enable_irq(0);
     flip_crdgnt_check(0, 0, 1);
@@ -1507,7 +1507,7 @@ module tb_plane_errors #(
   endtask
 
   // Software takes a port through LINK_EN and brings it up again
-  task automatic relink_port(int unsigned s, int unsigned d, int unsigned link);
+  task automatic relink_port(int unsigned s, int unsigned d, int unsigned link); /*verilator no_inline_task*/
     bit          ack;
     bit          down;
     int unsigned polls;
@@ -1526,7 +1526,7 @@ module tb_plane_errors #(
     set_bits(s, hdr("LINK_CTL_OFFSET", d), hdr("LINK_CTL_LINK_UP_MASK"));
   endtask
 
-  task automatic expect_states(int unsigned s, int unsigned d, int unsigned tx_state, int unsigned rx_state);
+  task automatic expect_states(int unsigned s, int unsigned d, int unsigned tx_state, int unsigned rx_state); /*verilator no_inline_task*/
     int unsigned status;
     reg_read(s, hdr("LINK_STATUS_OFFSET", d), status);
     check(mget(status, hdr("LINK_STATUS_TX_STATE_MASK")) == tx_state &&
@@ -1537,7 +1537,7 @@ module tb_plane_errors #(
   endtask
 
   // The absent peer of socket 3 port 0 drops its acknowledge in RUN
-  task automatic test_sequence();
+  task automatic test_sequence(); /*verilator no_inline_task*/
     record_t expected;
     enable_irq(3);
     peer_drop_ack[LINK_3_TO_2] = 1'b1;
@@ -1553,7 +1553,7 @@ module tb_plane_errors #(
   endtask
 
   // The absent peer of socket 3 port 0 deactivates and keeps its credits
-  task automatic test_deact_timeout();
+  task automatic test_deact_timeout(); /*verilator no_inline_task*/
     record_t         expected;
     longint unsigned start;
     int unsigned     status;
@@ -1585,7 +1585,7 @@ module tb_plane_errors #(
 
   // OP_TOKENS from the absent peer of socket 0 port 1 for a local line of
   // socket 0 that has no home filter way
-  task automatic test_tokens();
+  task automatic test_tokens(); /*verilator no_inline_task*/
     record_t                expected;
     tsy_hdr_t               packet;
     logic [LINE_ADDR_W-1:0] line;
@@ -1621,7 +1621,7 @@ module tb_plane_errors #(
   // Stored headers and lines
   // ===========================================================================
 
-  task automatic arm_rx_flip(int unsigned s, int unsigned d, bit line, int unsigned mask);
+  task automatic arm_rx_flip(int unsigned s, int unsigned d, bit line, int unsigned mask); /*verilator no_inline_task*/
     flip_mask             = mask;
     flip_rx_port          = d;
     flip_rx_line          = line;
@@ -1630,7 +1630,7 @@ module tb_plane_errors #(
     rx_flip[flip_rx_inst] = 1'b1;
   endtask
 
-  task automatic wait_rx_flip(int unsigned limit);
+  task automatic wait_rx_flip(int unsigned limit); /*verilator no_inline_task*/
     int unsigned waited;
     waited = 0;
     while (rx_flip_count[flip_rx_inst] == flip_rx_base && waited < limit) begin
@@ -1652,7 +1652,7 @@ module tb_plane_errors #(
   endfunction
 
   // One bit of the read request stored at socket 1 port 0
-  task automatic test_store_single();
+  task automatic test_store_single(); /*verilator no_inline_task*/
     record_t expected;
     irq_quiet[inst_of(1)] = 1'b0;
     reg_write(1, hdr("IRQ_ENABLE_OFFSET"), hdr("IRQ_ENABLE_ERR1_MASK"));
@@ -1668,7 +1668,7 @@ module tb_plane_errors #(
 
   // Two bits of the same request: it is dropped and sent again after the
   // timeout, and the port keeps running
-  task automatic test_hdr_double();
+  task automatic test_hdr_double(); /*verilator no_inline_task*/
     record_t expected;
     enable_irq(1);
     arm_rx_flip(1, 0, 1'b0, DOUBLE_FLIP);
@@ -1682,7 +1682,7 @@ module tb_plane_errors #(
   endtask
 
   // Two bits of the line that answers the read at socket 0 port 0
-  task automatic test_line_double();
+  task automatic test_line_double(); /*verilator no_inline_task*/
     bit        answered;
     tsy_mdat_t data_answer;
     tsy_mrsp_t rsp_answer;
@@ -1713,7 +1713,7 @@ module tb_plane_errors #(
 
   // One bit of way 0 of the probe's token cache set at socket 0 or home
   // filter set at socket 1. The read goes on with the corrected set.
-  task automatic test_tag_single(bit filter);
+  task automatic test_tag_single(bit filter); /*verilator no_inline_task*/
     record_t     expected;
     int unsigned s;
     int unsigned i;
@@ -1768,7 +1768,7 @@ module tb_plane_errors #(
   // Counters
   // ===========================================================================
 
-  task automatic wait_quiet();
+  task automatic wait_quiet(); /*verilator no_inline_task*/
     int unsigned waited;
     waited = 0;
     while (quiet_count < QUIET_CYCLES && waited < QUIET_LIMIT) begin
@@ -1778,7 +1778,7 @@ module tb_plane_errors #(
     check(waited < QUIET_LIMIT, SRC_TB, $sformatf("links never quiet for %0d cycles", QUIET_CYCLES));
   endtask
 
-  task automatic counter_expect(int unsigned s, string name, int unsigned addr, longint unsigned expected);
+  task automatic counter_expect(int unsigned s, string name, int unsigned addr, longint unsigned expected); /*verilator no_inline_task*/
     int unsigned value;
     reg_read(s, addr, value);
     check(value == 32'(expected), SRC_TB,
@@ -1786,7 +1786,7 @@ module tb_plane_errors #(
   endtask
 
   // Flits, bytes, escalations and recalls against the pins and the model
-  task automatic check_counters(string phase);
+  task automatic check_counters(string phase); /*verilator no_inline_task*/
     $display("cycle %0d: counters %s", cycle, phase);
     foreach (INST_SOCKET[i]) begin
       int unsigned s;
@@ -1801,7 +1801,7 @@ module tb_plane_errors #(
   endtask
 
   // Only the port into the lean peer waits for class credit
-  task automatic check_stalls();
+  task automatic check_stalls(); /*verilator no_inline_task*/
     foreach (INST_SOCKET[i]) begin
       int unsigned s;
       s = INST_SOCKET[i];
@@ -1831,7 +1831,7 @@ module tb_plane_errors #(
 
   // A read of socket 0 under a short timeout, the only request in flight,
   // so every repeat of its address on the link is a retry
-  task automatic check_retries();
+  task automatic check_retries(); /*verilator no_inline_task*/
     int unsigned retries_start;
     int unsigned retries_end;
     int unsigned seen;
@@ -1854,7 +1854,7 @@ module tb_plane_errors #(
   endtask
 
   // Nothing counts while CNT_CTL.ENABLE is clear, and a write sets the count
-  task automatic check_counter_enable();
+  task automatic check_counter_enable(); /*verilator no_inline_task*/
     int unsigned     frozen_flits [NUM_PORTS];
     int unsigned     frozen_bytes [NUM_PORTS];
     longint unsigned sent_before;
@@ -1909,7 +1909,7 @@ module tb_plane_errors #(
     end
   endfunction
 
-  task automatic check_recalls();
+  task automatic check_recalls(); /*verilator no_inline_task*/
     logic [LINE_ADDR_W-1:0] lines [$];
     longint unsigned        recalled_start;
     plane_cluster           cluster;
@@ -1935,7 +1935,7 @@ module tb_plane_errors #(
     reg_write(0, hdr("TC_WAY_LIMIT_OFFSET"), hdr("TC_WAY_LIMIT_WAYS_RESET"));
   endtask
 
-  task automatic test_counters();
+  task automatic test_counters(); /*verilator no_inline_task*/
     wait_quiet();
     check_counters("after the first traffic");
     check_stalls();
@@ -1944,7 +1944,7 @@ module tb_plane_errors #(
     $display("cycle %0d: counters held while disabled and set by writes", cycle);
   endtask
 
-  task automatic test_recalls();
+  task automatic test_recalls(); /*verilator no_inline_task*/
     wait_quiet();
     check_counters("before the recalls");
     check_recalls();
@@ -1954,7 +1954,7 @@ module tb_plane_errors #(
   // Quiesce
   // ===========================================================================
 
-  task automatic set_quiesce(int unsigned s, bit value);
+  task automatic set_quiesce(int unsigned s, bit value); /*verilator no_inline_task*/
     int unsigned control;
     reg_read(s, hdr("DOMAIN_CTL_OFFSET"), control);
     control = mput(control, hdr("DOMAIN_CTL_QUIESCE_REQ_MASK"), value);
@@ -1962,7 +1962,7 @@ module tb_plane_errors #(
   endtask
 
   // The outer fork keeps the wait away from the agents forked at the start
-  task automatic quiesce_all(bit value);
+  task automatic quiesce_all(bit value); /*verilator no_inline_task*/
     fork
       begin
         foreach (INST_SOCKET[i]) begin
@@ -1979,7 +1979,7 @@ module tb_plane_errors #(
     join_none
   endtask
 
-  task automatic wait_idle(int unsigned s);
+  task automatic wait_idle(int unsigned s); /*verilator no_inline_task*/
     int unsigned status;
     int unsigned polls;
     polls = 0;
@@ -2002,7 +2002,7 @@ module tb_plane_errors #(
     return total;
   endfunction
 
-  task automatic expect_retry(int unsigned s, logic [LINE_ADDR_W-1:0] addr, string when);
+  task automatic expect_retry(int unsigned s, logic [LINE_ADDR_W-1:0] addr, string when); /*verilator no_inline_task*/
     mesh_msg answer;
     probe_request(s, MREQ_READ_SHARED, addr, answer);
     if (answer != null) begin
@@ -2015,7 +2015,7 @@ module tb_plane_errors #(
   // A read of a remote line while quiesced is either held in the mesh for
   // want of a credit or refused. It is sent only while the mesh holds a
   // credit, because a held read would be answered after the resume.
-  task automatic probe_quiesced(int unsigned s, logic [LINE_ADDR_W-1:0] addr, string when);
+  task automatic probe_quiesced(int unsigned s, logic [LINE_ADDR_W-1:0] addr, string when); /*verilator no_inline_task*/
     if (meshes[s].rx_credits[CH_REQ] == 0 || meshes[s].to_bridge[CH_REQ].size() != 0) begin
       $display("cycle %0d: socket %0d mesh holds no request credit %s", cycle, s, when);
       return;
@@ -2026,7 +2026,7 @@ module tb_plane_errors #(
   // The clusters stop starting operations and every socket is quiesced
   // while some requests are open. Requests taken before complete, and the
   // write-backs and evicts of the flushes that follow wait for credits.
-  task automatic test_quiesce();
+  task automatic test_quiesce(); /*verilator no_inline_task*/
     bit              open_at_quiesce  [NUM_SOCKETS][BACKGROUND_CLUSTERS];
     longint unsigned start_at_quiesce [NUM_SOCKETS][BACKGROUND_CLUSTERS];
     int unsigned     waited;
@@ -2106,7 +2106,7 @@ module tb_plane_errors #(
   endtask
 
   // Every request credit is back with the mesh once the links are quiet
-  task automatic check_mesh_credits();
+  task automatic check_mesh_credits(); /*verilator no_inline_task*/
     foreach (INST_SOCKET[i]) begin
       check(int'(credits_out[i] - requests_in[i]) == credit_base[i], SRC_TB,
             $sformatf("socket %0d: the mesh holds %0d request credits at the end, %0d before the traffic",
@@ -2122,7 +2122,7 @@ module tb_plane_errors #(
     return test_name inside {"cntl_parity", "hdr_parity"};
   endfunction
 
-  task run_probe();
+  task run_probe(); /*verilator no_inline_task*/
     case (test_name)
       "cntl_parity":   test_link_down(CODE_CNTL_PARITY, link_plane_pkg::FAULT_CNTL);
       "ctrl_parity":   test_ctrl_parity();
@@ -2148,7 +2148,7 @@ module tb_plane_errors #(
   endtask
 
   // Sockets whose records the test leaves clear at the end
-  task check_final_records();
+  task check_final_records(); /*verilator no_inline_task*/
     foreach (INST_SOCKET[i]) begin
       int unsigned s;
       s = INST_SOCKET[i];
@@ -2160,7 +2160,7 @@ module tb_plane_errors #(
     end
   endtask
 
-  task finish_test(string reason);
+  task finish_test(string reason); /*verilator no_inline_task*/
     $display("test %s seed %0d: %0d cycles, %0d background loads and stores, %0d packets seen",
              test_name, seed, cycle, operations_done(), ref_model.packets_seen);
     if (error_count == 0 && check_count > 0) begin

@@ -10,3 +10,8 @@ hier_block -module "plane_scb"
 
 // Coverage is counted on the RTL only
 coverage_off -file "dv/*"
+
+// Test tasks marked no_inline_task are built as functions of their own:
+// expanded in place they made one C++ function of 246 MB. They reach the
+// testbench's signals, which the simulator accepts under this warning.
+lint_off -rule IMPURE
