@@ -166,14 +166,13 @@ Each line is an open item with its reason. Tests listed in `dv/known_issues.list
 
 - `scb_throughput` measures 0.407 completed remote reads per cycle per instance against 0.45 (lowest instance 0.391, four-state simulator, seed 1), up from 0.261. The performance tests use the link model's link-layer mode, because 15 CXS credits cannot cover a credit loop of two 40-cycle hops. The tag arrays now have per-bank port queues and banked intake ports, the engine takes each lane's requests through a queue per bank, and a remote read costs the home filter three operations at the home (intake acquire, engine release, token return). The router's second request sink of each lane is not yet connected in `tsy_scb`, so each lane still delivers one request a cycle, and the token cache fill over the way limit and the tracker's 192 miss entries and background evictions are not yet in this tree. This figure has not been measured in Verilator.
 - The tag arrays' banked intake ports, the token cache's fill over the way limit (`TOP_FILL`, answered `TRS_ALLOC_VICTIM` with the set's victim) and the home filter's token return in one operation (`TOP_RETURN`) are built and covered by the unit tests, but `tsy_scb` ties the intake ports off and no unit issues the two operations yet, so the plane tests and `scb_throughput` do not exercise them.
-- The stored-word error tests (`errors_store_single`, `errors_hdr_double`, `errors_line_double`) flip a bit in the receive buffer's RAM by hierarchical reference, which cannot enter the link agent when Verilator builds it as a hierarchical block, so they fail in Verilator and pass in the four-state simulator.
 - The two-state random start of the four-state simulator (a trial in its current release) is wired into the runner, but no test line uses it. `scb_random_init` with the bridge's flops started from two-state random values passed with seed 5 (440 s of processor time) and stopped on an internal fault of the simulator with seed 3, so the plane tests start from the simulator's four-state random register contents instead.
 - On a heavily loaded machine the four-state simulator twice reported an internal fault, started again and reached the runner's 900 s limit (`scb_small` seed 1, `scb_random_init` with the two-state start). Run again alone, `scb_small` passed.
-- The error tests `errors_recalls`, `errors_quiesce`, `errors_tc_double` and `errors_counters` pass in the four-state simulator on this revision, but have not run in Verilator on its RTL, because that build of the error-path testbench takes over 30 minutes, so they are listed in `dv/known_issues.list` for Verilator.
+- The error-path testbench is built by Verilator again (section 1.6 of `doc/test_plan.rst`). Of its 20 tests, `errors_cntl_parity`, `errors_ctrl_parity`, `errors_store_single`, `errors_hdr_double`, `errors_line_double` and `errors_tc_single` have passed there with seed 1. The others have not yet run in Verilator and are listed in `dv/known_issues.list` for it.
 - A recall victim is a hint: while two victims wait, a third full-set answer names none, and the requester only retries. A forwarding entry that finds its line's set full polls again every 256 cycles, so a persistent requester of a line without a way can wait behind other requests that take the freed way first.
 - Tokens of a cluster write-back under another socket's persistent request go home and are forwarded from there by rule 5. Only capacity evictions send them straight to the requester.
 - A transient request whose `REQ_TIMEOUT` is shorter than the loaded read latency is broadcast again while its tokens are on their way, and the home serves the read twice. The second token goes home from the requester.
-- CI misses its processor-time budget. A clean-clone `.ci/run` on the otherwise idle eight-core machine took 27 minutes of wall-clock time, within the aim of 30, but 190 processor-minutes against 100, so a two-core machine would need over 90 minutes, close to the 120-minute limit. The Verilator builds took 75 processor-minutes (`tb_link_plane` with eight flat link agents 736 s, the bridge library 627 s, the plane testbench top 611 s, `tb_ctrl_regs` 418 s, `tb_scb_smoke` 391 s, `tb_req_tracker` 261 s, `tb_req_engine` 242 s), the Verilator runs 42, the four-state runs 64, and the formal proofs 4.5. Cuts not yet made: the link agent as a library block of the link plane, the testbench tasks of `tb_plane_top` and `tb_ctrl_regs` moved into class methods so that Verilator stops expanding them in place, and shorter plane runs in the four-state simulator. Only two clean-clone runs were made, the first on a tree before the last fixes of the runner.
+- CI misses its processor-time budget. A clean-clone `.ci/run` on the otherwise idle eight-core machine took 27 minutes of wall-clock time, within the aim of 30, but 190 processor-minutes against 100, so a two-core machine would need over 90 minutes, close to the 120-minute limit. The Verilator builds took 75 processor-minutes (`tb_link_plane` with eight flat link agents 736 s, the bridge library 627 s, the plane testbench top 611 s, `tb_ctrl_regs` 418 s, `tb_scb_smoke` 391 s, `tb_req_tracker` 261 s, `tb_req_engine` 242 s), the Verilator runs 42, the four-state runs 64, and the formal proofs 4.5. The test tasks of the plane, register and several unit testbenches are now kept out of line in Verilator, and the link agent of the link plane is built as a library block (section 1.6 of `doc/test_plan.rst`), but no clean-clone run has been made since. Shorter plane runs in the four-state simulator are not yet made. Only two clean-clone runs were made, the first on a tree before the last fixes of the runner.
 - The three request sinks deliver at most 3.0 requests a cycle and the engine intake took 2.54 a cycle in its unit test, against about 3.2 in the budget (design review row A-1 stays open).
 - A local-line request that can take no tokens still takes a request-engine entry, because the engine does not look local lines up before it allocates, which keeps the home's link-to-mesh traversal at 20 cycles. The entry is freed as soon as its release has entered the home filter bank.
 - Kicks of token arrival leave when the home filter answers the acquire, not when the release is answered, so an engine acquire can overtake the release and then waits up to 256 cycles for its next poll. A forward that finds nothing to send (an owner token without a responsible copy, a snoop without data) relies on the table's re-send every 128 cycles. Repeated actions merge only into the eight reserved entries, so while those are full an action takes a transient entry.
