@@ -2,4 +2,5 @@
 dv/link/plane/link_plane_pkg.sv
 dv/link/plane/link_model.sv
 dv/link/plane/cxs_monitor.sv
+dv/link/plane/link_plane_agent.sv
 dv/link/plane/tb_link_plane.sv

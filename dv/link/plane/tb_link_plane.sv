@@ -133,7 +133,7 @@ module tb_link_plane;
   // ===========================================================================
 
   for (genvar s = 0; s < NUM_SOCKETS; s++) begin : g_socket
-    tsy_link_agent u_agent (
+    link_plane_agent u_agent (
       .clk_i                 (clk),
       .rst_ni                (rst_n[s]),
       .socket_id_i           (SOCKET_W'(s)),
@@ -192,12 +192,9 @@ module tb_link_plane;
       .cxs_rx_activereqchk_i (rx_activereqchk[s]),
       .cxs_rx_activeack_o    (rx_activeack[s]),
       .cxs_rx_activeackchk_o (rx_activeackchk[s]),
-      .cxs_rx_deacthint_o    (rx_deacthint[s])
+      .cxs_rx_deacthint_o    (rx_deacthint[s]),
+      .hdr_reads_o           (hdr_reads[s])
     );
-
-    for (genvar p = 0; p < NUM_PORTS; p++) begin : g_probe
-      assign hdr_reads[s][p] = u_agent.g_port[p].u_rx_buffer.hdr_read_count_q;
-    end
 
     // Local ports follow the valid and ready rules
     for (genvar c = 0; c < NUM_CQ; c++) begin : g_queue
@@ -465,7 +462,7 @@ module tb_link_plane;
     return mask;
   endfunction
 
-  task automatic set_latency(input int unsigned low, input int unsigned high);
+  task automatic set_latency(input int unsigned low, input int unsigned high); /*verilator no_inline_task*/
     for (int k = 0; k < link_count; k++) begin
       fwd_latency[k] = rand_range(low, high);
       rev_latency[k] = rand_range(low, high);
@@ -483,7 +480,7 @@ module tb_link_plane;
   endfunction
 
   // Software link-up on both ends of every link in the mask
-  task automatic bring_up(input link_mask_t links);
+  task automatic bring_up(input link_mask_t links); /*verilator no_inline_task*/
     link_mask_t  both;
     int unsigned waited;
     bit          all_up;
@@ -551,7 +548,7 @@ module tb_link_plane;
   endtask
 
   // Software link-down of one link: enable cleared on both ends
-  task automatic take_down(input int unsigned k);
+  task automatic take_down(input int unsigned k); /*verilator no_inline_task*/
     int unsigned r;
     r = reverse_link(k);
     mon_enable[k] = 1'b0;
@@ -625,7 +622,7 @@ module tb_link_plane;
   endfunction
 
   // Every queued packet injected and every owed delivery made
-  task automatic drain(input int unsigned timeout, input string what);
+  task automatic drain(input int unsigned timeout, input string what); /*verilator no_inline_task*/
     int unsigned waited;
     waited = 0;
     while (!(queues_empty() && sb.pending == 0) && waited < timeout) begin
@@ -654,7 +651,7 @@ module tb_link_plane;
   endtask
 
   // Change the sink backpressure every period until the queues are empty
-  task automatic random_backpressure(input int unsigned period);
+  task automatic random_backpressure(input int unsigned period); /*verilator no_inline_task*/
     int unsigned levels [4] = '{100, 80, 40, 10};
     while (!queues_empty()) begin
       for (int s = 0; s < socket_count; s++) begin
@@ -668,7 +665,7 @@ module tb_link_plane;
   endtask
 
   task automatic request_fault(input int unsigned k, input int unsigned kind,
-                               input int unsigned timeout, output bit done);
+                               input int unsigned timeout, output bit done); /*verilator no_inline_task*/
     int unsigned count_before;
     int unsigned waited;
     count_before       = fault_count[k];
@@ -734,7 +731,7 @@ module tb_link_plane;
     return 1'b1;
   endfunction
 
-  task automatic check_counters();
+  task automatic check_counters(); /*verilator no_inline_task*/
     for (int unsigned waited = 0; waited < COUNTER_SETTLE && !counters_match(); waited++) begin
       step();
     end
@@ -752,7 +749,7 @@ module tb_link_plane;
   // A receive buffer reads each stored header once, however many copies
   // leave, so with no fault or reset its reads equal the packets that
   // crossed the link into it. Link-control packets are consumed unread.
-  task automatic check_header_reads();
+  task automatic check_header_reads(); /*verilator no_inline_task*/
     int unsigned     sink;
     int unsigned     port;
     longint unsigned packets;
@@ -786,7 +783,7 @@ module tb_link_plane;
   // Tests
   // ===========================================================================
 
-  task automatic test_smoke();
+  task automatic test_smoke(); /*verilator no_inline_task*/
     tsy_pkt_t pkt;
     set_latency(2, 6);
     bring_up('1);
@@ -802,7 +799,7 @@ module tb_link_plane;
     check_stats = 1'b1;
   endtask
 
-  task automatic test_random();
+  task automatic test_random(); /*verilator no_inline_task*/
     int unsigned packets;
     if (!$value$plusargs("packets=%d", packets)) begin
       packets = 400;
@@ -822,7 +819,7 @@ module tb_link_plane;
     return $test$plusargs("link_layer");
   endfunction
 
-  task automatic test_perf();
+  task automatic test_perf(); /*verilator no_inline_task*/
     int unsigned     packets;
     longint unsigned flits_before;
     longint unsigned bytes_before;
@@ -920,7 +917,7 @@ module tb_link_plane;
   endtask
 
   // Link taken down by a header or control fault, then brought up by software
-  task automatic fault_link_down(input int unsigned kind);
+  task automatic fault_link_down(input int unsigned kind); /*verilator no_inline_task*/
     int unsigned k;
     int unsigned r;
     int unsigned sink;
@@ -1010,7 +1007,7 @@ module tb_link_plane;
     hold_all(1'b0);
   endtask
 
-  task automatic test_faults();
+  task automatic test_faults(); /*verilator no_inline_task*/
     int unsigned k;
     int unsigned flips;
     int unsigned ends;
@@ -1106,7 +1103,7 @@ module tb_link_plane;
   // A link faulted at one end and left down while the others carry traffic.
   // The far end halts after its own link error, and both ends must drop what
   // they would send on it instead of holding broadcasts on their other ports.
-  task automatic test_peer_fault();
+  task automatic test_peer_fault(); /*verilator no_inline_task*/
     int unsigned k;
     int unsigned r;
     int unsigned sink;
@@ -1193,7 +1190,7 @@ module tb_link_plane;
   endtask
 
   // One link left disabled by software while the others carry traffic
-  task automatic test_disabled();
+  task automatic test_disabled(); /*verilator no_inline_task*/
     int unsigned k;
     int unsigned r;
 
@@ -1231,7 +1228,7 @@ module tb_link_plane;
     $display("disabled link: %0d deliveries excused", sb.excused_marked);
   endtask
 
-  task automatic test_reset();
+  task automatic test_reset(); /*verilator no_inline_task*/
     int unsigned victim;
     int unsigned neighbor;
     int unsigned waited;
@@ -1352,7 +1349,7 @@ module tb_link_plane;
              excused, refused ? "refused at first" : "taken");
   endtask
 
-  task automatic test_reserved();
+  task automatic test_reserved(); /*verilator no_inline_task*/
     int unsigned ids[$];
     int unsigned late;
     int unsigned shown;
