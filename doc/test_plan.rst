@@ -404,23 +404,27 @@ minutes, mostly on one core.
 Every Verilator testbench is built with line, branch and cover point
 coverage (``--coverage-line --coverage-user``), and all its seeds run on that
 build, so the Verilator runs of ``make test`` are also the coverage run that
-``make coverage`` checks (section 1.7). The ``plane_scb`` library is the
-exception and is built without coverage. A library built with coverage
-registers its points with its own model, which is destroyed before the
-testbench writes its coverage file at the end of the run, and that write
-then faulted in every plane run. The RTL's lines and branches are therefore
-counted from the unit testbenches, which instantiate every unit, and the
-plane tests add their model cover points from their logs.
+``make coverage`` checks (section 1.7). The block libraries (``plane_scb``
+and ``link_plane_agent``) are built with coverage as well. Their points
+count into the library's own model, which the wrapper's final block
+deletes, so the testbench writes its coverage file before its final blocks
+run (``tools/README.rst``). Before that change the libraries were built
+without coverage, because the write at the end of the run read the
+counters of deleted models and faulted in the plane runs. The plane tests
+also add their model cover points from their logs.
 
-The error-path testbench is not built by Verilator. Its test sequences are
-tasks that use module variables and wait on the clock, which Verilator
-expands in place, so the testbench's main ``initial`` block became one C++
-function of 246 MB. Its compile ran on one core for over 2,800 s of
-processor time and was stopped unfinished, which is more than the whole CI
-budget. Moving the sequences into class methods, which Verilator keeps out
-of line, would remove the expansion and has not been done. Every
-``errors_*`` test runs in the four-state simulator, and its Verilator runs
-are recorded as not built and listed in ``dv/known_issues.list``.
+Verilator expands every task and function at each of its calls. The test
+sequences of the plane, error-path, tracker, register, link bring-up, mesh
+interface and link plane testbenches are tasks
+that wait on the clock and call the register and agent tasks many times, so
+each main ``initial`` block became one coroutine of 45,000 to 120,000 lines,
+and that of the error-path testbench one function of 246 MB whose compile
+was stopped unfinished after 2,800 s. These tasks now carry the
+``no_inline_task`` metacomment, which the four-state simulator reads as a
+comment, and are built as functions of their own. Verilator refuses the
+same request in a configuration file for tasks. A task that forks a
+``join_none`` process is left inline. The error-path testbench is built by
+Verilator again, with the plane's ``plane_scb`` library.
 
 The backdoor of the error tests now sits inside ``plane_scb``, behind
 test-only ports of the wrapper that ``tb_plane_top`` ties low. A request
@@ -463,10 +467,10 @@ Build                     C++    Processor s   Peak memory  One seed s
 
 The C++ of ``tb_ctrl_regs`` is large because every call of the testbench's
 cycle task, about twenty sites in the main ``initial`` block, is expanded in place with
-the register model it calls. Verilator keeps no task with a timing control out
-of line when the task uses module variables, so the block becomes one
-coroutine of 144,000 lines, which ``-Os`` took 458 s to compile and ``-O0``
-28 s. The 88 MB of C++ of one ``tsy_scb`` come from code emitted once per
+the register model it calls, so the block became one coroutine of 144,000
+lines, which ``-Os`` took 458 s to compile and ``-O0`` 28 s. The header
+lookup of ``tb_ctrl_pkg`` expanded its whole register table at each of its
+calls as well. The 88 MB of C++ of one ``tsy_scb`` come from code emitted once per
 instance: the 16 tag banks of the token cache and home filter, the three link
 ports, 176 miss-path entries and 97 engine entries. Parameter-free wrappers
 made hierarchical blocks would compile each of them once.
@@ -533,12 +537,70 @@ every register access it calls is expanded in place, as for
 ``tb_ctrl_regs``. That unit compiles on one core, and its compile had
 taken 27 minutes of processor time and 4.8 GB when the measurement was
 stopped, unfinished. The testbench's front end took about 330 s of
-processor time and 3.1 GB. Verilator refuses
-``no_inline_task`` for a task that uses module variables (``IMPURE``), so
-keeping the tasks out of line needs the test sequences moved into class
-methods, which is not done. Coverage of the testbench files is switched off
+processor time and 3.1 GB. Verilator stops on ``no_inline_task`` for a
+task that uses module variables (``IMPURE``) unless that warning is turned
+off, which the configuration files now do. Coverage of the testbench files is switched off
 in both configurations (``coverage_off``), which took 14 MB off that
-function.
+function. That build is replaced by the one of the table below.
+
+The builds below were measured after that change by ``tools/run_sim``, as
+``make test`` makes them, with coverage, one or two at a time beside other
+engineers' work under a load of 30 to 48 on the eight-core machine, whose
+memory was full. System time was inflated by that load far more than user
+time, so both are given. The peak is that of the largest process. The
+figures before are those of the last clean-clone CI run.
+
+========================  =====  ==============  =============  ===========
+Build                     C++    Before, user    After, user    Peak
+                                 and system s    and system s   memory
+========================  =====  ==============  =============  ===========
+``tb_plane_top``          -O1    611             266 + 124      0.64 GB
+``tb_plane_errors``       -O0    not built       72 + 113       0.33 GB
+``tb_ctrl_regs``          -O0    419             28 + 4         0.27 GB
+``tb_ctrl_linkup``        -O0    165             23 + 4         0.26 GB
+``tb_mesh_if``            -O0    155             26 + 4         0.29 GB
+``tb_req_tracker``        -O0    261             326 + 288      1.51 GB
+``tb_link_plane``         -O1    737             122 + 100      0.40 GB
+``link_plane_agent``      -O1    (in 737)        129 + 269      0.39 GB
+``plane_scb``             -O1    628             not recorded   2.01 GB
+========================  =====  ==============  =============  ===========
+
+The testbench side of ``tb_plane_top`` wrote 20.6 MB of C++, whose largest
+function (45,000 lines) is the directed and eviction scenario of the
+included ``.svh`` files, which are still expanded into the test body. The
+tracker's front end alone took 76 s of user time with its tasks kept out of
+line against 88 s before, on the same load. Its build is dominated by the
+119 MB of C++ of the tracker and tag arrays with coverage, and its time in
+the table is inflated by the load. ``plane_scb`` with coverage wrote 170 MB
+of C++ (the throughput changes added banks since the 150 MB above), and the
+record of its time was lost to a test run that cleared the folder during the
+build.
+
+The eight link agents of ``tb_link_plane`` are built once, as the
+parameter-free wrapper ``link_plane_agent``, a library block like
+``plane_scb``. The wrapper brings the header read count of each receive
+buffer out on a port, since the testbench cannot reach into the library.
+The front end of the testbench side then took 7 s, and its 20 MB of
+library C++ replace eight flat copies. ``tb_scb_smoke`` keeps its own
+build, because it is the one test of the bridge at its full array sizes,
+which ``plane_scb`` does not have. ``tb_ctrl_regs`` and ``tb_ctrl_linkup``
+instantiate the control unit alone, so they share no bridge library.
+
+With these builds every Verilator run tried on this revision passed:
+``scb_link_up`` seed 1, ``link_plane_smoke`` seed 1, ``ctrl_regs`` and
+``ctrl_linkup`` seeds 1 to 3, every seed of the ``mesh_*`` tests, and the
+error tests ``errors_cntl_parity``, ``errors_ctrl_parity``,
+``errors_store_single``, ``errors_hdr_double``, ``errors_line_double``,
+``errors_tc_single`` and ``errors_hf_single`` with seed 1, the stored-word
+backdoor included. The other error tests had not finished in Verilator at
+the time of writing and are listed in ``dv/known_issues.list``.
+``tracker_evict_stress`` fails in both simulators on this revision ("two
+lines stay and the others were evicted", cycle 436 in the four-state
+simulator, seeds 1 and 2). The plane runs in Verilator took far more
+processor time than in the CI run above (67 s for ``scb_link_up`` seed 1
+against 9 s, mostly in the bridge model), with the larger RTL of the
+throughput changes and the bridge's coverage now counted. That has not
+been split between the two.
 
 The first seed of every test runs in both simulators. Its further seeds run
 in one simulator only, the one that took less processor time for them in the
