@@ -586,15 +586,16 @@ build, because it is the one test of the bridge at its full array sizes,
 which ``plane_scb`` does not have. ``tb_ctrl_regs`` and ``tb_ctrl_linkup``
 instantiate the control unit alone, so they share no bridge library.
 
-With these builds every Verilator run tried on this revision passed:
-``scb_link_up`` seed 1, ``link_plane_smoke`` seed 1, ``ctrl_regs`` and
-``ctrl_linkup`` seeds 1 to 3, every seed of the ``mesh_*`` tests, and the
-error tests ``errors_cntl_parity``, ``errors_ctrl_parity``,
-``errors_store_single``, ``errors_hdr_double``, ``errors_line_double``,
-``errors_tc_single`` and ``errors_hf_single`` with seed 1, the stored-word
-backdoor included. The other error tests had not finished in Verilator at
-the time of writing and are listed in ``dv/known_issues.list``.
-``tracker_evict_stress`` fails in both simulators on this revision ("two
+With these builds every Verilator run tried on this revision passed except
+one: ``scb_link_up`` seed 1, seed 1 of the eight ``link_plane_*`` tests,
+``ctrl_regs`` and ``ctrl_linkup`` seeds 1 to 3, every seed of the
+``mesh_*`` tests, and seed 1 of 19 of the 20 error tests, the stored-word
+tests through the backdoor of ``plane_scb`` included. ``errors_recalls``
+fails in Verilator with seed 1: socket 1 made no recall with 20 lines in
+one home filter set (cycle 7294). It is listed in ``dv/known_issues.list``
+and has not been analysed. The link plane runs took no more processor time
+with the library than in the CI run (7.0 s for ``link_plane_perf`` seed 1
+against 13.9 s). ``tracker_evict_stress`` fails in both simulators on this revision ("two
 lines stay and the others were evicted", cycle 436 in the four-state
 simulator, seeds 1 and 2). The plane runs in Verilator took far more
 processor time than in the CI run above (67 s for ``scb_link_up`` seed 1
