@@ -591,8 +591,9 @@ one: ``scb_link_up`` seed 1, seed 1 of the eight ``link_plane_*`` tests,
 ``ctrl_regs`` and ``ctrl_linkup`` seeds 1 to 3, every seed of the
 ``mesh_*`` tests, and seed 1 of 19 of the 20 error tests, the stored-word
 tests through the backdoor of ``plane_scb`` included. ``errors_recalls``
-fails in Verilator with seed 1: socket 1 made no recall with 20 lines in
-one home filter set (cycle 7294). It is listed in ``dv/known_issues.list``
+fails with seed 1 in both simulators: socket 1 makes no recall with 20
+lines in one home filter set (cycle 6825 in the four-state simulator, 7294
+in Verilator). It is listed in ``dv/known_issues.list``
 and has not been analysed. The link plane runs took no more processor time
 with the library than in the CI run (7.0 s for ``link_plane_perf`` seed 1
 against 13.9 s). ``tracker_evict_stress`` fails in both simulators on this revision ("two

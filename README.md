@@ -168,7 +168,7 @@ Each line is an open item with its reason. Tests listed in `dv/known_issues.list
 - The tag arrays' banked intake ports, the token cache's fill over the way limit (`TOP_FILL`, answered `TRS_ALLOC_VICTIM` with the set's victim) and the home filter's token return in one operation (`TOP_RETURN`) are built and covered by the unit tests, but `tsy_scb` ties the intake ports off and no unit issues the two operations yet, so the plane tests and `scb_throughput` do not exercise them.
 - The two-state random start of the four-state simulator (a trial in its current release) is wired into the runner, but no test line uses it. `scb_random_init` with the bridge's flops started from two-state random values passed with seed 5 (440 s of processor time) and stopped on an internal fault of the simulator with seed 3, so the plane tests start from the simulator's four-state random register contents instead.
 - On a heavily loaded machine the four-state simulator twice reported an internal fault, started again and reached the runner's 900 s limit (`scb_small` seed 1, `scb_random_init` with the two-state start). Run again alone, `scb_small` passed.
-- The error-path testbench is built by Verilator again (section 1.6 of `doc/test_plan.rst`), and 19 of its 20 tests pass there with seed 1, the stored-word tests included. `errors_recalls` fails in Verilator: socket 1 made no recall with 20 lines in one home filter set (seed 1, cycle 7294). It is listed in `dv/known_issues.list` and has not been analysed.
+- The error-path testbench is built by Verilator again (section 1.6 of `doc/test_plan.rst`), and 19 of its 20 tests pass there with seed 1, the stored-word tests included. `errors_recalls` fails in both simulators on this revision: socket 1 makes no recall with 20 lines in one home filter set (seed 1, cycle 6825 in the four-state simulator, 7294 in Verilator). It is listed in `dv/known_issues.list` and has not been analysed.
 - A recall victim is a hint: while two victims wait, a third full-set answer names none, and the requester only retries. A forwarding entry that finds its line's set full polls again every 256 cycles, so a persistent requester of a line without a way can wait behind other requests that take the freed way first.
 - Tokens of a cluster write-back under another socket's persistent request go home and are forwarded from there by rule 5. Only capacity evictions send them straight to the requester.
 - A transient request whose `REQ_TIMEOUT` is shorter than the loaded read latency is broadcast again while its tokens are on their way, and the home serves the read twice. The second token goes home from the requester.
