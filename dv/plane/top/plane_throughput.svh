@@ -174,7 +174,7 @@
   // leave the token caches as reads complete over the last polls. A count
   // of lines held would not do, because a fill at the way limit evicts its
   // victim long before its own tokens arrive.
-  task keep_warmup();
+  task keep_warmup(); /*verilator no_inline_task*/
     longint unsigned start;
     longint unsigned reads;
     longint unsigned evictions;
@@ -224,7 +224,7 @@
     end
   endtask
 
-  task drop_kept();
+  task drop_kept(); /*verilator no_inline_task*/
     fork
       begin
         for (int s = 0; s < NUM_SOCKETS; s++) begin
@@ -304,7 +304,7 @@
 
   // Rates over the window, per instance, and the occupancy of the budget's
   // resources as far as the pins and registers show it
-  task report_throughput(snapshot_t first, snapshot_t last);
+  task report_throughput(snapshot_t first, snapshot_t last); /*verilator no_inline_task*/
     real         span;
     real         rate        [NUM_SOCKETS];
     real         value       [NUM_SOCKETS];
@@ -396,7 +396,7 @@
     end
   endtask
 
-  task run_throughput();
+  task run_throughput(); /*verilator no_inline_task*/
     snapshot_t first;
     snapshot_t last;
     reg_expect(0, "TC_WAY_LIMIT", hdr("TC_WAY_LIMIT_OFFSET"), '1, TC_WAY_LIMIT_RST);
