@@ -1885,25 +1885,27 @@ module tb_plane_errors #(
   endtask
 
   // Lines of one home filter set at socket 1 that fall in two token cache
-  // sets at socket 0. Bit 10 moves the token cache bank, bits 12 to 22 in
-  // steps of two only the tags, and every pair of them keeps the plane.
+  // sets at socket 0. Bits 12 to 22 in steps of two change only the tags of
+  // both arrays, and an even number of them keeps the plane. Bit 11 moves the
+  // token cache bank, whose fold takes one more tag bit than the home
+  // filter's, and bit 13 beside it keeps the plane.
   function automatic void recall_lines(output logic [LINE_ADDR_W-1:0] lines [$]);
     logic [LINE_ADDR_W-1:0] base;
     base = make_addr(1, 'h1357, 0);
     lines.delete();
     for (int pick = 0; pick < 64 && lines.size() < RECALL_LINES; pick++) begin
       logic [LINE_ADDR_W-1:0] addr;
-      int unsigned            flips;
-      addr  = base;
-      flips = 0;
+      if ($countones(6'(pick)) % 2 == 1) begin
+        continue;
+      end
+      addr = base;
       for (int b = 0; b < 6; b++) begin
         if (pick[b]) begin
           addr ^= LINE_ADDR_W'(1) << (12 + 2 * b);
-          flips++;
         end
       end
-      if (flips % 2 == 1) begin
-        addr ^= LINE_ADDR_W'(1) << 10;
+      if (pick[1]) begin
+        addr ^= (LINE_ADDR_W'(1) << 11) | (LINE_ADDR_W'(1) << 13);
       end
       lines.push_back(addr);
     end
