@@ -20,7 +20,7 @@ SHIPPED = tsy_link_agent:rtl/tsy_link_agent.f \
           tsy_scb:rtl/scb.f
 
 
-.PHONY: all lint test elab synth pnr gate model sim mutants coverage formal clean
+.PHONY: all lint test elab synth ramcheck pnr gate model sim mutants coverage formal clean
 
 all: lint test elab
 
@@ -78,6 +78,20 @@ synth: | $(BUILD)
 	  > $(BUILD)/synth/timing.txt || status=1; \
 	cat $(BUILD)/synth/timing.txt; \
 	exit $$status
+
+# -----------------------------------------------------------------------------
+# RAM wrappers: the synthesis versions on macro models against the behavioural
+# ones, same stimulus and same read signatures
+# -----------------------------------------------------------------------------
+RAMCHECK_SEEDS ?= 1 2
+
+ramcheck: | $(BUILD)
+	@rm -rf $(BUILD)/ramcheck/rtl/results $(BUILD)/ramcheck/syn/results; \
+	for build in rtl syn; do for sim in $(SIM_KINDS); do \
+	  $(SIM_RUN) $$sim ram_$$build tb_ram_wrap syn/ramcheck/tb_ram_wrap_$$build.f \
+	    $(BUILD)/ramcheck/$$build "$(RAMCHECK_SEEDS)"; \
+	done; done; \
+	syn/ramcheck/check_ramcheck.py $(BUILD)/ramcheck "$(SIM_KINDS)" "$(RAMCHECK_SEEDS)"
 
 # -----------------------------------------------------------------------------
 # Layout: each unit synthesized, placed, routed at two corners and proved
