@@ -4,17 +4,19 @@
 # =============================================================================
 """Usage: check_timing.py SYNTH_DIR KNOWN_MISSES TOP..
 
-A top meets timing when the estimate of the layout shows no negative slack.
-The timer slack (ideal clock, wires by fan-out, wide nets unbuffered) is
-listed beside it for reference. A listed miss that no longer misses is named
-in a note, so that its line can be dropped."""
+A top meets timing when the estimate of the layout shows no negative slack,
+both on its paths by module and on the timing of the whole, which also
+follows paths across the borders of modules built apart. The timer slack
+(ideal clock, wires by fan-out, wide nets unbuffered) is listed beside it
+for reference. A listed miss that no longer misses is named in a note, so
+that its line can be dropped."""
 
 import fnmatch
 import sys
 from pathlib import Path
 
 REQUIRED_KEYS = ("top", "cells", "registers", "area", "slack", "tns",
-                 "macros", "estimate_slack")
+                 "macros", "estimate_slack", "whole_slack")
 ERRORS_PER_TOP = 3
 
 
@@ -26,6 +28,8 @@ def read_summary(path):
             continue
         if words[0] in ("path", "estimate_path") and len(words) == 4:
             summary[words[0] + "s"].append((float(words[1]), words[2], words[3]))
+        elif words[0] == "whole_path" and len(words) == 3:
+            summary["whole_path"] = (words[1], words[2])
         elif words[0] == "module" and len(words) == 4:
             summary["modules"].append((words[1], int(words[2]), float(words[3])))
         elif len(words) == 2:
@@ -80,6 +84,16 @@ def main():
         time_path = synth_dir / top / "time.txt"
         if time_path.is_file():
             seconds = time_path.read_text().split()[-1]
+
+        # A miss of the whole beyond the worst path by module is judged on
+        # the latest path that the whole timing names
+        if summary["whole_slack"] != "met":
+            whole_slack = float(summary["whole_slack"])
+            if "whole_path" not in summary:
+                errors.append(f"{top}: the whole misses by {-whole_slack:.0f} ps on no named path")
+                continue
+            if whole_slack < min(summary["estimate_paths"])[0]:
+                summary["estimate_paths"].append((whole_slack, *summary["whole_path"]))
 
         worst_slack, worst_start, worst_end = min(summary["estimate_paths"])
         unknown = sorted((slack, start, end)
