@@ -87,8 +87,8 @@ def main():
 
         # A miss of the whole beyond the worst path by module is judged on
         # the latest path that the whole timing names
-        if summary["whole_slack"] != "met":
-            whole_slack = float(summary["whole_slack"])
+        whole_slack = float(summary["whole_slack"])
+        if whole_slack < 0:
             if "whole_path" not in summary:
                 errors.append(f"{top}: the whole misses by {-whole_slack:.0f} ps on no named path")
                 continue
