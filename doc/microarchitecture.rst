@@ -1785,8 +1785,9 @@ in columns of the macro width and banks of the macro depth, with a registered
 bank select on the read data. Smaller arrays and every ``tsy_fifo`` stay
 in flops. The landing buffer (16 by 535 bits) and the mesh data queue
 (7,602 bits) are flop FIFOs by design. The macro Liberty files exist at
-the typical corner only, and the macro versions of the wrappers have not
-yet been checked against the behavioural ones.
+the typical corner only, and synthesis and both layout corners take those
+figures without a derate. ``make ramcheck`` runs the macro versions of the
+wrappers on macro models of the project's own against the behavioural ones.
 
 Timing is judged by the layout estimate of synthesis. It counts the clock
 tree, the port buffers, placed wires and the buffering of wide nets.
