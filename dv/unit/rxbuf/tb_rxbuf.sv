@@ -832,6 +832,7 @@ module tb_rxbuf;
     credits_init();
     have_next      = 1'b0;
     carry_valid    = 1'b0;
+    carry_before   = 1'b0;
     need_lc_up     = 1'b1;
     lc_up_value    = tsy_crd_init_t'({$urandom, $urandom});
     lc_up_expected = 1'b0;
