@@ -67,6 +67,7 @@ module tsy_flit_packer_sched
   logic lc_up_seen_q;
   logic lc_up_pend_d, lc_up_pend_q;
   logic [IDLE_W-1:0] idle_d, idle_q;
+  logic lc_ready_q;
   logic [STARVE_W-1:0] wait_d, wait_q;
   logic          go;
 
@@ -92,8 +93,12 @@ module tsy_flit_packer_sched
     own_init.hdr_rsv[CQ_WB] = 4'(RXB_HDR_RSV_WB);
   end
 
+  // A credit packet waits for at least one idle cycle. Owed credits only
+  // leave with a start, which clears the idle count, so a nonzero count
+  // implies credits are owed, and the owed sum and the idle limit stay off
+  // the start path.
   assign owed_any  = (rtn_owed_i != '0);
-  assign lc_credit = owed_any && (idle_q >= crd_idle_i);
+  assign lc_credit = lc_ready_q;
 
   always_comb begin
     lc_hdr        = '0;
@@ -409,12 +414,14 @@ module tsy_flit_packer_sched
       lc_up_seen_q <= 1'b0;
       lc_up_pend_q <= 1'b0;
       idle_q       <= '0;
+      lc_ready_q   <= 1'b0;
       wait_q       <= '0;
     end else begin
       carry_q      <= !link_en_i ? '0 : go ? carry_d : carry_q;
       lc_up_seen_q <= lc_up_req_i && link_en_i;
       lc_up_pend_q <= lc_up_pend_d;
       idle_q       <= idle_d;
+      lc_ready_q   <= (idle_d != '0) && (idle_d >= crd_idle_i);
       wait_q       <= wait_d;
     end
   end
@@ -424,6 +431,7 @@ module tsy_flit_packer_sched
   // ===========================================================================
 
   `TSY_ASSERT(a_carry_range, carry_q <= FULL, clk_i, rst_ni)
+  `TSY_ASSERT_IF(a_idle_owes, link_en_i && (idle_q != '0), owed_any, clk_i, rst_ni)
   `TSY_ASSERT(a_one_line_start, !(slot1_line && slot2_valid), clk_i, rst_ni)
   `TSY_ASSERT_IF(a_banks_differ, go && slot1_class && slot2_valid, bank1 != bank2, clk_i, rst_ni)
   `TSY_ASSERT_IF(a_second_after_first, slot2_valid, slot1_valid, clk_i, rst_ni)
