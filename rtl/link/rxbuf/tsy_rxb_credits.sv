@@ -20,6 +20,20 @@ module tsy_rxb_credits
 );
 
   tsy_crd_cnt_t owed_d, owed_q;
+  tsy_rxb_owe_t [OWE_EVENTS-1:0] owe_q;
+
+  // Released slots are counted a cycle after their release, which keeps the
+  // router's pop and the commit step off the counter adders. An event taken
+  // while the link is disabled owes nothing, as before.
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      owe_q <= '0;
+    end else if (!link_en_i) begin
+      owe_q <= '0;
+    end else begin
+      owe_q <= owe_i;
+    end
+  end
 
   always_comb begin
     owed_d = owed_q;
@@ -35,15 +49,15 @@ module tsy_rxb_credits
     end
 
     for (int unsigned e = 0; e < OWE_EVENTS; e++) begin
-      if (owe_i[e].valid) begin
+      if (owe_q[e].valid) begin
         for (int unsigned q = 0; q < NUM_CQ; q++) begin
-          if (owe_i[e].cq == tsy_cq_e'(q)) begin
+          if (owe_q[e].cq == tsy_cq_e'(q)) begin
             owed_d.hdr[q] += CRD_CNT_W'(1);
           end
         end
-        owed_d.bank[owe_i[e].bank] += CRD_CNT_W'(1);
-        if (owe_i[e].has_data) begin
-          owed_d.data[dq_of(owe_i[e].cq)] += CRD_CNT_W'(1);
+        owed_d.bank[owe_q[e].bank] += CRD_CNT_W'(1);
+        if (owe_q[e].has_data) begin
+          owed_d.data[dq_of(owe_q[e].cq)] += CRD_CNT_W'(1);
         end
       end
     end
