@@ -74,17 +74,17 @@ The figures below come from `make test` on the RTL of this repository. The perfo
 
 ## Synthesis
 
-`make synth` synthesizes each unit alone and then the whole `tsy_scb` at full size (both token arrays at 32K lines) for ASAP7 at 450 MHz (2,222 ps) at the slow corner, from one set of constraints in `syn/`. Arrays over 4,096 bits go to the PDK's SRAM and register-file macros through the synthesis versions of the RAM wrappers in `syn/ram`. The slack is the layout estimate of synthesis, by which timing is judged. Areas include the macros. Section 3.9 of `doc/microarchitecture.rst` gives the budgets.
+`make synth` synthesizes each unit alone and then the whole `tsy_scb` at full size (both token arrays at 32K lines) for ASAP7 at 450 MHz (2,222 ps) at the slow corner, from one set of constraints in `syn/`. Arrays over 4,096 bits go to the PDK's SRAM and register-file macros through the synthesis versions of the RAM wrappers in `syn/ram`. Timing is judged by the layout estimate of synthesis, taken as the lower of two figures: the worst path by module (`report_estimate`), and the timing of the whole, which also follows paths across the borders of the kept modules that synthesis builds apart (the flit packer and the receive buffer in the whole top). `syn/check_timing.py` fails a top on either. Runs before cf8823e were judged by the first figure alone. Areas include the macros. Section 3.9 of `doc/microarchitecture.rst` gives the budgets.
 
 The results are listed below with the commit of the tree each was measured on.
 
 | Unit | Top module | Slack (ps) | Area (um²) | Cells | Tree |
 |---|---|---|---|---|---|
 | CXS port | `tsy_cxs_port` | 588 | 764 | 4,588 | 869a10f |
-| Flit packer | `tsy_flit_packer` | 17 | 9,360 | 62,348 | 135207c |
-| Receive buffer | `tsy_rx_buffer` | 9 | 18,739 | 104,832 | 135207c |
+| Flit packer | `tsy_flit_packer` | 2 | 9,386 | 62,327 | 407a14c |
+| Receive buffer | `tsy_rx_buffer` | 4 | 18,815 | 105,669 | 407a14c |
 | Router | `tsy_router` | 5 | 4,781 | 33,804 | 869a10f |
-| Link agent | `tsy_link_agent` | 9 | 90,493 | 540,793 | 869a10f |
+| Link agent | `tsy_link_agent` | -293 (by module -112) | 90,966 | 544,774 | 407a14c |
 | Mesh interface | `tsy_mesh_if` | 59 | 12,684 | 72,109 | 869a10f |
 | Token cache | `tsy_tcache` | 37 | 290,748 | 798,626 | 7c5898e |
 | Home filter | `tsy_hfilter` | 1 | 123,985 | 256,291 | e0c5f6b |
@@ -93,17 +93,45 @@ The results are listed below with the commit of the tree each was measured on.
 | Request engine | `tsy_req_engine` | 15 | 21,278 | 145,717 | 6e8d99c |
 | Token arrival | `tsy_token_arrival` | 31 | 11,198 | 55,992 | 869a10f |
 | Control | `tsy_ctrl` | 28 | 814 | 4,487 | 869a10f |
-| Whole instance | `tsy_scb` | -96 | 485,537 | 1,647,334 | 135207c |
+| Whole instance | `tsy_scb` | -141 (by module -50) | 606,949 | 2,196,756 | cf8823e |
 
-Every unit meets 450 MHz alone. The tracker's row was measured on a tree whose home path also let recalls take ordinary slots. The request tracker picks its 192 miss entries in twelve groups of 16 with a round-robin over the groups. Its worst estimated path runs from the home path's token queue to the done pulse, and no pick is among its 16 worst estimated paths. The timer's worst path, with wide nets unbuffered, is the grant pick's payload read from the registered index, at -262 ps. No tracker path missed in the whole instance at 135207c, and the whole instance has not been synthesized with the 192 miss entries. No source of the request engine changed between 6e8d99c and 135207c. The home path's recalls, the tracker's response injection, the quiesce credit hold and the fenced-set change of token arrival came after these runs and have not been synthesized. The whole top took 2,195 s of wall-clock time with two threads on a loaded machine and at most 3.4 GB.
+Every unit but the link agent met 450 MHz alone on the tree of its row, the rows before cf8823e judged by the worst path by module alone. The link agent met with 9 ps at 869a10f and misses at 407a14c, and it has not been synthesized alone on cf8823e, so it is not known how much of its miss came with the two request sinks per lane. The tracker's row was measured on a tree whose home path also let recalls take ordinary slots. The request tracker picks its 192 miss entries in twelve groups of 16 with a round-robin over the groups. Its worst estimated path runs from the home path's token queue to the done pulse, and no pick is among its 16 worst estimated paths. The timer's worst path, with wide nets unbuffered, is the grant pick's payload read from the registered index, at -262 ps. The whole instance at cf8823e holds the throughput changes (two request sinks per lane, banked engine intake, 16-bank token cache, 8-bank home filter, 192 miss entries), the home path's recalls, the tracker's response injection and the quiesce credit hold. No unit but the link agent has been synthesized alone on that tree. The whole top took 2,455 s of wall-clock time with two threads on a loaded machine and at most 4,981 MB, close to the 6 GiB cap of `SYNTH_MEMORY_KB`. A second run on the RTL of 407a14c was killed (exit 137) after 532 s while the machine's memory was nearly exhausted, so the fixes below have been measured in the link agent alone and not in the whole top.
 
-The whole instance misses on the paths listed below. The first two came with the packer's logic for absent ports. The link agent has since given the packers their link enable and idle threshold from flops (commit c221d31), which has not been synthesized. Only the last path is listed in `syn/known_misses.txt`.
+The misses are listed below. The timing of the whole names only its latest path, and the worst paths by module name at most four paths of each kind (from a port or a register, to a port or a register) in each module built apart, so a unit can miss on further paths that neither list shows.
 
-| Top | Path | Slack (ps) |
+| Top | Tree | Start | End | Slack (ps) | Figure |
+|---|---|---|---|---|---|
+| `tsy_scb` | cf8823e | `u_engine/u_intake.g_tc_answer[12].u_fifo.read_ptr_q` | `u_engine/u_entries.g_entry[30].u_entry.state_q[3]` | -141 | whole |
+| `tsy_scb` | cf8823e | `u_link_agent/g_port[0].port_up_q` (ports 0, 1, 2) | `u_link_agent/g_port[0].u_packer/link_en_i` | -50, -23, -22 | by module |
+| `tsy_scb` | cf8823e | `u_link_agent/crd_idle_q[3]` | `u_link_agent/g_port[0].u_packer/crd_idle_i[3]` | -21 | by module |
+| `tsy_scb` | cf8823e | receive buffer `u_credits.owed_q[18]` | `rtn_owed_o[18]` (met alone) | -22 | by module |
+| `tsy_link_agent` | 407a14c | `link_up_i[1]` | `g_port[1].u_rx_buffer.u_credits.owed_q[22]` | -293 | whole |
+| `tsy_link_agent` | 407a14c | `u_router.g_inj[2].g_header.u_fifo.read_ptr_q` | `dlv_req2_pkt_o[1305]` | -112 | by module |
+| `tsy_link_agent` | 407a14c | receive buffer `g_bank[1].u_store.free_q[120]` | macro `wen_in` of the slot store | -1 | by module |
+
+The timer of the whole top, with ideal clocks and wide nets unbuffered, reads -749 ps at cf8823e, and all of its 200 worst endpoints are request engine entry states reached from the mesh interface's response queue (`u_mesh_if/u_rx_rsp.u_queue.read_ptr_q[0]`), through a net of 36 loads that layout buffers. It is not used to judge timing.
+
+The link paths of cf8823e all lead, through the packer's ready to the router and the router's pop of a receive buffer head, into the receive buffer's credit counter, or through the packer's start decision into the same counter. At 407a14c the packer sends a link-control credit packet on a registered decision, after at least one idle cycle, so neither the owed sum nor the idle limit is on its start path, and the receive buffer counts released slots a cycle after their release. In the link agent alone the packer's ready then has 169 ps to spare, and none of these paths is among the worst. The receive buffer's line in `syn/known_misses.txt` stays until a whole-top run shows it met.
+
+### Macro timing at each corner
+
+The kit's Liberty files for `fakeram7_128x64`, `fakeram7_256x32` and `fakeregfile_128x64` exist at the typical corner only (TT, 0.7 V, 25 C). Synthesis reads them beside the slow-corner cells, and the layout reads the same files at both its corners (`syn/pnr/config.mk`). Every macro arc (218 ps from clock to read data, 50 ps of setup) is therefore timed at its typical value at the slow and at the fast corner, and no derate is applied. The kit's flop `DFFHQNx1_ASAP7_75t_R` takes 1.41 to 1.58 times its typical clock-to-output delay at the slow corner and 0.67 to 0.73 times at the fast corner. By that ratio a path out of a macro can lose up to about 130 ps at the slow corner and a path into one about 30 ps, which none of the slacks above include. At the fast corner the typical figures are pessimistic for setup and optimistic for hold by up to about 70 ps on paths out of a macro. No macro path has been timed under such a derate.
+
+### RAM wrapper check
+
+`make ramcheck` checks the synthesis versions of the RAM wrappers (`syn/ram`) against the behavioural ones (`rtl/common/tsy_ram_*.sv`). One testbench, `syn/ramcheck/tb_ram_wrap.sv`, drives ten wrapper shapes, listed in the table below, each filled and then given 4,000 cycles of random reads and writes, with addresses drawn towards the ends of the macro banks. Every read is checked against a model of the testbench, including a read of the word written at the same edge (old word) and read data held between reads. The testbench runs on the behavioural wrappers and on the synthesis wrappers with simulation models of the three macros written for this check (`syn/ramcheck/fakeram7_128x64.sv`, `fakeram7_256x32.sv`, `fakeregfile_128x64.sv`), in both simulators, and `syn/ramcheck/check_ramcheck.py` fails unless every run passes and both builds give the same read signature for each shape.
+
+The shapes are chosen to reach each tiling case of the synthesis wrappers.
+
+| Wrapper | Shapes (width x depth) | Tiling in the synthesis version |
 |---|---|---|
-| `tsy_scb` | `u_ctrl/link_ctl_q` to a packer's `link_en_i` (ports 1, 0, 2) | -96, -91, -88 |
-| `tsy_scb` | `u_ctrl/link_cfg_q` to a packer's `crd_idle_i` | -77 |
-| `tsy_scb` | receive buffer `u_credits.owed_q` to `rtn_owed_o` (met alone, +9) | -24 |
+| `tsy_ram_1rw` | 40 x 64 | flops |
+| `tsy_ram_1rw` | 100 x 128, 64 x 96 | one bank of `fakeram7_128x64`, two columns or a part bank |
+| `tsy_ram_1rw` | 70 x 600, 32 x 256 | three banks of three `fakeram7_256x32` columns, or one macro |
+| `tsy_ram_1r1w` | 20 x 100 | flops |
+| `tsy_ram_1r1w` | 130 x 96, 512 x 192, 9 x 1024, 64 x 128 | `fakeregfile_128x64` in one to eight banks and one to eight columns |
+
+The macro models follow the pins of the Liberty files and assume that read data change only on a read and that a read of a word being written at the same edge returns the old word. The Liberty files state neither, and the kit's own Verilog models differ (their read data become unknown after a cycle without a read), so the check rests on that reading of the macros. It passed at 884f8b7 with seeds 1 and 2 in both simulators, in 80 s of wall-clock time. A copy of the two-port synthesis wrapper whose bank select was taken from the unregistered read address failed it in both ways (model and signature).
 
 ## Place and route
 
@@ -130,7 +158,8 @@ The other units of `PNR_UNITS` (flit packer, receive buffer, mesh interface, tok
 make lint     # Verilator -Wall and slang on each shipped build
 make test     # every testbench in both simulators, with a pass/fail summary
 make elab     # the synthesis reader's check for latches, loops, undriven and multiply driven nets
-make synth    # every unit and the full top at 450 MHz, slow corner (outside CI, about 20 minutes)
+make synth    # every unit and the full top at 450 MHz, slow corner (outside CI, the top alone about 41 minutes)
+make ramcheck # the synthesis RAM wrappers on macro models against the behavioural ones (outside CI)
 make pnr      # each unit placed, routed at both corners and proved equal to its RTL (outside CI)
 make gate     # the CXS port's netlist in its traffic test, started from X (outside CI)
 make mutants  # the drawn one-line RTL faults, each applied to a copy and run against its test
@@ -184,8 +213,8 @@ Each line is an open item with its reason. Tests listed in `dv/known_issues.list
 - The local home model does not keep the data of a snoop data answer for later reads, which the specification allows, so that path is not exercised.
 - Finite response and writeback credits are not covered by any protocol model, so the case where the two classes wait on each other through redirected tokens is settled in the specification but not checked.
 - The message models cover one line with two active sockets and a bystander, and three contending sockets only in the persistent-table model. Slot limits, recalls and several clusters per socket are not modelled.
-- The whole instance missed 450 MHz by 96 ps at 135207c (`make synth`, slow corner), on the link control register's paths to the packers, which now come from flops (c221d31). The recalls, the tracker's response injection and those flops have not been synthesized since, and the receive buffer's credit output still misses by 24 ps in the whole top (met alone).
-- `make synth` is not part of CI because one run takes about 23 minutes. The macro versions of the RAM wrappers in `syn/ram` have not been checked against the behavioural wrappers, and the macro Liberty files exist at the typical corner only.
+- The whole instance misses 450 MHz by 141 ps at cf8823e (`make synth`, slow corner), on a path inside the request engine, and by up to 50 ps on the link agent's paths into the packers and the receive buffer's credit output. The link fixes of 407a14c were measured in the link agent alone, which misses by 293 ps on the path from `link_up_i` into the receive buffer's credit counter and by 112 ps on the router's request delivery output. No whole-top run has been made on 407a14c (section Synthesis).
+- `make synth` is not part of CI because the whole top alone takes about 41 minutes and 5 GB. The macro Liberty files exist at the typical corner only and no derate is applied at the slow and fast corners (section Synthesis). `make ramcheck` rests on macro models whose read behaviour the Liberty files do not state, and whether the RTL relies on read data held between reads has not been checked against a macro that does not hold them.
 - Coverage and formal proofs are not in CI. `make coverage` (97.9% of lines and 97.2% of branches hit by the unit testbenches) costs about 61 processor-minutes, more than the CI run can carry, and the CXS port's bounded proof (`dv/formal/cxs/`, depth 36) is run by hand with SymbiYosys. `make pnr` and `make gate` are not part of CI either.
 - Nine of the thirteen units have not been through `make pnr`, among them the home filter and token cache at 4K lines, whose macros are timed at the fast corner with their only (typical) Liberty file. No unit's layout is checked beyond the router's own DRC, and the proof of a routed netlist is made with free registers (`tools/README.rst`).
 - Mutant M10 is waived, because it flips a value that is never read and its equivalence proof does not finish in 600 s.
