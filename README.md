@@ -185,7 +185,7 @@ CI runs `.ci/run`, which calls `make lint` beside `make test`, then `make covera
 | `dv/tests/cases/` | directed cases written by the project |
 | `include/` | the register header for software |
 | `doc/` | specification (`interface.rst`), microarchitecture, design review table and test plan |
-| `syn/` | constraints, synthesis RAM wrappers, known timing misses and the timing check |
+| `syn/` | constraints, synthesis RAM wrappers, known timing misses, the timing check and the RAM wrapper check (`syn/ramcheck/`) |
 | `syn/pnr/` | layout settings, the corner report, the check of routed units and the gate-level check |
 | `tools/` | tool include, simulation and synthesis runners, and tool notes |
 
