@@ -566,6 +566,42 @@ This saves about 280 s of processor time a CI run. A plusarg or option of a
 simulator only (``tools/README.rst``), and ``dv/mutants/run_mutants.py``
 honours the same prefix.
 
+The four-state runs of the random plane tests and of the error-path tests
+are shorter than their Verilator runs. The four-state simulator is run to
+find unknown values, which the bring-up, the first operations on every
+path and the drain reach as well as later operations do, while the full
+length of the test, with every check, runs in Verilator. The shorter window
+is a plusarg prefixed ``fourstate:`` on the test's line. A shortened run
+still brings the plane up, runs the test's own traffic under every agent
+and reference-model check, and ends with the sweep, the flush and the drain
+check. While Verilator does not build a top, ``dv/bin/run_tests`` leaves out
+the plusargs written for one simulator, so that the four-state run takes
+the full length. This holds for ``tb_plane_errors`` today. The windows are
+listed below.
+
+============================  ===================  ===================
+Tests                         Four-state           Verilator
+============================  ===================  ===================
+``scb_small``                 3 operations,        10 operations,
+                              seed 1               seeds 1 and 2
+``scb_backpressure``          3 operations         10 operations
+``scb_reset``                 2 operations,        6 operations,
+                              seed 1               seeds 1 and 2
+``scb_random_init``           3 operations,        10 operations,
+                              seed 3               seeds 3 and 4
+``scb_large``                 3 operations         10 operations
+``scb_contention``            1 store a writer     2 stores a writer
+``scb_escalation``            3 operations         10 operations
+``errors_*``                  2 operations a       6 operations a
+                              phase                phase
+============================  ===================  ===================
+
+``scb_contention`` and ``scb_escalation`` check their targets in both
+simulators, and their figures are those of the Verilator run, which has the
+full window. ``scb_throughput`` and ``scb_latency`` keep their full window
+in both simulators, because their figures were taken in the four-state
+simulator. Every directed test runs the same scenario in both.
+
 ``dv/bin/run_tests`` starts the Verilator builds first, longest first, and
 gives the builds of ``tb_plane_top`` and ``tb_plane_errors`` one compile job
 per core, because every plane run in Verilator waits for them. The runs
