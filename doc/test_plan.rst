@@ -591,16 +591,17 @@ Tests                         Four-state           Verilator
                               seed 3               seeds 3 and 4
 ``scb_large``                 3 operations         10 operations
 ``scb_contention``            1 store a writer     2 stores a writer
-``scb_escalation``            3 operations         10 operations
 ``errors_*``                  2 operations a       6 operations a
                               phase                phase
 ============================  ===================  ===================
 
-``scb_contention`` and ``scb_escalation`` check their targets in both
-simulators, and their figures are those of the Verilator run, which has the
-full window. ``scb_throughput`` and ``scb_latency`` keep their full window
-in both simulators, because their figures were taken in the four-state
-simulator. Every directed test runs the same scenario in both.
+``scb_contention`` checks its target in both simulators, and its figure is
+that of the Verilator run, which has the full window. ``scb_escalation``,
+``scb_throughput`` and ``scb_latency`` keep their full window in both
+simulators. The escalation share is checked against 1% over every request
+of the run, so a shorter run leaves fewer escalations to spare, and a
+window for it waits on a measurement. Every directed test runs the same
+scenario in both.
 
 ``dv/bin/run_tests`` starts the Verilator builds first, longest first, and
 gives the builds of ``tb_plane_top`` and ``tb_plane_errors`` one compile job
