@@ -58,6 +58,7 @@
   // ===========================================================================
 
   int unsigned            way_limit;
+  int unsigned            home_write_latency;
   logic [LINE_ADDR_W-1:0] evict_lines [$];
   logic [LINE_ADDR_W-1:0] new_lines   [$];
   bit                     side_stop;
@@ -138,6 +139,7 @@
         clusters[3][0].snoop_delay = 2 * SLOW_SNOOP;
       end
       "hf_recall_writeback": begin
+        home_write_latency = homes[RECALL_HOME].write_latency;
         homes[RECALL_HOME].write_latency = SLOW_SNOOP;
       end
       default: ;
@@ -434,6 +436,7 @@
   // home, so the writeback crosses the recall on the links
   task side_recall_writeback();
     bit done [HF_WAYS];
+    bit recalling;
     foreach (done[i]) begin
       done[i] = 0;
     end
@@ -442,11 +445,20 @@
         repeat (1900) @(posedge clk);
         for (int n = 0; n < 6000; n++) begin
           @(posedge clk);
+          recalling = 0;
           foreach (evict_lines[i]) begin
-            if (!done[i] && ref_model.line_of(evict_lines[i]).recall_active) begin
-              done[i] = 1;
-              start_writeback(i);
+            if (ref_model.line_of(evict_lines[i]).recall_active) begin
+              recalling = 1;
+              if (!done[i]) begin
+                done[i] = 1;
+                start_writeback(i);
+              end
             end
+          end
+
+          // With every new line filled and no recall open, none can start
+          if (!recalling && !clusters_busy_all()) begin
+            break;
           end
         end
         wait fork;
@@ -558,6 +570,12 @@
 
       default: ;
     endcase
+
+    // The slow home writes at its own pace again for the drain, as stalled
+    // clusters answer it at once
+    if (test_name == "hf_recall_writeback") begin
+      homes[RECALL_HOME].write_latency = home_write_latency;
+    end
   endtask
 
   // Each OP_PACT in the recall entry is one recall

@@ -86,6 +86,7 @@ module tb_plane_top #(
   bit              directed;
   bit              reset_checks;
   bit              tap_enable;
+  longint unsigned phase_start [3];
 
   plane_ref_model  ref_model;
   plane_mesh       meshes   [NUM_SOCKETS];
@@ -445,6 +446,12 @@ module tb_plane_top #(
         fail(SRC_TB, $sformatf("unknown test %s", test_name));
       end
     endcase
+
+    // A directed test has no random traffic, so its final sweep is spread
+    // over every cluster and does not queue on four
+    if (directed) begin
+      clusters_used = NUM_CLUSTERS;
+    end
 
     void'($value$plusargs("ops=%d", operations));
     void'($value$plusargs("clusters=%d", clusters_used));
@@ -1783,9 +1790,14 @@ module tb_plane_top #(
       bring_up_plane();
     end
 
+    phase_start[0] = cycle;
     run_test_body();
+    phase_start[1] = cycle;
     drain();
+    phase_start[2] = cycle;
     check_after_drain();
+    $display("cycles: %0d bring-up, %0d test, %0d drain, %0d final checks", phase_start[0],
+             phase_start[1] - phase_start[0], phase_start[2] - phase_start[1], cycle - phase_start[2]);
     finish_test("");
   end
 
