@@ -603,6 +603,19 @@ of the run, so a shorter run leaves fewer escalations to spare, and a
 window for it waits on a measurement. Every directed test runs the same
 scenario in both.
 
+Several waits of the plane testbench were longer than their checks need,
+and were cut. A directed test has no random traffic, so its final sweep is
+spread over all 16 clusters of each socket, where it queued on four.
+``scb_hf_recall_writeback`` stops watching for recalls once every new line
+is filled and no recall is open, where it waited out 6,000 cycles, and its
+slow home writes at the normal pace in the drain, as stalled clusters answer
+the drain at once. Seed 1 then ran 9,860 cycles where it ran 12,828, and
+``scb_remote_read`` 974 where it ran 1,194, in the four-state simulator.
+Every plane run prints its cycles of bring-up, test, drain and final
+checks. The bring-up takes 104 cycles (reset, the mesh
+credit check and 74 cycles of link-up and join), which is small beside the
+drain of any test.
+
 ``dv/bin/run_tests`` starts the Verilator builds first, longest first, and
 gives the builds of ``tb_plane_top`` and ``tb_plane_errors`` one compile job
 per core, because every plane run in Verilator waits for them. The runs
