@@ -278,9 +278,11 @@
   // Scenarios that need more than timed steps
   // ===========================================================================
 
-  // A fill behind a slow victim waits, and a fill of another set does not
+  // Neither a fill behind a slow victim nor a fill of another set waits for
+  // the eviction, which goes on in the background
   task side_tc_stall();
     logic [LINE_ADDR_W-1:0] other;
+    longint unsigned        victim_start;
     longint unsigned        victim_done;
     longint unsigned        other_start;
     longint unsigned        other_done;
@@ -290,6 +292,7 @@
     clusters[EVICT_SOCKET][0].snoop_delay = SLOW_SNOOP;
     fork
       begin
+        victim_start = cycle;
         clusters[EVICT_SOCKET][1].load(evict_lines[1]);
         victim_done = cycle;
       end
@@ -301,11 +304,13 @@
       end
     join
     clusters[EVICT_SOCKET][0].snoop_delay = 0;
-    $display("tc_evict: fill behind the slow victim done at cycle %0d, other set %0d cycles from cycle %0d",
-             victim_done, other_done - other_start, other_start);
-    check(other_done < victim_done && other_done - other_start < OTHER_SET_MAX, SRC_TB,
-          $sformatf("tc_evict: a fill of another set took %0d cycles and ended at cycle %0d, the fill behind the slow victim at %0d",
-                    other_done - other_start, other_done, victim_done));
+    $display("tc_evict: fill behind the slow victim %0d cycles from cycle %0d, other set %0d cycles from cycle %0d",
+             victim_done - victim_start, victim_start, other_done - other_start, other_start);
+    check(victim_done - victim_start < OTHER_SET_MAX && victim_done - victim_start < SLOW_SNOOP, SRC_TB,
+          $sformatf("tc_evict: the fill behind the slow victim took %0d cycles, so it waited for the eviction",
+                    victim_done - victim_start));
+    check(other_done - other_start < OTHER_SET_MAX, SRC_TB,
+          $sformatf("tc_evict: a fill of another set took %0d cycles", other_done - other_start));
   endtask
 
   // Socket 4's persistent write arrives while socket 2 evicts the line
