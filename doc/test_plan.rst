@@ -1712,8 +1712,9 @@ memory must hold the latest store of every line of the test.
        cluster fills the set and a third fills a line of the next set.
      - Socket 2 ends with tokens of at most the limit of lines of the set,
        and at least 4 evictions are seen, one with the owner token. With one
-       way the fill of the other set completes within 1,000 cycles and
-       before the fill behind the slow victim. Every load the latest store.
+       way the fill behind the slow victim and the fill of the other set
+       each complete within 1,000 cycles, without waiting for the eviction.
+       Every load the latest store.
    * - ``scb_tc_evict_persist``
      - Socket 2 (one way) writes line A, whose holder answers snoops 1,500
        cycles late, then fills line B of the same set. 50 cycles later
@@ -1779,7 +1780,7 @@ Test                            Result  Finding
 ``scb_tc_evict_ways1``          Pass    5 evictions at socket 2, the other
                                         set filled in 191 cycles, the fill
                                         behind the slow victim done at cycle
-                                        2,122
+                                        2,122 (before background evictions)
 ``scb_tc_evict_ways8``          Pass    5 evictions, 8 lines held
 ``scb_tc_evict_ways16``         Pass    5 evictions, 16 lines held
 ``scb_tc_evict_persist``        Pass    3,415 cycles, with the tracker's
