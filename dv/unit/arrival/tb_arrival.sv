@@ -27,7 +27,6 @@ module tb_arrival;
   localparam int unsigned WAIT_LIMIT = 5000;
   localparam int unsigned ERR_TOKENS_CODE = 5'h10;
   localparam int unsigned TABLE_LATENCY = 3;
-  localparam int unsigned KICK_DEPTH = 2;
 
   typedef logic [LINE_ADDR_W-1:0] line_t;
 
@@ -323,6 +322,8 @@ module tb_arrival;
   table_answer_t      table_pipe      [TABLE_LATENCY];
   int                 lookups_of      [       line_t];
   tsy_ptable_action_t seen_kicks      [            $];
+  int                 kicks_of_line   [line_t];
+  int                 released_of_line[line_t];
 
   tsy_pkt_t           rsp_queue       [            $];
   tsy_pkt_t           wb_queue        [            $];
@@ -486,10 +487,24 @@ module tb_arrival;
         hf_setup_answers.push_back(hf_rsp[HF_SETUP_PORT]);
       end
 
-      // Request engine takes kicks
+      // Request engine takes kicks, each only after the home filter has
+      // answered the write of its tokens, or the engine would find the way
+      // still bound to the unit
       kick_ready <= !hold_kicks && ($urandom_range(0, 99) < kick_ready_pct);
       if (kick_valid && kick_ready) begin
         seen_kicks.push_back(kick);
+        kicks_of_line[kick.addr] = kicks_of_line.exists(kick.addr) ? kicks_of_line[kick.addr] + 1 : 1;
+        check(released_of_line.exists(kick.addr)
+                && (kicks_of_line[kick.addr] <= released_of_line[kick.addr]), $sformatf(
+              "kick for line %h before its release was answered", kick.addr));
+      end
+      if (hf_rsp_valid[HF_PORT_ARRIVAL] && hf_rsp_ready[HF_PORT_ARRIVAL]
+          && ((hf_rsp[HF_PORT_ARRIVAL].status inside {TRS_OK, TRS_FREED})
+              || ((hf_rsp[HF_PORT_ARRIVAL].status == TRS_BUSY)
+                  && (hf_rsp[HF_PORT_ARRIVAL].agent.kind == AGK_TRACKER)))) begin
+        released_of_line[hf_rsp[HF_PORT_ARRIVAL].addr] =
+            released_of_line.exists(hf_rsp[HF_PORT_ARRIVAL].addr) ?
+            released_of_line[hf_rsp[HF_PORT_ARRIVAL].addr] + 1 : 1;
       end
 
       // Tracker and router injection
@@ -1076,8 +1091,8 @@ module tb_arrival;
     expect_no_kick("remote, other socket");
     check(!lookups_of.exists(remote_other), "remote line looked up");
 
-    // Engine holds off kicks: two wait, the rest are dropped, and the
-    // packets are sunk meanwhile
+    // Engine holds off kicks: the packets are sunk meanwhile, and every kick
+    // waits in its slot until the engine takes it, one a line
     hold_kicks = 1'b1;
     foreach (full_lines[i]) begin
       full_lines[i] = random_line(1'b1);
@@ -1099,16 +1114,16 @@ module tb_arrival;
     check(!idle, "idle with kicks waiting");
     hold_kicks = 1'b0;
     wait_until_idle("kicks held");
-    check(seen_kicks.size() == KICK_DEPTH, $sformatf(
-          "%0d kicks after the queue was full, expected %0d", seen_kicks.size(), KICK_DEPTH));
-    foreach (seen_kicks[i]) begin
-      bit fits;
-      fits = 1'b0;
-      foreach (full_lines[j]) begin
-        fits |= kick_fits(seen_kicks[i], full_lines[j]);
+    check(seen_kicks.size() == $size(full_lines), $sformatf(
+          "%0d kicks after the queue was full, expected %0d", seen_kicks.size(), $size(full_lines)));
+    foreach (full_lines[j]) begin
+      int found;
+      found = 0;
+      foreach (seen_kicks[i]) begin
+        found += int'(kick_fits(seen_kicks[i], full_lines[j]));
       end
-      check(fits && (i == 0 || seen_kicks[i].addr != seen_kicks[0].addr), $sformatf(
-            "kick %p after the queue was full", seen_kicks[i]));
+      check(found == 1, $sformatf("line %h: %0d kicks after the queue was full, expected one",
+                                  full_lines[j], found));
     end
     seen_kicks.delete();
     check(seen_errors.size() == 0 && seen_tokens.size() == 0 && seen_injects.size() == 0,
@@ -1333,7 +1348,7 @@ module tb_arrival;
       check(found, $sformatf("write of %h matches no line", seen_writes[i].addr));
     end
     // One lookup for every local packet, and a kick for each one whose line
-    // another socket holds, unless the full kick queue dropped it
+    // another socket holds
     begin
       int kicks_of[line_t];
       int kicks_expected;
@@ -1367,13 +1382,8 @@ module tb_arrival;
         check(lookups == (local_line ? lines[i].packets : 0), $sformatf(
               "line %h: %0d table lookups for %0d packets", lines[i].addr, lookups, lines[i].packets
               ));
-        if (kick_ready_pct >= 100) begin
-          check(kicks == wanted, $sformatf(
-                "line %h: %0d kicks, expected %0d", lines[i].addr, kicks, wanted));
-        end else begin
-          check(kicks <= wanted, $sformatf(
-                "line %h: %0d kicks, at most %0d expected", lines[i].addr, kicks, wanted));
-        end
+        check(kicks == wanted, $sformatf(
+              "line %h: %0d kicks, expected %0d", lines[i].addr, kicks, wanted));
       end
       $display("kicks %0d of %0d", seen_kicks.size(), kicks_expected);
     end

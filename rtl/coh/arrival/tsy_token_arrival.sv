@@ -143,6 +143,8 @@ module tsy_token_arrival
   tsy_arr_deliver_t                                      local_out;
   logic                                                  taken_valid;
   logic             [   ARR_SLOT_W-1:0]                  taken_slot;
+  logic             [    ARR_SLOTS-1:0]                  release_open;
+  logic             [    ARR_SLOTS-1:0]                  kick_pending_q;
   logic                                                  sink_write_valid;
   logic             [   ARR_SLOT_W-1:0]                  sink_write_slot;
   logic                                                  filter_free_valid;
@@ -228,11 +230,13 @@ module tsy_token_arrival
   // Slot store
   // ===========================================================================
 
+  // A slot stays taken until its release is answered and its kick has left,
+  // because both read the line and the table entry from the slot
   always_comb begin
     slot_free_any = 1'b0;
     slot_free_idx = '0;
     for (int i = ARR_SLOTS - 1; i >= 0; i--) begin
-      if (!slot_busy_q[i]) begin
+      if (!slot_busy_q[i] && !release_open[i] && !kick_pending_q[i]) begin
         slot_free_any = 1'b1;
         slot_free_idx = ARR_SLOT_W'(i);
       end
@@ -383,6 +387,7 @@ module tsy_token_arrival
       .deliver_o         (local_out),
       .taken_valid_o     (taken_valid),
       .taken_slot_o      (taken_slot),
+      .open_o            (release_open),
       .write_valid_o     (sink_write_valid),
       .write_slot_o      (sink_write_slot),
       .free_valid_o      (filter_free_valid),
@@ -533,20 +538,46 @@ module tsy_token_arrival
 
   logic                                              kick_push;
   logic                                              kick_push_ready;
+  logic                                              kick_any;
+  logic               [               ARR_SLOT_W-1:0] kick_slot;
   tsy_ptable_action_t                                kick_new;
   logic               [$clog2(ARR_KICK_DEPTH+1)-1:0] kick_count;
 
-  // A kick is a hint that the table sends again later, so a full queue drops
-  // it instead of holding back the home filter answers.
-  assign kick_push = taken_valid && kick_want_q[taken_slot];
+  // Every kick waits in its slot until the queue takes it. The engine has no
+  // other event for the line, so a kick is never dropped.
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      kick_pending_q <= '0;
+    end else begin
+      if (taken_valid && kick_want_q[taken_slot]) begin
+        kick_pending_q[taken_slot] <= 1'b1;
+      end
+      if (kick_push && kick_push_ready) begin
+        kick_pending_q[kick_slot] <= 1'b0;
+      end
+    end
+  end
+
+  always_comb begin
+    kick_any  = 1'b0;
+    kick_slot = '0;
+    for (int i = ARR_SLOTS - 1; i >= 0; i--) begin
+      if (kick_pending_q[i]) begin
+        kick_any  = 1'b1;
+        kick_slot = ARR_SLOT_W'(i);
+      end
+    end
+  end
+
+  assign kick_push = kick_any;
 
   always_comb begin
     kick_new        = '0;
-    kick_new.addr   = meta_q[taken_slot].addr;
+    kick_new.addr   = meta_q[kick_slot].addr;
     kick_new.active = 1'b1;
-    kick_new.socket = kick_entry_q[taken_slot].socket;
-    kick_new.slot   = kick_entry_q[taken_slot].slot;
-    kick_new.write  = kick_entry_q[taken_slot].write;
+    kick_new.socket = kick_entry_q[kick_slot].socket;
+    kick_new.slot   = kick_entry_q[kick_slot].slot;
+    kick_new.write  = kick_entry_q[kick_slot].write;
   end
 
   tsy_fifo #(
@@ -592,7 +623,8 @@ module tsy_token_arrival
 
   assign idle_o = run_q && (slot_busy_q == '0) && !lookup_head_valid && !remote_valid
                   && (lookup_credit_q == ARR_CREDIT_W'(ARR_LOOKUP_CREDITS)) && filter_idle
-                  && wbuf_idle && out_idle && !kick_valid_o;
+                  && wbuf_idle && out_idle && !kick_valid_o
+                  && (kick_pending_q == '0) && (release_open == '0);
 
   // ===========================================================================
   // Assertions
@@ -626,12 +658,15 @@ module tsy_token_arrival
   `TSY_ASSERT_IF(a_table_slot_busy, result_valid, table_pending_q[result_slot], clk_i, rst_ni)
   `TSY_ASSERT_IF(a_table_before_filter, taken_valid, !table_pending_q[taken_slot], clk_i, rst_ni)
   `TSY_ASSERT_IF(a_table_slot_free, in_fire, !table_pending_q[slot_free_idx], clk_i, rst_ni)
-  `TSY_ASSERT_IF(a_taken_local, taken_valid, slot_busy_q[taken_slot], clk_i, rst_ni)
+  `TSY_ASSERT_IF(a_taken_local, taken_valid, slot_busy_q[taken_slot] || release_open[taken_slot], clk_i,
+                 rst_ni)
   `TSY_ASSERT_IF(a_kick_remote, kick_valid_o, kick_o.active && (kick_o.socket != socket_id_i),
                  clk_i, rst_ni)
 
   `TSY_COVER(c_kick_pushed, kick_push && kick_push_ready, clk_i, rst_ni)
-  `TSY_COVER(c_kick_dropped, kick_push && !kick_push_ready, clk_i, rst_ni)
+  `TSY_COVER(c_kick_waits, kick_push && !kick_push_ready, clk_i, rst_ni)
+  `TSY_ASSERT_IF(a_kick_once, taken_valid && kick_want_q[taken_slot], !kick_pending_q[taken_slot],
+                 clk_i, rst_ni)
   `TSY_COVER(c_table_own, result_valid && lookup_active_i && !result_remote, clk_i, rst_ni)
 
   `TSY_ASSERT_KNOWN(a_err_known, err_o.valid, clk_i, rst_ni)

@@ -41,9 +41,11 @@ module tsy_token_arrival_filter
     input  logic             deliver_ready_i,
     output tsy_arr_deliver_t deliver_o,
 
-    // Tokens added at home or handed to a tracker
+    // Tokens added at home or handed to a tracker, and slots whose release
+    // is still in flight
     output logic                  taken_valid_o,
     output logic [ARR_SLOT_W-1:0] taken_slot_o,
+    output logic [ ARR_SLOTS-1:0] open_o,
 
     // Dirty lines to write, slots done with
     output logic                  write_valid_o,
@@ -117,6 +119,9 @@ module tsy_token_arrival_filter
   logic                                           rsp_busy;
   tsy_hf_fields_t                                 sink_fields;
   tsy_hf_fields_t                                 clear_fields;
+  logic                                           open_set;
+  logic                                           open_clear;
+  logic           [                ARR_SLOTS-1:0] open_q;
 
   // ===========================================================================
   // Run flag and retry clock
@@ -351,6 +356,8 @@ module tsy_token_arrival_filter
     clear_done_wbuf_o  = rsp_id.index[FILTER_WBUF_W-1:0];
     err_valid_o        = 1'b0;
     err_addr_o         = hf_rsp_i.addr;
+    open_set           = 1'b0;
+    open_clear         = 1'b0;
 
     if (rsp_fire) begin
       unique case (rsp_id.kind)
@@ -361,7 +368,7 @@ module tsy_token_arrival_filter
           end else if (rsp_busy) begin
             retry_push = 1'b1;
           end else if (rsp_held) begin
-            taken_valid_o       = 1'b1;
+            open_set            = 1'b1;
             release_push        = 1'b1;
             release_in.id.kind  = ID_SINK_RELEASE;
             release_in.id.index = rsp_id.index;
@@ -410,6 +417,12 @@ module tsy_token_arrival_filter
             end
           endcase
         end
+        // The tokens count at home only once the release is answered, so a
+        // kick that left earlier could find the way still bound here
+        ID_SINK_RELEASE: begin
+          taken_valid_o = 1'b1;
+          open_clear    = 1'b1;
+        end
         ID_CLEAR_ACQUIRE: begin
           if (rsp_busy) begin
             retry_push     = 1'b1;
@@ -434,6 +447,22 @@ module tsy_token_arrival_filter
                            && ((rsp_id.kind == ID_SINK_ACQUIRE) || (rsp_id.kind == ID_CLEAR_ACQUIRE)
                                || (rsp_id.kind == ID_SINK_RETURN))
                            && !release_push && !deliver_push;
+
+  // ===========================================================================
+  // Slots with a sink release in flight
+  // ===========================================================================
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      open_q <= '0;
+    end else if (open_set) begin
+      open_q[rsp_slot] <= 1'b1;
+    end else if (open_clear) begin
+      open_q[rsp_slot] <= 1'b0;
+    end
+  end
+
+  assign open_o = open_q;
 
   // ===========================================================================
   // Credits and operations in flight
@@ -492,6 +521,8 @@ module tsy_token_arrival_filter
       a_release_bound,
       rsp_fire && ((rsp_id.kind == ID_SINK_RELEASE) || (rsp_id.kind == ID_CLEAR_RELEASE)),
       (hf_rsp_i.status == TRS_OK) || (hf_rsp_i.status == TRS_FREED), clk_i, rst_ni)
+  `TSY_ASSERT_IF(a_open_once, open_set, !open_q[rsp_slot], clk_i, rst_ni)
+  `TSY_ASSERT_IF(a_open_release, open_clear, open_q[rsp_slot], clk_i, rst_ni)
   `TSY_ASSERT_IF(a_rsp_known, hf_rsp_valid_i, !$isunknown(hf_rsp_i), clk_i, rst_ni)
 
 endmodule
