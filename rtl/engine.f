@@ -4,6 +4,7 @@ rtl/coh/engine/tsy_req_engine_queue.sv
 rtl/coh/engine/tsy_req_engine_intake.sv
 rtl/coh/engine/tsy_req_engine_entry.sv
 rtl/coh/engine/tsy_req_engine_entries.sv
+rtl/coh/engine/tsy_req_engine_tc_answer.sv
 rtl/coh/engine/tsy_req_engine_answers.sv
 rtl/coh/engine/tsy_req_engine_forward.sv
 rtl/coh/engine/tsy_req_engine.sv

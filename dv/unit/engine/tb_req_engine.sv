@@ -1461,6 +1461,16 @@ module tb_req_engine;
                 lines[addr].write_pending = 1'b0;
                 outcome = forward_expected(lines[addr], write);
               end
+
+              // An owner token whose copy is being written back holds the
+              // forward until a later action of the line, here its end
+              if (!local_line && owner && !(lines[addr].resp_valid && !lines[addr].writing_back))
+              begin
+                repeat (600) @(posedge clk);
+                check(answered_packets == sent_before && !idle, $sformatf(
+                      "line %h: forward without data not held", addr));
+                send_action(addr, 1'b0, REQUESTER, index % PT_ENTRIES, write);
+              end
               wait_idle();
               check(lines[addr].answers == int'(outcome.answered), $sformatf(
                     "forward line %h local %0d tokens %0d owner %0d variant %0d write %0d: %0d answers",
@@ -1722,6 +1732,37 @@ module tb_req_engine;
 
   // Transient traffic with persistent requests active on some of its lines,
   // whose actions arrive repeatedly as the table's re-sends and kicks would
+  // A forward whose owner token waits for a write-back stays deferred until
+  // its line changes, and it tries again at every poll. Once every other
+  // entry is free, the persistent request of each such line ends, as the
+  // table would end it, so the entry ends too.
+  task automatic end_held_forwards(outcome_t expected[addr_t]);
+    int    quiet;
+    bit    settled;
+    bit    ended   [addr_t];
+    addr_t addr;
+    quiet = 0;
+    while (quiet < 300) begin
+      @(posedge clk);
+      settled = (read_q.size() == 0) && (snoop_q.size() == 0) && (write_ack_q.size() == 0)
+                && (backlog() == 0) && (action_q.size() == 0);
+      for (int e = 0; e < RQE_ENTRIES; e++) begin
+        if ((u_dut.state[e] != RQE_FREE) && !u_dut.entry[e].forward) begin
+          settled = 1'b0;
+        end
+      end
+      quiet = settled ? quiet + 1 : 0;
+    end
+    for (int e = 0; e < RQE_ENTRIES; e++) begin
+      addr = u_dut.entry[e].addr;
+      if ((u_dut.state[e] != RQE_FREE) && expected.exists(addr) && !expected[addr].answered
+          && !ended.exists(addr)) begin
+        ended[addr] = 1'b1;
+        send_action(addr, 1'b0, SOCKET, 0, 1'b0);
+      end
+    end
+  endtask
+
   task automatic test_persist_random(int count);
     addr_t    addrs[$];
     addr_t    persisted[$];
@@ -1770,6 +1811,7 @@ module tb_req_engine;
       if (chance(30)) @(posedge clk);
       if (chance(2)) tracker_done_q.push_back(TRK_IDX_W'($urandom_range(TRK_ENTRIES - 1)));
     end
+    end_held_forwards(expected_forward);
     wait_idle();
     foreach (persisted[i]) begin
       addr = persisted[i];

@@ -230,7 +230,9 @@ module tsy_req_engine
   logic             [  RQE_IDX_W-1:0] merge_index;
   tsy_rqe_target_t                    merge_target;
   logic                               persist_valid;
+  logic                               update_valid;
   logic             [LINE_ADDR_W-1:0] persist_addr;
+  tsy_rqe_target_t                    update_target;
 
   tsy_req_engine_entries u_entries (
       .clk_i                (clk_i),
@@ -250,7 +252,9 @@ module tsy_req_engine
       .merge_index_i        (merge_index),
       .merge_target_i       (merge_target),
       .persist_valid_i      (persist_valid),
+      .update_valid_i       (update_valid),
       .persist_addr_i       (persist_addr),
+      .update_target_i      (update_target),
       .check_i              (check),
       .tc_taken_i           (tc_taken | forward_taken),
       .hf_taken_i           (hf_taken),
@@ -690,7 +694,9 @@ module tsy_req_engine
       .merge_index_o  (merge_index),
       .merge_target_o (merge_target),
       .persist_valid_o(persist_valid),
+      .update_valid_o (update_valid),
       .persist_addr_o (persist_addr),
+      .update_target_o(update_target),
       .tc_req_valid_o (tc_req_valid_o[RQE_TC_FORWARD]),
       .tc_req_ready_i (tc_req_ready_i[RQE_TC_FORWARD]),
       .tc_req_o       (tc_req_o[RQE_TC_FORWARD]),

@@ -61,130 +61,40 @@ module tsy_req_engine_answers
   function automatic tsy_rqe_decision_t local_decide(tsy_tag_status_e status, tsy_agent_t agent,
                                                      tsy_hf_fields_t fields, logic write,
                                                      logic cancelled, logic blocked);
-    tsy_rqe_decision_t decision;
-    decision = hf_decide(status, agent, fields, write, cancelled || blocked);
-    if (blocked && (decision.next == RQE_DEFER)) begin
-      decision.next = RQE_FREE;
-    end
-    return decision;
-  endfunction
-
-  // The same for a remote line, whose request can only be blocked while it
-  // waits for a tracker
-  function automatic tsy_rqe_decision_t remote_decide(tsy_tag_status_e status, tsy_agent_t agent,
-                                                      tsy_tc_fields_t fields, logic write,
-                                                      logic blocked);
-    tsy_rqe_decision_t decision;
-    decision = tc_decide(status, agent, fields, write);
-    if (blocked && (decision.next == RQE_DEFER)) begin
-      decision.next = RQE_FREE;
-    end else if (blocked && (decision.next != RQE_FREE)) begin
-      decision.next = RQE_REL_REQ;
-      decision.plan = '0;
-      decision.keep = fields;
-    end
-    return decision;
+    return unless_blocked(hf_decide(status, agent, fields, write, cancelled || blocked), blocked);
   endfunction
 
   // ===========================================================================
-  // Token cache answers, registered and then applied
+  // Token cache answers of transient and forwarding entries
   // ===========================================================================
 
-  logic        tc_rsp_valid_q;
-  tsy_tc_rsp_t tc_rsp_q;
-
-  assign tc_rsp_ready_o = run_i;
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      tc_rsp_valid_q <= 1'b0;
-    end else begin
-      tc_rsp_valid_q <= tc_rsp_valid_i && run_i;
-    end
-  end
-
-  always_ff @(posedge clk_i) begin
-    if (tc_rsp_valid_i) begin
-      tc_rsp_q <= tc_rsp_i;
-    end
-  end
-
-  logic              [RQE_IDX_W-1:0] tc_index;
-  tsy_rqe_decision_t                 tc_decision;
-
-  assign tc_index = tc_rsp_q.id[RQE_IDX_W-1:0];
-  assign tc_decision = remote_decide(
-      tc_rsp_q.status,
-      tc_rsp_q.agent,
-      tc_rsp_q.fields,
-      entry_i[tc_index].write,
-      entry_i[tc_index].blocked
+  tsy_req_engine_tc_answer #(
+      .FORWARD(1'b0)
+  ) u_tc_answer (
+      .clk_i      (clk_i),
+      .rst_ni     (rst_ni),
+      .run_i      (run_i),
+      .state_i    (state_i),
+      .entry_i    (entry_i),
+      .rsp_valid_i(tc_rsp_valid_i),
+      .rsp_ready_o(tc_rsp_ready_o),
+      .rsp_i      (tc_rsp_i),
+      .answer_o   (tc_answer_o)
   );
 
-  always_comb begin
-    tc_answer_o       = '0;
-    tc_answer_o.valid = tc_rsp_valid_q;
-    tc_answer_o.index = tc_index;
-    tc_answer_o.next  = RQE_DONE_REQ;
-    if (state_i[tc_index] == RQE_ACQ_WAIT) begin
-      tc_answer_o.next       = tc_decision.next;
-      tc_answer_o.load       = 1'b1;
-      tc_answer_o.wait_agent = tc_decision.wait_agent;
-      tc_answer_o.again      = tc_decision.again;
-      tc_answer_o.plan       = tc_decision.plan;
-      tc_answer_o.keep       = tc_decision.keep;
-    end
-  end
-
-  // ===========================================================================
-  // Token cache answers of forwarding entries
-  // ===========================================================================
-
-  logic        forward_rsp_valid_q;
-  tsy_tc_rsp_t forward_rsp_q;
-
-  assign forward_rsp_ready_o = run_i;
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      forward_rsp_valid_q <= 1'b0;
-    end else begin
-      forward_rsp_valid_q <= forward_rsp_valid_i && run_i;
-    end
-  end
-
-  always_ff @(posedge clk_i) begin
-    if (forward_rsp_valid_i) begin
-      forward_rsp_q <= forward_rsp_i;
-    end
-  end
-
-  logic              [RQE_IDX_W-1:0] forward_index;
-  tsy_rqe_decision_t                 forward_decision;
-
-  assign forward_index = forward_rsp_q.id[RQE_IDX_W-1:0];
-  assign forward_decision = tc_forward(
-      forward_rsp_q.status,
-      forward_rsp_q.agent,
-      forward_rsp_q.fields,
-      entry_i[forward_index].active,
-      entry_i[forward_index].write
+  tsy_req_engine_tc_answer #(
+      .FORWARD(1'b1)
+  ) u_forward_answer (
+      .clk_i      (clk_i),
+      .rst_ni     (rst_ni),
+      .run_i      (run_i),
+      .state_i    (state_i),
+      .entry_i    (entry_i),
+      .rsp_valid_i(forward_rsp_valid_i),
+      .rsp_ready_o(forward_rsp_ready_o),
+      .rsp_i      (forward_rsp_i),
+      .answer_o   (forward_answer_o)
   );
-
-  always_comb begin
-    forward_answer_o       = '0;
-    forward_answer_o.valid = forward_rsp_valid_q;
-    forward_answer_o.index = forward_index;
-    forward_answer_o.next  = RQE_DONE_REQ;
-    if (state_i[forward_index] == RQE_ACQ_WAIT) begin
-      forward_answer_o.next       = forward_decision.next;
-      forward_answer_o.load       = 1'b1;
-      forward_answer_o.wait_agent = forward_decision.wait_agent;
-      forward_answer_o.again      = forward_decision.again;
-      forward_answer_o.plan       = forward_decision.plan;
-      forward_answer_o.keep       = forward_decision.keep;
-    end
-  end
 
   // ===========================================================================
   // Home filter answers
@@ -412,14 +322,6 @@ module tsy_req_engine_answers
   logic unused_answer_fields;
 
   assign unused_answer_fields = ^{
-    tc_rsp_q.id[TAG_ID_W-1:RQE_IDX_W],
-    tc_rsp_q.addr,
-    tc_rsp_q.way,
-    tc_rsp_q.state,
-    forward_rsp_q.id[TAG_ID_W-1:RQE_IDX_W],
-    forward_rsp_q.addr,
-    forward_rsp_q.way,
-    forward_rsp_q.state,
     hf_rsp_q.addr,
     hf_rsp_q.way,
     hf_rsp_q.state,
@@ -433,16 +335,6 @@ module tsy_req_engine_answers
     snoop_done_i.addr
   };
 
-  `TSY_ASSERT_IF(a_tc_release_bound, tc_rsp_valid_q && (state_i[tc_index] == RQE_REL_WAIT),
-                 (tc_rsp_q.status == TRS_OK) || (tc_rsp_q.status == TRS_FREED), clk_i, rst_ni)
-  `TSY_ASSERT_IF(
-      a_forward_release_bound, forward_rsp_valid_q && (state_i[forward_index] == RQE_REL_WAIT),
-      (forward_rsp_q.status == TRS_OK) || (forward_rsp_q.status == TRS_FREED), clk_i, rst_ni)
-  `TSY_ASSERT_IF(a_forward_answer_entry, forward_rsp_valid_q,
-                 entry_i[forward_index].forward && !entry_i[forward_index].local_line, clk_i,
-                 rst_ni)
-  `TSY_ASSERT_IF(a_tc_answer_entry, tc_rsp_valid_q,
-                 !entry_i[tc_index].forward && !entry_i[tc_index].local_line, clk_i, rst_ni)
   `TSY_ASSERT_IF(a_hf_write_bound,
                  hf_rsp_valid_q && (hf_quiet || (state_i[hf_index] != RQE_ACQ_WAIT)),
                  (hf_rsp_q.status == TRS_OK) || (hf_rsp_q.status == TRS_FREED), clk_i, rst_ni)

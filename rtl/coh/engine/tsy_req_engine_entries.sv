@@ -34,9 +34,11 @@ module tsy_req_engine_entries
     input logic            [RQE_IDX_W-1:0] merge_index_i,
     input tsy_rqe_target_t                 merge_target_i,
 
-    // Line that a persistent request now holds
+    // Line that a persistent request now holds, and any accepted action
     input logic                   persist_valid_i,
+    input logic                   update_valid_i,
     input logic [LINE_ADDR_W-1:0] persist_addr_i,
+    input tsy_rqe_target_t        update_target_i,
 
     // Persistent table checks of local entries
     input tsy_rqe_check_t [RQE_SOURCES-1:0] check_i,
@@ -205,7 +207,9 @@ module tsy_req_engine_entries
         .merge_i             (merge_valid_i && (merge_index_i == RQE_IDX_W'(e))),
         .merge_target_i      (merge_target_i),
         .persist_valid_i     (persist_valid_i),
+        .update_valid_i      (update_valid_i),
         .persist_addr_i      (persist_addr_i),
+        .update_target_i     (update_target_i),
         .tracker_done_valid_i(tracker_done_valid_i),
         .tracker_done_entry_i(tracker_done_entry_i),
         .engine_done_valid_i (engine_done_valid_i),

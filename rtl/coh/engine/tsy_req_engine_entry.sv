@@ -49,9 +49,11 @@ module tsy_req_engine_entry
     input logic                              merge_i,
     input tsy_rqe_target_t                   merge_target_i,
 
-    // Line that a persistent request now holds
+    // Line that a persistent request now holds, and any accepted action
     input logic                   persist_valid_i,
+    input logic                   update_valid_i,
     input logic [LINE_ADDR_W-1:0] persist_addr_i,
+    input tsy_rqe_target_t        update_target_i,
 
     // Agents that released their line
     input logic [          1:0]                tracker_done_valid_i,
@@ -72,6 +74,9 @@ module tsy_req_engine_entry
   logic                            forward_hit;
   logic                            check_hit;
   logic                            persist_hit;
+  logic                            update_line;
+  logic                            update_early;
+  logic                            update_hit;
   logic                            check_blocked;
   logic                            hf_hit;
   logic                            acquire_hit;
@@ -120,8 +125,8 @@ module tsy_req_engine_entry
     end
   end
 
-  // Deferred behind a tracker or an engine entry until it pulses done, or
-  // the next poll
+  // Deferred behind a tracker or an engine entry until it pulses done, until
+  // an action or kick for the line is merged in, or the next poll
   always_comb begin
     agent_wake = poll_i;
     if (entry_q.wait_agent.kind == AGK_TRACKER) begin
@@ -144,6 +149,17 @@ module tsy_req_engine_entry
                        && ((state_q == RQE_DEFER) || (state_q == RQE_ACQ_REQ)
                        || (state_q == RQE_ACQ_WAIT));
 
+  // A forwarding entry takes every later action of its line. One that has
+  // not yet sent its acquire applies it at once, and a deferred one also
+  // tries again at once. Past the acquire the action is kept until the
+  // entry would defer, so the entry never waits for the table to send it
+  // again.
+  assign update_line  = update_valid_i && entry_q.forward && (state_q != RQE_FREE)
+                        && (entry_q.addr == persist_addr_i);
+  assign update_early = (state_q == RQE_DEFER) || (state_q == RQE_ACQ_REQ)
+                        || (state_q == RQE_YIELD_REQ);
+  assign update_hit   = update_line && update_early;
+
   // Forwarding entries never time out
   assign waited = now_i - entry_q.start;
   assign expired = !entry_q.forward && (waited >= req_timeout_i);
@@ -151,6 +167,18 @@ module tsy_req_engine_entry
   // A cancelled entry writes dirty data home before it restores the tokens
   assign after_data = !entry_q.cancelled ? RQE_SEND_REQ
                     : entry_q.dirty ? RQE_WLINE_REQ : RQE_REL_REQ;
+
+  // The persistent request that a forwarding entry serves
+  function automatic tsy_rqe_entry_t retarget(tsy_rqe_entry_t entry, tsy_rqe_target_t target);
+    tsy_rqe_entry_t result;
+    result        = entry;
+    result.renew  = 1'b0;
+    result.active = target.active;
+    result.src    = target.socket;
+    result.tag    = TAG_W'(target.slot);
+    result.write  = target.write;
+    return result;
+  endfunction
 
   // ===========================================================================
   // State
@@ -185,7 +213,7 @@ module tsy_req_engine_entry
       RQE_DEFER: begin
         if (expired || entry_q.blocked) begin
           state_d = RQE_FREE;
-        end else if (agent_wake) begin
+        end else if (agent_wake || merge_i || update_hit) begin
           state_d = RQE_ACQ_REQ;
         end
       end
@@ -219,6 +247,7 @@ module tsy_req_engine_entry
       RQE_SNOOP_WAIT: begin
         if (snooped_hit) begin
           state_d        = snooped_i.success ? RQE_SEND_REQ : RQE_REL_REQ;
+          entry_d.again  = entry_q.forward && entry_q.active && !snooped_i.success;
           entry_d.keep   = snooped_i.keep;
           entry_d.dirty  = snooped_i.dirty;
           entry_d.poison = snooped_i.poison;
@@ -251,7 +280,7 @@ module tsy_req_engine_entry
       end
       RQE_DONE_REQ: begin
         if (done_taken_i) begin
-          state_d = entry_q.again ? RQE_DEFER : RQE_FREE;
+          state_d = !entry_q.again ? RQE_FREE : entry_q.renew ? RQE_ACQ_REQ : RQE_DEFER;
         end
       end
       RQE_ACQ_WAIT, RQE_REL_WAIT: begin
@@ -281,11 +310,18 @@ module tsy_req_engine_entry
     if (persist_hit) begin
       entry_d.blocked = 1'b1;
     end
+    if (update_line && !update_early) begin
+      entry_d.renew        = 1'b1;
+      entry_d.renew_target = update_target_i;
+    end
+    if ((state_q == RQE_DONE_REQ) && done_taken_i && entry_q.again && entry_q.renew) begin
+      entry_d = retarget(entry_d, entry_q.renew_target);
+    end
+    if (update_hit) begin
+      entry_d = retarget(entry_d, update_target_i);
+    end
     if (merge_i) begin
-      entry_d.active = merge_target_i.active;
-      entry_d.src    = merge_target_i.socket;
-      entry_d.tag    = TAG_W'(merge_target_i.slot);
-      entry_d.write  = merge_target_i.write;
+      entry_d = retarget(entry_d, merge_target_i);
     end
   end
 

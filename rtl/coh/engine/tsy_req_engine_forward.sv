@@ -38,9 +38,12 @@ module tsy_req_engine_forward
     output logic            [RQE_IDX_W-1:0] merge_index_o,
     output tsy_rqe_target_t                 merge_target_o,
 
-    // Line of an accepted action with an active request, one cycle later
+    // Line of an accepted action, one cycle later, with its target and
+    // whether another socket's request is active
     output logic                   persist_valid_o,
+    output logic                   update_valid_o,
     output logic [LINE_ADDR_W-1:0] persist_addr_o,
+    output tsy_rqe_target_t        update_target_o,
 
     // Token cache port of the forwarding entries
     output logic                          tc_req_valid_o,
@@ -117,14 +120,17 @@ module tsy_req_engine_forward
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       persist_valid_o <= 1'b0;
+      update_valid_o  <= 1'b0;
     end else begin
       persist_valid_o <= action_valid_i && action_ready_o && action_i.active;
+      update_valid_o  <= action_valid_i && action_ready_o;
     end
   end
 
   always_ff @(posedge clk_i) begin
     if (action_valid_i) begin
-      persist_addr_o <= action_i.addr;
+      persist_addr_o  <= action_i.addr;
+      update_target_o <= target;
     end
   end
 

@@ -174,6 +174,8 @@ package tsy_req_engine_pkg;
     logic                   cancelled;
     logic                   dirty;
     logic                   poison;
+    logic                   renew;
+    tsy_rqe_target_t        renew_target;
   } tsy_rqe_entry_t;
 
   // ===========================================================================
@@ -200,13 +202,50 @@ package tsy_req_engine_pkg;
   // Entry decisions on an acquire answer
   // ===========================================================================
 
-  // Busy way: wait for a tracker or a port, drop behind an engine entry
-  function automatic tsy_rqe_decision_t busy_decision(tsy_agent_t agent);
+  // Busy way. A transient request waits for a tracker or a port and drops
+  // behind an engine entry. A forwarding entry never drops: it asks a
+  // tracker to yield and waits for any other agent.
+  function automatic tsy_rqe_decision_t busy_decision(tsy_agent_t agent, logic forward);
     tsy_rqe_decision_t decision;
     decision            = '0;
-    decision.next       = (agent.kind == AGK_ENGINE) ? RQE_FREE : RQE_DEFER;
+    decision.next       = RQE_DEFER;
     decision.wait_agent = agent;
+    if (forward && (agent.kind == AGK_TRACKER)) begin
+      decision.next = RQE_YIELD_REQ;
+    end else if (!forward && (agent.kind == AGK_ENGINE)) begin
+      decision.next = RQE_FREE;
+    end
     return decision;
+  endfunction
+
+  // Tokens that a transient request takes by rules 1 and 2: one token with
+  // the data for a read of a line with two or more, else every token
+  function automatic tsy_rqe_plan_t transient_plan(logic [TOKEN_W-1:0] tokens, logic owner,
+                                                   logic write);
+    tsy_rqe_plan_t plan;
+    plan = '0;
+    if (!write && owner && (tokens >= TOKEN_W'(2))) begin
+      plan.tokens    = TOKEN_W'(1);
+      plan.with_data = 1'b1;
+    end else if (owner || (write && (tokens != '0))) begin
+      plan.tokens        = tokens;
+      plan.owner         = owner;
+      plan.with_data     = owner;
+      plan.unique_access = 1'b1;
+    end
+    return plan;
+  endfunction
+
+  // A request that the persistent table check blocked does not wait for a
+  // busy way
+  function automatic tsy_rqe_decision_t unless_blocked(tsy_rqe_decision_t decision,
+                                                       logic blocked);
+    tsy_rqe_decision_t result;
+    result = decision;
+    if (blocked && (decision.next == RQE_DEFER)) begin
+      result.next = RQE_FREE;
+    end
+    return result;
   endfunction
 
   // Local line, section 5.2 of the microarchitecture. A request that the
@@ -218,31 +257,23 @@ package tsy_req_engine_pkg;
                                                   logic cancelled);
     tsy_rqe_decision_t decision;
     logic              bound;
+    tsy_rqe_plan_t     plan;
     decision             = '0;
     decision.next        = RQE_FREE;
     decision.keep.tokens = fields.tokens;
     decision.keep.owner  = fields.owner;
     decision.keep.dirty  = fields.write_pending;
     bound                = (status == TRS_ACQUIRED) || (status == TRS_ALLOCATED);
+    plan                 = transient_plan(fields.tokens, fields.owner, write);
     if (status == TRS_BUSY) begin
-      decision = busy_decision(agent);
+      decision = busy_decision(agent, 1'b0);
     end else if (bound) begin
       decision.next = RQE_REL_REQ;
-      if (!fields.write_pending && !cancelled) begin
-        if (!write && fields.owner && (fields.tokens >= TOKEN_W'(2))) begin
-          decision.next           = RQE_READ_REQ;
-          decision.plan.tokens    = TOKEN_W'(1);
-          decision.plan.with_data = 1'b1;
-          decision.keep.tokens    = fields.tokens - TOKEN_W'(1);
-        end else if (fields.owner || (write && (fields.tokens != '0))) begin
-          decision.next               = RQE_READ_REQ;
-          decision.plan.tokens        = fields.tokens;
-          decision.plan.owner         = fields.owner;
-          decision.plan.with_data     = fields.owner;
-          decision.plan.unique_access = 1'b1;
-          decision.keep.tokens        = '0;
-          decision.keep.owner         = 1'b0;
-        end
+      if (!fields.write_pending && !cancelled && (plan.tokens != '0)) begin
+        decision.next        = RQE_READ_REQ;
+        decision.plan        = plan;
+        decision.keep.tokens = fields.tokens - plan.tokens;
+        decision.keep.owner  = fields.owner && !plan.owner;
       end
     end
     return decision;
@@ -254,34 +285,21 @@ package tsy_req_engine_pkg;
                                                   tsy_tc_fields_t fields, logic write);
     tsy_rqe_decision_t decision;
     logic              bound;
+    tsy_rqe_plan_t     plan;
     decision      = '0;
     decision.next = RQE_FREE;
     decision.keep = fields;
     bound         = (status == TRS_ACQUIRED) || (status == TRS_ALLOCATED);
+    plan          = transient_plan(fields.tokens, fields.owner, write);
     if (status == TRS_BUSY) begin
-      decision = busy_decision(agent);
+      decision = busy_decision(agent, 1'b0);
     end else if (bound) begin
       decision.next = RQE_REL_REQ;
-      if (status == TRS_ACQUIRED) begin
-        if (!write && fields.owner && (fields.tokens >= TOKEN_W'(2))) begin
-          if (fields.resp_valid) begin
-            decision.next           = RQE_SNOOP_REQ;
-            decision.plan.tokens    = TOKEN_W'(1);
-            decision.plan.with_data = 1'b1;
-          end
-        end else if (fields.owner) begin
-          if (fields.resp_valid) begin
-            decision.next               = RQE_SNOOP_REQ;
-            decision.plan.tokens        = fields.tokens;
-            decision.plan.owner         = 1'b1;
-            decision.plan.with_data     = 1'b1;
-            decision.plan.unique_access = 1'b1;
-          end
-        end else if (write && (fields.tokens != '0)) begin
-          decision.next               = RQE_SNOOP_REQ;
-          decision.plan.tokens        = fields.tokens;
-          decision.plan.unique_access = 1'b1;
-        end
+      // Data comes only from the responsible copy
+      if ((status == TRS_ACQUIRED) && (plan.tokens != '0)
+          && (!plan.with_data || fields.resp_valid)) begin
+        decision.next = RQE_SNOOP_REQ;
+        decision.plan = plan;
       end
     end
     return decision;
@@ -291,16 +309,6 @@ package tsy_req_engine_pkg;
   // Forwarding decisions on an acquire answer
   // ===========================================================================
 
-  // A forwarding entry never drops while the line is busy. It asks a
-  // tracker to yield and waits for any other agent.
-  function automatic tsy_rqe_decision_t forward_busy(tsy_agent_t agent);
-    tsy_rqe_decision_t decision;
-    decision            = '0;
-    decision.next       = (agent.kind == AGK_TRACKER) ? RQE_YIELD_REQ : RQE_DEFER;
-    decision.wait_agent = agent;
-    return decision;
-  endfunction
-
   // Local line under another socket's persistent request
   function automatic tsy_rqe_decision_t hf_forward(tsy_tag_status_e status, tsy_agent_t agent,
                                                    tsy_hf_fields_t fields, logic active,
@@ -309,7 +317,7 @@ package tsy_req_engine_pkg;
     decision = hf_decide(status, agent, fields, 1'b1, !active);
     unique case (status)
       TRS_BUSY: begin
-        decision = forward_busy(agent);
+        decision = busy_decision(agent, 1'b1);
       end
 
       // All eight tokens are home but no way can hold the line yet
@@ -354,7 +362,13 @@ package tsy_req_engine_pkg;
     others[fields.responsible] = 1'b0;
     decision                   = tc_decide(status, agent, fields, 1'b1);
     if (status == TRS_BUSY) begin
-      decision = forward_busy(agent);
+      decision = busy_decision(agent, 1'b1);
+    end else if ((status == TRS_ACQUIRED) && active && fields.owner && !fields.resp_valid) begin
+      // The responsible copy is being written back and no data can go yet.
+      // The entry defers after its release and decides again.
+      decision.next  = RQE_REL_REQ;
+      decision.plan  = '0;
+      decision.again = 1'b1;
     end else if ((status == TRS_ACQUIRED) && !active) begin
       decision.next = RQE_REL_REQ;
       decision.plan = '0;

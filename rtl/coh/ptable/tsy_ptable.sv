@@ -421,9 +421,9 @@ module tsy_ptable
   // Periodic re-send
   // ===========================================================================
 
-  // Kicks of the agents may be dropped, so the active entry of one line held
-  // by another socket is sent again after every RESEND_PERIOD cycles in which
-  // the action queue is empty, taking the lines in turn.
+  // The active entry of one line held by another socket is sent again after
+  // every RESEND_PERIOD cycles in which the action queue is empty, taking
+  // the lines in turn. It is a backstop, and no engine forward relies on it.
   logic            [        RESEND_W-1:0] resend_count_q;
   logic                                   resend_due_q;
   tsy_ptable_vec_t                        remote_mask;

@@ -1,0 +1,100 @@
+// =============================================================================
+// tsy_req_engine_tc_answer.sv : token cache answers applied to entries
+// =============================================================================
+
+`include "tsy_assert.svh"
+
+module tsy_req_engine_tc_answer
+  import tsy_pkg::*;
+  import tsy_tag_pkg::*;
+  import tsy_tcache_pkg::*;
+  import tsy_req_engine_pkg::*;
+#(
+    parameter logic FORWARD = 1'b0
+) (
+    input logic clk_i,
+    input logic rst_ni,
+    input logic run_i,
+
+    input tsy_rqe_state_e [RQE_ENTRIES-1:0] state_i,
+    input tsy_rqe_entry_t [RQE_ENTRIES-1:0] entry_i,
+
+    input  logic        rsp_valid_i,
+    output logic        rsp_ready_o,
+    input  tsy_tc_rsp_t rsp_i,
+
+    output tsy_rqe_answer_t answer_o
+);
+
+  logic                              rsp_valid_q;
+  tsy_tc_rsp_t                       rsp_q;
+  logic              [RQE_IDX_W-1:0] index;
+  logic                              active;
+  logic                              write;
+  logic                              blocked;
+  tsy_rqe_decision_t                 decision;
+
+  // Registered, then applied
+  assign rsp_ready_o = run_i;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      rsp_valid_q <= 1'b0;
+    end else begin
+      rsp_valid_q <= rsp_valid_i && run_i;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (rsp_valid_i) begin
+      rsp_q <= rsp_i;
+    end
+  end
+
+  assign index   = rsp_q.id[RQE_IDX_W-1:0];
+  assign active  = entry_i[index].active;
+  assign write   = entry_i[index].write;
+  assign blocked = entry_i[index].blocked;
+
+  // A remote request can only be blocked while it waits for a tracker, and
+  // a blocked one releases what it acquired
+  always_comb begin
+    if (FORWARD) begin
+      decision = tc_forward(rsp_q.status, rsp_q.agent, rsp_q.fields, active, write);
+    end else begin
+      decision = unless_blocked(tc_decide(rsp_q.status, rsp_q.agent, rsp_q.fields, write),
+                                blocked);
+      if (blocked && (decision.next != RQE_FREE)) begin
+        decision.next = RQE_REL_REQ;
+        decision.plan = '0;
+        decision.keep = rsp_q.fields;
+      end
+    end
+  end
+
+  always_comb begin
+    answer_o       = '0;
+    answer_o.valid = rsp_valid_q;
+    answer_o.index = index;
+    answer_o.next  = RQE_DONE_REQ;
+    if (state_i[index] == RQE_ACQ_WAIT) begin
+      answer_o.next       = decision.next;
+      answer_o.load       = 1'b1;
+      answer_o.wait_agent = decision.wait_agent;
+      answer_o.again      = decision.again;
+      answer_o.plan       = decision.plan;
+      answer_o.keep       = decision.keep;
+    end
+  end
+
+  logic unused_rsp_fields;
+
+  assign unused_rsp_fields = ^{rsp_q.id[TAG_ID_W-1:RQE_IDX_W], rsp_q.addr, rsp_q.way, rsp_q.state};
+
+  `TSY_ASSERT_IF(a_release_bound, rsp_valid_q && (state_i[index] == RQE_REL_WAIT),
+                 (rsp_q.status == TRS_OK) || (rsp_q.status == TRS_FREED), clk_i, rst_ni)
+  `TSY_ASSERT_IF(a_answer_entry, rsp_valid_q,
+                 (entry_i[index].forward == FORWARD) && !entry_i[index].local_line, clk_i,
+                 rst_ni)
+
+endmodule
