@@ -90,6 +90,15 @@ module tsy_req_engine_intake
 
   localparam int unsigned LOOKUP_W = $bits(lookup_t);
 
+  // Request in a source's input register, with its bank queue decoded as it
+  // arrives
+  typedef struct packed {
+    lookup_t            lookup;
+    logic [QUEUE_W-1:0] bank_queue;
+  } arrival_t;
+
+  localparam int unsigned ARRIVAL_W = $bits(arrival_t);
+
   // Lookup answer kept until the entry decision: whether it is worth an
   // entry for a read and for a write
   typedef struct packed {
@@ -116,6 +125,16 @@ module tsy_req_engine_intake
     return HF_BANK_W'(tag_bank(addr, HF_BANK_W, HF_SET_W));
   endfunction
 
+  // Token cache banks take the low queues and home filter banks the rest
+  function automatic logic [QUEUE_W-1:0] queue_of(logic [LINE_ADDR_W-1:0] addr,
+                                                  logic [HOME_LSB_BITS-1:0] home_lsb,
+                                                  logic [SOCKET_W-1:0] socket);
+    if (home_of(addr, home_lsb) == socket) begin
+      return QUEUE_W'(TC_BANKS) + QUEUE_W'(hf_bank_of(addr));
+    end
+    return QUEUE_W'(tc_bank_of(addr));
+  endfunction
+
   // ===========================================================================
   // Sources: slot store and input registers
   // ===========================================================================
@@ -140,9 +159,10 @@ module tsy_req_engine_intake
   logic          [RQE_SOURCES-1:0]                                accept;
   logic          [RQE_SOURCES-1:0][RQE_SLOT_W-1:0]                free_slot;
   logic          [RQE_SOURCES-1:0]                                slot_free;
-  lookup_t       [RQE_SOURCES-1:0]                                arriving;
+  arrival_t      [RQE_SOURCES-1:0]                                arriving;
   logic          [RQE_SOURCES-1:0]                                input_ready;
   logic          [RQE_SOURCES-1:0]                                head_valid;
+  arrival_t      [RQE_SOURCES-1:0]                                head_entry;
   lookup_t       [RQE_SOURCES-1:0]                                head;
   logic          [RQE_SOURCES-1:0]                                steer;
   logic          [RQE_SOURCES-1:0][FIFO_CNT_W-1:0]                unused_input_count;
@@ -172,9 +192,10 @@ module tsy_req_engine_intake
     assign req_ready[s] = run_i && slot_free[s] && input_ready[s];
     assign accept[s]    = req_valid[s] && req_ready[s];
 
-    assign arriving[s].source = RQE_SOURCE_W'(s);
-    assign arriving[s].slot = free_slot[s];
-    assign arriving[s].addr = req[s].addr;
+    assign arriving[s].lookup.source = RQE_SOURCE_W'(s);
+    assign arriving[s].lookup.slot   = free_slot[s];
+    assign arriving[s].lookup.addr   = req[s].addr;
+    assign arriving[s].bank_queue    = queue_of(req[s].addr, home_lsb_i, socket_id_i);
 
     always_comb begin
       slot_set[s] = '0;
@@ -199,7 +220,7 @@ module tsy_req_engine_intake
 
     // The router's ready comes from the count of this register stage alone
     tsy_fifo #(
-        .WIDTH(LOOKUP_W),
+        .WIDTH(ARRIVAL_W),
         .DEPTH(2)
     ) u_input (
         .clk_i       (clk_i),
@@ -209,9 +230,11 @@ module tsy_req_engine_intake
         .push_data_i (arriving[s]),
         .pop_valid_o (head_valid[s]),
         .pop_ready_i (steer[s]),
-        .pop_data_o  (head[s]),
+        .pop_data_o  (head_entry[s]),
         .count_o     (unused_input_count[s])
     );
+
+    assign head[s] = head_entry[s].lookup;
   end
 
   // ===========================================================================
@@ -240,14 +263,7 @@ module tsy_req_engine_intake
   end
 
   for (genvar s = 0; s < RQE_SOURCES; s++) begin : g_target
-    logic local_line;
-
-    assign local_line = (home_of(head[s].addr, home_lsb_i) == socket_id_i);
-    assign target[s] = local_line ? QUEUE_W'(TC_BANKS + int'(hf_bank_of(
-        head[s].addr
-    ))) : QUEUE_W'(tc_bank_of(
-        head[s].addr
-    ));
+    assign target[s] = head_entry[s].bank_queue;
     assign order[s]   = (RQE_SOURCE_W'(s) >= rotate_q)
                         ? RQE_SOURCE_W'(s) - rotate_q
                         : RQE_SOURCE_W'(s + RQE_SOURCES) - rotate_q;
@@ -306,17 +322,19 @@ module tsy_req_engine_intake
   // Home filter banks: one local entry a cycle, then its acquire
   // ===========================================================================
 
-  logic     [ HF_BANKS-1:0] acquire_valid_q;
-  acquire_t [ HF_BANKS-1:0] acquire_q;
-  logic     [ HF_BANKS-1:0] acquire_room;
-  logic     [ HF_BANKS-1:0] local_request;
-  logic     [ HF_BANKS-1:0] local_grant;
-  logic     [HF_BANK_W-1:0] local_grant_index;
-  logic                     local_taken;
-  lookup_t                  local_merged;
+  logic     [ HF_BANKS-1:0]                 acquire_room;
+  logic     [ HF_BANKS-1:0]                 local_request;
+  logic     [ HF_BANKS-1:0]                 local_grant;
+  logic     [HF_BANK_W-1:0]                 local_grant_index;
+  logic                                     local_taken;
+  lookup_t                                  local_merged;
+  acquire_t                                 acquire_new;
+  acquire_t [ HF_BANKS-1:0]                 acquire_head;
+  logic     [ HF_BANKS-1:0][FIFO_CNT_W-1:0] unused_acquire_count;
 
+  // The room of a bank comes from its queue count, so the array's ready
+  // reaches no allocation
   for (genvar b = 0; b < HF_BANKS; b++) begin : g_hf_request
-    assign acquire_room[b]       = !acquire_valid_q[b] || hf_ik_req_ready_i[b];
     assign local_request[b]      = run_i && queue_valid[TC_BANKS+b] && acquire_room[b];
     assign queue_pop[TC_BANKS+b] = local_grant[b];
   end
@@ -355,37 +373,36 @@ module tsy_req_engine_intake
   // the line, the request is ignored (rule 3)
   assign local_alloc_valid_o = local_taken && local_free_i && !local_blocked;
 
+  assign acquire_new.entry = local_index_i;
+  assign acquire_new.addr = local_merged.addr;
+
   // A local line is not looked up in the home filter. It takes an entry at
   // once, and its acquire binds the way to that entry, so tokens are only
   // ever taken on an acquire answer and never on a lookup that a tracker may
   // since have overtaken.
   for (genvar b = 0; b < HF_BANKS; b++) begin : g_acquire
-    always_ff @(posedge clk_i or negedge rst_ni) begin
-      if (!rst_ni) begin
-        acquire_valid_q[b] <= 1'b0;
-      end else if (local_grant[b]) begin
-        acquire_valid_q[b] <= local_alloc_valid_o;
-      end else if (hf_ik_req_ready_i[b]) begin
-        acquire_valid_q[b] <= 1'b0;
-      end
-    end
-
-    always_ff @(posedge clk_i) begin
-      if (local_grant[b]) begin
-        acquire_q[b].entry <= local_index_i;
-        acquire_q[b].addr  <= local_merged.addr;
-      end
-    end
-
-    assign hf_ik_req_valid_o[b] = acquire_valid_q[b];
+    tsy_fifo #(
+        .WIDTH($bits(acquire_t)),
+        .DEPTH(2)
+    ) u_acquire (
+        .clk_i       (clk_i),
+        .rst_ni      (rst_ni),
+        .push_valid_i(local_grant[b] && local_alloc_valid_o),
+        .push_ready_o(acquire_room[b]),
+        .push_data_i (acquire_new),
+        .pop_valid_o (hf_ik_req_valid_o[b]),
+        .pop_ready_i (hf_ik_req_ready_i[b]),
+        .pop_data_o  (acquire_head[b]),
+        .count_o     (unused_acquire_count[b])
+    );
 
     always_comb begin
       hf_ik_req_o[b]             = '0;
       hf_ik_req_o[b].op          = TOP_ACQUIRE;
-      hf_ik_req_o[b].addr        = acquire_valid_q[b] ? acquire_q[b].addr : '0;
-      hf_ik_req_o[b].id          = TAG_ID_W'(acquire_q[b].entry);
+      hf_ik_req_o[b].addr        = hf_ik_req_valid_o[b] ? acquire_head[b].addr : '0;
+      hf_ik_req_o[b].id          = TAG_ID_W'(acquire_head[b].entry);
       hf_ik_req_o[b].agent.kind  = AGK_ENGINE;
-      hf_ik_req_o[b].agent.index = AGENT_IDX_W'(acquire_q[b].entry);
+      hf_ik_req_o[b].agent.index = AGENT_IDX_W'(acquire_head[b].entry);
     end
   end
 
@@ -645,7 +662,8 @@ module tsy_req_engine_intake
 
   logic unused_counts;
 
-  assign unused_counts = ^{unused_input_count, unused_answer_count, alloc_answer.takes_read,
+  assign unused_counts = ^{unused_input_count, unused_answer_count, unused_acquire_count,
+                           alloc_answer.takes_read,
                            alloc_answer.takes_write};
 
   // ===========================================================================
