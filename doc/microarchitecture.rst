@@ -1470,12 +1470,15 @@ cycle, round-robin over the banks, and get the lowest free entry below 88.
 Answers that drop the request are consumed at once, so no bank waits on
 another.
 
-A local line is not looked up, which keeps the home's link-to-mesh traversal
-within its budget. The heads of the home filter queues pass a round-robin
-over the banks whose acquire register is free, and one of them a cycle takes
-the highest free entry below 88 at once, in the same cycle as a remote
-allocation. The entry's ``TOP_ACQUIRE`` then waits in its bank's acquire
-register for the bank's intake stream. The acquire answers of the banks are
+The bank queue of a request is decoded as it enters the input register, so
+the steering logic starts from flops. A local line is not looked up, which
+keeps the home's link-to-mesh traversal within its budget. The heads of the
+home filter queues pass a round-robin over the banks whose two-entry acquire
+queue has room, and one of them a cycle takes the highest free entry below
+88 at once, in the same cycle as a remote allocation. The entry's
+``TOP_ACQUIRE`` then waits in its bank's acquire queue for the bank's intake
+stream. The room comes from the queue count, so the array's ready does not
+reach the allocation. The acquire answers of the banks are
 merged one a cycle for the entries. When only one entry is free, the remote
 answer gets it. A local request that can take nothing costs an entry for
 the acquire and the release. With no free entry every request that needs
@@ -1589,6 +1592,16 @@ while the acquire is in flight releases with those fields right after the
 acquire's answer, without a read. The write-pending flag is always released
 as found.
 
+A forwarding entry takes every later action or kick of its line. While it
+has not sent its acquire, or is deferred, it takes the newer socket, slot,
+write flag and active flag at once, and a deferred entry acquires again in
+the next cycle. Past its acquire the action is kept, and an entry that
+would defer after its release acquires again at once with the kept action.
+No forwarding entry therefore depends on the table's periodic re-send,
+which stays as a backstop. A forwarding entry whose line has no other
+socket's request after such an update releases the way as found and is
+freed.
+
 An action whose active entry belongs to another socket takes a forwarding
 entry, the lowest free entry of the reserve, or the lowest free transient
 entry in a cycle without a remote allocation when the reserve is full. Any
@@ -1625,8 +1638,8 @@ The outcomes of its acquire are listed below.
      - The persistent rows of tables 5.1 and 5.2
    * - Remote line with the owner token and no responsible copy, or a snoop
        that needed data and returned none
-     - Released with nothing sent, and the table's re-send serves the line
-       later
+     - Released with nothing sent, then deferred and acquired again on the
+       next event of the line or the next poll
 
 A persistent write is served as a transient ``OP_GETM``. A persistent read
 of a local line sends one token with the owner token, the data and its dirty
@@ -1716,7 +1729,13 @@ report of the home filter port fall in one cycle, the latter is kept. Rule
 persistent table on port 3 as it is taken in. The packet is sunk as above,
 and when its tokens were added at home or handed to a tracker while the
 lookup showed another socket's active entry, a kick with that entry is
-pushed into a two-entry queue, which drops a kick when it is full. ``idle_o`` is high when
+sent to the engine. Tokens count as added when the home filter has answered
+the operation that wrote them: the ``TOP_RETURN``, or the release that
+follows an acquire. A kick that leaves earlier would let the engine's
+acquire overtake the release and find the way still bound to this port. A
+kick waits in its slot until the two-entry kick queue takes it, lowest slot
+first, and the slot is not reused before its release is answered and its
+kick has left, so no kick is dropped. ``idle_o`` is high when
 no slot or write buffer is busy, every queue is empty and no tag operation
 is in flight. The unit takes one packet a cycle through the token cache
 (1.00 measured by ``arrival_throughput``). A local packet without dirty data

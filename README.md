@@ -176,7 +176,7 @@ Each line is an open item with its reason. Tests listed in `dv/known_issues.list
 - CI misses its processor-time budget. A clean-clone `.ci/run` on the otherwise idle eight-core machine took 27 minutes of wall-clock time, within the aim of 30, but 190 processor-minutes against 100, so a two-core machine would need over 90 minutes, close to the 120-minute limit. The Verilator builds took 75 processor-minutes (`tb_link_plane` with eight flat link agents 736 s, the bridge library 627 s, the plane testbench top 611 s, `tb_ctrl_regs` 418 s, `tb_scb_smoke` 391 s, `tb_req_tracker` 261 s, `tb_req_engine` 242 s), the Verilator runs 42, the four-state runs 64, and the formal proofs 4.5. Cuts not yet made: the link agent as a library block of the link plane, the testbench tasks of `tb_plane_top` and `tb_ctrl_regs` moved into class methods so that Verilator stops expanding them in place, and shorter plane runs in the four-state simulator. Only two clean-clone runs were made, the first on a tree before the last fixes of the runner.
 - The three request sinks deliver at most 3.0 requests a cycle and the engine intake took 2.54 a cycle in its unit test, against about 3.2 in the budget (design review row A-1 stays open).
 - A local-line request that can take no tokens still takes a request-engine entry, because the engine does not look local lines up before it allocates, which keeps the home's link-to-mesh traversal at 20 cycles. The entry is freed as soon as its release has entered the home filter bank.
-- Kicks of token arrival leave when the home filter answers the acquire, not when the release is answered, so an engine acquire can overtake the release and then waits up to 256 cycles for its next poll. A forward that finds nothing to send (an owner token without a responsible copy, a snoop without data) relies on the table's re-send every 128 cycles. Repeated actions merge only into the eight reserved entries, so while those are full an action takes a transient entry.
+- Repeated actions merge only into the eight reserved entries, so while those are full an action takes a transient entry. A forward that found an owner token without a responsible copy, or a snoop without data, waits for the write-back of that copy, which the engine does not see, so it acquires again on the next action or kick of its line or at its next poll (every 256 cycles).
 - The plane reference model allows the bridge's table 100 cycles of lag behind the link pins in its marked-entry and rule 6 checks, and skips its check of the local home's data for reads that reach the home within 100 cycles of the owner token's return. A bridge read without the owner token may pass a dirty write still inside token arrival, whose data the engine drops, but a read sent after the line became write-pending would be hidden in that window too. The lowest-socket-first activation order is followed by the model but not checked from the pins.
 - Several modules exceed the house limit of about 600 lines per file: `tsy_trk_miss.sv` (about 880 lines), `tsy_trk_miss_entry.sv` (about 860) and `tsy_trk_miss_evict.sv` (about 720), each with comments and declarations included.
 - The full-size eviction test of one bridge (`tb_scb_smoke`) is not written, because a single bridge has no link peer to take tokens from. Evictions and recalls are tested in the plane at its 4,096-line arrays, forced into single sets.
