@@ -317,7 +317,7 @@ module tb_tag_env
     return limit_value;
   endfunction
 
-  function automatic void model_clear();
+  function automatic void model_clear(); /*verilator no_inline_task*/
     for (int b = 0; b < BANKS; b++) begin
       rr[b] = 0;
       for (int s = 0; s < SETS; s++) begin
@@ -346,7 +346,7 @@ module tb_tag_env
 
   // One operation at the moment it is accepted, in acceptance order per set
   function automatic expect_t model_apply(int port, int op, addr_t addr, int kind, int index,
-                                          fields_t fields);
+                                          fields_t fields); /*verilator no_inline_task*/
     expect_t        e;
     int             b;
     int             s;
@@ -572,7 +572,7 @@ module tb_tag_env
   int                 fill_pct;
   int                 intake_pct;
 
-  function automatic addr_t pick_addr();
+  function automatic addr_t pick_addr(); /*verilator no_inline_task*/
     int b;
     int s;
     if (spread) begin
@@ -587,7 +587,7 @@ module tb_tag_env
 
   // A port's line: the intake port of a bank keeps to its bank, and a hot
   // bank draws a share of the other ports' traffic
-  function automatic addr_t pick_port_addr(int p);
+  function automatic addr_t pick_port_addr(int p); /*verilator no_inline_task*/
     addr_t a;
     a = pick_addr();
     if (p >= NUM_REQ) begin
@@ -620,7 +620,7 @@ module tb_tag_env
     return f;
   endfunction
 
-  function automatic void drive_port(int p);
+  function automatic void drive_port(int p); /*verilator no_inline_task*/
     int     choice;
     int     acquire_end;
     int     agent_slot;
@@ -678,7 +678,7 @@ module tb_tag_env
     errors++;
   endfunction
 
-  function automatic void check_response(int p);
+  function automatic void check_response(int p); /*verilator no_inline_task*/
     expect_t e;
     int      id;
     id = int'(rsp_id[p]);
@@ -733,7 +733,7 @@ module tb_tag_env
     end
   endfunction
 
-  function automatic void check_error_event();
+  function automatic void check_error_event(); /*verilator no_inline_task*/
     expect_t u;
     if (!err.valid) return;
     checks++;
@@ -797,7 +797,7 @@ module tb_tag_env
   endfunction
 
   // Every stored way against the model, with a clean check code
-  task automatic check_contents();
+  task automatic check_contents(); /*verilator no_inline_task*/
     snap_request = !snap_request;
     #1;
     for (int b = 0; b < BANKS; b++) begin
@@ -886,7 +886,7 @@ module tb_tag_env
     flip_request = !flip_request;
   endfunction
 
-  function automatic void drive_directed();
+  function automatic void drive_directed(); /*verilator no_inline_task*/
     directed_t d;
     d = directed_q.pop_front();
     if (d.flip_bits != 0) begin
@@ -916,7 +916,7 @@ module tb_tag_env
   int                        accept_cycle  [int];
   int                        response_cycle[int];
 
-  function automatic int outstanding();
+  function automatic int outstanding(); /*verilator no_inline_task*/
     int n;
     n = 0;
     for (int p = 0; p < TB_PORTS; p++) begin
@@ -928,7 +928,7 @@ module tb_tag_env
 
   // A request enters its port's queue of its bank, and the model takes it
   // when the bank does
-  function automatic void accept_port(int p);
+  function automatic void accept_port(int p); /*verilator no_inline_task*/
     int b;
     b = bank_of(req_addr[p]);
     if (expected[p].exists(int'(req_id[p]))) begin
@@ -952,7 +952,7 @@ module tb_tag_env
     accepted++;
   endfunction
 
-  function automatic void bank_takes(int b);
+  function automatic void bank_takes(int b); /*verilator no_inline_task*/
     request_t r;
     int       p;
     for (int local_port = 0; local_port <= NUM_REQ; local_port++) begin
@@ -968,7 +968,7 @@ module tb_tag_env
   endfunction
 
   // A port's ready depends only on its queue for the bank of its request
-  function automatic void check_ready(int p);
+  function automatic void check_ready(int p); /*verilator no_inline_task*/
     int b;
     bit want;
     if (!req_valid[p] || taken[p] || !ready) return;
@@ -981,7 +981,7 @@ module tb_tag_env
     end
   endfunction
 
-  function automatic void observe();
+  function automatic void observe(); /*verilator no_inline_task*/
     for (int p = 0; p < TB_PORTS; p++) begin
       check_ready(p);
     end
@@ -1007,7 +1007,7 @@ module tb_tag_env
     end
   endfunction
 
-  function automatic void drive_cycle();
+  function automatic void drive_cycle(); /*verilator no_inline_task*/
     cycle++;
     for (int p = 0; p < TB_PORTS; p++) begin
       if (taken[p]) req_valid[p] = 1'b0;
@@ -1029,13 +1029,13 @@ module tb_tag_env
   // Sequencing, entered and left just after a rising edge
   // ===========================================================================
 
-  task automatic wait_cycles(int n);
+  task automatic wait_cycles(int n); /*verilator no_inline_task*/
     repeat (n) @(posedge clk);
     #2;
   endtask
 
   // Stop new requests and wait for every response
-  task automatic drain();
+  task automatic drain(); /*verilator no_inline_task*/
     int saved;
     int quiet;
     paused = 1'b1;
@@ -1058,7 +1058,7 @@ module tb_tag_env
 
   // Reset, then a lookup offered from the first cycle after it, refused
   // until the sweep has ended
-  task automatic reset_and_sweep(int hold);
+  task automatic reset_and_sweep(int hold); /*verilator no_inline_task*/
     int waited;
     engine_on = 1'b0;
     @(posedge clk);
@@ -1102,7 +1102,7 @@ module tb_tag_env
   endtask
 
   // A lookup of every set repairs any single-bit error not yet read
-  task automatic scrub();
+  task automatic scrub(); /*verilator no_inline_task*/
     drain();
     paused = 1'b1;
     for (int b = 0; b < BANKS; b++) begin
@@ -1131,7 +1131,7 @@ module tb_tag_env
   // Tests
   // ===========================================================================
 
-  task automatic test_random(int cycles, bit with_resets);
+  task automatic test_random(int cycles, bit with_resets); /*verilator no_inline_task*/
     for (int phase = 0; phase < 4; phase++) begin
       wait_cycles(cycles / 4);
       set_way_limit();
@@ -1143,7 +1143,7 @@ module tb_tag_env
     end
   endtask
 
-  task automatic test_ecc_single(int cycles);
+  task automatic test_ecc_single(int cycles); /*verilator no_inline_task*/
     errors_allowed = 1'b1;
     for (int i = 0; i < cycles / 20; i++) begin
       wait_cycles(20);
@@ -1154,7 +1154,7 @@ module tb_tag_env
     if (corrected_seen == 0) fail("no corrected error was reported");
   endtask
 
-  task automatic test_ecc_double(int cycles);
+  task automatic test_ecc_double(int cycles); /*verilator no_inline_task*/
     int b;
     int s;
     for (int i = 0; i < 3; i++) begin
@@ -1177,7 +1177,7 @@ module tb_tag_env
 
   // A bit that a write-back cannot repair, in a way holding live lines,
   // under traffic to its set: in the tag, in the state, or anywhere
-  task automatic test_ecc_stuck(int cycles);
+  task automatic test_ecc_stuck(int cycles); /*verilator no_inline_task*/
     int kind;
     int field_bit;
     errors_allowed = 1'b1;
@@ -1211,7 +1211,7 @@ module tb_tag_env
     scrub();
   endtask
 
-  task automatic test_throughput(int cycles);
+  task automatic test_throughput(int cycles); /*verilator no_inline_task*/
     int unsigned start;
     int          id;
     real         rate;
