@@ -490,8 +490,9 @@ check ``tag``. Of two ``OP_LC_UP`` in one flit the second is used, and an
 ``OP_LC_UP`` that ends with ENDERROR is ignored.
 
 ``OP_LC_CREDIT`` carries only credit returns in ``crd``. It is sent once
-credits have been owed for ``CRD_IDLE`` cycles (section 8.2) in which no
-packet start was scheduled on that port. The cycles are counted where flits
+credits have been owed for ``CRD_IDLE`` cycles (section 8.2), and at least
+one, in which no packet start was scheduled on that port. A ``CRD_IDLE`` of
+0 therefore acts as 1. The cycles are counted where flits
 are scheduled, so cycles in which built flits wait for a CXS credit count as
 idle.
 

@@ -60,18 +60,26 @@ endtask
 
 // Every line is read once more somewhere, then every cache is emptied
 task drain();
+  int unsigned sweep_reads;
+
+  // Read-back of every line, left out by +sweep=0. The flush and the end
+  // checks of tokens and tables run either way.
+  sweep_reads = 1;
+  void'($value$plusargs("sweep=%d", sweep_reads));
   footprint = footprint.unique();
-  foreach (footprint[i]) begin
-    sweep[rand32() % NUM_SOCKETS][rand32() % clusters_used].push_back(footprint[i]);
-  end
-  for (int s = 0; s < NUM_SOCKETS; s++) begin
-    for (int c = 0; c < NUM_CLUSTERS; c++) begin
-      clusters[s][c].busy = 1;
-      start_sweep(s, c);
+  if (sweep_reads != 0) begin
+    foreach (footprint[i]) begin
+      sweep[rand32() % NUM_SOCKETS][rand32() % clusters_used].push_back(footprint[i]);
     end
-  end
-  while (clusters_busy_all()) begin
-    @(posedge clk);
+    for (int s = 0; s < NUM_SOCKETS; s++) begin
+      for (int c = 0; c < NUM_CLUSTERS; c++) begin
+        clusters[s][c].busy = 1;
+        start_sweep(s, c);
+      end
+    end
+    while (clusters_busy_all()) begin
+      @(posedge clk);
+    end
   end
   for (int s = 0; s < NUM_SOCKETS; s++) begin
     for (int c = 0; c < NUM_CLUSTERS; c++) begin
