@@ -367,7 +367,10 @@ Plusarg            Meaning
 ``+trace=ADDR``    Print every event of one line (hexadecimal line address)
 ``+latency=N``     Link hop latency in cycles (``tb_plane_top``)
 ``+readers=N``     Loads outstanding per cluster in ``scb_throughput``
-``+window=N``      Measured cycles in ``scb_throughput`` (default 1,500)
+``+window=N``      Measured cycles of the throughput tests (default 2,000
+                   in ``scb_throughput``, 1,500 in ``scb_throughput_evict``)
+``+keep_sets=N``   Sets of every bank in the footprint of ``scb_throughput``
+``+sweep=0``       No final read-back of every line in the drain
 ``+bound=N``       Longest wait of a cluster request (default 8,000)
 ``+link_layer``    CXS credit loop closed at each end of a hop
 ``+table_lag=N``   Cycles a persistent table may lag its pins (default 100)
@@ -630,22 +633,25 @@ This saves about 280 s of processor time a CI run. A plusarg or option of a
 simulator only (``tools/README.rst``), and ``dv/mutants/run_mutants.py``
 honours the same prefix.
 
-The four-state runs of the random plane tests and of the error-path tests
-are shorter than their Verilator runs. The four-state simulator is run to
-find unknown values, which the bring-up, the first operations on every
-path and the drain reach as well as later operations do, while the full
-length of the test, with every check, runs in Verilator. The shorter window
-is a plusarg prefixed ``fourstate:`` on the test's line. A shortened run
-still brings the plane up, runs the test's own traffic under every agent
-and reference-model check, and ends with the sweep, the flush and the drain
-check. While Verilator does not build a top, ``dv/bin/run_tests`` leaves out
-the plusargs written for one simulator, so that the four-state run takes
-the full length. This holds for ``tb_plane_errors`` today. The windows are
-listed below.
+The four-state runs of the plane and error-path tests are shorter than
+their Verilator runs. The four-state simulator is run to find unknown
+values, which the bring-up, the first operations on every path and the
+drain reach as well as later operations do, while the full length of the
+test, with every check, runs in Verilator. The shorter form is a plusarg
+prefixed ``fourstate:`` on the test's line. A shortened run still brings
+the plane up, runs the test's own traffic under every agent and
+reference-model check, and ends with the flush and the drain check. Every
+four-state plane run leaves out the final read-back of every line
+(``+sweep=0``), which took a quarter to a half of a directed test's cycles.
+While Verilator does not build a top, ``dv/bin/run_tests`` leaves out the
+plusargs written for one simulator, so that the four-state run takes the
+full length. The windows are listed below.
 
 ============================  ===================  ===================
 Tests                         Four-state           Verilator
 ============================  ===================  ===================
+``scb_*``                     no final read-back   final read-back of
+                                                   every line
 ``scb_small``                 3 operations,        10 operations,
                               seed 1               seeds 1 and 2
 ``scb_backpressure``          3 operations         10 operations
@@ -655,16 +661,22 @@ Tests                         Four-state           Verilator
                               seed 3               seeds 3 and 4
 ``scb_large``                 3 operations         10 operations
 ``scb_contention``            1 store a writer     2 stores a writer
+``scb_throughput``            footprint in 2 sets  footprint in every
+                              of every bank,       set, window of
+                              window of 500        2,000 cycles
+                              cycles
+``scb_throughput_evict``      window of 500        window of 1,500
+                              cycles               cycles
 ``errors_*``                  2 operations a       6 operations a
                               phase                phase
 ============================  ===================  ===================
 
 ``scb_contention`` checks its target in both simulators, and its figure is
-that of the Verilator run, which has the full window. ``scb_escalation``,
-``scb_throughput`` and ``scb_latency`` keep their full window in both
-simulators. The escalation share is checked against 1% over every request
-of the run, so a shorter run leaves fewer escalations to spare, and a
-window for it waits on a measurement. Every directed test runs the same
+that of the Verilator run, which has the full window. The throughput
+figures are those of the Verilator runs. ``scb_escalation`` and
+``scb_latency`` keep their full window in both simulators. The escalation
+share is checked against 1% over every request of the run, so a shorter
+run leaves fewer escalations to spare. Every directed test runs the same
 scenario in both.
 
 Several waits of the plane testbench were longer than their checks need,
