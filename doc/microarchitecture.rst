@@ -549,6 +549,9 @@ Status                Meaning
 ``TRS_ALLOC_VICTIM``  A fill allocated and bound a new way, and the set holds
                       more lines than the limit. The victim's line, way, state,
                       agent and fields are returned as for ``TRS_SET_FULL``.
+``TRS_ALLOC_OVER``    A fill allocated and bound a new way, and the set holds
+                      more lines than the limit, none of which can be named.
+                      The new way is returned as for ``TRS_ALLOCATED``.
 ====================  ===========================================================
 
 2.9 Request tracker, request engine and token arrival
@@ -881,8 +884,11 @@ which the requester posts to an eviction slot. The victim is a valid way
 with no agent, taken round-robin over all 16 ways, so a pending line or a
 line already bound to an eviction is never named. The eviction's acquire
 binds the victim, which keeps its way until the release after its tokens
-have left. When no way qualifies, the fill is answered ``TRS_ALLOCATED``
-and the set stays above its limit until a later fill names a victim. A
+have left. When no way qualifies, the fill is answered ``TRS_ALLOC_OVER``
+with its own way, and the requester evicts the filled line after its
+release. Note that the fill's way does not show whether the set was at its
+limit, because an eviction can free a way below the limit while lines
+above it are still pending. A
 fill that finds no free way is answered as an acquire, with
 ``TRS_SET_FULL`` and a victim from any way, or ``TRS_SET_BUSY``. T3
 compares the count of live ways, one less and one more with the limit,
@@ -1109,7 +1115,8 @@ The answers to an entry's acquire are listed below.
 Answer                                  Action
 ======================================  ======================================
 ``TRS_ACQUIRED``, ``TRS_ALLOCATED``,    Collect. A read without the owner
-``TRS_ALLOC_VICTIM``                    token, or a unique or clean-unique
+``TRS_ALLOC_VICTIM``,                   token, or a unique or clean-unique
+``TRS_ALLOC_OVER``
                                         request without all eight tokens, is
                                         broadcast. The victim of
                                         ``TRS_ALLOC_VICTIM`` is posted to an
@@ -1203,10 +1210,10 @@ response stage posts a victim in three cases, one a cycle:
 * ``TRS_SET_FULL``: the entry waits unbound for the slot's wake, so entries
   of other sets go on.
 * The release of an entry that owes its set an eviction: its own line is
-  posted. An entry owes one when its fill was answered ``TRS_ALLOCATED`` in
-  a way at or above ``TC_WAY_LIMIT`` (every way below the limit was live and
-  none could be named), or when its victim found no free slot. A waiter that
-  takes the line over takes the debt with it.
+  posted. An entry owes one when its fill was answered ``TRS_ALLOC_OVER``
+  (the set was at its limit and no line could be named), or when its victim
+  found no free slot. A waiter that takes the line over takes the debt with
+  it.
 
 A post is taken when a slot is free and no slot holds the same line. A
 refused ``TRS_SET_FULL`` post retries on the entry's timer. The eviction

@@ -1455,6 +1455,12 @@ and a model of the recall entry.
      - All 16 ways hold lines at way limit 4. The fill is not broadcast
        until its victim's token has gone home, and its refill names the
        next victim.
+   * - ``tracker_evict_refill_low_way``
+     - 1, 2
+     - At way limit 1 the victim of a pending fill leaves, and a second fill
+       of the set takes the freed way below the limit with no line to name.
+       Once both fills are released one of the two lines is evicted, so the
+       set holds one line.
    * - ``trk_home_recall``
      - 1-3
      - 20 lines of one set whose remote sockets answer no broadcast: recalls
@@ -2838,7 +2844,9 @@ Property               Statement
                        completed operations of its set give, with the way,
                        state, agent and fields they wrote: the allocated way,
                        the victim and its line for ``TRS_SET_FULL`` and
-                       ``TRS_ALLOC_VICTIM``, and the token sum of a return.
+                       ``TRS_ALLOC_VICTIM``, ``TRS_ALLOC_OVER`` for a fill
+                       over the limit with no victim, and the token sum of a
+                       return.
                        This holds across the stage-5 bypass and after a
                        replay. A way is bound to at most one agent, and only
                        the bound agent writes or releases it.

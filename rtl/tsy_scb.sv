@@ -848,7 +848,6 @@ module tsy_scb
       .socket_id_i            (socket_id_i),
       .home_lsb_i             (home_lsb),
       .req_timeout_i          (req_timeout),
-      .way_limit_i            (TC_WAY_LIMIT_W'(tc_way_limit)),
       .req_valid_i            (tracker_req_valid),
       .req_ready_o            (tracker_req_ready),
       .req_i                  (tracker_req),

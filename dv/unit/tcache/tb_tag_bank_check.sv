@@ -194,6 +194,8 @@ module tb_tag_bank_check
           write     = 1'b1;
           if ((32'(live_count) >= 32'(limit_q)) && (evict_mask != '0)) begin
             ok = (done_status_i == TRS_ALLOC_VICTIM) && names_victim(evict_mask);
+          end else if (32'(live_count) >= 32'(limit_q)) begin
+            ok = (done_status_i == TRS_ALLOC_OVER) && shows(allocated, write_way);
           end else begin
             ok = (done_status_i == TRS_ALLOCATED) && shows(allocated, write_way);
           end

@@ -487,7 +487,7 @@ module tb_tag_env
               take_entry(e, model[b][s][victim], victim);
               rr[b] = (victim + 1) % WAYS;
             end else begin
-              e.status = TRS_ALLOCATED;
+              e.status = (live >= limit) ? TRS_ALLOC_OVER : TRS_ALLOCATED;
               take_entry(e, model[b][s][free], free);
             end
           end else if (victim >= 0) begin
@@ -724,7 +724,7 @@ module tb_tag_env
     end
 
     // Bindings as the agents see them
-    if (e.status == TRS_ACQUIRED || e.status == TRS_ALLOCATED || e.status == TRS_ALLOC_VICTIM) begin
+    if (e.status inside {TRS_ACQUIRED, TRS_ALLOCATED, TRS_ALLOC_VICTIM, TRS_ALLOC_OVER}) begin
       bound[p].push_back('{addr: e.req_addr, kind: e.req_kind, index: e.req_index});
     end else if (e.op == TOP_RELEASE && (e.status == TRS_FREED || e.status == TRS_OK)) begin
       for (int i = bound[p].size() - 1; i >= 0; i--) begin
@@ -1350,13 +1350,13 @@ module tb_tag_env
     for (int i = 0; i < 3; i++) void'(push_directed(TOP_ACQUIRE, line[i], 40 + i));
     id[5] = push_directed(TOP_FILL, line[5], 6);
     drain();
-    expect_status(id[5], TRS_ALLOCATED, "fill over the limit with no free victim");
+    expect_status(id[5], TRS_ALLOC_OVER, "fill over the limit with no free victim");
 
     // The rest of the ways fill, and then the set is full
     for (int i = 6; i < WAYS; i++) id[i] = push_directed(TOP_FILL, line[i], 1 + i);
     id[WAYS] = push_directed(TOP_FILL, line[WAYS], 30);
     drain();
-    for (int i = 6; i < WAYS; i++) expect_status(id[i], TRS_ALLOCATED, "fill of a way above the limit");
+    for (int i = 6; i < WAYS; i++) expect_status(id[i], TRS_ALLOC_OVER, "fill of a way above the limit");
     expect_status(id[WAYS], TRS_SET_BUSY, "fill of a set with every way bound");
     void'(push_directed(TOP_RELEASE, line[6], 7, 0, kept));
     id_extra = push_directed(TOP_FILL, line[WAYS], 30);
@@ -1619,11 +1619,11 @@ module tb_tag_env
     drain();
     check_contents();
     $display(
-        "responses: ok %0d miss %0d acquired %0d allocated %0d busy %0d set_full %0d set_busy %0d not_bound %0d freed %0d poison %0d alloc_victim %0d",
+        "responses: ok %0d miss %0d acquired %0d allocated %0d busy %0d set_full %0d set_busy %0d not_bound %0d freed %0d poison %0d alloc_victim %0d alloc_over %0d",
         status_seen[TRS_OK], status_seen[TRS_MISS], status_seen[TRS_ACQUIRED],
         status_seen[TRS_ALLOCATED], status_seen[TRS_BUSY], status_seen[TRS_SET_FULL],
         status_seen[TRS_SET_BUSY], status_seen[TRS_NOT_BOUND], status_seen[TRS_FREED],
-        status_seen[TRS_POISON], status_seen[TRS_ALLOC_VICTIM]);
+        status_seen[TRS_POISON], status_seen[TRS_ALLOC_VICTIM], status_seen[TRS_ALLOC_OVER]);
     $display("array errors: corrected %0d uncorrected %0d stuck %0d", corrected_seen,
              uncorrected_seen, stuck_seen);
 

@@ -117,7 +117,6 @@ module tb_req_tracker;
       .socket_id_i            (SOCKET),
       .home_lsb_i             (HOME_LSB),
       .req_timeout_i          (req_timeout),
-      .way_limit_i            (way_limit),
       .req_valid_i            (req_valid),
       .req_ready_o            (req_ready),
       .req_i                  (req),
@@ -857,6 +856,7 @@ module tb_req_tracker;
       "evict_victim_read": test_evict_victim_read();
       "evict_victim_persist": test_evict_victim_persist();
       "evict_all_ways":    test_evict_all_ways();
+      "evict_refill_low_way": test_evict_refill_low_way();
       "all": begin
         test_read_miss();
         test_write_miss();

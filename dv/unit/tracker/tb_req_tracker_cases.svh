@@ -1256,6 +1256,65 @@
     way_limit = TC_WAY_LIMIT_W'(TC_WAY_LIMIT_RST);
   endtask
 
+  // The victim of a fill above the limit leaves a free way below the limit
+  // while the fill is still pending. A second fill of the set takes that way
+  // with no line to name, so one of the two lines must go once both are
+  // released.
+  task automatic test_evict_refill_low_way();
+    line_t             victim = set_line(54, 100);
+    line_t             first = set_line(54, 101);
+    line_t             second = set_line(54, 102);
+    tsy_mesh_snp_req_t request;
+    tsy_pkt_t          pkt;
+    tsy_tc_rsp_t       way;
+    int                waited;
+    int                held;
+
+    way_limit = 1;
+    tc_preset(victim, fields(2, 1'b0, 1'b0, 16'h0001, 0, 1'b0));
+    send_req(5, 70, MREQ_READ_SHARED, first);
+    expect_evict_snoop(victim, 16'h0001, request);
+    send_snoop_done(request, 1'b0, 1'b0, '0);
+    wait_home(pkt);
+    check(pkt.hdr.addr == victim && pkt.hdr.tokens == 4'd2, "victim's tokens go home");
+    repeat (20) @(posedge clk);
+    tc_lookup(victim, way);
+    check(way.status == TRS_MISS, "victim's way freed while the first fill is pending");
+
+    send_req(6, 71, MREQ_READ_SHARED, second);
+    repeat (50) @(posedge clk);
+    tc_lookup(second, way);
+    check(way.status == TRS_OK && 32'(way.way) < 32'(way_limit),
+          "second fill takes the freed way below the limit");
+    serve_read(first, 5, 70, 71);
+    serve_read(second, 6, 71, 72);
+
+    // One of the two lines is evicted after its release
+    waited = 0;
+    while (snoop_q.size() == 0 && waited < 2000) begin
+      @(posedge clk);
+      waited++;
+    end
+    if (snoop_q.size() != 0) begin
+      request = snoop_q.pop_front();
+      check((request.addr == first || request.addr == second) && request.opcode == MSNP_CLEAN_INV,
+            "a line of the set above its limit is evicted");
+      send_snoop_done(request, 1'b0, 1'b0, '0);
+      wait_home(pkt);
+      check(pkt.hdr.addr == request.addr && pkt.hdr.tokens == 4'd1, "that line's token goes home");
+    end
+    wait_idle();
+
+    held = 0;
+    tc_lookup(first, way);
+    if (way.status == TRS_OK) held++;
+    tc_lookup(second, way);
+    if (way.status == TRS_OK) held++;
+    check(held <= int'(way_limit), $sformatf("set holds %0d lines once released, limit %0d", held,
+                                             way_limit));
+    way_limit = TC_WAY_LIMIT_W'(TC_WAY_LIMIT_RST);
+  endtask
+
   // Every one of the 16 ways holds a line, so the fill waits for a victim to
   // leave before it is broadcast
   task automatic test_evict_all_ways();

@@ -662,6 +662,8 @@ module tsy_tag_bank
               t5_rsp_d.status = TRS_ALLOC_VICTIM;
               t5_rsp_d.tag    = view[victim_way].tag;
               rr_d            = victim_way + 1'b1;
+            end else if (at_limit) begin
+              t5_rsp_d.status = TRS_ALLOC_OVER;
             end
           end else if (victim_mask != '0) begin
             t5_rsp_d.status = TRS_SET_FULL;
@@ -741,7 +743,7 @@ module tsy_tag_bank
 
     // Entry reported with the status
     unique case (t5_rsp_d.status)
-      TRS_OK, TRS_ACQUIRED, TRS_ALLOCATED, TRS_BUSY, TRS_FREED: begin
+      TRS_OK, TRS_ACQUIRED, TRS_ALLOCATED, TRS_ALLOC_OVER, TRS_BUSY, TRS_FREED: begin
         t5_rsp_d.way    = t5_way_d;
         t5_rsp_d.state  = new_entry.state;
         t5_rsp_d.agent  = new_entry.agent;

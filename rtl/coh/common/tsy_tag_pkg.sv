@@ -33,7 +33,8 @@ package tsy_tag_pkg;
     TRS_NOT_BOUND    = 4'd7,
     TRS_FREED        = 4'd8,
     TRS_POISON       = 4'd9,
-    TRS_ALLOC_VICTIM = 4'd10
+    TRS_ALLOC_VICTIM = 4'd10,
+    TRS_ALLOC_OVER   = 4'd11
   } tsy_tag_status_e;
 
   // ===========================================================================

@@ -19,7 +19,6 @@ module tsy_req_tracker
     input logic [      SOCKET_W-1:0] socket_id_i,
     input logic [ HOME_LSB_BITS-1:0] home_lsb_i,
     input logic [     TIMEOUT_W-1:0] req_timeout_i,
-    input logic [TC_WAY_LIMIT_W-1:0] way_limit_i,
 
     // Mesh interface, inbound
     input  logic           req_valid_i,
@@ -230,7 +229,6 @@ module tsy_req_tracker
       .socket_id_i          (socket_id_i),
       .home_lsb_i           (home_lsb_i),
       .req_timeout_i        (req_timeout_i),
-      .way_limit_i          (way_limit_i),
       .req_valid_i          (req_valid_i),
       .req_ready_o          (req_ready_o),
       .req_i                (req_i),

@@ -19,7 +19,6 @@ module tsy_trk_miss
     input logic [      SOCKET_W-1:0] socket_id_i,
     input logic [ HOME_LSB_BITS-1:0] home_lsb_i,
     input logic [     TIMEOUT_W-1:0] req_timeout_i,
-    input logic [TC_WAY_LIMIT_W-1:0] way_limit_i,
 
     // Cluster requests, acknowledges and write data
     input  logic           req_valid_i,
@@ -382,7 +381,6 @@ module tsy_trk_miss
       .want_tag_i        (want_tag),
       .tag_release_i     (tag_release),
       .release_fields_i  (release_fields),
-      .way_limit_i       (way_limit_i),
       .addr_i            (addr),
       .rel_wait_i        (rel_wait),
       .yield_wait_i      (yield_wait),

@@ -27,9 +27,6 @@ module tsy_trk_miss_acquire
     input  logic           [N-1:0]                  linkable_i,
     output logic           [N-1:0]                  tag_take_o,
 
-    // Token cache way limit register
-    input logic [TC_WAY_LIMIT_W-1:0] way_limit_i,
-
     // New entries and inherited reservations
     input logic             alloc_i,
     input logic [IDX_W-1:0] alloc_entry_i,
@@ -162,7 +159,7 @@ module tsy_trk_miss_acquire
 
   always_comb begin
     unique case (r1_q.status)
-      TRS_ACQUIRED, TRS_ALLOCATED, TRS_ALLOC_VICTIM: r1_result = ACQ_BOUND;
+      TRS_ACQUIRED, TRS_ALLOCATED, TRS_ALLOC_VICTIM, TRS_ALLOC_OVER: r1_result = ACQ_BOUND;
       TRS_BUSY: begin
         if (r1_head_ok) begin
           r1_result = ACQ_CHAIN;
@@ -182,29 +179,15 @@ module tsy_trk_miss_acquire
   // fields are those of a new allocation
   assign r1_victim = (r1_q.status == TRS_ALLOC_VICTIM);
 
-  // A fill placed at or above the way limit without a victim found every way
-  // below the limit live and none of them evictable. Its own line is evicted
-  // after its release instead, as is the line of a fill whose victim found
+  // A fill that brings its set above the way limit with no line to name
+  // evicts its own line after its release, as does a fill whose victim found
   // no eviction slot, so that a burst of fills to one set cannot leave the
-  // set above its limit.
-  localparam int unsigned LIMIT_W = TAG_WAY_W + 1;
+  // set above its limit. The fill's way says nothing here, because a victim
+  // evicted earlier can free a way below the limit while lines above it are
+  // still pending.
+  logic r1_over;
 
-  logic [LIMIT_W-1:0] limit_q;
-  logic               r1_over;
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      limit_q <= LIMIT_W'(TC_WAYS);
-    end else if (way_limit_i == '0) begin
-      limit_q <= LIMIT_W'(1);
-    end else if (32'(way_limit_i) > TC_WAYS) begin
-      limit_q <= LIMIT_W'(TC_WAYS);
-    end else begin
-      limit_q <= LIMIT_W'(way_limit_i);
-    end
-  end
-
-  assign r1_over = (r1_q.status == TRS_ALLOCATED) && (LIMIT_W'(r1_q.way) >= limit_q);
+  assign r1_over = (r1_q.status == TRS_ALLOC_OVER);
 
   // Response stage 2: entry update and the per-line chains
   logic                             r2_valid_q;
@@ -346,7 +329,7 @@ module tsy_trk_miss_acquire
 
   logic unused_acquire;
 
-  assign unused_acquire = ^{r1_q.state};
+  assign unused_acquire = ^{r1_q.state, r1_q.way};
 
   // ===========================================================================
   // Assertions
