@@ -371,6 +371,8 @@ Plusarg            Meaning
                    in ``scb_throughput``, 1,500 in ``scb_throughput_evict``)
 ``+keep_sets=N``   Sets of every bank in the footprint of ``scb_throughput``
 ``+sweep=0``       No final read-back of every line in the drain
+``+check_lowest``  Check that tokens answer only the active persistent
+                   request (persistent, contention and race tests)
 ``+bound=N``       Longest wait of a cluster request (default 8,000)
 ``+link_layer``    CXS credit loop closed at each end of a hop
 ``+table_lag=N``   Cycles a persistent table may lag its pins (default 100)

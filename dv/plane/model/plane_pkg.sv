@@ -357,6 +357,9 @@ package plane_pkg;
     // compare a sent packet with what the socket's table already holds
     longint unsigned table_lag;
 
+    // Check that tokens answer only the active persistent request
+    bit              check_lowest;
+
     // Per socket: escalations, completed cluster requests, of which those
     // that entered the bridge, and requests still queued at a deactivation
     longint unsigned escalated     [NUM_SOCKETS];
@@ -408,6 +411,7 @@ package plane_pkg;
       wait_bound  = 8000;
       check_bound = 0;
       table_lag   = 100;
+      check_lowest = 1;
       for (int s = 0; s < NUM_SOCKETS; s++) begin
         escalated[s]        = 0;
         recalled[s]         = 0;
@@ -645,7 +649,7 @@ package plane_pkg;
         return 1;
       end
       if (!activate) begin
-        return line.recall_slot == int'(slot);
+        return socket == home_of(hdr.addr) && line.recall_slot == int'(slot);
       end
       return socket == home_of(hdr.addr) && hdr.pwrite && !line.home_tried;
     endfunction
@@ -845,8 +849,11 @@ package plane_pkg;
             end
 
             // Tokens answer only the active persistent request, which is the
-            // lowest socket's valid entry, once the sender's table is settled
-            if (hdr.cls == CLS_RSP) begin
+            // lowest socket's valid entry, once the sender's table is settled.
+            // A response decided before an activation can leave the pins
+            // long after it under back-pressure, which the pins cannot tell
+            // apart, so only the tests that set check_lowest run this check.
+            if (check_lowest && hdr.cls == CLS_RSP) begin
               int active;
               active = settled_owner(socket, hdr.addr, table_lag);
               if (active >= 0 && active != int'(socket)) begin

@@ -73,7 +73,7 @@
     join_none
   endtask
 
-  task run_engine_race(); /*verilator no_inline_task*/
+  task run_engine_race();
     int unsigned in_data;
     int unsigned before_data;
     for (int s = 0; s < NUM_SOCKETS; s++) begin

@@ -507,6 +507,7 @@ module tb_plane_top #(
     ref_model.check_bound = 1;
     ref_model.wait_bound  = bound;
     ref_model.table_lag   = table_lag;
+    ref_model.check_lowest = $test$plusargs("check_lowest");
     for (int s = 0; s < NUM_SOCKETS; s++) begin
       meshes[s] = new(s, mesh_vif[s], ref_model);
       meshes[s].local_latency = local_latency;
