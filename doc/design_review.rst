@@ -583,8 +583,10 @@ recomputed its budget. The cases are listed below.
        releases, and the release writes the home count that E kept.
      - ``engine_handover`` passes in both simulators (cancel while the
        response waits in the data stage, and after it has left), and fails
-       when the engine applies such a cancel. The plane race test is not
-       written.
+       when the engine applies such a cancel. ``scb_engine_cancel_race``
+       races 32 line pairs a run in the plane, with home snoops both while
+       the entry reads and after it has handed its data on, under the
+       reference model's token count.
    * - DR-18
      - At the target each instance delivers 3.15 local request copies,
        forwards 1.8 broadcast copies and takes 1.54 unicast arrivals a
@@ -622,3 +624,14 @@ recomputed its budget. The cases are listed below.
        cannot be retried.
      - ``trk_home_full_retry`` fails on the tree before the fix and passes
        with it.
+   * - DR-19
+     - About 0.8% of allocations at the target find their home filter set
+       full, so more recalls are wanted at once than the one reserved
+       persistent slot carries.
+     - Target miss
+     - A recall may take any free persistent slot of the home when the
+       reserved one is busy. Not built: the bridge recalls in the reserved
+       slot only.
+     - The reference model accepts a recall in any slot of the home
+       (``plane_model_recall_slots``, with four planted faults). No plane
+       test exercises it.

@@ -360,6 +360,10 @@ package plane_pkg;
     // Check that tokens answer only the active persistent request
     bit              check_lowest;
 
+    // Recalls may take any persistent slot of the home (design review row
+    // DR-19), which the bridge does not yet do
+    bit              recall_any_slot;
+
     // Per socket: escalations, completed cluster requests, of which those
     // that entered the bridge, and requests still queued at a deactivation
     longint unsigned escalated     [NUM_SOCKETS];
@@ -412,6 +416,7 @@ package plane_pkg;
       check_bound = 0;
       table_lag   = 100;
       check_lowest = 1;
+      recall_any_slot = 0;
       for (int s = 0; s < NUM_SOCKETS; s++) begin
         escalated[s]        = 0;
         recalled[s]         = 0;
@@ -651,7 +656,7 @@ package plane_pkg;
       if (!activate) begin
         return socket == home_of(hdr.addr) && line.recall_slot == int'(slot);
       end
-      return socket == home_of(hdr.addr) && hdr.pwrite && !line.home_tried;
+      return recall_any_slot && socket == home_of(hdr.addr) && hdr.pwrite && !line.home_tried;
     endfunction
 
     function void observe_persistent(int unsigned socket, bit outbound, tsy_hdr_t hdr, plane_line line);

@@ -103,8 +103,9 @@ module tb_model_recall;
   // Each planted fault starts from a new model, so no fault leaves state
   // that another one is reported for
   function void fresh_model();
-    ref_model           = new();
-    ref_model.table_lag = SETTLE / 2;
+    ref_model                 = new();
+    ref_model.recall_any_slot = 1;
+    ref_model.table_lag       = SETTLE / 2;
   endfunction
 
   task automatic expect_count(string name, longint unsigned seen, longint unsigned expected);

@@ -62,16 +62,16 @@ The figures below come from `make test` on the RTL of this repository. The perfo
 | Pass-through latency, receive pins to transmit pins | about 10 cycles (aim) | 11 cycles (16-byte), 12 (80-byte) | `link_plane_perf` (`make test`) |
 | Unloaded cycles added per bridge traversal (requester mesh to link, home link to mesh, home mesh to link, requester link to mesh) | at most 24 | 23, 20, 13, 24 | `scb_latency` (`make test`) |
 | Local request delivery, three lanes loaded from every arrival port | at least 5 (budget 3.15 on six sinks) | 6.00 a cycle | `router_lanes` (`make test`) |
-| Completed remote reads per cycle per instance, one plane, 40-cycle hops, 80-cycle memory, clusters keeping their lines and token caches at the way limit | at least 0.45 | 0.096 (lowest instance 0.093), four-state simulator, not met | `scb_throughput` (`make test`) |
-| The same, each cluster loading and evicting its own lines | at least 0.45 | 0.407 (lowest instance 0.393), four-state simulator, not met | `scb_throughput_evict` (`make test`) |
+| Completed remote reads per cycle per instance, one plane, 40-cycle hops, 80-cycle memory, clusters keeping their lines and token caches at the way limit | at least 0.45 | 0.127 (lowest instance 0.085), Verilator, not met | `scb_throughput` (`make test`) |
+| The same, each cluster loading and evicting its own lines | at least 0.45 | 0.404 (lowest instance 0.386), Verilator, not met | `scb_throughput_evict` (`make test`) |
 | Remote reads per cycle through one tracker, unit testbench | at least 0.45 | 0.560 | `tracker_throughput` (`make test`) |
 | Incoming requests taken per cycle by the engine intake, uniform lines on all six sinks, unit testbench | at least 3.5 | 6.00, every sink every cycle (four-state simulator), 5.82 (Verilator) | `engine_throughput` (`make test`) |
-| Longest wait, eight sockets writing four lines, four writers per socket per line | at most 8,000 cycles | 6,766 | `scb_contention` (`make test`) |
-| Escalations under uniform random remote traffic | under 1% | 0.56% (3 of 532) | `scb_escalation` (`make test`) |
-| Token cache bank rate, every port and intake stream busy, 16 banks | at least 0.281 operations per cycle per bank (4.5 a cycle) | 0.883 | `tcache_throughput` (`make test`) |
-| Home filter bank rate, every port and intake stream busy, 8 banks | at least 0.169 operations per cycle per bank (1.35 a cycle) | 0.845 | `hfilter_throughput` (`make test`) |
-| Processor time of the whole mutant table, four jobs | | 220 s (467 s of wall-clock time on a loaded machine) | `make mutants` |
-| Lines and branches hit by the unit testbenches, whole RTL | at least 90% | 97.9% of lines, 97.2% of branches | `make coverage` |
+| Longest wait, eight sockets writing four lines, four writers per socket per line | at most 8,000 cycles | 5,979 (Verilator), 5,477 (four-state simulator, half the stores) | `scb_contention` (`make test`) |
+| Escalations under uniform random remote traffic | under 1% | 0.38% (2 of 527, Verilator), 0.63% (2 of 315, four-state simulator) | `scb_escalation` (`make test`) |
+| Token cache bank rate, every port and intake stream busy, 16 banks | at least 0.281 operations per cycle per bank (4.5 a cycle) | 0.849 | `tcache_throughput` (`make test`) |
+| Home filter bank rate, every port and intake stream busy, 8 banks | at least 0.169 operations per cycle per bank (1.35 a cycle) | 0.849 to 0.852 | `hfilter_throughput` (`make test`) |
+| Wall-clock time of the whole mutant table, eight jobs, in a CI run | | 61 s | `make mutants` |
+| Lines and branches hit by the Verilator runs of the unit testbenches, whole RTL | at least 90% | 98.4% of lines, 97.3% of branches | `make coverage` (in CI) |
 
 ## Synthesis
 
@@ -169,7 +169,7 @@ make model    # the Murphi protocol models (outside CI; needs the rumur package)
 make formal   # every proof task of dv/formal, each under a wall-clock limit, with a pass/fail summary
 ```
 
-CI runs `.ci/run`, which calls `make lint` beside `make test`, then `make coverage`, `make formal`, `make mutants` and `make elab`, with the parallelism taken from the core count, and prints its own wall-clock and processor time at the end. Every Verilator testbench is built once, with line, branch and cover point coverage, and all its seeds run on that build, so `make coverage` only merges and checks what the test runs wrote. The bridge wrapper of the plane tests is built once as a Verilator library and linked into the plane testbench (section 1.6 of `doc/test_plan.rst`). A clean-clone run of `.ci/run` with `time` on the otherwise idle eight-core machine took 27 minutes (1,642 s) of wall-clock time and 190 processor-minutes, against the aim of 30 minutes and 100 processor-minutes (known issues). The tools, their versions and their command lines are described in `tools/README.rst`.
+CI runs `.ci/run`, which calls `make lint` beside `make test`, then `make coverage`, `make formal`, `make mutants` and `make elab`, with the parallelism taken from the core count, and prints its own wall-clock and processor time at the end. Every Verilator testbench is built once, with line, branch and cover point coverage, and all its seeds run on that build, so `make coverage` only merges and checks what the test runs wrote. The bridge wrapper of the plane tests and the link agent of the link plane are built once as Verilator libraries and linked into their testbenches, and the test tasks of the larger testbenches are kept out of line (section 1.6 of `doc/test_plan.rst`). A clean-clone run of `.ci/run` with `time` on the eight-core machine took 41 minutes (2,433 s) of wall-clock time and 263 processor-minutes at 55d3c00, against the aim of 30 minutes and 100 processor-minutes (known issues). The tools, their versions and their command lines are described in `tools/README.rst`.
 
 ## Layout
 
@@ -194,29 +194,27 @@ CI runs `.ci/run`, which calls `make lint` beside `make test`, then `make covera
 
 Each line is an open item with its reason. Tests listed in `dv/known_issues.list` fail as expected and do not fail CI.
 
-- `scb_throughput` runs the condition of the throughput budget: clusters keep the lines they read, and each socket reads lines of a footprint of twice its token cache at the way limit, so that every fill evicts. It measures 0.096 completed remote reads per cycle per instance against 0.45 (lowest instance 0.093, four-state simulator, seed 1), with 189 of the 192 reads open at the clusters. It reached about 0.3 while the token caches filled, and fell once they reached the way limit after about 9,500 cycles. That run opened its window when every socket held 95% of its token cache lines at the way limit, and counted 1,395 evictions for 1,555 reads in it. The window now opens as soon as evictions keep up with reads, and the full-size footprint has not been measured again since. With the footprint cut to four sets of every bank (`+keep_sets=4`, seed 1) the test measures 0.086 (lowest 0.084), and a read waits on average 1,260 cycles from its cluster request to its first broadcast, 267 cycles from there to its first tokens and 24 cycles from those to its data. Evictions leave at the same 0.086 a cycle as reads complete, with about two in progress at the pins, so the reads wait for the token cache's evictions before they broadcast. The full-size run takes about 12,000 cycles.
-- `scb_throughput_evict` keeps the earlier workload, in which each cluster loads and evicts its own lines. It measures 0.407 completed remote reads per cycle per instance against 0.45 (lowest instance 0.393, four-state simulator, seed 1), up from 0.261. The performance tests use the link model's link-layer mode, because 15 CXS credits cannot cover a credit loop of two 40-cycle hops. The tag arrays now have per-bank port queues and banked intake ports, the engine takes each lane's requests through a queue per bank, and a remote read costs the home filter three operations at the home (intake acquire, engine release, token return). The router's second request sink of each lane is not yet connected in `tsy_scb`, so each lane still delivers one request a cycle, and the token cache fill over the way limit and the tracker's 192 miss entries and background evictions are not yet in this tree. This figure has not been measured in Verilator.
-- The tag arrays' banked intake ports, the token cache's fill over the way limit (`TOP_FILL`, answered `TRS_ALLOC_VICTIM` with the set's victim) and the home filter's token return in one operation (`TOP_RETURN`) are built and covered by the unit tests, but `tsy_scb` ties the intake ports off and no unit issues the two operations yet, so the plane tests and `scb_throughput` do not exercise them.
-- The two-state random start of the four-state simulator (a trial in its current release) is wired into the runner, but no test line uses it. `scb_random_init` with the bridge's flops started from two-state random values passed with seed 5 (440 s of processor time) and stopped on an internal fault of the simulator with seed 3, so the plane tests start from the simulator's four-state random register contents instead.
-- On a heavily loaded machine the four-state simulator twice reported an internal fault, started again and reached the runner's 900 s limit (`scb_small` seed 1, `scb_random_init` with the two-state start). Run again alone, `scb_small` passed.
-- The error-path testbench is built by Verilator again (section 1.6 of `doc/test_plan.rst`), and 19 of its 20 tests pass there with seed 1, the stored-word tests included. `errors_recalls` fails in both simulators on this revision: socket 1 makes no recall with 20 lines in one home filter set (seed 1, cycle 6825 in the four-state simulator, 7294 in Verilator). It is listed in `dv/known_issues.list` and has not been analysed.
-- A recall victim is a hint: while two victims wait, a third full-set answer names none, and the requester only retries. A forwarding entry that finds its line's set full polls again every 256 cycles, so a persistent requester of a line without a way can wait behind other requests that take the freed way first.
-- Tokens of a cluster write-back under another socket's persistent request go home and are forwarded from there by rule 5. Only capacity evictions send them straight to the requester.
-- A transient request whose `REQ_TIMEOUT` is shorter than the loaded read latency is broadcast again while its tokens are on their way, and the home serves the read twice. The second token goes home from the requester.
-- CI misses its processor-time budget. A clean-clone `.ci/run` on the otherwise idle eight-core machine took 27 minutes of wall-clock time, within the aim of 30, but 190 processor-minutes against 100, so a two-core machine would need over 90 minutes, close to the 120-minute limit. The Verilator builds took 75 processor-minutes (`tb_link_plane` with eight flat link agents 736 s, the bridge library 627 s, the plane testbench top 611 s, `tb_ctrl_regs` 418 s, `tb_scb_smoke` 391 s, `tb_req_tracker` 261 s, `tb_req_engine` 242 s), the Verilator runs 42, the four-state runs 64, and the formal proofs 4.5. The test tasks of the plane, register and several unit testbenches are now kept out of line in Verilator, and the link agent of the link plane is built as a library block (section 1.6 of `doc/test_plan.rst`), but no clean-clone run has been made since. Shorter plane runs in the four-state simulator are not yet made. Only two clean-clone runs were made, the first on a tree before the last fixes of the runner.
-- The three request sinks deliver at most 3.0 requests a cycle and the engine intake took 2.54 a cycle in its unit test, against about 3.2 in the budget (design review row A-1 stays open).
-- A local-line request that can take no tokens still takes a request-engine entry, because the engine does not look local lines up before it allocates, which keeps the home's link-to-mesh traversal at 20 cycles. The entry is freed as soon as its release has entered the home filter bank.
-- Repeated actions merge only into the eight reserved entries, so while those are full an action takes a transient entry. A forward that found an owner token without a responsible copy, or a snoop without data, waits for the write-back of that copy, which the engine does not see, so it acquires again on the next action or kick of its line or at its next poll (every 256 cycles).
-- The plane reference model allows the bridge's table 100 cycles of lag behind the link pins in its marked-entry and rule 6 checks, and skips its check of the local home's data for reads that reach the home within 100 cycles of the owner token's return. A bridge read without the owner token may pass a dirty write still inside token arrival, whose data the engine drops, but a read sent after the line became write-pending would be hidden in that window too. The lowest-socket-first activation order is followed by the model but not checked from the pins.
-- Several modules exceed the house limit of about 600 lines per file: `tsy_trk_miss.sv` (about 880 lines), `tsy_trk_miss_entry.sv` (about 860) and `tsy_trk_miss_evict.sv` (about 720), each with comments and declarations included.
+- The throughput target is not met after the second attempt at it. `scb_throughput` runs the condition of the throughput budget (clusters keep the lines they read, and each socket's footprint is twice its token cache at the way limit, so every fill evicts). With background evictions it measured 0.127 completed remote reads per cycle per instance, lowest instance 0.085, against 0.45 (Verilator, seed 1, 55d3c00). A read then waits on average 452 cycles from its broadcast to its first tokens, and an earlier run of the full footprint at 0db248c saw one cluster request wait 13,169 cycles. `scb_throughput_evict`, in which each cluster loads and evicts its own lines, measured 0.404 (lowest instance 0.386) on the same tree, up from 0.261 before the request path, tag banks and home filter operations were widened. Its clusters held about 165 of their 192 reads open, so that workload is close to its own limit of outstanding reads. Both tests are listed in `dv/known_issues.list`.
+- `scb_persist_read_write` fails the model's check that tokens answer only the active persistent request: with seed 1 at cycle 1,416, socket 4 sends its last seven tokens of line 0800000006ba to socket 5, whose persistent read was deactivated about 380 cycles earlier, instead of socket 6, whose persistent write is active. Socket 5 passes them on to the home. The check is new and runs only in the persistent, contention and race tests (`+check_lowest`), because a response decided before an activation can leave the pins long after it under back-pressure, which the pins cannot tell apart. Run in every plane test, it also failed in the full Verilator runs of `scb_backpressure` (seed 1, cycle 2,754, line 080000000016, socket 1 sends one token to socket 5 while socket 3's request is active) and `scb_reset` (seed 1, cycle 3,331, line 1800000000b2, socket 3 sends seven tokens to socket 4 while socket 0's request is active). These cases have not been analysed.
+- `scb_engine_cancel_race` (the plane race of design review row DR-16) passes in the four-state simulator and fails in Verilator with seeds 1 and 2: at cycle 324 the remote store of line 00000000097e by socket 1 cluster 7 ends unperformed, because the cluster model gives up after four fetches that each lose the line again. Whether the bridge or the testbench's timing in Verilator causes it has not been analysed. It is listed in `dv/known_issues.list`.
+- An eviction owed by a fill that finds all 32 eviction slots busy at its release is dropped, so its set stays one line above the way limit until a later fill of the set evicts. A slot that takes a fill's own line retries every 32 cycles for as long as the fill holds it.
+- A forwarding entry that met a full set still polls every 256 cycles, because the tracker does not yet signal a freed way. A forward waiting for a copy's write-back also waits for that poll, because the engine does not see the copy slot's release. The persistent table's re-send every 128 cycles is kept as a backstop. The persistent and contention plane tests passed on a copy of the RTL with the re-send removed, except `scb_persist_inflight`, whose run stopped on an internal fault of the four-state simulator.
+- Read of the engine's code, not shown by a test: a snoop that fails for lack of data clears the entry's response-valid flag, after which the tracker's write-back can find no responsible copy, so the owner token may stay where no copy can supply its data.
+- A recall takes only the reserved persistent slot of the home. Taking any free slot (design review row DR-19) is accepted by the reference model but not built in the RTL.
+- Full-set answers and the receive buffer's header reads are not visible at the top, so the throughput report gives packets per link instead.
+- The request engine misses 450 MHz on the timer's slack (-553 ps from `action_i` through the forwarding allocation, tree 1920dbf), while the layout estimate by which timing is judged gives +5.9 ps. The whole instance missed by 141 ps at cf8823e on a path inside the engine, and the link agent alone misses by 293 ps from `link_up_i` into the receive buffer's credit counter and by 112 ps on the router's request delivery output (tree 407a14c). The whole instance has not been synthesized since (section Synthesis).
+- `make synth` is not part of CI because the whole top alone takes about 41 minutes and 5 GB. The macro Liberty files exist at the typical corner only and no derate is applied at the slow and fast corners. `make ramcheck` rests on macro models whose read behaviour the Liberty files do not state.
+- Nine of the thirteen units have not been through `make pnr`, among them the home filter and token cache at 4K lines. No unit's layout is checked beyond the router's own DRC, and the proof of a routed netlist is made with free registers (`tools/README.rst`).
+- CI misses its time budget. A clean-clone `.ci/run` at 55d3c00 took 41 minutes of wall-clock time and 263 processor-minutes on the eight-core machine, while a few other simulations ran beside it, against 30 minutes and 100 processor-minutes, so a two-core machine would need over two hours, past CI's limit of 120 minutes. The throughput changes made every plane cycle about twice as costly in both simulators, and the new tests added their runs. `make test` took 248 of the processor-minutes: Verilator builds 68 (the bridge library 829 s, `tb_req_engine` 572 s, `tb_scb_smoke` 490 s, `tb_req_tracker` 308 s, `tb_tcache` 268 s), four-state plane runs 77, Verilator plane runs 56, error-path runs 18 and unit runs 25. The formal proofs, mutants, lint and elaboration took the rest. The four-state plane runs already leave out the final read-back and run the random tests and the throughput tests over shorter windows. Further cuts, such as fewer directed plane scenarios each carrying several cases, a smaller bridge configuration for the tests that do not measure throughput, and `-O0` for the request engine's testbench, are not made.
+- The plane's bridge library is built by Verilator without coverage, so the coverage figures come from the unit testbenches, and the plane runs add only the reference model's cover points.
+- Several modules exceed the house limit of about 600 lines per file: `tsy_trk_miss.sv` (about 890 lines), `tsy_trk_miss_entry.sv` (860), `tsy_trk_home_entry.sv` (820), `tsy_trk_miss_evict.sv` (770), `tsy_trk_miss_copies.sv` (740), `tsy_req_engine.sv` (750) and `tsy_tag_bank.sv` (930), each with comments and declarations included.
+- Several link errors of one code on one port in one cycle add one to the record's count, because the link error struct carries one bit per kind. Token arrival reports one code 0x10 a cycle.
 - The full-size eviction test of one bridge (`tb_scb_smoke`) is not written, because a single bridge has no link peer to take tokens from. Evictions and recalls are tested in the plane at its 4,096-line arrays, forced into single sets.
-- Several link errors of one code on one port in one cycle add one to the record's count, and token arrival reports one code 0x10 a cycle.
+- A transient request whose `REQ_TIMEOUT` is shorter than the loaded read latency is broadcast again while its tokens are on their way, and the home serves the read twice. The second token goes home from the requester.
+- Tokens of a cluster write-back under another socket's persistent request go home and are forwarded from there by rule 5. Only capacity evictions send them straight to the requester.
+- The plane reference model allows the bridge's table 100 cycles of lag behind the link pins in its marked-entry, rule 6 and active-request checks, and skips its check of the local home's data for reads that reach the home within 100 cycles of the owner token's return.
+- The two-state random start of the four-state simulator is wired into the runner, but no test line uses it, because `scb_random_init` stopped on an internal fault of the simulator with seed 3. On a heavily loaded machine the four-state simulator also reported internal faults in plane runs, restarted and reached the runner's 900 s limit.
 - The local home model does not keep the data of a snoop data answer for later reads, which the specification allows, so that path is not exercised.
-- Finite response and writeback credits are not covered by any protocol model, so the case where the two classes wait on each other through redirected tokens is settled in the specification but not checked.
-- The message models cover one line with two active sockets and a bystander, and three contending sockets only in the persistent-table model. Slot limits, recalls and several clusters per socket are not modelled.
-- The whole instance misses 450 MHz by 141 ps at cf8823e (`make synth`, slow corner), on a path inside the request engine, and by up to 50 ps on the link agent's paths into the packers and the receive buffer's credit output. The link fixes of 407a14c were measured in the link agent alone, which misses by 293 ps on the path from `link_up_i` into the receive buffer's credit counter and by 112 ps on the router's request delivery output. No whole-top run has been made on 407a14c (section Synthesis).
-- `make synth` is not part of CI because the whole top alone takes about 41 minutes and 5 GB. The macro Liberty files exist at the typical corner only and no derate is applied at the slow and fast corners (section Synthesis). `make ramcheck` rests on macro models whose read behaviour the Liberty files do not state, and whether the RTL relies on read data held between reads has not been checked against a macro that does not hold them.
-- Coverage and formal proofs are not in CI. `make coverage` (97.9% of lines and 97.2% of branches hit by the unit testbenches) costs about 61 processor-minutes, more than the CI run can carry, and the CXS port's bounded proof (`dv/formal/cxs/`, depth 36) is run by hand with SymbiYosys. `make pnr` and `make gate` are not part of CI either.
-- Nine of the thirteen units have not been through `make pnr`, among them the home filter and token cache at 4K lines, whose macros are timed at the fast corner with their only (typical) Liberty file. No unit's layout is checked beyond the router's own DRC, and the proof of a routed netlist is made with free registers (`tools/README.rst`).
+- Finite response and writeback credits are not covered by any protocol model, and the message models cover one line with two active sockets and a bystander, and three contending sockets only in the persistent-table model.
 - Mutant M10 is waived, because it flips a value that is never read and its equivalence proof does not finish in 600 s.
 - `tsy_tcache` and `tsy_hfilter` list the shared bank pipeline in both file lists, so a build that takes both must name those files once.
