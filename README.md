@@ -169,7 +169,7 @@ make model    # the Murphi protocol models (outside CI; needs the rumur package)
 make formal   # every proof task of dv/formal, each under a wall-clock limit, with a pass/fail summary
 ```
 
-CI runs `.ci/run`, which calls `make lint` beside `make test`, then `make coverage`, `make formal`, `make mutants` and `make elab`, with the parallelism taken from the core count, and prints its own wall-clock and processor time at the end. Every Verilator testbench is built once, with line, branch and cover point coverage, and all its seeds run on that build, so `make coverage` only merges and checks what the test runs wrote. The bridge wrapper of the plane tests and the link agent of the link plane are built once as Verilator libraries and linked into their testbenches, and the test tasks of the larger testbenches are kept out of line (section 1.6 of `doc/test_plan.rst`). A clean-clone run of `.ci/run` with `time` on the eight-core machine took 41 minutes (2,433 s) of wall-clock time and 263 processor-minutes at 55d3c00, against the aim of 30 minutes and 100 processor-minutes (known issues). The tools, their versions and their command lines are described in `tools/README.rst`.
+CI runs `.ci/run`, which calls `make lint` beside `make test`, then `make coverage`, `make formal`, `make mutants` and `make elab`, with the parallelism taken from the core count, and prints its own wall-clock and processor time at the end. Every Verilator testbench is built once, with line, branch and cover point coverage, and all its seeds run on that build, so `make coverage` only merges and checks what the test runs wrote. The bridge wrapper of the plane tests and the link agent of the link plane are built once as Verilator libraries and linked into their testbenches, and the test tasks of the larger testbenches are kept out of line (section 1.6 of `doc/test_plan.rst`). A clean-clone run of `.ci/run` with `time` on the otherwise idle eight-core machine took 36 minutes (2,138 s) of wall-clock time and 270 processor-minutes at 691e60c, against the aim of 30 minutes and 100 processor-minutes (known issues). The tools, their versions and their command lines are described in `tools/README.rst`.
 
 ## Layout
 
@@ -205,7 +205,7 @@ Each line is an open item with its reason. Tests listed in `dv/known_issues.list
 - The request engine misses 450 MHz on the timer's slack (-553 ps from `action_i` through the forwarding allocation, tree 1920dbf), while the layout estimate by which timing is judged gives +5.9 ps. The whole instance missed by 141 ps at cf8823e on a path inside the engine, and the link agent alone misses by 293 ps from `link_up_i` into the receive buffer's credit counter and by 112 ps on the router's request delivery output (tree 407a14c). The whole instance has not been synthesized since (section Synthesis).
 - `make synth` is not part of CI because the whole top alone takes about 41 minutes and 5 GB. The macro Liberty files exist at the typical corner only and no derate is applied at the slow and fast corners. `make ramcheck` rests on macro models whose read behaviour the Liberty files do not state.
 - Nine of the thirteen units have not been through `make pnr`, among them the home filter and token cache at 4K lines. No unit's layout is checked beyond the router's own DRC, and the proof of a routed netlist is made with free registers (`tools/README.rst`).
-- CI misses its time budget. A clean-clone `.ci/run` at 55d3c00 took 41 minutes of wall-clock time and 263 processor-minutes on the eight-core machine, while a few other simulations ran beside it, against 30 minutes and 100 processor-minutes, so a two-core machine would need over two hours, past CI's limit of 120 minutes. The throughput changes made every plane cycle about twice as costly in both simulators, and the new tests added their runs. `make test` took 248 of the processor-minutes: Verilator builds 68 (the bridge library 829 s, `tb_req_engine` 572 s, `tb_scb_smoke` 490 s, `tb_req_tracker` 308 s, `tb_tcache` 268 s), four-state plane runs 77, Verilator plane runs 56, error-path runs 18 and unit runs 25. The formal proofs, mutants, lint and elaboration took the rest. The four-state plane runs already leave out the final read-back and run the random tests and the throughput tests over shorter windows. Further cuts, such as fewer directed plane scenarios each carrying several cases, a smaller bridge configuration for the tests that do not measure throughput, and `-O0` for the request engine's testbench, are not made.
+- CI misses its time budget. A clean-clone `.ci/run` at 691e60c took 36 minutes of wall-clock time and 270 processor-minutes on the otherwise idle eight-core machine (41 minutes and 263 processor-minutes at 55d3c00 with other simulations beside it), against 30 minutes and 100 processor-minutes, so a two-core machine would need over two hours, past CI's limit of 120 minutes. The throughput changes made every plane cycle about twice as costly in both simulators, and the new tests added their runs. At 55d3c00 `make test` took 248 of the processor-minutes: Verilator builds 68 (the bridge library 829 s, `tb_req_engine` 572 s, `tb_scb_smoke` 490 s, `tb_req_tracker` 308 s, `tb_tcache` 268 s), four-state plane runs 77, Verilator plane runs 56, error-path runs 18 and unit runs 25. The formal proofs, mutants, lint and elaboration took the rest. The four-state plane runs already leave out the final read-back and run the random tests and the throughput tests over shorter windows. Further cuts, such as fewer directed plane scenarios each carrying several cases, a smaller bridge configuration for the tests that do not measure throughput, and `-O0` for the request engine's testbench, are not made.
 - The plane's bridge library is built by Verilator without coverage, so the coverage figures come from the unit testbenches, and the plane runs add only the reference model's cover points.
 - Several modules exceed the house limit of about 600 lines per file: `tsy_trk_miss.sv` (about 890 lines), `tsy_trk_miss_entry.sv` (860), `tsy_trk_home_entry.sv` (820), `tsy_trk_miss_evict.sv` (770), `tsy_trk_miss_copies.sv` (740), `tsy_req_engine.sv` (750) and `tsy_tag_bank.sv` (930), each with comments and declarations included.
 - Several link errors of one code on one port in one cycle add one to the record's count, because the link error struct carries one bit per kind. Token arrival reports one code 0x10 a cycle.
