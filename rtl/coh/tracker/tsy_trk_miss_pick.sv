@@ -4,7 +4,9 @@
 
 `include "tsy_assert.svh"
 
-module tsy_trk_miss_pick #(
+module tsy_trk_miss_pick
+  import tsy_trk_miss_pkg::*;
+#(
     parameter  int unsigned N     = 192,
     localparam int unsigned IDX_W = (N > 1) ? $clog2(N) : 1
 ) (
@@ -22,39 +24,9 @@ module tsy_trk_miss_pick #(
     input  logic             sel_advance_i
 );
 
-  localparam int unsigned GROUP = 16;
-  localparam int unsigned LOCAL_W = $clog2(GROUP);
-  localparam int unsigned GROUPS = (N + GROUP - 1) / GROUP;
+  localparam int unsigned GROUPS = (N + PICK_GROUP - 1) / PICK_GROUP;
   localparam int unsigned GROUP_W = (GROUPS > 1) ? $clog2(GROUPS) : 1;
-  localparam int unsigned PADDED = GROUPS * GROUP;
-
-  typedef logic [GROUP-1:0] group_vec_t;
-  typedef logic [LOCAL_W-1:0] local_idx_t;
-
-  // ===========================================================================
-  // Helpers
-  // ===========================================================================
-
-  function automatic group_vec_t lowest(group_vec_t vec);
-    lowest = vec & ~(vec - 1'b1);
-  endfunction
-
-  // First set bit at or above the start mask, wrapping round
-  function automatic group_vec_t first_from(group_vec_t vec, group_vec_t start);
-    first_from = ((vec & start) != '0) ? lowest(vec & start) : lowest(vec);
-  endfunction
-
-  // Entries above a one-hot, empty for the last one
-  function automatic group_vec_t above(group_vec_t onehot);
-    above = ~((onehot << 1) - 1'b1);
-  endfunction
-
-  function automatic local_idx_t encode(group_vec_t onehot);
-    encode = '0;
-    for (int unsigned i = 0; i < GROUP; i++) begin
-      encode |= {LOCAL_W{onehot[i]}} & LOCAL_W'(i);
-    end
-  endfunction
+  localparam int unsigned PADDED = GROUPS * PICK_GROUP;
 
   // ===========================================================================
   // Group winners
@@ -62,27 +34,27 @@ module tsy_trk_miss_pick #(
   // Each group finds a winner from its pointer while the groups that want
   // compete round-robin, so no search spans all N entries.
 
-  logic       [PADDED-1:0] want_all;
-  group_vec_t              want_group  [GROUPS];
-  group_vec_t              start_q     [GROUPS];
-  local_idx_t              win_idx     [GROUPS];
-  group_vec_t              win_onehot  [GROUPS];
-  logic       [GROUPS-1:0] group_wants;
-  logic       [GROUPS-1:0] taken;
+  logic      [PADDED-1:0] want_all;
+  pick_vec_t              want_group  [GROUPS];
+  pick_vec_t              start_q     [GROUPS];
+  pick_idx_t              win_idx     [GROUPS];
+  pick_vec_t              win_onehot  [GROUPS];
+  logic      [GROUPS-1:0] group_wants;
+  logic      [GROUPS-1:0] taken;
 
   assign want_all = PADDED'(want_i);
 
   for (genvar g = 0; g < GROUPS; g++) begin : g_group
-    assign want_group[g]  = want_all[g*GROUP+:GROUP];
+    assign want_group[g]  = want_all[g*PICK_GROUP+:PICK_GROUP];
     assign group_wants[g] = (want_group[g] != '0);
-    assign win_onehot[g]  = first_from(want_group[g], start_q[g]);
-    assign win_idx[g]     = encode(win_onehot[g]);
+    assign win_onehot[g]  = pick_first_from(want_group[g], start_q[g]);
+    assign win_idx[g]     = pick_encode(win_onehot[g]);
 
     always_ff @(posedge clk_i or negedge rst_ni) begin
       if (!rst_ni) begin
         start_q[g] <= '1;
       end else if (taken[g]) begin
-        start_q[g] <= above(win_onehot[g]);
+        start_q[g] <= pick_above(win_onehot[g]);
       end
     end
   end
@@ -91,14 +63,14 @@ module tsy_trk_miss_pick #(
   // Group pick
   // ===========================================================================
 
-  logic       [ GROUPS-1:0] group_grant;
-  logic       [GROUP_W-1:0] group_idx;
-  logic                     group_valid;
-  local_idx_t               grant_local;
-  logic       [  IDX_W-1:0] grant_idx;
-  logic                     take;
-  logic                     sel_valid_q;
-  logic       [  IDX_W-1:0] sel_idx_q;
+  logic      [ GROUPS-1:0] group_grant;
+  logic      [GROUP_W-1:0] group_idx;
+  logic                    group_valid;
+  pick_idx_t               grant_local;
+  logic      [  IDX_W-1:0] grant_idx;
+  logic                    take;
+  logic                    sel_valid_q;
+  logic      [  IDX_W-1:0] sel_idx_q;
 
   tsy_rr_arb #(
       .N(GROUPS)
@@ -117,16 +89,16 @@ module tsy_trk_miss_pick #(
   always_comb begin
     grant_local = '0;
     for (int g = 0; g < GROUPS; g++) begin
-      grant_local |= {LOCAL_W{group_grant[g]}} & win_idx[g];
+      grant_local |= {PICK_LOCAL_W{group_grant[g]}} & win_idx[g];
     end
   end
 
-  assign grant_idx = IDX_W'(group_idx * GROUP + grant_local);
+  assign grant_idx = IDX_W'(group_idx * PICK_GROUP + grant_local);
 
   assign taken = take ? group_grant : '0;
 
   for (genvar i = 0; i < N; i++) begin : g_take
-    assign take_o[i] = taken[i/GROUP] && win_onehot[i/GROUP][i%GROUP];
+    assign take_o[i] = taken[i/PICK_GROUP] && win_onehot[i/PICK_GROUP][i%PICK_GROUP];
   end
 
   // ===========================================================================

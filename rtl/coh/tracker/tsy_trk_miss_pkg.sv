@@ -212,4 +212,35 @@ package tsy_trk_miss_pkg;
     logic                 poison;
   } tsy_trk_grant_t;
 
+  // ===========================================================================
+  // Round-robin pick groups
+  // ===========================================================================
+
+  localparam int unsigned PICK_GROUP = 16;
+  localparam int unsigned PICK_LOCAL_W = $clog2(PICK_GROUP);
+
+  typedef logic [PICK_GROUP-1:0] pick_vec_t;
+  typedef logic [PICK_LOCAL_W-1:0] pick_idx_t;
+
+  function automatic pick_vec_t pick_lowest(pick_vec_t vec);
+    pick_lowest = vec & ~(vec - 1'b1);
+  endfunction
+
+  // First set bit at or above the start mask, wrapping round
+  function automatic pick_vec_t pick_first_from(pick_vec_t vec, pick_vec_t start);
+    pick_first_from = ((vec & start) != '0) ? pick_lowest(vec & start) : pick_lowest(vec);
+  endfunction
+
+  // Entries above a one-hot, empty for the last one
+  function automatic pick_vec_t pick_above(pick_vec_t onehot);
+    pick_above = ~((onehot << 1) - 1'b1);
+  endfunction
+
+  function automatic pick_idx_t pick_encode(pick_vec_t onehot);
+    pick_encode = '0;
+    for (int unsigned i = 0; i < PICK_GROUP; i++) begin
+      pick_encode |= {PICK_LOCAL_W{onehot[i]}} & PICK_LOCAL_W'(i);
+    end
+  endfunction
+
 endpackage

@@ -4,7 +4,9 @@
 
 `include "tsy_assert.svh"
 
-module tsy_trk_miss_prepick #(
+module tsy_trk_miss_prepick
+  import tsy_trk_miss_pkg::*;
+#(
     parameter  int unsigned N     = 192,
     parameter  int unsigned W     = 8,
     localparam int unsigned IDX_W = (N > 1) ? $clog2(N) : 1
@@ -26,40 +28,11 @@ module tsy_trk_miss_prepick #(
     input  logic             sel_take_i
 );
 
-  localparam int unsigned GROUP = 16;
-  localparam int unsigned LOCAL_W = $clog2(GROUP);
-  localparam int unsigned GROUPS = (N + GROUP - 1) / GROUP;
+  localparam int unsigned GROUPS = (N + PICK_GROUP - 1) / PICK_GROUP;
   localparam int unsigned GROUP_W = (GROUPS > 1) ? $clog2(GROUPS) : 1;
-  localparam int unsigned PADDED = GROUPS * GROUP;
+  localparam int unsigned PADDED = GROUPS * PICK_GROUP;
 
-  typedef logic [GROUP-1:0] group_vec_t;
-  typedef logic [LOCAL_W-1:0] local_idx_t;
   typedef logic [W-1:0] payload_t;
-
-  // ===========================================================================
-  // Helpers
-  // ===========================================================================
-
-  function automatic group_vec_t lowest(group_vec_t vec);
-    lowest = vec & ~(vec - 1'b1);
-  endfunction
-
-  // First set bit at or above the start mask, wrapping round
-  function automatic group_vec_t first_from(group_vec_t vec, group_vec_t start);
-    first_from = ((vec & start) != '0) ? lowest(vec & start) : lowest(vec);
-  endfunction
-
-  // Entries above a one-hot, empty for the last one
-  function automatic group_vec_t above(group_vec_t onehot);
-    above = ~((onehot << 1) - 1'b1);
-  endfunction
-
-  function automatic local_idx_t encode(group_vec_t onehot);
-    encode = '0;
-    for (int unsigned i = 0; i < GROUP; i++) begin
-      encode |= {LOCAL_W{onehot[i]}} & LOCAL_W'(i);
-    end
-  endfunction
 
   // ===========================================================================
   // Group candidates
@@ -70,57 +43,57 @@ module tsy_trk_miss_prepick #(
   // payload read is then a 16-way select ahead of a register, and the final
   // pick selects among registers.
 
-  logic       [PADDED-1:0] want_all;
-  payload_t   [PADDED-1:0] payload_all;
-  group_vec_t              want_group    [GROUPS];
-  group_vec_t              start_q       [GROUPS];
-  logic                    stay_valid_q  [GROUPS];
-  group_vec_t              stay_onehot_q [GROUPS];
-  payload_t                stay_payload_q[GROUPS];
-  logic                    move_valid_q  [GROUPS];
-  group_vec_t              move_onehot_q [GROUPS];
-  payload_t                move_payload_q[GROUPS];
-  logic       [GROUPS-1:0] taken_q;
-  logic       [GROUPS-1:0] taken;
-  group_vec_t              cur_onehot    [GROUPS];
-  payload_t                cur_payload   [GROUPS];
-  local_idx_t              cur_idx       [GROUPS];
-  logic       [GROUPS-1:0] ready;
+  logic      [PADDED-1:0] want_all;
+  payload_t  [PADDED-1:0] payload_all;
+  pick_vec_t              want_group    [GROUPS];
+  pick_vec_t              start_q       [GROUPS];
+  logic                   stay_valid_q  [GROUPS];
+  pick_vec_t              stay_onehot_q [GROUPS];
+  payload_t               stay_payload_q[GROUPS];
+  logic                   move_valid_q  [GROUPS];
+  pick_vec_t              move_onehot_q [GROUPS];
+  payload_t               move_payload_q[GROUPS];
+  logic      [GROUPS-1:0] taken_q;
+  logic      [GROUPS-1:0] taken;
+  pick_vec_t              cur_onehot    [GROUPS];
+  payload_t               cur_payload   [GROUPS];
+  pick_idx_t              cur_idx       [GROUPS];
+  logic      [GROUPS-1:0] ready;
 
   assign want_all    = PADDED'(want_i);
   assign payload_all = (PADDED * W)'(payload_i);
 
   for (genvar g = 0; g < GROUPS; g++) begin : g_group
-    logic       cur_valid;
-    group_vec_t stay_onehot;
-    group_vec_t move_want;
-    group_vec_t move_start;
-    group_vec_t move_onehot;
-    payload_t   stay_payload;
-    payload_t   move_payload;
+    logic      cur_valid;
+    pick_vec_t stay_onehot;
+    pick_vec_t move_want;
+    pick_vec_t move_start;
+    pick_vec_t move_onehot;
+    payload_t  stay_payload;
+    payload_t  move_payload;
 
-    assign want_group[g] = want_all[g*GROUP+:GROUP];
+    assign want_group[g] = want_all[g*PICK_GROUP+:PICK_GROUP];
 
     // Offered candidate, which is a cycle old and so is offered only while
     // it still wants
     assign cur_valid = taken_q[g] ? move_valid_q[g] : stay_valid_q[g];
     assign cur_onehot[g] = taken_q[g] ? move_onehot_q[g] : stay_onehot_q[g];
     assign cur_payload[g] = taken_q[g] ? move_payload_q[g] : stay_payload_q[g];
-    assign cur_idx[g] = encode(cur_onehot[g]);
+    assign cur_idx[g] = pick_encode(cur_onehot[g]);
     assign ready[g] = cur_valid && ((want_group[g] & cur_onehot[g]) != '0);
 
     // Next candidates
-    assign stay_onehot = first_from(want_group[g], start_q[g]);
+    assign stay_onehot = pick_first_from(want_group[g], start_q[g]);
     assign move_want = want_group[g] & ~cur_onehot[g];
-    assign move_start = above(cur_onehot[g]);
-    assign move_onehot = first_from(move_want, move_start);
+    assign move_start = pick_above(cur_onehot[g]);
+    assign move_onehot = pick_first_from(move_want, move_start);
 
     always_comb begin
       stay_payload = '0;
       move_payload = '0;
-      for (int unsigned i = 0; i < GROUP; i++) begin
-        stay_payload |= {W{stay_onehot[i]}} & payload_all[g*GROUP+i];
-        move_payload |= {W{move_onehot[i]}} & payload_all[g*GROUP+i];
+      for (int unsigned i = 0; i < PICK_GROUP; i++) begin
+        stay_payload |= {W{stay_onehot[i]}} & payload_all[g*PICK_GROUP+i];
+        move_payload |= {W{move_onehot[i]}} & payload_all[g*PICK_GROUP+i];
       end
     end
 
@@ -152,11 +125,11 @@ module tsy_trk_miss_prepick #(
   // Group pick
   // ===========================================================================
 
-  logic       [ GROUPS-1:0] group_grant;
-  logic       [GROUP_W-1:0] group_idx;
-  logic                     group_valid;
-  local_idx_t               grant_local;
-  payload_t                 grant_payload;
+  logic      [ GROUPS-1:0] group_grant;
+  logic      [GROUP_W-1:0] group_idx;
+  logic                    group_valid;
+  pick_idx_t               grant_local;
+  payload_t                grant_payload;
 
   tsy_rr_arb #(
       .N(GROUPS)
@@ -174,7 +147,7 @@ module tsy_trk_miss_prepick #(
     grant_local   = '0;
     grant_payload = '0;
     for (int g = 0; g < GROUPS; g++) begin
-      grant_local |= {LOCAL_W{group_grant[g]}} & cur_idx[g];
+      grant_local |= {PICK_LOCAL_W{group_grant[g]}} & cur_idx[g];
       grant_payload |= {W{group_grant[g]}} & cur_payload[g];
     end
   end
@@ -182,11 +155,11 @@ module tsy_trk_miss_prepick #(
   assign taken = sel_take_i ? group_grant : '0;
 
   for (genvar i = 0; i < N; i++) begin : g_take
-    assign take_o[i] = taken[i/GROUP] && cur_onehot[i/GROUP][i%GROUP];
+    assign take_o[i] = taken[i/PICK_GROUP] && cur_onehot[i/PICK_GROUP][i%PICK_GROUP];
   end
 
   assign sel_valid_o   = group_valid;
-  assign sel_idx_o     = IDX_W'(group_idx * GROUP + grant_local);
+  assign sel_idx_o     = IDX_W'(group_idx * PICK_GROUP + grant_local);
   assign sel_payload_o = grant_payload;
 
   // ===========================================================================
