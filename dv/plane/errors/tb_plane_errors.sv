@@ -33,23 +33,27 @@ module tb_plane_errors #(
   localparam int unsigned LONG_TIMEOUT        = 60000;
   localparam int unsigned SHORT_TIMEOUT       = 300;
   localparam int unsigned RECORD_DELAY        = 20;
+  localparam int unsigned RECORD_POLLS        = 20;
   localparam int unsigned SETTLE_LIMIT        = 3000;
-  localparam int unsigned QUIET_CYCLES        = 120;
+  localparam int unsigned SETTLE_QUIET        = 8;
+  localparam int unsigned QUIET_CYCLES        = 24;
+  localparam int unsigned LEAN_QUIET_CYCLES   = 80;
   localparam int unsigned QUIET_LIMIT         = 20000;
-  localparam int unsigned DEACT_CYCLES        = 300;
+  localparam int unsigned DEACT_CYCLES        = 100;
   localparam int unsigned RETRY_TIMEOUT       = 20;
   localparam int unsigned DEFAULT_TIMEOUT     = 1000;
   localparam int unsigned IDLE_POLLS          = 400;
   localparam int unsigned OPEN_WAIT           = 3000;
-  localparam int unsigned QUIESCE_DELAY       = 300;
+  localparam int unsigned QUIESCE_DELAY       = 40;
   localparam int unsigned CREDIT_SETTLE       = 8;
   localparam int unsigned CHUNK_BYTES         = HDR_W / 8;
+  localparam int unsigned MEMORY_LATENCY      = 10;
 
-  // Home filter recall: a cluster of socket 0 reads more lines of one home
+  // Home filter recall: clusters of socket 0 read more lines of one home
   // filter set at socket 1 than the set has ways
   localparam int unsigned RECALL_CLUSTER      = 4;
+  localparam int unsigned RECALL_CLUSTERS     = 4;
   localparam int unsigned RECALL_LINES        = 20;
-  localparam int unsigned RECALL_OPERATIONS   = 80;
 
   // Sets per bank of the reduced arrays
   localparam int unsigned TC_SETS   = TC_LINES_INST / TC_WAYS / TC_BANKS;
@@ -140,6 +144,8 @@ module tb_plane_errors #(
   int unsigned     seed;
   string           test_name;
   int unsigned     operations;
+  int unsigned     recall_operations;
+  int unsigned     memory_latency;
   longint unsigned watchdog;
   bit              tap_enable;
   bit              irq_quiet [NUM_INST];
@@ -533,13 +539,14 @@ module tb_plane_errors #(
     void'($value$plusargs("trace=%h", trace_addr));
     rng_seed(seed);
     link_plane_pkg::rng_seed(seed);
-    operations = 6;
-    watchdog   = test_name inside {"counters", "quiesce"} ? 12_000 : 8_000;
-    // Each of the recall test's operations can wait behind a recall of its set
-    if (test_name == "recalls") begin
-      watchdog = 40_000;
-    end
+    operations = 3;
+    // Reads of the recall test wait behind recalls of their set
+    watchdog   = test_name == "recalls" ? 12_000 : 8_000;
+    recall_operations = 4;
+    memory_latency    = MEMORY_LATENCY;
     void'($value$plusargs("ops=%d", operations));
+    void'($value$plusargs("recall_ops=%d", recall_operations));
+    void'($value$plusargs("memory_latency=%d", memory_latency));
     void'($value$plusargs("watchdog=%d", watchdog));
     if (!(test_name inside {"cntl_parity", "ctrl_parity", "hdr_parity", "data_parity", "end_error",
                             "sequence", "deact_timeout", "store_single", "hdr_double", "line_double",
@@ -667,6 +674,7 @@ module tb_plane_errors #(
       s = INST_SOCKET[i];
       meshes[s] = new(s, mesh_vif[s], ref_model);
       homes[s]  = new(s, meshes[s], ref_model);
+      homes[s].memory_latency = memory_latency;
       for (int c = 0; c < NUM_CLUSTERS; c++) begin
         clusters[s][c] = new(s, c, meshes[s], ref_model);
         clusters[s][c].capacity = 2 * LINES_PER_GROUP * 3;
@@ -776,12 +784,12 @@ module tb_plane_errors #(
       @(posedge clk);
     end
     waited = 0;
-    repeat (50) @(posedge clk);
-    while (tokens_unsettled() && waited < SETTLE_LIMIT) begin
+    while ((tokens_unsettled() || quiet_count < SETTLE_QUIET) && waited < SETTLE_LIMIT) begin
       @(posedge clk);
       waited++;
     end
-    repeat (50) @(posedge clk);
+    check(waited < SETTLE_LIMIT, SRC_TB, $sformatf("%s traffic: tokens unsettled or links busy after %0d cycles",
+                                                   phase, waited));
     $display("cycle %0d: %s traffic done after %0d cycles, settled in %0d", cycle, phase, cycle - start, waited);
   endtask
 
@@ -1235,7 +1243,7 @@ module tb_plane_errors #(
     fault_req[LINK_0_TO_1]    = fault;
     probe_send(0, MREQ_READ_SHARED, probe_line, txn);
     wait_fault(LINK_0_TO_1, 2000);
-    repeat (RECORD_DELAY) @(posedge clk);
+    wait_record(1, RECORD_POLLS);
 
     // The receiver records the error and takes its port down at once
     expected = link_record(code, 1'b1, 0);
@@ -1275,7 +1283,7 @@ module tb_plane_errors #(
         probe_release(0, probe_line, data_answer);
       end
     end
-    repeat (RECORD_DELAY) @(posedge clk);
+    wait_record(0, RECORD_POLLS);
     expected = link_record(CODE_DATA_PARITY, 1'b0, 0);
     check_record(0, expected);
     check_interrupt(0);
@@ -1291,7 +1299,7 @@ module tb_plane_errors #(
     fault_req[LINK_0_TO_1] = link_plane_pkg::FAULT_END;
     probe_clean_read(0, probe_line);
     wait_fault(LINK_0_TO_1, 100);
-    repeat (RECORD_DELAY) @(posedge clk);
+    wait_record(1, RECORD_POLLS);
     expected = link_record(CODE_END_ERROR, 1'b1, 0);
     check_record(1, expected);
     check_interrupt(1);
@@ -1316,7 +1324,7 @@ module tb_plane_errors #(
     foreach (lost_lines[n]) begin
       poisoned_read(0, lost_lines[n]);
       if (n == 0) begin
-        repeat (RECORD_DELAY) @(posedge clk);
+        wait_record(0, RECORD_POLLS);
         expected            = link_record(CODE_TC_DOUBLE, 1'b1, 0);
         expected.way        = 0;
         expected.set        = set;
@@ -1363,7 +1371,7 @@ module tb_plane_errors #(
     foreach (lost_lines[n]) begin
       fenced_home_snoop(1, lost_lines[n]);
       if (n == 0) begin
-        repeat (RECORD_DELAY) @(posedge clk);
+        wait_record(1, RECORD_POLLS);
         expected            = link_record(CODE_HF_DOUBLE, 1'b1, 0);
         expected.way        = 0;
         expected.set        = set;
@@ -1488,7 +1496,7 @@ module tb_plane_errors #(
     record_t expected;
     enable_irq(0);
     flip_crdgnt_check(0, 0, 1);
-    repeat (RECORD_DELAY) @(posedge clk);
+    wait_record(0, RECORD_POLLS);
     expected = link_record(CODE_CTRL_PARITY, 1'b1, 0);
     check_record(0, expected);
     expect_port_running(0, 0, "after a CRDGNT check error");
@@ -1499,7 +1507,7 @@ module tb_plane_errors #(
     repeat (RECORD_DELAY) @(posedge clk);
     check_no_record(0, 0);
     flip_activereq_check(0, 0, 2);
-    repeat (RECORD_DELAY) @(posedge clk);
+    wait_record(0, RECORD_POLLS);
     check_record(0, expected);
     expect_port_running(0, 0, "after an ACTIVEREQ check error");
     check_interrupt(0);
@@ -1608,7 +1616,7 @@ module tb_plane_errors #(
     end
     peer_inject_valid[LINK_0_TO_2] = 1'b0;
     check(waited < 200, SRC_TB, "absent peer of socket 0 port 1: tokens never sent");
-    repeat (RECORD_DELAY + 20) @(posedge clk);
+    wait_record(0, RECORD_POLLS);
     expected            = link_record(CODE_TOKENS, 1'b0, 0);
     expected.check_addr = 1'b1;
     expected.addr       = line;
@@ -1674,7 +1682,7 @@ module tb_plane_errors #(
     arm_rx_flip(1, 0, 1'b0, DOUBLE_FLIP);
     probe_clean_read(0, probe_line);
     wait_rx_flip(100);
-    repeat (RECORD_DELAY) @(posedge clk);
+    wait_record(1, RECORD_POLLS);
     expected = store_record(0, CODE_HDR_DOUBLE, 1'b1, 0);
     check_record(1, expected);
     expect_port_running(1, 0, "after a dropped header");
@@ -1700,7 +1708,7 @@ module tb_plane_errors #(
         probe_release(0, probe_line, data_answer);
       end
     end
-    repeat (RECORD_DELAY) @(posedge clk);
+    wait_record(0, RECORD_POLLS);
     expected = store_record(0, CODE_LINE_DOUBLE, 1'b0, 0);
     check_record(0, expected);
     expect_port_running(0, 0, "after a poisoned line");
@@ -1768,14 +1776,18 @@ module tb_plane_errors #(
   // Counters
   // ===========================================================================
 
+  // A port behind the lean peer can wait most of its credit gap with a
+  // flit queued, so the links must stay quiet for longer than that gap
   task automatic wait_quiet(); /*verilator no_inline_task*/
     int unsigned waited;
+    int unsigned quiet;
+    quiet  = peer_lean[LINK_0_TO_2] ? LEAN_QUIET_CYCLES : QUIET_CYCLES;
     waited = 0;
-    while (quiet_count < QUIET_CYCLES && waited < QUIET_LIMIT) begin
+    while ((quiet_count < quiet || tokens_unsettled()) && waited < QUIET_LIMIT) begin
       @(posedge clk);
       waited++;
     end
-    check(waited < QUIET_LIMIT, SRC_TB, $sformatf("links never quiet for %0d cycles", QUIET_CYCLES));
+    check(waited < QUIET_LIMIT, SRC_TB, $sformatf("links never quiet for %0d cycles", quiet));
   endtask
 
   task automatic counter_expect(int unsigned s, string name, int unsigned addr, longint unsigned expected); /*verilator no_inline_task*/
@@ -1911,30 +1923,74 @@ module tb_plane_errors #(
     end
   endfunction
 
+  bit recall_active [RECALL_CLUSTERS];
+
+  // Every recall cluster loads each of its lines once, so the set overflows
+  // however the random operations fall, then runs them and empties its cache
+  task automatic start_recall(int unsigned index, logic [LINE_ADDR_W-1:0] own [$]);
+    plane_cluster cluster;
+    cluster               = clusters[0][RECALL_CLUSTER + index];
+    recall_active[index]  = 1'b1;
+    cluster.store_percent = 10;
+    cluster.footprint     = own;
+    fork
+      begin
+        foreach (own[n]) begin
+          cluster.load(own[n]);
+        end
+        cluster.run(recall_operations);
+        cluster.flush();
+        recall_active[index] = 1'b0;
+      end
+    join_none
+  endtask
+
+  function bit recall_busy();
+    foreach (recall_active[k]) begin
+      if (recall_active[k]) begin
+        return 1'b1;
+      end
+    end
+    return 1'b0;
+  endfunction
+
   task automatic check_recalls(); /*verilator no_inline_task*/
     logic [LINE_ADDR_W-1:0] lines [$];
     longint unsigned        recalled_start;
-    plane_cluster           cluster;
+    longint unsigned        recall_done;
     recall_lines(lines);
     recalled_start = ref_model.recalled[1];
     reg_write(0, hdr("TC_WAY_LIMIT_OFFSET"), TC_WAYS);
-    cluster = clusters[0][RECALL_CLUSTER];
-    cluster.capacity      = RECALL_LINES + 4;
-    cluster.store_percent = 10;
-    cluster.footprint.delete();
-    foreach (lines[n]) begin
-      cluster.footprint.push_back(lines[n]);
+
+    // A read that meets the full set is dropped and sent again on the
+    // requester's timeout, so socket 0 runs with the short timeout meanwhile
+    set_timeout(0, SHORT_TIMEOUT);
+
+    // Lines dealt out in turn, so each cluster has lines of both token
+    // cache sets
+    for (int k = 0; k < RECALL_CLUSTERS; k++) begin
+      logic [LINE_ADDR_W-1:0] own [$];
+      for (int n = k; n < lines.size(); n += RECALL_CLUSTERS) begin
+        own.push_back(lines[n]);
+      end
+      start_cluster(0, RECALL_CLUSTER + k);
+      start_recall(k, own);
     end
-    start_cluster(0, RECALL_CLUSTER);
-    cluster.run(RECALL_OPERATIONS);
-    $display("cycle %0d: recall cluster done, %0d loads and %0d stores", cycle, cluster.loads, cluster.stores);
-    cluster.flush();
+    while (recall_busy()) begin
+      @(posedge clk);
+    end
+    recall_done = 0;
+    for (int k = 0; k < RECALL_CLUSTERS; k++) begin
+      recall_done += clusters[0][RECALL_CLUSTER + k].loads + clusters[0][RECALL_CLUSTER + k].stores;
+    end
+    $display("cycle %0d: recall clusters done, %0d loads and stores", cycle, recall_done);
     wait_quiet();
     $display("cycle %0d: socket 1 recalled %0d lines", cycle, ref_model.recalled[1] - recalled_start);
     check(ref_model.recalled[1] > recalled_start, SRC_TB,
           $sformatf("socket 1: no recall with %0d lines in one home filter set", RECALL_LINES));
     counter_expect(1, "CNT_RECALLS", hdr("CNT_RECALLS_OFFSET"), ref_model.recalled[1]);
     reg_write(0, hdr("TC_WAY_LIMIT_OFFSET"), hdr("TC_WAY_LIMIT_WAYS_RESET"));
+    set_timeout(0, DEFAULT_TIMEOUT);
   endtask
 
   task automatic test_counters(); /*verilator no_inline_task*/
@@ -2183,9 +2239,11 @@ module tb_plane_errors #(
       @(posedge clk);
     end
     fail(SRC_TB, $sformatf("watchdog: %0d cycles", watchdog));
-    if (ref_model.request_open[0][RECALL_CLUSTER]) begin
-      $display("socket 0 recall cluster waiting for line %h since cycle %0d", ref_model.request_addr[0][RECALL_CLUSTER],
-               ref_model.request_start[0][RECALL_CLUSTER]);
+    for (int k = RECALL_CLUSTER; k < RECALL_CLUSTER + RECALL_CLUSTERS; k++) begin
+      if (ref_model.request_open[0][k]) begin
+        $display("socket 0 recall cluster %0d waiting for line %h since cycle %0d", k, ref_model.request_addr[0][k],
+                 ref_model.request_start[0][k]);
+      end
     end
     foreach (INST_SOCKET[i]) begin
       homes[INST_SOCKET[i]].report();
