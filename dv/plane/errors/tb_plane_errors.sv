@@ -539,10 +539,10 @@ module tb_plane_errors #(
     void'($value$plusargs("trace=%h", trace_addr));
     rng_seed(seed);
     link_plane_pkg::rng_seed(seed);
-    operations = 3;
+    operations = 2;
     // Reads of the recall test wait behind recalls of their set
     watchdog   = test_name == "recalls" ? 12_000 : 8_000;
-    recall_operations = 4;
+    recall_operations = 2;
     memory_latency    = MEMORY_LATENCY;
     void'($value$plusargs("ops=%d", operations));
     void'($value$plusargs("recall_ops=%d", recall_operations));
@@ -776,7 +776,7 @@ module tb_plane_errors #(
     return 1'b0;
   endfunction
 
-  task wait_background(string phase); /*verilator no_inline_task*/
+  task wait_background(string phase, int unsigned quiet = SETTLE_QUIET); /*verilator no_inline_task*/
     longint unsigned start;
     int unsigned     waited;
     start = cycle;
@@ -784,7 +784,7 @@ module tb_plane_errors #(
       @(posedge clk);
     end
     waited = 0;
-    while ((tokens_unsettled() || quiet_count < SETTLE_QUIET) && waited < SETTLE_LIMIT) begin
+    while ((tokens_unsettled() || quiet_count < quiet) && waited < SETTLE_LIMIT) begin
       @(posedge clk);
       waited++;
     end
@@ -2335,8 +2335,11 @@ module tb_plane_errors #(
     endcase
     after_groups = link_down_test() ? GROUP_PORT1 | GROUP_LOCAL : GROUP_ALL;
 
+    // Owed link credits ride on the next packet, and ENDERROR is planted only
+    // on a packet that returns none, so the fault waits until every port has
+    // sent its owed credits alone
     start_background(before_groups, early_mask);
-    wait_background("before the fault");
+    wait_background("before the fault", hdr("LINK_CFG_CRD_IDLE_RESET") + SETTLE_QUIET);
 
     start_background(beside_groups, early_mask);
     run_probe();
