@@ -669,8 +669,10 @@ Tests                         Four-state           Verilator
                               cycles
 ``scb_throughput_evict``      window of 500        window of 1,500
                               cycles               cycles
-``errors_*``                  2 operations a       6 operations a
+``errors_*``                  1 operation a        2 operations a
                               phase                phase
+``errors_recalls``            1 random operation   2 random operations
+                              a recall cluster     a recall cluster
 ============================  ===================  ===================
 
 ``scb_contention`` checks its target in both simulators, and its figure is
@@ -2347,11 +2349,14 @@ pins and, on the two real links, at the receiver's pins.
 7.1 Traffic and the probe
 -------------------------
 
-Clusters 0 to 3 of every socket run random loads and stores of 6
-operations each on lines of their own, so no two requesters meet on a line,
-and flush their caches at the end. The lines fall into the three groups
-below. Lines in the token cache or home filter set of the probe lines are
-left out.
+Clusters 0 to 3 of every socket run random loads and stores on lines of
+their own, so no two requesters meet on a line, and flush their caches at
+the end. Each runs 2 operations a phase in Verilator and 1 in the
+four-state simulator (section 1.6). The home models read memory in 10
+cycles, where the plane tests take 80, because every background operation
+and probe read waits on that latency and no check of these tests depends on
+it. The lines fall into the three groups below. Lines in the token cache or
+home filter set of the probe lines are left out.
 
 =============  ========================================================
 Group          Lines
@@ -2363,10 +2368,16 @@ Local          Each socket on lines of its own home
 
 Cluster 15 is the probe. It has no agent, so the test sends its requests and
 reads its answers, including answers that the cluster model would reject.
-Every test runs in three phases, each waiting until the background traffic
-has completed and no token is in flight or held without a copy. Traffic on
-all groups comes first. The fault follows while the background runs on the
-port 1 and local groups only, so port 0 carries nothing but the probe while
+Every test runs in three phases. A phase ends once the background traffic
+has completed, no token is in flight or held without a copy, and no link
+has carried a flit for 8 cycles, and a phase that has not settled within
+3,000 cycles fails the test. The first phase waits for 40 quiet cycles
+instead, longer than the 32 cycles of ``LINK_CFG.CRD_IDLE`` after which a
+port returns owed credits in a packet of their own. Otherwise the probe's
+first packet can carry those credits, and the link model plants ENDERROR
+only on a packet that returns none. Traffic on all groups comes first. The
+fault follows while the background runs on the port 1 and local groups
+only, so port 0 carries nothing but the probe while
 a link fault is armed. The tests without a link fault keep all groups in
 this phase, except that only the port 0 and local groups of sockets 0 and 1
 run before socket 3 joins in ``errors_not_joined``. All groups run again after the fault, except that a lost link
@@ -2378,7 +2389,8 @@ the test.
 
 Every test enables ``IRQ_ENABLE.ERR0`` on the socket that records the
 error, and the interrupt of every other socket must stay low throughout.
-The record is read over APB after the fault and checked as follows:
+After the fault the record's status is read over APB until ``VALID`` is
+set, at most 20 times, and the record is then checked as follows:
 ``VALID``, ``CODE`` and ``FATAL`` of the class in section I9, ``COUNT`` of
 one per injected fault with ``OVERFLOW`` set only for a second one,
 ``ERR0_INFO`` with the port of a link error, the way, set and bank of a tag
@@ -2387,7 +2399,9 @@ array error, or zero, and the line address. Then ``irq_o`` and
 ``OVERFLOW`` must clear both and lower ``irq_o``, and a write of zero to
 ``ERR0_COUNT`` must read back. At the end no socket may hold a record in
 ``ERR1`` or a further record in ``ERR0``. The sender of a lost link is
-exempt, because its ``DEACTIVATE`` may time out (code 0x07).
+exempt, because its ``DEACTIVATE`` may time out (code 0x07). Where a test
+checks that a record stays clear or that a count does not rise, it waits 20
+cycles before the read.
 
 Link error records carry no line address, so their ``ERR0_ADDR`` must read
 zero. The tag array location of a line follows section 3.1 at the reduced
@@ -2475,7 +2489,7 @@ buffer RAMs of ``u_link_agent.g_port[d].u_rx_buffer``.
        recovery by the link-up sequence of section I8.5, traffic after
    * - ``errors_deact_timeout``
      - The absent peer of socket 3 port 0 drops CXSACTIVEREQ and keeps its
-       credits, ``DEACT_TIMEOUT`` of 300
+       credits, ``DEACT_TIMEOUT`` of 100
      - Nothing recorded 20 cycles before the limit, with ``RX_STATE``
        DEACTIVATE, then record 0x07, ``RX_STATE`` STOP, interrupt, recovery
    * - ``errors_store_single``
@@ -2505,18 +2519,22 @@ buffer RAMs of ``u_link_agent.g_port[d].u_rx_buffer``.
        credits every 64 cycles, a read under a ``REQ_TIMEOUT`` of 20, and a
        window with ``CNT_CTL.ENABLE`` clear
      - ``CNT_FLITS`` and ``CNT_BYTES`` of every port equal the testbench's
-       count at the pins after 120 quiet cycles and at the end.
+       count at the pins after 80 quiet cycles and at the end.
        ``CNT_STALLS`` above zero and at most the cycles elapsed behind that
        peer, zero elsewhere. ``CNT_RETRIES`` exact in the window,
        ``CNT_ESCALATIONS`` and ``CNT_RECALLS`` equal to the reference
        model, nothing counted while disabled, a write sets the counter.
    * - ``errors_recalls``
-     - One cluster of socket 0 uses 20 lines of one home filter set of
-       socket 1, with ``TC_WAY_LIMIT`` 16 at socket 0
-     - ``CNT_RECALLS`` of socket 1 equal to the reference model
+     - Clusters 4 to 7 of socket 0 use 20 lines of one home filter set of
+       socket 1, five each, with ``TC_WAY_LIMIT`` 16 and ``REQ_TIMEOUT``
+       300 at socket 0. Each loads its lines once, then runs random loads
+       and stores on them (10% stores).
+     - At least one recall, and ``CNT_RECALLS`` of socket 1 equal to the
+       reference model
    * - ``errors_quiesce``
-     - The clusters stop starting operations, and 8 cycles later all three
-       sockets are quiesced at once with cluster requests open, then resumed
+     - Once 40 cycles of the second phase have passed and two cluster
+       requests are open, the clusters stop starting operations, and 8
+       cycles later all three sockets are quiesced at once, then resumed
      - Every open request completes, ``IDLE`` reads 1 on all three, no
        request credit reaches the mesh from 8 cycles after the
        ``QUIESCE_REQ`` write until the resume, a read on a credit the mesh
@@ -2528,73 +2546,84 @@ buffer RAMs of ``u_link_agent.g_port[d].u_rx_buffer``.
 7.4 Results today
 -----------------
 
-The tests were run with seed 1 in both simulators by ``make test
-TESTS='^errors_...'``, on the RTL of commit 6e8d99c with the testbench of
-commit d1d55ed. The results are listed below. Later runs of single tests on
-newer trees are given after the table.
+All 20 tests passed with seed 1 in both simulators, run by ``make test
+TESTS='^errors_' JOBS=2`` with one thread a four-state run, with the
+testbench of commit b4b7e29. The same tests at their earlier lengths passed
+the same way on the same tree before that change. The earlier lengths were
+6 operations a phase in Verilator and 2 in the four-state simulator, an
+80-cycle memory, 100 fixed cycles at the end of every phase, a
+``DEACT_TIMEOUT`` of 300, and one recall cluster running 80 operations
+under the default ``REQ_TIMEOUT``, whose reads waited 1,000 cycles at each
+full set.
 
-==========================  =======  =========  ======================================
-Test                        4-state  Verilator  Finding
-==========================  =======  =========  ======================================
-``errors_cntl_parity``      Pass     Pass
-``errors_ctrl_parity``      Pass     Pass
-``errors_hdr_parity``       Pass     Pass
-``errors_data_parity``      Pass     Pass
-``errors_end_error``        Pass     Pass
-``errors_sequence``         Pass     Pass
-``errors_deact_timeout``    Pass     Pass       0x07 recorded 309 cycles after
-                                                CXSACTIVEREQ fell
-``errors_store_single``     Pass     Fail       No stored word flipped in Verilator
-``errors_hdr_double``       Pass     Fail       As above
-``errors_line_double``      Pass     Fail       As above
-``errors_tc_single``        Pass     Pass
-``errors_hf_single``        Pass     Pass
-``errors_tc_double``        Fail     Fail       Reads of the fenced set answered
-                                                with ``MRSP_ERROR``
-``errors_hf_double``        Pass     Pass
-``errors_tokens``           Pass     Pass
-``errors_bad_request``      Pass     Pass
-``errors_not_joined``       Pass     Pass
-``errors_counters``         Pass     Pass       ``CNT_STALLS`` 105 behind the lean
-                                                peer, one retry in the window
-``errors_recalls``          Fail     Fail       The engine's assertion
-                                                ``a_acquire_line`` at cycle 5,530,
-                                                and a request open since cycle
-                                                5,489 never answered
-``errors_quiesce``          Fail     Fail       Request credits returned while
-                                                quiesced
-==========================  =======  =========  ======================================
+The cycles and the processor time (user and system seconds, as
+``build/test/times`` records them) of each run are listed below. The times
+before are those of the clean-clone CI run of commit 691e60c, which ran the
+earlier lengths. The new runs shared the eight-core machine with other
+simulations at a load of 7 to 19, which raises processor time, Verilator's
+most. The earlier lengths run the same way on that machine took 722 s in
+the four-state simulator and 527 s in Verilator, against 716 s and 399 s
+in the CI run.
 
-On commit 911eb67 every test passed in the four-state simulator except
-``errors_recalls``, ``errors_tc_double`` and ``errors_quiesce`` included.
-``errors_recalls`` still failed there on the engine's assertion
-``a_acquire_line`` from cycle 5,723. With commit f26f024, whose engine check
-accepts the victim's line of a ``TRS_SET_FULL`` answer, it no longer fails
-its assertion, but needs more than the watchdog of 12,000 cycles that it had
-then. With ``+watchdog=50000`` it passed at cycle 16,843 with 7 recalls at
-socket 1, because the 20 lines of one set share 16 ways and most of the 80
-operations wait for a recall. Its watchdog is now 40,000 cycles, and no run
-with it is recorded.
+========================  =======  =======  =======  =======  =========  =========  =========  =========
+Test                      4-state  4-state  4-state  4-state  Verilator  Verilator  Verilator  Verilator
+                          cycles   cycles   s        s        cycles     cycles     s          s
+                          before   now      before   now      before     now        before     now
+========================  =======  =======  =======  =======  =========  =========  =========  =========
+``errors_cntl_parity``    1,582    594      35.1     12.9     3,470      995        19.6       4.7
+``errors_ctrl_parity``    1,880    928      23.2     21.4     3,376      1,193      17.6       6.6
+``errors_hdr_parity``     1,582    594      22.7     9.2      3,470      995        19.7       6.2
+``errors_data_parity``    1,688    685      26.2     10.5     3,227      1,034      18.9       4.7
+``errors_end_error``      1,829    1,010    26.8     14.6     3,671      1,233      19.4       6.0
+``errors_sequence``       1,337    554      19.4     8.2      2,341      838        9.7        4.0
+``errors_deact_timeout``  1,644    661      25.1     10.8     2,648      945        11.2       4.7
+``errors_store_single``   1,701    713      24.7     8.1      3,231      1,036      14.4       6.5
+``errors_hdr_double``     1,827    1,008    30.2     13.4     3,358      1,229      19.1       7.6
+``errors_line_double``    1,688    687      25.2     9.7      3,227      1,034      19.4       5.7
+``errors_tc_single``      1,691    697      25.6     9.3      3,430      1,031      13.2       5.0
+``errors_hf_single``      1,690    654      26.3     8.6      3,516      1,013      18.6       5.6
+``errors_tc_double``      1,677    673      25.1     8.4      3,580      1,018      21.8       5.5
+``errors_hf_double``      1,696    675      27.1     8.0      3,449      1,006      19.2       5.6
+``errors_tokens``         1,660    711      26.5     9.4      3,592      1,007      15.8       5.1
+``errors_bad_request``    1,696    675      27.3     8.6      3,449      1,009      17.0       5.7
+``errors_not_joined``     1,690    642      27.5     9.2      3,488      1,032      16.1       6.9
+``errors_counters``       2,341    1,381    34.1     17.2     3,367      1,627      15.8       10.4
+``errors_recalls``        18,419   1,994    207.3    21.9     13,533     2,330      74.6       12.7
+``errors_quiesce``        2,011    898      30.9     13.7     3,339      1,224      17.5       6.4
+All 20                                      716      233                            399        126
+========================  =======  =======  =======  =======  =========  =========  =========  =========
 
-In Verilator the three stored-word tests failed with no stored word
-flipped, because the link agent was a separately built block that a
-hierarchical reference from the testbench cannot enter. The backdoor has
-since moved into ``plane_scb`` (section 1.6), which is now the one block of
-this testbench, and the testbench asks for a flip through the wrapper's
-test-only ports. With that change all 20 tests passed in the four-state
-simulator with seed 1 on the tree of commit e01c461, run one or two at a
-time by ``make test SIMS=fourstate`` on the loaded machine. Two of them
-(``errors_hf_single``, ``errors_tc_double``) first ended at the 900 s
-limit after the simulator reported an internal fault and started again,
-and passed when run again with fewer threads.
+The 20 tests took 359 s of processor time in both simulators, against 1,115 s
+in the CI run and a budget of 350 s. Scaled by the ratio of the two
+measurements of the earlier lengths (1.0 for the four-state simulator and
+0.76 for Verilator), they would take about 330 s on the CI machine. That
+figure is an estimate, and no clean-clone CI run with these lengths is
+recorded. The first two four-state runs each include about 4 to 8 s in
+which the simulator compiles the testbench into its cache, which the later
+runs reuse. The Verilator build of the testbench (about 58 s of processor
+time with the bridge library already built) is not counted.
 
-A passing run takes about 55 seconds of processor time in the four-state
-simulator, and 37 seconds of wall-clock time on an idle machine. Verilator
-builds the testbench with ``plane_scb`` as its block (section 1.6). With the
-earlier blocks (tracker, request engine and link agent, with the tag arrays
-flat) a passing run took 16 to 19 seconds of processor time. Verilator stops
-at the first error, so its failing runs end before the four-state
-simulator's, with the same first finding.
+A four-state cycle costs about 10 ms of processor time and a Verilator cycle
+about 5 ms, nearly all in the three bridges, whether or not traffic runs.
+The testbench's own code took 3% of a profiled Verilator run of
+``errors_sequence``. The run time is therefore set by the cycle count, which
+is now about 650 cycles in the four-state simulator and 1,000 in Verilator
+for most tests. Reset and bring-up take 71 of them, each background phase
+takes one or two operations and a flush, and the rest is the test's own
+probe and register work.
+
+Every check of the tests is kept. Two scenarios changed their form as well
+as their length. ``errors_recalls`` spreads its 20 lines over four clusters
+that load each line once before their random operations, so the set
+overflows in the first five loads of each cluster, where one cluster needs
+about 35 random operations on average to touch 17 of the lines. ``errors_quiesce`` quiesces 40
+cycles into the second phase, where it waited 300, because its shorter
+phase has finished by then. The reference model checks fewer background
+operations, so the check count of a run falls by about two thirds (``errors_cntl_parity`` 68,215 before and 21,658 now in Verilator).
+``errors_recalls`` made 5 recalls in Verilator and 4 in the four-state
+simulator, and ``errors_counters`` counted ``CNT_STALLS[1]`` of 199 at
+socket 0 in Verilator and 72 in the four-state simulator, with one retry in
+the window in both.
 
 ============================================================================
 8 Formal Proofs
