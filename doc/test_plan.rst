@@ -376,6 +376,10 @@ Plusarg            Meaning
 ``+bound=N``       Longest wait of a cluster request (default 8,000)
 ``+link_layer``    CXS credit loop closed at each end of a hop
 ``+table_lag=N``   Cycles a persistent table may lag its pins (default 100)
+``+recall_ops=N``  Random operations of each recall cluster after its loads
+                   (``errors_recalls``, default 2)
+``+memory=N``      Memory read latency of the home models in cycles
+                   (``tb_plane_errors``, default 10)
 =================  =========================================================
 
 1.6 Simulators and run time

@@ -546,7 +546,7 @@ module tb_plane_errors #(
     memory_latency    = MEMORY_LATENCY;
     void'($value$plusargs("ops=%d", operations));
     void'($value$plusargs("recall_ops=%d", recall_operations));
-    void'($value$plusargs("memory_latency=%d", memory_latency));
+    void'($value$plusargs("memory=%d", memory_latency));
     void'($value$plusargs("watchdog=%d", watchdog));
     if (!(test_name inside {"cntl_parity", "ctrl_parity", "hdr_parity", "data_parity", "end_error",
                             "sequence", "deact_timeout", "store_single", "hdr_double", "line_double",
