@@ -11,16 +11,25 @@
   localparam int unsigned HF_BANK_W = $clog2(HF_BANKS);
   localparam int unsigned HF_SET_W  = $clog2(HF_LINES_INST / HF_WAYS / HF_BANKS);
 
-  localparam int unsigned EVICT_SOCKET  = 2;
-  localparam int unsigned TC_LOW        = 'h0A4;
-  localparam int unsigned TC_LOW_OTHER  = 'h0AC;
-  localparam int unsigned HF_LOW        = 'h1D8;
-  localparam int unsigned RECALL_HOME   = 0;
-  localparam int unsigned PERSIST_HOME  = 6;
-  localparam int unsigned SLOW_SNOOP    = 1500;
-  localparam int unsigned SINK_LINES    = 4;
-  localparam int unsigned SINK_STALL    = 2500;
-  localparam int unsigned OTHER_SET_MAX = 1000;
+  localparam int unsigned EVICT_SOCKET   = 2;
+  localparam int unsigned TC_LOW         = 'h0A4;
+  localparam int unsigned TC_LOW_OTHER   = 'h0AC;
+  localparam int unsigned HF_LOW         = 'h1D8;
+  localparam int unsigned RECALL_HOME    = 0;
+  localparam int unsigned PERSIST_HOME   = 6;
+  localparam int unsigned VICTIM_STALL   = 500;
+  localparam int unsigned PERSIST_STALL  = 1200;
+  localparam int unsigned SLOW_WRITE     = 800;
+  localparam int unsigned RECALL_TIMEOUT = 250;
+  localparam int unsigned FILL_SPACING   = 40;
+  localparam int unsigned SERIAL_SPACING = 120;
+  localparam int unsigned PARK_SPACING   = 20;
+  localparam int unsigned TC_READERS     = 4;
+  localparam int unsigned HOME_READERS   = 8;
+  localparam int unsigned SETTLED_CYCLES = 50;
+  localparam int unsigned SINK_LINES     = 4;
+  localparam int unsigned SINK_STALL     = 2500;
+  localparam int unsigned OTHER_SET_MAX  = 1000;
 
   // Bank and set of a line as one number, per array
   function automatic int unsigned tc_slot(logic [LINE_ADDR_W-1:0] addr);
@@ -58,6 +67,7 @@
   // ===========================================================================
 
   int unsigned            way_limit;
+  int unsigned            new_line_limit;
   int unsigned            home_write_latency;
   logic [LINE_ADDR_W-1:0] evict_lines [$];
   logic [LINE_ADDR_W-1:0] new_lines   [$];
@@ -90,6 +100,9 @@
     cache_lines = 64;
     if (!$value$plusargs("ways=%d", way_limit)) begin
       way_limit = TC_WAY_LIMIT_RST;
+    end
+    if (!$value$plusargs("new_lines=%d", new_line_limit)) begin
+      new_line_limit = 0;
     end
     if (test_name == "hf_recall_persist") begin
       bound    = 20_000;
@@ -125,7 +138,20 @@
     reg_expect(s, "TC_WAY_LIMIT", hdr("TC_WAY_LIMIT_OFFSET"), '1, ways);
   endtask
 
+  // A fill that meets a full home filter set is answered only once its
+  // request escalates, after two timeouts, so the recall tests shorten the
+  // timeout of every socket
+  task set_recall_timeouts();
+    for (int s = 0; s < NUM_SOCKETS; s++) begin
+      set_timeout(s, RECALL_TIMEOUT);
+    end
+  endtask
+
   task setup_evict_scenario();
+    if (test_name inside {"hf_recall", "hf_recall_full", "hf_recall_persist", "hf_recall_race",
+                          "hf_recall_writeback"}) begin
+      set_recall_timeouts();
+    end
     case (test_name)
       "tc_evict": begin
         set_way_limit(EVICT_SOCKET, way_limit);
@@ -136,14 +162,111 @@
       end
       "hf_recall_persist": begin
         set_timeout(1, 60);
-        clusters[3][0].snoop_delay = 2 * SLOW_SNOOP;
+        clusters[3][0].snoop_delay = PERSIST_STALL;
       end
       "hf_recall_writeback": begin
         home_write_latency = homes[RECALL_HOME].write_latency;
-        homes[RECALL_HOME].write_latency = SLOW_SNOOP;
+        homes[RECALL_HOME].write_latency = SLOW_WRITE;
       end
       default: ;
     endcase
+  endtask
+
+  // ===========================================================================
+  // Phases
+  // ===========================================================================
+
+  // Cluster operations of a phase, each at a cycle offset from the start of
+  // its phase. The operations of one cluster run in order.
+  typedef struct {
+    int unsigned            phase;
+    longint unsigned        at;
+    int unsigned            socket;
+    int unsigned            cluster;
+    step_op_e               op;
+    logic [LINE_ADDR_W-1:0] addr;
+  } phase_step_t;
+
+  phase_step_t phase_steps [$];
+  int unsigned phase_open;
+
+  function void add_phase_step(int unsigned phase, longint unsigned at, int unsigned socket,
+                               int unsigned cluster, step_op_e op, logic [LINE_ADDR_W-1:0] addr);
+    phase_step_t step;
+    step.phase   = phase;
+    step.at      = at;
+    step.socket  = socket;
+    step.cluster = cluster;
+    step.op      = op;
+    step.addr    = addr;
+    phase_steps.push_back(step);
+    footprint.push_back(addr);
+  endfunction
+
+  task automatic run_phase_cluster(int unsigned phase, int unsigned s, int unsigned c, longint unsigned start);
+    plane_cluster agent;
+    agent = clusters[s][c];
+    for (int i = 0; i < phase_steps.size(); i++) begin
+      phase_step_t step;
+      step = phase_steps[i];
+      if (step.phase == phase && step.socket == s && step.cluster == c) begin
+        while (cycle < start + step.at) begin
+          @(posedge clk);
+        end
+        case (step.op)
+          STEP_LOAD:  agent.load(step.addr);
+          STEP_STORE: agent.store(step.addr);
+          default:    agent.evict(step.addr);
+        endcase
+      end
+    end
+    agent.busy = 0;
+    phase_open--;
+  endtask
+
+  task automatic start_phase_cluster(int unsigned phase, int unsigned s, int unsigned c, longint unsigned start);
+    fork
+      run_phase_cluster(phase, s, c, start);
+    join_none
+  endtask
+
+  // Starts every cluster of the phase and returns once all have finished
+  task run_phase(int unsigned phase);
+    bit              started [NUM_SOCKETS][NUM_CLUSTERS];
+    longint unsigned start;
+    start = cycle;
+    for (int s = 0; s < NUM_SOCKETS; s++) begin
+      for (int c = 0; c < NUM_CLUSTERS; c++) begin
+        started[s][c] = 0;
+      end
+    end
+    foreach (phase_steps[i]) begin
+      if (phase_steps[i].phase == phase && !started[phase_steps[i].socket][phase_steps[i].cluster]) begin
+        started[phase_steps[i].socket][phase_steps[i].cluster] = 1;
+        clusters[phase_steps[i].socket][phase_steps[i].cluster].busy = 1;
+        phase_open++;
+        start_phase_cluster(phase, phase_steps[i].socket, phase_steps[i].cluster, start);
+      end
+    end
+    while (phase_open != 0) begin
+      @(posedge clk);
+    end
+  endtask
+
+  // Waits until the reference model has stayed settled for a few cycles, so
+  // that evictions and recalls started before have ended, or until `limit`
+  // cycles have passed. A cluster that holds a snoop back keeps its copy, so
+  // an eviction waiting on it looks settled.
+  task wait_settled(int unsigned limit);
+    int unsigned waited;
+    int unsigned quiet;
+    waited = 0;
+    quiet  = 0;
+    while (quiet < SETTLED_CYCLES && waited < limit) begin
+      @(posedge clk);
+      waited++;
+      quiet = ref_model.settled() ? quiet + 1 : 0;
+    end
   endtask
 
   // ===========================================================================
@@ -158,24 +281,29 @@
   endfunction
 
   // Sixteen lines of one home filter set, each held at a remote socket
-  function void park_lines(int unsigned home, int unsigned variant, bit stores, longint unsigned spacing);
+  function void park_lines(int unsigned phase, int unsigned home, int unsigned variant, bit stores);
     for (int i = 0; i < int'(HF_WAYS); i++) begin
       logic [LINE_ADDR_W-1:0] line;
       line = set_line(home, HF_LOW, variant + i);
       evict_lines.push_back(line);
-      add_step(i * spacing, holder_of(home, i), 4 + i / (NUM_SOCKETS - 1),
-               stores || i % 4 == 0 ? STEP_STORE : STEP_LOAD, line);
+      add_phase_step(phase, i * PARK_SPACING, holder_of(home, i), 4 + i / (NUM_SOCKETS - 1),
+                     stores || i % 4 == 0 ? STEP_STORE : STEP_LOAD, line);
     end
   endfunction
 
-  // Further lines of the same set, each needing a recall
-  function void fill_set(int unsigned home, int unsigned variant, int unsigned count, longint unsigned at,
-                         longint unsigned spacing);
+  // Further lines of the same set, each needing a recall. +new_lines
+  // lowers their number.
+  function void fill_set(int unsigned phase, int unsigned home, int unsigned variant, int unsigned count,
+                         longint unsigned at, longint unsigned spacing);
+    if (new_line_limit > 0 && new_line_limit < count) begin
+      count = new_line_limit;
+    end
     for (int i = 0; i < int'(count); i++) begin
       logic [LINE_ADDR_W-1:0] line;
       line = set_line(home, HF_LOW, variant + i);
       new_lines.push_back(line);
-      add_step(at + i * spacing, holder_of(home, i + 3), 8 + i / (NUM_SOCKETS - 1), STEP_LOAD, line);
+      add_phase_step(phase, at + i * spacing, holder_of(home, i + 3), 8 + i / (NUM_SOCKETS - 1), STEP_LOAD,
+                     line);
     end
   endfunction
 
@@ -184,23 +312,30 @@
     int unsigned            count;
     evict_lines.delete();
     new_lines.delete();
+    phase_steps.delete();
     case (test_name)
       // Lines of four homes in one token cache set of socket 2, every other
-      // one written. With one way the first two lines are the side task's.
+      // one written, then read by four clusters of socket 6. Socket 2 reads
+      // the first line again at the end. With one way the first two lines
+      // are the side task's, and the further fills keep 120 cycles apart, so
+      // that at most two of them contend for the single way.
       "tc_evict": begin
         count = way_limit + 4;
         for (int i = 0; i < int'(count); i++) begin
           line = set_line(4 + i % 4, TC_LOW, 'h300 + i);
           evict_lines.push_back(line);
-          if (way_limit > 1 || i >= 2) begin
-            add_step((way_limit > 1 ? 0 : 3000) + i * 120, EVICT_SOCKET, i % NUM_CLUSTERS,
-                     i % 2 == 0 ? STEP_STORE : STEP_LOAD, line);
+          if (way_limit > 1) begin
+            add_phase_step(0, i * FILL_SPACING, EVICT_SOCKET, i % NUM_CLUSTERS,
+                           i % 2 == 0 ? STEP_STORE : STEP_LOAD, line);
+          end else if (i >= 2) begin
+            add_phase_step(0, (i - 2) * SERIAL_SPACING, EVICT_SOCKET, i % NUM_CLUSTERS,
+                           i % 2 == 0 ? STEP_STORE : STEP_LOAD, line);
           end
         end
         foreach (evict_lines[i]) begin
-          add_step(8000 + i * 40, 6, 0, STEP_LOAD, evict_lines[i]);
+          add_phase_step(1, (i / TC_READERS) * 40, 6, i % TC_READERS, STEP_LOAD, evict_lines[i]);
         end
-        add_step(9000, EVICT_SOCKET, 15, STEP_LOAD, evict_lines[0]);
+        add_phase_step(2, 0, EVICT_SOCKET, 15, STEP_LOAD, evict_lines[0]);
       end
 
       "tc_evict_persist": begin
@@ -211,24 +346,27 @@
         token_watch[evict_lines[0]] = 1;
       end
 
+      // The home reads every parked line on eight clusters while socket 5
+      // writes four of them
       "hf_recall": begin
-        park_lines(RECALL_HOME, 'h320, 0, 80);
-        fill_set(RECALL_HOME, 'h330, 4, 1500, 80);
+        park_lines(0, RECALL_HOME, 'h320, 0);
+        fill_set(1, RECALL_HOME, 'h330, 4, 0, 80);
         foreach (evict_lines[i]) begin
-          add_step(3500 + i * 30, RECALL_HOME, 3, STEP_LOAD, evict_lines[i]);
+          add_phase_step(2, (i / HOME_READERS) * 30, RECALL_HOME, 3 + i % HOME_READERS, STEP_LOAD,
+                         evict_lines[i]);
         end
         for (int i = 0; i < 4; i++) begin
-          add_step(3500 + i * 200, 5, 9, STEP_STORE, evict_lines[i]);
+          add_phase_step(2, i * 50, 5, 9 + i, STEP_STORE, evict_lines[i]);
         end
       end
 
       // Every way of the set is recalled at once, while other sockets ask for
       // four of the victims
       "hf_recall_full": begin
-        park_lines(RECALL_HOME, 'h340, 0, 60);
-        fill_set(RECALL_HOME, 'h350, HF_WAYS, 1500, 0);
+        park_lines(0, RECALL_HOME, 'h340, 0);
+        fill_set(1, RECALL_HOME, 'h350, HF_WAYS, 0, 0);
         for (int i = 0; i < 4; i++) begin
-          add_step(1500, holder_of(RECALL_HOME, i + 1), 12, STEP_STORE, evict_lines[i]);
+          add_phase_step(1, 0, holder_of(RECALL_HOME, i + 1), 12, STEP_STORE, evict_lines[i]);
         end
       end
 
@@ -237,26 +375,27 @@
       "hf_recall_persist": begin
         line = set_line(PERSIST_HOME, HF_LOW, 'h360);
         evict_lines.push_back(line);
-        add_step(0, 3, 0, STEP_STORE, line);
+        add_phase_step(0, 0, 3, 0, STEP_STORE, line);
         for (int i = 1; i < int'(HF_WAYS); i++) begin
           line = set_line(PERSIST_HOME, HF_LOW, 'h360 + i);
           evict_lines.push_back(line);
-          add_step(100 + i * 60, holder_of(PERSIST_HOME, i), 4 + i / (NUM_SOCKETS - 1), STEP_LOAD, line);
+          add_phase_step(0, 100 + i * PARK_SPACING, holder_of(PERSIST_HOME, i), 4 + i / (NUM_SOCKETS - 1),
+                         STEP_LOAD, line);
         end
-        add_step(1400, 1, 0, STEP_STORE, evict_lines[0]);
-        fill_set(PERSIST_HOME, 'h370, HF_WAYS, 1800, 20);
+        add_phase_step(1, 0, 1, 0, STEP_STORE, evict_lines[0]);
+        fill_set(1, PERSIST_HOME, 'h370, HF_WAYS, 400, 20);
       end
 
       "hf_recall_race": begin
-        park_lines(RECALL_HOME, 'h380, 0, 60);
-        fill_set(RECALL_HOME, 'h390, 8, 1400, 60);
+        park_lines(0, RECALL_HOME, 'h380, 0);
+        fill_set(1, RECALL_HOME, 'h390, 8, 200, 60);
       end
 
       // The set is recalled while the local home is slow to write, and the
       // side task writes back each dirty line as its recall starts
       "hf_recall_writeback": begin
-        park_lines(RECALL_HOME, 'h3A0, 1, 80);
-        fill_set(RECALL_HOME, 'h3B0, HF_WAYS, 2000, 25);
+        park_lines(0, RECALL_HOME, 'h3A0, 1);
+        fill_set(1, RECALL_HOME, 'h3B0, HF_WAYS, 100, 25);
       end
 
       "wb_sink": begin
@@ -289,7 +428,7 @@
     other = set_line(4, TC_LOW_OTHER, 'h3F0);
     footprint.push_back(other);
     clusters[EVICT_SOCKET][0].store(evict_lines[0]);
-    clusters[EVICT_SOCKET][0].snoop_delay = SLOW_SNOOP;
+    clusters[EVICT_SOCKET][0].snoop_delay = VICTIM_STALL;
     fork
       begin
         victim_start = cycle;
@@ -306,17 +445,34 @@
     clusters[EVICT_SOCKET][0].snoop_delay = 0;
     $display("tc_evict: fill behind the slow victim %0d cycles from cycle %0d, other set %0d cycles from cycle %0d",
              victim_done - victim_start, victim_start, other_done - other_start, other_start);
-    check(victim_done - victim_start < OTHER_SET_MAX && victim_done - victim_start < SLOW_SNOOP, SRC_TB,
+    check(victim_done - victim_start < OTHER_SET_MAX && victim_done - victim_start < VICTIM_STALL, SRC_TB,
           $sformatf("tc_evict: the fill behind the slow victim took %0d cycles, so it waited for the eviction",
                     victim_done - victim_start));
     check(other_done - other_start < OTHER_SET_MAX, SRC_TB,
           $sformatf("tc_evict: a fill of another set took %0d cycles", other_done - other_start));
+
+    // The slow victim's eviction ends before the next fills
+    while (lines_held(EVICT_SOCKET) > way_limit && cycle < victim_start + 4 * VICTIM_STALL) begin
+      @(posedge clk);
+    end
+  endtask
+
+  // Fills, then reads by socket 6 once the evictions have ended, then the
+  // first line again at socket 2
+  task run_tc_evict();
+    if (way_limit == 1) begin
+      side_tc_stall();
+    end
+    run_phase(0);
+    wait_settled(20 * (hop_latency + 20));
+    run_phase(1);
+    run_phase(2);
   endtask
 
   // Socket 4's persistent write arrives while socket 2 evicts the line
   task side_tc_persist();
     clusters[EVICT_SOCKET][0].store(evict_lines[0]);
-    clusters[EVICT_SOCKET][0].snoop_delay = SLOW_SNOOP;
+    clusters[EVICT_SOCKET][0].snoop_delay = VICTIM_STALL;
     fork
       clusters[EVICT_SOCKET][1].load(evict_lines[1]);
       begin
@@ -330,35 +486,38 @@
   // Readers that load and drop every parked line, so transient requests
   // meet the recalls. A line that an engine entry holds is not recalled, so
   // a line left alone would take every recall.
+  int unsigned spinners_open;
+
   task automatic spinner(int unsigned s, int unsigned c, logic [LINE_ADDR_W-1:0] line);
     while (!side_stop) begin
       clusters[s][c].load(line);
       clusters[s][c].idle(rand_range(10, 40));
       clusters[s][c].evict(line);
     end
+    spinners_open--;
   endtask
 
   task automatic start_spinner(int unsigned s, int unsigned c, logic [LINE_ADDR_W-1:0] line);
+    spinners_open++;
     fork
       spinner(s, c, line);
     join_none
   endtask
 
+  // The readers spin from the end of the parking until every new line is
+  // filled
   task side_recall_race();
-    side_stop = 0;
-    repeat (1200) @(posedge clk);
-    fork
-      begin
-        foreach (evict_lines[i]) begin
-          start_spinner(holder_of(RECALL_HOME, i + 2), 12 + i / (NUM_SOCKETS - 1), evict_lines[i]);
-        end
-        wait fork;
-      end
-      begin
-        repeat (4000) @(posedge clk);
-        side_stop = 1;
-      end
-    join
+    side_stop     = 0;
+    spinners_open = 0;
+    run_phase(0);
+    foreach (evict_lines[i]) begin
+      start_spinner(holder_of(RECALL_HOME, i + 2), 12 + i / (NUM_SOCKETS - 1), evict_lines[i]);
+    end
+    run_phase(1);
+    side_stop = 1;
+    while (spinners_open != 0) begin
+      @(posedge clk);
+    end
   endtask
 
   task automatic start_sink_op(int unsigned k, bit store);
@@ -372,7 +531,9 @@
   endtask
 
   // Each socket writes back four dirty lines at once while the home's mesh
-  // takes no request and its home serves nothing
+  // takes no request and its home serves nothing. The stall ends once every
+  // writeback has arrived and both crossing reads are done, or after
+  // SINK_STALL cycles.
   task side_wb_sink();
     logic [LINE_ADDR_W-1:0] crossing [2];
     longint unsigned        crossing_done [2];
@@ -389,7 +550,7 @@
         wait fork;
       end
     join
-    repeat (200) @(posedge clk);
+    wait_settled(200);
 
     // Stall and burst
     meshes[RECALL_HOME].backpressure[CH_REQ] = 100;
@@ -414,11 +575,12 @@
         crossing_done[1] = cycle;
       end
     join_none
-    while (cycle < stall_end) begin
+    while (cycle < stall_end &&
+           (sink_arrivals < evict_lines.size() || crossing_done[0] == 0 || crossing_done[1] == 0)) begin
       @(posedge clk);
     end
     $display("wb_sink: %0d of %0d writebacks arrived at socket %0d during the stall, crossing reads done at cycles %0d and %0d, stall until %0d",
-             sink_arrivals, evict_lines.size(), RECALL_HOME, crossing_done[0], crossing_done[1], stall_end);
+             sink_arrivals, evict_lines.size(), RECALL_HOME, crossing_done[0], crossing_done[1], cycle);
     check(sink_arrivals == evict_lines.size(), SRC_TB,
           $sformatf("wb_sink: %0d of %0d writebacks reached socket %0d while its home stalled", sink_arrivals,
                     evict_lines.size(), RECALL_HOME));
@@ -438,16 +600,24 @@
   endtask
 
   // Each holder writes its line back in the cycle its recall leaves the
-  // home, so the writeback crosses the recall on the links
+  // home, so the writeback crosses the recall on the links. The watch ends
+  // once every new line is filled and no recall is open, as none can start
+  // after that.
   task side_recall_writeback();
     bit done [HF_WAYS];
     bit recalling;
+    bit filled;
     foreach (done[i]) begin
       done[i] = 0;
     end
+    filled = 0;
+    run_phase(0);
     fork
       begin
-        repeat (1900) @(posedge clk);
+        run_phase(1);
+        filled = 1;
+      end
+      begin
         for (int n = 0; n < 6000; n++) begin
           @(posedge clk);
           recalling = 0;
@@ -460,9 +630,7 @@
               end
             end
           end
-
-          // With every new line filled and no recall open, none can start
-          if (!recalling && !clusters_busy_all()) begin
+          if (!recalling && filled) begin
             break;
           end
         end
@@ -473,11 +641,16 @@
 
   task run_evict_side();
     case (test_name)
-      "tc_evict":         if (way_limit == 1) side_tc_stall();
-      "tc_evict_persist": side_tc_persist();
-      "hf_recall_race":   side_recall_race();
+      "tc_evict":            run_tc_evict();
+      "tc_evict_persist":    side_tc_persist();
+      "hf_recall_race":      side_recall_race();
       "hf_recall_writeback": side_recall_writeback();
-      "wb_sink":          side_wb_sink();
+      "wb_sink":             side_wb_sink();
+      "hf_recall", "hf_recall_full", "hf_recall_persist": begin
+        run_phase(0);
+        run_phase(1);
+        run_phase(2);
+      end
       default: ;
     endcase
   endtask
@@ -505,7 +678,7 @@
     if (!evict_test()) begin
       return;
     end
-    repeat (20 * (hop_latency + 20)) @(posedge clk);
+    wait_settled(20 * (hop_latency + 20));
     case (test_name)
       "tc_evict": begin
         foreach (evict_lines[i]) begin
