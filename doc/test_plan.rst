@@ -376,6 +376,8 @@ Plusarg            Meaning
 ``+bound=N``       Longest wait of a cluster request (default 8,000)
 ``+link_layer``    CXS credit loop closed at each end of a hop
 ``+table_lag=N``   Cycles a persistent table may lag its pins (default 100)
+``+new_lines=N``   At most N lines requested once a home filter set is full
+                   (recall tests)
 =================  =========================================================
 
 1.6 Simulators and run time
@@ -679,7 +681,8 @@ figures are those of the Verilator runs. ``scb_escalation`` and
 ``scb_latency`` keep their full window in both simulators. The escalation
 share is checked against 1% over every request of the run, so a shorter
 run leaves fewer escalations to spare. Every directed test runs the same
-scenario in both.
+scenario in both, except that three recall tests request fewer new lines
+in the four-state simulator (section 4.1).
 
 Several waits of the plane testbench were longer than their checks need,
 and were cut. A directed test has no random traffic, so its final sweep is
@@ -1716,6 +1719,14 @@ filter. At the 4,096-line size the token cache bank is line address bits
 of a line fixed and vary bits 27:12. After the drain, the local home's
 memory must hold the latest store of every line of the test.
 
+Each test runs its operations in groups, and a group starts once every
+operation of the group before has completed. Within a group the
+operations start a fixed number of cycles apart. The recall tests set
+``REQ_TIMEOUT`` to 250 cycles at every socket, because a fill that meets a
+full home filter set is answered only after its request escalates, at the
+second timeout. The checks of each test wait until the reference model has
+stayed settled for 50 cycles, at most 400 cycles.
+
 .. list-table:: Eviction and recall tests on the RTL
    :header-rows: 1
    :widths: 22 42 36
@@ -1726,17 +1737,20 @@ memory must hold the latest store of every line of the test.
    * - ``scb_tc_evict_ways1``, ``_ways8``, ``_ways16``
      - ``TC_WAY_LIMIT`` of socket 2 set to 1, 8 or 16 (writes of 0 and 31
        must read back 1 and 16). Socket 2 fills the limit plus 4 lines of
-       homes 4 to 7 in one set, every other line written. Socket 6 then
-       reads them all and socket 2 reads the first again. With one way, the
-       first line's holder answers snoops 1,500 cycles late while another
-       cluster fills the set and a third fills a line of the next set.
+       homes 4 to 7 in one set, one every 40 cycles (120 with one way),
+       every other line written. Once the evictions have ended, four
+       clusters of socket 6 read them all, and socket 2 then reads the
+       first again. With one way, the first line's holder answers snoops
+       500 cycles late while another cluster fills the set and a third
+       fills a line of the next set, and the other fills wait for that
+       eviction to end.
      - Socket 2 ends with tokens of at most the limit of lines of the set,
        and at least 4 evictions are seen, one with the owner token. With one
-       way the fill behind the slow victim and the fill of the other set
-       each complete within 1,000 cycles, without waiting for the eviction.
+       way the fill behind the slow victim completes before the victim
+       answers and the fill of the other set within 1,000 cycles.
        Every load the latest store.
    * - ``scb_tc_evict_persist``
-     - Socket 2 (one way) writes line A, whose holder answers snoops 1,500
+     - Socket 2 (one way) writes line A, whose holder answers snoops 500
        cycles late, then fills line B of the same set. 50 cycles later
        socket 4 (``REQ_TIMEOUT`` of 60) writes A and escalates.
      - Socket 4 sends a persistent write. Every token packet of A that
@@ -1744,8 +1758,9 @@ memory must hold the latest store of every line of the test.
        4 on ``CLS_RSP``. Socket 4 stores.
    * - ``scb_hf_recall``
      - 16 lines of home 0 in one home filter set held at remote sockets,
-       every fourth written, then 4 more lines, then home reads of the 16
-       and remote writes of 4
+       one every 20 cycles, every fourth written, then 4 more lines, then
+       home reads of the 16 on eight clusters and writes of 4 of them by
+       four clusters of socket 5
      - At least 4 recalls, dirty data returned in a recall
        (``cp_recall_dirty``), ``CNT_RECALLS`` equal to the recalls seen
    * - ``scb_hf_recall_full``
@@ -1753,29 +1768,32 @@ memory must hold the latest store of every line of the test.
        while 4 other sockets write 4 of the victims
      - At least 16 recalls, no request waits over the bound
    * - ``scb_hf_recall_persist``
-     - Home 6. Socket 3 writes line V, whose holder answers snoops 3,000
-       cycles late, 15 more lines are held, socket 1 (``REQ_TIMEOUT`` of
-       60) writes V and escalates, then 16 new lines of the set. Bound
-       20,000 cycles.
+     - Home 6. Socket 3 writes line V, whose holder answers snoops 1,200
+       cycles late, and 15 more lines are held. Socket 1 (``REQ_TIMEOUT``
+       of 60) then writes V and escalates, and 400 cycles later 16 new
+       lines of the set are requested. Bound 20,000 cycles.
      - Socket 1 stores, and a recall of V is sent while socket 1's entry is
        valid (``cp_recall_under_persistent``)
    * - ``scb_hf_recall_race``
-     - 16 lines held. From cycle 1,200, for 4,000 cycles, readers at other
-       sockets load and drop every one of them while 8 new lines are
-       requested.
+     - 16 lines held. Readers at other sockets then load and drop every
+       one of them, from the end of the parking until 8 new lines,
+       requested 200 cycles later, are filled.
      - At least 8 recalls, and a recall meets a transient request of its
        line (``cp_recall_transient_race``)
    * - ``scb_hf_recall_writeback``
-     - 16 lines written at remote sockets. From cycle 2,000 the holders
-       write them back one every 40 cycles while 16 new lines are
-       requested, and the local home of socket 0 takes 1,500 cycles a write.
+     - 16 lines written at remote sockets. 16 new lines are then
+       requested, and each holder writes its line back in the cycle the
+       line's recall leaves the home. The local home of socket 0 takes 800
+       cycles a write.
      - A recall meets an open write of its line or a writeback of it
        (``cp_recall_writeback``)
    * - ``scb_wb_sink``
      - Sockets 1 to 7 each write 4 lines of home 0. Socket 0's mesh then
-       returns no request credit and its local home serves nothing for
-       2,500 cycles, while all 28 lines are written back and sockets 2 and
-       4 read lines of homes 1 and 3 whose answers pass through socket 0.
+       returns no request credit and its local home serves nothing, while
+       all 28 lines are written back and sockets 2 and 4 read lines of
+       homes 1 and 3 whose answers pass through socket 0. The stall ends
+       once the writebacks have arrived and both reads are done, and
+       after 2,500 cycles at most.
      - All 28 writebacks reach socket 0 and both crossing reads complete
        during the stall, memory holds every store at the end
 
@@ -1838,6 +1856,85 @@ accept the victim's line in a ``TRS_SET_FULL`` answer. ``scb_small`` (seeds
 1 and 2), ``scb_large``, ``scb_persist_dr09``, ``scb_persist_read_write``
 and ``scb_persist_two_sockets`` passed on trees of this revision as well. No
 clean-clone run of these tests is recorded.
+
+The tests were later shortened to save processor time in CI. Their groups
+used to start at fixed cycles, such as the reads of socket 6 at cycle 8,000
+in ``scb_tc_evict_*``, long after the fills had ended. The stalls were cut
+as well. The slow victim of the token cache tests now answers after 500
+cycles (1,500 before), the stalled cluster of ``scb_hf_recall_persist``
+after 1,200 (3,000), and the local home of ``scb_hf_recall_writeback``
+takes 800 cycles a write (1,500). At 800 cycles, recalls that waited for
+each other's home writes, as before commit 5eab9f3, would still run one
+after another and keep the last of the 16 new lines waiting past the bound
+of 8,000 cycles. ``scb_wb_sink`` ends its stall once every writeback and both
+crossing reads have arrived, and ``scb_hf_recall_race`` stops its readers
+once the new lines are filled. Every check and expected cover point is
+kept. ``cp_recall_under_persistent`` depends on the moment of the first
+recall. With the stalled cluster at 900 cycles and the new lines 300 cycles
+after socket 1's write, no recall took line V and the test failed on that
+point, so the values stay at 1,200 and 400 cycles.
+
+Three recall tests request fewer new lines in the four-state simulator,
+because the later recalls of a run repeat the paths of the first ones. The
+stalled line of ``scb_hf_recall_persist`` is the first recall's victim, and
+``scb_hf_recall_race`` hits its race point with four new lines as well.
+The runs of the two simulators differ as listed below. The final
+read-back runs in Verilator only, as in every plane test (section 1.6).
+
+==========================  ======================  ======================
+Test                        Four-state              Verilator
+==========================  ======================  ======================
+``scb_hf_recall_full``      8 new lines             16 new lines
+``scb_hf_recall_persist``   4 new lines             16 new lines
+``scb_hf_recall_race``      4 new lines             8 new lines
+Other tests of the table    Same operations         Same operations
+==========================  ======================  ======================
+
+The test cycles and processor seconds of seed 1 are listed below, before
+the change from the clean-clone CI run and after it from ``make test
+SIMS=verilator JOBS=2 TESTS='^scb_(tc_evict|hf_recall|wb_sink)'`` and the
+same target with ``SIMS=fourstate``, on the tree of this change. The later
+runs shared the eight cores with other work at a load of 9 to 20, and
+their four-state figures moved by up to three times between runs of the
+same test, so the cycles are the steadier measure. Where one cycle count
+is given it holds in both simulators. All 20 runs passed.
+
+===========================  ==============  ==============  ==============  ==============
+Test                         Test cycles     Test cycles     4-state s       Verilator s
+                             before          after           before, after   before, after
+                             (4-state, V)    (4-state, V)
+===========================  ==============  ==============  ==============  ==============
+``scb_tc_evict_ways1``       9,602           1,469           261, 87         147, 38
+``scb_tc_evict_ways8``       10,143          1,501           283, 90         189, 33
+``scb_tc_evict_ways16``      11,252          2,325           325, 99         195, 45
+``scb_tc_evict_persist``     2,299           1,000           96, 47          46, 24
+``scb_hf_recall``            5,765           1,960           127, 94         111, 39
+``scb_hf_recall_full``       5,315           1,868, 2,674    182, 66         118, 50
+``scb_hf_recall_persist``    6,772           2,712, 3,979    202, 75         125, 78
+``scb_hf_recall_race``       6,433, 6,397    2,518, 3,523    223, 55         133, 50
+``scb_hf_recall_writeback``  5,586           2,713           90, 27          129, 50
+``scb_wb_sink``              3,318           583             100, 10         68, 15
+All ten                                                      1,889, 649      1,262, 423
+===========================  ==============  ==============  ==============  ==============
+
+The Verilator drain of these tests still reads back every line, which
+took 650 to 2,257 cycles after the change (233 to 308 in the four-state
+simulator, which leaves it out). In the recall tests the read-back meets
+the full home filter set again, so many of its reads wait for a recall.
+
+In the four-state simulator every test hit every model cover point that
+its run before the change hit. In Verilator a few points that a test hit
+only in the final read-back were not hit again by that test:
+``cp_persistent_two_active``, ``cp_persistent_marked``, ``cp_tc_evict``
+and ``cp_tc_evict_owner`` in ``scb_hf_recall``,
+``cp_persistent_two_active`` and ``cp_recall_transient_race`` in
+``scb_hf_recall_full``, ``cp_home_retry`` and ``cp_recall_writeback`` in
+``scb_hf_recall_persist``, ``cp_home_retry`` and ``cp_late_response`` in
+``scb_hf_recall_writeback`` and ``cp_home_shared`` in ``scb_wb_sink``. The
+read-back sends each line to a socket and cluster drawn from the random
+stream, which the shorter tests leave at another point. The ten tests
+together hit the same 34 points in Verilator and 33 in the four-state
+simulator as before.
 
 4.2 Design review tests
 -----------------------
