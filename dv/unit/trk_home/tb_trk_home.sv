@@ -390,6 +390,7 @@ module tb_trk_home;
   int             seed;
   int             num_lines;
   int             traffic_cycles;
+  int             traffic_limit;
   int             ready_pct;
   int             snoop_pct;
   int             engine_pct;
@@ -469,6 +470,9 @@ module tb_trk_home;
   bit             waiting_grant        [    MAX_LINES];
 
   longint         cycle;
+  longint         traffic_start;
+  longint         drain_start;
+  longint         drain_end;
   int             errors;
   int             checks;
 
@@ -1648,6 +1652,34 @@ module tb_trk_home;
            && !yield_hold && idle;
   endfunction
 
+  // Counts that the final checks of the test ask for. Traffic runs on past
+  // its window until they are reached or the limit is hit.
+  function automatic bit goals_reached();
+    int distinct;
+    bit reached;
+    reached = (count_shared + count_unique + count_data > 0) && (count_bcast > 0);
+    case (test_name)
+      "set_full":          reached &= (count_set_full > 0) && (count_recall_act > 0);
+      "recall":            reached &= (count_recall_one > 0) && (count_recall_several > 0)
+                                      && (count_recall_dirty > 0);
+      "recall_race":       reached &= (count_recall_bound > 0) && (count_recall_yield > 0);
+      "recall_slow_write": reached &= (count_recall_dirty > 0) && (count_recall_overlap > 0);
+      "recall_sink":       reached &= (count_recall_pending > 0) && (count_sink > 0);
+      "escalate":          reached &= (count_pact > 0);
+      "persist":           reached &= (count_pact > 0) && (count_kick > 0)
+                                      && (count_yield_taken > 0) && (count_marked > 0);
+      default:             ;
+    endcase
+    if (recall_all) begin
+      distinct = 0;
+      for (int l = 0; l < num_lines; l++) begin
+        distinct += recalled[l];
+      end
+      reached &= (distinct >= HF_WAYS);
+    end
+    return reached;
+  endfunction
+
   initial begin
     errors = 0;
     checks = 0;
@@ -1658,7 +1690,8 @@ module tb_trk_home;
     void'($urandom(seed));
 
     num_lines              = 12;
-    traffic_cycles         = 20000;
+    traffic_cycles         = 4000;
+    traffic_limit          = 20000;
     ready_pct              = 90;
     snoop_pct              = 20;
     engine_pct             = 20;
@@ -1767,7 +1800,7 @@ module tb_trk_home;
         evict_pct      = 1;
         evict_in_drain = 1'b1;
         recall_all     = 1'b1;
-        traffic_cycles = 60000;
+        traffic_limit  = 60000;
       end
       "escalate": begin
         // Tokens go out to the remote sockets first, which then answer no
@@ -1795,6 +1828,7 @@ module tb_trk_home;
         snoop_pct      = 0;
         evict_pct      = 0;
         traffic_cycles = 0;
+        traffic_limit  = 0;
       end
       "crowd": begin
         // More lines than entries, so snoops and stray tokens wait for one
@@ -1807,6 +1841,7 @@ module tb_trk_home;
         fail($sformatf("unknown test %s", test_name));
       end
     endcase
+    void'($value$plusargs("traffic=%d", traffic_cycles));
     table_ready_pct       = ready_pct;
 
     socket_id             = '0;
@@ -1929,8 +1964,11 @@ module tb_trk_home;
     if (test_name == "full_retry") begin
       fill_with_retries();
     end
+    traffic_start = cycle;
     repeat (traffic_cycles) @(posedge clk);
+    while (!goals_reached() && (cycle - traffic_start < traffic_limit)) @(posedge clk);
     traffic_on = 1'b0;
+    drain_start = cycle;
 
     // Drain, then read every line back from the filter
     begin
@@ -1972,6 +2010,7 @@ module tb_trk_home;
         waited++;
       end
     end
+    drain_end = cycle;
     repeat (20) @(posedge clk);
     for (int l = 0; l < num_lines; l++) begin
       check_line    = l;
@@ -1981,6 +2020,8 @@ module tb_trk_home;
       while (!check_done) @(posedge clk);
     end
 
+    $display("cycles: start %0d, traffic %0d, drain %0d, read-back %0d", traffic_start,
+             drain_start - traffic_start, drain_end - drain_start, cycle - drain_end);
     $display("snoops %0d: shared %0d, unique %0d, data %0d, retry %0d", count_snoops, count_shared,
              count_unique, count_data, count_retry);
     $display("broadcasts %0d, resent %0d, cancels %0d, home writes %0d, done %0d", count_bcast,
