@@ -18,6 +18,8 @@ module tb_link_plane;
   localparam int unsigned IDLE_SETTLE    = 400;
   localparam int unsigned READ_COUNT_W   = 40;
   localparam real         LINK_RATE_GOAL = 0.78;
+  localparam int unsigned FLOOD_QUIET    = 100;
+  localparam int unsigned FLOOD_LIMIT    = 800;
 
   // ===========================================================================
   // Clock, reset and agent control
@@ -124,6 +126,7 @@ module tb_link_plane;
   int unsigned     lane_count   = NUM_LANES;
 
   int unsigned     seed;
+  int unsigned     traffic_percent;
   string           test_name;
   bit              check_stats;
   int unsigned     excused_report;
@@ -561,8 +564,10 @@ module tb_link_plane;
     link_en[link_source(r)][link_port(r)]  = 1'b0;
   endtask
 
+  // Random traffic of one socket, scaled by the run's traffic share
   function automatic void queue_random(int unsigned socket, int unsigned count, int unsigned line_percent);
     tsy_pkt_t pkt;
+    count = (count * traffic_percent + 99) / 100;
     for (int unsigned i = 0; i < count; i++) begin
       pkt = sb.random_packet(socket, line_percent);
       inj_q[socket][pkt.hdr.cls].push_back(pkt);
@@ -1010,12 +1015,16 @@ module tb_link_plane;
   task automatic test_faults(); /*verilator no_inline_task*/
     int unsigned k;
     int unsigned flips;
+    int unsigned flip_count;
     int unsigned ends;
     int unsigned done_ends;
     bit          done;
 
     if (!$value$plusargs("end_errors=%d", ends)) begin
       ends = 300;
+    end
+    if (!$value$plusargs("data_flips=%d", flip_count)) begin
+      flip_count = 16;
     end
     set_latency(1, 6);
     bring_up('1);
@@ -1031,7 +1040,7 @@ module tb_link_plane;
       queue_random(s, 200, 80);
     end
     flips = 0;
-    for (int i = 0; i < 16; i++) begin
+    for (int i = 0; i < flip_count; i++) begin
       k = rand32() % NUM_LINKS;
       queue_hop(k, 10, 100);
       request_fault(k, FAULT_DATA, 3000, done);
@@ -1349,12 +1358,23 @@ module tb_link_plane;
              excused, refused ? "refused at first" : "taken");
   endtask
 
+  function automatic longint unsigned request_crossings();
+    longint unsigned count;
+    count = 0;
+    for (int k = 0; k < link_count; k++) begin
+      count += link_class[k][CLS_REQ];
+    end
+    return count;
+  endfunction
+
   task automatic test_reserved(); /*verilator no_inline_task*/
-    int unsigned ids[$];
-    int unsigned late;
-    int unsigned shown;
-    int unsigned waited;
-    tsy_pkt_t    pkt;
+    int unsigned     ids[$];
+    int unsigned     late;
+    int unsigned     shown;
+    int unsigned     waited;
+    int unsigned     quiet;
+    longint unsigned last;
+    tsy_pkt_t        pkt;
 
     set_latency(1, 4);
     bring_up('1);
@@ -1369,7 +1389,17 @@ module tb_link_plane;
         queue_packet(s, sb.make_packet(s, CLS_REQ, 1'b0, 0));
       end
     end
-    step(800);
+    // The flood has backed up once no request has crossed a link for a while
+    waited = 0;
+    quiet  = 0;
+    last   = request_crossings();
+    while (quiet < FLOOD_QUIET && waited < FLOOD_LIMIT) begin
+      step();
+      waited++;
+      quiet = (request_crossings() == last) ? quiet + 1 : 0;
+      last  = request_crossings();
+    end
+    $display("request flood backed up after %0d cycles", waited);
 
     // Responses, writebacks and persistent packets must still get through
     for (int s = 0; s < socket_count; s++) begin
@@ -1430,6 +1460,9 @@ module tb_link_plane;
     end
     if (!$value$plusargs("test=%s", test_name)) begin
       test_name = "smoke";
+    end
+    if (!$value$plusargs("traffic_percent=%d", traffic_percent)) begin
+      traffic_percent = 100;
     end
     rng_seed(seed);
     sb             = new();
