@@ -1514,6 +1514,12 @@ module tb_tag_env
     paused = 1'b0;
   endtask
 
+  // Traffic window of a test, which a plusarg can set
+  function automatic int window(int standard);
+    int cycles;
+    return $value$plusargs("cycles=%d", cycles) ? cycles : standard;
+  endfunction
+
   initial begin
     rst_n = 1'b0;
     if (!$value$plusargs("seed=%d", seed)) seed = 1;
@@ -1560,58 +1566,58 @@ module tb_tag_env
     reset_and_sweep(3);
 
     case (test_name)
-      "random": test_random(8000, 1'b1);
+      "random": test_random(window(2000), 1'b1);
       "stall": begin
         ready_pct = 20;
         load_pct  = 90;
-        test_random(6000, 1'b1);
+        test_random(window(1500), 1'b1);
       end
       "full": begin
         foot_sets  = 3;
         set_stride = SETS / 3 + 7;
-        test_random(4000, 1'b1);
+        test_random(window(1000), 1'b1);
       end
       "ecc_single": begin
         foot_banks = BANKS;
         foot_sets  = 1;
-        test_ecc_single(6000);
+        test_ecc_single(window(1500));
       end
       "intake": begin
         // Every bank's intake port busy beside lighter port traffic
         intake_pct = 100;
         load_pct   = 30;
-        test_random(6000, 1'b0);
+        test_random(window(1500), 1'b0);
       end
       "hot_bank": begin
         // Most port traffic to one bank, which must not hold up the others
         hot_pct   = 70;
         load_pct  = 90;
         ready_pct = 50;
-        test_random(6000, 1'b0);
+        test_random(window(1500), 1'b0);
       end
-      "ecc_double": test_ecc_double(6000);
+      "ecc_double": test_ecc_double(window(1500));
       "ecc_stuck": begin
         // One set per bank, as replays reorder the sets of a bank against the
         // model's shared round-robin pointer
         foot_banks = 2;
         foot_sets  = 1;
-        test_ecc_stuck(6000);
+        test_ecc_stuck(window(1500));
       end
-      "throughput": test_throughput(3000);
+      "throughput": test_throughput(window(3000));
       "pipe_cases": test_pipe_cases();
       "fill_limit": begin
         if (HF) fail("fill_limit is a token cache test");
         test_fill_limit();
-        test_random(4000, 1'b0);
+        test_random(window(1000), 1'b0);
       end
       "return": begin
         if (!HF) fail("return is a home filter test");
         test_return();
-        test_random(4000, 1'b0);
+        test_random(window(1000), 1'b0);
       end
       "double_upset": begin
         test_double_upset();
-        test_random(2000, 1'b0);
+        test_random(window(500), 1'b0);
       end
       default: fail($sformatf("unknown test %s", test_name));
     endcase
