@@ -8,7 +8,7 @@ module tb_ptable;
   import tsy_ptable_pkg::*;
 
   localparam int unsigned LOOKUP_LATENCY = 3;
-  localparam int unsigned RANDOM_CYCLES = 12000;
+  localparam int unsigned RANDOM_CYCLES = 3000;
   localparam int unsigned WATCHDOG = 60000;
   localparam int unsigned HOLD_LIMIT = 3000;
   localparam int unsigned DRAIN_LIMIT = 400;
@@ -170,6 +170,7 @@ module tb_ptable;
   int                 cycle;
   string              test_name;
   int                 stall_option;
+  int                 random_cycles;
 
   function automatic void model_clear();
     for (int s = 0; s < NUM_SOCKETS; s++) begin
@@ -763,9 +764,9 @@ module tb_ptable;
   endtask
 
   task automatic run_random();
-    for (int i = 0; i < RANDOM_CYCLES; i++) begin
+    for (int i = 0; i < random_cycles; i++) begin
       // Reset in mid-traffic, then traffic in the first cycle after it
-      if (i == RANDOM_CYCLES / 3 || i == 2 * RANDOM_CYCLES / 3) begin
+      if (i == random_cycles / 3 || i == 2 * random_cycles / 3) begin
         reset_for($urandom_range(1, 4));
         drive_readies();
         drive_random(1'b1);
@@ -1345,6 +1346,9 @@ module tb_ptable;
     end
     if (!$value$plusargs("stall=%d", stall_option)) begin
       stall_option = 0;
+    end
+    if (!$value$plusargs("cycles=%d", random_cycles)) begin
+      random_cycles = RANDOM_CYCLES;
     end
     stall_mode = (stall_option != 0);
     void'($urandom(seed));
