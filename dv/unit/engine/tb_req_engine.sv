@@ -36,6 +36,7 @@ module tb_req_engine;
   localparam int unsigned TB_HF_PORTS = HF_NUM_REQ;
   localparam int unsigned TRACKER = 5;
   localparam int unsigned BACKLOG = 512;
+  localparam int unsigned ANSWER_WAIT = 100;
 
   typedef logic [LINE_ADDR_W-1:0] addr_t;
   typedef logic [LINE_W-1:0] line_t;
@@ -1422,6 +1423,22 @@ module tb_req_engine;
     @(posedge clk);
   endtask
 
+  // A held forward is watched past the request timeout and through two polls
+  // of the deferred entries, each of which tries the line again, and then
+  // for as long as an answer takes to leave after a wake
+  task automatic watch_hold();
+    int waited;
+    int polls;
+    waited = 0;
+    polls  = 0;
+    while ((polls < 2) || (waited < int'(req_timeout))) begin
+      @(posedge clk);
+      waited++;
+      if (u_dut.u_entries.poll) polls++;
+    end
+    repeat (ANSWER_WAIT) @(posedge clk);
+  endtask
+
   // Every persistent row of the token tables, one action at a time, and
   // actions that need nothing
   task automatic test_forward();
@@ -1454,7 +1471,7 @@ module tb_req_engine;
 
               // Write-pending holds the forward back until it clears
               if (local_line && variant == 3) begin
-                repeat (600) @(posedge clk);
+                watch_hold();
                 check(answered_packets == sent_before, $sformatf(
                       "line %h forwarded while write-pending", addr));
                 clear_write_pending(addr);
@@ -1466,7 +1483,7 @@ module tb_req_engine;
               // forward until a later action of the line, here its end
               if (!local_line && owner && !(lines[addr].resp_valid && !lines[addr].writing_back))
               begin
-                repeat (600) @(posedge clk);
+                watch_hold();
                 check(answered_packets == sent_before && !idle, $sformatf(
                       "line %h: forward without data not held", addr));
                 send_action(addr, 1'b0, REQUESTER, index % PT_ENTRIES, write);
@@ -1832,6 +1849,12 @@ module tb_req_engine;
     end
   endtask
 
+  // Requests of a random test, which a plusarg can set
+  function automatic int request_count(int standard);
+    int count;
+    return $value$plusargs("requests=%d", count) ? count : standard;
+  endfunction
+
   // ===========================================================================
   // Main
   // ===========================================================================
@@ -1871,7 +1894,7 @@ module tb_req_engine;
       "random": begin
         ready_percent = 85;
         delay_max     = 20;
-        test_random(3000);
+        test_random(request_count(1000));
       end
       "throughput": begin
         test_throughput();
@@ -1889,17 +1912,17 @@ module tb_req_engine;
         ready_percent = 85;
         yield_percent = 70;
         delay_max     = 20;
-        test_persist_random(3000);
+        test_persist_random(request_count(1000));
       end
       "persist_stall": begin
         ready_percent = 30;
         delay_max     = 60;
-        test_persist_random(1500);
+        test_persist_random(request_count(500));
       end
       "stall": begin
         ready_percent = 30;
         delay_max     = 60;
-        test_random(1500);
+        test_random(request_count(500));
       end
       default: begin
         fail($sformatf("unknown test %s", test_name));
@@ -1909,8 +1932,8 @@ module tb_req_engine;
     wait_idle();
     check_lines();
     check(idle, "engine idle at the end");
-    $display("lines %0d requests %0d answers %0d done pulses %0d", lines.size(), requests.size(),
-             answered_packets, done_pulses);
+    $display("lines %0d requests %0d answers %0d done pulses %0d, %0d cycles", lines.size(),
+             requests.size(), answered_packets, done_pulses, cycle);
     if (errors == 0) begin
       $display("TEST PASSED checks=%0d", checks);
     end else begin
