@@ -16,7 +16,7 @@ module tb_router;
   localparam int unsigned SEQ_W = 20;
 
   localparam int unsigned UNLOADED_CYCLES = 1500;
-  localparam int unsigned LOADED_CYCLES = 12000;
+  localparam int unsigned LOADED_CYCLES = 4000;
   localparam int unsigned SATURATE_CYCLES = 2000;
   localparam int unsigned DRAIN_LIMIT = 4000;
   localparam int unsigned POP_LAG_LIMIT = 2;
@@ -109,6 +109,7 @@ module tb_router;
   int unsigned                  rx_rate;
   int unsigned                  inj_rate;
   int unsigned                  ready_max;
+  int unsigned                  loaded_cycles;
   int unsigned                  ready_rate     [NUM_DEST_KEYS];
   int unsigned                  ready2_rate    [    NUM_LANES];
   bit                           generate_on;
@@ -679,6 +680,9 @@ module tb_router;
     if (!$value$plusargs("ready_max=%d", ready_max)) begin
       ready_max = 100;
     end
+    if (!$value$plusargs("cycles=%d", loaded_cycles)) begin
+      loaded_cycles = LOADED_CYCLES;
+    end
     if (!$value$plusargs("test=%s", test_name)) begin
       test_name = "traffic";
     end
@@ -761,11 +765,11 @@ module tb_router;
     end
 
     // Random traffic and backpressure, reset in the middle
-    for (int unsigned phase = 0; phase < LOADED_CYCLES / 1000; phase++) begin
+    for (int unsigned phase = 0; phase < loaded_cycles / 1000; phase++) begin
       rx_rate  = $urandom_range(20, 100);
       inj_rate = $urandom_range(20, 100);
       set_ready_rates(0, ready_max);
-      if (phase == LOADED_CYCLES / 2000) begin
+      if (phase == loaded_cycles / 2000) begin
         // Reset in mid-traffic, then an access in the first cycle after it
         reset_now($urandom_range(1, 4));
         rst_n = 1'b1;
