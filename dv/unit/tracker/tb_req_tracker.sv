@@ -904,6 +904,7 @@ module tb_req_tracker;
     check(snoop_q.size() == 0, "no snoop left unchecked");
     check(update_q.size() == 0, "no table update left unchecked");
     check(kick_q.size() == 0, "no kick left unchecked");
+    $display("cycles %0d", cycle);
     if (errors == 0) begin
       $display("TEST PASSED checks=%0d", checks);
     end else begin
