@@ -610,30 +610,50 @@ throughput changes and the bridge's coverage now counted. That has not
 been split between the two.
 
 The first seed of every test runs in both simulators. Its further seeds run
-in one simulator only, the one that took less processor time for them in the
-CI run of commit 32de24f. The choice is made by test name in
-``dv/bin/run_tests`` and is listed below.
+in one simulator only, the one that took less processor time for the test.
+The choice is made by test name in ``dv/bin/run_tests`` and is listed below.
+The plane rows were chosen on the further seeds of the CI run of commit
+32de24f. The unit rows were chosen again on the clean-clone CI run of commit
+691e60c, from the first seeds, which both simulators ran. Verilator is
+cheaper only for the token cache, the home filter and the link plane, whose
+four-state runs take 1 to 10 ms a cycle. The tracker and arrival testbenches
+are compiled at ``-O0`` and spend 4 to 8 ms a cycle in Verilator, a third to
+a half of it in the tag banks and their wide-word operations.
 
 =================================  ==============  ========================
-Tests                              Further seeds   Processor time of the
-                                   in              further seeds
+Tests                              Further seeds   Processor time, Verilator
+                                   in              against 4-state (s)
 =================================  ==============  ========================
 ``scb_*``                          Verilator       About 15 ms a cycle
                                                    against 20 ms and a
                                                    30 s build a run
-``link_plane_*``                   Verilator       40 s against 123 s
-``engine_*``                       Verilator       50 s against 80 s
-``tcache_*``, ``hfilter_*``,       Verilator       32 s against 55 s
-``tracker_*``
-``plane_model_*``                  4-state         15 s against 84 s
-``trk_home_*``                     4-state         41 s against 46 s
-``router*``                        4-state         27 s against 51 s
+``plane_model_*``                  4-state         84 against 15
+``link_plane_*``                   Verilator       30 against 112
+``tcache_*``                       Verilator       58 against 96
+``hfilter_*``                      Verilator       35 against 44
+``engine_*``                       4-state         121 against 66
+``tracker_*``                      4-state         159 against 33
+``trk_home_*``                     4-state         157 against 82
+``router*``                        4-state         20 against 8.2
+``arrival_*``                      4-state         21 against 4.2
+``ptable_*``                       4-state         13 against 4.4
+``mesh_*``, ``rxbuf_*``,           4-state         29 against 11
+``packer_*``, ``cxs_*``,
+``ctrl_*``, ``fifo``, ``secded``
 =================================  ==============  ========================
 
-This saves about 280 s of processor time a CI run. A plusarg or option of a
-``tests.list`` line that is prefixed with a simulator's name reaches that
-simulator only (``tools/README.rst``), and ``dv/mutants/run_mutants.py``
-honours the same prefix.
+The unit rows from ``engine_*`` down were Verilator or both simulators
+before. The Verilator runs of the first seeds alone hit the same lines and
+branches as all the seeds did. With the coverage files of the CI run of
+691e60c less those of the further unit seeds now moved, the coverage
+summary counted 5,484 of 5,573 lines and 2,088 of 2,144 branches, as with
+all of them, and every cover property of section 5 was still hit. The
+choice made on commit 32de24f had saved about 280 s of processor time a CI
+run.
+
+A plusarg or option of a ``tests.list`` line that is prefixed with a
+simulator's name reaches that simulator only (``tools/README.rst``), and
+``dv/mutants/run_mutants.py`` honours the same prefix.
 
 The four-state runs of the plane and error-path tests are shorter than
 their Verilator runs. The four-state simulator is run to find unknown
@@ -816,6 +836,132 @@ RTL folder                           Lines hit                 Branches hit
 Top (``rtl/tsy_scb.sv``)             25 of 25 (100%)           8 of 8 (100%)
 All                                  5,190 of 5,266 (98.6%)    1,966 of 2,016 (97.5%)
 ===================================  ========================  ========================
+
+1.8 Unit test lengths
+---------------------
+
+Every unit test runs for as long as its checks need. A random test was
+shortened only where the Verilator runs still hit the same lines and
+branches, every cover property of section 5 was still hit and every mutant
+of section 6 that the test carries was still killed. The windows of the
+performance figures were kept. The lengths before and now are listed below.
+
+================================  ==========================  ==============================
+Tests                             Before                      Now
+================================  ==========================  ==============================
+``trk_home_*``                    20,000 cycles of traffic    4,000 cycles, then on until
+                                  (none in ``full_retry``)    the counts that the final
+                                                              checks ask for are reached,
+                                                              at most 20,000
+``trk_home_recall_all``           60,000 cycles               25,000 in Verilator, as above
+                                                              in the four-state simulator
+                                                              (at most 60,000)
+``tcache_*``, ``hfilter_*``       2,000 to 8,000 cycles       A quarter, 500 to 2,000
+``tcache_throughput``,            3,000 cycles                3,000 cycles
+``hfilter_throughput``
+``ptable_random``,                12,000 cycles               3,000 cycles
+``ptable_random_stall``
+``router``, ``router_stall``      12,000 loaded cycles        4,000 loaded cycles
+``packer_random``,                20,000 cycles               5,000 cycles
+``packer_banks``,
+``packer_ecc``, ``packer_open``
+``engine_random``,                3,000 requests              1,000 requests
+``engine_persist_random``
+``engine_stall``,                 1,500 requests              500 requests
+``engine_persist_stall``
+``engine_forward``                600 cycles for each held    Past the request timeout and
+                                  forward                     two polls, then 100 cycles
+``link_plane_random``,            Full random traffic         Half in Verilator, a quarter
+``_faults``, ``_reset``,                                      in the four-state simulator
+``_peer_fault``, ``_disabled``                                (``+traffic_percent``)
+``link_plane_faults``             300 end errors, 16 data     The same in Verilator, 60 and
+                                  flips                       4 in the four-state simulator
+``link_plane_reserved``           800 cycles for the          Until no request has crossed
+                                  request flood to back up    a link for 100 cycles
+================================  ==========================  ==============================
+
+The counts that end the traffic of a ``trk_home_*`` test are those of its
+own final checks: a granted snoop and a broadcast in every test, a full set
+and a recall in ``set_full``, recalls of lines at one and at several sockets
+and of dirty data in ``recall``, a bound recall and a yielded one in
+``recall_race``, a dirty recall and one that starts during the last one's
+home write in ``recall_slow_write``, a recall that meets a sunk writeback in
+``recall_sink``, an escalation in ``escalate``, and an escalation, a kick, a
+taken yield and a marked check in ``persist``. ``recall_all`` waits for as
+many lines recalled as the set has ways. The warm-up of 4,000 cycles is
+kept, because ``full_retry`` sent no broadcast on seed 3 after a warm-up of
+2,000. Each run prints its cycles of warm-up, traffic, drain and
+read-back. In Verilator ``recall_all`` keeps 25,000 cycles, because the arm
+of ``tsy_trk_home_entry.sv`` line 588 (an answer other than a granted way,
+a busy way or poison to an entry with no snoop waiting) was reached only
+between 15,000 and 25,000 cycles of seed 1, and no other unit test reaches
+it.
+
+In 2,000 cycles of ``tcache_random`` every answer status that the test gave
+before was still seen, at least twice in every seed. Most of the cycles of the
+engine's random tests set up their 160 lines through the tag-array ports,
+so a third of the requests took off a fifth of the cycles. A held forward in
+``engine_forward`` is tried again at each poll of the deferred entries, once
+every 256 cycles, and a forwarding entry must never time out, so the watch
+covers two polls and the request timeout of 300 cycles, and then the 100
+cycles that a woken entry is given to answer elsewhere in the test. The test
+ran 49,195 cycles where it ran about 56,600. The directed tracker, arrival,
+mesh, receive buffer, CXS port and control tests were left as they were.
+Their fixed waits are the windows of checks that nothing happens.
+
+The processor time of the unit runs is listed below, in seconds, as
+four-state plus Verilator. The CI column is the clean-clone CI run of commit
+691e60c. The other two were measured on this revision by ``tools/run_sim``,
+as ``make test`` calls it, with the seeds that ``dv/bin/run_tests`` chooses
+before and after this change, one run at a time for each, both at once on
+the shared eight-core machine under a load of 6 to 15. The lengths before
+were given to the new builds by plusargs, except the hold of
+``engine_forward`` and the flood wait of ``link_plane_reserved``, which run
+as now in both columns. Processor time on that machine varied by up to three
+times for the same run, and the CI figures are 1.3 times those of the
+before column in all.
+
+======================  ==============  ==============  ==============
+Testbench               CI run          Before          Now
+======================  ==============  ==============  ==============
+``tb_req_tracker``      33 + 274        19 + 207        31 + 129
+``tb_req_engine``       66 + 240        43 + 195        82 + 104
+``tb_trk_home``         181 + 157       118 + 135       72 + 42
+``tb_link_plane``       112 + 73        61 + 57         62 + 41
+``tb_tcache``           85 + 83         51 + 68         26 + 25
+``tb_hfilter``          44 + 78         22 + 73         16 + 23
+``tb_tcache_full``      10 + 20         8 + 15          6 + 4
+``tb_arrival``          9 + 48          7 + 47          9 + 19
+``tb_ptable``           14 + 45         11 + 36         4 + 5
+``tb_router``           30 + 20         21 + 20         17 + 11
+``tb_flit_packer``      7 + 23          6 + 21          4 + 3
+``tb_rxbuf``            8 + 26          6 + 22          4 + 7
+``tb_mesh_if``          10 + 16         7 + 14          7 + 6
+``tb_cxs_link``         5 + 8           4 + 8           4 + 2
+Control, FIFO, SECDED   3 + 12          4 + 10          3 + 3
+All                     618 + 1,122     387 + 928       349 + 427
+======================  ==============  ==============  ==============
+
+Every run of both columns passed. The runs now took 59% of the processor
+time before, 775 s against 1,316 s. The budget for the unit runs is 800 s
+in a CI run, so at the ratio of the CI figures to the before column the
+unit runs will take about 1,000 s there, which is over it. The largest part
+left is the Verilator runs of the tracker and arrival testbenches, which are
+compiled at ``-O0``. Code at ``-O0`` ran three to four times slower than at
+``-O1`` on the builds of section 1.6. These two have not been measured at
+``-O1``.
+
+The coverage summary of ``make coverage`` over the Verilator unit runs of
+this revision, with those of ``scb_smoke`` and ``scb_wb_merge`` from the CI
+run, counted 5,484 of 5,573 lines and 2,088 of 2,144 branches, the lines
+and arms hit in the CI run, and every cover property of section 5 was hit.
+Rows M04 to M06, M10 to M13, M17 to M19, M23 to M26, M29 and M30 of the
+mutant table were run again on this revision with
+``dv/mutants/run_mutants.py --only`` and gave the verdicts of section 6.4.
+The measured figures of ``engine_throughput`` (6.00 and 5.82 requests a
+cycle), ``tcache_throughput`` and ``hfilter_throughput`` (0.849 to 0.852)
+and ``link_plane_perf`` (0.94 flits a cycle, 56.47 bytes a flit) are those
+of the CI run.
 
 ============================================================================
 2 Readings of the Specification
@@ -1507,9 +1653,10 @@ and a model of the recall entry.
    * - ``link_plane_peer_fault``
      - 1-3
      - A header fault on one direction of a link. The far end records 0x06
-       or 0x07 and stays in STOP. Over three rounds of 1,600 random packets
-       every delivery that avoids the link arrives and every socket reports
-       nothing staged. The restored link then carries traffic.
+       or 0x07 and stays in STOP. Over three rounds of random packets (800
+       a round in Verilator, 400 in the four-state simulator) every delivery
+       that avoids the link arrives and every socket reports nothing staged.
+       The restored link then carries traffic.
    * - ``link_plane_disabled``
      - 1-3
      - One link left with ``LINK_EN`` clear on both ends under the same
