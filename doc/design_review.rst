@@ -16,7 +16,9 @@ covers it. Section numbers refer to the interface specification unless the
 microarchitecture is named.
 
 The unit tests named below run in ``make test``. A test that passes has
-passed on every seed in both simulators, unless its row says otherwise. The
+passed on its first seed in both simulators and on its further seeds in the
+four-state simulator (Verilator too for the token cache, home filter and
+link plane tests), unless its row says otherwise. The
 link plane test runs eight link agents as a 3-cube. The ``plane_model_*``
 scenarios run on the testbench's ideal bridge and cover no RTL. The
 ``scb_*`` plane tests run eight ``tsy_scb`` instances, with their first seed
