@@ -104,6 +104,8 @@ endtask
 // Directed scenarios
 // =============================================================================
 
+localparam int unsigned CROSSING_LINES = 16;
+
 typedef enum int {
   STEP_LOAD,
   STEP_STORE,
@@ -112,29 +114,42 @@ typedef enum int {
 
 typedef struct {
   longint unsigned        at;
+  int unsigned            phase;
   step_op_e               op;
   logic [LINE_ADDR_W-1:0] addr;
 } step_t;
 
 step_t steps [NUM_SOCKETS][NUM_CLUSTERS][$];
 
+// A scenario runs in phases. Each step starts at its offset from the start
+// of its phase, and a phase starts once every step of the earlier phases is
+// done and the plane has settled, in place of a fixed wait for them.
+int unsigned     plan_phase = 0;
+int unsigned     phase_open  [$];
+longint unsigned phase_began [$];
+
+function void next_phase();
+  plan_phase++;
+endfunction
+
 function void add_step(longint unsigned at, int unsigned socket, int unsigned cluster, step_op_e op,
                        logic [LINE_ADDR_W-1:0] addr);
   step_t step;
-  step.at   = at;
-  step.op   = op;
-  step.addr = addr;
+  step.at    = at;
+  step.phase = plan_phase;
+  step.op    = op;
+  step.addr  = addr;
   steps[socket][cluster].push_back(step);
   footprint.push_back(addr);
 endfunction
 
-task automatic run_steps(int unsigned socket, int unsigned cluster, longint unsigned start);
+task automatic run_steps(int unsigned socket, int unsigned cluster);
   plane_cluster agent;
   agent = clusters[socket][cluster];
   for (int i = 0; i < steps[socket][cluster].size(); i++) begin
     step_t step;
     step = steps[socket][cluster][i];
-    while (cycle < start + step.at) begin
+    while (phase_began.size() <= step.phase || cycle < phase_began[step.phase] + step.at) begin
       @(posedge clk);
     end
     case (step.op)
@@ -142,14 +157,36 @@ task automatic run_steps(int unsigned socket, int unsigned cluster, longint unsi
       STEP_STORE: agent.store(step.addr);
       default:    agent.evict(step.addr);
     endcase
+    phase_open[step.phase]--;
   end
   agent.busy = 0;
 endtask
 
-task automatic start_steps(int unsigned socket, int unsigned cluster, longint unsigned start);
+task automatic start_steps(int unsigned socket, int unsigned cluster);
   fork
-    run_steps(socket, cluster, start);
+    run_steps(socket, cluster);
   join_none
+endtask
+
+function bit phases_done(int unsigned last);
+  for (int p = 0; p <= int'(last); p++) begin
+    if (phase_open[p] != 0) begin
+      return 0;
+    end
+  end
+  return 1;
+endfunction
+
+task run_phases();
+  phase_began.delete();
+  phase_began.push_back(cycle);
+  for (int p = 1; p <= int'(plan_phase); p++) begin
+    while (!phases_done(p - 1)) begin
+      @(posedge clk);
+    end
+    drain_settle();
+    phase_began.push_back(cycle);
+  end
 endtask
 
 function void plan_scenario();
@@ -162,37 +199,62 @@ function void plan_scenario();
 
     "remote_write": begin
       line = make_addr(5, 101, 0);
-      add_step(0,   2, 3, STEP_STORE, line);
-      add_step(300, 5, 1, STEP_LOAD,  line);
-      add_step(600, 7, 2, STEP_LOAD,  line);
-      add_step(900, 2, 3, STEP_STORE, line);
-      add_step(1200, 5, 1, STEP_STORE, line);
-      add_step(1500, 2, 4, STEP_LOAD, line);
+      add_step(0, 2, 3, STEP_STORE, line);
+      next_phase();
+      add_step(0, 5, 1, STEP_LOAD, line);
+      next_phase();
+      add_step(0, 7, 2, STEP_LOAD, line);
+      next_phase();
+      add_step(0, 2, 3, STEP_STORE, line);
+      next_phase();
+      add_step(0, 5, 1, STEP_STORE, line);
+      next_phase();
+      add_step(0, 2, 4, STEP_LOAD, line);
     end
 
-    // A dirty write-back home meets a home snoop of the same line
+    // A dirty write-back home meets a home snoop of the same line. Each
+    // line has clusters of its own, so every line meets the snoop at its
+    // own offset, eight lines at a time.
     "writeback_crossing": begin
-      for (int k = 0; k < 16; k++) begin
-        line   = make_addr(0, 110 + k, 0);
-        offset = rand_range(0, 12);
-        add_step(0,            3, 2, STEP_STORE, line);
-        add_step(400,          3, 2, STEP_EVICT, line);
-        add_step(400 + offset, 0, 5, STEP_LOAD,  line);
-        add_step(400 + offset, 0, 6, STEP_STORE, line);
-        add_step(700,          0, 6, STEP_EVICT, line);
-        add_step(800,          0, 5, STEP_LOAD,  line);
+      for (int k = 0; k < CROSSING_LINES; k++) begin
+        add_step(0, 3, k, STEP_STORE, make_addr(0, 110 + k, 0));
+      end
+      for (int first = 0; first < CROSSING_LINES; first += NUM_CLUSTERS / 2) begin
+        next_phase();
+        for (int i = 0; i < NUM_CLUSTERS / 2; i++) begin
+          line   = make_addr(0, 110 + first + i, 0);
+          offset = rand_range(0, 12);
+          add_step(0,      3, first + i,            STEP_EVICT, line);
+          add_step(offset, 0, i,                    STEP_LOAD,  line);
+          add_step(offset, 0, i + NUM_CLUSTERS / 2, STEP_STORE, line);
+        end
+        next_phase();
+        for (int i = 0; i < NUM_CLUSTERS / 2; i++) begin
+          add_step(0, 0, i + NUM_CLUSTERS / 2, STEP_EVICT, make_addr(0, 110 + first + i, 0));
+        end
+        next_phase();
+        for (int i = 0; i < NUM_CLUSTERS / 2; i++) begin
+          add_step(0, 0, i, STEP_LOAD, make_addr(0, 110 + first + i, 0));
+        end
       end
     end
 
-    // A remote ownership read of a dirty home line meets a home snoop
+    // A remote ownership read of a dirty home line meets a home snoop. The
+    // home cluster that loads line k wrote line k + 1.
     "engine_vs_home": begin
-      for (int k = 0; k < 16; k++) begin
+      for (int k = 0; k < NUM_CLUSTERS; k++) begin
+        add_step(0, 0, k, STEP_STORE, make_addr(0, 140 + k, 0));
+      end
+      next_phase();
+      for (int k = 0; k < NUM_CLUSTERS; k++) begin
         line   = make_addr(0, 140 + k, 0);
         offset = rand_range(0, 20);
-        add_step(0,            0, 1, STEP_STORE, line);
-        add_step(400,          2, 0, STEP_STORE, line);
-        add_step(400 + offset, 0, 3, STEP_LOAD,  line);
-        add_step(900,          2, 0, STEP_LOAD,  line);
+        add_step(0,      2, k,                      STEP_STORE, line);
+        add_step(offset, 0, (k + 1) % NUM_CLUSTERS, STEP_LOAD,  line);
+      end
+      next_phase();
+      for (int k = 0; k < NUM_CLUSTERS; k++) begin
+        add_step(0, 2, k, STEP_LOAD, make_addr(0, 140 + k, 0));
       end
     end
 
@@ -225,16 +287,26 @@ function void plan_scenario();
 endfunction
 
 task run_scenario();
-  longint unsigned start;
-  start = cycle;
+  phase_open.delete();
+  for (int p = 0; p <= int'(plan_phase); p++) begin
+    phase_open.push_back(0);
+  end
+  for (int s = 0; s < NUM_SOCKETS; s++) begin
+    for (int c = 0; c < NUM_CLUSTERS; c++) begin
+      foreach (steps[s][c][i]) begin
+        phase_open[steps[s][c][i].phase]++;
+      end
+    end
+  end
   for (int s = 0; s < NUM_SOCKETS; s++) begin
     for (int c = 0; c < NUM_CLUSTERS; c++) begin
       if (steps[s][c].size() > 0) begin
         clusters[s][c].busy = 1;
-        start_steps(s, c, start);
+        start_steps(s, c);
       end
     end
   end
+  run_phases();
   while (clusters_busy_all()) begin
     @(posedge clk);
   end

@@ -123,7 +123,9 @@
 
   // A reader takes a random line that its socket holds no token of and no
   // other reader fetches, so every read misses in the token cache, and
-  // its cluster keeps the line until the token cache evicts it
+  // its cluster keeps the line until the token cache evicts it. A reader
+  // still looking for such a line when the readers stop gives up, because
+  // lines are freed only by the fills of other readers.
   task automatic keeper(int unsigned s, int unsigned c);
     readers_active++;
     while (!stop_readers) begin
@@ -137,7 +139,10 @@
         if (tries % 64 == 0) begin
           @(posedge clk);
         end
-      end while (keep_pending[s].exists(line) || ref_model.held_by(line, s) != 0);
+      end while (!stop_readers && (keep_pending[s].exists(line) || ref_model.held_by(line, s) != 0));
+      if (stop_readers) begin
+        break;
+      end
       keep_pending[s][line] = 1;
       reads_open[s]++;
       asked = cycle;
@@ -439,8 +444,10 @@
     while (readers_active != 0) begin
       @(posedge clk);
     end
+    $display("throughput: readers stopped %0d cycles after the window", cycle - last.cycle);
     if (test_name == "throughput") begin
       drop_kept();
+      $display("throughput: kept lines dropped %0d cycles after the window", cycle - last.cycle);
     end
   endtask
 

@@ -27,6 +27,8 @@ module tb_plane_top #(
   localparam int unsigned CONTENDED_LINES = 4;
   localparam int unsigned BOUND_POLL   = 64;
   localparam real         ESCALATION_GOAL = 1.0;
+  localparam int unsigned QUIET_CYCLES = 2 * LATENCY_GOAL;
+  localparam int unsigned SETTLE_LIMIT = 5000;
 
   // Requesters 3, 2, 2 and 1 hops from socket 0
   localparam int unsigned INFLIGHT_REQUESTERS [4] = '{7, 3, 5, 6};
@@ -93,6 +95,11 @@ module tb_plane_top #(
   plane_home       homes    [NUM_SOCKETS];
   plane_cluster    clusters [NUM_SOCKETS][NUM_CLUSTERS];
   logic [LINE_ADDR_W-1:0] footprint [$];
+
+  // Packets between the sending and the receiving pins, and the last cycle
+  // in which a packet or mesh flit crossed a bridge pin
+  int              packets_on_links;
+  longint unsigned last_activity;
 
   // ===========================================================================
   // CXS pins, per socket and port
@@ -565,20 +572,46 @@ module tb_plane_top #(
   `include "plane_traffic.svh"
   `include "plane_evict.svh"
 
-  // Write-backs of the flush and late tokens sent home may still cross the
-  // links, so the plane must stay settled for a few hops
-  task drain_settle();
-    int unsigned waited;
-    int unsigned quiet;
-    waited = 0;
-    quiet  = 0;
-    repeat (50) @(posedge clk);
-    while (quiet < 3 * hop_latency + 100 && waited < 20 * (hop_latency + 50)) begin
-      @(posedge clk);
-      waited++;
-      quiet = ref_model.settled() ? quiet + 1 : 0;
+  // The plane has settled once the reference model has, no packet is on a
+  // link, the meshes and local homes are idle and no packet or mesh flit
+  // has crossed a bridge pin for QUIET_CYCLES. The links are counted apart
+  // from the tokens, because a request broadcast still on its way can draw
+  // tokens from the home. What a bridge may then still hold is work between
+  // two of its pins: a packet on its way through, which takes one traversal
+  // (LATENCY_GOAL), or the home's memory writes of returned dirty lines,
+  // which leave a few at a time with gaps of up to 22 cycles in
+  // scb_engine_vs_home. QUIET_CYCLES is twice LATENCY_GOAL.
+  function bit plane_quiet();
+    if (packets_on_links != 0 || cycle - last_activity < QUIET_CYCLES || !ref_model.settled()) begin
+      return 0;
     end
-    repeat (50) @(posedge clk);
+    for (int s = 0; s < NUM_SOCKETS; s++) begin
+      if (meshes[s].local_queue.size() != 0) begin
+        return 0;
+      end
+      for (int ch = 0; ch < NUM_CH; ch++) begin
+        if (meshes[s].to_bridge[ch].size() != 0) begin
+          return 0;
+        end
+      end
+      foreach (homes[s].lines[a]) begin
+        if (homes[s].lines[a].busy) begin
+          return 0;
+        end
+      end
+    end
+    return 1;
+  endfunction
+
+  task drain_settle();
+    longint unsigned start;
+    start = cycle;
+    while (!plane_quiet() && cycle - start < SETTLE_LIMIT) begin
+      @(posedge clk);
+    end
+    if (!plane_quiet()) begin
+      $display("cycle %0d: the plane has not settled after %0d cycles", cycle, SETTLE_LIMIT);
+    end
   endtask
 
   // ===========================================================================
@@ -631,6 +664,8 @@ module tb_plane_top #(
     end
     ref_model.observe_packet(socket, port, outbound, pkt);
     log_tokens(socket, outbound, hdr);
+    packets_on_links += outbound ? 1 : -1;
+    last_activity     = cycle;
 
     if (outbound) begin
       packets_sent[socket * NUM_PORTS + port]++;
@@ -659,7 +694,8 @@ module tb_plane_top #(
     string                  text;
     logic [LINE_ADDR_W-1:0] addr;
     bit                     has_addr;
-    has_addr = 1'b0;
+    has_addr      = 1'b0;
+    last_activity = cycle;
     text = $sformatf("%s ch %0d src %0h tgt %0h txn %0d opcode %0d", dir == DIR_TO_BRIDGE ? "in " : "out",
                      channel, src_of(flit), tgt_of(flit), txn_of(flit), opcode_of(flit));
     if (channel inside {CH_REQ, CH_SNP}) begin
@@ -1020,40 +1056,51 @@ module tb_plane_top #(
       // Later accesses at the writer's socket are served without a request
       "local_hit": begin
         line = make_addr(5, 120, 0);
-        add_step(0,    2, 0, STEP_STORE, line);
-        add_step(400,  2, 1, STEP_LOAD,  line);
-        add_step(800,  2, 2, STEP_STORE, line);
-        add_step(1200, 2, 3, STEP_LOAD,  line);
-        add_step(1600, 2, 0, STEP_LOAD,  line);
+        add_step(0, 2, 0, STEP_STORE, line);
+        next_phase();
+        add_step(0, 2, 1, STEP_LOAD, line);
+        next_phase();
+        add_step(0, 2, 2, STEP_STORE, line);
+        next_phase();
+        add_step(0, 2, 3, STEP_LOAD, line);
+        next_phase();
+        add_step(0, 2, 0, STEP_LOAD, line);
       end
 
       // Dirty write-back, clean evict, shared copies leaving one by one and
       // the responsible copy leaving before a shared one
       "writeback": begin
-        add_step(0,   2, 0, STEP_STORE, make_addr(5, 130, 0));
-        add_step(400, 2, 0, STEP_EVICT, make_addr(5, 130, 0));
-        add_step(0,   2, 1, STEP_LOAD,  make_addr(6, 131, 0));
-        add_step(400, 2, 1, STEP_EVICT, make_addr(6, 131, 0));
-        add_step(0,   2, 2, STEP_LOAD,  make_addr(7, 132, 0));
-        add_step(200, 2, 3, STEP_LOAD,  make_addr(7, 132, 0));
-        add_step(400, 2, 2, STEP_EVICT, make_addr(7, 132, 0));
-        add_step(600, 2, 3, STEP_EVICT, make_addr(7, 132, 0));
-        add_step(0,   2, 4, STEP_STORE, make_addr(4, 133, 0));
-        add_step(300, 2, 5, STEP_LOAD,  make_addr(4, 133, 0));
-        add_step(600, 2, 4, STEP_EVICT, make_addr(4, 133, 0));
-        add_step(900, 2, 5, STEP_EVICT, make_addr(4, 133, 0));
+        add_step(0, 2, 0, STEP_STORE, make_addr(5, 130, 0));
+        add_step(0, 2, 1, STEP_LOAD,  make_addr(6, 131, 0));
+        add_step(0, 2, 2, STEP_LOAD,  make_addr(7, 132, 0));
+        add_step(0, 2, 4, STEP_STORE, make_addr(4, 133, 0));
+        next_phase();
+        add_step(0, 2, 3, STEP_LOAD,  make_addr(7, 132, 0));
+        add_step(0, 2, 5, STEP_LOAD,  make_addr(4, 133, 0));
+        next_phase();
+        add_step(0, 2, 0, STEP_EVICT, make_addr(5, 130, 0));
+        add_step(0, 2, 1, STEP_EVICT, make_addr(6, 131, 0));
+        add_step(0, 2, 2, STEP_EVICT, make_addr(7, 132, 0));
+        add_step(0, 2, 4, STEP_EVICT, make_addr(4, 133, 0));
+        next_phase();
+        add_step(0, 2, 3, STEP_EVICT, make_addr(7, 132, 0));
+        add_step(0, 2, 5, STEP_EVICT, make_addr(4, 133, 0));
       end
 
       // Home snoops with the tokens away and with all of them at home
       "home_snoop": begin
         line = make_addr(0, 140, 0);
-        add_step(0,    3, 0, STEP_STORE, line);
-        add_step(400,  0, 5, STEP_LOAD,  line);
-        add_step(800,  0, 6, STEP_STORE, line);
-        add_step(1200, 3, 0, STEP_LOAD,  line);
-        add_step(1600, 0, 7, STEP_LOAD,  line);
-        add_step(0,    0, 8, STEP_STORE, make_addr(0, 141, 0));
-        add_step(300,  0, 9, STEP_LOAD,  make_addr(0, 141, 0));
+        add_step(0, 3, 0, STEP_STORE, line);
+        add_step(0, 0, 8, STEP_STORE, make_addr(0, 141, 0));
+        next_phase();
+        add_step(0, 0, 5, STEP_LOAD, line);
+        add_step(0, 0, 9, STEP_LOAD, make_addr(0, 141, 0));
+        next_phase();
+        add_step(0, 0, 6, STEP_STORE, line);
+        next_phase();
+        add_step(0, 3, 0, STEP_LOAD, line);
+        next_phase();
+        add_step(0, 0, 7, STEP_LOAD, line);
       end
 
       default: ;
@@ -1071,7 +1118,7 @@ module tb_plane_top #(
       "writeback": begin
         logic [LINE_ADDR_W-1:0] lines [4];
         lines = '{make_addr(5, 130, 0), make_addr(6, 131, 0), make_addr(7, 132, 0), make_addr(4, 133, 0)};
-        repeat (20 * (hop_latency + 20)) @(posedge clk);
+        drain_settle();
         foreach (lines[i]) begin
           check(ref_model.held_by(lines[i], 2) == 0 && ref_model.held_by(lines[i], home_of(lines[i])) == NUM_TOKENS,
                 SRC_TB, $sformatf("write-back: line %h has %0d tokens at socket 2 and %0d at home",
@@ -1129,7 +1176,7 @@ module tb_plane_top #(
         total[i] += step[i];
       end
       clusters[timed_requester][n % NUM_CLUSTERS].evict(timed_line);
-      repeat (200) @(posedge clk);
+      drain_settle();
     end
     for (int i = 0; i < 4; i++) begin
       $display("latency: %s: mean %0d.%0d, worst %0d cycles (make test TESTS=^scb_latency$)", names[i],
@@ -1199,6 +1246,7 @@ module tb_plane_top #(
         mesh_vif[s].tx_crd[ch]   = 1'b0;
       end
     end
+    packets_on_links = 0;
     repeat (10) @(posedge clk);
   endtask
 
@@ -1302,27 +1350,32 @@ module tb_plane_top #(
       // Socket 3's second writer joins behind its first
       "persist_two_sockets": begin
         line = make_addr(6, 410, 0);
-        add_step(0,    2, 0, STEP_STORE, line);
-        add_step(0,    3, 0, STEP_STORE, line);
-        add_step(10,   3, 1, STEP_STORE, line);
-        add_step(1500, 4, 0, STEP_LOAD,  line);
-        add_step(1500, 6, 0, STEP_LOAD,  line);
+        add_step(0,  2, 0, STEP_STORE, line);
+        add_step(0,  3, 0, STEP_STORE, line);
+        add_step(10, 3, 1, STEP_STORE, line);
+        next_phase();
+        add_step(0,  4, 0, STEP_LOAD,  line);
+        add_step(0,  6, 0, STEP_LOAD,  line);
       end
 
       // Socket 2 answers socket 3 over the slow link
       "persist_late_tokens": begin
         line = make_addr(4, 420, 0);
-        add_step(0,    2, 0, STEP_STORE, line);
-        add_step(500,  3, 0, STEP_LOAD,  line);
-        add_step(1500, 5, 0, STEP_LOAD,  line);
+        add_step(0, 2, 0, STEP_STORE, line);
+        next_phase();
+        add_step(0, 3, 0, STEP_LOAD,  line);
+        next_phase();
+        add_step(0, 5, 0, STEP_LOAD,  line);
       end
 
       "persist_read_write": begin
         line = make_addr(1, 430, 0);
-        add_step(0,    4, 0, STEP_STORE, line);
-        add_step(400,  5, 0, STEP_LOAD,  line);
-        add_step(400,  6, 0, STEP_STORE, line);
-        add_step(2500, 1, 0, STEP_LOAD,  line);
+        add_step(0, 4, 0, STEP_STORE, line);
+        next_phase();
+        add_step(0, 5, 0, STEP_LOAD,  line);
+        add_step(0, 6, 0, STEP_STORE, line);
+        next_phase();
+        add_step(0, 1, 0, STEP_LOAD,  line);
       end
 
       // Writers join while their socket's request is active
@@ -1332,25 +1385,31 @@ module tb_plane_top #(
           add_step(c * 25,     2, c, STEP_STORE, line);
           add_step(c * 25 + 5, 3, c, STEP_STORE, line);
         end
-        add_step(3000, 0, 0, STEP_LOAD, line);
+        next_phase();
+        add_step(0, 0, 0, STEP_LOAD, line);
       end
 
       "persist_dr09": begin
         line = make_addr(5, 450, 0);
-        add_step(0,    3, 0, STEP_STORE, line);
-        add_step(400,  2, 0, STEP_STORE, line);
-        add_step(400,  5, 0, STEP_STORE, line);
-        add_step(3000, 6, 0, STEP_LOAD,  line);
+        add_step(0, 3, 0, STEP_STORE, line);
+        next_phase();
+        add_step(0, 2, 0, STEP_STORE, line);
+        add_step(0, 5, 0, STEP_STORE, line);
+        next_phase();
+        add_step(0, 6, 0, STEP_LOAD,  line);
       end
 
       // Sockets 1 and 6 each hold a token when both write
       "persist_deferral": begin
         line = make_addr(3, 460, 0);
-        add_step(0,    6, 0, STEP_LOAD,  line);
-        add_step(300,  1, 0, STEP_LOAD,  line);
-        add_step(700,  1, 0, STEP_STORE, line);
-        add_step(700,  6, 0, STEP_STORE, line);
-        add_step(3000, 0, 0, STEP_LOAD,  line);
+        add_step(0, 6, 0, STEP_LOAD,  line);
+        next_phase();
+        add_step(0, 1, 0, STEP_LOAD,  line);
+        next_phase();
+        add_step(0, 1, 0, STEP_STORE, line);
+        add_step(0, 6, 0, STEP_STORE, line);
+        next_phase();
+        add_step(0, 0, 0, STEP_LOAD,  line);
       end
 
       default: ;
@@ -1609,14 +1668,29 @@ module tb_plane_top #(
   endtask
 
   // Each OP_PACT of a miss slot is one request made persistent
-  task check_escalation_counters();
+  task automatic check_escalation_counter(int unsigned s);
     int unsigned value;
-    for (int s = 0; s < NUM_SOCKETS; s++) begin
-      reg_read(s, hdr("CNT_ESCALATIONS_OFFSET"), value);
-      check(value == ref_model.escalated[s], SRC_TB,
-            $sformatf("socket %0d: CNT_ESCALATIONS reads %0d, %0d OP_PACT of a miss slot sent", s, value,
-                      ref_model.escalated[s]));
-    end
+    reg_read(s, hdr("CNT_ESCALATIONS_OFFSET"), value);
+    check(value == ref_model.escalated[s], SRC_TB,
+          $sformatf("socket %0d: CNT_ESCALATIONS reads %0d, %0d OP_PACT of a miss slot sent", s, value,
+                    ref_model.escalated[s]));
+  endtask
+
+  task automatic start_escalation_check(int unsigned s);
+    fork
+      check_escalation_counter(s);
+    join_none
+  endtask
+
+  task check_escalation_counters(); /*verilator no_inline_task*/
+    fork
+      begin
+        for (int s = 0; s < NUM_SOCKETS; s++) begin
+          start_escalation_check(s);
+        end
+        wait fork;
+      end
+    join
   endtask
 
   task check_after_drain(); /*verilator no_inline_task*/
@@ -1649,6 +1723,8 @@ module tb_plane_top #(
     foreach (packets_sent[k]) begin
       packets_sent[k] = 0;
     end
+    packets_on_links = 0;
+    last_activity    = 0;
 
     // The interface handles are taken in the generate loop at time zero.
     // Reset then falls, so that it is an edge even from a random start of 0.
