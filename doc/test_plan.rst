@@ -344,6 +344,38 @@ When a test fails, the testbench prints a failure case: the first error with
 its cycle, the last twelve packets and mesh request and snoop flits of the
 line it names, and the last flits at each bridge's mesh port.
 
+Every test ends with the drain. A Verilator run first reads every line of
+the footprint once more (the sweep), each at a random cluster of a random
+socket, among the clusters that made traffic in a random test and among
+all 16 in a directed one. Every cluster then evicts all it holds (the
+flush), and
+the testbench waits for the plane to settle before the reference model's
+drain check and the counter checks. The plane has settled when all of the
+following hold:
+
+* the reference model has settled (no token in flight, no valid persistent
+  entry, no remote socket holding tokens without a copy),
+* no packet is between the sending and the receiving pins of a link,
+* no mesh flit waits for delivery and no local home is serving a request,
+* no packet or mesh flit has crossed a bridge pin for 48 cycles.
+
+The links are counted apart from the tokens because a request broadcast
+that is still on its way can draw tokens from the home. The 48 quiet cycles
+are twice the bridge traversal target of 24 cycles and cover the work a
+bridge does between two of its pins. The longest such gap seen, in
+four-state runs of six tests with a longer wait, was 22 cycles, between
+batches of memory writes of returned dirty lines at a home in
+``scb_engine_vs_home``. The wait ends after 5,000 cycles in any case,
+and the drain check then reports what is left.
+
+A directed scenario is a list of steps, each a load, store or evict by one
+cluster, grouped in phases. A step starts at its offset from the start of
+its phase, and a phase starts once every step of the earlier phases has
+completed and the plane has settled as above. Offsets within a phase set up
+races, such as the 0 to 12 cycles between a write-back and a home snoop in
+``scb_writeback_crossing``, and the phases order the steps that must follow
+one another.
+
 1.5 Running the tests
 ---------------------
 
@@ -644,7 +676,8 @@ prefixed ``fourstate:`` on the test's line. A shortened run still brings
 the plane up, runs the test's own traffic under every agent and
 reference-model check, and ends with the flush and the drain check. Every
 four-state plane run leaves out the final read-back of every line
-(``+sweep=0``), which took a quarter to a half of a directed test's cycles.
+(``+sweep=0``). The Verilator drains, sweep included, take 494 to 4,877
+cycles.
 While Verilator does not build a top, ``dv/bin/run_tests`` leaves out the
 plusargs written for one simulator, so that the four-state run takes the
 full length. The windows are listed below.
@@ -663,11 +696,11 @@ Tests                         Four-state           Verilator
                               seed 3               seeds 3 and 4
 ``scb_large``                 3 operations         10 operations
 ``scb_contention``            1 store a writer     2 stores a writer
-``scb_throughput``            footprint in 2 sets  footprint in every
+``scb_throughput``            footprint in 1 set   footprint in every
                               of every bank,       set, window of
-                              window of 500        2,000 cycles
+                              window of 200        2,000 cycles
                               cycles
-``scb_throughput_evict``      window of 500        window of 1,500
+``scb_throughput_evict``      window of 200        window of 1,500
                               cycles               cycles
 ``errors_*``                  2 operations a       6 operations a
                               phase                phase
@@ -681,18 +714,67 @@ share is checked against 1% over every request of the run, so a shorter
 run leaves fewer escalations to spare. Every directed test runs the same
 scenario in both.
 
+The four-state throughput runs keep all 192 readers of each socket and the
+500-cycle warm-up of ``scb_throughput_evict``, so that their check of the
+target stays one that a fast enough bridge would pass. With the footprint
+in one set of every bank the fills of ``scb_throughput`` evict after about
+1,500 cycles, against 2,559 with two sets and 13,823 with every set. The
+Verilator run keeps the whole footprint, because with two sets its slowest
+instance measured 0.138 reads a cycle against 0.085 with every set, so the
+smaller footprint hides part of the shortfall. After the window, a reader
+that is still looking for a line it holds no token of gives up, because no
+line is freed once the readers stop. The slowest read still open then
+decides when the run ends, 4,003 cycles after the window in the four-state
+run of seed 1.
+
 Several waits of the plane testbench were longer than their checks need,
-and were cut. A directed test has no random traffic, so its final sweep is
-spread over all 16 clusters of each socket, where it queued on four.
+and were cut. The drain ends once the plane has settled (section 1.4), and
+the steps of a directed scenario follow one another in phases.
 ``scb_hf_recall_writeback`` stops watching for recalls once every new line
 is filled and no recall is open, where it waited out 6,000 cycles, and its
 slow home writes at the normal pace in the drain, as stalled clusters answer
-the drain at once. Seed 1 then ran 9,860 cycles where it ran 12,828, and
-``scb_remote_read`` 974 where it ran 1,194, in the four-state simulator.
+the drain at once. Seed 1 then ran 9,860 cycles where it ran 12,828.
 Every plane run prints its cycles of bring-up, test, drain and final
 checks. The bring-up takes 104 cycles (reset, the mesh
-credit check and 74 cycles of link-up and join), which is small beside the
-drain of any test.
+credit check and 74 cycles of link-up and join), and the final checks 19,
+with the escalation counters of all sockets read at once. The cycles of
+each run of the first seed, before and after these changes, are listed
+below (``make test TESTS=^scb_``). A run marked "fail" is a listed known
+issue and ends at its first error in Verilator.
+
+============================  ======  ======  =============  =============
+Test                          Four-state      Verilator
+----------------------------  --------------  ----------------------------
+\                             Before  After   Before         After
+============================  ======  ======  =============  =============
+``scb_remote_read``           535     368     974            810
+``scb_link_up``               634     467     1,073          922
+``scb_remote_write``          2,097   1,609   2,535          2,045
+``scb_local_hit``             2,096   861     2,477          1,242
+``scb_writeback``             1,671   838     2,146          1,377
+``scb_home_snoop``            2,069   1,213   2,506          1,661
+``scb_engine_vs_home``        4,513   730     4,960          1,151
+``scb_writeback_crossing``    5,107   1,005   5,516          1,681
+``scb_flag_spin``             5,568   5,418   5,982          5,820
+``scb_small``                 3,160   2,993   7,508          7,373
+``scb_backpressure``          4,575   4,408   8,046          7,879
+``scb_reset``                 3,545   3,410   6,377          6,229
+``scb_random_init``           3,602   3,441   7,583          7,416
+``scb_large``                 2,079   1,931   8,125          7,958
+``scb_latency``               2,758   1,995   3,573          2,908
+``scb_throughput``            17,780  6,792   16,108 (fail)  16,108 (fail)
+``scb_persist_inflight``      1,388   1,152   1,879          1,643
+``scb_persist_two_sockets``   3,034   2,000   3,461          2,405
+``scb_persist_late_tokens``   2,142   1,074   2,683          1,650
+``scb_persist_read_write``    3,034   1,895   1,416 (fail)   1,253 (fail)
+``scb_persist_deact_queued``  3,500   1,633   3,937          2,057
+``scb_persist_dr09``          3,580   1,562   4,108          2,129
+``scb_persist_deferral``      3,500   1,595   3,918          2,010
+``scb_contention``            6,175   5,939   7,477          7,241
+``scb_escalation``            6,739   6,514   10,657         10,402
+``scb_throughput_evict``      2,357   1,818   2,284 (fail)   2,284 (fail)
+``scb_engine_cancel_race``    2,785   2,695   324 (fail)     324 (fail)
+============================  ======  ======  =============  =============
 
 ``dv/bin/run_tests`` starts the Verilator builds first, longest first, and
 gives the builds of ``tb_plane_top`` and ``tb_plane_errors`` one compile job
@@ -1603,11 +1685,13 @@ below. Their results are in section 3.3.
      - Shared and unique home snoop answers seen, latest store
    * - ``scb_engine_vs_home``
      - DR-07: a remote store of a dirty home line meets a home cluster load
-       at offsets of 0 to 20 cycles, on 16 lines
+       at offsets of 0 to 20 cycles, on 16 lines at once, each with
+       clusters of its own
      - No hang, latest store everywhere
    * - ``scb_writeback_crossing``
      - DR-08 and R2-1: a remote dirty write-back meets a home cluster load
-       and store at offsets of 0 to 12 cycles, on 16 lines
+       and store at offsets of 0 to 12 cycles, on 16 lines, eight at a
+       time, each with clusters of its own
      - As above, memory ends with the newer value
    * - ``scb_flag_spin``
      - DR-10: socket 4 writes a flag homed at 6 while six sockets spin on it
