@@ -188,7 +188,7 @@
   } phase_step_t;
 
   phase_step_t phase_steps [$];
-  int unsigned phase_open;
+  int unsigned evict_open;
 
   function void add_phase_step(int unsigned phase, longint unsigned at, int unsigned socket,
                                int unsigned cluster, step_op_e op, logic [LINE_ADDR_W-1:0] addr);
@@ -221,7 +221,7 @@
       end
     end
     agent.busy = 0;
-    phase_open--;
+    evict_open--;
   endtask
 
   task automatic start_phase_cluster(int unsigned phase, int unsigned s, int unsigned c, longint unsigned start);
@@ -244,11 +244,11 @@
       if (phase_steps[i].phase == phase && !started[phase_steps[i].socket][phase_steps[i].cluster]) begin
         started[phase_steps[i].socket][phase_steps[i].cluster] = 1;
         clusters[phase_steps[i].socket][phase_steps[i].cluster].busy = 1;
-        phase_open++;
+        evict_open++;
         start_phase_cluster(phase, phase_steps[i].socket, phase_steps[i].cluster, start);
       end
     end
-    while (phase_open != 0) begin
+    while (evict_open != 0) begin
       @(posedge clk);
     end
   endtask
