@@ -420,232 +420,56 @@ Plusarg            Meaning
 ---------------------------
 
 Every test is built and run by both simulators in ``make test``. Verilator
-builds each top once and runs every seed of its tests from that build. The
-generated C++ is compiled at ``-O0`` for testbenches whose seeds run for
-seconds, and at ``-O1`` for ``tb_plane_top``, ``tb_plane_model``,
-``tb_link_plane``, ``tb_req_engine``, ``tb_tcache`` and ``tb_secded``, whose
-seeds run longer. The list is kept in ``dv/bin/run_tests``. The compiler's
-default ``-Os`` took three to sixteen times the processor time of ``-O0``
-on the same file, and ``-O0`` code ran three to four times slower.
+builds each top once, with line, branch and cover point coverage
+(``--coverage-line --coverage-user``), and runs every seed of its tests from
+that build, so the Verilator runs are also the coverage run that ``make
+coverage`` checks (section 1.7). The generated C++ is split into functions
+of at most 300 statements, because the compiler's time on the largest
+functions of the request engine and tracker grew much faster than their
+size. It is compiled at ``-O0``, or at ``-O1`` for the testbenches whose
+seeds run long (``VERILATOR_LONG_TOPS`` in ``dv/bin/run_tests``).
 
-The plane of eight bridges and the error-path testbench of three are built
-with ``plane_scb``, a wrapper of ``tsy_scb`` at the array sizes of the plane
-tests, as a separately compiled block. ``tb_plane_top.vlt`` and
-``tb_plane_errors.vlt`` name it, and the runner builds it once a test
-folder as a library that both testbenches and all eleven instances share
-(``tools/README.rst``). The wrapper has no parameters, because Verilator
-5.052 flattens a block that has parameters without a warning, and the flat
-build of the plane ran out of memory in its front end. Before this, the
-plane used Verilator's own hierarchical build, whose generated makefile
-ran the block's front end twice at once in one folder and compiled the
-block's C++ twice. A clean-clone CI run once failed that way, with the
-top's build re-entering itself 17 levels deep. The error-path testbench
-built the tracker, the request engine and the link agent as blocks and kept
-the tag arrays flat for its backdoor, and that build ran over 70 processor
-minutes, mostly on one core.
+The plane of eight bridges and the error-path testbench of three build the
+bridge once, as ``plane_scb``, a parameter-free wrapper of ``tsy_scb`` at the
+array sizes of the plane tests, which the runner compiles as a library that
+every instance of both testbenches shares (``tools/README.rst``). The
+wrapper has no parameters, because Verilator 5.052 flattens a block that has
+parameters without a warning, and the flat build of the plane ran out of
+memory in its front end. The library is built without coverage counters,
+which doubled the processor time of a plane cycle, so the plane runs add
+only the reference model's cover points. The eight link agents of
+``tb_link_plane`` are built the same way, as ``link_plane_agent``.
+``tb_scb_smoke`` keeps its own build, because it is the one test of the
+bridge at its full array sizes.
 
-Every Verilator testbench is built with line, branch and cover point
-coverage (``--coverage-line --coverage-user``), and all its seeds run on that
-build, so the Verilator runs of ``make test`` are also the coverage run that
-``make coverage`` checks (section 1.7). The block libraries (``plane_scb``
-and ``link_plane_agent``) are built with coverage as well. Their points
-count into the library's own model, which the wrapper's final block
-deletes, so the testbench writes its coverage file before its final blocks
-run (``tools/README.rst``). Before that change the libraries were built
-without coverage, because the write at the end of the run read the
-counters of deleted models and faulted in the plane runs. The plane tests
-also add their model cover points from their logs.
+Verilator evaluates a library block again at every point of a cycle where
+any process of the testbench wakes, because its inputs may have changed.
+``plane_bridge`` therefore gives the bridge copies of its inputs, taken two
+time units before each rising edge, after every driver of the testbench has
+acted. The APB inputs are also copied two time units after a rising edge in
+a cycle with an access in flight, because the APB task reads ``prdata_o``
+and ``pslverr_o`` in the low phase of the same cycle. The bridge still
+samples the values that the testbench drove for that edge. With the copies
+a bridge was evaluated about 3 times a cycle instead of 8.5, and a plane
+cycle took a third less processor time in Verilator. The four-state
+simulator ran no faster with them.
 
 Verilator expands every task and function at each of its calls. The test
 sequences of the plane, error-path, tracker, register, link bring-up, mesh
-interface and link plane testbenches are tasks
-that wait on the clock and call the register and agent tasks many times, so
-each main ``initial`` block became one coroutine of 45,000 to 120,000 lines,
-and that of the error-path testbench one function of 246 MB whose compile
-was stopped unfinished after 2,800 s. These tasks now carry the
-``no_inline_task`` metacomment, which the four-state simulator reads as a
-comment, and are built as functions of their own. Verilator refuses the
-same request in a configuration file for tasks. A task that forks a
-``join_none`` process is left inline. The error-path testbench is built by
-Verilator again, with the plane's ``plane_scb`` library.
+interface and link plane testbenches are tasks that wait on the clock and
+call many other tasks, so expanded in place they made functions too large
+to compile in reasonable time. These tasks carry the ``no_inline_task``
+metacomment, which the four-state simulator reads as a comment, and are
+built as functions of their own. A task that forks a ``join_none`` process
+is left inline.
 
-The backdoor of the error tests now sits inside ``plane_scb``, behind
+The backdoor of the error tests sits inside ``plane_scb``, behind
 test-only ports of the wrapper that ``tb_plane_top`` ties low. A request
 port held high flips bits of way 0 of one token cache or home filter set at
 the next rising edge, or of the next header or line written into the
 receive buffer of one port, at the falling edge after the write, exactly
 once until the port is lowered again. The wrapper counts the receive-buffer
 flips on an output. The RTL has no test ports.
-
-With the earlier hierarchical build, in the clean-clone run of ``.ci/run``,
-the build took 1,967 s of
-processor time. Every Verilator seed of the ``scb_*`` plane tests then ran
-its traffic and stopped on the control unit's assertion
-``a_apb_setup_then_access``, because the testbench's APB task could start a
-setup phase in the timestep of a rising edge, which the separately built
-bridge sees at that edge. The task now starts the setup phase while the
-clock is low (section 1.4). With that change, on the RTL of commit 6e8d99c,
-every registered seed of the ``scb_*`` tests of the first two tables of
-section 4.1 passed in Verilator except ``scb_throughput``, which measured
-0.259 reads a cycle against its target. That build took 2,050 s of processor
-time on the loaded machine. The eviction and recall tests have not been
-built in Verilator yet.
-
-The builds below were measured one at a time on the shared eight-core
-machine under a load of 25 to 45, so their processor times are high by
-roughly a third. The ``-Os`` rows are from the clean-clone CI run.
-
-========================  =====  ============  ===========  =============
-Build                     C++    Processor s   Peak memory  One seed s
-========================  =====  ============  ===========  =============
-``tb_ctrl_regs``          -Os    1,063         .            0.2 to 0.4
-``tb_ctrl_regs``          -O0    285           .            1.5
-``tb_scb_smoke``          -Os    994           .            1.0
-``tb_scb_smoke``          -O0    264           1.0 GB       3.2
-``tb_plane_model``        -Os    126           .            17 (``hot``)
-``tb_plane_model``        -O0    82            0.4 GB       64 (``hot``)
-``tb_plane_model``        -O1    168           .            13 (``hot``)
-``tb_plane_top``          -O1    1,457         2.4 GB       9 to 70
-========================  =====  ============  ===========  =============
-
-The C++ of ``tb_ctrl_regs`` is large because every call of the testbench's
-cycle task, about twenty sites in the main ``initial`` block, is expanded in place with
-the register model it calls, so the block became one coroutine of 144,000
-lines, which ``-Os`` took 458 s to compile and ``-O0`` 28 s. The header
-lookup of ``tb_ctrl_pkg`` expanded its whole register table at each of its
-calls as well. The 88 MB of C++ of one ``tsy_scb`` come from code emitted once per
-instance: the 16 tag banks of the token cache and home filter, the three link
-ports, 176 miss-path entries and 97 engine entries. Parameter-free wrappers
-made hierarchical blocks would compile each of them once.
-
-The ``tb_plane_top`` row is the hierarchical build with four compile jobs.
-It took 23 minutes of wall-clock time on the loaded machine, and its
-processor time counts the bridge's front end twice (about 70 s each), because
-Verilator's generated makefile runs that step once for each of its two
-targets. Its largest process took 0.96 GB. Its seeds were run from a copy of
-commit ``f31cf37`` with the plane testbench switched to ``plane_scb`` and
-with all-zero starting values, since with random starting values every test
-fails its reset check at cycle 0 until the testbench gives the reset a
-falling edge. The results are listed below. The directed tests passed with
-the cycle counts of section 3.3, and Verilator took 2.3 times less processor
-time than the four-state simulator over those eleven seeds. ``scb_large``,
-which passed in the four-state simulator at that commit, stopped completing
-and ended at its 40,000-cycle watchdog, which has not been analysed yet.
-``scb_small`` and ``scb_throughput`` failed as in the four-state simulator at
-that commit.
-
-==============================  =======  ===========  ===========
-Test and seed                   Result   Verilator s  4-state s
-==============================  =======  ===========  ===========
-``scb_remote_read`` 1           Pass     9            32
-``scb_link_up`` 1, 2            Pass     9, 10        31, 35
-``scb_remote_write`` 1          Pass     24           62
-``scb_local_hit`` 1             Pass     21           59
-``scb_writeback`` 1             Pass     19           51
-``scb_home_snoop`` 1            Pass     22           54
-``scb_engine_vs_home`` 1        Pass     44           90
-``scb_writeback_crossing`` 1    Pass     52           104
-``scb_flag_spin`` 1             Pass     70           119
-``scb_latency`` 1               Pass     30           79
-``scb_large`` 1                 Fail     336          123
-``scb_small`` 1                 Fail     323          328
-``scb_throughput`` 1            Fail     30           107
-==============================  =======  ===========  ===========
-
-The shared block was measured with coverage on, as CI will build it, by
-``tools/run_sim`` with four compile jobs, one build at a time, under a load
-of 40 to 70 on the eight-core machine. The figures are listed below.
-
-==============================  =====  ===========  ===========  ===========
-Build                           C++    Processor s  Wall-clock   Largest
-                                                    s            process
-==============================  =====  ===========  ===========  ===========
-``plane_scb`` block             -O1    1,188        3,066        1.65 GB
-``tb_plane_errors`` testbench   -O0    over 1,950   over 2,700   4.8 GB
-==============================  =====  ===========  ===========  ===========
-
-The block's front end took 70 s of processor time and 0.93 GB, and wrote
-150 MB of C++ (88 MB without coverage), which Verilator groups into one
-compile unit of fast code and one of slow code for each job. The earlier
-hierarchical build of the whole plane took 2,050 s without coverage, and
-on a two-module design Verilator's generated makefile compiled a block's
-C++ twice. The testbench side of ``tb_plane_top`` has not been built
-against the library yet. System time was 477 s of the block's total,
-because the machine was short of memory. The largest process is the
-largest compile seen by sampling, not a measured peak.
-
-The testbench side of ``tb_plane_errors`` is dominated by one function of
-246 MB of C++, the main ``initial`` block, into which every test task and
-every register access it calls is expanded in place, as for
-``tb_ctrl_regs``. That unit compiles on one core, and its compile had
-taken 27 minutes of processor time and 4.8 GB when the measurement was
-stopped, unfinished. The testbench's front end took about 330 s of
-processor time and 3.1 GB. Verilator stops on ``no_inline_task`` for a
-task that uses module variables (``IMPURE``) unless that warning is turned
-off, which the configuration files now do. Coverage of the testbench files is switched off
-in both configurations (``coverage_off``), which took 14 MB off that
-function. That build is replaced by the one of the table below.
-
-The builds below were measured after that change by ``tools/run_sim``, as
-``make test`` makes them, with coverage, one or two at a time beside other
-engineers' work under a load of 30 to 48 on the eight-core machine, whose
-memory was full. System time was inflated by that load far more than user
-time, so both are given. The peak is that of the largest process. The
-figures before are those of the last clean-clone CI run.
-
-========================  =====  ==============  =============  ===========
-Build                     C++    Before, user    After, user    Peak
-                                 and system s    and system s   memory
-========================  =====  ==============  =============  ===========
-``tb_plane_top``          -O1    611             266 + 124      0.64 GB
-``tb_plane_errors``       -O0    not built       72 + 113       0.33 GB
-``tb_ctrl_regs``          -O0    419             28 + 4         0.27 GB
-``tb_ctrl_linkup``        -O0    165             23 + 4         0.26 GB
-``tb_mesh_if``            -O0    155             26 + 4         0.29 GB
-``tb_req_tracker``        -O0    261             326 + 288      1.51 GB
-``tb_link_plane``         -O1    737             122 + 100      0.40 GB
-``link_plane_agent``      -O1    (in 737)        129 + 269      0.39 GB
-``plane_scb``             -O1    628             not recorded   2.01 GB
-========================  =====  ==============  =============  ===========
-
-The testbench side of ``tb_plane_top`` wrote 20.6 MB of C++, whose largest
-function (45,000 lines) is the directed and eviction scenario of the
-included ``.svh`` files, which are still expanded into the test body. The
-tracker's front end alone took 76 s of user time with its tasks kept out of
-line against 88 s before, on the same load. Its build is dominated by the
-119 MB of C++ of the tracker and tag arrays with coverage, and its time in
-the table is inflated by the load. ``plane_scb`` with coverage wrote 170 MB
-of C++ (the throughput changes added banks since the 150 MB above), and the
-record of its time was lost to a test run that cleared the folder during the
-build.
-
-The eight link agents of ``tb_link_plane`` are built once, as the
-parameter-free wrapper ``link_plane_agent``, a library block like
-``plane_scb``. The wrapper brings the header read count of each receive
-buffer out on a port, since the testbench cannot reach into the library.
-The front end of the testbench side then took 7 s, and its 20 MB of
-library C++ replace eight flat copies. ``tb_scb_smoke`` keeps its own
-build, because it is the one test of the bridge at its full array sizes,
-which ``plane_scb`` does not have. ``tb_ctrl_regs`` and ``tb_ctrl_linkup``
-instantiate the control unit alone, so they share no bridge library.
-
-With these builds every Verilator run tried on this revision passed except
-one: ``scb_link_up`` seed 1, seed 1 of the eight ``link_plane_*`` tests,
-``ctrl_regs`` and ``ctrl_linkup`` seeds 1 to 3, every seed of the
-``mesh_*`` tests, and seed 1 of 19 of the 20 error tests, the stored-word
-tests through the backdoor of ``plane_scb`` included. ``errors_recalls``
-fails with seed 1 in both simulators: socket 1 makes no recall with 20
-lines in one home filter set (cycle 6825 in the four-state simulator, 7294
-in Verilator). It is listed in ``dv/known_issues.list``
-and has not been analysed. The link plane runs took no more processor time
-with the library than in the CI run (7.0 s for ``link_plane_perf`` seed 1
-against 13.9 s). ``tracker_evict_stress`` fails in both simulators on this revision ("two
-lines stay and the others were evicted", cycle 436 in the four-state
-simulator, seeds 1 and 2). The plane runs in Verilator took far more
-processor time than in the CI run above (67 s for ``scb_link_up`` seed 1
-against 9 s, mostly in the bridge model), with the larger RTL of the
-throughput changes and the bridge's coverage now counted. That has not
-been split between the two.
 
 The first seed of every test runs in both simulators. Its further seeds run
 in one simulator only, the one that took less processor time for the test.
@@ -822,27 +646,29 @@ random register start that every other run gets.
 processor time and 1.4 GB against 54.5 s and 1.8 GB for the four-state
 start. No test line uses it yet.
 
-The processor time of the CI run of commit 32de24f is listed below.
+The processor time of ``make test`` in a clean-clone run of ``.ci/run`` at
+commit 46460ba on the eight-core machine, with one other engineer's builds
+beside it, is listed below. The whole run took 1,317 s of wall-clock time and
+118 processor-minutes, of which ``make test`` took 110. The runs are those of
+``build/test/times``.
 
 ==================================  =====  ==============
-Part                                Items  Processor time
+Part                                Items  Processor s
 ==================================  =====  ==============
-Verilator builds                    23     106 min
-Four-state runs                     323    72 min
-Verilator runs                      326    46 min
-``make mutants`` (M22 proof alone)  1      about 30 min
+Verilator builds                    26     2,165
+Plane runs, four-state              39     2,116
+Plane runs, Verilator               48     1,463
+Error-path runs, four-state         20     110
+Error-path runs, Verilator          20     80
+Unit runs, four-state               321    279
+Unit runs, Verilator                194    357
 ==================================  =====  ==============
 
-By testbench, ``tb_plane_top`` took 2,080 s to build, 1,634 s of Verilator
-runs and 3,207 s of four-state runs, 115 processor minutes in all, which is
-more than the 90-minute aim for the whole run. ``tb_plane_errors`` took
-1,103, 449 and 421 s and ``tb_link_plane`` 700, 68 and 201 s. Every other
-testbench took below 400 s. Every Verilator plane run of that CI run stopped
-early on the APB assertion, most at about 1,100 cycles, so these runs will
-cost more once they run to the end. The changes of this section and of section 6.3
-remove about 35 processor minutes. No clean-clone CI run after them is
-recorded. The new plane, error and link plane tests of sections 4.1 and 7.3
-add about 30 runs.
+The largest builds were the bridge library (377 s), ``tb_scb_smoke`` (282 s),
+``tb_req_engine`` (219 s), ``tb_req_tracker`` (183 s) and ``tb_plane_top``
+(163 s). The longest runs were ``scb_throughput`` (252 s in Verilator and
+161 s four-state), ``scb_escalation`` (130 s four-state) and
+``scb_contention`` (112 s four-state).
 
 1.7 Coverage
 ------------
