@@ -385,10 +385,14 @@ Every test is built and run by both simulators in ``make test``. Verilator
 builds each top once and runs every seed of its tests from that build. The
 generated C++ is compiled at ``-O0`` for testbenches whose seeds run for
 seconds, and at ``-O1`` for ``tb_plane_top``, ``tb_plane_model``,
-``tb_link_plane``, ``tb_req_engine``, ``tb_tcache`` and ``tb_secded``, whose
-seeds run longer. The list is kept in ``dv/bin/run_tests``. The compiler's
-default ``-Os`` took three to sixteen times the processor time of ``-O0``
-on the same file, and ``-O0`` code ran three to four times slower.
+``tb_link_plane``, ``tb_req_engine``, ``tb_tcache``, ``tb_trk_home`` and
+``tb_secded``, whose seeds run longer. The list is kept in
+``dv/bin/run_tests``. The compiler's default ``-Os`` took three to sixteen
+times the processor time of ``-O0`` on the same file, and ``-O0`` code ran
+three to seven times slower. Verilator splits the functions it generates
+into pieces of 300 statements in a testbench and 3,000 in a block library,
+which cut the processor time of the larger builds by a half to two thirds
+(``tools/README.rst``).
 
 The plane of eight bridges and the error-path testbench of three are built
 with ``plane_scb``, a wrapper of ``tsy_scb`` at the array sizes of the plane

@@ -1,0 +1,8 @@
+// =============================================================================
+// tb_scb_smoke.vlt : Verilator build of the bridge smoke testbench
+// =============================================================================
+
+`verilator_config
+
+// Coverage is counted on the RTL only
+coverage_off -file "dv/unit/scb/tb_scb_smoke.sv"
