@@ -423,11 +423,15 @@ Every test is built and run by both simulators in ``make test``. Verilator
 builds each top once, with line, branch and cover point coverage
 (``--coverage-line --coverage-user``), and runs every seed of its tests from
 that build, so the Verilator runs are also the coverage run that ``make
-coverage`` checks (section 1.7). The generated C++ is split into functions
-of at most 300 statements, because the compiler's time on the largest
-functions of the request engine and tracker grew much faster than their
-size. It is compiled at ``-O0``, or at ``-O1`` for the testbenches whose
-seeds run long (``VERILATOR_LONG_TOPS`` in ``dv/bin/run_tests``).
+coverage`` checks (section 1.7). The generated C++ is compiled at ``-O0``
+for testbenches whose seeds run for seconds, and at ``-O1`` for
+``tb_plane_top``, ``tb_plane_model``, ``tb_link_plane``, ``tb_req_engine``,
+``tb_tcache``, ``tb_trk_home`` and ``tb_secded``, whose seeds run longer
+(``VERILATOR_LONG_TOPS`` in ``dv/bin/run_tests``). ``-O0`` code ran three
+to seven times slower than ``-O1``. Verilator splits the functions it generates
+into pieces of 300 statements in a testbench and 3,000 in a block library,
+which cut the processor time of the larger builds by a half to two thirds
+(``tools/README.rst``).
 
 The plane of eight bridges and the error-path testbench of three build the
 bridge once, as ``plane_scb``, a parameter-free wrapper of ``tsy_scb`` at the
