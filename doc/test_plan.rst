@@ -651,28 +651,26 @@ processor time and 1.4 GB against 54.5 s and 1.8 GB for the four-state
 start. No test line uses it yet.
 
 The processor time of ``make test`` in a clean-clone run of ``.ci/run`` at
-commit 46460ba on the eight-core machine, with one other engineer's builds
-beside it, is listed below. The whole run took 1,317 s of wall-clock time and
-118 processor-minutes, of which ``make test`` took 110. The runs are those of
-``build/test/times``.
+commit cb0652f on the otherwise idle eight-core machine is listed below. The
+whole run took 986 s of wall-clock time and 104 processor-minutes, of which
+``make test`` took 96. The runs are those of ``build/test/times``.
 
 ==================================  =====  ==============
 Part                                Items  Processor s
 ==================================  =====  ==============
-Verilator builds                    26     2,165
-Plane runs, four-state              39     2,116
-Plane runs, Verilator               48     1,463
-Error-path runs, four-state         20     110
-Error-path runs, Verilator          20     80
-Unit runs, four-state               321    279
-Unit runs, Verilator                194    357
+Verilator builds                    26     1,953
+Plane runs, four-state              39     1,747
+Plane runs, Verilator               48     1,282
+Error-path runs, four-state         20     142
+Error-path runs, Verilator          20     67
+Unit runs, four-state               321    264
+Unit runs, Verilator                194    297
 ==================================  =====  ==============
 
-The largest builds were the bridge library (377 s), ``tb_scb_smoke`` (282 s),
-``tb_req_engine`` (219 s), ``tb_req_tracker`` (183 s) and ``tb_plane_top``
-(163 s). The longest runs were ``scb_throughput`` (252 s in Verilator and
-161 s four-state), ``scb_escalation`` (130 s four-state) and
-``scb_contention`` (112 s four-state).
+The largest builds were the bridge library (391 s), ``tb_scb_smoke`` (242 s),
+``tb_req_engine`` (182 s), ``tb_req_tracker`` (150 s) and ``tb_plane_top``
+(145 s). The plane runs cost their cycles: about 20 ms of processor time a
+cycle in the four-state simulator and 8 to 15 ms in Verilator.
 
 1.7 Coverage
 ------------
