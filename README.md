@@ -70,7 +70,7 @@ The figures below come from `make test` on the RTL of this repository. The perfo
 | Escalations under uniform random remote traffic | under 1% | 0.38% (2 of 527, Verilator), 0.63% (2 of 315, four-state simulator) | `scb_escalation` (`make test`) |
 | Token cache bank rate, every port and intake stream busy, 16 banks | at least 0.281 operations per cycle per bank (4.5 a cycle) | 0.849 | `tcache_throughput` (`make test`) |
 | Home filter bank rate, every port and intake stream busy, 8 banks | at least 0.169 operations per cycle per bank (1.35 a cycle) | 0.849 to 0.852 | `hfilter_throughput` (`make test`) |
-| Wall-clock time of the whole mutant table, eight jobs, in a CI run | | 27 s | `make mutants` |
+| Wall-clock time of the whole mutant table, eight jobs, in a CI run | | 29 s | `make mutants` |
 | Lines and branches hit by the Verilator runs of the unit testbenches, whole RTL | at least 90% | 98.4% of lines, 97.4% of branches | `make coverage` (in CI) |
 
 ## Synthesis
@@ -169,7 +169,7 @@ make model    # the Murphi protocol models (outside CI; needs the rumur package)
 make formal   # every proof task of dv/formal, each under a wall-clock limit, with a pass/fail summary
 ```
 
-CI runs `.ci/run`, which calls `make lint` beside `make test`, then `make coverage`, `make formal`, `make mutants` and `make elab`, with the parallelism taken from the core count, and prints its own wall-clock and processor time at the end. Every Verilator testbench is built once, with line, branch and cover point coverage, and all its seeds run on that build, so `make coverage` only merges and checks what the test runs wrote. The bridge wrapper of the plane tests and the link agent of the link plane are built once as Verilator libraries and linked into their testbenches. The first seed of every test runs in both simulators and further seeds in the one that runs them cheaper, and the four-state plane runs use shorter windows than the Verilator runs (section 1.6 of `doc/test_plan.rst`). A clean-clone run of `.ci/run` with `time` on the otherwise idle eight-core machine took 16 minutes (986 s) of wall-clock time and 104 processor-minutes at cb0652f, against the aim of 30 minutes and 100 processor-minutes (known issues). The tools, their versions and their command lines are described in `tools/README.rst`.
+CI runs `.ci/run`, which calls `make lint` beside `make test`, then `make coverage`, `make formal`, `make mutants` and `make elab`, with the parallelism taken from the core count, and prints its own wall-clock and processor time at the end. Every Verilator testbench is built once, with line, branch and cover point coverage, and all its seeds run on that build, so `make coverage` only merges and checks what the test runs wrote. The bridge wrapper of the plane tests and the link agent of the link plane are built once as Verilator libraries and linked into their testbenches. The first seed of every test runs in both simulators and further seeds in the one that runs them cheaper, and the four-state plane runs use shorter windows than the Verilator runs (section 1.6 of `doc/test_plan.rst`). A clean-clone run of `.ci/run` with `time` on the otherwise idle eight-core machine took 14 minutes (865 s) of wall-clock time and 99 processor-minutes at 93e570c, against the aim of 30 minutes and 100 processor-minutes (known issues). The tools, their versions and their command lines are described in `tools/README.rst`.
 
 ## Layout
 
@@ -205,7 +205,7 @@ Each line is an open item with its reason. Tests listed in `dv/known_issues.list
 - The request engine misses 450 MHz on the timer's slack (-483 ps from `action_i` into the entries, tree 9eb88e5), while the layout estimate by which timing is judged gives +24.7 ps and the whole-design figure +25 ps. On the same tree the link agent alone misses by 293 ps from `link_up_i` into the receive buffer's credit counter (estimate -112 ps), and the router meets with 2 ps to spare. The whole instance missed by 141 ps at cf8823e on a path inside the engine and has not been synthesized since (section Synthesis).
 - `make synth` is not part of CI because the whole top alone takes about 41 minutes and 5 GB. The macro Liberty files exist at the typical corner only and no derate is applied at the slow and fast corners. `make ramcheck` rests on macro models whose read behaviour the Liberty files do not state.
 - Nine of the thirteen units have not been through `make pnr`, among them the home filter and token cache at 4K lines. No unit's layout is checked beyond the router's own DRC, and the proof of a routed netlist is made with free registers (`tools/README.rst`).
-- CI misses its processor-time budget after the second attempt at it, by 4 processor-minutes. A clean-clone `.ci/run` at cb0652f took 16 minutes of wall-clock time, within the 30 minutes, and 104 processor-minutes against 100, on the otherwise idle eight-core machine. A two-core machine should finish in under an hour, within CI's limit of 120 minutes, but that has not been run. Of the 96 processor-minutes of `make test`, the Verilator builds took 33 (the bridge library 391 s), the plane runs 50 (29 of them four-state) and the unit and error-path runs 13 (section 1.6 of `doc/test_plan.rst`). A plane cycle cost about 20 ms of processor time in the four-state simulator and 8 to 15 ms in Verilator in that run (`scb_escalation` and `scb_throughput`), so the plane runs cost their cycles. Further cuts are not made: shorter four-state runs of `scb_escalation` and `scb_contention`, which keep their full length because they check the escalation and contention targets in both simulators, a smaller footprint for the Verilator run of `scb_throughput`, which raised its measured figure and so hid part of the shortfall, the test tasks of `tb_req_engine` kept out of line, and a smaller bridge configuration for the plane tests that measure no target.
+- CI's processor time is at its budget with no margin. A clean-clone `.ci/run` took 99 processor-minutes and 14 minutes of wall-clock time at 93e570c, and 104 processor-minutes and 16 minutes at cb0652f, whose tests and settings are the same but for the order of the Verilator builds, both on the otherwise idle eight-core machine, against 100 processor-minutes and 30 minutes. A two-core machine should finish in under an hour, within CI's limit of 120 minutes, but that has not been run. Of the 96 processor-minutes of `make test` at cb0652f, the Verilator builds took 33 (the bridge library 391 s), the plane runs 50 (29 of them four-state) and the unit and error-path runs 13 (section 1.6 of `doc/test_plan.rst`). A plane cycle cost about 20 ms of processor time in the four-state simulator and 8 to 15 ms in Verilator in that run (`scb_escalation` and `scb_throughput`), so the plane runs cost their cycles. Further cuts are not made: shorter four-state runs of `scb_escalation` and `scb_contention`, which keep their full length because they check the escalation and contention targets in both simulators, a smaller footprint for the Verilator run of `scb_throughput`, which raised its measured figure and so hid part of the shortfall, the test tasks of `tb_req_engine` kept out of line, and a smaller bridge configuration for the plane tests that measure no target.
 - The stall check of `errors_counters` (`CNT_STALLS[1]` above zero at socket 0, behind the lean peer) passes only when the background traffic happens to meet the lean peer. Seed 1, the seed that CI runs, reads 199 in Verilator and 72 in the four-state simulator, but seeds 3 and 7 read 0 at the test's present length and seed 8 at its old length. A directed burst on one request lane would make it certain and is not written.
 - A remote fill that meets a full home filter set is answered only after its request escalates at the second timeout (2,185 and 2,361 cycles with the default `REQ_TIMEOUT` in the old `scb_hf_recall`), because the retry after the recall does not take the freed way. A home runs one recall at a time, and a recall that yields to another socket's persistent request holds the rest back (14 fills waited 2,700 to 4,600 cycles behind one stalled cluster in `scb_hf_recall_persist`). The recall tests now set `REQ_TIMEOUT` to 250 cycles, so the default-timeout path is no longer run by them, and `cp_recall_under_persistent` depends on the timing of its stalled cluster.
 - The plane drain ends once the reference model has settled and no pin has been active for 48 cycles. The margin rests on the longest silence seen inside a bridge in six instrumented four-state runs (22 cycles), not on a proof.
