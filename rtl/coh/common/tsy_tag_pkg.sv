@@ -98,6 +98,13 @@ package tsy_tag_pkg;
     return TAG_BANK_W'(folded & mask);
   endfunction
 
+  // A way freed by a bank of the home filter, one a cycle per bank
+  typedef struct packed {
+    logic                  valid;
+    logic [TAG_BANK_W-1:0] bank;
+    logic [TAG_SET_W-1:0]  set;
+  } tsy_tag_freed_t;
+
   // One event a cycle; extra counts the events of other banks in that cycle
   typedef struct packed {
     logic                      valid;
