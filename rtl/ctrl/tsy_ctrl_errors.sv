@@ -34,7 +34,7 @@ module tsy_ctrl_errors
   // Every candidate in capture order: link errors by port, then the other sources
   localparam int unsigned LINK_CANDIDATES = NUM_PORTS * LINK_ERR_KINDS;
   localparam int unsigned CANDIDATES = LINK_CANDIDATES + COH_ERR_SOURCES;
-  localparam int unsigned EVENTS_MAX = LINK_CANDIDATES + COH_ERR_SOURCES * (2 ** BANK_W);
+  localparam int unsigned EVENTS_MAX = NUM_PORTS * LINK_ERR_EVENTS_MAX + COH_ERR_SOURCES * (2 ** BANK_W);
   localparam int unsigned EVENT_CNT_W = $clog2(EVENTS_MAX + 1);
   localparam logic [LINK_ERR_KINDS-1:0][ERR_CODE_W-1:0] LinkCodes = link_err_codes();
 
@@ -59,21 +59,21 @@ module tsy_ctrl_errors
   // Candidates
   // ===========================================================================
 
-  logic                 [CANDIDATES-1:0]                     cand_valid;
-  tsy_ctrl_err_detail_t [CANDIDATES-1:0]                     cand_detail;
-  logic                 [CANDIDATES-1:0]                     cand_corrected;
-  logic                 [CANDIDATES-1:0][   EVENT_CNT_W-1:0] cand_events;
-  logic                 [ NUM_PORTS-1:0][LINK_ERR_KINDS-1:0] link_bits;
+  logic                 [CANDIDATES-1:0]                                         cand_valid;
+  tsy_ctrl_err_detail_t [CANDIDATES-1:0]                                         cand_detail;
+  logic                 [CANDIDATES-1:0]                                         cand_corrected;
+  logic                 [CANDIDATES-1:0][   EVENT_CNT_W-1:0]                     cand_events;
+  logic                 [ NUM_PORTS-1:0][LINK_ERR_KINDS-1:0][LINK_ERR_CNT_W-1:0] link_counts;
 
   always_comb begin
     for (int unsigned p = 0; p < NUM_PORTS; p++) begin
-      link_bits[p] = link_err_bits(link_err_q[p]);
+      link_counts[p] = link_err_counts(link_err_q[p]);
       for (int unsigned k = 0; k < LINK_ERR_KINDS; k++) begin
-        cand_valid[p*LINK_ERR_KINDS+k]       = link_bits[p][k];
+        cand_valid[p*LINK_ERR_KINDS+k]       = (link_counts[p][k] != '0);
         cand_detail[p*LINK_ERR_KINDS+k]      = '0;
         cand_detail[p*LINK_ERR_KINDS+k].code = LinkCodes[k];
         cand_detail[p*LINK_ERR_KINDS+k].port = PORT_W'(p);
-        cand_events[p*LINK_ERR_KINDS+k]      = EVENT_CNT_W'(1);
+        cand_events[p*LINK_ERR_KINDS+k]      = EVENT_CNT_W'(link_counts[p][k]);
       end
     end
     for (int unsigned c = 0; c < COH_ERR_SOURCES; c++) begin
@@ -168,5 +168,9 @@ module tsy_ctrl_errors
 
   `TSY_ASSERT(a_corrected_not_fatal, !(event_valid_q[1] && event_detail_q[1].fatal), clk_i, rst_ni)
   `TSY_ASSERT_KNOWN(a_link_err_known, link_err_i, clk_i, rst_ni)
+
+  for (genvar p = 0; p < NUM_PORTS; p++) begin : g_link_bound
+    `TSY_ASSERT(a_link_err_bound, link_err_bounded(link_err_i[p]), clk_i, rst_ni)
+  end
 
 endmodule

@@ -210,8 +210,9 @@ package tsy_ctrl_pkg;
     logic [LINE_ADDR_W-1:0] addr;
   } tsy_ctrl_err_detail_t;
 
-  // Link error bits in capture priority order, lowest code first
-  localparam int unsigned LINK_ERR_KINDS = $bits(tsy_link_err_t);
+  // Link error counts in capture priority order, lowest code first
+  localparam int unsigned LINK_ERR_KINDS = 10;
+  localparam int unsigned LINK_ERR_CNT_W = LINK_CTRL_PARITY_W;
 
   function automatic logic [LINK_ERR_KINDS-1:0][ERR_CODE_W-1:0] link_err_codes();
     logic [LINK_ERR_KINDS-1:0][ERR_CODE_W-1:0] codes;
@@ -228,19 +229,20 @@ package tsy_ctrl_pkg;
     return codes;
   endfunction
 
-  function automatic logic [LINK_ERR_KINDS-1:0] link_err_bits(tsy_link_err_t err);
-    return {
-      err.ecc_line_uncorrected,
-      err.ecc_uncorrected,
-      err.ecc_corrected,
-      err.deact_timeout,
-      err.out_of_sequence,
-      err.end_error,
-      err.data_parity,
-      err.hdr_parity,
-      err.ctrl_parity,
-      err.cntl_parity
-    };
+  function automatic logic [LINK_ERR_KINDS-1:0][LINK_ERR_CNT_W-1:0] link_err_counts(
+      tsy_link_err_t err);
+    logic [LINK_ERR_KINDS-1:0][LINK_ERR_CNT_W-1:0] counts;
+    counts[0] = LINK_ERR_CNT_W'(err.cntl_parity);
+    counts[1] = LINK_ERR_CNT_W'(err.ctrl_parity);
+    counts[2] = LINK_ERR_CNT_W'(err.hdr_parity);
+    counts[3] = LINK_ERR_CNT_W'(err.data_parity);
+    counts[4] = LINK_ERR_CNT_W'(err.end_error);
+    counts[5] = LINK_ERR_CNT_W'(err.out_of_sequence);
+    counts[6] = LINK_ERR_CNT_W'(err.deact_timeout);
+    counts[7] = LINK_ERR_CNT_W'(err.ecc_corrected);
+    counts[8] = LINK_ERR_CNT_W'(err.ecc_uncorrected);
+    counts[9] = LINK_ERR_CNT_W'(err.ecc_line_uncorrected);
+    return counts;
   endfunction
 
   function automatic logic err_is_corrected(logic [ERR_CODE_W-1:0] code);

@@ -81,8 +81,8 @@ module tsy_cxs_port
   logic rx_out_of_sequence;
   logic tx_deact_timeout;
   logic rx_deact_timeout;
-  logic tx_ctrl_parity;
-  logic rx_ctrl_parity;
+  logic [CXS_CTRL_CHECKS-1:0] tx_ctrl_parity;
+  logic [CXS_CTRL_CHECKS-1:0] rx_ctrl_parity;
   logic rx_cntl_parity;
 
   // ===========================================================================
@@ -182,11 +182,12 @@ module tsy_cxs_port
   // Error events
   // ===========================================================================
 
+  // Events of both directions
   always_comb begin
     err_o                 = '0;
-    err_o.out_of_sequence = tx_out_of_sequence || rx_out_of_sequence;
-    err_o.deact_timeout   = tx_deact_timeout || rx_deact_timeout;
-    err_o.ctrl_parity     = tx_ctrl_parity || rx_ctrl_parity;
+    err_o.out_of_sequence = LINK_SEQUENCE_W'($countones({tx_out_of_sequence, rx_out_of_sequence}));
+    err_o.deact_timeout   = LINK_TIMEOUT_W'($countones({tx_deact_timeout, rx_deact_timeout}));
+    err_o.ctrl_parity     = LINK_CTRL_PARITY_W'($countones({tx_ctrl_parity, rx_ctrl_parity}));
     err_o.cntl_parity     = rx_cntl_parity;
   end
 
@@ -201,5 +202,6 @@ module tsy_cxs_port
               |-> !(cxs_tx_activereq_o || cxs_rx_activeack_o || cxs_rx_crdgnt_o || cxs_tx_valid_o),
               clk_i, rst_ni)
   `TSY_ASSERT_KNOWN(a_port_err_known, err_o, clk_i, rst_ni)
+  `TSY_ASSERT(a_port_err_bound, link_err_bounded(err_o), clk_i, rst_ni)
 
 endmodule

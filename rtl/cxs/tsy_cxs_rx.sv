@@ -18,7 +18,7 @@ module tsy_cxs_rx
     output logic                                 fatal_o,
     output logic                                 out_of_sequence_o,
     output logic                                 deact_timeout_o,
-    output logic                                 ctrl_parity_o,
+    output logic           [CXS_CTRL_CHECKS-1:0] ctrl_parity_o,
     output logic                                 cntl_parity_o,
 
     // Flits to the receive buffer
@@ -98,7 +98,7 @@ module tsy_cxs_rx
   logic                       crdrtnchk_error;
   logic                       sequence_error_q;
   logic                       timeout_error_q;
-  logic                       ctrl_parity_q;
+  logic [CXS_CTRL_CHECKS-1:0] ctrl_parity_q;
   logic                       cntl_parity_q;
 
   // ===========================================================================
@@ -315,12 +315,12 @@ module tsy_cxs_rx
     if (!rst_ni) begin
       sequence_error_q <= 1'b0;
       timeout_error_q  <= 1'b0;
-      ctrl_parity_q    <= 1'b0;
+      ctrl_parity_q    <= '0;
       cntl_parity_q    <= 1'b0;
     end else begin
       sequence_error_q <= sequence_error;
       timeout_error_q  <= timeout_error;
-      ctrl_parity_q    <= req_parity_error || crdrtnchk_error;
+      ctrl_parity_q    <= {req_parity_error, crdrtnchk_error};
       cntl_parity_q    <= cntl_error || validchk_error;
     end
   end

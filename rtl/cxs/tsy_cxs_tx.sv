@@ -19,7 +19,7 @@ module tsy_cxs_tx
     output logic                                 fatal_o,
     output logic                                 out_of_sequence_o,
     output logic                                 deact_timeout_o,
-    output logic                                 ctrl_parity_o,
+    output logic           [CXS_CTRL_CHECKS-1:0] ctrl_parity_o,
 
     // Flits from the packer
     input  logic                       flit_valid_i,
@@ -57,17 +57,17 @@ module tsy_cxs_tx
   logic valid_d, valid_q;
   logic crdrtn_d, crdrtn_q;
   logic req_d, req_q;
-  logic                       deact_hint_q;
-  logic                       sequence_error;
-  logic                       timeout_error;
-  logic                       parity_error;
-  logic                       sequence_error_q;
-  logic                       timeout_error_q;
-  logic                       parity_error_q;
-  logic                       accept;
-  logic                       stop;
-  logic          [FLIT_W-1:0] data_q;
-  tsy_cxs_cntl_t              cntl_q;
+  logic                                deact_hint_q;
+  logic                                sequence_error;
+  logic                                timeout_error;
+  logic          [CXS_CTRL_CHECKS-1:0] parity_error;
+  logic                                sequence_error_q;
+  logic                                timeout_error_q;
+  logic          [CXS_CTRL_CHECKS-1:0] parity_error_q;
+  logic                                accept;
+  logic                                stop;
+  logic          [         FLIT_W-1:0] data_q;
+  tsy_cxs_cntl_t                       cntl_q;
   logic [CXS_DATACHK_W-1:0] datachk_d, datachk_q;
   logic [CXS_CNTLCHK_W-1:0] cntlchk_d, cntlchk_q;
 
@@ -226,14 +226,14 @@ module tsy_cxs_tx
   // Control parity checks and error pulses
   // ===========================================================================
 
-  assign parity_error = (cxs_crdgntchk_i == cxs_crdgnt_i) ||
-                        (cxs_activeackchk_i == cxs_activeack_i);
+  assign parity_error[0] = (cxs_crdgntchk_i == cxs_crdgnt_i);
+  assign parity_error[1] = (cxs_activeackchk_i == cxs_activeack_i);
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       sequence_error_q <= 1'b0;
       timeout_error_q  <= 1'b0;
-      parity_error_q   <= 1'b0;
+      parity_error_q   <= '0;
       deact_hint_q     <= 1'b0;
     end else begin
       sequence_error_q <= sequence_error;

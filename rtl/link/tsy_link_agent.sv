@@ -250,8 +250,11 @@ module tsy_link_agent
     // Report code 0x01 from the CXS receiver alone. The receive buffer sees
     // the same bad flit a few cycles later and would count it a second time.
     always_comb begin
-      err_o[p]             = cxs_err | rxb_err;
-      err_o[p].cntl_parity = cxs_err.cntl_parity;
+      err_o[p]                 = rxb_err;
+      err_o[p].cntl_parity     = cxs_err.cntl_parity;
+      err_o[p].ctrl_parity     = cxs_err.ctrl_parity;
+      err_o[p].out_of_sequence = cxs_err.out_of_sequence;
+      err_o[p].deact_timeout   = cxs_err.deact_timeout;
     end
 
     // ---------------------------------------------------------------------------
@@ -401,6 +404,15 @@ module tsy_link_agent
     `TSY_ASSERT(a_fault_takes_down, fault_seen_q |-> !link_en, clk_i, rst_ni)
     `TSY_ASSERT(a_deactivate_between_packets, tx_packet_open |-> tx_state_o[p] != CXS_DEACTIVATE,
                 clk_i, rst_ni)
+
+    // Each kind but code 0x01 comes from one side alone, so nothing is lost by the merge
+    `TSY_ASSERT(a_port_err_kinds,
+                {cxs_err.ecc_line_uncorrected, cxs_err.ecc_uncorrected, cxs_err.ecc_corrected,
+                 cxs_err.end_error, cxs_err.hdr_parity, cxs_err.data_parity} == '0,
+                clk_i, rst_ni)
+    `TSY_ASSERT(a_rxb_err_kinds,
+                {rxb_err.ctrl_parity, rxb_err.out_of_sequence, rxb_err.deact_timeout} == '0, clk_i,
+                rst_ni)
 `endif
   end
 

@@ -10,6 +10,9 @@ lint_off -rule UNUSEDPARAM -file "*tsy_pkg.sv"
 // Address hashes take the whole line address and read only some of its bits
 lint_off -rule UNUSEDSIGNAL -file "*tsy_pkg.sv" -match "*function variable*addr*"
 
+// The link error bound reads only the counts whose width can exceed their bound
+lint_off -rule UNUSEDSIGNAL -file "*tsy_pkg.sv" -match "*function variable*events*"
+
 // Assertions disable on the asynchronous reset, which is counted as a synchronous use
 lint_off -rule SYNCASYNCNET
 

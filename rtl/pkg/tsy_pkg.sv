@@ -237,19 +237,59 @@ package tsy_pkg;
     CXS_DEACTIVATE = 2'd3
   } tsy_cxs_state_e;
 
-  // Link error events, one-cycle pulses
+  // Control signals whose check bit each direction of a port tests on its own
+  localparam int unsigned CXS_CTRL_CHECKS = 2;
+
+  // Most link error events of one kind that one port reports in a cycle. Both
+  // directions run their own control parity, sequence and time-out checks.
+  localparam int unsigned LINK_CNTL_PARITY_MAX = 1;
+  localparam int unsigned LINK_CTRL_PARITY_MAX = 2 * CXS_CTRL_CHECKS;
+  localparam int unsigned LINK_HDR_PARITY_MAX  = MAX_PKT_PER_FLIT;
+  localparam int unsigned LINK_DATA_PARITY_MAX = 1;
+  localparam int unsigned LINK_END_ERROR_MAX   = MAX_PKT_PER_FLIT;
+  localparam int unsigned LINK_SEQUENCE_MAX    = 2;
+  localparam int unsigned LINK_TIMEOUT_MAX     = 2;
+  localparam int unsigned LINK_ECC_CORR_MAX    = RXB_HDR_BANKS + 1;
+  localparam int unsigned LINK_ECC_UNCORR_MAX  = RXB_HDR_BANKS;
+  localparam int unsigned LINK_ECC_LINE_MAX    = 1;
+  localparam int unsigned LINK_ERR_EVENTS_MAX  = LINK_CNTL_PARITY_MAX + LINK_CTRL_PARITY_MAX
+      + LINK_HDR_PARITY_MAX + LINK_DATA_PARITY_MAX + LINK_END_ERROR_MAX + LINK_SEQUENCE_MAX
+      + LINK_TIMEOUT_MAX + LINK_ECC_CORR_MAX + LINK_ECC_UNCORR_MAX + LINK_ECC_LINE_MAX;
+
+  localparam int unsigned LINK_CNTL_PARITY_W = $clog2(LINK_CNTL_PARITY_MAX + 1);
+  localparam int unsigned LINK_CTRL_PARITY_W = $clog2(LINK_CTRL_PARITY_MAX + 1);
+  localparam int unsigned LINK_HDR_PARITY_W  = $clog2(LINK_HDR_PARITY_MAX + 1);
+  localparam int unsigned LINK_DATA_PARITY_W = $clog2(LINK_DATA_PARITY_MAX + 1);
+  localparam int unsigned LINK_END_ERROR_W   = $clog2(LINK_END_ERROR_MAX + 1);
+  localparam int unsigned LINK_SEQUENCE_W    = $clog2(LINK_SEQUENCE_MAX + 1);
+  localparam int unsigned LINK_TIMEOUT_W     = $clog2(LINK_TIMEOUT_MAX + 1);
+  localparam int unsigned LINK_ECC_CORR_W    = $clog2(LINK_ECC_CORR_MAX + 1);
+  localparam int unsigned LINK_ECC_UNCORR_W  = $clog2(LINK_ECC_UNCORR_MAX + 1);
+  localparam int unsigned LINK_ECC_LINE_W    = $clog2(LINK_ECC_LINE_MAX + 1);
+
+  // Link error events of one cycle, a count per kind
   typedef struct packed {
-    logic ecc_line_uncorrected;
-    logic ecc_uncorrected;
-    logic ecc_corrected;
-    logic end_error;
-    logic hdr_parity;
-    logic data_parity;
-    logic cntl_parity;
-    logic ctrl_parity;
-    logic out_of_sequence;
-    logic deact_timeout;
+    logic [LINK_ECC_LINE_W-1:0]    ecc_line_uncorrected;
+    logic [LINK_ECC_UNCORR_W-1:0]  ecc_uncorrected;
+    logic [LINK_ECC_CORR_W-1:0]    ecc_corrected;
+    logic [LINK_END_ERROR_W-1:0]   end_error;
+    logic [LINK_HDR_PARITY_W-1:0]  hdr_parity;
+    logic [LINK_DATA_PARITY_W-1:0] data_parity;
+    logic [LINK_CNTL_PARITY_W-1:0] cntl_parity;
+    logic [LINK_CTRL_PARITY_W-1:0] ctrl_parity;
+    logic [LINK_SEQUENCE_W-1:0]    out_of_sequence;
+    logic [LINK_TIMEOUT_W-1:0]     deact_timeout;
   } tsy_link_err_t;
+
+  // Only the fields whose width can hold a count above their bound are compared
+  function automatic logic link_err_bounded(tsy_link_err_t events);
+    return (int'(events.ctrl_parity) <= LINK_CTRL_PARITY_MAX)
+        && (int'(events.hdr_parity) <= LINK_HDR_PARITY_MAX)
+        && (int'(events.end_error) <= LINK_END_ERROR_MAX)
+        && (int'(events.out_of_sequence) <= LINK_SEQUENCE_MAX)
+        && (int'(events.deact_timeout) <= LINK_TIMEOUT_MAX)
+        && (int'(events.ecc_uncorrected) <= LINK_ECC_UNCORR_MAX);
+  endfunction
 
   // ===========================================================================
   // Mesh channels

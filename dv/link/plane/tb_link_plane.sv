@@ -413,15 +413,9 @@ module tb_link_plane;
             fail($sformatf("socket %0d port %0d: error output unknown", s, d));
           end else if (pulse != '0) begin
             err_seen[s][d] |= pulse;
-            if (pulse.data_parity) begin
-              err_data_hits[s][d]++;
-            end
-            if (pulse.cntl_parity) begin
-              err_cntl_hits[s][d]++;
-            end
-            if (pulse.end_error) begin
-              err_end_hits[s][d]++;
-            end
+            err_data_hits[s][d] += int'(pulse.data_parity);
+            err_cntl_hits[s][d] += int'(pulse.cntl_parity);
+            err_end_hits[s][d] += int'(pulse.end_error);
             if ((pulse & ~err_allow[s][d]) != '0) begin
               fail($sformatf("socket %0d port %0d: error %b", s, d, pulse));
             end
@@ -1033,7 +1027,7 @@ module tb_link_plane;
     // Data bit flips: delivered with poison
     for (int s = 0; s < socket_count; s++) begin
       for (int d = 0; d < port_count; d++) begin
-        err_allow[s][d].data_parity = 1'b1;
+        err_allow[s][d].data_parity = '1;
       end
     end
     for (int s = 0; s < socket_count; s++) begin
@@ -1069,7 +1063,7 @@ module tb_link_plane;
 
     // End errors on one link: packets lost, credits kept
     k = rand32() % NUM_LINKS;
-    err_allow[link_sink(k)][link_port(k)].end_error = 1'b1;
+    err_allow[link_sink(k)][link_port(k)].end_error = '1;
     done_ends = 0;
     for (int i = 0; i < ends; i++) begin
       if (inj_q[link_source(k)][CLS_RSP].size() < 10) begin

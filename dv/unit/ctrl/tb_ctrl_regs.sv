@@ -18,6 +18,67 @@ module tb_ctrl_regs;
   localparam int unsigned COH_SOURCES = 5;
   localparam int unsigned COUNTERS = 12;
 
+  // Link error kinds in code order, and the most of each that one port reports in a cycle
+  localparam int LINK_KINDS = 10;
+  localparam int LINK_BOUND[LINK_KINDS] = '{
+      LINK_CNTL_PARITY_MAX,
+      LINK_CTRL_PARITY_MAX,
+      LINK_HDR_PARITY_MAX,
+      LINK_DATA_PARITY_MAX,
+      LINK_END_ERROR_MAX,
+      LINK_SEQUENCE_MAX,
+      LINK_TIMEOUT_MAX,
+      LINK_ECC_CORR_MAX,
+      LINK_ECC_UNCORR_MAX,
+      LINK_ECC_LINE_MAX
+  };
+  localparam int LINK_CORRECTED = 7;
+
+  function automatic int link_count(tsy_link_err_t events, int kind);
+    case (kind)
+      0:       return int'(events.cntl_parity);
+      1:       return int'(events.ctrl_parity);
+      2:       return int'(events.hdr_parity);
+      3:       return int'(events.data_parity);
+      4:       return int'(events.end_error);
+      5:       return int'(events.out_of_sequence);
+      6:       return int'(events.deact_timeout);
+      7:       return int'(events.ecc_corrected);
+      8:       return int'(events.ecc_uncorrected);
+      default: return int'(events.ecc_line_uncorrected);
+    endcase
+  endfunction
+
+  function automatic tsy_link_err_t link_with(tsy_link_err_t events, int kind, int count);
+    case (kind)
+      0:       events.cntl_parity = LINK_CNTL_PARITY_W'(count);
+      1:       events.ctrl_parity = LINK_CTRL_PARITY_W'(count);
+      2:       events.hdr_parity = LINK_HDR_PARITY_W'(count);
+      3:       events.data_parity = LINK_DATA_PARITY_W'(count);
+      4:       events.end_error = LINK_END_ERROR_W'(count);
+      5:       events.out_of_sequence = LINK_SEQUENCE_W'(count);
+      6:       events.deact_timeout = LINK_TIMEOUT_W'(count);
+      7:       events.ecc_corrected = LINK_ECC_CORR_W'(count);
+      8:       events.ecc_uncorrected = LINK_ECC_UNCORR_W'(count);
+      default: events.ecc_line_uncorrected = LINK_ECC_LINE_W'(count);
+    endcase
+    return events;
+  endfunction
+
+  // Half the time a single event, otherwise any count up to the bound
+  function automatic tsy_link_err_t link_random(tsy_link_err_t events, int kind);
+    int count;
+    count = ($urandom_range(0, 1) == 0) ? 1 : $urandom_range(1, LINK_BOUND[kind]);
+    return link_with(events, kind, count);
+  endfunction
+
+  function automatic tsy_link_err_t link_all_max();
+    tsy_link_err_t events;
+    events = '0;
+    for (int k = 0; k < LINK_KINDS; k++) events = link_with(events, k, LINK_BOUND[k]);
+    return events;
+  endfunction
+
   // ===========================================================================
   // Design under test
   // ===========================================================================
@@ -223,7 +284,7 @@ module tb_ctrl_regs;
   int unsigned mask_socket;
   int unsigned mask_plane;
   int unsigned window_bytes;
-  int unsigned link_err_code      [     10];
+  int unsigned link_err_code      [LINK_KINDS];
   int unsigned coh_codes          [      $];
   int unsigned fatal_codes        [      $];
   int unsigned corrected_codes    [      $];
@@ -594,21 +655,8 @@ module tb_ctrl_regs;
       events[i] = '{count: 0, first: '{default: 0}};
     end
     for (int p = 0; p < PORTS; p++) begin
-      logic [9:0] bits;
-      bits = {
-        m_link_err_q[p].ecc_line_uncorrected,
-        m_link_err_q[p].ecc_uncorrected,
-        m_link_err_q[p].ecc_corrected,
-        m_link_err_q[p].deact_timeout,
-        m_link_err_q[p].out_of_sequence,
-        m_link_err_q[p].end_error,
-        m_link_err_q[p].data_parity,
-        m_link_err_q[p].hdr_parity,
-        m_link_err_q[p].ctrl_parity,
-        m_link_err_q[p].cntl_parity
-      };
-      for (int k = 0; k < 10; k++) begin
-        if (bits[k]) begin
+      for (int k = 0; k < LINK_KINDS; k++) begin
+        if (link_count(m_link_err_q[p], k) != 0) begin
           d = '{default: 0};
           d.code = link_err_code[k];
           d.fatal = in_list(d.code, fatal_codes);
@@ -617,7 +665,7 @@ module tb_ctrl_regs;
           if (events[r].count == 0) begin
             events[r].first = d;
           end
-          events[r].count++;
+          events[r].count += link_count(m_link_err_q[p], k);
         end
       end
     end
@@ -888,11 +936,11 @@ module tb_ctrl_regs;
       pick = $urandom_range(0, PORTS + COH_SOURCES - 1);
       if (pick < PORTS) begin
         if (record == 1) begin
-          inject_link[pick].ecc_corrected = 1'b1;
+          inject_link[pick] = link_random(inject_link[pick], LINK_CORRECTED);
         end else begin
-          inject_link[pick] = inject_link[pick] | tsy_link_err_t'(9'(1) << $urandom_range(0, 6));
-          if ($urandom_range(0, 2) == 0) inject_link[pick].ecc_uncorrected = 1'b1;
-          if ($urandom_range(0, 2) == 0) inject_link[pick].ecc_line_uncorrected = 1'b1;
+          inject_link[pick] = link_random(inject_link[pick], $urandom_range(0, 6));
+          if ($urandom_range(0, 2) == 0) inject_link[pick] = link_random(inject_link[pick], 8);
+          if ($urandom_range(0, 2) == 0) inject_link[pick] = link_random(inject_link[pick], 9);
         end
       end else if (record == 1) begin
         inject_coh[pick-PORTS] = random_coh_error(coh_codes[0]);
@@ -907,12 +955,12 @@ module tb_ctrl_regs;
     for (int d = 0; d < PORTS; d++) begin
       link_err[d] = '0;
       if ($urandom_range(0, 999) < error_rate) begin
-        link_err[d] = tsy_link_err_t'(9'(1) << $urandom_range(0, 8));
+        link_err[d] = link_random('0, $urandom_range(0, LINK_KINDS - 1));
         if ($urandom_range(0, 3) == 0) begin
-          link_err[d] = link_err[d] | tsy_link_err_t'(9'(1) << $urandom_range(0, 8));
+          link_err[d] = link_random(link_err[d], $urandom_range(0, LINK_KINDS - 1));
         end
         if ($urandom_range(0, 49) == 0) begin
-          link_err[d] = '1;
+          link_err[d] = link_all_max();
         end
       end
       stat_flit[d]      = 1'($urandom);
@@ -1133,6 +1181,53 @@ module tb_ctrl_regs;
     expect_read("extras saturate ERR1_COUNT", hdr("ERR_COUNT_OFFSET", 1), mask_count);
   endtask
 
+  // Several link errors of one code on one port in a cycle, each counted
+  task automatic check_link_counts(); /*verilator no_inline_task*/
+    int unsigned status;
+    int unsigned uncorrected;
+
+    for (int r = 0; r < RECORDS; r++) begin
+      queue_op(1, hdr("ERR_STATUS_OFFSET", r), mask_err_valid | mask_err_overflow);
+      queue_op(1, hdr("ERR_COUNT_OFFSET", r), 0);
+    end
+    while (ops.size() != 0 || rq_state != RQ_IDLE) run_cycle();
+
+    // One code alone: both packet starts of a flit with bad header parity
+    for (int d = 0; d < PORTS; d++) inject_link[d] = '0;
+    for (int c = 0; c < COH_SOURCES; c++) inject_coh[c] = '0;
+    inject_link[1].hdr_parity = LINK_HDR_PARITY_W'(2);
+    inject_valid = 1'b1;
+    repeat (4) run_cycle();
+    status = mput(mput(mput(mput(0, mask_err_valid, 1), mask_err_overflow, 1), mask_err_fatal, 1),
+                  mask_err_code, hdr("ERR_CODE_HDR_PARITY"));
+    expect_read("two header faults ERR0_STATUS", hdr("ERR_STATUS_OFFSET", 0), status);
+    expect_read("two header faults ERR0_INFO", hdr("ERR_INFO_OFFSET", 0), mput(0, mask_info_port, 1));
+    expect_read("two header faults ERR0_COUNT", hdr("ERR_COUNT_OFFSET", 0), 2);
+
+    // Corrected errors of both header banks and the line array of one port
+    for (int d = 0; d < PORTS; d++) inject_link[d] = '0;
+    inject_link[2].ecc_corrected = LINK_ECC_CORR_W'(3);
+    inject_valid = 1'b1;
+    repeat (4) run_cycle();
+    status = mput(mput(mput(0, mask_err_valid, 1), mask_err_overflow, 1), mask_err_code,
+                  hdr("ERR_CODE_STORE_CORRECTED"));
+    expect_read("three corrected ERR1_STATUS", hdr("ERR_STATUS_OFFSET", 1), status);
+    expect_read("three corrected ERR1_INFO", hdr("ERR_INFO_OFFSET", 1), mput(0, mask_info_port, 2));
+    expect_read("three corrected ERR1_COUNT", hdr("ERR_COUNT_OFFSET", 1), 3);
+
+    // Every kind at its bound on every port
+    uncorrected = 0;
+    for (int k = 0; k < LINK_KINDS; k++) begin
+      if (k != LINK_CORRECTED) uncorrected += LINK_BOUND[k];
+    end
+    for (int d = 0; d < PORTS; d++) inject_link[d] = link_all_max();
+    inject_valid = 1'b1;
+    repeat (4) run_cycle();
+    expect_read("all kinds ERR0_COUNT", hdr("ERR_COUNT_OFFSET", 0), 2 + PORTS * uncorrected);
+    expect_read("all kinds ERR1_COUNT", hdr("ERR_COUNT_OFFSET", 1),
+                3 + PORTS * LINK_BOUND[LINK_CORRECTED]);
+  endtask
+
   // ===========================================================================
   // Sequence
   // ===========================================================================
@@ -1270,6 +1365,7 @@ module tb_ctrl_regs;
       check_mesh_error(mesh_codes[i]);
     end
     check_extra_count();
+    check_link_counts();
     queue_op(1, off_irq_enable, 0);
     while (ops.size() != 0 || rq_state != RQ_IDLE) run_cycle();
 

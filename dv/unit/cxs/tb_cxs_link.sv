@@ -530,6 +530,33 @@ module tb_cxs_link;
   // Protocol monitors and error bookkeeping
   // ===========================================================================
 
+  // Error kinds by index, with the count each carries in one cycle
+  localparam int ERR_KINDS = 10;
+  localparam int ERR_DEACT_TIMEOUT = 0;
+  localparam int ERR_OUT_OF_SEQ = 1;
+  localparam int ERR_CTRL_PARITY = 2;
+  localparam int ERR_CNTL_PARITY = 3;
+  localparam int ERR_DATA_PARITY = 4;
+  localparam int ERR_HDR_PARITY = 5;
+  localparam int ERR_END_ERROR = 6;
+  localparam int ERR_ECC_CORRECTED = 7;
+  localparam int ERR_ECC_UNCORRECTED = 8;
+
+  function automatic int kind_count(tsy_link_err_t events, int kind);
+    case (kind)
+      ERR_DEACT_TIMEOUT:   return int'(events.deact_timeout);
+      ERR_OUT_OF_SEQ:      return int'(events.out_of_sequence);
+      ERR_CTRL_PARITY:     return int'(events.ctrl_parity);
+      ERR_CNTL_PARITY:     return int'(events.cntl_parity);
+      ERR_DATA_PARITY:     return int'(events.data_parity);
+      ERR_HDR_PARITY:      return int'(events.hdr_parity);
+      ERR_END_ERROR:       return int'(events.end_error);
+      ERR_ECC_CORRECTED:   return int'(events.ecc_corrected);
+      ERR_ECC_UNCORRECTED: return int'(events.ecc_uncorrected);
+      default:             return int'(events.ecc_line_uncorrected);
+    endcase
+  endfunction
+
   logic          [1:0] monitor_en;
   int                  mon_credits    [2];
   int                  mon_outstanding[2];
@@ -537,7 +564,7 @@ module tb_cxs_link;
   int unsigned         mon_checks     [2];
   int unsigned         mon_errors     [2];
   tsy_link_err_t       err_allowed    [2];
-  int unsigned         err_count      [2] [9];
+  int unsigned         err_count      [2] [ERR_KINDS];
 
   for (genvar d = 0; d < 2; d++) begin : g_monitor
     tb_cxs_monitor #(
@@ -567,11 +594,11 @@ module tb_cxs_link;
   for (genvar s = 0; s < 2; s++) begin : g_errors
     always @(posedge clk) begin
       if (rst_n[s]) begin
-        for (int b = 0; b < 9; b++) begin
-          if (err[s][b]) begin
-            err_count[s][b] = err_count[s][b] + 1;
-            if (!err_allowed[s][b]) begin
-              fail($sformatf("side %0d unexpected error event, bit %0d of %b", s, b, err[s]));
+        for (int k = 0; k < ERR_KINDS; k++) begin
+          if (kind_count(err[s], k) != 0) begin
+            err_count[s][k] = err_count[s][k] + kind_count(err[s], k);
+            if (kind_count(err_allowed[s], k) == 0) begin
+              fail($sformatf("side %0d unexpected error event, kind %0d of %b", s, k, err[s]));
             end
           end
         end
@@ -605,11 +632,6 @@ module tb_cxs_link;
     end
   end
 
-  // Bit positions of tsy_link_err_t
-  localparam int ERR_DEACT_TIMEOUT = 0;
-  localparam int ERR_OUT_OF_SEQ = 1;
-  localparam int ERR_CTRL_PARITY = 2;
-  localparam int ERR_CNTL_PARITY = 3;
 
   // ===========================================================================
   // Scenario steps
@@ -849,9 +871,9 @@ module tb_cxs_link;
     err_allowed[0] <= '{ctrl_parity: 1'b1, cntl_parity: 1'b1, default: 1'b0};
     err_allowed[1] <= '{ctrl_parity: 1'b1, cntl_parity: 1'b1, default: 1'b0};
     step();
-    for (int b = 0; b < 9; b++) begin
-      err_count[0][b] = 0;
-      err_count[1][b] = 0;
+    for (int k = 0; k < ERR_KINDS; k++) begin
+      err_count[0][k] = 0;
+      err_count[1][k] = 0;
     end
     sender_en  <= 1'b1;
     send_rate  <= 60;
@@ -860,6 +882,7 @@ module tb_cxs_link;
       int unsigned d;
       int unsigned kind;
       int unsigned length;
+      int unsigned checks_hit;
       d    = $urandom_range(0, 1);
       kind = $urandom_range(0, 6);
       case (kind)
@@ -892,12 +915,14 @@ module tb_cxs_link;
           want_cntl[1-d]++;
         end
         4: begin
-          if ($urandom_range(0, 1) == 0) flip_grantchk[d] <= 1'b1;
-          else flip_ackchk[d] <= 1'b1;
+          // GRANTCHK, ACKCHK or both in one cycle, each its own event
+          checks_hit = $urandom_range(0, 2);
+          flip_grantchk[d] <= (checks_hit != 1);
+          flip_ackchk[d]   <= (checks_hit != 0);
           step();
           flip_grantchk[d] <= 1'b0;
           flip_ackchk[d]   <= 1'b0;
-          want_ctrl[d]++;
+          want_ctrl[d] += (checks_hit == 2) ? 2 : 1;
         end
         5: begin
           flip_crdrtnchk[d] <= 1'b1;
@@ -1037,7 +1062,7 @@ module tb_cxs_link;
       active_req[s]  = 1'b0;
       deact_hint[s]  = 1'b0;
       err_allowed[s] = '0;
-      for (int b = 0; b < 9; b++) err_count[s][b] = 0;
+      for (int k = 0; k < ERR_KINDS; k++) err_count[s][k] = 0;
     end
     deact_timeout[0] = DEACT_TIMEOUT_W'(DEACT_CYCLES);
     deact_timeout[1] = DEACT_TIMEOUT_W'(DEACT_CYCLES);

@@ -14,6 +14,7 @@ module tb_rxbuf;
   localparam int unsigned LINE_CHK_W = tsy_secded_pkg::check_bits(LINE_W);
   localparam int unsigned CXS_CRD = CXS_MAX_CREDIT;
   localparam int unsigned DRAIN_MAX = 20000;
+  localparam int unsigned ECC_BURST_CYCLES = 400;
 
   // Initial credits announced by the receiver
   localparam int unsigned HDR_RSV_INIT[NUM_CQ] = '{
@@ -124,6 +125,7 @@ module tb_rxbuf;
   int unsigned end_error_pct;
   int unsigned data_perr_pct;
   int unsigned flip_pct;
+  bit single_flips;
   bit prefer_bank0;
   bit pops_held;
   bit source_on;
@@ -168,6 +170,7 @@ module tb_rxbuf;
   int unsigned seen_fatal;
   int unsigned exp_corrected;
   int unsigned seen_corrected;
+  int unsigned most_corrected;
   int unsigned exp_uncorrected;
   int unsigned seen_uncorrected;
   int unsigned inits_seen;
@@ -347,10 +350,10 @@ module tb_rxbuf;
     p.end_error    = pct(end_error_pct);
     p.data_perr    = p.hdr.has_data && pct(data_perr_pct);
     if (pct(flip_pct)) begin
-      p.hdr_flips = $urandom_range(1, 2);
+      p.hdr_flips = single_flips ? 1 : $urandom_range(1, 2);
     end
     if (p.hdr.has_data && pct(flip_pct)) begin
-      p.line_flips = $urandom_range(1, 2);
+      p.line_flips = single_flips ? 1 : $urandom_range(1, 2);
     end
     return p;
   endfunction
@@ -577,16 +580,23 @@ module tb_rxbuf;
         starts_sent += starts;
 
         if (fatal_pending && !dropping) begin
-          // Header or control parity: this flit and all after it are lost
+          // Header or control parity: this flit and all after it are lost.
+          // Kind 2 corrupts both headers of a flit with two packet starts.
           if (fatal_kind == 0 && cntl.start != '0) begin
             rx_flit_chunk_perr[cntl.start0_ptr] = 1'b1;
             dropping = 1'b1;
-          end else if (fatal_kind != 0) begin
+            exp_fatal++;
+          end else if (fatal_kind == 2 && cntl.start == 2'b11) begin
+            rx_flit_chunk_perr[cntl.start0_ptr] = 1'b1;
+            rx_flit_chunk_perr[cntl.start1_ptr] = 1'b1;
+            dropping = 1'b1;
+            exp_fatal += 2;
+          end else if (fatal_kind == 1) begin
             rx_flit_cntl_perr = 1'b1;
             dropping = 1'b1;
+            exp_fatal++;
           end
           if (dropping) begin
-            exp_fatal++;
             fatal_pending = 1'b0;
           end
         end
@@ -710,6 +720,9 @@ module tb_rxbuf;
     seen_end_error += int'(err.end_error);
     seen_fatal += int'(err.hdr_parity) + int'(err.cntl_parity);
     seen_corrected += int'(err.ecc_corrected);
+    if (int'(err.ecc_corrected) > most_corrected) begin
+      most_corrected = int'(err.ecc_corrected);
+    end
     seen_uncorrected += int'(err.ecc_uncorrected) + int'(err.ecc_line_uncorrected);
 
     if (!dropping && exp_fatal == seen_fatal) begin
@@ -1014,7 +1027,7 @@ module tb_rxbuf;
     for (int round = 0; round < 3; round++) begin
       run_traffic(run_cycles / 4);
       fatal_pending = 1'b1;
-      fatal_kind    = round % 2;
+      fatal_kind    = round;
       while (fatal_pending) begin
         step();
       end
@@ -1045,24 +1058,31 @@ module tb_rxbuf;
     run_traffic(run_cycles);
     drain("end error");
     check(exp_end_error > 0, "no ENDERROR injected");
-    check(seen_end_error > 0 && seen_end_error <= exp_end_error, $sformatf(
-          "%0d ENDERROR pulses, %0d packets", seen_end_error, exp_end_error));
+    check(seen_end_error == exp_end_error, $sformatf(
+          "%0d ENDERROR errors reported, %0d packets", seen_end_error, exp_end_error));
   endtask
 
-  // Single and double bit errors in stored headers and lines
+  // Single and double bit errors in stored headers and lines, then single
+  // errors in every packet so that both header banks and the line array
+  // report in the same cycle
   task automatic test_ecc();
     flip_pct = 8;
     data_pct = 60;
     pop_pct  = 60;
-    run_traffic(run_cycles);
+    run_traffic(run_cycles - ECC_BURST_CYCLES);
+    flip_pct     = 100;
+    single_flips = 1'b1;
+    run_traffic(ECC_BURST_CYCLES);
     drain("ecc");
     check(flip_wait.size() == 0, $sformatf(
           "%0d planned bit flips never found their write", flip_wait.size()));
     check(exp_corrected > 0 && exp_uncorrected > 0, "no stored error injected");
-    check(seen_corrected > 0 && seen_corrected <= exp_corrected, $sformatf(
-          "%0d corrected pulses, %0d corrected errors", seen_corrected, exp_corrected));
-    check(seen_uncorrected > 0 && seen_uncorrected <= exp_uncorrected, $sformatf(
-          "%0d uncorrected pulses, %0d uncorrected errors", seen_uncorrected, exp_uncorrected));
+    check(seen_corrected == exp_corrected, $sformatf(
+          "%0d corrected errors reported, %0d injected", seen_corrected, exp_corrected));
+    check(seen_uncorrected == exp_uncorrected, $sformatf(
+          "%0d uncorrected errors reported, %0d injected", seen_uncorrected, exp_uncorrected));
+    check(most_corrected == RXB_HDR_BANKS + 1, $sformatf(
+          "at most %0d corrected errors reported in one cycle", most_corrected));
   endtask
 
   // Reset in mid-traffic, a flit in the first cycle after it
@@ -1109,6 +1129,7 @@ module tb_rxbuf;
     end_error_pct    = 0;
     data_perr_pct    = 0;
     flip_pct         = 0;
+    single_flips     = 1'b0;
     prefer_bank0     = 1'b0;
     pops_held        = 1'b0;
     force_flit       = 1'b0;
@@ -1128,6 +1149,7 @@ module tb_rxbuf;
     seen_fatal       = 0;
     exp_corrected    = 0;
     seen_corrected   = 0;
+    most_corrected   = 0;
     exp_uncorrected  = 0;
     seen_uncorrected = 0;
     inits_seen       = 0;

@@ -78,16 +78,16 @@ module tsy_rx_buffer
   // Extraction
   // ===========================================================================
 
-  tsy_rxb_start_t [  PAIR-1:0] ext_start;
-  tsy_rxb_end_t   [  PAIR-1:0] ext_end;
-  logic           [LINE_W-1:0] ext_line;
-  logic                        ext_open_valid;
-  logic                        ext_open_start;
-  logic                        ext_kill_open;
-  logic                        ext_busy;
-  logic                        ext_hdr_parity;
-  logic                        ext_cntl_parity;
-  logic                        ext_data_parity;
+  tsy_rxb_start_t [             PAIR-1:0] ext_start;
+  tsy_rxb_end_t   [             PAIR-1:0] ext_end;
+  logic           [           LINE_W-1:0] ext_line;
+  logic                                   ext_open_valid;
+  logic                                   ext_open_start;
+  logic                                   ext_kill_open;
+  logic                                   ext_busy;
+  logic           [LINK_HDR_PARITY_W-1:0] ext_hdr_parity;
+  logic                                   ext_cntl_parity;
+  logic                                   ext_data_parity;
 
   tsy_rxb_extract u_extract (
       .clk_i          (clk_i),
@@ -115,22 +115,22 @@ module tsy_rx_buffer
   // Commit into the stores
   // ===========================================================================
 
-  logic          [         BANKS-1:0]                    hdr_alloc;
-  tsy_hdr_t      [         BANKS-1:0]                    hdr_alloc_data;
-  logic          [         BANKS-1:0]                    hdr_avail;
-  logic          [         BANKS-1:0][RXB_HDR_IDX_W-1:0] hdr_idx;
-  logic                                                  line_alloc;
-  logic          [        LINE_W-1:0]                    line_alloc_data;
-  logic                                                  line_avail;
-  logic          [RXB_DATA_IDX_W-1:0]                    line_idx;
-  logic          [          PAIR-1:0]                    push_valid;
-  tsy_cq_e       [          PAIR-1:0]                    push_cq;
-  logic          [          PAIR-1:0][       SLOT_W-1:0] push_slot;
-  tsy_rxb_meta_t [          PAIR-1:0]                    push_meta;
-  logic          [            PAIR:0]                    commit_free_valid;
-  logic          [            PAIR:0][       SLOT_W-1:0] commit_free_slot;
-  tsy_rxb_owe_t  [       OWE_END-1:0]                    commit_owe;
-  logic                                                  commit_end_error;
+  logic          [           BANKS-1:0]                    hdr_alloc;
+  tsy_hdr_t      [           BANKS-1:0]                    hdr_alloc_data;
+  logic          [           BANKS-1:0]                    hdr_avail;
+  logic          [           BANKS-1:0][RXB_HDR_IDX_W-1:0] hdr_idx;
+  logic                                                    line_alloc;
+  logic          [          LINE_W-1:0]                    line_alloc_data;
+  logic                                                    line_avail;
+  logic          [  RXB_DATA_IDX_W-1:0]                    line_idx;
+  logic          [            PAIR-1:0]                    push_valid;
+  tsy_cq_e       [            PAIR-1:0]                    push_cq;
+  logic          [            PAIR-1:0][       SLOT_W-1:0] push_slot;
+  tsy_rxb_meta_t [            PAIR-1:0]                    push_meta;
+  logic          [              PAIR:0]                    commit_free_valid;
+  logic          [              PAIR:0][       SLOT_W-1:0] commit_free_slot;
+  tsy_rxb_owe_t  [         OWE_END-1:0]                    commit_owe;
+  logic          [LINK_END_ERROR_W-1:0]                    commit_end_error;
 
   tsy_rxb_commit u_commit (
       .clk_i            (clk_i),
@@ -423,9 +423,9 @@ module tsy_rx_buffer
     err_d.cntl_parity = ext_cntl_parity;
     err_d.data_parity = ext_data_parity;
     err_d.end_error = commit_end_error;
-    err_d.ecc_corrected   = ((read_valid_q & hdr_corrected) != '0)
-                            || ((read_line != '0) && line_corrected);
-    err_d.ecc_uncorrected = (read_drop != '0);
+    err_d.ecc_corrected = LINK_ECC_CORR_W'($countones(read_valid_q & hdr_corrected)) +
+        LINK_ECC_CORR_W'((read_line != '0) && line_corrected);
+    err_d.ecc_uncorrected = LINK_ECC_UNCORR_W'($countones(read_drop));
     err_d.ecc_line_uncorrected = (read_line != '0) && line_uncorrected;
   end
 
@@ -445,6 +445,7 @@ module tsy_rx_buffer
   `TSY_ASSERT_KNOWN(a_owed_known, rtn_owed_o, clk_i, rst_ni)
   `TSY_ASSERT_IF(a_pop_known, pkt_pop_i != '0, !$isunknown(pkt_pop_i), clk_i, rst_ni)
   `TSY_ASSERT(a_one_line_pair, !(read_line[0] && read_line[1]), clk_i, rst_ni)
+  `TSY_ASSERT(a_err_bound, link_err_bounded(err_o), clk_i, rst_ni)
   `TSY_ASSERT_IF(a_empty_no_head, rx_empty_o, pkt_valid_o == '0, clk_i, rst_ni)
 
 endmodule

@@ -51,7 +51,7 @@ module tsy_rxb_commit
     output tsy_crd_init_t peer_init_o,
     output logic          peer_up_o,
 
-    output logic end_error_o
+    output logic [LINK_END_ERROR_W-1:0] end_error_o
 );
 
   localparam int unsigned PAIR = MAX_PKT_PER_FLIT;
@@ -169,16 +169,16 @@ module tsy_rxb_commit
   // Credits granted by the peer and link-up
   // ===========================================================================
 
-  tsy_crd_cnt_t  crd_sum;
-  logic          init_seen;
-  tsy_crd_init_t init_value;
-  logic          end_error_seen;
+  tsy_crd_cnt_t                         crd_sum;
+  logic                                 init_seen;
+  tsy_crd_init_t                        init_value;
+  logic          [LINK_END_ERROR_W-1:0] end_error_seen;
 
   always_comb begin
     crd_sum        = '0;
     init_seen      = 1'b0;
     init_value     = '0;
-    end_error_seen = 1'b0;
+    end_error_seen = '0;
     for (int unsigned j = 0; j < PAIR; j++) begin
       if (end_i[j].valid) begin
         for (int unsigned q = 0; q < NUM_CQ; q++) begin
@@ -190,7 +190,7 @@ module tsy_rxb_commit
         for (int unsigned d = 0; d < NUM_DQ; d++) begin
           crd_sum.data[d] += CRD_CNT_W'(end_i[j].hdr.crd.data[d]);
         end
-        end_error_seen |= end_i[j].end_error;
+        end_error_seen += LINK_END_ERROR_W'(end_i[j].end_error);
         if (end_link[j] && !end_i[j].end_error && end_i[j].hdr.opcode == OP_LC_UP) begin
           init_seen  = 1'b1;
           init_value = end_i[j].hdr.addr[$bits(tsy_crd_init_t)-1:0];
@@ -208,7 +208,7 @@ module tsy_rxb_commit
       peer_init_valid_o <= 1'b0;
       peer_init_o       <= '0;
       peer_up_o         <= 1'b0;
-      end_error_o       <= 1'b0;
+      end_error_o       <= '0;
     end else begin
       open_ok_q         <= open_ok_d;
       open_slot_q       <= open_slot_d;

@@ -30,10 +30,10 @@ module tsy_rxb_extract
     output logic                                  busy_o,
 
     // Errors
-    output logic hdr_parity_o,
-    output logic cntl_parity_o,
-    output logic data_parity_o,
-    output logic link_down_req_o
+    output logic [LINK_HDR_PARITY_W-1:0] hdr_parity_o,
+    output logic                         cntl_parity_o,
+    output logic                         data_parity_o,
+    output logic                         link_down_req_o
 );
 
   localparam int unsigned PAIR = MAX_PKT_PER_FLIT;
@@ -178,7 +178,7 @@ module tsy_rxb_extract
       open_valid_o  <= 1'b0;
       open_start_o  <= 1'b0;
       kill_open_o   <= 1'b0;
-      hdr_parity_o  <= 1'b0;
+      hdr_parity_o  <= '0;
       cntl_parity_o <= 1'b0;
       data_parity_o <= 1'b0;
     end else begin
@@ -190,7 +190,7 @@ module tsy_rxb_extract
       open_valid_o  <= open_valid_d;
       open_start_o  <= open_start_d;
       kill_open_o   <= open_q && (fatal || !link_en_i);
-      hdr_parity_o  <= live && (start_perr != '0);
+      hdr_parity_o  <= live ? LINK_HDR_PARITY_W'($countones(start_perr)) : '0;
       cntl_parity_o <= live && cntl_perr_i;
       data_parity_o <= data_parity_d;
     end
