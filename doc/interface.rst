@@ -1373,6 +1373,31 @@ before an error of the same cycle, which is then captured as a new first
 error. A write to ``COUNT`` takes precedence over the errors of the same
 cycle.
 
+A port can find several link errors of one code in one cycle, and each of
+them adds one to ``COUNT``. For example, a flit whose two packet starts both
+have a header parity error adds two, and corrected errors in both header
+banks and the line array of a receive buffer add three. The record captures
+the code and port once as its first error, and the others of that cycle set
+``OVERFLOW`` as above. The most errors of each code that one port can report
+in a cycle are listed below.
+
+====  =====  ==============================================================
+Code  Most   Reason
+====  =====  ==============================================================
+0x01  1      One flit a cycle, with CXSCNTL and CXSVALID errors counted
+             once
+0x02  4      CRDGNT and ACTIVEACK checked on TX, CRDRTN and ACTIVEREQ on RX
+0x03  2      Two packet starts per flit
+0x04  1      Only a packet that straddled into the flit ends with line
+             chunks
+0x05  2      Two packet ends per flit
+0x06  2      TX and RX checked apart
+0x07  2      TX and RX timed apart
+0x08  3      Two header banks and the line array read in one cycle
+0x09  2      Two header banks read in one cycle
+0x0A  1      One line read a cycle
+====  =====  ==============================================================
+
 ============================================================================
 9 Errors
 ============================================================================
@@ -1444,6 +1469,5 @@ when software clears its ``LINK_EN`` and brings it up again. A control or
 valid parity error is recorded once per flit. Tokens in the discarded
 packets are lost, which is why these codes are fatal.
 
-A link error is reported as one event per code and port in a cycle, and
-token arrival reports at most one code 0x10 a cycle, so several such errors
+Token arrival reports at most one code 0x10 a cycle, so several such errors
 of one cycle add one to ``COUNT``.

@@ -108,7 +108,7 @@ Port                        Dir  Type                     Meaning
 ``tx_state_o``              out  ``tsy_cxs_state_e``      TX state
 ``rx_state_o``              out  ``tsy_cxs_state_e``      RX state
 ``tx_deact_hint_o``         out  logic                    CXSTXDEACTHINT seen
-``err_o``                   out  ``tsy_link_err_t``       Error pulses
+``err_o``                   out  ``tsy_link_err_t``       Error counts
 ``tx_flit_valid_i``         in   logic                    Flit from packer
 ``tx_flit_ready_o``         out  logic                    RUN with a credit
 ``tx_flit_data_i``          in   [511:0]                  Flit data
@@ -199,7 +199,7 @@ Port                        Dir  Type                     Meaning
 ``peer_init_o``             out  ``tsy_crd_init_t``       Its credits
 ``peer_up_o``               out  logic                    ``OP_LC_UP`` since
                                                           the link enable
-``err_o``                   out  ``tsy_link_err_t``       Error pulses
+``err_o``                   out  ``tsy_link_err_t``       Error counts
 ``link_down_req_o``         out  logic                    Fatal error, take
                                                           the link down (level)
 ``rx_empty_o``              out  logic                    No stored or partial
@@ -270,7 +270,7 @@ Port                        Dir  Type                     Meaning
 ``staged_idle_o``           out  1                        No packet staged
 ``tx_state_o``              out  ``tsy_cxs_state_e`` x 3  ``TX_STATE``
 ``rx_state_o``              out  ``tsy_cxs_state_e`` x 3  ``RX_STATE``
-``err_o``                   out  ``tsy_link_err_t`` x 3   Error pulses
+``err_o``                   out  ``tsy_link_err_t`` x 3   Error counts
 ``stat_flit_o``             out  [2:0]                    Counter events
 ``stat_bytes_o``            out  [2:0][6:0]               Counter events
 ``stat_crd_stall_o``        out  [2:0]                    Counter events
@@ -774,6 +774,17 @@ sink of the home filter. Its ports are listed below.
 The control unit (``tsy_ctrl``) is built. It takes link errors per port and
 five further error sources (``tsy_coh_err_t``), in the order tracker,
 token cache, request engine, home filter, mesh interface.
+
+Each field of ``tsy_link_err_t`` counts the errors of one code that a port
+reports in a cycle, and its width holds the most of that code given in
+section I-8.6 (``LINK_*_MAX`` in ``tsy_pkg``). The CXS port counts each
+direction and each checked control signal apart, and the receive buffer
+counts each packet start, packet end and array read. The link agent takes
+codes 0x02, 0x06 and 0x07 from the port and the others, apart from 0x01,
+from the receive buffer. The port, the receive buffer and the control unit
+assert that no count exceeds its bound. The control unit adds the counts in
+its registered event stage, as it adds the extra bank events of the other
+sources.
 
 ============================================================================
 3 Pipelines

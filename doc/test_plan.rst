@@ -1120,7 +1120,8 @@ superseded.
      - Not run
    * - ``cxs_timeout``, ``cxs_parity``, ``cxs_reset``
      - 1-3
-     - DEACTIVATE timeout and neighbor reset (DR-12), parity (DR-14)
+     - DEACTIVATE timeout and neighbor reset (DR-12), parity (DR-14), two
+       control check errors counted in one cycle
      - Pass
      - Not run
    * - ``packer_random``, ``packer_banks``, ``packer_ecc``,
@@ -1136,7 +1137,9 @@ superseded.
      - Not run
    * - ``rxbuf_parity``, ``rxbuf_enderror``, ``rxbuf_ecc``, ``rxbuf_reset``
      - 1-3
-     - Parity (DR-15), ENDERROR, stored-array errors, reset
+     - Parity (DR-15), ENDERROR, stored-array errors, reset, errors of one
+       code counted in one cycle (both headers of a flit, three corrected
+       reads)
      - Pass
      - Not run
    * - ``router``, ``router_stall``
@@ -1165,7 +1168,7 @@ superseded.
      - Pass
    * - ``ctrl_regs``, ``ctrl_linkup``
      - 1-3
-     - Registers and the link-up sequence
+     - Registers and the link-up sequence, link error counts of one cycle
      - Pass
      - Not run
    * - ``mesh_random``, ``mesh_backpressure``, ``mesh_resets``
