@@ -166,6 +166,7 @@ module tb_rxbuf;
   int unsigned seen_data_parity;
   int unsigned exp_end_error;
   int unsigned seen_end_error;
+  int unsigned most_end_error;
   int unsigned exp_fatal;
   int unsigned seen_fatal;
   int unsigned exp_corrected;
@@ -718,6 +719,9 @@ module tb_rxbuf;
 
     seen_data_parity += int'(err.data_parity);
     seen_end_error += int'(err.end_error);
+    if (int'(err.end_error) > most_end_error) begin
+      most_end_error = int'(err.end_error);
+    end
     seen_fatal += int'(err.hdr_parity) + int'(err.cntl_parity);
     seen_corrected += int'(err.ecc_corrected);
     if (int'(err.ecc_corrected) > most_corrected) begin
@@ -1060,6 +1064,8 @@ module tb_rxbuf;
     check(exp_end_error > 0, "no ENDERROR injected");
     check(seen_end_error == exp_end_error, $sformatf(
           "%0d ENDERROR errors reported, %0d packets", seen_end_error, exp_end_error));
+    check(most_end_error == MAX_PKT_PER_FLIT, $sformatf(
+          "at most %0d ENDERROR errors reported in one cycle", most_end_error));
   endtask
 
   // Single and double bit errors in stored headers and lines, then single
@@ -1145,6 +1151,7 @@ module tb_rxbuf;
     seen_data_parity = 0;
     exp_end_error    = 0;
     seen_end_error   = 0;
+    most_end_error   = 0;
     exp_fatal        = 0;
     seen_fatal       = 0;
     exp_corrected    = 0;
