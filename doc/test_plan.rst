@@ -1138,8 +1138,8 @@ superseded.
    * - ``rxbuf_parity``, ``rxbuf_enderror``, ``rxbuf_ecc``, ``rxbuf_reset``
      - 1-3
      - Parity (DR-15), ENDERROR, stored-array errors, reset, errors of one
-       code counted in one cycle (both headers of a flit, three corrected
-       reads)
+       code counted in one cycle (both headers of a flit, both ends of a
+       flit, three corrected reads)
      - Pass
      - Not run
    * - ``router``, ``router_stall``

@@ -81,9 +81,9 @@ The results are listed below with the commit of the tree each was measured on.
 
 | Unit | Top module | Slack (ps) | Area (um²) | Cells | Tree |
 |---|---|---|---|---|---|
-| CXS port | `tsy_cxs_port` | 588 | 764 | 4,588 | 869a10f |
+| CXS port | `tsy_cxs_port` | 524 | 766 | 4,612 | 4cc6c87 |
 | Flit packer | `tsy_flit_packer` | 2 | 9,386 | 62,327 | 407a14c |
-| Receive buffer | `tsy_rx_buffer` | 4 | 18,815 | 105,669 | 407a14c |
+| Receive buffer | `tsy_rx_buffer` | 51 | 18,837 | 105,683 | 4cc6c87 |
 | Router | `tsy_router` | 5 | 4,781 | 33,804 | 869a10f |
 | Link agent | `tsy_link_agent` | -293 (by module -112) | 90,966 | 544,774 | 407a14c |
 | Mesh interface | `tsy_mesh_if` | 59 | 12,684 | 72,109 | 869a10f |
@@ -93,10 +93,10 @@ The results are listed below with the commit of the tree each was measured on.
 | Request tracker | `tsy_req_tracker` | 5 | 80,414 | 460,152 | c0898d8 |
 | Request engine | `tsy_req_engine` | 15 | 21,278 | 145,717 | 6e8d99c |
 | Token arrival | `tsy_token_arrival` | 31 | 11,198 | 55,992 | 869a10f |
-| Control | `tsy_ctrl` | 28 | 814 | 4,487 | 869a10f |
+| Control | `tsy_ctrl` | 5 | 830 | 4,554 | 4cc6c87 |
 | Whole instance | `tsy_scb` | -141 (by module -50) | 606,949 | 2,196,756 | cf8823e |
 
-Every unit but the link agent met 450 MHz alone on the tree of its row, the rows before cf8823e judged by the worst path by module alone. The link agent met with 9 ps at 869a10f and misses at 407a14c, and it has not been synthesized alone on cf8823e, so it is not known how much of its miss came with the two request sinks per lane. The home filter meets it by 2 ps, on its worst estimated path from a bank's response queue count to the merged response port. The timer's worst path of both tag arrays, with wide nets unbuffered, runs through the stage-4 bypass into the stage-5 set register, at -209 ps in the home filter and -384 ps in the token cache. The tracker's row was measured with its 32 background eviction slots and the grant pick from registered group candidates, in 369 s of wall-clock time with two threads (`tools/run_synth tsy_req_tracker`, as `make synth` runs it). The request tracker picks its 192 miss entries in twelve groups of 16 with a round-robin over the groups. Its worst estimated path runs from the home path's token queue to the done pulse. The timer, with wide nets unbuffered, reports -1,078 ps from the miss path's registered free-entry candidate back to itself and -458 ps from that candidate to an entry's leave mask, and none of its 200 worst paths, down to -247 ps, passes through the grant pick. Before the grant pick was changed, the same run gave an estimated slack of 11 ps, and the timer's worst path was the eviction slots' token output pick at -358 ps. No tracker path missed in the whole instance at 135207c, and the whole instance has not been synthesized with the 192 miss entries. No source of the request engine changed between 6e8d99c and 135207c. The home path's recalls, the tracker's response injection, the quiesce credit hold and the fenced-set change of token arrival came after these runs and have not been synthesized. The whole top took 2,195 s of wall-clock time with two threads on a loaded machine and at most 3.4 GB.
+Every unit but the link agent met 450 MHz alone on the tree of its row, the rows before cf8823e judged by the worst path by module alone. The link agent met with 9 ps at 869a10f and misses at 407a14c, and it has not been synthesized alone on cf8823e, so it is not known how much of its miss came with the two request sinks per lane. The home filter meets it by 2 ps, on its worst estimated path from a bank's response queue count to the merged response port. The timer's worst path of both tag arrays, with wide nets unbuffered, runs through the stage-4 bypass into the stage-5 set register, at -209 ps in the home filter and -384 ps in the token cache. The tracker's row was measured with its 32 background eviction slots and the grant pick from registered group candidates, in 369 s of wall-clock time with two threads (`tools/run_synth tsy_req_tracker`, as `make synth` runs it). The request tracker picks its 192 miss entries in twelve groups of 16 with a round-robin over the groups. Its worst estimated path runs from the home path's token queue to the done pulse. The timer, with wide nets unbuffered, reports -1,078 ps from the miss path's registered free-entry candidate back to itself and -458 ps from that candidate to an entry's leave mask, and none of its 200 worst paths, down to -247 ps, passes through the grant pick. Before the grant pick was changed, the same run gave an estimated slack of 11 ps, and the timer's worst path was the eviction slots' token output pick at -358 ps. No tracker path missed in the whole instance at 135207c, and the whole instance has not been synthesized with the 192 miss entries. No source of the request engine changed between 6e8d99c and 135207c. The home path's recalls, the tracker's response injection, the quiesce credit hold and the fenced-set change of token arrival came after these runs and have not been synthesized. The whole top took 2,195 s of wall-clock time with two threads on a loaded machine and at most 3.4 GB. The CXS port, the receive buffer and the control unit were synthesized again at 4cc6c87, after their link error fields became counts, with one thread each (`tools/run_synth`, as `make synth` runs it). The receive buffer took 397 s, and its timer slack, with wide nets unbuffered, was -253 ps. The whole instance and the link agent have not been synthesized with the counts.
 
 The misses are listed below. The timing of the whole names only its latest path, and the worst paths by module name at most four paths of each kind (from a port or a register, to a port or a register) in each module built apart, so a unit can miss on further paths that neither list shows.
 
