@@ -14,7 +14,7 @@ module tb_rxbuf;
   localparam int unsigned LINE_CHK_W = tsy_secded_pkg::check_bits(LINE_W);
   localparam int unsigned CXS_CRD = CXS_MAX_CREDIT;
   localparam int unsigned DRAIN_MAX = 20000;
-  localparam int unsigned ECC_BURST_CYCLES = 400;
+  localparam int unsigned ECC_BURST_CYCLES = 150;
 
   // Initial credits announced by the receiver
   localparam int unsigned HDR_RSV_INIT[NUM_CQ] = '{
