@@ -1597,12 +1597,16 @@ tracker's done pulse that falls between the acquire and the deferral. A
 deferred entry is dropped once ``REQ_TIMEOUT`` cycles have passed since it
 was allocated.
 
-A snoop that needed data and returns none met a copy that was being written
-back. The entry then releases the way with the snooped copies removed from
-the presence vector and drops the request, and the write-back that waited
-behind the entry goes on after its done pulse. The engine must not wait for
-the data, because the write-back carries it to the tracker, which cannot
-take the line until the entry releases it.
+A snoop that needed data and returns none met a responsible copy that is
+being written back. The entry drops the request and releases the way with
+the other invalidated copies removed from the presence vector. The leaving
+copy stays in the presence vector as the responsible copy, so the write-back,
+which waits behind the entry until its done pulse, takes the owner token and
+the data home by rule 8 of section I-5.2. The engine must not wait for the
+data, because the write-back carries it to the tracker, which cannot take
+the line until the entry releases it. A forwarding entry records the leaving
+cluster and does not snoop it again while the token cache still names it
+responsible (``engine_failed_snoop``).
 
 For a remote line, the dirty flag sent with the owner token is the token
 cache's flag or-ed with that of the snoop data. For a local line it is the

@@ -696,7 +696,11 @@ module tb_req_engine;
         end else if (request.opcode == MSNP_SHARED) begin
           item.done.states[c] = MST_SC;
         end
-        if (item.done.states[c] == MST_I) begin
+        // A responsible copy that is being written back with the owner token
+        // held stays on record until its write-back reaches the bridge
+        if ((item.done.states[c] == MST_I)
+            && !(lines[addr].writing_back && lines[addr].resp_valid && lines[addr].owner
+                 && (lines[addr].responsible == c))) begin
           lines[addr].presence[c] = 1'b0;
           if (lines[addr].responsible == c) begin
             lines[addr].resp_valid = 1'b0;
@@ -1536,6 +1540,120 @@ module tb_req_engine;
     line_count = index;
   endtask
 
+  // The responsible copy has sent its write-back when a request needs its
+  // data. The snoop returns none, and the write-back that follows applies
+  // the rule for a leaving copy to what the token cache holds. The
+  // expected outcome is taken from the cluster model alone.
+  task automatic test_failed_snoop();
+    tsy_tc_rsp_t             answer;
+    tsy_tc_fields_t          fields;
+    tsy_tc_fields_t          after;
+    line_model_t             model;
+    addr_t                   addr;
+    logic [NUM_CLUSTERS-1:0] others;
+    int                      leaving;
+    int                      other;
+    int                      index;
+    int                      home_tokens;
+    bit                      home_owner;
+    int                      expect_home;
+    bit                      resp_leaving;
+    index = 0;
+    for (int tokens = 1; tokens <= 4; tokens++) begin
+      for (int kind = 0; kind < 3; kind++) begin
+        addr    = make_addr(1'b0, 4000 + index);
+        leaving = $urandom_range(NUM_CLUSTERS - 1);
+        other   = (leaving + 1 + $urandom_range(NUM_CLUSTERS - 2)) % NUM_CLUSTERS;
+
+        // Owner token with the responsible copy and one other copy
+        model               = '{default: 0};
+        model.present       = 1'b1;
+        model.tokens        = tokens;
+        model.owner         = 1'b1;
+        model.dirty         = chance(50);
+        model.cluster_dirty = 1'b1;
+        model.data          = line_pattern(addr);
+        model.writing_back  = 1'b1;
+        model.resp_valid    = 1'b1;
+        model.responsible   = leaving;
+        model.presence      = (NUM_CLUSTERS'(1) << leaving) | (NUM_CLUSTERS'(1) << other);
+        fields              = '0;
+        fields.tokens       = TOKEN_W'(tokens);
+        fields.owner        = 1'b1;
+        fields.dirty        = model.dirty;
+        fields.presence     = model.presence;
+        fields.responsible  = CLUSTER_W'(leaving);
+        fields.resp_valid   = 1'b1;
+        tc_op(TOP_ACQUIRE, addr, tracker_agent(TRACKER), '0, answer);
+        check(answer.status == TRS_ALLOCATED, $sformatf("set up %h", addr));
+        tc_op(TOP_RELEASE, addr, tracker_agent(TRACKER), fields, answer);
+        lines[addr] = model;
+
+        // A read, a write, or another socket's persistent read
+        if (kind < 2) begin
+          send_request(addr, kind[0]);
+          wait_idle();
+        end else begin
+          send_action(addr, 1'b1, REQUESTER, index % PT_ENTRIES, 1'b0);
+          repeat (ANSWER_WAIT) @(posedge clk);
+        end
+        check(lines[addr].answers == 0, $sformatf(
+              "line %h kind %0d tokens %0d answered without the copy's data", addr, kind, tokens));
+
+        // The write-back of the leaving copy
+        do begin
+          tc_op(TOP_ACQUIRE, addr, tracker_agent(TRACKER), '0, answer);
+          if (answer.status != TRS_ACQUIRED) repeat (8) @(posedge clk);
+        end while (answer.status != TRS_ACQUIRED);
+        fields       = answer.fields;
+        others       = fields.presence & ~(NUM_CLUSTERS'(1) << leaving);
+        resp_leaving = fields.resp_valid && (int'(fields.responsible) == leaving);
+        after        = fields;
+        home_tokens  = 0;
+        home_owner   = 1'b0;
+        if ((others == '0) || (resp_leaving && fields.owner && (fields.tokens == 1))) begin
+          home_tokens = int'(fields.tokens);
+          home_owner  = fields.owner;
+          after       = '0;
+        end else if (resp_leaving) begin
+          home_tokens        = int'(fields.owner);
+          home_owner         = fields.owner;
+          after.tokens       = fields.tokens - TOKEN_W'(fields.owner);
+          after.owner        = 1'b0;
+          after.dirty        = 1'b0;
+          after.resp_valid   = 1'b0;
+          after.responsible  = '0;
+          after.presence     = others;
+        end else begin
+          after.presence = others;
+        end
+        tc_op(TOP_RELEASE, addr, tracker_agent(TRACKER), after, answer);
+        tracker_done_q.push_back(TRK_IDX_W'(TRACKER));
+
+        // Rule 8 on the model: the owner token goes home with the data, and
+        // with every token when the leaving copy is the last or the owner
+        // token is the only one
+        others      = lines[addr].presence & ~(NUM_CLUSTERS'(1) << leaving);
+        expect_home = ((others == '0) || (tokens == 1)) ? tokens : 1;
+        check(home_owner && (home_tokens == expect_home), $sformatf(
+              "line %h kind %0d tokens %0d: write-back sends %0d tokens owner %0d home, expected %0d with the owner token",
+              addr, kind, tokens, home_tokens, home_owner, expect_home));
+        lines[addr].sent_tokens += home_tokens;
+        lines[addr].sent_owner += int'(home_owner);
+        lines[addr].presence     = ((others == '0) || (tokens == 1)) ? '0 : others;
+        lines[addr].writing_back = 1'b0;
+        lines[addr].resp_valid   = 1'b0;
+
+        if (kind == 2) begin
+          send_action(addr, 1'b0, REQUESTER, index % PT_ENTRIES, 1'b0);
+        end
+        wait_idle();
+        index++;
+      end
+    end
+    line_count = index;
+  endtask
+
   // Write-pending cleared as token arrival would after the write ack
   task automatic clear_write_pending(addr_t addr);
     tsy_hf_rsp_t    answer;
@@ -1907,6 +2025,9 @@ module tb_req_engine;
       end
       "rule3": begin
         test_rule3();
+      end
+      "failed_snoop": begin
+        test_failed_snoop();
       end
       "persist_random": begin
         ready_percent = 85;

@@ -294,7 +294,9 @@ module tsy_req_engine_answers
                              || (responsible_state == MST_UD);
 
   // Data that was needed and did not come means the responsible copy was
-  // being written back, so the request is dropped with the presence updated.
+  // being written back. The request is dropped, and the copy stays on record
+  // as responsible, because its write-back must still find it to take the
+  // owner token and the data home.
   always_comb begin
     tsy_tc_fields_t keep;
     keep              = snoop_fields;
@@ -311,6 +313,9 @@ module tsy_req_engine_answers
       keep.tokens = snoop_fields.tokens - snoop_plan.tokens;
       keep.owner  = snoop_fields.owner && !snoop_plan.owner;
       keep.dirty  = snoop_fields.dirty && keep.owner;
+    end else begin
+      keep.presence[snoop_fields.responsible] = snoop_fields.presence[snoop_fields.responsible];
+      keep.resp_valid                         = snoop_fields.resp_valid;
     end
     snooped_o.keep = keep;
   end

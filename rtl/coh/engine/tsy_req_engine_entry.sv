@@ -248,6 +248,10 @@ module tsy_req_engine_entry
         if (snooped_hit) begin
           state_d        = snooped_i.success ? RQE_SEND_REQ : RQE_REL_REQ;
           entry_d.again  = entry_q.forward && entry_q.active && !snooped_i.success;
+          if (entry_q.forward && !snooped_i.success) begin
+            entry_d.leaving         = 1'b1;
+            entry_d.leaving_cluster = entry_q.keep.responsible;
+          end
           entry_d.keep   = snooped_i.keep;
           entry_d.dirty  = snooped_i.dirty;
           entry_d.poison = snooped_i.poison;

@@ -172,6 +172,8 @@ package tsy_req_engine_pkg;
     logic [TOKEN_W-1:0]     restore_tokens;
     logic                   restore_owner;
     logic                   cancelled;
+    logic                   leaving;
+    logic [CLUSTER_W-1:0]   leaving_cluster;
     logic                   dirty;
     logic                   poison;
     logic                   renew;

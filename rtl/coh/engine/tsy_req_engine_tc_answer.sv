@@ -32,6 +32,8 @@ module tsy_req_engine_tc_answer
   logic                              active;
   logic                              write;
   logic                              blocked;
+  logic                              leaving;
+  tsy_tc_fields_t                    fields_usable;
   tsy_rqe_decision_t                 decision;
 
   // Registered, then applied
@@ -56,11 +58,25 @@ module tsy_req_engine_tc_answer
   assign write   = entry_i[index].write;
   assign blocked = entry_i[index].blocked;
 
+  // A forwarding entry whose snoop found the responsible copy leaving does
+  // not snoop that copy again. Its write-back takes the owner token home,
+  // and the entry waits without a snoop until then.
+  assign leaving = entry_i[index].leaving
+                   && (rsp_q.fields.responsible == entry_i[index].leaving_cluster);
+
+  always_comb begin
+    fields_usable            = rsp_q.fields;
+    fields_usable.resp_valid = rsp_q.fields.resp_valid && !leaving;
+  end
+
   // A remote request can only be blocked while it waits for a tracker, and
   // a blocked one releases what it acquired
   always_comb begin
     if (FORWARD) begin
-      decision = tc_forward(rsp_q.status, rsp_q.agent, rsp_q.fields, active, write);
+      decision = tc_forward(rsp_q.status, rsp_q.agent, fields_usable, active, write);
+      if (leaving && (rsp_q.status == TRS_ACQUIRED)) begin
+        decision.keep.resp_valid = rsp_q.fields.resp_valid;
+      end
     end else begin
       decision = unless_blocked(tc_decide(rsp_q.status, rsp_q.agent, rsp_q.fields, write),
                                 blocked);
