@@ -7,4 +7,5 @@ rtl/coh/engine/tsy_req_engine_entries.sv
 rtl/coh/engine/tsy_req_engine_tc_answer.sv
 rtl/coh/engine/tsy_req_engine_answers.sv
 rtl/coh/engine/tsy_req_engine_forward.sv
+rtl/coh/engine/tsy_req_engine_set_wait.sv
 rtl/coh/engine/tsy_req_engine.sv

@@ -190,6 +190,7 @@ module tsy_scb
   tsy_hf_rsp_t        [       HF_PORTS-1:0]                  hf_rsp;
   tsy_tag_err_t                                              hf_err;
   logic                                                      hf_ready;
+  tsy_tag_freed_t     [       HF_BANKS-1:0]                  hf_freed;
 
   logic               [       TC_BANKS-1:0]                  tc_ik_req_valid;
   logic               [       TC_BANKS-1:0]                  tc_ik_req_ready;
@@ -970,6 +971,8 @@ module tsy_scb
     assign dlv_req2_ready[lane]       = engine_lane_ready[lane][1];
   end
 
+  assign hf_freed = '0;
+
   tsy_req_engine #(
       .TC_LINES_INST(TC_LINES_INST),
       .HF_LINES_INST(HF_LINES_INST)
@@ -1006,6 +1009,7 @@ module tsy_scb
       .hf_rsp_valid_i       (rqe_hf_rsp_valid),
       .hf_rsp_ready_o       (rqe_hf_rsp_ready),
       .hf_rsp_i             (rqe_hf_rsp),
+      .hf_freed_i           (hf_freed),
       .mesh_req_valid_o     (engine_req_valid),
       .mesh_req_ready_i     (engine_req_ready),
       .mesh_req_o           (engine_req),

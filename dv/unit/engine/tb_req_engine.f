@@ -14,6 +14,7 @@ rtl/coh/engine/tsy_req_engine_entries.sv
 rtl/coh/engine/tsy_req_engine_tc_answer.sv
 rtl/coh/engine/tsy_req_engine_answers.sv
 rtl/coh/engine/tsy_req_engine_forward.sv
+rtl/coh/engine/tsy_req_engine_set_wait.sv
 rtl/coh/engine/tsy_req_engine.sv
 dv/unit/engine/tsy_req_engine_cover.sv
 dv/unit/engine/tb_req_engine.sv

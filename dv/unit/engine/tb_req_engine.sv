@@ -136,6 +136,7 @@ module tb_req_engine;
   logic               [  HF_BANKS-1:0]                hf_ik_rsp_ready;
   tsy_hf_rsp_t        [  HF_BANKS-1:0]                hf_ik_rsp;
   tsy_tag_err_t                                       hf_err;
+  tsy_tag_freed_t     [  HF_BANKS-1:0]                hf_freed;
 
   logic                                               mesh_req_valid;
   logic                                               mesh_req_ready;
@@ -252,6 +253,7 @@ module tb_req_engine;
       .hf_rsp_valid_i(hf_rsp_valid[TB_HF_ENGINE]),
       .hf_rsp_ready_o(hf_rsp_ready[TB_HF_ENGINE]),
       .hf_rsp_i(hf_rsp[TB_HF_ENGINE]),
+      .hf_freed_i(hf_freed),
       .mesh_req_valid_o(mesh_req_valid),
       .mesh_req_ready_i(mesh_req_ready),
       .mesh_req_o(mesh_req),
@@ -399,6 +401,13 @@ module tb_req_engine;
   int                              ready_percent;
   int                              delay_max;
 
+  // Freed ways of the home filter, one event a bank a cycle, and the set
+  // waits and acquires that the set tests watch
+  tsy_tag_freed_t                  freed_q          [HF_BANKS][$];
+  addr_t                           watch_addr;
+  int                              watch_acquires;
+  int                              most_set_waits;
+
   function automatic void fail(string message);
     errors++;
     $display("ERROR cycle %0d: %s", cycle, message);
@@ -413,6 +422,31 @@ module tb_req_engine;
 
   function automatic bit chance(int percent);
     return ($urandom_range(99) < percent);
+  endfunction
+
+  // Bank and set of a home filter line, as the array places it
+  localparam int unsigned TB_HF_BANK_W = tag_bank_w(HF_BANKS);
+  localparam int unsigned TB_HF_SET_W = tag_set_w(LINES, HF_WAYS, HF_BANKS);
+
+  function automatic int hf_bank(addr_t addr);
+    return int'(tag_bank(addr, TB_HF_BANK_W, TB_HF_SET_W));
+  endfunction
+
+  function automatic tsy_tag_freed_t freed_event(addr_t addr);
+    tsy_tag_freed_t item;
+    item.valid = 1'b1;
+    item.bank  = TAG_BANK_W'(hf_bank(addr));
+    item.set   = TAG_SET_W'(addr[TB_HF_BANK_W+:TB_HF_SET_W]);
+    return item;
+  endfunction
+
+  function automatic int set_waits();
+    int count;
+    count = 0;
+    for (int e = 0; e < RQE_ENTRIES; e++) begin
+      if (u_dut.state[e] == RQE_SET_WAIT) count++;
+    end
+    return count;
   endfunction
 
   function automatic line_t line_pattern(addr_t addr);
@@ -458,6 +492,10 @@ module tb_req_engine;
     if (tracker_done_q.size() > 0) begin
       tracker_done_valid[0] = 1'b1;
       tracker_done_entry[0] = tracker_done_q.pop_front();
+    end
+
+    for (int b = 0; b < HF_BANKS; b++) begin
+      hf_freed[b] = (freed_q[b].size() > 0) ? freed_q[b].pop_front() : '0;
     end
 
     action_valid = (action_q.size() > 0);
@@ -548,6 +586,20 @@ module tb_req_engine;
     end
     if (done_valid) done_pulses++;
 
+    // Every way that the home filter frees, from its answers
+    for (int p = 0; p < TB_HF_PORTS; p++) begin
+      if (hf_rsp_valid[p] && hf_rsp_ready[p] && (hf_rsp[p].status == TRS_FREED)) begin
+        freed_q[hf_bank(hf_rsp[p].addr)].push_back(freed_event(hf_rsp[p].addr));
+      end
+    end
+
+    // Forwarding acquires of the watched line and entries waiting on sets
+    if (hf_req_valid[TB_HF_ENGINE] && hf_req_ready[TB_HF_ENGINE]
+        && (hf_req[TB_HF_ENGINE].op == TOP_ACQUIRE) && (hf_req[TB_HF_ENGINE].addr == watch_addr)) begin
+      watch_acquires++;
+    end
+    if (set_waits() > most_set_waits) most_set_waits = set_waits();
+
     // Home filter operations of the engine
     for (int b = 0; b < HF_BANKS; b++) begin
       if (hf_ik_req_valid[b] && hf_ik_req_ready[b]) hf_acquires++;
@@ -598,6 +650,7 @@ module tb_req_engine;
     tb_tc_req          = '0;
     tb_hf_valid        = 1'b0;
     tb_hf_req          = '0;
+    hf_freed           = '0;
     cancel_valid       = 1'b0;
     tracker_done_valid = '0;
     action_valid       = 1'b0;
@@ -1654,6 +1707,160 @@ module tb_req_engine;
     line_count = index;
   endtask
 
+  // ===========================================================================
+  // Full home filter sets
+  // ===========================================================================
+
+  // Local lines of one home filter set, told apart by their tag bits
+  function automatic addr_t set_addr(int index);
+    addr_t addr;
+    addr        = '0;
+    addr[8:6]   = SOCKET;
+    addr[5:3]   = 3'd5;
+    addr[2:0]   = 3'd1 ^ SOCKET;
+    addr[20:9]  = 12'h200 + 12'(index);
+    return addr;
+  endfunction
+
+  function automatic int busy_forwards();
+    int count;
+    count = 0;
+    for (int e = 0; e < RQE_ENTRIES; e++) begin
+      if ((u_dut.state[e] != RQE_FREE) && u_dut.entry[e].forward) count++;
+    end
+    return count;
+  endfunction
+
+  // Sixteen lines with tokens away fill the set, and the lines after them
+  // have every token home
+  task automatic fill_set(int lines_after);
+    for (int k = 0; k < HF_WAYS; k++) begin
+      setup_line(set_addr(k), 1'b1, 3, 1'b0, 1'b0, 1'b1, 1'b0, 1'b1);
+    end
+    for (int k = HF_WAYS; k < HF_WAYS + lines_after; k++) begin
+      setup_line(set_addr(k), 1'b1, NUM_TOKENS, 1'b1, 1'b0, 1'b1, 1'b0, 1'b0);
+    end
+  endtask
+
+  // All tokens of a filled line come home, which frees its way
+  task automatic return_tokens(int index);
+    tsy_hf_rsp_t    answer;
+    tsy_hf_fields_t fields;
+    addr_t          addr;
+    addr = set_addr(index);
+    do begin
+      hf_op(TOP_ACQUIRE, addr, tracker_agent(TRACKER), '0, answer);
+      if (answer.status != TRS_ACQUIRED) repeat (8) @(posedge clk);
+    end while (answer.status != TRS_ACQUIRED);
+    fields               = '0;
+    fields.tokens        = TOKEN_W'(NUM_TOKENS);
+    fields.owner         = 1'b1;
+    hf_op(TOP_RELEASE, addr, tracker_agent(TRACKER), fields, answer);
+    check(answer.status == TRS_FREED, $sformatf("return of line %h: %s", addr,
+                                                answer.status.name()));
+    tracker_done_q.push_back(TRK_IDX_W'(TRACKER));
+    lines[addr].tokens = NUM_TOKENS;
+    lines[addr].owner  = 1'b1;
+  endtask
+
+  // A transient request that finds its set full is ignored at once, and a
+  // persistent write of another socket waits on the set without polling
+  // until a way is freed, which goes to it and not to a newer read
+  task automatic test_set_wait();
+    addr_t forward_line;
+    addr_t read_line;
+    int    start;
+    fill_set(2);
+    forward_line = set_addr(HF_WAYS);
+    read_line    = set_addr(HF_WAYS + 1);
+
+    // Ignored at once, with no read and no entry held
+    send_request(read_line, 1'b0);
+    while (backlog() > 0) @(posedge clk);
+    repeat (40) @(posedge clk);
+    check(idle && (lines[read_line].answers == 0) && (lines[read_line].reads == 0), $sformatf(
+          "read of a full set: idle %0d, %0d answers, %0d reads", idle,
+          lines[read_line].answers, lines[read_line].reads));
+
+    // The forward acquires once and waits past three polls of the entries
+    watch_addr     = forward_line;
+    watch_acquires = 0;
+    send_action(forward_line, 1'b1, REQUESTER, 1, 1'b1);
+    start = cycle;
+    while (cycle - start < 700) begin
+      @(posedge clk);
+      if (busy_forwards() > 1) fail("more than one forwarding entry for one line");
+    end
+    check((watch_acquires == 1) && (busy_forwards() == 1) && (lines[forward_line].answers == 0),
+          $sformatf("waiting forward: %0d acquires, %0d entries, %0d answers", watch_acquires,
+                    busy_forwards(), lines[forward_line].answers));
+
+    // A read while the forward waits is ignored, and so is one sent with
+    // the freed way
+    send_request(read_line, 1'b0);
+    repeat (60) @(posedge clk);
+    return_tokens(0);
+    send_request(read_line, 1'b0);
+    start = cycle;
+    while ((lines[forward_line].answers == 0) && (cycle - start < 200)) @(posedge clk);
+    check(lines[forward_line].answers == 1 && lines[forward_line].sent_tokens == NUM_TOKENS,
+          $sformatf("forward after the freed way: %0d answers %0d tokens in %0d cycles",
+                    lines[forward_line].answers, lines[forward_line].sent_tokens, cycle - start));
+    wait_idle();
+    check(lines[read_line].answers == 0, "a read of the waited set took the freed way");
+    line_count = HF_WAYS + 2;
+  endtask
+
+  // At most four forwarding entries wait on full sets. The fifth is freed
+  // and comes back with the table's next send of its action.
+  task automatic test_set_wait_limit();
+    localparam int unsigned Forwards = RQE_SET_WAITS + 1;
+    addr_t forward_line;
+    int    served;
+    int    start;
+    int    left;
+    fill_set(Forwards);
+    for (int f = 0; f < Forwards; f++) begin
+      send_action(set_addr(HF_WAYS + f), 1'b1, 3'(SOCKET + 1 + f), 1, 1'b1);
+    end
+    repeat (300) @(posedge clk);
+    check(busy_forwards() <= RQE_SET_WAITS, $sformatf(
+          "%0d forwarding entries held on one full set", busy_forwards()));
+
+    // Every freed way serves one waiting forward
+    for (int k = 0; k < RQE_SET_WAITS; k++) begin
+      return_tokens(k);
+      start = cycle;
+      do begin
+        @(posedge clk);
+        served = 0;
+        for (int f = 0; f < Forwards; f++) served += lines[set_addr(HF_WAYS + f)].answers;
+      end while ((served < k + 1) && (cycle - start < 300));
+      repeat (20) @(posedge clk);
+      check(served == k + 1, $sformatf("%0d forwards served after %0d freed ways", served, k + 1));
+    end
+
+    // The table sends the last action again
+    left = -1;
+    for (int f = 0; f < Forwards; f++) begin
+      if (lines[set_addr(HF_WAYS + f)].answers == 0) left = f;
+    end
+    check(left >= 0, "no forward left to serve");
+    if (left >= 0) begin
+      forward_line = set_addr(HF_WAYS + left);
+      send_action(forward_line, 1'b1, 3'(SOCKET + 1 + left), 1, 1'b1);
+      repeat (100) @(posedge clk);
+      return_tokens(RQE_SET_WAITS);
+      start = cycle;
+      while ((lines[forward_line].answers == 0) && (cycle - start < 300)) @(posedge clk);
+      check(lines[forward_line].answers == 1, "last forward not served after its re-send");
+    end
+    wait_idle();
+    check(most_set_waits <= RQE_SET_WAITS, $sformatf("%0d entries waited on sets at once",
+                                                     most_set_waits));
+    line_count = HF_WAYS + Forwards;
+  endtask
+
   // Write-pending cleared as token arrival would after the write ack
   task automatic clear_write_pending(addr_t addr);
     tsy_hf_rsp_t    answer;
@@ -2028,6 +2235,12 @@ module tb_req_engine;
       end
       "failed_snoop": begin
         test_failed_snoop();
+      end
+      "set_wait": begin
+        test_set_wait();
+      end
+      "set_wait_limit": begin
+        test_set_wait_limit();
       end
       "persist_random": begin
         ready_percent = 85;

@@ -61,6 +61,9 @@ module tsy_req_engine
     output logic        [RQE_HF_PORTS-1:0] hf_rsp_ready_o,
     input  tsy_hf_rsp_t [RQE_HF_PORTS-1:0] hf_rsp_i,
 
+    // Ways freed by the home filter banks
+    input tsy_tag_freed_t [HF_BANKS-1:0] hf_freed_i,
+
     // Mesh interface streams
     output logic           mesh_req_valid_o,
     input  logic           mesh_req_ready_i,
@@ -129,9 +132,10 @@ module tsy_req_engine
 );
 
   // Ports stay closed until the first edge after reset
-  logic            run_q;
-  logic            cancel_valid_q;
-  tsy_rqe_cancel_t cancel_q;
+  logic                                  run_q;
+  tsy_rqe_set_wait_t [RQE_SET_WAITS-1:0] set_waited;
+  logic                                  cancel_valid_q;
+  tsy_rqe_cancel_t                       cancel_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -192,6 +196,7 @@ module tsy_req_engine
       .local_free_i         (local_free),
       .local_index_i        (local_index),
       .local_alloc_o        (local_alloc),
+      .waited_i             (set_waited),
       .lookup_valid_o       (lookup_valid_o),
       .lookup_addr_o        (lookup_addr_o),
       .lookup_result_valid_i(lookup_result_valid_i),
@@ -234,10 +239,18 @@ module tsy_req_engine
   logic             [LINE_ADDR_W-1:0] persist_addr;
   tsy_rqe_target_t                    update_target;
 
+  logic             [RQE_ENTRIES-1:0] set_wake;
+  logic             [RQE_ENTRIES-1:0] set_held;
+  logic                               set_room;
+  logic                               set_backstop;
+  logic                               poll;
+  logic                               defer_poll;
+
   tsy_req_engine_entries u_entries (
       .clk_i                (clk_i),
       .rst_ni               (rst_ni),
       .req_timeout_i        (req_timeout_i),
+      .set_wake_i           (set_wake),
       .alloc_valid_i        (alloc_valid),
       .alloc_free_o         (alloc_free),
       .local_alloc_valid_i  (local_alloc_valid),
@@ -280,10 +293,44 @@ module tsy_req_engine
       .engine_done_entry_i  (done_entry_o),
       .state_o              (state),
       .entry_o              (entry),
-      .idle_o               (entries_idle)
+      .idle_o               (entries_idle),
+      .poll_o               (poll),
+      .defer_poll_o         (defer_poll)
   );
 
   assign idle_o = entries_idle && intake_idle;
+
+  // ===========================================================================
+  // Forwarding entries waiting on full home filter sets
+  // ===========================================================================
+
+  tsy_req_engine_set_wait #(
+      .HF_LINES_INST(HF_LINES_INST)
+  ) u_set_wait (
+      .clk_i      (clk_i),
+      .rst_ni     (rst_ni),
+      .state_i    (state),
+      .entry_i    (entry),
+      .hf_answer_i(hf_answer),
+      .freed_i    (hf_freed_i),
+      .poll_i     (poll),
+      .room_o     (set_room),
+      .held_o     (set_held),
+      .wake_o     (set_wake),
+      .waited_o   (set_waited),
+      .backstop_o (set_backstop)
+  );
+
+  // Pulses when a backstop timer wakes an entry: a poll that finds a
+  // deferred entry, or a set wait that saw no freed way for four polls
+  logic poll_fire;
+
+  assign poll_fire = defer_poll || set_backstop;
+
+  // Read by the throughput report only
+  logic unused_poll_fire;
+
+  assign unused_poll_fire = poll_fire;
 
   // Only the data stage reads along with its pick
   logic [5:0]                unused_load;
@@ -496,12 +543,17 @@ module tsy_req_engine
   logic [RQE_IDX_W-1:0] buffer_write_index;
   logic [   LINE_W-1:0] buffer_write_data;
 
-  tsy_req_engine_answers u_answers (
+  tsy_req_engine_answers #(
+      .HF_LINES_INST(HF_LINES_INST)
+  ) u_answers (
       .clk_i              (clk_i),
       .rst_ni             (rst_ni),
       .run_i              (run_q),
       .state_i            (state),
       .entry_i            (entry),
+      .set_room_i         (set_room),
+      .set_held_i         (set_held),
+      .waited_i           (set_waited),
       .tc_rsp_valid_i     (tc_rsp_valid_i[RQE_TC_ENGINE]),
       .tc_rsp_ready_o     (tc_rsp_ready_o[RQE_TC_ENGINE]),
       .tc_rsp_i           (tc_rsp_i[RQE_TC_ENGINE]),

@@ -11,13 +11,20 @@ module tsy_req_engine_answers
   import tsy_tcache_pkg::*;
   import tsy_hfilter_pkg::*;
   import tsy_req_engine_pkg::*;
-(
+#(
+    parameter int unsigned HF_LINES_INST = HF_LINES
+) (
     input logic clk_i,
     input logic rst_ni,
     input logic run_i,
 
     input tsy_rqe_state_e [RQE_ENTRIES-1:0] state_i,
     input tsy_rqe_entry_t [RQE_ENTRIES-1:0] entry_i,
+
+    // Home filter sets that forwarding entries wait on
+    input logic                                  set_room_i,
+    input logic              [  RQE_ENTRIES-1:0] set_held_i,
+    input tsy_rqe_set_wait_t [RQE_SET_WAITS-1:0] waited_i,
 
     // Entry ports of the tag arrays
     input  logic        tc_rsp_valid_i,
@@ -55,6 +62,9 @@ module tsy_req_engine_answers
     output logic [RQE_IDX_W-1:0] buffer_index_o,
     output logic [   LINE_W-1:0] buffer_data_o
 );
+
+  localparam int unsigned HF_BANK_W = tag_bank_w(HF_BANKS);
+  localparam int unsigned HF_SET_W = tag_set_w(HF_LINES_INST, HF_WAYS, HF_BANKS);
 
   // A transient request blocked by the persistent table check takes nothing
   // and does not wait for a busy way
@@ -135,6 +145,11 @@ module tsy_req_engine_answers
         entry_i[hf_index].active,
         entry_i[hf_index].write
       );
+      // With four entries already waiting the entry is freed, and the
+      // persistent table's next re-send of the action tries again
+      if ((hf_decision.next == RQE_SET_WAIT) && !set_room_i && !set_held_i[hf_index]) begin
+        hf_decision.next = RQE_FREE;
+      end
     end else begin
       hf_decision = local_decide(
         hf_rsp_q.status,
@@ -197,17 +212,36 @@ module tsy_req_engine_answers
     end
   end
 
-  logic              [RQE_IDX_W-1:0] acquire_index;
-  tsy_rqe_decision_t                 acquire_decision;
+  logic              [ RQE_IDX_W-1:0] acquire_index;
+  tsy_rqe_decision_t                  acquire_decision;
+  logic              [TAG_BANK_W-1:0] acquire_bank;
+  logic              [ TAG_SET_W-1:0] acquire_set;
+  logic                               acquire_waited;
 
   assign acquire_index = acquire_rsp_q.id[RQE_IDX_W-1:0];
+  assign acquire_bank  = TAG_BANK_W'(tag_bank(acquire_rsp_q.addr, HF_BANK_W, HF_SET_W));
+  assign acquire_set   = TAG_SET_W'(acquire_rsp_q.addr[HF_BANK_W+:HF_SET_W]);
+
+  // A way newly allocated in a set that a forwarding entry waits on is
+  // released at once, so that the freed way goes to the persistent request
+  always_comb begin
+    acquire_waited = 1'b0;
+    for (int s = 0; s < RQE_SET_WAITS; s++) begin
+      if (waited_i[s].valid && (waited_i[s].bank == acquire_bank)
+          && (waited_i[s].set == acquire_set)) begin
+        acquire_waited = 1'b1;
+      end
+    end
+    acquire_waited = acquire_waited && (acquire_rsp_q.status == TRS_ALLOCATED);
+  end
+
   assign acquire_decision = local_decide(
       acquire_rsp_q.status,
       acquire_rsp_q.agent,
       acquire_rsp_q.fields,
       entry_i[acquire_index].write,
       entry_i[acquire_index].cancelled,
-      entry_i[acquire_index].blocked
+      entry_i[acquire_index].blocked || acquire_waited
   );
 
   always_comb begin
@@ -331,7 +365,6 @@ module tsy_req_engine_answers
     hf_rsp_q.way,
     hf_rsp_q.state,
     acquire_rsp_q.id[TAG_ID_W-1:RQE_IDX_W],
-    acquire_rsp_q.addr,
     acquire_rsp_q.way,
     acquire_rsp_q.state,
     read_data_i.state,

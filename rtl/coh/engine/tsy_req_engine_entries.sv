@@ -13,6 +13,9 @@ module tsy_req_engine_entries
 
     input logic [TIMEOUT_W-1:0] req_timeout_i,
 
+    // Forwarding entries woken from their wait on a full set
+    input logic [RQE_ENTRIES-1:0] set_wake_i,
+
     // New entry from the intake
     input  logic           alloc_valid_i,
     output logic           alloc_free_o,
@@ -74,7 +77,11 @@ module tsy_req_engine_entries
     output tsy_rqe_state_e [RQE_ENTRIES-1:0] state_o,
     output tsy_rqe_entry_t [RQE_ENTRIES-1:0] entry_o,
 
-    output logic idle_o
+    output logic idle_o,
+
+    // Poll of the deferred entries, and a poll that found one
+    output logic poll_o,
+    output logic defer_poll_o
 );
 
   // ===========================================================================
@@ -183,6 +190,7 @@ module tsy_req_engine_entries
         .index_i             (RQE_IDX_W'(e)),
         .now_i               (now_q),
         .poll_i              (poll),
+        .set_wake_i          (set_wake_i[e]),
         .req_timeout_i       (req_timeout_i),
         .alloc_i             (alloc_hit || local_hit || forward_hit),
         .alloc_data_i        (alloc_data),
@@ -223,13 +231,19 @@ module tsy_req_engine_entries
   assign entry_o = entry_record;
 
   always_comb begin
-    idle_o = 1'b1;
+    idle_o       = 1'b1;
+    defer_poll_o = 1'b0;
     for (int e = 0; e < RQE_ENTRIES; e++) begin
       if (entry_state[e] != RQE_FREE) begin
         idle_o = 1'b0;
       end
+      if (poll && (entry_state[e] == RQE_DEFER)) begin
+        defer_poll_o = 1'b1;
+      end
     end
   end
+
+  assign poll_o = poll;
 
   `TSY_ASSERT(a_one_alloc, $onehot0(alloc_pick), clk_i, rst_ni)
   `TSY_ASSERT(a_one_local, $onehot0(local_pick), clk_i, rst_ni)

@@ -17,6 +17,7 @@ module tsy_req_engine_entry
 
     input logic [TIMEOUT_W-1:0] now_i,
     input logic                 poll_i,
+    input logic                 set_wake_i,
     input logic [TIMEOUT_W-1:0] req_timeout_i,
 
     input logic           alloc_i,
@@ -157,7 +158,7 @@ module tsy_req_engine_entry
   assign update_line  = update_valid_i && entry_q.forward && (state_q != RQE_FREE)
                         && (entry_q.addr == persist_addr_i);
   assign update_early = (state_q == RQE_DEFER) || (state_q == RQE_ACQ_REQ)
-                        || (state_q == RQE_YIELD_REQ);
+                        || (state_q == RQE_YIELD_REQ) || (state_q == RQE_SET_WAIT);
   assign update_hit   = update_line && update_early;
 
   // Forwarding entries never time out
@@ -220,6 +221,14 @@ module tsy_req_engine_entry
       RQE_YIELD_REQ: begin
         if (yield_taken_i) begin
           state_d = RQE_DEFER;
+        end
+      end
+      // Only a freed way or the backstop wakes a waiting entry. An acquire
+      // on a later action would meet the set full again and name another
+      // victim.
+      RQE_SET_WAIT: begin
+        if (set_wake_i) begin
+          state_d = RQE_ACQ_REQ;
         end
       end
       RQE_READ_REQ, RQE_WLINE_REQ: begin
@@ -327,6 +336,12 @@ module tsy_req_engine_entry
     if (merge_i) begin
       entry_d = retarget(entry_d, merge_target_i);
     end
+
+    // A waiting entry holds nothing, so it is freed once no other socket's
+    // request is active
+    if ((state_q == RQE_SET_WAIT) && (update_hit || merge_i) && !entry_d.active) begin
+      state_d = RQE_FREE;
+    end
   end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -356,7 +371,8 @@ module tsy_req_engine_entry
                  rst_ni)
   `TSY_ASSERT_IF(
       a_merge_before_decision, merge_i,
-      entry_q.forward && ((state_q == RQE_ACQ_REQ) || (state_q == RQE_DEFER) || (state_q == RQE_YIELD_REQ)),
+      entry_q.forward && ((state_q == RQE_ACQ_REQ) || (state_q == RQE_DEFER)
+                          || (state_q == RQE_YIELD_REQ) || (state_q == RQE_SET_WAIT)),
       clk_i, rst_ni)
   `TSY_ASSERT_IF(a_forward_never_cancelled, cancel_hit, !entry_q.forward, clk_i, rst_ni)
   `TSY_ASSERT_IF(a_answer_when_waiting, answer_hit,
@@ -365,5 +381,8 @@ module tsy_req_engine_entry
   `TSY_ASSERT_IF(a_snooped_when_waiting, snooped_hit, state_q == RQE_SNOOP_WAIT, clk_i, rst_ni)
   `TSY_ASSERT_IF(a_write_ack_when_waiting, write_ack_hit, state_q == RQE_WACK_WAIT, clk_i, rst_ni)
   `TSY_ASSERT_IF(a_alloc_free, alloc_i, state_q == RQE_FREE, clk_i, rst_ni)
+  `TSY_ASSERT_IF(a_set_wait_forward, state_q == RQE_SET_WAIT,
+                 entry_q.forward && entry_q.local_line && entry_q.active, clk_i, rst_ni)
+  `TSY_ASSERT_IF(a_set_wake_waiting, set_wake_i, state_q == RQE_SET_WAIT, clk_i, rst_ni)
 
 endmodule

@@ -82,7 +82,7 @@ module tsy_req_engine_forward
     logic undecided;
 
     assign undecided  = (state_i[Index] == RQE_ACQ_REQ) || (state_i[Index] == RQE_DEFER)
-                        || (state_i[Index] == RQE_YIELD_REQ);
+                        || (state_i[Index] == RQE_YIELD_REQ) || (state_i[Index] == RQE_SET_WAIT);
     assign waiting[e] = undecided && entry_i[Index].forward
                         && (entry_i[Index].addr == action_i.addr);
   end

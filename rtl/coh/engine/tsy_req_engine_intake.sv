@@ -59,6 +59,9 @@ module tsy_req_engine_intake
     input  logic           [RQE_IDX_W-1:0] local_index_i,
     output tsy_rqe_alloc_t                 local_alloc_o,
 
+    // Home filter sets that forwarding entries wait on
+    input tsy_rqe_set_wait_t [RQE_SET_WAITS-1:0] waited_i,
+
     // Persistent table lookups, one per source, answered three cycles later
     output logic [RQE_SOURCES-1:0]                  lookup_valid_o,
     output logic [RQE_SOURCES-1:0][LINE_ADDR_W-1:0] lookup_addr_o,
@@ -369,9 +372,30 @@ module tsy_req_engine_intake
   assign local_alloc_o.tag = local_header.tag;
   assign local_alloc_o.addr = local_merged.addr;
 
-  // With no transient entry free, or with a persistent request active for
-  // the line, the request is ignored (rule 3)
-  assign local_alloc_valid_o = local_taken && local_free_i && !local_blocked;
+  // A set that a forwarding entry waits on is full for every transient
+  // request, which is ignored and sent again by its requester
+  logic [HF_BANKS-1:0] head_waited;
+
+  for (genvar b = 0; b < HF_BANKS; b++) begin : g_head_waited
+    logic [TAG_SET_W-1:0] head_set;
+
+    assign head_set = TAG_SET_W'(queue_head[TC_BANKS+b].addr[HF_BANK_W+:HF_SET_W]);
+
+    always_comb begin
+      head_waited[b] = 1'b0;
+      for (int s = 0; s < RQE_SET_WAITS; s++) begin
+        if (waited_i[s].valid && (waited_i[s].bank == TAG_BANK_W'(b))
+            && (waited_i[s].set == head_set)) begin
+          head_waited[b] = 1'b1;
+        end
+      end
+    end
+  end
+
+  // With no transient entry free, with a persistent request active for the
+  // line, or with its set held for a forward, the request is ignored
+  assign local_alloc_valid_o = local_taken && local_free_i && !local_blocked
+                               && !head_waited[local_grant_index];
 
   assign acquire_new.entry = local_index_i;
   assign acquire_new.addr = local_merged.addr;

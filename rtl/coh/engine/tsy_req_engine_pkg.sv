@@ -30,6 +30,11 @@ package tsy_req_engine_pkg;
   // Deferred entries try their acquire again at this interval
   localparam int unsigned RQE_POLL_W = 8;
 
+  // Forwarding entries that may wait on full home filter sets at once, and
+  // the polls after which a waiting entry acquires again without a freed way
+  localparam int unsigned RQE_SET_WAITS = 4;
+  localparam int unsigned RQE_SET_POLLS_W = 2;
+
   // Release of a local line whose answer is not waited for, a flag above
   // the entry in the tag-array id
   localparam int unsigned RQE_QUIET_BIT = RQE_IDX_W;
@@ -62,7 +67,8 @@ package tsy_req_engine_pkg;
     RQE_WACK_WAIT  = 5'd13,
     RQE_REL_REQ    = 5'd14,
     RQE_REL_WAIT   = 5'd15,
-    RQE_DONE_REQ   = 5'd16
+    RQE_DONE_REQ   = 5'd16,
+    RQE_SET_WAIT   = 5'd17
   } tsy_rqe_state_e;
 
   // ===========================================================================
@@ -94,6 +100,13 @@ package tsy_req_engine_pkg;
     logic [PSLOT_W-1:0]  slot;
     logic                write;
   } tsy_rqe_target_t;
+
+  // Home filter set that a forwarding entry waits on
+  typedef struct packed {
+    logic                  valid;
+    logic [TAG_BANK_W-1:0] bank;
+    logic [TAG_SET_W-1:0]  set;
+  } tsy_rqe_set_wait_t;
 
   // Outcome of the intake's persistent table check for one entry
   typedef struct packed {
@@ -322,10 +335,11 @@ package tsy_req_engine_pkg;
         decision = busy_decision(agent, 1'b1);
       end
 
-      // All eight tokens are home but no way can hold the line yet
+      // All eight tokens are home but no way can hold the line yet. The
+      // entry waits on the set until a way is freed.
       TRS_SET_FULL, TRS_SET_BUSY: begin
         decision      = '0;
-        decision.next = RQE_DEFER;
+        decision.next = active ? RQE_SET_WAIT : RQE_FREE;
       end
 
       TRS_ACQUIRED, TRS_ALLOCATED: begin
