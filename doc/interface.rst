@@ -810,8 +810,10 @@ copies of a remote line, or the local home's copies of a local line.
    tracker finishes. It is dropped when it has waited longer than
    ``REQ_TIMEOUT``, because its requester has sent it again by then. A
    transient request is ignored when a request-engine entry holds the line,
-   when a persistent request of any socket is active for the line, or when
-   no unreserved request-engine entry is free.
+   when a persistent request of any socket is active for the line, when no
+   unreserved request-engine entry is free, or, at the home, when its home
+   filter set is full or another socket's persistent request waits on that
+   set.
 4. A socket sends its last token of a line away only after all its local
    copies are invalid.
 5. Tokens that arrive in ``OP_TOKENS`` go to the first of these that
@@ -1053,6 +1055,16 @@ Where the order is free, every order gives the stated outcome.
      - The home snoop is retried until the recall has ended. A remote
        transient request is ignored once the recall entry is active (rule
        3).
+   * - A remote transient request and a full home filter set
+     - The request is ignored at once (rule 3) and holds nothing, and its
+       requester sends it again. The home recalls a victim of the set.
+   * - Another socket's persistent request and a full home filter set
+     - The request waits at the home, which recalls a victim of the set for
+       it, until a way of the set is freed. Until then every transient
+       request for a line of the set is ignored, so the freed way goes to the
+       persistent request. At most four such requests wait at a home at
+       once. A further one is tried again when the persistent table sends
+       its action again.
    * - A recall and a writeback of its line
      - Order free. The data is written to the local home, and the way is
        freed only after ``MRSP_WRITE_ACK``.

@@ -682,6 +682,10 @@ other ports are listed below.
      - out
      - Home filter port 3
      - Entries
+   * - ``hf_freed_i`` [``HF_BANKS``-1:0]
+     - in
+     - Home filter, one event per bank
+     - Freed ways, by bank and set
    * - ``mesh_req_*``, ``write_data_*``, ``ack_*``
      - out
      - Mesh interface
@@ -1584,6 +1588,8 @@ Answer                                     Action
 ``TRS_SET_FULL``, ``TRS_SET_BUSY``,        Dropped without a done pulse. The
 ``TRS_POISON``                             tracker recalls the victim of a
                                            full home filter set.
+``TRS_ALLOCATED`` in a set that a          Released at once, which frees the
+forwarding entry waits on                  way, and dropped
 ``TRS_ALLOCATED`` in the token cache       The new pending way is released,
                                            which frees it, and the request is
                                            dropped.
@@ -1592,10 +1598,16 @@ Remote line with the owner token and no    Released and dropped without a
 responsible copy                           snoop, because no data can be sent
 =========================================  ===================================
 
-A poll of all deferred entries occurs every 256 cycles, and it catches a
-tracker's done pulse that falls between the acquire and the deferral. A
-deferred entry is dropped once ``REQ_TIMEOUT`` cycles have passed since it
-was allocated.
+A poll of all deferred entries occurs every 256 cycles. It is kept as a
+backstop for two waits that have no event of their own. A tracker's done
+pulse can fall between the acquire and the deferral, and a way held by a
+port (a tracker copy slot serving a cluster write-back) is released without
+any pulse that the engine sees. A deferred entry is dropped once
+``REQ_TIMEOUT`` cycles have passed since it was allocated.
+
+A transient request for a local line whose home filter set is full is
+dropped on its acquire answer. Its entry was taken only for that acquire,
+so it is free again one cycle after the answer and sends no read.
 
 A snoop that needed data and returns none met a responsible copy that is
 being written back. The entry drops the request and releases the way with
@@ -1642,8 +1654,9 @@ has not sent its acquire, or is deferred, it takes the newer socket, slot,
 write flag and active flag at once, and a deferred entry acquires again in
 the next cycle. Past its acquire the action is kept, and an entry that
 would defer after its release acquires again at once with the kept action.
-No forwarding entry therefore depends on the table's periodic re-send,
-which stays as a backstop. A forwarding entry whose line has no other
+Only a forwarding entry that was freed because four others wait on full
+sets depends on the table's periodic re-send, which otherwise stays a
+backstop. A forwarding entry whose line has no other
 socket's request after such an update releases the way as found and is
 freed.
 
@@ -1670,9 +1683,15 @@ The outcomes of its acquire are listed below.
        the next poll
    * - ``TRS_BUSY``, an engine entry
      - Deferred until that entry's done pulse or the next poll
-   * - ``TRS_BUSY``, a port, or ``TRS_SET_FULL`` and ``TRS_SET_BUSY`` on a
-       local line
+   * - ``TRS_BUSY``, a port
      - Deferred until the next poll
+   * - ``TRS_SET_FULL`` and ``TRS_SET_BUSY`` on a local line, another
+       socket's request active
+     - Waits on the set (``RQE_SET_WAIT``) when it holds one of the four set
+       wait slots or one is free, and is freed otherwise
+   * - ``TRS_SET_FULL`` and ``TRS_SET_BUSY`` on a local line, no other
+       socket's request active
+     - Freed, nothing is held
    * - ``TRS_SET_FULL``, ``TRS_SET_BUSY`` on a remote line, ``TRS_POISON``
      - Freed, nothing is held
    * - Bound, local line with write-pending set
@@ -1685,6 +1704,39 @@ The outcomes of its acquire are listed below.
        that needed data and returned none
      - Released with nothing sent, then deferred and acquired again on the
        next event of the line or the next poll
+
+A forwarding entry that meets a full home filter set waits on that set. Its
+set-full answer reaches the tracker's recall victims like every other
+answer of home filter port 3 (``hf_watch`` in ``tsy_scb``), so the victim
+named for it is recalled. The set waits are kept in four slots
+(``RQE_SET_WAITS``), each holding the entry, the bank and the set, so at
+most four of the eight forwarding entries wait at once and a forwarding
+entry is always left for token cache lines. An entry that finds all four
+slots taken is freed and comes back with the persistent table's next send
+of its action. A slot is held from the set-full answer until the entry's
+next acquire answer is not set-full.
+
+The home filter reports every way that it frees on ``hf_freed_i``, one event
+for each bank a cycle with the bank and the set. Each slot compares the
+event of its own bank with its set, and the lowest slot of that set wakes
+its entry, which acquires again. The other entries of the set keep waiting
+for the ways that their own victims free. An event that arrives while the
+entry acquires again is kept in the slot and wakes it as soon as it waits
+again. A slot that has seen no event for four polls (768 to 1,024 cycles)
+wakes its entry all the same, because a way freed between the set-full
+answer in the bank and the claim of the slot is not seen. Later actions of
+the line change only the target of a waiting entry, and an action with no
+other socket's request frees it, because it holds nothing.
+
+While a slot holds a set, the intake ignores every transient request whose
+line falls in that set, with a compare of the bank queue heads against the
+four slots. An acquire that was already past the intake and is answered
+``TRS_ALLOCATED`` in such a set is released at once. The freed way
+therefore goes to the persistent request.
+
+``poll_fire`` in ``tsy_req_engine`` pulses in every cycle in which a backstop
+timer fires, that is a poll that finds a deferred entry or a set wait slot
+that wakes its entry without an event.
 
 A persistent write is served as a transient ``OP_GETM``. A persistent read
 of a local line sends one token with the owner token, the data and its dirty
