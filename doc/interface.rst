@@ -839,7 +839,10 @@ copies of a remote line, or the local home's copies of a local line.
    follow rule 5, so the home forwards those that reach it. A tracker that
    still collects for the line gives its tokens back to its token cache or
    home filter entry, from which they are forwarded, and an owner token whose
-   data only the tracker holds goes home on ``CLS_WB`` with the data.
+   data only the tracker holds goes home on ``CLS_WB`` with the data. Which
+   request is active is read from the socket's own table when the tokens
+   are handed over for sending, and not when the answer was decided
+   (section 5.3).
 8. When the last local copy of a remote line leaves a socket, the socket
    sends every token it holds home on ``CLS_WB``, with the data when the
    owner token is among them. When the copy with write-back responsibility
@@ -898,6 +901,42 @@ answered with ``MRSP_RETRY``, and requests of other lines of the set retry
 until the freed way is taken. While another socket's persistent request is
 active on the victim, the recall yields as any home entry does and
 continues once that request has been deactivated.
+
+An answer can wait a long time between its decision and its tokens leaving,
+because a local snoop or a read through the local home may take any time,
+and the active request of the line may change meanwhile. A holder therefore
+fixes the destination of an ``OP_TOKENS`` response when the agent hands the
+packet over for sending, after every snoop and read of the answer. The
+packet goes to the socket whose persistent request is active for the line
+in the holder's own table in that cycle, when that is another socket, and
+otherwise to the requester that the agent answers. The tokens and data are
+the ones decided on. As a result:
+
+- Once a holder's table shows that a request has been deactivated, no
+  response is handed over to it while another socket's request is active
+  for the line. With no other request active, a response already decided
+  may still go to it, and that socket passes the tokens on by rule 5.
+- A transient answer decided before an activation goes to the activated
+  socket, or to its own requester when the activated request is the
+  holder's own.
+- Tokens that the holder kept are collected by the active request under
+  rule 7.
+
+A response may still leave the holder's pins after its table has changed,
+but only within a bound. Once the persistent request of socket A has been
+the active one for a line in the table of socket S for ``RSP_LAG`` (100)
+counted cycles, every ``OP_TOKENS`` packet for that line that S sends on
+``CLS_RSP`` goes to A, when A is not S. The bound covers the table's
+update, the agent's hand-over and the way out through the router and the
+packer. For the bound,
+S's table changes when an ``OP_PACT`` or ``OP_PDEACT`` arrives at S's
+receive pins, and for S's own messages when they leave the first of its
+ports, and a packet is sent when its first flit leaves S's pins. A cycle is
+not counted when any link port of S is outside RUN, holds no CXS credit, or
+lacks a header, bank or data credit that a response with data needs
+(section 3.7). All three ports count because S's responses share one
+injection queue, in which a packet for a stalled port holds back those
+behind it.
 
 5.4 The local home and the bridge
 ---------------------------------
@@ -1039,6 +1078,10 @@ Where the order is free, every order gives the stated outcome.
      - The lower socket number is active. The other waits, is marked at the
        first deactivation, and is served before the first socket can
        activate again.
+   * - A change of the active persistent request and an answer that waits
+       for a local snoop or read
+     - The answer goes to the request that is active in the holder's table
+       when it is handed over, within the bound of section 5.3.
    * - A persistent request and a transient response in flight
      - The response follows rule 5. At a socket that is not the home it goes
        to the socket's active tracker, which gives it up by rule 7 while
