@@ -233,6 +233,7 @@ module tsy_req_engine
   logic                               update_valid;
   logic             [LINE_ADDR_W-1:0] persist_addr;
   tsy_rqe_target_t                    update_target;
+  logic             [RQE_ENTRIES-1:0] data_held;
 
   tsy_req_engine_entries u_entries (
       .clk_i                (clk_i),
@@ -278,6 +279,7 @@ module tsy_req_engine
       .tracker_done_entry_i (tracker_done_entry_i),
       .engine_done_valid_i  (done_valid_o),
       .engine_done_entry_i  (done_entry_o),
+      .data_held_i          (data_held),
       .state_o              (state),
       .entry_o              (entry),
       .idle_o               (entries_idle)
@@ -573,6 +575,11 @@ module tsy_req_engine
       .read_addr_i (data_load_index),
       .read_data_o (buffer_read_data)
   );
+
+  always_comb begin
+    data_held             = '0;
+    data_held[data_index] = data_valid;
+  end
 
   assign data_write         = (state[data_index] == RQE_WDATA_REQ);
   assign data_ready         = data_write ? write_data_ready_i : inject_rsp_ready_i;

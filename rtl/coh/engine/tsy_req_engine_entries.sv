@@ -71,6 +71,9 @@ module tsy_req_engine_entries
     input logic                                engine_done_valid_i,
     input logic [RQE_IDX_W-1:0]                engine_done_entry_i,
 
+    // Entry whose packet the data stage holds
+    input logic [RQE_ENTRIES-1:0] data_held_i,
+
     output tsy_rqe_state_e [RQE_ENTRIES-1:0] state_o,
     output tsy_rqe_entry_t [RQE_ENTRIES-1:0] entry_o,
 
@@ -214,6 +217,7 @@ module tsy_req_engine_entries
         .tracker_done_entry_i(tracker_done_entry_i),
         .engine_done_valid_i (engine_done_valid_i),
         .engine_done_entry_i (engine_done_entry_i),
+        .data_held_i         (data_held_i[e]),
         .state_o             (entry_state[e]),
         .entry_o             (entry_record[e])
     );

@@ -61,6 +61,9 @@ module tsy_req_engine_entry
     input logic                                engine_done_valid_i,
     input logic [RQE_IDX_W-1:0]                engine_done_entry_i,
 
+    // The data stage holds this entry's packet
+    input logic data_held_i,
+
     output tsy_rqe_state_e state_o,
     output tsy_rqe_entry_t entry_o
 );
@@ -77,6 +80,7 @@ module tsy_req_engine_entry
   logic                            update_line;
   logic                            update_early;
   logic                            update_hit;
+  logic                            follow;
   logic                            check_blocked;
   logic                            hf_hit;
   logic                            acquire_hit;
@@ -153,12 +157,19 @@ module tsy_req_engine_entry
   // not yet sent its acquire applies it at once, and a deferred one also
   // tries again at once. Past the acquire the action is kept until the
   // entry would defer, so the entry never waits for the table to send it
-  // again.
-  assign update_line  = update_valid_i && entry_q.forward && (state_q != RQE_FREE)
-                        && (entry_q.addr == persist_addr_i);
+  // again. A transient entry past its acquire keeps the action too.
+  assign update_line = update_valid_i && (state_q != RQE_FREE) && (entry_q.addr == persist_addr_i);
   assign update_early = (state_q == RQE_DEFER) || (state_q == RQE_ACQ_REQ)
                         || (state_q == RQE_YIELD_REQ);
-  assign update_hit   = update_line && update_early;
+  assign update_hit   = update_line && entry_q.forward && update_early;
+
+  // The answer goes to the request that is active when the data stage takes
+  // the packet, not to the one it was decided for, because a local snoop or
+  // read can outlast that request. The held packet no longer changes.
+  assign follow = entry_q.renew && entry_q.renew_target.active && !data_held_i
+                  && ((state_q == RQE_SNOOP_REQ) || (state_q == RQE_SNOOP_WAIT)
+                  || (state_q == RQE_READ_REQ) || (state_q == RQE_READ_WAIT)
+                  || (state_q == RQE_ACK_REQ) || (state_q == RQE_SEND_REQ));
 
   // Forwarding entries never time out
   assign waited = now_i - entry_q.start;
@@ -314,6 +325,10 @@ module tsy_req_engine_entry
       entry_d.renew        = 1'b1;
       entry_d.renew_target = update_target_i;
     end
+    if (follow) begin
+      entry_d.src = entry_q.renew_target.socket;
+      entry_d.tag = TAG_W'(entry_q.renew_target.slot);
+    end
     if ((state_q == RQE_DONE_REQ) && done_taken_i && entry_q.again && entry_q.renew) begin
       entry_d = retarget(entry_d, entry_q.renew_target);
     end
@@ -361,5 +376,9 @@ module tsy_req_engine_entry
   `TSY_ASSERT_IF(a_snooped_when_waiting, snooped_hit, state_q == RQE_SNOOP_WAIT, clk_i, rst_ni)
   `TSY_ASSERT_IF(a_write_ack_when_waiting, write_ack_hit, state_q == RQE_WACK_WAIT, clk_i, rst_ni)
   `TSY_ASSERT_IF(a_alloc_free, alloc_i, state_q == RQE_FREE, clk_i, rst_ni)
+  `TSY_ASSERT_IF(a_held_target, data_held_i && !data_taken_i,
+                 ##1 (entry_q.src == $past(entry_q.src)) && (entry_q.tag == $past(entry_q.tag)),
+                 clk_i, rst_ni)
+  `TSY_COVER(c_follow, follow && (entry_q.src != entry_q.renew_target.socket), clk_i, rst_ni)
 
 endmodule
