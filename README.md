@@ -195,7 +195,6 @@ CI runs `.ci/run`, which calls `make lint` beside `make test`, then `make covera
 Each line is an open item with its reason. Tests listed in `dv/known_issues.list` fail as expected and do not fail CI.
 
 - The throughput target is not met after the second attempt at it. `scb_throughput` runs the condition of the throughput budget (clusters keep the lines they read, and each socket's footprint is twice its token cache at the way limit, so every fill evicts). With background evictions it measured 0.127 completed remote reads per cycle per instance, lowest instance 0.085, against 0.45 (Verilator, seed 1, 55d3c00). A read then waits on average 452 cycles from its broadcast to its first tokens, and an earlier run of the full footprint at 0db248c saw one cluster request wait 13,169 cycles. `scb_throughput_evict`, in which each cluster loads and evicts its own lines, measured 0.404 (lowest instance 0.386) on the same tree, up from 0.261 before the request path, tag banks and home filter operations were widened. Its clusters held about 165 of their 192 reads open, so that workload is close to its own limit of outstanding reads. Both tests are listed in `dv/known_issues.list`.
-- `scb_persist_read_write` fails the model's check that tokens answer only the active persistent request: with seed 1 at cycle 1,253, socket 4 sends its last seven tokens of line 0800000006ba to socket 5, whose persistent read was deactivated about 380 cycles earlier, instead of socket 6, whose persistent write is active. Socket 5 passes them on to the home. The check is new and runs only in the persistent, contention and race tests (`+check_lowest`), because a response decided before an activation can leave the pins long after it under back-pressure, which the pins cannot tell apart. Run in every plane test, it also failed in the full Verilator runs of `scb_backpressure` (seed 1, cycle 2,754, line 080000000016, socket 1 sends one token to socket 5 while socket 3's request is active) and `scb_reset` (seed 1, cycle 3,331, line 1800000000b2, socket 3 sends seven tokens to socket 4 while socket 0's request is active). These cases have not been analysed.
 - `scb_engine_cancel_race` (the plane race of design review row DR-16) passes in the four-state simulator and fails in Verilator with seeds 1 and 2: at cycle 324 the remote store of line 00000000097e by socket 1 cluster 7 ends unperformed, because the cluster model gives up after four fetches that each lose the line again. Whether the bridge or the testbench's timing in Verilator causes it has not been analysed. It is listed in `dv/known_issues.list`.
 - An eviction owed by a fill that finds all 32 eviction slots busy at its release is dropped, so its set stays one line above the way limit until a later fill of the set evicts. A slot that takes a fill's own line retries every 32 cycles for as long as the fill holds it.
 - A forwarding entry that met a full set still polls every 256 cycles, because the tracker does not yet signal a freed way. A forward waiting for a copy's write-back also waits for that poll, because the engine does not see the copy slot's release. The persistent table's re-send every 128 cycles is kept as a backstop. The persistent and contention plane tests passed on a copy of the RTL with the re-send removed, except `scb_persist_inflight`, whose run stopped on an internal fault of the four-state simulator.
@@ -215,6 +214,8 @@ Each line is an open item with its reason. Tests listed in `dv/known_issues.list
 - Several link errors of one code on one port in one cycle add one to the record's count, because the link error struct carries one bit per kind. Token arrival reports one code 0x10 a cycle.
 - The full-size eviction test of one bridge (`tb_scb_smoke`) is not written, because a single bridge has no link peer to take tokens from. Evictions and recalls are tested in the plane at its 4,096-line arrays, forced into single sets.
 - A transient request whose `REQ_TIMEOUT` is shorter than the loaded read latency is broadcast again while its tokens are on their way, and the home serves the read twice. The second token goes home from the requester.
+- Read of the engine's code, not shown by a test: a response takes its destination from the persistent actions that reach its engine entry (section 5.3 of `doc/interface.rst`), but an entry allocated after the action of its line has passed never hears of it. The intake checks the table when a request arrives, so a transient request that waits in the intake while another socket's request activates can still be answered to its own requester. A forwarding entry that finds the way bound to that entry could pass its request on, which is not built.
+- Read of the code, not shown by a test: the engine applies a persistent action to its entries only once it accepts it, and it accepts an action that needs a new forwarding entry only when one is free. Token arrival's kicks wait the same way and name the request that was active when the tokens arrived, so a forwarding entry made from an old kick can serve a request that has since been deactivated. Either can exceed the bound of 100 cycles of section 5.3 while every forwarding entry is busy.
 - Tokens of a cluster write-back under another socket's persistent request go home and are forwarded from there by rule 5. Only capacity evictions send them straight to the requester.
 - The plane reference model allows the bridge's table 100 cycles of lag behind the link pins in its marked-entry, rule 6 and active-request checks, and skips its check of the local home's data for reads that reach the home within 100 cycles of the owner token's return.
 - The two-state random start of the four-state simulator is wired into the runner, but no test line uses it, because `scb_random_init` stopped on an internal fault of the simulator with seed 3. On a heavily loaded machine the four-state simulator also reported internal faults in plane runs, restarted and reached the runner's 900 s limit.
