@@ -928,10 +928,10 @@ the active one for a line in the table of socket S for ``RSP_LAG`` (100)
 counted cycles, every ``OP_TOKENS`` packet for that line that S sends on
 ``CLS_RSP`` goes to A, when A is not S. The bound covers the table's
 update, the agent's hand-over and the way out through the router and the
-packer. For the bound,
-S's table changes when an ``OP_PACT`` or ``OP_PDEACT`` arrives at S's
-receive pins, and for S's own messages when they leave the first of its
-ports, and a packet is sent when its first flit leaves S's pins. A cycle is
+packer. For the bound, S's table changes when an ``OP_PACT`` or
+``OP_PDEACT`` arrives at S's receive pins, and for S's own messages when
+they leave the first of its ports, and a packet is sent when its first flit
+leaves S's pins. A cycle is
 not counted when any link port of S is outside RUN, holds no CXS credit, or
 lacks a header, bank or data credit that a response with data needs
 (section 3.7). All three ports count because S's responses share one
