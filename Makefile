@@ -157,6 +157,7 @@ formal: | $(BUILD)
 MODELS = $(wildcard dv/model/*.m)
 
 model: | $(BUILD)
+	@command -v $(RUMUR) > /dev/null || { echo "model: $(RUMUR) not found (Debian package rumur)"; exit 1; }
 	@set -e; mkdir -p $(BUILD)/model; for m in $(MODELS); do \
 	  n=$$(basename $$m .m); \
 	  echo "model $$n"; \
