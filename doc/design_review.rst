@@ -296,11 +296,36 @@ and the transient model also checks that the local home can always finish.
 The marking model has the persistent tables of three contending sockets and
 no tokens, and checks that at most two other requests are served after an
 activation has reached every table, and that every request can complete.
-The pipeline model has one token cache bank, one set of two ways, two lines,
-two trackers and one request-engine entry, cycle by cycle with single-bit
-errors at any time. It checks every operation against a shadow set, that
-pending and engine ways name live agents, that a line is held in one way,
-and deadlock freedom.
+Two pipeline models follow one bank cycle by cycle through tag read,
+compare, way select, state update and set write. The set write is bypassed
+to the operations in compare to state update, and a read that meets it in
+the same cycle stalls. Each model has one set of two ways and three lines, so
+that a third line can meet a full set. Answers reach the agents after any
+delay that the response queues allow, while freed slots and ways are
+signalled at the set write.
+
+The token cache model has a way limit of one, two trackers, one
+request-engine entry, one eviction slot that other sets can also hold, and
+single-bit errors with replay. A fill takes any free way and is answered
+full when both ways are taken. Every operation on a set above its limit with
+no eviction bound in it posts a victim, an eviction slot whose victim was
+bound meanwhile takes the set's next victim, and waiting fills are woken.
+
+The home filter model has two forwarding entries, one engine entry for
+transient requests, token returns and two recall entries. A transient
+request that finds its set full is ignored at once. A forwarding entry that
+finds its set full names a victim, which is bound to a recall at once, and
+waits until a way of the set is freed by a token return, an engine release
+or the end of a recall. While it waits, transient requests cannot allocate
+in that set.
+
+Both pipeline models check every operation against a shadow set, that every
+bound way names a live agent, that a line is held in one way, that an
+eviction or a recall binds only a way that no agent holds, and deadlock. For
+the deadlock check, outside events (new requests, token returns, errors and
+other sets' evictions) are limited to four between two points at which the
+bank is idle. An agent that nothing will wake then shows as a state that no
+rule can change.
 
 Each finding below was first a counterexample with the plan as written. The
 rule was changed in the model and the model run again, and each
@@ -372,6 +397,52 @@ counterexample is kept as a directed case in ``dv/tests/cases``.
        section 3.1).
      - ``model_pipe_corrected_writeback``. Holds with the fix (full run).
        ``tcache_pipe_cases`` and ``hfilter_pipe_cases`` pass.
+   * - M-7
+     - A fill finds both ways bound (a pending fill and an engine entry) and
+       can name no victim, so nothing is posted. The engine entry then
+       gives its line away, which frees a way, and the other fill releases
+       at the limit. No eviction slot is busy, so the waiting fill is never
+       woken although its set has a free way.
+     - Critical
+     - Every way that the token cache frees (an engine entry that gives
+       its line away, a release that frees, the end of an eviction)
+       signals the freed-way event of the bank, and the event wakes the
+       fills that wait on that set, as a freed eviction slot does.
+     - ``model_pipe_fill_wait_freed_way``. Holds with the fix (run below).
+       Unit test ``tracker_fill_wait_freed_way`` not yet written.
+   * - M-8
+     - A fill is answered full while the eviction slot is held by another
+       set, so its post is refused. The slot frees while the full answer is
+       still in the response queue, the wake finds no waiting fill, and no
+       further operation reaches the set.
+     - Critical
+     - A fill whose acquire is in flight records every freed slot or way of
+       its set, and a full answer that finds the record acquires again at
+       once.
+     - ``model_pipe_fill_wake_in_flight``. Holds with the fix (run below).
+       Unit test ``tracker_fill_wake_in_flight`` not yet written.
+   * - M-9
+     - A forwarding entry finds its home filter set full with every way
+       bound to an agent, so it names no victim. The agents release with
+       their tokens still away, no recall runs, and no way is ever freed
+       for the waiting entry.
+     - Critical
+     - Every operation on a set that has a waiting forwarding entry and no
+       recall bound in it names a victim and binds it to a recall, in the
+       same way as the eviction post of the token cache.
+     - ``model_hf_forward_no_victim``. Holds with the fix (run below).
+       Unit test ``engine_forward_no_victim`` not yet written.
+   * - M-10
+     - A forwarding entry's full answer waits in the response queue while
+       a token return and the end of a recall free both ways of the set.
+       Neither freed-way event finds a waiting entry, and the entry then
+       waits on an empty set.
+     - Critical
+     - A forwarding entry whose acquire is in flight records every
+       freed-way event of its set, and a full answer that finds the record
+       acquires again at once.
+     - ``model_hf_forward_wake_in_flight``. Holds with the fix (run below).
+       Unit test ``engine_forward_wake_in_flight`` not yet written.
 
 The model writer settled these points where the plan was silent, and the
 specification follows them.
@@ -384,6 +455,17 @@ specification follows them.
   with the set write.
 - A remote request that meets a line held by a request-engine entry is
   ignored, and a local miss that meets one replays.
+
+The home filter model settled two further points, which the specification
+does not yet state.
+
+- The home filter bank keeps the forwarding entries that wait on a set. An
+  entry is entered when state update answers it full and removed when its
+  acquire succeeds, so no transient allocation can take a freed way between
+  the full answer and the wait, nor between the wake and the acquire.
+- A transient request that finds a free way held back for a waiting
+  forwarding entry names no victim. One that finds every way taken names a
+  victim as any allocation does.
 
 Three counterexamples came from the models'
 own limits and were not faults of the design: a persistent queue of fixed
@@ -398,14 +480,22 @@ checked only in the marking model. The transient model has three tokens,
 three message slots and no persistent requests. The persistent model has two
 tokens, two message slots and one transient attempt, and ignores a transient
 request that finds a busy agent instead of deferring it. The marking model
-has no tokens, data or home side. None of the models has finite response and
-writeback credits, slot limits, home filter recalls, several clusters per
+has no tokens, data or home side. None of the message models has finite response
+and writeback credits, slot limits, home filter recalls, several clusters per
 socket, engine or tracker capacity, timing, link errors or poison. The
-pipeline model leaves out a third line on the set, more sets, banks and ways,
-token counts and presence vectors, double-bit errors and fencing, and the
-home filter pipeline. Bounded completion is counted in turns from the moment
-an activation is known everywhere, which section 5.5 of the interface
-specification turns into cycles.
+pipeline models leave out more sets, banks and ways, token counts and
+presence vectors, double-bit errors and fencing, and the tag compare on
+corrected bits. The token cache model has no deferral of a remote request
+behind a tracker. A remote request that finds its line bound changes
+nothing, and a tracker that finds the line bound acquires again without
+joining a chain. The home filter model has no single-bit errors,
+write-pending, home snoops or recall slot limit, and one set, so the limit of
+four waiting forwarding entries and the cases of DR-21 across two homes are
+not reached. Neither pipeline model checks starvation, since no rule is
+fair, so DR-23 rests on the waiting table above and on the plane test.
+Bounded completion is counted in turns from the moment an activation is
+known everywhere, which section 5.5 of the interface specification turns
+into cycles.
 
 Planted faults were run against scratch copies of the models. Each model
 caught the faults in its own checks, with the exceptions noted in the rows
@@ -417,21 +507,35 @@ marking. The specification keeps both markings. The deadlock checks are weak
 where an eviction offers a way out, and a completion check that does not rely
 on voluntary evictions has not been written.
 
+In the token cache pipeline model, a bypass that does not compare the written
+tags again fails the check of a stale way (M-5), a set that posts its victim
+only on fills deadlocks (a fill waits on a set whose other ways are released
+without a post), and a copy without the record of wakes in flight deadlocks
+(M-8). In the home filter model, a copy without that record deadlocks
+(M-10), and a copy that may name a way under recall fails the check of one
+recall per line (DR-25). A read that is not stalled by the set write of the
+same cycle is not caught, because the model reads the set as written. Nor
+is a home filter copy in which transient requests ignore the waiting table,
+because starvation is not checked. Its run was stopped after 450,000 states
+without an error.
+
 The transient model also shows that two sockets whose trackers are both
 active on a line defer each other's requests, so both must escalate. This is
 how the protocol works, and every such collision costs two timeouts.
 
 The runs of the committed models by ``make model`` are listed below. Every
-model finishes well within five minutes.
+model finishes within five minutes. The times were taken while other builds
+shared the machine, so each verifier had fewer free cores than threads.
 
-===================  ===========  ============  ==========  ========
-Model                Result       States        Rules       Time
-===================  ===========  ============  ==========  ========
-Pipeline             No error     4,727,496     11,729,827  17 s
-Marking              No error     20,534        79,885      1 s
-Persistent           No error     2,730,183     15,222,158  21 s
-Transient            No error     1,269,194     8,059,826   30 s
-===================  ===========  ============  ==========  ========
+====================  ===========  ============  ==========  ========
+Model                 Result       States        Rules       Time
+====================  ===========  ============  ==========  ========
+Token cache pipeline  No error     2,905,086     7,328,998   108 s
+Home filter pipeline  No error     951,207       2,787,626   39 s
+Marking               No error     20,534        79,885      0 s
+Persistent            No error     2,730,183     15,222,158  99 s
+Transient             No error     1,269,194     8,059,826   170 s
+====================  ===========  ============  ==========  ========
 
 ============================================================================
 4 Findings During Design
@@ -631,9 +735,105 @@ recomputed its budget. The cases are listed below.
        full, so more recalls are wanted at once than the one reserved
        persistent slot carries.
      - Target miss
-     - A recall may take any free persistent slot of the home when the
-       reserved one is busy. Not built: the bridge recalls in the reserved
-       slot only.
-     - The reference model accepts a recall in any slot of the home
-       (``plane_model_recall_slots``, with four planted faults). No plane
-       test exercises it.
+     - Superseded by DR-24. A recall was to take any free persistent slot
+       of the home when the reserved one was busy, which lets recalls hold
+       every slot. A recall now takes the recall slot and at most two of
+       the four persistent slots.
+     - See DR-24. The reference model accepts a recall in any slot of the
+       home (``plane_model_recall_slots``, with four planted faults).
+
+============================================================================
+6 Review of the Recall and Eviction Changes
+============================================================================
+
+Recalls were made concurrent, eviction posts that find every slot busy are
+made again, and requests that wait on a resource that frees by itself are
+woken by the event that frees it. One reviewer worked cases through the
+changed plan and recomputed the recall budget. The first version let
+transient requests wait in engine entries on a full home filter set. DR-21
+and DR-23 replaced that with the present rule, under which a transient
+request that finds its set full is ignored at once and only forwarding
+entries wait. The cases are listed below.
+
+.. list-table:: Recall and eviction review
+   :header-rows: 1
+   :widths: 7 33 8 30 22
+
+   * - ID
+     - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - DR-21
+     - Strided reads keep home filter set S of home H full, every transient
+       entry of H waits on S, and escalated requests take the forwarding
+       entries. Socket C reaches the same state on its own set. The recall
+       of S needs a forwarding entry at C to evict its victim from C's
+       token cache, and the recall of C's set needs one at H, so neither
+       recall ends.
+     - Deadlock
+     - A transient request that finds its set full is ignored at once and
+       holds no entry. Only forwarding entries wait on full sets, at most
+       four of the eight at once, so an entry is always free to forward a
+       token-cache line, on which every recall depends.
+     - Plane test with reads from every socket on one filter set at two
+       homes and a persistent request on each set: not yet written. The home
+       filter pipeline model ignores a transient request at a full set and
+       holds with forwarding entries waiting (one set, one home).
+   * - DR-22
+     - A burst holds all 32 eviction slots while set S reaches 16 taken
+       ways, so every post for S is refused. The next miss to S waits. The
+       burst ends, no operation touches S, and the fill waits for ever, so
+       quiesce never reports idle.
+     - Deadlock
+     - Every eviction slot that frees wakes the waiting fills, which post
+       their sets' victims again. The pipeline model adds M-7 and M-8: a
+       way freed by other means must wake the fills too, and a wake that
+       comes while a fill's full answer is in flight must not be lost.
+     - Tracker unit test that holds every slot while one set fills its 16
+       ways: not yet written. The token cache pipeline model holds with the fix
+       and the fixes of M-7 and M-8.
+   * - DR-23
+     - Socket 5's persistent write for line V of full set S at home 2
+       waits in a forwarding entry. Every way that S frees is taken by a
+       newer transient allocation, which names another victim, while other
+       sockets keep reading lines of S.
+     - Starvation
+     - While a forwarding entry waits on a set, that set answers every
+       transient allocation as full, so the freed way goes to the
+       persistent request.
+     - Plane test that keeps a filter set full from several sockets while
+       a persistent write to a line of it is active: not yet written. The home
+       filter model keeps the waiting entries in the bank, which closes the
+       window between the full answer and the wait. It checks no
+       starvation.
+   * - DR-24
+     - With four full sets queued for recall, a recall starts whenever a
+       persistent slot frees, so escalations and retried home snoops never
+       get one and the contention target fails. The budget row used 1.5% of
+       reads where the home filter text gave 0.8%, and counted five slots
+       where a socket has four and a recall slot.
+     - Starvation, target miss
+     - A recall takes the recall slot and at most two of the four
+       persistent slots. From the binomial sum of seven sockets' lines in
+       one set, 0.4% of allocations find their set full at full size (0.8
+       slots busy) and about 1% at the 4K-line arrays of the plane test.
+     - Persistent table unit test that queues four recalls and then an
+       escalation, which must get a slot at once: not yet written. The recall
+       occupancy of the throughput report: not yet written.
+   * - DR-25
+     - Entry W1 finds set S full and names V, whose recall starts. W2 finds
+       S still full and the replacement names V again. The second recall
+       runs after the first, when W1's line X holds V's old way. A recall
+       that frees by way index then frees X while its tokens are away, and
+       the home hands out tokens that it does not hold.
+     - Starvation, data corruption
+     - A victim is bound to its recall's home entry when it is named, so it
+       is never named again, and a recall frees its way by line address.
+     - Home filter unit test that finds a set full twice during one recall
+       and checks that the second victim differs, and an assertion that a
+       recall's release hits its own line: not yet written. The home filter model
+       binds the victim at naming and checks that a recall ends on its own
+       way. A copy that may name a way under recall fails its check of one
+       recall per line.
+

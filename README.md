@@ -182,7 +182,7 @@ CI runs `.ci/run`, which calls `make lint` beside `make test`, then `make covera
 | `dv/plane/top/` | the plane testbench of eight `tsy_scb` instances |
 | `dv/mutants/` | the mutant table, its draw and its runner |
 | `dv/formal/` | property files for SymbiYosys (the CXS port's bounded proof) |
-| `dv/model/` | Murphi models of the token protocol and of the token-cache bank pipeline |
+| `dv/model/` | Murphi models of the token protocol and of the token cache and home filter bank pipelines |
 | `dv/tests/cases/` | directed cases written by the project |
 | `include/` | the register header for software |
 | `doc/` | specification (`interface.rst`), microarchitecture, design review table and test plan |
@@ -220,5 +220,6 @@ Each line is an open item with its reason. Tests listed in `dv/known_issues.list
 - The two-state random start of the four-state simulator is wired into the runner, but no test line uses it, because `scb_random_init` stopped on an internal fault of the simulator with seed 3. On a heavily loaded machine the four-state simulator also reported internal faults in plane runs, restarted and reached the runner's 900 s limit.
 - The local home model does not keep the data of a snoop data answer for later reads, which the specification allows, so that path is not exercised.
 - Finite response and writeback credits are not covered by any protocol model, and the message models cover one line with two active sockets and a bystander, and three contending sockets only in the persistent-table model.
+- The bank pipeline models found four ways in which a fill or a forwarding entry that waits on a full set is never woken (design review rows M-7 to M-10): a way freed by something other than an eviction slot, a forwarding entry that could name no victim, and a freed slot or way signalled while the full answer is still in the response queue. The RTL has not been checked against these cases, and their unit tests are not written.
 - Mutant M10 is waived, because it flips a value that is never read and its equivalence proof does not finish in 600 s.
 - `tsy_tcache` and `tsy_hfilter` list the shared bank pipeline in both file lists, so a build that takes both must name those files once.
