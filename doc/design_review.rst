@@ -514,8 +514,12 @@ without a post), and a copy without the record of wakes in flight deadlocks
 (M-8). In the home filter model, a copy without that record deadlocks
 (M-10), and a copy that may name a way under recall fails the check of one
 recall per line (DR-25). A read that is not stalled by the set write of the
-same cycle is not caught, because the model reads the set as written. Nor
-is a home filter copy in which transient requests ignore the waiting table,
+same cycle is not caught, because the model reads the set as written. An
+eviction slot that frees when its victim has been bound meanwhile, instead
+of taking the set's next victim, is not caught either (no error in 3,000,136
+states), because the freed slot wakes the waiting fills, which post again.
+The rule saves a round trip, and progress does not rest on it. Nor is a home
+filter copy in which transient requests ignore the waiting table,
 because starvation is not checked. Its run was stopped after 450,000 states
 without an error.
 
@@ -776,10 +780,13 @@ entries wait. The cases are listed below.
        holds no entry. Only forwarding entries wait on full sets, at most
        four of the eight at once, so an entry is always free to forward a
        token-cache line, on which every recall depends.
-     - Plane test with reads from every socket on one filter set at two
-       homes and a persistent request on each set: not yet written. The home
-       filter pipeline model ignores a transient request at a full set and
-       holds with forwarding entries waiting (one set, one home).
+     - ``engine_set_wait`` checks that a transient request at a full set
+       is ignored at once and holds nothing, and ``engine_set_wait_limit``
+       that at most four forwarding entries wait (results not recorded).
+       The plane test with reads from every socket on one filter set at two
+       homes and a persistent request on each set is not yet written. The
+       home filter pipeline model holds with transient requests ignored and
+       forwarding entries waiting (one set, one home).
    * - DR-22
      - A burst holds all 32 eviction slots while set S reaches 16 taken
        ways, so every post for S is refused. The next miss to S waits. The
@@ -790,9 +797,10 @@ entries wait. The cases are listed below.
        their sets' victims again. The pipeline model adds M-7 and M-8: a
        way freed by other means must wake the fills too, and a wake that
        comes while a fill's full answer is in flight must not be lost.
-     - Tracker unit test that holds every slot while one set fills its 16
-       ways: not yet written. The token cache pipeline model holds with the fix
-       and the fixes of M-7 and M-8.
+     - ``tracker_evict_wake`` holds all 32 eviction slots while a 33rd set
+       takes its 16 ways, and checks that the waiting fill is served once
+       the slots free (result not recorded). The token cache pipeline model
+       holds with the fix and the fixes of M-7 and M-8.
    * - DR-23
      - Socket 5's persistent write for line V of full set S at home 2
        waits in a forwarding entry. Every way that S frees is taken by a
@@ -802,11 +810,13 @@ entries wait. The cases are listed below.
      - While a forwarding entry waits on a set, that set answers every
        transient allocation as full, so the freed way goes to the
        persistent request.
-     - Plane test that keeps a filter set full from several sockets while
-       a persistent write to a line of it is active: not yet written. The home
-       filter model keeps the waiting entries in the bank, which closes the
-       window between the full answer and the wait. It checks no
-       starvation.
+     - ``engine_set_wait`` checks in the engine's testbench that a freed
+       way goes to the waiting forward and not to a newer read (result not
+       recorded). The plane test that keeps a filter set full from several
+       sockets while a persistent write to a line of it is active is not
+       yet written. The home filter model keeps the waiting entries in the
+       bank, which closes the window between the full answer and the wait.
+       It checks no starvation.
    * - DR-24
      - With four full sets queued for recall, a recall starts whenever a
        persistent slot frees, so escalations and retried home snoops never
@@ -818,9 +828,9 @@ entries wait. The cases are listed below.
        persistent slots. From the binomial sum of seven sockets' lines in
        one set, 0.4% of allocations find their set full at full size (0.8
        slots busy) and about 1% at the 4K-line arrays of the plane test.
-     - Persistent table unit test that queues four recalls and then an
-       escalation, which must get a slot at once: not yet written. The recall
-       occupancy of the throughput report: not yet written.
+     - The persistent table unit test that queues four recalls and then an
+       escalation, which must get a slot at once, is not yet written, and
+       the throughput report does not yet give the recall occupancy.
    * - DR-25
      - Entry W1 finds set S full and names V, whose recall starts. W2 finds
        S still full and the replacement names V again. The second recall
@@ -830,10 +840,10 @@ entries wait. The cases are listed below.
      - Starvation, data corruption
      - A victim is bound to its recall's home entry when it is named, so it
        is never named again, and a recall frees its way by line address.
-     - Home filter unit test that finds a set full twice during one recall
-       and checks that the second victim differs, and an assertion that a
-       recall's release hits its own line: not yet written. The home filter model
-       binds the victim at naming and checks that a recall ends on its own
-       way. A copy that may name a way under recall fails its check of one
-       recall per line.
+     - The home filter unit test that finds a set full twice during one
+       recall and checks that the second victim differs, and the assertion
+       that a recall's release hits its own line, are not yet written. The
+       home filter model binds the victim at naming and checks that a
+       recall ends on its own way. A copy that may name a way under recall
+       fails its check of one recall per line.
 
