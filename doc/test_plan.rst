@@ -2676,8 +2676,10 @@ buffer RAMs of ``u_link_agent.g_port[d].u_rx_buffer``.
        interrupt
    * - ``errors_counters``
      - Traffic with one peer that offers one header slot a queue and returns
-       credits every 64 cycles, a read under a ``REQ_TIMEOUT`` of 20, and a
-       window with ``CNT_CTL.ENABLE`` clear
+       credits every 64 cycles, four reads of socket 0 on one request lane
+       started in one cycle, so that three of them wait for that peer's
+       credit, a read under a ``REQ_TIMEOUT`` of 20, and a window with
+       ``CNT_CTL.ENABLE`` clear
      - ``CNT_FLITS`` and ``CNT_BYTES`` of every port equal the testbench's
        count at the pins after 80 quiet cycles and at the end.
        ``CNT_STALLS`` above zero and at most the cycles elapsed behind that

@@ -55,6 +55,11 @@ module tb_plane_errors #(
   localparam int unsigned RECALL_CLUSTERS     = 4;
   localparam int unsigned RECALL_LINES        = 20;
 
+  // Credit stall burst towards the lean peer
+  localparam int unsigned STALL_CLUSTER       = 8;
+  localparam int unsigned STALL_LINES         = 4;
+  localparam int unsigned STALL_BASE          = 'h2a00;
+
   // Sets per bank of the reduced arrays
   localparam int unsigned TC_SETS   = TC_LINES_INST / TC_WAYS / TC_BANKS;
   localparam int unsigned HF_SETS   = HF_LINES_INST / HF_WAYS / HF_BANKS;
@@ -1993,7 +1998,43 @@ module tb_plane_errors #(
     set_timeout(0, DEFAULT_TIMEOUT);
   endtask
 
+  // Reads of socket 0 on one request lane, all at once. The lean peer
+  // behind port 1 offers that lane one header slot, so every read after the
+  // first waits for class credit there whatever the background traffic did.
+  task automatic stall_burst(); /*verilator no_inline_task*/
+    logic [LINE_ADDR_W-1:0] lines [$];
+    for (int index = STALL_BASE; lines.size() < STALL_LINES; index++) begin
+      logic [LINE_ADDR_W-1:0] addr;
+      addr = make_addr(1, index, 0);
+      if (!near_probe(addr) && (lines.size() == 0 || lane_of(addr) == lane_of(lines[0]))) begin
+        lines.push_back(addr);
+      end
+    end
+    foreach (lines[k]) begin
+      start_cluster(0, STALL_CLUSTER + k);
+    end
+    fork
+      begin
+        foreach (lines[k]) begin
+          start_stall_read(STALL_CLUSTER + k, lines[k]);
+        end
+        wait fork;
+      end
+    join
+    $display("cycle %0d: socket 0 read %0d lines of lane %0d at once", cycle, STALL_LINES, lane_of(lines[0]));
+  endtask
+
+  task automatic start_stall_read(int unsigned c, logic [LINE_ADDR_W-1:0] addr);
+    fork
+      begin
+        clusters[0][c].load(addr);
+        clusters[0][c].flush();
+      end
+    join_none
+  endtask
+
   task automatic test_counters(); /*verilator no_inline_task*/
+    stall_burst();
     wait_quiet();
     check_counters("after the first traffic");
     check_stalls();
