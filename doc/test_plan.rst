@@ -245,14 +245,24 @@ checked, and a request still open past it fails the test at once. The
 model counts the ``OP_PACT`` broadcasts and the completed requests of every
 socket, and the verdict prints them. At the end of every test,
 ``CNT_ESCALATIONS`` of each socket must equal the ``OP_PACT`` broadcasts of
-its miss slots, and ``CNT_RECALLS`` those of its recall entry.
+its misses and home snoops, and ``CNT_RECALLS`` those of its recalls.
 
-Recalls are checked as follows. An ``OP_PACT`` or ``OP_PDEACT`` in the
-recall entry (``pslot`` 4) must come from the line's home socket, and its
-``OP_PACT`` must be a write. When the home sends the recall's
-``OP_PDEACT``, it must hold all eight tokens, the owner token among them.
-Recalls are counted apart from escalations, so the escalation share of
-section I5.5 counts only miss slots. A token cache eviction is counted when
+Recalls are checked as follows. A home runs its recalls in the recall
+entry (``pslot`` 4) and in at most two of its four miss slots. Every
+``OP_PACT`` or ``OP_PDEACT`` in the recall entry must come from the line's
+home socket, and its ``OP_PACT`` must be a write. An ``OP_PACT`` in a miss
+slot is taken as a recall when the home sends a persistent write for a line
+of its own while the local home has no snoop of that line open at the
+bridge and the home has broadcast no transient request of the line since
+its last granted home snoop. An escalated home snoop always shows one of
+the two, because a snoop answered with ``MRSP_RETRY`` keeps its tracker,
+and a recall shows neither. A third recall in the miss slots of one socket
+is an error. When the home sends the recall's ``OP_PDEACT``, it must hold
+all eight tokens, the owner token among them, unless another socket's
+persistent request met the recall. Recalls are counted apart from
+escalations, so the escalation share of section I5.5 and
+``CNT_ESCALATIONS`` count only the persistent requests of misses and home
+snoops, and ``CNT_RECALLS`` counts every recall. A token cache eviction is counted when
 a socket that is not the home sends tokens on ``CLS_WB`` after its bridge
 sent ``MSNP_CLEAN_INV`` for the line and before it received tokens of the
 line again.

@@ -275,6 +275,8 @@ package plane_pkg;
     longint unsigned        marked_at;
   } ptable_entry_t;
 
+  localparam int unsigned RECALL_MISS_SLOTS = 2;
+
   localparam int unsigned BCAST_PACT   = 0;
   localparam int unsigned BCAST_PDEACT = 1;
 
@@ -360,9 +362,8 @@ package plane_pkg;
     // Check that tokens answer only the active persistent request
     bit              check_lowest;
 
-    // Recalls may take any persistent slot of the home (design review row
-    // DR-19), which the bridge does not yet do
-    bit              recall_any_slot;
+    // Recalls that a socket runs in its miss slots
+    int unsigned     recall_miss_slots [NUM_SOCKETS];
 
     // Per socket: escalations, completed cluster requests, of which those
     // that entered the bridge, and requests still queued at a deactivation
@@ -416,7 +417,6 @@ package plane_pkg;
       check_bound = 0;
       table_lag   = 100;
       check_lowest = 1;
-      recall_any_slot = 0;
       for (int s = 0; s < NUM_SOCKETS; s++) begin
         escalated[s]        = 0;
         recalled[s]         = 0;
@@ -427,6 +427,7 @@ package plane_pkg;
         recall_cycles[s]    = 0;
         recalls_open[s]     = 0;
         recalls_peak[s]     = 0;
+        recall_miss_slots[s] = 0;
         for (int txn = 0; txn < 256; txn++) begin
           write_open[s][txn]      = 0;
           home_snoop_open[s][txn] = 0;
@@ -642,11 +643,14 @@ package plane_pkg;
 
     // OP_PACT and OP_PDEACT: the sender's table at its first port, every other
     // table at arrival
-    // A recall is a persistent write of the home in the recall entry, or in
-    // a miss slot when the recall entry is busy. An escalated home snoop has
-    // broadcast at least once since the local home's snoop of the line was
-    // last granted, and a recall has not, because it starts only on a line
-    // without a local agent and sends no transient request.
+    // A recall is a persistent write of the home for a line of its own, in
+    // the recall entry or in one of at most RECALL_MISS_SLOTS miss slots.
+    // In a miss slot it is told from an escalated home snoop by the local
+    // home's snoops: an escalation serves a snoop that is open at the pins,
+    // or has broadcast since the line's last granted snoop (a snoop answered
+    // with MRSP_RETRY keeps its tracker), and a recall does neither, because
+    // it starts only on a line without a local agent and sends no transient
+    // request.
     function bit recall_of(int unsigned socket, bit activate, tsy_hdr_t hdr, plane_line line);
       int unsigned slot;
       slot = int'(hdr.pslot);
@@ -656,7 +660,7 @@ package plane_pkg;
       if (!activate) begin
         return socket == home_of(hdr.addr) && line.recall_slot == int'(slot);
       end
-      return recall_any_slot && socket == home_of(hdr.addr) && hdr.pwrite && !line.home_tried;
+      return socket == home_of(hdr.addr) && hdr.pwrite && line.home_snoops_open == 0 && !line.home_tried;
     endfunction
 
     function void observe_persistent(int unsigned socket, bit outbound, tsy_hdr_t hdr, plane_line line);
@@ -702,8 +706,15 @@ package plane_pkg;
           line.recall_slot = slot;
           if (slot != PT_RECALL_SLOT) begin
             hit("cp_recall_other_slot");
+            recall_miss_slots[socket]++;
+            check(recall_miss_slots[socket] <= RECALL_MISS_SLOTS, SRC_REF,
+                  $sformatf("line %h: socket %0d starts a recall in slot %0d while %0d recalls hold its miss slots",
+                            hdr.addr, socket, slot, recall_miss_slots[socket] - 1));
           end
         end else begin
+          if (line.recall_slot >= 0 && line.recall_slot != int'(PT_RECALL_SLOT) && recall_miss_slots[socket] > 0) begin
+            recall_miss_slots[socket]--;
+          end
           line.recall_slot = -1;
         end
         observe_recall(socket, activate, hdr.addr, line);

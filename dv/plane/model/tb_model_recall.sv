@@ -103,9 +103,8 @@ module tb_model_recall;
   // Each planted fault starts from a new model, so no fault leaves state
   // that another one is reported for
   function void fresh_model();
-    ref_model                 = new();
-    ref_model.recall_any_slot = 1;
-    ref_model.table_lag       = SETTLE / 2;
+    ref_model           = new();
+    ref_model.table_lag = SETTLE / 2;
   endfunction
 
   task automatic expect_count(string name, longint unsigned seen, longint unsigned expected);
@@ -159,6 +158,39 @@ module tb_model_recall;
     wait_cycles(SETTLE);
     recall(line, 2, 1);
     expect_count("recalls after the recall in slot 1", ref_model.recalled[HOME], 4);
+
+    // A home snoop that joins its line's own persistent request skips the
+    // transient attempts, and its OP_PACT is still an escalation
+    line = make_addr(HOME, 11, 0);
+    share(4, line);
+    next_txn = 10;
+    flit     = snp_flit(HOME_NODE, BRIDGE_NODE, next_txn, MSNP_HOME_UNIQUE, line);
+    ref_model.observe_mesh(HOME, CH_SNP, DIR_TO_BRIDGE, flit);
+    persistent(HOME, line, 1'b1, 0, 1'b1);
+    wait_cycles(SETTLE);
+    give_back(4, HOME, line, CLS_RSP);
+    persistent(HOME, line, 1'b0, 0, 1'b1);
+    flit = rsp_flit(BRIDGE_NODE, HOME_NODE, next_txn, MRSP_SNP_RESP, MST_UC, 1'b0);
+    ref_model.observe_mesh(HOME, CH_RSP, DIR_FROM_BRIDGE, flit);
+    expect_count("escalations after a snoop with no transient attempt", ref_model.escalated[HOME], 2);
+    expect_count("recalls after a snoop with no transient attempt", ref_model.recalled[HOME], 4);
+
+    // The recall entry and two miss slots recall at once
+    for (int k = 0; k < 3; k++) begin
+      share(1 + k, make_addr(HOME, 12 + k, 0));
+    end
+    persistent(HOME, make_addr(HOME, 12, 0), 1'b1, PT_RECALL_SLOT, 1'b1);
+    persistent(HOME, make_addr(HOME, 13, 0), 1'b1, 0, 1'b1);
+    persistent(HOME, make_addr(HOME, 14, 0), 1'b1, 3, 1'b1);
+    wait_cycles(SETTLE);
+    for (int k = 0; k < 3; k++) begin
+      give_back(1 + k, HOME, make_addr(HOME, 12 + k, 0), CLS_RSP);
+    end
+    persistent(HOME, make_addr(HOME, 12, 0), 1'b0, PT_RECALL_SLOT, 1'b1);
+    persistent(HOME, make_addr(HOME, 13, 0), 1'b0, 0, 1'b1);
+    persistent(HOME, make_addr(HOME, 14, 0), 1'b0, 3, 1'b1);
+    expect_count("recalls after three at once", ref_model.recalled[HOME], 7);
+    expect_count("escalations after three recalls at once", ref_model.escalated[HOME], 2);
 
     // Tokens go to the lowest socket's persistent request
     line = make_addr(HOME, 5, 0);
@@ -224,6 +256,18 @@ module tb_model_recall;
     persistent(HOME, line, 1'b1, 2, 1'b1);
     persistent(HOME, line, 1'b0, 2, 1'b1);
     expect_detection("recall ending with a token away", earlier);
+
+    // A third recall in a miss slot
+    fresh_model();
+    earlier = ref_detections;
+    for (int k = 0; k < 3; k++) begin
+      share(1 + k, make_addr(HOME, 15 + k, 0));
+    end
+    persistent(HOME, make_addr(HOME, 15, 0), 1'b1, 0, 1'b1);
+    persistent(HOME, make_addr(HOME, 16, 0), 1'b1, 1, 1'b1);
+    expect_fault = 1;
+    persistent(HOME, make_addr(HOME, 17, 0), 1'b1, 2, 1'b1);
+    expect_detection("third recall in a miss slot", earlier);
   endtask
 
   initial begin
