@@ -375,8 +375,9 @@ are twice the bridge traversal target of 24 cycles and cover the work a
 bridge does between two of its pins. The longest such gap seen, in
 four-state runs of six tests with a longer wait, was 22 cycles, between
 batches of memory writes of returned dirty lines at a home in
-``scb_engine_vs_home``. The wait ends after 5,000 cycles in any case,
-and the drain check then reports what is left.
+``scb_engine_vs_home``. A plane that has not settled within 5,000 cycles
+fails the test with the name of the wait (the drain, a phase or a
+scenario's own check), and every wait prints the cycles it took.
 
 A directed scenario is a list of steps, each a load, store or evict by one
 cluster, grouped in phases. A step starts at its offset from the start of

@@ -603,15 +603,16 @@ module tb_plane_top #(
     return 1;
   endfunction
 
-  task drain_settle();
+  // A plane that does not settle within SETTLE_LIMIT fails the test here,
+  // because later checks may pass on a half-finished state
+  task drain_settle(string phase = "drain");
     longint unsigned start;
     start = cycle;
     while (!plane_quiet() && cycle - start < SETTLE_LIMIT) begin
       @(posedge clk);
     end
-    if (!plane_quiet()) begin
-      $display("cycle %0d: the plane has not settled after %0d cycles", cycle, SETTLE_LIMIT);
-    end
+    check(plane_quiet(), SRC_TB, $sformatf("%s: the plane has not settled after %0d cycles", phase, SETTLE_LIMIT));
+    $display("cycle %0d: %s settled in %0d cycles", cycle, phase, cycle - start);
   endtask
 
   // ===========================================================================
