@@ -1688,6 +1688,17 @@ below. Their results are in section 3.3.
        and store at offsets of 0 to 12 cycles, on 16 lines, eight at a
        time, each with clusters of its own
      - As above, memory ends with the newer value
+   * - ``scb_failed_snoop_owner``
+     - Eight clusters of socket 3 each write a line homed at 0, so socket 3
+       holds it dirty with every token. Sockets 4 to 6 then read (even
+       lines) or write (odd lines) them, and each writer at socket 3 writes
+       its line back 0 to 6 cycles after the request reaches socket 3's
+       pins (lines 0 to 3) or in the cycle its bridge's snoop of the cluster
+       leaves (lines 4 to 7), so the snoop finds the copy leaving and
+       returns no data. A third socket then reads each line.
+     - A snoop answered without data while its cluster's write-back is
+       open, every read and write completed, latest store, token
+       conservation and the drain check
    * - ``scb_flag_spin``
      - DR-10: socket 4 writes a flag homed at 6 while six sockets spin on it
      - As above, escalations and the longest wait printed

@@ -356,6 +356,7 @@ class plane_cluster;
   longint unsigned    stores;
   longint unsigned    evictions;
   longint unsigned    snoops;
+  longint unsigned    snoops_crossed;
 
   function new(int unsigned socket, int unsigned id, plane_mesh mesh, plane_ref_model ref_model);
     this.socket    = socket;
@@ -367,6 +368,7 @@ class plane_cluster;
     store_percent  = 30;
     idle_max       = 20;
     snoop_delay    = 0;
+    snoops_crossed = 0;
     next_txn       = 0;
   endfunction
 
@@ -436,6 +438,9 @@ class plane_cluster;
           $sformatf("socket %0d cluster %0d: snoop of line %h from node %0d", socket, id, snp.addr, snp.src));
 
     if (leaving.exists(snp.addr) || !cache.exists(snp.addr)) begin
+      if (leaving.exists(snp.addr)) begin
+        snoops_crossed++;
+      end
       mesh.send(CH_RSP, rsp_flit(id, snp.src, snp.txn, MRSP_SNP_RESP, MST_I, 0));
       return;
     end

@@ -1,5 +1,5 @@
 // =============================================================================
-// plane_race.svh : engine answer raced by a cancelling home snoop
+// plane_race.svh : engine and snoop races at the bridge
 // =============================================================================
 
   localparam int unsigned RACE_HOME     = 0;
@@ -95,4 +95,140 @@
              RACE_PAIRS, in_data, before_data, ref_model.escalations);
     expect_cover("cp_snoop_after_engine_data");
     expect_cover("cp_engine_read_under_snoop");
+  endtask
+
+  // ===========================================================================
+  // Owner's writeback against a remote request
+  // ===========================================================================
+
+  localparam int unsigned OWNER_HOME    = 0;
+  localparam int unsigned OWNER_HOLDER  = 3;
+  localparam int unsigned OWNER_LINES   = 8;
+  localparam int unsigned OWNER_TRIGGER = 2000;
+
+  // Cycle at which a remote request of a watched line reached the holder's
+  // pins, and at which the holder's bridge snooped its cluster for it
+  bit              owner_watch      [logic [LINE_ADDR_W-1:0]];
+  longint unsigned owner_request_in [logic [LINE_ADDR_W-1:0]];
+  longint unsigned owner_snoop_out  [logic [LINE_ADDR_W-1:0]];
+
+  function void watch_owner_packet(int unsigned socket, bit outbound, tsy_hdr_t hdr);
+    if (!outbound && socket == OWNER_HOLDER && hdr.opcode inside {OP_GETS, OP_GETM} &&
+        owner_watch.exists(hdr.addr) && !owner_request_in.exists(hdr.addr)) begin
+      owner_request_in[hdr.addr] = cycle;
+    end
+  endfunction
+
+  function void watch_owner_snoop(int unsigned socket, int unsigned channel, mesh_dir_e dir,
+                                  logic [LINE_ADDR_W-1:0] addr);
+    if (socket == OWNER_HOLDER && channel == CH_SNP && dir == DIR_FROM_BRIDGE && owner_watch.exists(addr) &&
+        owner_request_in.exists(addr) && !owner_snoop_out.exists(addr)) begin
+      owner_snoop_out[addr] = cycle;
+    end
+  endfunction
+
+  // Line k is written by cluster k of the holder, so the holder's socket
+  // has every token and the cluster the dirty copy. A remote socket then
+  // reads (even k) or writes (odd k) the line, and the cluster writes it
+  // back 0 to 6 cycles after the request reached the holder's pins (k < 4)
+  // or in the cycle the bridge's snoop leaves for it (k >= 4), so the snoop
+  // finds the copy leaving and returns no data.
+  task automatic owner_pair(int unsigned k);
+    logic [LINE_ADDR_W-1:0] line;
+    int unsigned            requester;
+    int unsigned            reader;
+    bit                     at_snoop;
+    longint unsigned        started;
+    longint unsigned        stores_before;
+
+    line          = make_addr(OWNER_HOME, 660 + k, 0);
+    requester     = (OWNER_HOLDER + 1 + k % 3) % NUM_SOCKETS;
+    reader        = (OWNER_HOLDER + 4 + k % 3) % NUM_SOCKETS;
+    at_snoop      = k >= OWNER_LINES / 2;
+    stores_before = clusters[requester][k].stores;
+    check(clusters[OWNER_HOLDER][k].cache.exists(line) && clusters[OWNER_HOLDER][k].cache[line].dirty, SRC_TB,
+          $sformatf("failed_snoop_owner: cluster %0d of socket %0d does not hold line %h dirty", k, OWNER_HOLDER,
+                    line));
+
+    owner_watch[line] = 1;
+    started           = cycle;
+    fork
+      if (k % 2 == 0) begin
+        clusters[requester][k].load(line);
+      end else begin
+        clusters[requester][k].store(line);
+      end
+      begin
+        while (!(at_snoop ? owner_snoop_out.exists(line) : owner_request_in.exists(line)) &&
+               cycle - started < OWNER_TRIGGER) begin
+          @(posedge clk);
+        end
+        check(at_snoop ? owner_snoop_out.exists(line) : owner_request_in.exists(line), SRC_TB,
+              $sformatf("failed_snoop_owner: line %h, no %s at socket %0d after %0d cycles", line,
+                        at_snoop ? "snoop of the cluster" : "remote request", OWNER_HOLDER, OWNER_TRIGGER));
+        if (!at_snoop) begin
+          repeat (2 * k) @(posedge clk);
+        end
+        clusters[OWNER_HOLDER][k].evict(line);
+      end
+    join
+    owner_watch.delete(line);
+
+    if (k % 2 == 0) begin
+      check(clusters[requester][k].cache.exists(line), SRC_TB,
+            $sformatf("failed_snoop_owner: line %h, the read of socket %0d cluster %0d did not complete", line,
+                      requester, k));
+    end else begin
+      check(clusters[requester][k].stores == stores_before + 1, SRC_TB,
+            $sformatf("failed_snoop_owner: line %h, the store of socket %0d cluster %0d did not complete", line,
+                      requester, k));
+    end
+
+    // A third socket reads the last value written
+    clusters[reader][k].load(line);
+  endtask
+
+  task automatic start_owner_pair(int unsigned k);
+    fork
+      owner_pair(k);
+    join_none
+  endtask
+
+  task run_failed_snoop_owner();
+    longint unsigned crossed;
+    for (int k = 0; k < int'(OWNER_LINES); k++) begin
+      footprint.push_back(make_addr(OWNER_HOME, 660 + k, 0));
+    end
+    fork
+      begin
+        for (int k = 0; k < int'(OWNER_LINES); k++) begin
+          start_owner_store(k);
+        end
+        wait fork;
+      end
+    join
+    drain_settle("owner stores");
+
+    fork
+      begin
+        for (int k = 0; k < int'(OWNER_LINES); k++) begin
+          start_owner_pair(k);
+        end
+        wait fork;
+      end
+    join
+
+    crossed = 0;
+    for (int k = 0; k < int'(OWNER_LINES); k++) begin
+      crossed += clusters[OWNER_HOLDER][k].snoops_crossed;
+    end
+    $display("failed_snoop_owner: %0d of %0d snoops of socket %0d met the cluster's writeback", crossed,
+             OWNER_LINES, OWNER_HOLDER);
+    check(crossed > 0, SRC_TB, "failed_snoop_owner: no snoop met a writeback (scenario not reached)");
+  endtask
+
+  task automatic start_owner_store(int unsigned k);
+    fork
+      clusters[OWNER_HOLDER][k].store(make_addr(OWNER_HOME, 660 + k, 0));
+    join_none
   endtask

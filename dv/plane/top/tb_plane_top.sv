@@ -423,6 +423,9 @@ module tb_plane_top #(
       "engine_cancel_race": begin
         watchdog = 40_000;
       end
+      "failed_snoop_owner": begin
+        watchdog = 20_000;
+      end
       "persist_inflight": begin
         hop_latency = 40;
         directed    = 1;
@@ -665,6 +668,7 @@ module tb_plane_top #(
     end
     ref_model.observe_packet(socket, port, outbound, pkt);
     log_tokens(socket, outbound, hdr);
+    watch_owner_packet(socket, outbound, hdr);
     packets_on_links += outbound ? 1 : -1;
     last_activity     = cycle;
 
@@ -704,6 +708,7 @@ module tb_plane_top #(
       has_addr = 1'b1;
       text     = $sformatf("%s addr %h", text, addr);
       remember(addr, $sformatf("socket %0d mesh %s", socket, text));
+      watch_owner_snoop(socket, channel, dir, addr);
     end else begin
       text = $sformatf("%s state %0d dirty %0d", text, flit[26 +: 3], flit[29]);
     end
@@ -1639,6 +1644,8 @@ module tb_plane_top #(
       run_throughput();
     end else if (test_name == "engine_cancel_race") begin
       run_engine_race();
+    end else if (test_name == "failed_snoop_owner") begin
+      run_failed_snoop_owner();
     end else if (test_name == "latency") begin
       run_latency();
     end else if (test_name == "contention") begin
