@@ -385,7 +385,10 @@ its phase, and a phase starts once every step of the earlier phases has
 completed and the plane has settled as above. Offsets within a phase set up
 races, such as the 0 to 12 cycles between a write-back and a home snoop in
 ``scb_writeback_crossing``, and the phases order the steps that must follow
-one another.
+one another. The eviction and recall scenarios use the same phases. Where a
+scenario needs more than timed steps, a side task runs within a phase and
+holds it open until it is done, as the readers of ``scb_hf_recall_race`` do
+for the phase of the new lines.
 
 1.5 Running the tests
 ---------------------
@@ -424,7 +427,7 @@ Plusarg            Meaning
 ``+memory=N``      Memory read latency of the home models in cycles
                    (``tb_plane_errors``, default 10)
 ``+new_lines=N``   At most N lines requested once a home filter set is full
-                   (recall tests)
+                   (recall tests but ``scb_hf_recall_persist``)
 =================  =========================================================
 
 1.6 Simulators and run time
@@ -1806,13 +1809,15 @@ filter. At the 4,096-line size the token cache bank is line address bits
 of a line fixed and vary bits 27:12. After the drain, the local home's
 memory must hold the latest store of every line of the test.
 
-Each test runs its operations in groups, and a group starts once every
-operation of the group before has completed. Within a group the
-operations start a fixed number of cycles apart. The recall tests set
-``REQ_TIMEOUT`` to 250 cycles at every socket, because a fill that meets a
-full home filter set is answered only after its request escalates, at the
-second timeout. The checks of each test wait until the reference model has
-stayed settled for 50 cycles, at most 400 cycles.
+Each test runs its operations in the phases of section 1.4, and a phase
+starts once every operation of the phase before has completed and the
+plane has settled. Within a phase the operations start a fixed number of
+cycles apart. A fill that meets a full home filter set is ignored and sent
+again at its requester's timeout, so every recall test but
+``scb_hf_recall`` sets ``REQ_TIMEOUT`` to 250 cycles at every socket.
+``scb_hf_recall`` keeps the default of 1,000 cycles, so that the path of
+a fill that waits out full timeouts is run. The checks of each test wait
+until the plane has settled.
 
 .. list-table:: Eviction and recall tests on the RTL
    :header-rows: 1
@@ -1855,10 +1860,14 @@ stayed settled for 50 cycles, at most 400 cycles.
        while 4 other sockets write 4 of the victims
      - At least 16 recalls, no request waits over the bound
    * - ``scb_hf_recall_persist``
-     - Home 6. Socket 3 writes line V, whose holder answers snoops 1,200
-       cycles late, and 15 more lines are held. Socket 1 (``REQ_TIMEOUT``
-       of 60) then writes V and escalates, and 400 cycles later 16 new
-       lines of the set are requested. Bound 20,000 cycles.
+     - Home 6. Socket 3 writes line V and its cluster holds back every
+       snoop of V, and 15 more lines are held. Socket 1 (``REQ_TIMEOUT``
+       of 60) then writes V and escalates. Once socket 1's entry for V is
+       valid in the home's table, socket 3 answers and 16 new lines of the
+       set are requested, one every 20 cycles, so every held line must be
+       recalled. Socket 1's cluster holds its completion acknowledge, and
+       with it the persistent write, until the recall of V has started.
+       Bound 20,000 cycles.
      - Socket 1 stores, and a recall of V is sent while socket 1's entry is
        valid (``cp_recall_under_persistent``)
    * - ``scb_hf_recall_race``
@@ -1948,23 +1957,27 @@ The tests were later shortened to save processor time in CI. Their groups
 used to start at fixed cycles, such as the reads of socket 6 at cycle 8,000
 in ``scb_tc_evict_*``, long after the fills had ended. The stalls were cut
 as well. The slow victim of the token cache tests now answers after 500
-cycles (1,500 before), the stalled cluster of ``scb_hf_recall_persist``
-after 1,200 (3,000), and the local home of ``scb_hf_recall_writeback``
+cycles (1,500 before), and the local home of ``scb_hf_recall_writeback``
 takes 800 cycles a write (1,500). At 800 cycles, recalls that waited for
 each other's home writes, as before commit 5eab9f3, would still run one
 after another and keep the last of the 16 new lines waiting past the bound
 of 8,000 cycles. ``scb_wb_sink`` ends its stall once every writeback and both
 crossing reads have arrived, and ``scb_hf_recall_race`` stops its readers
 once the new lines are filled. Every check and expected cover point is
-kept. ``cp_recall_under_persistent`` depends on the moment of the first
-recall. With the stalled cluster at 900 cycles and the new lines 300 cycles
-after socket 1's write, no recall took line V and the test failed on that
-point, so the values stay at 1,200 and 400 cycles.
+kept. ``cp_recall_under_persistent`` used to depend on the moment of the
+first recall, with a stall of fixed length. The scenario now starts the new
+lines on socket 1's entry at the home and ends socket 1's write on the
+recall of V, so the point is reached whatever the timing. A home names only a
+victim that no agent of its own serves, so the write is held open at socket
+1 once its tokens have arrived, and not by the stalled snoop, under which
+no recall took V within 10,000 cycles (Verilator, seed 1).
 
-Three recall tests request fewer new lines in the four-state simulator,
-because the later recalls of a run repeat the paths of the first ones. The
-stalled line of ``scb_hf_recall_persist`` is the first recall's victim, and
+Two recall tests request fewer new lines in the four-state simulator,
+because the later recalls of a run repeat the paths of the first ones.
 ``scb_hf_recall_race`` hits its race point with four new lines as well.
+``scb_hf_recall_persist`` requests all 16 in both, because only a full
+turn of the set makes the held line a victim whatever order the home
+names its victims in.
 The runs of the two simulators differ as listed below. The final
 read-back runs in Verilator only, as in every plane test (section 1.6).
 
@@ -1972,7 +1985,6 @@ read-back runs in Verilator only, as in every plane test (section 1.6).
 Test                        Four-state              Verilator
 ==========================  ======================  ======================
 ``scb_hf_recall_full``      8 new lines             16 new lines
-``scb_hf_recall_persist``   4 new lines             16 new lines
 ``scb_hf_recall_race``      4 new lines             8 new lines
 Other tests of the table    Same operations         Same operations
 ==========================  ======================  ======================

@@ -127,9 +127,35 @@ step_t steps [NUM_SOCKETS][NUM_CLUSTERS][$];
 int unsigned     plan_phase = 0;
 int unsigned     phase_open  [$];
 longint unsigned phase_began [$];
+int unsigned     phase_holds [int unsigned];
 
 function void next_phase();
   plan_phase++;
+endfunction
+
+// A side task that runs within the current phase keeps it open until it
+// calls release_phase
+function void hold_phase();
+  if (phase_holds.exists(plan_phase)) begin
+    phase_holds[plan_phase]++;
+  end else begin
+    phase_holds[plan_phase] = 1;
+  end
+endfunction
+
+function void release_phase(int unsigned phase);
+  phase_open[phase]--;
+endfunction
+
+task wait_phase(int unsigned phase);
+  while (phase_began.size() <= phase) begin
+    @(posedge clk);
+  end
+endtask
+
+// Steps of the phase still open, beside `holds` held by side tasks
+function bit phase_steps_done(int unsigned phase, int unsigned holds);
+  return phase_open[phase] <= holds;
 endfunction
 
 function void add_step(longint unsigned at, int unsigned socket, int unsigned cluster, step_op_e op,
@@ -184,7 +210,7 @@ task run_phases();
     while (!phases_done(p - 1)) begin
       @(posedge clk);
     end
-    drain_settle();
+    drain_settle($sformatf("phase %0d", p - 1));
     phase_began.push_back(cycle);
   end
 endtask
@@ -289,7 +315,7 @@ endfunction
 task run_scenario();
   phase_open.delete();
   for (int p = 0; p <= int'(plan_phase); p++) begin
-    phase_open.push_back(0);
+    phase_open.push_back(phase_holds.exists(p) ? phase_holds[p] : 0);
   end
   for (int s = 0; s < NUM_SOCKETS; s++) begin
     for (int c = 0; c < NUM_CLUSTERS; c++) begin

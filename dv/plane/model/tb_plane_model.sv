@@ -236,7 +236,7 @@ module tb_plane_model;
   `include "plane_traffic.svh"
 
   // Tokens of the last write-backs reach home within this time
-  task drain_settle();
+  task drain_settle(string phase = "drain");
     repeat (200) @(posedge clk);
   endtask
 

@@ -18,7 +18,6 @@
   localparam int unsigned RECALL_HOME    = 0;
   localparam int unsigned PERSIST_HOME   = 6;
   localparam int unsigned VICTIM_STALL   = 500;
-  localparam int unsigned PERSIST_STALL  = 1200;
   localparam int unsigned SLOW_WRITE     = 800;
   localparam int unsigned RECALL_TIMEOUT = 250;
   localparam int unsigned FILL_SPACING   = 40;
@@ -26,7 +25,9 @@
   localparam int unsigned PARK_SPACING   = 20;
   localparam int unsigned TC_READERS     = 4;
   localparam int unsigned HOME_READERS   = 8;
-  localparam int unsigned SETTLED_CYCLES = 50;
+  localparam int unsigned GATE_LIMIT     = 2000;
+  localparam int unsigned HOLD_LIMIT     = 10_000;
+  localparam int unsigned WATCH_LIMIT    = 6000;
   localparam int unsigned SINK_LINES     = 4;
   localparam int unsigned SINK_STALL     = 2500;
   localparam int unsigned OTHER_SET_MAX  = 1000;
@@ -138,9 +139,9 @@
     reg_expect(s, "TC_WAY_LIMIT", hdr("TC_WAY_LIMIT_OFFSET"), '1, ways);
   endtask
 
-  // A fill that meets a full home filter set is answered only once its
-  // request escalates, after two timeouts, so the recall tests shorten the
-  // timeout of every socket
+  // A fill that meets a full home filter set is ignored and sent again on
+  // its requester's timeout, so every recall test but scb_hf_recall, which
+  // keeps the default, shortens the timeout of every socket
   task set_recall_timeouts();
     for (int s = 0; s < NUM_SOCKETS; s++) begin
       set_timeout(s, RECALL_TIMEOUT);
@@ -148,8 +149,7 @@
   endtask
 
   task setup_evict_scenario();
-    if (test_name inside {"hf_recall", "hf_recall_full", "hf_recall_persist", "hf_recall_race",
-                          "hf_recall_writeback"}) begin
+    if (test_name inside {"hf_recall_full", "hf_recall_persist", "hf_recall_race", "hf_recall_writeback"}) begin
       set_recall_timeouts();
     end
     case (test_name)
@@ -162,7 +162,8 @@
       end
       "hf_recall_persist": begin
         set_timeout(1, 60);
-        clusters[3][0].snoop_delay = PERSIST_STALL;
+        clusters[3][0].snoop_hold = 1;
+        clusters[1][0].ack_hold   = 1;
       end
       "hf_recall_writeback": begin
         home_write_latency = homes[RECALL_HOME].write_latency;
@@ -170,103 +171,6 @@
       end
       default: ;
     endcase
-  endtask
-
-  // ===========================================================================
-  // Phases
-  // ===========================================================================
-
-  // Cluster operations of a phase, each at a cycle offset from the start of
-  // its phase. The operations of one cluster run in order.
-  typedef struct {
-    int unsigned            phase;
-    longint unsigned        at;
-    int unsigned            socket;
-    int unsigned            cluster;
-    step_op_e               op;
-    logic [LINE_ADDR_W-1:0] addr;
-  } phase_step_t;
-
-  phase_step_t phase_steps [$];
-  int unsigned evict_open;
-
-  function void add_phase_step(int unsigned phase, longint unsigned at, int unsigned socket,
-                               int unsigned cluster, step_op_e op, logic [LINE_ADDR_W-1:0] addr);
-    phase_step_t step;
-    step.phase   = phase;
-    step.at      = at;
-    step.socket  = socket;
-    step.cluster = cluster;
-    step.op      = op;
-    step.addr    = addr;
-    phase_steps.push_back(step);
-    footprint.push_back(addr);
-  endfunction
-
-  task automatic run_phase_cluster(int unsigned phase, int unsigned s, int unsigned c, longint unsigned start);
-    plane_cluster agent;
-    agent = clusters[s][c];
-    for (int i = 0; i < phase_steps.size(); i++) begin
-      phase_step_t step;
-      step = phase_steps[i];
-      if (step.phase == phase && step.socket == s && step.cluster == c) begin
-        while (cycle < start + step.at) begin
-          @(posedge clk);
-        end
-        case (step.op)
-          STEP_LOAD:  agent.load(step.addr);
-          STEP_STORE: agent.store(step.addr);
-          default:    agent.evict(step.addr);
-        endcase
-      end
-    end
-    agent.busy = 0;
-    evict_open--;
-  endtask
-
-  task automatic start_phase_cluster(int unsigned phase, int unsigned s, int unsigned c, longint unsigned start);
-    fork
-      run_phase_cluster(phase, s, c, start);
-    join_none
-  endtask
-
-  // Starts every cluster of the phase and returns once all have finished
-  task run_phase(int unsigned phase);
-    bit              started [NUM_SOCKETS][NUM_CLUSTERS];
-    longint unsigned start;
-    start = cycle;
-    for (int s = 0; s < NUM_SOCKETS; s++) begin
-      for (int c = 0; c < NUM_CLUSTERS; c++) begin
-        started[s][c] = 0;
-      end
-    end
-    foreach (phase_steps[i]) begin
-      if (phase_steps[i].phase == phase && !started[phase_steps[i].socket][phase_steps[i].cluster]) begin
-        started[phase_steps[i].socket][phase_steps[i].cluster] = 1;
-        clusters[phase_steps[i].socket][phase_steps[i].cluster].busy = 1;
-        evict_open++;
-        start_phase_cluster(phase, phase_steps[i].socket, phase_steps[i].cluster, start);
-      end
-    end
-    while (evict_open != 0) begin
-      @(posedge clk);
-    end
-  endtask
-
-  // Waits until the reference model has stayed settled for a few cycles, so
-  // that evictions and recalls started before have ended, or until `limit`
-  // cycles have passed. A cluster that holds a snoop back keeps its copy, so
-  // an eviction waiting on it looks settled.
-  task wait_settled(int unsigned limit);
-    int unsigned waited;
-    int unsigned quiet;
-    waited = 0;
-    quiet  = 0;
-    while (quiet < SETTLED_CYCLES && waited < limit) begin
-      @(posedge clk);
-      waited++;
-      quiet = ref_model.settled() ? quiet + 1 : 0;
-    end
   endtask
 
   // ===========================================================================
@@ -281,20 +185,29 @@
   endfunction
 
   // Sixteen lines of one home filter set, each held at a remote socket
-  function void park_lines(int unsigned phase, int unsigned home, int unsigned variant, bit stores);
+  function void park_lines(int unsigned home, int unsigned variant, bit stores);
     for (int i = 0; i < int'(HF_WAYS); i++) begin
       logic [LINE_ADDR_W-1:0] line;
       line = set_line(home, HF_LOW, variant + i);
       evict_lines.push_back(line);
-      add_phase_step(phase, i * PARK_SPACING, holder_of(home, i), 4 + i / (NUM_SOCKETS - 1),
-                     stores || i % 4 == 0 ? STEP_STORE : STEP_LOAD, line);
+      add_step(i * PARK_SPACING, holder_of(home, i), 4 + i / (NUM_SOCKETS - 1),
+               stores || i % 4 == 0 ? STEP_STORE : STEP_LOAD, line);
     end
+  endfunction
+
+  // Socket and cluster that fill the i-th new line of a set
+  function int unsigned filler_socket(int unsigned home, int unsigned i);
+    return holder_of(home, i + 3);
+  endfunction
+
+  function int unsigned filler_cluster(int unsigned i);
+    return 8 + i / (NUM_SOCKETS - 1);
   endfunction
 
   // Further lines of the same set, each needing a recall. +new_lines
   // lowers their number.
-  function void fill_set(int unsigned phase, int unsigned home, int unsigned variant, int unsigned count,
-                         longint unsigned at, longint unsigned spacing);
+  function void fill_set(int unsigned home, int unsigned variant, int unsigned count, longint unsigned at,
+                         longint unsigned spacing);
     if (new_line_limit > 0 && new_line_limit < count) begin
       count = new_line_limit;
     end
@@ -302,8 +215,7 @@
       logic [LINE_ADDR_W-1:0] line;
       line = set_line(home, HF_LOW, variant + i);
       new_lines.push_back(line);
-      add_phase_step(phase, at + i * spacing, holder_of(home, i + 3), 8 + i / (NUM_SOCKETS - 1), STEP_LOAD,
-                     line);
+      add_step(at + i * spacing, filler_socket(home, i), filler_cluster(i), STEP_LOAD, line);
     end
   endfunction
 
@@ -312,30 +224,37 @@
     int unsigned            count;
     evict_lines.delete();
     new_lines.delete();
-    phase_steps.delete();
     case (test_name)
       // Lines of four homes in one token cache set of socket 2, every other
       // one written, then read by four clusters of socket 6. Socket 2 reads
       // the first line again at the end. With one way the first two lines
-      // are the side task's, and the further fills keep 120 cycles apart, so
-      // that at most two of them contend for the single way.
+      // are the side task's, in a phase of their own, and the further fills
+      // keep 120 cycles apart, so that at most two of them contend for the
+      // single way.
       "tc_evict": begin
         count = way_limit + 4;
         for (int i = 0; i < int'(count); i++) begin
-          line = set_line(4 + i % 4, TC_LOW, 'h300 + i);
-          evict_lines.push_back(line);
-          if (way_limit > 1) begin
-            add_phase_step(0, i * FILL_SPACING, EVICT_SOCKET, i % NUM_CLUSTERS,
-                           i % 2 == 0 ? STEP_STORE : STEP_LOAD, line);
-          end else if (i >= 2) begin
-            add_phase_step(0, (i - 2) * SERIAL_SPACING, EVICT_SOCKET, i % NUM_CLUSTERS,
-                           i % 2 == 0 ? STEP_STORE : STEP_LOAD, line);
-          end
+          evict_lines.push_back(set_line(4 + i % 4, TC_LOW, 'h300 + i));
+        end
+        if (way_limit == 1) begin
+          hold_phase();
+          next_phase();
         end
         foreach (evict_lines[i]) begin
-          add_phase_step(1, (i / TC_READERS) * 40, 6, i % TC_READERS, STEP_LOAD, evict_lines[i]);
+          if (way_limit > 1) begin
+            add_step(i * FILL_SPACING, EVICT_SOCKET, i % NUM_CLUSTERS, i % 2 == 0 ? STEP_STORE : STEP_LOAD,
+                     evict_lines[i]);
+          end else if (i >= 2) begin
+            add_step((i - 2) * SERIAL_SPACING, EVICT_SOCKET, i % NUM_CLUSTERS,
+                     i % 2 == 0 ? STEP_STORE : STEP_LOAD, evict_lines[i]);
+          end
         end
-        add_phase_step(2, 0, EVICT_SOCKET, 15, STEP_LOAD, evict_lines[0]);
+        next_phase();
+        foreach (evict_lines[i]) begin
+          add_step((i / TC_READERS) * 40, 6, i % TC_READERS, STEP_LOAD, evict_lines[i]);
+        end
+        next_phase();
+        add_step(0, EVICT_SOCKET, 15, STEP_LOAD, evict_lines[0]);
       end
 
       "tc_evict_persist": begin
@@ -349,53 +268,68 @@
       // The home reads every parked line on eight clusters while socket 5
       // writes four of them
       "hf_recall": begin
-        park_lines(0, RECALL_HOME, 'h320, 0);
-        fill_set(1, RECALL_HOME, 'h330, 4, 0, 80);
+        park_lines(RECALL_HOME, 'h320, 0);
+        next_phase();
+        fill_set(RECALL_HOME, 'h330, 4, 0, 80);
+        next_phase();
         foreach (evict_lines[i]) begin
-          add_phase_step(2, (i / HOME_READERS) * 30, RECALL_HOME, 3 + i % HOME_READERS, STEP_LOAD,
-                         evict_lines[i]);
+          add_step((i / HOME_READERS) * 30, RECALL_HOME, 3 + i % HOME_READERS, STEP_LOAD, evict_lines[i]);
         end
         for (int i = 0; i < 4; i++) begin
-          add_phase_step(2, i * 50, 5, 9 + i, STEP_STORE, evict_lines[i]);
+          add_step(i * 50, 5, 9 + i, STEP_STORE, evict_lines[i]);
         end
       end
 
       // Every way of the set is recalled at once, while other sockets ask for
       // four of the victims
       "hf_recall_full": begin
-        park_lines(0, RECALL_HOME, 'h340, 0);
-        fill_set(1, RECALL_HOME, 'h350, HF_WAYS, 0, 0);
+        park_lines(RECALL_HOME, 'h340, 0);
+        next_phase();
+        fill_set(RECALL_HOME, 'h350, HF_WAYS, 0, 0);
         for (int i = 0; i < 4; i++) begin
-          add_phase_step(1, 0, holder_of(RECALL_HOME, i + 1), 12, STEP_STORE, evict_lines[i]);
+          add_step(0, holder_of(RECALL_HOME, i + 1), 12, STEP_STORE, evict_lines[i]);
         end
       end
 
-      // Socket 1's persistent write on the first line is held by a stalled
-      // cluster of socket 3 while the set is recalled
+      // Socket 3 writes the first line and holds every snoop of it back, so
+      // socket 1's write of that line escalates. Socket 1's cluster then
+      // holds its completion acknowledge, which keeps the persistent write
+      // active after its tokens have arrived, while the side task fills the
+      // set with sixteen new lines. Every parked line is then recalled, the
+      // first one under the persistent write.
       "hf_recall_persist": begin
         line = set_line(PERSIST_HOME, HF_LOW, 'h360);
         evict_lines.push_back(line);
-        add_phase_step(0, 0, 3, 0, STEP_STORE, line);
+        add_step(0, 3, 0, STEP_STORE, line);
         for (int i = 1; i < int'(HF_WAYS); i++) begin
           line = set_line(PERSIST_HOME, HF_LOW, 'h360 + i);
           evict_lines.push_back(line);
-          add_phase_step(0, 100 + i * PARK_SPACING, holder_of(PERSIST_HOME, i), 4 + i / (NUM_SOCKETS - 1),
-                         STEP_LOAD, line);
+          add_step(100 + i * PARK_SPACING, holder_of(PERSIST_HOME, i), 4 + i / (NUM_SOCKETS - 1), STEP_LOAD,
+                   line);
         end
-        add_phase_step(1, 0, 1, 0, STEP_STORE, evict_lines[0]);
-        fill_set(1, PERSIST_HOME, 'h370, HF_WAYS, 400, 20);
+        next_phase();
+        add_step(0, 1, 0, STEP_STORE, evict_lines[0]);
+        for (int i = 0; i < int'(HF_WAYS); i++) begin
+          new_lines.push_back(set_line(PERSIST_HOME, HF_LOW, 'h370 + i));
+          footprint.push_back(new_lines[i]);
+        end
+        hold_phase();
       end
 
       "hf_recall_race": begin
-        park_lines(0, RECALL_HOME, 'h380, 0);
-        fill_set(1, RECALL_HOME, 'h390, 8, 200, 60);
+        park_lines(RECALL_HOME, 'h380, 0);
+        next_phase();
+        fill_set(RECALL_HOME, 'h390, 8, 200, 60);
+        hold_phase();
       end
 
       // The set is recalled while the local home is slow to write, and the
       // side task writes back each dirty line as its recall starts
       "hf_recall_writeback": begin
-        park_lines(0, RECALL_HOME, 'h3A0, 1);
-        fill_set(1, RECALL_HOME, 'h3B0, HF_WAYS, 100, 25);
+        park_lines(RECALL_HOME, 'h3A0, 1);
+        next_phase();
+        fill_set(RECALL_HOME, 'h3B0, HF_WAYS, 100, 25);
+        hold_phase();
       end
 
       "wb_sink": begin
@@ -455,18 +389,18 @@
     while (lines_held(EVICT_SOCKET) > way_limit && cycle < victim_start + 4 * VICTIM_STALL) begin
       @(posedge clk);
     end
+    check(lines_held(EVICT_SOCKET) <= way_limit, SRC_TB,
+          $sformatf("tc_evict: socket %0d still holds %0d lines of the set %0d cycles after the slow victim's fill",
+                    EVICT_SOCKET, lines_held(EVICT_SOCKET), 4 * VICTIM_STALL));
   endtask
 
-  // Fills, then reads by socket 6 once the evictions have ended, then the
-  // first line again at socket 2
+  // With one way the stall runs in a phase of its own, ahead of the fills
   task run_tc_evict();
     if (way_limit == 1) begin
+      wait_phase(0);
       side_tc_stall();
+      release_phase(0);
     end
-    run_phase(0);
-    wait_settled(20 * (hop_latency + 20));
-    run_phase(1);
-    run_phase(2);
   endtask
 
   // Socket 4's persistent write arrives while socket 2 evicts the line
@@ -504,20 +438,83 @@
     join_none
   endtask
 
-  // The readers spin from the end of the parking until every new line is
+  // The readers spin from the start of the fills until every new line is
   // filled
   task side_recall_race();
     side_stop     = 0;
     spinners_open = 0;
-    run_phase(0);
+    wait_phase(1);
     foreach (evict_lines[i]) begin
       start_spinner(holder_of(RECALL_HOME, i + 2), 12 + i / (NUM_SOCKETS - 1), evict_lines[i]);
     end
-    run_phase(1);
+    while (!phase_steps_done(1, 1)) begin
+      @(posedge clk);
+    end
     side_stop = 1;
     while (spinners_open != 0) begin
       @(posedge clk);
     end
+    release_phase(1);
+  endtask
+
+  // Valid entry of `sender` for the line in the table of `holder`
+  function bit table_has(int unsigned holder, int unsigned sender, logic [LINE_ADDR_W-1:0] addr);
+    for (int e = 0; e < int'(PT_ENTRIES); e++) begin
+      if (ref_model.ptable[holder][sender][e].valid && ref_model.ptable[holder][sender][e].line == addr) begin
+        return 1;
+      end
+    end
+    return 0;
+  endfunction
+
+  task automatic start_fill(int unsigned i, longint unsigned at);
+    fork
+      begin
+        while (cycle < at) begin
+          @(posedge clk);
+        end
+        clusters[filler_socket(PERSIST_HOME, i)][filler_cluster(i)].load(new_lines[i]);
+      end
+    join_none
+  endtask
+
+  // Socket 3 answers its held snoop once the home's table holds socket 1's
+  // persistent write, and the fills start then. Socket 1 acknowledges its
+  // grant once the recall of the first line has started, so that recall
+  // always meets the write. The home may name the line as a victim only
+  // once no agent of its own serves the write, which is why the write is
+  // held open at socket 1 and not by the stalled snoop.
+  task side_recall_persist();
+    logic [LINE_ADDR_W-1:0] victim;
+    longint unsigned        start;
+    victim = evict_lines[0];
+    wait_phase(1);
+    start = cycle;
+    while (!table_has(PERSIST_HOME, 1, victim) && cycle - start < GATE_LIMIT) begin
+      @(posedge clk);
+    end
+    check(table_has(PERSIST_HOME, 1, victim), SRC_TB,
+          $sformatf("hf_recall_persist: no persistent write of socket 1 for %h at home %0d after %0d cycles",
+                    victim, PERSIST_HOME, GATE_LIMIT));
+    $display("hf_recall_persist: socket 1's persistent write active at the home from cycle %0d", cycle);
+    clusters[3][0].snoop_hold = 0;
+    fork
+      begin
+        foreach (new_lines[i]) begin
+          start_fill(i, cycle + i * PARK_SPACING);
+        end
+        start = cycle;
+        while (!ref_model.line_of(victim).recall_active && cycle - start < HOLD_LIMIT) begin
+          @(posedge clk);
+        end
+        check(ref_model.line_of(victim).recall_active, SRC_TB,
+              $sformatf("hf_recall_persist: no recall of %h after %0d cycles of fills", victim, HOLD_LIMIT));
+        $display("hf_recall_persist: recall of %h under the persistent write at cycle %0d", victim, cycle);
+        clusters[1][0].ack_hold = 0;
+        wait fork;
+      end
+    join
+    release_phase(1);
   endtask
 
   task automatic start_sink_op(int unsigned k, bit store);
@@ -550,7 +547,7 @@
         wait fork;
       end
     join
-    wait_settled(200);
+    drain_settle("sink stores");
 
     // Stall and burst
     meshes[RECALL_HOME].backpressure[CH_REQ] = 100;
@@ -604,21 +601,19 @@
   // once every new line is filled and no recall is open, as none can start
   // after that.
   task side_recall_writeback();
-    bit done [HF_WAYS];
-    bit recalling;
-    bit filled;
+    bit              done [HF_WAYS];
+    bit              recalling;
+    bit              ended;
+    longint unsigned start;
     foreach (done[i]) begin
       done[i] = 0;
     end
-    filled = 0;
-    run_phase(0);
+    wait_phase(1);
+    start = cycle;
+    ended = 0;
     fork
       begin
-        run_phase(1);
-        filled = 1;
-      end
-      begin
-        for (int n = 0; n < 6000; n++) begin
+        while (!ended && cycle - start < WATCH_LIMIT) begin
           @(posedge clk);
           recalling = 0;
           foreach (evict_lines[i]) begin
@@ -630,27 +625,24 @@
               end
             end
           end
-          if (!recalling && filled) begin
-            break;
-          end
+          ended = !recalling && phase_steps_done(1, 1);
         end
         wait fork;
       end
     join
+    check(ended, SRC_TB, $sformatf("hf_recall_writeback: fills or recalls still open after %0d cycles",
+                                   WATCH_LIMIT));
+    release_phase(1);
   endtask
 
   task run_evict_side();
     case (test_name)
       "tc_evict":            run_tc_evict();
       "tc_evict_persist":    side_tc_persist();
+      "hf_recall_persist":   side_recall_persist();
       "hf_recall_race":      side_recall_race();
       "hf_recall_writeback": side_recall_writeback();
       "wb_sink":             side_wb_sink();
-      "hf_recall", "hf_recall_full", "hf_recall_persist": begin
-        run_phase(0);
-        run_phase(1);
-        run_phase(2);
-      end
       default: ;
     endcase
   endtask
@@ -678,7 +670,7 @@
     if (!evict_test()) begin
       return;
     end
-    wait_settled(20 * (hop_latency + 20));
+    drain_settle("evict checks");
     case (test_name)
       "tc_evict": begin
         foreach (evict_lines[i]) begin
