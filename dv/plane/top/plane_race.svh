@@ -127,51 +127,66 @@
     end
   endfunction
 
+  bit owner_written [OWNER_LINES];
+
+  // The holder's writeback of line k, on the trigger of its pair
+  task automatic owner_writeback(int unsigned k, logic [LINE_ADDR_W-1:0] line, bit at_snoop);
+    longint unsigned started;
+    started = cycle;
+    while (!(at_snoop ? owner_snoop_out.exists(line) : owner_request_in.exists(line)) &&
+           cycle - started < OWNER_TRIGGER) begin
+      @(posedge clk);
+    end
+    check(at_snoop ? owner_snoop_out.exists(line) : owner_request_in.exists(line), SRC_TB,
+          $sformatf("failed_snoop_owner: line %h, no %s at socket %0d after %0d cycles", line,
+                    at_snoop ? "snoop of the cluster" : "remote request", OWNER_HOLDER, OWNER_TRIGGER));
+    if (!at_snoop) begin
+      repeat (2 * k) @(posedge clk);
+    end
+    clusters[OWNER_HOLDER][k].evict(line);
+    owner_written[k] = 1;
+  endtask
+
+  task automatic start_owner_writeback(int unsigned k, logic [LINE_ADDR_W-1:0] line, bit at_snoop);
+    fork
+      owner_writeback(k, line, at_snoop);
+    join_none
+  endtask
+
   // Line k is written by cluster k of the holder, so the holder's socket
   // has every token and the cluster the dirty copy. A remote socket then
   // reads (even k) or writes (odd k) the line, and the cluster writes it
   // back 0 to 6 cycles after the request reached the holder's pins (k < 4)
   // or in the cycle the bridge's snoop leaves for it (k >= 4), so the snoop
-  // finds the copy leaving and returns no data.
+  // finds the copy leaving and returns no data. The writeback runs as a
+  // process of its own and not in a fork of this task, because Verilator
+  // 5.052 shares the variables of an automatic task that holds a fork
+  // between its concurrent calls.
   task automatic owner_pair(int unsigned k);
     logic [LINE_ADDR_W-1:0] line;
     int unsigned            requester;
     int unsigned            reader;
-    bit                     at_snoop;
-    longint unsigned        started;
     longint unsigned        stores_before;
 
     line          = make_addr(OWNER_HOME, 660 + k, 0);
     requester     = (OWNER_HOLDER + 1 + k % 3) % NUM_SOCKETS;
     reader        = (OWNER_HOLDER + 4 + k % 3) % NUM_SOCKETS;
-    at_snoop      = k >= OWNER_LINES / 2;
     stores_before = clusters[requester][k].stores;
     check(clusters[OWNER_HOLDER][k].cache.exists(line) && clusters[OWNER_HOLDER][k].cache[line].dirty, SRC_TB,
           $sformatf("failed_snoop_owner: cluster %0d of socket %0d does not hold line %h dirty", k, OWNER_HOLDER,
                     line));
 
     owner_watch[line] = 1;
-    started           = cycle;
-    fork
-      if (k % 2 == 0) begin
-        clusters[requester][k].load(line);
-      end else begin
-        clusters[requester][k].store(line);
-      end
-      begin
-        while (!(at_snoop ? owner_snoop_out.exists(line) : owner_request_in.exists(line)) &&
-               cycle - started < OWNER_TRIGGER) begin
-          @(posedge clk);
-        end
-        check(at_snoop ? owner_snoop_out.exists(line) : owner_request_in.exists(line), SRC_TB,
-              $sformatf("failed_snoop_owner: line %h, no %s at socket %0d after %0d cycles", line,
-                        at_snoop ? "snoop of the cluster" : "remote request", OWNER_HOLDER, OWNER_TRIGGER));
-        if (!at_snoop) begin
-          repeat (2 * k) @(posedge clk);
-        end
-        clusters[OWNER_HOLDER][k].evict(line);
-      end
-    join
+    owner_written[k]  = 0;
+    start_owner_writeback(k, line, k >= OWNER_LINES / 2);
+    if (k % 2 == 0) begin
+      clusters[requester][k].load(line);
+    end else begin
+      clusters[requester][k].store(line);
+    end
+    while (!owner_written[k]) begin
+      @(posedge clk);
+    end
     owner_watch.delete(line);
 
     if (k % 2 == 0) begin
