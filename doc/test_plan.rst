@@ -237,6 +237,18 @@ checks of a marked entry and of a transient request count only entries that
 were valid or marked at least 100 cycles before the packet (``+table_lag``).
 Every persistent broadcast must leave its sender on all three ports.
 
+Every test checks that tokens answer the active persistent request, by the
+bound of section I5.3. Once another socket's request has been the active one
+for a line in a socket's table for 100 counted cycles (``RSP_LAG``), every
+``OP_TOKENS`` packet of that line that the socket sends on ``CLS_RSP`` must
+go to that socket. A packet counts as sent at its last flit, so a response
+with data is given one cycle more. ``tb_plane_top`` leaves out of the count
+every cycle in which a link port of the socket is outside RUN or holds no
+CXS credit, as its CXS monitor sees them. A cycle in which a port lacks a
+class credit is counted, because the testbench does not track class
+credits, so the check is stricter than the bound while a port waits for
+class credit. ``tb_plane_errors`` and ``tb_plane_model`` count every cycle.
+
 The wait of a cluster request is counted from its request flit at the
 bridge's receive pins to its grant. A request for a line homed at its own
 socket never enters the bridge and is counted from its request to the local
@@ -417,8 +429,6 @@ Plusarg            Meaning
                    in ``scb_throughput``, 1,500 in ``scb_throughput_evict``)
 ``+keep_sets=N``   Sets of every bank in the footprint of ``scb_throughput``
 ``+sweep=0``       No final read-back of every line in the drain
-``+check_lowest``  Check that tokens answer only the active persistent
-                   request (persistent, contention and race tests)
 ``+bound=N``       Longest wait of a cluster request (default 8,000)
 ``+link_layer``    CXS credit loop closed at each end of a hop
 ``+table_lag=N``   Cycles a persistent table may lag its pins (default 100)

@@ -215,8 +215,12 @@ package plane_pkg;
     bit              engine_data_held;
     longint unsigned engine_data_at;
 
-    // Persistent table of each socket: last change of an entry of the line
+    // Persistent table of each socket: last change of an entry of the line,
+    // the socket whose request is active for the line (-1 for none) and the
+    // counted cycle from which it has been
     longint unsigned table_changed [NUM_SOCKETS];
+    int              active_of     [NUM_SOCKETS];
+    longint unsigned active_from   [NUM_SOCKETS];
 
     // First MSNP_CLEAN_INV of the socket's current eviction of the line
     longint unsigned evict_since [NUM_SOCKETS];
@@ -238,6 +242,8 @@ package plane_pkg;
         clean_inv[s]  = 0;
         asking[s]     = 0;
         table_changed[s] = 0;
+        active_of[s]     = -1;
+        active_from[s]   = 0;
         evict_since[s]   = 0;
         ask_at[s]        = 0;
         answer_at[s]     = 0;
@@ -359,8 +365,14 @@ package plane_pkg;
     // compare a sent packet with what the socket's table already holds
     longint unsigned table_lag;
 
-    // Check that tokens answer only the active persistent request
+    // Check that tokens answer only the active persistent request, and the
+    // counted cycles after which a response must follow a change of it
     bit              check_lowest;
+    longint unsigned rsp_lag;
+
+    // Cycles in which a link port of the socket could not send a response,
+    // which the testbench counts and the response bound leaves out
+    longint unsigned stalled_cycles [NUM_SOCKETS];
 
     // Recalls that a socket runs in its miss slots
     int unsigned     recall_miss_slots [NUM_SOCKETS];
@@ -417,6 +429,7 @@ package plane_pkg;
       check_bound = 0;
       table_lag   = 100;
       check_lowest = 1;
+      rsp_lag      = 100;
       for (int s = 0; s < NUM_SOCKETS; s++) begin
         escalated[s]        = 0;
         recalled[s]         = 0;
@@ -428,6 +441,7 @@ package plane_pkg;
         recalls_open[s]     = 0;
         recalls_peak[s]     = 0;
         recall_miss_slots[s] = 0;
+        stalled_cycles[s]    = 0;
         for (int txn = 0; txn < 256; txn++) begin
           write_open[s][txn]      = 0;
           home_snoop_open[s][txn] = 0;
@@ -561,13 +575,20 @@ package plane_pkg;
       return -1;
     endfunction
 
-    // Active socket of one table for the line once its entries for the line
-    // have not changed for `age` cycles, -2 while they may still be changing
-    function int settled_owner(int unsigned holder, logic [LINE_ADDR_W-1:0] addr, longint unsigned age);
-      if (line_of(addr).table_changed[holder] + age > cycle) begin
-        return -2;
+    function longint unsigned counted_cycle(int unsigned socket);
+      return cycle - stalled_cycles[socket];
+    endfunction
+
+    // After every change of a table's entries for a line
+    function void note_active(int unsigned holder, logic [LINE_ADDR_W-1:0] addr);
+      plane_line changed;
+      int        owner;
+      changed = line_of(addr);
+      owner   = active_owner(holder, addr);
+      if (owner != changed.active_of[holder]) begin
+        changed.active_of[holder]   = owner;
+        changed.active_from[holder] = counted_cycle(holder);
       end
-      return active_owner(holder, addr);
     endfunction
 
     function int unsigned entries_for(int unsigned holder, logic [LINE_ADDR_W-1:0] addr);
@@ -616,6 +637,7 @@ package plane_pkg;
                                        valid_at: cycle, marked_at: 0};
       changed = line_of(addr);
       changed.table_changed[holder] = cycle;
+      note_active(holder, addr);
     endfunction
 
     function void table_deactivate(int unsigned holder, int unsigned sender, int unsigned slot,
@@ -628,6 +650,7 @@ package plane_pkg;
       ptable[holder][sender][slot].marked = 1'b0;
       changed = line_of(addr);
       changed.table_changed[holder] = cycle;
+      note_active(holder, addr);
       for (int t = 0; t < NUM_SOCKETS; t++) begin
         for (int e = 0; e < PT_ENTRIES; e++) begin
           if (ptable[holder][t][e].valid && ptable[holder][t][e].line == addr && !ptable[holder][t][e].marked) begin
@@ -864,18 +887,19 @@ package plane_pkg;
               evict_cycles[socket] += cycle - line.evict_since[socket];
             end
 
-            // Tokens answer only the active persistent request, which is the
-            // lowest socket's valid entry, once the sender's table is settled.
-            // A response decided before an activation can leave the pins
-            // long after it under back-pressure, which the pins cannot tell
-            // apart, so only the tests that set check_lowest run this check.
+            // Once another socket's request has been the active one in the
+            // sender's table for rsp_lag counted cycles, every response of
+            // the line goes to it. The tap passes a packet on at its last
+            // flit, so a response with data is given one cycle more.
             if (check_lowest && hdr.cls == CLS_RSP) begin
               int active;
-              active = settled_owner(socket, hdr.addr, table_lag);
-              if (active >= 0 && active != int'(socket)) begin
+              active = line.active_of[socket];
+              if (active >= 0 && active != int'(socket) &&
+                  counted_cycle(socket) - line.active_from[socket] >= rsp_lag + (hdr.has_data ? 1 : 0)) begin
                 check(int'(hdr.dst) == active, SRC_REF,
-                      $sformatf("line %h: socket %0d sends %0d tokens to socket %0d while the persistent request of socket %0d is active in its table",
-                                hdr.addr, socket, hdr.tokens, hdr.dst, active));
+                      $sformatf("line %h: socket %0d sends %0d tokens to socket %0d, %0d counted cycles after the persistent request of socket %0d became the active one in its table",
+                                hdr.addr, socket, hdr.tokens, hdr.dst,
+                                counted_cycle(socket) - line.active_from[socket], active));
                 if (entries_for(socket, hdr.addr) > 1) begin
                   hit("cp_tokens_to_lowest");
                 end

@@ -135,6 +135,7 @@ module tb_plane_top #(
   wire [NUM_PORTS-1:0]                    rx_activeack    [NUM_SOCKETS];
   wire [NUM_PORTS-1:0]                    rx_activeackchk [NUM_SOCKETS];
   wire [NUM_PORTS-1:0]                    rx_deacthint    [NUM_SOCKETS];
+  wire [NUM_PORTS-1:0]                    port_stalled    [NUM_SOCKETS];
 
   int unsigned fwd_latency [NUM_LINKS];
   int unsigned rev_latency [NUM_LINKS];
@@ -247,6 +248,16 @@ module tb_plane_top #(
     end
   end
 
+  always @(posedge clk) begin
+    if (ref_model != null) begin
+      for (int s = 0; s < NUM_SOCKETS; s++) begin
+        if (port_stalled[s] != '0) begin
+          ref_model.stalled_cycles[s]++;
+        end
+      end
+    end
+  end
+
   // ===========================================================================
   // One link model, monitor and packet tap per link direction
   // ===========================================================================
@@ -325,6 +336,11 @@ module tb_plane_top #(
         .rx_activeackchk_i (rx_activeackchk[N][d]),
         .rx_deacthint_i    (rx_deacthint[N][d])
       );
+
+      // A port out of RUN or without CXS credit holds back every response
+      // of its socket, so such cycles do not count towards the response bound
+      assign port_stalled[s][d] = !(tx_activereq[s][d] === 1'b1 && tx_activeack[s][d] === 1'b1) ||
+                                  u_monitor.tx_credits == 0;
 
       // Packets leave at the sender's pins and arrive at the receiver's
       link_plane_pkg::flit_parser leaving;
@@ -517,7 +533,6 @@ module tb_plane_top #(
     ref_model.check_bound = 1;
     ref_model.wait_bound  = bound;
     ref_model.table_lag   = table_lag;
-    ref_model.check_lowest = $test$plusargs("check_lowest");
     for (int s = 0; s < NUM_SOCKETS; s++) begin
       meshes[s] = new(s, mesh_vif[s], ref_model);
       meshes[s].local_latency = local_latency;
