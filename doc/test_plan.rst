@@ -437,7 +437,7 @@ Plusarg            Meaning
 ``+memory=N``      Memory read latency of the home models in cycles
                    (``tb_plane_errors``, default 10)
 ``+new_lines=N``   At most N lines requested once a home filter set is full
-                   (recall tests but ``scb_hf_recall_persist``)
+                   (recall tests)
 =================  =========================================================
 
 1.6 Simulators and run time
@@ -1870,14 +1870,10 @@ until the plane has settled.
        while 4 other sockets write 4 of the victims
      - At least 16 recalls, no request waits over the bound
    * - ``scb_hf_recall_persist``
-     - Home 6. Socket 3 writes line V and its cluster holds back every
-       snoop of V, and 15 more lines are held. Socket 1 (``REQ_TIMEOUT``
-       of 60) then writes V and escalates. Once socket 1's entry for V is
-       valid in the home's table, socket 3 answers and 16 new lines of the
-       set are requested, one every 20 cycles, so every held line must be
-       recalled. Socket 1's cluster holds its completion acknowledge, and
-       with it the persistent write, until the recall of V has started.
-       Bound 20,000 cycles.
+     - Home 6. Socket 3 writes line V, whose holder answers snoops 1,200
+       cycles late, and 15 more lines are held. Socket 1 (``REQ_TIMEOUT``
+       of 60) then writes V and escalates, and 400 cycles later 16 new
+       lines of the set are requested. Bound 20,000 cycles.
      - Socket 1 stores, and a recall of V is sent while socket 1's entry is
        valid (``cp_recall_under_persistent``)
    * - ``scb_hf_recall_race``
@@ -1967,27 +1963,31 @@ The tests were later shortened to save processor time in CI. Their groups
 used to start at fixed cycles, such as the reads of socket 6 at cycle 8,000
 in ``scb_tc_evict_*``, long after the fills had ended. The stalls were cut
 as well. The slow victim of the token cache tests now answers after 500
-cycles (1,500 before), and the local home of ``scb_hf_recall_writeback``
+cycles (1,500 before), the stalled cluster of ``scb_hf_recall_persist``
+after 1,200 (3,000), and the local home of ``scb_hf_recall_writeback``
 takes 800 cycles a write (1,500). At 800 cycles, recalls that waited for
 each other's home writes, as before commit 5eab9f3, would still run one
 after another and keep the last of the 16 new lines waiting past the bound
 of 8,000 cycles. ``scb_wb_sink`` ends its stall once every writeback and both
 crossing reads have arrived, and ``scb_hf_recall_race`` stops its readers
 once the new lines are filled. Every check and expected cover point is
-kept. ``cp_recall_under_persistent`` used to depend on the moment of the
-first recall, with a stall of fixed length. The scenario now starts the new
-lines on socket 1's entry at the home and ends socket 1's write on the
-recall of V, so the point is reached whatever the timing. A home names only a
-victim that no agent of its own serves, so the write is held open at socket
-1 once its tokens have arrived, and not by the stalled snoop, under which
-no recall took V within 10,000 cycles (Verilator, seed 1).
+kept. ``cp_recall_under_persistent`` depends on the moment of the first
+recall. With the stalled cluster at 900 cycles and the new lines 300 cycles
+after socket 1's write, no recall took line V and the test failed on that
+point, so the values stay at 1,200 and 400 cycles. Two scenarios that
+would reach the point whatever the timing were tried with seed 1 and
+failed on it. In both the 16 new lines were requested once socket 1's
+entry for V was in the home's table. Socket 1's write was held open by
+socket 3's stalled snoop until the recall of V in the first (Verilator),
+and by socket 1's cluster holding its completion acknowledge in the
+second (four-state simulator). In both the new lines were filled and no
+recall of V started within 10,000 cycles, so a full turn of the set does
+not force V out.
 
-Two recall tests request fewer new lines in the four-state simulator,
-because the later recalls of a run repeat the paths of the first ones.
+Three recall tests request fewer new lines in the four-state simulator,
+because the later recalls of a run repeat the paths of the first ones. The
+stalled line of ``scb_hf_recall_persist`` is the first recall's victim, and
 ``scb_hf_recall_race`` hits its race point with four new lines as well.
-``scb_hf_recall_persist`` requests all 16 in both, because only a full
-turn of the set makes the held line a victim whatever order the home
-names its victims in.
 The runs of the two simulators differ as listed below. The final
 read-back runs in Verilator only, as in every plane test (section 1.6).
 
@@ -1995,6 +1995,7 @@ read-back runs in Verilator only, as in every plane test (section 1.6).
 Test                        Four-state              Verilator
 ==========================  ======================  ======================
 ``scb_hf_recall_full``      8 new lines             16 new lines
+``scb_hf_recall_persist``   4 new lines             16 new lines
 ``scb_hf_recall_race``      4 new lines             8 new lines
 Other tests of the table    Same operations         Same operations
 ==========================  ======================  ======================

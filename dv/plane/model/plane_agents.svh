@@ -349,8 +349,6 @@ class plane_cluster;
   int unsigned        store_percent;
   int unsigned        idle_max;
   int unsigned        snoop_delay;
-  bit                 snoop_hold;
-  bit                 ack_hold;
   bit                 stop;
   bit                 busy;
 
@@ -370,8 +368,6 @@ class plane_cluster;
     store_percent  = 30;
     idle_max       = 20;
     snoop_delay    = 0;
-    snoop_hold     = 0;
-    ack_hold       = 0;
     snoops_crossed = 0;
     next_txn       = 0;
   endfunction
@@ -435,9 +431,6 @@ class plane_cluster;
     // A stalled cluster holds every snoop back
     if (snoop_delay > 0) begin
       idle(snoop_delay);
-    end
-    while (snoop_hold) begin
-      tick();
     end
     check(snp.opcode inside {MSNP_SHARED, MSNP_UNIQUE, MSNP_CLEAN_INV}, SRC_AGENT,
           $sformatf("socket %0d cluster %0d: snoop opcode %0d", socket, id, snp.opcode));
@@ -562,9 +555,6 @@ class plane_cluster;
         line.dirty = line.dirty || rsp.state == MST_UD;
         ref_model.copy_granted(socket, id, addr, rsp.state, 0, '0);
       end
-      while (ack_hold) begin
-        tick();
-      end
       mesh.send(CH_RSP, rsp_flit(id, node, txn, MRSP_COMP_ACK, MST_I, 0));
     end else begin
       dat = tsy_mdat_t'(msg.flit);
@@ -586,9 +576,6 @@ class plane_cluster;
       line.accessed = 0;
       cache[addr]   = line;
       ref_model.copy_granted(socket, id, addr, dat.state, 1, dat.data);
-      while (ack_hold) begin
-        tick();
-      end
       mesh.send(CH_RSP, rsp_flit(id, node, txn, MRSP_COMP_ACK, MST_I, 0));
     end
   endtask

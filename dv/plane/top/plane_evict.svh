@@ -18,6 +18,7 @@
   localparam int unsigned RECALL_HOME    = 0;
   localparam int unsigned PERSIST_HOME   = 6;
   localparam int unsigned VICTIM_STALL   = 500;
+  localparam int unsigned PERSIST_STALL  = 1200;
   localparam int unsigned SLOW_WRITE     = 800;
   localparam int unsigned RECALL_TIMEOUT = 250;
   localparam int unsigned FILL_SPACING   = 40;
@@ -25,8 +26,6 @@
   localparam int unsigned PARK_SPACING   = 20;
   localparam int unsigned TC_READERS     = 4;
   localparam int unsigned HOME_READERS   = 8;
-  localparam int unsigned GATE_LIMIT     = 2000;
-  localparam int unsigned HOLD_LIMIT     = 10_000;
   localparam int unsigned WATCH_LIMIT    = 6000;
   localparam int unsigned SINK_LINES     = 4;
   localparam int unsigned SINK_STALL     = 2500;
@@ -162,8 +161,7 @@
       end
       "hf_recall_persist": begin
         set_timeout(1, 60);
-        clusters[3][0].snoop_hold = 1;
-        clusters[1][0].ack_hold   = 1;
+        clusters[3][0].snoop_delay = PERSIST_STALL;
       end
       "hf_recall_writeback": begin
         home_write_latency = homes[RECALL_HOME].write_latency;
@@ -195,15 +193,6 @@
     end
   endfunction
 
-  // Socket and cluster that fill the i-th new line of a set
-  function int unsigned filler_socket(int unsigned home, int unsigned i);
-    return holder_of(home, i + 3);
-  endfunction
-
-  function int unsigned filler_cluster(int unsigned i);
-    return 8 + i / (NUM_SOCKETS - 1);
-  endfunction
-
   // Further lines of the same set, each needing a recall. +new_lines
   // lowers their number.
   function void fill_set(int unsigned home, int unsigned variant, int unsigned count, longint unsigned at,
@@ -215,7 +204,7 @@
       logic [LINE_ADDR_W-1:0] line;
       line = set_line(home, HF_LOW, variant + i);
       new_lines.push_back(line);
-      add_step(at + i * spacing, filler_socket(home, i), filler_cluster(i), STEP_LOAD, line);
+      add_step(at + i * spacing, holder_of(home, i + 3), 8 + i / (NUM_SOCKETS - 1), STEP_LOAD, line);
     end
   endfunction
 
@@ -291,12 +280,8 @@
         end
       end
 
-      // Socket 3 writes the first line and holds every snoop of it back, so
-      // socket 1's write of that line escalates. Socket 1's cluster then
-      // holds its completion acknowledge, which keeps the persistent write
-      // active after its tokens have arrived, while the side task fills the
-      // set with sixteen new lines. Every parked line is then recalled, the
-      // first one under the persistent write.
+      // Socket 1's persistent write on the first line is held by a stalled
+      // cluster of socket 3 while the set is recalled
       "hf_recall_persist": begin
         line = set_line(PERSIST_HOME, HF_LOW, 'h360);
         evict_lines.push_back(line);
@@ -309,11 +294,7 @@
         end
         next_phase();
         add_step(0, 1, 0, STEP_STORE, evict_lines[0]);
-        for (int i = 0; i < int'(HF_WAYS); i++) begin
-          new_lines.push_back(set_line(PERSIST_HOME, HF_LOW, 'h370 + i));
-          footprint.push_back(new_lines[i]);
-        end
-        hold_phase();
+        fill_set(PERSIST_HOME, 'h370, HF_WAYS, 400, 20);
       end
 
       "hf_recall_race": begin
@@ -457,66 +438,6 @@
     release_phase(1);
   endtask
 
-  // Valid entry of `sender` for the line in the table of `holder`
-  function bit table_has(int unsigned holder, int unsigned sender, logic [LINE_ADDR_W-1:0] addr);
-    for (int e = 0; e < int'(PT_ENTRIES); e++) begin
-      if (ref_model.ptable[holder][sender][e].valid && ref_model.ptable[holder][sender][e].line == addr) begin
-        return 1;
-      end
-    end
-    return 0;
-  endfunction
-
-  task automatic start_fill(int unsigned i, longint unsigned at);
-    fork
-      begin
-        while (cycle < at) begin
-          @(posedge clk);
-        end
-        clusters[filler_socket(PERSIST_HOME, i)][filler_cluster(i)].load(new_lines[i]);
-      end
-    join_none
-  endtask
-
-  // Socket 3 answers its held snoop once the home's table holds socket 1's
-  // persistent write, and the fills start then. Socket 1 acknowledges its
-  // grant once the recall of the first line has started, so that recall
-  // always meets the write. The home may name the line as a victim only
-  // once no agent of its own serves the write, which is why the write is
-  // held open at socket 1 and not by the stalled snoop.
-  task side_recall_persist();
-    logic [LINE_ADDR_W-1:0] victim;
-    longint unsigned        start;
-    victim = evict_lines[0];
-    wait_phase(1);
-    start = cycle;
-    while (!table_has(PERSIST_HOME, 1, victim) && cycle - start < GATE_LIMIT) begin
-      @(posedge clk);
-    end
-    check(table_has(PERSIST_HOME, 1, victim), SRC_TB,
-          $sformatf("hf_recall_persist: no persistent write of socket 1 for %h at home %0d after %0d cycles",
-                    victim, PERSIST_HOME, GATE_LIMIT));
-    $display("hf_recall_persist: socket 1's persistent write active at the home from cycle %0d", cycle);
-    clusters[3][0].snoop_hold = 0;
-    fork
-      begin
-        foreach (new_lines[i]) begin
-          start_fill(i, cycle + i * PARK_SPACING);
-        end
-        start = cycle;
-        while (!ref_model.line_of(victim).recall_active && cycle - start < HOLD_LIMIT) begin
-          @(posedge clk);
-        end
-        check(ref_model.line_of(victim).recall_active, SRC_TB,
-              $sformatf("hf_recall_persist: no recall of %h after %0d cycles of fills", victim, HOLD_LIMIT));
-        $display("hf_recall_persist: recall of %h under the persistent write at cycle %0d", victim, cycle);
-        clusters[1][0].ack_hold = 0;
-        wait fork;
-      end
-    join
-    release_phase(1);
-  endtask
-
   task automatic start_sink_op(int unsigned k, bit store);
     fork
       if (store) begin
@@ -639,7 +560,6 @@
     case (test_name)
       "tc_evict":            run_tc_evict();
       "tc_evict_persist":    side_tc_persist();
-      "hf_recall_persist":   side_recall_persist();
       "hf_recall_race":      side_recall_race();
       "hf_recall_writeback": side_recall_writeback();
       "wb_sink":             side_wb_sink();

@@ -206,7 +206,7 @@ Each line is an open item with its reason. Tests listed in `dv/known_issues.list
 - `make synth` is not part of CI because the whole top alone takes about 41 minutes and 5 GB. The macro Liberty files exist at the typical corner only and no derate is applied at the slow and fast corners. `make ramcheck` rests on macro models whose read behaviour the Liberty files do not state.
 - Nine of the thirteen units have not been through `make pnr`, among them the home filter and token cache at 4K lines. No unit's layout is checked beyond the router's own DRC, and the proof of a routed netlist is made with free registers (`tools/README.rst`).
 - CI's processor time is at its budget with no margin. A clean-clone `.ci/run` took 99 processor-minutes and 14 minutes of wall-clock time at 93e570c, and 104 processor-minutes and 16 minutes at cb0652f, whose tests and settings are the same but for the order of the Verilator builds, both on the otherwise idle eight-core machine, against 100 processor-minutes and 30 minutes. A two-core machine should finish in under an hour, within CI's limit of 120 minutes, but that has not been run. Of the 96 processor-minutes of `make test` at cb0652f, the Verilator builds took 33 (the bridge library 391 s), the plane runs 50 (29 of them four-state) and the unit and error-path runs 13 (section 1.6 of `doc/test_plan.rst`). A plane cycle cost about 20 ms of processor time in the four-state simulator and 8 to 15 ms in Verilator in that run (`scb_escalation` and `scb_throughput`), so the plane runs cost their cycles. Further cuts are not made: shorter four-state runs of `scb_escalation` and `scb_contention`, which keep their full length because they check the escalation and contention targets in both simulators, a smaller footprint for the Verilator run of `scb_throughput`, which raised its measured figure and so hid part of the shortfall, the test tasks of `tb_req_engine` kept out of line, and a smaller bridge configuration for the plane tests that measure no target.
-- A remote fill that meets a full home filter set is answered only after its request escalates at the second timeout (2,185 and 2,361 cycles with the default `REQ_TIMEOUT` in the old `scb_hf_recall`), because the retry after the recall does not take the freed way. A home runs one recall at a time, and a recall that yields to another socket's persistent request holds the rest back (14 fills waited 2,700 to 4,600 cycles behind one stalled cluster in `scb_hf_recall_persist`). `scb_hf_recall` runs at the default `REQ_TIMEOUT`, where its 4 fills escalated and waited up to 2,347 cycles (Verilator, seed 1), and the other recall tests at 250 cycles.
+- A remote fill that meets a full home filter set is answered only after its request escalates at the second timeout (2,185 and 2,361 cycles with the default `REQ_TIMEOUT` in the old `scb_hf_recall`), because the retry after the recall does not take the freed way. A home runs one recall at a time, and a recall that yields to another socket's persistent request holds the rest back (14 fills waited 2,700 to 4,600 cycles behind one stalled cluster in `scb_hf_recall_persist`). `scb_hf_recall` runs at the default `REQ_TIMEOUT`, where its 4 fills escalated and waited up to 2,347 cycles (Verilator, seed 1), and the other recall tests at 250 cycles. `cp_recall_under_persistent` still depends on the timing of the stalled cluster of `scb_hf_recall_persist`, because the two scenarios that held socket 1's write open while the set was filled saw no recall of its line within 10,000 cycles (section 4 of `doc/test_plan.rst`).
 - The plane drain ends once the reference model has settled and no pin has been active for 48 cycles. The margin rests on the longest silence seen inside a bridge in six instrumented four-state runs (22 cycles), not on a proof.
 - Starting the plane's traffic during the mesh credit check of the bring-up (19 cycles earlier) made the Verilator run of `scb_contention` fail the check that tokens answer only the active persistent request. The change was not kept, and the case, of the same kind as `scb_persist_read_write`, has not been analysed.
 - The plane's bridge library is built by Verilator without coverage, so the coverage figures come from the unit testbenches, and the plane runs add only the reference model's cover points.
