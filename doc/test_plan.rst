@@ -237,6 +237,18 @@ checks of a marked entry and of a transient request count only entries that
 were valid or marked at least 100 cycles before the packet (``+table_lag``).
 Every persistent broadcast must leave its sender on all three ports.
 
+Every test checks that tokens answer the active persistent request, by the
+bound of section I5.3. Once another socket's request has been the active one
+for a line in a socket's table for 100 counted cycles (``RSP_LAG``), every
+``OP_TOKENS`` packet of that line that the socket sends on ``CLS_RSP`` must
+go to that socket. A packet counts as sent at its last flit, so a response
+with data is given one cycle more. ``tb_plane_top`` leaves out of the count
+every cycle in which a link port of the socket is outside RUN or holds no
+CXS credit, as its CXS monitor sees them. A cycle in which a port lacks a
+class credit is counted, because the testbench does not track class
+credits, so the check is stricter than the bound while a port waits for
+class credit. ``tb_plane_errors`` and ``tb_plane_model`` count every cycle.
+
 The wait of a cluster request is counted from its request flit at the
 bridge's receive pins to its grant. A request for a line homed at its own
 socket never enters the bridge and is counted from its request to the local
@@ -245,14 +257,24 @@ checked, and a request still open past it fails the test at once. The
 model counts the ``OP_PACT`` broadcasts and the completed requests of every
 socket, and the verdict prints them. At the end of every test,
 ``CNT_ESCALATIONS`` of each socket must equal the ``OP_PACT`` broadcasts of
-its miss slots, and ``CNT_RECALLS`` those of its recall entry.
+its misses and home snoops, and ``CNT_RECALLS`` those of its recalls.
 
-Recalls are checked as follows. An ``OP_PACT`` or ``OP_PDEACT`` in the
-recall entry (``pslot`` 4) must come from the line's home socket, and its
-``OP_PACT`` must be a write. When the home sends the recall's
-``OP_PDEACT``, it must hold all eight tokens, the owner token among them.
-Recalls are counted apart from escalations, so the escalation share of
-section I5.5 counts only miss slots. A token cache eviction is counted when
+Recalls are checked as follows. A home runs its recalls in the recall
+entry (``pslot`` 4) and in at most two of its four miss slots. Every
+``OP_PACT`` or ``OP_PDEACT`` in the recall entry must come from the line's
+home socket, and its ``OP_PACT`` must be a write. An ``OP_PACT`` in a miss
+slot is taken as a recall when the home sends a persistent write for a line
+of its own while the local home has no snoop of that line open at the
+bridge and the home has broadcast no transient request of the line since
+its last granted home snoop. An escalated home snoop always shows one of
+the two, because a snoop answered with ``MRSP_RETRY`` keeps its tracker,
+and a recall shows neither. A third recall in the miss slots of one socket
+is an error. When the home sends the recall's ``OP_PDEACT``, it must hold
+all eight tokens, the owner token among them, unless another socket's
+persistent request met the recall. Recalls are counted apart from
+escalations, so the escalation share of section I5.5 and
+``CNT_ESCALATIONS`` count only the persistent requests of misses and home
+snoops, and ``CNT_RECALLS`` counts every recall. A token cache eviction is counted when
 a socket that is not the home sends tokens on ``CLS_WB`` after its bridge
 sent ``MSNP_CLEAN_INV`` for the line and before it received tokens of the
 line again.
@@ -365,8 +387,9 @@ are twice the bridge traversal target of 24 cycles and cover the work a
 bridge does between two of its pins. The longest such gap seen, in
 four-state runs of six tests with a longer wait, was 22 cycles, between
 batches of memory writes of returned dirty lines at a home in
-``scb_engine_vs_home``. The wait ends after 5,000 cycles in any case,
-and the drain check then reports what is left.
+``scb_engine_vs_home``. A plane that has not settled within 5,000 cycles
+fails the test with the name of the wait (the drain, a phase or a
+scenario's own check), and every wait prints the cycles it took.
 
 A directed scenario is a list of steps, each a load, store or evict by one
 cluster, grouped in phases. A step starts at its offset from the start of
@@ -374,7 +397,10 @@ its phase, and a phase starts once every step of the earlier phases has
 completed and the plane has settled as above. Offsets within a phase set up
 races, such as the 0 to 12 cycles between a write-back and a home snoop in
 ``scb_writeback_crossing``, and the phases order the steps that must follow
-one another.
+one another. The eviction and recall scenarios use the same phases. Where a
+scenario needs more than timed steps, a side task runs within a phase and
+holds it open until it is done, as the readers of ``scb_hf_recall_race`` do
+for the phase of the new lines.
 
 1.5 Running the tests
 ---------------------
@@ -403,8 +429,6 @@ Plusarg            Meaning
                    in ``scb_throughput``, 1,500 in ``scb_throughput_evict``)
 ``+keep_sets=N``   Sets of every bank in the footprint of ``scb_throughput``
 ``+sweep=0``       No final read-back of every line in the drain
-``+check_lowest``  Check that tokens answer only the active persistent
-                   request (persistent, contention and race tests)
 ``+bound=N``       Longest wait of a cluster request (default 8,000)
 ``+link_layer``    CXS credit loop closed at each end of a hop
 ``+table_lag=N``   Cycles a persistent table may lag its pins (default 100)
@@ -1680,6 +1704,17 @@ below. Their results are in section 3.3.
        and store at offsets of 0 to 12 cycles, on 16 lines, eight at a
        time, each with clusters of its own
      - As above, memory ends with the newer value
+   * - ``scb_failed_snoop_owner``
+     - Eight clusters of socket 3 each write a line homed at 0, so socket 3
+       holds it dirty with every token. Sockets 4 to 6 then read (even
+       lines) or write (odd lines) them, and each writer at socket 3 writes
+       its line back 0 to 6 cycles after the request reaches socket 3's
+       pins (lines 0 to 3) or in the cycle its bridge's snoop of the cluster
+       leaves (lines 4 to 7), so the snoop finds the copy leaving and
+       returns no data. A third socket then reads each line.
+     - A snoop answered without data while its cluster's write-back is
+       open, every read and write completed, latest store, token
+       conservation and the drain check
    * - ``scb_flag_spin``
      - DR-10: socket 4 writes a flag homed at 6 while six sockets spin on it
      - As above, escalations and the longest wait printed
@@ -1787,13 +1822,15 @@ filter. At the 4,096-line size the token cache bank is line address bits
 of a line fixed and vary bits 27:12. After the drain, the local home's
 memory must hold the latest store of every line of the test.
 
-Each test runs its operations in groups, and a group starts once every
-operation of the group before has completed. Within a group the
-operations start a fixed number of cycles apart. The recall tests set
-``REQ_TIMEOUT`` to 250 cycles at every socket, because a fill that meets a
-full home filter set is answered only after its request escalates, at the
-second timeout. The checks of each test wait until the reference model has
-stayed settled for 50 cycles, at most 400 cycles.
+Each test runs its operations in the phases of section 1.4, and a phase
+starts once every operation of the phase before has completed and the
+plane has settled. Within a phase the operations start a fixed number of
+cycles apart. A fill that meets a full home filter set is ignored and sent
+again at its requester's timeout, so every recall test but
+``scb_hf_recall`` sets ``REQ_TIMEOUT`` to 250 cycles at every socket.
+``scb_hf_recall`` keeps the default of 1,000 cycles, so that the path of
+a fill that waits out full timeouts is run. The checks of each test wait
+until the plane has settled.
 
 .. list-table:: Eviction and recall tests on the RTL
    :header-rows: 1
@@ -1940,7 +1977,15 @@ once the new lines are filled. Every check and expected cover point is
 kept. ``cp_recall_under_persistent`` depends on the moment of the first
 recall. With the stalled cluster at 900 cycles and the new lines 300 cycles
 after socket 1's write, no recall took line V and the test failed on that
-point, so the values stay at 1,200 and 400 cycles.
+point, so the values stay at 1,200 and 400 cycles. Two scenarios that
+would reach the point whatever the timing were tried with seed 1 and
+failed on it. In both the 16 new lines were requested once socket 1's
+entry for V was in the home's table. Socket 1's write was held open by
+socket 3's stalled snoop until the recall of V in the first (Verilator),
+and by socket 1's cluster holding its completion acknowledge in the
+second (four-state simulator). In both the new lines were filled and no
+recall of V started within 10,000 cycles, so a full turn of the set does
+not force V out.
 
 Three recall tests request fewer new lines in the four-state simulator,
 because the later recalls of a run repeat the paths of the first ones. The
@@ -2679,8 +2724,10 @@ buffer RAMs of ``u_link_agent.g_port[d].u_rx_buffer``.
        interrupt
    * - ``errors_counters``
      - Traffic with one peer that offers one header slot a queue and returns
-       credits every 64 cycles, a read under a ``REQ_TIMEOUT`` of 20, and a
-       window with ``CNT_CTL.ENABLE`` clear
+       credits every 64 cycles, four reads of socket 0 on one request lane
+       started in one cycle, so that three of them wait for that peer's
+       credit, a read under a ``REQ_TIMEOUT`` of 20, and a window with
+       ``CNT_CTL.ENABLE`` clear
      - ``CNT_FLITS`` and ``CNT_BYTES`` of every port equal the testbench's
        count at the pins after 80 quiet cycles and at the end.
        ``CNT_STALLS`` above zero and at most the cycles elapsed behind that

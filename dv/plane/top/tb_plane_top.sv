@@ -135,6 +135,7 @@ module tb_plane_top #(
   wire [NUM_PORTS-1:0]                    rx_activeack    [NUM_SOCKETS];
   wire [NUM_PORTS-1:0]                    rx_activeackchk [NUM_SOCKETS];
   wire [NUM_PORTS-1:0]                    rx_deacthint    [NUM_SOCKETS];
+  wire [NUM_PORTS-1:0]                    port_stalled    [NUM_SOCKETS];
 
   int unsigned fwd_latency [NUM_LINKS];
   int unsigned rev_latency [NUM_LINKS];
@@ -247,6 +248,16 @@ module tb_plane_top #(
     end
   end
 
+  always @(posedge clk) begin
+    if (ref_model != null) begin
+      for (int s = 0; s < NUM_SOCKETS; s++) begin
+        if (port_stalled[s] != '0) begin
+          ref_model.stalled_cycles[s]++;
+        end
+      end
+    end
+  end
+
   // ===========================================================================
   // One link model, monitor and packet tap per link direction
   // ===========================================================================
@@ -325,6 +336,11 @@ module tb_plane_top #(
         .rx_activeackchk_i (rx_activeackchk[N][d]),
         .rx_deacthint_i    (rx_deacthint[N][d])
       );
+
+      // A port out of RUN or without CXS credit holds back every response
+      // of its socket, so such cycles do not count towards the response bound
+      assign port_stalled[s][d] = !(tx_activereq[s][d] === 1'b1 && tx_activeack[s][d] === 1'b1) ||
+                                  u_monitor.tx_credits == 0;
 
       // Packets leave at the sender's pins and arrive at the receiver's
       link_plane_pkg::flit_parser leaving;
@@ -423,6 +439,9 @@ module tb_plane_top #(
       "engine_cancel_race": begin
         watchdog = 40_000;
       end
+      "failed_snoop_owner": begin
+        watchdog = 20_000;
+      end
       "persist_inflight": begin
         hop_latency = 40;
         directed    = 1;
@@ -514,7 +533,6 @@ module tb_plane_top #(
     ref_model.check_bound = 1;
     ref_model.wait_bound  = bound;
     ref_model.table_lag   = table_lag;
-    ref_model.check_lowest = $test$plusargs("check_lowest");
     for (int s = 0; s < NUM_SOCKETS; s++) begin
       meshes[s] = new(s, mesh_vif[s], ref_model);
       meshes[s].local_latency = local_latency;
@@ -603,15 +621,16 @@ module tb_plane_top #(
     return 1;
   endfunction
 
-  task drain_settle();
+  // A plane that does not settle within SETTLE_LIMIT fails the test here,
+  // because later checks may pass on a half-finished state
+  task drain_settle(string phase = "drain");
     longint unsigned start;
     start = cycle;
     while (!plane_quiet() && cycle - start < SETTLE_LIMIT) begin
       @(posedge clk);
     end
-    if (!plane_quiet()) begin
-      $display("cycle %0d: the plane has not settled after %0d cycles", cycle, SETTLE_LIMIT);
-    end
+    check(plane_quiet(), SRC_TB, $sformatf("%s: the plane has not settled after %0d cycles", phase, SETTLE_LIMIT));
+    $display("cycle %0d: %s settled in %0d cycles", cycle, phase, cycle - start);
   endtask
 
   // ===========================================================================
@@ -664,6 +683,7 @@ module tb_plane_top #(
     end
     ref_model.observe_packet(socket, port, outbound, pkt);
     log_tokens(socket, outbound, hdr);
+    watch_owner_packet(socket, outbound, hdr);
     packets_on_links += outbound ? 1 : -1;
     last_activity     = cycle;
 
@@ -703,6 +723,7 @@ module tb_plane_top #(
       has_addr = 1'b1;
       text     = $sformatf("%s addr %h", text, addr);
       remember(addr, $sformatf("socket %0d mesh %s", socket, text));
+      watch_owner_snoop(socket, channel, dir, addr);
     end else begin
       text = $sformatf("%s state %0d dirty %0d", text, flit[26 +: 3], flit[29]);
     end
@@ -1638,6 +1659,8 @@ module tb_plane_top #(
       run_throughput();
     end else if (test_name == "engine_cancel_race") begin
       run_engine_race();
+    end else if (test_name == "failed_snoop_owner") begin
+      run_failed_snoop_owner();
     end else if (test_name == "latency") begin
       run_latency();
     end else if (test_name == "contention") begin

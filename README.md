@@ -195,20 +195,20 @@ CI runs `.ci/run`, which calls `make lint` beside `make test`, then `make covera
 Each line is an open item with its reason. Tests listed in `dv/known_issues.list` fail as expected and do not fail CI.
 
 - The throughput target is not met after the second attempt at it. `scb_throughput` runs the condition of the throughput budget (clusters keep the lines they read, and each socket's footprint is twice its token cache at the way limit, so every fill evicts). With background evictions it measured 0.127 completed remote reads per cycle per instance, lowest instance 0.085, against 0.45 (Verilator, seed 1, 55d3c00). A read then waits on average 452 cycles from its broadcast to its first tokens, and an earlier run of the full footprint at 0db248c saw one cluster request wait 13,169 cycles. `scb_throughput_evict`, in which each cluster loads and evicts its own lines, measured 0.404 (lowest instance 0.386) on the same tree, up from 0.261 before the request path, tag banks and home filter operations were widened. Its clusters held about 165 of their 192 reads open, so that workload is close to its own limit of outstanding reads. Both tests are listed in `dv/known_issues.list`.
+- `scb_persist_read_write` fails the model's check that tokens answer the active persistent request within 100 counted cycles of a change of it (the response bound of section 5.3 of `doc/interface.rst`): with seed 1 at cycle 1,253, socket 4 sends its last seven tokens of line 0800000006ba to socket 5, whose persistent read was deactivated about 380 cycles earlier, instead of socket 6, whose persistent write is active. Socket 5 passes them on to the home. The check runs in every plane test. The testbench leaves out of the count the cycles in which a port is outside RUN or holds no CXS credit, but not those in which a port lacks a class credit, which it does not track, so the check is stricter than the bound while a port waits for class credit. The Verilator runs of `scb_backpressure` and `scb_reset` (seed 1) fail the same check: at cycle 2,754 socket 1 sends one token of line 080000000016 to socket 5, 280 counted cycles after socket 3's request became the active one in its table, and at cycle 3,331 socket 3 sends seven tokens of line 1800000000b2 to socket 4, 220 counted cycles after socket 0's request became the active one. Both are listed in `dv/known_issues.list` and have not been analysed. With the check in every test, `scb_engine_vs_home`, `scb_writeback_crossing`, `scb_flag_spin`, `scb_large`, `scb_latency`, `scb_random_init`, `scb_escalation`, the throughput tests, four persistent tests and the further seeds have not yet been run, nor most four-state runs.
 - `engine_yield` fails with seeds 1 and 2 in its case of a forward behind an engine entry that serves a transient read (cycle 1,802). The test expects the transient answer to reach its own requester after a persistent write has been activated for the line, and the forward to follow. Section 5.3 of `doc/interface.rst` now sends an answer to the request that is active when it is handed over, so the entry's one token and data go to the persistent writer, and the test's expected answers have not yet been brought in line. It is listed in `dv/known_issues.list`.
-- `scb_engine_cancel_race` (the plane race of design review row DR-16) passes in the four-state simulator and fails in Verilator with seeds 1 and 2: at cycle 324 the remote store of line 00000000097e by socket 1 cluster 7 ends unperformed, because the cluster model gives up after four fetches that each lose the line again. Whether the bridge or the testbench's timing in Verilator causes it has not been analysed. It is listed in `dv/known_issues.list`.
+- `scb_engine_cancel_race` (the plane race of design review row DR-16) passes in the four-state simulator and fails in Verilator with seeds 1 and 2: at cycle 324 the remote store of line 00000000097e by socket 1 cluster 7 ends unperformed, because the cluster model gives up after four fetches that each lose the line again. Its pairs run concurrently in an automatic task that holds a fork ... join, whose variables Verilator 5.052 shares between concurrent calls (seen on a small example, and the cause of the same failure of `scb_failed_snoop_owner` before its writeback became a process of its own), so the failure is most likely the testbench's. The race pairs have not been rewritten. It is listed in `dv/known_issues.list`.
 - An eviction owed by a fill that finds all 32 eviction slots busy at its release is dropped, so its set stays one line above the way limit until a later fill of the set evicts. A slot that takes a fill's own line retries every 32 cycles for as long as the fill holds it.
 - A forwarding entry that meets a full home filter set waits for the home filter's freed-way event, which `tsy_scb` ties to zero until the home filter drives it. Until then such an entry acquires again only on its backstop, after four polls of 256 cycles without an event. A way freed between the set-full answer in the bank and the entry's claim of its wait slot is not seen, and the same backstop covers it. A forward waiting for a copy's write-back, or behind a port, still waits for the 256-cycle poll, because the engine does not see the copy slot's release. `tsy_scb.u_engine.poll_fire` pulses whenever either backstop fires. The persistent table's re-send every 128 cycles is kept as a backstop. The persistent and contention plane tests passed on a copy of the RTL with the re-send removed, except `scb_persist_inflight`, whose run stopped on an internal fault of the four-state simulator.
 - A forwarding entry that is freed because four others already wait on full home filter sets comes back with each re-send of its action by the persistent table (every 128 cycles), and each set-full answer that it meets names one more victim for recall. A waiting entry woken by its backstop that meets the set still full does the same. No test measures how many extra recalls this costs.
 - A forwarding entry whose snoop found the responsible copy leaving does not snoop that cluster again while the token cache names it responsible with the owner token. Should the same cluster become responsible again with the owner token before the entry next acquires, the entry would wait until the persistent request changes. By rule 7 the socket cannot regain the owner token for a cluster while another socket's persistent request is active, so the case is not expected, but it has not been checked by a model or a test.
-- A recall takes only the reserved persistent slot of the home. Taking any free slot (design review row DR-19) is not built in the RTL. The reference model accepts it behind a switch that only its own testbench (`plane_model_recall_slots`) sets, because with the switch on it counted a home's escalation in a miss slot as a recall.
+- The reference model accepts a home's recalls in its recall entry and in up to two of its four miss slots (design review row DR-24) and fails a third. It tells a recall in a miss slot from an escalated home snoop by the local home's snoops at the bridge pins (section 1.2 of `doc/test_plan.rst`), which is a rule of the testbench, because the specification still describes one recall at a time in the recall entry.
 - Full-set answers and the receive buffer's header reads are not visible at the top, so the throughput report gives packets per link instead.
 - The request engine misses 450 MHz on the timer's slack (-483 ps from `action_i` into the entries, tree 9eb88e5), while the layout estimate by which timing is judged gives +24.7 ps and the whole-design figure +25 ps. On the same tree the link agent alone misses by 293 ps from `link_up_i` into the receive buffer's credit counter (estimate -112 ps), and the router meets with 2 ps to spare. The whole instance missed by 141 ps at cf8823e on a path inside the engine and has not been synthesized since (section Synthesis).
 - `make synth` is not part of CI because the whole top alone takes about 41 minutes and 5 GB. The macro Liberty files exist at the typical corner only and no derate is applied at the slow and fast corners. `make ramcheck` rests on macro models whose read behaviour the Liberty files do not state.
 - Nine of the thirteen units have not been through `make pnr`, among them the home filter and token cache at 4K lines. No unit's layout is checked beyond the router's own DRC, and the proof of a routed netlist is made with free registers (`tools/README.rst`).
 - CI's processor time is at its budget with no margin. A clean-clone `.ci/run` took 99 processor-minutes and 14 minutes of wall-clock time at 93e570c, and 104 processor-minutes and 16 minutes at cb0652f, whose tests and settings are the same but for the order of the Verilator builds, both on the otherwise idle eight-core machine, against 100 processor-minutes and 30 minutes. A two-core machine should finish in under an hour, within CI's limit of 120 minutes, but that has not been run. Of the 96 processor-minutes of `make test` at cb0652f, the Verilator builds took 33 (the bridge library 391 s), the plane runs 50 (29 of them four-state) and the unit and error-path runs 13 (section 1.6 of `doc/test_plan.rst`). A plane cycle cost about 20 ms of processor time in the four-state simulator and 8 to 15 ms in Verilator in that run (`scb_escalation` and `scb_throughput`), so the plane runs cost their cycles. Further cuts are not made: shorter four-state runs of `scb_escalation` and `scb_contention`, which keep their full length because they check the escalation and contention targets in both simulators, a smaller footprint for the Verilator run of `scb_throughput`, which raised its measured figure and so hid part of the shortfall, the test tasks of `tb_req_engine` kept out of line, and a smaller bridge configuration for the plane tests that measure no target.
-- The stall check of `errors_counters` (`CNT_STALLS[1]` above zero at socket 0, behind the lean peer) passes only when the background traffic happens to meet the lean peer. Seed 1, the seed that CI runs, reads 199 in Verilator and 72 in the four-state simulator, but seeds 3 and 7 read 0 at the test's present length and seed 8 at its old length. A directed burst on one request lane would make it certain and is not written.
-- A remote fill that meets a full home filter set is answered only after its request escalates at the second timeout (2,185 and 2,361 cycles with the default `REQ_TIMEOUT` in the old `scb_hf_recall`), because the retry after the recall does not take the freed way. A home runs one recall at a time, and a recall that yields to another socket's persistent request holds the rest back (14 fills waited 2,700 to 4,600 cycles behind one stalled cluster in `scb_hf_recall_persist`). The recall tests now set `REQ_TIMEOUT` to 250 cycles, so the default-timeout path is no longer run by them, and `cp_recall_under_persistent` depends on the timing of its stalled cluster.
+- A remote fill that meets a full home filter set is answered only after its request escalates at the second timeout (2,185 and 2,361 cycles with the default `REQ_TIMEOUT` in the old `scb_hf_recall`), because the retry after the recall does not take the freed way. A home runs one recall at a time, and a recall that yields to another socket's persistent request holds the rest back (14 fills waited 2,700 to 4,600 cycles behind one stalled cluster in `scb_hf_recall_persist`). `scb_hf_recall` runs at the default `REQ_TIMEOUT`, where its 4 fills escalated and waited up to 2,347 cycles (Verilator, seed 1), and the other recall tests at 250 cycles. `cp_recall_under_persistent` still depends on the timing of the stalled cluster of `scb_hf_recall_persist`, because the two scenarios that held socket 1's write open while the set was filled saw no recall of its line within 10,000 cycles (section 4 of `doc/test_plan.rst`).
 - The plane drain ends once the reference model has settled and no pin has been active for 48 cycles. The margin rests on the longest silence seen inside a bridge in six instrumented four-state runs (22 cycles), not on a proof.
 - Starting the plane's traffic during the mesh credit check of the bring-up (19 cycles earlier) made the Verilator run of `scb_contention` fail the check that tokens answer only the active persistent request. The change was not kept, and the case, of the same kind as `scb_persist_read_write`, has not been analysed.
 - The plane's bridge library is built by Verilator without coverage, so the coverage figures come from the unit testbenches, and the plane runs add only the reference model's cover points.
