@@ -63,7 +63,11 @@ module tsy_tag_bank
     output logic                  err_uncorrected_o,
     output logic [ SET_IDX_W-1:0] err_set_o,
     output logic [ WAY_IDX_W-1:0] err_way_o,
-    output logic [LINE_TAG_W-1:0] err_tag_o
+    output logic [LINE_TAG_W-1:0] err_tag_o,
+
+    // Way freed by the operation in stage 5
+    output logic                 freed_valid_o,
+    output logic [SET_IDX_W-1:0] freed_set_o
 );
 
   // ===========================================================================
@@ -832,6 +836,9 @@ module tsy_tag_bank
   assign err_set_o         = t5_set_q;
   assign err_way_o         = t5_err_way_q;
   assign err_tag_o         = t5_tag_q;
+
+  assign freed_valid_o     = t5_valid_q && t5_rsp_valid_q && (t5_rsp_q.status == TRS_FREED);
+  assign freed_set_o       = t5_set_q;
 
   // ===========================================================================
   // Registers
