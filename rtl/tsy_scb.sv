@@ -190,6 +190,7 @@ module tsy_scb
   tsy_hf_rsp_t        [       HF_PORTS-1:0]                  hf_rsp;
   tsy_tag_err_t                                              hf_err;
   logic                                                      hf_ready;
+  tsy_tag_freed_t     [       HF_BANKS-1:0]                  hf_freed;
 
   logic               [       TC_BANKS-1:0]                  tc_ik_req_valid;
   logic               [       TC_BANKS-1:0]                  tc_ik_req_ready;
@@ -705,8 +706,13 @@ module tsy_scb
       .hf_ik_rsp_valid_o(hf_ik_rsp_valid),
       .hf_ik_rsp_ready_i(hf_ik_rsp_ready),
       .hf_ik_rsp_o      (hf_ik_rsp),
-      .err_o            (hf_err)
+      .err_o            (hf_err),
+      .freed_o          (hf_freed)
   );
+
+  // Freed ways of the home filter, for entries that wait on full sets
+  logic unused_hf_freed;
+  assign unused_hf_freed = ^hf_freed;
 
   // Requests offered while the arrays clear simply wait on their ready
   logic unused_array_ready;

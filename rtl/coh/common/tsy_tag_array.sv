@@ -73,7 +73,10 @@ module tsy_tag_array
     output tsy_agent_t      [BANKS-1:0]                  ik_rsp_agent_o,
     output logic            [BANKS-1:0][   FIELDS_W-1:0] ik_rsp_fields_o,
 
-    output tsy_tag_err_t err_o
+    output tsy_tag_err_t err_o,
+
+    // Ways freed, one event a bank
+    output tsy_tag_freed_t [BANKS-1:0] freed_o
 );
 
   localparam int unsigned LINE_TAG_W = LINE_ADDR_W - BANK_W - SET_IDX_W;
@@ -130,6 +133,8 @@ module tsy_tag_array
   logic            [BANKS-1:0][ SET_IDX_W-1:0]                 bank_err_set;
   logic            [BANKS-1:0][ WAY_IDX_W-1:0]                 bank_err_way;
   logic            [BANKS-1:0][LINE_TAG_W-1:0]                 bank_err_tag;
+  logic            [BANKS-1:0]                                 bank_freed_valid;
+  logic            [BANKS-1:0][ SET_IDX_W-1:0]                 bank_freed_set;
 
   for (genvar b = 0; b < BANKS; b++) begin : g_bank
     for (genvar p = 0; p < NUM_REQ; p++) begin : g_route
@@ -209,8 +214,14 @@ module tsy_tag_array
         .err_uncorrected_o(bank_err_unc[b]),
         .err_set_o        (bank_err_set[b]),
         .err_way_o        (bank_err_way[b]),
-        .err_tag_o        (bank_err_tag[b])
+        .err_tag_o        (bank_err_tag[b]),
+        .freed_valid_o    (bank_freed_valid[b]),
+        .freed_set_o      (bank_freed_set[b])
     );
+
+    assign freed_o[b].valid = bank_freed_valid[b];
+    assign freed_o[b].bank  = TAG_BANK_W'(b);
+    assign freed_o[b].set   = TAG_SET_W'(bank_freed_set[b]);
   end
 
   // Every bank sweeps the same number of sets

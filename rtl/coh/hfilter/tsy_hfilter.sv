@@ -39,7 +39,10 @@ module tsy_hfilter
     input  logic        [BANKS-1:0] hf_ik_rsp_ready_i,
     output tsy_hf_rsp_t [BANKS-1:0] hf_ik_rsp_o,
 
-    output tsy_tag_err_t err_o
+    output tsy_tag_err_t err_o,
+
+    // Ways freed: a return of the last token, a release that frees, a recall's end
+    output tsy_tag_freed_t [BANKS-1:0] freed_o
 );
 
   logic            [WAY_IDX_W:0]                  way_limit;
@@ -162,7 +165,8 @@ module tsy_hfilter
       .ik_rsp_state_o (ik_rsp_state),
       .ik_rsp_agent_o (ik_rsp_agent),
       .ik_rsp_fields_o(ik_rsp_fields),
-      .err_o          (err_o)
+      .err_o          (err_o),
+      .freed_o        (freed_o)
   );
 
   for (genvar b = 0; b < BANKS; b++) begin : g_intake_assert
@@ -170,6 +174,8 @@ module tsy_hfilter
                    32'(hf_ik_req_i[b].fields.tokens) <= NUM_TOKENS, clk_i, rst_ni)
     `TSY_ASSERT_IF(a_intake_rsp_known, hf_ik_rsp_valid_o[b], !$isunknown(hf_ik_rsp_o[b]), clk_i,
                    rst_ni)
+    `TSY_ASSERT(a_freed_known, !$isunknown(freed_o[b].valid), clk_i, rst_ni)
+    `TSY_ASSERT_IF(a_freed_bank, freed_o[b].valid, freed_o[b].bank == TAG_BANK_W'(b), clk_i, rst_ni)
   end
 
   for (genvar p = 0; p < NUM_REQ; p++) begin : g_assert

@@ -72,6 +72,7 @@ module tsy_tcache
   tsy_tag_state_e  [  BANKS-1:0]                  ik_rsp_state;
   tsy_agent_t      [  BANKS-1:0]                  ik_rsp_agent;
   logic            [  BANKS-1:0][TC_FIELDS_W-1:0] ik_rsp_fields;
+  tsy_tag_freed_t  [  BANKS-1:0]                  freed;
 
   assign way_limit = (32'(way_limit_i) > WAYS) ? (WAY_IDX_W + 1)'(WAYS)
                                                : (WAY_IDX_W + 1)'(way_limit_i);
@@ -159,8 +160,13 @@ module tsy_tcache
       .ik_rsp_state_o (ik_rsp_state),
       .ik_rsp_agent_o (ik_rsp_agent),
       .ik_rsp_fields_o(ik_rsp_fields),
-      .err_o          (err_o)
+      .err_o          (err_o),
+      .freed_o        (freed)
   );
+
+  // Fills of the token cache wait on eviction slots, not on freed ways
+  logic unused_freed;
+  assign unused_freed = ^freed;
 
   for (genvar b = 0; b < BANKS; b++) begin : g_intake_assert
     `TSY_ASSERT_IF(a_intake_tokens_in_range, tc_ik_req_valid_i[b],
