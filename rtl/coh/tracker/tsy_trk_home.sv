@@ -140,6 +140,7 @@ module tsy_trk_home
 
   logic                 [      N-1:0]                  entry_busy;
   logic                 [      N-1:0]                  entry_recall;
+  logic                 [      N-1:0]                  entry_poll;
   logic                 [      N-1:0]                  entry_bindable;
   logic                 [      N-1:0][LINE_ADDR_W-1:0] entry_addr;
   logic                 [      N-1:0]                  entry_hf_valid;
@@ -426,7 +427,8 @@ module tsy_trk_home
         .bcast_resend_o (entry_bcast_resend[i]),
         .cancel_valid_o (entry_cancel_valid[i]),
         .cancel_entry_o (entry_cancel_entry[i]),
-        .released_o     (entry_released[i])
+        .released_o     (entry_released[i]),
+        .poll_o         (entry_poll[i])
     );
   end
 
@@ -604,7 +606,12 @@ module tsy_trk_home
   assign done_valid_o = done_keep[HOME_DONE_DELAY-1];
   assign done_entry_o = TRK_IDX_W'(TRK_HOME_BASE) + TRK_IDX_W'(done_row_q[HOME_DONE_DELAY-1]);
   assign retry_o      = retry_q;
-  assign idle_o       = idle_q;
+
+  // Lookups and marked checks started by the HOME_POLL backstop
+  logic poll_fire;
+
+  assign poll_fire = (entry_poll != '0);
+  assign idle_o    = idle_q;
 
   // The line address finds the entry, so the delivery hint is not needed
   logic unused_tokens_entry;
@@ -657,6 +664,7 @@ module tsy_trk_home
   `TSY_COVER(c_snoop_bind, snoop_bind, clk_i, rst_ni)
   `TSY_COVER(c_tokens_alloc, tokens_alloc, clk_i, rst_ni)
   `TSY_COVER(c_snoop_refuse, refuse_push, clk_i, rst_ni)
+  `TSY_COVER(c_poll, poll_fire, clk_i, rst_ni)
   `TSY_COVER(c_recall_alloc, recall_alloc, clk_i, rst_ni)
   `TSY_COVER(c_recall_spare, victim_valid && (entry_recall == '0) && free_any && !recall_room,
              clk_i, rst_ni)

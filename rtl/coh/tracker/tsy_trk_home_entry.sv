@@ -95,7 +95,10 @@ module tsy_trk_home_entry
     output logic                 cancel_valid_o,
     output logic [RQE_IDX_W-1:0] cancel_entry_o,
 
-    output logic released_o
+    output logic released_o,
+
+    // Lookup or marked check started by HOME_POLL
+    output logic poll_o
 );
 
   localparam int unsigned COUNT_W = TOKEN_W + 1;
@@ -184,6 +187,8 @@ module tsy_trk_home_entry
   logic               attempts_left;
   logic               escalate;
   logic               lookup_start;
+  logic               poll_lookup;
+  logic               persist_poll;
 
   // Persistent request
   logic               escalated;
@@ -275,6 +280,7 @@ module tsy_trk_home_entry
     recall_open_d  = recall_open_q;
     escalate       = 1'b0;
     lookup_start   = 1'b0;
+    poll_lookup    = 1'b0;
     kick_o         = 1'b0;
 
     // Grants
@@ -439,6 +445,7 @@ module tsy_trk_home_entry
           end else if (!lookup_busy && poll_due) begin
             timer_d      = '0;
             lookup_start = 1'b1;
+            poll_lookup  = 1'b1;
           end
         end else if (snoop_q || token_work || persist_work) begin
           if (backoff_done && !lookup_busy) begin
@@ -748,6 +755,7 @@ module tsy_trk_home_entry
       .pdeact_valid_o      (pdeact_valid_o),
       .pdeact_grant_i      (pdeact_grant_i),
       .slot_o              (pdeact_slot_o),
+      .poll_o              (persist_poll),
       .escalated_o         (escalated),
       .fixed_o             (slot_fixed),
       .write_o             (slot_write),
@@ -794,6 +802,8 @@ module tsy_trk_home_entry
   assign released_o     = hf_rsp_valid_i && (state_q == HS_REL_WAIT);
 
   assign lookup_valid_o = lookup_ask_q;
+
+  assign poll_o         = poll_lookup || persist_poll;
 
   // ===========================================================================
   // Assertions

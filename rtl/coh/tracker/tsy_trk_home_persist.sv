@@ -33,6 +33,9 @@ module tsy_trk_home_persist
     input  logic               pdeact_grant_i,
     output logic [PSLOT_W-1:0] slot_o,
 
+    // Marked check repeated after HOME_POLL cycles
+    output logic poll_o,
+
     output logic escalated_o,
     output logic fixed_o,
     output logic write_o,
@@ -153,6 +156,11 @@ module tsy_trk_home_persist
   assign fixed_o        = (phase_q == PP_ACT_WAIT) || (phase_q == PP_HELD);
   assign write_o        = write_q;
   assign cleared_o      = (phase_q != PP_NONE) && (phase_d == PP_NONE);
+
+  logic poll_wrap;
+
+  assign poll_wrap = (poll_q == HOME_POLL_W'(HOME_POLL - 1));
+  assign poll_o    = (phase_q == PP_MARKED) && !finish_i && poll_wrap;
 
   // ===========================================================================
   // Assertions

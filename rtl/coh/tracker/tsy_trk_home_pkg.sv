@@ -20,7 +20,9 @@ package tsy_trk_home_pkg;
   localparam int unsigned HOME_QUEUE_DEPTH = 2;
 
   // Cycles between lookups of a line given up to another socket, and between
-  // marked checks
+  // marked checks. Both are backstops: the deactivation that ends the wait
+  // sends its forwarding action to the agent bound in the filter, which a
+  // yielded or marked entry no longer is.
   localparam int unsigned HOME_POLL = 32;
   localparam int unsigned HOME_POLL_W = $clog2(HOME_POLL);
 
