@@ -544,7 +544,7 @@ Status                Meaning
                       the requester to evict, and nothing changes.
 ``TRS_SET_BUSY``      No free way and every way below the limit has an agent
 ``TRS_NOT_BOUND``     Write or release by an agent that does not hold the way
-``TRS_FREED``         Release freed the way
+``TRS_FREED``         Release or token return freed the way
 ``TRS_POISON``        The set is fenced after an uncorrectable error
 ``TRS_ALLOC_VICTIM``  A fill allocated and bound a new way, and the set holds
                       more lines than the limit. The victim's line, way, state,
@@ -553,6 +553,14 @@ Status                Meaning
                       more lines than the limit, none of which can be named.
                       The new way is returned as for ``TRS_ALLOCATED``.
 ====================  ===========================================================
+
+The home filter also drives ``freed_o`` (``tsy_tag_freed_t [B-1:0]``), one
+event a bank a cycle taken from stage 5 of the bank pipeline, with the bank
+and set of a way it has just freed. Every ``TRS_FREED`` answer raises it: a
+token return that brings all eight tokens home with no write pending, a
+release that frees, and the release that ends a recall. ``tsy_scb`` names
+the events ``hf_freed`` for the request engine's entries that wait on a full
+set.
 
 2.9 Request tracker, request engine and token arrival
 -----------------------------------------------------
@@ -1408,6 +1416,14 @@ any escalated home entry does. The recall holds only its victim's way and
 waits only on token caches of other sockets and on the write buffers, which
 drain on their own, so it cannot deadlock with the local home.
 
+The entries poll in two places, each every ``HOME_POLL`` (32) cycles: a
+yielded entry looks its line up in the table, and a persistent request that
+found a marked entry checks again. Both are backstops. The deactivation
+that ends either wait sends its forwarding action to the agent bound in the
+filter, which a yielded or marked entry no longer is, so no event reaches
+the entry. ``tsy_trk_home.poll_fire`` pulses in every cycle in which an
+entry starts such a lookup or check.
+
 3.5.3 Persistent requests
 ~~~~~~~~~~~~~~~~~~~~~~~~~
 
@@ -2151,7 +2167,10 @@ re-sends actions. After ``RESEND_PERIOD`` (128) cycles with an empty action
 queue, the next entry in socket and slot order that is the active entry of
 its line and belongs to another socket passes the update pipeline as a
 message that changes nothing, and stage 2 sends its line's action. Two
-re-sends leave at least ``RESEND_PERIOD`` cycles apart. ``idle_o`` is high
+re-sends leave at least ``RESEND_PERIOD`` cycles apart. The re-send is kept
+as a backstop because a dropped kick leaves no event behind it.
+``tsy_ptable.resend_fire`` pulses in every cycle in which a re-send enters
+the pipeline. ``idle_o`` is high
 when no message is in the pipeline, no re-send waits and both queues are
 empty.
 
