@@ -201,6 +201,8 @@ Each line is an open item with its reason. Tests listed in `dv/known_issues.list
 - A forwarding entry that met a full set still polls every 256 cycles, because the tracker does not yet signal a freed way. A forward waiting for a copy's write-back also waits for that poll, because the engine does not see the copy slot's release. The persistent table's re-send every 128 cycles is kept as a backstop. The persistent and contention plane tests passed on a copy of the RTL with the re-send removed, except `scb_persist_inflight`, whose run stopped on an internal fault of the four-state simulator.
 - Read of the engine's code, not shown by a test: a snoop that fails for lack of data clears the entry's response-valid flag, after which the tracker's write-back can find no responsible copy, so the owner token may stay where no copy can supply its data.
 - A recall takes only the reserved persistent slot of the home. Taking any free slot (design review row DR-19) is not built in the RTL. The reference model accepts it behind a switch that only its own testbench (`plane_model_recall_slots`) sets, because with the switch on it counted a home's escalation in a miss slot as a recall.
+- A victim named by a full home filter set stays unbound until its recall acquires it, so a second allocation in the set can name it again while it waits for the recall entry (design review row DR-25). Concurrent recalls and the binding of a victim when it is named (rows DR-24 and DR-25) are not built.
+- The home filter testbench checks the freed-way events at the tag array's output, because Verilator does not resolve the port of the filter by its hierarchical name in the shared environment. The filter passes the events through unchanged, which lint alone checks.
 - Full-set answers and the receive buffer's header reads are not visible at the top, so the throughput report gives packets per link instead.
 - The request engine misses 450 MHz on the timer's slack (-483 ps from `action_i` into the entries, tree 9eb88e5), while the layout estimate by which timing is judged gives +24.7 ps and the whole-design figure +25 ps. On the same tree the link agent alone misses by 293 ps from `link_up_i` into the receive buffer's credit counter (estimate -112 ps), and the router meets with 2 ps to spare. The whole instance missed by 141 ps at cf8823e on a path inside the engine and has not been synthesized since (section Synthesis).
 - `make synth` is not part of CI because the whole top alone takes about 41 minutes and 5 GB. The macro Liberty files exist at the typical corner only and no derate is applied at the slow and fast corners. `make ramcheck` rests on macro models whose read behaviour the Liberty files do not state.
