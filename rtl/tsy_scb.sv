@@ -706,8 +706,13 @@ module tsy_scb
       .hf_ik_rsp_valid_o(hf_ik_rsp_valid),
       .hf_ik_rsp_ready_i(hf_ik_rsp_ready),
       .hf_ik_rsp_o      (hf_ik_rsp),
-      .err_o            (hf_err)
+      .err_o            (hf_err),
+      .freed_o          (hf_freed)
   );
+
+  // Freed ways of the home filter, for entries that wait on full sets
+  logic unused_hf_freed;
+  assign unused_hf_freed = ^hf_freed;
 
   // Requests offered while the arrays clear simply wait on their ready
   logic unused_array_ready;

@@ -203,6 +203,8 @@ Each line is an open item with its reason. Tests listed in `dv/known_issues.list
 - A forwarding entry that is freed because four others already wait on full home filter sets comes back with each re-send of its action by the persistent table (every 128 cycles), and each set-full answer that it meets names one more victim for recall. A waiting entry woken by its backstop that meets the set still full does the same. No test measures how many extra recalls this costs.
 - A forwarding entry whose snoop found the responsible copy leaving does not snoop that cluster again while the token cache names it responsible with the owner token. Should the same cluster become responsible again with the owner token before the entry next acquires, the entry would wait until the persistent request changes. By rule 7 the socket cannot regain the owner token for a cluster while another socket's persistent request is active, so the case is not expected, but it has not been checked by a model or a test.
 - The reference model accepts a home's recalls in its recall entry and in up to two of its four miss slots (design review row DR-24) and fails a third. It tells a recall in a miss slot from an escalated home snoop by the local home's snoops at the bridge pins (section 1.2 of `doc/test_plan.rst`), which is a rule of the testbench, because the specification still describes one recall at a time in the recall entry.
+- A victim named by a full home filter set stays unbound until its recall acquires it, so a second allocation in the set can name it again while it waits for the recall entry (design review row DR-25). Concurrent recalls and the binding of a victim when it is named (rows DR-24 and DR-25) are not built.
+- The home filter testbench checks the freed-way events at the tag array's output, because Verilator does not resolve the port of the filter by its hierarchical name in the shared environment. The filter passes the events through unchanged, which lint alone checks.
 - Full-set answers and the receive buffer's header reads are not visible at the top, so the throughput report gives packets per link instead.
 - The request engine misses 450 MHz on the timer's slack (-483 ps from `action_i` into the entries, tree 9eb88e5), while the layout estimate by which timing is judged gives +24.7 ps and the whole-design figure +25 ps. On the same tree the link agent alone misses by 293 ps from `link_up_i` into the receive buffer's credit counter (estimate -112 ps), and the router meets with 2 ps to spare. The whole instance missed by 141 ps at cf8823e on a path inside the engine and has not been synthesized since (section Synthesis).
 - `make synth` is not part of CI because the whole top alone takes about 41 minutes and 5 GB. The macro Liberty files exist at the typical corner only and no derate is applied at the slow and fast corners. `make ramcheck` rests on macro models whose read behaviour the Liberty files do not state.
