@@ -22,6 +22,8 @@ module tsy_tag_array
     parameter  int unsigned                      OWNER_BIT     = 1,
     parameter  int unsigned                      PENDING_BIT   = 0,
     parameter  logic        [TAG_ERR_CODE_W-1:0] UNC_CODE      = ERR_CODE_TAG_CORRECTED,
+    parameter  int unsigned                      EVICT_BASE    = 0,
+    parameter  int unsigned                      EVICT_COUNT   = 0,
     localparam int unsigned                      SETS          = LINES / WAYS / BANKS,
     localparam int unsigned                      BANK_W        = tag_bank_w(BANKS),
     localparam int unsigned                      SET_IDX_W     = tag_set_w(LINES, WAYS, BANKS),
@@ -72,6 +74,10 @@ module tsy_tag_array
     output tsy_tag_state_e  [BANKS-1:0]                  ik_rsp_state_o,
     output tsy_agent_t      [BANKS-1:0]                  ik_rsp_agent_o,
     output logic            [BANKS-1:0][   FIELDS_W-1:0] ik_rsp_fields_o,
+
+    // Victims of sets over their way limit, one a cycle
+    output logic                   post_valid_o,
+    output logic [LINE_ADDR_W-1:0] post_addr_o,
 
     output tsy_tag_err_t err_o
 );
@@ -130,6 +136,9 @@ module tsy_tag_array
   logic            [BANKS-1:0][ SET_IDX_W-1:0]                 bank_err_set;
   logic            [BANKS-1:0][ WAY_IDX_W-1:0]                 bank_err_way;
   logic            [BANKS-1:0][LINE_TAG_W-1:0]                 bank_err_tag;
+  logic            [BANKS-1:0]                                 bank_post_valid;
+  logic            [BANKS-1:0][ SET_IDX_W-1:0]                 bank_post_set;
+  logic            [BANKS-1:0][LINE_TAG_W-1:0]                 bank_post_tag;
 
   for (genvar b = 0; b < BANKS; b++) begin : g_bank
     for (genvar p = 0; p < NUM_REQ; p++) begin : g_route
@@ -180,7 +189,9 @@ module tsy_tag_array
         .RETURN_EN    (RETURN_EN),
         .TOKENS_LSB   (TOKENS_LSB),
         .OWNER_BIT    (OWNER_BIT),
-        .PENDING_BIT  (PENDING_BIT)
+        .PENDING_BIT  (PENDING_BIT),
+        .EVICT_BASE   (EVICT_BASE),
+        .EVICT_COUNT  (EVICT_COUNT)
     ) u_bank (
         .clk_i            (clk_i),
         .rst_ni           (rst_ni),
@@ -205,6 +216,9 @@ module tsy_tag_array
         .rsp_state_o      (bank_rsp_state[b]),
         .rsp_agent_o      (bank_rsp_agent[b]),
         .rsp_fields_o     (bank_rsp_fields[b]),
+        .post_valid_o     (bank_post_valid[b]),
+        .post_set_o       (bank_post_set[b]),
+        .post_tag_o       (bank_post_tag[b]),
         .err_valid_o      (bank_err_valid[b]),
         .err_uncorrected_o(bank_err_unc[b]),
         .err_set_o        (bank_err_set[b]),
@@ -261,6 +275,51 @@ module tsy_tag_array
     assign rsp_agent_o[p] = bank_rsp_agent[grant_index][p];
     assign rsp_fields_o[p] = bank_rsp_fields[grant_index][p];
   end
+
+  // ===========================================================================
+  // Eviction posts, round-robin over the banks
+  // ===========================================================================
+
+  // Posts of the other banks in the same cycle are dropped. Each of their sets
+  // posts again at its next operation while it stays over its limit.
+  logic [      BANKS-1:0] post_grant;
+  logic [     BANK_W-1:0] post_bank;
+  logic                   post_any;
+  logic                   post_valid_q;
+  logic [LINE_ADDR_W-1:0] post_addr_q;
+
+  tsy_rr_arb #(
+      .N(BANKS)
+  ) u_post_arb (
+      .clk_i      (clk_i),
+      .rst_ni     (rst_ni),
+      .req_i      (bank_post_valid),
+      .advance_i  (1'b1),
+      .gnt_o      (post_grant),
+      .gnt_idx_o  (post_bank),
+      .gnt_valid_o(post_any)
+  );
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      post_valid_q <= 1'b0;
+    end else begin
+      post_valid_q <= post_any;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (post_any) begin
+      post_addr_q <= addr_of(bank_post_tag[post_bank], bank_post_set[post_bank], post_bank);
+    end
+  end
+
+  assign post_valid_o = post_valid_q;
+  assign post_addr_o  = post_addr_q;
+
+  logic unused_post;
+
+  assign unused_post = ^post_grant;
 
   // ===========================================================================
   // Error events: uncorrected first, then the lowest bank

@@ -22,6 +22,9 @@ module tsy_tag_bank
     parameter  int unsigned                TOKENS_LSB    = 2,
     parameter  int unsigned                OWNER_BIT     = 1,
     parameter  int unsigned                PENDING_BIT   = 0,
+    // Capacity evictions bind as port agents EVICT_BASE to EVICT_BASE + EVICT_COUNT - 1
+    parameter  int unsigned                EVICT_BASE    = 0,
+    parameter  int unsigned                EVICT_COUNT   = 0,
     localparam int unsigned                SET_IDX_W     = $clog2(SETS),
     localparam int unsigned                WAY_IDX_W     = $clog2(WAYS),
     localparam int unsigned                REQ_IDX_W     = (NUM_REQ > 1) ? $clog2(NUM_REQ) : 1
@@ -57,6 +60,11 @@ module tsy_tag_bank
     output tsy_tag_state_e  [NUM_REQ-1:0]                 rsp_state_o,
     output tsy_agent_t      [NUM_REQ-1:0]                 rsp_agent_o,
     output logic            [NUM_REQ-1:0][  FIELDS_W-1:0] rsp_fields_o,
+
+    // Victim of a set above its way limit with no eviction bound
+    output logic                  post_valid_o,
+    output logic [ SET_IDX_W-1:0] post_set_o,
+    output logic [LINE_TAG_W-1:0] post_tag_o,
 
     // Array errors
     output logic                  err_valid_o,
@@ -198,6 +206,7 @@ module tsy_tag_bank
   logic [WAYS-1:0] t4_free_all_d, t4_free_all_q;
   logic [WAYS-1:0] t4_evict_all_d, t4_evict_all_q;
   logic [2:0] t4_at_limit_d, t4_at_limit_q;
+  logic [1:0] t4_over_far_d, t4_over_far_q;
   logic t4_fenced_d, t4_fenced_q;
   logic [WAYS-1:0] t4_corr_d, t4_corr_q;
   logic [WAYS-1:0] t4_unc_d, t4_unc_q;
@@ -211,6 +220,8 @@ module tsy_tag_bank
   set_t t5_data_d, t5_data_q;
   logic [ SET_IDX_W-1:0] t5_set_q;
   logic [LINE_TAG_W-1:0] t5_tag_q;
+  logic t5_post_d, t5_post_q;
+  logic [LINE_TAG_W-1:0] t5_post_tag_d, t5_post_tag_q;
   logic t5_rsp_valid_d, t5_rsp_valid_q;
   rsp_t t5_rsp_d, t5_rsp_q;
   logic [REQ_IDX_W-1:0] t5_port_q;
@@ -226,6 +237,11 @@ module tsy_tag_bank
 
   // The single port serves the set write first; a read waits in stage 1
   assign t1_stall   = t5_writing;
+
+  function automatic logic evicting(tsy_agent_t agent);
+    return (EVICT_COUNT != 0) && (agent.kind == AGK_PORT) && (32'(agent.index) >= EVICT_BASE)
+           && (32'(agent.index) < EVICT_BASE + EVICT_COUNT);
+  endfunction
 
   // ===========================================================================
   // Stage 0: issue
@@ -456,6 +472,8 @@ module tsy_tag_bank
     t4_at_limit_d[0] = (count >= (WAY_IDX_W + 2)'(limit_q) + 1'b1);
     t4_at_limit_d[1] = (count >= (WAY_IDX_W + 2)'(limit_q));
     t4_at_limit_d[2] = (count + 1'b1 >= (WAY_IDX_W + 2)'(limit_q));
+    t4_over_far_d[0] = (count >= (WAY_IDX_W + 2)'(limit_q) + (WAY_IDX_W + 2)'(3));
+    t4_over_far_d[1] = (count >= (WAY_IDX_W + 2)'(limit_q) + (WAY_IDX_W + 2)'(2));
   end
 
   assign t4_valid_d = t3_valid_q && !drop_t3;
@@ -485,6 +503,8 @@ module tsy_tag_bank
   logic   [WAY_IDX_W-1:0] victim_way;
   logic   [     WAYS-1:0] evict_upper;
   logic                   agent_match;
+  logic                   over;
+  logic                   over_far;
   logic [WAY_IDX_W-1:0] rr_d, rr_q;
 
   assign t4_bypass    = t5_writing && (t5_set_q == t4_op_q.set);
@@ -501,6 +521,8 @@ module tsy_tag_bank
     free_all_mask  = t4_free_all_q;
     evict_all_mask = t4_evict_all_q;
     at_limit       = t4_at_limit_q[1];
+    over           = t4_at_limit_q[0];
+    over_far       = t4_over_far_q[1];
     fenced         = t4_fenced_q;
     corr_mask      = t4_corr_q;
     unc_mask       = t4_unc_q;
@@ -519,8 +541,12 @@ module tsy_tag_bank
                                  && (t5_entry_q.agent.kind == AGK_NONE);
       if (live(t5_entry_q.state) && !live(t4_view_q[t5_way_q].state)) begin
         at_limit = t4_at_limit_q[2];
+        over     = t4_at_limit_q[1];
+        over_far = t4_at_limit_q[0];
       end else if (!live(t5_entry_q.state) && live(t4_view_q[t5_way_q].state)) begin
         at_limit = t4_at_limit_q[0];
+        over     = t4_over_far_q[1];
+        over_far = t4_over_far_q[0];
       end
       corr_mask[t5_way_q] = 1'b0;
       unc_mask[t5_way_q]  = 1'b0;
@@ -566,6 +592,38 @@ module tsy_tag_bank
   assign agent_match = hit && (hit_entry.agent.kind != AGK_NONE)
                        && (hit_entry.agent == t4_op_q.agent);
 
+  // Eviction posts. The set is over its limit after this operation, with no
+  // eviction bound other than the operation's own. The line operated on is
+  // never named. The victim is taken from the round-robin pointer, which a
+  // post leaves alone, so the operations until the post is bound name the
+  // same line, and the slots take it once.
+  logic                 evict_op;
+  logic [     WAYS-1:0] own_mask;
+  logic [     WAYS-1:0] bound_mask;
+  logic [     WAYS-1:0] post_mask;
+  logic [     WAYS-1:0] post_upper;
+  logic [WAY_IDX_W-1:0] post_way;
+  logic                 post_over;
+  logic                 post_open;
+
+  assign evict_op = evicting(t4_op_q.agent);
+
+  always_comb begin
+    own_mask = hit ? (WAYS'(1) << hit_way) : '0;
+    for (int w = 0; w < WAYS; w++) begin
+      bound_mask[w] = live(view[w].state) && evicting(view[w].agent) &&
+          !(own_mask[w] && agent_match);
+    end
+    post_mask = evict_all_mask & ~own_mask;
+    for (int w = 0; w < WAYS; w++) begin
+      post_upper[w] = post_mask[w] && (32'(w) >= 32'(rr_q));
+    end
+    post_way = (post_upper != '0) ? lowest(post_upper) : lowest(post_mask);
+  end
+
+  assign post_over = ((t4_op_q.op == TOP_RELEASE) && agent_match && t4_op_q.free) ? over_far : over;
+  assign post_open = (EVICT_COUNT != 0) && post_over && (bound_mask == '0) && (post_mask != '0);
+
   always_comb begin
     entry_t new_entry;
     logic   single;
@@ -579,6 +637,8 @@ module tsy_tag_bank
     t5_whole_d      = 1'b0;
     t5_fence_d      = 1'b0;
     t5_way_d        = hit_way;
+    t5_post_d       = 1'b0;
+    t5_post_tag_d   = view[post_way].tag;
     t5_err_d        = 1'b0;
     t5_err_unc_d    = 1'b0;
     t5_err_way_d    = '0;
@@ -620,7 +680,17 @@ module tsy_tag_bank
           t5_rsp_d.status = hit ? TRS_OK : TRS_MISS;
         end
         TOP_ACQUIRE: begin
-          if (hit && (hit_entry.agent.kind != AGK_NONE)) begin
+          // An eviction whose victim was bound or has left is given the
+          // set's next victim while the set is still over its limit. It is
+          // named, not bound, to keep another way's write out of this stage.
+          if (evict_op && !(hit && (hit_entry.agent.kind == AGK_NONE))) begin
+            if (post_open) begin
+              t5_rsp_d.status = TRS_SET_FULL;
+              t5_rsp_d.tag    = view[post_way].tag;
+            end else begin
+              t5_rsp_d.status = hit ? TRS_BUSY : TRS_MISS;
+            end
+          end else if (hit && (hit_entry.agent.kind != AGK_NONE)) begin
             t5_rsp_d.status = TRS_BUSY;
           end else if (hit) begin
             t5_rsp_d.status = TRS_ACQUIRED;
@@ -720,6 +790,9 @@ module tsy_tag_bank
           end
         end
       endcase
+
+      t5_post_d = post_open && !((t4_op_q.op == TOP_ACQUIRE) && evict_op)
+                  && (t5_rsp_d.status != TRS_SET_FULL) && (t5_rsp_d.status != TRS_ALLOC_VICTIM);
     end
 
     // Set registered for the write and the bypass
@@ -750,6 +823,7 @@ module tsy_tag_bank
         t5_rsp_d.fields = new_entry.fields;
       end
       TRS_SET_FULL, TRS_ALLOC_VICTIM: begin
+        // An eviction's next victim reports only its line
         t5_rsp_d.way    = victim_way;
         t5_rsp_d.state  = view[victim_way].state;
         t5_rsp_d.agent  = view[victim_way].agent;
@@ -827,6 +901,10 @@ module tsy_tag_bank
     `TSY_ASSERT(a_rsp_count, 32'(count) <= RSP_DEPTH, clk_i, rst_ni)
   end
 
+  assign post_valid_o      = t5_valid_q && t5_post_q;
+  assign post_set_o        = t5_set_q;
+  assign post_tag_o        = t5_post_tag_q;
+
   assign err_valid_o       = t5_valid_q && t5_err_q;
   assign err_uncorrected_o = t5_err_unc_q;
   assign err_set_o         = t5_set_q;
@@ -874,6 +952,7 @@ module tsy_tag_bank
     t4_free_all_q  <= t4_free_all_d;
     t4_evict_all_q <= t4_evict_all_d;
     t4_at_limit_q  <= t4_at_limit_d;
+    t4_over_far_q  <= t4_over_far_d;
     t4_fenced_q    <= t4_fenced_d;
     t4_corr_q      <= t4_corr_d;
     t4_unc_q       <= t4_unc_d;
@@ -886,6 +965,8 @@ module tsy_tag_bank
     t5_data_q      <= t5_data_d;
     t5_set_q       <= t4_op_q.set;
     t5_tag_q       <= t4_op_q.tag;
+    t5_post_q      <= t5_post_d;
+    t5_post_tag_q  <= t5_post_tag_d;
     t5_rsp_valid_q <= t5_rsp_valid_d;
     t5_rsp_q       <= t5_rsp_d;
     t5_port_q      <= t4_op_q.port;
@@ -923,6 +1004,12 @@ module tsy_tag_bank
                  rst_ni)
   `TSY_ASSERT_IF(a_single_write_own_line, t5_writing && !t5_whole_q, !live(t5_entry_q.state
                  ) || (t5_entry_q.tag == t5_tag_q), clk_i, rst_ni)
+  `TSY_ASSERT_IF(a_post_unbound, post_valid_o, EVICT_COUNT != 0, clk_i, rst_ni)
+  `TSY_COVER(
+      c_evict_next_victim,
+      t4_valid_q && evict_op && (t4_op_q.op == TOP_ACQUIRE) && post_open && !(hit && (hit_entry.agent.kind == AGK_NONE)),
+      clk_i, rst_ni)
+  `TSY_COVER(c_evict_post, post_valid_o, clk_i, rst_ni)
   `TSY_ASSERT_IF(a_one_replay_per_error, replay_event, !t4_op_q.replayed, clk_i, rst_ni)
   `TSY_ASSERT_IF(a_no_issue_in_sweep, sweeping_q, !issue_valid && (req_ready_o == '0), clk_i,
                  rst_ni)

@@ -109,6 +109,9 @@ module tsy_hfilter
     assign hf_ik_rsp_o[b].fields = tsy_hf_fields_t'(ik_rsp_fields[b]);
   end
 
+  logic                   post_valid;
+  logic [LINE_ADDR_W-1:0] post_addr;
+
   tsy_tag_array #(
       .LINES        (LINES),
       .WAYS         (WAYS),
@@ -162,8 +165,15 @@ module tsy_hfilter
       .ik_rsp_state_o (ik_rsp_state),
       .ik_rsp_agent_o (ik_rsp_agent),
       .ik_rsp_fields_o(ik_rsp_fields),
+      .post_valid_o   (post_valid),
+      .post_addr_o    (post_addr),
       .err_o          (err_o)
   );
+
+  // The filter binds no evictions, so it never posts a victim
+  logic unused_post;
+
+  assign unused_post = ^{post_valid, post_addr};
 
   for (genvar b = 0; b < BANKS; b++) begin : g_intake_assert
     `TSY_ASSERT_IF(a_intake_tokens_in_range, hf_ik_req_valid_i[b],
