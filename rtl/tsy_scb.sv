@@ -665,6 +665,9 @@ module tsy_scb
   // Token cache and home filter
   // ===========================================================================
 
+  logic                   tc_post_valid;
+  logic [LINE_ADDR_W-1:0] tc_post_addr;
+
   tsy_tcache #(
       .LINES(TC_LINES_INST)
   ) u_tcache (
@@ -684,6 +687,8 @@ module tsy_scb
       .tc_ik_rsp_valid_o(tc_ik_rsp_valid),
       .tc_ik_rsp_ready_i(tc_ik_rsp_ready),
       .tc_ik_rsp_o      (tc_ik_rsp),
+      .post_valid_o     (tc_post_valid),
+      .post_addr_o      (tc_post_addr),
       .err_o            (tc_err)
   );
 
@@ -884,6 +889,8 @@ module tsy_scb
       .tc_rsp_valid_i         (trk_tc_rsp_valid),
       .tc_rsp_ready_o         (trk_tc_rsp_ready),
       .tc_rsp_i               (trk_tc_rsp),
+      .tc_post_valid_i        (tc_post_valid),
+      .tc_post_addr_i         (tc_post_addr),
       .hf_req_valid_o         (hf_req_valid[HF_PORT_HOME]),
       .hf_req_ready_i         (hf_req_ready[HF_PORT_HOME]),
       .hf_req_o               (hf_req[HF_PORT_HOME]),

@@ -637,9 +637,11 @@ module tb_tag_env
     req_valid[p] = 1'b1;
     req_id[p]    = TAG_ID_W'(next_id[p]);
     next_id[p]++;
+    // Agent indices skip 32 to 63, the token cache's eviction slots, whose
+    // acquires the line order checker does not model
     req_agent[p] = '{
         kind: tsy_agent_kind_e'((p % 3) + 1),
-        index: AGENT_IDX_W'(p * 8 + agent_slot)
+        index: AGENT_IDX_W'(((p < 8) ? p * 4 : 64 + (p - 8) * 4) + agent_slot)
     };
     req_addr[p] = pick_port_addr(p);
     req_fields[p] = pick_fields(1'b0);

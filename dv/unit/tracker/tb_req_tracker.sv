@@ -111,6 +111,9 @@ module tb_req_tracker;
   logic [TC_WAY_LIMIT_W-1:0] way_limit;
   logic hold_copies;
 
+  logic                   tc_post_valid;
+  line_t                  tc_post_addr;
+
   tsy_req_tracker dut (
       .clk_i                  (clk),
       .rst_ni                 (rst_n),
@@ -153,6 +156,8 @@ module tb_req_tracker;
       .tc_rsp_valid_i         (tc_rsp_valid[TC_PORT_COPIES:TC_PORT_MISS]),
       .tc_rsp_ready_o         (tc_rsp_ready[TC_PORT_COPIES:TC_PORT_MISS]),
       .tc_rsp_i               (tc_rsp[TC_PORT_COPIES:TC_PORT_MISS]),
+      .tc_post_valid_i        (tc_post_valid),
+      .tc_post_addr_i         (tc_post_addr),
       .hf_req_valid_o         (hf_req_valid[HF_PORT_HOME]),
       .hf_req_ready_i         (hf_req_ready[HF_PORT_HOME]),
       .hf_req_o               (hf_req[HF_PORT_HOME]),
@@ -245,6 +250,8 @@ module tb_req_tracker;
       .tc_ik_rsp_valid_o(unused_tc_ik_rsp_valid),
       .tc_ik_rsp_ready_i('1),
       .tc_ik_rsp_o(unused_tc_ik_rsp),
+      .post_valid_o(tc_post_valid),
+      .post_addr_o(tc_post_addr),
       .err_o      (tc_err)
   );
 
@@ -857,6 +864,7 @@ module tb_req_tracker;
       "evict_victim_persist": test_evict_victim_persist();
       "evict_all_ways":    test_evict_all_ways();
       "evict_refill_low_way": test_evict_refill_low_way();
+      "evict_wake":        test_evict_wake();
       "all": begin
         test_read_miss();
         test_write_miss();

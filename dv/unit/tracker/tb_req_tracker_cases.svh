@@ -1035,8 +1035,10 @@
     check(victims == 1, "exactly one line evicted");
   endtask
 
-  // The victim is bound before the eviction acquires it. The fill goes on,
-  // and the eviction takes the fill's own line once the fill has released it.
+  // The victim is bound before the eviction acquires it, and the set has no
+  // other line to name, so the eviction ends. The fill goes on, and its
+  // release, the next operation of the set above its limit, posts the
+  // victim again.
   task automatic test_evict_changed(); /*verilator no_inline_task*/
     line_t             victim = set_line(46, 100);
     line_t             fill = set_line(46, 101);
@@ -1062,16 +1064,16 @@
     tc_op(TOP_RELEASE, victim, fields(3, 1'b0, 1'b0, 16'h0002, 1, 1'b0), result);
     check(result.status == TRS_OK, "testbench unbinds the victim");
     serve_read(fill, 8, 25, 47);
-    expect_evict_snoop(fill, 16'h0100, request);
+    expect_evict_snoop(victim, 16'h0002, request);
     send_snoop_done(request, 1'b0, 1'b0, '0);
     wait_home(pkt);
-    check(pkt.hdr.addr == fill && pkt.hdr.tokens == 4'd1 && !pkt.hdr.owner,
-          "the fill's line is evicted in place of the bound victim");
+    check(pkt.hdr.addr == victim && pkt.hdr.tokens == 4'd3 && !pkt.hdr.owner,
+          "the victim is posted again at the fill's release and evicted");
     wait_idle();
     tc_lookup(victim, result);
-    check(result.status == TRS_OK && result.fields.tokens == 4'd3, "the victim stays");
+    check(result.status == TRS_MISS, "the victim's way freed");
     tc_lookup(fill, result);
-    check(result.status == TRS_MISS, "the fill's way freed");
+    check(result.status == TRS_OK && result.fields.tokens == 4'd1, "the fill stays");
     way_limit = TC_WAY_LIMIT_W'(TC_WAY_LIMIT_RST);
   endtask
 
@@ -1112,7 +1114,7 @@
 
   // Every eviction slot holds a victim whose snoop is not answered. A further
   // fill at its way limit is still served, and since its victim found no
-  // slot, its own line is evicted after its release.
+  // slot, the victim is posted again by the fill's release.
   task automatic test_evict_queue_full();
     localparam int unsigned Sets = EVICTION_SLOTS + 1;
     tsy_mesh_snp_req_t requests[$];
@@ -1171,18 +1173,19 @@
     end
     send_ack(9, 99);
     wait_done(entry);
-    expect_evict_snoop(last_fill, 16'h0200, request);
+    expect_evict_snoop(set_line(Sets - 1, 300), 16'h0001, request);
     send_snoop_done(request, 1'b0, 1'b0, '0);
     wait_home(pkt);
-    check(pkt.hdr.addr == last_fill && pkt.hdr.tokens == 4'd1, "the fill's own line goes home");
+    check(pkt.hdr.addr == set_line(Sets - 1, 300) && pkt.hdr.tokens == 4'd1,
+          "the refused victim goes home once posted again");
     wait_idle();
 
     check(homed == Sets - 1, "every posted victim evicted");
     for (int s = 0; s < Sets; s++) begin
       tc_lookup(set_line(s, 300), way);
-      check((way.status == TRS_OK) == (s == Sets - 1), "victims gone, the unposted one kept");
+      check(way.status == TRS_MISS, "every victim gone");
       tc_lookup(set_line(s, 301), way);
-      check((way.status == TRS_OK) == (s != Sets - 1), "fills kept, the last one evicted");
+      check(way.status == TRS_OK, "every fill kept");
     end
     way_limit = TC_WAY_LIMIT_W'(TC_WAY_LIMIT_RST);
   endtask
@@ -1323,6 +1326,8 @@
     tsy_mesh_snp_req_t request;
     tsy_pkt_t          pkt;
     tsy_tc_rsp_t       way;
+    int                waited;
+    int                held;
 
     way_limit = TC_WAY_LIMIT_W'(TC_WAYS);
     for (int k = 0; k < TC_WAYS; k++) begin
@@ -1342,13 +1347,125 @@
     tc_lookup(fill, way);
     check(way.status == TRS_OK, "fill holds the freed way");
 
-    // The set is still above its limit, so the refill named the next victim
+    // The set is still above its limit, so the refill named the next victim,
+    // and each eviction's release posts another until the set is at its limit
     wait_snoop(request);
     check(count_line(lines, request.addr) == 1, "the refill names another line of the set");
     send_snoop_done(request, 1'b0, 1'b0, '0);
     wait_home(pkt);
     check(pkt.hdr.addr == request.addr && pkt.hdr.tokens == 4'd1, "that line's token goes home");
-    wait_idle();
+    lines.push_back(fill);
+    waited = 0;
+    while ((!idle || snoop_q.size() != 0) && waited < 4 * WAIT_LIMIT) begin
+      if (snoop_q.size() != 0) begin
+        request = snoop_q.pop_front();
+        check(count_line(lines, request.addr) == 1, "only lines of the set are evicted");
+        send_snoop_done(request, 1'b0, 1'b0, '0);
+      end
+      @(posedge clk);
+      waited++;
+    end
+    check(idle, "tracker idle once the set is back at its limit");
+    while (home_q.size() != 0) begin
+      pkt = home_q.pop_front();
+      check(count_line(lines, pkt.hdr.addr) == 1 && pkt.hdr.tokens == 4'd1,
+            "an evicted line sends its token home");
+    end
+    held = 0;
+    foreach (lines[k]) begin
+      tc_lookup(lines[k], way);
+      if (way.status == TRS_OK) held++;
+    end
+    check(held == int'(way_limit), $sformatf("set holds %0d lines, limit %0d", held, way_limit));
+    way_limit = TC_WAY_LIMIT_W'(TC_WAY_LIMIT_RST);
+  endtask
+
+  // Every eviction slot is held on an unanswered snoop while one set takes
+  // all 16 ways, so none of that set's victims finds a slot. A further fill
+  // of the set waits. Once the slots drain, the fill completes and the set
+  // comes back to its limit.
+  task automatic test_evict_wake();
+    localparam int unsigned Full = EVICTION_SLOTS;
+    tsy_mesh_snp_req_t requests[$];
+    tsy_mesh_snp_req_t request;
+    tsy_mesh_cdat_t    grant;
+    tsy_pkt_t          pkt;
+    tsy_tc_rsp_t       way;
+    line_t             fill = set_line(Full, 400);
+    int                waited;
+    int                held;
+
+    way_limit = 1;
+    for (int s = 0; s <= Full; s++) begin
+      tc_preset(set_line(s, 300), fields(1, 1'b0, 1'b0, 16'h0001, 0, 1'b0));
+    end
+
+    // Burst that takes every slot
+    for (int s = 0; s < Full; s++) begin
+      send_req(1 + s % 8, 100 + s, MREQ_READ_SHARED, set_line(s, 301));
+    end
+    for (int s = 0; s < Full; s++) begin
+      wait_snoop(request);
+      requests.push_back(request);
+    end
+    for (int s = 0; s < Full; s++) begin
+      wait_bcast(pkt);
+      send_tokens(int'(pkt.hdr.tag), pkt.hdr.addr, 1, 1'b0, 1'b0, 1'b1, pattern(210));
+    end
+    for (int s = 0; s < Full; s++) begin
+      wait_data(grant);
+      send_ack(int'(grant.cluster), int'(grant.txn));
+    end
+    waited = 0;
+    while (done_q.size() < Full && waited < WAIT_LIMIT) begin
+      @(posedge clk);
+      waited++;
+    end
+    check(done_q.size() == Full, "every fill of the burst released");
+    done_q.delete();
+
+    // The last set takes its other 15 ways
+    for (int k = 1; k < TC_WAYS; k++) begin
+      send_req(9, 150 + k, MREQ_READ_SHARED, set_line(Full, 300 + k));
+      serve_read(set_line(Full, 300 + k), 9, 150 + k, 220 + k);
+    end
+    check(snoop_q.size() == 0, "no victim of the full set finds a slot");
+
+    send_req(10, 180, MREQ_READ_SHARED, fill);
+    repeat (200) @(posedge clk);
+    check(bcast_q.size() == 0, "fill waits while all 16 ways are taken");
+
+    // The burst ends; victims of the full set are served as they come
+    foreach (requests[k]) send_snoop_done(requests[k], 1'b0, 1'b0, '0);
+    waited = 0;
+    while (bcast_q.size() == 0 && waited < WAIT_LIMIT) begin
+      if (snoop_q.size() != 0) send_snoop_done(snoop_q.pop_front(), 1'b0, 1'b0, '0);
+      @(posedge clk);
+      waited++;
+    end
+    check(bcast_q.size() != 0, "waiting fill broadcast once the slots drain");
+    if (bcast_q.size() != 0) begin
+      serve_read(fill, 10, 180, 240);
+    end
+
+    waited = 0;
+    while ((!idle || snoop_q.size() != 0) && waited < 4 * WAIT_LIMIT) begin
+      if (snoop_q.size() != 0) send_snoop_done(snoop_q.pop_front(), 1'b0, 1'b0, '0);
+      @(posedge clk);
+      waited++;
+    end
+    check(idle, "tracker idle once the waiting fill is served");
+
+    held = 0;
+    for (int k = 0; k < TC_WAYS; k++) begin
+      tc_lookup(set_line(Full, 300 + k), way);
+      if (way.status == TRS_OK) held++;
+    end
+    tc_lookup(fill, way);
+    if (way.status == TRS_OK) held++;
+    check(held <= int'(way_limit), $sformatf("full set holds %0d lines once idle, limit %0d", held,
+                                             way_limit));
+    home_q.delete();
     way_limit = TC_WAY_LIMIT_W'(TC_WAY_LIMIT_RST);
   endtask
 

@@ -42,6 +42,10 @@ module tsy_tcache
     input  logic        [BANKS-1:0] tc_ik_rsp_ready_i,
     output tsy_tc_rsp_t [BANKS-1:0] tc_ik_rsp_o,
 
+    // Victims of sets over the way limit with no eviction bound
+    output logic                   post_valid_o,
+    output logic [LINE_ADDR_W-1:0] post_addr_o,
+
     output tsy_tag_err_t err_o
 );
 
@@ -119,7 +123,9 @@ module tsy_tcache
       .RSP_DEPTH    (RSP_DEPTH),
       .ALLOC_PENDING(1'b1),
       .ALLOC_FIELDS ('0),
-      .UNC_CODE     (ERR_CODE_TC_UNCORRECTED)
+      .UNC_CODE     (ERR_CODE_TC_UNCORRECTED),
+      .EVICT_BASE   (TC_EVICT_AGENT_BASE),
+      .EVICT_COUNT  (TC_EVICT_AGENTS)
   ) u_array (
       .clk_i          (clk_i),
       .rst_ni         (rst_ni),
@@ -159,6 +165,8 @@ module tsy_tcache
       .ik_rsp_state_o (ik_rsp_state),
       .ik_rsp_agent_o (ik_rsp_agent),
       .ik_rsp_fields_o(ik_rsp_fields),
+      .post_valid_o   (post_valid_o),
+      .post_addr_o    (post_addr_o),
       .err_o          (err_o)
   );
 

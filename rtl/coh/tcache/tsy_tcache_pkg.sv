@@ -17,6 +17,10 @@ package tsy_tcache_pkg;
 
   localparam logic [TAG_ERR_CODE_W-1:0] ERR_CODE_TC_UNCORRECTED = 5'h0C;
 
+  // Capacity eviction slots bind as port agents above the requester ports
+  localparam int unsigned TC_EVICT_AGENT_BASE = 32;
+  localparam int unsigned TC_EVICT_AGENTS = 32;
+
   // ===========================================================================
   // Entry and port payloads
   // ===========================================================================

@@ -70,6 +70,10 @@ module tsy_req_tracker
     output logic        [1:0] tc_rsp_ready_o,
     input  tsy_tc_rsp_t [1:0] tc_rsp_i,
 
+    // Victims of token cache sets over their way limit
+    input logic                   tc_post_valid_i,
+    input logic [LINE_ADDR_W-1:0] tc_post_addr_i,
+
     // Home filter port HF_PORT_HOME
     output logic        hf_req_valid_o,
     input  logic        hf_req_ready_i,
@@ -256,6 +260,8 @@ module tsy_req_tracker
       .tc_rsp_valid_i       (tc_rsp_valid_i),
       .tc_rsp_ready_o       (tc_rsp_ready_o),
       .tc_rsp_i             (tc_rsp_i),
+      .tc_post_valid_i      (tc_post_valid_i),
+      .tc_post_addr_i       (tc_post_addr_i),
       .inject_req_valid_o   (miss_inject_valid),
       .inject_req_ready_i   (miss_inject_ready),
       .inject_req_o         (miss_inject),

@@ -59,6 +59,10 @@ module tsy_trk_miss
     output logic        [1:0] tc_rsp_ready_o,
     input  tsy_tc_rsp_t [1:0] tc_rsp_i,
 
+    // Victims of token cache sets over their way limit
+    input logic                   tc_post_valid_i,
+    input logic [LINE_ADDR_W-1:0] tc_post_addr_i,
+
     // Router injection
     output logic     inject_req_valid_o,
     input  logic     inject_req_ready_i,
@@ -166,6 +170,7 @@ module tsy_trk_miss
   logic               [        N-1:0]                   kick_take;
   logic               [        N-1:0]                   yield_vec;
   logic               [        N-1:0]                   evict_wake_vec;
+  logic               [        N-1:0]                   backstop;
 
   logic               [        N-1:0]                   want_tag;
   logic               [        N-1:0]                   tag_release;
@@ -199,6 +204,10 @@ module tsy_trk_miss
   tsy_tc_fields_t                                       acq_fields;
   logic               [RQE_IDX_W-1:0]                   acq_engine;
   logic                                                 acq_evict;
+  logic                                                 acq_slot_busy;
+  logic                                                 evict_freed;
+  logic               [EVICT_SLOTS-1:0]                 evict_busy;
+  logic               [EVICT_SLOTS-1:0]                 evict_end;
   tsy_trk_token_ev_t                                    token_ev;
   logic                                                 snoop_done_has_data;
   logic                                                 snoop_done_dirty;
@@ -231,6 +240,8 @@ module tsy_trk_miss
         .rel_done_i           (rel_done_vec[e]),
         .wake_i               (wake_vec[e]),
         .evict_wake_i         (evict_wake_vec[e]),
+        .acq_slot_busy_i      (acq_slot_busy),
+        .evict_freed_i        (evict_freed),
         .engine_done_valid_i  (engine_done_valid_i),
         .engine_done_entry_i  (engine_done_entry_i),
         .bcast_issue_i        (bcast_take[e]),
@@ -278,9 +289,15 @@ module tsy_trk_miss
         .rel_wait_o           (rel_wait[e]),
         .yield_wait_o         (yield_wait[e]),
         .addr_o               (addr[e]),
-        .attempts_o           (attempts[e])
+        .attempts_o           (attempts[e]),
+        .backstop_o           (backstop[e])
     );
   end
+
+  // Pulses when an entry's backstop wait runs out
+  logic entry_backstop;
+
+  assign entry_backstop = (backstop != '0);
 
   // ===========================================================================
   // Intake
@@ -372,7 +389,6 @@ module tsy_trk_miss
   logic [      IDX_W-1:0]            hand_entry;
   logic                              victim_valid;
   logic                              victim_wait;
-  logic [LINE_ADDR_W-1:0]            victim_fill_addr;
   logic [LINE_ADDR_W-1:0]            victim_addr;
 
   tsy_trk_miss_acquire u_acquire (
@@ -409,8 +425,8 @@ module tsy_trk_miss
       .hand_entry_o      (hand_entry),
       .victim_valid_o    (victim_valid),
       .victim_wait_o     (victim_wait),
-      .victim_fill_addr_o(victim_fill_addr),
-      .victim_taken_i    (acq_evict),
+      .evict_busy_i      (evict_busy),
+      .acq_slot_busy_o   (acq_slot_busy),
       .victim_addr_o     (victim_addr),
       .done_valid_o      (done_valid_o),
       .done_entry_o      (done_entry_o)
@@ -757,6 +773,9 @@ module tsy_trk_miss
       .rsp_o              (copy_rsp),
       .engine_done_valid_i(engine_done_valid_i),
       .engine_done_entry_i(engine_done_entry_i),
+      .entry_done_valid_i (done_valid_o),
+      .entry_done_entry_i (hand_entry),
+      .evict_end_i        (evict_end),
       .idle_o             (copies_idle)
   );
 
@@ -774,10 +793,14 @@ module tsy_trk_miss
       .post_valid_i         (victim_valid),
       .post_wait_i          (victim_wait),
       .post_addr_i          (victim_addr),
-      .post_fill_addr_i     (victim_fill_addr),
       .post_entry_i         (hand_entry),
       .post_taken_o         (acq_evict),
+      .repost_valid_i       (tc_post_valid_i),
+      .repost_addr_i        (tc_post_addr_i),
       .wake_vec_o           (evict_wake_vec),
+      .busy_vec_o           (evict_busy),
+      .end_vec_o            (evict_end),
+      .freed_o              (evict_freed),
       .tc_req_valid_o       (evict_tc_req_valid),
       .tc_req_ready_i       (port_in_ready[1]),
       .tc_req_o             (evict_tc_req),
@@ -867,7 +890,7 @@ module tsy_trk_miss
 
   logic unused_miss;
 
-  assign unused_miss = ^{attempts, alloc_req.opcode, copy_tc_rsp_ready};
+  assign unused_miss = ^{attempts, alloc_req.opcode, copy_tc_rsp_ready, entry_backstop};
 
   // ===========================================================================
   // Assertions

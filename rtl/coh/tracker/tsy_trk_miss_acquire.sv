@@ -61,8 +61,10 @@ module tsy_trk_miss_acquire
     output logic                   victim_valid_o,
     output logic                   victim_wait_o,
     output logic [LINE_ADDR_W-1:0] victim_addr_o,
-    output logic [LINE_ADDR_W-1:0] victim_fill_addr_o,
-    input  logic                   victim_taken_i,
+
+    // Eviction slots in use, and whether the slot named by an answer still is
+    input  logic [EVICT_SLOTS-1:0] evict_busy_i,
+    output logic                   acq_slot_busy_o,
 
     // Entry unbound from its line
     output logic                 done_valid_o,
@@ -165,6 +167,8 @@ module tsy_trk_miss_acquire
           r1_result = ACQ_CHAIN;
         end else if (r1_q.agent.kind == AGK_ENGINE) begin
           r1_result = ACQ_ENGINE;
+        end else if (evict_agent(r1_q.agent)) begin
+          r1_result = ACQ_EVICTING;
         end else begin
           r1_result = ACQ_WAIT;
         end
@@ -179,16 +183,6 @@ module tsy_trk_miss_acquire
   // fields are those of a new allocation
   assign r1_victim = (r1_q.status == TRS_ALLOC_VICTIM);
 
-  // A fill that brings its set above the way limit with no line to name
-  // evicts its own line after its release, as does a fill whose victim found
-  // no eviction slot, so that a burst of fills to one set cannot leave the
-  // set above its limit. The fill's way says nothing here, because a victim
-  // evicted earlier can free a way below the limit while lines above it are
-  // still pending.
-  logic r1_over;
-
-  assign r1_over = (r1_q.status == TRS_ALLOC_OVER);
-
   // Response stage 2: entry update and the per-line chains
   logic                             r2_valid_q;
   logic                             r2_release_q;
@@ -200,9 +194,7 @@ module tsy_trk_miss_acquire
   logic           [  RQE_IDX_W-1:0] r2_engine_q;
   logic           [LINE_ADDR_W-1:0] r2_victim_q;
   logic                             r2_post_q;
-  logic                             r2_over_q;
-  logic                             r2_freed_q;
-  logic           [LINE_ADDR_W-1:0] r2_own_q;
+  logic           [EVICT_IDX_W-1:0] r2_slot_q;
   logic                             r2_hand_on;
   logic                             r2_link;
 
@@ -223,9 +215,7 @@ module tsy_trk_miss_acquire
       r2_result_q  <= r1_result;
       r2_fields_q  <= r1_victim ? '0 : r1_q.fields;
       r2_post_q    <= r1_victim;
-      r2_over_q    <= r1_over;
-      r2_freed_q   <= (r1_q.status == TRS_FREED);
-      r2_own_q     <= addr_i[r1_entry];
+      r2_slot_q    <= EVICT_IDX_W'(r1_q.agent.index - AGENT_IDX_W'(TC_EVICT_AGENT_BASE));
       r2_engine_q  <= RQE_IDX_W'(r1_q.agent.index);
       r2_victim_q  <= r1_q.addr;
     end
@@ -283,35 +273,6 @@ module tsy_trk_miss_acquire
     end
   end
 
-  // Entries that owe their set an eviction. A waiter that takes the line
-  // over takes the debt with it.
-  logic [N-1:0] trim_q;
-  logic         r2_trim;
-  logic         r2_trim_post;
-
-  assign r2_trim      = r2_valid_q && r2_release_q && !r2_yield_q && trim_q[r2_entry_q];
-  assign r2_trim_post = r2_trim && !r2_freed_q && !has_next_q[r2_entry_q];
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      trim_q <= '0;
-    end else begin
-      if (alloc_i) begin
-        trim_q[alloc_entry_i] <= 1'b0;
-      end
-      if (r2_valid_q && !r2_release_q && (r2_result_q == ACQ_BOUND)
-          && (r2_over_q || (r2_post_q && !victim_taken_i))) begin
-        trim_q[r2_entry_q] <= 1'b1;
-      end
-      if (r2_valid_q && r2_release_q) begin
-        trim_q[r2_entry_q] <= 1'b0;
-      end
-      if (r2_trim && !r2_freed_q && has_next_q[r2_entry_q]) begin
-        trim_q[hand_next] <= 1'b1;
-      end
-    end
-  end
-
   assign done_valid_o = r2_valid_q && r2_release_q;
   assign done_entry_o = TRK_IDX_W'(r2_entry_q);
 
@@ -321,11 +282,12 @@ module tsy_trk_miss_acquire
   assign hand_on_o = r2_hand_on;
   assign hand_entry_o = r2_entry_q;
 
-  assign victim_valid_o = (r2_valid_q && !r2_release_q && ((r2_result_q == ACQ_FULL) || r2_post_q))
-                          || r2_trim_post;
-  assign victim_wait_o = !r2_release_q && (r2_result_q == ACQ_FULL);
-  assign victim_addr_o = r2_victim_q;
-  assign victim_fill_addr_o = r2_own_q;
+  // A victim that finds no slot is not owed by the fill. Its set stays over
+  // the limit with no eviction bound, so the token cache posts it again.
+  assign victim_valid_o  = r2_valid_q && !r2_release_q && ((r2_result_q == ACQ_FULL) || r2_post_q);
+  assign victim_wait_o   = (r2_result_q == ACQ_FULL);
+  assign victim_addr_o   = r2_victim_q;
+  assign acq_slot_busy_o = evict_busy_i[r2_slot_q];
 
   logic unused_acquire;
 
@@ -344,7 +306,8 @@ module tsy_trk_miss_acquire
   `TSY_COVER(c_chain_wake, wake_vec_o != '0, clk_i, rst_ni)
   `TSY_COVER(c_set_full, victim_valid_o && victim_wait_o, clk_i, rst_ni)
   `TSY_COVER(c_fill_victim, victim_valid_o && !victim_wait_o && !r2_release_q, clk_i, rst_ni)
-  `TSY_COVER(c_fill_trim, r2_trim_post, clk_i, rst_ni)
+  `TSY_COVER(c_evicting_ended, (acq_vec_o != '0) && (r2_result_q == ACQ_EVICTING)
+             && !acq_slot_busy_o, clk_i, rst_ni)
   `TSY_ASSERT_IF(a_release_own_line, r1_valid_q && r1_release, r1_q.addr == addr_i[r1_entry],
                  clk_i, rst_ni)
 

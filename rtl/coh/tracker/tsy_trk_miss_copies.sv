@@ -61,8 +61,21 @@ module tsy_trk_miss_copies
     input logic                 engine_done_valid_i,
     input logic [RQE_IDX_W-1:0] engine_done_entry_i,
 
+    // Releases of the miss entries, and eviction slots that ended
+    input logic                      entry_done_valid_i,
+    input logic [TRK_MISS_IDX_W-1:0] entry_done_entry_i,
+    input logic [   EVICT_SLOTS-1:0] evict_end_i,
+
     output logic idle_o
 );
+
+  // Event that ends a slot's wait to acquire again
+  typedef enum logic [1:0] {
+    WAIT_TIMER = 2'd0,
+    WAIT_EVICT = 2'd1,
+    WAIT_COPY  = 2'd2,
+    WAIT_ENTRY = 2'd3
+  } wait_e;
 
   localparam int unsigned HOLD_W = $clog2(WB_DATA_HOLD + 1);
 
@@ -84,7 +97,11 @@ module tsy_trk_miss_copies
   logic [COPY_SLOTS-1:0][TRK_MISS_IDX_W-1:0] entry_q;
   logic [COPY_SLOTS-1:0][$clog2(RETRY_WAIT+1)-1:0] timer_d, timer_q;
   logic [COPY_SLOTS-1:0] engine_wait_d, engine_wait_q;
-  logic           [COPY_SLOTS-1:0][   RQE_IDX_W-1:0] engine_q;
+  logic [COPY_SLOTS-1:0][  RQE_IDX_W-1:0] engine_q;
+  logic [COPY_SLOTS-1:0][EVICT_IDX_W-1:0] evict_slot_q;
+  wait_e [COPY_SLOTS-1:0] wait_d, wait_q;
+  logic                                              copy_ended_q;
+  logic                                              backstop;
 
   tsy_tc_fields_t [COPY_SLOTS-1:0]                   fields_q;
   tsy_tc_fields_t [COPY_SLOTS-1:0]                   release_q;
@@ -540,6 +557,7 @@ module tsy_trk_miss_copies
     handoff_d     = handoff_q;
     timer_d       = timer_q;
     engine_wait_d = engine_wait_q;
+    wait_d        = wait_q;
 
     for (int unsigned s = 0; s < COPY_SLOTS; s++) begin
       logic rsp_here;
@@ -574,8 +592,20 @@ module tsy_trk_miss_copies
                     && (32'(rsp_in_q.agent.index) < TRK_MISS_ENTRIES)) begin
                   handoff_d[s] = 1'b1;
                   phase_d[s]   = CPH_DATA_WAIT;
+                end else if (evict_agent(rsp_in_q.agent)) begin
+                  phase_d[s] = CPH_RETRY;
+                  wait_d[s]  = WAIT_EVICT;
+                end else if (rsp_in_q.agent ==
+                    '{kind: AGK_PORT, index: AGENT_IDX_W'(TC_PORT_COPIES)}
+                    ) begin
+                  phase_d[s] = CPH_RETRY;
+                  wait_d[s]  = WAIT_COPY;
                 end else begin
+                  // The done pulse of an engine entry can come before this
+                  // answer, and the token arrival port sends none, so the
+                  // timer stays as a backstop
                   phase_d[s]       = CPH_RETRY;
+                  wait_d[s]        = WAIT_TIMER;
                   timer_d[s]       = $bits(timer_q[s])'(RETRY_WAIT);
                   engine_wait_d[s] = (rsp_in_q.agent.kind == AGK_ENGINE);
                 end
@@ -590,13 +620,32 @@ module tsy_trk_miss_copies
           end
         end
         CPH_RETRY: begin
-          if ((timer_q[s] == '0) || (engine_wait_q[s] && engine_done_valid_i
-                                     && (engine_done_entry_i == engine_q[s]))) begin
-            phase_d[s]       = CPH_ACQ_REQ;
-            engine_wait_d[s] = 1'b0;
-          end else begin
-            timer_d[s] = timer_q[s] - 1'b1;
-          end
+          unique case (wait_q[s])
+            WAIT_EVICT: begin
+              if (evict_end_i[evict_slot_q[s]]) begin
+                phase_d[s] = CPH_ACQ_REQ;
+              end
+            end
+            WAIT_COPY: begin
+              if (copy_ended_q) begin
+                phase_d[s] = CPH_ACQ_REQ;
+              end
+            end
+            WAIT_ENTRY: begin
+              if (entry_done_valid_i && (entry_done_entry_i == entry_q[s])) begin
+                phase_d[s] = CPH_ACQ_REQ;
+              end
+            end
+            default: begin
+              if ((timer_q[s] == '0) || (engine_wait_q[s] && engine_done_valid_i
+                                         && (engine_done_entry_i == engine_q[s]))) begin
+                phase_d[s]       = CPH_ACQ_REQ;
+                engine_wait_d[s] = 1'b0;
+              end else begin
+                timer_d[s] = timer_q[s] - 1'b1;
+              end
+            end
+          endcase
         end
         CPH_DATA_WAIT: begin
           if (!write_back_q[s] || data_here_q[s]) begin
@@ -618,7 +667,7 @@ module tsy_trk_miss_copies
               phase_d[s] = CPH_RSP;
             end else begin
               phase_d[s] = CPH_RETRY;
-              timer_d[s] = $bits(timer_q[s])'(RETRY_WAIT);
+              wait_d[s]  = WAIT_ENTRY;
             end
           end
         end
@@ -673,12 +722,31 @@ module tsy_trk_miss_copies
       handoff_q     <= '0;
       timer_q       <= '0;
       engine_wait_q <= '0;
+      wait_q        <= '{default: WAIT_TIMER};
+      copy_ended_q  <= 1'b0;
     end else begin
       phase_q       <= phase_d;
       data_here_q   <= data_here_d;
       handoff_q     <= handoff_d;
       timer_q       <= timer_d;
       engine_wait_q <= engine_wait_d;
+      wait_q        <= wait_d;
+      copy_ended_q  <= 1'b0;
+      for (int unsigned s = 0; s < COPY_SLOTS; s++) begin
+        if ((phase_q[s] != CPH_FREE) && (phase_d[s] == CPH_FREE)) begin
+          copy_ended_q <= 1'b1;
+        end
+      end
+    end
+  end
+
+  // Pulses when a slot's backstop timer runs out
+  always_comb begin
+    backstop = 1'b0;
+    for (int unsigned s = 0; s < COPY_SLOTS; s++) begin
+      if ((phase_q[s] == CPH_RETRY) && (wait_q[s] == WAIT_TIMER) && (timer_q[s] == '0)) begin
+        backstop = 1'b1;
+      end
     end
   end
 
@@ -687,8 +755,9 @@ module tsy_trk_miss_copies
     for (int unsigned s = 0; s < COPY_SLOTS; s++) begin
       if (rsp_in_valid_q && (rsp_slot == COPY_IDX_W'(s)) && (phase_q[s] == CPH_ACQ_WAIT)) begin
         fields_q[s] <= (rsp_in_q.status == TRS_ACQUIRED) ? rsp_in_q.fields : '0;
-        entry_q[s]  <= TRK_MISS_IDX_W'(rsp_in_q.agent.index);
+        entry_q[s] <= TRK_MISS_IDX_W'(rsp_in_q.agent.index);
         engine_q[s] <= RQE_IDX_W'(rsp_in_q.agent.index);
+        evict_slot_q[s] <= EVICT_IDX_W'(rsp_in_q.agent.index - AGENT_IDX_W'(TC_EVICT_AGENT_BASE));
       end
       if (phase_q[s] == CPH_DECIDE) begin
         release_q[s] <= decide_release[s];
@@ -707,7 +776,7 @@ module tsy_trk_miss_copies
   logic unused_copies;
 
   assign unused_copies = ^{tag_grant, snoop_grant, user_grant, done_grant, rsp_in_q.addr,
-                           rsp_in_q.way, rsp_in_q.state};
+                           rsp_in_q.way, rsp_in_q.state, backstop};
 
   // ===========================================================================
   // Assertions

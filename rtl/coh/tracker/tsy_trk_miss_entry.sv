@@ -33,6 +33,8 @@ module tsy_trk_miss_entry
     input logic                           rel_done_i,
     input logic                           wake_i,
     input logic                           evict_wake_i,
+    input logic                           acq_slot_busy_i,
+    input logic                           evict_freed_i,
 
     // Request engine entries giving up their lines
     input logic                 engine_done_valid_i,
@@ -92,7 +94,10 @@ module tsy_trk_miss_entry
     output logic                   rel_wait_o,
     output logic                   yield_wait_o,
     output logic [LINE_ADDR_W-1:0] addr_o,
-    output logic [  ATTEMPT_W-1:0] attempts_o
+    output logic [  ATTEMPT_W-1:0] attempts_o,
+
+    // A backstop wait ran out
+    output logic backstop_o
 );
 
   // ===========================================================================
@@ -123,6 +128,7 @@ module tsy_trk_miss_entry
   logic engine_wait_d, engine_wait_q;
   logic [RQE_IDX_W-1:0] engine_d, engine_q;
   logic evict_wait_d, evict_wait_q;
+  logic slot_wait_d, slot_wait_q;
   logic fenced_d, fenced_q;
 
   // Snoop of the local copies: not started, waiting to issue, in flight, done
@@ -253,6 +259,7 @@ module tsy_trk_miss_entry
     engine_wait_d   = engine_wait_q;
     engine_d        = engine_q;
     evict_wait_d    = evict_wait_q;
+    slot_wait_d     = slot_wait_q;
     fenced_d        = fenced_q;
     snoop_d         = snoop_q;
     snoop_opcode_d  = snoop_opcode_q;
@@ -439,11 +446,19 @@ module tsy_trk_miss_entry
               };
             end
             default: begin
-              phase_d       = MPH_RETRY;
-              timer_d       = TIMEOUT_W'(RETRY_WAIT);
+              phase_d = MPH_RETRY;
+              timer_d = TIMEOUT_W'(RETRY_WAIT);
               engine_wait_d = (acq_result_i == ACQ_ENGINE);
-              engine_d      = acq_engine_i;
-              evict_wait_d  = (acq_result_i == ACQ_FULL) && acq_evict_i;
+              engine_d = acq_engine_i;
+              evict_wait_d = (acq_result_i == ACQ_FULL) && acq_evict_i;
+              // A full set whose victim found no slot, and a line under
+              // eviction, wait for a slot to end. A slot that ended before
+              // the answer arrived is tried again at once.
+              slot_wait_d   = ((acq_result_i == ACQ_FULL) && !acq_evict_i)
+                              || ((acq_result_i == ACQ_EVICTING) && acq_slot_busy_i);
+              if ((acq_result_i == ACQ_EVICTING) && !acq_slot_busy_i) begin
+                phase_d = MPH_ACQ_REQ;
+              end
             end
           endcase
         end
@@ -455,6 +470,11 @@ module tsy_trk_miss_entry
           if (evict_wake_i) begin
             phase_d      = MPH_ACQ_REQ;
             evict_wait_d = 1'b0;
+          end
+        end else if (slot_wait_q) begin
+          if (evict_freed_i) begin
+            phase_d     = MPH_ACQ_REQ;
+            slot_wait_d = 1'b0;
           end
         end else if ((timer_q == '0) || (engine_wait_q && engine_done_valid_i
                                          && (engine_done_entry_i == engine_q))) begin
@@ -686,6 +706,13 @@ module tsy_trk_miss_entry
     endcase
   end
 
+  // Timed waits that stand in for an event this unit does not receive
+  assign backstop_o = ((phase_q == MPH_RETRY) && !evict_wait_q && !slot_wait_q
+                       && (timer_q == '0))
+                      || ((esc_q == ESC_MARKED) && (poll_q == '0) && !rsv_free_i[rsv_q])
+                      || ((phase_q == MPH_PARKED) && !lookup_valid_i && (timer_q == '0)
+                          && !lookup_want_q && !lookup_wait_q);
+
   // ===========================================================================
   // Registers
   // ===========================================================================
@@ -698,6 +725,7 @@ module tsy_trk_miss_entry
       snoop_q         <= SNP_IDLE;
       engine_wait_q   <= 1'b0;
       evict_wait_q    <= 1'b0;
+      slot_wait_q     <= 1'b0;
       fenced_q        <= 1'b0;
       timer_q         <= '0;
       attempts_q      <= '0;
@@ -720,6 +748,7 @@ module tsy_trk_miss_entry
       snoop_q         <= snoop_d;
       engine_wait_q   <= engine_wait_d;
       evict_wait_q    <= evict_wait_d;
+      slot_wait_q     <= slot_wait_d;
       fenced_q        <= fenced_d;
       timer_q         <= timer_d;
       attempts_q      <= attempts_d;
@@ -850,6 +879,7 @@ module tsy_trk_miss_entry
   `TSY_ASSERT_IF(a_evict_wake_waiting, evict_wake_i, (phase_q == MPH_RETRY) && evict_wait_q, clk_i,
                  rst_ni)
   `TSY_ASSERT_IF(a_evict_wait_retry, evict_wait_q, phase_q == MPH_RETRY, clk_i, rst_ni)
+  `TSY_ASSERT_IF(a_slot_wait_retry, slot_wait_q, phase_q == MPH_RETRY, clk_i, rst_ni)
   `TSY_ASSERT_IF(a_tokens_range, phase_q == MPH_ACTIVE, 32'(tokens_q) <= NUM_TOKENS, clk_i, rst_ni)
   `TSY_ASSERT_IF(a_lookup_expected, lookup_valid_i, lookup_wait_q, clk_i, rst_ni)
   `TSY_ASSERT_IF(a_query_expected, query_valid_i, query_wait_q, clk_i, rst_ni)

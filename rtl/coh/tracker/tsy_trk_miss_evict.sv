@@ -25,12 +25,20 @@ module tsy_trk_miss_evict
     input  logic                   post_valid_i,
     input  logic                   post_wait_i,
     input  logic [LINE_ADDR_W-1:0] post_addr_i,
-    input  logic [LINE_ADDR_W-1:0] post_fill_addr_i,
     input  logic [      IDX_W-1:0] post_entry_i,
     output logic                   post_taken_o,
 
+    // Victims of sets over their limit, posted again by the token cache
+    input logic                   repost_valid_i,
+    input logic [LINE_ADDR_W-1:0] repost_addr_i,
+
     // Fills woken when their eviction ends
     output logic [N-1:0] wake_vec_o,
+
+    // Slots in use, and the slots that ended in the last cycle
+    output logic [EVICT_SLOTS-1:0] busy_vec_o,
+    output logic [EVICT_SLOTS-1:0] end_vec_o,
+    output logic                   freed_o,
 
     // Token cache port TC_PORT_COPIES, shared with the copies slots
     output logic        tc_req_valid_o,
@@ -71,7 +79,7 @@ module tsy_trk_miss_evict
 );
 
   localparam int unsigned S = EVICT_SLOTS;
-  localparam int unsigned HOLD_W = $clog2(EVICT_HOLD + 1);
+  localparam int unsigned LOOKUP_DEPTH = TABLE_INFLIGHT + 1;
 
   // ===========================================================================
   // Slot state
@@ -82,16 +90,12 @@ module tsy_trk_miss_evict
   logic               [S-1:0][LINE_ADDR_W-1:0] addr_q;
   logic               [S-1:0][      IDX_W-1:0] waiter_q;
   logic               [S-1:0]                  waiter_valid_q;
-  logic               [S-1:0][LINE_ADDR_W-1:0] fill_addr_q;
   tsy_tc_fields_t     [S-1:0]                  fields_q;
   tsy_tc_fields_t     [S-1:0]                  release_q;
   tsy_trk_lookup_ev_t [S-1:0]                  peer_q;
 
-  logic               [S-1:0]                  retarget;
   logic [S-1:0] lookup_want_d, lookup_want_q;
   logic [S-1:0] lookup_done_d, lookup_done_q;
-  logic [S-1:0][HOLD_W-1:0] hold_d, hold_q;
-  logic [          S-1:0]              kept_q;
   logic [          S-1:0]              data_valid_q;
   logic [          S-1:0]              data_dirty_q;
   logic [          S-1:0]              data_poison_q;
@@ -109,13 +113,34 @@ module tsy_trk_miss_evict
 
   logic [          S-1:0]              free_vec;
   logic [          S-1:0]              same_line;
+  logic [          S-1:0]              repost_same_line;
   logic [          S-1:0]              post_onehot;
   logic [EVICT_IDX_W-1:0]              post_slot;
+  logic                                repost_q;
+  logic [LINE_ADDR_W-1:0]              repost_addr_q;
+  logic                                repost_taken;
+  logic                                slot_taken;
+  logic [          S-1:0]              posted;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      repost_q <= 1'b0;
+    end else begin
+      repost_q <= repost_valid_i;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (repost_valid_i) begin
+      repost_addr_q <= repost_addr_i;
+    end
+  end
 
   always_comb begin
     for (int unsigned s = 0; s < S; s++) begin
-      free_vec[s]  = (phase_q[s] == EPH_FREE);
-      same_line[s] = !free_vec[s] && (addr_q[s] == post_addr_i);
+      free_vec[s]         = (phase_q[s] == EPH_FREE);
+      same_line[s]        = !free_vec[s] && (addr_q[s] == post_addr_i);
+      repost_same_line[s] = !free_vec[s] && (addr_q[s] == repost_addr_q);
     end
   end
 
@@ -130,24 +155,15 @@ module tsy_trk_miss_evict
     end
   end
 
-  // A victim already under eviction is not taken twice, and a waiting fill
-  // retries on its own timer. A victim that finds every slot taken is
-  // dropped, and its set stays above the way limit until a later fill.
+  // A victim already under eviction is not taken twice. A fill's post goes
+  // ahead of a post from the token cache, which is dropped when it loses or
+  // finds every slot busy, because its set posts again at its next operation.
+  // A waiting fill whose post is refused is woken by the next slot that frees.
   assign post_taken_o = post_valid_i && (free_vec != '0) && (same_line == '0);
+  assign repost_taken = repost_q && !post_valid_i && (free_vec != '0) && (repost_same_line == '0);
+  assign slot_taken   = post_taken_o || repost_taken;
+  assign posted       = slot_taken ? post_onehot : '0;
 
-  always_ff @(posedge clk_i) begin
-    if (post_taken_o) begin
-      addr_q[post_slot]         <= post_addr_i;
-      waiter_q[post_slot]       <= post_entry_i;
-      waiter_valid_q[post_slot] <= post_wait_i;
-      fill_addr_q[post_slot]    <= post_fill_addr_i;
-    end
-    for (int unsigned s = 0; s < S; s++) begin
-      if (retarget[s]) begin
-        addr_q[s] <= fill_addr_q[s];
-      end
-    end
-  end
 
   // ===========================================================================
   // Token cache port
@@ -196,7 +212,7 @@ module tsy_trk_miss_evict
       tag_out_q.addr        <= addr_q[tag_slot];
       tag_out_q.id          <= TAG_ID_W'(EVICT_TAG_BASE) + TAG_ID_W'(tag_slot);
       tag_out_q.agent.kind  <= AGK_PORT;
-      tag_out_q.agent.index <= AGENT_IDX_W'(TC_PORT_COPIES);
+      tag_out_q.agent.index <= AGENT_IDX_W'(TC_EVICT_AGENT_BASE) + AGENT_IDX_W'(tag_slot);
       if (phase_q[tag_slot] == EPH_REL_REQ) begin
         tag_out_q.op     <= TOP_RELEASE;
         tag_out_q.fields <= release_q[tag_slot];
@@ -231,48 +247,65 @@ module tsy_trk_miss_evict
 
   assign rsp_slot = EVICT_IDX_W'(rsp_q.id - TAG_ID_W'(EVICT_TAG_BASE));
 
-  // ===========================================================================
-  // Persistent table lookup
-  // ===========================================================================
-
-  // One lookup at a time. Evictions are rare, and a single request keeps the
-  // answer matched to its slot without an order queue.
-  logic                   lk_valid_q;
-  logic                   lk_wait_q;
-  logic [EVICT_IDX_W-1:0] lk_slot_q;
-  logic [EVICT_IDX_W-1:0] lk_pick;
-  logic                   lk_any;
-  logic                   lk_load;
-  logic [LINE_ADDR_W-1:0] lk_addr_q;
-
-  always_comb begin
-    lk_any  = 1'b0;
-    lk_pick = '0;
-    for (int s = S - 1; s >= 0; s--) begin
-      if (lookup_want_q[s]) begin
-        lk_any  = 1'b1;
-        lk_pick = EVICT_IDX_W'(s);
+  // The token cache can name the set's next victim in place of the post
+  always_ff @(posedge clk_i) begin
+    if (post_taken_o) begin
+      addr_q[post_slot]         <= post_addr_i;
+      waiter_q[post_slot]       <= post_entry_i;
+      waiter_valid_q[post_slot] <= post_wait_i;
+    end else if (repost_taken) begin
+      addr_q[post_slot]         <= repost_addr_q;
+      waiter_valid_q[post_slot] <= 1'b0;
+    end
+    for (int unsigned s = 0; s < S; s++) begin
+      if (rsp_valid_q && (rsp_slot == EVICT_IDX_W'(s)) && (phase_q[s] == EPH_ACQ_WAIT)
+          && (rsp_q.status == TRS_SET_FULL)) begin
+        addr_q[s] <= rsp_q.addr;
       end
     end
   end
 
-  assign lk_load = lk_any && !lk_valid_q && !lk_wait_q;
+  // ===========================================================================
+  // Persistent table lookup
+  // ===========================================================================
+
+  // Answers come back in request order, so the slot of each lookup in flight
+  // is queued. The queue holds one more than the table keeps in flight,
+  // because an answer leaves it a cycle after the table has popped it.
+  logic                                lk_valid_q;
+  logic [             EVICT_IDX_W-1:0] lk_slot_q;
+  logic [             LINE_ADDR_W-1:0] lk_addr_q;
+  logic [                       S-1:0] lk_grant;
+  logic [             EVICT_IDX_W-1:0] lk_pick;
+  logic                                lk_any;
+  logic                                lk_load;
+  logic                                lk_room;
+  logic                                lk_pending;
+  logic [             EVICT_IDX_W-1:0] lk_answer_slot;
+  logic [$clog2(LOOKUP_DEPTH + 1)-1:0] lk_count;
+
+  tsy_rr_arb #(
+      .N(S)
+  ) u_lookup_arb (
+      .clk_i      (clk_i),
+      .rst_ni     (rst_ni),
+      .req_i      (lookup_want_q),
+      .advance_i  (lk_load),
+      .gnt_o      (lk_grant),
+      .gnt_idx_o  (lk_pick),
+      .gnt_valid_o(lk_any)
+  );
+
+  assign lk_load = lk_any && (!lk_valid_q || lookup_take_i)
+                   && (32'(lk_count) + 32'(lk_valid_q) < LOOKUP_DEPTH);
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       lk_valid_q <= 1'b0;
-      lk_wait_q  <= 1'b0;
-    end else begin
-      if (lk_load) begin
-        lk_valid_q <= 1'b1;
-      end else if (lookup_take_i) begin
-        lk_valid_q <= 1'b0;
-      end
-      if (lookup_take_i) begin
-        lk_wait_q <= 1'b1;
-      end else if (lookup_answer_i) begin
-        lk_wait_q <= 1'b0;
-      end
+    end else if (lk_load) begin
+      lk_valid_q <= 1'b1;
+    end else if (lookup_take_i) begin
+      lk_valid_q <= 1'b0;
     end
   end
 
@@ -282,6 +315,21 @@ module tsy_trk_miss_evict
       lk_addr_q <= addr_q[lk_pick];
     end
   end
+
+  tsy_fifo #(
+      .WIDTH(EVICT_IDX_W),
+      .DEPTH(LOOKUP_DEPTH)
+  ) u_lookup_order (
+      .clk_i       (clk_i),
+      .rst_ni      (rst_ni),
+      .push_valid_i(lookup_take_i),
+      .push_ready_o(lk_room),
+      .push_data_i (lk_slot_q),
+      .pop_valid_o (lk_pending),
+      .pop_ready_i (lookup_answer_i),
+      .pop_data_o  (lk_answer_slot),
+      .count_o     (lk_count)
+  );
 
   assign lookup_valid_o = lk_valid_q;
   assign lookup_addr_o  = lk_addr_q;
@@ -482,14 +530,41 @@ module tsy_trk_miss_evict
 
   assign wake_vec_o = wake_any ? (N'(1) << waiter_q[wake_slot]) : '0;
 
+  // Slots that ended, and the times their victims were posted and their
+  // tokens left, for waiters and for the throughput probes
+  logic [S-1:0] ended_q;
+  logic [S-1:0] tokens_left;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      ended_q <= '0;
+    end else begin
+      for (int unsigned s = 0; s < S; s++) begin
+        ended_q[s] <= (phase_q[s] != EPH_FREE) && (phase_d[s] == EPH_FREE);
+      end
+    end
+  end
+
+  always_comb begin
+    for (int unsigned s = 0; s < S; s++) begin
+      tokens_left[s] = (phase_q[s] inside {EPH_DECIDE, EPH_SEND_PEER, EPH_SEND_HOME})
+                       && (phase_d[s] == EPH_REL_REQ);
+    end
+  end
+
+  assign busy_vec_o = ~free_vec;
+  assign end_vec_o  = ended_q;
+  assign freed_o    = (ended_q != '0);
+
   // ===========================================================================
   // Decision
   // ===========================================================================
 
   // The owner token must leave with its line. A responsible copy that
   // answers without data is already being written back, so the way is left
-  // to that write-back with every token and the responsible copy present,
-  // and the slot holds off the fill until the write-back has acquired it.
+  // to that write-back with every token and the responsible copy present.
+  // The write-back slot waits on this slot's end, so it acquires the way
+  // ahead of the fill that this slot wakes.
   tsy_tc_fields_t [S-1:0]              keep_fields;
   logic           [S-1:0]              keep_owner;
   logic           [S-1:0]              to_peer_all;
@@ -539,8 +614,6 @@ module tsy_trk_miss_evict
     phase_d       = phase_q;
     lookup_want_d = lookup_want_q;
     lookup_done_d = lookup_done_q;
-    hold_d        = hold_q;
-    retarget      = '0;
 
     for (int unsigned s = 0; s < S; s++) begin
       logic rsp_here;
@@ -549,13 +622,13 @@ module tsy_trk_miss_evict
       if (lk_load && (lk_pick == EVICT_IDX_W'(s))) begin
         lookup_want_d[s] = 1'b0;
       end
-      if (lookup_answer_i && (lk_slot_q == EVICT_IDX_W'(s))) begin
+      if (lookup_answer_i && (lk_answer_slot == EVICT_IDX_W'(s))) begin
         lookup_done_d[s] = 1'b1;
       end
 
       unique case (phase_q[s])
         EPH_FREE: begin
-          if (post_taken_o && (post_slot == EVICT_IDX_W'(s))) begin
+          if (posted[s]) begin
             phase_d[s]       = EPH_ACQ_REQ;
             lookup_want_d[s] = 1'b0;
             lookup_done_d[s] = 1'b0;
@@ -566,8 +639,10 @@ module tsy_trk_miss_evict
             phase_d[s] = EPH_ACQ_WAIT;
           end
         end
-        // A victim that has been bound, or has left the set, since the full
-        // set was reported is given up, and the fill looks again
+        // The token cache names the set's next victim when the posted one
+        // was bound or has left meanwhile, and the slot acquires it at once.
+        // A set no longer over its limit answers busy or miss, and the slot
+        // ends.
         EPH_ACQ_WAIT: begin
           if (rsp_here) begin
             unique case (rsp_q.status)
@@ -579,20 +654,8 @@ module tsy_trk_miss_evict
                   lookup_want_d[s] = 1'b1;
                 end
               end
-              TRS_ALLOCATED: begin
-                phase_d[s] = EPH_REL_REQ;
-              end
-              // A background eviction whose victim was bound meanwhile
-              // evicts the line of its fill instead, once that line is
-              // released
-              TRS_BUSY: begin
-                if (waiter_valid_q[s]) begin
-                  phase_d[s] = EPH_WAKE;
-                end else begin
-                  phase_d[s]  = EPH_RETRY;
-                  hold_d[s]   = HOLD_W'(RETRY_WAIT);
-                  retarget[s] = 1'b1;
-                end
+              TRS_SET_FULL: begin
+                phase_d[s] = EPH_ACQ_REQ;
               end
               default: begin
                 phase_d[s] = waiter_valid_q[s] ? EPH_WAKE : EPH_FREE;
@@ -643,27 +706,7 @@ module tsy_trk_miss_evict
         end
         EPH_REL_WAIT: begin
           if (rsp_here) begin
-            if (kept_q[s]) begin
-              phase_d[s] = EPH_HOLD;
-            end else begin
-              phase_d[s] = waiter_valid_q[s] ? EPH_WAKE : EPH_FREE;
-            end
-            hold_d[s] = HOLD_W'(EVICT_HOLD);
-          end
-        end
-        EPH_RETRY: begin
-          if (hold_q[s] == '0) begin
-            phase_d[s] = EPH_ACQ_REQ;
-          end else begin
-            hold_d[s] = hold_q[s] - 1'b1;
-          end
-        end
-        // The slot keeps the line meanwhile, so the line is not posted again
-        EPH_HOLD: begin
-          if (hold_q[s] == '0) begin
             phase_d[s] = waiter_valid_q[s] ? EPH_WAKE : EPH_FREE;
-          end else begin
-            hold_d[s] = hold_q[s] - 1'b1;
           end
         end
         EPH_WAKE: begin
@@ -685,12 +728,10 @@ module tsy_trk_miss_evict
       end
       lookup_want_q <= '0;
       lookup_done_q <= '0;
-      hold_q        <= '0;
     end else begin
       phase_q       <= phase_d;
       lookup_want_q <= lookup_want_d;
       lookup_done_q <= lookup_done_d;
-      hold_q        <= hold_d;
     end
   end
 
@@ -700,7 +741,6 @@ module tsy_trk_miss_evict
       if (rsp_valid_q && (rsp_slot == EVICT_IDX_W'(s)) && (phase_q[s] == EPH_ACQ_WAIT)) begin
         fields_q[s]     <= (rsp_q.status == TRS_ACQUIRED) ? rsp_q.fields : '0;
         release_q[s]    <= '0;
-        kept_q[s]       <= 1'b0;
         data_valid_q[s] <= 1'b0;
       end
       if (snoop_done_valid_i && (snoop_done_slot_i == EVICT_IDX_W'(s))) begin
@@ -708,12 +748,11 @@ module tsy_trk_miss_evict
         data_dirty_q[s]  <= snoop_done_has_data_i && snoop_done_dirty_i;
         data_poison_q[s] <= snoop_done_has_data_i && snoop_done_poison_i;
       end
-      if (lookup_answer_i && (lk_slot_q == EVICT_IDX_W'(s))) begin
+      if (lookup_answer_i && (lk_answer_slot == EVICT_IDX_W'(s))) begin
         peer_q[s] <= lookup_i;
       end
       if ((phase_q[s] == EPH_DECIDE) && lookup_done_q[s]) begin
         release_q[s]     <= keep_owner[s] ? keep_fields[s] : '0;
-        kept_q[s]        <= keep_owner[s];
         peer_tokens_q[s] <= plan_peer_tokens[s];
         peer_owner_q[s]  <= plan_peer_owner[s];
         home_tokens_q[s] <= plan_home_tokens[s];
@@ -723,13 +762,13 @@ module tsy_trk_miss_evict
     end
   end
 
-  assign idle_o = (free_vec == '1) && !lk_valid_q && !lk_wait_q && !tag_out_valid_q
+  assign idle_o = (free_vec == '1) && !lk_valid_q && !lk_pending && !tag_out_valid_q
                   && !snoop_out_valid_q && !send_valid_q;
 
   logic unused_evict;
 
-  assign unused_evict = ^{tag_grant, snoop_grant, rsp_q.addr,
-                          rsp_q.way, rsp_q.state, rsp_q.agent, lookup_i.active};
+  assign unused_evict = ^{tag_grant, snoop_grant, lk_grant, rsp_q.way, rsp_q.state, rsp_q.agent,
+                          lookup_i.active, tokens_left};
 
   // ===========================================================================
   // Assertions
@@ -752,8 +791,11 @@ module tsy_trk_miss_evict
                  (rsp_q.status == TRS_FREED) || (rsp_q.status == TRS_OK), clk_i, rst_ni)
   `TSY_ASSERT_IF(a_snoop_done_expected, snoop_done_valid_i,
                  phase_q[snoop_done_slot_i] == EPH_SNOOP, clk_i, rst_ni)
-  `TSY_ASSERT_IF(a_lookup_answer_expected, lookup_answer_i, lk_wait_q, clk_i, rst_ni)
+  `TSY_ASSERT_IF(a_lookup_answer_expected, lookup_answer_i, lk_pending, clk_i, rst_ni)
+  `TSY_ASSERT_IF(a_lookup_room, lookup_take_i, lk_room, clk_i, rst_ni)
   `TSY_ASSERT_IF(a_one_slot_a_line, post_taken_o, same_line == '0, clk_i, rst_ni)
+  `TSY_ASSERT_IF(a_acquire_never_allocates, rsp_valid_q && (phase_q[rsp_slot] == EPH_ACQ_WAIT),
+                 rsp_q.status != TRS_ALLOCATED, clk_i, rst_ni)
   `TSY_COVER(c_owner_kept, (phase_q[0] == EPH_DECIDE) && lookup_done_q[0] && keep_owner[0], clk_i,
              rst_ni)
   `TSY_COVER(c_to_peer, peer_valid_o && peer_ready_i, clk_i, rst_ni)
@@ -761,5 +803,11 @@ module tsy_trk_miss_evict
                  clk_i, rst_ni)
   `TSY_COVER(c_post_refused, post_valid_i && !post_taken_o, clk_i, rst_ni)
   `TSY_COVER(c_post_dropped, post_valid_i && !post_wait_i && (free_vec == '0), clk_i, rst_ni)
+  `TSY_COVER(c_repost_taken, repost_taken, clk_i, rst_ni)
+  `TSY_COVER(c_repost_behind_fill, repost_q && post_valid_i, clk_i, rst_ni)
+  `TSY_COVER(c_lookups_overlap, lk_count > 1, clk_i, rst_ni)
+  `TSY_COVER(c_next_victim,
+             rsp_valid_q && (phase_q[rsp_slot] == EPH_ACQ_WAIT) && (rsp_q.status == TRS_SET_FULL),
+             clk_i, rst_ni)
 
 endmodule

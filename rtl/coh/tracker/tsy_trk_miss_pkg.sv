@@ -22,12 +22,13 @@ package tsy_trk_miss_pkg;
 
   // Capacity evictions share the copies port, with tag ids and snoop ids
   // above those of the copies slots
-  localparam int unsigned EVICT_SLOTS = 32;
+  localparam int unsigned EVICT_SLOTS = TC_EVICT_AGENTS;
   localparam int unsigned EVICT_IDX_W = 5;
   localparam int unsigned EVICT_TAG_BASE = COPY_SLOTS;
   localparam int unsigned EVICT_SNOOP_BASE = COPY_SNOOP_BASE + COPY_SLOTS;
 
-  // Wait before an acquire is tried again after a busy way or set
+  // Backstop before an acquire is tried again after a way bound to an agent
+  // whose end this unit does not see, or a set with every way bound
   localparam int unsigned RETRY_WAIT = 32;
 
   // Write data that matches no write-back is held this long, then dropped
@@ -35,7 +36,8 @@ package tsy_trk_miss_pkg;
 
   localparam int unsigned ATTEMPT_W = 2;
 
-  // Lookup period of an entry that gave its line back, and of a marked wait
+  // Lookup period of an entry that gave its line back, and of a marked wait.
+  // The persistent table sends no event when another socket's entry ends.
   localparam int unsigned POLL_WAIT = 32;
   localparam int unsigned POLL_W = 6;
 
@@ -99,12 +101,13 @@ package tsy_trk_miss_pkg;
 
   // Acquire outcome, decided from the tag response
   typedef enum logic [2:0] {
-    ACQ_BOUND  = 3'd0,
-    ACQ_CHAIN  = 3'd1,
-    ACQ_ENGINE = 3'd2,
-    ACQ_WAIT   = 3'd3,
-    ACQ_REFUSE = 3'd4,
-    ACQ_FULL   = 3'd5
+    ACQ_BOUND    = 3'd0,
+    ACQ_CHAIN    = 3'd1,
+    ACQ_ENGINE   = 3'd2,
+    ACQ_WAIT     = 3'd3,
+    ACQ_REFUSE   = 3'd4,
+    ACQ_FULL     = 3'd5,
+    ACQ_EVICTING = 3'd6
   } tsy_trk_acq_e;
 
   // ===========================================================================
@@ -143,14 +146,13 @@ package tsy_trk_miss_pkg;
     EPH_SEND_HOME = 4'd7,
     EPH_REL_REQ   = 4'd8,
     EPH_REL_WAIT  = 4'd9,
-    EPH_WAKE      = 4'd10,
-    EPH_HOLD      = 4'd11,
-    EPH_RETRY     = 4'd12
+    EPH_WAKE      = 4'd10
   } tsy_trk_evict_phase_e;
 
-  // Wait after an eviction that left the owner token to a write-back, long
-  // enough for that write-back to acquire again before the fill does
-  localparam int unsigned EVICT_HOLD = 2 * RETRY_WAIT;
+  function automatic logic evict_agent(tsy_agent_t agent);
+    return (agent.kind == AGK_PORT) && (32'(agent.index) >= TC_EVICT_AGENT_BASE)
+           && (32'(agent.index) < TC_EVICT_AGENT_BASE + EVICT_SLOTS);
+  endfunction
 
   // ===========================================================================
   // Events and requests
