@@ -857,7 +857,9 @@ copies of a remote line, or the local home's copies of a local line.
    ``CLS_WB`` with the data and the dirty flag when the owner token is among
    them. When the owner token is held but the snoop returns no data, the
    responsible copy's write-back is on its way, and that write-back sends
-   the tokens home by rule 8.
+   the tokens home by rule 8. A set that holds more lines than
+   ``TC_WAY_LIMIT`` is evicted down to the limit, also when every eviction
+   slot was busy as it went over.
 
 5.3 Persistent requests
 -----------------------

@@ -448,7 +448,9 @@ mesh. Refusals do not hold ``idle_o`` low.
 ``tsy_tcache`` and ``tsy_hfilter`` share one banked tag array. Each has a set
 of requester ports (8 for the token cache, 4 for the home filter), each a
 request stream and a response stream, a banked intake port, ``ready_o``,
-which is low while the sets are cleared after reset, and ``err_o``. A
+which is low while the sets are cleared after reset, and ``err_o``. The
+token cache also posts victims of sets above the way limit on
+``post_valid_o`` and ``post_addr_o`` (section 3.1). A
 requester port takes a request into a queue of two per bank, and its ready
 depends only on the queue of the bank that the presented request goes to,
 so a busy bank holds back only that port's requests to it. Requests of one
@@ -502,8 +504,10 @@ The bank of a line is ``tag_bank(addr, BANK_W, SET_W)`` with ``BANK_W`` and
 of the same package. A request carries an
 operation, the line, an 8-bit ``id`` returned with the response, the agent
 (``tsy_agent_t``) and the fields to write. The agent kinds are none, tracker,
-request-engine entry, and port, which is a requester port bound for a short
-read-modify-write. The operations are listed below.
+request-engine entry, and port. A port agent is a requester port bound for a
+short read-modify-write (index 0 to 7), or one of the token cache's 32
+eviction slots (index 32 to 63, ``TC_EVICT_AGENT_BASE``). The operations are
+listed below.
 
 ================  ============================================================
 Operation         Effect
@@ -512,7 +516,9 @@ Operation         Effect
 ``TOP_ACQUIRE``   Binds the agent to the line's way, or allocates a free way
                   below the way limit for it. The token cache allocates a
                   way as pending with empty fields, the home filter as valid
-                  with all eight tokens and the owner token home.
+                  with all eight tokens and the owner token home. An
+                  eviction slot never allocates, and may be named the set's
+                  next victim instead (section 3.1).
 ``TOP_WRITE``     Writes the fields of a way bound to the same agent.
 ``TOP_RELEASE``   Writes the fields and unbinds the agent. The way is freed
                   instead when the fields show nothing left (no tokens and no
@@ -536,12 +542,13 @@ and fields. The statuses are listed below.
 Status                Meaning
 ====================  ===========================================================
 ``TRS_OK``            Lookup hit, or write or release done
-``TRS_MISS``          Lookup found no way
+``TRS_MISS``          Lookup, or an eviction slot's acquire, found no way
 ``TRS_ACQUIRED``      A valid way is now bound to the agent
 ``TRS_ALLOCATED``     A new way was allocated and bound
 ``TRS_BUSY``          The way is bound to another agent, which is returned
 ``TRS_SET_FULL``      No free way. The victim's line and fields are returned for
-                      the requester to evict, and nothing changes.
+                      the requester to evict, and nothing changes. An eviction
+                      slot gets it with the set's next victim.
 ``TRS_SET_BUSY``      No free way and every way below the limit has an agent
 ``TRS_NOT_BOUND``     Write or release by an agent that does not hold the way
 ``TRS_FREED``         Release freed the way
@@ -885,15 +892,36 @@ with no agent, taken round-robin over all 16 ways, so a pending line or a
 line already bound to an eviction is never named. The eviction's acquire
 binds the victim, which keeps its way until the release after its tokens
 have left. When no way qualifies, the fill is answered ``TRS_ALLOC_OVER``
-with its own way, and the requester evicts the filled line after its
-release. Note that the fill's way does not show whether the set was at its
-limit, because an eviction can free a way below the limit while lines
-above it are still pending. A
+with its own way, and the set is brought back by a later post. Note that
+the fill's way does not show whether the set was at its limit, because an
+eviction can free a way below the limit while lines above it are still
+pending. A
 fill that finds no free way is answered as an acquire, with
 ``TRS_SET_FULL`` and a victim from any way, or ``TRS_SET_BUSY``. T3
 compares the count of live ways, one less and one more with the limit,
 and T4 picks the comparison that matches the way written in T5, so the
 count needs no adder after the bypass.
+
+Every operation therefore knows in T4 the occupancy of its set, the way
+limit and whether an eviction slot is bound in the set. An operation that
+leaves its set above the limit, with no eviction bound other than its own,
+names a valid way with no agent other than its own line, from the
+round-robin pointer as for a fill's victim, and the bank posts that line in
+T5. A post does not move the pointer, so the operations of the set name the
+same line until an eviction binds it, unless a victim named for a fill of
+the bank moves the pointer meanwhile. The tracker takes a line once. Responses that name a victim themselves
+(``TRS_SET_FULL``, ``TRS_ALLOC_VICTIM``) post nothing. The array registers
+one post a cycle on ``post_valid_o`` and ``post_addr_o``, round-robin over
+the banks. The posts of other banks in that cycle are dropped, because each
+of those sets posts again at its next operation.
+
+An acquire by an eviction slot binds its line when the way is valid with no
+agent. When the way is bound to another agent or the line has left the set,
+and the set is still above its limit with no other eviction bound, the
+acquire names the next victim as above with ``TRS_SET_FULL``, and the slot
+acquires that line at once. Otherwise it answers ``TRS_BUSY`` or
+``TRS_MISS``. The next victim is named and not bound, so that T4 never
+writes a way other than the one of its own line.
 
 3.2 Home filter bank
 --------------------
@@ -1123,16 +1151,19 @@ Answer                                  Action
                                         eviction slot.
 ``TRS_BUSY``, a miss entry that still   Join that entry's chain.
 holds the line
-``TRS_BUSY``, an engine entry           Acquire again after ``RETRY_WAIT``
-                                        (32) cycles, or on that entry's done
-                                        pulse.
+``TRS_BUSY``, an engine entry           Acquire again on that entry's done
+                                        pulse, or after ``RETRY_WAIT`` (32)
+                                        cycles.
+``TRS_BUSY``, an eviction slot          Acquire again when an eviction slot
+                                        ends, or at once when that slot has
+                                        already ended.
 Any other ``TRS_BUSY``,                 Acquire again after ``RETRY_WAIT``
 ``TRS_SET_BUSY``                        cycles.
 ``TRS_SET_FULL`` (all 16 ways taken)    The victim is posted to an eviction
                                         slot. The entry acquires again on
-                                        that slot's wake, or after
-                                        ``RETRY_WAIT`` cycles when the post
-                                        was refused.
+                                        that slot's wake, or, when the post
+                                        was refused, when an eviction slot
+                                        ends.
 ``TRS_POISON``                          ``MDAT_COMP_DATA`` with poison and a
                                         line of zeros, then the acknowledge.
                                         The entry is freed without a
@@ -1187,10 +1218,22 @@ before anything else. Write data that matches no slot is held for up to
 ``WB_DATA_HOLD`` (64) cycles, so that a request still on its way can claim
 it, and is then discarded. When the line is bound to a miss entry that still
 collects, the slot hands the leaving cluster and any written line to the
-entry, which removes the cluster from its presence and takes the data. When
-the line is bound to an entry past its grant decision, to an engine entry or
-to another port, the slot acquires again after ``RETRY_WAIT`` cycles, and an
-engine wait also ends on that entry's done pulse. A slot whose line has no
+entry, which removes the cluster from its presence and takes the data. The
+slot acquires again, when the line is bound elsewhere, on the event listed
+below.
+
+======================================  ======================================
+Line bound to                           Acquire again
+======================================  ======================================
+A miss entry past its grant decision    On that entry's release
+An eviction slot                        When that slot ends
+Another write-back slot                 When any write-back slot ends
+An engine entry                         On that entry's done pulse, or after
+                                        ``RETRY_WAIT`` cycles
+Another port                            After ``RETRY_WAIT`` cycles
+======================================  ======================================
+
+A slot whose line has no
 way completes at once. Otherwise the slot applies rule 8 as in section 5.1.
 When the owner token is the only token, the other copies are snooped with
 ``MSNP_CLEAN_INV`` before everything goes home. The cluster gets
@@ -1202,42 +1245,38 @@ after a write-back has taken its data. Snoops of the slots carry ids 208 to
 
 Capacity evictions run in the background in 32 eviction slots
 (``EVICT_SLOTS``). Every acquire of a miss entry is a fill (``TOP_FILL``),
-so a fill waits only when all 16 ways of its set are taken. The second
-response stage posts a victim in three cases, one a cycle:
+so a fill waits only when all 16 ways of its set are taken. Victims come
+from two sources:
 
-* ``TRS_ALLOC_VICTIM``: the fill has its way above the limit and goes on at
-  once, and the victim brings the set back to its limit.
-* ``TRS_SET_FULL``: the entry waits unbound for the slot's wake, so entries
-  of other sets go on.
-* The release of an entry that owes its set an eviction: its own line is
-  posted. An entry owes one when its fill was answered ``TRS_ALLOC_OVER``
-  (the set was at its limit and no line could be named), or when its victim
-  found no free slot. A waiter that takes the line over takes the debt with
-  it.
+* The second response stage of the miss entries posts the victim of
+  ``TRS_ALLOC_VICTIM``, where the fill has its way above the limit and goes
+  on at once, and of ``TRS_SET_FULL``, where the entry waits unbound for the
+  slot's wake, so entries of other sets go on.
+* The token cache posts the victim of a set above its limit with no
+  eviction bound, at every operation of that set (section 3.1). This covers
+  a fill answered ``TRS_ALLOC_OVER`` and every post that found no slot.
 
-A post is taken when a slot is free and no slot holds the same line. A
-refused ``TRS_SET_FULL`` post retries on the entry's timer. The eviction
-slots are separate from the write-back slots, which a cluster request takes
-at the intake and can hold for a long time. The slots share token cache
-port 5 with the write-back slots through a round-robin merge and bind the
-way as agent ``{AGK_PORT, 5}``, so the victim stays in its way, and is found
-by lookups, until its tokens have left. Their tag ids are 16 to 47
-(``EVICT_TAG_BASE``) and their snoop ids 224 to 255
+A post is taken when a slot is free and no slot holds the same line. A post
+of the miss entries goes first, and a post of the token cache that loses to
+it or finds every slot busy is dropped, because its set posts again. A
+refused ``TRS_SET_FULL`` post leaves its entry waiting until an eviction
+slot ends, so a fill never waits on a set that no operation touches. The
+eviction slots are separate from the write-back slots, which a cluster
+request takes at the intake and can hold for a long time. The slots share
+token cache port 5 with the write-back slots through a round-robin merge
+and bind the way as agent ``{AGK_PORT, 32 + slot}``, so the victim stays in
+its way, and is found by lookups, until its tokens have left. Their tag ids
+are 16 to 47 (``EVICT_TAG_BASE``) and their snoop ids 224 to 255
 (``EVICT_SNOOP_BASE``). The outcomes of a slot's acquire are listed below.
 
 ======================================  ======================================
 Answer                                  Action
 ======================================  ======================================
 ``TRS_ACQUIRED``                        Evict
-``TRS_ALLOCATED``                       The victim has left the set. The
-                                        empty way is released, which frees
-                                        it.
-``TRS_BUSY`` on a background eviction   The slot takes the fill's own line
-                                        as its victim and acquires it every
-                                        ``RETRY_WAIT`` cycles until the fill
-                                        has released it.
-Any other ``TRS_BUSY``,                 Given up
-``TRS_SET_FULL``, ``TRS_SET_BUSY``,
+``TRS_SET_FULL``                        The posted line was bound or has
+                                        left. Acquire the set's next victim,
+                                        which the answer names, at once.
+``TRS_BUSY``, ``TRS_MISS``,             Given up
 ``TRS_POISON``
 ======================================  ======================================
 
@@ -1246,9 +1285,12 @@ again. To evict,
 the slot snoops every present copy with one ``MSNP_CLEAN_INV`` and, once the
 snoop is answered, looks the line up in the persistent table. The lookup
 follows the snoop because a slow copy can take long enough for another
-socket's request to activate meanwhile. One eviction lookup is in flight,
-ahead of the entries' lookups. The tokens are then sent as listed below,
-and the release writes empty fields, which frees the way.
+socket's request to activate meanwhile. Eviction lookups are picked
+round-robin over the slots and go ahead of the entries' lookups. The table
+keeps up to eight lookups in flight (``TABLE_INFLIGHT``) and answers them
+in order, so a queue of slot indices matches each answer to its slot. The
+tokens are then sent as listed below, and the release writes empty fields,
+which frees the way.
 
 ======================================  ======================================
 Other socket's request, owner token     Sent
@@ -1269,11 +1311,37 @@ Packets to a requester carry its ``pslot`` as tag, and the tracker's
 ``inject_rsp`` merges with the engine's at the top. When the way holds the
 owner token but the snoop answer brings no data, the responsible copy's
 write-back is on its way. The slot then sends nothing, releases the way with
-every token and the responsible copy as the only present copy, and waits
-``EVICT_HOLD`` (64) cycles before it wakes the fill, so that the write-back
-slot, which retries every 32 cycles, takes the way first and sends
-everything home. Without the hold the fill's next eviction could win the way
-every time.
+every token and the responsible copy as the only present copy, and ends at
+once. The write-back slot waits on this slot's end and acquires in the
+next cycle, ahead of the woken fill, whose new post needs a fill answer
+first. Should the fill's next eviction still win the way, it finds the
+responsible copy gone, releases again and ends, and the write-back slot
+acquires on that end.
+
+Each slot drives two pulses for the throughput probes, ``posted`` when it
+takes a post and ``tokens_left`` when its last packet has been taken by the
+output, or its release is sent when no token leaves. Both are vectors of 32
+in ``tsy_trk_miss_evict``.
+
+Some waits stay on timers, because the event they stand for does not reach
+the tracker. They are listed below with the signal of ``tsy_trk_miss`` that
+pulses when one runs out.
+
+====================  ====================================  ======================
+Timer (32 cycles)     Reason                                Pulse
+====================  ====================================  ======================
+Entry ``RETRY_WAIT``  An engine entry's done pulse can      ``entry_backstop``
+                      come before the busy answer, and a
+                      set with every way bound or the token
+                      arrival port sends no event.
+Slot ``RETRY_WAIT``   A write-back slot waits as the        ``u_copies.backstop``
+                      entries do for a line bound to an
+                      engine entry or another port.
+Entry ``POLL_WAIT``   The persistent table sends no event   ``entry_backstop``
+                      when another socket's entry ends
+                      (marked wait, entry parked after a
+                      yield).
+====================  ====================================  ======================
 
 3.5.2 Home path
 ~~~~~~~~~~~~~~~

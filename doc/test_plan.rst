@@ -1492,10 +1492,10 @@ and a model of the recall entry.
        served.
    * - ``tracker_evict_changed``
      - 1, 2
-     - The victim is bound by another agent before the slot acquires it. No
-       snoop and no tokens for 200 cycles while the fill is broadcast, then
-       the fill's own line is evicted after its release and the victim
-       stays.
+     - The victim is bound by another agent before the slot acquires it and
+       the set has no other line to name. No snoop and no tokens for 200
+       cycles while the fill is broadcast. The fill's release posts the
+       victim again, the victim is evicted and the fill stays.
    * - ``tracker_evict_owner_kept``
      - 1, 2
      - The responsible copy answers without data because its write-back is
@@ -1516,8 +1516,9 @@ and a model of the recall entry.
      - 1, 2
      - Way limit 1 in 33 sets. 32 fills each post a victim whose snoop is
        held, so every eviction slot is taken. A 33rd fill is still broadcast
-       and granted, its victim is not snooped, and after its release its
-       own line is evicted. In the end every set holds one line.
+       and granted and its victim is not snooped. Once the slots drain, the
+       fill's release posts that victim again. In the end every victim is
+       gone and every fill kept.
    * - ``tracker_evict_victim_read``
      - 1, 2
      - While the victim's snoop waits, a lookup finds it bound to the
@@ -1540,6 +1541,16 @@ and a model of the recall entry.
        of the set takes the freed way below the limit with no line to name.
        Once both fills are released one of the two lines is evicted, so the
        set holds one line.
+   * - ``tracker_evict_wake``
+     - 1
+     - Design review row DR-22. Way limit 1. 32 fills hold every eviction
+       slot on an unanswered snoop while a 33rd set takes all 16 ways, none
+       of whose victims finds a slot. A further fill of that set is not
+       broadcast for 200 cycles. Once the 32 snoops are answered, the
+       waiting fill is broadcast and served, the tracker reports idle, and
+       the set holds no more lines than the limit. On the tree before the
+       change the fill was served on its retry timer but the set kept 15
+       lines.
    * - ``trk_home_recall``
      - 1-3
      - 20 lines of one set whose remote sockets answer no broadcast: recalls

@@ -197,7 +197,9 @@ Each line is an open item with its reason. Tests listed in `dv/known_issues.list
 - The throughput target is not met after the second attempt at it. `scb_throughput` runs the condition of the throughput budget (clusters keep the lines they read, and each socket's footprint is twice its token cache at the way limit, so every fill evicts). With background evictions it measured 0.127 completed remote reads per cycle per instance, lowest instance 0.085, against 0.45 (Verilator, seed 1, 55d3c00). A read then waits on average 452 cycles from its broadcast to its first tokens, and an earlier run of the full footprint at 0db248c saw one cluster request wait 13,169 cycles. `scb_throughput_evict`, in which each cluster loads and evicts its own lines, measured 0.404 (lowest instance 0.386) on the same tree, up from 0.261 before the request path, tag banks and home filter operations were widened. Its clusters held about 165 of their 192 reads open, so that workload is close to its own limit of outstanding reads. Both tests are listed in `dv/known_issues.list`.
 - `scb_persist_read_write` fails the model's check that tokens answer only the active persistent request: with seed 1 at cycle 1,253, socket 4 sends its last seven tokens of line 0800000006ba to socket 5, whose persistent read was deactivated about 380 cycles earlier, instead of socket 6, whose persistent write is active. Socket 5 passes them on to the home. The check is new and runs only in the persistent, contention and race tests (`+check_lowest`), because a response decided before an activation can leave the pins long after it under back-pressure, which the pins cannot tell apart. Run in every plane test, it also failed in the full Verilator runs of `scb_backpressure` (seed 1, cycle 2,754, line 080000000016, socket 1 sends one token to socket 5 while socket 3's request is active) and `scb_reset` (seed 1, cycle 3,331, line 1800000000b2, socket 3 sends seven tokens to socket 4 while socket 0's request is active). These cases have not been analysed.
 - `scb_engine_cancel_race` (the plane race of design review row DR-16) passes in the four-state simulator and fails in Verilator with seeds 1 and 2: at cycle 324 the remote store of line 00000000097e by socket 1 cluster 7 ends unperformed, because the cluster model gives up after four fetches that each lose the line again. Whether the bridge or the testbench's timing in Verilator causes it has not been analysed. It is listed in `dv/known_issues.list`.
-- An eviction owed by a fill that finds all 32 eviction slots busy at its release is dropped, so its set stays one line above the way limit until a later fill of the set evicts. A slot that takes a fill's own line retries every 32 cycles for as long as the fill holds it.
+- Some tracker waits still run on 32-cycle timers, because their events do not reach the tracker: a miss entry or write-back slot whose line is bound to a request-engine entry (the engine's done pulse can come before the busy answer) or to the token arrival port, a fill that finds every way of its set bound, and the persistent table polls of escalating and parked entries (`POLL_WAIT`). Each timer pulses a signal when it runs out (section 3.5.1 of `doc/microarchitecture.rst`).
+- A victim that the token cache posts is dropped when it meets a post of the miss entries or of another bank in the same cycle, and its set is posted again only at its next operation. Until then the set holds more lines than the way limit. Between a fill's own victim post and the eviction's acquire, another operation of the set can post a second line, so the set may lose one line more than the limit asks. Neither case has been measured.
+- The tag bank's line-order checker (`dv/unit/tcache/tb_tag_bank_check.sv`) does not model an eviction slot's acquire, which can bind the set's next victim, and the token cache unit tests issue none. Those acquires are checked only through the tracker unit tests.
 - A forwarding entry that met a full set still polls every 256 cycles, because the tracker does not yet signal a freed way. A forward waiting for a copy's write-back also waits for that poll, because the engine does not see the copy slot's release. The persistent table's re-send every 128 cycles is kept as a backstop. The persistent and contention plane tests passed on a copy of the RTL with the re-send removed, except `scb_persist_inflight`, whose run stopped on an internal fault of the four-state simulator.
 - Read of the engine's code, not shown by a test: a snoop that fails for lack of data clears the entry's response-valid flag, after which the tracker's write-back can find no responsible copy, so the owner token may stay where no copy can supply its data.
 - A recall takes only the reserved persistent slot of the home. Taking any free slot (design review row DR-19) is not built in the RTL. The reference model accepts it behind a switch that only its own testbench (`plane_model_recall_slots`) sets, because with the switch on it counted a home's escalation in a miss slot as a recall.
