@@ -198,13 +198,15 @@ Each line is an open item with its reason. Tests listed in `dv/known_issues.list
 - `scb_persist_read_write` fails the model's check that tokens answer the active persistent request within 100 counted cycles of a change of it (the response bound of section 5.3 of `doc/interface.rst`): with seed 1 at cycle 1,253, socket 4 sends its last seven tokens of line 0800000006ba to socket 5, whose persistent read was deactivated about 380 cycles earlier, instead of socket 6, whose persistent write is active. Socket 5 passes them on to the home. The check runs in every plane test. The testbench leaves out of the count the cycles in which a port is outside RUN or holds no CXS credit, but not those in which a port lacks a class credit, which it does not track, so the check is stricter than the bound while a port waits for class credit. The Verilator runs of `scb_backpressure` and `scb_reset` (seed 1) fail the same check: at cycle 2,754 socket 1 sends one token of line 080000000016 to socket 5, 280 counted cycles after socket 3's request became the active one in its table, and at cycle 3,331 socket 3 sends seven tokens of line 1800000000b2 to socket 4, 220 counted cycles after socket 0's request became the active one. Both are listed in `dv/known_issues.list` and have not been analysed. With the check in every test, `scb_engine_vs_home`, `scb_writeback_crossing`, `scb_flag_spin`, `scb_large`, `scb_latency`, `scb_random_init`, `scb_escalation`, the throughput tests, four persistent tests and the further seeds have not yet been run, nor most four-state runs.
 - `engine_yield` fails with seeds 1 and 2 in its case of a forward behind an engine entry that serves a transient read (cycle 1,802). The test expects the transient answer to reach its own requester after a persistent write has been activated for the line, and the forward to follow. Section 5.3 of `doc/interface.rst` now sends an answer to the request that is active when it is handed over, so the entry's one token and data go to the persistent writer, and the test's expected answers have not yet been brought in line. It is listed in `dv/known_issues.list`.
 - `scb_engine_cancel_race` (the plane race of design review row DR-16) passes in the four-state simulator and fails in Verilator with seeds 1 and 2: at cycle 324 the remote store of line 00000000097e by socket 1 cluster 7 ends unperformed, because the cluster model gives up after four fetches that each lose the line again. Its pairs run concurrently in an automatic task that holds a fork ... join, whose variables Verilator 5.052 shares between concurrent calls (seen on a small example, and the cause of the same failure of `scb_failed_snoop_owner` before its writeback became a process of its own), so the failure is most likely the testbench's. The race pairs have not been rewritten. It is listed in `dv/known_issues.list`.
-- An eviction owed by a fill that finds all 32 eviction slots busy at its release is dropped, so its set stays one line above the way limit until a later fill of the set evicts. A slot that takes a fill's own line retries every 32 cycles for as long as the fill holds it.
 - A forwarding entry that meets a full home filter set waits for the home filter's freed-way event, which `tsy_scb` ties to zero until the home filter drives it. Until then such an entry acquires again only on its backstop, after four polls of 256 cycles without an event. A way freed between the set-full answer in the bank and the entry's claim of its wait slot is not seen, and the same backstop covers it. A forward waiting for a copy's write-back, or behind a port, still waits for the 256-cycle poll, because the engine does not see the copy slot's release. `tsy_scb.u_engine.poll_fire` pulses whenever either backstop fires. The persistent table's re-send every 128 cycles is kept as a backstop. The persistent and contention plane tests passed on a copy of the RTL with the re-send removed, except `scb_persist_inflight`, whose run stopped on an internal fault of the four-state simulator.
 - A forwarding entry that is freed because four others already wait on full home filter sets comes back with each re-send of its action by the persistent table (every 128 cycles), and each set-full answer that it meets names one more victim for recall. A waiting entry woken by its backstop that meets the set still full does the same. No test measures how many extra recalls this costs.
 - A forwarding entry whose snoop found the responsible copy leaving does not snoop that cluster again while the token cache names it responsible with the owner token. Should the same cluster become responsible again with the owner token before the entry next acquires, the entry would wait until the persistent request changes. By rule 7 the socket cannot regain the owner token for a cluster while another socket's persistent request is active, so the case is not expected, but it has not been checked by a model or a test.
 - The reference model accepts a home's recalls in its recall entry and in up to two of its four miss slots (design review row DR-24) and fails a third. It tells a recall in a miss slot from an escalated home snoop by the local home's snoops at the bridge pins (section 1.2 of `doc/test_plan.rst`), which is a rule of the testbench, because the specification still describes one recall at a time in the recall entry.
 - A victim named by a full home filter set stays unbound until its recall acquires it, so a second allocation in the set can name it again while it waits for the recall entry (design review row DR-25). Concurrent recalls and the binding of a victim when it is named (rows DR-24 and DR-25) are not built.
 - The home filter testbench checks the freed-way events at the tag array's output, because Verilator does not resolve the port of the filter by its hierarchical name in the shared environment. The filter passes the events through unchanged, which lint alone checks.
+- Some tracker waits still run on 32-cycle timers, because their events do not reach the tracker: a miss entry or write-back slot whose line is bound to a request-engine entry (the engine's done pulse can come before the busy answer) or to the token arrival port, a fill that finds every way of its set bound, and the persistent table polls of escalating and parked entries (`POLL_WAIT`). Each timer pulses a signal when it runs out (section 3.5.1 of `doc/microarchitecture.rst`).
+- A victim that the token cache posts is dropped when it meets a post of the miss entries or of another bank in the same cycle, and its set is posted again only at its next operation. Until then the set holds more lines than the way limit. Between a fill's own victim post and the eviction's acquire, another operation of the set can post a second line, so the set may lose one line more than the limit asks. Neither case has been measured.
+- The tag bank's line-order checker (`dv/unit/tcache/tb_tag_bank_check.sv`) does not model an eviction slot's acquire, which can bind the set's next victim, and the token cache unit tests issue none. Those acquires are checked only through the tracker unit tests.
 - Full-set answers and the receive buffer's header reads are not visible at the top, so the throughput report gives packets per link instead.
 - The request engine misses 450 MHz on the timer's slack (-483 ps from `action_i` into the entries, tree 9eb88e5), while the layout estimate by which timing is judged gives +24.7 ps and the whole-design figure +25 ps. On the same tree the link agent alone misses by 293 ps from `link_up_i` into the receive buffer's credit counter (estimate -112 ps), and the router meets with 2 ps to spare. The whole instance missed by 141 ps at cf8823e on a path inside the engine and has not been synthesized since (section Synthesis).
 - `make synth` is not part of CI because the whole top alone takes about 41 minutes and 5 GB. The macro Liberty files exist at the typical corner only and no derate is applied at the slow and fast corners. `make ramcheck` rests on macro models whose read behaviour the Liberty files do not state.
