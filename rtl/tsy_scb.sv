@@ -715,10 +715,6 @@ module tsy_scb
       .freed_o          (hf_freed)
   );
 
-  // Freed ways of the home filter, for entries that wait on full sets
-  logic unused_hf_freed;
-  assign unused_hf_freed = ^hf_freed;
-
   // Requests offered while the arrays clear simply wait on their ready
   logic unused_array_ready;
   assign unused_array_ready = tc_ready ^ hf_ready;
@@ -982,8 +978,6 @@ module tsy_scb
     assign engine_lane_hdr[lane][1]   = dlv_req2_pkt[lane].hdr;
     assign dlv_req2_ready[lane]       = engine_lane_ready[lane][1];
   end
-
-  assign hf_freed = '0;
 
   tsy_req_engine #(
       .TC_LINES_INST(TC_LINES_INST),
