@@ -1011,7 +1011,7 @@ module tsy_tag_bank
                  rst_ni)
   `TSY_ASSERT_IF(a_single_write_own_line, t5_writing && !t5_whole_q, !live(t5_entry_q.state
                  ) || (t5_entry_q.tag == t5_tag_q), clk_i, rst_ni)
-  `TSY_ASSERT_IF(a_post_unbound, post_valid_o, EVICT_COUNT != 0, clk_i, rst_ni)
+  `TSY_ASSERT(a_post_unbound, !post_valid_o || (EVICT_COUNT != 0), clk_i, rst_ni)
   `TSY_COVER(
       c_evict_next_victim,
       t4_valid_q && evict_op && (t4_op_q.op == TOP_ACQUIRE) && post_open && !(hit && (hit_entry.agent.kind == AGK_NONE)),

@@ -595,9 +595,8 @@ module tsy_trk_miss_copies
                 end else if (evict_agent(rsp_in_q.agent)) begin
                   phase_d[s] = CPH_RETRY;
                   wait_d[s]  = WAIT_EVICT;
-                end else if (rsp_in_q.agent ==
-                    '{kind: AGK_PORT, index: AGENT_IDX_W'(TC_PORT_COPIES)}
-                    ) begin
+                end else if ((rsp_in_q.agent.kind == AGK_PORT)
+                    && (rsp_in_q.agent.index == AGENT_IDX_W'(TC_PORT_COPIES))) begin
                   phase_d[s] = CPH_RETRY;
                   wait_d[s]  = WAIT_COPY;
                 end else begin
