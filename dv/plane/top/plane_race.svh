@@ -15,8 +15,10 @@
   // request-engine entry before or while the entry reads through the local
   // home. Odd pairs start it 0 to 15 cycles after the local home has
   // answered the entry's read, so the snoop reaches the bridge while the
-  // entry hands its data and tokens on.
-  task automatic race_pair(int unsigned k);
+  // entry hands its data and tokens on. Verilator shares the variables of
+  // an inlined automatic task among its concurrent calls, so the task is
+  // kept out of line.
+  task automatic race_pair(int unsigned k); /*verilator no_inline_task*/
     logic [LINE_ADDR_W-1:0] line;
     int unsigned            remote;
     int unsigned            remote_cluster;
@@ -49,6 +51,9 @@
           while (ref_model.line_of(line).engine_data_at <= started && cycle - started < RACE_DATA_MAX) begin
             @(posedge clk);
           end
+          check(ref_model.line_of(line).engine_data_at > started, SRC_TB,
+                $sformatf("engine_cancel_race: line %h, no engine data within %0d cycles", line,
+                          RACE_DATA_MAX));
         end
         repeat (delta) @(posedge clk);
         clusters[RACE_HOME][home_cluster].store(line);
