@@ -334,9 +334,17 @@ package plane_pkg;
   endgroup
 `endif
 
+  // Listener that a test may attach to see every packet and mesh flit
+  // before the model takes it
+  virtual class plane_watch;
+    pure virtual function void packet(int unsigned socket, int unsigned port, bit outbound, tsy_pkt_t pkt);
+    pure virtual function void mesh(int unsigned socket, int unsigned channel, mesh_dir_e dir, mflit_t flit);
+  endclass
+
   class plane_ref_model;
 
     plane_line       lines [logic [LINE_ADDR_W-1:0]];
+    plane_watch      watch;
 
     // Bound on a persistent request and on any cluster wait, in cycles
     longint unsigned wait_bound;
@@ -822,6 +830,9 @@ package plane_pkg;
       if (hdr.cls == CLS_LINK) begin
         return;
       end
+      if (watch != null) begin
+        watch.packet(socket, port, outbound, pkt);
+      end
       line = line_of(hdr.addr);
 
       case (hdr.opcode)
@@ -1037,6 +1048,9 @@ package plane_pkg;
       tsy_msnp_t snp;
       tsy_mdat_t dat;
       plane_line target;
+      if (watch != null) begin
+        watch.mesh(socket, channel, dir, flit);
+      end
       case (channel)
         CH_REQ: begin
           req = tsy_mreq_t'(flit[$bits(tsy_mreq_t)-1:0]);
