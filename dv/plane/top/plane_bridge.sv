@@ -208,6 +208,14 @@ module plane_bridge
     pstrb_late   <= pstrb_i;
   end
 
+  // Probes of the throughput report, read by hierarchical name
+  logic                                                probe_retry;
+  logic [HF_BANKS-1:0]                                 probe_full;
+  logic [HF_BANKS-1:0]                                 probe_set_busy;
+  logic [HF_BANKS-1:0][LINE_ADDR_W-1:0]                probe_full_line;
+  logic [tsy_hfilter_pkg::HF_NUM_REQ-1:0]              probe_port_full;
+  logic                                                probe_lost;
+
   plane_scb u_scb (
     .clk_i                 (clk_i),
     .rst_ni                (rst_ni),
@@ -286,7 +294,13 @@ module plane_bridge
     .rx_flip_port_i        (rx_flip_port_late),
     .rx_flip_line_i        (rx_flip_line_late),
     .flip_mask_i           (flip_mask_late),
-    .rx_flip_count_o       (rx_flip_count_o)
+    .rx_flip_count_o       (rx_flip_count_o),
+    .probe_retry_o         (probe_retry),
+    .probe_full_o          (probe_full),
+    .probe_set_busy_o      (probe_set_busy),
+    .probe_full_line_o     (probe_full_line),
+    .probe_port_full_o     (probe_port_full),
+    .probe_lost_o          (probe_lost)
   );
 
 endmodule

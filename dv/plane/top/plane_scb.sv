@@ -101,7 +101,15 @@ module plane_scb
     input  logic [31:0] rx_flip_port_i,
     input  logic        rx_flip_line_i,
     input  logic [31:0] flip_mask_i,
-    output logic [31:0] rx_flip_count_o
+    output logic [31:0] rx_flip_count_o,
+
+    // Probes of the throughput report
+    output logic                                   probe_retry_o,
+    output logic [  HF_BANKS-1:0]                  probe_full_o,
+    output logic [  HF_BANKS-1:0]                  probe_set_busy_o,
+    output logic [  HF_BANKS-1:0][LINE_ADDR_W-1:0] probe_full_line_o,
+    output logic [HF_NUM_REQ-1:0]                  probe_port_full_o,
+    output logic                                   probe_lost_o
 );
 
   // No parameters, so the simulator can build it once for all eight bridges
@@ -179,6 +187,72 @@ module plane_scb
       .prdata_o             (prdata_o),
       .pslverr_o            (pslverr_o)
   );
+
+  // ===========================================================================
+  // Probes of the throughput report
+  // ===========================================================================
+
+  // A set-full answer names the victim, not the line that was refused, so
+  // every intake acquire is queued per bank and paired with its answer by
+  // order and id. A pairing that fails sets probe_lost_o for good.
+  typedef struct packed {
+    logic [TAG_ID_W-1:0]    id;
+    logic [LINE_ADDR_W-1:0] addr;
+  } intake_sent_t;
+
+  logic [HF_BANKS-1:0] intake_lost;
+
+  for (genvar b = 0; b < HF_BANKS; b++) begin : g_intake_probe
+    intake_sent_t           sent      [$];
+    logic                   full_q;
+    logic                   set_busy_q;
+    logic [LINE_ADDR_W-1:0] line_q;
+    logic                   lost_q;
+
+    assign probe_full_o[b]      = full_q;
+    assign probe_set_busy_o[b]  = set_busy_q;
+    assign probe_full_line_o[b] = line_q;
+    assign intake_lost[b]       = lost_q;
+
+    always @(posedge clk_i) begin
+      tsy_hf_rsp_t  answer;
+      intake_sent_t asked;
+      full_q     <= 1'b0;
+      set_busy_q <= 1'b0;
+      if (rst_ni !== 1'b1) begin
+        sent.delete();
+        lost_q <= 1'b0;
+      end else begin
+        answer = u_scb.u_hfilter.hf_ik_rsp_o[b];
+        if (u_scb.u_hfilter.hf_ik_rsp_valid_o[b] === 1'b1 && u_scb.u_hfilter.hf_ik_rsp_ready_i[b] === 1'b1) begin
+          if (sent.size() == 0 || sent[0].id != answer.id) begin
+            lost_q <= 1'b1;
+          end else begin
+            asked = sent.pop_front();
+            full_q     <= answer.status == TRS_SET_FULL;
+            set_busy_q <= answer.status == TRS_SET_BUSY;
+            line_q     <= asked.addr;
+          end
+        end
+        if (u_scb.u_hfilter.hf_ik_req_valid_i[b] === 1'b1 && u_scb.u_hfilter.hf_ik_req_ready_o[b] === 1'b1) begin
+          sent.push_back('{id: u_scb.u_hfilter.hf_ik_req_i[b].id,
+                         addr: u_scb.u_hfilter.hf_ik_req_i[b].addr});
+        end
+      end
+    end
+  end
+
+  assign probe_lost_o = |intake_lost;
+
+  // Tracker retries as CNT_RETRIES counts them, and set-full answers on the
+  // requester ports of the home filter
+  always @(posedge clk_i) begin
+    probe_retry_o <= rst_ni === 1'b1 && u_scb.u_tracker.retry_o === 1'b1;
+    for (int p = 0; p < HF_NUM_REQ; p++) begin
+      probe_port_full_o[p] <= rst_ni === 1'b1 && u_scb.u_hfilter.rsp_valid_o[p] === 1'b1 &&
+                              u_scb.u_hfilter.rsp_ready_i[p] === 1'b1 && u_scb.u_hfilter.rsp_o[p].status == TRS_SET_FULL;
+    end
+  end
 
   // ===========================================================================
   // Backdoor faults in the stored words

@@ -6,6 +6,7 @@
   localparam int unsigned MISS_ENTRIES    = 192;
   localparam int unsigned EVICT_SLOTS     = 32;
   localparam int unsigned KEEP_FOOTPRINT  = 2;
+  localparam int unsigned KEEP_OPEN_MIN   = 170;
   localparam int unsigned KEEP_POLL       = 512;
   localparam int unsigned KEEP_REPORT     = 2048;
   localparam real         KEEP_FULL       = 0.9;
@@ -251,6 +252,359 @@
   endtask
 
   // ===========================================================================
+  // Requests sent again, by cause
+  // ===========================================================================
+
+  typedef enum int unsigned {
+    CAUSE_FULL_SET,
+    CAUSE_PERSISTENT,
+    CAUSE_RACE,
+    CAUSE_TOKENS_HOME,
+    CAUSE_BUSY_AGENT,
+    CAUSE_UNCLASSIFIED
+  } retry_cause_e;
+
+  localparam int unsigned NUM_CAUSES   = 6;
+  localparam int unsigned PULSE_RING   = 32;
+  localparam int unsigned RETRY_SETTLE = 600;
+  localparam int unsigned FULL_SAMPLE  = 250;
+
+  localparam string CAUSE_NAMES[NUM_CAUSES] = '{
+      "full home filter set",
+      "persistent request",
+      "race with another requester",
+      "tokens on their way home",
+      "busy agent at a holder",
+      "unclassified"
+  };
+
+  // A retry of the tracker, its cycle and the cause found when its
+  // broadcast reached the pins
+  typedef struct {
+    int unsigned     socket;
+    longint unsigned at;
+    retry_cause_e    cause;
+  } retry_seen_t;
+
+  // The model's listener. An attempt of a socket on a line is open from its
+  // first broadcast until a cluster or the local home gets the line, or the
+  // request turns persistent. Every cause seen while it is open is kept, and
+  // a broadcast sent again takes the first of them in the order of
+  // retry_cause_e.
+  class retry_watch extends plane_watch;
+    plane_ref_model model;
+
+    bit [NUM_CAUSES-1:0]    open_causes [NUM_SOCKETS][logic [LINE_ADDR_W-1:0]];
+    int unsigned            wb_flight   [logic [LINE_ADDR_W-1:0]];
+    logic [LINE_ADDR_W-1:0] asked       [NUM_SOCKETS][NUM_CLUSTERS][int unsigned];
+
+    // Tracker retries not yet seen at the pins, cumulative counts and the
+    // count at each of the last cycles
+    longint unsigned     pending      [NUM_SOCKETS][$];
+    longint unsigned     pulses       [NUM_SOCKETS];
+    longint unsigned     pulse_ring   [NUM_SOCKETS][PULSE_RING];
+    retry_seen_t         classified   [$];
+    longint unsigned     unmatched    [NUM_SOCKETS];
+    longint unsigned     escalation_causes [NUM_CAUSES];
+
+    // Window figures
+    bit                  lost;
+    bit                  counting;
+    longint unsigned     full_answers [NUM_SOCKETS];
+    longint unsigned     busy_answers [NUM_SOCKETS];
+    longint unsigned     port_full    [NUM_SOCKETS];
+    longint unsigned     own_pacts    [NUM_SOCKETS][PT_ENTRIES];
+    bit                  own_busy     [NUM_SOCKETS][PT_ENTRIES];
+    longint unsigned     own_cycles   [NUM_SOCKETS][PT_ENTRIES];
+    longint unsigned     evict_count  [NUM_SOCKETS];
+    longint unsigned     evict_sum    [NUM_SOCKETS];
+    longint unsigned     evict_max    [NUM_SOCKETS];
+    longint unsigned     occ_samples;
+    longint unsigned     occ_lines;
+    longint unsigned     occ_sets;
+    longint unsigned     occ_at       [4];
+
+    function new(plane_ref_model model);
+      this.model = model;
+      foreach (pulses[s]) begin
+        pulses[s]       = 0;
+        unmatched[s]    = 0;
+        full_answers[s] = 0;
+        busy_answers[s] = 0;
+        port_full[s]    = 0;
+        evict_count[s]  = 0;
+        evict_sum[s]    = 0;
+        evict_max[s]    = 0;
+        for (int k = 0; k < int'(PULSE_RING); k++) pulse_ring[s][k] = 0;
+        for (int e = 0; e < int'(PT_ENTRIES); e++) begin
+          own_pacts[s][e]  = 0;
+          own_busy[s][e]   = 0;
+          own_cycles[s][e] = 0;
+        end
+      end
+      foreach (escalation_causes[c]) escalation_causes[c] = 0;
+      lost        = 0;
+      counting    = 0;
+      occ_samples = 0;
+      occ_lines   = 0;
+      occ_sets    = 0;
+      occ_at      = '{0, 0, 0, 0};
+    endfunction
+
+    function void flag(logic [LINE_ADDR_W-1:0] addr, retry_cause_e cause, int except = -1);
+      for (int s = 0; s < NUM_SOCKETS; s++) begin
+        if (s != except && open_causes[s].exists(addr)) begin
+          open_causes[s][addr][cause] = 1'b1;
+        end
+      end
+    endfunction
+
+    function retry_cause_e first_cause(bit [NUM_CAUSES-1:0] causes);
+      for (int c = 0; c < int'(CAUSE_UNCLASSIFIED); c++) begin
+        if (causes[c]) return retry_cause_e'(c);
+      end
+      return CAUSE_UNCLASSIFIED;
+    endfunction
+
+    // Causes already present when an attempt starts
+    function bit [NUM_CAUSES-1:0] standing_causes(int unsigned socket, logic [LINE_ADDR_W-1:0] addr);
+      bit [NUM_CAUSES-1:0] causes;
+      plane_line           line;
+      causes = '0;
+      line   = model.line_of(addr);
+      for (int t = 0; t < NUM_SOCKETS; t++) begin
+        if (line.pact_valid[t]) causes[CAUSE_PERSISTENT] = 1'b1;
+        if (t != int'(socket) && open_causes[t].exists(addr)) causes[CAUSE_RACE] = 1'b1;
+      end
+      if (line.recall_active) causes[CAUSE_PERSISTENT] = 1'b1;
+      if (wb_flight.exists(addr) && wb_flight[addr] > 0) causes[CAUSE_TOKENS_HOME] = 1'b1;
+      return causes;
+    endfunction
+
+    // A holder that cannot answer at once: its token cache evicts the line,
+    // or, at the home, the local home or the request engine works on it
+    function bit holder_busy(int unsigned holder, logic [LINE_ADDR_W-1:0] addr);
+      plane_line line;
+      line = model.line_of(addr);
+      if (line.held[holder] == 0) return 0;
+      if (line.clean_inv[holder]) return 1;
+      return holder == home_of(addr) &&
+             (line.home_snoops_open > 0 || line.engine_read_open || line.engine_data_held || line.home_writes > 0);
+    endfunction
+
+    function void retry_event(int unsigned socket);
+      pending[socket].push_back(cycle);
+      pulses[socket]++;
+    endfunction
+
+    function void end_cycle();
+      foreach (pulses[s]) pulse_ring[s][(cycle - 1) % PULSE_RING] = pulses[s];
+      if (counting) begin
+        foreach (own_busy[s, e]) begin
+          if (own_busy[s][e]) own_cycles[s][e]++;
+        end
+      end
+    endfunction
+
+    function void sent_again(int unsigned socket, logic [LINE_ADDR_W-1:0] addr);
+      retry_seen_t seen;
+      seen.socket = socket;
+      seen.cause  = first_cause(open_causes[socket][addr]);
+      if (pending[socket].size() == 0) begin
+        unmatched[socket]++;
+        return;
+      end
+      seen.at = pending[socket].pop_front();
+      classified.push_back(seen);
+    endfunction
+
+    virtual function void packet(int unsigned socket, int unsigned port, bit outbound, tsy_pkt_t pkt);
+      tsy_hdr_t  hdr;
+      plane_line line;
+      hdr = pkt.hdr;
+      case (hdr.opcode)
+        OP_GETS, OP_GETM: begin
+          if (outbound && port == 0 && socket == hdr.src) begin
+            if (open_causes[socket].exists(hdr.addr)) begin
+              sent_again(socket, hdr.addr);
+            end
+            flag(hdr.addr, CAUSE_RACE, socket);
+            open_causes[socket][hdr.addr] = standing_causes(socket, hdr.addr);
+          end else if (!outbound && socket != hdr.src && open_causes[hdr.src].exists(hdr.addr) &&
+                       holder_busy(socket, hdr.addr)) begin
+            open_causes[hdr.src][hdr.addr][CAUSE_BUSY_AGENT] = 1'b1;
+          end
+        end
+
+        OP_PACT, OP_PDEACT: begin
+          if (outbound && port == 0 && socket == hdr.src) begin
+            if (hdr.opcode == OP_PACT) begin
+              if (open_causes[socket].exists(hdr.addr)) begin
+                if (counting) escalation_causes[first_cause(open_causes[socket][hdr.addr])]++;
+                open_causes[socket].delete(hdr.addr);
+              end
+              flag(hdr.addr, CAUSE_PERSISTENT);
+            end
+            if (socket == home_of(hdr.addr) && hdr.pslot < PT_ENTRIES) begin
+              own_busy[socket][hdr.pslot] = hdr.opcode == OP_PACT;
+              if (hdr.opcode == OP_PACT && counting) own_pacts[socket][hdr.pslot]++;
+            end
+          end
+        end
+
+        OP_TOKENS: begin
+          if (hdr.cls == CLS_WB && outbound && socket == hdr.src) begin
+            line = model.line_of(hdr.addr);
+            if (line.clean_inv[socket] && counting) begin
+              evict_count[socket]++;
+              evict_sum[socket] += cycle - line.evict_since[socket];
+              if (cycle - line.evict_since[socket] > evict_max[socket]) begin
+                evict_max[socket] = cycle - line.evict_since[socket];
+              end
+            end
+            wb_flight[hdr.addr]++;
+            flag(hdr.addr, CAUSE_TOKENS_HOME);
+          end else if (hdr.cls == CLS_WB && !outbound && socket == hdr.dst && wb_flight.exists(hdr.addr) &&
+                       wb_flight[hdr.addr] > 0) begin
+            wb_flight[hdr.addr]--;
+          end
+        end
+
+        default: ;
+      endcase
+    endfunction
+
+    // The attempt ends when a cluster's request or the local home's snoop
+    // of its line is answered. A cluster has several requests open, so its
+    // answers are paired with the request lines by txn.
+    virtual function void mesh(int unsigned socket, int unsigned channel, mesh_dir_e dir, mflit_t flit);
+      tsy_mreq_t req;
+      tsy_mrsp_t rsp;
+      tsy_mdat_t dat;
+      int        cluster;
+      int        cluster_txn;
+      int        home_txn;
+      cluster  = -1;
+      home_txn = -1;
+      if (dir == DIR_TO_BRIDGE && channel == CH_REQ) begin
+        req = tsy_mreq_t'(flit[$bits(tsy_mreq_t)-1:0]);
+        if (req.src < NUM_CLUSTERS && !(req.opcode inside {MREQ_WRITE_BACK, MREQ_EVICT})) begin
+          asked[socket][req.src][req.txn] = req.addr;
+        end
+      end
+      if (dir != DIR_FROM_BRIDGE) return;
+
+      if (channel == CH_RSP) begin
+        rsp = tsy_mrsp_t'(flit[$bits(tsy_mrsp_t)-1:0]);
+        if (rsp.tgt < NUM_CLUSTERS && rsp.opcode == MRSP_COMP && rsp.state != MST_I) begin
+          cluster     = rsp.tgt;
+          cluster_txn = rsp.txn;
+        end
+        if (rsp.tgt == HOME_NODE && rsp.opcode == MRSP_SNP_RESP) home_txn = rsp.txn;
+      end else if (channel == CH_DAT) begin
+        dat = tsy_mdat_t'(flit);
+        if (dat.tgt < NUM_CLUSTERS && dat.opcode == MDAT_COMP_DATA) begin
+          cluster     = dat.tgt;
+          cluster_txn = dat.txn;
+        end
+        if (dat.tgt == HOME_NODE && dat.opcode == MDAT_SNP_RESP_DATA) home_txn = dat.txn;
+      end
+
+      if (cluster >= 0 && asked[socket][cluster].exists(cluster_txn)) begin
+        open_causes[socket].delete(asked[socket][cluster][cluster_txn]);
+        asked[socket][cluster].delete(cluster_txn);
+      end
+      if (home_txn >= 0 && model.home_snoop_open[socket][home_txn]) begin
+        open_causes[socket].delete(model.home_snoop_line[socket][home_txn]);
+      end
+    endfunction
+
+    // Set-full answers of the home filter intake at `home`
+    function void full_answer(int unsigned home, logic [LINE_ADDR_W-1:0] addr, bit set_busy);
+      flag(addr, CAUSE_FULL_SET);
+      if (counting) begin
+        if (set_busy) busy_answers[home]++;
+        else full_answers[home]++;
+      end
+    endfunction
+
+    // Lines homed at each socket with tokens away, per home filter set
+    function void sample_occupancy();
+      int unsigned away [NUM_SOCKETS][int unsigned];
+      foreach (model.lines[addr]) begin
+        int unsigned home;
+        home = home_of(addr);
+        if (!away[home].exists(hf_slot(addr))) away[home][hf_slot(addr)] = 0;
+        if (model.lines[addr].held[home] < NUM_TOKENS) away[home][hf_slot(addr)]++;
+      end
+      occ_samples++;
+      foreach (away[h]) begin
+        foreach (away[h][slot]) begin
+          occ_sets++;
+          occ_lines += away[h][slot];
+          if (away[h][slot] >= HF_WAYS - 2) occ_at[away[h][slot] > HF_WAYS ? 3 : away[h][slot] - (HF_WAYS - 2)]++;
+        end
+      end
+    endfunction
+  endclass
+
+  retry_watch watch;
+
+  for (genvar s = 0; s < NUM_SOCKETS; s++) begin : g_retry_probe
+    always @(posedge clk) begin
+      if (watch != null && rst_n === 1'b1) begin
+        if (g_socket[s].u_bridge.probe_retry === 1'b1) begin
+          watch.retry_event(s);
+        end
+        if (g_socket[s].u_bridge.probe_lost === 1'b1) begin
+          watch.lost = 1'b1;
+        end
+        for (int b = 0; b < HF_BANKS; b++) begin
+          if (g_socket[s].u_bridge.probe_full[b] === 1'b1 || g_socket[s].u_bridge.probe_set_busy[b] === 1'b1) begin
+            watch.full_answer(s, g_socket[s].u_bridge.probe_full_line[b], g_socket[s].u_bridge.probe_set_busy[b]);
+          end
+        end
+        for (int p = 0; p < tsy_hfilter_pkg::HF_NUM_REQ; p++) begin
+          if (g_socket[s].u_bridge.probe_port_full[p] === 1'b1 && watch.counting) begin
+            watch.port_full[s]++;
+          end
+        end
+      end
+    end
+  end
+
+  // After the edge, when the probes of the cycle are in and the cycle count
+  // has moved on
+  always @(negedge clk) begin
+    if (watch != null) begin
+      watch.end_cycle();
+      if (watch.counting && cycle % FULL_SAMPLE == 0) begin
+        watch.sample_occupancy();
+      end
+    end
+  end
+
+  function void start_watch();
+    watch = new(ref_model);
+    ref_model.watch = watch;
+  endfunction
+
+  // Tracker retries whose CNT_RETRIES value was read at cycle `read_at`: the
+  // latest recent cycle up to which the probe counts the same number. The
+  // register follows the event by two or three edges.
+  function longint unsigned counted_until(int unsigned s, longint unsigned read_at, int unsigned value,
+                                          output bit found);
+    found = 1'b0;
+    for (int k = 0; k < int'(PULSE_RING) - 1; k++) begin
+      if (watch.pulse_ring[s][(read_at - k) % PULSE_RING] == longint'(value)) begin
+        found = 1'b1;
+        return read_at - k;
+      end
+    end
+    return read_at;
+  endfunction
+
+  // ===========================================================================
   // Measurement
   // ===========================================================================
 
@@ -265,6 +619,7 @@
     longint unsigned home_reads    [NUM_SOCKETS];
     int unsigned     cnt_escalations [NUM_SOCKETS];
     int unsigned     cnt_retries     [NUM_SOCKETS];
+    longint unsigned retries_until   [NUM_SOCKETS];
     longint unsigned sent          [NUM_LINKS];
   } snapshot_t;
 
@@ -283,10 +638,39 @@
       snap.sent[k] = packets_sent[k];
     end
     for (int s = 0; s < NUM_SOCKETS; s++) begin
+      bit found;
       reg_read(s, hdr("CNT_ESCALATIONS_OFFSET"), snap.cnt_escalations[s]);
       reg_read(s, hdr("CNT_RETRIES_OFFSET"), snap.cnt_retries[s]);
+      snap.retries_until[s] = counted_until(s, cycle - 1, snap.cnt_retries[s], found);
+      check(found, SRC_TB,
+            $sformatf("throughput: CNT_RETRIES of socket %0d reads %0d at cycle %0d, and the tracker's retry events over the last %0d cycles never numbered that",
+                      s, snap.cnt_retries[s], cycle, PULSE_RING));
     end
   endtask
+
+  // Every retry counted up to the last snapshot has reached the pins, or
+  // the settle time is over
+  task settle_retries(snapshot_t last); /*verilator no_inline_task*/
+    longint unsigned start;
+    bit              waiting;
+    start = cycle;
+    do begin
+      waiting = 1'b0;
+      for (int s = 0; s < NUM_SOCKETS; s++) begin
+        if (watch.pending[s].size() != 0 && watch.pending[s][0] <= last.retries_until[s]) begin
+          waiting = 1'b1;
+        end
+      end
+      if (waiting) @(posedge clk);
+    end while (waiting && cycle - start < RETRY_SETTLE);
+  endtask
+
+  function string padded(string text, int unsigned width);
+    while (text.len() < int'(width)) begin
+      text = {text, " "};
+    end
+    return text;
+  endfunction
 
   function void report_figure(string name, real value [NUM_SOCKETS], string unit);
     real lowest;
@@ -321,6 +705,9 @@
     longint unsigned evictions;
     longint unsigned escalations;
     longint unsigned retries;
+    longint unsigned classified;
+    longint unsigned unmatched;
+    real             open_mean;
     span = real'(last.cycle - first.cycle);
 
     foreach (rate[s]) begin
@@ -367,7 +754,37 @@
     foreach (rate[s]) begin
       $display("throughput: socket %0d recalls at most %0d at once over the test", s, ref_model.recalls_peak[s]);
     end
-    $display("throughput: full-set answers of the home filters are not visible at the top, and show only as requests sent again and recalls");
+    report_causes(first, last, retries, classified);
+
+    // Home filters
+    $display("throughput: home filter sets %0.1f lines with tokens away on average, %0.2f sets at 14 ways, %0.2f at 15, %0.2f at 16, %0.2f over 16, of %0.0f sets in use (model, %0d samples)",
+             watch.occ_sets > 0 ? real'(watch.occ_lines) / real'(watch.occ_sets) : 0.0,
+             real'(watch.occ_at[0]) / real'(watch.occ_samples), real'(watch.occ_at[1]) / real'(watch.occ_samples),
+             real'(watch.occ_at[2]) / real'(watch.occ_samples), real'(watch.occ_at[3]) / real'(watch.occ_samples),
+             real'(watch.occ_sets) / real'(watch.occ_samples), watch.occ_samples);
+    foreach (value[s]) value[s] = real'(watch.full_answers[s]) / span;
+    report_figure("full-set answers per cycle", value, "TRS_SET_FULL to intake acquires (probe)");
+    foreach (value[s]) value[s] = real'(watch.busy_answers[s]) / span;
+    report_figure("set-busy answers per cycle", value, "TRS_SET_BUSY to intake acquires (probe)");
+    foreach (value[s]) value[s] = real'(watch.port_full[s]) / span;
+    report_figure("port full-set answers per cycle", value, "TRS_SET_FULL on requester ports 0 to 3 (probe)");
+    for (int e = 0; e < int'(PT_ENTRIES); e++) begin
+      foreach (value[s]) value[s] = real'(watch.own_cycles[s][e]) / span;
+      report_figure($sformatf("own lines in pslot %0d (busy)", e), value,
+                    $sformatf("%0d OP_PACT in all, home's persistent requests for its own lines",
+                              sum_over(watch.own_pacts, e)));
+    end
+    $display("throughput: forwarding entries waiting on full sets: not measured, no signal of the request engine is named for them yet");
+
+    // Evictions
+    foreach (rate[s]) begin
+      $display("throughput: socket %0d evictions %0d, first MSNP_CLEAN_INV to tokens leaving mean %0.1f longest %0d cycles",
+               s, watch.evict_count[s],
+               watch.evict_count[s] > 0 ? real'(watch.evict_sum[s]) / real'(watch.evict_count[s]) : 0.0,
+               watch.evict_max[s]);
+    end
+    $display("throughput: eviction post to tokens leaving: not measured, no post or leave signal of the tracker is named yet");
+    $display("throughput: backstop timers fired: not measured, no timer signal is named yet");
 
     link_mean = 0.0;
     link_high = 0.0;
@@ -382,15 +799,31 @@
     $display("throughput: packets per link mean %0.3f, highest %0.3f, of 2 starts a flit", link_mean, link_high);
     $display("throughput: receive buffer header reads are not visible at the top; each packet above is one header read at the far end");
 
-    lowest = rate[0];
-    mean   = 0.0;
+    lowest    = rate[0];
+    mean      = 0.0;
+    open_mean = 0.0;
     foreach (rate[s]) begin
-      mean  += rate[s] / NUM_SOCKETS;
-      lowest = rate[s] < lowest ? rate[s] : lowest;
+      mean      += rate[s] / NUM_SOCKETS;
+      lowest     = rate[s] < lowest ? rate[s] : lowest;
+      open_mean += real'(open_sum[s]) / span / NUM_SOCKETS;
+    end
+
+    // A keep-lines run whose readers cannot keep the miss entries busy
+    // measures the footprint, not the bridge
+    if (test_name == "throughput" && open_mean < real'(KEEP_OPEN_MIN)) begin
+      $display("throughput: short run, %0.1f reads open per socket, under %0d, so the figure below is not a measurement of the target",
+               open_mean, KEEP_OPEN_MIN);
     end
     $display("throughput: %s workload, %0.3f remote reads per cycle per instance (lowest %0.3f), %0d readers a socket, 40-cycle hops, 80-cycle memory (make test TESTS=^scb_%s$)",
              test_name == "throughput" ? "keep-lines" : "load-and-evict", mean, lowest, readers * NUM_CLUSTERS,
              test_name);
+    unmatched = 0;
+    foreach (watch.unmatched[s]) unmatched += watch.unmatched[s];
+    check(classified == retries && unmatched == 0, SRC_TB,
+          $sformatf("%s: %0d requests sent again by cause against %0d in CNT_RETRIES, and %0d broadcasts sent again without a tracker retry",
+                    test_name, classified, retries, unmatched));
+    check(!watch.lost, SRC_TB,
+          $sformatf("%s: a home filter probe lost its pairing of intake acquires and answers", test_name));
     check(lowest >= THROUGHPUT_GOAL, SRC_TB,
           $sformatf("%s: %0.3f remote reads per cycle at the slowest instance (mean %0.3f), target %0.2f per instance",
                     test_name, lowest, mean, THROUGHPUT_GOAL));
@@ -400,6 +833,42 @@
                       reads));
     end
   endtask
+
+  function longint unsigned sum_over(longint unsigned counts [NUM_SOCKETS][PT_ENTRIES], int unsigned e);
+    longint unsigned sum;
+    sum = 0;
+    foreach (counts[s]) sum += counts[s][e];
+    return sum;
+  endfunction
+
+  // Retries of the window by cause, where the window of each socket runs
+  // between the cycles that its two CNT_RETRIES readings count up to
+  function void report_causes(snapshot_t first, snapshot_t last, longint unsigned retries,
+                              output longint unsigned classified);
+    longint unsigned causes [NUM_CAUSES];
+    longint unsigned unmatched;
+    foreach (causes[c]) causes[c] = 0;
+    classified = 0;
+    unmatched  = 0;
+    foreach (watch.classified[i]) begin
+      retry_seen_t seen;
+      seen = watch.classified[i];
+      if (seen.at > first.retries_until[seen.socket] && seen.at <= last.retries_until[seen.socket]) begin
+        causes[seen.cause]++;
+        classified++;
+      end
+    end
+    foreach (watch.unmatched[s]) unmatched += watch.unmatched[s];
+    foreach (causes[c]) begin
+      $display("throughput: sent again, %s %6d  (%0.1f%%)", padded(CAUSE_NAMES[c], 28), causes[c],
+               retries > 0 ? 100.0 * real'(causes[c]) / real'(retries) : 0.0);
+    end
+    $display("throughput: sent again, %0d classified of %0d (CNT_RETRIES), %0d broadcasts sent again over the test without a tracker retry",
+             classified, retries, unmatched);
+    foreach (causes[c]) begin
+      $display("throughput: escalated,  %s %6d", padded(CAUSE_NAMES[c], 28), watch.escalation_causes[c]);
+    end
+  endfunction
 
   task run_throughput(); /*verilator no_inline_task*/
     snapshot_t first;
@@ -415,6 +884,7 @@
     if (test_name == "throughput") begin
       plan_keep_lines();
     end
+    start_watch();
     for (int s = 0; s < NUM_SOCKETS; s++) begin
       for (int c = 0; c < NUM_CLUSTERS; c++) begin
         clusters[s][c].capacity = test_name == "throughput" ? 1 << 20 : 1024;
@@ -434,10 +904,13 @@
     end
 
     take_snapshot(first);
-    window_on = 1;
+    window_on      = 1;
+    watch.counting = 1;
     repeat (window) @(posedge clk);
-    window_on = 0;
+    window_on      = 0;
+    watch.counting = 0;
     take_snapshot(last);
+    settle_retries(last);
     report_throughput(first, last);
 
     stop_readers = 1'b1;
