@@ -215,6 +215,7 @@ module plane_bridge
   logic [HF_BANKS-1:0][LINE_ADDR_W-1:0]                probe_full_line;
   logic [tsy_hfilter_pkg::HF_NUM_REQ-1:0]              probe_port_full;
   logic                                                probe_lost;
+  logic                                                probe_table_resend;
 
   plane_scb u_scb (
     .clk_i                 (clk_i),
@@ -300,7 +301,8 @@ module plane_bridge
     .probe_set_busy_o      (probe_set_busy),
     .probe_full_line_o     (probe_full_line),
     .probe_port_full_o     (probe_port_full),
-    .probe_lost_o          (probe_lost)
+    .probe_lost_o          (probe_lost),
+    .probe_table_resend_o  (probe_table_resend)
   );
 
 endmodule

@@ -109,7 +109,8 @@ module plane_scb
     output logic [  HF_BANKS-1:0]                  probe_set_busy_o,
     output logic [  HF_BANKS-1:0][LINE_ADDR_W-1:0] probe_full_line_o,
     output logic [HF_NUM_REQ-1:0]                  probe_port_full_o,
-    output logic                                   probe_lost_o
+    output logic                                   probe_lost_o,
+    output logic                                   probe_table_resend_o
 );
 
   // No parameters, so the simulator can build it once for all eight bridges
@@ -244,10 +245,11 @@ module plane_scb
 
   assign probe_lost_o = |intake_lost;
 
-  // Tracker retries as CNT_RETRIES counts them, and set-full answers on the
-  // requester ports of the home filter
+  // Tracker retries as CNT_RETRIES counts them, re-sends of the persistent
+  // table, and set-full answers on the requester ports of the home filter
   always @(posedge clk_i) begin
-    probe_retry_o <= rst_ni === 1'b1 && u_scb.u_tracker.retry_o === 1'b1;
+    probe_retry_o        <= rst_ni === 1'b1 && u_scb.u_tracker.retry_o === 1'b1;
+    probe_table_resend_o <= rst_ni === 1'b1 && u_scb.u_ptable.resend_fire === 1'b1;
     for (int p = 0; p < HF_NUM_REQ; p++) begin
       probe_port_full_o[p] <= rst_ni === 1'b1 && u_scb.u_hfilter.rsp_valid_o[p] === 1'b1 &&
                               u_scb.u_hfilter.rsp_ready_i[p] === 1'b1 && u_scb.u_hfilter.rsp_o[p].status == TRS_SET_FULL;

@@ -305,6 +305,8 @@
     longint unsigned     pulse_ring   [NUM_SOCKETS][PULSE_RING];
     retry_seen_t         classified   [$];
     longint unsigned     unmatched    [NUM_SOCKETS];
+    longint unsigned        unmatched_at;
+    logic [LINE_ADDR_W-1:0] unmatched_line;
     longint unsigned     escalation_causes [NUM_CAUSES];
 
     // Window figures
@@ -313,6 +315,7 @@
     longint unsigned     full_answers [NUM_SOCKETS];
     longint unsigned     busy_answers [NUM_SOCKETS];
     longint unsigned     port_full    [NUM_SOCKETS];
+    longint unsigned     resends      [NUM_SOCKETS];
     longint unsigned     own_pacts    [NUM_SOCKETS][PT_ENTRIES];
     bit                  own_busy     [NUM_SOCKETS][PT_ENTRIES];
     longint unsigned     own_cycles   [NUM_SOCKETS][PT_ENTRIES];
@@ -332,6 +335,7 @@
         full_answers[s] = 0;
         busy_answers[s] = 0;
         port_full[s]    = 0;
+        resends[s]      = 0;
         evict_count[s]  = 0;
         evict_sum[s]    = 0;
         evict_max[s]    = 0;
@@ -411,6 +415,10 @@
       seen.socket = socket;
       seen.cause  = first_cause(open_causes[socket][addr]);
       if (pending[socket].size() == 0) begin
+        if (unmatched.sum() == 0) begin
+          unmatched_at   = cycle;
+          unmatched_line = addr;
+        end
         unmatched[socket]++;
         return;
       end
@@ -558,6 +566,9 @@
         end
         if (g_socket[s].u_bridge.probe_lost === 1'b1) begin
           watch.lost = 1'b1;
+        end
+        if (g_socket[s].u_bridge.probe_table_resend === 1'b1 && watch.counting) begin
+          watch.resends[s]++;
         end
         for (int b = 0; b < HF_BANKS; b++) begin
           if (g_socket[s].u_bridge.probe_full[b] === 1'b1 || g_socket[s].u_bridge.probe_set_busy[b] === 1'b1) begin
@@ -757,11 +768,15 @@
     report_causes(first, last, retries, classified);
 
     // Home filters
-    $display("throughput: home filter sets %0.1f lines with tokens away on average, %0.2f sets at 14 ways, %0.2f at 15, %0.2f at 16, %0.2f over 16, of %0.0f sets in use (model, %0d samples)",
-             watch.occ_sets > 0 ? real'(watch.occ_lines) / real'(watch.occ_sets) : 0.0,
-             real'(watch.occ_at[0]) / real'(watch.occ_samples), real'(watch.occ_at[1]) / real'(watch.occ_samples),
-             real'(watch.occ_at[2]) / real'(watch.occ_samples), real'(watch.occ_at[3]) / real'(watch.occ_samples),
-             real'(watch.occ_sets) / real'(watch.occ_samples), watch.occ_samples);
+    if (watch.occ_samples == 0) begin
+      $display("throughput: home filter set occupancy: not measured, no sample in the window");
+    end else begin
+      $display("throughput: home filter sets %0.1f lines with tokens away on average, %0.2f sets at 14 ways, %0.2f at 15, %0.2f at 16, %0.2f over 16, of %0.0f sets in use (model, %0d samples)",
+               watch.occ_sets > 0 ? real'(watch.occ_lines) / real'(watch.occ_sets) : 0.0,
+               real'(watch.occ_at[0]) / real'(watch.occ_samples), real'(watch.occ_at[1]) / real'(watch.occ_samples),
+               real'(watch.occ_at[2]) / real'(watch.occ_samples), real'(watch.occ_at[3]) / real'(watch.occ_samples),
+               real'(watch.occ_sets) / real'(watch.occ_samples), watch.occ_samples);
+    end
     foreach (value[s]) value[s] = real'(watch.full_answers[s]) / span;
     report_figure("full-set answers per cycle", value, "TRS_SET_FULL to intake acquires (probe)");
     foreach (value[s]) value[s] = real'(watch.busy_answers[s]) / span;
@@ -784,7 +799,9 @@
                watch.evict_max[s]);
     end
     $display("throughput: eviction post to tokens leaving: not measured, no post or leave signal of the tracker is named yet");
-    $display("throughput: backstop timers fired: not measured, no timer signal is named yet");
+    foreach (value[s]) value[s] = real'(watch.resends[s]);
+    report_figure("persistent table re-sends", value, "cycles with resend_fire in the window (probe)");
+    $display("throughput: request engine and home path polls fired: not measured, poll_fire of either unit is not in this tree");
 
     link_mean = 0.0;
     link_high = 0.0;
@@ -859,12 +876,22 @@
       end
     end
     foreach (watch.unmatched[s]) unmatched += watch.unmatched[s];
+    foreach (watch.pending[s]) begin
+      if (watch.pending[s].size() != 0 && watch.pending[s][0] <= last.retries_until[s]) begin
+        $display("throughput: socket %0d has %0d retry events without a broadcast at the pins, the oldest at cycle %0d",
+                 s, watch.pending[s].size(), watch.pending[s][0]);
+      end
+    end
     foreach (causes[c]) begin
       $display("throughput: sent again, %s %6d  (%0.1f%%)", padded(CAUSE_NAMES[c], 28), causes[c],
                retries > 0 ? 100.0 * real'(causes[c]) / real'(retries) : 0.0);
     end
     $display("throughput: sent again, %0d classified of %0d (CNT_RETRIES), %0d broadcasts sent again over the test without a tracker retry",
              classified, retries, unmatched);
+    if (unmatched != 0) begin
+      $display("throughput: the first broadcast sent again without a tracker retry was of line %h at cycle %0d",
+               watch.unmatched_line, watch.unmatched_at);
+    end
     foreach (causes[c]) begin
       $display("throughput: escalated,  %s %6d", padded(CAUSE_NAMES[c], 28), watch.escalation_causes[c]);
     end
@@ -906,6 +933,7 @@
     take_snapshot(first);
     window_on      = 1;
     watch.counting = 1;
+    watch.sample_occupancy();
     repeat (window) @(posedge clk);
     window_on      = 0;
     watch.counting = 0;
