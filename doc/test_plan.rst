@@ -572,8 +572,14 @@ scenario in both, except that three recall tests request fewer new lines
 in the four-state simulator (section 4.1).
 
 The four-state throughput runs keep all 192 readers of each socket and the
-500-cycle warm-up of ``scb_throughput_evict``, so that their check of the
-target stays one that a fast enough bridge would pass. With the footprint
+500-cycle warm-up of ``scb_throughput_evict``. With its footprint in one set
+of every bank, ``scb_throughput`` holds only about 60 reads open per socket,
+because the token caches have too few free lines there. A keep-lines run
+under 170 reads open per socket is printed as a short run, so the
+throughput figures are taken from the Verilator run. A trial with two sets
+and three times the footprint held 165 reads open at about 1,000 more
+cycles of warm-up, which did not reach 170 within the processor time of
+today's run. With the footprint
 in one set of every bank the fills of ``scb_throughput`` evict after about
 1,500 cycles, against 2,559 with two sets and 13,823 with every set. The
 Verilator run keeps the whole footprint, because with two sets its slowest
@@ -1710,11 +1716,60 @@ below. Their results are in section 3.3.
      - Prints the cycles of each of the four bridge traversals of a read,
        pin to pin, against the target of 24
    * - ``scb_throughput``
-     - 12 loads outstanding per cluster, each of a random remote line and
-       followed by its evict, 40-cycle hops, run by
-       ``make test TESTS=^scb_throughput$``
-     - Prints completed remote reads per cycle per instance (target 0.45)
-       and packets per cycle per link
+     - 12 loads outstanding per cluster, each of a remote line that the
+       socket holds no token of, kept until the token cache evicts it, so
+       every fill evicts once the caches reach the way limit. 40-cycle
+       hops, run by ``make test TESTS=^scb_throughput$``
+     - Completed remote reads per cycle at the slowest instance against
+       0.45, every request sent again given one cause, and the occupancy
+       report below
+
+The throughput tests report, over their window, the occupancy of the
+resources of the throughput budget and the cause of every request sent
+again. The reference model's listener follows each socket's attempt on a
+line from its first broadcast until a cluster or the local home is
+answered, or the request turns persistent. A broadcast sent again in that
+time takes the first of the causes below that was seen while the attempt
+was open, and is otherwise counted as unclassified.
+
+.. list-table:: Causes of a request sent again
+   :header-rows: 1
+   :widths: 30 70
+
+   * - Cause
+     - Seen while the attempt is open
+   * - Full home filter set
+     - The home filter's intake answers an acquire of the line with
+       ``TRS_SET_FULL`` or ``TRS_SET_BUSY`` (bridge probe)
+   * - Persistent request
+     - A persistent request of any socket, a recall included, is active
+       for the line
+   * - Race with another requester
+     - Another socket broadcasts a transient request for the line
+   * - Tokens on their way home
+     - Tokens of the line travel to the home on ``CLS_WB``
+   * - Busy agent at a holder
+     - The request reaches a socket that holds tokens of the line while
+       its token cache evicts the line, or, at the home, while the local
+       home snoops the bridge, the request engine reads the line or a
+       write-back of it is unacknowledged
+
+The tracker's retry event (``retry_o``) is probed, and each broadcast sent
+again is paired with the oldest unpaired event of its socket. The window
+of each socket runs between the cycles up to which its two ``CNT_RETRIES``
+readings count, and the test fails unless the causes of the events in it
+add up to the register's difference and every broadcast sent again found
+its event. An event whose broadcast has not reached the pins 600 cycles
+after the window is left without a cause, so it fails that check. The
+report also gives the home filter set occupancy from the
+model (lines homed at the socket with tokens away, per set), the intake's
+set-full answers from a probe, recalls per cycle, the ``pslot`` of the
+home's activations for its own lines, and the time from an eviction's first
+``MSNP_CLEAN_INV`` to its tokens leaving, per socket, and the persistent
+table's re-sends (``resend_fire``, probe). Forwarding entries waiting on
+full sets, the time from an eviction's post to its tokens leaving, and the
+polls of the request engine and the tracker's home path are printed as not
+measured, because no signal of this tree gives them.
 
 The persistent-request tests below make requests escalate from outside the
 bridge: a short ``REQ_TIMEOUT`` written over APB at the requesting sockets,
