@@ -195,7 +195,7 @@ CI runs `.ci/run`, which calls `make lint` beside `make test`, then `make covera
 Each line is an open item with its reason. Tests listed in `dv/known_issues.list` fail as expected and do not fail CI.
 
 - The throughput target is not met after the second attempt at it. `scb_throughput` runs the condition of the throughput budget (clusters keep the lines they read, and each socket's footprint is twice its token cache at the way limit, so every fill evicts). It measured 0.127 completed remote reads per cycle per instance, lowest instance 0.085, against 0.45 (Verilator, seed 1, 93d3acf). Its report names the home filter as the bottleneck. The filter sets at the homes held 12.7 lines with tokens away on average, where the budget assumes 8, and 372 of the 2,048 sets were at all 16 ways. Of the 302 requests sent again in the window, 273 had met a full home filter set and 4 had found their tokens on their way home, and 47 of the 53 escalations came after an attempt that had met a full set. Each home ran one recall at a time in the recall slot, which was busy 94% of the window, and no miss slot took a recall. Evictions took from 32 to 882 cycles on average per socket from the first `MSNP_CLEAN_INV` to the tokens leaving, and up to 11,561 cycles. A read waited 452 cycles on average from its broadcast to its first tokens. `scb_throughput_evict`, in which each cluster loads and evicts its own lines, measured 0.404 (lowest instance 0.386) on the same tree, with no request sent again. Its clusters held about 165 of their 192 reads open, so that workload is close to its own limit of outstanding reads. Both tests are listed in `dv/known_issues.list`.
-- In the same run of `scb_throughput`, 25 of the 302 retries that the tracker counted in `CNT_RETRIES` had no broadcast at the pins 600 cycles after the window, so the report's causes add up to 277 and the test fails that check as well. In the four-state run of seed 1 all 44 retries of the window had their cause (a full home filter set), but one broadcast over the run was seen as sent again with no retry of its tracker, which fails the same check. Which requests these were, and whether the bridge or the report's view of an attempt is wrong, has not been analysed.
+- In the same run of `scb_throughput`, 25 of the 302 retries that the tracker counted in `CNT_RETRIES` had no broadcast at the pins 600 cycles after the window, so the report's causes add up to 277 and the test fails that check as well. In the four-state run of seed 1 all 44 retries of the window had their cause (a full home filter set), but one broadcast over the run (line 090008600002 at cycle 1,811) was seen as sent again with no retry of its tracker, which fails the same check. Which requests these were, and whether the bridge or the report's view of an attempt is wrong, has not been analysed.
 - The four-state run of `scb_throughput` keeps its footprint in one set of every bank to save processor time, and its readers then hold only about 60 of 192 reads open, because the token caches have too few free lines in that footprint. Its figure is printed as a short run, and the README takes the figure of the Verilator run. With two sets and a footprint three times the cache at the way limit, a trial run held 165 reads open, still under the 170 that the report asks for, at 1,000 more cycles of warm-up, and its reads waited 450 cycles on average before their first broadcast. In that trial every socket reported exactly the same number of reads open, which has not been explained.
 - `scb_persist_read_write` fails the model's check that tokens answer only the active persistent request: with seed 1 at cycle 1,253, socket 4 sends its last seven tokens of line 0800000006ba to socket 5, whose persistent read was deactivated about 380 cycles earlier, instead of socket 6, whose persistent write is active. Socket 5 passes them on to the home. The check is new and runs only in the persistent, contention and race tests (`+check_lowest`), because a response decided before an activation can leave the pins long after it under back-pressure, which the pins cannot tell apart. Run in every plane test, it also failed in the full Verilator runs of `scb_backpressure` (seed 1, cycle 2,754, line 080000000016, socket 1 sends one token to socket 5 while socket 3's request is active) and `scb_reset` (seed 1, cycle 3,331, line 1800000000b2, socket 3 sends seven tokens to socket 4 while socket 0's request is active). These cases have not been analysed.
 - `scb_engine_cancel_race` (the plane race of design review row DR-16) passes in the four-state simulator and fails in Verilator with seeds 1 and 2: at cycle 324 the remote store of line 00000000097e by socket 1 cluster 7 ends unperformed, because the cluster model gives up after four fetches that each lose the line again. Whether the bridge or the testbench's timing in Verilator causes it has not been analysed. It is listed in `dv/known_issues.list`.
