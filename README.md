@@ -194,7 +194,9 @@ CI runs `.ci/run`, which calls `make lint` beside `make test`, then `make covera
 
 Each line is an open item with its reason. Tests listed in `dv/known_issues.list` fail as expected and do not fail CI.
 
-- The throughput target is not met after the second attempt at it. `scb_throughput` runs the condition of the throughput budget (clusters keep the lines they read, and each socket's footprint is twice its token cache at the way limit, so every fill evicts). With background evictions it measured 0.127 completed remote reads per cycle per instance, lowest instance 0.085, against 0.45 (Verilator, seed 1, 55d3c00). A read then waits on average 452 cycles from its broadcast to its first tokens, and an earlier run of the full footprint at 0db248c saw one cluster request wait 13,169 cycles. `scb_throughput_evict`, in which each cluster loads and evicts its own lines, measured 0.404 (lowest instance 0.386) on the same tree, up from 0.261 before the request path, tag banks and home filter operations were widened. Its clusters held about 165 of their 192 reads open, so that workload is close to its own limit of outstanding reads. Both tests are listed in `dv/known_issues.list`.
+- The throughput target is not met after the second attempt at it. `scb_throughput` runs the condition of the throughput budget (clusters keep the lines they read, and each socket's footprint is twice its token cache at the way limit, so every fill evicts). It measured 0.127 completed remote reads per cycle per instance, lowest instance 0.085, against 0.45 (Verilator, seed 1, 93d3acf). Its report names the home filter as the bottleneck. The filter sets at the homes held 12.7 lines with tokens away on average, where the budget assumes 8, and 372 of the 2,048 sets were at all 16 ways. Of the 302 requests sent again in the window, 273 had met a full home filter set and 4 had found their tokens on their way home, and 47 of the 53 escalations came after an attempt that had met a full set. Each home ran one recall at a time in the recall slot, which was busy 94% of the window, and no miss slot took a recall. Evictions took from 32 to 882 cycles on average per socket from the first `MSNP_CLEAN_INV` to the tokens leaving, and up to 11,561 cycles. A read waited 452 cycles on average from its broadcast to its first tokens. `scb_throughput_evict`, in which each cluster loads and evicts its own lines, measured 0.404 (lowest instance 0.386) on the same tree, with no request sent again. Its clusters held about 165 of their 192 reads open, so that workload is close to its own limit of outstanding reads. Both tests are listed in `dv/known_issues.list`.
+- In the same run of `scb_throughput`, 25 of the 302 retries that the tracker counted in `CNT_RETRIES` had no broadcast at the pins 600 cycles after the window, so the report's causes add up to 277 and the test fails that check as well. In the four-state run of seed 1 all 44 retries of the window had their cause (a full home filter set), but one broadcast over the run (line 090008600002 at cycle 1,811) was seen as sent again with no retry of its tracker, which fails the same check. Which requests these were, and whether the bridge or the report's view of an attempt is wrong, has not been analysed.
+- The four-state run of `scb_throughput` keeps its footprint in one set of every bank to save processor time, and its readers then hold only about 60 of 192 reads open, because the token caches have too few free lines in that footprint. Its figure is printed as a short run, and the README takes the figure of the Verilator run. With two sets and a footprint three times the cache at the way limit, a trial run held 165 reads open, still under the 170 that the report asks for, at 1,000 more cycles of warm-up, and its reads waited 450 cycles on average before their first broadcast. In that trial every socket reported exactly the same number of reads open, which has not been explained.
 - `scb_persist_read_write` fails the model's check that tokens answer the active persistent request within 100 counted cycles of a change of it (the response bound of section 5.3 of `doc/interface.rst`): with seed 1 at cycle 1,253, socket 4 sends its last seven tokens of line 0800000006ba to socket 5, whose persistent read was deactivated about 380 cycles earlier, instead of socket 6, whose persistent write is active. Socket 5 passes them on to the home. The check runs in every plane test. The testbench leaves out of the count the cycles in which a port is outside RUN or holds no CXS credit, but not those in which a port lacks a class credit, which it does not track, so the check is stricter than the bound while a port waits for class credit. The Verilator runs of `scb_backpressure` and `scb_reset` (seed 1) fail the same check: at cycle 2,754 socket 1 sends one token of line 080000000016 to socket 5, 280 counted cycles after socket 3's request became the active one in its table, and at cycle 3,331 socket 3 sends seven tokens of line 1800000000b2 to socket 4, 220 counted cycles after socket 0's request became the active one. Both are listed in `dv/known_issues.list` and have not been analysed. With the check in every test, `scb_engine_vs_home`, `scb_writeback_crossing`, `scb_flag_spin`, `scb_large`, `scb_latency`, `scb_random_init`, `scb_escalation`, the throughput tests, four persistent tests and the further seeds have not yet been run, nor most four-state runs.
 - `engine_yield` fails with seeds 1 and 2 in its case of a forward behind an engine entry that serves a transient read (cycle 1,802). The test expects the transient answer to reach its own requester after a persistent write has been activated for the line, and the forward to follow. Section 5.3 of `doc/interface.rst` now sends an answer to the request that is active when it is handed over, so the entry's one token and data go to the persistent writer, and the test's expected answers have not yet been brought in line. It is listed in `dv/known_issues.list`.
 - `scb_engine_cancel_race` (the plane race of design review row DR-16) passes in the four-state simulator and fails in Verilator with seeds 1 and 2: at cycle 324 the remote store of line 00000000097e by socket 1 cluster 7 ends unperformed, because the cluster model gives up after four fetches that each lose the line again. Its pairs run concurrently in an automatic task that holds a fork ... join, whose variables Verilator 5.052 shares between concurrent calls (seen on a small example, and the cause of the same failure of `scb_failed_snoop_owner` before its writeback became a process of its own), so the failure is most likely the testbench's. The race pairs have not been rewritten. It is listed in `dv/known_issues.list`.
@@ -207,7 +209,7 @@ Each line is an open item with its reason. Tests listed in `dv/known_issues.list
 - Some tracker waits still run on 32-cycle timers, because their events do not reach the tracker: a miss entry or write-back slot whose line is bound to a request-engine entry (the engine's done pulse can come before the busy answer) or to the token arrival port, a fill that finds every way of its set bound, and the persistent table polls of escalating and parked entries (`POLL_WAIT`). Each timer pulses a signal when it runs out (section 3.5.1 of `doc/microarchitecture.rst`).
 - A victim that the token cache posts is dropped when it meets a post of the miss entries or of another bank in the same cycle, and its set is posted again only at its next operation. Until then the set holds more lines than the way limit. Between a fill's own victim post and the eviction's acquire, another operation of the set can post a second line, so the set may lose one line more than the limit asks. Neither case has been measured.
 - The tag bank's line-order checker (`dv/unit/tcache/tb_tag_bank_check.sv`) does not model an eviction slot's acquire, which can bind the set's next victim, and the token cache unit tests issue none. Those acquires are checked only through the tracker unit tests.
-- Full-set answers and the receive buffer's header reads are not visible at the top, so the throughput report gives packets per link instead.
+- The receive buffer's header reads are not visible at the top, so the throughput report gives packets per link instead. Forwarding entries waiting on full filter sets, the time from an eviction's post to its tokens leaving, and the polls of the request engine and the tracker's home path are printed as not measured, because no signal of this tree gives them.
 - The request engine misses 450 MHz on the timer's slack (-483 ps from `action_i` into the entries, tree 9eb88e5), while the layout estimate by which timing is judged gives +24.7 ps and the whole-design figure +25 ps. On the same tree the link agent alone misses by 293 ps from `link_up_i` into the receive buffer's credit counter (estimate -112 ps), and the router meets with 2 ps to spare. The whole instance missed by 141 ps at cf8823e on a path inside the engine and has not been synthesized since (section Synthesis).
 - `make synth` is not part of CI because the whole top alone takes about 41 minutes and 5 GB. The macro Liberty files exist at the typical corner only and no derate is applied at the slow and fast corners. `make ramcheck` rests on macro models whose read behaviour the Liberty files do not state.
 - Nine of the thirteen units have not been through `make pnr`, among them the home filter and token cache at 4K lines. No unit's layout is checked beyond the router's own DRC, and the proof of a routed netlist is made with free registers (`tools/README.rst`).
