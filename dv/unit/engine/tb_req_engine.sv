@@ -68,6 +68,9 @@ module tb_req_engine;
     bit    write;
     bit    persistent;
     int    answers;
+    int    redirects;
+    int    tokens;
+    int    owner;
   } request_t;
 
   typedef struct {
@@ -75,6 +78,11 @@ module tb_req_engine;
     int    lane;
     addr_t addr;
   } lookup_item_t;
+
+  typedef struct {
+    int                 cycle;
+    tsy_ptable_action_t action;
+  } table_change_t;
 
   typedef struct {
     int              time_due;
@@ -383,6 +391,12 @@ module tb_req_engine;
 
   // Persistent table model: the active entry of each line that has one
   tsy_ptable_action_t              persist          [     addr_t];
+
+  // Actions that the engine took, by line, and the hand-over of the packet
+  // that the data stage offers
+  table_change_t                   table_log        [     addr_t] [$];
+  int                              handover_cycle;
+  bit                              inject_held;
   int                              yield_percent;
   bit                              only_responsible;
 
@@ -573,11 +587,19 @@ module tb_req_engine;
     if (snoop_done_valid && snoop_done_ready) void'(snoop_q.pop_front());
 
     // Responses and pulses
+    if (inject_valid && !inject_held) begin
+      handover_cycle = cycle;
+      inject_held    = 1'b1;
+    end
     if (inject_valid && inject_ready) begin
       check_tokens(inject);
+      inject_held = 1'b0;
     end
     if (cancel_valid && cancel_ready) void'(cancel_q.pop_front());
-    if (action_valid && action_ready) void'(action_q.pop_front());
+    if (action_valid && action_ready) begin
+      table_log[action.addr].push_back('{cycle: cycle, action: action});
+      void'(action_q.pop_front());
+    end
     if (yield_valid && yield_ready) yields.push_back(yield);
     for (int s = 0; s < RQE_SOURCES; s++) begin
       if (lookup_valid[s]) begin
@@ -772,8 +794,57 @@ module tb_req_engine;
     return (int'(src) << TAG_W) | int'(tag);
   endfunction
 
+  // The entries see an action a few cycles after the port takes it, so a
+  // packet handed over within TABLE_LAG cycles of a change may follow either
+  // the old or the new state of the table.
+  localparam int TABLE_LAG = 8;
+  localparam int OWN_REQUESTER = -1;
+
+  function automatic int destination_of(tsy_ptable_action_t action);
+    if (action.active && (action.socket != SOCKET)) begin
+      return forward_key(action.socket, int'(action.slot));
+    end
+    return OWN_REQUESTER;
+  endfunction
+
+  // Destinations that the table allowed at a hand-over
+  function automatic bit destination_allowed(addr_t addr, int destination, int handover);
+    tsy_ptable_action_t state;
+    table_change_t      change;
+    bit                 allowed;
+    state = '0;
+    if (!table_log.exists(addr)) return destination == OWN_REQUESTER;
+    foreach (table_log[addr][i]) begin
+      if (table_log[addr][i].cycle <= handover - TABLE_LAG) state = table_log[addr][i].action;
+    end
+    allowed = (destination_of(state) == destination);
+    foreach (table_log[addr][i]) begin
+      change = table_log[addr][i];
+      if ((change.cycle > handover - TABLE_LAG) && (change.cycle <= handover)
+          && (destination_of(change.action) == destination)) begin
+        allowed = 1'b1;
+      end
+    end
+    return allowed;
+  endfunction
+
+  // Open transient request of the line whose decided answer the packet can be
+  function automatic int redirect_source(tsy_pkt_t pkt);
+    foreach (requests[key]) begin
+      if (!requests[key].persistent && (requests[key].addr == pkt.hdr.addr)
+          && (requests[key].answers == 0)
+          && (requests[key].write ? (pkt.hdr.has_data == pkt.hdr.owner)
+              : ((pkt.hdr.tokens == 1) && pkt.hdr.has_data))) begin
+        return key;
+      end
+    end
+    return -1;
+  endfunction
+
   task automatic check_tokens(tsy_pkt_t pkt);
     int    key;
+    int    source;
+    int    forward_answers;
     addr_t addr;
     bit    expect_dirty;
     key = request_key(pkt.hdr.dst, pkt.hdr.tag);
@@ -787,17 +858,43 @@ module tb_req_engine;
       return;
     end
     addr = requests[key].addr;
-    requests[key].answers++;
-    check(requests[key].answers == 1, $sformatf(
-          "second answer to src %0d tag %0d", pkt.hdr.dst, pkt.hdr.tag));
     check(pkt.hdr.addr == addr, "response line");
     check(pkt.hdr.tokens != 0 && pkt.hdr.tokens <= NUM_TOKENS, "token count");
     check(!pkt.hdr.owner || pkt.hdr.has_data, "owner token without data");
     check(!pkt.hdr.dirty || pkt.hdr.owner, "dirty without the owner token");
+
+    // A transient answer handed over under another socket's active request
+    // goes to that request instead, with the tokens and data decided on
+    source = -1;
+    if (requests[key].persistent
+        && ((requests[key].answers > requests[key].redirects)
+            || (pkt.hdr.has_data != pkt.hdr.owner))) begin
+      source = redirect_source(pkt);
+    end
+    if (source >= 0) begin
+      check(destination_allowed(addr, key, handover_cycle), $sformatf(
+            "transient answer to src %0d tag %0d, which was not active at the hand-over",
+            pkt.hdr.dst, pkt.hdr.tag));
+      requests[source].answers++;
+      requests[source].redirects++;
+      requests[key].redirects++;
+    end else if (!requests[key].persistent) begin
+      check(destination_allowed(addr, OWN_REQUESTER, handover_cycle), $sformatf(
+            "answer to src %0d tag %0d while another socket's request is active",
+            pkt.hdr.dst, pkt.hdr.tag));
+    end
+
+    requests[key].answers++;
+    requests[key].tokens += int'(pkt.hdr.tokens);
+    requests[key].owner += int'(pkt.hdr.owner);
+    forward_answers = requests[key].answers;
+    if (requests[key].persistent) forward_answers -= requests[key].redirects;
+    check((source >= 0) || (forward_answers == 1), $sformatf(
+          "second answer to src %0d tag %0d", pkt.hdr.dst, pkt.hdr.tag));
     if (!requests[key].write && !requests[key].persistent) begin
       check(pkt.hdr.tokens == 1 && pkt.hdr.has_data, "a read takes one token with the data");
     end
-    if (requests[key].persistent) begin
+    if (requests[key].persistent && (source < 0)) begin
       check(pkt.hdr.has_data == pkt.hdr.owner, "forwarded data goes with the owner token");
     end
     if (pkt.hdr.has_data) begin
@@ -935,7 +1032,7 @@ module tb_req_engine;
     header.tag    = tag;
     header.addr   = addr;
     next_tag++;
-    requests[key] = '{addr: addr, write: write, persistent: 1'b0, answers: 0};
+    requests[key] = '{addr: addr, write: write, persistent: 1'b0, default: 0};
     source_q[lane_of(addr) * LANE_SINKS + $urandom_range(LANE_SINKS - 1)].push_back(header);
   endtask
 
@@ -1010,7 +1107,8 @@ module tb_req_engine;
             "owner token of line %h", addr));
     end
     foreach (requests[key]) begin
-      check(requests[key].answers <= 1, "request answered twice");
+      check(requests[key].answers - (requests[key].persistent ? requests[key].redirects : 0) <= 1,
+            "request answered twice");
     end
     for (int e = 0; e < RQE_ENTRIES; e++) begin
       check(!read_open[e] && !write_open[e], $sformatf("entry %0d left a transaction open", e));
@@ -1436,6 +1534,18 @@ module tb_req_engine;
     return outcome;
   endfunction
 
+  function automatic int redirected_reads(addr_t addr);
+    int count;
+    count = 0;
+    foreach (requests[key]) begin
+      if (!requests[key].persistent && (requests[key].addr == addr)
+          && (requests[key].answers == 1) && (requests[key].redirects == 1)) begin
+        count++;
+      end
+    end
+    return count;
+  endfunction
+
   function automatic int forward_key(logic [SOCKET_W-1:0] socket, int slot);
     return request_key(socket, TAG_W'(slot));
   endfunction
@@ -1456,7 +1566,7 @@ module tb_req_engine;
           addr: addr,
           write: write,
           persistent: 1'b1,
-          answers: 0
+          default: 0
       };
     end
   endtask
@@ -1957,7 +2067,17 @@ module tb_req_engine;
     check(lines[addr].answers == 2 && lines[addr].sent_tokens == 6 && lines[addr].sent_owner == 1,
           $sformatf("transient read then forward: %0d answers %0d tokens", lines[addr].answers,
                     lines[addr].sent_tokens));
-    check(requests[forward_key(REQUESTER, 3)].answers == 1, "forward after the engine entry");
+
+    // The read's token and data were handed over after the activation, so
+    // they go to the writer ahead of the forward's five tokens and owner
+    entry = forward_key(REQUESTER, 3);
+    check(requests[entry].answers == 2 && requests[entry].redirects == 1, $sformatf(
+          "writer behind the engine entry: %0d answers, %0d of them redirected",
+          requests[entry].answers, requests[entry].redirects));
+    check(requests[entry].tokens == 6 && requests[entry].owner == 1, $sformatf(
+          "writer behind the engine entry: %0d tokens, %0d owner", requests[entry].tokens,
+          requests[entry].owner));
+    check(redirected_reads(addr) == 1, "read behind the engine entry answered to its requester");
 
     // A cancel never stops a forwarding entry
     addr = make_addr(1'b1, 4004);

@@ -195,7 +195,6 @@ CI runs `.ci/run`, which calls `make lint` beside `make test`, then `make covera
 Each line is an open item with its reason. Tests listed in `dv/known_issues.list` fail as expected and do not fail CI.
 
 - The throughput target is not met after the second attempt at it. `scb_throughput` runs the condition of the throughput budget (clusters keep the lines they read, and each socket's footprint is twice its token cache at the way limit, so every fill evicts). With background evictions it measured 0.127 completed remote reads per cycle per instance, lowest instance 0.085, against 0.45 (Verilator, seed 1, 55d3c00). A read then waits on average 452 cycles from its broadcast to its first tokens, and an earlier run of the full footprint at 0db248c saw one cluster request wait 13,169 cycles. `scb_throughput_evict`, in which each cluster loads and evicts its own lines, measured 0.404 (lowest instance 0.386) on the same tree, up from 0.261 before the request path, tag banks and home filter operations were widened. Its clusters held about 165 of their 192 reads open, so that workload is close to its own limit of outstanding reads. Both tests are listed in `dv/known_issues.list`.
-- `engine_yield` fails with seeds 1 and 2 in its case of a forward behind an engine entry that serves a transient read (cycle 1,802). The test expects the transient answer to reach its own requester after a persistent write has been activated for the line, and the forward to follow. Section 5.3 of `doc/interface.rst` now sends an answer to the request that is active when it is handed over, so the entry's one token and data go to the persistent writer, and the test's expected answers have not yet been brought in line. It is listed in `dv/known_issues.list`.
 - `scb_engine_cancel_race` (the plane race of design review row DR-16) passes in the four-state simulator and fails in Verilator with seeds 1 and 2: at cycle 324 the remote store of line 00000000097e by socket 1 cluster 7 ends unperformed, because the cluster model gives up after four fetches that each lose the line again. Whether the bridge or the testbench's timing in Verilator causes it has not been analysed. It is listed in `dv/known_issues.list`.
 - An eviction owed by a fill that finds all 32 eviction slots busy at its release is dropped, so its set stays one line above the way limit until a later fill of the set evicts. A slot that takes a fill's own line retries every 32 cycles for as long as the fill holds it.
 - A forwarding entry that meets a full home filter set waits for the home filter's freed-way event, which `tsy_scb` ties to zero until the home filter drives it. Until then such an entry acquires again only on its backstop, after four polls of 256 cycles without an event. A way freed between the set-full answer in the bank and the entry's claim of its wait slot is not seen, and the same backstop covers it. A forward waiting for a copy's write-back, or behind a port, still waits for the 256-cycle poll, because the engine does not see the copy slot's release. `tsy_scb.u_engine.poll_fire` pulses whenever either backstop fires. The persistent table's re-send every 128 cycles is kept as a backstop. The persistent and contention plane tests passed on a copy of the RTL with the re-send removed, except `scb_persist_inflight`, whose run stopped on an internal fault of the four-state simulator.
