@@ -198,7 +198,6 @@ Each line is an open item with its reason. Tests listed in `dv/known_issues.list
 - In the same run of `scb_throughput`, 25 of the 302 retries that the tracker counted in `CNT_RETRIES` had no broadcast at the pins 600 cycles after the window, so the report's causes add up to 277 and the test fails that check as well. In the four-state run of seed 1 all 44 retries of the window had their cause (a full home filter set), but one broadcast over the run (line 090008600002 at cycle 1,811) was seen as sent again with no retry of its tracker, which fails the same check. Which requests these were, and whether the bridge or the report's view of an attempt is wrong, has not been analysed.
 - The four-state run of `scb_throughput` keeps its footprint in one set of every bank to save processor time, and its readers then hold only about 60 of 192 reads open, because the token caches have too few free lines in that footprint. Its figure is printed as a short run, and the README takes the figure of the Verilator run. With two sets and a footprint three times the cache at the way limit, a trial run held 165 reads open, still under the 170 that the report asks for, at 1,000 more cycles of warm-up, and its reads waited 450 cycles on average before their first broadcast. In that trial every socket reported exactly the same number of reads open, which has not been explained.
 - `scb_persist_read_write` fails the model's check that tokens answer the active persistent request within 100 counted cycles of a change of it (the response bound of section 5.3 of `doc/interface.rst`): with seed 1 at cycle 1,253, socket 4 sends its last seven tokens of line 0800000006ba to socket 5, whose persistent read was deactivated about 380 cycles earlier, instead of socket 6, whose persistent write is active. Socket 5 passes them on to the home. The check runs in every plane test. The testbench leaves out of the count the cycles in which a port is outside RUN or holds no CXS credit, but not those in which a port lacks a class credit, which it does not track, so the check is stricter than the bound while a port waits for class credit. The Verilator runs of `scb_backpressure` and `scb_reset` (seed 1) fail the same check: at cycle 2,754 socket 1 sends one token of line 080000000016 to socket 5, 280 counted cycles after socket 3's request became the active one in its table, and at cycle 3,331 socket 3 sends seven tokens of line 1800000000b2 to socket 4, 220 counted cycles after socket 0's request became the active one. Both are listed in `dv/known_issues.list` and have not been analysed. With the check in every test, `scb_engine_vs_home`, `scb_writeback_crossing`, `scb_flag_spin`, `scb_large`, `scb_latency`, `scb_random_init`, `scb_escalation`, the throughput tests, four persistent tests and the further seeds have not yet been run, nor most four-state runs.
-- `engine_yield` fails with seeds 1 and 2 in its case of a forward behind an engine entry that serves a transient read (cycle 1,802). The test expects the transient answer to reach its own requester after a persistent write has been activated for the line, and the forward to follow. Section 5.3 of `doc/interface.rst` now sends an answer to the request that is active when it is handed over, so the entry's one token and data go to the persistent writer, and the test's expected answers have not yet been brought in line. It is listed in `dv/known_issues.list`.
 - `scb_engine_cancel_race` (the plane race of design review row DR-16) passes in the four-state simulator and fails in Verilator with seeds 1 and 2: at cycle 324 the remote store of line 00000000097e by socket 1 cluster 7 ends unperformed, because the cluster model gives up after four fetches that each lose the line again. Its pairs run concurrently in an automatic task that holds a fork ... join, whose variables Verilator 5.052 shares between concurrent calls (seen on a small example, and the cause of the same failure of `scb_failed_snoop_owner` before its writeback became a process of its own), so the failure is most likely the testbench's. The race pairs have not been rewritten. It is listed in `dv/known_issues.list`.
 - A forwarding entry that meets a full home filter set waits for the home filter's freed-way event, which `tsy_scb` ties to zero until the home filter drives it. Until then such an entry acquires again only on its backstop, after four polls of 256 cycles without an event. A way freed between the set-full answer in the bank and the entry's claim of its wait slot is not seen, and the same backstop covers it. A forward waiting for a copy's write-back, or behind a port, still waits for the 256-cycle poll, because the engine does not see the copy slot's release. `tsy_scb.u_engine.poll_fire` pulses whenever either backstop fires. The persistent table's re-send every 128 cycles is kept as a backstop. The persistent and contention plane tests passed on a copy of the RTL with the re-send removed, except `scb_persist_inflight`, whose run stopped on an internal fault of the four-state simulator.
 - A forwarding entry that is freed because four others already wait on full home filter sets comes back with each re-send of its action by the persistent table (every 128 cycles), and each set-full answer that it meets names one more victim for recall. A waiting entry woken by its backstop that meets the set still full does the same. No test measures how many extra recalls this costs.
