@@ -97,6 +97,7 @@ module tsy_trk_miss_copies
   logic [COPY_SLOTS-1:0][TRK_MISS_IDX_W-1:0] entry_q;
   logic [COPY_SLOTS-1:0][$clog2(RETRY_WAIT+1)-1:0] timer_d, timer_q;
   logic [COPY_SLOTS-1:0] engine_wait_d, engine_wait_q;
+  logic [COPY_SLOTS-1:0] woken_d, woken_q;
   logic [COPY_SLOTS-1:0][  RQE_IDX_W-1:0] engine_q;
   logic [COPY_SLOTS-1:0][EVICT_IDX_W-1:0] evict_slot_q;
   wait_e [COPY_SLOTS-1:0] wait_d, wait_q;
@@ -557,6 +558,7 @@ module tsy_trk_miss_copies
     handoff_d     = handoff_q;
     timer_d       = timer_q;
     engine_wait_d = engine_wait_q;
+    woken_d       = woken_q;
     wait_d        = wait_q;
 
     for (int unsigned s = 0; s < COPY_SLOTS; s++) begin
@@ -578,9 +580,15 @@ module tsy_trk_miss_copies
         CPH_ACQ_REQ: begin
           if (tag_pick && (tag_slot == COPY_IDX_W'(s))) begin
             phase_d[s] = CPH_ACQ_WAIT;
+            woken_d[s] = 1'b0;
           end
         end
+        // A slot can end after the bank refused the acquire and before the
+        // answer arrives, so every end seen meanwhile is kept for the answer
         CPH_ACQ_WAIT: begin
+          if (copy_ended_q || (|evict_end_i)) begin
+            woken_d[s] = 1'b1;
+          end
           if (rsp_here) begin
             unique case (rsp_in_q.status)
               TRS_ACQUIRED, TRS_ALLOCATED: begin
@@ -593,12 +601,14 @@ module tsy_trk_miss_copies
                   handoff_d[s] = 1'b1;
                   phase_d[s]   = CPH_DATA_WAIT;
                 end else if (evict_agent(rsp_in_q.agent)) begin
-                  phase_d[s] = CPH_RETRY;
+                  phase_d[s] = (woken_q[s] || (|evict_end_i)) ? CPH_ACQ_REQ : CPH_RETRY;
                   wait_d[s]  = WAIT_EVICT;
+                  timer_d[s] = $bits(timer_q[s])'(RETRY_WAIT);
                 end else if ((rsp_in_q.agent.kind == AGK_PORT)
                     && (rsp_in_q.agent.index == AGENT_IDX_W'(TC_PORT_COPIES))) begin
-                  phase_d[s] = CPH_RETRY;
+                  phase_d[s] = (woken_q[s] || copy_ended_q) ? CPH_ACQ_REQ : CPH_RETRY;
                   wait_d[s]  = WAIT_COPY;
+                  timer_d[s] = $bits(timer_q[s])'(RETRY_WAIT);
                 end else begin
                   // The done pulse of an engine entry can come before this
                   // answer, and the token arrival port sends none, so the
@@ -618,20 +628,27 @@ module tsy_trk_miss_copies
             endcase
           end
         end
+        // Every wait also ends on its timer, because the event can come
+        // before the wait starts (an entry's done pulse before the refused
+        // hand-off, or a slot's end before its busy answer is decoded)
         CPH_RETRY: begin
+          if (timer_q[s] != '0) begin
+            timer_d[s] = timer_q[s] - 1'b1;
+          end
           unique case (wait_q[s])
             WAIT_EVICT: begin
-              if (evict_end_i[evict_slot_q[s]]) begin
+              if (evict_end_i[evict_slot_q[s]] || (timer_q[s] == '0)) begin
                 phase_d[s] = CPH_ACQ_REQ;
               end
             end
             WAIT_COPY: begin
-              if (copy_ended_q) begin
+              if (copy_ended_q || (timer_q[s] == '0)) begin
                 phase_d[s] = CPH_ACQ_REQ;
               end
             end
             WAIT_ENTRY: begin
-              if (entry_done_valid_i && (entry_done_entry_i == entry_q[s])) begin
+              if ((entry_done_valid_i && (entry_done_entry_i == entry_q[s]))
+                  || (timer_q[s] == '0)) begin
                 phase_d[s] = CPH_ACQ_REQ;
               end
             end
@@ -640,8 +657,6 @@ module tsy_trk_miss_copies
                                          && (engine_done_entry_i == engine_q[s]))) begin
                 phase_d[s]       = CPH_ACQ_REQ;
                 engine_wait_d[s] = 1'b0;
-              end else begin
-                timer_d[s] = timer_q[s] - 1'b1;
               end
             end
           endcase
@@ -667,6 +682,7 @@ module tsy_trk_miss_copies
             end else begin
               phase_d[s] = CPH_RETRY;
               wait_d[s]  = WAIT_ENTRY;
+              timer_d[s] = $bits(timer_q[s])'(RETRY_WAIT);
             end
           end
         end
@@ -721,6 +737,7 @@ module tsy_trk_miss_copies
       handoff_q     <= '0;
       timer_q       <= '0;
       engine_wait_q <= '0;
+      woken_q       <= '0;
       wait_q        <= '{default: WAIT_TIMER};
       copy_ended_q  <= 1'b0;
     end else begin
@@ -729,6 +746,7 @@ module tsy_trk_miss_copies
       handoff_q     <= handoff_d;
       timer_q       <= timer_d;
       engine_wait_q <= engine_wait_d;
+      woken_q       <= woken_d;
       wait_q        <= wait_d;
       copy_ended_q  <= 1'b0;
       for (int unsigned s = 0; s < COPY_SLOTS; s++) begin
@@ -743,7 +761,7 @@ module tsy_trk_miss_copies
   always_comb begin
     backstop = 1'b0;
     for (int unsigned s = 0; s < COPY_SLOTS; s++) begin
-      if ((phase_q[s] == CPH_RETRY) && (wait_q[s] == WAIT_TIMER) && (timer_q[s] == '0)) begin
+      if ((phase_q[s] == CPH_RETRY) && (timer_q[s] == '0)) begin
         backstop = 1'b1;
       end
     end

@@ -129,6 +129,7 @@ module tsy_trk_miss_entry
   logic [RQE_IDX_W-1:0] engine_d, engine_q;
   logic evict_wait_d, evict_wait_q;
   logic slot_wait_d, slot_wait_q;
+  logic woken_d, woken_q;
   logic fenced_d, fenced_q;
 
   // Snoop of the local copies: not started, waiting to issue, in flight, done
@@ -260,6 +261,7 @@ module tsy_trk_miss_entry
     engine_d        = engine_q;
     evict_wait_d    = evict_wait_q;
     slot_wait_d     = slot_wait_q;
+    woken_d         = woken_q;
     fenced_d        = fenced_q;
     snoop_d         = snoop_q;
     snoop_opcode_d  = snoop_opcode_q;
@@ -393,10 +395,16 @@ module tsy_trk_miss_entry
       MPH_ACQ_REQ: begin
         if (tag_issue_i) begin
           phase_d = MPH_ACQ_WAIT;
+          woken_d = 1'b0;
         end
       end
 
+      // A slot can end after the bank refused the acquire and before the
+      // answer arrives, so every end seen meanwhile is kept for the answer
       MPH_ACQ_WAIT: begin
+        if (evict_freed_i || evict_wake_i) begin
+          woken_d = 1'b1;
+        end
         if (acq_valid_i) begin
           first_acquire_d = 1'b0;
           unique case (acq_result_i)
@@ -456,8 +464,12 @@ module tsy_trk_miss_entry
               // the answer arrived is tried again at once.
               slot_wait_d   = ((acq_result_i == ACQ_FULL) && !acq_evict_i)
                               || ((acq_result_i == ACQ_EVICTING) && acq_slot_busy_i);
-              if ((acq_result_i == ACQ_EVICTING) && !acq_slot_busy_i) begin
-                phase_d = MPH_ACQ_REQ;
+              if (((acq_result_i == ACQ_EVICTING) && !acq_slot_busy_i)
+                  || ((evict_wait_d || slot_wait_d)
+                  && (woken_q || evict_freed_i || evict_wake_i))) begin
+                phase_d      = MPH_ACQ_REQ;
+                evict_wait_d = 1'b0;
+                slot_wait_d  = 1'b0;
               end
             end
           endcase
@@ -472,9 +484,13 @@ module tsy_trk_miss_entry
             evict_wait_d = 1'b0;
           end
         end else if (slot_wait_q) begin
-          if (evict_freed_i) begin
+          // The timer stays as a backstop, because a way of the set can
+          // also be freed by a release that ends no eviction slot
+          if (evict_freed_i || (timer_q == '0)) begin
             phase_d     = MPH_ACQ_REQ;
             slot_wait_d = 1'b0;
+          end else begin
+            timer_d = timer_q - 1'b1;
           end
         end else if ((timer_q == '0) || (engine_wait_q && engine_done_valid_i
                                          && (engine_done_entry_i == engine_q))) begin
@@ -707,8 +723,7 @@ module tsy_trk_miss_entry
   end
 
   // Timed waits that stand in for an event this unit does not receive
-  assign backstop_o = ((phase_q == MPH_RETRY) && !evict_wait_q && !slot_wait_q
-                       && (timer_q == '0))
+  assign backstop_o = ((phase_q == MPH_RETRY) && !evict_wait_q && (timer_q == '0))
                       || ((esc_q == ESC_MARKED) && (poll_q == '0) && !rsv_free_i[rsv_q])
                       || ((phase_q == MPH_PARKED) && !lookup_valid_i && (timer_q == '0)
                           && !lookup_want_q && !lookup_wait_q);
@@ -726,6 +741,7 @@ module tsy_trk_miss_entry
       engine_wait_q   <= 1'b0;
       evict_wait_q    <= 1'b0;
       slot_wait_q     <= 1'b0;
+      woken_q         <= 1'b0;
       fenced_q        <= 1'b0;
       timer_q         <= '0;
       attempts_q      <= '0;
@@ -749,6 +765,7 @@ module tsy_trk_miss_entry
       engine_wait_q   <= engine_wait_d;
       evict_wait_q    <= evict_wait_d;
       slot_wait_q     <= slot_wait_d;
+      woken_q         <= woken_d;
       fenced_q        <= fenced_d;
       timer_q         <= timer_d;
       attempts_q      <= attempts_d;
