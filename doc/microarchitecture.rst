@@ -1186,7 +1186,7 @@ Any other ``TRS_BUSY``,                 Acquire again after ``RETRY_WAIT``
                                         slot. The entry acquires again on
                                         that slot's wake, or, when the post
                                         was refused, when an eviction slot
-                                        ends.
+                                        ends or after ``RETRY_WAIT`` cycles.
 ``TRS_POISON``                          ``MDAT_COMP_DATA`` with poison and a
                                         line of zeros, then the acknowledge.
                                         The entry is freed without a
@@ -1248,13 +1248,24 @@ below.
 ======================================  ======================================
 Line bound to                           Acquire again
 ======================================  ======================================
-A miss entry past its grant decision    On that entry's release
-An eviction slot                        When that slot ends
-Another write-back slot                 When any write-back slot ends
+A miss entry past its grant decision    On that entry's release, or after
+                                        ``RETRY_WAIT`` cycles
+An eviction slot                        When that slot ends, or after
+                                        ``RETRY_WAIT`` cycles
+Another write-back slot                 When any write-back slot ends, or
+                                        after ``RETRY_WAIT`` cycles
 An engine entry                         On that entry's done pulse, or after
                                         ``RETRY_WAIT`` cycles
 Another port                            After ``RETRY_WAIT`` cycles
 ======================================  ======================================
+
+An event can come before the wait that it ends. A miss entry can release
+before it refuses the hand-over, and a slot can end between the bank's busy
+answer and its decoding. A miss entry or write-back slot therefore keeps
+every slot end that it sees while its acquire is in flight and acquires
+again at once when the answer asks it to wait for one, and the timer ends
+every wait that the table above lists. Without the timer a cluster evict
+that met its own line's release waited for ever in the plane.
 
 A slot whose line has no
 way completes at once. Otherwise the slot applies rule 8 as in section 5.1.
@@ -1354,12 +1365,16 @@ pulses when one runs out.
 Timer (32 cycles)     Reason                                Pulse
 ====================  ====================================  ======================
 Entry ``RETRY_WAIT``  An engine entry's done pulse can      ``entry_backstop``
-                      come before the busy answer, and a
-                      set with every way bound or the token
-                      arrival port sends no event.
+                      come before the busy answer, a set
+                      with every way bound or the token
+                      arrival port sends no event, and a
+                      way freed by a release ends no
+                      eviction slot.
 Slot ``RETRY_WAIT``   A write-back slot waits as the        ``u_copies.backstop``
                       entries do for a line bound to an
-                      engine entry or another port.
+                      engine entry or another port, and
+                      an event that came before its wait
+                      began is not seen.
 Entry ``POLL_WAIT``   The persistent table sends no event   ``entry_backstop``
                       when another socket's entry ends
                       (marked wait, entry parked after a
