@@ -402,7 +402,7 @@ module tsy_trk_miss_entry
       // A slot can end after the bank refused the acquire and before the
       // answer arrives, so every end seen meanwhile is kept for the answer
       MPH_ACQ_WAIT: begin
-        if (evict_freed_i || evict_wake_i) begin
+        if (evict_freed_i) begin
           woken_d = 1'b1;
         end
         if (acq_valid_i) begin
@@ -465,11 +465,9 @@ module tsy_trk_miss_entry
               slot_wait_d   = ((acq_result_i == ACQ_FULL) && !acq_evict_i)
                               || ((acq_result_i == ACQ_EVICTING) && acq_slot_busy_i);
               if (((acq_result_i == ACQ_EVICTING) && !acq_slot_busy_i)
-                  || ((evict_wait_d || slot_wait_d)
-                  && (woken_q || evict_freed_i || evict_wake_i))) begin
-                phase_d      = MPH_ACQ_REQ;
-                evict_wait_d = 1'b0;
-                slot_wait_d  = 1'b0;
+                  || (slot_wait_d && (woken_q || evict_freed_i))) begin
+                phase_d     = MPH_ACQ_REQ;
+                slot_wait_d = 1'b0;
               end
             end
           endcase
