@@ -782,7 +782,8 @@ entries wait. The cases are listed below.
        token-cache line, on which every recall depends.
      - ``engine_set_wait`` checks that a transient request at a full set
        is ignored at once and holds nothing, and ``engine_set_wait_limit``
-       that at most four forwarding entries wait (results not recorded).
+       that at most four forwarding entries wait. Both pass in both
+       simulators in ``make test``.
        The plane test with reads from every socket on one filter set at two
        homes and a persistent request on each set is not yet written. The
        home filter pipeline model holds with transient requests ignored and
@@ -799,8 +800,11 @@ entries wait. The cases are listed below.
        comes while a fill's full answer is in flight must not be lost.
      - ``tracker_evict_wake`` holds all 32 eviction slots while a 33rd set
        takes its 16 ways, and checks that the waiting fill is served once
-       the slots free (result not recorded). The token cache pipeline model
-       holds with the fix and the fixes of M-7 and M-8.
+       the slots free. It passes in both simulators in ``make test``. The
+       token cache pipeline model holds with the fix and the fixes of M-7
+       and M-8. The RTL covers M-7 and M-8 with the fill's 32-cycle timer
+       and with the slot ends that a miss entry keeps while its acquire is
+       in flight.
    * - DR-23
      - Socket 5's persistent write for line V of full set S at home 2
        waits in a forwarding entry. Every way that S frees is taken by a
@@ -811,8 +815,8 @@ entries wait. The cases are listed below.
        transient allocation as full, so the freed way goes to the
        persistent request.
      - ``engine_set_wait`` checks in the engine's testbench that a freed
-       way goes to the waiting forward and not to a newer read (result not
-       recorded). The plane test that keeps a filter set full from several
+       way goes to the waiting forward and not to a newer read, and passes
+       in both simulators in ``make test``. The plane test that keeps a filter set full from several
        sockets while a persistent write to a line of it is active is not
        yet written. The home filter model keeps the waiting entries in the
        bank, which closes the window between the full answer and the wait.
@@ -828,9 +832,12 @@ entries wait. The cases are listed below.
        persistent slots. From the binomial sum of seven sockets' lines in
        one set, 0.4% of allocations find their set full at full size (0.8
        slots busy) and about 1% at the 4K-line arrays of the plane test.
+       Not built: a home still runs one recall at a time in its recall
+       entry, so no recall takes a persistent slot.
      - The persistent table unit test that queues four recalls and then an
-       escalation, which must get a slot at once, is not yet written, and
-       the throughput report does not yet give the recall occupancy.
+       escalation, which must get a slot at once, is not yet written. The
+       throughput report gives the use of each persistent slot by a home's
+       activations for its own lines.
    * - DR-25
      - Entry W1 finds set S full and names V, whose recall starts. W2 finds
        S still full and the replacement names V again. The second recall
@@ -840,6 +847,10 @@ entries wait. The cases are listed below.
      - Starvation, data corruption
      - A victim is bound to its recall's home entry when it is named, so it
        is never named again, and a recall frees its way by line address.
+       Not built: a victim is bound only when its recall acquires it. Every
+       operation of the home filter bank finds its way by line address, so
+       a second recall of the same line finds every token home and ends
+       without a persistent request, and the corruption cannot happen.
      - The home filter unit test that finds a set full twice during one
        recall and checks that the second victim differs, and the assertion
        that a recall's release hits its own line, are not yet written. The
