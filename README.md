@@ -70,7 +70,7 @@ The figures below come from `make test` on the RTL of this repository. The perfo
 | Escalations under uniform random remote traffic | under 1% | 0.38% (2 of 527, Verilator), 0.63% (2 of 315, four-state simulator) | `scb_escalation` (`make test`) |
 | Token cache bank rate, every port and intake stream busy, 16 banks | at least 0.281 operations per cycle per bank (4.5 a cycle) | 0.849 | `tcache_throughput` (`make test`) |
 | Home filter bank rate, every port and intake stream busy, 8 banks | at least 0.169 operations per cycle per bank (1.35 a cycle) | 0.849 to 0.852 | `hfilter_throughput` (`make test`) |
-| Wall-clock time of the whole mutant table, eight jobs, in a CI run | | 29 s | `make mutants` |
+| Wall-clock time of the whole mutant table, eight jobs, in a CI run | | 96 s | `make mutants` |
 | Lines and branches hit by the Verilator runs of the unit testbenches, whole RTL | at least 90% | 98.0% of lines, 96.9% of branches | `make coverage` (in CI) |
 
 ## Synthesis
