@@ -1066,16 +1066,21 @@ module tb_ctrl_regs;
     expect_eq(what, last_read, expected);
   endtask
 
-  // One mesh error into a cleared record 0, then every field it must show
-  task automatic check_mesh_error(int unsigned code); /*verilator no_inline_task*/
-    tsy_coh_err_t    err;
-    longint unsigned addr;
-    int unsigned     status;
+  // Every error record cleared, valid, overflow and count
+  task automatic clear_records(); /*verilator no_inline_task*/
     for (int r = 0; r < RECORDS; r++) begin
       queue_op(1, hdr("ERR_STATUS_OFFSET", r), mask_err_valid | mask_err_overflow);
       queue_op(1, hdr("ERR_COUNT_OFFSET", r), 0);
     end
     while (ops.size() != 0 || rq_state != RQ_IDLE) run_cycle();
+  endtask
+
+  // One mesh error into a cleared record 0, then every field it must show
+  task automatic check_mesh_error(int unsigned code); /*verilator no_inline_task*/
+    tsy_coh_err_t    err;
+    longint unsigned addr;
+    int unsigned     status;
+    clear_records();
     for (int d = 0; d < PORTS; d++) inject_link[d] = '0;
     for (int c = 0; c < COH_SOURCES; c++) inject_coh[c] = '0;
     err                      = '0;
@@ -1110,11 +1115,7 @@ module tb_ctrl_regs;
     int unsigned  status;
     int unsigned  info;
 
-    for (int r = 0; r < RECORDS; r++) begin
-      queue_op(1, hdr("ERR_STATUS_OFFSET", r), mask_err_valid | mask_err_overflow);
-      queue_op(1, hdr("ERR_COUNT_OFFSET", r), 0);
-    end
-    while (ops.size() != 0 || rq_state != RQ_IDLE) run_cycle();
+    clear_records();
 
     // One source alone: five events, so the record overflows at once
     for (int d = 0; d < PORTS; d++) inject_link[d] = '0;
@@ -1186,11 +1187,7 @@ module tb_ctrl_regs;
     int unsigned status;
     int unsigned uncorrected;
 
-    for (int r = 0; r < RECORDS; r++) begin
-      queue_op(1, hdr("ERR_STATUS_OFFSET", r), mask_err_valid | mask_err_overflow);
-      queue_op(1, hdr("ERR_COUNT_OFFSET", r), 0);
-    end
-    while (ops.size() != 0 || rq_state != RQ_IDLE) run_cycle();
+    clear_records();
 
     // One code alone: both packet starts of a flit with bad header parity
     for (int d = 0; d < PORTS; d++) inject_link[d] = '0;
