@@ -7,6 +7,7 @@ BUILD  ?= build
 SIMS   ?= $(SIM_KINDS)
 JOBS   ?= $(shell nproc)
 TESTS  ?= .
+ALL    ?= 0
 
 include tools/tools.mk
 
@@ -41,8 +42,9 @@ lint: | $(BUILD)
 # -----------------------------------------------------------------------------
 # Tests in both simulators
 # -----------------------------------------------------------------------------
+# CI's selection of runs, or every seed in every simulator with ALL=1
 test: | $(BUILD)
-	dv/bin/run_tests $(BUILD)/test "$(SIMS)" $(JOBS) "$(TESTS)"
+	ALL=$(ALL) dv/bin/run_tests $(BUILD)/test "$(SIMS)" $(JOBS) "$(TESTS)"
 
 # One testbench in one simulator: make sim TB=name SIM=fourstate
 sim: | $(BUILD)
