@@ -443,8 +443,25 @@ Plusarg            Meaning
 1.6 Simulators and run time
 ---------------------------
 
-Every test is built and run by both simulators in ``make test``. Verilator
-builds each top once, with line, branch and cover point coverage
+``make test`` runs CI's selection of runs, and ``make test ALL=1`` runs
+every seed of every test in both simulators. The selection differs from the
+whole set in three ways, because a plane cycle costs 15 to 20 ms of
+processor time in either simulator and the whole set took 220
+processor-minutes on the CI machine:
+
+- A plane or error-path test runs its first seed alone.
+- Of the plane and error-path tests, the sixteen named in
+  ``FOURSTATE_PLANE_TESTS`` of ``dv/bin/run_tests`` also run in the
+  four-state simulator, and the others in Verilator alone. They cover every
+  path of the bridge once (remote read and write, local hit, write-back, home
+  snoop, reset under traffic, random start state, latency, recall, eviction
+  at 16 ways, two persistent requests, a failed snoop with owner data, and
+  four error-path tests). ``scb_latency`` and ``scb_local_hit``, whose
+  four-state runs once found a lost wake-up of the tracker, are among them.
+- The ideal-bridge tests (``plane_model_*``), which check the reference model
+  and contain no RTL, run in the four-state simulator alone.
+
+Verilator builds each top once, with line, branch and cover point coverage
 (``--coverage-line --coverage-user``), and runs every seed of its tests from
 that build, so the Verilator runs are also the coverage run that ``make
 coverage`` checks (section 1.7). The generated C++ is compiled at ``-O0``
@@ -499,8 +516,8 @@ receive buffer of one port, at the falling edge after the write, exactly
 once until the port is lowered again. The wrapper counts the receive-buffer
 flips on an output. The RTL has no test ports.
 
-The first seed of every test runs in both simulators. Its further seeds run
-in one simulator only, the one that took less processor time for the test.
+Within those limits, the first seed of every test runs in both simulators.
+Its further seeds run in one simulator only, the one that took less processor time for the test.
 The choice is made by test name in ``dv/bin/run_tests`` and is listed below.
 The plane rows were chosen on the further seeds of the CI run of commit
 32de24f. The unit rows were chosen again on the clean-clone CI run of commit
