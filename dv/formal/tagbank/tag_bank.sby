@@ -23,8 +23,8 @@ multiclock off
 smtbmc yices
 
 [script]
-tc: read_slang -D SYNTHESIS -D FORMAL -I . tsy_pkg.sv tsy_secded_pkg.sv tsy_fifo.sv tsy_rr_arb.sv tsy_secded_enc.sv tsy_secded_dec.sv fv_ram_1rw.sv tsy_tag_pkg.sv tsy_tag_issue.sv tsy_tag_bank.sv tb_tag_bank_check.sv fv_tag_bank.sv --top fv_tag_bank
-hf: read_slang -D FV_HOME_FILTER -D SYNTHESIS -D FORMAL -I . tsy_pkg.sv tsy_secded_pkg.sv tsy_fifo.sv tsy_rr_arb.sv tsy_secded_enc.sv tsy_secded_dec.sv fv_ram_1rw.sv tsy_tag_pkg.sv tsy_tag_issue.sv tsy_tag_bank.sv tb_tag_bank_check.sv fv_tag_bank.sv --top fv_tag_bank
+tc: read_slang -D SYNTHESIS -D FORMAL -I . tsy_pkg.sv tsy_secded_pkg.sv tsy_fifo.sv tsy_rr_arb.sv tsy_secded_enc.sv tsy_secded_dec.sv fv_ram_1rw.sv tsy_tag_pkg.sv tsy_tag_issue.sv tsy_tag_bank_select.sv tsy_tag_bank_action.sv tsy_tag_bank.sv tb_tag_bank_check.sv fv_tag_bank.sv --top fv_tag_bank
+hf: read_slang -D FV_HOME_FILTER -D SYNTHESIS -D FORMAL -I . tsy_pkg.sv tsy_secded_pkg.sv tsy_fifo.sv tsy_rr_arb.sv tsy_secded_enc.sv tsy_secded_dec.sv fv_ram_1rw.sv tsy_tag_pkg.sv tsy_tag_issue.sv tsy_tag_bank_select.sv tsy_tag_bank_action.sv tsy_tag_bank.sv tb_tag_bank_check.sv fv_tag_bank.sv --top fv_tag_bank
 prep -top fv_tag_bank
 
 [files]
@@ -37,6 +37,8 @@ prep -top fv_tag_bank
 ../../../rtl/common/tsy_secded_dec.sv
 ../../../rtl/coh/common/tsy_tag_pkg.sv
 ../../../rtl/coh/common/tsy_tag_issue.sv
+../../../rtl/coh/common/tsy_tag_bank_select.sv
+../../../rtl/coh/common/tsy_tag_bank_action.sv
 ../../../rtl/coh/common/tsy_tag_bank.sv
 ../../unit/tcache/tb_tag_bank_check.sv
 fv_ram_1rw.sv

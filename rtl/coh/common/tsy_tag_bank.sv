@@ -123,23 +123,6 @@ module tsy_tag_bank
   localparam int unsigned REPLAY_CNT_W = $clog2(REPLAY_DEPTH + 1);
   localparam int unsigned INFLIGHT_W = 8;
 
-  localparam entry_t FENCE_ENTRY = '{tag: '0, state: TST_FENCED, agent: '0, fields: '0};
-
-  function automatic logic live(tsy_tag_state_e state);
-    return (state == TST_PENDING) || (state == TST_VALID);
-  endfunction
-
-  function automatic logic [WAY_IDX_W-1:0] lowest(logic [WAYS-1:0] mask);
-    logic [WAY_IDX_W-1:0] index;
-    index = '0;
-    for (int w = WAYS - 1; w >= 0; w--) begin
-      if (mask[w]) begin
-        index = WAY_IDX_W'(w);
-      end
-    end
-    return index;
-  endfunction
-
   // ===========================================================================
   // Sweep after reset and the way limit
   // ===========================================================================
@@ -241,11 +224,6 @@ module tsy_tag_bank
 
   // The single port serves the set write first; a read waits in stage 1
   assign t1_stall   = t5_writing;
-
-  function automatic logic evicting(tsy_agent_t agent);
-    return (EVICT_COUNT != 0) && (agent.kind == AGK_PORT) && (32'(agent.index) >= EVICT_BASE)
-           && (32'(agent.index) < EVICT_BASE + EVICT_COUNT);
-  endfunction
 
   // ===========================================================================
   // Stage 0: issue
@@ -394,7 +372,7 @@ module tsy_tag_bank
     assign replaced      = t2_bypass && t5_wmask_q[w];
     assign compare_tag   = replaced ? t5_data_q[w].tag : raw_tag;
     assign compare_state = replaced ? t5_data_q[w].state : raw_state;
-    assign t3_hit_d[w]   = (compare_tag == t2_op_q.tag) && live(compare_state);
+    assign t3_hit_d[w]   = (compare_tag == t2_op_q.tag) && tag_live(compare_state);
     assign t3_view_d[w]  = replaced ? t5_data_q[w] : fixed_entry;
     assign t3_corr_d[w]  = corrected && !replaced;
     assign t3_unc_d[w]   = uncorrected && !replaced;
@@ -406,79 +384,46 @@ module tsy_tag_bank
   // Stage 3: hit select, way masks and error summary
   // ===========================================================================
 
-  // A whole-set write comes from a write-back, whose same-set followers replay,
-  // or a fence, whose followers complete with poison. Tags are kept by both, so
-  // only a single-way write can move a line, and it always writes its own line.
-  logic            t3_bypass;
-  logic            t3_same_line;
-  set_t            t3_view;
-  logic [WAYS-1:0] t3_fixed_hit;
-  logic [WAYS-1:0] t3_read_hit;
-  logic [WAYS-1:0] t3_hit;
+  logic t3_bypass;
 
-  assign t3_bypass    = t5_writing && (t5_set_q == t3_op_q.set);
-  assign t3_same_line = (t5_tag_q == t3_op_q.tag);
+  assign t3_bypass = t5_writing && (t5_set_q == t3_op_q.set);
 
-  // A corrected way is compared again on its corrected tag and state, beside
-  // the bypass compare. Its raw compare can be wrong, and a replayed operation
-  // goes on with the corrected word instead of replaying again. A way with an
-  // uncorrectable error never hits. Its raw compare can match another line,
-  // and a stage-5 write of that way in stage 4 would then clear both the
-  // error and the only hit, losing the real hit in another way.
-  always_comb begin
-    for (int w = 0; w < WAYS; w++) begin
-      t3_fixed_hit[w] = (t3_view_q[w].tag == t3_op_q.tag) && live(t3_view_q[w].state);
-      t3_read_hit[w]  = t3_corr_q[w] ? t3_fixed_hit[w] : (t3_hit_q[w] && !t3_unc_q[w]);
-    end
-  end
+  tsy_tag_bank_select #(
+      .WAYS      (WAYS),
+      .LINE_TAG_W(LINE_TAG_W),
+      .entry_t   (entry_t),
+      .set_t     (set_t)
+  ) u_select (
+      .clk_i        (clk_i),
+      .rst_ni       (rst_ni),
+      .valid_i      (t3_valid_q),
+      .tag_i        (t3_op_q.tag),
+      .view_i       (t3_view_q),
+      .hit_i        (t3_hit_q),
+      .corr_i       (t3_corr_q),
+      .unc_i        (t3_unc_q),
+      .limit_i      (limit_q),
+      .limit_mask_i (limit_mask_q),
+      .bypass_i     (t3_bypass),
+      .write_whole_i(t5_whole_q),
+      .write_mask_i (t5_wmask_q),
+      .write_data_i (t5_data_q),
+      .write_tag_i  (t5_tag_q),
+      .view_o       (t4_view_d),
+      .hit_any_o    (t4_hit_any_d),
+      .hit_way_o    (t4_hit_way_d),
+      .hit_entry_o  (t4_hit_entry_d),
+      .free_o       (t4_free_d),
+      .evict_o      (t4_evict_d),
+      .free_all_o   (t4_free_all_d),
+      .evict_all_o  (t4_evict_all_d),
+      .at_limit_o   (t4_at_limit_d),
+      .over_far_o   (t4_over_far_d),
+      .fenced_o     (t4_fenced_d),
+      .corr_o       (t4_corr_d),
+      .unc_o        (t4_unc_d)
+  );
 
-  always_comb begin
-    t3_view   = t3_view_q;
-    t3_hit    = t3_read_hit;
-    t4_corr_d = t3_corr_q;
-    t4_unc_d  = t3_unc_q;
-    for (int w = 0; w < WAYS; w++) begin
-      if (t3_bypass && t5_wmask_q[w]) begin
-        t3_view[w]   = t5_data_q[w];
-        t3_hit[w]    = live(t5_data_q[w].state) && (t5_whole_q ? t3_read_hit[w] : t3_same_line);
-        t4_corr_d[w] = 1'b0;
-        t4_unc_d[w]  = 1'b0;
-      end
-    end
-  end
-
-  always_comb begin
-    t4_view_d      = t3_view;
-    t4_hit_any_d   = (t3_hit != '0);
-    t4_hit_way_d   = lowest(t3_hit);
-    t4_hit_entry_d = t3_view[t4_hit_way_d];
-    t4_fenced_d    = 1'b0;
-    for (int w = 0; w < WAYS; w++) begin
-      t4_free_all_d[w] = (t3_view[w].state == TST_INVALID);
-      t4_evict_all_d[w] = (t3_view[w].state == TST_VALID) && (t3_view[w].agent.kind == AGK_NONE);
-      t4_free_d[w] = t4_free_all_d[w] && limit_mask_q[w];
-      t4_evict_d[w] = t4_evict_all_d[w] && limit_mask_q[w];
-      // The state of a way with an uncorrectable error is not trusted, as for its hit
-      if ((t3_view[w].state == TST_FENCED) && !t4_unc_d[w]) begin
-        t4_fenced_d = 1'b1;
-      end
-    end
-  end
-
-  // Live ways against the limit, for the count one lower, as read and one
-  // higher, so that stage 4 only selects after its bypass
-  always_comb begin
-    logic [WAY_IDX_W+1:0] count;
-    count = '0;
-    for (int w = 0; w < WAYS; w++) begin
-      count += (WAY_IDX_W + 2)'(live(t3_view[w].state));
-    end
-    t4_at_limit_d[0] = (count >= (WAY_IDX_W + 2)'(limit_q) + 1'b1);
-    t4_at_limit_d[1] = (count >= (WAY_IDX_W + 2)'(limit_q));
-    t4_at_limit_d[2] = (count + 1'b1 >= (WAY_IDX_W + 2)'(limit_q));
-    t4_over_far_d[0] = (count >= (WAY_IDX_W + 2)'(limit_q) + (WAY_IDX_W + 2)'(3));
-    t4_over_far_d[1] = (count >= (WAY_IDX_W + 2)'(limit_q) + (WAY_IDX_W + 2)'(2));
-  end
 
   assign t4_valid_d = t3_valid_q && !drop_t3;
 
@@ -486,365 +431,72 @@ module tsy_tag_bank
   // Stage 4: action
   // ===========================================================================
 
-  logic                   t4_bypass;
-  logic                   t4_same_line;
-  set_t                   view;
-  logic                   hit;
-  logic   [WAY_IDX_W-1:0] hit_way;
-  entry_t                 hit_entry;
-  logic   [     WAYS-1:0] free_mask;
-  logic   [     WAYS-1:0] evict_mask;
-  logic   [     WAYS-1:0] free_all_mask;
-  logic   [     WAYS-1:0] evict_all_mask;
-  logic   [     WAYS-1:0] victim_mask;
-  logic                   at_limit;
-  logic                   fill;
-  logic   [WAY_IDX_W-1:0] fill_way;
-  logic                   fenced;
-  logic   [     WAYS-1:0] corr_mask;
-  logic   [     WAYS-1:0] unc_mask;
-  logic   [WAY_IDX_W-1:0] free_way;
-  logic   [WAY_IDX_W-1:0] victim_way;
-  logic   [     WAYS-1:0] evict_upper;
-  logic                   agent_match;
-  logic                   over;
-  logic                   over_far;
+  logic t4_bypass;
   logic [WAY_IDX_W-1:0] rr_d, rr_q;
 
-  assign t4_bypass    = t5_writing && (t5_set_q == t4_op_q.set);
-  assign t4_same_line = (t5_tag_q == t4_op_q.tag);
+  assign t4_bypass = t5_writing && (t5_set_q == t4_op_q.set);
 
-  // Patch the selected state with the write now in stage 5
-  always_comb begin
-    view           = t4_view_q;
-    hit            = t4_hit_any_q;
-    hit_way        = t4_hit_way_q;
-    hit_entry      = t4_hit_entry_q;
-    free_mask      = t4_free_q;
-    evict_mask     = t4_evict_q;
-    free_all_mask  = t4_free_all_q;
-    evict_all_mask = t4_evict_all_q;
-    at_limit       = t4_at_limit_q[1];
-    over           = t4_at_limit_q[0];
-    over_far       = t4_over_far_q[1];
-    fenced         = t4_fenced_q;
-    corr_mask      = t4_corr_q;
-    unc_mask       = t4_unc_q;
-    if (t4_bypass && t5_whole_q) begin
-      view      = t5_data_q;
-      fenced    = t4_fenced_q || t5_fence_q;
-      corr_mask = '0;
-      unc_mask  = '0;
-    end else if (t4_bypass) begin
-      view[t5_way_q] = t5_entry_q;
-      free_mask[t5_way_q] = (t5_entry_q.state == TST_INVALID) && limit_mask_q[t5_way_q];
-      evict_mask[t5_way_q] = (t5_entry_q.state == TST_VALID) && (t5_entry_q.agent.kind == AGK_NONE)
-                             && limit_mask_q[t5_way_q];
-      free_all_mask[t5_way_q] = (t5_entry_q.state == TST_INVALID);
-      evict_all_mask[t5_way_q] = (t5_entry_q.state == TST_VALID)
-                                 && (t5_entry_q.agent.kind == AGK_NONE);
-      if (live(t5_entry_q.state) && !live(t4_view_q[t5_way_q].state)) begin
-        at_limit = t4_at_limit_q[2];
-        over     = t4_at_limit_q[1];
-        over_far = t4_at_limit_q[0];
-      end else if (!live(t5_entry_q.state) && live(t4_view_q[t5_way_q].state)) begin
-        at_limit = t4_at_limit_q[0];
-        over     = t4_over_far_q[1];
-        over_far = t4_over_far_q[0];
-      end
-      corr_mask[t5_way_q] = 1'b0;
-      unc_mask[t5_way_q]  = 1'b0;
-      if (t4_same_line && live(t5_entry_q.state)) begin
-        hit       = 1'b1;
-        hit_way   = t5_way_q;
-        hit_entry = t5_entry_q;
-      end else if (t4_hit_way_q == t5_way_q) begin
-        hit = 1'b0;
-      end
-    end
-  end
+  tsy_tag_bank_action #(
+      .WAYS         (WAYS),
+      .LINE_TAG_W   (LINE_TAG_W),
+      .FIELDS_W     (FIELDS_W),
+      .ALLOC_PENDING(ALLOC_PENDING),
+      .ALLOC_FIELDS (ALLOC_FIELDS),
+      .RETURN_EN    (RETURN_EN),
+      .TOKENS_LSB   (TOKENS_LSB),
+      .OWNER_BIT    (OWNER_BIT),
+      .PENDING_BIT  (PENDING_BIT),
+      .EVICT_BASE   (EVICT_BASE),
+      .EVICT_COUNT  (EVICT_COUNT),
+      .op_t         (op_t),
+      .entry_t      (entry_t),
+      .set_t        (set_t),
+      .rsp_t        (rsp_t)
+  ) u_action (
+      .clk_i            (clk_i),
+      .rst_ni           (rst_ni),
+      .valid_i          (t4_valid_q),
+      .op_i             (t4_op_q),
+      .view_i           (t4_view_q),
+      .hit_any_i        (t4_hit_any_q),
+      .hit_way_i        (t4_hit_way_q),
+      .hit_entry_i      (t4_hit_entry_q),
+      .free_i           (t4_free_q),
+      .evict_i          (t4_evict_q),
+      .free_all_i       (t4_free_all_q),
+      .evict_all_i      (t4_evict_all_q),
+      .at_limit_i       (t4_at_limit_q),
+      .over_far_i       (t4_over_far_q),
+      .fenced_i         (t4_fenced_q),
+      .corr_i           (t4_corr_q),
+      .unc_i            (t4_unc_q),
+      .limit_mask_i     (limit_mask_q),
+      .bypass_i         (t4_bypass),
+      .write_whole_i    (t5_whole_q),
+      .write_fence_i    (t5_fence_q),
+      .write_way_i      (t5_way_q),
+      .write_entry_i    (t5_entry_q),
+      .write_data_i     (t5_data_q),
+      .write_tag_i      (t5_tag_q),
+      .victim_pointer_i (rr_q),
+      .victim_pointer_o (rr_d),
+      .replay_o         (replay_event),
+      .write_o          (t5_write_d),
+      .whole_o          (t5_whole_d),
+      .fence_o          (t5_fence_d),
+      .wmask_o          (t5_wmask_d),
+      .way_o            (t5_way_d),
+      .entry_o          (t5_entry_d),
+      .data_o           (t5_data_d),
+      .post_o           (t5_post_d),
+      .post_tag_o       (t5_post_tag_d),
+      .rsp_valid_o      (t5_rsp_valid_d),
+      .rsp_o            (t5_rsp_d),
+      .err_o            (t5_err_d),
+      .err_uncorrected_o(t5_err_unc_d),
+      .err_way_o        (t5_err_way_d)
+  );
 
-  // Free way: the lowest invalid one; victim: round-robin from the pointer.
-  // A fill may take any way, and its victim may sit in any way.
-  assign fill = (t4_op_q.op == TOP_FILL);
-
-  always_comb begin
-    free_way    = lowest(free_mask);
-    fill_way    = lowest(free_all_mask);
-    victim_mask = fill ? evict_all_mask : evict_mask;
-    for (int w = 0; w < WAYS; w++) begin
-      evict_upper[w] = victim_mask[w] && (32'(w) >= 32'(rr_q));
-    end
-    victim_way = (evict_upper != '0) ? lowest(evict_upper) : lowest(victim_mask);
-  end
-
-  // Token return sums, from the registered way and from the bypassed one
-  localparam int unsigned RETURN_SUM_W = TOKEN_W + 1;
-
-  logic                    return_bypass;
-  logic [RETURN_SUM_W-1:0] return_sum_read;
-  logic [RETURN_SUM_W-1:0] return_sum_bypass;
-  logic [RETURN_SUM_W-1:0] return_sum;
-
-  assign return_bypass = t4_bypass && !t5_whole_q && t4_same_line && live(t5_entry_q.state);
-  assign return_sum_read = RETURN_SUM_W'(t4_hit_entry_q.fields[TOKENS_LSB+:TOKEN_W])
-                           + RETURN_SUM_W'(t4_op_q.fields[TOKENS_LSB+:TOKEN_W]);
-  assign return_sum_bypass = RETURN_SUM_W'(t5_entry_q.fields[TOKENS_LSB+:TOKEN_W])
-                             + RETURN_SUM_W'(t4_op_q.fields[TOKENS_LSB+:TOKEN_W]);
-  assign return_sum = return_bypass ? return_sum_bypass : return_sum_read;
-
-  assign agent_match = hit && (hit_entry.agent.kind != AGK_NONE)
-                       && (hit_entry.agent == t4_op_q.agent);
-
-  // Eviction posts. The set is over its limit after this operation, with no
-  // eviction bound other than the operation's own. The line operated on is
-  // never named. The victim is taken from the round-robin pointer, which a
-  // post leaves alone, so the operations until the post is bound name the
-  // same line, and the slots take it once.
-  logic                 evict_op;
-  logic [     WAYS-1:0] own_mask;
-  logic [     WAYS-1:0] bound_mask;
-  logic [     WAYS-1:0] post_mask;
-  logic [     WAYS-1:0] post_upper;
-  logic [WAY_IDX_W-1:0] post_way;
-  logic                 post_over;
-  logic                 post_open;
-
-  assign evict_op = evicting(t4_op_q.agent);
-
-  always_comb begin
-    own_mask = hit ? (WAYS'(1) << hit_way) : '0;
-    for (int w = 0; w < WAYS; w++) begin
-      bound_mask[w] = live(view[w].state) && evicting(view[w].agent) &&
-          !(own_mask[w] && agent_match);
-    end
-    post_mask = evict_all_mask & ~own_mask;
-    for (int w = 0; w < WAYS; w++) begin
-      post_upper[w] = post_mask[w] && (32'(w) >= 32'(rr_q));
-    end
-    post_way = (post_upper != '0) ? lowest(post_upper) : lowest(post_mask);
-  end
-
-  assign post_over = ((t4_op_q.op == TOP_RELEASE) && agent_match && t4_op_q.free) ? over_far : over;
-  assign post_open = (EVICT_COUNT != 0) && post_over && (bound_mask == '0) && (post_mask != '0);
-
-  always_comb begin
-    entry_t new_entry;
-    logic   single;
-
-    new_entry       = hit_entry;
-    single          = 1'b0;
-    replay_event    = 1'b0;
-    rr_d            = rr_q;
-
-    t5_write_d      = 1'b0;
-    t5_whole_d      = 1'b0;
-    t5_fence_d      = 1'b0;
-    t5_way_d        = hit_way;
-    t5_post_d       = 1'b0;
-    t5_post_tag_d   = view[post_way].tag;
-    t5_err_d        = 1'b0;
-    t5_err_unc_d    = 1'b0;
-    t5_err_way_d    = '0;
-    t5_rsp_valid_d  = t4_valid_q;
-
-    t5_rsp_d        = '0;
-    t5_rsp_d.id     = t4_op_q.id;
-    t5_rsp_d.tag    = t4_op_q.tag;
-    t5_rsp_d.set    = t4_op_q.set;
-    t5_rsp_d.status = TRS_POISON;
-
-    if (!t4_valid_q) begin
-      t5_rsp_valid_d = 1'b0;
-    end else if (unc_mask != '0) begin
-      // Fence the set: bad ways become fenced, the rest are written corrected
-      t5_write_d   = 1'b1;
-      t5_whole_d   = 1'b1;
-      t5_fence_d   = 1'b1;
-      t5_err_d     = 1'b1;
-      t5_err_unc_d = 1'b1;
-      t5_err_way_d = lowest(unc_mask);
-    end else if (fenced) begin
-      t5_rsp_d.status = TRS_POISON;
-    end else if (corr_mask != '0 && !t4_op_q.replayed) begin
-      // Write the set back as bypassed and replay the lookup
-      t5_write_d     = 1'b1;
-      t5_whole_d     = 1'b1;
-      t5_err_d       = 1'b1;
-      t5_err_way_d   = lowest(corr_mask);
-      t5_rsp_valid_d = 1'b0;
-      replay_event   = 1'b1;
-    end else begin
-      // A replay that finds the error again meets a bit the write-back cannot
-      // repair. It goes on with the corrected set, so it cannot replay for ever.
-      t5_err_d     = (corr_mask != '0);
-      t5_err_way_d = lowest(corr_mask);
-      unique case (t4_op_q.op)
-        TOP_LOOKUP: begin
-          t5_rsp_d.status = hit ? TRS_OK : TRS_MISS;
-        end
-        TOP_ACQUIRE: begin
-          // An eviction whose victim was bound or has left is given the
-          // set's next victim while the set is still over its limit. It is
-          // named, not bound, to keep another way's write out of this stage.
-          if (evict_op && !(hit && (hit_entry.agent.kind == AGK_NONE))) begin
-            if (post_open) begin
-              t5_rsp_d.status = TRS_SET_FULL;
-              t5_rsp_d.tag    = view[post_way].tag;
-            end else begin
-              t5_rsp_d.status = hit ? TRS_BUSY : TRS_MISS;
-            end
-          end else if (hit && (hit_entry.agent.kind != AGK_NONE)) begin
-            t5_rsp_d.status = TRS_BUSY;
-          end else if (hit) begin
-            t5_rsp_d.status = TRS_ACQUIRED;
-            new_entry.agent = t4_op_q.agent;
-            single          = 1'b1;
-          end else if (free_mask != '0) begin
-            t5_rsp_d.status  = TRS_ALLOCATED;
-            new_entry.tag    = t4_op_q.tag;
-            new_entry.state  = ALLOC_PENDING ? TST_PENDING : TST_VALID;
-            new_entry.agent  = t4_op_q.agent;
-            new_entry.fields = ALLOC_FIELDS;
-            t5_way_d         = free_way;
-            single           = 1'b1;
-          end else if (evict_mask != '0) begin
-            t5_rsp_d.status = TRS_SET_FULL;
-            t5_rsp_d.tag    = view[victim_way].tag;
-            t5_way_d        = victim_way;
-            rr_d            = victim_way + 1'b1;
-          end else begin
-            t5_rsp_d.status = TRS_SET_BUSY;
-          end
-        end
-        TOP_FILL: begin
-          if (hit && (hit_entry.agent.kind != AGK_NONE)) begin
-            t5_rsp_d.status = TRS_BUSY;
-          end else if (hit) begin
-            t5_rsp_d.status = TRS_ACQUIRED;
-            new_entry.agent = t4_op_q.agent;
-            single          = 1'b1;
-          end else if (free_all_mask != '0) begin
-            t5_rsp_d.status  = TRS_ALLOCATED;
-            new_entry.tag    = t4_op_q.tag;
-            new_entry.state  = ALLOC_PENDING ? TST_PENDING : TST_VALID;
-            new_entry.agent  = t4_op_q.agent;
-            new_entry.fields = ALLOC_FIELDS;
-            t5_way_d         = fill_way;
-            single           = 1'b1;
-            if (at_limit && (victim_mask != '0)) begin
-              t5_rsp_d.status = TRS_ALLOC_VICTIM;
-              t5_rsp_d.tag    = view[victim_way].tag;
-              rr_d            = victim_way + 1'b1;
-            end else if (at_limit) begin
-              t5_rsp_d.status = TRS_ALLOC_OVER;
-            end
-          end else if (victim_mask != '0) begin
-            t5_rsp_d.status = TRS_SET_FULL;
-            t5_rsp_d.tag    = view[victim_way].tag;
-            t5_way_d        = victim_way;
-            rr_d            = victim_way + 1'b1;
-          end else begin
-            t5_rsp_d.status = TRS_SET_BUSY;
-          end
-        end
-        TOP_RETURN: begin
-          if (!RETURN_EN) begin
-            t5_rsp_d.status = TRS_NOT_BOUND;
-          end else if (!hit) begin
-            t5_rsp_d.status = TRS_MISS;
-          end else if (hit_entry.agent.kind != AGK_NONE) begin
-            t5_rsp_d.status = TRS_BUSY;
-          end else if (return_sum > RETURN_SUM_W'(NUM_TOKENS)) begin
-            t5_rsp_d.status = TRS_NOT_BOUND;
-          end else if ((return_sum == RETURN_SUM_W'(NUM_TOKENS))
-                       && !hit_entry.fields[PENDING_BIT]) begin
-            t5_rsp_d.status = TRS_FREED;
-            new_entry       = '0;
-            single          = 1'b1;
-          end else begin
-            t5_rsp_d.status = TRS_OK;
-            new_entry.fields[TOKENS_LSB+:TOKEN_W] = TOKEN_W'(return_sum);
-            new_entry.fields[OWNER_BIT] = hit_entry.fields[OWNER_BIT] || t4_op_q.fields[OWNER_BIT];
-            single = 1'b1;
-          end
-        end
-        TOP_WRITE: begin
-          if (agent_match) begin
-            t5_rsp_d.status  = TRS_OK;
-            new_entry.fields = t4_op_q.fields;
-            single           = 1'b1;
-          end else begin
-            t5_rsp_d.status = TRS_NOT_BOUND;
-          end
-        end
-        default: begin
-          if (agent_match && t4_op_q.free) begin
-            t5_rsp_d.status = TRS_FREED;
-            new_entry       = '0;
-            single          = 1'b1;
-          end else if (agent_match) begin
-            t5_rsp_d.status  = TRS_OK;
-            new_entry.state  = TST_VALID;
-            new_entry.agent  = '0;
-            new_entry.fields = t4_op_q.fields;
-            single           = 1'b1;
-          end else begin
-            t5_rsp_d.status = TRS_NOT_BOUND;
-          end
-        end
-      endcase
-
-      t5_post_d = post_open && !((t4_op_q.op == TOP_ACQUIRE) && evict_op)
-                  && (t5_rsp_d.status != TRS_SET_FULL) && (t5_rsp_d.status != TRS_ALLOC_VICTIM);
-    end
-
-    // Set registered for the write and the bypass
-    t5_entry_d = new_entry;
-    t5_data_d  = view;
-    t5_wmask_d = '0;
-    if (t5_fence_d) begin
-      for (int w = 0; w < WAYS; w++) begin
-        if (unc_mask[w]) begin
-          t5_data_d[w] = FENCE_ENTRY;
-        end
-      end
-    end
-    if (t5_whole_d) begin
-      t5_wmask_d = '1;
-    end else if (single) begin
-      t5_write_d           = 1'b1;
-      t5_data_d[t5_way_d]  = new_entry;
-      t5_wmask_d[t5_way_d] = 1'b1;
-    end
-
-    // Entry reported with the status
-    unique case (t5_rsp_d.status)
-      TRS_OK, TRS_ACQUIRED, TRS_ALLOCATED, TRS_ALLOC_OVER, TRS_BUSY, TRS_FREED: begin
-        t5_rsp_d.way    = t5_way_d;
-        t5_rsp_d.state  = new_entry.state;
-        t5_rsp_d.agent  = new_entry.agent;
-        t5_rsp_d.fields = new_entry.fields;
-      end
-      TRS_SET_FULL, TRS_ALLOC_VICTIM: begin
-        // An eviction's next victim reports only its line
-        t5_rsp_d.way    = victim_way;
-        t5_rsp_d.state  = view[victim_way].state;
-        t5_rsp_d.agent  = view[victim_way].agent;
-        t5_rsp_d.fields = view[victim_way].fields;
-      end
-      TRS_NOT_BOUND: begin
-        if (hit) begin
-          t5_rsp_d.way    = hit_way;
-          t5_rsp_d.state  = hit_entry.state;
-          t5_rsp_d.agent  = hit_entry.agent;
-          t5_rsp_d.fields = hit_entry.fields;
-        end
-      end
-      default: begin
-      end
-    endcase
-  end
 
   // Younger operations of the set replay behind the one that found the error
   assign drop_t3 = replay_event && t3_valid_q && (t3_op_q.set == t4_op_q.set);
@@ -1003,19 +655,12 @@ module tsy_tag_bank
                      + INFLIGHT_W'(replay_count);
 
   `TSY_ASSERT(a_no_lost_operation, inflight_q == occupancy, clk_i, rst_ni)
-  `TSY_ASSERT_IF(a_one_way_per_line,
-                 t3_valid_q && (t4_corr_d == '0) && (t4_unc_d == '0) && !t4_fenced_d,
-                 $onehot0(t3_hit), clk_i, rst_ni)
   `TSY_ASSERT_IF(a_pending_names_agent, t5_writing && !t5_whole_q,
                  (t5_entry_q.state != TST_PENDING) || (t5_entry_q.agent.kind != AGK_NONE), clk_i,
                  rst_ni)
-  `TSY_ASSERT_IF(a_single_write_own_line, t5_writing && !t5_whole_q, !live(t5_entry_q.state
+  `TSY_ASSERT_IF(a_single_write_own_line, t5_writing && !t5_whole_q, !tag_live(t5_entry_q.state
                  ) || (t5_entry_q.tag == t5_tag_q), clk_i, rst_ni)
   `TSY_ASSERT(a_post_unbound, !post_valid_o || (EVICT_COUNT != 0), clk_i, rst_ni)
-  `TSY_COVER(
-      c_evict_next_victim,
-      t4_valid_q && evict_op && (t4_op_q.op == TOP_ACQUIRE) && post_open && !(hit && (hit_entry.agent.kind == AGK_NONE)),
-      clk_i, rst_ni)
   `TSY_COVER(c_evict_post, post_valid_o, clk_i, rst_ni)
   `TSY_ASSERT_IF(a_one_replay_per_error, replay_event, !t4_op_q.replayed, clk_i, rst_ni)
   `TSY_ASSERT_IF(a_no_issue_in_sweep, sweeping_q, !issue_valid && (req_ready_o == '0), clk_i,

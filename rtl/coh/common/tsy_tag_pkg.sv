@@ -49,6 +49,11 @@ package tsy_tag_pkg;
     TST_FENCED  = 2'd3
   } tsy_tag_state_e;
 
+  // A pending or valid way holds a line
+  function automatic logic tag_live(tsy_tag_state_e state);
+    return (state == TST_PENDING) || (state == TST_VALID);
+  endfunction
+
   // A port agent is a requester port bound for a short read-modify-write
   typedef enum logic [1:0] {
     AGK_NONE    = 2'd0,
