@@ -1023,6 +1023,12 @@ port is absent (section 3.4). It clears the credits owed and holds them at
 zero, clears ``peer_up_o``, and drops and frees a packet half received.
 Stored packets stay and may be popped.
 
+The credit counter registers the credits that the packer takes
+(``rtn_taken_i``) and subtracts them one cycle later. ``rtn_owed_o`` is the
+count net of that register, so it equals the count of a counter that
+subtracted them at once. The packer's start decision then ends at the
+register and does not run through the counter's adders.
+
 3.4 Router and packer
 ---------------------
 
@@ -1038,8 +1044,10 @@ presence from ``LINK_EN``, the fault flag and ``halt_o``. The receive buffer
 takes it directly as its link enable, and the router and the packer take it
 from a flop one cycle later, so that ``LINK_CTL`` does not reach the packer's
 credit returns in the same cycle. A copy that the packer takes in that cycle
-is discarded with the rest of its staging. ``LINK_CFG.CRD_IDLE`` is
-registered in the link agent for the same reason. Every packer queue takes copies of its credit
+is discarded with the rest of its staging. ``LINK_CFG.CRD_IDLE`` and
+``LINK_CTL.LINK_UP`` are registered in the link agent for the same reason.
+Class traffic waits for ``LINK_UP`` and software clears it only on a
+quiesced link, so its extra cycle does not change what a port sends. Every packer queue takes copies of its credit
 queue from the three arrival ports and local injection, and a copy on offer
 stays until it is accepted, so no credit queue waits on another. ``bcast``
 decides broadcast for every class. Requests follow the tree of their lane

@@ -184,6 +184,7 @@ module tsy_link_agent
     logic link_en;
     logic present;
     logic port_up_q;
+    logic link_up_q;
     logic tx_active_req;
     logic both_run;
     logic lc_up_req;
@@ -238,10 +239,12 @@ module tsy_link_agent
         fault_q     <= 1'b0;
         link_down_q <= 1'b1;
         port_up_q   <= 1'b0;
+        link_up_q   <= 1'b0;
       end else begin
         fault_q     <= fault_d;
         link_down_q <= link_down_d;
         port_up_q   <= present;
+        link_up_q   <= link_up_i[p];
       end
     end
 
@@ -319,13 +322,16 @@ module tsy_link_agent
     // Flit packer
     // ---------------------------------------------------------------------------
 
+    // LINK_UP reaches the packer a cycle late (link_up_q) for the same reason.
+    // Class traffic waits for it and software clears it only on a quiesced
+    // link, so the extra cycle does not change what the port sends.
     tsy_flit_packer u_packer (
         .clk_i            (clk_i),
         .rst_ni           (rst_ni),
         .socket_id_i      (socket_id_i),
         .link_en_i        (port_up[p]),
         .lc_up_req_i      (lc_up_req),
-        .link_up_i        (link_up_i[p]),
+        .link_up_i        (link_up_q),
         .crd_idle_i       (crd_idle_q),
         .req_starve_i     (req_starve_i),
         .pkt_valid_i      (tx_valid[p]),

@@ -20,6 +20,8 @@ module tsy_rxb_credits
 );
 
   tsy_crd_cnt_t owed_d, owed_q;
+  tsy_crd_cnt_t taken_q;
+  tsy_crd_cnt_t owed;
   tsy_rxb_owe_t [OWE_EVENTS-1:0] owe_q;
 
   // Released slots are counted a cycle after their release, which keeps the
@@ -27,26 +29,36 @@ module tsy_rxb_credits
   // while the link is disabled owes nothing, as before.
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      owe_q <= '0;
+      owe_q   <= '0;
+      taken_q <= '0;
     end else if (!link_en_i) begin
-      owe_q <= '0;
+      owe_q   <= '0;
+      taken_q <= '0;
     end else begin
-      owe_q <= owe_i;
+      owe_q   <= owe_i;
+      taken_q <= taken_i;
+    end
+  end
+
+  // Credits taken by the packer are registered and subtracted from the count
+  // a cycle later, and the output is the count net of them. The output then
+  // matches a counter that subtracts them at once, while the packer's start
+  // decision ends at the taken register instead of the counter adders.
+  always_comb begin
+    owed = owed_q;
+    for (int unsigned q = 0; q < NUM_CQ; q++) begin
+      owed.hdr[q] -= taken_q.hdr[q];
+    end
+    for (int unsigned b = 0; b < RXB_HDR_BANKS; b++) begin
+      owed.bank[b] -= taken_q.bank[b];
+    end
+    for (int unsigned d = 0; d < NUM_DQ; d++) begin
+      owed.data[d] -= taken_q.data[d];
     end
   end
 
   always_comb begin
-    owed_d = owed_q;
-
-    for (int unsigned q = 0; q < NUM_CQ; q++) begin
-      owed_d.hdr[q] -= taken_i.hdr[q];
-    end
-    for (int unsigned b = 0; b < RXB_HDR_BANKS; b++) begin
-      owed_d.bank[b] -= taken_i.bank[b];
-    end
-    for (int unsigned d = 0; d < NUM_DQ; d++) begin
-      owed_d.data[d] -= taken_i.data[d];
-    end
+    owed_d = owed;
 
     for (int unsigned e = 0; e < OWE_EVENTS; e++) begin
       if (owe_q[e].valid) begin
@@ -76,23 +88,26 @@ module tsy_rxb_credits
     end
   end
 
-  assign owed_o = owed_q;
+  assign owed_o = owed;
 
   // ===========================================================================
   // Assertions
   // ===========================================================================
 
   for (genvar q = 0; q < NUM_CQ; q++) begin : g_hdr
-    `TSY_ASSERT(a_hdr_taken, taken_i.hdr[q] <= owed_q.hdr[q], clk_i, rst_ni)
-    `TSY_ASSERT(a_hdr_bound, owed_q.hdr[q] <= CRD_CNT_W'(RXB_HDR_SLOTS), clk_i, rst_ni)
+    `TSY_ASSERT(a_hdr_net, taken_q.hdr[q] <= owed_q.hdr[q], clk_i, rst_ni)
+    `TSY_ASSERT(a_hdr_taken, taken_i.hdr[q] <= owed.hdr[q], clk_i, rst_ni)
+    `TSY_ASSERT(a_hdr_bound, owed.hdr[q] <= CRD_CNT_W'(RXB_HDR_SLOTS), clk_i, rst_ni)
   end
   for (genvar b = 0; b < RXB_HDR_BANKS; b++) begin : g_bank
-    `TSY_ASSERT(a_bank_taken, taken_i.bank[b] <= owed_q.bank[b], clk_i, rst_ni)
-    `TSY_ASSERT(a_bank_bound, owed_q.bank[b] <= CRD_CNT_W'(RXB_HDR_PER_BANK), clk_i, rst_ni)
+    `TSY_ASSERT(a_bank_net, taken_q.bank[b] <= owed_q.bank[b], clk_i, rst_ni)
+    `TSY_ASSERT(a_bank_taken, taken_i.bank[b] <= owed.bank[b], clk_i, rst_ni)
+    `TSY_ASSERT(a_bank_bound, owed.bank[b] <= CRD_CNT_W'(RXB_HDR_PER_BANK), clk_i, rst_ni)
   end
   for (genvar d = 0; d < NUM_DQ; d++) begin : g_data
-    `TSY_ASSERT(a_data_taken, taken_i.data[d] <= owed_q.data[d], clk_i, rst_ni)
-    `TSY_ASSERT(a_data_bound, owed_q.data[d] <= CRD_CNT_W'(RXB_DATA_SLOTS), clk_i, rst_ni)
+    `TSY_ASSERT(a_data_net, taken_q.data[d] <= owed_q.data[d], clk_i, rst_ni)
+    `TSY_ASSERT(a_data_taken, taken_i.data[d] <= owed.data[d], clk_i, rst_ni)
+    `TSY_ASSERT(a_data_bound, owed.data[d] <= CRD_CNT_W'(RXB_DATA_SLOTS), clk_i, rst_ni)
   end
 
 endmodule
