@@ -83,9 +83,9 @@ The results are listed below with the commit of the tree each was measured on.
 |---|---|---|---|---|---|
 | CXS port | `tsy_cxs_port` | 524 | 766 | 4,612 | 4cc6c87 |
 | Flit packer | `tsy_flit_packer` | 2 | 9,386 | 62,327 | 407a14c |
-| Receive buffer | `tsy_rx_buffer` | 51 | 18,837 | 105,683 | 4cc6c87 |
+| Receive buffer | `tsy_rx_buffer` | 1 | 18,807 | 105,207 | 8960d0d |
 | Router | `tsy_router` | 5 | 4,781 | 33,804 | 869a10f |
-| Link agent | `tsy_link_agent` | -293 (by module -112) | 90,966 | 544,774 | 407a14c |
+| Link agent | `tsy_link_agent` | -78 (by module -78) | 90,750 | 541,889 | 8960d0d |
 | Mesh interface | `tsy_mesh_if` | 59 | 12,684 | 72,109 | 869a10f |
 | Token cache | `tsy_tcache` | 28 | 290,922 | 801,141 | 193d60b |
 | Home filter | `tsy_hfilter` | 2 | 124,012 | 255,989 | 193d60b |
@@ -96,7 +96,7 @@ The results are listed below with the commit of the tree each was measured on.
 | Control | `tsy_ctrl` | 5 | 830 | 4,554 | 4cc6c87 |
 | Whole instance | `tsy_scb` | -141 (by module -50) | 606,949 | 2,196,756 | cf8823e |
 
-Every unit but the link agent met 450 MHz alone on the tree of its row, the rows before cf8823e judged by the worst path by module alone. The link agent met with 9 ps at 869a10f and misses at 407a14c, and it has not been synthesized alone on cf8823e, so it is not known how much of its miss came with the two request sinks per lane. The home filter meets it by 2 ps, on its worst estimated path from a bank's response queue count to the merged response port. The timer's worst path of both tag arrays, with wide nets unbuffered, runs through the stage-4 bypass into the stage-5 set register, at -209 ps in the home filter and -384 ps in the token cache. The tracker's row was measured with its 32 background eviction slots and the grant pick from registered group candidates, in 369 s of wall-clock time with two threads (`tools/run_synth tsy_req_tracker`, as `make synth` runs it). The request tracker picks its 192 miss entries in twelve groups of 16 with a round-robin over the groups. Its worst estimated path runs from the home path's token queue to the done pulse. The timer, with wide nets unbuffered, reports -1,078 ps from the miss path's registered free-entry candidate back to itself and -458 ps from that candidate to an entry's leave mask, and none of its 200 worst paths, down to -247 ps, passes through the grant pick. Before the grant pick was changed, the same run gave an estimated slack of 11 ps, and the timer's worst path was the eviction slots' token output pick at -358 ps. No tracker path missed in the whole instance at 135207c, and the whole instance has not been synthesized with the 192 miss entries. No source of the request engine changed between 6e8d99c and 135207c. The home path's recalls, the tracker's response injection, the quiesce credit hold and the fenced-set change of token arrival came after these runs and have not been synthesized. The whole top took 2,195 s of wall-clock time with two threads on a loaded machine and at most 3.4 GB. The CXS port, the receive buffer and the control unit were synthesized again at 4cc6c87, after their link error fields became counts, with one thread each (`tools/run_synth`, as `make synth` runs it). The receive buffer took 397 s, and its timer slack, with wide nets unbuffered, was -253 ps. The whole instance and the link agent have not been synthesized with the counts.
+Every unit but the link agent met 450 MHz alone on the tree of its row, the rows before cf8823e judged by the worst path by module alone. The link agent met with 9 ps at 869a10f and missed by 293 ps at 407a14c and 9eb88e5, from `link_up_i` through the packer's start decision into the receive buffer's credit counter. At 8960d0d the link agent registers `LINK_UP` before each packer, and the credit counter registers the credits that the packer takes and subtracts them a cycle later, so the start decision ends at that register. The path from `link_up_i` is gone, and the link agent now misses by 78 ps on the router's local delivery of the second request sink of each lane, from an injection FIFO's read pointer through the sink's pick and a select net of 108 loads to `dlv_req2_pkt_o`, which ends at an output port and carries the output delay of the unit alone. Both runs at 8960d0d used two threads (`tools/run_synth`, as `make synth` runs it) on a loaded machine, and took 1,383 s (link agent) and 299 s (receive buffer) of wall-clock time. The receive buffer's estimate fell from 51 ps to 1 ps, on a path from a header bank's free list into the queue metadata that the credit change does not touch, and its timer slack is -268 ps on the line store's read address. The home filter meets it by 2 ps, on its worst estimated path from a bank's response queue count to the merged response port. The timer's worst path of both tag arrays, with wide nets unbuffered, runs through the stage-4 bypass into the stage-5 set register, at -209 ps in the home filter and -384 ps in the token cache. The tracker's row was measured with its 32 background eviction slots and the grant pick from registered group candidates, in 369 s of wall-clock time with two threads (`tools/run_synth tsy_req_tracker`, as `make synth` runs it). The request tracker picks its 192 miss entries in twelve groups of 16 with a round-robin over the groups. Its worst estimated path runs from the home path's token queue to the done pulse. The timer, with wide nets unbuffered, reports -1,078 ps from the miss path's registered free-entry candidate back to itself and -458 ps from that candidate to an entry's leave mask, and none of its 200 worst paths, down to -247 ps, passes through the grant pick. Before the grant pick was changed, the same run gave an estimated slack of 11 ps, and the timer's worst path was the eviction slots' token output pick at -358 ps. No tracker path missed in the whole instance at 135207c, and the whole instance has not been synthesized with the 192 miss entries. No source of the request engine changed between 6e8d99c and 135207c. The home path's recalls, the tracker's response injection, the quiesce credit hold and the fenced-set change of token arrival came after these runs and have not been synthesized. The whole top took 2,195 s of wall-clock time with two threads on a loaded machine and at most 3.4 GB. The CXS port, the receive buffer and the control unit were synthesized again at 4cc6c87, after their link error fields became counts, with one thread each (`tools/run_synth`, as `make synth` runs it). The receive buffer took 397 s, and its timer slack, with wide nets unbuffered, was -253 ps. The whole instance and the link agent have not been synthesized with the counts.
 
 The misses are listed below. The timing of the whole names only its latest path, and the worst paths by module name at most four paths of each kind (from a port or a register, to a port or a register) in each module built apart, so a unit can miss on further paths that neither list shows.
 
@@ -106,13 +106,13 @@ The misses are listed below. The timing of the whole names only its latest path,
 | `tsy_scb` | cf8823e | `u_link_agent/g_port[0].port_up_q` (ports 0, 1, 2) | `u_link_agent/g_port[0].u_packer/link_en_i` | -50, -23, -22 | by module |
 | `tsy_scb` | cf8823e | `u_link_agent/crd_idle_q[3]` | `u_link_agent/g_port[0].u_packer/crd_idle_i[3]` | -21 | by module |
 | `tsy_scb` | cf8823e | receive buffer `u_credits.owed_q[18]` | `rtn_owed_o[18]` (met alone) | -22 | by module |
-| `tsy_link_agent` | 407a14c | `link_up_i[1]` | `g_port[1].u_rx_buffer.u_credits.owed_q[22]` | -293 | whole |
-| `tsy_link_agent` | 407a14c | `u_router.g_inj[2].g_header.u_fifo.read_ptr_q` | `dlv_req2_pkt_o[1305]` | -112 | by module |
-| `tsy_link_agent` | 407a14c | receive buffer `g_bank[1].u_store.free_q[120]` | macro `wen_in` of the slot store | -1 | by module |
+| `tsy_link_agent` | 8960d0d | `u_router.g_inj[2].g_header.u_fifo.read_ptr_q` | `dlv_req2_pkt_o[1304]` | -78 | whole and by module |
+| `tsy_link_agent` | 8960d0d | `u_router.g_inj[2].g_header.u_fifo.read_ptr_q` | `g_port[2].u_rx_buffer.u_line_store.free_q[8]` | -21 | by module |
+| `tsy_link_agent` | 8960d0d | `g_port[0].port_up_q` | `g_port[0].u_packer.u_credits.data_shared_q[8]` | -18 | by module |
 
 The timer of the whole top, with ideal clocks and wide nets unbuffered, reads -749 ps at cf8823e, and all of its 200 worst endpoints are request engine entry states reached from the mesh interface's response queue (`u_mesh_if/u_rx_rsp.u_queue.read_ptr_q[0]`), through a net of 36 loads that layout buffers. It is not used to judge timing.
 
-The link paths of cf8823e all lead, through the packer's ready to the router and the router's pop of a receive buffer head, into the receive buffer's credit counter, or through the packer's start decision into the same counter. At 407a14c the packer sends a link-control credit packet on a registered decision, after at least one idle cycle, so neither the owed sum nor the idle limit is on its start path, and the receive buffer counts released slots a cycle after their release. In the link agent alone the packer's ready then has 169 ps to spare, and none of these paths is among the worst. The receive buffer's line in `syn/known_misses.txt` stays until a whole-top run shows it met.
+The link paths of cf8823e all lead, through the packer's ready to the router and the router's pop of a receive buffer head, into the receive buffer's credit counter, or through the packer's start decision into the same counter. At 407a14c the packer sends a link-control credit packet on a registered decision, after at least one idle cycle, so neither the owed sum nor the idle limit is on its start path, and the receive buffer counts released slots a cycle after their release. In the link agent alone the packer's ready then has 169 ps to spare, and none of these paths is among the worst. At 8960d0d the receive buffer's `rtn_owed_o` is the count net of the taken register, so the path from `owed_q` to that port now holds a subtractor, and the adders of the count after the packer's decision are gone. In the link agent alone at 8960d0d no path to `rtn_owed_o` is among the receive buffer's worst (the least of those to a port has 8.6 ps). The receive buffer's line in `syn/known_misses.txt` stays until a whole-top run shows it met. The link agent's misses are not listed there, so `make synth` fails on them.
 
 ### Macro timing at each corner
 
@@ -210,7 +210,7 @@ Each line is an open item with its reason. Tests listed in `dv/known_issues.list
 - A victim that the token cache posts is dropped when it meets a post of the miss entries or of another bank in the same cycle, and its set is posted again only at its next operation. Until then the set holds more lines than the way limit. Between a fill's own victim post and the eviction's acquire, another operation of the set can post a second line, so the set may lose one line more than the limit asks. Neither case has been measured.
 - The tag bank's line-order checker (`dv/unit/tcache/tb_tag_bank_check.sv`) does not model an eviction slot's acquire, which can bind the set's next victim, and the token cache unit tests issue none. Those acquires are checked only through the tracker unit tests.
 - The receive buffer's header reads are not visible at the top, so the throughput report gives packets per link instead. Forwarding entries waiting on full filter sets, the time from an eviction's post to its tokens leaving, and the polls of the request engine and the tracker's home path are printed as not measured, because no signal of this tree gives them.
-- The request engine misses 450 MHz on the timer's slack (-483 ps from `action_i` into the entries, tree 9eb88e5), while the layout estimate by which timing is judged gives +24.7 ps and the whole-design figure +25 ps. On the same tree the link agent alone misses by 293 ps from `link_up_i` into the receive buffer's credit counter (estimate -112 ps), and the router meets with 2 ps to spare. The whole instance missed by 141 ps at cf8823e on a path inside the engine and has not been synthesized since (section Synthesis).
+- The request engine misses 450 MHz on the timer's slack (-483 ps from `action_i` into the entries, tree 9eb88e5), while the layout estimate by which timing is judged gives +24.7 ps and the whole-design figure +25 ps. On the same tree the router meets with 2 ps to spare. The link agent alone misses by 78 ps at 8960d0d on the router's local delivery to `dlv_req2_pkt_o`, an output port of the unit, and by 21 ps from the router's injection FIFO into a receive buffer's line store free list (section Synthesis). The whole instance missed by 141 ps at cf8823e on a path inside the engine and has not been synthesized since (section Synthesis).
 - `make synth` is not part of CI because the whole top alone takes about 41 minutes and 5 GB. The macro Liberty files exist at the typical corner only and no derate is applied at the slow and fast corners. `make ramcheck` rests on macro models whose read behaviour the Liberty files do not state.
 - Nine of the thirteen units have not been through `make pnr`, among them the home filter and token cache at 4K lines. No unit's layout is checked beyond the router's own DRC, and the proof of a routed netlist is made with free registers (`tools/README.rst`).
 - CI misses its time budget. A clean-clone `.ci/run` at 74bb5f0 on the eight-core machine, with nothing else running, took 1,914 s (32 minutes) of wall-clock time and 237 processor-minutes, against 30 minutes and 100 processor-minutes, and passed. Of the 220 processor-minutes of `make test`, the Verilator builds took 72, the four-state plane runs 54, the Verilator plane runs 60, the error-path runs 10 and the unit runs 24. At 93e570c the same runner measured 99 processor-minutes, with builds of 33 and plane runs of 50. The builds, whose sources grew little since, took about twice their earlier processor time (the bridge library about 800 s against 391 s, `tb_req_engine` 411 s against 182 s), and a Verilator plane cycle cost about 16 ms against 8 to 15 ms, so part of the rise is likely the machine, but the old tree was not run again on it to tell. The new checks and tests add to it as well: the response bound and the cause of every request sent again are checked at every packet, `scb_hf_recall` runs at the default `REQ_TIMEOUT` (about 5,400 cycles instead of 2,000), and `scb_failed_snoop_owner`, `tracker_evict_wake` and three engine tests are new. A two-core machine would take about two hours, which is at CI's limit of 120 minutes. No cut has been made.
