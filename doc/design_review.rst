@@ -431,7 +431,10 @@ counterexample is kept as a directed case in ``dv/tests/cases``.
        recall bound in it names a victim and binds it to a recall, in the
        same way as the eviction post of the token cache.
      - ``model_hf_forward_no_victim``. Holds with the fix (run below).
-       Unit test ``engine_forward_no_victim`` not yet written.
+       In the RTL a forwarding entry whose answer named no victim acquires
+       again on a release of its set or a done pulse of the tracker's home
+       path, and the acquire names the victim. Unit test
+       ``engine_forward_no_victim`` passes, and failed before the change.
    * - M-10
      - A forwarding entry's full answer waits in the response queue while
        a token return and the end of a recall free both ways of the set.
@@ -442,7 +445,9 @@ counterexample is kept as a directed case in ``dv/tests/cases``.
        freed-way event of its set, and a full answer that finds the record
        acquires again at once.
      - ``model_hf_forward_wake_in_flight``. Holds with the fix (run below).
-       Unit test ``engine_forward_wake_in_flight`` not yet written.
+       Built in the RTL as the engine's flight records. Unit test
+       ``engine_forward_wake_in_flight`` passes, and failed before the
+       change.
 
 The model writer settled these points where the plan was silent, and the
 specification follows them.

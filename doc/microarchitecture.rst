@@ -1832,11 +1832,32 @@ event of its own bank with its set, and the lowest slot of that set wakes
 its entry, which acquires again. The other entries of the set keep waiting
 for the ways that their own victims free. An event that arrives while the
 entry acquires again is kept in the slot and wakes it as soon as it waits
-again. A slot that has seen no event for four polls (768 to 1,024 cycles)
-wakes its entry all the same, because a way freed between the set-full
-answer in the bank and the claim of the slot is not seen. Later actions of
-the line change only the target of a waiting entry, and an action with no
-other socket's request frees it, because it holds nothing.
+again.
+
+The answer of a forwarding acquire can wait in the home filter's response
+queue while ways of its set are freed. Every forwarding acquire of a local
+line that the entry's home filter port takes is therefore recorded in one of
+eight flight records (``RQE_SET_FLIGHTS``) with its bank and set, unless the
+entry already holds a slot, which records its own events. A record notes the
+freed-way events of its set and the releases that may leave a way that can
+be named, until the answer is used. A set-full answer that finds a freed way
+in its record claims its slot and wakes at once. An acquire that found every
+record taken is treated as having seen a freed way, so it acquires again at
+once rather than risk a lost wake.
+
+A set whose every way is bound to an agent answers ``TRS_SET_BUSY`` and
+names no victim. The slot then marks the wait as busy, and a busy wait also
+wakes on a release that may open a way to a victim: a release of the same
+set taken on the entries' home filter port, or any done pulse of the
+tracker's home path (``tracker_done_valid_i[1]``), whose line the engine does
+not see. The acquire that follows names the victim that the agents left.
+Ways bound to the token arrival port are not seen in this way, and their
+release is covered by the backstop below.
+
+A slot that has seen no event for four polls (768 to 1,024 cycles) wakes its
+entry all the same, as a backstop. Later actions of the line change only the
+target of a waiting entry, and an action with no other socket's request
+frees it, because it holds nothing.
 
 While a slot holds a set, the intake ignores every transient request whose
 line falls in that set, with a compare of the bank queue heads against the

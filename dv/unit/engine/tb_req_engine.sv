@@ -225,6 +225,15 @@ module tb_req_engine;
   assign hf_rsp_ready[TB_HF_ARRIVAL] = 1'b1;
   assign hf_rsp_ready[TB_HF_PORT]      = 1'b1;
 
+  // Answers to the engine's home filter port can be held back, as a full
+  // response queue would, to open the window between an answer and its use
+  logic                                               hold_engine_answers;
+  logic                                               engine_hf_rsp_valid;
+  logic                                               engine_hf_rsp_ready;
+
+  assign engine_hf_rsp_valid          = hf_rsp_valid[TB_HF_ENGINE] && !hold_engine_answers;
+  assign hf_rsp_ready[TB_HF_ENGINE]   = engine_hf_rsp_ready && !hold_engine_answers;
+
   tsy_req_engine #(
       .TC_LINES_INST(LINES),
       .HF_LINES_INST(LINES)
@@ -258,8 +267,8 @@ module tb_req_engine;
       .hf_req_valid_o(hf_req_valid[TB_HF_ENGINE]),
       .hf_req_ready_i(hf_req_ready[TB_HF_ENGINE]),
       .hf_req_o(hf_req[TB_HF_ENGINE]),
-      .hf_rsp_valid_i(hf_rsp_valid[TB_HF_ENGINE]),
-      .hf_rsp_ready_o(hf_rsp_ready[TB_HF_ENGINE]),
+      .hf_rsp_valid_i(engine_hf_rsp_valid),
+      .hf_rsp_ready_o(engine_hf_rsp_ready),
       .hf_rsp_i(hf_rsp[TB_HF_ENGINE]),
       .hf_freed_i(hf_freed),
       .mesh_req_valid_o(mesh_req_valid),
@@ -385,6 +394,7 @@ module tb_req_engine;
   ack_item_t                       write_ack_q      [          $];
   tsy_rqe_cancel_t                 cancel_q         [          $];
   logic            [TRK_IDX_W-1:0] tracker_done_q   [          $];
+  logic            [TRK_IDX_W-1:0] home_done_q      [          $];
   tsy_ptable_action_t              action_q         [          $];
   lookup_item_t                    lookup_q         [          $];
   tsy_trk_yield_t                  yields           [          $];
@@ -506,6 +516,10 @@ module tb_req_engine;
     if (tracker_done_q.size() > 0) begin
       tracker_done_valid[0] = 1'b1;
       tracker_done_entry[0] = tracker_done_q.pop_front();
+    end
+    if (home_done_q.size() > 0) begin
+      tracker_done_valid[1] = 1'b1;
+      tracker_done_entry[1] = home_done_q.pop_front();
     end
 
     for (int b = 0; b < HF_BANKS; b++) begin
@@ -1971,6 +1985,91 @@ module tb_req_engine;
     line_count = HF_WAYS + Forwards;
   endtask
 
+  // Every way of a full set is bound to a home entry, so the forward's
+  // acquire can name no victim. The home entries then release with their
+  // tokens still away, which frees no way, and the forward must acquire
+  // again at once to name its victim rather than wait for the backstop.
+  task automatic test_forward_no_victim();
+    localparam int unsigned HomeEntry = TRK_ENTRIES - TRK_SNOOP_RSV;
+    tsy_hf_rsp_t    answer;
+    tsy_hf_fields_t fields;
+    addr_t          forward_line;
+    int             start;
+    fill_set(1);
+    forward_line = set_addr(HF_WAYS);
+    for (int k = 0; k < HF_WAYS; k++) begin
+      hf_op(TOP_ACQUIRE, set_addr(k), tracker_agent(HomeEntry + k), '0, answer);
+      check(answer.status == TRS_ACQUIRED, $sformatf("bind of line %h: %s", set_addr(k),
+                                                     answer.status.name()));
+    end
+
+    watch_addr     = forward_line;
+    watch_acquires = 0;
+    send_action(forward_line, 1'b1, REQUESTER, 1, 1'b1);
+    start = cycle;
+    while ((set_waits() == 0) && (cycle - start < 200)) @(posedge clk);
+    check(set_waits() == 1, "forward of a set with every way bound does not wait on it");
+    repeat (40) @(posedge clk);
+
+    // Releases that leave the tokens away
+    for (int k = 0; k < HF_WAYS; k++) begin
+      fields        = '0;
+      fields.tokens = TOKEN_W'(3);
+      hf_op(TOP_RELEASE, set_addr(k), tracker_agent(HomeEntry + k), fields, answer);
+      check(answer.status == TRS_OK, $sformatf("release of line %h: %s", set_addr(k),
+                                               answer.status.name()));
+      home_done_q.push_back(TRK_IDX_W'(HomeEntry + k));
+    end
+    start = cycle;
+    while ((watch_acquires < 2) && (cycle - start < ANSWER_WAIT)) @(posedge clk);
+    check(watch_acquires == 2, $sformatf(
+          "forward acquired %0d times within %0d cycles of the releases", watch_acquires,
+          ANSWER_WAIT));
+
+    // The recall of the named victim frees a way, which serves the forward
+    return_tokens(0);
+    start = cycle;
+    while ((lines[forward_line].answers == 0) && (cycle - start < 2 * ANSWER_WAIT)) begin
+      @(posedge clk);
+    end
+    check((lines[forward_line].answers == 1) && (lines[forward_line].sent_tokens == NUM_TOKENS),
+          $sformatf("forward after the recall: %0d answers %0d tokens in %0d cycles",
+                    lines[forward_line].answers, lines[forward_line].sent_tokens, cycle - start));
+    wait_idle();
+    line_count = HF_WAYS + 1;
+  endtask
+
+  // A way of the set is freed while the forward's full answer waits in the
+  // response queue. The freed-way event comes before the entry waits, and
+  // the entry must still acquire again at once.
+  task automatic test_forward_wake_in_flight();
+    addr_t forward_line;
+    int    start;
+    fill_set(1);
+    forward_line = set_addr(HF_WAYS);
+
+    hold_engine_answers = 1'b1;
+    watch_addr          = forward_line;
+    watch_acquires      = 0;
+    send_action(forward_line, 1'b1, REQUESTER, 1, 1'b1);
+    start = cycle;
+    while (!hf_rsp_valid[TB_HF_ENGINE] && (cycle - start < 200)) @(posedge clk);
+    check(hf_rsp_valid[TB_HF_ENGINE] && (watch_acquires == 1),
+          "no answer to the forward's acquire");
+
+    // The freed way reaches the engine before the answer does
+    return_tokens(0);
+    repeat (10) @(posedge clk);
+    hold_engine_answers = 1'b0;
+    start = cycle;
+    while ((lines[forward_line].answers == 0) && (cycle - start < ANSWER_WAIT)) @(posedge clk);
+    check((lines[forward_line].answers == 1) && (lines[forward_line].sent_tokens == NUM_TOKENS),
+          $sformatf("forward after a way freed in flight: %0d answers %0d tokens in %0d cycles",
+                    lines[forward_line].answers, lines[forward_line].sent_tokens, cycle - start));
+    wait_idle();
+    line_count = HF_WAYS + 1;
+  endtask
+
   // Write-pending cleared as token arrival would after the write ack
   task automatic clear_write_pending(addr_t addr);
     tsy_hf_rsp_t    answer;
@@ -2315,6 +2414,7 @@ module tb_req_engine;
     delay_max     = 4;
     hold_reads    = 1'b0;
     hold_inject   = 1'b0;
+    hold_engine_answers = 1'b0;
     repeat (5) @(posedge clk);
     rst_n = 1'b1;
     while (!(tc_ready && hf_ready)) @(posedge clk);
@@ -2361,6 +2461,12 @@ module tb_req_engine;
       end
       "set_wait_limit": begin
         test_set_wait_limit();
+      end
+      "forward_no_victim": begin
+        test_forward_no_victim();
+      end
+      "forward_wake_in_flight": begin
+        test_forward_wake_in_flight();
       end
       "persist_random": begin
         ready_percent = 85;

@@ -306,21 +306,38 @@ module tsy_req_engine
   // Forwarding entries waiting on full home filter sets
   // ===========================================================================
 
+  // Home filter port operations that the waits watch
+  logic                 hf_valid;
+  logic [RQE_IDX_W-1:0] hf_index;
+  logic                 hf_issue;
+  logic                 hf_release;
+
+  assign hf_issue = hf_req_valid_o[RQE_HF_ENGINE] && hf_req_ready_i[RQE_HF_ENGINE]
+                    && (state[hf_index] == RQE_ACQ_REQ) && entry[hf_index].forward;
+  assign hf_release = hf_req_valid_o[RQE_HF_ENGINE] && hf_req_ready_i[RQE_HF_ENGINE]
+                      && (state[hf_index] == RQE_REL_REQ);
+
   tsy_req_engine_set_wait #(
       .HF_LINES_INST(HF_LINES_INST)
   ) u_set_wait (
-      .clk_i      (clk_i),
-      .rst_ni     (rst_ni),
-      .state_i    (state),
-      .entry_i    (entry),
-      .hf_answer_i(hf_answer),
-      .freed_i    (hf_freed_i),
-      .poll_i     (poll),
-      .room_o     (set_room),
-      .held_o     (set_held),
-      .wake_o     (set_wake),
-      .waited_o   (set_waited),
-      .backstop_o (set_backstop)
+      .clk_i          (clk_i),
+      .rst_ni         (rst_ni),
+      .state_i        (state),
+      .entry_i        (entry),
+      .hf_answer_i    (hf_answer),
+      .freed_i        (hf_freed_i),
+      .issue_valid_i  (hf_issue),
+      .issue_index_i  (hf_index),
+      .issue_addr_i   (hf_req_o[RQE_HF_ENGINE].addr),
+      .release_valid_i(hf_release),
+      .release_addr_i (hf_req_o[RQE_HF_ENGINE].addr),
+      .home_done_i    (tracker_done_valid_i[1]),
+      .poll_i         (poll),
+      .room_o         (set_room),
+      .held_o         (set_held),
+      .wake_o         (set_wake),
+      .waited_o       (set_waited),
+      .backstop_o     (set_backstop)
   );
 
   // Pulses when a backstop timer wakes an entry: a poll that finds a
@@ -402,9 +419,6 @@ module tsy_req_engine
   // ===========================================================================
   // Home filter port of the entries
   // ===========================================================================
-
-  logic                 hf_valid;
-  logic [RQE_IDX_W-1:0] hf_index;
 
   tsy_req_engine_pick #(
       .N(RQE_ENTRIES)

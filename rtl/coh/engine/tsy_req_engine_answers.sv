@@ -179,6 +179,7 @@ module tsy_req_engine_answers
         hf_answer_o.keep           = hf_decision.keep;
         hf_answer_o.restore_tokens = hf_rsp_q.fields.tokens;
         hf_answer_o.restore_owner  = hf_rsp_q.fields.owner;
+        hf_answer_o.no_victim      = (hf_rsp_q.status == TRS_SET_BUSY);
       end
       RQE_REL_WAIT: begin
         hf_answer_o.next = RQE_DONE_REQ;

@@ -377,7 +377,7 @@ module tsy_req_engine_entry
 
   logic unused_answer_tag;
 
-  assign unused_answer_tag = ^{answer.valid, answer.index};
+  assign unused_answer_tag = ^{answer.valid, answer.index, answer.no_victim};
 
   `TSY_ASSERT_IF(a_one_answer, answer_hit, $onehot({tc_hit, forward_hit, hf_hit, acquire_hit}),
                  clk_i, rst_ni)

@@ -35,6 +35,10 @@ package tsy_req_engine_pkg;
   localparam int unsigned RQE_SET_WAITS = 4;
   localparam int unsigned RQE_SET_POLLS_W = 2;
 
+  // Forwarding acquires of local lines whose freed ways are recorded while
+  // their answer is in flight
+  localparam int unsigned RQE_SET_FLIGHTS = 8;
+
   // Release of a local line whose answer is not waited for, a flag above
   // the entry in the tag-array id
   localparam int unsigned RQE_QUIET_BIT = RQE_IDX_W;
@@ -146,6 +150,7 @@ package tsy_req_engine_pkg;
     tsy_tc_fields_t       keep;
     logic [TOKEN_W-1:0]   restore_tokens;
     logic                 restore_owner;
+    logic                 no_victim;
   } tsy_rqe_answer_t;
 
   // Merged snoop answers applied to one entry
@@ -253,8 +258,7 @@ package tsy_req_engine_pkg;
 
   // A request that the persistent table check blocked does not wait for a
   // busy way
-  function automatic tsy_rqe_decision_t unless_blocked(tsy_rqe_decision_t decision,
-                                                       logic blocked);
+  function automatic tsy_rqe_decision_t unless_blocked(tsy_rqe_decision_t decision, logic blocked);
     tsy_rqe_decision_t result;
     result = decision;
     if (blocked && (decision.next == RQE_DEFER)) begin

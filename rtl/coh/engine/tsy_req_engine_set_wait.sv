@@ -24,6 +24,16 @@ module tsy_req_engine_set_wait
     // Ways freed by the home filter banks
     input tsy_tag_freed_t [HF_BANKS-1:0] freed_i,
 
+    // Forwarding acquire and any release taken by the home filter port
+    input logic                   issue_valid_i,
+    input logic [  RQE_IDX_W-1:0] issue_index_i,
+    input logic [LINE_ADDR_W-1:0] issue_addr_i,
+    input logic                   release_valid_i,
+    input logic [LINE_ADDR_W-1:0] release_addr_i,
+
+    // Done pulse of a home entry, which may have released a way of any set
+    input logic home_done_i,
+
     input logic poll_i,
 
     output logic                                  room_o,
@@ -52,14 +62,28 @@ module tsy_req_engine_set_wait
   logic [RQE_SET_WAITS-1:0]                      seen_q;
   logic [RQE_SET_WAITS-1:0][RQE_SET_POLLS_W-1:0] polls_d;
   logic [RQE_SET_WAITS-1:0][RQE_SET_POLLS_W-1:0] polls_q;
+  logic [RQE_SET_WAITS-1:0]                      busy_d;
+  logic [RQE_SET_WAITS-1:0]                      busy_q;
+  logic [RQE_SET_WAITS-1:0]                      opened_d;
+  logic [RQE_SET_WAITS-1:0]                      opened_q;
 
   logic [RQE_SET_WAITS-1:0]                      waiting;
   logic [RQE_SET_WAITS-1:0]                      holding;
   logic [RQE_SET_WAITS-1:0]                      freed_hit;
+  logic [RQE_SET_WAITS-1:0]                      open_hit;
+  logic [RQE_SET_WAITS-1:0]                      answer_hit;
   logic [RQE_SET_WAITS-1:0]                      take;
   logic [RQE_SET_WAITS-1:0]                      backstop;
   logic [RQE_SET_WAITS-1:0]                      wake;
 
+  logic [   TAG_BANK_W-1:0]                      release_bank;
+  logic [    TAG_SET_W-1:0]                      release_set;
+
+  assign release_bank = TAG_BANK_W'(tag_bank(release_addr_i, HF_BANK_W, HF_SET_W));
+  assign release_set  = TAG_SET_W'(release_addr_i[HF_BANK_W+:HF_SET_W]);
+
+  // A set whose every way was bound named no victim. Any release there may
+  // leave a way that can be named, so the entry acquires again on it.
   for (genvar s = 0; s < RQE_SET_WAITS; s++) begin : g_slot
     tsy_rqe_state_e slot_state;
     tsy_tag_freed_t event_of_bank;
@@ -73,8 +97,13 @@ module tsy_req_engine_set_wait
     assign holding[s] = valid_q[s] && ((slot_state == RQE_SET_WAIT) || (slot_state == RQE_ACQ_REQ)
                                        || (slot_state == RQE_ACQ_WAIT));
     assign freed_hit[s] = valid_q[s] && event_of_bank.valid && (event_of_bank.set == set_q[s]);
+    assign open_hit[s] = valid_q[s] && (home_done_i || (release_valid_i
+                                        && (release_bank == bank_q[s]) && (release_set == set_q[s])));
+    assign answer_hit[s] = valid_q[s] && hf_answer_i.valid && hf_answer_i.load
+                           && (hf_answer_i.index == entry_q[s]);
     assign backstop[s] = waiting[s] && poll_i && (polls_q[s] == '1);
-    assign wake[s] = waiting[s] && (take[s] || seen_q[s] || backstop[s]);
+    assign wake[s]     = waiting[s] && (take[s] || seen_q[s] || backstop[s]
+                         || (busy_q[s] && (opened_q[s] || open_hit[s])));
   end
 
   // One freed way wakes one entry, the lowest slot of its set, so that the
@@ -88,6 +117,95 @@ module tsy_req_engine_set_wait
         end
       end
     end
+  end
+
+  // ===========================================================================
+  // Acquires in flight
+  // ===========================================================================
+
+  // The answer of a forwarding acquire can wait in the response queue while
+  // the set's ways are freed, so each acquire keeps what its set saw until
+  // the answer is used.
+  logic [RQE_SET_FLIGHTS-1:0]                 flight_valid_d;
+  logic [RQE_SET_FLIGHTS-1:0]                 flight_valid_q;
+  logic [RQE_SET_FLIGHTS-1:0][ RQE_IDX_W-1:0] flight_entry_d;
+  logic [RQE_SET_FLIGHTS-1:0][ RQE_IDX_W-1:0] flight_entry_q;
+  logic [RQE_SET_FLIGHTS-1:0][TAG_BANK_W-1:0] flight_bank_d;
+  logic [RQE_SET_FLIGHTS-1:0][TAG_BANK_W-1:0] flight_bank_q;
+  logic [RQE_SET_FLIGHTS-1:0][ TAG_SET_W-1:0] flight_set_d;
+  logic [RQE_SET_FLIGHTS-1:0][ TAG_SET_W-1:0] flight_set_q;
+  logic [RQE_SET_FLIGHTS-1:0]                 flight_freed_d;
+  logic [RQE_SET_FLIGHTS-1:0]                 flight_freed_q;
+  logic [RQE_SET_FLIGHTS-1:0]                 flight_opened_d;
+  logic [RQE_SET_FLIGHTS-1:0]                 flight_opened_q;
+
+  logic [RQE_SET_FLIGHTS-1:0]                 flight_freed_hit;
+  logic [RQE_SET_FLIGHTS-1:0]                 flight_open_hit;
+  logic [RQE_SET_FLIGHTS-1:0]                 flight_answered;
+  logic [RQE_SET_FLIGHTS-1:0]                 flight_free;
+  logic [RQE_SET_FLIGHTS-1:0]                 flight_pick;
+  logic                                       flight_start;
+  logic [     TAG_BANK_W-1:0]                 issue_bank;
+  logic [      TAG_SET_W-1:0]                 issue_set;
+
+  for (genvar f = 0; f < RQE_SET_FLIGHTS; f++) begin : g_flight
+    tsy_tag_freed_t event_of_bank;
+    logic           unused_event_bank;
+
+    assign event_of_bank = freed_i[flight_bank_q[f][HF_BANK_W-1:0]];
+    assign unused_event_bank = ^event_of_bank.bank;
+
+    assign flight_freed_hit[f] = flight_valid_q[f] && event_of_bank.valid
+                                 && (event_of_bank.set == flight_set_q[f]);
+    assign flight_open_hit[f] = flight_valid_q[f] && (home_done_i || (release_valid_i
+                                && (release_bank == flight_bank_q[f])
+                                && (release_set == flight_set_q[f])));
+    assign flight_answered[f] = flight_valid_q[f] && hf_answer_i.valid && hf_answer_i.load
+                                && (hf_answer_i.index == flight_entry_q[f]);
+  end
+
+  assign issue_bank   = TAG_BANK_W'(tag_bank(issue_addr_i, HF_BANK_W, HF_SET_W));
+  assign issue_set    = TAG_SET_W'(issue_addr_i[HF_BANK_W+:HF_SET_W]);
+
+  // An entry that holds a slot records its events there
+  assign flight_free  = ~flight_valid_q;
+  assign flight_pick  = flight_free & ~(flight_free - 1'b1);
+  assign flight_start = issue_valid_i && !held_o[issue_index_i];
+
+  always_comb begin
+    flight_valid_d  = flight_valid_q & ~flight_answered;
+    flight_entry_d  = flight_entry_q;
+    flight_bank_d   = flight_bank_q;
+    flight_set_d    = flight_set_q;
+    flight_freed_d  = flight_freed_q | flight_freed_hit;
+    flight_opened_d = flight_opened_q | flight_open_hit;
+    for (int f = 0; f < RQE_SET_FLIGHTS; f++) begin
+      if (flight_start && flight_pick[f]) begin
+        flight_valid_d[f]  = 1'b1;
+        flight_entry_d[f]  = issue_index_i;
+        flight_bank_d[f]   = issue_bank;
+        flight_set_d[f]    = issue_set;
+        flight_freed_d[f]  = 1'b0;
+        flight_opened_d[f] = 1'b0;
+      end
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      flight_valid_q <= '0;
+    end else begin
+      flight_valid_q <= flight_valid_d;
+    end
+  end
+
+  // Qualified by the valid bits
+  always_ff @(posedge clk_i) begin
+    flight_entry_q  <= flight_entry_d;
+    flight_bank_q   <= flight_bank_d;
+    flight_set_q    <= flight_set_d;
+    flight_freed_q  <= flight_freed_d;
+    flight_opened_q <= flight_opened_d;
   end
 
   // ===========================================================================
@@ -113,6 +231,25 @@ module tsy_req_engine_set_wait
   assign claim_set = TAG_SET_W'(claim_addr[HF_BANK_W+:HF_SET_W]);
   assign claim_event = freed_i[claim_bank[HF_BANK_W-1:0]];
 
+  // An acquire that found no free record is taken as having seen a freed way
+  // and acquires again at once, because its wake may otherwise be lost
+  logic claim_recorded;
+  logic claim_freed;
+  logic claim_opened;
+
+  always_comb begin
+    claim_recorded = 1'b0;
+    claim_freed    = 1'b0;
+    claim_opened   = 1'b0;
+    for (int f = 0; f < RQE_SET_FLIGHTS; f++) begin
+      if (flight_answered[f]) begin
+        claim_recorded = 1'b1;
+        claim_freed    = claim_freed || flight_freed_q[f] || flight_freed_hit[f];
+        claim_opened   = claim_opened || flight_opened_q[f] || flight_open_hit[f];
+      end
+    end
+  end
+
   // ===========================================================================
   // Next state
   // ===========================================================================
@@ -120,10 +257,12 @@ module tsy_req_engine_set_wait
   always_comb begin
     valid_d = valid_q & holding;
     entry_d = entry_q;
-    bank_d  = bank_q;
-    set_d   = set_q;
-    seen_d  = seen_q;
+    bank_d = bank_q;
+    set_d = set_q;
+    seen_d = seen_q;
     polls_d = polls_q;
+    busy_d = busy_q;
+    opened_d = opened_q;
 
     for (int s = 0; s < RQE_SET_WAITS; s++) begin
       // A way freed while the entry acquires again is kept for its return
@@ -133,17 +272,29 @@ module tsy_req_engine_set_wait
         polls_d[s] = polls_q[s] + 1'b1;
       end
       if (wake[s]) begin
-        seen_d[s] = 1'b0;
-      end else if (take[s] && !waiting[s]) begin
-        seen_d[s] = 1'b1;
+        seen_d[s]   = 1'b0;
+        opened_d[s] = 1'b0;
+      end else begin
+        if (take[s] && !waiting[s]) begin
+          seen_d[s] = 1'b1;
+        end
+        if (open_hit[s] && !waiting[s]) begin
+          opened_d[s] = 1'b1;
+        end
+      end
+      if (answer_hit[s]) begin
+        busy_d[s] = hf_answer_i.no_victim;
       end
 
       if (claim && claim_pick[s]) begin
         valid_d[s] = 1'b1;
         entry_d[s] = hf_answer_i.index;
-        bank_d[s]  = claim_bank;
-        set_d[s]   = claim_set;
-        seen_d[s]  = claim_event.valid && (claim_event.set == claim_set);
+        bank_d[s] = claim_bank;
+        set_d[s] = claim_set;
+        seen_d[s]   = (claim_event.valid && (claim_event.set == claim_set)) || claim_freed
+                      || !claim_recorded;
+        opened_d[s] = claim_opened;
+        busy_d[s] = hf_answer_i.no_victim;
         polls_d[s] = '0;
       end
     end
@@ -151,13 +302,17 @@ module tsy_req_engine_set_wait
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      valid_q <= '0;
-      seen_q  <= '0;
-      polls_q <= '0;
+      valid_q  <= '0;
+      seen_q   <= '0;
+      polls_q  <= '0;
+      busy_q   <= '0;
+      opened_q <= '0;
     end else begin
-      valid_q <= valid_d;
-      seen_q  <= seen_d;
-      polls_q <= polls_d;
+      valid_q  <= valid_d;
+      seen_q   <= seen_d;
+      polls_q  <= polls_d;
+      busy_q   <= busy_d;
+      opened_q <= opened_d;
     end
   end
 
@@ -222,6 +377,21 @@ module tsy_req_engine_set_wait
   for (genvar b = 0; b < HF_BANKS; b++) begin : g_event_check
     `TSY_ASSERT_IF(a_freed_bank, freed_i[b].valid, freed_i[b].bank == TAG_BANK_W'(b), clk_i, rst_ni)
   end
+
+  for (genvar f = 0; f < RQE_SET_FLIGHTS; f++) begin : g_flight_check
+    for (genvar g = f + 1; g < RQE_SET_FLIGHTS; g++) begin : g_pair
+      `TSY_ASSERT_IF(a_one_flight_per_entry, flight_valid_q[f] && flight_valid_q[g],
+                     flight_entry_q[f] != flight_entry_q[g], clk_i, rst_ni)
+    end
+  end
+
+  `TSY_ASSERT_IF(
+      a_flight_forward, issue_valid_i,
+      entry_i[issue_index_i].forward && entry_i[issue_index_i].local_line && (state_i[issue_index_i] == RQE_ACQ_REQ),
+      clk_i, rst_ni)
+  `TSY_COVER(c_flight_full, flight_start && (flight_free == '0), clk_i, rst_ni)
+  `TSY_COVER(c_wake_in_flight, claim && claim_freed, clk_i, rst_ni)
+  `TSY_COVER(c_wake_no_victim, |(waiting & busy_q & (opened_q | open_hit)), clk_i, rst_ni)
 
   for (genvar s = 0; s < RQE_SET_WAITS; s++) begin : g_slot_check
     for (genvar t = s + 1; t < RQE_SET_WAITS; t++) begin : g_pair

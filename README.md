@@ -199,7 +199,7 @@ Each line is an open item with its reason. Tests listed in `dv/known_issues.list
 - The four-state run of `scb_throughput` keeps its footprint in one set of every bank to save processor time, and its readers then hold only about 60 of 192 reads open, because the token caches have too few free lines in that footprint. Its figure is printed as a short run, and the README takes the figure of the Verilator run. With two sets and a footprint three times the cache at the way limit, a trial run held 165 reads open, still under the 170 that the report asks for, at 1,000 more cycles of warm-up, and its reads waited 450 cycles on average before their first broadcast. In that trial every socket reported exactly the same number of reads open, which has not been explained.
 - `scb_persist_read_write` fails the model's check that tokens answer the active persistent request within 100 counted cycles of a change of it (the response bound of section 5.3 of `doc/interface.rst`): with seed 1 at cycle 1,253, socket 4 sends its last seven tokens of line 0800000006ba to socket 5, whose persistent read was deactivated about 380 cycles earlier, instead of socket 6, whose persistent write is active. Socket 5 passes them on to the home. The check runs in every plane test. The testbench leaves out of the count the cycles in which a port is outside RUN or holds no CXS credit, but not those in which a port lacks a class credit, which it does not track, so the check is stricter than the bound while a port waits for class credit. The Verilator runs of `scb_backpressure` and `scb_reset` (seed 1) fail the same check: at cycle 2,754 socket 1 sends one token of line 080000000016 to socket 5, 280 counted cycles after socket 3's request became the active one in its table, and at cycle 3,331 socket 3 sends seven tokens of line 1800000000b2 to socket 4, 220 counted cycles after socket 0's request became the active one. Both are listed in `dv/known_issues.list` and have not been analysed. With the check in every test, `scb_engine_vs_home`, `scb_writeback_crossing`, `scb_flag_spin`, `scb_large`, `scb_latency`, `scb_random_init`, `scb_escalation`, the throughput tests, four persistent tests and the further seeds have not yet been run, nor most four-state runs.
 - `scb_engine_cancel_race` (the plane race of design review row DR-16) passes in the four-state simulator and fails in Verilator with seeds 1 and 2: at cycle 324 the remote store of line 00000000097e by socket 1 cluster 7 ends unperformed, because the cluster model gives up after four fetches that each lose the line again. Its pairs run concurrently in an automatic task that holds a fork ... join, whose variables Verilator 5.052 shares between concurrent calls (seen on a small example, and the cause of the same failure of `scb_failed_snoop_owner` before its writeback became a process of its own), so the failure is most likely the testbench's. The race pairs have not been rewritten. It is listed in `dv/known_issues.list`.
-- A forwarding entry that meets a full home filter set waits for the home filter's freed-way event of its bank and set. A way freed between the set-full answer in the bank and the entry's claim of its wait slot is not seen, and the entry's backstop, after four polls of 256 cycles without an event, covers it (design review rows M-9 and M-10 describe the same window). A forward waiting for a copy's write-back, or behind a port, still waits for the 256-cycle poll, because the engine does not see the copy slot's release. `tsy_scb.u_engine.poll_fire` pulses whenever either backstop fires. The persistent table's re-send every 128 cycles is kept as a backstop (`tsy_scb.u_ptable.resend_fire`), as is the home path's poll (`tsy_scb.u_tracker.u_home.poll_fire`).
+- A forwarding entry that meets a full home filter set waits for the home filter's freed-way event of its bank and set, and its acquire keeps the events of its set while its answer is in flight (design review row M-10). When every way of the set is bound (row M-9), the entry acquires again on a release of the set by an engine entry or on any done pulse of the tracker's home path, but a way bound to the token arrival port is not seen, and the entry's backstop, after four polls of 256 cycles without an event, covers it. A forward waiting for a copy's write-back, or behind a port, still waits for the 256-cycle poll, because the engine does not see the copy slot's release. `tsy_scb.u_engine.poll_fire` pulses whenever either backstop fires. The persistent table's re-send every 128 cycles is kept as a backstop (`tsy_scb.u_ptable.resend_fire`), as is the home path's poll (`tsy_scb.u_tracker.u_home.poll_fire`).
 - A transient request whose home filter set is full learns it from the acquire that the intake makes for its new engine entry, so it holds that entry for the one operation before it is ignored, rather than holding none. A request of a set on which a forwarding entry waits is ignored at the intake.
 - A forwarding entry that is freed because four others already wait on full home filter sets comes back with each re-send of its action by the persistent table (every 128 cycles), and each set-full answer that it meets names one more victim for recall. A waiting entry woken by its backstop that meets the set still full does the same. No test measures how many extra recalls this costs.
 - A forwarding entry whose snoop found the responsible copy leaving does not snoop that cluster again while the token cache names it responsible with the owner token. Should the same cluster become responsible again with the owner token before the entry next acquires, the entry would wait until the persistent request changes. By rule 7 the socket cannot regain the owner token for a cluster while another socket's persistent request is active, so the case is not expected, but it has not been checked by a model or a test.
@@ -229,7 +229,7 @@ Each line is an open item with its reason. Tests listed in `dv/known_issues.list
 - The two-state random start of the four-state simulator is wired into the runner, but no test line uses it, because `scb_random_init` stopped on an internal fault of the simulator with seed 3. On a heavily loaded machine the four-state simulator also reported internal faults in plane runs, restarted and reached the runner's 900 s limit.
 - The local home model does not keep the data of a snoop data answer for later reads, which the specification allows, so that path is not exercised.
 - Finite response and writeback credits are not covered by any protocol model, and the message models cover one line with two active sockets and a bystander, and three contending sockets only in the persistent-table model.
-- The bank pipeline models found four ways in which a fill or a forwarding entry that waits on a full set is never woken (design review rows M-7 to M-10): a way freed by something other than an eviction slot, a forwarding entry that could name no victim, and a freed slot or way signalled while the full answer is still in the response queue. In the RTL a miss entry keeps the slot ends that it sees while its acquire is in flight, and its wait for a slot also ends on its 32-cycle timer, and a forwarding entry's wait ends on the engine's backstop. Neither was checked against the model's traces, and the unit tests that the review rows name are not written.
+- The bank pipeline models found four ways in which a fill or a forwarding entry that waits on a full set is never woken (design review rows M-7 to M-10): a way freed by something other than an eviction slot, a forwarding entry that could name no victim, and a freed slot or way signalled while the full answer is still in the response queue. In the RTL a miss entry keeps the slot ends that it sees while its acquire is in flight, and its wait for a slot also ends on its 32-cycle timer. A forwarding entry keeps the freed ways of its set while its acquire is in flight, and one that named no victim acquires again on a release that it can see (`engine_forward_wake_in_flight`, `engine_forward_no_victim`). Neither was checked against the model's traces, and the tracker's unit tests that rows M-7 and M-8 name are not written.
 - The check of `engine_yield` that an engine answer goes to the persistent request active at its hand-over allows 8 cycles between the engine's acceptance of an action and the hand-over (`TABLE_LAG` of `tb_req_engine`), a figure of the testbench and not of the specification. It counts an answer to a persistent requester as a redirected transient answer by its shape and order, so a redirected write, or a read whose only token is the owner token, that arrives before the forward would be counted as the forward's. Forwarding entries' own answers are not checked against the table at hand-over.
 - The plane's check of the response bound (section 5.3 of `doc/interface.rst`) leaves out of its count the cycles in which a port is outside RUN or holds no CXS credit, but not those in which a port lacks a class credit, which the testbench does not track, so it is stricter than the bound while a port waits for class credit. The error-path and ideal-bridge testbenches count every cycle.
 - `cp_recall_under_persistent` is reached only because of the fixed stall of `scb_hf_recall_persist`. Two scenarios that held socket 1's persistent write open while 16 new lines of the set were filled saw no recall of its line within 10,000 cycles (seed 1), so a turn of the set does not force the line out.
