@@ -324,10 +324,11 @@ Port group                   Dir  Peer                         Content
 ===========================  ===  ===========================  ==============
 
 An action (``tsy_ptable_action_t``) carries the line, whether it has an
-active entry, and that entry's socket, slot and write flag. The top merges
-the table's actions with the kicks of token arrival and the tracker into the
-engine's one action input, round-robin (``tsy_scb_merge``). Section 6 gives
-the timing.
+active entry, and that entry's socket, slot and write flag. The table's
+actions go straight to the engine's action input. The top merges the kicks
+of token arrival and the tracker, round-robin (``tsy_scb_merge``), into the
+engine's separate kick input, because the engine treats a kick as a hint and
+a table action as the state of the table. Section 6 gives the timing.
 
 2.7 Mesh interface
 ------------------
@@ -1772,13 +1773,40 @@ freed.
 
 An action whose active entry belongs to another socket takes a forwarding
 entry, the lowest free entry of the reserve, or the lowest free transient
-entry in a cycle without a remote allocation when the reserve is full. Any
-other action is consumed at once, and ``action_ready_o`` is low while no
-entry can be given. An action for a line whose reserved forwarding entry has
-not yet decided on an acquire answer is merged into it, and the entry takes
-the newer socket, slot and write flag. An accepted action also drops every
-transient entry of its line that still waits for the way, because its
-request would now be ignored. A forwarding entry acquires the line on token
+entry in a cycle without a remote allocation when the reserve is full. An
+action for a line whose reserved forwarding entry has not yet decided on an
+acquire answer is merged into it, and the entry takes the newer socket, slot
+and write flag. An accepted action also drops every transient entry of its
+line that still waits for the way, because its request would now be ignored,
+and redirects the answers of the entries past their acquire.
+
+Every action is applied to the entries in the cycle after it is offered,
+whether or not a forwarding entry is free, so that the response bound of the
+specification holds while every entry is busy. An action that needs a new
+entry while none is free, or while earlier ones wait, is parked in one of
+four records (``RQE_PARKED``), and the parked actions take the next free
+forwarding entries ahead of new actions and kicks. A later action of a
+parked line replaces the parked one, or drops it when no other socket's
+request is active. ``action_ready_o`` is low only while all four records
+are taken and the action needs a new entry.
+
+The engine keeps the last eight table actions (``RQE_HISTORY``) and counts
+them with a four-bit sequence. Each request in the intake keeps the count at
+its table lookup, and its entry hands it on at allocation. Two cycles after
+the allocation the entry is blocked, as an accepted action blocks a waiting
+transient entry, when an activation of its line was taken after its lookup,
+or when more than eight actions were taken in between. The request is then
+ignored and sent again by its requester.
+
+A kick carries the request that was active when the tokens arrived. The
+engine takes the target of the newest table action of the kick's line from
+the history in place of the kick's own, and a kick whose line then has no
+other socket's request, or whose line is parked, is consumed with nothing
+done. A kick is never applied to other entries. It is merged into an
+undecided reserved forwarding entry of its line, or takes a new forwarding
+entry when one is free and no parked action or table action takes it in that
+cycle, and waits otherwise. A kick is held while a table action is offered,
+so it always meets the history of that action. A forwarding entry acquires the line on token
 cache port 7 or home filter port 3, is never cancelled and never times out.
 The outcomes of its acquire are listed below.
 

@@ -347,9 +347,9 @@ module tsy_scb
   logic                                                      tracker_kick_valid;
   logic                                                      tracker_kick_ready;
   tsy_ptable_action_t                                        tracker_kick;
-  logic                                                      action_valid;
-  logic                                                      action_ready;
-  tsy_ptable_action_t                                        action;
+  logic                                                      kick_valid;
+  logic                                                      kick_ready;
+  tsy_ptable_action_t                                        kick;
   logic                                                      ptable_idle;
   logic                                                      yield_valid;
   logic                                                      yield_ready;
@@ -830,19 +830,19 @@ module tsy_scb
       .action_o             (table_action)
   );
 
-  // Table actions and the kicks of arrival and the tracker share the engine
+  // The kicks of arrival and the tracker share the engine's kick port
   tsy_scb_merge #(
-      .NUM_SRC  (3),
+      .NUM_SRC  (2),
       .payload_t(tsy_ptable_action_t)
-  ) u_action_merge (
+  ) u_kick_merge (
       .clk_i         (clk_i),
       .rst_ni        (rst_ni),
-      .src_valid_i   ({tracker_kick_valid, arrival_kick_valid, table_action_valid}),
-      .src_ready_o   ({tracker_kick_ready, arrival_kick_ready, table_action_ready}),
-      .src_pkt_i     ({tracker_kick, arrival_kick, table_action}),
-      .merged_valid_o(action_valid),
-      .merged_ready_i(action_ready),
-      .merged_pkt_o  (action)
+      .src_valid_i   ({tracker_kick_valid, arrival_kick_valid}),
+      .src_ready_o   ({tracker_kick_ready, arrival_kick_ready}),
+      .src_pkt_i     ({tracker_kick, arrival_kick}),
+      .merged_valid_o(kick_valid),
+      .merged_ready_i(kick_ready),
+      .merged_pkt_o  (kick)
   );
 
   // ===========================================================================
@@ -1047,9 +1047,12 @@ module tsy_scb
       .tracker_done_entry_i (tracker_done_entry),
       .done_valid_o         (engine_done_valid),
       .done_entry_o         (engine_done_entry),
-      .action_valid_i       (action_valid),
-      .action_ready_o       (action_ready),
-      .action_i             (action),
+      .action_valid_i       (table_action_valid),
+      .action_ready_o       (table_action_ready),
+      .action_i             (table_action),
+      .kick_valid_i         (kick_valid),
+      .kick_ready_o         (kick_ready),
+      .kick_i               (kick),
       .lookup_valid_o       (lookup_valid[PT_LOOKUP_INTAKE0+:RQE_SOURCES]),
       .lookup_addr_o        (lookup_addr[PT_LOOKUP_INTAKE0+:RQE_SOURCES]),
       .lookup_result_valid_i(lookup_result_valid[PT_LOOKUP_INTAKE0+:RQE_SOURCES]),

@@ -226,13 +226,23 @@ module tb_req_engine;
   assign hf_rsp_ready[TB_HF_PORT]      = 1'b1;
 
   // Answers to the engine's home filter port can be held back, as a full
-  // response queue would, to open the window between an answer and its use
+  // response queue would, to open the window between an answer and its use.
+  // The holds change at a falling edge, as the other inputs do.
   logic                                               hold_engine_answers;
   logic                                               engine_hf_rsp_valid;
   logic                                               engine_hf_rsp_ready;
 
   assign engine_hf_rsp_valid          = hf_rsp_valid[TB_HF_ENGINE] && !hold_engine_answers;
   assign hf_rsp_ready[TB_HF_ENGINE]   = engine_hf_rsp_ready && !hold_engine_answers;
+
+  // Lookups of the intake in the token cache can be held in their bank
+  // queues, after the requests' table lookups have been answered
+  logic                                               hold_intake;
+  logic               [  TC_BANKS-1:0]                engine_tc_ik_valid;
+  logic               [  TC_BANKS-1:0]                engine_tc_ik_ready;
+
+  assign tc_ik_req_valid              = engine_tc_ik_valid & ~{TC_BANKS{hold_intake}};
+  assign engine_tc_ik_ready           = tc_ik_req_ready & ~{TC_BANKS{hold_intake}};
 
   tsy_req_engine #(
       .TC_LINES_INST(LINES),
@@ -246,8 +256,8 @@ module tb_req_engine;
       .req_valid_i(req_valid),
       .req_ready_o(req_ready),
       .req_i(req),
-      .tc_ik_req_valid_o(tc_ik_req_valid),
-      .tc_ik_req_ready_i(tc_ik_req_ready),
+      .tc_ik_req_valid_o(engine_tc_ik_valid),
+      .tc_ik_req_ready_i(engine_tc_ik_ready),
       .tc_ik_req_o(tc_ik_req),
       .tc_ik_rsp_valid_i(tc_ik_rsp_valid),
       .tc_ik_rsp_ready_o(tc_ik_rsp_ready),
@@ -305,6 +315,9 @@ module tb_req_engine;
       .action_valid_i(action_valid),
       .action_ready_o(action_ready),
       .action_i(action),
+      .kick_valid_i(1'b0),
+      .kick_ready_o(),
+      .kick_i('0),
       .lookup_valid_o(lookup_valid),
       .lookup_addr_o(lookup_addr),
       .lookup_result_valid_i(lookup_result_valid),
@@ -2048,6 +2061,7 @@ module tb_req_engine;
     fill_set(1);
     forward_line = set_addr(HF_WAYS);
 
+    @(negedge clk);
     hold_engine_answers = 1'b1;
     watch_addr          = forward_line;
     watch_acquires      = 0;
@@ -2060,7 +2074,9 @@ module tb_req_engine;
     // The freed way reaches the engine before the answer does
     return_tokens(0);
     repeat (10) @(posedge clk);
+    @(negedge clk);
     hold_engine_answers = 1'b0;
+    hold_intake   = 1'b0;
     start = cycle;
     while ((lines[forward_line].answers == 0) && (cycle - start < ANSWER_WAIT)) @(posedge clk);
     check((lines[forward_line].answers == 1) && (lines[forward_line].sent_tokens == NUM_TOKENS),
@@ -2068,6 +2084,90 @@ module tb_req_engine;
                     lines[forward_line].answers, lines[forward_line].sent_tokens, cycle - start));
     wait_idle();
     line_count = HF_WAYS + 1;
+  endtask
+
+  // Every entry is busy, with reads held at the home, when an action that
+  // needs a new forwarding entry comes. The action behind it activates a
+  // request on the line of a held read, and that read must be handed over to
+  // the activated request.
+  task automatic test_action_busy();
+    localparam logic [SOCKET_W-1:0] Blocked = 3'd6;
+    localparam logic [SOCKET_W-1:0] Behind = 3'd4;
+    addr_t first_line;
+    addr_t blocked_line;
+    int    start;
+    int    busy;
+    hold_reads = 1'b1;
+    for (int k = 0; k < RQE_ENTRIES + 1; k++) begin
+      setup_line(make_addr(1'b1, 6000 + k), 1'b1, NUM_TOKENS, 1'b1, 1'b0, 1'b1, 1'b0, 1'b0);
+    end
+    first_line   = make_addr(1'b1, 6000);
+    blocked_line = make_addr(1'b1, 6000 + RQE_ENTRIES);
+
+    // Transient reads take every transient entry, forwards the reserve
+    for (int k = 0; k < RQE_TRANSIENT; k++) begin
+      send_request(make_addr(1'b1, 6000 + k), 1'b0);
+      while (backlog() > 0) @(posedge clk);
+    end
+    for (int k = 0; k < RQE_PERSIST_RSV; k++) begin
+      send_action(make_addr(1'b1, 6000 + RQE_TRANSIENT + k), 1'b1, 3'(SOCKET + 1 + k % 7), k / 7,
+                  1'b1);
+    end
+    start = cycle;
+    do begin
+      @(posedge clk);
+      busy = 0;
+      for (int e = 0; e < RQE_ENTRIES; e++) begin
+        if (u_dut.state[e] == RQE_READ_WAIT) busy++;
+      end
+    end while ((busy < RQE_ENTRIES) && (cycle - start < 2000));
+    check(busy == RQE_ENTRIES, $sformatf("%0d of %0d entries wait for reads", busy, RQE_ENTRIES));
+
+    // One action finds no entry, and the one behind it must still apply
+    send_action(blocked_line, 1'b1, Blocked, 3, 1'b1);
+    send_action(first_line, 1'b1, Behind, 2, 1'b1);
+    repeat (2 * ANSWER_WAIT) @(posedge clk);
+    hold_reads = 1'b0;
+    wait_idle();
+    check(requests[forward_key(Behind, 2)].redirects == 1, $sformatf(
+          "held read of line %h handed over to its own requester, not to socket %0d", first_line,
+          Behind));
+    check(lines[blocked_line].answers == 1, "forward of the action that found no entry");
+    line_count = RQE_ENTRIES + 1;
+  endtask
+
+  // A transient write waits between its table lookup and its lookup in the
+  // token cache while another socket's persistent read activates on its
+  // line. The entry that it takes afterwards must not answer its requester.
+  task automatic test_late_activation();
+    localparam logic [SOCKET_W-1:0] Reader = 3'd4;
+    addr_t line;
+    int    key;
+    int    start;
+    line = make_addr(1'b0, 6200);
+    setup_line(line, 1'b0, 4, 1'b1, 1'b0, 1'b1, 1'b0, 1'b1);
+
+    @(negedge clk);
+    hold_intake = 1'b1;
+    send_request(line, 1'b1);
+    while (backlog() > 0) @(posedge clk);
+    repeat (10) @(posedge clk);
+    key = -1;
+    foreach (requests[k]) begin
+      if (!requests[k].persistent && (requests[k].addr == line)) key = k;
+    end
+
+    send_action(line, 1'b1, Reader, 1, 1'b0);
+    start = cycle;
+    while ((lines[line].answers == 0) && (cycle - start < 4 * ANSWER_WAIT)) @(posedge clk);
+    check(lines[line].answers == 1, "no forward to the activated read");
+    repeat (2 * ANSWER_WAIT) @(posedge clk);
+    @(negedge clk);
+    hold_intake = 1'b0;
+    wait_idle();
+    check((key >= 0) && (requests[key].answers == 0), $sformatf(
+          "transient write of line %h answered after socket %0d's read activated", line, Reader));
+    line_count = 1;
   endtask
 
   // Write-pending cleared as token arrival would after the write ack
@@ -2415,6 +2515,7 @@ module tb_req_engine;
     hold_reads    = 1'b0;
     hold_inject   = 1'b0;
     hold_engine_answers = 1'b0;
+    hold_intake   = 1'b0;
     repeat (5) @(posedge clk);
     rst_n = 1'b1;
     while (!(tc_ready && hf_ready)) @(posedge clk);
@@ -2467,6 +2568,12 @@ module tb_req_engine;
       end
       "forward_wake_in_flight": begin
         test_forward_wake_in_flight();
+      end
+      "action_busy": begin
+        test_action_busy();
+      end
+      "late_activation": begin
+        test_late_activation();
       end
       "persist_random": begin
         ready_percent = 85;

@@ -114,6 +114,11 @@ module tsy_req_engine
     output logic               action_ready_o,
     input  tsy_ptable_action_t action_i,
 
+    // Kicks of token arrival and the tracker
+    input  logic               kick_valid_i,
+    output logic               kick_ready_o,
+    input  tsy_ptable_action_t kick_i,
+
     // Persistent table lookups, one per request sink
     output logic [RQE_SOURCES-1:0]                  lookup_valid_o,
     output logic [RQE_SOURCES-1:0][LINE_ADDR_W-1:0] lookup_addr_o,
@@ -158,6 +163,9 @@ module tsy_req_engine
   tsy_rqe_alloc_t                   alloc;
   tsy_rqe_check_t [RQE_SOURCES-1:0] check;
   logic                             intake_idle;
+  logic           [  RQE_SEQ_W-1:0] seq;
+  logic           [  RQE_SEQ_W-1:0] alloc_seq;
+  logic           [  RQE_SEQ_W-1:0] local_seq;
   logic                             acquire_rsp_valid;
   logic                             acquire_rsp_ready;
   tsy_hf_rsp_t                      acquire_rsp;
@@ -197,6 +205,9 @@ module tsy_req_engine
       .local_index_i        (local_index),
       .local_alloc_o        (local_alloc),
       .waited_i             (set_waited),
+      .seq_i                (seq),
+      .alloc_seq_o          (alloc_seq),
+      .local_seq_o          (local_seq),
       .lookup_valid_o       (lookup_valid_o),
       .lookup_addr_o        (lookup_addr_o),
       .lookup_result_valid_i(lookup_result_valid_i),
@@ -239,6 +250,10 @@ module tsy_req_engine
   logic             [LINE_ADDR_W-1:0] persist_addr;
   tsy_rqe_target_t                    update_target;
   logic             [RQE_ENTRIES-1:0] data_held;
+  logic             [  RQE_IDX_W-1:0] alloc_index;
+  tsy_rqe_born_t    [   RQE_BORN-1:0] born;
+  tsy_rqe_check_t   [   RQE_BORN-1:0] late;
+  logic                               forward_idle;
 
   logic             [RQE_ENTRIES-1:0] set_wake;
   logic             [RQE_ENTRIES-1:0] set_held;
@@ -254,6 +269,7 @@ module tsy_req_engine
       .set_wake_i           (set_wake),
       .alloc_valid_i        (alloc_valid),
       .alloc_free_o         (alloc_free),
+      .alloc_index_o        (alloc_index),
       .local_alloc_valid_i  (local_alloc_valid),
       .local_free_o         (local_free),
       .local_index_o        (local_index),
@@ -270,6 +286,7 @@ module tsy_req_engine
       .persist_addr_i       (persist_addr),
       .update_target_i      (update_target),
       .check_i              (check),
+      .late_i               (late),
       .tc_taken_i           (tc_taken | forward_taken),
       .hf_taken_i           (hf_taken),
       .mesh_req_taken_i     (mesh_req_taken),
@@ -300,7 +317,17 @@ module tsy_req_engine
       .defer_poll_o         (defer_poll)
   );
 
-  assign idle_o = entries_idle && intake_idle;
+  assign idle_o = entries_idle && intake_idle && forward_idle;
+
+  // New transient entries, checked for activations that passed them
+  assign born[0].valid = alloc_valid;
+  assign born[0].index = alloc_index;
+  assign born[0].addr = alloc.addr;
+  assign born[0].seq = alloc_seq;
+  assign born[1].valid = local_alloc_valid;
+  assign born[1].index = local_index;
+  assign born[1].addr = local_alloc.addr;
+  assign born[1].seq = local_seq;
 
   // ===========================================================================
   // Forwarding entries waiting on full home filter sets
@@ -760,6 +787,9 @@ module tsy_req_engine
       .action_valid_i (action_valid_i),
       .action_ready_o (action_ready_o),
       .action_i       (action_i),
+      .kick_valid_i   (kick_valid_i),
+      .kick_ready_o   (kick_ready_o),
+      .kick_i         (kick_i),
       .alloc_valid_o  (forward_alloc_valid),
       .alloc_free_i   (forward_free),
       .alloc_o        (forward_alloc),
@@ -770,6 +800,9 @@ module tsy_req_engine
       .update_valid_o (update_valid),
       .persist_addr_o (persist_addr),
       .update_target_o(update_target),
+      .seq_o          (seq),
+      .born_i         (born),
+      .late_o         (late),
       .tc_req_valid_o (tc_req_valid_o[RQE_TC_FORWARD]),
       .tc_req_ready_i (tc_req_ready_i[RQE_TC_FORWARD]),
       .tc_req_o       (tc_req_o[RQE_TC_FORWARD]),
@@ -777,7 +810,8 @@ module tsy_req_engine
       .yield_valid_o  (yield_valid_o),
       .yield_ready_i  (yield_ready_i),
       .yield_o        (yield_o),
-      .yield_taken_o  (yield_taken)
+      .yield_taken_o  (yield_taken),
+      .idle_o         (forward_idle)
   );
 
   // Only the active flag of a lookup decides

@@ -17,9 +17,10 @@ module tsy_req_engine_entries
     input logic [RQE_ENTRIES-1:0] set_wake_i,
 
     // New entry from the intake
-    input  logic           alloc_valid_i,
-    output logic           alloc_free_o,
-    input  tsy_rqe_alloc_t alloc_i,
+    input  logic                           alloc_valid_i,
+    output logic                           alloc_free_o,
+    output logic           [RQE_IDX_W-1:0] alloc_index_o,
+    input  tsy_rqe_alloc_t                 alloc_i,
 
     // New entry for a local line, whose acquire the intake sends
     input  logic                           local_alloc_valid_i,
@@ -38,13 +39,15 @@ module tsy_req_engine_entries
     input tsy_rqe_target_t                 merge_target_i,
 
     // Line that a persistent request now holds, and any accepted action
-    input logic                   persist_valid_i,
-    input logic                   update_valid_i,
-    input logic [LINE_ADDR_W-1:0] persist_addr_i,
-    input tsy_rqe_target_t        update_target_i,
+    input logic                              persist_valid_i,
+    input logic                              update_valid_i,
+    input logic            [LINE_ADDR_W-1:0] persist_addr_i,
+    input tsy_rqe_target_t                   update_target_i,
 
-    // Persistent table checks of local entries
+    // Persistent table checks of local entries, and new entries that an
+    // activation of their line passed before they were allocated
     input tsy_rqe_check_t [RQE_SOURCES-1:0] check_i,
+    input tsy_rqe_check_t [   RQE_BORN-1:0] late_i,
 
     // Streams that took an entry's request this cycle
     input logic [RQE_ENTRIES-1:0] tc_taken_i,
@@ -154,8 +157,10 @@ module tsy_req_engine_entries
 
   always_comb begin
     local_index_o = '0;
+    alloc_index_o = '0;
     for (int e = 0; e < RQE_TRANSIENT; e++) begin
       local_index_o |= local_pick[e] ? RQE_IDX_W'(e) : '0;
+      alloc_index_o |= alloc_pick[e] ? RQE_IDX_W'(e) : '0;
     end
   end
 
@@ -215,6 +220,7 @@ module tsy_req_engine_entries
         .cancel_valid_i      (cancel_valid_i),
         .cancel_index_i      (cancel_index_i),
         .check_i             (check_i),
+        .late_i              (late_i),
         .merge_i             (merge_valid_i && (merge_index_i == RQE_IDX_W'(e))),
         .merge_target_i      (merge_target_i),
         .persist_valid_i     (persist_valid_i),

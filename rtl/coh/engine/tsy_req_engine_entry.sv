@@ -47,6 +47,7 @@ module tsy_req_engine_entry
     // Persistent table check of a local request, and a later action that
     // replaces the request this forwarding entry serves
     input tsy_rqe_check_t  [RQE_SOURCES-1:0] check_i,
+    input tsy_rqe_check_t  [   RQE_BORN-1:0] late_i,
     input logic                              merge_i,
     input tsy_rqe_target_t                   merge_target_i,
 
@@ -126,6 +127,18 @@ module tsy_req_engine_entry
       if (check_i[source].valid && (check_i[source].index == index_i)) begin
         check_hit     = 1'b1;
         check_blocked = check_i[source].blocked;
+      end
+    end
+  end
+
+  // An activation of the line passed before the entry was allocated
+  logic late_hit;
+
+  always_comb begin
+    late_hit = 1'b0;
+    for (int b = 0; b < RQE_BORN; b++) begin
+      if (late_i[b].valid && late_i[b].blocked && (late_i[b].index == index_i)) begin
+        late_hit = 1'b1;
       end
     end
   end
@@ -331,7 +344,7 @@ module tsy_req_engine_entry
       entry_d.checked = 1'b1;
       entry_d.blocked = entry_q.blocked || check_blocked;
     end
-    if (persist_hit) begin
+    if (persist_hit || late_hit) begin
       entry_d.blocked = 1'b1;
     end
     if (update_line && !update_early) begin
@@ -389,6 +402,9 @@ module tsy_req_engine_entry
       entry_q.forward && ((state_q == RQE_ACQ_REQ) || (state_q == RQE_DEFER)
                           || (state_q == RQE_YIELD_REQ) || (state_q == RQE_SET_WAIT)),
       clk_i, rst_ni)
+  `TSY_ASSERT_IF(a_late_transient, late_hit,
+                 !entry_q.forward && ((state_q == RQE_ACQ_REQ) || (state_q == RQE_ACQ_WAIT)),
+                 clk_i, rst_ni)
   `TSY_ASSERT_IF(a_forward_never_cancelled, cancel_hit, !entry_q.forward, clk_i, rst_ni)
   `TSY_ASSERT_IF(a_answer_when_waiting, answer_hit,
                  (state_q == RQE_ACQ_WAIT) || (state_q == RQE_REL_WAIT), clk_i, rst_ni)

@@ -62,6 +62,12 @@ module tsy_req_engine_intake
     // Home filter sets that forwarding entries wait on
     input tsy_rqe_set_wait_t [RQE_SET_WAITS-1:0] waited_i,
 
+    // Count of table actions, kept with each request at its lookup and
+    // handed on with its entry
+    input  logic [RQE_SEQ_W-1:0] seq_i,
+    output logic [RQE_SEQ_W-1:0] alloc_seq_o,
+    output logic [RQE_SEQ_W-1:0] local_seq_o,
+
     // Persistent table lookups, one per source, answered three cycles later
     output logic [RQE_SOURCES-1:0]                  lookup_valid_o,
     output logic [RQE_SOURCES-1:0][LINE_ADDR_W-1:0] lookup_addr_o,
@@ -210,6 +216,7 @@ module tsy_req_engine_intake
         slot_q[s][free_slot[s]].write <= (req[s].opcode == OP_GETM);
         slot_q[s][free_slot[s]].src   <= req[s].src;
         slot_q[s][free_slot[s]].tag   <= req[s].tag;
+        slot_q[s][free_slot[s]].seq   <= seq_i;
       end
     end
 
@@ -371,6 +378,7 @@ module tsy_req_engine_intake
   assign local_alloc_o.src = local_header.src;
   assign local_alloc_o.tag = local_header.tag;
   assign local_alloc_o.addr = local_merged.addr;
+  assign local_seq_o = local_header.seq;
 
   // A set that a forwarding entry waits on is full for every transient
   // request, which is ignored and sent again by its requester
@@ -653,6 +661,8 @@ module tsy_req_engine_intake
   assign alloc_valid_o = alloc_grant_valid && alloc_free_i;
   assign alloc_answer = answer[alloc_grant_index];
   assign alloc_header = slot_q[alloc_answer.source][alloc_answer.slot];
+
+  assign alloc_seq_o = alloc_header.seq;
 
   always_comb begin
     alloc_o            = '0;

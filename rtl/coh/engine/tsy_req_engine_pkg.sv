@@ -39,6 +39,15 @@ package tsy_req_engine_pkg;
   // their answer is in flight
   localparam int unsigned RQE_SET_FLIGHTS = 8;
 
+  // Table actions parked for a free forwarding entry, the recent actions
+  // kept for kicks and new entries, and the width of their count
+  localparam int unsigned RQE_PARKED = 4;
+  localparam int unsigned RQE_HISTORY = 8;
+  localparam int unsigned RQE_SEQ_W = 4;
+
+  // New transient entries checked against the recent actions: remote, local
+  localparam int unsigned RQE_BORN = 2;
+
   // Release of a local line whose answer is not waited for, a flag above
   // the entry in the tag-array id
   localparam int unsigned RQE_QUIET_BIT = RQE_IDX_W;
@@ -81,9 +90,10 @@ package tsy_req_engine_pkg;
 
   // Request header fields kept while a lookup is answered
   typedef struct packed {
-    logic                write;
-    logic [SOCKET_W-1:0] src;
-    logic [TAG_W-1:0]    tag;
+    logic                 write;
+    logic [SOCKET_W-1:0]  src;
+    logic [TAG_W-1:0]     tag;
+    logic [RQE_SEQ_W-1:0] seq;
   } tsy_rqe_slot_t;
 
   // Request handed from the intake to a new entry
@@ -111,6 +121,14 @@ package tsy_req_engine_pkg;
     logic [TAG_BANK_W-1:0] bank;
     logic [TAG_SET_W-1:0]  set;
   } tsy_rqe_set_wait_t;
+
+  // Transient entry allocated this cycle, with the action count at its lookup
+  typedef struct packed {
+    logic                   valid;
+    logic [RQE_IDX_W-1:0]   index;
+    logic [LINE_ADDR_W-1:0] addr;
+    logic [RQE_SEQ_W-1:0]   seq;
+  } tsy_rqe_born_t;
 
   // Outcome of the intake's persistent table check for one entry
   typedef struct packed {

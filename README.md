@@ -222,8 +222,8 @@ Each line is an open item with its reason. Tests listed in `dv/known_issues.list
 - Token arrival reports at most one code 0x10 a cycle, so several such errors of one cycle add one to the record's count.
 - The full-size eviction test of one bridge (`tb_scb_smoke`) is not written, because a single bridge has no link peer to take tokens from. Evictions and recalls are tested in the plane at its 4,096-line arrays, forced into single sets.
 - A transient request whose `REQ_TIMEOUT` is shorter than the loaded read latency is broadcast again while its tokens are on their way, and the home serves the read twice. The second token goes home from the requester.
-- Read of the engine's code, not shown by a test: a response takes its destination from the persistent actions that reach its engine entry (section 5.3 of `doc/interface.rst`), but an entry allocated after the action of its line has passed never hears of it. The intake checks the table when a request arrives, so a transient request that waits in the intake while another socket's request activates can still be answered to its own requester. A forwarding entry that finds the way bound to that entry could pass its request on, which is not built.
-- Read of the code, not shown by a test: the engine applies a persistent action to its entries only once it accepts it, and it accepts an action that needs a new forwarding entry only when one is free. Token arrival's kicks wait the same way and name the request that was active when the tokens arrived, so a forwarding entry made from an old kick can serve a request that has since been deactivated. Either can exceed the bound of 100 cycles of section 5.3 while every forwarding entry is busy.
+- A kick of token arrival or the tracker takes the target of the newest of the last eight table actions of its line, so a kick that waited while the request it names was deactivated serves the active request instead (`engine_action_busy` and `engine_late_activation` cover the table actions, and no test sends a stale kick). A kick whose line's last table action is older than the eight kept still names the request that was active when its tokens arrived, and its forwarding entry can then serve a deactivated request.
+- A table action that needs a new forwarding entry while four are already parked holds back the table's actions behind it until a forwarding entry is free, as every action did before the records were added. No test fills the four records.
 - Tokens of a cluster write-back under another socket's persistent request go home and are forwarded from there by rule 5. Only capacity evictions send them straight to the requester.
 - The plane reference model allows the bridge's table 100 cycles of lag behind the link pins in its marked-entry, rule 6 and active-request checks, and skips its check of the local home's data for reads that reach the home within 100 cycles of the owner token's return.
 - The two-state random start of the four-state simulator is wired into the runner, but no test line uses it, because `scb_random_init` stopped on an internal fault of the simulator with seed 3. On a heavily loaded machine the four-state simulator also reported internal faults in plane runs, restarted and reached the runner's 900 s limit.
