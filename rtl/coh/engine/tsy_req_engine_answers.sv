@@ -171,12 +171,7 @@ module tsy_req_engine_answers
     hf_answer_o.index = hf_index;
     unique case (state_i[hf_index])
       RQE_ACQ_WAIT: begin
-        hf_answer_o.next           = hf_decision.next;
-        hf_answer_o.load           = 1'b1;
-        hf_answer_o.wait_agent     = hf_decision.wait_agent;
-        hf_answer_o.again          = hf_decision.again;
-        hf_answer_o.plan           = hf_decision.plan;
-        hf_answer_o.keep           = hf_decision.keep;
+        hf_answer_o                = decided_answer(hf_answer_o.valid, hf_index, hf_decision);
         hf_answer_o.restore_tokens = hf_rsp_q.fields.tokens;
         hf_answer_o.restore_owner  = hf_rsp_q.fields.owner;
         hf_answer_o.no_victim      = (hf_rsp_q.status == TRS_SET_BUSY);
@@ -246,15 +241,7 @@ module tsy_req_engine_answers
   );
 
   always_comb begin
-    acquire_answer_o                = '0;
-    acquire_answer_o.valid          = acquire_rsp_valid_q;
-    acquire_answer_o.index          = acquire_index;
-    acquire_answer_o.next           = acquire_decision.next;
-    acquire_answer_o.load           = 1'b1;
-    acquire_answer_o.wait_agent     = acquire_decision.wait_agent;
-    acquire_answer_o.again          = acquire_decision.again;
-    acquire_answer_o.plan           = acquire_decision.plan;
-    acquire_answer_o.keep           = acquire_decision.keep;
+    acquire_answer_o = decided_answer(acquire_rsp_valid_q, acquire_index, acquire_decision);
     acquire_answer_o.restore_tokens = acquire_rsp_q.fields.tokens;
     acquire_answer_o.restore_owner  = acquire_rsp_q.fields.owner;
   end

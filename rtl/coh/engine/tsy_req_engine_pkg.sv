@@ -429,6 +429,22 @@ package tsy_req_engine_pkg;
     return decision;
   endfunction
 
+  // Answer that loads a decision into the entry it names
+  function automatic tsy_rqe_answer_t decided_answer(logic valid, logic [RQE_IDX_W-1:0] index,
+                                                     tsy_rqe_decision_t decision);
+    tsy_rqe_answer_t answer;
+    answer            = '0;
+    answer.valid      = valid;
+    answer.index      = index;
+    answer.next       = decision.next;
+    answer.load       = 1'b1;
+    answer.wait_agent = decision.wait_agent;
+    answer.again      = decision.again;
+    answer.plan       = decision.plan;
+    answer.keep       = decision.keep;
+    return answer;
+  endfunction
+
   // Clusters a snoop goes to: the responsible copy for a shared snoop
   function automatic logic [NUM_CLUSTERS-1:0] snoop_targets(logic [NUM_CLUSTERS-1:0] presence,
                                                             logic [CLUSTER_W-1:0] responsible,

@@ -94,12 +94,7 @@ module tsy_req_engine_tc_answer
     answer_o.index = index;
     answer_o.next  = RQE_DONE_REQ;
     if (state_i[index] == RQE_ACQ_WAIT) begin
-      answer_o.next       = decision.next;
-      answer_o.load       = 1'b1;
-      answer_o.wait_agent = decision.wait_agent;
-      answer_o.again      = decision.again;
-      answer_o.plan       = decision.plan;
-      answer_o.keep       = decision.keep;
+      answer_o = decided_answer(rsp_valid_q, index, decision);
     end
   end
 
