@@ -139,8 +139,6 @@ module tsy_req_engine
   // Ports stay closed until the first edge after reset
   logic                                  run_q;
   tsy_rqe_set_wait_t [RQE_SET_WAITS-1:0] set_waited;
-  logic                                  cancel_valid_q;
-  tsy_rqe_cancel_t                       cancel_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -237,7 +235,6 @@ module tsy_req_engine
   tsy_rqe_answer_t                    acquire_answer;
   tsy_rqe_snooped_t                   snooped;
   tsy_rqe_read_t                      read_event;
-  logic                               cancel_apply;
   logic                               entries_idle;
   logic                               forward_alloc_valid;
   logic                               forward_free;
@@ -250,6 +247,8 @@ module tsy_req_engine
   logic             [LINE_ADDR_W-1:0] persist_addr;
   tsy_rqe_target_t                    update_target;
   logic             [RQE_ENTRIES-1:0] data_held;
+  logic                               cancel_apply;
+  logic             [  RQE_IDX_W-1:0] cancel_entry;
   logic             [  RQE_IDX_W-1:0] alloc_index;
   tsy_rqe_born_t    [   RQE_BORN-1:0] born;
   tsy_rqe_check_t   [   RQE_BORN-1:0] late;
@@ -304,7 +303,7 @@ module tsy_req_engine
       .write_ack_valid_i    (write_ack_valid_i && write_ack_ready_o),
       .write_ack_index_i    (write_ack_i),
       .cancel_valid_i       (cancel_apply),
-      .cancel_index_i       (cancel_q.entry),
+      .cancel_index_i       (cancel_entry),
       .tracker_done_valid_i (tracker_done_valid_i),
       .tracker_done_entry_i (tracker_done_entry_i),
       .engine_done_valid_i  (done_valid_o),
@@ -379,8 +378,8 @@ module tsy_req_engine
   assign unused_poll_fire = poll_fire;
 
   // Only the data stage reads along with its pick
-  logic [5:0]                unused_load;
-  logic [5:0][RQE_IDX_W-1:0] unused_load_index;
+  logic [1:0]                unused_load;
+  logic [1:0][RQE_IDX_W-1:0] unused_load_index;
   logic                      unused_loads;
 
   assign unused_loads = ^{unused_load, unused_load_index};
@@ -489,94 +488,36 @@ module tsy_req_engine
   end
 
   // ===========================================================================
-  // Reads and writes to the local home
+  // Mesh streams and done pulses
   // ===========================================================================
 
-  logic                 mesh_req_valid;
-  logic [RQE_IDX_W-1:0] mesh_req_index;
-
-  tsy_req_engine_pick #(
-      .N(RQE_ENTRIES)
-  ) u_mesh_req_pick (
-      .clk_i       (clk_i),
-      .rst_ni      (rst_ni),
-      .request_i   (mesh_req_request),
-      .valid_o     (mesh_req_valid),
-      .ready_i     (mesh_req_ready_i),
-      .index_o     (mesh_req_index),
-      .load_o      (unused_load[2]),
-      .load_index_o(unused_load_index[2]),
-      .taken_o     (mesh_req_taken)
+  tsy_req_engine_mesh u_mesh (
+      .clk_i             (clk_i),
+      .rst_ni            (rst_ni),
+      .run_i             (run_q),
+      .state_i           (state),
+      .entry_i           (entry),
+      .mesh_req_request_i(mesh_req_request),
+      .ack_request_i     (ack_request),
+      .snoop_request_i   (snoop_request),
+      .done_request_i    (done_request),
+      .mesh_req_taken_o  (mesh_req_taken),
+      .ack_taken_o       (ack_taken),
+      .snoop_taken_o     (snoop_taken),
+      .done_taken_o      (done_taken),
+      .mesh_req_valid_o  (mesh_req_valid_o),
+      .mesh_req_ready_i  (mesh_req_ready_i),
+      .mesh_req_o        (mesh_req_o),
+      .write_ack_ready_o (write_ack_ready_o),
+      .ack_valid_o       (ack_valid_o),
+      .ack_ready_i       (ack_ready_i),
+      .ack_o             (ack_o),
+      .snoop_valid_o     (snoop_valid_o),
+      .snoop_ready_i     (snoop_ready_i),
+      .snoop_o           (snoop_o),
+      .done_valid_o      (done_valid_o),
+      .done_entry_o      (done_entry_o)
   );
-
-  assign mesh_req_valid_o = mesh_req_valid;
-
-  always_comb begin
-    mesh_req_o       = '0;
-    mesh_req_o.entry = mesh_req_index;
-    mesh_req_o.addr  = entry[mesh_req_index].addr;
-    if (state[mesh_req_index] == RQE_WLINE_REQ) begin
-      mesh_req_o.opcode = MREQ_WRITE_LINE;
-    end else if (entry[mesh_req_index].plan.unique_access) begin
-      mesh_req_o.opcode = MREQ_READ_UNIQUE;
-    end else begin
-      mesh_req_o.opcode = MREQ_READ_SHARED;
-    end
-  end
-
-  // Completion acknowledge of each read
-  tsy_req_engine_pick #(
-      .N(RQE_ENTRIES)
-  ) u_ack_pick (
-      .clk_i       (clk_i),
-      .rst_ni      (rst_ni),
-      .request_i   (ack_request),
-      .valid_o     (ack_valid_o),
-      .ready_i     (ack_ready_i),
-      .index_o     (ack_o),
-      .load_o      (unused_load[3]),
-      .load_index_o(unused_load_index[3]),
-      .taken_o     (ack_taken)
-  );
-
-  assign write_ack_ready_o = run_q;
-
-  // ===========================================================================
-  // Cluster snoops of remote lines
-  // ===========================================================================
-
-  logic                 snoop_valid;
-  logic [RQE_IDX_W-1:0] snoop_index;
-
-  tsy_req_engine_pick #(
-      .N(RQE_ENTRIES)
-  ) u_snoop_pick (
-      .clk_i       (clk_i),
-      .rst_ni      (rst_ni),
-      .request_i   (snoop_request),
-      .valid_o     (snoop_valid),
-      .ready_i     (snoop_ready_i),
-      .index_o     (snoop_index),
-      .load_o      (unused_load[4]),
-      .load_index_o(unused_load_index[4]),
-      .taken_o     (snoop_taken)
-  );
-
-  assign snoop_valid_o = snoop_valid;
-
-  always_comb begin
-    snoop_o = '0;
-    snoop_o.id = AGENT_IDX_W'(snoop_index);
-    snoop_o.opcode = (entry[snoop_index].plan.unique_access || entry[snoop_index].plan.invalidate)
-                   ? MSNP_UNIQUE : MSNP_SHARED;
-    snoop_o.presence = snoop_targets(
-      entry[snoop_index].keep.presence,
-      entry[snoop_index].keep.responsible,
-      entry[snoop_index].keep.resp_valid,
-      entry[snoop_index].plan.unique_access
-    );
-    snoop_o.addr = entry[snoop_index].addr;
-  end
 
   // ===========================================================================
   // Answers to entries
@@ -627,150 +568,34 @@ module tsy_req_engine
   );
 
   // ===========================================================================
-  // Line buffer and the data stage
+  // Line buffer, data stage and cancels
   // ===========================================================================
 
-  logic [   LINE_W-1:0] buffer_read_data;
-
-  logic                 data_valid;
-  logic                 data_ready;
-  logic [RQE_IDX_W-1:0] data_index;
-  logic                 data_load;
-  logic [RQE_IDX_W-1:0] data_load_index;
-  logic                 data_write;
-
-  tsy_req_engine_pick #(
-      .N(RQE_ENTRIES)
-  ) u_data_pick (
-      .clk_i       (clk_i),
-      .rst_ni      (rst_ni),
-      .request_i   (data_request),
-      .valid_o     (data_valid),
-      .ready_i     (data_ready),
-      .index_o     (data_index),
-      .load_o      (data_load),
-      .load_index_o(data_load_index),
-      .taken_o     (data_taken)
+  tsy_req_engine_data u_data (
+      .clk_i             (clk_i),
+      .rst_ni            (rst_ni),
+      .run_i             (run_q),
+      .socket_id_i       (socket_id_i),
+      .state_i           (state),
+      .entry_i           (entry),
+      .data_request_i    (data_request),
+      .data_taken_o      (data_taken),
+      .data_held_o       (data_held),
+      .buffer_write_i    (buffer_write),
+      .buffer_index_i    (buffer_write_index),
+      .buffer_data_i     (buffer_write_data),
+      .inject_rsp_valid_o(inject_rsp_valid_o),
+      .inject_rsp_ready_i(inject_rsp_ready_i),
+      .inject_rsp_o      (inject_rsp_o),
+      .write_data_valid_o(write_data_valid_o),
+      .write_data_ready_i(write_data_ready_i),
+      .write_data_o      (write_data_o),
+      .cancel_valid_i    (cancel_valid_i),
+      .cancel_ready_o    (cancel_ready_o),
+      .cancel_i          (cancel_i),
+      .cancel_apply_o    (cancel_apply),
+      .cancel_entry_o    (cancel_entry)
   );
-
-  // The read is issued as an entry is loaded, and the buffer output holds
-  // until the next load, so the line stays valid while the stream waits.
-  tsy_ram_1r1w #(
-      .WIDTH(LINE_W),
-      .DEPTH(RQE_ENTRIES)
-  ) u_buffer (
-      .clk_i       (clk_i),
-      .rst_ni      (rst_ni),
-      .write_en_i  (buffer_write),
-      .write_addr_i(buffer_write_index),
-      .write_data_i(buffer_write_data),
-      .read_en_i   (data_load),
-      .read_addr_i (data_load_index),
-      .read_data_o (buffer_read_data)
-  );
-
-  always_comb begin
-    data_held             = '0;
-    data_held[data_index] = data_valid;
-  end
-
-  assign data_write         = (state[data_index] == RQE_WDATA_REQ);
-  assign data_ready         = data_write ? write_data_ready_i : inject_rsp_ready_i;
-  assign inject_rsp_valid_o = data_valid && !data_write;
-  assign write_data_valid_o = data_valid && data_write;
-
-  always_comb begin
-    inject_rsp_o = tokens_pkt(
-      CLS_RSP,
-      socket_id_i,
-      entry[data_index].src,
-      entry[data_index].tag,
-      entry[data_index].addr,
-      entry[data_index].plan.tokens,
-      entry[data_index].plan.owner,
-      entry[data_index].plan.owner && entry[data_index].dirty,
-      entry[data_index].plan.with_data && entry[data_index].poison,
-      entry[data_index].plan.with_data,
-      buffer_read_data
-    );
-  end
-
-  always_comb begin
-    write_data_o        = '0;
-    write_data_o.entry  = data_index;
-    write_data_o.dirty  = entry[data_index].dirty;
-    write_data_o.poison = entry[data_index].poison;
-    write_data_o.data   = buffer_read_data;
-  end
-
-  // ===========================================================================
-  // Done pulses
-  // ===========================================================================
-
-  tsy_req_engine_pick #(
-      .N(RQE_ENTRIES)
-  ) u_done_pick (
-      .clk_i       (clk_i),
-      .rst_ni      (rst_ni),
-      .request_i   (done_request),
-      .valid_o     (done_valid_o),
-      .ready_i     (1'b1),
-      .index_o     (done_entry_o),
-      .load_o      (unused_load[5]),
-      .load_index_o(unused_load_index[5]),
-      .taken_o     (done_taken)
-  );
-
-  // ===========================================================================
-  // Cancels from home-snoop trackers
-  // ===========================================================================
-
-  tsy_rqe_state_e cancel_state;
-  logic           cancel_open;
-  logic           cancel_sending;
-
-  assign cancel_ready_o = run_q;
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      cancel_valid_q <= 1'b0;
-    end else begin
-      cancel_valid_q <= cancel_valid_i && run_q;
-    end
-  end
-
-  always_ff @(posedge clk_i) begin
-    if (cancel_valid_i) begin
-      cancel_q <= cancel_i;
-    end
-  end
-
-  assign cancel_state = state[cancel_q.entry];
-
-  // Tokens held in the data stage count as sent
-  assign cancel_sending = (data_valid && (data_index == cancel_q.entry))
-                          || (data_load && (data_load_index == cancel_q.entry));
-
-  always_comb begin
-    unique case (cancel_state)
-      RQE_ACQ_WAIT, RQE_READ_REQ, RQE_READ_WAIT, RQE_ACK_REQ: begin
-        cancel_open = 1'b1;
-      end
-      RQE_SEND_REQ: begin
-        cancel_open = !cancel_sending;
-      end
-      default: begin
-        cancel_open = 1'b0;
-      end
-    endcase
-  end
-
-  // Forwarding entries serve another socket's persistent request, and the
-  // home snoop is retried instead
-  assign cancel_apply = cancel_valid_q && cancel_open && entry[cancel_q.entry].local_line
-                        && !entry[cancel_q.entry].forward
-                        && (entry[cancel_q.entry].addr == cancel_q.addr)
-                        && (32'(cancel_q.entry) < RQE_ENTRIES);
 
   // ===========================================================================
   // Forwarding to persistent requesters
@@ -823,32 +648,13 @@ module tsy_req_engine
   // Checks
   // ===========================================================================
 
-  `TSY_ASSERT_IF(a_cancel_entry_range, cancel_valid_i, 32'(cancel_i.entry) < RQE_ENTRIES, clk_i,
-                 rst_ni)
-  `TSY_ASSERT_IF(a_tokens_sent, inject_rsp_valid_o,
-                 (inject_rsp_o.hdr.tokens != '0) && (32'(inject_rsp_o.hdr.tokens) <= NUM_TOKENS),
-                 clk_i, rst_ni)
-  `TSY_ASSERT_IF(a_owner_with_data, inject_rsp_valid_o && inject_rsp_o.hdr.owner,
-                 inject_rsp_o.hdr.has_data, clk_i, rst_ni)
 
   // Streams hold their payload until taken
-  `TSY_ASSERT_IF(a_mesh_req_hold, mesh_req_valid_o && !mesh_req_ready_i,
-                 ##1 mesh_req_valid_o && $stable(mesh_req_o), clk_i, rst_ni)
-  `TSY_ASSERT_IF(a_ack_hold, ack_valid_o && !ack_ready_i, ##1 ack_valid_o && $stable(ack_o), clk_i,
-                 rst_ni)
-  `TSY_ASSERT_IF(a_write_data_hold, write_data_valid_o && !write_data_ready_i,
-                 ##1 write_data_valid_o && $stable(write_data_o), clk_i, rst_ni)
-  `TSY_ASSERT_IF(a_snoop_hold, snoop_valid_o && !snoop_ready_i, ##1 snoop_valid_o && $stable
-                                                                (snoop_o), clk_i, rst_ni)
-  `TSY_ASSERT_IF(a_inject_hold, inject_rsp_valid_o && !inject_rsp_ready_i,
-                 ##1 inject_rsp_valid_o && $stable(inject_rsp_o), clk_i, rst_ni)
   `TSY_ASSERT_IF(a_tc_hold, tc_req_valid_o[RQE_TC_ENGINE] && !tc_req_ready_i[RQE_TC_ENGINE],
                  ##1 tc_req_valid_o[RQE_TC_ENGINE] && $stable(tc_req_o[RQE_TC_ENGINE]), clk_i,
                  rst_ni)
   `TSY_ASSERT_IF(a_hf_hold, hf_req_valid_o[RQE_HF_ENGINE] && !hf_req_ready_i[RQE_HF_ENGINE],
                  ##1 hf_req_valid_o[RQE_HF_ENGINE] && $stable(hf_req_o[RQE_HF_ENGINE]), clk_i,
                  rst_ni)
-  `TSY_ASSERT_KNOWN(a_done_known, done_valid_o, clk_i, rst_ni)
-  `TSY_ASSERT_IF(a_inject_known, inject_rsp_valid_o, !$isunknown(inject_rsp_o.hdr), clk_i, rst_ni)
 
 endmodule

@@ -89,7 +89,6 @@ module tsy_req_engine_intake
   localparam int unsigned TC_SET_W = tag_set_w(TC_LINES_INST, TC_WAYS, TC_BANKS);
   localparam int unsigned HF_SET_W = tag_set_w(HF_LINES_INST, HF_WAYS, HF_BANKS);
   localparam int unsigned FIFO_CNT_W = 2;
-  localparam int unsigned LOOKUP_STAGES = 3;
 
   typedef struct packed {
     logic [RQE_SOURCE_W-1:0] source;
@@ -148,33 +147,29 @@ module tsy_req_engine_intake
   // Sources: slot store and input registers
   // ===========================================================================
 
-  tsy_hdr_t      [RQE_SOURCES-1:0]                                req;
-  logic          [RQE_SOURCES-1:0]                                req_valid;
-  logic          [RQE_SOURCES-1:0]                                req_ready;
+  tsy_hdr_t      [RQE_SOURCES-1:0]                 req;
+  logic          [RQE_SOURCES-1:0]                 req_valid;
+  logic          [RQE_SOURCES-1:0]                 req_ready;
 
-  logic          [RQE_SOURCES-1:0][ RQE_SLOTS-1:0]                slot_busy_q;
-  logic          [RQE_SOURCES-1:0][ RQE_SLOTS-1:0]                slot_set;
-  logic          [RQE_SOURCES-1:0][ RQE_SLOTS-1:0]                slot_clear;
-  tsy_rqe_slot_t [RQE_SOURCES-1:0][ RQE_SLOTS-1:0]                slot_q;
+  logic          [RQE_SOURCES-1:0][ RQE_SLOTS-1:0] slot_busy_q;
+  logic          [RQE_SOURCES-1:0][ RQE_SLOTS-1:0] slot_set;
+  logic          [RQE_SOURCES-1:0][ RQE_SLOTS-1:0] slot_clear;
+  tsy_rqe_slot_t [RQE_SOURCES-1:0][ RQE_SLOTS-1:0] slot_q;
 
-  // Persistent table check of each slot, and the entry of a local request
-  // that was taken before the check returned
-  logic          [RQE_SOURCES-1:0][ RQE_SLOTS-1:0]                checked_q;
-  logic          [RQE_SOURCES-1:0][ RQE_SLOTS-1:0]                blocked_q;
-  logic          [RQE_SOURCES-1:0][ RQE_SLOTS-1:0]                taken_q;
-  logic          [RQE_SOURCES-1:0][ RQE_SLOTS-1:0]                allocated_q;
-  logic          [RQE_SOURCES-1:0][ RQE_SLOTS-1:0][RQE_IDX_W-1:0] slot_entry_q;
+  // Persistent table check of each slot
+  logic          [RQE_SOURCES-1:0][ RQE_SLOTS-1:0] checked;
+  logic          [RQE_SOURCES-1:0][ RQE_SLOTS-1:0] blocked;
 
-  logic          [RQE_SOURCES-1:0]                                accept;
-  logic          [RQE_SOURCES-1:0][RQE_SLOT_W-1:0]                free_slot;
-  logic          [RQE_SOURCES-1:0]                                slot_free;
-  arrival_t      [RQE_SOURCES-1:0]                                arriving;
-  logic          [RQE_SOURCES-1:0]                                input_ready;
-  logic          [RQE_SOURCES-1:0]                                head_valid;
-  arrival_t      [RQE_SOURCES-1:0]                                head_entry;
-  lookup_t       [RQE_SOURCES-1:0]                                head;
-  logic          [RQE_SOURCES-1:0]                                steer;
-  logic          [RQE_SOURCES-1:0][FIFO_CNT_W-1:0]                unused_input_count;
+  logic          [RQE_SOURCES-1:0]                 accept;
+  logic          [RQE_SOURCES-1:0][RQE_SLOT_W-1:0] free_slot;
+  logic          [RQE_SOURCES-1:0]                 slot_free;
+  arrival_t      [RQE_SOURCES-1:0]                 arriving;
+  logic          [RQE_SOURCES-1:0]                 input_ready;
+  logic          [RQE_SOURCES-1:0]                 head_valid;
+  arrival_t      [RQE_SOURCES-1:0]                 head_entry;
+  lookup_t       [RQE_SOURCES-1:0]                 head;
+  logic          [RQE_SOURCES-1:0]                 steer;
+  logic          [RQE_SOURCES-1:0][FIFO_CNT_W-1:0] unused_input_count;
 
   for (genvar lane = 0; lane < NUM_LANES; lane++) begin : g_lane
     for (genvar sink = 0; sink < LANE_SINKS; sink++) begin : g_sink
@@ -369,8 +364,8 @@ module tsy_req_engine_intake
 
   // Header of the local request
   assign local_header = slot_q[local_merged.source][local_merged.slot];
-  assign local_checked = checked_q[local_merged.source][local_merged.slot];
-  assign local_blocked = local_checked && blocked_q[local_merged.source][local_merged.slot];
+  assign local_checked = checked[local_merged.source][local_merged.slot];
+  assign local_blocked = local_checked && blocked[local_merged.source][local_merged.slot];
   assign local_alloc_o.local_line = 1'b1;
   assign local_alloc_o.forward = 1'b0;
   assign local_alloc_o.checked = local_checked;
@@ -461,111 +456,37 @@ module tsy_req_engine_intake
   // Rule 3: no transient request while a persistent request holds the line
   // ===========================================================================
 
-  logic           [RQE_SOURCES-1:0][LOOKUP_STAGES-1:0]                 lookup_pending_q;
-  logic           [RQE_SOURCES-1:0][LOOKUP_STAGES-1:0][RQE_SLOT_W-1:0] lookup_slot_q;
-  logic           [RQE_SOURCES-1:0]                                    result_valid;
-  logic           [RQE_SOURCES-1:0][   RQE_SLOT_W-1:0]                 result_slot;
-  logic           [RQE_SOURCES-1:0]                                    result_taken;
-  logic           [RQE_SOURCES-1:0][    RQE_SLOTS-1:0]                 local_take;
-  tsy_rqe_check_t [RQE_SOURCES-1:0]                                    check_d;
-  logic           [RQE_SOURCES-1:0]                                    check_valid_q;
-  logic           [RQE_SOURCES-1:0][    RQE_IDX_W-1:0]                 check_index_q;
-  logic           [RQE_SOURCES-1:0]                                    check_blocked_q;
+  logic [RQE_SOURCES-1:0][LINE_ADDR_W-1:0] accept_addr;
+  logic [RQE_SOURCES-1:0]                  result_valid;
+  logic [RQE_SOURCES-1:0][ RQE_SLOT_W-1:0] result_slot;
+  logic [RQE_SOURCES-1:0]                  result_taken;
 
-  for (genvar s = 0; s < RQE_SOURCES; s++) begin : g_check
-    assign lookup_valid_o[s] = accept[s];
-    assign lookup_addr_o[s]  = accept[s] ? req[s].addr : '0;
-
-    // Slot of the lookup that the table answers this cycle
-    always_ff @(posedge clk_i or negedge rst_ni) begin
-      if (!rst_ni) begin
-        lookup_pending_q[s] <= '0;
-      end else begin
-        lookup_pending_q[s] <= {lookup_pending_q[s][LOOKUP_STAGES-2:0], accept[s]};
-      end
-    end
-
-    always_ff @(posedge clk_i) begin
-      lookup_slot_q[s] <= {lookup_slot_q[s][LOOKUP_STAGES-2:0], free_slot[s]};
-    end
-
-    assign result_valid[s] = lookup_pending_q[s][LOOKUP_STAGES-1];
-    assign result_slot[s]  = lookup_slot_q[s][LOOKUP_STAGES-1];
-
-    always_comb begin
-      local_take[s] = '0;
-      local_take[s][local_merged.slot] = local_taken && (local_merged.source == RQE_SOURCE_W'(s));
-    end
-
-    // A local request taken before its check has an entry that must learn
-    // the result, because its acquire is already on the way
-    assign result_taken[s] = taken_q[s][result_slot[s]] || local_take[s][result_slot[s]];
-
-    always_comb begin
-      check_d[s]         = '0;
-      check_d[s].blocked = lookup_active_i[s];
-      if (taken_q[s][result_slot[s]]) begin
-        check_d[s].valid = result_valid[s] && allocated_q[s][result_slot[s]];
-        check_d[s].index = slot_entry_q[s][result_slot[s]];
-      end else begin
-        check_d[s].valid = result_valid[s] && local_take[s][result_slot[s]] && local_alloc_valid_o;
-        check_d[s].index = local_index_i;
-      end
-    end
-
-    always_ff @(posedge clk_i or negedge rst_ni) begin
-      if (!rst_ni) begin
-        check_valid_q[s] <= 1'b0;
-      end else begin
-        check_valid_q[s] <= check_d[s].valid;
-      end
-    end
-
-    always_ff @(posedge clk_i) begin
-      check_index_q[s]   <= check_d[s].index;
-      check_blocked_q[s] <= check_d[s].blocked;
-    end
-
-    assign check_o[s].valid   = check_valid_q[s];
-    assign check_o[s].index   = check_index_q[s];
-    assign check_o[s].blocked = check_blocked_q[s];
-
-    // Check flags of every slot, cleared when the slot is taken again
-    for (genvar slot = 0; slot < RQE_SLOTS; slot++) begin : g_slot
-      logic result_hit;
-
-      assign result_hit = result_valid[s] && (result_slot[s] == RQE_SLOT_W'(slot));
-
-      always_ff @(posedge clk_i or negedge rst_ni) begin
-        if (!rst_ni) begin
-          checked_q[s][slot]   <= 1'b0;
-          blocked_q[s][slot]   <= 1'b0;
-          taken_q[s][slot]     <= 1'b0;
-          allocated_q[s][slot] <= 1'b0;
-        end else if (slot_set[s][slot]) begin
-          checked_q[s][slot]   <= 1'b0;
-          blocked_q[s][slot]   <= 1'b0;
-          taken_q[s][slot]     <= 1'b0;
-          allocated_q[s][slot] <= 1'b0;
-        end else begin
-          if (result_hit) begin
-            checked_q[s][slot] <= 1'b1;
-            blocked_q[s][slot] <= lookup_active_i[s];
-          end
-          if (local_take[s][slot]) begin
-            taken_q[s][slot]     <= 1'b1;
-            allocated_q[s][slot] <= local_alloc_valid_o;
-          end
-        end
-      end
-
-      always_ff @(posedge clk_i) begin
-        if (local_take[s][slot]) begin
-          slot_entry_q[s][slot] <= local_index_i;
-        end
-      end
-    end
+  for (genvar s = 0; s < RQE_SOURCES; s++) begin : g_accept_addr
+    assign accept_addr[s] = req[s].addr;
   end
+
+  tsy_req_engine_check u_check (
+      .clk_i          (clk_i),
+      .rst_ni         (rst_ni),
+      .accept_i       (accept),
+      .addr_i         (accept_addr),
+      .free_slot_i    (free_slot),
+      .slot_set_i     (slot_set),
+      .local_taken_i  (local_taken),
+      .local_source_i (local_merged.source),
+      .local_slot_i   (local_merged.slot),
+      .local_alloc_i  (local_alloc_valid_o),
+      .local_index_i  (local_index_i),
+      .lookup_valid_o (lookup_valid_o),
+      .lookup_addr_o  (lookup_addr_o),
+      .lookup_active_i(lookup_active_i),
+      .check_o        (check_o),
+      .checked_o      (checked),
+      .blocked_o      (blocked),
+      .result_valid_o (result_valid),
+      .result_slot_o  (result_slot),
+      .result_taken_o (result_taken)
+  );
 
   // ===========================================================================
   // Lookup answers of the token cache banks
@@ -624,9 +545,9 @@ module tsy_req_engine_intake
     logic write;
 
     assign write = slot_q[answer[b].source][answer[b].slot].write;
-    assign answer_takes[b] = !blocked_q[answer[b].source][answer[b].slot]
+    assign answer_takes[b] = !blocked[answer[b].source][answer[b].slot]
                              && (write ? answer[b].takes_write : answer[b].takes_read);
-    assign answer_checked[b] = answer_valid[b] && checked_q[answer[b].source][answer[b].slot];
+    assign answer_checked[b] = answer_valid[b] && checked[answer[b].source][answer[b].slot];
   end
 
   // ===========================================================================
@@ -711,7 +632,7 @@ module tsy_req_engine_intake
                    ##1 req_valid[s] && $stable(req[s]), clk_i, rst_ni)
     `TSY_ASSERT(a_lookup_answered, lookup_result_valid_i[s] == result_valid[s], clk_i, rst_ni)
     `TSY_ASSERT_IF(a_result_slot_busy, result_valid[s],
-                   slot_busy_q[s][result_slot[s]] && !checked_q[s][result_slot[s]], clk_i, rst_ni)
+                   slot_busy_q[s][result_slot[s]] && !checked[s][result_slot[s]], clk_i, rst_ni)
     `TSY_ASSERT_IF(a_head_slot_busy, head_valid[s], slot_busy_q[s][head[s].slot], clk_i, rst_ni)
   end
   for (genvar b = 0; b < TC_BANKS; b++) begin : g_assert_tc

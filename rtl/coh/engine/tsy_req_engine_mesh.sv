@@ -1,0 +1,175 @@
+// =============================================================================
+// tsy_req_engine_mesh.sv : mesh streams and done pulses of the entries
+// =============================================================================
+
+`include "tsy_assert.svh"
+
+module tsy_req_engine_mesh
+  import tsy_pkg::*;
+  import tsy_mesh_pkg::*;
+  import tsy_req_engine_pkg::*;
+(
+    input logic clk_i,
+    input logic rst_ni,
+    input logic run_i,
+
+    input tsy_rqe_state_e [RQE_ENTRIES-1:0] state_i,
+    input tsy_rqe_entry_t [RQE_ENTRIES-1:0] entry_i,
+
+    // Requests of every entry, and the entry that each stream took
+    input  logic [RQE_ENTRIES-1:0] mesh_req_request_i,
+    input  logic [RQE_ENTRIES-1:0] ack_request_i,
+    input  logic [RQE_ENTRIES-1:0] snoop_request_i,
+    input  logic [RQE_ENTRIES-1:0] done_request_i,
+    output logic [RQE_ENTRIES-1:0] mesh_req_taken_o,
+    output logic [RQE_ENTRIES-1:0] ack_taken_o,
+    output logic [RQE_ENTRIES-1:0] snoop_taken_o,
+    output logic [RQE_ENTRIES-1:0] done_taken_o,
+
+    output logic           mesh_req_valid_o,
+    input  logic           mesh_req_ready_i,
+    output tsy_mesh_ereq_t mesh_req_o,
+
+    output logic write_ack_ready_o,
+
+    output logic                 ack_valid_o,
+    input  logic                 ack_ready_i,
+    output logic [RQE_IDX_W-1:0] ack_o,
+
+    output logic              snoop_valid_o,
+    input  logic              snoop_ready_i,
+    output tsy_mesh_snp_req_t snoop_o,
+
+    output logic                 done_valid_o,
+    output logic [RQE_IDX_W-1:0] done_entry_o
+);
+
+  // Only the data stage reads along with its pick
+  logic [3:0]                unused_load;
+  logic [3:0][RQE_IDX_W-1:0] unused_load_index;
+  logic                      unused_loads;
+
+  assign unused_loads = ^{unused_load, unused_load_index};
+
+  // ===========================================================================
+  // Reads and writes to the local home
+  // ===========================================================================
+
+  logic                 mesh_req_valid;
+  logic [RQE_IDX_W-1:0] mesh_req_index;
+
+  tsy_req_engine_pick #(
+      .N(RQE_ENTRIES)
+  ) u_mesh_req_pick (
+      .clk_i       (clk_i),
+      .rst_ni      (rst_ni),
+      .request_i   (mesh_req_request_i),
+      .valid_o     (mesh_req_valid),
+      .ready_i     (mesh_req_ready_i),
+      .index_o     (mesh_req_index),
+      .load_o      (unused_load[0]),
+      .load_index_o(unused_load_index[0]),
+      .taken_o     (mesh_req_taken_o)
+  );
+
+  assign mesh_req_valid_o = mesh_req_valid;
+
+  always_comb begin
+    mesh_req_o       = '0;
+    mesh_req_o.entry = mesh_req_index;
+    mesh_req_o.addr  = entry_i[mesh_req_index].addr;
+    if (state_i[mesh_req_index] == RQE_WLINE_REQ) begin
+      mesh_req_o.opcode = MREQ_WRITE_LINE;
+    end else if (entry_i[mesh_req_index].plan.unique_access) begin
+      mesh_req_o.opcode = MREQ_READ_UNIQUE;
+    end else begin
+      mesh_req_o.opcode = MREQ_READ_SHARED;
+    end
+  end
+
+  // Completion acknowledge of each read
+  tsy_req_engine_pick #(
+      .N(RQE_ENTRIES)
+  ) u_ack_pick (
+      .clk_i       (clk_i),
+      .rst_ni      (rst_ni),
+      .request_i   (ack_request_i),
+      .valid_o     (ack_valid_o),
+      .ready_i     (ack_ready_i),
+      .index_o     (ack_o),
+      .load_o      (unused_load[1]),
+      .load_index_o(unused_load_index[1]),
+      .taken_o     (ack_taken_o)
+  );
+
+  assign write_ack_ready_o = run_i;
+
+  // ===========================================================================
+  // Cluster snoops of remote lines
+  // ===========================================================================
+
+  logic                 snoop_valid;
+  logic [RQE_IDX_W-1:0] snoop_index;
+
+  tsy_req_engine_pick #(
+      .N(RQE_ENTRIES)
+  ) u_snoop_pick (
+      .clk_i       (clk_i),
+      .rst_ni      (rst_ni),
+      .request_i   (snoop_request_i),
+      .valid_o     (snoop_valid),
+      .ready_i     (snoop_ready_i),
+      .index_o     (snoop_index),
+      .load_o      (unused_load[2]),
+      .load_index_o(unused_load_index[2]),
+      .taken_o     (snoop_taken_o)
+  );
+
+  assign snoop_valid_o = snoop_valid;
+
+  always_comb begin
+    snoop_o = '0;
+    snoop_o.id = AGENT_IDX_W'(snoop_index);
+    snoop_o.opcode = (entry_i[snoop_index].plan.unique_access || entry_i[snoop_index].plan.invalidate)
+                   ? MSNP_UNIQUE : MSNP_SHARED;
+    snoop_o.presence = snoop_targets(
+      entry_i[snoop_index].keep.presence,
+      entry_i[snoop_index].keep.responsible,
+      entry_i[snoop_index].keep.resp_valid,
+      entry_i[snoop_index].plan.unique_access
+    );
+    snoop_o.addr = entry_i[snoop_index].addr;
+  end
+
+  // ===========================================================================
+  // Done pulses
+  // ===========================================================================
+
+  tsy_req_engine_pick #(
+      .N(RQE_ENTRIES)
+  ) u_done_pick (
+      .clk_i       (clk_i),
+      .rst_ni      (rst_ni),
+      .request_i   (done_request_i),
+      .valid_o     (done_valid_o),
+      .ready_i     (1'b1),
+      .index_o     (done_entry_o),
+      .load_o      (unused_load[3]),
+      .load_index_o(unused_load_index[3]),
+      .taken_o     (done_taken_o)
+  );
+
+  // ===========================================================================
+  // Checks
+  // ===========================================================================
+
+  // Streams hold their payload until taken
+  `TSY_ASSERT_IF(a_mesh_req_hold, mesh_req_valid_o && !mesh_req_ready_i,
+                 ##1 mesh_req_valid_o && $stable(mesh_req_o), clk_i, rst_ni)
+  `TSY_ASSERT_IF(a_ack_hold, ack_valid_o && !ack_ready_i, ##1 ack_valid_o && $stable(ack_o), clk_i,
+                 rst_ni)
+  `TSY_ASSERT_IF(a_snoop_hold, snoop_valid_o && !snoop_ready_i, ##1 snoop_valid_o && $stable
+                                                                (snoop_o), clk_i, rst_ni)
+  `TSY_ASSERT_KNOWN(a_done_known, done_valid_o, clk_i, rst_ni)
+
+endmodule

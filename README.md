@@ -218,7 +218,7 @@ Each line is an open item with its reason. Tests listed in `dv/known_issues.list
 - The plane drain ends once the reference model has settled and no pin has been active for 48 cycles. The margin rests on the longest silence seen inside a bridge in six instrumented four-state runs (22 cycles), not on a proof.
 - Starting the plane's traffic during the mesh credit check of the bring-up (19 cycles earlier) made the Verilator run of `scb_contention` fail the check that tokens answer only the active persistent request. The change was not kept, and the case, of the same kind as `scb_persist_read_write`, has not been analysed.
 - The plane's bridge library is built by Verilator without coverage, so the coverage figures come from the unit testbenches, and the plane runs add only the reference model's cover points.
-- Several modules exceed the house limit of about 600 lines per file: `tsy_trk_miss.sv` (about 890 lines), `tsy_trk_miss_entry.sv` (860), `tsy_trk_home_entry.sv` (820), `tsy_trk_miss_evict.sv` (770), `tsy_trk_miss_copies.sv` (740), `tsy_req_engine.sv` (750) and `tsy_tag_bank.sv` (930), each with comments and declarations included.
+- Several modules exceed the house limit of about 600 lines per file: `tsy_trk_miss.sv` (about 890 lines), `tsy_trk_miss_entry.sv` (860), `tsy_trk_home_entry.sv` (820), `tsy_trk_miss_evict.sv` (770), `tsy_trk_miss_copies.sv` (740) and `tsy_tag_bank.sv` (930), each with comments and declarations included.
 - Token arrival reports at most one code 0x10 a cycle, so several such errors of one cycle add one to the record's count.
 - The full-size eviction test of one bridge (`tb_scb_smoke`) is not written, because a single bridge has no link peer to take tokens from. Evictions and recalls are tested in the plane at its 4,096-line arrays, forced into single sets.
 - A transient request whose `REQ_TIMEOUT` is shorter than the loaded read latency is broadcast again while its tokens are on their way, and the home serves the read twice. The second token goes home from the requester.
