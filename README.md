@@ -210,7 +210,7 @@ Each line is an open item with its reason. Tests listed in `dv/known_issues.list
 - A victim that the token cache posts is dropped when it meets a post of the miss entries or of another bank in the same cycle, and its set is posted again only at its next operation. Until then the set holds more lines than the way limit. Between a fill's own victim post and the eviction's acquire, another operation of the set can post a second line, so the set may lose one line more than the limit asks. Neither case has been measured.
 - The tag bank's line-order checker (`dv/unit/tcache/tb_tag_bank_check.sv`) does not model an eviction slot's acquire, which can bind the set's next victim, and the token cache unit tests issue none. Those acquires are checked only through the tracker unit tests.
 - The receive buffer's header reads are not visible at the top, so the throughput report gives packets per link instead. Forwarding entries waiting on full filter sets, the time from an eviction's post to its tokens leaving, and the polls of the request engine and the tracker's home path are printed as not measured, because no signal of this tree gives them.
-- The request engine misses 450 MHz on the timer's slack (-373 ps from `kick_i` into the entries' states at c869f45, and -483 ps from `action_i` at 9eb88e5), while the layout estimate by which timing is judged gives +36.8 ps at c869f45 (`tools/run_synth tsy_req_engine`, 155 s with two threads), on a path from an entry's state to the pick of the mesh requests. Its area grew from 21,278 um² at 6e8d99c to 32,804 um² at c869f45, and the trees between were not synthesized, so the growth is not split among the changes. On the same tree the link agent alone misses by 293 ps from `link_up_i` into the receive buffer's credit counter (estimate -112 ps), and the router meets with 2 ps to spare. The whole instance missed by 141 ps at cf8823e on a path inside the engine and has not been synthesized since (section Synthesis).
+- The request engine misses 450 MHz on the timer's slack (-373 ps from `kick_i` into the entries' states at c869f45, and -483 ps from `action_i` at 9eb88e5), while the layout estimate by which timing is judged gives +36.8 ps at c869f45 (`tools/run_synth tsy_req_engine`, 155 s with two threads), on a path from an entry's state to the pick of the mesh requests. Its area grew from 21,278 um² at 6e8d99c to 32,804 um² at c869f45, and the trees between were not synthesized, so the growth is not split among the changes. At 9eb88e5 the link agent alone misses by 293 ps from `link_up_i` into the receive buffer's credit counter (estimate -112 ps), and the router meets with 2 ps to spare. The whole instance missed by 141 ps at cf8823e on a path inside the engine and has not been synthesized since (section Synthesis).
 - `make synth` is not part of CI because the whole top alone takes about 41 minutes and 5 GB. The macro Liberty files exist at the typical corner only and no derate is applied at the slow and fast corners. `make ramcheck` rests on macro models whose read behaviour the Liberty files do not state.
 - Nine of the thirteen units have not been through `make pnr`, among them the home filter and token cache at 4K lines. No unit's layout is checked beyond the router's own DRC, and the proof of a routed netlist is made with free registers (`tools/README.rst`).
 - CI misses its time budget. A clean-clone `.ci/run` at 74bb5f0 on the eight-core machine, with nothing else running, took 1,914 s (32 minutes) of wall-clock time and 237 processor-minutes, against 30 minutes and 100 processor-minutes, and passed. Of the 220 processor-minutes of `make test`, the Verilator builds took 72, the four-state plane runs 54, the Verilator plane runs 60, the error-path runs 10 and the unit runs 24. At 93e570c the same runner measured 99 processor-minutes, with builds of 33 and plane runs of 50. The builds, whose sources grew little since, took about twice their earlier processor time (the bridge library about 800 s against 391 s, `tb_req_engine` 411 s against 182 s), and a Verilator plane cycle cost about 16 ms against 8 to 15 ms, so part of the rise is likely the machine, but the old tree was not run again on it to tell. The new checks and tests add to it as well: the response bound and the cause of every request sent again are checked at every packet, `scb_hf_recall` runs at the default `REQ_TIMEOUT` (about 5,400 cycles instead of 2,000), and `scb_failed_snoop_owner`, `tracker_evict_wake` and three engine tests are new. A two-core machine would take about two hours, which is at CI's limit of 120 minutes. No cut has been made.
