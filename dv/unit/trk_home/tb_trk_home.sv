@@ -21,7 +21,7 @@ module tb_trk_home;
   // and the tag bits folded into the bank
   localparam int unsigned HF_BANK_W = $clog2(HF_BANKS);
   localparam int unsigned ONE_SET_STRIDE = 1 << ($clog2(HF_LINES_TB) - $clog2(HF_WAYS) + HF_BANK_W);
-  localparam int unsigned MAX_LINES = 32;
+  localparam int unsigned MAX_LINES = 40;
   localparam int unsigned ENGINE_SLOTS = 4;
   localparam int unsigned SNOOP_CREDITS = 15;
   localparam int unsigned DRAIN_LIMIT = 200000;
@@ -31,11 +31,13 @@ module tb_trk_home;
   localparam int unsigned KICK_SLACK = 200;
   localparam int unsigned FORWARD_PCT = 20;
   localparam int unsigned REFUSE_LIMIT = 100;
+  localparam int unsigned SLOT_WAIT_LIMIT = 16;
 
   localparam int unsigned PORT_CHECK = 0;
   localparam int unsigned PORT_ENGINE = HF_PORT_ENGINE;
   localparam int unsigned PORT_SINK = HF_PORT_ARRIVAL;
   localparam tsy_agent_t SINK_AGENT = '{kind: AGK_PORT, index: AGENT_IDX_W'(HF_PORT_ARRIVAL)};
+  localparam tsy_agent_t PARK_AGENT = '{kind: AGK_PORT, index: AGENT_IDX_W'(PORT_CHECK)};
 
   typedef logic [LINE_W-1:0] line_t;
   typedef logic [LINE_ADDR_W-1:0] addr_t;
@@ -455,6 +457,7 @@ module tb_trk_home;
   longint         pt_mark_time         [    MAX_LINES] [NUM_SOCKETS];
   longint         pt_until             [    MAX_LINES] [NUM_SOCKETS];
   int             slot_line            [     PT_SLOTS];
+  bit             slot_recall          [     PT_SLOTS];
   bit             deaf                 [    MAX_LINES];
   longint         other_seen           [    MAX_LINES];
   ask_t           lookups              [            $];
@@ -503,6 +506,9 @@ module tb_trk_home;
   int             count_other;
   int             count_recall_act;
   int             count_recall_deact;
+  int             count_recall_pslot;
+  int             count_recall_pslot_deact;
+  int             most_recalls;
   int             count_recall_event;
   int             count_recall_one;
   int             count_recall_several;
@@ -749,6 +755,11 @@ module tb_trk_home;
   logic check_pending;
   int   check_line;
   bit   check_done;
+
+  // Directed operations on the check port
+  bit          directed_on;
+  bit          directed_seen;
+  tsy_hf_rsp_t directed_rsp;
   logic tokens_hold;
   logic snoop_hold;
 
@@ -850,18 +861,34 @@ module tb_trk_home;
     if (pact_valid && pact_ready) begin
       int l;
       int slot;
-      l    = line_of(pact_addr);
-      slot = int'(pact_slot);
+      bit for_recall;
+      l          = line_of(pact_addr);
+      slot       = int'(pact_slot);
+      for_recall = u_dut.u_table.recall_pslot_q[u_dut.u_table.pact_head.entry];
       count_pact++;
-      request_pacts[l]++;
       check(!pt_valid[l][0], $sformatf("line %0d: second own entry", l));
       check(slot_line[slot] < 0, $sformatf("slot %0d granted twice", slot));
       check(!marked_since(l, cycle - MARK_SLACK), $sformatf(
             "line %0d: activated while a marked entry waits", l));
-      check(request_pacts[l] <= 1, $sformatf("line %0d: one request made persistent twice", l));
+      if (for_recall) begin
+        int held;
+        held = 0;
+        for (int i = 0; i < PT_SLOTS; i++) begin
+          held += (slot_line[i] >= 0 && slot_recall[i]);
+        end
+        count_recall_pslot++;
+        recalled[l] = 1'b1;
+        check(pact_write, $sformatf("line %0d: recall activated as a read", l));
+        check(held < tsy_trk_home_pkg::HOME_RECALL_PSLOTS, $sformatf(
+              "line %0d: recall takes a persistent slot while recalls hold %0d", l, held));
+        check(recall_line != l, $sformatf("line %0d: recalled in two slots", l));
+      end else begin
+        request_pacts[l]++;
+        check(request_pacts[l] <= 1, $sformatf("line %0d: one request made persistent twice", l));
+      end
       // A write queued for an earlier unique snoop can still be taken once
       // a shared one waits, and serves it as well
-      if (snoop_state[l] != SNP_IDLE) begin
+      if (snoop_state[l] != SNP_IDLE && !for_recall) begin
         check(pact_write == snoop_unique[l] || pact_write, $sformatf(
               "line %0d: persistent %s for a %s snoop",
               l,
@@ -869,7 +896,7 @@ module tb_trk_home;
               snoop_unique[l] ? "unique" : "shared"
               ));
       end
-      if (deaf_all) begin
+      if (deaf_all && !for_recall) begin
         // Every broadcast goes unanswered, so each request takes exactly
         // the transient attempts and then the timeouts of both
         check(request_bcasts[l] == ATTEMPTS_PERSIST, $sformatf(
@@ -877,11 +904,12 @@ module tb_trk_home;
         check(cycle - request_start[l] >= ATTEMPTS_PERSIST * longint'(req_timeout), $sformatf(
               "line %0d: escalated %0d cycles after the snoop", l, cycle - request_start[l]));
       end
-      pt_valid[l][0]   = 1'b1;
-      pt_write[l][0]   = pact_write;
-      pt_marked[l][0]  = 1'b0;
-      slot_line[slot]  = l;
-      waiting_grant[l] = (snoop_state[l] != SNP_IDLE);
+      pt_valid[l][0]    = 1'b1;
+      pt_write[l][0]    = pact_write;
+      pt_marked[l][0]   = 1'b0;
+      slot_line[slot]   = l;
+      slot_recall[slot] = for_recall;
+      waiting_grant[l]  = (snoop_state[l] != SNP_IDLE) && !for_recall;
       slot_busy[slot] <= 1'b1;
     end
     if (pdeact_valid && pdeact_ready) begin
@@ -896,7 +924,11 @@ module tb_trk_home;
         check(pt_valid[l][0], $sformatf("line %0d: deactivate without an entry", l));
         check(!waiting_grant[l], $sformatf("line %0d: deactivated before a grant", l));
         pt_deactivate(l, 0);
-        slot_line[slot] = -1;
+        if (slot_recall[slot]) begin
+          count_recall_pslot_deact++;
+        end
+        slot_line[slot]   = -1;
+        slot_recall[slot] = 1'b0;
         slot_busy[slot] <= 1'b0;
       end
     end
@@ -945,6 +977,8 @@ module tb_trk_home;
     if (recall) begin
       count_recall_event++;
     end
+    most_recalls = ($countones(u_dut.entry_recall) > most_recalls) ? $countones(u_dut.entry_recall)
+                   : most_recalls;
 
     count_victim += $countones(victim_valid);
     if (u_dut.recall_alloc) begin
@@ -1177,8 +1211,11 @@ module tb_trk_home;
       endcase
     end
 
-    // Final lookups
-    if (hf_rsp_valid[PORT_CHECK]) begin
+    // Directed operations, else final lookups
+    if (hf_rsp_valid[PORT_CHECK] && directed_on) begin
+      directed_rsp  = hf_rsp[PORT_CHECK];
+      directed_seen = 1'b1;
+    end else if (hf_rsp_valid[PORT_CHECK]) begin
       int l;
       int home_tokens;
       bit home_owner;
@@ -1638,6 +1675,183 @@ module tb_trk_home;
     forward_hold[recall_l] = 1'b0;
   endtask
 
+  // ===========================================================================
+  // Directed recall cases
+  // ===========================================================================
+
+  task automatic port_op(input tsy_tag_op_e op, input int l, input tsy_hf_fields_t fields,
+                         output tsy_hf_rsp_t rsp);
+    directed_seen = 1'b0;
+    directed_on   = 1'b1;
+    check_req     = '{op: op, addr: line_addr[l], id: 8'(l), agent: PARK_AGENT, fields: fields};
+    check_pending = 1'b1;
+    while (!directed_seen) @(posedge clk);
+    rsp         = directed_rsp;
+    directed_on = 1'b0;
+  endtask
+
+  // Take a new way for the line. Unless it is held, all eight tokens then
+  // leave for socket s, as an engine answer would send them.
+  task automatic park(int l, bit hold, int s, int way);
+    tsy_hf_rsp_t rsp;
+    port_op(TOP_ACQUIRE, l, '0, rsp);
+    check(rsp.status == TRS_ALLOCATED, $sformatf("line %0d: park acquire %s", l, rsp.status.name()));
+    if (way >= 0) begin
+      check(int'(rsp.way) == way, $sformatf("line %0d: parked in way %0d", l, rsp.way));
+    end
+    if (!hold) begin
+      remote_tokens[l][s] = NUM_TOKENS;
+      remote_owner[l][s]  = 1'b1;
+      port_op(TOP_RELEASE, l, '0, rsp);
+      check(rsp.status == TRS_OK, $sformatf("line %0d: park release %s", l, rsp.status.name()));
+    end
+  endtask
+
+  task automatic unpark(int l);
+    tsy_hf_rsp_t    rsp;
+    tsy_hf_fields_t fields;
+    fields        = '0;
+    fields.tokens = TOKEN_W'(NUM_TOKENS);
+    fields.owner  = 1'b1;
+    port_op(TOP_RELEASE, l, fields, rsp);
+    check(rsp.status == TRS_FREED, $sformatf("line %0d: unpark %s", l, rsp.status.name()));
+  endtask
+
+  function automatic int recall_pslots_held();
+    int held;
+    held = 0;
+    for (int i = 0; i < PT_SLOTS; i++) begin
+      held += (slot_line[i] >= 0 && slot_recall[i]);
+    end
+    return held;
+  endfunction
+
+  // Four recalls queued, then an escalation, which must find a slot at once
+  task automatic recall_queue();
+    int     esc_l;
+    int     row;
+    int     waited;
+    longint ask_cycle;
+    for (int l = 0; l < 5; l++) begin
+      park(l, 1'b0, 1 + l, -1);
+    end
+    esc_l        = 4;
+    deaf[esc_l]  = 1'b1;
+    for (int l = 0; l < 4; l++) begin
+      forward_hold[l] = 1'b1;
+      poke_line       = l;
+      repeat (2) @(posedge clk);
+    end
+
+    // The recall slot and two persistent slots, and the fourth recall waits
+    waited = 0;
+    while (!(recall_line >= 0 && recall_pslots_held() == tsy_trk_home_pkg::HOME_RECALL_PSLOTS) && waited < 600) begin
+      @(posedge clk);
+      waited++;
+    end
+    check(recall_line >= 0 && recall_pslots_held() == tsy_trk_home_pkg::HOME_RECALL_PSLOTS, $sformatf(
+          "recalls hold the recall slot %0d and %0d persistent slots, not three slots",
+          recall_line >= 0,
+          recall_pslots_held()
+          ));
+    check($countones(u_dut.entry_recall) == 4, $sformatf(
+          "%0d recall entries instead of four", $countones(u_dut.entry_recall)));
+
+    // A unique snoop that nobody answers escalates
+    snoop_state[esc_l]    = SNP_QUEUED;
+    snoop_unique[esc_l]   = 1'b1;
+    request_pacts[esc_l]  = 0;
+    request_bcasts[esc_l] = 0;
+    request_start[esc_l]  = cycle;
+    snoop_queue.push_back(esc_l);
+    count_snoops++;
+    row    = -1;
+    waited = 0;
+    while (row < 0 && waited < 20 * int'(req_timeout)) begin
+      @(posedge clk);
+      waited++;
+      for (int e = 0; e < TRK_SNOOP_RSV; e++) begin
+        if (u_dut.entry_busy[e] && u_dut.entry_addr[e] == line_addr[esc_l]
+            && u_dut.entry_pact[e]) begin
+          row = e;
+        end
+      end
+    end
+    check(row >= 0, $sformatf("line %0d: no escalation asked for a slot", esc_l));
+    if (row >= 0) begin
+      ask_cycle = cycle;
+      while (entry_phase[row] inside {tsy_trk_home_pkg::PP_ACT, tsy_trk_home_pkg::PP_ACT_WAIT}
+             && cycle - ask_cycle < 10 * SLOT_WAIT_LIMIT) begin
+        @(posedge clk);
+      end
+      $display("escalation waited %0d cycles for its slot", cycle - ask_cycle);
+      check(cycle - ask_cycle <= SLOT_WAIT_LIMIT, $sformatf(
+            "line %0d: escalation waited %0d cycles for a slot while four recalls queued",
+            esc_l,
+            cycle - ask_cycle
+            ));
+      check(recall_pslots_held() == tsy_trk_home_pkg::HOME_RECALL_PSLOTS && recall_line >= 0,
+            "a recall gave its slot up before the escalation was served");
+    end
+    for (int l = 0; l < 4; l++) begin
+      forward_hold[l] = 1'b0;
+    end
+  endtask
+
+  // The same set found full twice while its first victim's recall runs.
+  // Lines 0 to 17 lie in set S and lines 18 to 34 in set T of the same bank,
+  // and line 35 in another bank. S keeps ways 1 and 2 unbound and T way 0, so
+  // the bank's round-robin victim pointer comes back to way 1 after T names
+  // way 0.
+  task automatic recall_rename();
+    tsy_hf_rsp_t rsp;
+    int          named;
+    // A recall that stays active in the recall slot
+    park(35, 1'b0, 1, -1);
+    forward_hold[35] = 1'b1;
+    poke_line        = 35;
+    repeat (100) @(posedge clk);
+    check(recall_line == 35, "no recall holds the recall slot");
+
+    // The victims' holders do not forward, so their recalls stay active
+    for (int l = 0; l < 16; l++) begin
+      park(l, !(l inside {1, 2}), 1 + l % 7, l);
+    end
+    for (int l = 18; l < 34; l++) begin
+      park(l, l != 18, 4, l - 18);
+    end
+    forward_hold[1]  = 1'b1;
+    forward_hold[2]  = 1'b1;
+    forward_hold[18] = 1'b1;
+
+    port_op(TOP_ACQUIRE, 16, '0, rsp);
+    check(rsp.status == TRS_SET_FULL && rsp.addr == line_addr[1], $sformatf(
+          "first allocation in the full set: %s line %h", rsp.status.name(), rsp.addr));
+    repeat (60) @(posedge clk);
+    port_op(TOP_ACQUIRE, 34, '0, rsp);
+    check(rsp.status == TRS_SET_FULL && rsp.addr == line_addr[18], $sformatf(
+          "allocation in the other set: %s line %h", rsp.status.name(), rsp.addr));
+    repeat (60) @(posedge clk);
+    port_op(TOP_ACQUIRE, 17, '0, rsp);
+    named = (rsp.status == TRS_SET_FULL) ? line_of(rsp.addr) : -1;
+    $display("second allocation in the full set: %s, line %0d", rsp.status.name(), named);
+    check(rsp.status == TRS_SET_FULL && named != 1, $sformatf(
+          "second allocation in the full set names line %0d, not another victim", named));
+
+    if (rsp.status inside {TRS_ALLOCATED, TRS_ACQUIRED}) begin
+      unpark(17);
+    end
+    forward_hold[1]  = 1'b0;
+    forward_hold[2]  = 1'b0;
+    forward_hold[18] = 1'b0;
+    forward_hold[35] = 1'b0;
+    for (int l = 0; l < 34; l++) begin
+      if (!(l inside {1, 2, 16, 17, 18})) begin
+        unpark(l);
+      end
+    end
+  endtask
+
   function automatic bit drained();
     if (snoops_out != 0 || snoop_queue.size() != 0) return 1'b0;
     for (int l = 0; l < num_lines; l++) begin
@@ -1819,6 +2033,17 @@ module tb_trk_home;
         // itself can release a collecting entry in time
         req_timeout = 1000;
       end
+      "recall_queue", "recall_rename": begin
+        // Directed cases on lines parked by the testbench, with no traffic
+        num_lines      = (test_name == "recall_rename") ? 36 : 8;
+        engine_pct     = 0;
+        snoop_pct      = 0;
+        evict_pct      = 0;
+        traffic_cycles = 0;
+        traffic_limit  = 0;
+        ready_pct      = 100;
+        req_timeout    = 40;
+      end
       "full_retry": begin
         // Tokens go out first, then every entry is filled as in
         // fill_with_retries
@@ -1871,6 +2096,8 @@ module tb_trk_home;
     sink_sent             = 1'b0;
     sink_fields           = '0;
     check_pending         = 1'b0;
+    directed_on           = 1'b0;
+    directed_seen         = 1'b0;
     tokens_hold           = 1'b0;
     snoop_hold            = 1'b0;
     snoops_out            = 0;
@@ -1896,7 +2123,8 @@ module tb_trk_home;
     query_result_valid    = 1'b0;
     query_marked          = 1'b0;
     for (int i = 0; i < PT_SLOTS; i++) begin
-      slot_line[i] = -1;
+      slot_line[i]   = -1;
+      slot_recall[i] = 1'b0;
     end
     for (int e = 0; e < TRK_SNOOP_RSV; e++) begin
       yield_due[e] = 0;
@@ -1905,6 +2133,12 @@ module tb_trk_home;
     for (int l = 0; l < MAX_LINES; l++) begin
       // Lines of this socket spread over the banks and sets
       line_addr[l]      = addr_t'(64'h40000 + l * line_stride);
+      if (test_name == "recall_rename") begin
+        line_addr[l] = addr_t'(64'h40000 + (l % 18) * ONE_SET_STRIDE + (l / 18) * HF_BANKS);
+        if (l == 35) begin
+          line_addr[l] = addr_t'(64'h40001);
+        end
+      end
       latest[l]         = new_value();
       memory[l]         = latest[l];
       remote_dirty[l]   = 1'b0;
@@ -1963,6 +2197,12 @@ module tb_trk_home;
     end
     if (test_name == "full_retry") begin
       fill_with_retries();
+    end
+    if (test_name == "recall_queue") begin
+      recall_queue();
+    end
+    if (test_name == "recall_rename") begin
+      recall_rename();
     end
     traffic_start = cycle;
     repeat (traffic_cycles) @(posedge clk);
@@ -2039,14 +2279,20 @@ module tb_trk_home;
              count_recall_pending, count_recall_yield);
     check(recall_line < 0, "recall entry still active after the drain");
     check(count_recall_act == count_recall_deact, "recall activations and deactivations differ");
-    check(count_recall_event == count_recall_deact, "recall events and deactivations differ");
+    check(count_recall_pslot == count_recall_pslot_deact,
+          "recall activations and deactivations in persistent slots differ");
+    check(count_recall_event == count_recall_deact + count_recall_pslot_deact,
+          "recall events and deactivations differ");
+    $display("recalls in persistent slots %0d, most recall entries at once %0d",
+             count_recall_pslot, most_recalls);
     $display("recalls started during the last one's home write: %0d", count_recall_overlap);
     $display("sink: %0d writebacks sunk, %0d handed to a tracker", count_sink, count_sink_handed);
     $display("victims named %0d, recalls started %0d", count_victim, count_recall_start);
     for (int i = 0; i < PT_SLOTS; i++) begin
       check(slot_line[i] < 0, $sformatf("slot %0d still held after the drain", i));
     end
-    check(count_escalation == count_pact, "escalation pulses and activations differ");
+    check(count_escalation + count_recall_pslot == count_pact,
+          "escalation pulses and activations differ");
     check(count_pdeact == count_pact, "activations and deactivations differ");
     if (test_name == "recall") begin
       check(count_recall_one > 0, "no recall of a line at one socket");
@@ -2089,8 +2335,14 @@ module tb_trk_home;
       check(count_yield_taken > 0, "no yield was taken");
       check(count_marked > 0, "no marked check waited");
     end
-    check(count_shared + count_unique + count_data > 0, "no snoop was granted");
-    check(count_bcast > 0, "no broadcast was sent");
+    if (test_name != "recall_rename") begin
+      check(count_shared + count_unique + count_data > 0, "no snoop was granted");
+      check(count_bcast > 0, "no broadcast was sent");
+    end
+    if (test_name == "recall_queue") begin
+      check(count_recall_pslot >= tsy_trk_home_pkg::HOME_RECALL_PSLOTS, "recalls took too few persistent slots");
+      check(most_recalls >= 4, "fewer than four recalls at once");
+    end
     if (test_name == "set_full") begin
       $display("full sets met %0d", count_set_full);
       check(count_set_full > 0, "no acquire found its set full");

@@ -188,6 +188,7 @@ module tsy_trk_home
   logic                                                query_marked;
   logic                 [      N-1:0]                  pact_grant;
   logic                 [      N-1:0]                  pact_accept;
+  logic                 [      N-1:0]                  rslot_accept;
   logic                 [PSLOT_W-1:0]                  pact_slot;
   logic                 [      N-1:0]                  pdeact_grant;
   logic                 [      N-1:0]                  entry_yield;
@@ -287,12 +288,17 @@ module tsy_trk_home
   logic                   victim_valid;
   logic [LINE_ADDR_W-1:0] victim_addr;
   logic                   victim_pop;
+  logic                   victim_blocked;
 
-  // A recall takes a free entry last, one at a time. A victim whose line has
-  // an entry already has an agent, so it is dropped.
+  // A recall takes a free entry last, and its acquire binds the victim's
+  // way to it. A victim whose line is already recalled is the same recall.
+  // One whose line has another entry waits behind the other victims until
+  // that entry is done, because the way is bound to that entry meanwhile.
   logic [          N-1:0] victim_match;
   logic                   victim_hit;
+  logic                   victim_recalled;
   logic                   recall_alloc;
+  logic                   recall_limit;
 
   for (genvar i = 0; i < N; i++) begin : g_victim_match
     assign victim_match[i] = entry_busy[i] && (entry_addr[i] == victim_addr);
@@ -313,9 +319,12 @@ module tsy_trk_home
   assign recall_room = (busy_count_q < (HOME_IDX_W + 1)'(N - HOME_SPARE));
 
   assign victim_hit = (victim_match != '0);
-  assign recall_alloc = victim_valid && !victim_hit && (entry_recall == '0) && free_any
-                        && recall_room && !snoop_alloc && !tokens_alloc;
-  assign victim_pop = recall_alloc || (victim_valid && victim_hit);
+  assign victim_recalled = ((victim_match & entry_recall) != '0);
+  assign recall_limit = ($countones(entry_recall) < HOME_RECALLS);
+  assign recall_alloc    = victim_valid && !victim_hit && recall_limit && free_any && recall_room
+                           && !snoop_alloc && !tokens_alloc;
+  assign victim_pop = recall_alloc || (victim_valid && victim_recalled);
+  assign victim_blocked = victim_valid && victim_hit && !victim_recalled;
 
   tsy_trk_home_grant_t tokens_grant;
 
@@ -404,7 +413,7 @@ module tsy_trk_home
         .pact_write_o   (entry_pact_write[i]),
         .pact_grant_i   (pact_grant[i]),
         .pact_accept_i  (pact_accept[i]),
-        .pact_slot_i    (entry_recall[i] ? PSLOT_W'(PT_RECALL_SLOT) : pact_slot),
+        .pact_slot_i    (rslot_accept[i] ? PSLOT_W'(PT_RECALL_SLOT) : pact_slot),
         .pdeact_valid_o (entry_pdeact[i]),
         .pdeact_grant_i (pdeact_grant[i]),
         .pdeact_slot_o  (entry_pdeact_slot[i]),
@@ -451,6 +460,7 @@ module tsy_trk_home
       .victim_valid_o       (victim_valid),
       .victim_addr_o        (victim_addr),
       .victim_pop_i         (victim_pop),
+      .victim_blocked_i     (victim_blocked),
       .entry_lookup_i       (entry_lookup),
       .entry_lookup_grant_o (lookup_grant),
       .entry_lookup_done_o  (lookup_done),
@@ -465,6 +475,7 @@ module tsy_trk_home
       .entry_pact_write_i   (entry_pact_write),
       .entry_pact_grant_o   (pact_grant),
       .entry_pact_accept_o  (pact_accept),
+      .entry_rslot_accept_o (rslot_accept),
       .entry_pact_slot_o    (pact_slot),
       .entry_pdeact_i       (entry_pdeact),
       .entry_pdeact_slot_i  (entry_pdeact_slot),
@@ -607,6 +618,21 @@ module tsy_trk_home
   assign done_entry_o = TRK_IDX_W'(TRK_HOME_BASE) + TRK_IDX_W'(done_row_q[HOME_DONE_DELAY-1]);
   assign retry_o      = retry_q;
 
+  // Entries that were taken for a recall, until they are taken again
+  logic [N-1:0] recalled_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      recalled_q <= '0;
+    end else begin
+      for (int unsigned i = 0; i < N; i++) begin
+        if (entry_alloc[i]) begin
+          recalled_q[i] <= recall_alloc;
+        end
+      end
+    end
+  end
+
   // Lookups and marked checks started by the HOME_POLL backstop
   logic poll_fire;
 
@@ -633,6 +659,11 @@ module tsy_trk_home
   // A full set answers with the victim's line
   `TSY_ASSERT_IF(a_rsp_line, hf_rsp_valid_i && (hf_rsp_i.status != TRS_SET_FULL),
                  hf_rsp_i.addr == entry_addr[rsp_row], clk_i, rst_ni)
+  // A recall releases its own line, never a way by its index
+  `TSY_ASSERT_IF(
+      a_recall_release_own_line, (entry_released & recalled_q) != '0,
+      (hf_rsp_i.status inside {TRS_OK, TRS_FREED}) && (hf_rsp_i.addr == entry_addr[rsp_row]),
+      clk_i, rst_ni)
   `TSY_ASSERT_IF(
       a_write_done_ours, home_write_done_valid_i,
       (32'(home_write_done_entry_i) >= TRK_HOME_BASE) && (32'(home_write_done_entry_i) < TRK_HOME_BASE + N),
@@ -666,7 +697,9 @@ module tsy_trk_home
   `TSY_COVER(c_snoop_refuse, refuse_push, clk_i, rst_ni)
   `TSY_COVER(c_poll, poll_fire, clk_i, rst_ni)
   `TSY_COVER(c_recall_alloc, recall_alloc, clk_i, rst_ni)
-  `TSY_COVER(c_recall_spare, victim_valid && (entry_recall == '0) && free_any && !recall_room,
-             clk_i, rst_ni)
+  `TSY_COVER(c_recall_spare, victim_valid && !victim_hit && free_any && !recall_room, clk_i, rst_ni)
+  `TSY_COVER(c_recall_limit, victim_valid && !victim_hit && !recall_limit, clk_i, rst_ni)
+  `TSY_COVER(c_recall_blocked, victim_blocked, clk_i, rst_ni)
+  `TSY_COVER(c_recalls_three, $countones(entry_recall) >= 3, clk_i, rst_ni)
 
 endmodule

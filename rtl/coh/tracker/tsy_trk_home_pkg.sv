@@ -36,8 +36,15 @@ package tsy_trk_home_pkg;
   // flight is enough for one request a cycle
   localparam int unsigned HOME_TABLE_DEPTH = 4;
 
-  // Victims of full home filter sets waiting for the recall entry
-  localparam int unsigned HOME_VICTIMS = 2;
+  // Victims of full home filter sets waiting for a home entry
+  localparam int unsigned HOME_VICTIMS = 4;
+  localparam int unsigned HOME_VICTIM_IDX_W = $clog2(HOME_VICTIMS);
+
+  // Home entries that recalls may hold at once, and the persistent slots
+  // that they may take beside the recall slot. Two of the four slots stay
+  // free for escalations and retried home snoops.
+  localparam int unsigned HOME_RECALLS = 6;
+  localparam int unsigned HOME_RECALL_PSLOTS = 2;
 
   // Entries a recall leaves free for snoops and tokens. Finished recalls
   // keep their entries through slow home writes, so without a reserve they

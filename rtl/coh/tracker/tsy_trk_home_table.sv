@@ -28,6 +28,7 @@ module tsy_trk_home_table
     output logic                                    victim_valid_o,
     output logic [LINE_ADDR_W-1:0]                  victim_addr_o,
     input  logic                                    victim_pop_i,
+    input  logic                                    victim_blocked_i,
 
     input  logic [HOME_ENTRIES-1:0] entry_lookup_i,
     output logic [HOME_ENTRIES-1:0] entry_lookup_grant_o,
@@ -45,6 +46,7 @@ module tsy_trk_home_table
     input  logic [HOME_ENTRIES-1:0] entry_pact_write_i,
     output logic [HOME_ENTRIES-1:0] entry_pact_grant_o,
     output logic [HOME_ENTRIES-1:0] entry_pact_accept_o,
+    output logic [HOME_ENTRIES-1:0] entry_rslot_accept_o,
     output logic [     PSLOT_W-1:0] entry_pact_slot_o,
 
     input  logic [HOME_ENTRIES-1:0]              entry_pdeact_i,
@@ -104,18 +106,37 @@ module tsy_trk_home_table
   localparam int unsigned ACTION_W = $bits(tsy_ptable_action_t);
   localparam int unsigned VICTIM_IDX_W = $clog2(HF_NUM_REQ);
 
-  // Grants and acceptance of the recall entry, shared with the slot streams
+  // Grants and acceptance of the recall slot, shared with the slot streams
   logic [         N-1:0] recall_act_grant;
   logic [         N-1:0] recall_deact_grant;
   logic                  recall_accept;
   logic [HOME_IDX_W-1:0] recall_entry_q;
+  logic                  rslot_busy_q;
+
+  // Recalls that hold or wait for one of the four persistent slots, and
+  // their deactivates still queued towards the table. A slot is counted
+  // until its deactivate leaves, so that a new recall's activate can never
+  // reach the slots ahead of it.
+  logic [         N-1:0] recall_pslot_q;
+  logic [  HOME_IDX_W:0] recall_leaving_q;
+  logic                  pslot_open;
+  logic [         N-1:0] recall_ask;
+  logic [         N-1:0] rslot_deact;
+
+  assign recall_ask = entry_recall_i & entry_pact_i;
+  assign pslot_open = (($countones(recall_pslot_q) + 32'(recall_leaving_q)) < HOME_RECALL_PSLOTS);
+
+  for (genvar i = 0; i < N; i++) begin : g_rslot_deact
+    assign rslot_deact[i] = entry_pdeact_i[i]
+                            && (entry_pdeact_slot_i[i] == PSLOT_W'(PT_RECALL_SLOT));
+  end
 
   // ===========================================================================
   // Lookups and marked checks
   // ===========================================================================
 
-  logic                  lookup_idle;
-  logic                  query_idle;
+  logic lookup_idle;
+  logic query_idle;
 
   tsy_trk_home_ask u_lookup (
       .clk_i         (clk_i),
@@ -163,12 +184,19 @@ module tsy_trk_home_table
   logic                                pact_take;
   logic               [    QCNT_W-1:0] pact_count;
 
+  // A recall asks for a persistent slot only while another recall holds the
+  // recall slot, and only while fewer than HOME_RECALL_PSLOTS recalls hold one
+  logic               [         N-1:0] pact_ask;
+
+  assign pact_ask = (entry_pact_i & ~entry_recall_i)
+                    | ((rslot_busy_q && pslot_open) ? recall_ask : '0);
+
   tsy_rr_arb #(
       .N(N)
   ) u_pact_arb (
       .clk_i      (clk_i),
       .rst_ni     (rst_ni),
-      .req_i      (entry_pact_i & ~entry_recall_i),
+      .req_i      (pact_ask),
       .advance_i  (pact_push),
       .gnt_o      (pact_pick),
       .gnt_idx_o  (pact_pick_idx),
@@ -205,6 +233,10 @@ module tsy_trk_home_table
                                     || (recall_accept && (recall_entry_q == HOME_IDX_W'(i)));
   end
 
+  for (genvar i = 0; i < N; i++) begin : g_rslot_accept
+    assign entry_rslot_accept_o[i] = recall_accept && (recall_entry_q == HOME_IDX_W'(i));
+  end
+
   assign entry_pact_slot_o = pact_slot_i;
 
   // ===========================================================================
@@ -217,13 +249,16 @@ module tsy_trk_home_table
   logic                  pdeact_push_ready;
   logic                  pdeact_push;
   logic [    QCNT_W-1:0] pdeact_count;
+  logic                  pdeact_head_recall;
+  logic                  pdeact_leave;
+  logic                  pdeact_recall_leave;
 
   tsy_rr_arb #(
       .N(N)
   ) u_pdeact_arb (
       .clk_i      (clk_i),
       .rst_ni     (rst_ni),
-      .req_i      (entry_pdeact_i & ~entry_recall_i),
+      .req_i      (entry_pdeact_i & ~rslot_deact),
       .advance_i  (pdeact_push),
       .gnt_o      (pdeact_pick),
       .gnt_idx_o  (pdeact_pick_idx),
@@ -234,19 +269,22 @@ module tsy_trk_home_table
   assign entry_pdeact_grant_o = (pdeact_push ? pdeact_pick : '0) | recall_deact_grant;
 
   tsy_fifo #(
-      .WIDTH(PSLOT_W),
+      .WIDTH(PSLOT_W + 1),
       .DEPTH(HOME_QUEUE_DEPTH)
   ) u_pdeact_queue (
       .clk_i       (clk_i),
       .rst_ni      (rst_ni),
       .push_valid_i(pdeact_push),
       .push_ready_o(pdeact_push_ready),
-      .push_data_i (entry_pdeact_slot_i[pdeact_pick_idx]),
+      .push_data_i ({recall_pslot_q[pdeact_pick_idx], entry_pdeact_slot_i[pdeact_pick_idx]}),
       .pop_valid_o (pdeact_valid_o),
       .pop_ready_i (pdeact_ready_i),
-      .pop_data_o  (pdeact_slot_o),
+      .pop_data_o  ({pdeact_head_recall, pdeact_slot_o}),
       .count_o     (pdeact_count)
   );
+
+  assign pdeact_leave        = pdeact_valid_o && pdeact_ready_i;
+  assign pdeact_recall_leave = pdeact_leave && pdeact_head_recall;
 
   // ===========================================================================
   // Victims of full sets
@@ -298,72 +336,74 @@ module tsy_trk_home_table
   logic unused_victim_pick;
   assign unused_victim_pick = ^victim_pick;
 
-  // A victim already waiting or held by an entry is not kept twice
-  logic [HOME_VICTIMS-1:0]                  victim_q;
-  logic [HOME_VICTIMS-1:0]                  victim_d;
-  logic [HOME_VICTIMS-1:0][LINE_ADDR_W-1:0] victim_addr_q;
-  logic [HOME_VICTIMS-1:0]                  victim_head;
-  logic [HOME_VICTIMS-1:0]                  victim_free;
-  logic [HOME_VICTIMS-1:0]                  victim_known_slot;
-  logic [           N-1:0]                  victim_known_entry;
-  logic                                     victim_store;
+  // Victims wait in order for a home entry. A victim already waiting or
+  // held by an entry names a line that has its recall, so it is not kept
+  // twice. One that finds the queue full is not kept either, and the set is
+  // named again when its requester retries.
+  logic [     HOME_VICTIMS-1:0][LINE_ADDR_W-1:0] victim_addr_q;
+  logic [HOME_VICTIM_IDX_W-1:0]                  victim_head_q;
+  logic [HOME_VICTIM_IDX_W-1:0]                  victim_tail_q;
+  logic [  HOME_VICTIM_IDX_W:0]                  victim_count_q;
+  logic [     HOME_VICTIMS-1:0]                  victim_live;
+  logic [     HOME_VICTIMS-1:0]                  victim_known_slot;
+  logic [                N-1:0]                  victim_known_entry;
+  logic                                          victim_store;
+  logic                                          victim_rotate;
+  logic                                          victim_full;
 
   for (genvar v = 0; v < HOME_VICTIMS; v++) begin : g_victim_known
-    assign victim_known_slot[v] = victim_q[v] && (victim_addr_q[v] == victim_new_addr_q);
+    logic [HOME_VICTIM_IDX_W-1:0] age;
+    assign age                  = HOME_VICTIM_IDX_W'(v) - victim_head_q;
+    assign victim_live[v]       = ((HOME_VICTIM_IDX_W + 1)'(age) < victim_count_q);
+    assign victim_known_slot[v] = victim_live[v] && (victim_addr_q[v] == victim_new_addr_q);
   end
 
   for (genvar i = 0; i < N; i++) begin : g_victim_entry
     assign victim_known_entry[i] = entry_busy_i[i] && (entry_addr_i[i] == victim_new_addr_q);
   end
 
-  assign victim_head = victim_q & (~victim_q + 1'b1);
-  assign victim_free = ~victim_q & (victim_q + 1'b1);
-  assign victim_store = victim_new_q && (victim_known_slot == '0) && (victim_known_entry == '0)
-                        && (victim_q != '1);
-
-  always_comb begin
-    victim_d = victim_q;
-    if (victim_pop_i) begin
-      victim_d = victim_d & ~victim_head;
-    end
-    if (victim_store) begin
-      victim_d = victim_d | victim_free;
-    end
-  end
+  // A head whose line has another entry goes to the back while a store
+  // does not take the write port
+  assign victim_full = (victim_count_q == (HOME_VICTIM_IDX_W + 1)'(HOME_VICTIMS));
+  assign victim_store  = victim_new_q && (victim_known_slot == '0) && (victim_known_entry == '0)
+                         && !victim_full;
+  assign victim_rotate = victim_blocked_i && !victim_store
+                         && (victim_count_q > (HOME_VICTIM_IDX_W + 1)'(1));
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      victim_q      <= '0;
-      victim_addr_q <= '0;
+      victim_addr_q  <= '0;
+      victim_head_q  <= '0;
+      victim_tail_q  <= '0;
+      victim_count_q <= '0;
     end else begin
-      victim_q <= victim_d;
-      for (int unsigned v = 0; v < HOME_VICTIMS; v++) begin
-        if (victim_store && victim_free[v]) begin
-          victim_addr_q[v] <= victim_new_addr_q;
-        end
+      if (victim_store) begin
+        victim_addr_q[victim_tail_q] <= victim_new_addr_q;
+      end else if (victim_rotate) begin
+        victim_addr_q[victim_tail_q] <= victim_addr_o;
       end
+      if (victim_store || victim_rotate) begin
+        victim_tail_q <= victim_tail_q + 1'b1;
+      end
+      if (victim_pop_i || victim_rotate) begin
+        victim_head_q <= victim_head_q + 1'b1;
+      end
+      victim_count_q <= victim_count_q + (HOME_VICTIM_IDX_W + 1)'(victim_store)
+                        - (HOME_VICTIM_IDX_W + 1)'(victim_pop_i);
     end
   end
 
-  always_comb begin
-    victim_addr_o = '0;
-    for (int unsigned v = 0; v < HOME_VICTIMS; v++) begin
-      if (victim_head[v]) begin
-        victim_addr_o = victim_addr_q[v];
-      end
-    end
-  end
-
-  assign victim_valid_o = (victim_q != '0);
+  assign victim_addr_o  = victim_addr_q[victim_head_q];
+  assign victim_valid_o = (victim_count_q != '0);
 
   // ===========================================================================
-  // Recall entry
+  // Recall slot
   // ===========================================================================
 
-  // One recall runs at a time, so its activate and deactivate pass one
-  // register in order. The deactivate is granted only when the table takes
-  // it, so that the entry, and any later activate for the same line, waits
-  // behind it.
+  // One recall holds the recall slot at a time, so its activate and
+  // deactivate pass one register in order. The deactivate is granted only
+  // when the table takes it, so that the entry, and any later activate for
+  // the same line, waits behind it.
   logic                   recall_valid_q;
   logic                   recall_deact_q;
   logic [LINE_ADDR_W-1:0] recall_addr_q;
@@ -374,26 +414,29 @@ module tsy_trk_home_table
   logic [ HOME_IDX_W-1:0] recall_row;
   logic                   recall_event_q;
 
+  assign recall_load       = run_i && !recall_valid_q;
+  assign recall_act_want   = !rslot_busy_q && (recall_ask != '0);
+  assign recall_deact_want = (rslot_deact != '0);
+
+  // The holder's deactivate, else the lowest recall that asks
   always_comb begin
     recall_row = '0;
-    for (int unsigned i = 0; i < N; i++) begin
-      if (entry_recall_i[i]) begin
+    for (int i = N - 1; i >= 0; i--) begin
+      if (recall_deact_want ? rslot_deact[i] : recall_ask[i]) begin
         recall_row = HOME_IDX_W'(i);
       end
     end
   end
 
-  assign recall_act_want   = (entry_recall_i & entry_pact_i) != '0;
-  assign recall_deact_want = (entry_recall_i & entry_pdeact_i) != '0;
-  assign recall_load       = run_i && !recall_valid_q;
-  assign recall_act_grant  = (recall_load && recall_act_want) ? entry_recall_i : '0;
-  assign recall_take       = recall_valid_q && recall_ready_i;
-  assign recall_accept     = recall_take && !recall_deact_q;
-
-  for (genvar i = 0; i < N; i++) begin : g_recall_deact
+  for (genvar i = 0; i < N; i++) begin : g_recall_grant
+    assign recall_act_grant[i] = recall_load && recall_act_want && !recall_deact_want
+                                 && (recall_row == HOME_IDX_W'(i));
     assign recall_deact_grant[i] = recall_take && recall_deact_q
                                    && (recall_entry_q == HOME_IDX_W'(i));
   end
+
+  assign recall_take   = recall_valid_q && recall_ready_i;
+  assign recall_accept = recall_take && !recall_deact_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -401,17 +444,20 @@ module tsy_trk_home_table
       recall_deact_q <= 1'b0;
       recall_entry_q <= '0;
       recall_addr_q  <= '0;
-      recall_event_q <= 1'b0;
+      rslot_busy_q   <= 1'b0;
     end else begin
-      recall_event_q <= recall_take && recall_deact_q;
       if (recall_take) begin
         recall_valid_q <= 1'b0;
+      end
+      if (recall_take && recall_deact_q) begin
+        rslot_busy_q <= 1'b0;
       end
       if (recall_load && (recall_act_want || recall_deact_want)) begin
         recall_valid_q <= 1'b1;
         recall_deact_q <= recall_deact_want;
         recall_entry_q <= recall_row;
         recall_addr_q  <= entry_addr_i[recall_row];
+        rslot_busy_q   <= 1'b1;
       end
     end
   end
@@ -419,7 +465,44 @@ module tsy_trk_home_table
   assign recall_valid_o      = recall_valid_q;
   assign recall_deactivate_o = recall_deact_q;
   assign recall_addr_o       = recall_addr_q;
-  assign recall_o            = recall_event_q;
+
+  // Recalls in persistent slots are counted from the push of their
+  // activate to the departure of their deactivate
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      recall_pslot_q   <= '0;
+      recall_leaving_q <= '0;
+    end else begin
+      recall_leaving_q <= recall_leaving_q
+                          + (HOME_IDX_W + 1)'(pdeact_push && recall_pslot_q[pdeact_pick_idx])
+                          - (HOME_IDX_W + 1)'(pdeact_recall_leave);
+      for (int unsigned i = 0; i < N; i++) begin
+        if (pact_push && (pact_pick_idx == HOME_IDX_W'(i)) && entry_recall_i[i]) begin
+          recall_pslot_q[i] <= 1'b1;
+        end else if (pdeact_push && (pdeact_pick_idx == HOME_IDX_W'(i))) begin
+          recall_pslot_q[i] <= 1'b0;
+        end
+      end
+    end
+  end
+
+  // One pulse for every recall whose deactivate leaves. Two can leave in
+  // one cycle, so the pulses wait in a count.
+  logic [HOME_IDX_W:0] recall_events_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      recall_events_q <= '0;
+      recall_event_q  <= 1'b0;
+    end else begin
+      recall_events_q <= recall_events_q + (HOME_IDX_W + 1)'(recall_take && recall_deact_q)
+                         + (HOME_IDX_W + 1)'(pdeact_recall_leave)
+                         - (HOME_IDX_W + 1)'(recall_events_q != '0);
+      recall_event_q <= (recall_events_q != '0);
+    end
+  end
+
+  assign recall_o = recall_event_q;
 
   // ===========================================================================
   // Kicks
@@ -524,14 +607,15 @@ module tsy_trk_home_table
     if (!rst_ni) begin
       escalation_q <= 1'b0;
     end else begin
-      escalation_q <= pact_take;
+      escalation_q <= pact_take && !recall_pslot_q[pact_head.entry];
     end
   end
 
   assign escalation_o = escalation_q;
   assign idle_o = lookup_idle && query_idle && (pact_count == '0) && (pdeact_count == '0)
                   && (kick_q == '0) && (kick_count == '0) && (victim_in_q == '0)
-                  && !victim_new_q && (victim_q == '0) && !recall_valid_q;
+                  && !victim_new_q && (victim_count_q == '0) && !recall_valid_q
+                  && (recall_events_q == '0);
 
   // ===========================================================================
   // Assertions
@@ -541,9 +625,18 @@ module tsy_trk_home_table
                  (entry_kick_i), clk_i, rst_ni)
   `TSY_ASSERT_IF(a_pact_slot, pact_take, 32'(pact_slot_i) < PT_SLOTS, clk_i, rst_ni)
   `TSY_ASSERT_IF(a_yield_index, yield_valid_i, 32'(yield_entry_i) < N, clk_i, rst_ni)
-  `TSY_ASSERT(a_one_recall, $onehot0(entry_recall_i), clk_i, rst_ni)
-  `TSY_ASSERT_IF(a_recall_act_deact, recall_act_want, !recall_deact_want, clk_i, rst_ni)
-  `TSY_ASSERT_IF(a_victim_pop, victim_pop_i, victim_valid_o, clk_i, rst_ni)
+  `TSY_ASSERT(a_one_rslot_deact, $onehot0(rslot_deact), clk_i, rst_ni)
+  `TSY_ASSERT_IF(a_rslot_deact_holder, recall_deact_want, rslot_busy_q, clk_i, rst_ni)
+  `TSY_ASSERT(a_recall_pslots, ($countones(recall_pslot_q)
+              + 32'(recall_leaving_q)) <= HOME_RECALL_PSLOTS, clk_i, rst_ni)
+  `TSY_ASSERT(a_recall_events, 32'(recall_events_q) <= N, clk_i, rst_ni)
+  `TSY_ASSERT(a_recall_entries, $countones(entry_recall_i) <= HOME_RECALLS, clk_i, rst_ni)
+  `TSY_ASSERT_IF(a_recall_pslot_not_rslot, pact_push, !(recall_act_grant[pact_pick_idx]), clk_i,
+                 rst_ni)
+  `TSY_ASSERT_IF(a_victim_pop, victim_pop_i, victim_valid_o && !victim_blocked_i, clk_i, rst_ni)
+  `TSY_ASSERT(a_victim_count, victim_count_q <= (HOME_VICTIM_IDX_W + 1)'(HOME_VICTIMS), clk_i,
+              rst_ni)
+  `TSY_ASSERT_IF(a_victim_no_twice, victim_store, (victim_known_slot == '0), clk_i, rst_ni)
   `TSY_ASSERT_IF(a_recall_hold, recall_valid_o && !recall_ready_i,
                  ##1 recall_valid_o && $stable({recall_deactivate_o, recall_addr_o}), clk_i, rst_ni)
 
@@ -557,10 +650,17 @@ module tsy_trk_home_table
   `TSY_ASSERT_KNOWN(a_table_known, {pact_valid_o, pdeact_valid_o, query_valid_o, lookup_valid_o,
                                     yield_ready_o, kick_valid_o, escalation_o, recall_valid_o,
                                     recall_o, victim_valid_o}, clk_i, rst_ni)
+  `TSY_ASSERT(a_victim_store_known, !$isunknown({victim_store, victim_rotate}), clk_i, rst_ni)
 
   `TSY_COVER(c_kick, kick_push, clk_i, rst_ni)
   `TSY_COVER(c_yield, entry_yield_o != '0, clk_i, rst_ni)
   `TSY_COVER(c_victim_store, victim_store, clk_i, rst_ni)
+  `TSY_COVER(c_victim_rotate, victim_rotate, clk_i, rst_ni)
+  `TSY_COVER(c_victim_full, victim_new_q && victim_full, clk_i, rst_ni)
+  `TSY_COVER(c_recall_pslot, pact_push && entry_recall_i[pact_pick_idx], clk_i, rst_ni)
+  `TSY_COVER(c_recall_pslots_full, rslot_busy_q && !pslot_open && (recall_ask != '0), clk_i, rst_ni)
   `TSY_COVER(c_recall_done, recall_event_q, clk_i, rst_ni)
+  `TSY_COVER(c_recall_events_two, recall_take && recall_deact_q && pdeact_recall_leave, clk_i,
+             rst_ni)
 
 endmodule
