@@ -832,11 +832,14 @@ entries wait. The cases are listed below.
        persistent slots. From the binomial sum of seven sockets' lines in
        one set, 0.4% of allocations find their set full at full size (0.8
        slots busy) and about 1% at the 4K-line arrays of the plane test.
-       Not built: a home still runs one recall at a time in its recall
-       entry, so no recall takes a persistent slot.
-     - The persistent table unit test that queues four recalls and then an
-       escalation, which must get a slot at once, is not yet written. The
-       throughput report gives the use of each persistent slot by a home's
+       Built in the home path, which holds up to six recalls and lets at
+       most two of them hold persistent slots beside the recall slot.
+     - ``trk_home_recall_queue`` names four victims, checks that three
+       recalls hold the recall slot and two persistent slots while the
+       fourth waits, and then checks that an escalation gets a slot within
+       16 cycles. It passes in both simulators (seeds 1 and 2) and fails on
+       the tree before the change, where one recall runs. The throughput
+       report gives the use of each persistent slot by a home's
        activations for its own lines.
    * - DR-25
      - Entry W1 finds set S full and names V, whose recall starts. W2 finds
@@ -847,14 +850,20 @@ entries wait. The cases are listed below.
      - Starvation, data corruption
      - A victim is bound to its recall's home entry when it is named, so it
        is never named again, and a recall frees its way by line address.
-       Not built: a victim is bound only when its recall acquires it. Every
-       operation of the home filter bank finds its way by line address, so
-       a second recall of the same line finds every token home and ends
-       without a persistent request, and the corruption cannot happen.
-     - The home filter unit test that finds a set full twice during one
-       recall and checks that the second victim differs, and the assertion
-       that a recall's release hits its own line, are not yet written. The
-       home filter model binds the victim at naming and checks that a
+       Built in the home path: a named victim takes a home entry at once
+       when one is free for recalls, and that entry's acquire binds the way
+       a few cycles after the naming. A victim that waits in the recall
+       queue is not bound yet and can be named again, which names nothing
+       new. The bank's own binding at naming is not built.
+     - ``trk_home_recall_rename`` runs the home path with the home filter.
+       It finds one set full twice while the first victim's recall runs,
+       with the bank's victim pointer brought back to the first victim by
+       another set, and checks that the second answer names another way. It
+       passes in both simulators (seeds 1 and 2) and fails on the tree
+       before the change, where the second answer names the first victim
+       again. The home path asserts that the release of an entry taken for
+       a recall is answered for its own line (``a_recall_release_own_line``).
+       The home filter model binds the victim at naming and checks that a
        recall ends on its own way. A copy that may name a way under recall
        fails its check of one recall per line.
 

@@ -889,22 +889,37 @@ socket holds at most one entry per line.
   whose own persistent request is pending or active skip the transient
   attempts.
 - A recall takes a line that has no local agent, evicting it from the home
-  filter with a persistent write in the recall entry. It depends only on
-  token caches, never on another home filter.
+  filter with a persistent write. It depends only on token caches, never
+  on another home filter.
 
 A home socket recalls the victim of a full home filter set that one of its
-agents has met. It runs one recall at a time. The recall sends ``OP_PACT``
-as a write in the recall entry at once, without a transient attempt. Other
-sockets answer by rule 7, and dirty data that reaches the home is written to
-the local home. Once all eight tokens are home and the write is
-acknowledged, the way is freed and the home sends ``OP_PDEACT`` for the
-recall entry. A recall is given up without any message when the victim's
-line has meanwhile been bound by another agent, when it is write-pending, or
-when the set has been fenced. A home snoop of a line being recalled is
-answered with ``MRSP_RETRY``, and requests of other lines of the set retry
-until the freed way is taken. While another socket's persistent request is
-active on the victim, the recall yields as any home entry does and
-continues once that request has been deactivated.
+agents has met. A home entry takes the victim as soon as it is named, and
+its acquire binds the victim's way to the recall, so a later allocation in
+the set names another way. A victim that finds no home entry free for
+recalls waits in the recall queue of the home, which holds
+``HOME_VICTIMS`` (4) lines in the order they were named. A full-set answer
+whose victim is already queued or recalled names nothing new. One that
+finds the queue full is not kept, and the set is named again when its
+requester tries again. At most ``HOME_RECALLS`` (6) home entries recall at
+once, and recalls start only while four home entries stay free for snoops
+and tokens.
+
+A recall sends ``OP_PACT`` as a write at once, without a transient attempt.
+The first recall takes the recall entry. While the recall entry is held,
+up to ``HOME_RECALL_PSLOTS`` (2) more recalls take persistent slots 0 to 3
+as an escalation does, so that two slots are always left to escalations and
+retried home snoops. Further recalls wait for one of these three. Other
+sockets answer by rule 7, and dirty data that reaches the home is written
+to the local home. Once all eight tokens are home, the recall sends
+``OP_PDEACT`` for its entry, and once the write is acknowledged it releases
+the way by its line address, which frees it. A recall is given up without
+any message when the victim's line has meanwhile been bound by another
+agent, when it is write-pending, or when the set has been fenced. A home
+snoop of a line being recalled is answered with ``MRSP_RETRY``, and
+requests of other lines of the set retry until the freed way is taken.
+While another socket's persistent request is active on the victim, the
+recall yields as any home entry does and continues once that request has
+been deactivated.
 
 An answer can wait a long time between its decision and its tokens leaving,
 because a local snoop or a read through the local home may take any time,
@@ -1098,8 +1113,12 @@ Where the order is free, every order gives the stated outcome.
        cluster's own eviction go home and are forwarded from there.
    * - A recall and a home snoop or remote request of its line
      - The home snoop is retried until the recall has ended. A remote
-       transient request is ignored once the recall entry is active (rule
-       3).
+       transient request is ignored once the recall's home entry holds the
+       line (rule 3).
+   * - Two allocations that find one home filter set full
+     - Each names a different victim, because the first victim's way is
+       bound to its recall. A victim that still waits in the recall queue
+       can be named again, and that answer names nothing new.
    * - A remote transient request and a full home filter set
      - The request is ignored at once (rule 3) and holds nothing, and its
        requester sends it again. The home recalls a victim of the set.
@@ -1134,8 +1153,9 @@ Where the order is free, every order gives the stated outcome.
      - Only towards the home on ``CLS_WB``, so the two classes never wait on
        each other.
    * - Four contended lines at one socket
-     - Each takes one of the four slots, and recalls use the separate
-       entry.
+     - Each takes one of the four slots while no recall holds one. Recalls
+       use the recall entry and at most two of the slots, so at least two
+       are left, and an escalation that finds none free waits for one.
 
 ============================================================================
 7 Reset
@@ -1335,8 +1355,9 @@ Counter                Event
                        ``REQ_TIMEOUT``, once per broadcast
 ``CNT_ESCALATIONS``    An ``OP_PACT`` of a miss or home snoop (``pslot`` 0
                        to 3)
-``CNT_RECALLS``        A finished recall, counted when its ``OP_PDEACT``
-                       (``pslot`` 4) is taken by the persistent table
+``CNT_RECALLS``        A finished recall, counted when its ``OP_PDEACT`` is
+                       taken by the persistent table (``pslot`` 4) or
+                       queued for it (``pslot`` 0 to 3)
 =====================  ======================================================
 
 ``CNT_RETRIES`` and ``CNT_ESCALATIONS`` take one event a cycle from each of

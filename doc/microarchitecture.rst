@@ -958,7 +958,9 @@ write-pending, and the agent. A miss means all eight tokens are at home, so
 an allocated way starts with eight tokens and the owner token. The agent
 that gets ``TRS_SET_FULL`` answers as sections 3.5 to 3.7 give, and the
 tracker, which watches every home filter response port, recalls the
-returned victim (section 3.5.2). A release that leaves eight tokens home and
+returned victim (section 3.5.2). The bank itself binds no victim, so a
+victim is bound only when its recall's acquire reaches the bank, some cycles
+after it was named. A release that leaves eight tokens home and
 no write pending frees the way. The home filter has four requester
 ports and 32 write buffers for its writes to the local home.
 
@@ -1475,15 +1477,24 @@ alone acquires the way, adds the tokens, writes dirty data and releases. An
 entry pulses ``done`` one cycle after its release answer.
 
 The home path watches every home filter response port (``hf_watch_*``).
-A ``TRS_SET_FULL`` names a victim, whichever agent met the full set, and the
-victims of one cycle are registered and one is taken round-robin, the others
-dropped. A victim is dropped when its line already waits or has a home entry,
-and otherwise waits in one of two victim registers (``HOME_VICTIMS``).
-Victims are hints, because the agent that met the full set acquires again
-and names a victim again. A victim starts a recall when no recall runs and
-a home entry is free in a cycle in which no snoop or token packet takes one,
-so at most one of the 16 entries recalls. The recall entry acquires the
-victim's way, and its outcomes are listed below.
+A ``TRS_SET_FULL`` names a victim, whichever agent met the full set. The
+victims of one cycle are registered and one is taken round-robin. A victim
+whose line waits in the recall queue or has a home entry names nothing new,
+and any other joins the recall queue, which holds ``HOME_VICTIMS`` (4)
+lines in naming order. The other victims of the cycle, and a victim that
+finds the queue full, are not kept. Their requesters meet the set full
+again when they retry, and name a victim then.
+
+The head of the queue starts a recall in a free home entry in a cycle in
+which no snoop or token packet takes one. Recalls start while fewer than
+``HOME_RECALLS`` (6) entries recall and four entries (``HOME_SPARE``) stay
+free for snoops and tokens. A head whose line has an entry that is not a
+recall goes to the back of the queue, because that entry holds the way, and
+a head whose line is already recalled leaves the queue. The recall entry
+acquires the victim's way at once, which binds the way to it, so a full set
+met later names another way. The victim is therefore bound when it is named
+whenever an entry is free for it, and only a victim that waits in the queue
+can be named again. Its outcomes are listed below.
 
 ==========================================  ==================================
 Acquire answer                              Recall
@@ -1497,22 +1508,45 @@ home                                        entry, without a broadcast
 ``TRS_SET_BUSY``, ``TRS_POISON``            already held is deactivated
 ==========================================  ==================================
 
-The persistent request is a write in slot 4, asked through the ``recall_*``
-port after the marked check. Tokens reach the entry through token arrival
-because it holds the way, and dirty data is written through ``home_write``.
-Once all eight tokens are home, the entry deactivates at once and gives the
-recall slot up. It keeps the way as an ordinary entry until its dirty data is
-acknowledged, and then releases the way, which frees it. The next recall can
-start meanwhile, provided four home entries (``HOME_SPARE``) stay free for
-snoops and tokens, so recalls overlap slow home writes. The activate and deactivate
-pass one register towards the table in order, and the deactivate is granted
-only when the table takes it, so a later activate of the line by a new entry
-cannot overtake it. ``recall_o`` pulses when the table takes the deactivate.
-A home snoop that binds to the recall entry is answered with ``MRSP_RETRY``
-at once. Under another socket's active request the recall entry yields as
-any escalated home entry does. The recall holds only its victim's way and
-waits only on token caches of other sockets and on the write buffers, which
-drain on their own, so it cannot deadlock with the local home.
+The persistent request is a write, asked after the marked check. Its slot
+is chosen when it is asked, as the table below gives. The recall slot is
+held from the load of its activate to the take of its deactivate, and a
+recall counts against ``HOME_RECALL_PSLOTS`` (2) from the push of its
+activate into the slot queue to the push of its deactivate. A recall that
+finds no slot open waits in its persistent phase and asks again.
+
+==========================================  ==================================
+State when the recall asks                  Slot
+==========================================  ==================================
+Recall slot free                            Slot 4, through the ``recall_*``
+                                            port
+Recall slot held, fewer than two recalls    A slot of 0 to 3 from the
+in slots 0 to 3                             ``pact_*`` stream, as an
+                                            escalation
+Recall slot held, two recalls in slots 0    None, the recall waits
+to 3
+==========================================  ==================================
+
+Escalations and retried home snoops therefore always find at least two of
+the four slots free of recalls. ``escalation_o`` pulses only for
+activates that are not recalls. Tokens reach the entry through token
+arrival because it holds the way, and dirty data is written through
+``home_write``. Once all eight tokens are home, the entry deactivates at
+once and gives its slot up. It keeps the way as an ordinary entry until
+its dirty data is acknowledged, and then releases the way by its line
+address, which frees it. An assertion checks that this release is
+answered for the entry's own line. The next recall can start meanwhile,
+so recalls overlap slow home writes. The recall slot's activate and
+deactivate pass one register towards the table in order, and the
+deactivate is granted only when the table takes it, so a later activate of
+the line by a new entry cannot overtake it. ``recall_o`` pulses when the
+table takes a deactivate of slot 4, or when the deactivate of a recall in
+slots 0 to 3 is queued. A home snoop that binds to a recall entry is
+answered with ``MRSP_RETRY`` at once. Under another socket's active
+request a recall entry yields as any escalated home entry does. A recall
+holds only its victim's way and waits only on token caches of other
+sockets and on the write buffers, which drain on their own, so it cannot
+deadlock with the local home.
 
 The entries poll in two places, each every ``HOME_POLL`` (32) cycles: a
 yielded entry looks its line up in the table, and a persistent request that

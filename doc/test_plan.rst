@@ -1613,6 +1613,18 @@ and a model of the recall entry.
        of another line, sent ahead of the re-sends, must be answered with
        ``MRSP_RETRY`` within 100 cycles. The test fails on the tree before
        the change, where that snoop waits at the head of the snoop queue.
+   * - ``trk_home_recall_queue``
+     - 1, 2
+     - Four victims named on the sink's port, whose holders do not forward.
+       Three recalls must hold the recall slot and two persistent slots
+       while the fourth waits, and a unique snoop that escalates must get a
+       slot within 16 cycles of asking (DR-24).
+   * - ``trk_home_recall_rename``
+     - 1, 2
+     - One filter set with ways 1 and 2 unbound and another set of the
+       same bank with way 0 unbound, while a recall of another bank holds
+       the recall slot. The second allocation in the first set must name
+       another victim than the first, whose recall runs (DR-25).
    * - ``link_plane_peer_fault``
      - 1-3
      - A header fault on one direction of a link. The far end records 0x06

@@ -204,7 +204,7 @@ Each line is an open item with its reason. Tests listed in `dv/known_issues.list
 - A forwarding entry that is freed because four others already wait on full home filter sets comes back with each re-send of its action by the persistent table (every 128 cycles), and each set-full answer that it meets names one more victim for recall. A waiting entry woken by its backstop that meets the set still full does the same. No test measures how many extra recalls this costs.
 - A forwarding entry whose snoop found the responsible copy leaving does not snoop that cluster again while the token cache names it responsible with the owner token. Should the same cluster become responsible again with the owner token before the entry next acquires, the entry would wait until the persistent request changes. By rule 7 the socket cannot regain the owner token for a cluster while another socket's persistent request is active, so the case is not expected, but it has not been checked by a model or a test.
 - The reference model accepts a home's recalls in its recall entry and in up to two of its four miss slots (design review row DR-24) and fails a third. It tells a recall in a miss slot from an escalated home snoop by the local home's snoops at the bridge pins (section 1.2 of `doc/test_plan.rst`), which is a rule of the testbench, because the specification still describes one recall at a time in the recall entry.
-- Concurrent recalls and the binding of a victim when it is named (design review rows DR-24 and DR-25) are not built. A home runs one recall at a time in its recall entry, and a victim named by a full home filter set stays unbound until its recall acquires it, so a second allocation in the set can name it again. Every operation of the home filter bank finds its way by line address, so a second recall of a line finds it with every token home, or gets a new way with every token home, and ends without a persistent request. The data corruption of row DR-25 therefore cannot happen in this RTL (read of the code, no test). A version of the change that bound the victim when naming it deadlocked the home path's unit test `trk_home_set_full` (seed 2, four-state simulator): every home entry kept acquiring lines held for recall, while the queued recall found no free entry. It was not kept.
+- A home runs up to six recalls at once, in the recall slot and at most two persistent slots (design review rows DR-24 and DR-25), and binds a victim through its recall entry's acquire, a few cycles after the victim is named. The home filter bank itself binds no victim, so a victim that waits in the home path's recall queue of four lines, because no home entry is free for recalls, can be named again. Such an answer names nothing new. A full-set answer that finds the queue full, or that loses to another port's answer in the same cycle, is not kept either, and its set is named again when the requester tries again. How often this happens in the plane has not been measured.
 - The home filter testbench checks the freed-way events at the tag array's output, because Verilator does not resolve the port of the filter by its hierarchical name in the shared environment. The filter passes the events through unchanged, which lint alone checks.
 - Some tracker waits still run on 32-cycle timers, because their events do not reach the tracker, or can come before the wait begins: a miss entry or write-back slot whose line is bound to a request-engine entry (the engine's done pulse can come before the busy answer) or to the token arrival port, a fill that finds every way of its set bound or whose post found every eviction slot busy, every wait of a write-back slot, and the persistent table polls of escalating and parked entries (`POLL_WAIT`). Each timer pulses a signal when it runs out (section 3.5.1 of `doc/microarchitecture.rst`). Before the write-back slots' waits had their timers, a cluster evict that met its own line's miss entry as it released waited for ever (`scb_latency` and `scb_local_hit` in the four-state simulator, and every error-path test).
 - A victim that the token cache posts is dropped when it meets a post of the miss entries or of another bank in the same cycle, and its set is posted again only at its next operation. Until then the set holds more lines than the way limit. Between a fill's own victim post and the eviction's acquire, another operation of the set can post a second line, so the set may lose one line more than the limit asks. Neither case has been measured.
