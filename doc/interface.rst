@@ -1355,9 +1355,9 @@ Counter                Event
                        ``REQ_TIMEOUT``, once per broadcast
 ``CNT_ESCALATIONS``    An ``OP_PACT`` of a miss or home snoop (``pslot`` 0
                        to 3)
-``CNT_RECALLS``        A finished recall, counted when its ``OP_PDEACT`` is
-                       taken by the persistent table (``pslot`` 4) or
-                       queued for it (``pslot`` 0 to 3)
+``CNT_RECALLS``        A finished recall, counted when the persistent table
+                       takes its ``OP_PDEACT`` (``pslot`` 4), or when the
+                       slot logic takes it (``pslot`` 0 to 3)
 =====================  ======================================================
 
 ``CNT_RETRIES`` and ``CNT_ESCALATIONS`` take one event a cycle from each of

@@ -1541,7 +1541,8 @@ deactivate pass one register towards the table in order, and the
 deactivate is granted only when the table takes it, so a later activate of
 the line by a new entry cannot overtake it. ``recall_o`` pulses when the
 table takes a deactivate of slot 4, or when the deactivate of a recall in
-slots 0 to 3 is queued. A home snoop that binds to a recall entry is
+slots 0 to 3 leaves the home path. Two that leave in one cycle give two
+pulses. A home snoop that binds to a recall entry is
 answered with ``MRSP_RETRY`` at once. Under another socket's active
 request a recall entry yields as any escalated home entry does. A recall
 holds only its victim's way and waits only on token caches of other
