@@ -409,7 +409,12 @@ counterexample is kept as a directed case in ``dv/tests/cases``.
        signals the freed-way event of the bank, and the event wakes the
        fills that wait on that set, as a freed eviction slot does.
      - ``model_pipe_fill_wait_freed_way``. Holds with the fix (run below).
-       Unit test ``tracker_fill_wait_freed_way`` not yet written.
+       ``tracker_fill_wait_freed_way`` frees the way of the testbench's
+       engine agent while a fill waits on its set with every way bound,
+       and passes with the token cache's freed-way events wired to the
+       miss entries. On the tree before, whose fill waited for its 32-cycle
+       timer, the fill was broadcast 49 cycles after the way was freed,
+       against the test's limit of 32.
    * - M-8
      - A fill is answered full while the eviction slot is held by another
        set, so its post is refused. The slot frees while the full answer is
@@ -420,7 +425,13 @@ counterexample is kept as a directed case in ``dv/tests/cases``.
        its set, and a full answer that finds the record acquires again at
        once.
      - ``model_pipe_fill_wake_in_flight``. Holds with the fix (run below).
-       Unit test ``tracker_fill_wake_in_flight`` not yet written.
+       ``tracker_fill_wake_in_flight`` frees the way right behind the
+       fill's acquire, and passes with the fix. On the tree before it the
+       fill was broadcast 55 cycles after the way was freed, against 32.
+       In this test the freed event reaches the entry in the cycle after
+       the answer, so it checks the wake of a wait just begun and not the
+       record kept while the answer is in flight, which only a response
+       held in the token cache's response queue exercises.
    * - M-9
      - A forwarding entry finds its home filter set full with every way
        bound to an agent, so it names no victim. The agents release with

@@ -561,13 +561,14 @@ Status                Meaning
                       The new way is returned as for ``TRS_ALLOCATED``.
 ====================  ===========================================================
 
-The home filter also drives ``freed_o`` (``tsy_tag_freed_t [B-1:0]``), one
-event a bank a cycle taken from stage 5 of the bank pipeline, with the bank
-and set of a way it has just freed. Every ``TRS_FREED`` answer raises it: a
-token return that brings all eight tokens home with no write pending, a
-release that frees, and the release that ends a recall. ``tsy_scb`` names
-the events ``hf_freed`` for the request engine's entries that wait on a full
-set.
+Both arrays drive ``freed_o`` (``tsy_tag_freed_t [B-1:0]``), one event a
+bank a cycle taken from stage 5 of the bank pipeline, with the bank and set
+of a way just freed. Every ``TRS_FREED`` answer raises it: a token return
+that brings all eight tokens home with no write pending, a release that
+frees, and the release that ends a recall or an eviction. ``tsy_scb`` names
+the home filter's events ``hf_freed``, for the request engine's entries that
+wait on a full set, and the token cache's ``tc_freed``, for the tracker's
+fills that wait on a set.
 
 2.9 Request tracker, request engine and token arrival
 -----------------------------------------------------
@@ -1178,15 +1179,21 @@ holds the line
                                         pulse, or after ``RETRY_WAIT`` (32)
                                         cycles.
 ``TRS_BUSY``, an eviction slot          Acquire again when an eviction slot
-                                        ends, or at once when that slot has
+                                        ends or a way of the set is freed,
+                                        or at once when that slot has
                                         already ended.
-Any other ``TRS_BUSY``,                 Acquire again after ``RETRY_WAIT``
-``TRS_SET_BUSY``                        cycles.
+Any other ``TRS_BUSY``                  Acquire again after ``RETRY_WAIT``
+                                        cycles.
+``TRS_SET_BUSY`` (every way bound)      Acquire again when a way of the set
+                                        is freed, or after ``RETRY_WAIT``
+                                        cycles.
 ``TRS_SET_FULL`` (all 16 ways taken)    The victim is posted to an eviction
                                         slot. The entry acquires again on
                                         that slot's wake, or, when the post
                                         was refused, when an eviction slot
-                                        ends or after ``RETRY_WAIT`` cycles.
+                                        ends, when a way of the set is
+                                        freed, or after ``RETRY_WAIT``
+                                        cycles.
 ``TRS_POISON``                          ``MDAT_COMP_DATA`` with poison and a
                                         line of zeros, then the acknowledge.
                                         The entry is freed without a
@@ -1266,6 +1273,16 @@ every slot end that it sees while its acquire is in flight and acquires
 again at once when the answer asks it to wait for one, and the timer ends
 every wait that the table above lists. Without the timer a cluster evict
 that met its own line's release waited for ever in the plane.
+
+A miss entry also watches the token cache's freed-way events
+(``tc_freed``). They are registered, and each entry then selects the event
+of its own bank and compares the set in a stage of its own, so an entry
+sees a way of its set freed three cycles after the bank frees it. An entry
+whose fill waits on its set (every way bound, a full set whose post was
+refused, or a line under eviction) acquires again on that event, and one
+whose acquire is in flight keeps the event for the answer, as it keeps slot
+ends. A fill is then broadcast within 32 cycles of the way being freed
+(``tracker_fill_wait_freed_way``, ``tracker_fill_wake_in_flight``).
 
 A slot whose line has no
 way completes at once. Otherwise the slot applies rule 8 as in section 5.1.
@@ -1365,11 +1382,11 @@ pulses when one runs out.
 Timer (32 cycles)     Reason                                Pulse
 ====================  ====================================  ======================
 Entry ``RETRY_WAIT``  An engine entry's done pulse can      ``entry_backstop``
-                      come before the busy answer, a set
-                      with every way bound or the token
-                      arrival port sends no event, and a
-                      way freed by a release ends no
-                      eviction slot.
+                      come before the busy answer, the
+                      token arrival port sends no event,
+                      and a release that leaves its way
+                      valid but unbound frees no way of
+                      a set with every way bound.
 Slot ``RETRY_WAIT``   A write-back slot waits as the        ``u_copies.backstop``
                       entries do for a line bound to an
                       engine entry or another port, and

@@ -1584,6 +1584,22 @@ and a model of the recall entry.
        the set holds no more lines than the limit. On the tree before the
        change the fill was served on its retry timer but the set kept 15
        lines.
+   * - ``tracker_fill_wait_freed_way``
+     - 1
+     - Design review row M-7. Way limit 16. The testbench's engine agent
+       binds one way of a set and fifteen reads bind the others, so a
+       sixteenth read finds every way bound and no victim. Just after one
+       of its acquires is answered so, the engine agent releases its way
+       with no tokens, which frees it. The fill must be broadcast fewer
+       than 32 cycles after the release is answered, and every read is
+       then served.
+   * - ``tracker_fill_wake_in_flight``
+     - 1
+     - Design review row M-8. The same set, with the engine agent's way
+       freed by a release sent right behind the fill's first acquire, so
+       the freed event comes as the answer of every way bound reaches the
+       entry. The fill must be broadcast fewer than 32 cycles after the
+       release is answered.
    * - ``trk_home_recall``
      - 1-3
      - 20 lines of one set whose remote sockets answer no broadcast: recalls

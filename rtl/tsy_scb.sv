@@ -666,8 +666,9 @@ module tsy_scb
   // Token cache and home filter
   // ===========================================================================
 
-  logic                   tc_post_valid;
-  logic [LINE_ADDR_W-1:0] tc_post_addr;
+  logic                             tc_post_valid;
+  logic           [LINE_ADDR_W-1:0] tc_post_addr;
+  tsy_tag_freed_t [   TC_BANKS-1:0] tc_freed;
 
   tsy_tcache #(
       .LINES(TC_LINES_INST)
@@ -690,6 +691,7 @@ module tsy_scb
       .tc_ik_rsp_o      (tc_ik_rsp),
       .post_valid_o     (tc_post_valid),
       .post_addr_o      (tc_post_addr),
+      .freed_o          (tc_freed),
       .err_o            (tc_err)
   );
 
@@ -849,7 +851,9 @@ module tsy_scb
   // Request tracker
   // ===========================================================================
 
-  tsy_req_tracker u_tracker (
+  tsy_req_tracker #(
+      .TC_LINES_INST(TC_LINES_INST)
+  ) u_tracker (
       .clk_i                  (clk_i),
       .rst_ni                 (rst_ni),
       .socket_id_i            (socket_id_i),
@@ -893,6 +897,7 @@ module tsy_scb
       .tc_rsp_i               (trk_tc_rsp),
       .tc_post_valid_i        (tc_post_valid),
       .tc_post_addr_i         (tc_post_addr),
+      .tc_freed_i             (tc_freed),
       .hf_req_valid_o         (hf_req_valid[HF_PORT_HOME]),
       .hf_req_ready_i         (hf_req_ready[HF_PORT_HOME]),
       .hf_req_o               (hf_req[HF_PORT_HOME]),

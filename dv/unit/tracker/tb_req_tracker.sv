@@ -113,8 +113,11 @@ module tb_req_tracker;
 
   logic                   tc_post_valid;
   line_t                  tc_post_addr;
+  tsy_tag_freed_t [TC_BANKS-1:0] tc_freed;
 
-  tsy_req_tracker dut (
+  tsy_req_tracker #(
+      .TC_LINES_INST(TB_LINES)
+  ) dut (
       .clk_i                  (clk),
       .rst_ni                 (rst_n),
       .socket_id_i            (SOCKET),
@@ -158,6 +161,7 @@ module tb_req_tracker;
       .tc_rsp_i               (tc_rsp[TC_PORT_COPIES:TC_PORT_MISS]),
       .tc_post_valid_i        (tc_post_valid),
       .tc_post_addr_i         (tc_post_addr),
+      .tc_freed_i             (tc_freed),
       .hf_req_valid_o         (hf_req_valid[HF_PORT_HOME]),
       .hf_req_ready_i         (hf_req_ready[HF_PORT_HOME]),
       .hf_req_o               (hf_req[HF_PORT_HOME]),
@@ -252,6 +256,7 @@ module tb_req_tracker;
       .tc_ik_rsp_o(unused_tc_ik_rsp),
       .post_valid_o(tc_post_valid),
       .post_addr_o(tc_post_addr),
+      .freed_o    (tc_freed),
       .err_o      (tc_err)
   );
 
@@ -865,6 +870,8 @@ module tb_req_tracker;
       "evict_all_ways":    test_evict_all_ways();
       "evict_refill_low_way": test_evict_refill_low_way();
       "evict_wake":        test_evict_wake();
+      "fill_wait_freed_way": test_fill_wait_freed_way();
+      "fill_wake_in_flight": test_fill_wake_in_flight();
       "all": begin
         test_read_miss();
         test_write_miss();

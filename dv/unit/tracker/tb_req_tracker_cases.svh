@@ -1470,6 +1470,137 @@
   endtask
 
   // ===========================================================================
+  // Fills woken by freed ways
+  // ===========================================================================
+
+  // A line of group 60 bound to the testbench's engine agent, fifteen reads
+  // that bind the other ways pending, and a sixteenth read that finds every
+  // way bound and no victim
+  localparam int unsigned BoundGroup = 60;
+
+  // A freed way must wake its fill well before a 32-cycle backstop would
+  localparam int unsigned FreedWakeLimit = 32;
+
+  task automatic bind_whole_set(line_t held); /*verilator no_inline_task*/
+    tsy_tc_rsp_t result;
+    int          waited;
+
+    tc_op(TOP_ACQUIRE, held, '0, result);
+    check(result.status == TRS_ALLOCATED, "testbench agent binds a way");
+    for (int k = 1; k < TC_WAYS; k++) begin
+      send_req(1 + k % 8, 60 + k, MREQ_READ_SHARED, set_line(BoundGroup, 500 + k));
+    end
+    waited = 0;
+    while (bcast_q.size() < TC_WAYS - 1 && waited < WAIT_LIMIT) begin
+      @(posedge clk);
+      waited++;
+    end
+    check(bcast_q.size() == TC_WAYS - 1, "every other way bound to a broadcast read");
+  endtask
+
+  // Serve every read still open, each with one token and its line
+  task automatic serve_open_reads(int count); /*verilator no_inline_task*/
+    tsy_pkt_t       pkt;
+    tsy_mesh_cdat_t grant;
+    for (int k = 0; k < count; k++) begin
+      wait_bcast(pkt);
+      send_tokens(int'(pkt.hdr.tag), pkt.hdr.addr, 1, 1'b0, 1'b0, 1'b1, pattern(600 + k));
+    end
+    for (int k = 0; k < count; k++) begin
+      wait_data(grant);
+      send_ack(int'(grant.cluster), int'(grant.txn));
+    end
+    wait_idle();
+  endtask
+
+  // Cycles from a release that frees a way to the broadcast of the fill
+  // that waited on its set
+  task automatic wait_fill_bcast(line_t fill, int freed_at, string what); /*verilator no_inline_task*/
+    int waited = 0;
+    int found  = -1;
+    while (found < 0 && waited < WAIT_LIMIT) begin
+      foreach (bcast_q[k]) begin
+        if (found < 0 && bcast_q[k].hdr.addr == fill) found = k;
+      end
+      if (found < 0) begin
+        @(posedge clk);
+        waited++;
+      end
+    end
+    check(found >= 0, $sformatf("%s: waiting fill broadcast", what));
+    if (found >= 0) begin
+      $display("%s: fill broadcast %0d cycles after the way was freed", what,
+               bcast_time_q[found] - freed_at);
+      check(bcast_time_q[found] - freed_at < int'(FreedWakeLimit),
+            $sformatf("%s: fill broadcast %0d cycles after the way was freed, limit %0d", what,
+                      bcast_time_q[found] - freed_at, FreedWakeLimit));
+    end
+  endtask
+
+  // A fill that found every way bound waits, and the release of the engine
+  // agent's way wakes it without the backstop timer
+  task automatic test_fill_wait_freed_way(); /*verilator no_inline_task*/
+    line_t       held = set_line(BoundGroup, 500);
+    line_t       fill = set_line(BoundGroup, 520);
+    tsy_tc_rsp_t result;
+    int          waited;
+    int          freed_at;
+
+    way_limit = TC_WAY_LIMIT_W'(TC_WAYS);
+    bind_whole_set(held);
+
+    send_req(12, 90, MREQ_READ_SHARED, fill);
+    repeat (3 * FreedWakeLimit) @(posedge clk);
+    check(bcast_q.size() == TC_WAYS - 1, "fill waits while every way is bound");
+
+    // Free the way just after one of the fill's acquires has been refused,
+    // so that the timer is as far as it can be from running out
+    waited = 0;
+    while (!(tc_rsp_valid[TC_PORT_MISS] && tc_rsp[TC_PORT_MISS].addr == fill
+             && tc_rsp[TC_PORT_MISS].status == TRS_SET_BUSY) && waited < WAIT_LIMIT) begin
+      @(posedge clk);
+      waited++;
+    end
+    check(waited < WAIT_LIMIT, "fill answered with every way bound");
+    tc_op(TOP_RELEASE, held, '0, result);
+    check(result.status == TRS_FREED, "release frees the testbench agent's way");
+    freed_at = cycle;
+
+    wait_fill_bcast(fill, freed_at, "freed way");
+    serve_open_reads(TC_WAYS);
+    way_limit = TC_WAY_LIMIT_W'(TC_WAY_LIMIT_RST);
+  endtask
+
+  // The way is freed right behind the fill's acquire, so the freed event
+  // reaches the entry while the answer of every way bound is still in flight
+  task automatic test_fill_wake_in_flight(); /*verilator no_inline_task*/
+    line_t       held = set_line(BoundGroup, 500);
+    line_t       fill = set_line(BoundGroup, 520);
+    tsy_tc_rsp_t result;
+    int          waited;
+    int          freed_at;
+
+    way_limit = TC_WAY_LIMIT_W'(TC_WAYS);
+    bind_whole_set(held);
+
+    send_req(12, 90, MREQ_READ_SHARED, fill);
+    waited = 0;
+    while (!(trk_req_valid[0] && trk_req_ready[0] && tc_req[TC_PORT_MISS].addr == fill)
+           && waited < WAIT_LIMIT) begin
+      @(posedge clk);
+      waited++;
+    end
+    check(waited < WAIT_LIMIT, "fill acquire sent");
+    tc_op(TOP_RELEASE, held, '0, result);
+    check(result.status == TRS_FREED, "release frees the testbench agent's way");
+    freed_at = cycle;
+
+    wait_fill_bcast(fill, freed_at, "way freed in flight");
+    serve_open_reads(TC_WAYS);
+    way_limit = TC_WAY_LIMIT_W'(TC_WAY_LIMIT_RST);
+  endtask
+
+  // ===========================================================================
   // Fenced sets
   // ===========================================================================
 

@@ -46,6 +46,9 @@ module tsy_tcache
     output logic                   post_valid_o,
     output logic [LINE_ADDR_W-1:0] post_addr_o,
 
+    // Ways freed, one event a bank
+    output tsy_tag_freed_t [BANKS-1:0] freed_o,
+
     output tsy_tag_err_t err_o
 );
 
@@ -76,7 +79,6 @@ module tsy_tcache
   tsy_tag_state_e  [  BANKS-1:0]                  ik_rsp_state;
   tsy_agent_t      [  BANKS-1:0]                  ik_rsp_agent;
   logic            [  BANKS-1:0][TC_FIELDS_W-1:0] ik_rsp_fields;
-  tsy_tag_freed_t  [  BANKS-1:0]                  freed;
 
   assign way_limit = (32'(way_limit_i) > WAYS) ? (WAY_IDX_W + 1)'(WAYS)
                                                : (WAY_IDX_W + 1)'(way_limit_i);
@@ -169,12 +171,8 @@ module tsy_tcache
       .post_valid_o   (post_valid_o),
       .post_addr_o    (post_addr_o),
       .err_o          (err_o),
-      .freed_o        (freed)
+      .freed_o        (freed_o)
   );
-
-  // Fills of the token cache wait on eviction slots, not on freed ways
-  logic unused_freed;
-  assign unused_freed = ^freed;
 
   for (genvar b = 0; b < BANKS; b++) begin : g_intake_assert
     `TSY_ASSERT_IF(a_intake_tokens_in_range, tc_ik_req_valid_i[b],

@@ -12,7 +12,9 @@ module tsy_req_tracker
   import tsy_hfilter_pkg::*;
   import tsy_ptable_pkg::*;
   import tsy_coh_pkg::*;
-(
+#(
+    parameter int unsigned TC_LINES_INST = TC_LINES
+) (
     input logic clk_i,
     input logic rst_ni,
 
@@ -73,6 +75,9 @@ module tsy_req_tracker
     // Victims of token cache sets over their way limit
     input logic                   tc_post_valid_i,
     input logic [LINE_ADDR_W-1:0] tc_post_addr_i,
+
+    // Ways freed in the token cache
+    input tsy_tag_freed_t [TC_BANKS-1:0] tc_freed_i,
 
     // Home filter port HF_PORT_HOME
     output logic        hf_req_valid_o,
@@ -227,7 +232,9 @@ module tsy_req_tracker
   logic     miss_retry;
   logic     miss_idle;
 
-  tsy_trk_miss u_miss (
+  tsy_trk_miss #(
+      .TC_LINES_INST(TC_LINES_INST)
+  ) u_miss (
       .clk_i                (clk_i),
       .rst_ni               (rst_ni),
       .socket_id_i          (socket_id_i),
@@ -262,6 +269,7 @@ module tsy_req_tracker
       .tc_rsp_i             (tc_rsp_i),
       .tc_post_valid_i      (tc_post_valid_i),
       .tc_post_addr_i       (tc_post_addr_i),
+      .tc_freed_i           (tc_freed_i),
       .inject_req_valid_o   (miss_inject_valid),
       .inject_req_ready_i   (miss_inject_ready),
       .inject_req_o         (miss_inject),

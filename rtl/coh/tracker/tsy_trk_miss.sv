@@ -12,7 +12,9 @@ module tsy_trk_miss
   import tsy_ptable_pkg::*;
   import tsy_coh_pkg::*;
   import tsy_trk_miss_pkg::*;
-(
+#(
+    parameter int unsigned TC_LINES_INST = TC_LINES
+) (
     input logic clk_i,
     input logic rst_ni,
 
@@ -62,6 +64,9 @@ module tsy_trk_miss
     // Victims of token cache sets over their way limit
     input logic                   tc_post_valid_i,
     input logic [LINE_ADDR_W-1:0] tc_post_addr_i,
+
+    // Ways freed in the token cache
+    input tsy_tag_freed_t [TC_BANKS-1:0] tc_freed_i,
 
     // Router injection
     output logic     inject_req_valid_o,
@@ -170,6 +175,7 @@ module tsy_trk_miss
   logic               [        N-1:0]                   kick_take;
   logic               [        N-1:0]                   yield_vec;
   logic               [        N-1:0]                   evict_wake_vec;
+  logic               [        N-1:0]                   set_freed_q;
   logic               [        N-1:0]                   backstop;
 
   logic               [        N-1:0]                   want_tag;
@@ -242,6 +248,7 @@ module tsy_trk_miss
         .evict_wake_i         (evict_wake_vec[e]),
         .acq_slot_busy_i      (acq_slot_busy),
         .evict_freed_i        (evict_freed),
+        .set_freed_i          (set_freed_q[e]),
         .engine_done_valid_i  (engine_done_valid_i),
         .engine_done_entry_i  (engine_done_entry_i),
         .bcast_issue_i        (bcast_take[e]),
@@ -292,6 +299,44 @@ module tsy_trk_miss
         .attempts_o           (attempts[e]),
         .backstop_o           (backstop[e])
     );
+  end
+
+  // ===========================================================================
+  // Ways freed in the entries' sets
+  // ===========================================================================
+
+  localparam int unsigned TC_BANK_W = tag_bank_w(TC_BANKS);
+  localparam int unsigned TC_SET_W = tag_set_w(TC_LINES_INST, TC_WAYS, TC_BANKS);
+
+  tsy_tag_freed_t [TC_BANKS-1:0] tc_freed_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      tc_freed_q <= '0;
+    end else begin
+      tc_freed_q <= tc_freed_i;
+    end
+  end
+
+  // Each entry selects the event of its own bank and compares the set, a
+  // stage of its own after the registered events
+  for (genvar e = 0; e < N; e++) begin : g_set_freed
+    logic           [TAG_BANK_W-1:0] bank;
+    tsy_tag_freed_t                  bank_event;
+    logic                            unused_bank;
+
+    assign bank        = tag_bank(addr[e], TC_BANK_W, TC_SET_W);
+    assign bank_event  = tc_freed_q[bank];
+    assign unused_bank = ^bank_event.bank;
+
+    always_ff @(posedge clk_i or negedge rst_ni) begin
+      if (!rst_ni) begin
+        set_freed_q[e] <= 1'b0;
+      end else begin
+        set_freed_q[e] <= bank_event.valid
+                          && (bank_event.set == TAG_SET_W'(addr[e][TC_BANK_W+:TC_SET_W]));
+      end
+    end
   end
 
   // Pulses when an entry's backstop wait runs out

@@ -175,6 +175,7 @@ module tsy_trk_miss_acquire
       end
       TRS_POISON:                                    r1_result = ACQ_REFUSE;
       TRS_SET_FULL:                                  r1_result = ACQ_FULL;
+      TRS_SET_BUSY:                                  r1_result = ACQ_SET_BUSY;
       default:                                       r1_result = ACQ_WAIT;
     endcase
   end

@@ -35,6 +35,7 @@ module tsy_trk_miss_entry
     input logic                           evict_wake_i,
     input logic                           acq_slot_busy_i,
     input logic                           evict_freed_i,
+    input logic                           set_freed_i,
 
     // Request engine entries giving up their lines
     input logic                 engine_done_valid_i,
@@ -129,7 +130,9 @@ module tsy_trk_miss_entry
   logic [RQE_IDX_W-1:0] engine_d, engine_q;
   logic evict_wait_d, evict_wait_q;
   logic slot_wait_d, slot_wait_q;
+  logic set_wait_d, set_wait_q;
   logic woken_d, woken_q;
+  logic set_woken_d, set_woken_q;
   logic fenced_d, fenced_q;
 
   // Snoop of the local copies: not started, waiting to issue, in flight, done
@@ -261,7 +264,9 @@ module tsy_trk_miss_entry
     engine_d        = engine_q;
     evict_wait_d    = evict_wait_q;
     slot_wait_d     = slot_wait_q;
+    set_wait_d      = set_wait_q;
     woken_d         = woken_q;
+    set_woken_d     = set_woken_q;
     fenced_d        = fenced_q;
     snoop_d         = snoop_q;
     snoop_opcode_d  = snoop_opcode_q;
@@ -394,16 +399,21 @@ module tsy_trk_miss_entry
 
       MPH_ACQ_REQ: begin
         if (tag_issue_i) begin
-          phase_d = MPH_ACQ_WAIT;
-          woken_d = 1'b0;
+          phase_d     = MPH_ACQ_WAIT;
+          woken_d     = 1'b0;
+          set_woken_d = 1'b0;
         end
       end
 
-      // A slot can end after the bank refused the acquire and before the
-      // answer arrives, so every end seen meanwhile is kept for the answer
+      // A slot can end, or a way of the set be freed, after the bank refused
+      // the acquire and before the answer arrives, so every such event seen
+      // meanwhile is kept for the answer
       MPH_ACQ_WAIT: begin
         if (evict_freed_i) begin
           woken_d = 1'b1;
+        end
+        if (set_freed_i) begin
+          set_woken_d = 1'b1;
         end
         if (acq_valid_i) begin
           first_acquire_d = 1'b0;
@@ -464,10 +474,14 @@ module tsy_trk_miss_entry
               // the answer arrived is tried again at once.
               slot_wait_d   = ((acq_result_i == ACQ_FULL) && !acq_evict_i)
                               || ((acq_result_i == ACQ_EVICTING) && acq_slot_busy_i);
+              // A set with every way bound waits for one of its ways to free
+              set_wait_d = (acq_result_i == ACQ_SET_BUSY);
               if (((acq_result_i == ACQ_EVICTING) && !acq_slot_busy_i)
-                  || (slot_wait_d && (woken_q || evict_freed_i))) begin
+                  || (slot_wait_d && (woken_q || evict_freed_i))
+                  || ((slot_wait_d || set_wait_d) && (set_woken_q || set_freed_i))) begin
                 phase_d     = MPH_ACQ_REQ;
                 slot_wait_d = 1'b0;
+                set_wait_d  = 1'b0;
               end
             end
           endcase
@@ -482,18 +496,20 @@ module tsy_trk_miss_entry
             evict_wait_d = 1'b0;
           end
         end else if (slot_wait_q) begin
-          // The timer stays as a backstop, because a way of the set can
-          // also be freed by a release that ends no eviction slot
-          if (evict_freed_i || (timer_q == '0)) begin
+          // The timer stays as a backstop, because a release that unbinds a
+          // way without freeing it sends no event
+          if (evict_freed_i || set_freed_i || (timer_q == '0)) begin
             phase_d     = MPH_ACQ_REQ;
             slot_wait_d = 1'b0;
           end else begin
             timer_d = timer_q - 1'b1;
           end
-        end else if ((timer_q == '0) || (engine_wait_q && engine_done_valid_i
-                                         && (engine_done_entry_i == engine_q))) begin
+        end else if ((timer_q == '0) || (set_wait_q && set_freed_i)
+                     || (engine_wait_q && engine_done_valid_i
+                         && (engine_done_entry_i == engine_q))) begin
           phase_d       = MPH_ACQ_REQ;
           engine_wait_d = 1'b0;
+          set_wait_d    = 1'b0;
         end else begin
           timer_d = timer_q - 1'b1;
         end
@@ -739,7 +755,9 @@ module tsy_trk_miss_entry
       engine_wait_q   <= 1'b0;
       evict_wait_q    <= 1'b0;
       slot_wait_q     <= 1'b0;
+      set_wait_q      <= 1'b0;
       woken_q         <= 1'b0;
+      set_woken_q     <= 1'b0;
       fenced_q        <= 1'b0;
       timer_q         <= '0;
       attempts_q      <= '0;
@@ -763,7 +781,9 @@ module tsy_trk_miss_entry
       engine_wait_q   <= engine_wait_d;
       evict_wait_q    <= evict_wait_d;
       slot_wait_q     <= slot_wait_d;
+      set_wait_q      <= set_wait_d;
       woken_q         <= woken_d;
+      set_woken_q     <= set_woken_d;
       fenced_q        <= fenced_d;
       timer_q         <= timer_d;
       attempts_q      <= attempts_d;
@@ -895,6 +915,7 @@ module tsy_trk_miss_entry
                  rst_ni)
   `TSY_ASSERT_IF(a_evict_wait_retry, evict_wait_q, phase_q == MPH_RETRY, clk_i, rst_ni)
   `TSY_ASSERT_IF(a_slot_wait_retry, slot_wait_q, phase_q == MPH_RETRY, clk_i, rst_ni)
+  `TSY_ASSERT_IF(a_set_wait_retry, set_wait_q, phase_q == MPH_RETRY, clk_i, rst_ni)
   `TSY_ASSERT_IF(a_tokens_range, phase_q == MPH_ACTIVE, 32'(tokens_q) <= NUM_TOKENS, clk_i, rst_ni)
   `TSY_ASSERT_IF(a_lookup_expected, lookup_valid_i, lookup_wait_q, clk_i, rst_ni)
   `TSY_ASSERT_IF(a_query_expected, query_valid_i, query_wait_q, clk_i, rst_ni)

@@ -107,7 +107,8 @@ package tsy_trk_miss_pkg;
     ACQ_WAIT     = 3'd3,
     ACQ_REFUSE   = 3'd4,
     ACQ_FULL     = 3'd5,
-    ACQ_EVICTING = 3'd6
+    ACQ_EVICTING = 3'd6,
+    ACQ_SET_BUSY = 3'd7
   } tsy_trk_acq_e;
 
   // ===========================================================================

@@ -206,7 +206,7 @@ Each line is an open item with its reason. Tests listed in `dv/known_issues.list
 - The reference model accepts a home's recalls in its recall entry and in up to two of its four miss slots (design review row DR-24) and fails a third. It tells a recall in a miss slot from an escalated home snoop by the local home's snoops at the bridge pins (section 1.2 of `doc/test_plan.rst`), which is a rule of the testbench, because the specification still describes one recall at a time in the recall entry.
 - Concurrent recalls and the binding of a victim when it is named (design review rows DR-24 and DR-25) are not built. A home runs one recall at a time in its recall entry, and a victim named by a full home filter set stays unbound until its recall acquires it, so a second allocation in the set can name it again. Every operation of the home filter bank finds its way by line address, so a second recall of a line finds it with every token home, or gets a new way with every token home, and ends without a persistent request. The data corruption of row DR-25 therefore cannot happen in this RTL (read of the code, no test). A version of the change that bound the victim when naming it deadlocked the home path's unit test `trk_home_set_full` (seed 2, four-state simulator): every home entry kept acquiring lines held for recall, while the queued recall found no free entry. It was not kept.
 - The home filter testbench checks the freed-way events at the tag array's output, because Verilator does not resolve the port of the filter by its hierarchical name in the shared environment. The filter passes the events through unchanged, which lint alone checks.
-- Some tracker waits still run on 32-cycle timers, because their events do not reach the tracker, or can come before the wait begins: a miss entry or write-back slot whose line is bound to a request-engine entry (the engine's done pulse can come before the busy answer) or to the token arrival port, a fill that finds every way of its set bound or whose post found every eviction slot busy, every wait of a write-back slot, and the persistent table polls of escalating and parked entries (`POLL_WAIT`). Each timer pulses a signal when it runs out (section 3.5.1 of `doc/microarchitecture.rst`). Before the write-back slots' waits had their timers, a cluster evict that met its own line's miss entry as it released waited for ever (`scb_latency` and `scb_local_hit` in the four-state simulator, and every error-path test).
+- Some tracker waits still run on 32-cycle timers, because their events do not reach the tracker, or can come before the wait begins: a miss entry or write-back slot whose line is bound to a request-engine entry (the engine's done pulse can come before the busy answer) or to the token arrival port, a fill that finds every way of its set bound or whose post found every eviction slot busy when a release unbinds a way without freeing it (a freed way or a slot end wakes it at once), every wait of a write-back slot, and the persistent table polls of escalating and parked entries (`POLL_WAIT`). Each timer pulses a signal when it runs out (section 3.5.1 of `doc/microarchitecture.rst`). Before the write-back slots' waits had their timers, a cluster evict that met its own line's miss entry as it released waited for ever (`scb_latency` and `scb_local_hit` in the four-state simulator, and every error-path test).
 - A victim that the token cache posts is dropped when it meets a post of the miss entries or of another bank in the same cycle, and its set is posted again only at its next operation. Until then the set holds more lines than the way limit. Between a fill's own victim post and the eviction's acquire, another operation of the set can post a second line, so the set may lose one line more than the limit asks. Neither case has been measured.
 - The tag bank's line-order checker (`dv/unit/tcache/tb_tag_bank_check.sv`) does not model an eviction slot's acquire, which can bind the set's next victim, and the token cache unit tests issue none. Those acquires are checked only through the tracker unit tests.
 - The receive buffer's header reads are not visible at the top, so the throughput report gives packets per link instead. Forwarding entries waiting on full filter sets, the time from an eviction's post to its tokens leaving, and the polls of the request engine and the tracker's home path are printed as not measured, because no signal of this tree gives them.
@@ -229,7 +229,7 @@ Each line is an open item with its reason. Tests listed in `dv/known_issues.list
 - The two-state random start of the four-state simulator is wired into the runner, but no test line uses it, because `scb_random_init` stopped on an internal fault of the simulator with seed 3. On a heavily loaded machine the four-state simulator also reported internal faults in plane runs, restarted and reached the runner's 900 s limit.
 - The local home model does not keep the data of a snoop data answer for later reads, which the specification allows, so that path is not exercised.
 - Finite response and writeback credits are not covered by any protocol model, and the message models cover one line with two active sockets and a bystander, and three contending sockets only in the persistent-table model.
-- The bank pipeline models found four ways in which a fill or a forwarding entry that waits on a full set is never woken (design review rows M-7 to M-10): a way freed by something other than an eviction slot, a forwarding entry that could name no victim, and a freed slot or way signalled while the full answer is still in the response queue. In the RTL a miss entry keeps the slot ends that it sees while its acquire is in flight, and its wait for a slot also ends on its 32-cycle timer, and a forwarding entry's wait ends on the engine's backstop. Neither was checked against the model's traces, and the unit tests that the review rows name are not written.
+- The bank pipeline models found four ways in which a fill or a forwarding entry that waits on a full set is never woken (design review rows M-7 to M-10): a way freed by something other than an eviction slot, a forwarding entry that could name no victim, and a freed slot or way signalled while the full answer is still in the response queue. In the RTL the token cache signals every way that it frees, and a miss entry whose fill waits on its set acquires again on that event or on a slot end, keeps both events while its acquire is in flight, and still has its 32-cycle timer. A forwarding entry's wait ends on the engine's backstop. Neither was checked against the model's traces. `tracker_fill_wait_freed_way` and `tracker_fill_wake_in_flight` pass, but the second frees the way one cycle after the bank's answer, so the record kept while an answer waits in the token cache's response queue is not exercised by any test.
 - The check of `engine_yield` that an engine answer goes to the persistent request active at its hand-over allows 8 cycles between the engine's acceptance of an action and the hand-over (`TABLE_LAG` of `tb_req_engine`), a figure of the testbench and not of the specification. It counts an answer to a persistent requester as a redirected transient answer by its shape and order, so a redirected write, or a read whose only token is the owner token, that arrives before the forward would be counted as the forward's. Forwarding entries' own answers are not checked against the table at hand-over.
 - The plane's check of the response bound (section 5.3 of `doc/interface.rst`) leaves out of its count the cycles in which a port is outside RUN or holds no CXS credit, but not those in which a port lacks a class credit, which the testbench does not track, so it is stricter than the bound while a port waits for class credit. The error-path and ideal-bridge testbenches count every cycle.
 - `cp_recall_under_persistent` is reached only because of the fixed stall of `scb_hf_recall_persist`. Two scenarios that held socket 1's persistent write open while 16 new lines of the set were filled saw no recall of its line within 10,000 cycles (seed 1), so a turn of the set does not force the line out.
