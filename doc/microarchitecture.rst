@@ -1108,7 +1108,8 @@ both paths as ``retry_o`` does. Section 3.5.3 describes escalation.
 ~~~~~~~~~~~~~~~
 
 Each entry is a state machine in flops. A cluster request takes the lowest
-free entry, and a request is accepted in the cycle it arrives. Two
+free entry (``tsy_trk_miss_intake``), and a request is accepted in the cycle
+it arrives. Two
 candidates are computed one cycle ahead from the entries' state alone, the
 lowest free entry and the lowest free entry other than the one on offer,
 so the incoming request drives only the choice between them. The line buffers of all entries

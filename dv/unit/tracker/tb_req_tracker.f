@@ -17,6 +17,7 @@ rtl/coh/tracker/tsy_trk_miss_evict.sv
 rtl/coh/tracker/tsy_trk_miss_persist.sv
 rtl/coh/tracker/tsy_trk_miss_grant.sv
 rtl/coh/tracker/tsy_trk_miss_acquire.sv
+rtl/coh/tracker/tsy_trk_miss_intake.sv
 rtl/coh/tracker/tsy_trk_miss.sv
 rtl/coh/tracker/tsy_trk_home_persist.sv
 rtl/coh/tracker/tsy_trk_home_entry.sv

@@ -136,20 +136,9 @@ module tsy_trk_miss
 
   localparam int unsigned N = TRK_MISS_ENTRIES;
   localparam int unsigned IDX_W = TRK_MISS_IDX_W;
-  localparam int unsigned MAP_W = CLUSTER_W + TXN_ID_W;
   localparam int unsigned PKT_W = $bits(tsy_pkt_t);
   localparam int unsigned SNOOP_W = $bits(tsy_mesh_snp_req_t);
   localparam int unsigned TC_REQ_W = $bits(tsy_tc_req_t);
-
-  // Lowest set bit of an entry vector
-  function automatic logic [IDX_W-1:0] lowest(logic [N-1:0] vec);
-    lowest = '0;
-    for (int i = N - 1; i >= 0; i--) begin
-      if (vec[i]) begin
-        lowest = IDX_W'(i);
-      end
-    end
-  endfunction
 
   // ===========================================================================
   // Entry events and status
@@ -348,80 +337,31 @@ module tsy_trk_miss
   // Intake
   // ===========================================================================
 
-  logic             req_copy;
-  logic             req_miss;
+  logic             copy_alloc_valid;
   logic             copy_alloc_ready;
-  logic             free_valid_q;
-  logic [IDX_W-1:0] free_idx_q;
-  logic [    N-1:0] free_all;
-  logic [    N-1:0] free_rest;
   logic             alloc;
+  logic [IDX_W-1:0] alloc_entry;
 
-  assign req_copy    = (req_i.opcode == MREQ_WRITE_BACK) || (req_i.opcode == MREQ_EVICT);
-  assign req_miss    = !req_copy;
-  assign alloc       = req_valid_i && req_miss && free_valid_q;
-  assign alloc_req   = req_i;
+  assign alloc_req = req_i;
 
-  // Ready is qualified by valid, so an idle payload never reaches it
-  assign req_ready_o = req_valid_i && (req_copy ? copy_alloc_ready : free_valid_q);
-
-  always_comb begin
-    unique case (req_i.opcode)
-      MREQ_READ_UNIQUE:  alloc_kind = MRK_UNIQUE;
-      MREQ_CLEAN_UNIQUE: alloc_kind = MRK_CLEAN;
-      default:           alloc_kind = MRK_SHARED;
-    endcase
-  end
-
-  assign alloc_vec = alloc ? (N'(1) << free_idx_q) : '0;
-
-  // The next free entry is picked a cycle ahead. Both candidates, with and
-  // without the entry on offer, come from state alone, so the request only
-  // drives the final 2:1 choice and never the 192-entry search.
-  assign free_all  = ~busy;
-  assign free_rest = ~busy & ~(N'(1) << free_idx_q);
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      free_valid_q <= 1'b0;
-    end else begin
-      free_valid_q <= alloc ? (free_rest != '0) : (free_all != '0);
-    end
-  end
-
-  always_ff @(posedge clk_i) begin
-    free_idx_q <= alloc ? lowest(free_rest) : lowest(free_all);
-  end
-
-  // Acknowledge map: cluster and txn of every request name its entry
-  logic             ack_read_q;
-  logic [IDX_W-1:0] ack_entry;
-
-  tsy_ram_1r1w #(
-      .WIDTH(IDX_W),
-      .DEPTH(1 << MAP_W)
-  ) u_ack_map (
-      .clk_i       (clk_i),
-      .rst_ni      (rst_ni),
-      .write_en_i  (alloc),
-      .write_addr_i({req_i.cluster, req_i.txn}),
-      .write_data_i(free_idx_q),
-      .read_en_i   (ack_valid_i),
-      .read_addr_i ({ack_i.cluster, ack_i.txn}),
-      .read_data_o (ack_entry)
+  tsy_trk_miss_intake u_intake (
+      .clk_i        (clk_i),
+      .rst_ni       (rst_ni),
+      .req_valid_i  (req_valid_i),
+      .req_ready_o  (req_ready_o),
+      .req_i        (req_i),
+      .copy_valid_o (copy_alloc_valid),
+      .copy_ready_i (copy_alloc_ready),
+      .busy_i       (busy),
+      .alloc_o      (alloc),
+      .alloc_entry_o(alloc_entry),
+      .alloc_kind_o (alloc_kind),
+      .alloc_vec_o  (alloc_vec),
+      .ack_valid_i  (ack_valid_i),
+      .ack_ready_o  (ack_ready_o),
+      .ack_i        (ack_i),
+      .ack_vec_o    (ack_vec)
   );
-
-  assign ack_ready_o = 1'b1;
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      ack_read_q <= 1'b0;
-    end else begin
-      ack_read_q <= ack_valid_i;
-    end
-  end
-
-  assign ack_vec = ack_read_q ? (N'(1) << ack_entry) : '0;
 
   // ===========================================================================
   // Token cache port TC_PORT_MISS
@@ -448,7 +388,7 @@ module tsy_trk_miss
       .linkable_i        (linkable),
       .tag_take_o        (tag_take),
       .alloc_i           (alloc),
-      .alloc_entry_i     (free_idx_q),
+      .alloc_entry_i     (alloc_entry),
       .inherit_i         (inherit),
       .tc_req_valid_o    (tc_req_valid_o[0]),
       .tc_req_ready_i    (tc_req_ready_i[0]),
@@ -492,7 +432,7 @@ module tsy_trk_miss
       .rst_ni               (rst_ni),
       .socket_id_i          (socket_id_i),
       .alloc_i              (alloc),
-      .alloc_entry_i        (free_idx_q),
+      .alloc_entry_i        (alloc_entry),
       .alloc_addr_i         (req_i.addr),
       .alloc_lookup_o       (alloc_lookup),
       .evict_lookup_valid_i (evict_lookup_valid),
@@ -789,7 +729,7 @@ module tsy_trk_miss
       .rst_ni             (rst_ni),
       .socket_id_i        (socket_id_i),
       .home_lsb_i         (home_lsb_i),
-      .alloc_valid_i      (req_valid_i && req_copy),
+      .alloc_valid_i      (copy_alloc_valid),
       .alloc_ready_o      (copy_alloc_ready),
       .alloc_req_i        (req_i),
       .write_data_valid_i (write_data_valid_i),
@@ -944,9 +884,6 @@ module tsy_trk_miss
   `TSY_ASSERT(a_inject_req_hold,
               inject_req_valid_o && !inject_req_ready_i |=> inject_req_valid_o && $stable
               (inject_req_o), clk_i, rst_ni)
-  `TSY_ASSERT(a_req_in_hold, req_valid_i && !req_ready_o |=> req_valid_i && $stable(req_i), clk_i,
-              rst_ni)
-  `TSY_ASSERT_IF(a_ack_expected, ack_read_q, 32'(ack_entry) < N, clk_i, rst_ni)
   `TSY_COVER(c_retry, retry_o, clk_i, rst_ni)
 
 endmodule
