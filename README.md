@@ -194,7 +194,7 @@ CI runs `.ci/run`, which calls `make lint` beside `make test`, then `make covera
 
 Each line is an open item with its reason. Tests listed in `dv/known_issues.list` fail as expected and do not fail CI.
 
-- The throughput target is not met. `scb_throughput` runs the condition of the throughput budget (clusters keep the lines they read, and each socket's footprint is twice its token cache at the way limit, so every fill evicts). It measured 0.313 completed remote reads per cycle per instance, lowest instance 0.152, against 0.45 (Verilator, seed 1, 74bb5f0), up from 0.127 (lowest 0.085) at 93d3acf. Between the two trees the tracker's eviction lookups, which went one at a time and always to the lowest slot first, were pipelined and taken round-robin, eviction posts stopped being lost, and forwarding entries began to wait on full home filter sets. Evictions now take 27 to 29 cycles on average per socket from the first `MSNP_CLEAN_INV` to the tokens leaving, where they took from 32 to 882 cycles, and the home filter sets held 7.3 lines with tokens away on average (12.7 before, the budget assumes 8), with 3 of 2,048 sets at all 16 ways (372 before). The miss entries are still the limit. The readers held 188.9 of their 192 reads open, and a read waited 248 cycles on average from the cluster's request to its first broadcast and 431 cycles from its broadcast to its first tokens, against the 427 cycles in all that 192 entries allow at 0.45 reads a cycle. Of the 181 requests sent again in the window (3.6% of 5,087 reads), 9 had met a full home filter set, 1 had found its tokens on their way home and 170 could not be given a cause by the report, and 15 requests escalated (0.29%). What the unclassified retries are has not been analysed. Where a read waits before its first broadcast was measured only in part, with counters added to a copy of the miss path in a Verilator run of `scb_throughput` (seed 1) that the simulator's time limit stopped at cycle 6,000 on the loaded machine, before fills evicted and before the window opened. In those cycles every first acquire bound a way. A read waited 1 to 13 cycles for the token cache port's pick and about 11 cycles with that acquire in flight, its persistent table lookup was always answered before the acquire, and it then waited with its broadcast ready in the tracker's broadcast output for 2 to 239 cycles on average, depending on the socket. The router's request-lane staging refused that output in up to 70% of cycles at sockets 3, 4, 5 and 7, and in under 10% at sockets 1 and 6, so most of the wait before the first broadcast lies from the tracker's output to the pins (router staging, packer class arbitration and the neighbours' request credits), which was not probed. The tracker holds one broadcast at a time in its output register, so a lane that the router refuses also holds back the broadcasts of the other two lanes. The time from a broadcast to its first tokens includes the same stall, and how the rest of it divides between the hops, the engine at the home and the local home has not been measured. `scb_throughput_evict`, in which each cluster loads and evicts its own lines, measured 0.406 (lowest instance 0.397) on the same tree, with no request sent again. Its clusters held about 165 of their 192 reads open, so that workload is close to its own limit of outstanding reads. Both tests are listed in `dv/known_issues.list`.
+- The throughput target is not met. `scb_throughput` runs the condition of the throughput budget (clusters keep the lines they read, and each socket's footprint is twice its token cache at the way limit, so every fill evicts). It measured 0.313 completed remote reads per cycle per instance, lowest instance 0.152, against 0.45 (Verilator, seed 1, 74bb5f0), up from 0.127 (lowest 0.085) at 93d3acf. Between the two trees the tracker's eviction lookups, which went one at a time and always to the lowest slot first, were pipelined and taken round-robin, eviction posts stopped being lost, and forwarding entries began to wait on full home filter sets. Evictions now take 27 to 29 cycles on average per socket from the first `MSNP_CLEAN_INV` to the tokens leaving, where they took from 32 to 882 cycles, and the home filter sets held 7.3 lines with tokens away on average (12.7 before, the budget assumes 8), with 3 of 2,048 sets at all 16 ways (372 before). The miss entries are still the limit. The readers held 188.9 of their 192 reads open, and a read waited 248 cycles on average from the cluster's request to its first broadcast and 431 cycles from its broadcast to its first tokens, against the 427 cycles in all that 192 entries allow at 0.45 reads a cycle. Of the 181 requests sent again in the window (3.6% of 5,087 reads), 9 had met a full home filter set, 1 had found its tokens on their way home and 170 could not be given a cause by the report, and 15 requests escalated (0.29%). What the unclassified retries are has not been analysed. Where a read waits before its first broadcast was measured with counters added to a copy of the miss path, in a Verilator run of `scb_throughput` (seed 1) on the RTL of 89fbeca that reproduced the figures above, over cycles 8,000 to 9,000 of its window. Every acquire of a miss entry bound a way at its first try. A read waited 1 to 13 cycles for the token cache port's pick, 10 to 12 cycles with its acquire in flight and about one cycle for the persistent table lookup. It then waited with its broadcast ready for the tracker's broadcast output, which the router's request-lane staging refused in 80%, 76% and 80% of cycles at sockets 4, 5 and 7, and in under 1% at sockets 1 and 6. There the wait was about 400 cycles a read (sockets 4, 5 and 7, the three slowest at 0.152 to 0.230 reads a cycle), 65 to 101 cycles at sockets 0, 2 and 3, and one cycle at sockets 1 and 6 (0.440 and 0.494). So the wait before the first broadcast lies between the tracker's output and the pins (router staging, packer class arbitration and the neighbours' request credits), which was not probed. The tracker holds one broadcast at a time in its output register, so a lane that the router refuses also holds back the broadcasts of the other two lanes, and an entry's timer runs from the pick, before that wait. The time from a broadcast to its first tokens includes the same stall, and how the rest of it divides between the hops, the engine at the home and the local home has not been measured. `scb_throughput_evict`, in which each cluster loads and evicts its own lines, measured 0.406 (lowest instance 0.397) on the same tree, with no request sent again. Its clusters held about 165 of their 192 reads open, so that workload is close to its own limit of outstanding reads. Both tests are listed in `dv/known_issues.list`.
 - In the Verilator run of `scb_throughput` at 74bb5f0, one of the 181 retries that the tracker counted in `CNT_RETRIES` had no broadcast at the pins 600 cycles after the window, so the report's causes add up to 180 and the test fails that check as well. At 93d3acf 25 of 302 had none, and the four-state run of that tree saw one broadcast sent again with no retry of its tracker (line 090008600002 at cycle 1,811). Which requests these were, and whether the bridge or the report's view of an attempt is wrong, has not been analysed.
 - The four-state run of `scb_throughput` keeps its footprint in one set of every bank to save processor time, and its readers then hold only about 60 of 192 reads open, because the token caches have too few free lines in that footprint. Its figure is printed as a short run, and the README takes the figure of the Verilator run. With two sets and a footprint three times the cache at the way limit, a trial run held 165 reads open, still under the 170 that the report asks for, at 1,000 more cycles of warm-up, and its reads waited 450 cycles on average before their first broadcast. In that trial every socket reported exactly the same number of reads open, which has not been explained.
 - `scb_persist_read_write` fails the model's check that tokens answer the active persistent request within 100 counted cycles of a change of it (the response bound of section 5.3 of `doc/interface.rst`): with seed 1 at cycle 1,253, socket 4 sends its last seven tokens of line 0800000006ba to socket 5, whose persistent read was deactivated about 380 cycles earlier, instead of socket 6, whose persistent write is active. Socket 5 passes them on to the home. The check runs in every plane test. The testbench leaves out of the count the cycles in which a port is outside RUN or holds no CXS credit, but not those in which a port lacks a class credit, which it does not track, so the check is stricter than the bound while a port waits for class credit. The Verilator runs of `scb_backpressure` and `scb_reset` (seed 1) fail the same check: at cycle 2,754 socket 1 sends one token of line 080000000016 to socket 5, 280 counted cycles after socket 3's request became the active one in its table, and at cycle 3,331 socket 3 sends seven tokens of line 1800000000b2 to socket 4, 220 counted cycles after socket 0's request became the active one. Both are listed in `dv/known_issues.list` and have not been analysed. With the check in every test, `scb_engine_vs_home`, `scb_writeback_crossing`, `scb_flag_spin`, `scb_large`, `scb_latency`, `scb_random_init`, `scb_escalation`, the throughput tests, four persistent tests and the further seeds have not yet been run, nor most four-state runs.
