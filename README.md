@@ -194,7 +194,7 @@ CI runs `.ci/run`, which calls `make lint` beside `make test`, then `make covera
 
 Each line is an open item with its reason. Tests listed in `dv/known_issues.list` fail as expected and do not fail CI.
 
-- The throughput target is not met. `scb_throughput` runs the condition of the throughput budget (clusters keep the lines they read, and each socket's footprint is twice its token cache at the way limit, so every fill evicts). It measured 0.313 completed remote reads per cycle per instance, lowest instance 0.152, against 0.45 (Verilator, seed 1, 74bb5f0), up from 0.127 (lowest 0.085) at 93d3acf. Between the two trees the tracker's eviction lookups, which went one at a time and always to the lowest slot first, were pipelined and taken round-robin, eviction posts stopped being lost, and forwarding entries began to wait on full home filter sets. Evictions now take 27 to 29 cycles on average per socket from the first `MSNP_CLEAN_INV` to the tokens leaving, where they took from 32 to 882 cycles, and the home filter sets held 7.3 lines with tokens away on average (12.7 before, the budget assumes 8), with 3 of 2,048 sets at all 16 ways (372 before). The miss entries are still the limit. The readers held 188.9 of their 192 reads open, and a read waited 248 cycles on average from the cluster's request to its first broadcast and 431 cycles from its broadcast to its first tokens, against the 427 cycles in all that 192 entries allow at 0.45 reads a cycle. Of the 181 requests sent again in the window (3.6% of 5,087 reads), 9 had met a full home filter set, 1 had found its tokens on their way home and 170 could not be given a cause by the report, and 15 requests escalated (0.29%). Why so many reads wait before their first broadcast, and what the unclassified retries are, has not been analysed. `scb_throughput_evict`, in which each cluster loads and evicts its own lines, measured 0.406 (lowest instance 0.397) on the same tree, with no request sent again. Its clusters held about 165 of their 192 reads open, so that workload is close to its own limit of outstanding reads. Both tests are listed in `dv/known_issues.list`.
+- The throughput target is not met. `scb_throughput` runs the condition of the throughput budget (clusters keep the lines they read, and each socket's footprint is twice its token cache at the way limit, so every fill evicts). It measured 0.313 completed remote reads per cycle per instance, lowest instance 0.152, against 0.45 (Verilator, seed 1, 74bb5f0), up from 0.127 (lowest 0.085) at 93d3acf. Between the two trees the tracker's eviction lookups, which went one at a time and always to the lowest slot first, were pipelined and taken round-robin, eviction posts stopped being lost, and forwarding entries began to wait on full home filter sets. Evictions now take 27 to 29 cycles on average per socket from the first `MSNP_CLEAN_INV` to the tokens leaving, where they took from 32 to 882 cycles, and the home filter sets held 7.3 lines with tokens away on average (12.7 before, the budget assumes 8), with 3 of 2,048 sets at all 16 ways (372 before). The miss entries are still the limit. The readers held 188.9 of their 192 reads open, and a read waited 248 cycles on average from the cluster's request to its first broadcast and 431 cycles from its broadcast to its first tokens, against the 427 cycles in all that 192 entries allow at 0.45 reads a cycle. Of the 181 requests sent again in the window (3.6% of 5,087 reads), 9 had met a full home filter set, 1 had found its tokens on their way home and 170 could not be given a cause by the report, and 15 requests escalated (0.29%). What the unclassified retries are has not been analysed. Where a read waits before its first broadcast was measured with counters added to a copy of the miss path, in a Verilator run of `scb_throughput` (seed 1) on the RTL of 89fbeca that reproduced the figures above, over cycles 8,000 to 9,000 of its window. Every acquire of a miss entry bound a way at its first try. A read waited 1 to 13 cycles for the token cache port's pick, 10 to 12 cycles with its acquire in flight and about one cycle for the persistent table lookup. It then waited with its broadcast ready for the tracker's broadcast output, which the router's request-lane staging refused in 80%, 76% and 80% of cycles at sockets 4, 5 and 7, and in under 1% at sockets 1 and 6. There the wait was about 400 cycles a read (sockets 4, 5 and 7, the three slowest at 0.152 to 0.230 reads a cycle), 65 to 101 cycles at sockets 0, 2 and 3, and one cycle at sockets 1 and 6 (0.440 and 0.494). So the wait before the first broadcast lies between the tracker's output and the pins (router staging, packer class arbitration and the neighbours' request credits), which was not probed. The tracker holds one broadcast at a time in its output register, so a lane that the router refuses also holds back the broadcasts of the other two lanes, and an entry's timer runs from the pick, before that wait. The time from a broadcast to its first tokens includes the same stall, and how the rest of it divides between the hops, the engine at the home and the local home has not been measured. `scb_throughput_evict`, in which each cluster loads and evicts its own lines, measured 0.406 (lowest instance 0.397) on the same tree, with no request sent again. Its clusters held about 165 of their 192 reads open, so that workload is close to its own limit of outstanding reads. Both tests are listed in `dv/known_issues.list`.
 - In the Verilator run of `scb_throughput` at 74bb5f0, one of the 181 retries that the tracker counted in `CNT_RETRIES` had no broadcast at the pins 600 cycles after the window, so the report's causes add up to 180 and the test fails that check as well. At 93d3acf 25 of 302 had none, and the four-state run of that tree saw one broadcast sent again with no retry of its tracker (line 090008600002 at cycle 1,811). Which requests these were, and whether the bridge or the report's view of an attempt is wrong, has not been analysed.
 - The four-state run of `scb_throughput` keeps its footprint in one set of every bank to save processor time, and its readers then hold only about 60 of 192 reads open, because the token caches have too few free lines in that footprint. Its figure is printed as a short run, and the README takes the figure of the Verilator run. With two sets and a footprint three times the cache at the way limit, a trial run held 165 reads open, still under the 170 that the report asks for, at 1,000 more cycles of warm-up, and its reads waited 450 cycles on average before their first broadcast. In that trial every socket reported exactly the same number of reads open, which has not been explained.
 - `scb_persist_read_write` fails the model's check that tokens answer the active persistent request within 100 counted cycles of a change of it (the response bound of section 5.3 of `doc/interface.rst`): with seed 1 at cycle 1,253, socket 4 sends its last seven tokens of line 0800000006ba to socket 5, whose persistent read was deactivated about 380 cycles earlier, instead of socket 6, whose persistent write is active. Socket 5 passes them on to the home. The check runs in every plane test. The testbench leaves out of the count the cycles in which a port is outside RUN or holds no CXS credit, but not those in which a port lacks a class credit, which it does not track, so the check is stricter than the bound while a port waits for class credit. The Verilator runs of `scb_backpressure` and `scb_reset` (seed 1) fail the same check: at cycle 2,754 socket 1 sends one token of line 080000000016 to socket 5, 280 counted cycles after socket 3's request became the active one in its table, and at cycle 3,331 socket 3 sends seven tokens of line 1800000000b2 to socket 4, 220 counted cycles after socket 0's request became the active one. Both are listed in `dv/known_issues.list` and have not been analysed. With the check in every test, `scb_engine_vs_home`, `scb_writeback_crossing`, `scb_flag_spin`, `scb_large`, `scb_latency`, `scb_random_init`, `scb_escalation`, the throughput tests, four persistent tests and the further seeds have not yet been run, nor most four-state runs.
@@ -206,7 +206,7 @@ Each line is an open item with its reason. Tests listed in `dv/known_issues.list
 - The reference model accepts a home's recalls in its recall entry and in up to two of its four miss slots (design review row DR-24) and fails a third. It tells a recall in a miss slot from an escalated home snoop by the local home's snoops at the bridge pins (section 1.2 of `doc/test_plan.rst`), which is a rule of the testbench. In the four-state run of `scb_hf_recall` (seed 1) it took one of socket 0's 15 recalls, one of which ran in a miss slot, for an escalation, and so failed the counter checks at cycle 4,500 (`CNT_ESCALATIONS` reads 0 against 1, `CNT_RECALLS` 15 against 14). Every other check of the run passed. A home snoop of the victim that is still open at the pins when the recall's `OP_PACT` leaves would cause this, because the snoop binds to the recall entry and is retried, but the case has not been analysed. The test is listed in `dv/known_issues.list`. The Verilator runs of the recall and throughput plane tests, and the other four-state recall tests, were not run on this tree.
 - A home runs up to six recalls at once, in the recall slot and at most two persistent slots (design review rows DR-24 and DR-25), and binds a victim through its recall entry's acquire, a few cycles after the victim is named. The home filter bank itself binds no victim, so a victim that waits in the home path's recall queue of four lines, because no home entry is free for recalls, can be named again. Such an answer names nothing new. A full-set answer that finds the queue full, or that loses to another port's answer in the same cycle, is not kept either, and its set is named again when the requester tries again. How often this happens in the plane has not been measured.
 - The home filter testbench checks the freed-way events at the tag array's output, because Verilator does not resolve the port of the filter by its hierarchical name in the shared environment. The filter passes the events through unchanged, which lint alone checks.
-- Some tracker waits still run on 32-cycle timers, because their events do not reach the tracker, or can come before the wait begins: a miss entry or write-back slot whose line is bound to a request-engine entry (the engine's done pulse can come before the busy answer) or to the token arrival port, a fill that finds every way of its set bound or whose post found every eviction slot busy, every wait of a write-back slot, and the persistent table polls of escalating and parked entries (`POLL_WAIT`). Each timer pulses a signal when it runs out (section 3.5.1 of `doc/microarchitecture.rst`). Before the write-back slots' waits had their timers, a cluster evict that met its own line's miss entry as it released waited for ever (`scb_latency` and `scb_local_hit` in the four-state simulator, and every error-path test).
+- Some tracker waits still run on 32-cycle timers, because their events do not reach the tracker, or can come before the wait begins: a miss entry or write-back slot whose line is bound to a request-engine entry (the engine's done pulse can come before the busy answer) or to the token arrival port, a fill that finds every way of its set bound or whose post found every eviction slot busy when a release unbinds a way without freeing it (a freed way or a slot end wakes it at once), every wait of a write-back slot, and the persistent table polls of escalating and parked entries (`POLL_WAIT`). Each timer pulses a signal when it runs out (section 3.5.1 of `doc/microarchitecture.rst`). Before the write-back slots' waits had their timers, a cluster evict that met its own line's miss entry as it released waited for ever (`scb_latency` and `scb_local_hit` in the four-state simulator, and every error-path test).
 - A victim that the token cache posts is dropped when it meets a post of the miss entries or of another bank in the same cycle, and its set is posted again only at its next operation. Until then the set holds more lines than the way limit. Between a fill's own victim post and the eviction's acquire, another operation of the set can post a second line, so the set may lose one line more than the limit asks. Neither case has been measured.
 - The tag bank's line-order checker (`dv/unit/tcache/tb_tag_bank_check.sv`) does not model an eviction slot's acquire, which can bind the set's next victim, and the token cache unit tests issue none. Those acquires are checked only through the tracker unit tests.
 - The receive buffer's header reads are not visible at the top, so the throughput report gives packets per link instead. Forwarding entries waiting on full filter sets, the time from an eviction's post to its tokens leaving, and the polls of the request engine and the tracker's home path are printed as not measured, because no signal of this tree gives them.
@@ -229,7 +229,7 @@ Each line is an open item with its reason. Tests listed in `dv/known_issues.list
 - The two-state random start of the four-state simulator is wired into the runner, but no test line uses it, because `scb_random_init` stopped on an internal fault of the simulator with seed 3. On a heavily loaded machine the four-state simulator also reported internal faults in plane runs, restarted and reached the runner's 900 s limit.
 - The local home model does not keep the data of a snoop data answer for later reads, which the specification allows, so that path is not exercised.
 - Finite response and writeback credits are not covered by any protocol model, and the message models cover one line with two active sockets and a bystander, and three contending sockets only in the persistent-table model.
-- The bank pipeline models found four ways in which a fill or a forwarding entry that waits on a full set is never woken (design review rows M-7 to M-10): a way freed by something other than an eviction slot, a forwarding entry that could name no victim, and a freed slot or way signalled while the full answer is still in the response queue. In the RTL a miss entry keeps the slot ends that it sees while its acquire is in flight, and its wait for a slot also ends on its 32-cycle timer. A forwarding entry keeps the freed ways of its set while its acquire is in flight, and one that named no victim acquires again on a release that it can see (`engine_forward_wake_in_flight`, `engine_forward_no_victim`). Neither was checked against the model's traces, and the tracker's unit tests that rows M-7 and M-8 name are not written.
+- The bank pipeline models found four ways in which a fill or a forwarding entry that waits on a full set is never woken (design review rows M-7 to M-10): a way freed by something other than an eviction slot, a forwarding entry that could name no victim, and a freed slot or way signalled while the full answer is still in the response queue. In the RTL the token cache signals every way that it frees, and a miss entry whose fill waits on its set acquires again on that event or on a slot end, keeps both events while its acquire is in flight, and still has its 32-cycle timer. A forwarding entry keeps the freed ways of its set while its acquire is in flight, and one that named no victim acquires again on a release that it can see (`engine_forward_wake_in_flight`, `engine_forward_no_victim`). Neither was checked against the model's traces. `tracker_fill_wait_freed_way` and `tracker_fill_wake_in_flight` pass, but the second frees the way one cycle after the bank's answer, so the record kept while an answer waits in the token cache's response queue is not exercised by any test.
 - The check of `engine_yield` that an engine answer goes to the persistent request active at its hand-over allows 8 cycles between the engine's acceptance of an action and the hand-over (`TABLE_LAG` of `tb_req_engine`), a figure of the testbench and not of the specification. It counts an answer to a persistent requester as a redirected transient answer by its shape and order, so a redirected write, or a read whose only token is the owner token, that arrives before the forward would be counted as the forward's. Forwarding entries' own answers are not checked against the table at hand-over.
 - The plane's check of the response bound (section 5.3 of `doc/interface.rst`) leaves out of its count the cycles in which a port is outside RUN or holds no CXS credit, but not those in which a port lacks a class credit, which the testbench does not track, so it is stricter than the bound while a port waits for class credit. The error-path and ideal-bridge testbenches count every cycle.
 - `cp_recall_under_persistent` is reached only because of the fixed stall of `scb_hf_recall_persist`. Two scenarios that held socket 1's persistent write open while 16 new lines of the set were filled saw no recall of its line within 10,000 cycles (seed 1), so a turn of the set does not force the line out.
