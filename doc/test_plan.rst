@@ -1664,6 +1664,51 @@ passed on that tree, as did ``scb_small``, ``scb_writeback_crossing``,
 completed remote reads a cycle per instance (lowest socket 0.244) against
 0.45. The other plane tests have not been run on this tree.
 
+3.6 One bridge at full size
+---------------------------
+
+``tb_scb_smoke`` builds one bridge with both tag arrays at 32K lines. A link
+peer (``dv/unit/scb/scb_link_peer.sv``) stands on each of its three ports
+for the rest of the plane. It activates the port, grants CXS credits, sends
+``OP_LC_UP`` with the initial credits of section 3.6 of the specification,
+keeps the bridge's class credits, sinks every stored packet at once and
+returns its credits. It sends one packet a flit, and a packet with a line
+ends in chunk 0 of the next flit. The test answers the bridge's packets as
+the other sockets would: the home of a remote line answers ``OP_GETS`` with
+one token and the line, evicted tokens are taken home, and the holder of a
+recalled line sends its tokens to the home. The mesh side is a set of
+clusters that answer snoops at once and a local home with memory.
+``scb_smoke`` leaves the peers off and checks the bridge out of reset.
+
+.. list-table:: Full-size bridge tests
+   :header-rows: 1
+   :widths: 22 39 39
+
+   * - Test
+     - Stimulus
+     - Checks
+   * - ``scb_evict``
+     - Link-up and domain join over APB. Twelve clusters read, one after
+       another, the way limit (8) plus four lines of one token cache set,
+       homed two hops away. The neighbor on port 0 then reads 16 local
+       lines of one home filter set, one after another, then a 17th, and
+       reads the 17th again once a recall has ended.
+     - Every read gets the home's line in ``MST_SC``. At least four
+       evictions of lines of the set, each one token without data on
+       ``CLS_WB`` to the home after a snoop of the line, and at most 8
+       lines held. The 16 reads are answered with one token and the line.
+       The 17th is ignored and a recall of one of the 16 starts as a
+       persistent write of the home and ends with ``OP_PDEACT`` once the
+       token is back. The read sent again is answered. ``CNT_RECALLS``
+       equals the recalls ended, and the local home served 17 reads.
+       The peers report every flit layout fault.
+
+``scb_evict`` passed with seed 1 in the four-state simulator (about 36 s
+of processor time, 2,100 cycles): 4 evictions, 8 lines held, one recall,
+which ended at cycle 1,848. The set of a line at full size is taken from
+the bank and set hash of the tag arrays (low bits of the line address, with
+bits 14 to 11 clear), so every line of a test shares one set.
+
 ============================================================================
 4 Tests
 ============================================================================

@@ -1,10 +1,11 @@
 // =============================================================================
-// tb_scb_smoke.sv : one bridge instance out of reset
+// tb_scb_smoke.sv : one full-size bridge with link peers
 // =============================================================================
 
 module tb_scb_smoke;
 
   import tsy_pkg::*;
+  import tb_ctrl_pkg::hdr;
 
   // ===========================================================================
   // Settings
@@ -18,7 +19,7 @@ module tb_scb_smoke;
   localparam int unsigned MESH_CREDITS = 15;
   localparam int unsigned CREDIT_WAIT = 64;
   localparam int unsigned ANSWER_WAIT = 400;
-  localparam int unsigned WATCHDOG = 20000;
+  localparam int unsigned WATCHDOG = 40000;
 
   // Register offsets and reset values
   localparam logic [11:0] REG_ID = 12'h000;
@@ -188,6 +189,53 @@ module tb_scb_smoke;
   always #5 clk = ~clk;
 
   // ===========================================================================
+  // Link peers
+  // ===========================================================================
+
+  string test_name;
+  logic  peers_on;
+
+  initial begin
+    if (!$value$plusargs("test=%s", test_name)) begin
+      test_name = "smoke";
+    end
+    peers_on = test_name != "smoke";
+  end
+
+  for (genvar d = 0; d < NUM_PORTS; d++) begin : g_peer
+    scb_link_peer #(
+      .PORT(d)
+    ) u_peer (
+      .clk_i            (clk),
+      .rst_ni           (rst_n),
+      .enable_i         (peers_on),
+      .socket_i         (socket_id),
+      .tx_valid_i       (cxs_tx_valid[d]),
+      .tx_data_i        (cxs_tx_data[d]),
+      .tx_cntl_i        (cxs_tx_cntl[d]),
+      .tx_crdrtn_i      (cxs_tx_crdrtn[d]),
+      .tx_activereq_i   (cxs_tx_activereq[d]),
+      .tx_crdgnt_o      (cxs_tx_crdgnt[d]),
+      .tx_crdgntchk_o   (cxs_tx_crdgntchk[d]),
+      .tx_activeack_o   (cxs_tx_activeack[d]),
+      .tx_activeackchk_o(cxs_tx_activeackchk[d]),
+      .tx_deacthint_o   (cxs_tx_deacthint[d]),
+      .rx_valid_o       (cxs_rx_valid[d]),
+      .rx_validchk_o    (cxs_rx_validchk[d]),
+      .rx_data_o        (cxs_rx_data[d]),
+      .rx_datachk_o     (cxs_rx_datachk[d]),
+      .rx_cntl_o        (cxs_rx_cntl[d]),
+      .rx_cntlchk_o     (cxs_rx_cntlchk[d]),
+      .rx_crdrtn_o      (cxs_rx_crdrtn[d]),
+      .rx_crdrtnchk_o   (cxs_rx_crdrtnchk[d]),
+      .rx_activereq_o   (cxs_rx_activereq[d]),
+      .rx_activereqchk_o(cxs_rx_activereqchk[d]),
+      .rx_crdgnt_i      (cxs_rx_crdgnt[d]),
+      .rx_activeack_i   (cxs_rx_activeack[d])
+    );
+  end
+
+  // ===========================================================================
   // Checks
   // ===========================================================================
 
@@ -317,34 +365,45 @@ module tb_scb_smoke;
       if (mesh_tx_rsp_valid === 1'b1) begin
         rsp_seen.push_back(mesh_tx_rsp_flit);
       end
-      checks++;
-      if (mesh_tx_req_valid !== 1'b0 || mesh_tx_snp_valid !== 1'b0 || mesh_tx_dat_valid !== 1'b0)
-      begin
-        fail("request, snoop or data flit sent with no transaction open");
+      if (!peers_on) begin
+        checks++;
+        if (mesh_tx_req_valid !== 1'b0 || mesh_tx_snp_valid !== 1'b0 || mesh_tx_dat_valid !== 1'b0)
+        begin
+          fail("request, snoop or data flit sent with no transaction open");
+        end
       end
     end
   end
 
-  // The mesh grants the bridge its transmit credits one a cycle after reset
-  int unsigned tx_granted;
+  // The mesh grants the bridge its transmit credits one a cycle after reset,
+  // and a credit again for every flit it takes
+  int unsigned tx_granted [4];
+  logic [3:0]  tx_crd;
+  logic [3:0]  tx_used;
+
+  assign tx_used = {mesh_tx_dat_valid, mesh_tx_snp_valid, mesh_tx_rsp_valid, mesh_tx_req_valid};
+
+  // Credits the bridge holds after an edge that took a grant and a flit
+  function automatic int unsigned credits_after(int unsigned held, logic granted, logic used);
+    return held + (granted === 1'b1) - (used === 1'b1);
+  endfunction
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      tx_granted      <= 0;
-      mesh_tx_req_crd <= 1'b0;
-      mesh_tx_rsp_crd <= 1'b0;
-      mesh_tx_snp_crd <= 1'b0;
-      mesh_tx_dat_crd <= 1'b0;
+      foreach (tx_granted[ch]) tx_granted[ch] <= 0;
+      tx_crd <= '0;
     end else begin
-      mesh_tx_req_crd <= tx_crd_on && tx_granted < MESH_CREDITS;
-      mesh_tx_rsp_crd <= tx_crd_on && tx_granted < MESH_CREDITS;
-      mesh_tx_snp_crd <= tx_crd_on && tx_granted < MESH_CREDITS;
-      mesh_tx_dat_crd <= tx_crd_on && tx_granted < MESH_CREDITS;
-      if (tx_crd_on && tx_granted < MESH_CREDITS) begin
-        tx_granted <= tx_granted + 1;
+      for (int ch = 0; ch < 4; ch++) begin
+        tx_granted[ch] <= credits_after(tx_granted[ch], tx_crd[ch], tx_used[ch]);
+        tx_crd[ch]     <= tx_crd_on && credits_after(tx_granted[ch], tx_crd[ch], tx_used[ch]) < MESH_CREDITS;
       end
     end
   end
+
+  assign mesh_tx_req_crd = tx_crd[0];
+  assign mesh_tx_rsp_crd = tx_crd[1];
+  assign mesh_tx_snp_crd = tx_crd[2];
+  assign mesh_tx_dat_crd = tx_crd[3];
 
   // ===========================================================================
   // APB
@@ -368,6 +427,8 @@ module tb_scb_smoke;
     psel    = 1'b0;
     penable = 1'b0;
   endtask
+
+  `include "scb_evict.svh"
 
   // ===========================================================================
   // Sequence
@@ -398,7 +459,7 @@ module tb_scb_smoke;
     socket_id           = SOCKET_W'($urandom_range(0, NUM_SOCKETS - 1));
     plane_id            = PLANE_W'($urandom_range(0, 3));
 
-    // Inputs idle, CXS inputs with good parity
+    // Mesh and APB inputs idle
     mesh_rx_req_valid   = 1'b0;
     mesh_rx_req_flit    = '0;
     mesh_rx_rsp_valid   = 1'b0;
@@ -407,21 +468,6 @@ module tb_scb_smoke;
     mesh_rx_snp_flit    = '0;
     mesh_rx_dat_valid   = 1'b0;
     mesh_rx_dat_flit    = '0;
-    cxs_tx_crdgnt       = '0;
-    cxs_tx_crdgntchk    = '1;
-    cxs_tx_activeack    = '0;
-    cxs_tx_activeackchk = '1;
-    cxs_tx_deacthint    = '0;
-    cxs_rx_valid        = '0;
-    cxs_rx_validchk     = '1;
-    cxs_rx_data         = '0;
-    cxs_rx_datachk      = '1;
-    cxs_rx_cntl         = '0;
-    cxs_rx_cntlchk      = '1;
-    cxs_rx_crdrtn       = '0;
-    cxs_rx_crdrtnchk    = '1;
-    cxs_rx_activereq    = '0;
-    cxs_rx_activereqchk = '1;
     psel                = 1'b0;
     penable             = 1'b0;
     pwrite              = 1'b0;
@@ -538,7 +584,11 @@ module tb_scb_smoke;
       $display("home snoop answered after %0d cycles", waited + 1);
     end
 
-    if (errors == 0 && checks > 0) begin
+    if (test_name == "evict") begin
+      run_evict();
+    end
+
+    if (errors == 0 && checks > 0 && tb_ctrl_pkg::header_missing == 0) begin
       $display("TEST PASSED checks=%0d", checks);
     end else begin
       $display("TEST FAILED errors=%0d checks=%0d", errors, checks);

@@ -6,3 +6,5 @@
 
 // Coverage is counted on the RTL only
 coverage_off -file "dv/unit/scb/tb_scb_smoke.sv"
+coverage_off -file "dv/unit/scb/scb_link_peer.sv"
+coverage_off -file "dv/unit/scb/scb_evict.svh"

@@ -220,7 +220,7 @@ Each line is an open item with its reason. Tests listed in `dv/known_issues.list
 - The plane's bridge library is built by Verilator without coverage, so the coverage figures come from the unit testbenches, and the plane runs add only the reference model's cover points.
 - Several modules exceed the house limit of about 600 lines per file: `tsy_trk_miss.sv` (about 890 lines), `tsy_trk_miss_entry.sv` (860), `tsy_trk_home_entry.sv` (820), `tsy_trk_miss_evict.sv` (770), `tsy_trk_miss_copies.sv` (740), `tsy_req_engine.sv` (750) and `tsy_tag_bank.sv` (930), each with comments and declarations included.
 - Token arrival reports at most one code 0x10 a cycle, so several such errors of one cycle add one to the record's count.
-- The full-size eviction test of one bridge (`tb_scb_smoke`) is not written, because a single bridge has no link peer to take tokens from. Evictions and recalls are tested in the plane at its 4,096-line arrays, forced into single sets.
+- The link peers of the full-size bridge test (`scb_evict`) send one packet a flit and never two starts in one flit, and the test drives one line at a time, so the full-size arrays see no contention.
 - A transient request whose `REQ_TIMEOUT` is shorter than the loaded read latency is broadcast again while its tokens are on their way, and the home serves the read twice. The second token goes home from the requester.
 - Read of the engine's code, not shown by a test: a response takes its destination from the persistent actions that reach its engine entry (section 5.3 of `doc/interface.rst`), but an entry allocated after the action of its line has passed never hears of it. The intake checks the table when a request arrives, so a transient request that waits in the intake while another socket's request activates can still be answered to its own requester. A forwarding entry that finds the way bound to that entry could pass its request on, which is not built.
 - Read of the code, not shown by a test: the engine applies a persistent action to its entries only once it accepts it, and it accepts an action that needs a new forwarding entry only when one is free. Token arrival's kicks wait the same way and name the request that was active when the tokens arrived, so a forwarding entry made from an old kick can serve a request that has since been deactivated. Either can exceed the bound of 100 cycles of section 5.3 while every forwarding entry is busy.
