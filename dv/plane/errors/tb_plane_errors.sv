@@ -22,10 +22,6 @@ module tb_plane_errors #(
   localparam int unsigned INST_SOCKET [NUM_INST] = '{0, 1, 3};
   localparam int unsigned NUM_LINKS           = NUM_SOCKETS * NUM_PORTS;
   localparam int unsigned MAX_LATENCY         = 64;
-  localparam int unsigned APB_ADDR_W          = 12;
-  localparam int unsigned APB_DATA_W          = 32;
-  localparam int unsigned APB_STRB_W          = APB_DATA_W / 8;
-  localparam int unsigned POLL_LIMIT          = 4000;
   localparam int unsigned PROBE               = NUM_CLUSTERS - 1;
   localparam int unsigned BACKGROUND_CLUSTERS = 4;
   localparam int unsigned LINES_PER_GROUP     = 3;
@@ -113,34 +109,7 @@ module tb_plane_errors #(
     return -1;
   endfunction
 
-  // ===========================================================================
-  // Clock, reset and APB
-  // ===========================================================================
-
-  logic clk;
-  logic rst_n;
-  logic link_clear;
-
-  initial begin
-    clk = 1'b0;
-    forever #(CLOCK_PERIOD / 2) clk = ~clk;
-  end
-
-  always @(posedge clk) begin
-    cycle                 <= cycle + 1;
-    link_plane_pkg::cycle <= link_plane_pkg::cycle + 1;
-  end
-
-  logic                  psel    [NUM_INST];
-  logic                  penable [NUM_INST];
-  logic                  pwrite  [NUM_INST];
-  logic [APB_ADDR_W-1:0] paddr   [NUM_INST];
-  logic [APB_DATA_W-1:0] pwdata  [NUM_INST];
-  logic [APB_STRB_W-1:0] pstrb   [NUM_INST];
-  logic                  pready  [NUM_INST];
-  logic [APB_DATA_W-1:0] prdata  [NUM_INST];
-  logic                  pslverr [NUM_INST];
-  logic                  irq     [NUM_INST];
+  `include "plane_apb.svh"
 
   // ===========================================================================
   // Test settings, agents and the model
@@ -152,7 +121,6 @@ module tb_plane_errors #(
   int unsigned     recall_operations;
   int unsigned     memory_latency;
   longint unsigned watchdog;
-  bit              tap_enable;
   bit              irq_quiet [NUM_INST];
 
   plane_ref_model  ref_model;
@@ -810,176 +778,13 @@ module tb_plane_errors #(
   endfunction
 
   // ===========================================================================
-  // APB and the software sequences
+  // Error records and interrupt
   // ===========================================================================
-
-  task automatic apb_idle(int unsigned i);
-    psel[i]    = 1'b0;
-    penable[i] = 1'b0;
-    pwrite[i]  = 1'b0;
-    paddr[i]   = '0;
-    pwdata[i]  = '0;
-    pstrb[i]   = '0;
-  endtask
-
-  task automatic apb_access(int unsigned s, bit write, int unsigned addr, int unsigned wdata,
-                            output int unsigned rdata); /*verilator no_inline_task*/
-    int unsigned i;
-    int unsigned waits;
-    i = inst_of(s);
-
-    // Setup phase from a falling edge, so no block samples it at the edge
-    // it was called in
-    if (clk !== 1'b0) begin
-      @(negedge clk);
-    end
-    psel[i]    = 1'b1;
-    penable[i] = 1'b0;
-    pwrite[i]  = write;
-    paddr[i]   = APB_ADDR_W'(addr);
-    pwdata[i]  = wdata;
-    pstrb[i]   = '1;
-    @(posedge clk);
-    #1;
-    penable[i] = 1'b1;
-    waits      = 0;
-    forever begin
-      @(negedge clk);
-      if (pready[i] === 1'b1) begin
-        break;
-      end
-      waits++;
-      check(waits < 4, SRC_TB, $sformatf("socket %0d: APB access to %h waits %0d cycles", s, addr, waits));
-      @(posedge clk);
-      #1;
-    end
-    rdata = prdata[i];
-    check(pslverr[i] === 1'b0, SRC_TB, $sformatf("socket %0d: pslverr_o on access to %h", s, addr));
-    @(posedge clk);
-    #1;
-    apb_idle(i);
-  endtask
-
-  task automatic reg_read(int unsigned s, int unsigned addr, output int unsigned value); /*verilator no_inline_task*/
-    apb_access(s, 1'b0, addr, 0, value);
-  endtask
-
-  task automatic reg_write(int unsigned s, int unsigned addr, int unsigned value); /*verilator no_inline_task*/
-    int unsigned ignored;
-    apb_access(s, 1'b1, addr, value, ignored);
-  endtask
-
-  task automatic reg_expect(int unsigned s, string name, int unsigned addr, int unsigned mask,
-                            int unsigned expected); /*verilator no_inline_task*/
-    int unsigned value;
-    reg_read(s, addr, value);
-    check((value & mask) == (expected & mask), SRC_TB,
-          $sformatf("socket %0d: %s reads %h, expected %h under mask %h", s, name, value, expected, mask));
-  endtask
-
-  task automatic set_bits(int unsigned s, int unsigned addr, int unsigned mask); /*verilator no_inline_task*/
-    int unsigned value;
-    reg_read(s, addr, value);
-    reg_write(s, addr, value | mask);
-  endtask
-
-  task automatic enable_links(int unsigned s); /*verilator no_inline_task*/
-    int unsigned node;
-    node = mput(0, hdr("MESH_NODE_HOME_NODE_MASK"), HOME_NODE);
-    node = mput(node, hdr("MESH_NODE_BRIDGE_NODE_MASK"), BRIDGE_NODE);
-    node = mput(node, hdr("MESH_NODE_HOME_LSB_MASK"), HOME_LSB);
-    reg_write(s, hdr("MESH_NODE_OFFSET"), node);
-    reg_write(s, hdr("CNT_CTL_OFFSET"), 1);
-    for (int d = 0; d < NUM_PORTS; d++) begin
-      set_bits(s, hdr("LINK_CTL_OFFSET", d), hdr("LINK_CTL_LINK_EN_MASK"));
-    end
-  endtask
-
-  task automatic request_links(int unsigned s); /*verilator no_inline_task*/
-    for (int d = 0; d < NUM_PORTS; d++) begin
-      set_bits(s, hdr("LINK_CTL_OFFSET", d), hdr("LINK_CTL_LINK_REQ_MASK"));
-    end
-  endtask
-
-  // LINK_UP on each port once it shows LINK_ACK without LINK_DOWN
-  task automatic raise_links(int unsigned s); /*verilator no_inline_task*/
-    bit          done [NUM_PORTS];
-    int unsigned polls;
-    int unsigned status;
-    foreach (done[d]) begin
-      done[d] = 1'b0;
-    end
-    polls = 0;
-    while (!(done[0] && done[1] && done[2]) && polls < POLL_LIMIT) begin
-      for (int d = 0; d < NUM_PORTS; d++) begin
-        if (!done[d]) begin
-          reg_read(s, hdr("LINK_STATUS_OFFSET", d), status);
-          if (mget(status, hdr("LINK_STATUS_LINK_ACK_MASK")) == 1 &&
-              mget(status, hdr("LINK_STATUS_LINK_DOWN_MASK")) == 0) begin
-            set_bits(s, hdr("LINK_CTL_OFFSET", d), hdr("LINK_CTL_LINK_UP_MASK"));
-            done[d] = 1'b1;
-          end
-        end
-      end
-      polls++;
-    end
-    check(polls < POLL_LIMIT, SRC_TB, $sformatf("socket %0d: links never acknowledged", s));
-  endtask
-
-  task automatic join_domain(int unsigned s); /*verilator no_inline_task*/
-    int unsigned status;
-    int unsigned polls;
-    set_bits(s, hdr("DOMAIN_CTL_OFFSET"), hdr("DOMAIN_CTL_JOIN_REQ_MASK"));
-    polls = 0;
-    do begin
-      reg_read(s, hdr("DOMAIN_STATUS_OFFSET"), status);
-      polls++;
-    end while (mget(status, hdr("DOMAIN_STATUS_JOIN_ACK_MASK")) == 0 && polls < 20);
-    check(mget(status, hdr("DOMAIN_STATUS_JOIN_ACK_MASK")) == 1, SRC_TB,
-          $sformatf("socket %0d: JOIN_ACK not set after the join request", s));
-  endtask
-
-  task automatic software_step(int unsigned s, int unsigned step, int unsigned join_mask);
-    fork
-      case (step)
-        0:       enable_links(s);
-        1:       request_links(s);
-        2:       raise_links(s);
-        default: if (join_mask[s]) join_domain(s);
-      endcase
-    join_none
-  endtask
-
-  // Every socket takes each step before any takes the next
-  task bring_up(int unsigned join_mask); /*verilator no_inline_task*/
-    longint unsigned start;
-    start      = cycle;
-    tap_enable = 1'b1;
-    for (int step = 0; step < 4; step++) begin
-      fork
-        begin
-          foreach (INST_SOCKET[i]) begin
-            software_step(INST_SOCKET[i], step, join_mask);
-          end
-          wait fork;
-        end
-      join
-    end
-    $display("cycle %0d: plane up after %0d cycles", cycle, cycle - start);
-  endtask
-
-  task automatic set_timeout(int unsigned s, int unsigned cycles); /*verilator no_inline_task*/
-    reg_write(s, hdr("REQ_TIMEOUT_OFFSET"), cycles);
-  endtask
 
   task automatic enable_irq(int unsigned s); /*verilator no_inline_task*/
     irq_quiet[inst_of(s)] = 1'b0;
     reg_write(s, hdr("IRQ_ENABLE_OFFSET"), hdr("IRQ_ENABLE_ERR0_MASK"));
   endtask
-
-  // ===========================================================================
-  // Error records and interrupt
-  // ===========================================================================
 
   // Location fields that a record is expected to hold
   typedef struct {

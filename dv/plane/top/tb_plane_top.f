@@ -1,5 +1,6 @@
 -f rtl/scb.f
 +incdir+dv/plane/model
++incdir+dv/plane/common
 +incdir+dv/plane/top
 dv/unit/ctrl/tb_ctrl_pkg.sv
 dv/plane/model/plane_pkg.sv

@@ -17,10 +17,6 @@ module tb_plane_top #(
 
   localparam int unsigned MAX_LATENCY  = 64;
   localparam int unsigned NUM_LINKS    = NUM_SOCKETS * NUM_PORTS;
-  localparam int unsigned APB_ADDR_W   = 12;
-  localparam int unsigned APB_DATA_W   = 32;
-  localparam int unsigned APB_STRB_W   = APB_DATA_W / 8;
-  localparam int unsigned POLL_LIMIT   = 4000;
   localparam int unsigned HISTORY      = 12;
   localparam int unsigned LATENCY_GOAL = 24;
   localparam int unsigned SLOW_HOP     = 60;
@@ -35,35 +31,15 @@ module tb_plane_top #(
 
   localparam int unsigned MRSP_W = $bits(tsy_mrsp_t);
 
-  // ===========================================================================
-  // Clock, reset and APB
-  // ===========================================================================
+  // Every socket has a bridge
+  localparam int unsigned NUM_INST               = NUM_SOCKETS;
+  localparam int unsigned INST_SOCKET [NUM_INST] = '{0, 1, 2, 3, 4, 5, 6, 7};
 
-  logic clk;
-  logic rst_n;
-  logic link_clear;
+  function automatic int inst_of(int unsigned socket);
+    return int'(socket);
+  endfunction
 
-  initial begin
-    clk = 1'b0;
-    forever #(CLOCK_PERIOD / 2) clk = ~clk;
-  end
-
-  always @(posedge clk) begin
-    cycle                 <= cycle + 1;
-    link_plane_pkg::cycle <= link_plane_pkg::cycle + 1;
-  end
-
-  logic                  psel    [NUM_SOCKETS];
-  logic                  penable [NUM_SOCKETS];
-  logic                  pwrite  [NUM_SOCKETS];
-  logic [APB_ADDR_W-1:0] paddr   [NUM_SOCKETS];
-  logic [APB_DATA_W-1:0] pwdata  [NUM_SOCKETS];
-  logic [APB_STRB_W-1:0] pstrb   [NUM_SOCKETS];
-  logic                  pready  [NUM_SOCKETS];
-  logic [APB_DATA_W-1:0] prdata  [NUM_SOCKETS];
-  logic                  pslverr [NUM_SOCKETS];
-  logic                  irq     [NUM_SOCKETS];
-  int unsigned           apb_waits [NUM_SOCKETS];
+  `include "plane_apb.svh"
 
   // ===========================================================================
   // Test settings and agents
@@ -87,7 +63,6 @@ module tb_plane_top #(
   longint unsigned table_lag;
   bit              directed;
   bit              reset_checks;
-  bit              tap_enable;
   longint unsigned phase_start [3];
 
   plane_ref_model  ref_model;
@@ -793,77 +768,8 @@ module tb_plane_top #(
   endfunction
 
   // ===========================================================================
-  // APB and the software sequences
+  // Register reset values and bring-up
   // ===========================================================================
-
-  task automatic apb_idle(int unsigned s);
-    psel[s]    = 1'b0;
-    penable[s] = 1'b0;
-    pwrite[s]  = 1'b0;
-    paddr[s]   = '0;
-    pwdata[s]  = '0;
-    pstrb[s]   = '0;
-  endtask
-
-  // The setup phase is driven while the clock is low, because a caller that
-  // wakes on a rising edge would otherwise race the bridge's sampling of
-  // that same edge. The access ends just after the edge that completes it.
-  task automatic apb_access(int unsigned s, bit write, int unsigned addr, int unsigned wdata,
-                            output int unsigned rdata); /*verilator no_inline_task*/
-    int unsigned waits;
-    if (clk !== 1'b0) begin
-      @(negedge clk);
-    end
-    psel[s]    = 1'b1;
-    penable[s] = 1'b0;
-    pwrite[s]  = write;
-    paddr[s]   = APB_ADDR_W'(addr);
-    pwdata[s]  = wdata;
-    pstrb[s]   = '1;
-    @(posedge clk);
-    #1;
-    penable[s] = 1'b1;
-    waits      = 0;
-    forever begin
-      @(negedge clk);
-      if (pready[s] === 1'b1) begin
-        break;
-      end
-      waits++;
-      check(waits < 4, SRC_TB, $sformatf("socket %0d: APB access to %h waits %0d cycles", s, addr, waits));
-      @(posedge clk);
-      #1;
-    end
-    rdata        = prdata[s];
-    apb_waits[s] = waits;
-    check(pslverr[s] === 1'b0, SRC_TB, $sformatf("socket %0d: pslverr_o on access to %h", s, addr));
-    @(posedge clk);
-    #1;
-    apb_idle(s);
-  endtask
-
-  task automatic reg_read(int unsigned s, int unsigned addr, output int unsigned value);
-    apb_access(s, 1'b0, addr, 0, value);
-  endtask
-
-  task automatic reg_write(int unsigned s, int unsigned addr, int unsigned value);
-    int unsigned ignored;
-    apb_access(s, 1'b1, addr, value, ignored);
-  endtask
-
-  task automatic reg_expect(int unsigned s, string name, int unsigned addr, int unsigned mask,
-                            int unsigned expected);
-    int unsigned value;
-    reg_read(s, addr, value);
-    check((value & mask) == (expected & mask), SRC_TB,
-          $sformatf("socket %0d: %s reads %h, expected %h under mask %h", s, name, value, expected, mask));
-  endtask
-
-  task automatic set_bits(int unsigned s, int unsigned addr, int unsigned mask);
-    int unsigned value;
-    reg_read(s, addr, value);
-    reg_write(s, addr, value | mask);
-  endtask
 
   // Reset values of the registers this testbench relies on
   task automatic check_reset_values(int unsigned s);
@@ -890,102 +796,12 @@ module tb_plane_top #(
     end
   endtask
 
-  // Node IDs as the mesh agents use them, then link enable on every port
-  task automatic enable_links(int unsigned s);
-    int unsigned node;
-    node = mput(0, hdr("MESH_NODE_HOME_NODE_MASK"), HOME_NODE);
-    node = mput(node, hdr("MESH_NODE_BRIDGE_NODE_MASK"), BRIDGE_NODE);
-    node = mput(node, hdr("MESH_NODE_HOME_LSB_MASK"), HOME_LSB);
-    reg_write(s, hdr("MESH_NODE_OFFSET"), node);
-    reg_expect(s, "MESH_NODE", hdr("MESH_NODE_OFFSET"), '1, node);
-    reg_write(s, hdr("CNT_CTL_OFFSET"), 1);
-    for (int d = 0; d < NUM_PORTS; d++) begin
-      set_bits(s, hdr("LINK_CTL_OFFSET", d), hdr("LINK_CTL_LINK_EN_MASK"));
-    end
-  endtask
-
-  task automatic request_links(int unsigned s);
-    for (int d = 0; d < NUM_PORTS; d++) begin
-      set_bits(s, hdr("LINK_CTL_OFFSET", d), hdr("LINK_CTL_LINK_REQ_MASK"));
-    end
-  endtask
-
-  // Steps 3 and 4 of the link-up sequence, then the domain join
-  task automatic raise_links(int unsigned s);
-    bit          done [NUM_PORTS];
-    int unsigned polls;
-    int unsigned status;
-    int unsigned ack_mask;
-    int unsigned down_mask;
-    ack_mask  = hdr("LINK_STATUS_LINK_ACK_MASK");
-    down_mask = hdr("LINK_STATUS_LINK_DOWN_MASK");
-    for (int d = 0; d < NUM_PORTS; d++) begin
-      done[d] = 1'b0;
-    end
-    polls = 0;
-    while (!(done[0] && done[1] && done[2]) && polls < POLL_LIMIT) begin
-      for (int d = 0; d < NUM_PORTS; d++) begin
-        if (!done[d]) begin
-          reg_read(s, hdr("LINK_STATUS_OFFSET", d), status);
-          if ((status & ack_mask) != 0 && (status & down_mask) == 0) begin
-            check(mget(status, hdr("LINK_STATUS_TX_STATE_MASK")) == hdr("CXS_RUN") &&
-                  mget(status, hdr("LINK_STATUS_RX_STATE_MASK")) == hdr("CXS_RUN"), SRC_TB,
-                  $sformatf("socket %0d port %0d: LINK_ACK with LINK_STATUS %h", s, d, status));
-            set_bits(s, hdr("LINK_CTL_OFFSET", d), hdr("LINK_CTL_LINK_UP_MASK"));
-            done[d] = 1'b1;
-          end
-        end
-      end
-      polls++;
-    end
-    check(polls < POLL_LIMIT, SRC_TB, $sformatf("socket %0d: links never acknowledged", s));
-  endtask
-
-  task automatic join_domain(int unsigned s);
-    int unsigned status;
-    int unsigned polls;
-    reg_expect(s, "DOMAIN_STATUS before the join", hdr("DOMAIN_STATUS_OFFSET"),
-               hdr("DOMAIN_STATUS_JOIN_ACK_MASK"), 0);
-    set_bits(s, hdr("DOMAIN_CTL_OFFSET"), hdr("DOMAIN_CTL_JOIN_REQ_MASK"));
-    polls = 0;
-    do begin
-      reg_read(s, hdr("DOMAIN_STATUS_OFFSET"), status);
-      polls++;
-    end while ((status & hdr("DOMAIN_STATUS_JOIN_ACK_MASK")) == 0 && polls < 20);
-    check((status & hdr("DOMAIN_STATUS_JOIN_ACK_MASK")) != 0, SRC_TB,
-          $sformatf("socket %0d: JOIN_ACK not set after the join request", s));
-  endtask
-
-  task automatic start_software(int unsigned s, int unsigned phase);
-    fork
-      case (phase)
-        0:       enable_links(s);
-        1:       request_links(s);
-        2:       raise_links(s);
-        default: join_domain(s);
-      endcase
-    join_none
-  endtask
-
-  // Every socket takes each step before any takes the next
+  // Monitors check the links from the first activation on
   task bring_up_plane(); /*verilator no_inline_task*/
-    longint unsigned start;
-    start = cycle;
     for (int k = 0; k < NUM_LINKS; k++) begin
       mon_enable[k] = 1'b1;
     end
-    tap_enable = 1'b1;
-    for (int phase = 0; phase < 4; phase++) begin
-      fork
-        begin
-          for (int s = 0; s < NUM_SOCKETS; s++) begin
-            start_software(s, phase);
-          end
-          wait fork;
-        end
-      join
-    end
-    $display("plane joined in %0d cycles", cycle - start);
+    bring_up('1);
   endtask
 
   // ===========================================================================
@@ -1317,11 +1133,6 @@ module tb_plane_top #(
       ref_model.request_entered(s, req.src, req.addr);
     end
   endfunction
-
-  task automatic set_timeout(int unsigned s, int unsigned cycles);
-    reg_write(s, hdr("REQ_TIMEOUT_OFFSET"), cycles);
-    reg_expect(s, "REQ_TIMEOUT", hdr("REQ_TIMEOUT_OFFSET"), '1, cycles);
-  endtask
 
   // Shorter timeouts, stalled clusters and slow homes that make requests
   // escalate
