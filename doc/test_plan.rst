@@ -1984,12 +1984,21 @@ until the plane has settled.
        while 4 other sockets write 4 of the victims
      - At least 16 recalls, no request waits over the bound
    * - ``scb_hf_recall_persist``
-     - Home 6. Socket 3 writes line V, whose holder answers snoops 1,200
-       cycles late, and 15 more lines are held. Socket 1 (``REQ_TIMEOUT``
-       of 60) then writes V and escalates, and 400 cycles later 16 new
-       lines of the set are requested. Bound 20,000 cycles.
-     - Socket 1 stores, and a recall of V is sent while socket 1's entry is
-       valid (``cp_recall_under_persistent``)
+     - Home 7, default ``REQ_TIMEOUT``. Sockets 0 to 6 store the 16 lines
+       of one home filter set, which fills it. Their holders then answer
+       snoops only after two timeouts and 500 cycles, while a second
+       socket writes each line (at most three lines a socket), so all 16
+       writes escalate. Each writer holds its ``MRSP_COMP_ACK``, which
+       keeps its persistent write active. Socket 3 then reads a 17th line
+       of the set. The writers are released 400 cycles after the first
+       recall starts.
+     - Every line is under its writer's active write at the home when the
+       17th read is sent, so every legal victim is. A recall of a line of
+       the set starts within 1,500 cycles (``cp_recall_under_persistent``).
+       While the writes stay active every writer keeps all eight tokens and
+       no recall ends. Every recall ends after its writer's ``OP_PDEACT``
+       with all eight tokens and the owner token home. The 17th read and
+       all 16 writes complete
    * - ``scb_hf_recall_race``
      - 16 lines held. Readers at other sockets then load and drop every
        one of them, from the end of the parking until 8 new lines,
@@ -2085,22 +2094,23 @@ after another and keep the last of the 16 new lines waiting past the bound
 of 8,000 cycles. ``scb_wb_sink`` ends its stall once every writeback and both
 crossing reads have arrived, and ``scb_hf_recall_race`` stops its readers
 once the new lines are filled. Every check and expected cover point is
-kept. ``cp_recall_under_persistent`` depends on the moment of the first
-recall. With the stalled cluster at 900 cycles and the new lines 300 cycles
-after socket 1's write, no recall took line V and the test failed on that
-point, so the values stay at 1,200 and 400 cycles. Two scenarios that
-would reach the point whatever the timing were tried with seed 1 and
-failed on it. In both the 16 new lines were requested once socket 1's
-entry for V was in the home's table. Socket 1's write was held open by
-socket 3's stalled snoop until the recall of V in the first (Verilator),
-and by socket 1's cluster holding its completion acknowledge in the
-second (four-state simulator). In both the new lines were filled and no
-recall of V started within 10,000 cycles, so a full turn of the set does
-not force V out.
+kept.
 
-Three recall tests request fewer new lines in the four-state simulator,
-because the later recalls of a run repeat the paths of the first ones. The
-stalled line of ``scb_hf_recall_persist`` is the first recall's victim, and
+``scb_hf_recall_persist`` once reached ``cp_recall_under_persistent`` only
+through the timing of a stalled cluster, because a full turn of the set
+did not force a line under a persistent request out. The specification
+does not say which line of a full home filter set the home names as its
+victim. The test now holds a persistent write open on every line of the
+set before the set is found full, so every victim that may be named is
+under another socket's active request. Each writer holds its completion
+acknowledge, which keeps its request active by section 5.3 of the
+specification. Home 7 is used, so every writer's entry outranks the recall
+entry. With seed 1 in the four-state simulator the 17th read was sent at
+cycle 3,390, the recall of the line written by socket 0 started at cycle
+3,457 and ended after the release, and the test passed in 4,812 cycles.
+
+Two recall tests request fewer new lines in the four-state simulator,
+because the later recalls of a run repeat the paths of the first ones.
 ``scb_hf_recall_race`` hits its race point with four new lines as well.
 The runs of the two simulators differ as listed below. The final
 read-back runs in Verilator only, as in every plane test (section 1.6).
@@ -2109,7 +2119,6 @@ read-back runs in Verilator only, as in every plane test (section 1.6).
 Test                        Four-state              Verilator
 ==========================  ======================  ======================
 ``scb_hf_recall_full``      8 new lines             16 new lines
-``scb_hf_recall_persist``   4 new lines             16 new lines
 ``scb_hf_recall_race``      4 new lines             8 new lines
 Other tests of the table    Same operations         Same operations
 ==========================  ======================  ======================

@@ -349,6 +349,8 @@ class plane_cluster;
   int unsigned        store_percent;
   int unsigned        idle_max;
   int unsigned        snoop_delay;
+  bit                 hold_ack;
+  bit                 ack_held;
   bit                 stop;
   bit                 busy;
 
@@ -368,6 +370,8 @@ class plane_cluster;
     store_percent  = 30;
     idle_max       = 20;
     snoop_delay    = 0;
+    hold_ack       = 0;
+    ack_held       = 0;
     snoops_crossed = 0;
     next_txn       = 0;
   endfunction
@@ -513,6 +517,17 @@ class plane_cluster;
     leaving.delete(addr);
   endtask
 
+  // A held acknowledge keeps the bridge's request for the line open, and
+  // with it a persistent request that serves it
+  task acknowledge(int unsigned node, int unsigned txn);
+    ack_held = hold_ack;
+    while (hold_ack) begin
+      tick();
+    end
+    ack_held = 0;
+    mesh.send(CH_RSP, rsp_flit(id, node, txn, MRSP_COMP_ACK, MST_I, 0));
+  endtask
+
   // Makes room, then fetches `addr` with a read or a unique request
   task fetch(logic [LINE_ADDR_W-1:0] addr, bit unique_copy);
     int unsigned  txn;
@@ -555,7 +570,7 @@ class plane_cluster;
         line.dirty = line.dirty || rsp.state == MST_UD;
         ref_model.copy_granted(socket, id, addr, rsp.state, 0, '0);
       end
-      mesh.send(CH_RSP, rsp_flit(id, node, txn, MRSP_COMP_ACK, MST_I, 0));
+      acknowledge(node, txn);
     end else begin
       dat = tsy_mdat_t'(msg.flit);
       check(dat.opcode == MDAT_COMP_DATA && !dat.poison, SRC_AGENT,
@@ -576,7 +591,7 @@ class plane_cluster;
       line.accessed = 0;
       cache[addr]   = line;
       ref_model.copy_granted(socket, id, addr, dat.state, 1, dat.data);
-      mesh.send(CH_RSP, rsp_flit(id, node, txn, MRSP_COMP_ACK, MST_I, 0));
+      acknowledge(node, txn);
     end
   endtask
 

@@ -16,9 +16,14 @@
   localparam int unsigned TC_LOW_OTHER   = 'h0AC;
   localparam int unsigned HF_LOW         = 'h1D8;
   localparam int unsigned RECALL_HOME    = 0;
-  localparam int unsigned PERSIST_HOME   = 6;
+  localparam int unsigned PERSIST_HOME   = 7;
   localparam int unsigned VICTIM_STALL   = 500;
-  localparam int unsigned PERSIST_STALL  = 1200;
+  localparam int unsigned PERSIST_MARGIN = 500;
+  localparam int unsigned RECALL_START   = 1500;
+  localparam int unsigned YIELD_HOLD     = 400;
+  localparam int unsigned RECALL_END     = 4000;
+  localparam int unsigned NEW_SOCKET     = 3;
+  localparam int unsigned NEW_CLUSTER    = 8;
   localparam int unsigned SLOW_WRITE     = 800;
   localparam int unsigned RECALL_TIMEOUT = 250;
   localparam int unsigned FILL_SPACING   = 40;
@@ -69,6 +74,7 @@
   int unsigned            way_limit;
   int unsigned            new_line_limit;
   int unsigned            home_write_latency;
+  int unsigned            persist_timeout;
   logic [LINE_ADDR_W-1:0] evict_lines [$];
   logic [LINE_ADDR_W-1:0] new_lines   [$];
   bit                     side_stop;
@@ -103,10 +109,6 @@
     end
     if (!$value$plusargs("new_lines=%d", new_line_limit)) begin
       new_line_limit = 0;
-    end
-    if (test_name == "hf_recall_persist") begin
-      bound    = 20_000;
-      watchdog = 60_000;
     end
   endfunction
 
@@ -148,7 +150,7 @@
   endtask
 
   task setup_evict_scenario();
-    if (test_name inside {"hf_recall_full", "hf_recall_persist", "hf_recall_race", "hf_recall_writeback"}) begin
+    if (test_name inside {"hf_recall_full", "hf_recall_race", "hf_recall_writeback"}) begin
       set_recall_timeouts();
     end
     case (test_name)
@@ -160,8 +162,7 @@
         set_timeout(4, 60);
       end
       "hf_recall_persist": begin
-        set_timeout(1, 60);
-        clusters[3][0].snoop_delay = PERSIST_STALL;
+        reg_read(0, hdr("REQ_TIMEOUT_OFFSET"), persist_timeout);
       end
       "hf_recall_writeback": begin
         home_write_latency = homes[RECALL_HOME].write_latency;
@@ -180,6 +181,21 @@
     int unsigned socket;
     socket = (home + 1 + i % (NUM_SOCKETS - 1)) % NUM_SOCKETS;
     return socket;
+  endfunction
+
+  // Holder and writer of the i-th line of scb_hf_recall_persist, never the
+  // home and never the same socket. Each socket writes at most three lines,
+  // so a persistent slot stays free at every writer.
+  function int unsigned persist_holder(int unsigned i);
+    return (i + 3) % (NUM_SOCKETS - 1);
+  endfunction
+
+  function int unsigned persist_writer(int unsigned i);
+    return i % (NUM_SOCKETS - 1);
+  endfunction
+
+  function int unsigned persist_cluster(int unsigned i);
+    return 1 + i / (NUM_SOCKETS - 1);
   endfunction
 
   // Sixteen lines of one home filter set, each held at a remote socket
@@ -280,21 +296,21 @@
         end
       end
 
-      // Socket 1's persistent write on the first line is held by a stalled
-      // cluster of socket 3 while the set is recalled
+      // Every line of a full set is under another socket's persistent write
+      // when a new line of the set is requested, so whichever victim the home
+      // names, its recall meets an active request. The writes and the fill
+      // are the side task's.
       "hf_recall_persist": begin
-        line = set_line(PERSIST_HOME, HF_LOW, 'h360);
-        evict_lines.push_back(line);
-        add_step(0, 3, 0, STEP_STORE, line);
-        for (int i = 1; i < int'(HF_WAYS); i++) begin
+        for (int i = 0; i < int'(HF_WAYS); i++) begin
           line = set_line(PERSIST_HOME, HF_LOW, 'h360 + i);
           evict_lines.push_back(line);
-          add_step(100 + i * PARK_SPACING, holder_of(PERSIST_HOME, i), 4 + i / (NUM_SOCKETS - 1), STEP_LOAD,
-                   line);
+          add_step(i * PARK_SPACING, persist_holder(i), 0, STEP_STORE, line);
         end
+        line = set_line(PERSIST_HOME, HF_LOW, 'h360 + HF_WAYS);
+        new_lines.push_back(line);
+        footprint.push_back(line);
         next_phase();
-        add_step(0, 1, 0, STEP_STORE, evict_lines[0]);
-        fill_set(PERSIST_HOME, 'h370, HF_WAYS, 400, 20);
+        hold_phase();
       end
 
       "hf_recall_race": begin
@@ -556,12 +572,193 @@
     release_phase(1);
   endtask
 
+  // ---------------------------------------------------------------------------
+  // Recall under a persistent request
+  // ---------------------------------------------------------------------------
+
+  int unsigned persist_stores_done;
+  bit          persist_fill_done;
+
+  task automatic persist_write(int unsigned i);
+    clusters[persist_writer(i)][persist_cluster(i)].store(evict_lines[i]);
+    persist_stores_done++;
+  endtask
+
+  task automatic start_persist_write(int unsigned i);
+    fork
+      persist_write(i);
+    join_none
+  endtask
+
+  task automatic persist_fill();
+    clusters[NEW_SOCKET][NEW_CLUSTER].load(new_lines[0]);
+    persist_fill_done = 1;
+  endtask
+
+  function bit persist_acks_held();
+    foreach (evict_lines[i]) begin
+      if (!clusters[persist_writer(i)][persist_cluster(i)].ack_held) begin
+        return 0;
+      end
+    end
+    return 1;
+  endfunction
+
+  function bit persist_recalls_open();
+    foreach (evict_lines[i]) begin
+      if (ref_model.line_of(evict_lines[i]).recall_active) begin
+        return 1;
+      end
+    end
+    return 0;
+  endfunction
+
+  // While a writer's acknowledge is held its request stays active, so its
+  // socket keeps every token of the line and a recall of the line must wait.
+  // The first failure is reported and ends the checks.
+  function bit check_yield(bit recalled [HF_WAYS]);
+    plane_line entry;
+    foreach (evict_lines[i]) begin
+      entry = ref_model.line_of(evict_lines[i]);
+      if (ref_model.held_by(evict_lines[i], persist_writer(i)) != NUM_TOKENS) begin
+        fail(SRC_TB, $sformatf("hf_recall_persist: line %h, socket %0d holds %0d tokens at cycle %0d while its persistent write is active and its acknowledge held",
+                               evict_lines[i], persist_writer(i),
+                               ref_model.held_by(evict_lines[i], persist_writer(i)), cycle));
+        return 0;
+      end
+      if (recalled[i] && !entry.recall_active) begin
+        fail(SRC_TB, $sformatf("hf_recall_persist: the recall of line %h ended at cycle %0d while socket %0d's persistent write was active",
+                               evict_lines[i], cycle, persist_writer(i)));
+        return 0;
+      end
+    end
+    return 1;
+  endfunction
+
+  // A yielded recall goes on once the writer has deactivated and ends with
+  // every token and the owner token home
+  function void check_recall_end(int unsigned i);
+    plane_line entry;
+    entry = ref_model.line_of(evict_lines[i]);
+    check(entry.pdeacts[persist_writer(i)] > 0, SRC_TB,
+          $sformatf("hf_recall_persist: the recall of line %h ended at cycle %0d before socket %0d deactivated",
+                    evict_lines[i], cycle, persist_writer(i)));
+    check(entry.held[PERSIST_HOME] == NUM_TOKENS && entry.owner_socket == int'(PERSIST_HOME), SRC_TB,
+          $sformatf("hf_recall_persist: the recall of line %h ended at cycle %0d with %0d tokens home, owner token at socket %0d",
+                    evict_lines[i], cycle, entry.held[PERSIST_HOME], entry.owner_socket));
+  endfunction
+
+  // The holders answer snoops only after the writers have escalated, and the
+  // writers hold their acknowledges until the recall has been seen to yield
+  task side_recall_persist();
+    bit              recalled [HF_WAYS];
+    bit              ended    [HF_WAYS];
+    longint unsigned stall;
+    longint unsigned start;
+    int unsigned     recalls;
+    bit              yielding;
+    foreach (recalled[i]) begin
+      recalled[i] = 0;
+      ended[i]    = 0;
+    end
+    stall = ATTEMPTS_PERSIST * persist_timeout + PERSIST_MARGIN;
+    wait_phase(1);
+
+    // Sixteen persistent writes, each granted and held open
+    foreach (evict_lines[i]) begin
+      clusters[persist_holder(i)][0].snoop_delay             = stall;
+      clusters[persist_writer(i)][persist_cluster(i)].hold_ack = 1;
+    end
+    persist_stores_done = 0;
+    foreach (evict_lines[i]) begin
+      start_persist_write(i);
+    end
+    start = cycle;
+    while (!persist_acks_held() && cycle - start < 2 * stall) begin
+      @(posedge clk);
+    end
+    check(persist_acks_held(), SRC_TB,
+          $sformatf("hf_recall_persist: not every writer was granted its line within %0d cycles", 2 * stall));
+    foreach (evict_lines[i]) begin
+      clusters[persist_holder(i)][0].snoop_delay = 0;
+      expect_escalation(evict_lines[i], persist_writer(i), 1);
+      check(ref_model.active_owner(PERSIST_HOME, evict_lines[i]) == int'(persist_writer(i)), SRC_TB,
+            $sformatf("hf_recall_persist: line %h has no active persistent write of socket %0d at the home when the set is full",
+                      evict_lines[i], persist_writer(i)));
+    end
+    $display("cycle %0d: %0d persistent writes of set lines held open, new line %h requested", cycle,
+             evict_lines.size(), new_lines[0]);
+
+    // The new line meets the full set
+    persist_fill_done = 0;
+    fork
+      persist_fill();
+    join_none
+    start = cycle;
+    while (!persist_recalls_open() && cycle - start < RECALL_START) begin
+      @(posedge clk);
+    end
+    check(persist_recalls_open(), SRC_TB,
+          $sformatf("hf_recall_persist: no recall of a line of the full set within %0d cycles of the request for line %h",
+                    RECALL_START, new_lines[0]));
+
+    // Recalls yield while the writes stay active
+    start    = cycle;
+    yielding = 1;
+    while (cycle - start < YIELD_HOLD) begin
+      foreach (evict_lines[i]) begin
+        if (ref_model.line_of(evict_lines[i]).recall_active && !recalled[i]) begin
+          recalled[i] = 1;
+          $display("cycle %0d: recall of line %h under socket %0d's persistent write", cycle, evict_lines[i],
+                   persist_writer(i));
+        end
+      end
+      if (yielding) begin
+        yielding = check_yield(recalled);
+      end
+      @(posedge clk);
+    end
+
+    // Released writes deactivate and the recalls go on
+    foreach (evict_lines[i]) begin
+      clusters[persist_writer(i)][persist_cluster(i)].hold_ack = 0;
+    end
+    start = cycle;
+    while ((persist_recalls_open() || !persist_fill_done || persist_stores_done < evict_lines.size()) &&
+           cycle - start < RECALL_END) begin
+      foreach (evict_lines[i]) begin
+        if (ref_model.line_of(evict_lines[i]).recall_active) begin
+          recalled[i] = 1;
+        end else if (recalled[i] && !ended[i]) begin
+          ended[i] = 1;
+          check_recall_end(i);
+        end
+      end
+      @(posedge clk);
+    end
+    recalls = 0;
+    foreach (evict_lines[i]) begin
+      if (recalled[i] && !ended[i] && !ref_model.line_of(evict_lines[i]).recall_active) begin
+        ended[i] = 1;
+        check_recall_end(i);
+      end
+      recalls += recalled[i];
+    end
+    $display("cycle %0d: %0d recalls of set lines, new line filled %0d, %0d of %0d writes done", cycle, recalls,
+             persist_fill_done, persist_stores_done, evict_lines.size());
+    check(!persist_recalls_open() && persist_fill_done && persist_stores_done == evict_lines.size(), SRC_TB,
+          $sformatf("hf_recall_persist: recalls, the new line or the writes still open %0d cycles after the writers released",
+                    RECALL_END));
+    release_phase(1);
+  endtask
+
   task run_evict_side();
     case (test_name)
       "tc_evict":            run_tc_evict();
       "tc_evict_persist":    side_tc_persist();
       "hf_recall_race":      side_recall_race();
       "hf_recall_writeback": side_recall_writeback();
+      "hf_recall_persist":   side_recall_persist();
       "wb_sink":             side_wb_sink();
       default: ;
     endcase
@@ -653,9 +850,17 @@
       end
 
       "hf_recall_persist": begin
-        expect_escalation(evict_lines[0], 1, 1);
+        foreach (evict_lines[i]) begin
+          check(hf_slot(evict_lines[i]) == hf_slot(new_lines[0]), SRC_TB,
+                $sformatf("hf_recall_persist: line %h is not in the home filter set of line %h", evict_lines[i],
+                          new_lines[0]));
+          check(clusters[persist_writer(i)][persist_cluster(i)].stores == 1, SRC_TB,
+                $sformatf("hf_recall_persist: the writer of line %h at socket %0d did not store", evict_lines[i],
+                          persist_writer(i)));
+        end
+        check(ref_model.recalled[PERSIST_HOME] > 0, SRC_TB,
+              $sformatf("hf_recall_persist: no recall by socket %0d", PERSIST_HOME));
         expect_cover("cp_recall_under_persistent");
-        check(clusters[1][0].stores == 1, SRC_TB, "hf_recall_persist: the writer at socket 1 did not store");
       end
 
       default: ;

@@ -214,7 +214,7 @@ Each line is an open item with its reason. Tests listed in `dv/known_issues.list
 - `make synth` is not part of CI because the whole top alone takes about 41 minutes and 5 GB. The macro Liberty files exist at the typical corner only and no derate is applied at the slow and fast corners. `make ramcheck` rests on macro models whose read behaviour the Liberty files do not state.
 - Nine of the thirteen units have not been through `make pnr`, among them the home filter and token cache at 4K lines. No unit's layout is checked beyond the router's own DRC, and the proof of a routed netlist is made with free registers (`tools/README.rst`).
 - CI misses its time budget. A clean-clone `.ci/run` at 74bb5f0 on the eight-core machine, with nothing else running, took 1,914 s (32 minutes) of wall-clock time and 237 processor-minutes, against 30 minutes and 100 processor-minutes, and passed. Of the 220 processor-minutes of `make test`, the Verilator builds took 72, the four-state plane runs 54, the Verilator plane runs 60, the error-path runs 10 and the unit runs 24. At 93e570c the same runner measured 99 processor-minutes, with builds of 33 and plane runs of 50. The builds, whose sources grew little since, took about twice their earlier processor time (the bridge library about 800 s against 391 s, `tb_req_engine` 411 s against 182 s), and a Verilator plane cycle cost about 16 ms against 8 to 15 ms, so part of the rise is likely the machine, but the old tree was not run again on it to tell. The new checks and tests add to it as well: the response bound and the cause of every request sent again are checked at every packet, `scb_hf_recall` runs at the default `REQ_TIMEOUT` (about 5,400 cycles instead of 2,000), and `scb_failed_snoop_owner`, `tracker_evict_wake` and three engine tests are new. A two-core machine would take about two hours, which is at CI's limit of 120 minutes. No cut has been made.
-- A remote fill that meets a full home filter set is answered only after its request escalates at the second timeout (2,185 and 2,361 cycles with the default `REQ_TIMEOUT` in the old `scb_hf_recall`), because the retry after the recall does not take the freed way. A home runs one recall at a time, and a recall that yields to another socket's persistent request holds the rest back (14 fills waited 2,700 to 4,600 cycles behind one stalled cluster in `scb_hf_recall_persist`). `scb_hf_recall` runs at the default `REQ_TIMEOUT`, where its 4 fills escalated and waited up to 2,347 cycles (Verilator, seed 1), and the other recall tests at 250 cycles. `cp_recall_under_persistent` still depends on the timing of the stalled cluster of `scb_hf_recall_persist`, because the two scenarios that held socket 1's write open while the set was filled saw no recall of its line within 10,000 cycles (section 4 of `doc/test_plan.rst`).
+- A remote fill that meets a full home filter set is answered only after its request escalates at the second timeout (2,185 and 2,361 cycles with the default `REQ_TIMEOUT` in the old `scb_hf_recall`), because the retry after the recall does not take the freed way. A home runs one recall at a time, and a recall that yields to another socket's persistent request holds the rest back (14 fills waited 2,700 to 4,600 cycles behind one stalled cluster in an earlier form of `scb_hf_recall_persist`). `scb_hf_recall` runs at the default `REQ_TIMEOUT`, where its 4 fills escalated and waited up to 2,347 cycles (Verilator, seed 1), and the other recall tests at 250 cycles.
 - The plane drain ends once the reference model has settled and no pin has been active for 48 cycles. The margin rests on the longest silence seen inside a bridge in six instrumented four-state runs (22 cycles), not on a proof.
 - Starting the plane's traffic during the mesh credit check of the bring-up (19 cycles earlier) made the Verilator run of `scb_contention` fail the check that tokens answer only the active persistent request. The change was not kept, and the case, of the same kind as `scb_persist_read_write`, has not been analysed.
 - The plane's bridge library is built by Verilator without coverage, so the coverage figures come from the unit testbenches, and the plane runs add only the reference model's cover points.
@@ -232,7 +232,7 @@ Each line is an open item with its reason. Tests listed in `dv/known_issues.list
 - The bank pipeline models found four ways in which a fill or a forwarding entry that waits on a full set is never woken (design review rows M-7 to M-10): a way freed by something other than an eviction slot, a forwarding entry that could name no victim, and a freed slot or way signalled while the full answer is still in the response queue. In the RTL a miss entry keeps the slot ends that it sees while its acquire is in flight, and its wait for a slot also ends on its 32-cycle timer, and a forwarding entry's wait ends on the engine's backstop. Neither was checked against the model's traces, and the unit tests that the review rows name are not written.
 - The check of `engine_yield` that an engine answer goes to the persistent request active at its hand-over allows 8 cycles between the engine's acceptance of an action and the hand-over (`TABLE_LAG` of `tb_req_engine`), a figure of the testbench and not of the specification. It counts an answer to a persistent requester as a redirected transient answer by its shape and order, so a redirected write, or a read whose only token is the owner token, that arrives before the forward would be counted as the forward's. Forwarding entries' own answers are not checked against the table at hand-over.
 - The plane's check of the response bound (section 5.3 of `doc/interface.rst`) leaves out of its count the cycles in which a port is outside RUN or holds no CXS credit, but not those in which a port lacks a class credit, which the testbench does not track, so it is stricter than the bound while a port waits for class credit. The error-path and ideal-bridge testbenches count every cycle.
-- `cp_recall_under_persistent` is reached only because of the fixed stall of `scb_hf_recall_persist`. Two scenarios that held socket 1's persistent write open while 16 new lines of the set were filled saw no recall of its line within 10,000 cycles (seed 1), so a turn of the set does not force the line out.
+- The specification does not say which line of a full home filter set is named as the recall victim. `scb_hf_recall_persist` therefore holds a persistent write open on every line of the set, and it does not show which line a set with only some lines under persistent requests gives up. A full turn of the set did not force a line under a persistent request out in an earlier form of the test.
 - A stuck CXSACTIVEREQ check bit is counted once per run of mismatches, on its second cycle, while a stuck CRDGNT, ACTIVEACK or CRDRTN check bit is counted every cycle. A flit with a CXSCNTL parity error can still add up to two code 0x03 errors when its untrusted start bits point at chunks with bad byte parity (read of the code, no test). No unit test drives three or four code 0x02 errors, or two of code 0x06 or 0x07, in one cycle through a CXS port, and the proofs of the CXS port and receive buffer do not check the counts.
 - The two Murphi bank pipeline models (`dv/model/tsy_pipe.m` and `tsy_hfpipe.m`) repeat much of each other's text, because the model checker reads one file per model.
 - Mutant M10 is waived, because it flips a value that is never read and its equivalence proof does not finish in 600 s.
