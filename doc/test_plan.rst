@@ -1705,7 +1705,8 @@ clusters that answer snoops at once and a local home with memory.
 
 ``scb_evict`` passed with seed 1 in the four-state simulator (about 36 s
 of processor time, 2,100 cycles): 4 evictions, 8 lines held, one recall,
-which ended at cycle 1,848. The set of a line at full size is taken from
+which ended at cycle 1,848. Its Verilator build did not finish on the
+loaded machine, so the test has not been run in Verilator. The set of a line at full size is taken from
 the bank and set hash of the tag arrays (low bits of the line address, with
 bits 14 to 11 clear), so every line of a test shares one set.
 
@@ -2108,6 +2109,8 @@ specification. Home 7 is used, so every writer's entry outranks the recall
 entry. With seed 1 in the four-state simulator the 17th read was sent at
 cycle 3,390, the recall of the line written by socket 0 started at cycle
 3,457 and ended after the release, and the test passed in 4,812 cycles.
+The Verilator build of the plane did not finish on the loaded machine, so
+this form of the test has not been run in Verilator.
 
 Two recall tests request fewer new lines in the four-state simulator,
 because the later recalls of a run repeat the paths of the first ones.
