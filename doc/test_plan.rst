@@ -1703,10 +1703,10 @@ clusters that answer snoops at once and a local home with memory.
        equals the recalls ended, and the local home served 17 reads.
        The peers report every flit layout fault.
 
-``scb_evict`` passed with seed 1 in the four-state simulator (about 36 s
-of processor time, 2,100 cycles): 4 evictions, 8 lines held, one recall,
-which ended at cycle 1,848. Its Verilator build did not finish on the
-loaded machine, so the test has not been run in Verilator. The set of a line at full size is taken from
+``scb_evict`` passed with seed 1 in both simulators (about 36 s of
+processor time in the four-state simulator and 41 s in Verilator, about
+2,100 cycles): 4 evictions, 8 lines held, one recall, which ended at cycle
+1,848. The set of a line at full size is taken from
 the bank and set hash of the tag arrays (low bits of the line address, with
 bits 14 to 11 clear), so every line of a test shares one set.
 
