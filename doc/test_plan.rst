@@ -1709,6 +1709,52 @@ passed on that tree, as did ``scb_small``, ``scb_writeback_crossing``,
 completed remote reads a cycle per instance (lowest socket 0.244) against
 0.45. The other plane tests have not been run on this tree.
 
+3.6 One bridge at full size
+---------------------------
+
+``tb_scb_smoke`` builds one bridge with both tag arrays at 32K lines. A link
+peer (``dv/unit/scb/scb_link_peer.sv``) stands on each of its three ports
+for the rest of the plane. It activates the port, grants CXS credits, sends
+``OP_LC_UP`` with the initial credits of section 3.6 of the specification,
+keeps the bridge's class credits, sinks every stored packet at once and
+returns its credits. It sends one packet a flit, and a packet with a line
+ends in chunk 0 of the next flit. The test answers the bridge's packets as
+the other sockets would: the home of a remote line answers ``OP_GETS`` with
+one token and the line, evicted tokens are taken home, and the holder of a
+recalled line sends its tokens to the home. The mesh side is a set of
+clusters that answer snoops at once and a local home with memory.
+``scb_smoke`` leaves the peers off and checks the bridge out of reset.
+
+.. list-table:: Full-size bridge tests
+   :header-rows: 1
+   :widths: 22 39 39
+
+   * - Test
+     - Stimulus
+     - Checks
+   * - ``scb_evict``
+     - Link-up and domain join over APB. Twelve clusters read, one after
+       another, the way limit (8) plus four lines of one token cache set,
+       homed two hops away. The neighbor on port 0 then reads 16 local
+       lines of one home filter set, one after another, then a 17th, and
+       reads the 17th again once a recall has ended.
+     - Every read gets the home's line in ``MST_SC``. At least four
+       evictions of lines of the set, each one token without data on
+       ``CLS_WB`` to the home after a snoop of the line, and at most 8
+       lines held. The 16 reads are answered with one token and the line.
+       The 17th is ignored and a recall of one of the 16 starts as a
+       persistent write of the home and ends with ``OP_PDEACT`` once the
+       token is back. The read sent again is answered. ``CNT_RECALLS``
+       equals the recalls ended, and the local home served 17 reads.
+       The peers report every flit layout fault.
+
+``scb_evict`` passed with seed 1 in both simulators (about 36 s of
+processor time in the four-state simulator and 41 s in Verilator, about
+2,100 cycles): 4 evictions, 8 lines held, one recall, which ended at cycle
+1,848. The set of a line at full size is taken from
+the bank and set hash of the tag arrays (low bits of the line address, with
+bits 14 to 11 clear), so every line of a test shares one set.
+
 ============================================================================
 4 Tests
 ============================================================================
@@ -1984,12 +2030,21 @@ until the plane has settled.
        while 4 other sockets write 4 of the victims
      - At least 16 recalls, no request waits over the bound
    * - ``scb_hf_recall_persist``
-     - Home 6. Socket 3 writes line V, whose holder answers snoops 1,200
-       cycles late, and 15 more lines are held. Socket 1 (``REQ_TIMEOUT``
-       of 60) then writes V and escalates, and 400 cycles later 16 new
-       lines of the set are requested. Bound 20,000 cycles.
-     - Socket 1 stores, and a recall of V is sent while socket 1's entry is
-       valid (``cp_recall_under_persistent``)
+     - Home 7, default ``REQ_TIMEOUT``. Sockets 0 to 6 store the 16 lines
+       of one home filter set, which fills it. Their holders then answer
+       snoops only after two timeouts and 500 cycles, while a second
+       socket writes each line (at most three lines a socket), so all 16
+       writes escalate. Each writer holds its ``MRSP_COMP_ACK``, which
+       keeps its persistent write active. Socket 3 then reads a 17th line
+       of the set. The writers are released 400 cycles after the first
+       recall starts.
+     - Every line is under its writer's active write at the home when the
+       17th read is sent, so every legal victim is. A recall of a line of
+       the set starts within 1,500 cycles (``cp_recall_under_persistent``).
+       While the writes stay active every writer keeps all eight tokens and
+       no recall ends. Every recall ends after its writer's ``OP_PDEACT``
+       with all eight tokens and the owner token home. The 17th read and
+       all 16 writes complete
    * - ``scb_hf_recall_race``
      - 16 lines held. Readers at other sockets then load and drop every
        one of them, from the end of the parking until 8 new lines,
@@ -2085,22 +2140,25 @@ after another and keep the last of the 16 new lines waiting past the bound
 of 8,000 cycles. ``scb_wb_sink`` ends its stall once every writeback and both
 crossing reads have arrived, and ``scb_hf_recall_race`` stops its readers
 once the new lines are filled. Every check and expected cover point is
-kept. ``cp_recall_under_persistent`` depends on the moment of the first
-recall. With the stalled cluster at 900 cycles and the new lines 300 cycles
-after socket 1's write, no recall took line V and the test failed on that
-point, so the values stay at 1,200 and 400 cycles. Two scenarios that
-would reach the point whatever the timing were tried with seed 1 and
-failed on it. In both the 16 new lines were requested once socket 1's
-entry for V was in the home's table. Socket 1's write was held open by
-socket 3's stalled snoop until the recall of V in the first (Verilator),
-and by socket 1's cluster holding its completion acknowledge in the
-second (four-state simulator). In both the new lines were filled and no
-recall of V started within 10,000 cycles, so a full turn of the set does
-not force V out.
+kept.
 
-Three recall tests request fewer new lines in the four-state simulator,
-because the later recalls of a run repeat the paths of the first ones. The
-stalled line of ``scb_hf_recall_persist`` is the first recall's victim, and
+``scb_hf_recall_persist`` once reached ``cp_recall_under_persistent`` only
+through the timing of a stalled cluster, because a full turn of the set
+did not force a line under a persistent request out. The specification
+does not say which line of a full home filter set the home names as its
+victim. The test now holds a persistent write open on every line of the
+set before the set is found full, so every victim that may be named is
+under another socket's active request. Each writer holds its completion
+acknowledge, which keeps its request active by section 5.3 of the
+specification. Home 7 is used, so every writer's entry outranks the recall
+entry. With seed 1 in the four-state simulator the 17th read was sent at
+cycle 3,390, the recall of the line written by socket 0 started at cycle
+3,457 and ended after the release, and the test passed in 4,812 cycles.
+The Verilator build of the plane did not finish on the loaded machine, so
+this form of the test has not been run in Verilator.
+
+Two recall tests request fewer new lines in the four-state simulator,
+because the later recalls of a run repeat the paths of the first ones.
 ``scb_hf_recall_race`` hits its race point with four new lines as well.
 The runs of the two simulators differ as listed below. The final
 read-back runs in Verilator only, as in every plane test (section 1.6).
@@ -2109,7 +2167,6 @@ read-back runs in Verilator only, as in every plane test (section 1.6).
 Test                        Four-state              Verilator
 ==========================  ======================  ======================
 ``scb_hf_recall_full``      8 new lines             16 new lines
-``scb_hf_recall_persist``   4 new lines             16 new lines
 ``scb_hf_recall_race``      4 new lines             8 new lines
 Other tests of the table    Same operations         Same operations
 ==========================  ======================  ======================
