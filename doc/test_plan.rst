@@ -1777,39 +1777,68 @@ The throughput tests report, over their window, the occupancy of the
 resources of the throughput budget and the cause of every request sent
 again. The reference model's listener follows each socket's attempt on a
 line from its first broadcast until a cluster or the local home is
-answered, or the request turns persistent. A broadcast sent again in that
-time takes the first of the causes below that was seen while the attempt
-was open, and is otherwise counted as unclassified.
+answered, or the request turns persistent. It keeps every cause flagged
+while the attempt is open, and when the broadcast leaves the requester's
+pins again it adds what the pins and the model show at that moment. The
+retry takes the first cause of the table below that applies, in the order
+given. An escalation is given a cause in the same way when its ``OP_PACT``
+leaves the requester.
 
 .. list-table:: Causes of a request sent again
    :header-rows: 1
    :widths: 30 70
 
    * - Cause
-     - Seen while the attempt is open
+     - Condition
+   * - Answer on its way
+     - Tokens of the line travel to the requester on ``CLS_RSP`` as the
+       broadcast leaves again, so the answer came later than
+       ``REQ_TIMEOUT``
    * - Full home filter set
      - The home filter's intake answers an acquire of the line with
-       ``TRS_SET_FULL`` or ``TRS_SET_BUSY`` (bridge probe)
+       ``TRS_SET_FULL`` or ``TRS_SET_BUSY`` while the attempt is open
+       (bridge probe)
    * - Persistent request
      - A persistent request of any socket, a recall included, is active
-       for the line
+       for the line while the attempt is open
    * - Race with another requester
-     - Another socket broadcasts a transient request for the line
+     - Another socket broadcasts a transient request for the line while
+       the attempt is open
    * - Tokens on their way home
-     - Tokens of the line travel to the home on ``CLS_WB``
+     - Tokens of the line travel to the home on ``CLS_WB`` while the
+       attempt is open
    * - Busy agent at a holder
      - The request reaches a socket that holds tokens of the line while
        its token cache evicts the line, or, at the home, while the local
        home snoops the bridge, the request engine reads the line or a
        write-back of it is unacknowledged
+   * - Read through the home open
+     - The home's request engine has a read of the line open at the local
+       home, or holds its data and has not sent the tokens
+   * - Request not at every socket
+     - Fewer copies of the attempt's broadcasts have reached the other
+       sockets than seven for each broadcast sent
+   * - No holder answered
+     - Every other socket received the broadcasts and no tokens reached the
+       requester since the last one. A holder ignores a transient request
+       when no unreserved request-engine entry is free, and a request can
+       also wait in the engine's intake past the timeout.
+   * - Unclassified
+     - Tokens reached the requester since the last broadcast and the
+       request was still sent again, or the retry event had no broadcast
+       at the pins
 
 The tracker's retry event (``retry_o``) is probed, and each broadcast sent
-again is paired with the oldest unpaired event of its socket. The window
-of each socket runs between the cycles up to which its two ``CNT_RETRIES``
-readings count, and the test fails unless the causes of the events in it
-add up to the register's difference and every broadcast sent again found
-its event. An event whose broadcast has not reached the pins 600 cycles
-after the window is left without a cause, so it fails that check. The
+again is paired with the oldest unpaired event of its socket. An event
+that is still unpaired 600 cycles later is taken to have no broadcast and
+is counted as unclassified. Note that a broadcast can take several hundred
+cycles from the event to the pins under load, so a late one shifts the
+pairing of its socket. The window of each socket runs between the cycles
+up to which its two ``CNT_RETRIES`` readings count. The test fails unless
+the causes of the events in it add up to the register's difference, and it
+also fails on an event without a broadcast or a broadcast sent again
+without an event. ``+retry_trace`` prints every attempt, retry event,
+broadcast sent again with its causes, and escalation. The
 report also gives the home filter set occupancy from the
 model (lines homed at the socket with tokens away, per set), the intake's
 set-full answers from a probe, recalls per cycle, the ``pslot`` of the

@@ -256,25 +256,33 @@
   // ===========================================================================
 
   typedef enum int unsigned {
+    CAUSE_LATE_ANSWER,
     CAUSE_FULL_SET,
     CAUSE_PERSISTENT,
     CAUSE_RACE,
     CAUSE_TOKENS_HOME,
     CAUSE_BUSY_AGENT,
+    CAUSE_HOME_READ,
+    CAUSE_UNDELIVERED,
+    CAUSE_UNANSWERED,
     CAUSE_UNCLASSIFIED
   } retry_cause_e;
 
-  localparam int unsigned NUM_CAUSES   = 6;
+  localparam int unsigned NUM_CAUSES   = 10;
   localparam int unsigned PULSE_RING   = 32;
   localparam int unsigned RETRY_SETTLE = 600;
   localparam int unsigned FULL_SAMPLE  = 250;
 
   localparam string CAUSE_NAMES[NUM_CAUSES] = '{
+      "answer on its way",
       "full home filter set",
       "persistent request",
       "race with another requester",
       "tokens on their way home",
       "busy agent at a holder",
+      "read through the home open",
+      "request not at every socket",
+      "no holder answered",
       "unclassified"
   };
 
@@ -288,19 +296,29 @@
 
   // The model's listener. An attempt of a socket on a line is open from its
   // first broadcast until a cluster or the local home gets the line, or the
-  // request turns persistent. Every cause seen while it is open is kept, and
-  // a broadcast sent again takes the first of them in the order of
-  // retry_cause_e.
+  // request turns persistent. Every cause seen while it is open is kept. A
+  // broadcast sent again adds what the pins show at that moment (tokens on
+  // their way to the requester, the home's read of the line, copies of the
+  // last broadcast not yet delivered, tokens received) and takes the first
+  // cause in the order of retry_cause_e.
   class retry_watch extends plane_watch;
     plane_ref_model model;
 
     bit [NUM_CAUSES-1:0]    open_causes [NUM_SOCKETS][logic [LINE_ADDR_W-1:0]];
+    bit                     trace;
+
+    // Per open attempt: broadcasts sent, copies delivered to the other
+    // sockets and responses taken by the requester
+    int unsigned            broadcasts  [NUM_SOCKETS][logic [LINE_ADDR_W-1:0]];
+    int unsigned            deliveries  [NUM_SOCKETS][logic [LINE_ADDR_W-1:0]];
+    int unsigned            answers     [NUM_SOCKETS][logic [LINE_ADDR_W-1:0]];
     int unsigned            wb_flight   [logic [LINE_ADDR_W-1:0]];
     logic [LINE_ADDR_W-1:0] asked       [NUM_SOCKETS][NUM_CLUSTERS][int unsigned];
 
     // Tracker retries not yet seen at the pins, cumulative counts and the
     // count at each of the last cycles
     longint unsigned     pending      [NUM_SOCKETS][$];
+    longint unsigned     silent_at    [NUM_SOCKETS][$];
     longint unsigned     pulses       [NUM_SOCKETS];
     longint unsigned     pulse_ring   [NUM_SOCKETS][PULSE_RING];
     retry_seen_t         classified   [$];
@@ -363,6 +381,28 @@
       end
     endfunction
 
+    // Causes that the pins show when the attempt is sent again or escalates
+    function bit [NUM_CAUSES-1:0] present_causes(int unsigned socket, logic [LINE_ADDR_W-1:0] addr);
+      bit [NUM_CAUSES-1:0] causes;
+      plane_line           line;
+      line   = model.line_of(addr);
+      causes = open_causes[socket][addr];
+      if (line.responses_to[socket] > 0) causes[CAUSE_LATE_ANSWER] = 1'b1;
+      if (line.engine_read_open || line.engine_data_held) causes[CAUSE_HOME_READ] = 1'b1;
+      if (deliveries[socket][addr] < broadcasts[socket][addr] * (NUM_SOCKETS - 1)) begin
+        causes[CAUSE_UNDELIVERED] = 1'b1;
+      end
+      if (answers[socket][addr] == 0) causes[CAUSE_UNANSWERED] = 1'b1;
+      return causes;
+    endfunction
+
+    function void end_attempt(int unsigned socket, logic [LINE_ADDR_W-1:0] addr);
+      open_causes[socket].delete(addr);
+      broadcasts[socket].delete(addr);
+      deliveries[socket].delete(addr);
+      answers[socket].delete(addr);
+    endfunction
+
     function retry_cause_e first_cause(bit [NUM_CAUSES-1:0] causes);
       for (int c = 0; c < int'(CAUSE_UNCLASSIFIED); c++) begin
         if (causes[c]) return retry_cause_e'(c);
@@ -397,6 +437,7 @@
     endfunction
 
     function void retry_event(int unsigned socket);
+      if (trace) $display("throughput: retry event of socket %0d at cycle %0d", socket, cycle);
       pending[socket].push_back(cycle);
       pulses[socket]++;
     endfunction
@@ -411,9 +452,21 @@
     endfunction
 
     function void sent_again(int unsigned socket, logic [LINE_ADDR_W-1:0] addr);
-      retry_seen_t seen;
+      retry_seen_t         seen;
+      bit [NUM_CAUSES-1:0] causes;
+      causes      = present_causes(socket, addr);
       seen.socket = socket;
-      seen.cause  = first_cause(open_causes[socket][addr]);
+      seen.cause  = first_cause(causes);
+      if (trace) begin
+        $display("throughput: socket %0d sends %h again at cycle %0d, %0d copies of %0d broadcasts delivered, %0d answers, causes %b (%s)",
+                 socket, addr, cycle, deliveries[socket][addr], broadcasts[socket][addr], answers[socket][addr],
+                 causes, CAUSE_NAMES[seen.cause]);
+      end
+      // An event older than the settle time lost its broadcast, and is
+      // kept apart so that it does not take the broadcast of a later event
+      while (pending[socket].size() != 0 && pending[socket][0] + RETRY_SETTLE < cycle) begin
+        silent_at[socket].push_back(pending[socket].pop_front());
+      end
       if (pending[socket].size() == 0) begin
         if (unmatched.sum() == 0) begin
           unmatched_at   = cycle;
@@ -435,12 +488,19 @@
           if (outbound && port == 0 && socket == hdr.src) begin
             if (open_causes[socket].exists(hdr.addr)) begin
               sent_again(socket, hdr.addr);
+            end else begin
+              if (trace) $display("throughput: socket %0d asks for %h at cycle %0d", socket, hdr.addr, cycle);
+              broadcasts[socket][hdr.addr] = 0;
+              deliveries[socket][hdr.addr] = 0;
+              answers[socket][hdr.addr]    = 0;
             end
             flag(hdr.addr, CAUSE_RACE, socket);
             open_causes[socket][hdr.addr] = standing_causes(socket, hdr.addr);
-          end else if (!outbound && socket != hdr.src && open_causes[hdr.src].exists(hdr.addr) &&
-                       holder_busy(socket, hdr.addr)) begin
-            open_causes[hdr.src][hdr.addr][CAUSE_BUSY_AGENT] = 1'b1;
+            broadcasts[socket][hdr.addr]++;
+            answers[socket][hdr.addr] = 0;
+          end else if (!outbound && socket != hdr.src && open_causes[hdr.src].exists(hdr.addr)) begin
+            deliveries[hdr.src][hdr.addr]++;
+            if (holder_busy(socket, hdr.addr)) open_causes[hdr.src][hdr.addr][CAUSE_BUSY_AGENT] = 1'b1;
           end
         end
 
@@ -448,8 +508,12 @@
           if (outbound && port == 0 && socket == hdr.src) begin
             if (hdr.opcode == OP_PACT) begin
               if (open_causes[socket].exists(hdr.addr)) begin
-                if (counting) escalation_causes[first_cause(open_causes[socket][hdr.addr])]++;
-                open_causes[socket].delete(hdr.addr);
+                if (trace) begin
+                  $display("throughput: socket %0d escalates %h at cycle %0d, %0d retry events unpaired", socket,
+                           hdr.addr, cycle, pending[socket].size());
+                end
+                if (counting) escalation_causes[first_cause(present_causes(socket, hdr.addr))]++;
+                end_attempt(socket, hdr.addr);
               end
               flag(hdr.addr, CAUSE_PERSISTENT);
             end
@@ -461,6 +525,9 @@
         end
 
         OP_TOKENS: begin
+          if (hdr.cls == CLS_RSP && !outbound && socket == hdr.dst && answers[socket].exists(hdr.addr)) begin
+            answers[socket][hdr.addr]++;
+          end
           if (hdr.cls == CLS_WB && outbound && socket == hdr.src) begin
             line = model.line_of(hdr.addr);
             if (line.clean_inv[socket] && counting) begin
@@ -519,11 +586,14 @@
       end
 
       if (cluster >= 0 && asked[socket][cluster].exists(cluster_txn)) begin
-        open_causes[socket].delete(asked[socket][cluster][cluster_txn]);
+        if (trace && open_causes[socket].exists(asked[socket][cluster][cluster_txn])) begin
+          $display("throughput: socket %0d has %h at cycle %0d", socket, asked[socket][cluster][cluster_txn], cycle);
+        end
+        end_attempt(socket, asked[socket][cluster][cluster_txn]);
         asked[socket][cluster].delete(cluster_txn);
       end
       if (home_txn >= 0 && model.home_snoop_open[socket][home_txn]) begin
-        open_causes[socket].delete(model.home_snoop_line[socket][home_txn]);
+        end_attempt(socket, model.home_snoop_line[socket][home_txn]);
       end
     endfunction
 
@@ -596,7 +666,8 @@
   end
 
   function void start_watch();
-    watch = new(ref_model);
+    watch       = new(ref_model);
+    watch.trace = $test$plusargs("retry_trace");
     ref_model.watch = watch;
   endfunction
 
@@ -716,7 +787,8 @@
     longint unsigned evictions;
     longint unsigned escalations;
     longint unsigned retries;
-    longint unsigned classified;
+    longint unsigned counted;
+    longint unsigned silent;
     longint unsigned unmatched;
     real             open_mean;
     span = real'(last.cycle - first.cycle);
@@ -765,7 +837,7 @@
     foreach (rate[s]) begin
       $display("throughput: socket %0d recalls at most %0d at once over the test", s, ref_model.recalls_peak[s]);
     end
-    report_causes(first, last, retries, classified);
+    report_causes(first, last, retries, counted, silent);
 
     // Home filters
     if (watch.occ_samples == 0) begin
@@ -836,9 +908,11 @@
              test_name);
     unmatched = 0;
     foreach (watch.unmatched[s]) unmatched += watch.unmatched[s];
-    check(classified == retries && unmatched == 0, SRC_TB,
-          $sformatf("%s: %0d requests sent again by cause against %0d in CNT_RETRIES, and %0d broadcasts sent again without a tracker retry",
-                    test_name, classified, retries, unmatched));
+    check(counted == retries, SRC_TB,
+          $sformatf("%s: %0d requests sent again by cause against %0d in CNT_RETRIES", test_name, counted, retries));
+    check(silent == 0 && unmatched == 0, SRC_TB,
+          $sformatf("%s: %0d retry events in the window without a broadcast at the pins, and %0d broadcasts sent again over the test without a retry event",
+                    test_name, silent, unmatched));
     check(!watch.lost, SRC_TB,
           $sformatf("%s: a home filter probe lost its pairing of intake acquires and answers", test_name));
     check(lowest >= THROUGHPUT_GOAL, SRC_TB,
@@ -859,35 +933,43 @@
   endfunction
 
   // Retries of the window by cause, where the window of each socket runs
-  // between the cycles that its two CNT_RETRIES readings count up to
+  // between the cycles that its two CNT_RETRIES readings count up to. A
+  // retry event whose broadcast never reached the pins is unclassified.
   function void report_causes(snapshot_t first, snapshot_t last, longint unsigned retries,
-                              output longint unsigned classified);
+                              output longint unsigned counted, output longint unsigned silent);
     longint unsigned causes [NUM_CAUSES];
     longint unsigned unmatched;
     foreach (causes[c]) causes[c] = 0;
-    classified = 0;
-    unmatched  = 0;
+    counted   = 0;
+    silent    = 0;
+    unmatched = 0;
     foreach (watch.classified[i]) begin
       retry_seen_t seen;
       seen = watch.classified[i];
       if (seen.at > first.retries_until[seen.socket] && seen.at <= last.retries_until[seen.socket]) begin
         causes[seen.cause]++;
-        classified++;
+        counted++;
       end
     end
     foreach (watch.unmatched[s]) unmatched += watch.unmatched[s];
     foreach (watch.pending[s]) begin
-      if (watch.pending[s].size() != 0 && watch.pending[s][0] <= last.retries_until[s]) begin
-        $display("throughput: socket %0d has %0d retry events without a broadcast at the pins, the oldest at cycle %0d",
-                 s, watch.pending[s].size(), watch.pending[s][0]);
+      longint unsigned lost [$];
+      lost = {watch.silent_at[s], watch.pending[s]};
+      foreach (lost[i]) begin
+        if (lost[i] > first.retries_until[s] && lost[i] <= last.retries_until[s]) begin
+          $display("throughput: socket %0d retry event of cycle %0d has no broadcast at the pins", s, lost[i]);
+          causes[CAUSE_UNCLASSIFIED]++;
+          counted++;
+          silent++;
+        end
       end
     end
     foreach (causes[c]) begin
       $display("throughput: sent again, %s %6d  (%0.1f%%)", padded(CAUSE_NAMES[c], 28), causes[c],
                retries > 0 ? 100.0 * real'(causes[c]) / real'(retries) : 0.0);
     end
-    $display("throughput: sent again, %0d classified of %0d (CNT_RETRIES), %0d broadcasts sent again over the test without a tracker retry",
-             classified, retries, unmatched);
+    $display("throughput: sent again, %0d counted of %0d (CNT_RETRIES), %0d of them without a broadcast at the pins, %0d broadcasts sent again over the test without a tracker retry",
+             counted, retries, silent, unmatched);
     if (unmatched != 0) begin
       $display("throughput: the first broadcast sent again without a tracker retry was of line %h at cycle %0d",
                watch.unmatched_line, watch.unmatched_at);
