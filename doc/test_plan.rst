@@ -1838,8 +1838,31 @@ up to which its two ``CNT_RETRIES`` readings count. The test fails unless
 the causes of the events in it add up to the register's difference, and it
 also fails on an event without a broadcast or a broadcast sent again
 without an event. ``+retry_trace`` prints every attempt, retry event,
-broadcast sent again with its causes, and escalation. The
-report also gives the home filter set occupancy from the
+broadcast sent again with its causes, and escalation.
+
+The Verilator run of ``scb_throughput`` (seed 1, ``make test
+TESTS=^scb_throughput$``) at 89fbeca gave the causes below for the 181
+requests that ``CNT_RETRIES`` counted in its window. No request was sent
+again in ``scb_throughput_evict``.
+
+===============================  ========  ===========
+Cause                            Retries   Escalations
+===============================  ========  ===========
+Answer on its way                28        8
+Full home filter set             9         0
+Tokens on their way home         1         0
+Read through the home open       33        2
+Request not at every socket      101       3
+No holder answered               3         0
+Unclassified                     6         0
+===============================  ========  ===========
+
+Five of the unclassified retries had already received their tokens when
+the broadcast left again, and their clusters got the data within 20
+cycles after it. One retry event had no broadcast at the pins. The other
+causes counted none.
+
+The report also gives the home filter set occupancy from the
 model (lines homed at the socket with tokens away, per set), the intake's
 set-full answers from a probe, recalls per cycle, the ``pslot`` of the
 home's activations for its own lines, and the time from an eviction's first

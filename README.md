@@ -194,8 +194,8 @@ CI runs `.ci/run`, which calls `make lint` beside `make test`, then `make covera
 
 Each line is an open item with its reason. Tests listed in `dv/known_issues.list` fail as expected and do not fail CI.
 
-- The throughput target is not met. `scb_throughput` runs the condition of the throughput budget (clusters keep the lines they read, and each socket's footprint is twice its token cache at the way limit, so every fill evicts). It measured 0.313 completed remote reads per cycle per instance, lowest instance 0.152, against 0.45 (Verilator, seed 1, 74bb5f0), up from 0.127 (lowest 0.085) at 93d3acf. Between the two trees the tracker's eviction lookups, which went one at a time and always to the lowest slot first, were pipelined and taken round-robin, eviction posts stopped being lost, and forwarding entries began to wait on full home filter sets. Evictions now take 27 to 29 cycles on average per socket from the first `MSNP_CLEAN_INV` to the tokens leaving, where they took from 32 to 882 cycles, and the home filter sets held 7.3 lines with tokens away on average (12.7 before, the budget assumes 8), with 3 of 2,048 sets at all 16 ways (372 before). The miss entries are still the limit. The readers held 188.9 of their 192 reads open, and a read waited 248 cycles on average from the cluster's request to its first broadcast and 431 cycles from its broadcast to its first tokens, against the 427 cycles in all that 192 entries allow at 0.45 reads a cycle. Of the 181 requests sent again in the window (3.6% of 5,087 reads), 9 had met a full home filter set, 1 had found its tokens on their way home and 170 could not be given a cause by the report, and 15 requests escalated (0.29%). Why so many reads wait before their first broadcast, and what the unclassified retries are, has not been analysed. `scb_throughput_evict`, in which each cluster loads and evicts its own lines, measured 0.406 (lowest instance 0.397) on the same tree, with no request sent again. Its clusters held about 165 of their 192 reads open, so that workload is close to its own limit of outstanding reads. Both tests are listed in `dv/known_issues.list`.
-- In the Verilator run of `scb_throughput` at 74bb5f0, one of the 181 retries that the tracker counted in `CNT_RETRIES` had no broadcast at the pins 600 cycles after the window, so the report's causes add up to 180 and the test fails that check as well. At 93d3acf 25 of 302 had none, and the four-state run of that tree saw one broadcast sent again with no retry of its tracker (line 090008600002 at cycle 1,811). Which requests these were, and whether the bridge or the report's view of an attempt is wrong, has not been analysed.
+- The throughput target is not met. `scb_throughput` runs the condition of the throughput budget (clusters keep the lines they read, and each socket's footprint is twice its token cache at the way limit, so every fill evicts). It measured 0.313 completed remote reads per cycle per instance, lowest instance 0.152, against 0.45 (Verilator, seed 1, 74bb5f0), up from 0.127 (lowest 0.085) at 93d3acf. Between the two trees the tracker's eviction lookups, which went one at a time and always to the lowest slot first, were pipelined and taken round-robin, eviction posts stopped being lost, and forwarding entries began to wait on full home filter sets. Evictions now take 27 to 29 cycles on average per socket from the first `MSNP_CLEAN_INV` to the tokens leaving, where they took from 32 to 882 cycles, and the home filter sets held 7.3 lines with tokens away on average (12.7 before, the budget assumes 8), with 3 of 2,048 sets at all 16 ways (372 before). The miss entries are still the limit. The readers held 188.9 of their 192 reads open, and a read waited 248 cycles on average from the cluster's request to its first broadcast and 431 cycles from its broadcast to its first tokens, against the 427 cycles in all that 192 entries allow at 0.45 reads a cycle. Of the 181 requests sent again in the window (3.6% of 5,087 reads), the report gave 101 to a broadcast that had not yet reached every other socket, 33 to the home's read of the line through the local home that was still open, 28 to tokens of the answer still on their way to the requester, 9 to a full home filter set, 1 to tokens on their way home and 3 to a request that reached every socket and got no answer. Six are unclassified: five had already received their tokens, and their clusters got the data within 20 cycles after the broadcast left again, and one is the retry event without a broadcast of the next item. 15 requests escalated (0.29%). These figures are from the Verilator run at 89fbeca (seed 1), which measured the same throughput, reads and retries as 74bb5f0. Nearly all retries were of sockets 5 and 0, whose reads took about 1,000 cycles from the first broadcast to the data, and the retry trace (`+retry_trace`) shows broadcasts sent again leaving the pins 7 to 497 cycles after their retry event. Why so many reads wait before their first broadcast, and why copies of the broadcasts of sockets 0 and 5 stay more than `REQ_TIMEOUT` on their way to another socket, has not been analysed. `scb_throughput_evict`, in which each cluster loads and evicts its own lines, measured 0.406 (lowest instance 0.397) on the same tree, with no request sent again. Its clusters held about 165 of their 192 reads open, so that workload is close to its own limit of outstanding reads. Both tests are listed in `dv/known_issues.list`.
+- In the Verilator run of `scb_throughput` at 89fbeca (seed 1), the tracker gives a retry event (`retry_o`, which `CNT_RETRIES` counts) without a broadcast at the pins when the tokens of a read come in as its timer expires. Socket 2 gave two events (cycles 7,553 and 7,557) and one broadcast, and its cluster got line 290008200504, asked for 1,044 cycles before, at cycle 7,561. Socket 7 gave an event at cycle 7,893 that no broadcast followed, and its cluster got line 120008701255 at cycle 7,896. `CNT_RETRIES` counts transient requests broadcast again (section 8.3 of `doc/interface.rst`), so the register counts one too many for each. The lines are inferred from the times at the pins, because the event carries no line. The report pairs events with broadcasts in order, so socket 2's lost broadcast shows as its last event (cycle 9,314), and the test fails that check. The four-state run at 93d3acf that saw a broadcast sent again with no retry event (line 090008600002 at cycle 1,811) has not been analysed.
 - The four-state run of `scb_throughput` keeps its footprint in one set of every bank to save processor time, and its readers then hold only about 60 of 192 reads open, because the token caches have too few free lines in that footprint. Its figure is printed as a short run, and the README takes the figure of the Verilator run. With two sets and a footprint three times the cache at the way limit, a trial run held 165 reads open, still under the 170 that the report asks for, at 1,000 more cycles of warm-up, and its reads waited 450 cycles on average before their first broadcast. In that trial every socket reported exactly the same number of reads open, which has not been explained.
 - `scb_persist_read_write` fails the model's check that tokens answer the active persistent request within 100 counted cycles of a change of it (the response bound of section 5.3 of `doc/interface.rst`): with seed 1 at cycle 1,253, socket 4 sends its last seven tokens of line 0800000006ba to socket 5, whose persistent read was deactivated about 380 cycles earlier, instead of socket 6, whose persistent write is active. Socket 5 passes them on to the home. The check runs in every plane test. The testbench leaves out of the count the cycles in which a port is outside RUN or holds no CXS credit, but not those in which a port lacks a class credit, which it does not track, so the check is stricter than the bound while a port waits for class credit. The Verilator runs of `scb_backpressure` and `scb_reset` (seed 1) fail the same check: at cycle 2,754 socket 1 sends one token of line 080000000016 to socket 5, 280 counted cycles after socket 3's request became the active one in its table, and at cycle 3,331 socket 3 sends seven tokens of line 1800000000b2 to socket 4, 220 counted cycles after socket 0's request became the active one. Both are listed in `dv/known_issues.list` and have not been analysed. With the check in every test, `scb_engine_vs_home`, `scb_writeback_crossing`, `scb_flag_spin`, `scb_large`, `scb_latency`, `scb_random_init`, `scb_escalation`, the throughput tests, four persistent tests and the further seeds have not yet been run, nor most four-state runs.
 - `scb_engine_cancel_race` (the plane race of design review row DR-16) passes in the four-state simulator and fails in Verilator with seeds 1 and 2: at cycle 324 the remote store of line 00000000097e by socket 1 cluster 7 ends unperformed, because the cluster model gives up after four fetches that each lose the line again. Its pairs run concurrently in an automatic task that holds a fork ... join, whose variables Verilator 5.052 shares between concurrent calls (seen on a small example, and the cause of the same failure of `scb_failed_snoop_owner` before its writeback became a process of its own), so the failure is most likely the testbench's. The race pairs have not been rewritten. It is listed in `dv/known_issues.list`.
