@@ -194,11 +194,9 @@ CI runs `.ci/run`, which calls `make lint` beside `make test`, then `make covera
 
 Each line is an open item with its reason. Tests listed in `dv/known_issues.list` fail as expected and do not fail CI.
 
-- The throughput target is not met. `scb_throughput` runs the condition of the throughput budget (clusters keep the lines they read, and each socket's footprint is twice its token cache at the way limit, so every fill evicts). It measured 0.313 completed remote reads per cycle per instance, lowest instance 0.152, against 0.45 (Verilator, seed 1, 74bb5f0), up from 0.127 (lowest 0.085) at 93d3acf. Between the two trees the tracker's eviction lookups, which went one at a time and always to the lowest slot first, were pipelined and taken round-robin, eviction posts stopped being lost, and forwarding entries began to wait on full home filter sets. Evictions now take 27 to 29 cycles on average per socket from the first `MSNP_CLEAN_INV` to the tokens leaving, where they took from 32 to 882 cycles, and the home filter sets held 7.3 lines with tokens away on average (12.7 before, the budget assumes 8), with 3 of 2,048 sets at all 16 ways (372 before). The miss entries are still the limit. The readers held 188.9 of their 192 reads open, and a read waited 248 cycles on average from the cluster's request to its first broadcast and 431 cycles from its broadcast to its first tokens, against the 427 cycles in all that 192 entries allow at 0.45 reads a cycle. Of the 181 requests sent again in the window (3.6% of 5,087 reads), the report gave 101 to a broadcast that had not yet reached every other socket, 33 to the home's read of the line through the local home that was still open, 28 to tokens of the answer still on their way to the requester, 9 to a full home filter set, 1 to tokens on their way home and 3 to a request that reached every socket and got no answer. Six are unclassified: five had already received their tokens, and their clusters got the data within 20 cycles after the broadcast left again, and one is the retry event without a broadcast of the next item. 15 requests escalated (0.29%). These figures are from the Verilator run at 89fbeca (seed 1), which measured the same throughput, reads and retries as 74bb5f0. Nearly all retries were of sockets 5 and 0, whose reads took about 1,000 cycles from the first broadcast to the data, and the retry trace (`+retry_trace`) shows broadcasts sent again leaving the pins 7 to 497 cycles after their retry event. Why so many reads wait before their first broadcast, and why copies of the broadcasts of sockets 0 and 5 stay more than `REQ_TIMEOUT` on their way to another socket, has not been analysed. `scb_throughput_evict`, in which each cluster loads and evicts its own lines, measured 0.406 (lowest instance 0.397) on the same tree, with no request sent again. Its clusters held about 165 of their 192 reads open, so that workload is close to its own limit of outstanding reads. Both tests are listed in `dv/known_issues.list`.
+- The throughput target is not met. `scb_throughput` runs the condition of the throughput budget (clusters keep the lines they read, and each socket's footprint is twice its token cache at the way limit, so every fill evicts). It measured 0.313 completed remote reads per cycle per instance, lowest instance 0.152, against 0.45 (Verilator, seed 1, 74bb5f0), up from 0.127 (lowest 0.085) at 93d3acf. Between the two trees the tracker's eviction lookups, which went one at a time and always to the lowest slot first, were pipelined and taken round-robin, eviction posts stopped being lost, and forwarding entries began to wait on full home filter sets. Evictions now take 27 to 29 cycles on average per socket from the first `MSNP_CLEAN_INV` to the tokens leaving, where they took from 32 to 882 cycles, and the home filter sets held 7.3 lines with tokens away on average (12.7 before, the budget assumes 8), with 3 of 2,048 sets at all 16 ways (372 before). The miss entries are still the limit. The readers held 188.9 of their 192 reads open, and a read waited 248 cycles on average from the cluster's request to its first broadcast and 431 cycles from its broadcast to its first tokens, against the 427 cycles in all that 192 entries allow at 0.45 reads a cycle. Of the 181 requests sent again in the window (3.6% of 5,087 reads), the report gave 101 to a broadcast that had not yet reached every other socket, 33 to the home's read of the line through the local home that was still open, 28 to tokens of the answer still on their way to the requester, 9 to a full home filter set, 1 to tokens on their way home and 3 to a request that reached every socket and got no answer. Six are unclassified: five had already received their tokens, and their clusters got the data within 20 cycles after the broadcast left again, and one is the retry event without a broadcast of the next item. 15 requests escalated (0.29%). These figures are from the Verilator run at 89fbeca (seed 1), which measured the same throughput, reads and retries as 74bb5f0. Nearly all retries were of sockets 5 and 0, whose reads took about 1,000 cycles from the first broadcast to the data, and the retry trace (`+retry_trace`) shows broadcasts sent again leaving the pins 7 to 497 cycles after their retry event. Counters added to the tracker of a copy of the same tree show where a read waits before its first broadcast. In cycles 8,000 to 9,000 of the window a read spent 1 to 13 cycles waiting for the tag port, 10 to 12 with its acquire in flight and about 1 in the persistent table lookup, and then waited with its broadcast ready in the tracker's output, which the router's request lane refused in 76 to 80% of cycles at sockets 4, 5 and 7 (about 400 cycles a read, and 0.152 to 0.230 reads a cycle), in 63 to 67% at sockets 0, 2 and 3 (65 to 101 cycles) and in under 1% at sockets 1 and 6 (0.440 and 0.494 reads a cycle). The tracker holds one broadcast at a time, so a lane that the router refuses also holds back the other two, and a request's timer starts when its broadcast is picked, so the wait also counts against `REQ_TIMEOUT`. The request lanes of the router and the packer's order of classes between the tracker and the pins are therefore the resource that limits the figure, and they have not been changed. Why copies of the broadcasts of sockets 0 and 5 stay more than `REQ_TIMEOUT` on their way to another socket has not been traced, and is likely the same refusal at the sockets that forward them. This was the second attempt at the figure, and its best value stays 0.313 (lowest instance 0.152). `scb_throughput_evict`, in which each cluster loads and evicts its own lines, measured 0.406 (lowest instance 0.397) on the same tree, with no request sent again. Its clusters held about 165 of their 192 reads open, so that workload is close to its own limit of outstanding reads. Both tests are listed in `dv/known_issues.list`.
 - In the Verilator run of `scb_throughput` at 89fbeca (seed 1), the tracker gives a retry event (`retry_o`, which `CNT_RETRIES` counts) without a broadcast at the pins when the tokens of a read come in as its timer expires. Socket 2 gave two events (cycles 7,553 and 7,557) and one broadcast, and its cluster got line 290008200504, asked for 1,044 cycles before, at cycle 7,561. Socket 7 gave an event at cycle 7,893 that no broadcast followed, and its cluster got line 120008701255 at cycle 7,896. `CNT_RETRIES` counts transient requests broadcast again (section 8.3 of `doc/interface.rst`), so the register counts one too many for each. The lines are inferred from the times at the pins, because the event carries no line. The report pairs events with broadcasts in order, so socket 2's lost broadcast shows as its last event (cycle 9,314), and the test fails that check. The four-state run at 93d3acf that saw a broadcast sent again with no retry event (line 090008600002 at cycle 1,811) has not been analysed.
 - The four-state run of `scb_throughput` keeps its footprint in one set of every bank to save processor time, and its readers then hold only about 60 of 192 reads open, because the token caches have too few free lines in that footprint. Its figure is printed as a short run, and the README takes the figure of the Verilator run. With two sets and a footprint three times the cache at the way limit, a trial run held 165 reads open, still under the 170 that the report asks for, at 1,000 more cycles of warm-up, and its reads waited 450 cycles on average before their first broadcast. In that trial every socket reported exactly the same number of reads open, which has not been explained.
-- `scb_persist_read_write` fails the model's check that tokens answer the active persistent request within 100 counted cycles of a change of it (the response bound of section 5.3 of `doc/interface.rst`): with seed 1 at cycle 1,253, socket 4 sends its last seven tokens of line 0800000006ba to socket 5, whose persistent read was deactivated about 380 cycles earlier, instead of socket 6, whose persistent write is active. Socket 5 passes them on to the home. The check runs in every plane test. The testbench leaves out of the count the cycles in which a port is outside RUN or holds no CXS credit, but not those in which a port lacks a class credit, which it does not track, so the check is stricter than the bound while a port waits for class credit. The Verilator runs of `scb_backpressure` and `scb_reset` (seed 1) fail the same check: at cycle 2,754 socket 1 sends one token of line 080000000016 to socket 5, 280 counted cycles after socket 3's request became the active one in its table, and at cycle 3,331 socket 3 sends seven tokens of line 1800000000b2 to socket 4, 220 counted cycles after socket 0's request became the active one. Both are listed in `dv/known_issues.list` and have not been analysed. With the check in every test, `scb_engine_vs_home`, `scb_writeback_crossing`, `scb_flag_spin`, `scb_large`, `scb_latency`, `scb_random_init`, `scb_escalation`, the throughput tests, four persistent tests and the further seeds have not yet been run, nor most four-state runs.
-- `scb_engine_cancel_race` (the plane race of design review row DR-16) passes in the four-state simulator and fails in Verilator with seeds 1 and 2: at cycle 324 the remote store of line 00000000097e by socket 1 cluster 7 ends unperformed, because the cluster model gives up after four fetches that each lose the line again. Its pairs run concurrently in an automatic task that holds a fork ... join, whose variables Verilator 5.052 shares between concurrent calls (seen on a small example, and the cause of the same failure of `scb_failed_snoop_owner` before its writeback became a process of its own), so the failure is most likely the testbench's. The race pairs have not been rewritten. It is listed in `dv/known_issues.list`.
 - A forwarding entry that meets a full home filter set waits for the home filter's freed-way event of its bank and set, and its acquire keeps the events of its set while its answer is in flight (design review row M-10). When every way of the set is bound (row M-9), the entry acquires again on a release of the set by an engine entry or on any done pulse of the tracker's home path, but a way bound to the token arrival port is not seen, and the entry's backstop, after four polls of 256 cycles without an event, covers it. A forward waiting for a copy's write-back, or behind a port, still waits for the 256-cycle poll, because the engine does not see the copy slot's release. `tsy_scb.u_engine.poll_fire` pulses whenever either backstop fires. The persistent table's re-send every 128 cycles is kept as a backstop (`tsy_scb.u_ptable.resend_fire`), as is the home path's poll (`tsy_scb.u_tracker.u_home.poll_fire`).
 - A transient request whose home filter set is full learns it from the acquire that the intake makes for its new engine entry, so it holds that entry for the one operation before it is ignored, rather than holding none. A request of a set on which a forwarding entry waits is ignored at the intake.
 - A forwarding entry that is freed because four others already wait on full home filter sets comes back with each re-send of its action by the persistent table (every 128 cycles), and each set-full answer that it meets names one more victim for recall. A waiting entry woken by its backstop that meets the set still full does the same. No test measures how many extra recalls this costs.
@@ -214,11 +212,11 @@ Each line is an open item with its reason. Tests listed in `dv/known_issues.list
 - `make synth` is not part of CI because the whole top alone takes about 41 minutes and 5 GB. The macro Liberty files exist at the typical corner only and no derate is applied at the slow and fast corners. `make ramcheck` rests on macro models whose read behaviour the Liberty files do not state.
 - Nine of the thirteen units have not been through `make pnr`, among them the home filter and token cache at 4K lines. No unit's layout is checked beyond the router's own DRC, and the proof of a routed netlist is made with free registers (`tools/README.rst`).
 - CI misses its time budget. A clean-clone `.ci/run` at 74bb5f0 on the eight-core machine, with nothing else running, took 1,914 s (32 minutes) of wall-clock time and 237 processor-minutes, against 30 minutes and 100 processor-minutes, and passed. Of the 220 processor-minutes of `make test`, the Verilator builds took 72, the four-state plane runs 54, the Verilator plane runs 60, the error-path runs 10 and the unit runs 24. At 93e570c the same runner measured 99 processor-minutes, with builds of 33 and plane runs of 50. The builds, whose sources grew little since, took about twice their earlier processor time (the bridge library about 800 s against 391 s, `tb_req_engine` 411 s against 182 s), and a Verilator plane cycle cost about 16 ms against 8 to 15 ms, so part of the rise is likely the machine, but the old tree was not run again on it to tell. The new checks and tests add to it as well: the response bound and the cause of every request sent again are checked at every packet, `scb_hf_recall` runs at the default `REQ_TIMEOUT` (about 5,400 cycles instead of 2,000), and `scb_failed_snoop_owner`, `tracker_evict_wake` and three engine tests are new. A two-core machine would take about two hours, which is at CI's limit of 120 minutes. No cut has been made.
-- A remote fill that meets a full home filter set is answered only after its request escalates at the second timeout (2,185 and 2,361 cycles with the default `REQ_TIMEOUT` in the old `scb_hf_recall`), because the retry after the recall does not take the freed way. A home runs one recall at a time, and a recall that yields to another socket's persistent request holds the rest back (14 fills waited 2,700 to 4,600 cycles behind one stalled cluster in an earlier form of `scb_hf_recall_persist`). `scb_hf_recall` runs at the default `REQ_TIMEOUT`, where its 4 fills escalated and waited up to 2,347 cycles (Verilator, seed 1), and the other recall tests at 250 cycles.
+- A remote fill that meets a full home filter set is answered only after its request escalates at the second timeout (2,185 and 2,361 cycles with the default `REQ_TIMEOUT` in the old `scb_hf_recall`), because the retry after the recall does not take the freed way (measured before recalls ran several at once). Before that change a recall that yielded to another socket's persistent request held the home's other recalls back (14 fills waited 2,700 to 4,600 cycles behind one stalled cluster in an earlier form of `scb_hf_recall_persist`). The fill latencies have not been measured with several recalls at once. `scb_hf_recall` runs at the default `REQ_TIMEOUT`, where its 4 fills escalated and waited up to 2,347 cycles (Verilator, seed 1), and the other recall tests at 250 cycles.
 - The plane drain ends once the reference model has settled and no pin has been active for 48 cycles. The margin rests on the longest silence seen inside a bridge in six instrumented four-state runs (22 cycles), not on a proof.
 - Starting the plane's traffic during the mesh credit check of the bring-up (19 cycles earlier) made the Verilator run of `scb_contention` fail the check that tokens answer only the active persistent request. The change was not kept, and the case, of the same kind as `scb_persist_read_write`, has not been analysed.
 - The plane's bridge library is built by Verilator without coverage, so the coverage figures come from the unit testbenches, and the plane runs add only the reference model's cover points.
-- Several modules exceed the house limit of about 600 lines per file: `tsy_trk_miss.sv` (about 890 lines), `tsy_trk_miss_entry.sv` (860), `tsy_trk_home_entry.sv` (820), `tsy_trk_miss_evict.sv` (770) and `tsy_trk_miss_copies.sv` (740), each with comments and declarations included.
+- Several modules of the tracker exceed the house limit of about 600 lines of logic: `tsy_trk_miss_entry.sv` (about 930 lines with comments and declarations), `tsy_trk_miss.sv` (890), `tsy_trk_home_entry.sv` (830), `tsy_trk_miss_copies.sv` (830) and `tsy_trk_miss_evict.sv` (810). The request engine and the tag bank were split, and `tsy_trk_miss.sv` lost its allocation to a module of its own.
 - Token arrival reports at most one code 0x10 a cycle, so several such errors of one cycle add one to the record's count.
 - The link peers of the full-size bridge test (`scb_evict`) send one packet a flit and never two starts in one flit, and the test drives one line at a time, so the full-size arrays see no contention.
 - A transient request whose `REQ_TIMEOUT` is shorter than the loaded read latency is broadcast again while its tokens are on their way, and the home serves the read twice. The second token goes home from the requester.
