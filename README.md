@@ -138,7 +138,7 @@ The macro models follow the pins of the Liberty files and assume that read data 
 
 `make pnr` takes each unit of `PNR_UNITS` in the Makefile, one after another, from synthesis through the stock OpenROAD flow on ASAP7 to a routed layout, and then proves the routed netlist equal to the unit's RTL. The whole instance has about 1.6 million cells at full size, far past the 40,000 cells that one layout run is meant to carry, so it is laid out unit by unit. The token cache and the home filter are cut to 4K lines by their `LINES` parameter (`PNR_PARAMETERS_tsy_tcache` and `PNR_PARAMETERS_tsy_hfilter` in the Makefile, given to synthesis as top parameters). Every unit uses one set of layout settings (`syn/pnr/config.mk`) and the synthesis constraints (`syn/tsy_scb.sdc`, with separate minimum and maximum delays on every port), at 450 MHz and at the slow (WC) and fast (BC) corners. `syn/pnr/check_pnr.py` prints a table per unit and fails on a missing report or figure, an unrouted net, a wiring fault, a DRC violation of the router, a negative setup or hold slack at either corner, or a proof that did not end in equality. The tools behind each step are described in `tools/README.rst`.
 
-The units below were laid out with `make pnr PNR_UNITS='...'` and four cores on a shared machine, and are listed with the commit of the tree each was run on. Layout cells count the port buffers and repair cells and leave out fillers and taps. Seconds are wall-clock time for synthesis, layout and proof together.
+The units below were laid out with `make pnr PNR_UNITS='...'` and four cores on a shared machine (the flit packer with two, `NUM_CORES=2`), and are listed with the commit of the tree each was run on. Layout cells count the port buffers and repair cells and leave out fillers and taps. Seconds are wall-clock time for synthesis, layout and proof together.
 
 | Unit | Top module | Synthesis cells | Layout cells | Area (um²) | Setup WC (ps) | Hold WC (ps) | Setup BC (ps) | Hold BC (ps) | DRC | Routed nets | Proof | Seconds | Tree |
 |---|---|---|---|---|---|---|---|---|---|---|---|---|---|
@@ -146,10 +146,11 @@ The units below were laid out with `make pnr PNR_UNITS='...'` and four cores on 
 | Control | `tsy_ctrl` | 4,516 | 5,581 | 906 | 270 | 17 | 558 | 27 | 0 | 6,197 of 6,197 | equal | 96 | 7852aa6 |
 | Persistent table | `tsy_ptable` | 30,611 | 34,185 | 4,312 | 318 | 30 | 654 | 36 | 0 | 34,632 of 34,632 | equal | 233 | 7852aa6 |
 | Router | `tsy_router` | 33,932 | 76,587 | 8,105 | 58 | 41 | 451 | 33 | 0 | 89,717 of 89,717 | equal | 927 | 7852aa6 |
+| Flit packer | `tsy_flit_packer` | 62,327 | 77,644 | 10,605 | 128 | 35 | 492 | 33 | 0 | 79,760 of 79,760 | not proved (exit 2) | 2,955 | c59ae47 |
 
 The router has 29,587 ports, so its die is sized for its pins (12% utilization against 45% for the other units), and its port buffers more than double its cell count. Its proof took 337 s of the 927.
 
-The other units of `PNR_UNITS` (flit packer, receive buffer, mesh interface, token arrival, request engine, home filter and token cache at 4K lines, request tracker and link agent) have not been laid out, because each takes tens of minutes on a shared machine. A plain `make pnr` runs all of them.
+The flit packer met timing, routing and DRC at both corners, but its proof ended with exit 2 (no answer) after 1,205 s, with 789 registers of the reference left without a partner, so the packer has not passed `make pnr`. The other units of `PNR_UNITS` (receive buffer, mesh interface, token arrival, request engine, home filter and token cache at 4K lines, request tracker and link agent) have not been laid out, because each takes tens of minutes on a shared machine. A plain `make pnr` runs all of them.
 
 `make gate` synthesizes the CXS port and runs `cxs_traffic` (seed 1) on its netlist in the four-state simulator with the PDK's cell models, every flop starting at X. A check bound to the port (`syn/pnr/cxs_port_known.sv`) fails the run if any control output is unknown on a clock edge after the first one out of reset. It passed on the tree 7852aa6, with 6,253 checked edges in each of the two ports. With the reset pins of every flop of the netlist tied off by hand, the same check reported unknown outputs and the run failed. No test of the whole `tsy_scb` runs at gate level.
 
