@@ -324,10 +324,11 @@ Port group                   Dir  Peer                         Content
 ===========================  ===  ===========================  ==============
 
 An action (``tsy_ptable_action_t``) carries the line, whether it has an
-active entry, and that entry's socket, slot and write flag. The top merges
-the table's actions with the kicks of token arrival and the tracker into the
-engine's one action input, round-robin (``tsy_scb_merge``). Section 6 gives
-the timing.
+active entry, and that entry's socket, slot and write flag. The table's
+actions go straight to the engine's action input. The top merges the kicks
+of token arrival and the tracker, round-robin (``tsy_scb_merge``), into the
+engine's separate kick input, because the engine treats a kick as a hint and
+a table action as the state of the table. Section 6 gives the timing.
 
 2.7 Mesh interface
 ------------------
@@ -1772,13 +1773,40 @@ freed.
 
 An action whose active entry belongs to another socket takes a forwarding
 entry, the lowest free entry of the reserve, or the lowest free transient
-entry in a cycle without a remote allocation when the reserve is full. Any
-other action is consumed at once, and ``action_ready_o`` is low while no
-entry can be given. An action for a line whose reserved forwarding entry has
-not yet decided on an acquire answer is merged into it, and the entry takes
-the newer socket, slot and write flag. An accepted action also drops every
-transient entry of its line that still waits for the way, because its
-request would now be ignored. A forwarding entry acquires the line on token
+entry in a cycle without a remote allocation when the reserve is full. An
+action for a line whose reserved forwarding entry has not yet decided on an
+acquire answer is merged into it, and the entry takes the newer socket, slot
+and write flag. An accepted action also drops every transient entry of its
+line that still waits for the way, because its request would now be ignored,
+and redirects the answers of the entries past their acquire.
+
+Every action is applied to the entries in the cycle after it is offered,
+whether or not a forwarding entry is free, so that the response bound of the
+specification holds while every entry is busy. An action that needs a new
+entry while none is free, or while earlier ones wait, is parked in one of
+four records (``RQE_PARKED``), and the parked actions take the next free
+forwarding entries ahead of new actions and kicks. A later action of a
+parked line replaces the parked one, or drops it when no other socket's
+request is active. ``action_ready_o`` is low only while all four records
+are taken and the action needs a new entry.
+
+The engine keeps the last eight table actions (``RQE_HISTORY``) and counts
+them with a four-bit sequence. Each request in the intake keeps the count at
+its table lookup, and its entry hands it on at allocation. Two cycles after
+the allocation the entry is blocked, as an accepted action blocks a waiting
+transient entry, when an activation of its line was taken after its lookup,
+or when more than eight actions were taken in between. The request is then
+ignored and sent again by its requester.
+
+A kick carries the request that was active when the tokens arrived. The
+engine takes the target of the newest table action of the kick's line from
+the history in place of the kick's own, and a kick whose line then has no
+other socket's request, or whose line is parked, is consumed with nothing
+done. A kick is never applied to other entries. It is merged into an
+undecided reserved forwarding entry of its line, or takes a new forwarding
+entry when one is free and no parked action or table action takes it in that
+cycle, and waits otherwise. A kick is held while a table action is offered,
+so it always meets the history of that action. A forwarding entry acquires the line on token
 cache port 7 or home filter port 3, is never cancelled and never times out.
 The outcomes of its acquire are listed below.
 
@@ -1832,11 +1860,32 @@ event of its own bank with its set, and the lowest slot of that set wakes
 its entry, which acquires again. The other entries of the set keep waiting
 for the ways that their own victims free. An event that arrives while the
 entry acquires again is kept in the slot and wakes it as soon as it waits
-again. A slot that has seen no event for four polls (768 to 1,024 cycles)
-wakes its entry all the same, because a way freed between the set-full
-answer in the bank and the claim of the slot is not seen. Later actions of
-the line change only the target of a waiting entry, and an action with no
-other socket's request frees it, because it holds nothing.
+again.
+
+The answer of a forwarding acquire can wait in the home filter's response
+queue while ways of its set are freed. Every forwarding acquire of a local
+line that the entry's home filter port takes is therefore recorded in one of
+eight flight records (``RQE_SET_FLIGHTS``) with its bank and set, unless the
+entry already holds a slot, which records its own events. A record notes the
+freed-way events of its set and the releases that may leave a way that can
+be named, until the answer is used. A set-full answer that finds a freed way
+in its record claims its slot and wakes at once. An acquire that found every
+record taken is treated as having seen a freed way, so it acquires again at
+once rather than risk a lost wake.
+
+A set whose every way is bound to an agent answers ``TRS_SET_BUSY`` and
+names no victim. The slot then marks the wait as busy, and a busy wait also
+wakes on a release that may open a way to a victim: a release of the same
+set taken on the entries' home filter port, or any done pulse of the
+tracker's home path (``tracker_done_valid_i[1]``), whose line the engine does
+not see. The acquire that follows names the victim that the agents left.
+Ways bound to the token arrival port are not seen in this way, and their
+release is covered by the backstop below.
+
+A slot that has seen no event for four polls (768 to 1,024 cycles) wakes its
+entry all the same, as a backstop. Later actions of the line change only the
+target of a waiting entry, and an action with no other socket's request
+frees it, because it holds nothing.
 
 While a slot holds a set, the intake ignores every transient request whose
 line falls in that set, with a compare of the bank queue heads against the

@@ -35,6 +35,19 @@ package tsy_req_engine_pkg;
   localparam int unsigned RQE_SET_WAITS = 4;
   localparam int unsigned RQE_SET_POLLS_W = 2;
 
+  // Forwarding acquires of local lines whose freed ways are recorded while
+  // their answer is in flight
+  localparam int unsigned RQE_SET_FLIGHTS = 8;
+
+  // Table actions parked for a free forwarding entry, the recent actions
+  // kept for kicks and new entries, and the width of their count
+  localparam int unsigned RQE_PARKED = 4;
+  localparam int unsigned RQE_HISTORY = 8;
+  localparam int unsigned RQE_SEQ_W = 4;
+
+  // New transient entries checked against the recent actions: remote, local
+  localparam int unsigned RQE_BORN = 2;
+
   // Release of a local line whose answer is not waited for, a flag above
   // the entry in the tag-array id
   localparam int unsigned RQE_QUIET_BIT = RQE_IDX_W;
@@ -77,9 +90,10 @@ package tsy_req_engine_pkg;
 
   // Request header fields kept while a lookup is answered
   typedef struct packed {
-    logic                write;
-    logic [SOCKET_W-1:0] src;
-    logic [TAG_W-1:0]    tag;
+    logic                 write;
+    logic [SOCKET_W-1:0]  src;
+    logic [TAG_W-1:0]     tag;
+    logic [RQE_SEQ_W-1:0] seq;
   } tsy_rqe_slot_t;
 
   // Request handed from the intake to a new entry
@@ -107,6 +121,14 @@ package tsy_req_engine_pkg;
     logic [TAG_BANK_W-1:0] bank;
     logic [TAG_SET_W-1:0]  set;
   } tsy_rqe_set_wait_t;
+
+  // Transient entry allocated this cycle, with the action count at its lookup
+  typedef struct packed {
+    logic                   valid;
+    logic [RQE_IDX_W-1:0]   index;
+    logic [LINE_ADDR_W-1:0] addr;
+    logic [RQE_SEQ_W-1:0]   seq;
+  } tsy_rqe_born_t;
 
   // Outcome of the intake's persistent table check for one entry
   typedef struct packed {
@@ -146,6 +168,7 @@ package tsy_req_engine_pkg;
     tsy_tc_fields_t       keep;
     logic [TOKEN_W-1:0]   restore_tokens;
     logic                 restore_owner;
+    logic                 no_victim;
   } tsy_rqe_answer_t;
 
   // Merged snoop answers applied to one entry
@@ -253,8 +276,7 @@ package tsy_req_engine_pkg;
 
   // A request that the persistent table check blocked does not wait for a
   // busy way
-  function automatic tsy_rqe_decision_t unless_blocked(tsy_rqe_decision_t decision,
-                                                       logic blocked);
+  function automatic tsy_rqe_decision_t unless_blocked(tsy_rqe_decision_t decision, logic blocked);
     tsy_rqe_decision_t result;
     result = decision;
     if (blocked && (decision.next == RQE_DEFER)) begin
@@ -405,6 +427,22 @@ package tsy_req_engine_pkg;
       end
     end
     return decision;
+  endfunction
+
+  // Answer that loads a decision into the entry it names
+  function automatic tsy_rqe_answer_t decided_answer(logic valid, logic [RQE_IDX_W-1:0] index,
+                                                     tsy_rqe_decision_t decision);
+    tsy_rqe_answer_t answer;
+    answer            = '0;
+    answer.valid      = valid;
+    answer.index      = index;
+    answer.next       = decision.next;
+    answer.load       = 1'b1;
+    answer.wait_agent = decision.wait_agent;
+    answer.again      = decision.again;
+    answer.plan       = decision.plan;
+    answer.keep       = decision.keep;
+    return answer;
   endfunction
 
   // Clusters a snoop goes to: the responsible copy for a shared snoop
