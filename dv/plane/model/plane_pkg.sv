@@ -207,20 +207,25 @@ package plane_pkg;
 
     // Home snoops and request-engine reads at the home: a transient attempt
     // of the home since its snoop was last granted, the home's snoops open,
-    // a bridge read waiting for the local home, and the data of that read
-    // not yet sent on
+    // a snoop retried and not yet granted, the arrival of the first snoop
+    // not yet granted, a bridge read waiting for the local home, and the
+    // data of that read not yet sent on
     bit              home_tried;
     int unsigned     home_snoops_open;
+    bit              home_retried;
+    longint unsigned home_snoop_since;
     bit              engine_read_open;
     bit              engine_data_held;
     longint unsigned engine_data_at;
 
     // Persistent table of each socket: last change of an entry of the line,
-    // the socket whose request is active for the line (-1 for none) and the
-    // counted cycle from which it has been
+    // the socket whose request is active for the line (-1 for none), the
+    // counted cycle from which it has been, and the last change of another
+    // socket's entry of the line
     longint unsigned table_changed [NUM_SOCKETS];
     int              active_of     [NUM_SOCKETS];
     longint unsigned active_from   [NUM_SOCKETS];
+    longint unsigned foreign_at    [NUM_SOCKETS];
 
     // First MSNP_CLEAN_INV of the socket's current eviction of the line
     longint unsigned evict_since [NUM_SOCKETS];
@@ -244,6 +249,7 @@ package plane_pkg;
         table_changed[s] = 0;
         active_of[s]     = -1;
         active_from[s]   = 0;
+        foreign_at[s]    = 0;
         evict_since[s]   = 0;
         ask_at[s]        = 0;
         answer_at[s]     = 0;
@@ -264,6 +270,8 @@ package plane_pkg;
       home_writes         = 0;
       home_tried          = 0;
       home_snoops_open    = 0;
+      home_retried        = 0;
+      home_snoop_since    = 0;
       engine_read_open    = 0;
       engine_data_held    = 0;
       engine_data_at      = 0;
@@ -612,6 +620,24 @@ package plane_pkg;
       return count;
     endfunction
 
+    // Another socket's entry of the line in the holder's table, valid now
+    // or at any cycle since `since`
+    function bit foreign_entry(int unsigned holder, logic [LINE_ADDR_W-1:0] addr, longint unsigned since);
+      plane_line line;
+      line = line_of(addr);
+      if (line.foreign_at[holder] >= since) begin
+        return 1;
+      end
+      for (int t = 0; t < NUM_SOCKETS; t++) begin
+        for (int e = 0; e < PT_ENTRIES; e++) begin
+          if (t != int'(holder) && ptable[holder][t][e].valid && ptable[holder][t][e].line == addr) begin
+            return 1;
+          end
+        end
+      end
+      return 0;
+    endfunction
+
     function bit own_entry(int unsigned socket, logic [LINE_ADDR_W-1:0] addr);
       for (int e = 0; e < PT_ENTRIES; e++) begin
         if (ptable[socket][socket][e].valid && ptable[socket][socket][e].line == addr) begin
@@ -645,6 +671,9 @@ package plane_pkg;
                                        valid_at: cycle, marked_at: 0};
       changed = line_of(addr);
       changed.table_changed[holder] = cycle;
+      if (holder != sender) begin
+        changed.foreign_at[holder] = cycle;
+      end
       note_active(holder, addr);
     endfunction
 
@@ -658,6 +687,9 @@ package plane_pkg;
       ptable[holder][sender][slot].marked = 1'b0;
       changed = line_of(addr);
       changed.table_changed[holder] = cycle;
+      if (holder != sender) begin
+        changed.foreign_at[holder] = cycle;
+      end
       note_active(holder, addr);
       for (int t = 0; t < NUM_SOCKETS; t++) begin
         for (int e = 0; e < PT_ENTRIES; e++) begin
@@ -676,14 +708,16 @@ package plane_pkg;
     // table at arrival
     // A recall is a persistent write of the home for a line of its own, in
     // the recall entry or in one of at most RECALL_MISS_SLOTS miss slots.
-    // In a miss slot it is told from an escalated home snoop by the local
-    // home's snoops: an escalation serves a snoop that is open at the pins,
-    // or has broadcast since the line's last granted snoop (a snoop answered
-    // with MRSP_RETRY keeps its tracker), and a recall does neither, because
-    // it starts only on a line without a local agent and sends no transient
-    // request.
+    // In a miss slot it is told from an escalated home snoop by the home's
+    // transient broadcasts. A recall sends none, and an escalation follows
+    // its snoop's broadcasts since the line's last granted snoop, unless the
+    // home's table held another socket's entry of the line while the snoop
+    // waited, which skips them. A snoop still open at the pins says nothing,
+    // because a snoop that meets the recall entry is retried after the
+    // recall's OP_PACT has left.
     function bit recall_of(int unsigned socket, bit activate, tsy_hdr_t hdr, plane_line line);
       int unsigned slot;
+      bit          snoop_waits;
       slot = int'(hdr.pslot);
       if (slot == PT_RECALL_SLOT) begin
         return 1;
@@ -691,7 +725,11 @@ package plane_pkg;
       if (!activate) begin
         return socket == home_of(hdr.addr) && line.recall_slot == int'(slot);
       end
-      return socket == home_of(hdr.addr) && hdr.pwrite && line.home_snoops_open == 0 && !line.home_tried;
+      if (socket != home_of(hdr.addr) || !hdr.pwrite || line.home_tried) begin
+        return 0;
+      end
+      snoop_waits = line.home_snoops_open > 0 || line.home_retried;
+      return !(snoop_waits && foreign_entry(socket, hdr.addr, line.home_snoop_since));
     endfunction
 
     function void observe_persistent(int unsigned socket, bit outbound, tsy_hdr_t hdr, plane_line line);
@@ -1138,6 +1176,9 @@ package plane_pkg;
             if (target.engine_data_held) begin
               hit("cp_snoop_after_engine_data");
             end
+            if (target.home_snoops_open == 0 && !target.home_retried) begin
+              target.home_snoop_since = cycle;
+            end
             if (!home_snoop_open[socket][snp.txn]) begin
               target.home_snoops_open++;
             end
@@ -1193,7 +1234,10 @@ package plane_pkg;
       target.home_snoops_open--;
       if (granted) begin
         target.home_tried       = 0;
+        target.home_retried     = 0;
         target.engine_data_held = 0;
+      end else begin
+        target.home_retried = 1;
       end
     endfunction
 

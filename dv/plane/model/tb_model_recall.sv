@@ -159,13 +159,17 @@ module tb_model_recall;
     recall(line, 2, 1);
     expect_count("recalls after the recall in slot 1", ref_model.recalled[HOME], 4);
 
-    // A home snoop that joins its line's own persistent request skips the
-    // transient attempts, and its OP_PACT is still an escalation
+    // A home snoop that waits while another socket's persistent request
+    // holds its line skips the transient attempts, and its OP_PACT is still
+    // an escalation after that request has ended
     line = make_addr(HOME, 11, 0);
     share(4, line);
+    persistent(5, line, 1'b1, 0, 1'b1);
     next_txn = 10;
     flit     = snp_flit(HOME_NODE, BRIDGE_NODE, next_txn, MSNP_HOME_UNIQUE, line);
     ref_model.observe_mesh(HOME, CH_SNP, DIR_TO_BRIDGE, flit);
+    persistent(5, line, 1'b0, 0, 1'b1);
+    wait_cycles(SETTLE);
     persistent(HOME, line, 1'b1, 0, 1'b1);
     wait_cycles(SETTLE);
     give_back(4, HOME, line, CLS_RSP);
@@ -191,6 +195,28 @@ module tb_model_recall;
     persistent(HOME, make_addr(HOME, 14, 0), 1'b0, 3, 1'b1);
     expect_count("recalls after three at once", ref_model.recalled[HOME], 7);
     expect_count("escalations after three recalls at once", ref_model.escalated[HOME], 2);
+
+    // A home snoop still open when a recall's OP_PACT leaves meets the
+    // recall entry and is retried, so the OP_PACT is a recall
+    line = make_addr(HOME, 18, 0);
+    share(3, line);
+    persistent(HOME, make_addr(HOME, 19, 0), 1'b1, PT_RECALL_SLOT, 1'b1);
+    next_txn = 11;
+    flit     = snp_flit(HOME_NODE, BRIDGE_NODE, next_txn, MSNP_HOME_UNIQUE, line);
+    ref_model.observe_mesh(HOME, CH_SNP, DIR_TO_BRIDGE, flit);
+    persistent(HOME, line, 1'b1, 1, 1'b1);
+    flit = rsp_flit(BRIDGE_NODE, HOME_NODE, next_txn, MRSP_RETRY, MST_I, 1'b0);
+    ref_model.observe_mesh(HOME, CH_RSP, DIR_FROM_BRIDGE, flit);
+    wait_cycles(SETTLE);
+    give_back(3, HOME, line, CLS_RSP);
+    persistent(HOME, line, 1'b0, 1, 1'b1);
+    persistent(HOME, make_addr(HOME, 19, 0), 1'b0, PT_RECALL_SLOT, 1'b1);
+    flit = snp_flit(HOME_NODE, BRIDGE_NODE, next_txn, MSNP_HOME_UNIQUE, line);
+    ref_model.observe_mesh(HOME, CH_SNP, DIR_TO_BRIDGE, flit);
+    flit = rsp_flit(BRIDGE_NODE, HOME_NODE, next_txn, MRSP_SNP_RESP, MST_UC, 1'b0);
+    ref_model.observe_mesh(HOME, CH_RSP, DIR_FROM_BRIDGE, flit);
+    expect_count("recalls after a recall that met an open home snoop", ref_model.recalled[HOME], 9);
+    expect_count("escalations after a recall that met an open home snoop", ref_model.escalated[HOME], 2);
 
     // Tokens go to the lowest socket's persistent request
     line = make_addr(HOME, 5, 0);
