@@ -264,12 +264,19 @@ entry (``pslot`` 4) and in at most two of its four miss slots. Every
 ``OP_PACT`` or ``OP_PDEACT`` in the recall entry must come from the line's
 home socket, and its ``OP_PACT`` must be a write. An ``OP_PACT`` in a miss
 slot is taken as a recall when the home sends a persistent write for a line
-of its own while the local home has no snoop of that line open at the
-bridge and the home has broadcast no transient request of the line since
-its last granted home snoop. An escalated home snoop always shows one of
-the two, because a snoop answered with ``MRSP_RETRY`` keeps its tracker,
-and a recall shows neither. A third recall in the miss slots of one socket
-is an error. When the home sends the recall's ``OP_PDEACT``, it must hold
+of its own and has broadcast no transient request of the line since its
+last granted home snoop. An escalated home snoop follows its own
+broadcasts, because a snoop answered with ``MRSP_RETRY`` keeps its tracker
+and attempt count, while a recall sends none. The exception is an
+escalation that skips its broadcasts because the home's table holds
+another socket's entry of the line (rule 6 of section I5.2). An
+``OP_PACT`` without broadcasts is therefore taken as an escalation when a
+home snoop of the line is open or retried and not yet granted, and the
+home's table has held such an entry at any cycle since that snoop arrived.
+An open home snoop alone decides nothing, because a snoop that meets the
+recall entry can be answered with ``MRSP_RETRY`` after the recall's
+``OP_PACT`` has left. A third recall in the miss slots of one socket is an
+error. When the home sends the recall's ``OP_PDEACT``, it must hold
 all eight tokens, the owner token among them, unless another socket's
 persistent request met the recall. Recalls are counted apart from
 escalations, so the escalation share of section I5.5 and

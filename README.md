@@ -203,7 +203,7 @@ Each line is an open item with its reason. Tests listed in `dv/known_issues.list
 - A transient request whose home filter set is full learns it from the acquire that the intake makes for its new engine entry, so it holds that entry for the one operation before it is ignored, rather than holding none. A request of a set on which a forwarding entry waits is ignored at the intake.
 - A forwarding entry that is freed because four others already wait on full home filter sets comes back with each re-send of its action by the persistent table (every 128 cycles), and each set-full answer that it meets names one more victim for recall. A waiting entry woken by its backstop that meets the set still full does the same. No test measures how many extra recalls this costs.
 - A forwarding entry whose snoop found the responsible copy leaving does not snoop that cluster again while the token cache names it responsible with the owner token. Should the same cluster become responsible again with the owner token before the entry next acquires, the entry would wait until the persistent request changes. By rule 7 the socket cannot regain the owner token for a cluster while another socket's persistent request is active, so the case is not expected, but it has not been checked by a model or a test.
-- The reference model accepts a home's recalls in its recall entry and in up to two of its four miss slots (design review row DR-24) and fails a third. It tells a recall in a miss slot from an escalated home snoop by the local home's snoops at the bridge pins (section 1.2 of `doc/test_plan.rst`), which is a rule of the testbench. In the four-state run of `scb_hf_recall` (seed 1) it took one of socket 0's 15 recalls, one of which ran in a miss slot, for an escalation, and so failed the counter checks at cycle 4,500 (`CNT_ESCALATIONS` reads 0 against 1, `CNT_RECALLS` 15 against 14). Every other check of the run passed. A home snoop of the victim that is still open at the pins when the recall's `OP_PACT` leaves would cause this, because the snoop binds to the recall entry and is retried, but the case has not been analysed. The test is listed in `dv/known_issues.list`. The Verilator runs of the recall and throughput plane tests, and the other four-state recall tests, were not run on this tree.
+- The reference model accepts a home's recalls in its recall entry and in up to two of its four miss slots (design review row DR-24) and fails a third. It tells a recall in a miss slot from an escalated home snoop by the home's transient broadcasts of the line, which a recall never sends, and takes an `OP_PACT` without them for an escalation only when a home snoop of the line waits and the home's table has held another socket's entry of the line since that snoop arrived, because such an escalation skips its broadcasts (section 1.2 of `doc/test_plan.rst`). The specification does not say how the two differ at the pins, so this is a rule of the testbench, taken from the rules on transient attempts. A recall that starts while another socket's persistent request holds an entry of its line at the home, and a home snoop of the line waits at the bridge, is therefore counted as an escalation, and the checks of `CNT_RECALLS` and `CNT_ESCALATIONS` would then fail by one. No run has shown that case. An earlier form of the rule, which also took every recall with a home snoop of its line open at the pins for an escalation, failed the four-state run of `scb_hf_recall` (seed 1), because a snoop that meets the recall entry is retried after the recall's `OP_PACT` has left.
 - A home runs up to six recalls at once, in the recall slot and at most two persistent slots (design review rows DR-24 and DR-25), and binds a victim through its recall entry's acquire, a few cycles after the victim is named. The home filter bank itself binds no victim, so a victim that waits in the home path's recall queue of four lines, because no home entry is free for recalls, can be named again. Such an answer names nothing new. A full-set answer that finds the queue full, or that loses to another port's answer in the same cycle, is not kept either, and its set is named again when the requester tries again. How often this happens in the plane has not been measured.
 - The home filter testbench checks the freed-way events at the tag array's output, because Verilator does not resolve the port of the filter by its hierarchical name in the shared environment. The filter passes the events through unchanged, which lint alone checks.
 - Some tracker waits still run on 32-cycle timers, because their events do not reach the tracker, or can come before the wait begins: a miss entry or write-back slot whose line is bound to a request-engine entry (the engine's done pulse can come before the busy answer) or to the token arrival port, a fill that finds every way of its set bound or whose post found every eviction slot busy when a release unbinds a way without freeing it (a freed way or a slot end wakes it at once), every wait of a write-back slot, and the persistent table polls of escalating and parked entries (`POLL_WAIT`). Each timer pulses a signal when it runs out (section 3.5.1 of `doc/microarchitecture.rst`). Before the write-back slots' waits had their timers, a cluster evict that met its own line's miss entry as it released waited for ever (`scb_latency` and `scb_local_hit` in the four-state simulator, and every error-path test).
