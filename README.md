@@ -213,7 +213,7 @@ Each line is an open item with its reason. Tests listed in `dv/known_issues.list
 - The request engine misses 450 MHz on the timer's slack (-373 ps from `kick_i` into the entries' states at c869f45, and -483 ps from `action_i` at 9eb88e5), while the layout estimate by which timing is judged gives +36.8 ps at c869f45 (`tools/run_synth tsy_req_engine`, 155 s with two threads), on a path from an entry's state to the pick of the mesh requests. Its area grew from 21,278 um² at 6e8d99c to 32,804 um² at c869f45, and the trees between were not synthesized, so the growth is not split among the changes. The router met with 2 ps to spare at 9eb88e5. The link agent alone misses by 78 ps at 8960d0d on the router's local delivery to `dlv_req2_pkt_o`, an output port of the unit, and by 21 ps from the router's injection FIFO into a receive buffer's line store free list (section Synthesis). The whole instance missed by 141 ps at cf8823e on a path inside the engine and has not been synthesized since (section Synthesis).
 - `make synth` is not part of CI because the whole top alone takes about 41 minutes and 5 GB. The macro Liberty files exist at the typical corner only and no derate is applied at the slow and fast corners. `make ramcheck` rests on macro models whose read behaviour the Liberty files do not state.
 - Nine of the thirteen units have not been through `make pnr`, among them the home filter and token cache at 4K lines. No unit's layout is checked beyond the router's own DRC, and the proof of a routed netlist is made with free registers (`tools/README.rst`).
-- CI misses its time budget. A clean-clone `.ci/run` at 74bb5f0 on the eight-core machine, with nothing else running, took 1,914 s (32 minutes) of wall-clock time and 237 processor-minutes, against 30 minutes and 100 processor-minutes, and passed. Of the 220 processor-minutes of `make test`, the Verilator builds took 72, the four-state plane runs 54, the Verilator plane runs 60, the error-path runs 10 and the unit runs 24. At 93e570c the same runner measured 99 processor-minutes, with builds of 33 and plane runs of 50. The builds, whose sources grew little since, took about twice their earlier processor time (the bridge library about 800 s against 391 s, `tb_req_engine` 411 s against 182 s), and a Verilator plane cycle cost about 16 ms against 8 to 15 ms, so part of the rise is likely the machine, but the old tree was not run again on it to tell. The new checks and tests add to it as well: the response bound and the cause of every request sent again are checked at every packet, `scb_hf_recall` runs at the default `REQ_TIMEOUT` (about 5,400 cycles instead of 2,000), and `scb_failed_snoop_owner`, `tracker_evict_wake` and three engine tests are new. A two-core machine would take about two hours, which is at CI's limit of 120 minutes. No cut has been made.
+- CI misses its time budget. A clean-clone `.ci/run` at 74bb5f0 on the eight-core machine took 1,914 s (32 minutes) of wall-clock time and 237 processor-minutes, against 30 minutes and 100 processor-minutes, of which `make test` took 220 (Verilator builds 72, four-state plane runs 54, Verilator plane runs 60, error-path runs 10, unit runs 24). `make test` now runs CI's selection (section 1.6 of `doc/test_plan.rst`): the further seeds of the plane and error-path tests, the four-state runs of all but sixteen of them and the Verilator runs of the ideal-bridge tests moved to `make test ALL=1`, which CI does not run. On the tree of this change, with other work on the machine during its first half, `make test` took 1,577 s of wall-clock time and about 170 processor-minutes (Verilator builds 89, Verilator plane runs 35, four-state plane runs 24, error-path runs 5, unit runs 15). The Verilator builds are now the largest part and were not cut: every unit testbench and the full-size bridge testbench are built with coverage, and without the full-size bridge's build the top module has no coverage point, which `make coverage` refuses. At 93e570c the same script measured 99 processor-minutes in all (builds 33) on the machine of that day. The sources have grown by about 3% since, and the builds take about twice that processor time here, but the old tree was not run again on this machine to tell how much of the difference is the machine. Divided over two cores, the processor time of `.ci/run` comes to about 95 minutes, under CI's limit of 120, which is an estimate and was not run.
 - A remote fill that meets a full home filter set is answered only after its request escalates at the second timeout (2,185 and 2,361 cycles with the default `REQ_TIMEOUT` in the old `scb_hf_recall`), because the retry after the recall does not take the freed way (measured before recalls ran several at once). Before that change a recall that yielded to another socket's persistent request held the home's other recalls back (14 fills waited 2,700 to 4,600 cycles behind one stalled cluster in an earlier form of `scb_hf_recall_persist`). The fill latencies have not been measured with several recalls at once. `scb_hf_recall` runs at the default `REQ_TIMEOUT`, where its 4 fills escalated and waited up to 2,347 cycles (Verilator, seed 1), and the other recall tests at 250 cycles.
 - The plane drain ends once the reference model has settled and no pin has been active for 48 cycles. The margin rests on the longest silence seen inside a bridge in six instrumented four-state runs (22 cycles), not on a proof.
 - Starting the plane's traffic during the mesh credit check of the bring-up (19 cycles earlier) made the Verilator run of `scb_contention` fail the check that tokens answer only the active persistent request. The change was not kept, and the case, of the same kind as `scb_persist_read_write`, has not been analysed.
@@ -221,6 +221,7 @@ Each line is an open item with its reason. Tests listed in `dv/known_issues.list
 - Several modules of the tracker exceed the house limit of about 600 lines of logic: `tsy_trk_miss_entry.sv` (about 930 lines with comments and declarations), `tsy_trk_miss.sv` (890), `tsy_trk_home_entry.sv` (830), `tsy_trk_miss_copies.sv` (830) and `tsy_trk_miss_evict.sv` (810). The request engine and the tag bank were split, and `tsy_trk_miss.sv` lost its allocation to a module of its own.
 - Token arrival reports at most one code 0x10 a cycle, so several such errors of one cycle add one to the record's count.
 - The link peers of the full-size bridge test (`scb_evict`) send one packet a flit and never two starts in one flit, and the test drives one line at a time, so the full-size arrays see no contention.
+- The plane and error-path testbenches share their clock, APB tasks and bring-up in `dv/plane/common/plane_apb.svh`, but their CXS pin declarations and bridge wiring are still written twice, and the link peer of the full-size bridge testbench (`dv/unit/scb/scb_link_peer.sv`) repeats much of the error-path testbench's absent peer (`dv/plane/errors/absent_peer.sv`), as a duplicate-lines check of the tree shows.
 - A transient request whose `REQ_TIMEOUT` is shorter than the loaded read latency is broadcast again while its tokens are on their way, and the home serves the read twice. The second token goes home from the requester.
 - A kick of token arrival or the tracker takes the target of the newest of the last eight table actions of its line, so a kick that waited while the request it names was deactivated serves the active request instead (`engine_action_busy` and `engine_late_activation` cover the table actions, and no test sends a stale kick). A kick whose line's last table action is older than the eight kept still names the request that was active when its tokens arrived, and its forwarding entry can then serve a deactivated request.
 - A table action that needs a new forwarding entry while four are already parked holds back the table's actions behind it until a forwarding entry is free, as every action did before the records were added. No test fills the four records.
