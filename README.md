@@ -66,8 +66,8 @@ The figures below come from `make test` on the RTL of this repository. The perfo
 | The same, each cluster loading and evicting its own lines | at least 0.45 | 0.406 (lowest instance 0.397), Verilator, not met | `scb_throughput_evict` (`make test`) |
 | Remote reads per cycle through one tracker, unit testbench | at least 0.45 | 0.560 | `tracker_throughput` (`make test`) |
 | Incoming requests taken per cycle by the engine intake, uniform lines on all six sinks, unit testbench | at least 3.5 | 6.00, every sink every cycle (four-state simulator), 5.82 (Verilator) | `engine_throughput` (`make test`) |
-| Longest wait, eight sockets writing four lines, four writers per socket per line | at most 8,000 cycles | 5,979 (Verilator), 5,477 (four-state simulator, half the stores) | `scb_contention` (`make test`) |
-| Escalations under uniform random remote traffic | under 1% | 0.38% (2 of 527, Verilator), 0.63% (2 of 315, four-state simulator) | `scb_escalation` (`make test`) |
+| Longest wait, eight sockets writing four lines, four writers per socket per line | at most 8,000 cycles | 5,979 (Verilator), 5,477 (four-state simulator, half the stores, at 74bb5f0 and now in `make test ALL=1` only) | `scb_contention` (`make test`) |
+| Escalations under uniform random remote traffic | under 1% | 0.38% (2 of 527, Verilator), 0.63% (2 of 315, four-state simulator, at 74bb5f0 and now in `make test ALL=1` only) | `scb_escalation` (`make test`) |
 | Token cache bank rate, every port and intake stream busy, 16 banks | at least 0.281 operations per cycle per bank (4.5 a cycle) | 0.849 | `tcache_throughput` (`make test`) |
 | Home filter bank rate, every port and intake stream busy, 8 banks | at least 0.169 operations per cycle per bank (1.35 a cycle) | 0.849 to 0.852 | `hfilter_throughput` (`make test`) |
 | Wall-clock time of the whole mutant table, eight jobs, in a CI run | | 96 s | `make mutants` |
