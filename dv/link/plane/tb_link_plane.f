@@ -1,4 +1,5 @@
 -f rtl/tsy_link_agent.f
++incdir+dv/plane/common
 dv/link/plane/link_plane_pkg.sv
 dv/link/plane/link_model.sv
 dv/link/plane/cxs_monitor.sv

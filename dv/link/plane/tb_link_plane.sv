@@ -21,6 +21,9 @@ module tb_link_plane;
   localparam int unsigned FLOOD_QUIET    = 100;
   localparam int unsigned FLOOD_LIMIT    = 800;
 
+  // Every socket has an agent
+  localparam int unsigned NUM_INST = NUM_SOCKETS;
+
   // ===========================================================================
   // Clock, reset and agent control
   // ===========================================================================
@@ -65,36 +68,7 @@ module tb_link_plane;
   // CXS pins, per socket and port
   // ===========================================================================
 
-  wire [NUM_PORTS-1:0]                    tx_valid        [NUM_SOCKETS];
-  wire [NUM_PORTS-1:0]                    tx_validchk     [NUM_SOCKETS];
-  wire [NUM_PORTS-1:0][FLIT_W-1:0]        tx_data         [NUM_SOCKETS];
-  wire [NUM_PORTS-1:0][CXS_DATACHK_W-1:0] tx_datachk      [NUM_SOCKETS];
-  wire [NUM_PORTS-1:0][CXS_CNTL_W-1:0]    tx_cntl         [NUM_SOCKETS];
-  wire [NUM_PORTS-1:0][CXS_CNTLCHK_W-1:0] tx_cntlchk      [NUM_SOCKETS];
-  wire [NUM_PORTS-1:0]                    tx_crdgnt       [NUM_SOCKETS];
-  wire [NUM_PORTS-1:0]                    tx_crdgntchk    [NUM_SOCKETS];
-  wire [NUM_PORTS-1:0]                    tx_crdrtn       [NUM_SOCKETS];
-  wire [NUM_PORTS-1:0]                    tx_crdrtnchk    [NUM_SOCKETS];
-  wire [NUM_PORTS-1:0]                    tx_activereq    [NUM_SOCKETS];
-  wire [NUM_PORTS-1:0]                    tx_activereqchk [NUM_SOCKETS];
-  wire [NUM_PORTS-1:0]                    tx_activeack    [NUM_SOCKETS];
-  wire [NUM_PORTS-1:0]                    tx_activeackchk [NUM_SOCKETS];
-  wire [NUM_PORTS-1:0]                    tx_deacthint    [NUM_SOCKETS];
-  wire [NUM_PORTS-1:0]                    rx_valid        [NUM_SOCKETS];
-  wire [NUM_PORTS-1:0]                    rx_validchk     [NUM_SOCKETS];
-  wire [NUM_PORTS-1:0][FLIT_W-1:0]        rx_data         [NUM_SOCKETS];
-  wire [NUM_PORTS-1:0][CXS_DATACHK_W-1:0] rx_datachk      [NUM_SOCKETS];
-  wire [NUM_PORTS-1:0][CXS_CNTL_W-1:0]    rx_cntl         [NUM_SOCKETS];
-  wire [NUM_PORTS-1:0][CXS_CNTLCHK_W-1:0] rx_cntlchk      [NUM_SOCKETS];
-  wire [NUM_PORTS-1:0]                    rx_crdgnt       [NUM_SOCKETS];
-  wire [NUM_PORTS-1:0]                    rx_crdgntchk    [NUM_SOCKETS];
-  wire [NUM_PORTS-1:0]                    rx_crdrtn       [NUM_SOCKETS];
-  wire [NUM_PORTS-1:0]                    rx_crdrtnchk    [NUM_SOCKETS];
-  wire [NUM_PORTS-1:0]                    rx_activereq    [NUM_SOCKETS];
-  wire [NUM_PORTS-1:0]                    rx_activereqchk [NUM_SOCKETS];
-  wire [NUM_PORTS-1:0]                    rx_activeack    [NUM_SOCKETS];
-  wire [NUM_PORTS-1:0]                    rx_activeackchk [NUM_SOCKETS];
-  wire [NUM_PORTS-1:0]                    rx_deacthint    [NUM_SOCKETS];
+  `include "plane_cxs_pins.svh"
 
   // ===========================================================================
   // Test controls
@@ -261,50 +235,12 @@ module tb_link_plane;
   // One model and one monitor per direction of every link
   for (genvar s = 0; s < NUM_SOCKETS; s++) begin : g_source
     for (genvar d = 0; d < NUM_PORTS; d++) begin : g_port
-      localparam int unsigned K = s * NUM_PORTS + d;
-      localparam int unsigned N = s ^ (1 << d);
+      localparam int unsigned K    = s * NUM_PORTS + d;
+      localparam int unsigned N    = s ^ (1 << d);
+      localparam int unsigned FROM = s;
+      localparam int unsigned TO   = N;
 
-      link_model #(
-        .MAX_LATENCY(MAX_LATENCY)
-      ) u_link (
-        .clk_i            (clk),
-        .link_i           (K),
-        .clear_i          (link_clear),
-        .fwd_latency_i    (fwd_latency[K]),
-        .rev_latency_i    (rev_latency[K]),
-        .fault_i          (fault_req[K]),
-        .fault_count_o    (fault_count[K]),
-        .tx_valid_i       (tx_valid[s][d]),
-        .tx_validchk_i    (tx_validchk[s][d]),
-        .tx_data_i        (tx_data[s][d]),
-        .tx_datachk_i     (tx_datachk[s][d]),
-        .tx_cntl_i        (tx_cntl[s][d]),
-        .tx_cntlchk_i     (tx_cntlchk[s][d]),
-        .tx_crdrtn_i      (tx_crdrtn[s][d]),
-        .tx_crdrtnchk_i   (tx_crdrtnchk[s][d]),
-        .tx_activereq_i   (tx_activereq[s][d]),
-        .tx_activereqchk_i(tx_activereqchk[s][d]),
-        .tx_crdgnt_o      (tx_crdgnt[s][d]),
-        .tx_crdgntchk_o   (tx_crdgntchk[s][d]),
-        .tx_activeack_o   (tx_activeack[s][d]),
-        .tx_activeackchk_o(tx_activeackchk[s][d]),
-        .tx_deacthint_o   (tx_deacthint[s][d]),
-        .rx_valid_o       (rx_valid[N][d]),
-        .rx_validchk_o    (rx_validchk[N][d]),
-        .rx_data_o        (rx_data[N][d]),
-        .rx_datachk_o     (rx_datachk[N][d]),
-        .rx_cntl_o        (rx_cntl[N][d]),
-        .rx_cntlchk_o     (rx_cntlchk[N][d]),
-        .rx_crdrtn_o      (rx_crdrtn[N][d]),
-        .rx_crdrtnchk_o   (rx_crdrtnchk[N][d]),
-        .rx_activereq_o   (rx_activereq[N][d]),
-        .rx_activereqchk_o(rx_activereqchk[N][d]),
-        .rx_crdgnt_i      (rx_crdgnt[N][d]),
-        .rx_crdgntchk_i   (rx_crdgntchk[N][d]),
-        .rx_activeack_i   (rx_activeack[N][d]),
-        .rx_activeackchk_i(rx_activeackchk[N][d]),
-        .rx_deacthint_i   (rx_deacthint[N][d])
-      );
+      `include "plane_link.svh"
 
       cxs_monitor u_monitor (
         .clk_i            (clk),

@@ -141,36 +141,7 @@ module tb_plane_errors #(
   // CXS pins, per instance and port
   // ===========================================================================
 
-  wire [NUM_PORTS-1:0]                    tx_valid        [NUM_INST];
-  wire [NUM_PORTS-1:0]                    tx_validchk     [NUM_INST];
-  wire [NUM_PORTS-1:0][FLIT_W-1:0]        tx_data         [NUM_INST];
-  wire [NUM_PORTS-1:0][CXS_DATACHK_W-1:0] tx_datachk      [NUM_INST];
-  wire [NUM_PORTS-1:0][CXS_CNTL_W-1:0]    tx_cntl         [NUM_INST];
-  wire [NUM_PORTS-1:0][CXS_CNTLCHK_W-1:0] tx_cntlchk      [NUM_INST];
-  wire [NUM_PORTS-1:0]                    tx_crdgnt       [NUM_INST];
-  wire [NUM_PORTS-1:0]                    tx_crdgntchk    [NUM_INST];
-  wire [NUM_PORTS-1:0]                    tx_crdrtn       [NUM_INST];
-  wire [NUM_PORTS-1:0]                    tx_crdrtnchk    [NUM_INST];
-  wire [NUM_PORTS-1:0]                    tx_activereq    [NUM_INST];
-  wire [NUM_PORTS-1:0]                    tx_activereqchk [NUM_INST];
-  wire [NUM_PORTS-1:0]                    tx_activeack    [NUM_INST];
-  wire [NUM_PORTS-1:0]                    tx_activeackchk [NUM_INST];
-  wire [NUM_PORTS-1:0]                    tx_deacthint    [NUM_INST];
-  wire [NUM_PORTS-1:0]                    rx_valid        [NUM_INST];
-  wire [NUM_PORTS-1:0]                    rx_validchk     [NUM_INST];
-  wire [NUM_PORTS-1:0][FLIT_W-1:0]        rx_data         [NUM_INST];
-  wire [NUM_PORTS-1:0][CXS_DATACHK_W-1:0] rx_datachk      [NUM_INST];
-  wire [NUM_PORTS-1:0][CXS_CNTL_W-1:0]    rx_cntl         [NUM_INST];
-  wire [NUM_PORTS-1:0][CXS_CNTLCHK_W-1:0] rx_cntlchk      [NUM_INST];
-  wire [NUM_PORTS-1:0]                    rx_crdgnt       [NUM_INST];
-  wire [NUM_PORTS-1:0]                    rx_crdgntchk    [NUM_INST];
-  wire [NUM_PORTS-1:0]                    rx_crdrtn       [NUM_INST];
-  wire [NUM_PORTS-1:0]                    rx_crdrtnchk    [NUM_INST];
-  wire [NUM_PORTS-1:0]                    rx_activereq    [NUM_INST];
-  wire [NUM_PORTS-1:0]                    rx_activereqchk [NUM_INST];
-  wire [NUM_PORTS-1:0]                    rx_activeack    [NUM_INST];
-  wire [NUM_PORTS-1:0]                    rx_activeackchk [NUM_INST];
-  wire [NUM_PORTS-1:0]                    rx_deacthint    [NUM_INST];
+  `include "plane_cxs_pins.svh"
 
   int unsigned fwd_latency  [NUM_LINKS];
   int unsigned rev_latency  [NUM_LINKS];
@@ -372,53 +343,16 @@ module tb_plane_errors #(
       end
 
       if (J >= 0) begin : g_link
+        localparam int unsigned FROM = i;
+        localparam int unsigned TO   = J;
+
         link_plane_pkg::flit_parser arriving;
 
         initial begin
           arriving = new();
         end
 
-        link_model #(
-          .MAX_LATENCY (MAX_LATENCY)
-        ) u_link (
-          .clk_i             (clk),
-          .link_i            (K),
-          .clear_i           (link_clear),
-          .fwd_latency_i     (fwd_latency[K]),
-          .rev_latency_i     (rev_latency[K]),
-          .fault_i           (fault_req[K]),
-          .fault_count_o     (fault_count[K]),
-          .tx_valid_i        (tx_valid[i][d]),
-          .tx_validchk_i     (tx_validchk[i][d]),
-          .tx_data_i         (tx_data[i][d]),
-          .tx_datachk_i      (tx_datachk[i][d]),
-          .tx_cntl_i         (tx_cntl[i][d]),
-          .tx_cntlchk_i      (tx_cntlchk[i][d]),
-          .tx_crdrtn_i       (tx_crdrtn[i][d]),
-          .tx_crdrtnchk_i    (tx_crdrtnchk[i][d]),
-          .tx_activereq_i    (tx_activereq[i][d]),
-          .tx_activereqchk_i (tx_activereqchk[i][d]),
-          .tx_crdgnt_o       (tx_crdgnt[i][d]),
-          .tx_crdgntchk_o    (tx_crdgntchk[i][d]),
-          .tx_activeack_o    (tx_activeack[i][d]),
-          .tx_activeackchk_o (tx_activeackchk[i][d]),
-          .tx_deacthint_o    (tx_deacthint[i][d]),
-          .rx_valid_o        (rx_valid[J][d]),
-          .rx_validchk_o     (rx_validchk[J][d]),
-          .rx_data_o         (rx_data[J][d]),
-          .rx_datachk_o      (rx_datachk[J][d]),
-          .rx_cntl_o         (rx_cntl[J][d]),
-          .rx_cntlchk_o      (rx_cntlchk[J][d]),
-          .rx_crdrtn_o       (rx_crdrtn[J][d]),
-          .rx_crdrtnchk_o    (rx_crdrtnchk[J][d]),
-          .rx_activereq_o    (rx_activereq[J][d]),
-          .rx_activereqchk_o (rx_activereqchk[J][d]),
-          .rx_crdgnt_i       (rx_crdgnt[J][d]),
-          .rx_crdgntchk_i    (rx_crdgntchk[J][d]),
-          .rx_activeack_i    (rx_activeack[J][d]),
-          .rx_activeackchk_i (rx_activeackchk[J][d]),
-          .rx_deacthint_i    (rx_deacthint[J][d])
-        );
+        `include "plane_link.svh"
 
         // Packets arrive at the receiver's pins in the order they left. A
         // line that differs from the one sent is taken as poisoned, as the
