@@ -1,6 +1,50 @@
 // =============================================================================
-// plane_traffic.svh : random traffic, directed scenarios and the final drain
+// plane_traffic.svh : agents, random traffic, scenarios and the drain
 // =============================================================================
+
+// =============================================================================
+// Agents of every socket
+// =============================================================================
+
+task start_agents();
+  for (int s = 0; s < NUM_SOCKETS; s++) begin
+    start_socket(s);
+    for (int c = 0; c < NUM_CLUSTERS; c++) begin
+      start_cluster(s, c);
+    end
+  end
+endtask
+
+// Forks sit in tasks of their own, so each process keeps its arguments
+task automatic start_socket(int unsigned socket);
+  fork
+    meshes[socket].run();
+    homes[socket].dispatch();
+  join_none
+endtask
+
+task automatic start_cluster(int unsigned socket, int unsigned cluster);
+  fork
+    clusters[socket][cluster].dispatch();
+  join_none
+endtask
+
+// Operations of every cluster and retries of every home since the start
+function void agent_totals(output longint unsigned loads, output longint unsigned stores,
+                           output longint unsigned snoops, output longint unsigned retries);
+  loads   = 0;
+  stores  = 0;
+  snoops  = 0;
+  retries = 0;
+  for (int s = 0; s < NUM_SOCKETS; s++) begin
+    retries += homes[s].retries;
+    for (int c = 0; c < NUM_CLUSTERS; c++) begin
+      loads  += clusters[s][c].loads;
+      stores += clusters[s][c].stores;
+      snoops += clusters[s][c].snoops;
+    end
+  end
+endfunction
 
 // =============================================================================
 // Traffic, drain and the final sweep

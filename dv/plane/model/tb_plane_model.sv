@@ -209,30 +209,6 @@ module tb_plane_model;
   // Agents, traffic and drain
   // ===========================================================================
 
-  task start_agents();
-    for (int s = 0; s < NUM_SOCKETS; s++) begin
-      start_socket(s);
-      for (int c = 0; c < NUM_CLUSTERS; c++) begin
-        start_cluster(s, c);
-      end
-    end
-    bridge.run();
-  endtask
-
-  // Forks sit in tasks of their own, so each process keeps its arguments
-  task automatic start_socket(int unsigned socket);
-    fork
-      meshes[socket].run();
-      homes[socket].dispatch();
-    join_none
-  endtask
-
-  task automatic start_cluster(int unsigned socket, int unsigned cluster);
-    fork
-      clusters[socket][cluster].dispatch();
-    join_none
-  endtask
-
   `include "plane_traffic.svh"
 
   // Tokens of the last write-backs reach home within this time
@@ -249,18 +225,7 @@ module tb_plane_model;
     longint unsigned stores;
     longint unsigned snoops;
     longint unsigned retries;
-    loads   = 0;
-    stores  = 0;
-    snoops  = 0;
-    retries = 0;
-    for (int s = 0; s < NUM_SOCKETS; s++) begin
-      retries += homes[s].retries;
-      for (int c = 0; c < NUM_CLUSTERS; c++) begin
-        loads  += clusters[s][c].loads;
-        stores += clusters[s][c].stores;
-        snoops += clusters[s][c].snoops;
-      end
-    end
+    agent_totals(loads, stores, snoops, retries);
     $display("test %s seed %0d: %0d cycles, %0d loads, %0d stores, %0d cluster snoops, %0d home retries, %0d packets, %0d transactions, longest wait %0d",
              test_name, seed, cycle, loads, stores, snoops, retries, bridge.packets,
              bridge.transactions, ref_model.longest_wait);
@@ -291,6 +256,7 @@ module tb_plane_model;
     configure();
     build();
     start_agents();
+    bridge.run();
     repeat (10) @(posedge clk);
     @(negedge clk);
     rst_n = 1'b1;

@@ -472,29 +472,6 @@ module tb_plane_top #(
   // Agents, traffic and drain
   // ===========================================================================
 
-  task start_agents();
-    for (int s = 0; s < NUM_SOCKETS; s++) begin
-      start_socket(s);
-      for (int c = 0; c < NUM_CLUSTERS; c++) begin
-        start_cluster(s, c);
-      end
-    end
-  endtask
-
-  // Forks sit in tasks of their own, so each process keeps its arguments
-  task automatic start_socket(int unsigned socket);
-    fork
-      meshes[socket].run();
-      homes[socket].dispatch();
-    join_none
-  endtask
-
-  task automatic start_cluster(int unsigned socket, int unsigned cluster);
-    fork
-      clusters[socket][cluster].dispatch();
-    join_none
-  endtask
-
   `include "plane_traffic.svh"
   `include "plane_evict.svh"
 
@@ -1343,18 +1320,7 @@ module tb_plane_top #(
     longint unsigned snoops;
     longint unsigned retries;
     int unsigned     link_errors;
-    loads   = 0;
-    stores  = 0;
-    snoops  = 0;
-    retries = 0;
-    for (int s = 0; s < NUM_SOCKETS; s++) begin
-      retries += homes[s].retries;
-      for (int c = 0; c < NUM_CLUSTERS; c++) begin
-        loads  += clusters[s][c].loads;
-        stores += clusters[s][c].stores;
-        snoops += clusters[s][c].snoops;
-      end
-    end
+    agent_totals(loads, stores, snoops, retries);
     link_errors = link_plane_pkg::error_count;
     $display("test %s seed %0d: %0d cycles, %0d loads, %0d stores, %0d cluster snoops, %0d home retries, %0d packets, %0d escalations, longest wait %0d",
              test_name, seed, cycle, loads, stores, snoops, retries, ref_model.packets_seen,
