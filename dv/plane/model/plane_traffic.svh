@@ -213,6 +213,44 @@ function void add_step(longint unsigned at, int unsigned socket, int unsigned cl
   footprint.push_back(addr);
 endfunction
 
+// Steps of one line at the start of their phases, such as "S2 L5.1 / L7":
+// L, S or E (load, store, evict), the socket, a cluster after a dot
+// (cluster 0 without one), and "/" to open the next phase
+function void add_line_plan(logic [LINE_ADDR_W-1:0] line, string plan);
+  int start;
+  start = 0;
+  for (int i = 0; i <= plan.len(); i++) begin
+    if (i == plan.len() || plan[i] == " ") begin
+      if (i > start) begin
+        add_plan_token(line, plan.substr(start, i - 1));
+      end
+      start = i + 1;
+    end
+  end
+endfunction
+
+function void add_plan_token(logic [LINE_ADDR_W-1:0] line, string token);
+  step_op_e op;
+  string    socket;
+  string    cluster;
+  if (token == "/") begin
+    next_phase();
+    return;
+  end
+  case (token[0])
+    "L":     op = STEP_LOAD;
+    "S":     op = STEP_STORE;
+    "E":     op = STEP_EVICT;
+    default: begin
+      fail(SRC_TB, $sformatf("plan step %s: unknown operation", token));
+      return;
+    end
+  endcase
+  socket  = token.substr(1, 1);
+  cluster = token.len() > 3 ? token.substr(3, token.len() - 1) : "0";
+  add_step(0, socket.atoi(), cluster.atoi(), op, line);
+endfunction
+
 task automatic run_steps(int unsigned socket, int unsigned cluster);
   plane_cluster agent;
   agent = clusters[socket][cluster];
@@ -268,18 +306,7 @@ function void plan_scenario();
     end
 
     "remote_write": begin
-      line = make_addr(5, 101, 0);
-      add_step(0, 2, 3, STEP_STORE, line);
-      next_phase();
-      add_step(0, 5, 1, STEP_LOAD, line);
-      next_phase();
-      add_step(0, 7, 2, STEP_LOAD, line);
-      next_phase();
-      add_step(0, 2, 3, STEP_STORE, line);
-      next_phase();
-      add_step(0, 5, 1, STEP_STORE, line);
-      next_phase();
-      add_step(0, 2, 4, STEP_LOAD, line);
+      add_line_plan(make_addr(5, 101, 0), "S2.3 / L5.1 / L7.2 / S2.3 / S5.1 / L2.4");
     end
 
     // A dirty write-back home meets a home snoop of the same line. Each

@@ -1095,29 +1095,16 @@ module tb_plane_top #(
         add_step(0,  2, 0, STEP_STORE, line);
         add_step(0,  3, 0, STEP_STORE, line);
         add_step(10, 3, 1, STEP_STORE, line);
-        next_phase();
-        add_step(0,  4, 0, STEP_LOAD,  line);
-        add_step(0,  6, 0, STEP_LOAD,  line);
+        add_line_plan(line, "/ L4 L6");
       end
 
       // Socket 2 answers socket 3 over the slow link
       "persist_late_tokens": begin
-        line = make_addr(4, 420, 0);
-        add_step(0, 2, 0, STEP_STORE, line);
-        next_phase();
-        add_step(0, 3, 0, STEP_LOAD,  line);
-        next_phase();
-        add_step(0, 5, 0, STEP_LOAD,  line);
+        add_line_plan(make_addr(4, 420, 0), "S2 / L3 / L5");
       end
 
       "persist_read_write": begin
-        line = make_addr(1, 430, 0);
-        add_step(0, 4, 0, STEP_STORE, line);
-        next_phase();
-        add_step(0, 5, 0, STEP_LOAD,  line);
-        add_step(0, 6, 0, STEP_STORE, line);
-        next_phase();
-        add_step(0, 1, 0, STEP_LOAD,  line);
+        add_line_plan(make_addr(1, 430, 0), "S4 / L5 S6 / L1");
       end
 
       // Writers join while their socket's request is active
@@ -1132,26 +1119,12 @@ module tb_plane_top #(
       end
 
       "persist_dr09": begin
-        line = make_addr(5, 450, 0);
-        add_step(0, 3, 0, STEP_STORE, line);
-        next_phase();
-        add_step(0, 2, 0, STEP_STORE, line);
-        add_step(0, 5, 0, STEP_STORE, line);
-        next_phase();
-        add_step(0, 6, 0, STEP_LOAD,  line);
+        add_line_plan(make_addr(5, 450, 0), "S3 / S2 S5 / L6");
       end
 
       // Sockets 1 and 6 each hold a token when both write
       "persist_deferral": begin
-        line = make_addr(3, 460, 0);
-        add_step(0, 6, 0, STEP_LOAD,  line);
-        next_phase();
-        add_step(0, 1, 0, STEP_LOAD,  line);
-        next_phase();
-        add_step(0, 1, 0, STEP_STORE, line);
-        add_step(0, 6, 0, STEP_STORE, line);
-        next_phase();
-        add_step(0, 0, 0, STEP_LOAD,  line);
+        add_line_plan(make_addr(3, 460, 0), "L6 / L1 / S1 S6 / L0");
       end
 
       default: ;
