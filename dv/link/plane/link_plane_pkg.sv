@@ -144,6 +144,87 @@ package link_plane_pkg;
   endfunction
 
   // ===========================================================================
+  // Class credits of a test peer
+  // ===========================================================================
+
+  // Credits of a receive buffer out of reset, as its OP_LC_UP announces them
+  function automatic tsy_crd_init_t reset_credits();
+    tsy_crd_init_t init;
+    init                  = '0;
+    init.hdr_rsv[CQ_REQ0] = 4'(RXB_HDR_RSV_REQ);
+    init.hdr_rsv[CQ_REQ1] = 4'(RXB_HDR_RSV_REQ);
+    init.hdr_rsv[CQ_REQ2] = 4'(RXB_HDR_RSV_REQ);
+    init.hdr_rsv[CQ_PER]  = 4'(RXB_HDR_RSV_PER);
+    init.hdr_rsv[CQ_RSP]  = 4'(RXB_HDR_RSV_RSP);
+    init.hdr_rsv[CQ_WB]   = 4'(RXB_HDR_RSV_WB);
+    init.hdr_shared       = 8'(RXB_HDR_SHARED);
+    init.data_rsv[DQ_RSP] = 4'(RXB_DATA_RSV_RSP);
+    init.data_rsv[DQ_WB]  = 4'(RXB_DATA_RSV_WB);
+    init.data_shared      = 6'(RXB_DATA_SHARED);
+    return init;
+  endfunction
+
+  // Credits a peer owes for the packets it has stored, returned in the
+  // credit fields of the headers it sends
+  class owed_credits;
+    int unsigned hdr_slots  [NUM_CQ];
+    int unsigned bank_slots [RXB_HDR_BANKS];
+    int unsigned data_slots [NUM_DQ];
+
+    function new();
+      clear();
+    endfunction
+
+    function void clear();
+      foreach (hdr_slots[q]) hdr_slots[q] = 0;
+      foreach (bank_slots[b]) bank_slots[b] = 0;
+      foreach (data_slots[q]) data_slots[q] = 0;
+    endfunction
+
+    // A link-control packet owes nothing
+    function void owe(tsy_pkt_t pkt);
+      if (pkt.hdr.cls == CLS_LINK) begin
+        return;
+      end
+      hdr_slots[cq_of(pkt.hdr.cls, pkt.hdr.lane)]++;
+      bank_slots[pkt.hdr.bank]++;
+      if (pkt.hdr.has_data) begin
+        data_slots[pkt.hdr.cls == CLS_RSP ? DQ_RSP : DQ_WB]++;
+      end
+    endfunction
+
+    function bit any();
+      foreach (hdr_slots[q]) if (hdr_slots[q] != 0) return 1'b1;
+      foreach (bank_slots[b]) if (bank_slots[b] != 0) return 1'b1;
+      foreach (data_slots[q]) if (data_slots[q] != 0) return 1'b1;
+      return 1'b0;
+    endfunction
+
+    // The header with as many owed credits as its return fields hold
+    function tsy_hdr_t returned(tsy_hdr_t packet_hdr);
+      tsy_hdr_t hdr;
+      hdr = packet_hdr;
+      for (int q = 0; q < NUM_CQ; q++) begin
+        hdr.crd.hdr[q] = CRD_RTN_W'(take(hdr_slots[q]));
+      end
+      for (int b = 0; b < RXB_HDR_BANKS; b++) begin
+        hdr.crd.bank[b] = CRD_RTN_W'(take(bank_slots[b]));
+      end
+      for (int q = 0; q < NUM_DQ; q++) begin
+        hdr.crd.data[q] = CRD_RTN_W'(take(data_slots[q]));
+      end
+      return hdr;
+    endfunction
+
+    local function int unsigned take(inout int unsigned owed);
+      int unsigned amount;
+      amount = owed > CRD_RTN_MAX ? CRD_RTN_MAX : owed;
+      owed -= amount;
+      return amount;
+    endfunction
+  endclass
+
+  // ===========================================================================
   // Flit parser
   // ===========================================================================
 

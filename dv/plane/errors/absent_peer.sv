@@ -6,6 +6,8 @@ module absent_peer
   import tsy_pkg::*;
   import link_plane_pkg::cntl_parity;
   import link_plane_pkg::flit_parser;
+  import link_plane_pkg::owed_credits;
+  import link_plane_pkg::reset_credits;
 #(
   parameter int unsigned CREDIT_GAP = 4,
   parameter int unsigned LEAN_GAP   = 64,
@@ -59,33 +61,18 @@ module absent_peer
 
   flit_parser  parser;
   int unsigned granted;
-  int unsigned owed_hdr  [NUM_CQ];
-  int unsigned owed_bank [RXB_HDR_BANKS];
-  int unsigned owed_data [NUM_DQ];
+  owed_credits owed = new();
   logic        ack_q;
   logic        grant_q;
 
   initial parser = new();
 
   // Every stored packet owes its credits at once, as if it left at arrival
-  function automatic void owe(tsy_pkt_t pkt);
-    if (pkt.hdr.cls == CLS_LINK) begin
-      return;
-    end
-    owed_hdr[cq_of(pkt.hdr.cls, pkt.hdr.lane)]++;
-    owed_bank[pkt.hdr.bank]++;
-    if (pkt.hdr.has_data) begin
-      owed_data[pkt.hdr.cls == CLS_RSP ? DQ_RSP : DQ_WB]++;
-    end
-  endfunction
-
   always @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       parser.clear();
       granted = 0;
-      foreach (owed_hdr[q]) owed_hdr[q] = 0;
-      foreach (owed_bank[b]) owed_bank[b] = 0;
-      foreach (owed_data[q]) owed_data[q] = 0;
+      owed.clear();
       ack_q   <= 1'b0;
       grant_q <= 1'b0;
     end else begin
@@ -95,7 +82,7 @@ module absent_peer
         end
         parser.feed(tx_data_i, tsy_cxs_cntl_t'(tx_cntl_i));
         while (parser.done_q.size() != 0) begin
-          owe(parser.done_q.pop_front());
+          owed.owe(parser.done_q.pop_front());
         end
         parser.problems.delete();
       end
@@ -107,9 +94,7 @@ module absent_peer
       // and forgets its credits, so the peer forgets them too
       if (tx_activereq_i !== 1'b1 && !ack_q) begin
         granted = 0;
-        foreach (owed_hdr[q]) owed_hdr[q] = 0;
-        foreach (owed_bank[b]) owed_bank[b] = 0;
-        foreach (owed_data[q]) owed_data[q] = 0;
+        owed.clear();
       end
 
       // Acknowledge follows the request, and credits flow while both are up
@@ -156,24 +141,7 @@ module absent_peer
       end
       return init;
     end
-    init.hdr_rsv[CQ_REQ0] = 4'(RXB_HDR_RSV_REQ);
-    init.hdr_rsv[CQ_REQ1] = 4'(RXB_HDR_RSV_REQ);
-    init.hdr_rsv[CQ_REQ2] = 4'(RXB_HDR_RSV_REQ);
-    init.hdr_rsv[CQ_PER]  = 4'(RXB_HDR_RSV_PER);
-    init.hdr_rsv[CQ_RSP]  = 4'(RXB_HDR_RSV_RSP);
-    init.hdr_rsv[CQ_WB]   = 4'(RXB_HDR_RSV_WB);
-    init.hdr_shared       = 8'(RXB_HDR_SHARED);
-    init.data_rsv[DQ_RSP] = 4'(RXB_DATA_RSV_RSP);
-    init.data_rsv[DQ_WB]  = 4'(RXB_DATA_RSV_WB);
-    init.data_shared      = 6'(RXB_DATA_SHARED);
-    return init;
-  endfunction
-
-  function automatic int unsigned take(inout int unsigned owed);
-    int unsigned amount;
-    amount = owed > CRD_RTN_MAX ? CRD_RTN_MAX : owed;
-    owed -= amount;
-    return amount;
+    return reset_credits();
   endfunction
 
   function automatic tsy_hdr_t link_header(tsy_op_e opcode);
@@ -187,29 +155,7 @@ module absent_peer
       hdr.addr = LINE_ADDR_W'(initial_credits());
       hdr.tag  = TAG_W'(RXB_HDR_PER_BANK - 1);
     end
-    return with_credits(hdr);
-  endfunction
-
-  function automatic tsy_hdr_t with_credits(tsy_hdr_t packet_hdr);
-    tsy_hdr_t hdr;
-    hdr = packet_hdr;
-    for (int q = 0; q < NUM_CQ; q++) begin
-      hdr.crd.hdr[q] = CRD_RTN_W'(take(owed_hdr[q]));
-    end
-    for (int b = 0; b < RXB_HDR_BANKS; b++) begin
-      hdr.crd.bank[b] = CRD_RTN_W'(take(owed_bank[b]));
-    end
-    for (int q = 0; q < NUM_DQ; q++) begin
-      hdr.crd.data[q] = CRD_RTN_W'(take(owed_data[q]));
-    end
-    return hdr;
-  endfunction
-
-  function automatic bit anything_owed();
-    foreach (owed_hdr[q]) if (owed_hdr[q] != 0) return 1'b1;
-    foreach (owed_bank[b]) if (owed_bank[b] != 0) return 1'b1;
-    foreach (owed_data[q]) if (owed_data[q] != 0) return 1'b1;
-    return 1'b0;
+    return owed.returned(hdr);
   endfunction
 
   always @(posedge clk_i or negedge rst_ni) begin
@@ -256,12 +202,12 @@ module absent_peer
           up_sent = 1'b1;
           gap     = CREDIT_GAP;
         end else if (gap == 0 && inject_valid_i && !done_q) begin
-          hdr_q   <= with_credits(inject_hdr_i);
+          hdr_q   <= owed.returned(inject_hdr_i);
           valid_q <= 1'b1;
           done_q  <= 1'b1;
           credits--;
           gap     = lean_up ? LEAN_GAP : CREDIT_GAP;
-        end else if (gap == 0 && anything_owed()) begin
+        end else if (gap == 0 && owed.any()) begin
           hdr_q   <= link_header(OP_LC_CREDIT);
           valid_q <= 1'b1;
           credits--;

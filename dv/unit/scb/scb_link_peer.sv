@@ -6,6 +6,8 @@ module scb_link_peer
   import tsy_pkg::*;
   import link_plane_pkg::cntl_parity;
   import link_plane_pkg::flit_parser;
+  import link_plane_pkg::owed_credits;
+  import link_plane_pkg::reset_credits;
 #(
   parameter int unsigned PORT       = 0,
   parameter int unsigned CREDIT_GAP = 4,
@@ -140,10 +142,8 @@ module scb_link_peer
   // ===========================================================================
 
   flit_parser  parser;
+  owed_credits owed = new();
   int unsigned granted;
-  int unsigned owed_hdr  [NUM_CQ];
-  int unsigned owed_bank [RXB_HDR_BANKS];
-  int unsigned owed_data [NUM_DQ];
   logic        ack_q;
   logic        grant_q;
 
@@ -159,21 +159,15 @@ module scb_link_peer
       end
       return;
     end
-    owed_hdr[cq_of(pkt.hdr.cls, pkt.hdr.lane)]++;
-    owed_bank[pkt.hdr.bank]++;
-    if (pkt.hdr.has_data) begin
-      owed_data[pkt.hdr.cls == CLS_RSP ? DQ_RSP : DQ_WB]++;
-    end
+    owed.owe(pkt);
     scb_peer_pkg::from_bridge[PORT].push_back(pkt);
   endfunction
 
   always @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       parser.clear();
+      owed.clear();
       granted = 0;
-      foreach (owed_hdr[q]) owed_hdr[q] = 0;
-      foreach (owed_bank[b]) owed_bank[b] = 0;
-      foreach (owed_data[q]) owed_data[q] = 0;
       scb_peer_pkg::classes_up[PORT] = 1'b0;
       ack_q   <= 1'b0;
       grant_q <= 1'b0;
@@ -241,59 +235,18 @@ module scb_link_peer
   logic [FLIT_W-1:0]     data_q;
   logic [CXS_CNTL_W-1:0] cntl_q;
 
-  function automatic int unsigned take(inout int unsigned owed);
-    int unsigned amount;
-    amount = owed > CRD_RTN_MAX ? CRD_RTN_MAX : owed;
-    owed -= amount;
-    return amount;
-  endfunction
-
-  function automatic tsy_hdr_t with_returns(tsy_hdr_t packet_hdr);
-    tsy_hdr_t hdr;
-    hdr = packet_hdr;
-    for (int q = 0; q < NUM_CQ; q++) begin
-      hdr.crd.hdr[q] = CRD_RTN_W'(take(owed_hdr[q]));
-    end
-    for (int b = 0; b < RXB_HDR_BANKS; b++) begin
-      hdr.crd.bank[b] = CRD_RTN_W'(take(owed_bank[b]));
-    end
-    for (int q = 0; q < NUM_DQ; q++) begin
-      hdr.crd.data[q] = CRD_RTN_W'(take(owed_data[q]));
-    end
-    return hdr;
-  endfunction
-
-  function automatic bit anything_owed();
-    foreach (owed_hdr[q]) if (owed_hdr[q] != 0) return 1'b1;
-    foreach (owed_bank[b]) if (owed_bank[b] != 0) return 1'b1;
-    foreach (owed_data[q]) if (owed_data[q] != 0) return 1'b1;
-    return 1'b0;
-  endfunction
-
   function automatic tsy_hdr_t link_header(tsy_op_e opcode);
-    tsy_hdr_t      hdr;
-    tsy_crd_init_t init;
+    tsy_hdr_t hdr;
     hdr        = '0;
     hdr.cls    = CLS_LINK;
     hdr.opcode = opcode;
     hdr.src    = socket_i ^ SOCKET_W'(1 << PORT);
     hdr.dst    = socket_i;
     if (opcode == OP_LC_UP) begin
-      init                  = '0;
-      init.hdr_rsv[CQ_REQ0] = 4'(RXB_HDR_RSV_REQ);
-      init.hdr_rsv[CQ_REQ1] = 4'(RXB_HDR_RSV_REQ);
-      init.hdr_rsv[CQ_REQ2] = 4'(RXB_HDR_RSV_REQ);
-      init.hdr_rsv[CQ_PER]  = 4'(RXB_HDR_RSV_PER);
-      init.hdr_rsv[CQ_RSP]  = 4'(RXB_HDR_RSV_RSP);
-      init.hdr_rsv[CQ_WB]   = 4'(RXB_HDR_RSV_WB);
-      init.hdr_shared       = 8'(RXB_HDR_SHARED);
-      init.data_rsv[DQ_RSP] = 4'(RXB_DATA_RSV_RSP);
-      init.data_rsv[DQ_WB]  = 4'(RXB_DATA_RSV_WB);
-      init.data_shared      = 6'(RXB_DATA_SHARED);
-      hdr.addr              = LINE_ADDR_W'(init);
-      hdr.tag               = TAG_W'(RXB_HDR_PER_BANK - 1);
+      hdr.addr = LINE_ADDR_W'(reset_credits());
+      hdr.tag  = TAG_W'(RXB_HDR_PER_BANK - 1);
     end
-    return with_returns(hdr);
+    return owed.returned(hdr);
   endfunction
 
   always @(posedge clk_i or negedge rst_ni) begin
@@ -349,7 +302,7 @@ module scb_link_peer
         end else if (scb_peer_pkg::classes_up[PORT] && scb_peer_pkg::to_bridge[PORT].size() != 0 &&
                      credits_held(scb_peer_pkg::to_bridge[PORT][0].hdr)) begin
           pkt = scb_peer_pkg::to_bridge[PORT].pop_front();
-          hdr = with_returns(use_credits(pkt.hdr));
+          hdr = owed.returned(use_credits(pkt.hdr));
           if (hdr.has_data) begin
             data_q    <= {pkt.data[3*HDR_W-1:0], HDR_W'(hdr)};
             cntl_q    <= CXS_CNTL_W'(LINE_START);
@@ -361,7 +314,7 @@ module scb_link_peer
           end
           valid_q <= 1'b1;
           credits--;
-        end else if (gap == 0 && anything_owed()) begin
+        end else if (gap == 0 && owed.any()) begin
           data_q  <= FLIT_W'(link_header(OP_LC_CREDIT));
           cntl_q  <= CXS_CNTL_W'(HEADER_ONLY);
           valid_q <= 1'b1;
