@@ -1053,34 +1053,60 @@ module tb_plane_errors #(
                     retries_after));
   endtask
 
-  // Two reads that meet the fenced set of the token cache of socket 0
-  task automatic test_tc_double(); /*verilator no_inline_task*/
+  // Flips way 0 of the probe line's set in the token cache or the home
+  // filter of socket s with the bits of flip_mask
+  task automatic flip_tag_set(bit filter, int unsigned s, output int unsigned bank,
+                              output int unsigned set); /*verilator no_inline_task*/
+    int unsigned i;
+    i = inst_of(s);
+    if (filter) begin
+      hf_location(probe_line, bank, set);
+    end else begin
+      tc_location(probe_line, bank, set);
+    end
+    flip_bank = bank;
+    flip_set  = set;
+    if (filter) begin
+      hf_flip[i] = 1'b1;
+    end else begin
+      tc_flip[i] = 1'b1;
+    end
+    repeat (2) @(posedge clk);
+    hf_flip[i] = 1'b0;
+    tc_flip[i] = 1'b0;
+  endtask
+
+  // Two reads that meet the fenced token cache set at socket 0, or two home
+  // snoops that meet the fenced home filter set at socket 1
+  task automatic test_tag_double(bit filter); /*verilator no_inline_task*/
     record_t     expected;
+    int unsigned s;
     int unsigned bank;
     int unsigned set;
-    enable_irq(0);
-    tc_location(probe_line, bank, set);
-    flip_bank           = bank;
-    flip_set            = set;
-    tc_flip[inst_of(0)] = 1'b1;
-    repeat (2) @(posedge clk);
-    tc_flip[inst_of(0)] = 1'b0;
+    s = filter ? 1 : 0;
+    enable_irq(s);
+    flip_tag_set(filter, s, bank, set);
     foreach (lost_lines[n]) begin
-      poisoned_read(0, lost_lines[n]);
+      if (filter) begin
+        fenced_home_snoop(s, lost_lines[n]);
+      end else begin
+        poisoned_read(s, lost_lines[n]);
+      end
       if (n == 0) begin
-        wait_record(0, RECORD_POLLS);
-        expected            = link_record(CODE_TC_DOUBLE, 1'b1, 0);
+        wait_record(s, RECORD_POLLS);
+        expected            = link_record(filter ? CODE_HF_DOUBLE : CODE_TC_DOUBLE, 1'b1, 0);
         expected.way        = 0;
         expected.set        = set;
         expected.bank       = bank;
         expected.check_addr = 1'b1;
         expected.addr       = probe_line;
-        check_record(0, expected);
+        check_record(s, expected);
       end
     end
     repeat (RECORD_DELAY) @(posedge clk);
-    reg_expect(0, "ERR0_COUNT after the second read", hdr("ERR0_COUNT_OFFSET"), '1, 1);
-    check_interrupt(0);
+    reg_expect(s, filter ? "ERR0_COUNT after the second snoop" : "ERR0_COUNT after the second read",
+               hdr("ERR0_COUNT_OFFSET"), '1, 1);
+    check_interrupt(s);
   endtask
 
   // A read of a line in a fenced token cache set completes with poison
@@ -1098,36 +1124,6 @@ module tb_plane_errors #(
     if (data_answer.tgt == PROBE) begin
       probe_release(s, addr, data_answer);
     end
-  endtask
-
-  // Two home snoops that meet the fenced set of the home filter of socket 1
-  task automatic test_hf_double(); /*verilator no_inline_task*/
-    record_t     expected;
-    int unsigned bank;
-    int unsigned set;
-    enable_irq(1);
-    hf_location(probe_line, bank, set);
-    flip_bank           = bank;
-    flip_set            = set;
-    hf_flip[inst_of(1)] = 1'b1;
-    repeat (2) @(posedge clk);
-    hf_flip[inst_of(1)] = 1'b0;
-    foreach (lost_lines[n]) begin
-      fenced_home_snoop(1, lost_lines[n]);
-      if (n == 0) begin
-        wait_record(1, RECORD_POLLS);
-        expected            = link_record(CODE_HF_DOUBLE, 1'b1, 0);
-        expected.way        = 0;
-        expected.set        = set;
-        expected.bank       = bank;
-        expected.check_addr = 1'b1;
-        expected.addr       = probe_line;
-        check_record(1, expected);
-      end
-    end
-    repeat (RECORD_DELAY) @(posedge clk);
-    reg_expect(1, "ERR0_COUNT after the second snoop", hdr("ERR0_COUNT_OFFSET"), '1, 1);
-    check_interrupt(1);
   endtask
 
   // The snoop goes out under the home model's own transaction numbers
@@ -1473,22 +1469,8 @@ module tb_plane_errors #(
     int unsigned set;
     s = filter ? 1 : 0;
     i = inst_of(s);
-    if (filter) begin
-      hf_location(probe_line, bank, set);
-    end else begin
-      tc_location(probe_line, bank, set);
-    end
     flip_mask = SINGLE_FLIP;
-    flip_bank = bank;
-    flip_set  = set;
-    if (filter) begin
-      hf_flip[i] = 1'b1;
-    end else begin
-      tc_flip[i] = 1'b1;
-    end
-    repeat (2) @(posedge clk);
-    hf_flip[i] = 1'b0;
-    tc_flip[i] = 1'b0;
+    flip_tag_set(filter, s, bank, set);
     probe_clean_read(0, probe_line);
     repeat (RECORD_DELAY) @(posedge clk);
     expected            = link_record(CODE_TAG_SINGLE, 1'b0, 0);
@@ -1974,8 +1956,8 @@ module tb_plane_errors #(
       "line_double":   test_line_double();
       "tc_single":     test_tag_single(1'b0);
       "hf_single":     test_tag_single(1'b1);
-      "tc_double":     test_tc_double();
-      "hf_double":     test_hf_double();
+      "tc_double":     test_tag_double(1'b0);
+      "hf_double":     test_tag_double(1'b1);
       "tokens":        test_tokens();
       "bad_request":   test_bad_request();
       "counters":      test_counters();
