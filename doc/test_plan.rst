@@ -2944,6 +2944,13 @@ buffer RAMs of ``u_link_agent.g_port[d].u_rx_buffer``.
        socket 1
      - ``ERR1`` record 0x0B with way, set, bank and line address, correct
        read data, interrupt enable, status and clear of both records
+   * - ``errors_hdr_parity_pair``
+     - One flit from the absent peer of socket 0 port 1 with two packet
+       starts, in chunks 0 and 1, each with a parity error in its header
+       chunk
+     - Record 0x03 with ``FATAL`` and port 1, a count of two and
+       ``OVERFLOW`` (section I8.6), ``LINK_ACK`` clear and ``LINK_DOWN``
+       set, interrupt, recovery by the link-up sequence, then a probe read
    * - ``errors_tokens``
      - ``OP_TOKENS`` from the absent peer of socket 0 port 1 for a local line
        that has no home filter way

@@ -23,6 +23,7 @@ module absent_peer
   input  logic                     drop_req_i,
   input  logic                     lean_i,
   input  logic                     inject_valid_i,
+  input  logic                     inject_pair_i,
   input  tsy_hdr_t                 inject_hdr_i,
   output logic                     inject_done_o,
 
@@ -126,6 +127,7 @@ module absent_peer
   logic        done_q;
   logic        req_q;
   logic        valid_q;
+  logic        pair_q;
   tsy_hdr_t    hdr_q;
 
   // A lean peer offers one slot per queue and nothing shared
@@ -168,6 +170,7 @@ module absent_peer
       done_q     <= 1'b0;
       req_q      <= 1'b0;
       valid_q    <= 1'b0;
+      pair_q     <= 1'b0;
       hdr_q      <= '0;
     end else begin
       // The request rises a while after reset and stays up, unless the peer
@@ -190,6 +193,7 @@ module absent_peer
       end
 
       valid_q <= 1'b0;
+      pair_q  <= 1'b0;
       if (gap > 0) begin
         gap--;
       end
@@ -201,6 +205,13 @@ module absent_peer
           credits--;
           up_sent = 1'b1;
           gap     = CREDIT_GAP;
+        end else if (gap == 0 && inject_valid_i && !done_q && inject_pair_i) begin
+          hdr_q   <= inject_hdr_i;
+          pair_q  <= 1'b1;
+          valid_q <= 1'b1;
+          done_q  <= 1'b1;
+          credits--;
+          gap     = lean_up ? LEAN_GAP : CREDIT_GAP;
         end else if (gap == 0 && inject_valid_i && !done_q) begin
           hdr_q   <= owed.returned(inject_hdr_i);
           valid_q <= 1'b1;
@@ -223,15 +234,25 @@ module absent_peer
     end0_ptr: 4'd3, end1_ptr: 4'd0
   };
 
-  logic [FLIT_W-1:0]     flit_data;
-  logic [CXS_CNTL_W-1:0] flit_cntl;
+  // A faulty pair: the header twice, in chunks 0 and 1, each with a wrong
+  // parity bit on its first byte
+  localparam tsy_cxs_cntl_t TWO_PACKETS = '{
+    start: 2'b11, start0_ptr: 2'd0, start1_ptr: 2'd1, end_: 2'b11, end_error: 2'b00,
+    end0_ptr: 4'd3, end1_ptr: 4'd7
+  };
+  localparam logic [CXS_DATACHK_W-1:0] PAIR_FLIP = CXS_DATACHK_W'(1) | (CXS_DATACHK_W'(1) << (HDR_W / 8));
 
-  assign flit_data         = valid_q ? FLIT_W'(hdr_q) : '0;
-  assign flit_cntl         = valid_q ? CXS_CNTL_W'(SINGLE_PACKET) : '0;
+  logic [FLIT_W-1:0]        flit_data;
+  logic [CXS_CNTL_W-1:0]    flit_cntl;
+  logic [CXS_DATACHK_W-1:0] flit_flip;
+
+  assign flit_data         = !valid_q ? '0 : pair_q ? FLIT_W'({hdr_q, hdr_q}) : FLIT_W'(hdr_q);
+  assign flit_cntl         = !valid_q ? '0 : pair_q ? CXS_CNTL_W'(TWO_PACKETS) : CXS_CNTL_W'(SINGLE_PACKET);
+  assign flit_flip         = pair_q ? PAIR_FLIP : '0;
   assign rx_valid_o        = valid_q;
   assign rx_validchk_o     = ~valid_q;
   assign rx_data_o         = flit_data;
-  assign rx_datachk_o      = odd_byte_parity(flit_data);
+  assign rx_datachk_o      = odd_byte_parity(flit_data) ^ flit_flip;
   assign rx_cntl_o         = flit_cntl;
   assign rx_cntlchk_o      = cntl_parity(flit_cntl);
   assign rx_crdrtn_o       = 1'b0;

@@ -172,6 +172,7 @@ module tb_plane_errors #(
   logic     peer_drop_req     [NUM_LINKS];
   logic     peer_lean         [NUM_LINKS];
   logic     peer_inject_valid [NUM_LINKS];
+  logic     peer_inject_pair  [NUM_LINKS];
   tsy_hdr_t peer_inject_hdr   [NUM_LINKS];
   wire      peer_inject_done  [NUM_LINKS];
 
@@ -393,6 +394,7 @@ module tb_plane_errors #(
           .drop_req_i        (peer_drop_req[K]),
           .lean_i            (peer_lean[K]),
           .inject_valid_i    (peer_inject_valid[K]),
+          .inject_pair_i     (peer_inject_pair[K]),
           .inject_hdr_i      (peer_inject_hdr[K]),
           .inject_done_o     (peer_inject_done[K]),
           .tx_valid_i        (tx_valid[i][d]),
@@ -458,7 +460,7 @@ module tb_plane_errors #(
     if (!(test_name inside {"cntl_parity", "ctrl_parity", "hdr_parity", "data_parity", "end_error",
                             "sequence", "deact_timeout", "store_single", "hdr_double", "line_double",
                             "tc_single", "hf_single", "tc_double", "hf_double", "tokens", "bad_request",
-                            "not_joined", "counters", "recalls", "quiesce"})) begin
+                            "not_joined", "counters", "recalls", "quiesce", "hdr_parity_pair"})) begin
       fail(SRC_TB, $sformatf("unknown test %s", test_name));
     end
     for (int k = 0; k < NUM_LINKS; k++) begin
@@ -470,6 +472,7 @@ module tb_plane_errors #(
       peer_drop_req[k]     = 1'b0;
       peer_lean[k]         = 1'b0;
       peer_inject_valid[k] = 1'b0;
+      peer_inject_pair[k]  = 1'b0;
       peer_inject_hdr[k]   = '0;
     end
     peer_lean[LINK_0_TO_2] = test_name == "counters";
@@ -1331,13 +1334,56 @@ module tb_plane_errors #(
     relink_port(3, 0, LINK_3_TO_2);
   endtask
 
+  // One header from an absent peer, or the same header twice in one flit
+  // with a parity error in each
+  task automatic peer_send(int unsigned link, tsy_hdr_t packet, bit pair, string what); /*verilator no_inline_task*/
+    int unsigned waited;
+    peer_inject_hdr[link]   = packet;
+    peer_inject_pair[link]  = pair;
+    peer_inject_valid[link] = 1'b1;
+    waited = 0;
+    while (peer_inject_done[link] !== 1'b1 && waited < 200) begin
+      @(posedge clk);
+      waited++;
+    end
+    peer_inject_valid[link] = 1'b0;
+    peer_inject_pair[link]  = 1'b0;
+    check(waited < 200, SRC_TB, $sformatf("absent peer of link %0d: %s never sent", link, what));
+  endtask
+
+  // Both packet starts of one flit from the absent peer of socket 0 port 1
+  // fail their header parity. Each counts, the second sets OVERFLOW, and the
+  // port goes down until LINK_EN is cleared.
+  task automatic test_hdr_parity_pair(); /*verilator no_inline_task*/
+    record_t  expected;
+    tsy_hdr_t packet;
+    bit       ack;
+    bit       down;
+    enable_irq(0);
+    packet        = '0;
+    packet.cls    = CLS_LINK;
+    packet.opcode = OP_LC_CREDIT;
+    packet.src    = SOCKET_W'(2);
+    packet.dst    = SOCKET_W'(0);
+    peer_send(LINK_0_TO_2, packet, 1'b1, "header pair");
+    wait_record(0, RECORD_POLLS);
+    expected       = link_record(CODE_HDR_PARITY, 1'b1, 1);
+    expected.count = 2;
+    check_record(0, expected);
+    link_status(0, 1, ack, down);
+    check(!ack && down, SRC_TB, $sformatf("socket 0 port 1: LINK_ACK %0d LINK_DOWN %0d after the error", ack,
+                                          down));
+    check_interrupt(0);
+    relink_port(0, 1, LINK_0_TO_2);
+    probe_clean_read(0, probe_line);
+  endtask
+
   // OP_TOKENS from the absent peer of socket 0 port 1 for a local line of
   // socket 0 that has no home filter way
   task automatic test_tokens(); /*verilator no_inline_task*/
     record_t                expected;
     tsy_hdr_t               packet;
     logic [LINE_ADDR_W-1:0] line;
-    int unsigned            waited;
     enable_irq(0);
     line            = make_addr(0, 'h3457, 0);
     packet          = '0;
@@ -1347,15 +1393,7 @@ module tb_plane_errors #(
     packet.dst      = SOCKET_W'(0);
     packet.addr     = line;
     packet.tokens   = TOKEN_W'(1);
-    peer_inject_hdr[LINK_0_TO_2]   = packet;
-    peer_inject_valid[LINK_0_TO_2] = 1'b1;
-    waited = 0;
-    while (peer_inject_done[LINK_0_TO_2] !== 1'b1 && waited < 200) begin
-      @(posedge clk);
-      waited++;
-    end
-    peer_inject_valid[LINK_0_TO_2] = 1'b0;
-    check(waited < 200, SRC_TB, "absent peer of socket 0 port 1: tokens never sent");
+    peer_send(LINK_0_TO_2, packet, 1'b0, "tokens");
     wait_record(0, RECORD_POLLS);
     expected            = link_record(CODE_TOKENS, 1'b0, 0);
     expected.check_addr = 1'b1;
@@ -1944,26 +1982,27 @@ module tb_plane_errors #(
 
   task run_probe(); /*verilator no_inline_task*/
     case (test_name)
-      "cntl_parity":   test_link_down(CODE_CNTL_PARITY, link_plane_pkg::FAULT_CNTL);
-      "ctrl_parity":   test_ctrl_parity();
-      "hdr_parity":    test_link_down(CODE_HDR_PARITY, link_plane_pkg::FAULT_HDR);
-      "data_parity":   test_data_parity();
-      "end_error":     test_end_error();
-      "sequence":      test_sequence();
-      "deact_timeout": test_deact_timeout();
-      "store_single":  test_store_single();
-      "hdr_double":    test_hdr_double();
-      "line_double":   test_line_double();
-      "tc_single":     test_tag_single(1'b0);
-      "hf_single":     test_tag_single(1'b1);
-      "tc_double":     test_tag_double(1'b0);
-      "hf_double":     test_tag_double(1'b1);
-      "tokens":        test_tokens();
-      "bad_request":   test_bad_request();
-      "counters":      test_counters();
-      "recalls":       test_recalls();
-      "quiesce":       test_quiesce();
-      default:         test_not_joined();
+      "cntl_parity":     test_link_down(CODE_CNTL_PARITY, link_plane_pkg::FAULT_CNTL);
+      "ctrl_parity":     test_ctrl_parity();
+      "hdr_parity":      test_link_down(CODE_HDR_PARITY, link_plane_pkg::FAULT_HDR);
+      "hdr_parity_pair": test_hdr_parity_pair();
+      "data_parity":     test_data_parity();
+      "end_error":       test_end_error();
+      "sequence":        test_sequence();
+      "deact_timeout":   test_deact_timeout();
+      "store_single":    test_store_single();
+      "hdr_double":      test_hdr_double();
+      "line_double":     test_line_double();
+      "tc_single":       test_tag_single(1'b0);
+      "hf_single":       test_tag_single(1'b1);
+      "tc_double":       test_tag_double(1'b0);
+      "hf_double":       test_tag_double(1'b1);
+      "tokens":          test_tokens();
+      "bad_request":     test_bad_request();
+      "counters":        test_counters();
+      "recalls":         test_recalls();
+      "quiesce":         test_quiesce();
+      default:           test_not_joined();
     endcase
   endtask
 
@@ -2078,7 +2117,7 @@ module tb_plane_errors #(
     // traffic runs while a port is down for good or counted alone
     case (test_name)
       "cntl_parity", "hdr_parity", "data_parity", "end_error", "store_single", "hdr_double",
-      "line_double": begin
+      "line_double", "hdr_parity_pair": begin
         before_groups = GROUP_ALL;
         beside_groups = GROUP_PORT1 | GROUP_LOCAL;
       end
