@@ -221,7 +221,7 @@ Each line is an open item with its reason. Tests listed in `dv/known_issues.list
 - Several modules of the tracker exceed the house limit of about 600 lines of logic: `tsy_trk_miss_entry.sv` (about 930 lines with comments and declarations), `tsy_trk_miss.sv` (890), `tsy_trk_home_entry.sv` (830), `tsy_trk_miss_copies.sv` (830) and `tsy_trk_miss_evict.sv` (810). The request engine and the tag bank were split, and `tsy_trk_miss.sv` lost its allocation to a module of its own.
 - Token arrival reports at most one code 0x10 a cycle, so several such errors of one cycle add one to the record's count.
 - The link peers of the full-size bridge test (`scb_evict`) send one packet a flit and never two starts in one flit, and the test drives one line at a time, so the full-size arrays see no contention.
-- The plane and error-path testbenches share their clock, APB tasks and bring-up in `dv/plane/common/plane_apb.svh`, but their CXS pin declarations and bridge wiring are still written twice, and the link peer of the full-size bridge testbench (`dv/unit/scb/scb_link_peer.sv`) repeats much of the error-path testbench's absent peer (`dv/plane/errors/absent_peer.sv`), as a duplicate-lines check of the tree shows.
+- The plane, error-path and link-plane testbenches take their CXS pin arrays and link models from `dv/plane/common/` (`plane_cxs_pins.svh`, `plane_link.svh`), and the two test peers keep their owed credits in `owed_credits` of `link_plane_pkg`. The CXS port connections of the bridges and link agents, the CXS monitor of the plane and link-plane testbenches, and the port lists of the absent peer (`dv/plane/errors/absent_peer.sv`) and the full-size bridge testbench's link peer (`dv/unit/scb/scb_link_peer.sv`) are still written twice, as a duplicate-lines check of the tree shows.
 - A transient request whose `REQ_TIMEOUT` is shorter than the loaded read latency is broadcast again while its tokens are on their way, and the home serves the read twice. The second token goes home from the requester.
 - A kick of token arrival or the tracker takes the target of the newest of the last eight table actions of its line, so a kick that waited while the request it names was deactivated serves the active request instead (`engine_action_busy` and `engine_late_activation` cover the table actions, and no test sends a stale kick). A kick whose line's last table action is older than the eight kept still names the request that was active when its tokens arrived, and its forwarding entry can then serve a deactivated request.
 - A table action that needs a new forwarding entry while four are already parked holds back the table's actions behind it until a forwarding entry is free, as every action did before the records were added. No test fills the four records.
