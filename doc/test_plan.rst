@@ -3000,6 +3000,11 @@ the same way on the same tree before that change. The earlier lengths were
 under the default ``REQ_TIMEOUT``, whose reads waited 1,000 cycles at each
 full set.
 
+``errors_hdr_parity_pair`` passed with seed 1 in Verilator, run by ``make
+test SIMS=verilator TESTS='^errors_'``. Socket 0 recorded code 0x03 on
+port 1 with a count of two and ``OVERFLOW`` set. It has not been run in the
+four-state simulator, and it is not in the table below.
+
 The cycles and the processor time (user and system seconds, as
 ``build/test/times`` records them) of each run are listed below. The times
 before are those of the clean-clone CI run of commit 691e60c, which ran the
