@@ -2,6 +2,8 @@
 # synth.tcl : gatesyn run for one top on ASAP7
 # =============================================================================
 # gatesyn tools/synth.tcl TOP OUT_DIR SDC FILE_LIST RAM_DIR THREADS [KEEP..]
+#
+# SYNTH_PARAMETERS  NAME=VALUE words for the top's parameters
 
 lassign $argv top out_dir sdc_file file_list ram_dir threads
 set keep_modules [lrange $argv 6 end]
@@ -65,10 +67,17 @@ foreach dir $includes {
   lappend include_words -include $dir
 }
 
+set parameter_words {}
+if {[info exists ::env(SYNTH_PARAMETERS)]} {
+  foreach word $::env(SYNTH_PARAMETERS) {
+    lappend parameter_words -parameter $word
+  }
+}
+
 if {[llength $keep_modules] > 0} {
   set_keep_hierarchy $keep_modules
 }
-read_rtl -top $top {*}$include_words {*}$sources
+read_rtl -top $top {*}$include_words {*}$parameter_words {*}$sources
 read_sdc $sdc_file
 
 # -----------------------------------------------------------------------------
