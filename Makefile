@@ -120,17 +120,34 @@ pnr: | $(BUILD)
 	exit $$status
 
 # -----------------------------------------------------------------------------
-# Gate level: the CXS port's netlist in its own testbench, started from X
+# Gate level: netlists in their own testbenches, started from X
 # -----------------------------------------------------------------------------
-GATE_UNIT = tsy_cxs_port
-GATE_TB   = tb_cxs_link
-GATE_LIST = syn/pnr/gate_cxs.f
-GATE_SEED = 1
+# The CXS port runs its traffic test and the whole bridge its smoke test, with
+# both token arrays at the size that the layout takes. A netlist is made again
+# only when the RTL, the synthesis RAM wrappers or the constraints change.
+GATE_DIR      = $(BUILD)/gate
+GATE_SEED     = 1
+GATE_LINES    = 4096
+GATE_SOURCES  = $(shell find rtl $(SYNTH_RAMS) -name '*.sv' -o -name '*.svh' -o -name '*.f') \
+                $(SYNTH_SDC) $(SYNTH_RUN)
+GATE_CXS_NET  = $(GATE_DIR)/tsy_cxs_port/netlist.v
+GATE_SCB_NET  = $(GATE_DIR)/tsy_scb/netlist.v
+GATE_SCB_ARGS = TC_LINES_INST=$(GATE_LINES) HF_LINES_INST=$(GATE_LINES)
 
-gate: | $(BUILD)
-	$(SYNTH_RUN) $(GATE_UNIT) $(BUILD)/gate/synth $(SYNTH_SDC) rtl/scb.f $(SYNTH_RAMS)
-	$(GATE_RUN) $(BUILD)/gate/synth/netlist.v $(GATE_LIST) $(GATE_TB) \
-	  $(BUILD)/gate/cxs_traffic.log $(GATE_SEED) +test=traffic
+$(GATE_CXS_NET): $(GATE_SOURCES) | $(BUILD)
+	$(SYNTH_RUN) tsy_cxs_port $(@D) $(SYNTH_SDC) rtl/scb.f $(SYNTH_RAMS) || { rm -f $@; exit 1; }
+
+$(GATE_SCB_NET): $(GATE_SOURCES) | $(BUILD)
+	SYNTH_PARAMETERS='$(GATE_SCB_ARGS)' $(SYNTH_RUN) tsy_scb $(@D) $(SYNTH_SDC) rtl/scb.f \
+	  $(SYNTH_RAMS) $(SYNTH_UNITS) || { rm -f $@; exit 1; }
+
+gate: $(GATE_CXS_NET) $(GATE_SCB_NET)
+	@status=0; \
+	$(GATE_RUN) $(GATE_CXS_NET) syn/pnr/gate_cxs.f tb_cxs_link \
+	  $(GATE_DIR)/cxs_traffic.log $(GATE_SEED) +test=traffic || status=1; \
+	$(GATE_RUN) $(GATE_SCB_NET) syn/pnr/gate_scb.f tb_scb_smoke \
+	  $(GATE_DIR)/scb_smoke.log $(GATE_SEED) +define+SCB_NETLIST_LINES=$(GATE_LINES) || status=1; \
+	exit $$status
 
 # -----------------------------------------------------------------------------
 # Mutants: one-line faults applied to copies, each run against its test

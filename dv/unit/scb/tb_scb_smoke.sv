@@ -11,9 +11,15 @@ module tb_scb_smoke;
   // Settings
   // ===========================================================================
 
-  // Full-size tag arrays, the one top-level run at that size
+  // Full-size tag arrays, the one top-level run at that size. A netlist has
+  // no parameters, so a gate-level run defines the size it was synthesized at.
+`ifdef SCB_NETLIST_LINES
+  localparam int unsigned TC_LINES_TB = `SCB_NETLIST_LINES;
+  localparam int unsigned HF_LINES_TB = `SCB_NETLIST_LINES;
+`else
   localparam int unsigned TC_LINES_TB = TC_LINES;
   localparam int unsigned HF_LINES_TB = HF_LINES;
+`endif
   localparam int unsigned RESET_CYCLES = 8;
   localparam int unsigned SETTLE_CYCLES = 40;
   localparam int unsigned MESH_CREDITS = 15;
@@ -111,8 +117,10 @@ module tb_scb_smoke;
   logic                                         pslverr;
 
   tsy_scb #(
+`ifndef SCB_NETLIST_LINES
     .TC_LINES_INST(TC_LINES_TB),
     .HF_LINES_INST(HF_LINES_TB)
+`endif
   ) dut (
     .clk_i                (clk),
     .rst_ni               (rst_n),
