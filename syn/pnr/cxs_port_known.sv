@@ -5,30 +5,34 @@
 // Bound to tsy_cxs_port in the gate-level run, which starts every flop at X.
 // From the second edge after the reset is released, every control output must
 // be 0 or 1 on each rising clock edge.
-module cxs_port_known (
-    input logic       clk_i,
-    input logic       rst_ni,
-    input logic [1:0] tx_state_o,
-    input logic [1:0] rx_state_o,
-    input logic       tx_deact_hint_o,
-    input logic       halt_o,
-    input logic [9:0] err_o,
-    input logic       tx_flit_ready_o,
-    input logic       rx_flit_valid_o,
-    input logic       cxs_tx_valid_o,
-    input logic       cxs_tx_validchk_o,
-    input logic       cxs_tx_crdrtn_o,
-    input logic       cxs_tx_crdrtnchk_o,
-    input logic       cxs_tx_activereq_o,
-    input logic       cxs_tx_activereqchk_o,
-    input logic       cxs_rx_crdgnt_o,
-    input logic       cxs_rx_crdgntchk_o,
-    input logic       cxs_rx_activeack_o,
-    input logic       cxs_rx_activeackchk_o,
-    input logic       cxs_rx_deacthint_o
+module cxs_port_known
+  import tsy_pkg::tsy_link_err_t;
+(
+    input logic                clk_i,
+    input logic                rst_ni,
+    input logic          [1:0] tx_state_o,
+    input logic          [1:0] rx_state_o,
+    input logic                tx_deact_hint_o,
+    input logic                halt_o,
+    input tsy_link_err_t       err_o,
+    input logic                tx_flit_ready_o,
+    input logic                rx_flit_valid_o,
+    input logic                cxs_tx_valid_o,
+    input logic                cxs_tx_validchk_o,
+    input logic                cxs_tx_crdrtn_o,
+    input logic                cxs_tx_crdrtnchk_o,
+    input logic                cxs_tx_activereq_o,
+    input logic                cxs_tx_activereqchk_o,
+    input logic                cxs_rx_crdgnt_o,
+    input logic                cxs_rx_crdgntchk_o,
+    input logic                cxs_rx_activeack_o,
+    input logic                cxs_rx_activeackchk_o,
+    input logic                cxs_rx_deacthint_o
 );
 
-  logic [26:0] control;
+  localparam int unsigned CONTROL_W = 19 + $bits(tsy_link_err_t);
+
+  logic [CONTROL_W-1:0] control;
   int unsigned cycles_out_of_reset;
   int unsigned edges_checked;
 
