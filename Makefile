@@ -134,11 +134,15 @@ GATE_CXS_NET  = $(GATE_DIR)/tsy_cxs_port/netlist.v
 GATE_SCB_NET  = $(GATE_DIR)/tsy_scb/netlist.v
 GATE_SCB_ARGS = TC_LINES_INST=$(GATE_LINES) HF_LINES_INST=$(GATE_LINES)
 
+# At 4,096 lines the tag banks keep their arrays in flops, and the whole top
+# runs out of the default 6 GiB of synthesis memory.
+GATE_SCB_MEMORY_KB = 14680064
+
 $(GATE_CXS_NET): $(GATE_SOURCES) | $(BUILD)
 	$(SYNTH_RUN) tsy_cxs_port $(@D) $(SYNTH_SDC) rtl/scb.f $(SYNTH_RAMS) || { rm -f $@; exit 1; }
 
 $(GATE_SCB_NET): $(GATE_SOURCES) | $(BUILD)
-	SYNTH_PARAMETERS='$(GATE_SCB_ARGS)' $(SYNTH_RUN) tsy_scb $(@D) $(SYNTH_SDC) rtl/scb.f \
+	SYNTH_PARAMETERS='$(GATE_SCB_ARGS)' SYNTH_MEMORY_KB=$(GATE_SCB_MEMORY_KB) $(SYNTH_RUN) tsy_scb $(@D) $(SYNTH_SDC) rtl/scb.f \
 	  $(SYNTH_RAMS) $(SYNTH_UNITS) || { rm -f $@; exit 1; }
 
 gate: $(GATE_CXS_NET) $(GATE_SCB_NET)
