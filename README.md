@@ -152,7 +152,16 @@ The router has 29,587 ports, so its die is sized for its pins (12% utilization a
 
 The flit packer met timing, routing and DRC at both corners, but its proof ended with exit 2 (no answer) after 1,205 s, with 789 registers of the reference left without a partner, so the packer has not passed `make pnr`. The other units of `PNR_UNITS` (receive buffer, mesh interface, token arrival, request engine, home filter and token cache at 4K lines, request tracker and link agent) have not been laid out, because each takes tens of minutes on a shared machine. A plain `make pnr` runs all of them.
 
-`make gate` synthesizes the CXS port and runs `cxs_traffic` (seed 1) on its netlist in the four-state simulator with the PDK's cell models, every flop starting at X. A check bound to the port (`syn/pnr/cxs_port_known.sv`) fails the run if any control output is unknown on a clock edge after the first one out of reset. It passed on the tree 7852aa6, with 6,253 checked edges in each of the two ports. With the reset pins of every flop of the netlist tied off by hand, the same check reported unknown outputs and the run failed. No test of the whole `tsy_scb` runs at gate level.
+`make gate` synthesizes two netlists and runs one test on each in the four-state simulator with the PDK's cell models, every flop starting at X. The CXS port runs `cxs_traffic` (seed 1) in `tb_cxs_link`. The whole `tsy_scb` is synthesized with both token arrays at 4,096 lines (`GATE_LINES` in the Makefile, the size that the layout takes) and runs `scb_smoke` (seed 1) in `tb_scb_smoke`, to which the define `SCB_NETLIST_LINES` gives the same size, because a netlist has no parameters. The RAM macros run on the models of `syn/ramcheck`. A check bound to each top (`syn/pnr/cxs_port_known.sv` and `syn/pnr/scb_known.sv`) fails the run if any control output is unknown on a clock edge after the first one out of reset. Valids, credits, CXS control pins and their check bits, link states, error outputs, the interrupt and the APB ready and error are checked, and flits, CXS data and control words and APB read data are not. A netlist is made again only when the RTL, the synthesis RAM wrappers or the constraints change. At 4,096 lines the tag banks keep their arrays in flops, and the whole top needs more than the default 6 GiB of synthesis memory, so its run is given 14 GiB.
+
+The runs below were made at 1b3dde4 with the CXS port's check as it is now, on an otherwise idle machine, with two synthesis threads and three simulator threads. Both passed.
+
+| Run | Cells | Registers | Synthesis (s) | Edges checked | Simulation (s) |
+|---|---|---|---|---|---|
+| CXS port, `cxs_traffic` | 4,612 | | 1 | 6,253 in each of two ports | 2 |
+| Whole bridge, `scb_smoke` | 4,481,965 | 1,050,666 | 598 | 133 | 14 |
+
+The smoke test is short at this size (the home snoop is answered 17 cycles after it is sent, against 151 at full size), so it covers reset, the mesh credit return, two APB reads, the refused request and the home snoop, and no link traffic. Tying off the reset pin of every flop of the bridge netlist made the check report unknown outputs and the run fail. Before this change the CXS port's check no longer elaborated, because the link error output had grown to 18 bits, and its control word had cut off both link states.
 
 ## Use
 
@@ -164,7 +173,7 @@ make elab     # the synthesis reader's check for latches, loops, undriven and mu
 make synth    # every unit and the full top at 450 MHz, slow corner (outside CI, the top alone about 41 minutes)
 make ramcheck # the synthesis RAM wrappers on macro models against the behavioural ones (outside CI)
 make pnr      # each unit placed, routed at both corners and proved equal to its RTL (outside CI)
-make gate     # the CXS port's netlist in its traffic test, started from X (outside CI)
+make gate     # the CXS port's and the whole bridge's netlists in a test each, started from X (outside CI)
 make mutants  # the drawn one-line RTL faults, each applied to a copy and run against its test
 make coverage # the unit testbenches in Verilator with line and branch coverage per RTL folder (outside CI)
 make model    # the Murphi protocol models (outside CI; needs the rumur package)
