@@ -1546,6 +1546,3 @@ a port absent, packets that would leave on that port are discarded at once
 when software clears its ``LINK_EN`` and brings it up again. A control or
 valid parity error is recorded once per flit. Tokens in the discarded
 packets are lost, which is why these codes are fatal.
-
-Token arrival reports at most one code 0x10 a cycle, so several such errors
-of one cycle add one to ``COUNT``.

@@ -2041,7 +2041,8 @@ data, each into a queue of four whose room counts the read in flight.
 Errors are reported with code 0x10 and the line address on the tracker's
 source. A packet with more than eight tokens is counted as eight. A home
 count that would pass eight is set to eight. When a packet over eight and a
-report of the home filter port fall in one cycle, the latter is kept. Rule
+report of the home filter port fall in one cycle, the latter is reported
+and the former is counted in ``extra``, as the banked units do. Rule
 5a is served at the home. Every packet of a local line is looked up in the
 persistent table on port 3 as it is taken in. The packet is sunk as above,
 and when its tokens were added at home or handed to a tracker while the

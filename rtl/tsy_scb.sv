@@ -445,7 +445,6 @@ module tsy_scb
   always_comb begin
     coh_err                        = '0;
     coh_err[COH_ERR_TRACKER]       = arrival_err;
-    coh_err[COH_ERR_TRACKER].extra = '0;
     coh_err[COH_ERR_TCACHE]        = tsy_coh_err_t'(tc_err);
     coh_err[COH_ERR_HFILTER]       = tsy_coh_err_t'(hf_err);
     coh_err[COH_ERR_MESH].valid    = mesh_err.valid;

@@ -1421,6 +1421,73 @@ module tb_arrival;
     random_check(writes);
   endtask
 
+  // ===========================================================================
+  // Two token errors in one cycle
+  // ===========================================================================
+
+  // A home count over eight is found when the filter answers, and a packet
+  // over eight when it is taken. Each round offsets the second packet by one
+  // more cycle, so that some round lands both errors in one cycle.
+  localparam int unsigned ERROR_ROUNDS = 48;
+
+  line_t       over_lines    [line_t];
+  int          packet_over_at[int];
+  int          home_over_at  [int];
+
+  always @(posedge clk) begin
+    if (rst_n && wb_valid && wb_ready && (int'(wb_pkt.hdr.tokens) > NUM_TOKENS)) begin
+      packet_over_at[cycle] = 1;
+    end
+    if (rst_n && hf_rsp_valid[HF_PORT_ARRIVAL] && hf_rsp_ready[HF_PORT_ARRIVAL]
+        && over_lines.exists(hf_rsp[HF_PORT_ARRIVAL].addr)) begin
+      over_lines.delete(hf_rsp[HF_PORT_ARRIVAL].addr);
+      home_over_at[cycle] = 1;
+    end
+  end
+
+  task automatic run_error_count();
+    int reported;
+    int both;
+    for (int round = 0; round < ERROR_ROUNDS; round++) begin
+      line_t    home_line;
+      tsy_pkt_t pkt;
+      do begin
+        home_line = random_line(1'b1);
+      end while (over_lines.exists(home_line));
+      hf_home_count(home_line, 7, 1'b1, 1'b0, 12);
+      over_lines[home_line] = home_line;
+      rsp_queue.push_back(arrival_pkt(CLS_RSP, home_line, 3, 1'b0, 1'b0, '0));
+      repeat (round) @(posedge clk);
+      pkt            = arrival_pkt(CLS_WB, random_line(1'b0), 8, 1'b0, 1'b0, '0);
+      pkt.hdr.tokens = TOKEN_W'(11);
+      wb_queue.push_back(pkt);
+      wait_until_idle("token errors");
+      hf_expect(home_line, TRS_MISS, 0, 1'b0, 1'b0);
+    end
+
+    both = 0;
+    foreach (home_over_at[c]) begin
+      if (packet_over_at.exists(c)) begin
+        both++;
+      end
+    end
+    reported = 0;
+    foreach (seen_errors[i]) begin
+      check(seen_errors[i].code == ERR_TOKENS_CODE, $sformatf(
+            "error code %h, expected %h", seen_errors[i].code, ERR_TOKENS_CODE));
+      reported += int'(seen_errors[i].extra) + 1;
+    end
+    $display("token errors: %0d rounds, %0d cycles with both, %0d records, %0d counted",
+             ERROR_ROUNDS, both, seen_errors.size(), reported);
+    check(home_over_at.size() == ERROR_ROUNDS && packet_over_at.size() == ERROR_ROUNDS,
+          "not every error event was seen at the ports");
+    check(both > 0, "no round put both errors in one cycle");
+    check(reported == 2 * ERROR_ROUNDS, $sformatf(
+          "%0d token errors counted, expected %0d", reported, 2 * ERROR_ROUNDS));
+    check(seen_injects.size() == ERROR_ROUNDS, "packets over eight not sent home");
+    check(seen_tokens.size() == 0, "unexpected tracker delivery");
+  endtask
+
   // Remote packets at full rate through the token cache lookup
   task automatic run_throughput();
     int  packets;
@@ -1502,6 +1569,7 @@ module tb_arrival;
             run_random(60, 40);
           end
           "throughput": run_throughput();
+          "error_count": run_error_count();
           default: fail($sformatf("unknown test %s", test_name));
         endcase
       end

@@ -603,12 +603,14 @@ module tsy_token_arrival
   // Errors and idle
   // ===========================================================================
 
-  // The home count wins when both events fall in one cycle
+  // The home count is reported first when both events fall in one cycle,
+  // and the packet over eight is then counted in extra
   always_comb begin
     err_d       = '0;
     err_d.valid = filter_err_valid || (in_fire && in_over);
     err_d.code  = ERR_CODE_W'(ERR_TOKENS);
     err_d.addr  = filter_err_valid ? filter_err_addr : in_pkt.hdr.addr;
+    err_d.extra = BANK_W'(filter_err_valid && in_fire && in_over);
   end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin

@@ -219,7 +219,6 @@ Each line is an open item with its reason. Tests listed in `dv/known_issues.list
 - Starting the plane's traffic during the mesh credit check of the bring-up (19 cycles earlier) made the Verilator run of `scb_contention` fail the check that tokens answer only the active persistent request. The change was not kept, and the case, of the same kind as `scb_persist_read_write`, has not been analysed.
 - The plane's bridge library is built by Verilator without coverage, so the coverage figures come from the unit testbenches, and the plane runs add only the reference model's cover points.
 - Several modules of the tracker exceed the house limit of about 600 lines of logic: `tsy_trk_miss_entry.sv` (about 930 lines with comments and declarations), `tsy_trk_miss.sv` (890), `tsy_trk_home_entry.sv` (830), `tsy_trk_miss_copies.sv` (830) and `tsy_trk_miss_evict.sv` (810). The request engine and the tag bank were split, and `tsy_trk_miss.sv` lost its allocation to a module of its own.
-- Token arrival reports at most one code 0x10 a cycle, so several such errors of one cycle add one to the record's count.
 - The link peers of the full-size bridge test (`scb_evict`) send one packet a flit and never two starts in one flit, and the test drives one line at a time, so the full-size arrays see no contention.
 - The plane and error-path testbenches share their clock, APB tasks and bring-up in `dv/plane/common/plane_apb.svh`, but their CXS pin declarations and bridge wiring are still written twice, and the link peer of the full-size bridge testbench (`dv/unit/scb/scb_link_peer.sv`) repeats much of the error-path testbench's absent peer (`dv/plane/errors/absent_peer.sv`), as a duplicate-lines check of the tree shows.
 - A transient request whose `REQ_TIMEOUT` is shorter than the loaded read latency is broadcast again while its tokens are on their way, and the home serves the read twice. The second token goes home from the requester.
