@@ -58,9 +58,7 @@ module tsy_router
   localparam int unsigned NUM_DEST = NUM_PORTS + 1;
   localparam int unsigned DEST_LOCAL = NUM_PORTS;
 
-  // Injection staging, one FIFO per credit queue
-  localparam int unsigned INJ_DEPTH = 2;
-  localparam int unsigned INJ_CNT_W = $clog2(INJ_DEPTH + 1);
+  // Injection staging, one two-entry queue per credit queue
   localparam int unsigned PKT_W = $bits(tsy_pkt_t);
   localparam int unsigned HDR_PKT_W = HDR_W + 1;
 
@@ -148,14 +146,14 @@ module tsy_router
   // Injection staging
   // ===========================================================================
 
-  logic     [NUM_CQ-1:0]                inj_push_valid;
-  logic     [NUM_CQ-1:0]                inj_push_ready;
-  logic     [NUM_CQ-1:0]                inj_head_valid;
-  logic     [NUM_CQ-1:0]                inj_head_pop;
-  tsy_pkt_t [NUM_CQ-1:0]                inj_head_pkt;
-  logic     [NUM_CQ-1:0][INJ_CNT_W-1:0] unused_inj_count;
-  tsy_hdr_t                             inj_req_hdr;
-  logic     [LANE_W-1:0]                inj_req_lane;
+  logic       [NUM_CQ-1:0] inj_push_valid;
+  logic       [NUM_CQ-1:0] inj_push_ready;
+  logic       [NUM_CQ-1:0] inj_head_valid;
+  logic       [NUM_CQ-1:0] inj_head_pop;
+  tsy_pkt_t   [NUM_CQ-1:0] inj_head_pkt;
+  dest_mask_t [NUM_CQ-1:0] inj_head_route;
+  tsy_hdr_t                inj_req_hdr;
+  logic       [LANE_W-1:0] inj_req_lane;
 
   // Request lane from the address
   always_comb begin
@@ -164,9 +162,13 @@ module tsy_router
     inj_req_hdr.lane = inj_req_lane;
   end
 
+  // The copy mask of an injected packet is worked out as it is staged and
+  // kept beside it, so a staged head needs no routing logic.
   for (genvar q = 0; q < NUM_CQ; q++) begin : g_inj
     localparam tsy_cls_e CLS = cls_of_cq(q);
     localparam int unsigned PORT = int'(CLS);
+
+    dest_mask_t push_route;
 
     if (q < NUM_LANES) begin : g_lane
       assign inj_push_valid[q] = active_q && inj_valid_i[PORT_REQ] && (inj_req_lane == LANE_W'(q));
@@ -174,29 +176,31 @@ module tsy_router
       assign inj_push_valid[q] = active_q && inj_valid_i[PORT];
     end
 
+    assign push_route = route_of(inj_pkt_i[PORT].hdr.bcast, inj_pkt_i[PORT].hdr.dst, socket_id_i,
+                                 SRC_INJ, tree_base(q));
+
     // Requests and persistent messages carry no line, so only the header is staged
     if (CLS == CLS_RSP || CLS == CLS_WB) begin : g_line
-      logic [PKT_W-1:0] head;
+      logic [NUM_DEST+PKT_W-1:0] head;
 
-      tsy_fifo #(
-        .WIDTH(PKT_W),
-        .DEPTH(INJ_DEPTH)
-      ) u_fifo (
+      tsy_router_inj_queue #(
+        .WIDTH(NUM_DEST + PKT_W)
+      ) u_queue (
         .clk_i       (clk_i),
         .rst_ni      (rst_ni),
         .push_valid_i(inj_push_valid[q]),
         .push_ready_o(inj_push_ready[q]),
-        .push_data_i (inj_pkt_i[PORT]),
+        .push_data_i ({push_route, inj_pkt_i[PORT]}),
         .pop_valid_o (inj_head_valid[q]),
         .pop_ready_i (inj_head_pop[q]),
-        .pop_data_o  (head),
-        .count_o     (unused_inj_count[q])
+        .pop_data_o  (head)
       );
 
-      assign inj_head_pkt[q] = tsy_pkt_t'(head);
+      assign inj_head_pkt[q]   = tsy_pkt_t'(head[PKT_W-1:0]);
+      assign inj_head_route[q] = head[PKT_W+:NUM_DEST];
     end else begin : g_header
       logic [HDR_PKT_W-1:0] push;
-      logic [HDR_PKT_W-1:0] head;
+      logic [NUM_DEST+HDR_PKT_W-1:0] head;
 
       if (CLS == CLS_REQ) begin : g_req
         assign push = {inj_pkt_i[PORT_REQ].end_error, inj_req_hdr};
@@ -204,19 +208,17 @@ module tsy_router
         assign push = {inj_pkt_i[PORT].end_error, inj_pkt_i[PORT].hdr};
       end
 
-      tsy_fifo #(
-        .WIDTH(HDR_PKT_W),
-        .DEPTH(INJ_DEPTH)
-      ) u_fifo (
+      tsy_router_inj_queue #(
+        .WIDTH(NUM_DEST + HDR_PKT_W)
+      ) u_queue (
         .clk_i       (clk_i),
         .rst_ni      (rst_ni),
         .push_valid_i(inj_push_valid[q]),
         .push_ready_o(inj_push_ready[q]),
-        .push_data_i (push),
+        .push_data_i ({push_route, push}),
         .pop_valid_o (inj_head_valid[q]),
         .pop_ready_i (inj_head_pop[q]),
-        .pop_data_o  (head),
-        .count_o     (unused_inj_count[q])
+        .pop_data_o  (head)
       );
 
       always_comb begin
@@ -224,10 +226,12 @@ module tsy_router
         inj_head_pkt[q].hdr       = tsy_hdr_t'(head[HDR_W-1:0]);
         inj_head_pkt[q].end_error = head[HDR_W];
       end
+
+      assign inj_head_route[q] = head[HDR_PKT_W+:NUM_DEST];
     end
   end
 
-  // Ready per class; a request is taken when the FIFO of its own lane has room
+  // Ready per class; a request is taken when the queue of its own lane has room
   // Padded to a power of two; lane_of never returns 3
   logic [2**LANE_W-1:0] inj_lane_ready;
 
@@ -276,8 +280,12 @@ module tsy_router
 
       // A legal arrival never routes back to its own port; the copy is dropped if it would
       always_comb begin
-        src_route_raw[s][q] =
-            route_of(src_pkt[s][q].hdr.bcast, src_pkt[s][q].hdr.dst, socket_id_i, s, tree_base(q));
+        if (s < NUM_PORTS) begin
+          src_route_raw[s][q] = route_of(src_pkt[s][q].hdr.bcast, src_pkt[s][q].hdr.dst,
+                                         socket_id_i, s, tree_base(q));
+        end else begin
+          src_route_raw[s][q] = inj_head_route[q];
+        end
         src_route[s][q] = src_route_raw[s][q];
         if (s < NUM_PORTS) begin
           src_route[s][q][s] = 1'b0;
