@@ -1057,10 +1057,13 @@ stays until it is accepted, so no credit queue waits on another. ``bcast``
 decides broadcast for every class. Requests follow the tree of their lane
 and every other class the order 0, 1, 2.
 
-Injection is staged in a two-entry FIFO per credit queue, which adds one
-cycle. The router writes ``lane`` of an injected request from
-``lane_of(addr)``, and a request is taken when the FIFO of its lane has
-room. An injected broadcast goes to the three ports only, and an injected
+Injection is staged in a two-entry queue per credit queue, which adds one
+cycle. The head of each queue sits in a register of its own, and the copy
+mask of an injected packet is formed as it is staged and kept beside it,
+so the copy masks, picks and pops behind a staged head start at flops. The
+router writes ``lane`` of an injected request from ``lane_of(addr)``, and a
+request is taken when the queue of its lane has room. An injected
+broadcast goes to the three ports only, and an injected
 unicast to the own socket is delivered locally. Requests and persistent
 messages carry only their header. Each credit queue has its own local sink,
 which takes one packet a cycle from the heads of that queue at the three
@@ -1094,7 +1097,12 @@ its credits. A low link enable drops the flits in the pipeline and the
 output queue and every packet in the staging queues, with their credit
 returns, and the packer takes no new packet and clears its class credits
 until the enable rises. The packer reports staged idle only once the peer
-has freed every packet sent, that is with every class credit back.
+has freed every packet sent, that is with every class credit back. The
+header and data credits that a flit takes are registered and subtracted
+from the counts in the next cycle, and the availability and refill read the
+counts net of that register, so they equal those of a counter that
+subtracted at once. The schedule stage's take then ends at the register and
+does not run through the adders of the shared counts.
 
 3.5 Request tracker
 -------------------

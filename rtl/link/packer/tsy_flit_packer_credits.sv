@@ -54,6 +54,17 @@ module tsy_flit_packer_credits
   logic [NUM_DQ-1:0][RSV_W-1:0] data_rsv_d, data_rsv_q;
   logic [CRD_CNT_W-1:0] data_shared_d, data_shared_q;
 
+  // Credits taken by the last flit, subtracted from the counts a cycle late.
+  // The scheduler's take then ends at these flops instead of running through
+  // the adders of the shared counts, which it reached from the link enable's
+  // wide net. Every use reads the counts net of them.
+  localparam int unsigned TAKEN_W = $clog2(MAX_PKT_PER_FLIT + 1);
+
+  logic [NUM_CQ-1:0][1:0] hdr_rsv_taken_d, hdr_rsv_taken_q;
+  logic [TAKEN_W-1:0] hdr_shared_taken_d, hdr_shared_taken_q;
+  logic [NUM_DQ-1:0] data_rsv_taken_d, data_rsv_taken_q;
+  logic [TAKEN_W-1:0] data_shared_taken_d, data_shared_taken_q;
+
   // Returns are registered once, which only delays them
   logic         return_valid_q;
   tsy_crd_cnt_t return_q;
@@ -88,37 +99,53 @@ module tsy_flit_packer_credits
     return 2'(count);
   endfunction
 
-  logic         [NUM_CQ-1:0][RSV_W-1:0] hdr_refill;
-  logic         [NUM_CQ-1:0][      1:0] hdr_rsv_take;
-  logic         [NUM_DQ-1:0][RSV_W-1:0] data_refill;
-  logic         [NUM_DQ-1:0]            data_rsv_take;
-  logic         [ SUM_W-1:0]            hdr_shared_sum;
-  logic         [ SUM_W-1:0]            data_shared_sum;
-  tsy_crd_cnt_t                         returned;
+  logic         [   NUM_CQ-1:0][RSV_W-1:0] hdr_refill;
+  logic         [   NUM_CQ-1:0][      1:0] hdr_rsv_take;
+  logic         [   NUM_DQ-1:0][RSV_W-1:0] data_refill;
+  logic         [   NUM_DQ-1:0]            data_rsv_take;
+  logic         [   NUM_CQ-1:0][RSV_W-1:0] hdr_rsv_now;
+  logic         [CRD_CNT_W-1:0]            hdr_shared_now;
+  logic         [   NUM_DQ-1:0][RSV_W-1:0] data_rsv_now;
+  logic         [CRD_CNT_W-1:0]            data_shared_now;
+  logic         [    SUM_W-1:0]            hdr_shared_sum;
+  logic         [    SUM_W-1:0]            data_shared_sum;
+  tsy_crd_cnt_t                            returned;
 
   assign returned = return_valid_q ? return_q : '0;
 
   always_comb begin
-    hdr_shared_sum = SUM_W'(hdr_shared_q);
+    hdr_shared_now     = hdr_shared_q - CRD_CNT_W'(hdr_shared_taken_q);
+    hdr_shared_sum     = SUM_W'(hdr_shared_now);
+    hdr_shared_taken_d = '0;
     for (int unsigned q = 0; q < NUM_CQ; q++) begin
-      hdr_refill[q] = refill(hdr_init_q[q], hdr_rsv_q[q], returned.hdr[q]);
-      hdr_rsv_take[q] = from_reserve(hdr_rsv_q[q], hdr_take_i[q]);
-      hdr_rsv_d[q] = hdr_rsv_q[q] + hdr_refill[q] - RSV_W'(hdr_rsv_take[q]);
-      hdr_shared_sum  = hdr_shared_sum + SUM_W'(returned.hdr[q]) - SUM_W'(hdr_refill[q])
-                      - SUM_W'(hdr_take_i[q] - hdr_rsv_take[q]);
+      hdr_rsv_now[q]     = hdr_rsv_q[q] - RSV_W'(hdr_rsv_taken_q[q]);
+      hdr_refill[q]      = refill(hdr_init_q[q], hdr_rsv_now[q], returned.hdr[q]);
+      hdr_rsv_take[q]    = from_reserve(hdr_rsv_now[q], hdr_take_i[q]);
+      hdr_rsv_d[q]       = hdr_rsv_now[q] + hdr_refill[q];
+      hdr_rsv_taken_d[q] = hdr_rsv_take[q];
+      hdr_shared_sum     = hdr_shared_sum + SUM_W'(returned.hdr[q]) - SUM_W'(hdr_refill[q]);
+      hdr_shared_taken_d = hdr_shared_taken_d + TAKEN_W'(hdr_take_i[q] - hdr_rsv_take[q]);
     end
     hdr_shared_d = hdr_shared_sum[CRD_CNT_W-1:0];
+  end
 
-    data_shared_sum = SUM_W'(data_shared_q);
+  always_comb begin
+    data_shared_now     = data_shared_q - CRD_CNT_W'(data_shared_taken_q);
+    data_shared_sum     = SUM_W'(data_shared_now);
+    data_shared_taken_d = '0;
     for (int unsigned d = 0; d < NUM_DQ; d++) begin
-      data_refill[d] = refill(data_init_q[d], data_rsv_q[d], returned.data[d]);
-      data_rsv_take[d] = data_take_i[d] && (data_rsv_q[d] != '0);
-      data_rsv_d[d] = data_rsv_q[d] + data_refill[d] - RSV_W'(data_rsv_take[d]);
-      data_shared_sum  = data_shared_sum + SUM_W'(returned.data[d]) - SUM_W'(data_refill[d])
-                       - SUM_W'(data_take_i[d] && !data_rsv_take[d]);
+      data_rsv_now[d]     = data_rsv_q[d] - RSV_W'(data_rsv_taken_q[d]);
+      data_refill[d]      = refill(data_init_q[d], data_rsv_now[d], returned.data[d]);
+      data_rsv_take[d]    = data_take_i[d] && (data_rsv_q[d] != RSV_W'(data_rsv_taken_q[d]));
+      data_rsv_d[d]       = data_rsv_now[d] + data_refill[d];
+      data_rsv_taken_d[d] = data_rsv_take[d];
+      data_shared_sum     = data_shared_sum + SUM_W'(returned.data[d]) - SUM_W'(data_refill[d]);
+      data_shared_taken_d = data_shared_taken_d + TAKEN_W'(data_take_i[d] && !data_rsv_take[d]);
     end
     data_shared_d = data_shared_sum[CRD_CNT_W-1:0];
+  end
 
+  always_comb begin
     for (int unsigned b = 0; b < RXB_HDR_BANKS; b++) begin
       bank_d[b] = bank_q[b] + returned.bank[b] - CRD_CNT_W'(bank_take_i[b]);
     end
@@ -126,39 +153,55 @@ module tsy_flit_packer_credits
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      init_seen_q   <= 1'b0;
-      hdr_init_q    <= '0;
-      hdr_rsv_q     <= '0;
-      hdr_shared_q  <= '0;
-      bank_q        <= '0;
-      data_init_q   <= '0;
-      data_rsv_q    <= '0;
-      data_shared_q <= '0;
+      init_seen_q         <= 1'b0;
+      hdr_init_q          <= '0;
+      hdr_rsv_q           <= '0;
+      hdr_shared_q        <= '0;
+      bank_q              <= '0;
+      data_init_q         <= '0;
+      data_rsv_q          <= '0;
+      data_shared_q       <= '0;
+      hdr_rsv_taken_q     <= '0;
+      hdr_shared_taken_q  <= '0;
+      data_rsv_taken_q    <= '0;
+      data_shared_taken_q <= '0;
     end else if (!link_en_i) begin
-      init_seen_q   <= 1'b0;
-      hdr_init_q    <= '0;
-      hdr_rsv_q     <= '0;
-      hdr_shared_q  <= '0;
-      bank_q        <= '0;
-      data_init_q   <= '0;
-      data_rsv_q    <= '0;
-      data_shared_q <= '0;
+      init_seen_q         <= 1'b0;
+      hdr_init_q          <= '0;
+      hdr_rsv_q           <= '0;
+      hdr_shared_q        <= '0;
+      bank_q              <= '0;
+      data_init_q         <= '0;
+      data_rsv_q          <= '0;
+      data_shared_q       <= '0;
+      hdr_rsv_taken_q     <= '0;
+      hdr_shared_taken_q  <= '0;
+      data_rsv_taken_q    <= '0;
+      data_shared_taken_q <= '0;
     end else if (init_valid_i) begin
       // A later link-up packet means the peer buffer was emptied: start again
-      init_seen_q   <= 1'b1;
-      hdr_init_q    <= init_i.hdr_rsv;
-      hdr_rsv_q     <= init_i.hdr_rsv;
-      hdr_shared_q  <= CRD_CNT_W'(init_i.hdr_shared);
-      bank_q        <= {RXB_HDR_BANKS{CRD_CNT_W'(RXB_HDR_PER_BANK)}};
-      data_init_q   <= init_i.data_rsv;
-      data_rsv_q    <= init_i.data_rsv;
-      data_shared_q <= CRD_CNT_W'(init_i.data_shared);
+      init_seen_q         <= 1'b1;
+      hdr_init_q          <= init_i.hdr_rsv;
+      hdr_rsv_q           <= init_i.hdr_rsv;
+      hdr_shared_q        <= CRD_CNT_W'(init_i.hdr_shared);
+      bank_q              <= {RXB_HDR_BANKS{CRD_CNT_W'(RXB_HDR_PER_BANK)}};
+      data_init_q         <= init_i.data_rsv;
+      data_rsv_q          <= init_i.data_rsv;
+      data_shared_q       <= CRD_CNT_W'(init_i.data_shared);
+      hdr_rsv_taken_q     <= '0;
+      hdr_shared_taken_q  <= '0;
+      data_rsv_taken_q    <= '0;
+      data_shared_taken_q <= '0;
     end else begin
-      hdr_rsv_q     <= hdr_rsv_d;
-      hdr_shared_q  <= hdr_shared_d;
-      bank_q        <= bank_d;
-      data_rsv_q    <= data_rsv_d;
-      data_shared_q <= data_shared_d;
+      hdr_rsv_q           <= hdr_rsv_d;
+      hdr_shared_q        <= hdr_shared_d;
+      bank_q              <= bank_d;
+      data_rsv_q          <= data_rsv_d;
+      data_shared_q       <= data_shared_d;
+      hdr_rsv_taken_q     <= hdr_rsv_taken_d;
+      hdr_shared_taken_q  <= hdr_shared_taken_d;
+      data_rsv_taken_q    <= data_rsv_taken_d;
+      data_shared_taken_q <= data_shared_taken_d;
     end
   end
 
@@ -167,20 +210,21 @@ module tsy_flit_packer_credits
   // ===========================================================================
 
   assign usable_o         = link_en_i && link_up_i && init_seen_q && !init_valid_i;
-  assign hdr_shared_one_o = (hdr_shared_q != '0);
-  assign hdr_shared_two_o = (hdr_shared_q > CRD_CNT_W'(1));
+  assign hdr_shared_one_o = (hdr_shared_now != '0);
+  assign hdr_shared_two_o = (hdr_shared_now > CRD_CNT_W'(1));
   assign bank_prefer_o    = (bank_q[1] > bank_q[0]);
 
   always_comb begin
     for (int unsigned q = 0; q < NUM_CQ; q++) begin
-      hdr_rsv_one_o[q] = (hdr_rsv_q[q] != '0);
-      hdr_rsv_two_o[q] = (hdr_rsv_q[q] > RSV_W'(1));
+      hdr_rsv_one_o[q] = (hdr_rsv_now[q] != '0);
+      hdr_rsv_two_o[q] = (hdr_rsv_now[q] > RSV_W'(1));
     end
     for (int unsigned b = 0; b < RXB_HDR_BANKS; b++) begin
       bank_one_o[b] = (bank_q[b] != '0);
     end
     for (int unsigned d = 0; d < NUM_DQ; d++) begin
-      data_one_o[d] = (data_rsv_q[d] != '0) || (data_shared_q != '0);
+      data_one_o[d] = (data_rsv_q[d] != RSV_W'(data_rsv_taken_q[d]))
+                    || (data_shared_q != CRD_CNT_W'(data_shared_taken_q));
     end
   end
 
