@@ -85,7 +85,7 @@ The results are listed below with the commit of the tree each was measured on.
 | Flit packer | `tsy_flit_packer` | 2 | 9,386 | 62,327 | 407a14c |
 | Receive buffer | `tsy_rx_buffer` | 1 | 18,807 | 105,207 | 8960d0d |
 | Router | `tsy_router` | 5 | 4,781 | 33,804 | 869a10f |
-| Link agent | `tsy_link_agent` | -78 (by module -78) | 90,750 | 541,889 | 8960d0d |
+| Link agent | `tsy_link_agent` | -22 (by module -2.7) | 90,680 | 541,000 | d3f514f |
 | Mesh interface | `tsy_mesh_if` | 59 | 12,684 | 72,109 | 869a10f |
 | Token cache | `tsy_tcache` | 28 | 290,922 | 801,141 | 193d60b |
 | Home filter | `tsy_hfilter` | 2 | 124,012 | 255,989 | 193d60b |
@@ -106,9 +106,10 @@ The misses are listed below. The timing of the whole names only its latest path,
 | `tsy_scb` | cf8823e | `u_link_agent/g_port[0].port_up_q` (ports 0, 1, 2) | `u_link_agent/g_port[0].u_packer/link_en_i` | -50, -23, -22 | by module |
 | `tsy_scb` | cf8823e | `u_link_agent/crd_idle_q[3]` | `u_link_agent/g_port[0].u_packer/crd_idle_i[3]` | -21 | by module |
 | `tsy_scb` | cf8823e | receive buffer `u_credits.owed_q[18]` | `rtn_owed_o[18]` (met alone) | -22 | by module |
-| `tsy_link_agent` | 8960d0d | `u_router.g_inj[2].g_header.u_fifo.read_ptr_q` | `dlv_req2_pkt_o[1304]` | -78 | whole and by module |
-| `tsy_link_agent` | 8960d0d | `u_router.g_inj[2].g_header.u_fifo.read_ptr_q` | `g_port[2].u_rx_buffer.u_line_store.free_q[8]` | -21 | by module |
-| `tsy_link_agent` | 8960d0d | `g_port[0].port_up_q` | `g_port[0].u_packer.u_credits.data_shared_q[8]` | -18 | by module |
+| `tsy_link_agent` | d3f514f | `g_port[2].u_rx_buffer.g_bank[0].u_store.free_q[122]` | `g_port[2].u_rx_buffer.u_queues.meta_q[189][7]` | -22 | whole |
+| `tsy_link_agent` | d3f514f | receive buffer `u_heads.g_queue[3].g_short.u_fifo.read_ptr_q[0]` | receive buffer `pkt_o[1935]` | -2.7 | by module |
+
+The link agent at d3f514f was synthesized with two threads on a shared machine (`tools/run_synth tsy_link_agent`, as `make synth` runs it). The three paths that missed at 8960d0d (-78 ps to `dlv_req2_pkt_o`, -21 ps into a line store free list and -18 ps from `port_up_q` into the packer's `data_shared_q`) are not among its worst paths. The router's injection queues now keep their head in a register of its own with the copy mask formed at staging, and the packer subtracts the header and data credits that it takes one cycle later. Both misses that remain lie inside the receive buffer, which the link agent change did not touch. Two runs of the same logic gave -19 ps and +1.3 ps on the receive buffer's head output, so that figure moves by about 20 ps between runs. A registered offer for the second request sink of each lane was tried and dropped, because `router_lanes` then measured 4.50 requests a cycle against 5.
 
 The timer of the whole top, with ideal clocks and wide nets unbuffered, reads -749 ps at cf8823e, and all of its 200 worst endpoints are request engine entry states reached from the mesh interface's response queue (`u_mesh_if/u_rx_rsp.u_queue.read_ptr_q[0]`), through a net of 36 loads that layout buffers. It is not used to judge timing.
 
@@ -210,7 +211,7 @@ Each line is an open item with its reason. Tests listed in `dv/known_issues.list
 - A victim that the token cache posts is dropped when it meets a post of the miss entries or of another bank in the same cycle, and its set is posted again only at its next operation. Until then the set holds more lines than the way limit. Between a fill's own victim post and the eviction's acquire, another operation of the set can post a second line, so the set may lose one line more than the limit asks. Neither case has been measured.
 - The tag bank's line-order checker (`dv/unit/tcache/tb_tag_bank_check.sv`) does not model an eviction slot's acquire, which can bind the set's next victim, and the token cache unit tests issue none. Those acquires are checked only through the tracker unit tests.
 - The receive buffer's header reads are not visible at the top, so the throughput report gives packets per link instead. Forwarding entries waiting on full filter sets, the time from an eviction's post to its tokens leaving, and the polls of the request engine and the tracker's home path are printed as not measured, because no signal of this tree gives them.
-- The request engine misses 450 MHz on the timer's slack (-373 ps from `kick_i` into the entries' states at c869f45, and -483 ps from `action_i` at 9eb88e5), while the layout estimate by which timing is judged gives +36.8 ps at c869f45 (`tools/run_synth tsy_req_engine`, 155 s with two threads), on a path from an entry's state to the pick of the mesh requests. Its area grew from 21,278 um² at 6e8d99c to 32,804 um² at c869f45, and the trees between were not synthesized, so the growth is not split among the changes. The router met with 2 ps to spare at 9eb88e5. The link agent alone misses by 78 ps at 8960d0d on the router's local delivery to `dlv_req2_pkt_o`, an output port of the unit, and by 21 ps from the router's injection FIFO into a receive buffer's line store free list (section Synthesis). The whole instance missed by 141 ps at cf8823e on a path inside the engine and has not been synthesized since (section Synthesis).
+- The request engine misses 450 MHz on the timer's slack (-373 ps from `kick_i` into the entries' states at c869f45, and -483 ps from `action_i` at 9eb88e5), while the layout estimate by which timing is judged gives +36.8 ps at c869f45 (`tools/run_synth tsy_req_engine`, 155 s with two threads), on a path from an entry's state to the pick of the mesh requests. Its area grew from 21,278 um² at 6e8d99c to 32,804 um² at c869f45, and the trees between were not synthesized, so the growth is not split among the changes. The router met with 2 ps to spare at 9eb88e5. The link agent alone misses by 22 ps at d3f514f on a path inside a receive buffer, from a header bank's free list into the queue metadata, and by 2.7 ps on the receive buffer's head output by module (section Synthesis). The other units whose sources changed since their rows, and the whole instance, have not been synthesized on this tree. The whole instance missed by 141 ps at cf8823e on a path inside the engine and has not been synthesized since (section Synthesis).
 - `make synth` is not part of CI because the whole top alone takes about 41 minutes and 5 GB. The macro Liberty files exist at the typical corner only and no derate is applied at the slow and fast corners. `make ramcheck` rests on macro models whose read behaviour the Liberty files do not state.
 - Nine of the thirteen units have not been through `make pnr`, among them the home filter and token cache at 4K lines. No unit's layout is checked beyond the router's own DRC, and the proof of a routed netlist is made with free registers (`tools/README.rst`).
 - CI misses its time budget. A clean-clone `.ci/run` at 74bb5f0 on the eight-core machine took 1,914 s (32 minutes) of wall-clock time and 237 processor-minutes, against 30 minutes and 100 processor-minutes, of which `make test` took 220 (Verilator builds 72, four-state plane runs 54, Verilator plane runs 60, error-path runs 10, unit runs 24). `make test` now runs CI's selection (section 1.6 of `doc/test_plan.rst`): the further seeds of the plane and error-path tests, the four-state runs of all but sixteen of them and the Verilator runs of the ideal-bridge tests moved to `make test ALL=1`, which CI does not run. On the tree of this change, with other work on the machine during its first half, `make test` took 1,577 s of wall-clock time and about 170 processor-minutes (Verilator builds 89, Verilator plane runs 35, four-state plane runs 24, error-path runs 5, unit runs 15). The Verilator builds are now the largest part and were not cut: every unit testbench and the full-size bridge testbench are built with coverage, and without the full-size bridge's build the top module has no coverage point, which `make coverage` refuses. At 93e570c the same script measured 99 processor-minutes in all (builds 33) on the machine of that day. The sources have grown by about 3% since, and the builds take about twice that processor time here, but the old tree was not run again on this machine to tell how much of the difference is the machine. Divided over two cores, the processor time of `.ci/run` comes to about 95 minutes, under CI's limit of 120, which is an estimate and was not run.
