@@ -271,7 +271,8 @@ behavior of this block in each state is given below. ``LINK_EN`` and
      - Grants no credit, because the synchronized REQ is low. Lowers ACK
        once every granted credit has come back as a flit or on CRDRTN.
 
-CXSRXDEACTHINT follows ``LINK_CTL.DEACT_HINT`` in every state.
+CXSRXDEACTHINT follows ``LINK_CTL.DEACT_HINT`` while ``LINK_EN`` is set and
+no error holds the port down (below), and is low otherwise.
 
 Credits can arrive before ACK because CXSCRDGNT and CXSACTIVEACK may be
 delayed by different amounts (section 5.4 of the CXS specification). The
@@ -371,8 +372,8 @@ The transmitter keeps these rules, and the receiver relies on them:
   with ``n``.
 - Once started, a packet is sent in consecutive chunks of consecutive
   flits, with no idle chunk inside it (CXSCONTINUOUSDATA).
-- Chunks after the last packet end of a flit, with no new start, are idle
-  and carry zero.
+- Chunks that carry no part of a packet, before the first start or after
+  the last end of a flit, are idle and carry zero.
 - A packet is started only when the whole packet is ready and every credit
   it needs (section 3.7) is held.
 
@@ -406,9 +407,12 @@ not use are zero.
 =========  ===============  ===============================================
 Bits       Field            Meaning
 =========  ===============  ===============================================
-[2:0]      ``cls``          ``tsy_cls_e``: ``CLS_REQ``, ``CLS_PER``,
-                            ``CLS_RSP``, ``CLS_WB`` or ``CLS_LINK``
-[4:3]      ``lane``         Request lane, ``lane_of(addr)``, requests only
+[2:0]      ``cls``          ``tsy_cls_e``: ``CLS_REQ`` (0), ``CLS_PER``
+                            (1), ``CLS_RSP`` (2), ``CLS_WB`` (3) or
+                            ``CLS_LINK`` (4)
+[4:3]      ``lane``         Request lane, ``lane_of(addr)``, requests only.
+                            ``lane_of(addr)`` is (``addr[16:11]`` XOR
+                            ``addr[22:17]``) modulo 3.
 [8:5]      ``opcode``       ``tsy_op_e``
 [11:9]     ``src``          Socket that created the packet
 [14:12]    ``dst``          Destination socket of a unicast
@@ -432,21 +436,22 @@ Bits       Field            Meaning
 [127:103]  ``rsvd``         Zero
 =========  ===============  ===============================================
 
-The opcodes, their classes and the fields they use are listed below.
+The opcodes (``tsy_op_e``), their classes and the fields they use are
+listed below.
 
-=================  ============  ========  ===================================
-Opcode             Class         Routing   Fields used
-=================  ============  ========  ===================================
-``OP_GETS``        ``CLS_REQ``   bcast     ``lane``, ``tag``, ``addr``
-``OP_GETM``        ``CLS_REQ``   bcast     ``lane``, ``tag``, ``addr``
-``OP_PACT``        ``CLS_PER``   bcast     ``addr``, ``pslot``, ``pwrite``
-``OP_PDEACT``      ``CLS_PER``   bcast     ``addr``, ``pslot``
-``OP_TOKENS``      ``CLS_RSP``,  unicast   ``tag``, ``addr``, ``tokens``,
-                   ``CLS_WB``              ``owner``, ``dirty``, ``poison``,
-                                           ``has_data``
-``OP_LC_CREDIT``   ``CLS_LINK``  one hop   ``crd``
-``OP_LC_UP``       ``CLS_LINK``  one hop   ``addr``, ``tag``, ``crd``
-=================  ============  ========  ===================================
+=================  =====  ============  ========  ===================================
+Opcode             Value  Class         Routing   Fields used
+=================  =====  ============  ========  ===================================
+``OP_GETS``        0      ``CLS_REQ``   bcast     ``lane``, ``tag``, ``addr``
+``OP_GETM``        1      ``CLS_REQ``   bcast     ``lane``, ``tag``, ``addr``
+``OP_PACT``        2      ``CLS_PER``   bcast     ``addr``, ``pslot``, ``pwrite``
+``OP_PDEACT``      3      ``CLS_PER``   bcast     ``addr``, ``pslot``
+``OP_TOKENS``      4      ``CLS_RSP``,  unicast   ``tag``, ``addr``, ``tokens``,
+                          ``CLS_WB``              ``owner``, ``dirty``, ``poison``,
+                                                  ``has_data``
+``OP_LC_CREDIT``   8      ``CLS_LINK``  one hop   ``crd``
+``OP_LC_UP``       9      ``CLS_LINK``  one hop   ``addr``, ``tag``, ``crd``
+=================  =====  ============  ========  ===================================
 
 Every packet carries ``src``, ``dst`` (zero for a broadcast), ``bcast``,
 ``bank`` and ``crd``. An ``OP_TOKENS`` packet has ``owner`` set only with
@@ -491,10 +496,13 @@ check ``tag``. Of two ``OP_LC_UP`` in one flit the second is used, and an
 
 ``OP_LC_CREDIT`` carries only credit returns in ``crd``. It is sent once
 credits have been owed for ``CRD_IDLE`` cycles (section 8.2), and at least
-one, in which no packet start was scheduled on that port. A ``CRD_IDLE`` of
-0 therefore acts as 1. The cycles are counted where flits
-are scheduled, so cycles in which built flits wait for a CXS credit count as
-idle.
+one, in which no packet other than an ``OP_LC_CREDIT`` was scheduled to
+start on that port. A ``CRD_IDLE`` of 0 therefore acts as 1. An
+``OP_LC_CREDIT`` does not end the idle count, so once owed credits have
+waited ``CRD_IDLE`` idle cycles, further ``OP_LC_CREDIT`` packets follow
+without a new wait while credits are still owed. The cycles are counted
+where flits are scheduled, so cycles in which built flits wait for a CXS
+credit count as idle.
 
 3.7 Class credits
 -----------------
@@ -512,6 +520,21 @@ Bank           Header bank (2)        Every stored packet, for the bank named
 Data           Data queue             Every stored packet with ``has_data``
                (``tsy_dq_e``)         (response and writeback only)
 =============  =====================  =========================================
+
+The credit queues and data queues are encoded as below.
+
+===========  =====  ==========================================
+Queue        Value  Packets
+===========  =====  ==========================================
+``CQ_REQ0``  0      ``CLS_REQ`` of lane 0
+``CQ_REQ1``  1      ``CLS_REQ`` of lane 1
+``CQ_REQ2``  2      ``CLS_REQ`` of lane 2
+``CQ_PER``   3      ``CLS_PER``
+``CQ_RSP``   4      ``CLS_RSP``
+``CQ_WB``    5      ``CLS_WB``
+``DQ_RSP``   0      ``CLS_RSP`` with ``has_data``
+``DQ_WB``    1      ``CLS_WB`` with ``has_data``
+===========  =====  ==========================================
 
 Header and data credits are held as a reserved count per queue and one
 shared pool. A sender uses the reserved count of a queue first and then the
@@ -1308,10 +1331,10 @@ the port down (section 3.2), both directions are in RUN and the peer's
 of reset, clears one cycle after ``LINK_ACK`` is set, and is set again when
 either direction leaves RUN or the port is disabled by ``LINK_EN`` or a
 fatal receive error.
-``DEACT_HINT`` drives CXSRXDEACTHINT, and ``PEER_DEACT_HINT`` shows
-CXSTXDEACTHINT as received. ``RX_EMPTY`` is set while the receive buffer of
-the port holds no stored packet and no part of one, counting flits still in
-its landing buffer.
+``DEACT_HINT`` drives CXSRXDEACTHINT as given in section 3.2, and
+``PEER_DEACT_HINT`` shows CXSTXDEACTHINT as received. ``RX_EMPTY`` is set
+while the receive buffer of the port holds no stored packet and no part of
+one, counting flits still in its landing buffer.
 
 ``JOIN_ACK`` is set when ``JOIN_REQ`` is set and all three links have
 ``LINK_ACK`` and ``LINK_UP``. It stays set until reset, because leaving the
