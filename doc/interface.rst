@@ -597,7 +597,8 @@ credit per cycle in which it drives ``crd`` high. After reset the bridge
 returns 15 credits on each receive channel, one a cycle starting in the
 first cycle after reset, and the mesh may grant the bridge at most 15
 outstanding credits on each transmit channel. The bridge never holds a
-credit that the mesh has not granted.
+credit that the mesh has not granted. The mesh side's credit counts of the
+bridge's eight channels must be reset together with ``rst_ni``.
 
 Snoop credits are the reserve for home snoops. The snoop receive channel
 carries only home snoops, and its 15 credits never exceed the
@@ -630,6 +631,22 @@ Field              mreq      mrsp        msnp        mdat        Meaning
 ``data``                                             [542:31]    Line
 =================  ========  ==========  ==========  ==========  ===========
 
+The opcodes of the four channels (``tsy_mreq_op_e``, ``tsy_mrsp_op_e``,
+``tsy_msnp_op_e`` and ``tsy_mdat_op_e``) are encoded as below.
+
+=====  =====================  ==================  ====================  ========================
+Value  mreq                   mrsp                msnp                  mdat
+=====  =====================  ==================  ====================  ========================
+0      ``MREQ_READ_SHARED``   ``MRSP_COMP``       ``MSNP_SHARED``       ``MDAT_COMP_DATA``
+1      ``MREQ_READ_UNIQUE``   ``MRSP_COMP_ACK``   ``MSNP_UNIQUE``       ``MDAT_SNP_RESP_DATA``
+2      ``MREQ_CLEAN_UNIQUE``  ``MRSP_SNP_RESP``   ``MSNP_CLEAN_INV``    ``MDAT_WRITE_DATA``
+3      ``MREQ_WRITE_BACK``    ``MRSP_RETRY``
+4      ``MREQ_EVICT``         ``MRSP_WRITE_ACK``
+5      ``MREQ_WRITE_LINE``    ``MRSP_ERROR``
+8                                                 ``MSNP_HOME_SHARED``
+9                                                 ``MSNP_HOME_UNIQUE``
+=====  =====================  ==================  ====================  ========================
+
 The bridge numbers the transactions that it starts as listed below.
 Answers to transactions that a cluster or the local home starts keep that
 ``txn``.
@@ -648,15 +665,15 @@ The cache states (``tsy_mstate_e``) that the bridge grants and that clusters
 report are defined below. A copy with write-back responsibility must return
 the line when it leaves the cluster.
 
-==========  ================================================================
-State       Meaning
-==========  ================================================================
-``MST_I``   No copy
-``MST_SC``  Shared copy without write-back responsibility
-``MST_SO``  Shared copy with write-back responsibility, clean or dirty
-``MST_UC``  Unique copy, clean, with write-back responsibility
-``MST_UD``  Unique copy, dirty, with write-back responsibility
-==========  ================================================================
+==========  =====  ==========================================================
+State       Value  Meaning
+==========  =====  ==========================================================
+``MST_I``   0      No copy
+``MST_SC``  1      Shared copy without write-back responsibility
+``MST_SO``  2      Shared copy with write-back responsibility, clean or dirty
+``MST_UC``  3      Unique copy, clean, with write-back responsibility
+``MST_UD``  4      Unique copy, dirty, with write-back responsibility
+==========  =====  ==========================================================
 
 4.3 Node IDs and addresses
 --------------------------
@@ -748,10 +765,10 @@ the first check that applies decides the answer.
 While ``QUIESCE_REQ`` is set the bridge also returns no credit on the
 request channel. The credits of requests it takes in that time are owed and
 are returned, one a cycle, once ``QUIESCE_REQ`` is cleared. New cluster
-requests therefore wait in the mesh and are never dropped. The hold starts
-with the first credit after the cycle in which ``QUIESCE_REQ`` is written,
-so only requests sent on the (at most 15) credits that the mesh already
-holds reach check 3.
+requests therefore wait in the mesh and are never dropped. Request credits
+may still be returned in the first cycle after the access phase that sets
+``QUIESCE_REQ``, and none after it. Only requests sent on the (at most 15)
+credits that the mesh holds by then reach check 3.
 
 ``MREQ_WRITE_BACK`` and ``MREQ_EVICT`` that pass the first two checks are
 always accepted. A cluster whose ``MREQ_WRITE_BACK`` was refused may still
