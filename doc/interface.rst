@@ -861,7 +861,10 @@ copies of a remote line, or the local home's copies of a local line.
 
    a. at the line's home socket only, another socket's active persistent
       request for the line, through the home filter (rule 7);
-   b. the socket's own active tracker for the line;
+   b. the socket's own active tracker for the line, which is a tracker of
+      the socket that holds the line. One that has given the line up by
+      rule 7 and not yet bound it again does not, so tokens that arrive
+      meanwhile go home by (c);
    c. the home, by the home filter when this socket is the home, and
       otherwise on ``CLS_WB`` to the home socket.
 
@@ -922,7 +925,10 @@ socket holds at most one entry per line.
 - ``OP_PDEACT`` clears the sender's entry and marks every other valid entry
   for that line. The sender clears and marks in its own table at once.
 - A socket does not send ``OP_PACT`` for a line while its own table holds a
-  marked entry for that line.
+  marked entry for that line. The rule applies when the request is made.
+  An ``OP_PACT`` made before a mark of its line arrived may still leave
+  within ``RSP_LAG`` counted cycles of the mark's arrival, counted as
+  below.
 - A persistent request that has what it needs serves every local request
   queued on its line at that moment, in order, and sends ``OP_PDEACT`` once
   the last of them has been acknowledged. Local requests that join a line
@@ -1014,6 +1020,10 @@ Answer                    ``state``   Meaning for the local home
 ``MRSP_RETRY``            ``MST_I``   Release the line and send again
                                       (section 4.5, rule 7)
 ========================  ==========  =====================================
+
+``MSNP_HOME_SHARED`` is answered with ``MRSP_SNP_RESP`` when the owner
+token is home, and with ``MDAT_SNP_RESP_DATA`` when only a copy of the line
+has reached the home.
 
 Dirty data never reaches the local home in a snoop answer. It is always
 written first (rule 5 below), so memory is current whenever the bridge
