@@ -1365,7 +1365,7 @@ one, counting flits still in its landing buffer.
 
 ``JOIN_ACK`` is set when ``JOIN_REQ`` is set and all three links have
 ``LINK_ACK`` and ``LINK_UP``. It stays set until reset, because leaving the
-domain is not supported. A write to ``TC_WAY_LIMIT`` below 1 or above 16
+domain is not supported. A ``TC_WAY_LIMIT.WAYS`` value below 1 or above 16
 is clamped to that range.
 
 ``IDLE`` is set while all of the following hold:
@@ -1379,7 +1379,9 @@ is clamped to that range.
    enter it, and no queued action or broadcast.
 6. The mesh interface holds no accepted cluster request and no home snoop,
    and no unit offers a flit to the mesh. Refused requests are not counted.
-7. No packet or credit return is staged for a link.
+7. No packet or credit return is staged for a link. Credits owed but not
+   yet placed in a packet do not count, because the sender's ``IDLE``
+   (item 8) waits for them.
 8. Every packet sent on a present link has left the peer's receive buffer
    (all class credits are back), and every receive buffer of the instance
    is empty.
@@ -1410,8 +1412,10 @@ Counter                Event
                        slot logic takes it (``pslot`` 0 to 3)
 =====================  ======================================================
 
-``CNT_RETRIES`` and ``CNT_ESCALATIONS`` take one event a cycle from each of
-two sources, so an event can be counted one cycle late but is never lost.
+Between ``CNT_ESCALATIONS`` and ``CNT_RECALLS``, only their sum follows
+from the pins when a recall takes slots 0 to 3. ``CNT_RETRIES`` and
+``CNT_ESCALATIONS`` take one event a cycle from each of two sources, so an
+event can be counted one cycle late but is never lost.
 
 ``CONFIG.TC_LINES_LOG2`` and ``HF_LINES_LOG2`` read log2 of the token cache
 and home filter lines as built (parameters ``TC_LINES_INST`` and
@@ -1483,7 +1487,8 @@ the conditions of section 3.2 are met.
 
 Record 0 holds uncorrected errors (fatal, deferred and protocol errors) and
 record 1 corrected errors. A record captures the code, location and line
-address of the first error while ``VALID`` is clear. Codes 0x10 to 0x12
+address of the first error while ``VALID`` is clear. ``FATAL`` is set when
+the class of the captured code in section 9 is Fatal. Codes 0x10 to 0x12
 have no location, and ``ERRn_INFO`` reads zero for them. A later error sets
 ``OVERFLOW``, and every error adds one to ``COUNT``. ``irq_o`` is high while
 ``IRQ_STATUS`` is nonzero, where ``IRQ_STATUS.ERRn`` is
