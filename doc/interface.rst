@@ -1351,7 +1351,8 @@ Field                            Bits     Access  Reset
 ``CNT_CTL.ENABLE``               [0]      RW      0
 ===============================  =======  ======  ===============
 
-``LINK_STATUS.TX_STATE`` and ``RX_STATE`` use ``tsy_cxs_state_e``.
+``LINK_STATUS.TX_STATE`` and ``RX_STATE`` use ``tsy_cxs_state_e``: STOP 0,
+ACTIVATE 1, RUN 2 and DEACTIVATE 3.
 ``LINK_ACK`` is set while ``LINK_EN`` is set, no fatal receive error holds
 the port down (section 3.2), both directions are in RUN and the peer's
 ``OP_LC_UP`` has arrived since ``LINK_EN`` was set. ``LINK_DOWN`` is set out
