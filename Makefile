@@ -28,15 +28,28 @@ all: lint test elab
 # -----------------------------------------------------------------------------
 # Lint
 # -----------------------------------------------------------------------------
+# A non-zero exit of either tool fails the target as well as a message line,
+# because a crash, a kill or a missing binary can leave a log without one.
 lint:
-	@set -e; for b in $(SHIPPED); do \
+	@status=0; for b in $(SHIPPED); do \
 	  top=$${b%%:*}; lists=$$(echo $${b#*:} | sed 's/^/-f /; s/,/ -f /g'); \
+	  log=$(BUILD)/lint.$$top; \
 	  echo "lint $$top (verilator)"; \
-	  $(LINT_VERILATOR) $$lists --top-module $$top > $(BUILD)/lint.$$top.verilator.log 2>&1 || true; \
-	  if grep -E '^%(Warning|Error)' $(BUILD)/lint.$$top.verilator.log; then exit 1; fi; \
+	  code=0; $(LINT_VERILATOR) $$lists --top-module $$top > $$log.verilator.log 2>&1 || code=$$?; \
+	  grep -E '^%(Warning|Error)' $$log.verilator.log && status=1; \
+	  if [ $$code -ne 0 ]; then \
+	    tail -n 5 $$log.verilator.log; \
+	    echo "lint $$top: verilator exited with $$code, see $$log.verilator.log"; status=1; \
+	  fi; \
 	  echo "lint $$top (slang)"; \
-	  $(LINT_SLANG) $$lists --top $$top; \
-	done
+	  code=0; $(LINT_SLANG) $$lists --top $$top > $$log.slang.log 2>&1 || code=$$?; \
+	  grep -E '(^|: )(warning|error|fatal): ' $$log.slang.log && status=1; \
+	  if [ $$code -ne 0 ]; then \
+	    tail -n 5 $$log.slang.log; \
+	    echo "lint $$top: slang exited with $$code, see $$log.slang.log"; status=1; \
+	  fi; \
+	done; \
+	exit $$status
 lint: | $(BUILD)
 
 # -----------------------------------------------------------------------------
