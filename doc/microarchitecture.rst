@@ -2116,11 +2116,21 @@ Output load                            4 fF
 
 Every port of the top and of a unit built alone gets these delays, so
 logic between a port and a flop has 70% of the cycle and a path from an
-input to an output 40%. Three groups of inputs are not timed. ``rst_ni``
-is excluded because the reset is not buffered before placement.
+input to an output 40%. Two groups of inputs are never timed.
 ``cxs_rx_activereq_i`` and ``cxs_rx_activereqchk_i`` enter a two-stage
 synchronizer. The straps ``socket_id_i`` and ``plane_id_i`` are stable
 while the instance is out of reset.
+
+``rst_ni`` has no synchronizer inside the instance, so its release must
+meet recovery and removal at every set and clear pin that it reaches, or
+one flop leaves reset a cycle after its neighbours. The layout times both
+checks against ``clk_i`` with the port delays above. The reset net has no
+buffers in synthesis or before global placement, so the constraints cut
+paths from ``rst_ni`` until then, and the layout takes the cut back before
+clock tree synthesis (``syn/pnr/reset_timing.tcl``). Synthesis does not
+time the reset. ``make pnr`` fails a unit on a negative recovery or
+removal slack at either corner, and on any set or clear pin reached by
+``rst_ni`` that has no such check.
 
 Arrays over 4,096 bits are placed in PDK macros by the synthesis versions
 of the two RAM wrappers in ``syn/ram``. A single-port array of up to 128

@@ -44,8 +44,10 @@ set_load $port_load [all_outputs]
 # -----------------------------------------------------------------------------
 # Exceptions
 # -----------------------------------------------------------------------------
-# The reset is not buffered before placement, so its recovery paths are timed
-# only after the reset tree is built.
+# The reset net has no buffers in synthesis or before global placement, so
+# paths from the reset port are cut here. The layout takes the cut back before
+# clock tree synthesis (syn/pnr/reset_timing.tcl) and times recovery and
+# removal of the release with the port delays above.
 set_false_path -from [get_ports $reset_port]
 
 # CXSACTIVEREQ and its check bit are asynchronous and enter a two-stage

@@ -8,14 +8,17 @@ Reads each unit's figures from PNR_DIR/UNIT: the synthesis summary, the
 flow's corner report and route metrics, the step times and the proof's exit
 code. Layout cells leave out fillers and taps. A unit passes when
 every net with two or more pins is routed, the router reports no DRC
-violation, setup and hold slack are not negative at either corner, and the
-routed netlist was proved equal to the RTL."""
+violation, setup, hold, recovery and removal slack are not negative at
+either corner, every set or clear pin that the reset reaches has a timed
+recovery and removal check at both corners, and the routed netlist was
+proved equal to the RTL."""
 
 import json
 import sys
 from pathlib import Path
 
 CORNERS = ("WC", "BC")
+CHECKS = ("setup", "hold", "recovery", "removal")
 DRC_KEY = "detailedroute__route__drc_errors"
 
 
@@ -70,11 +73,22 @@ def check_unit(pnr_dir, unit, errors):
     row["cells"] = number(figures, "cells", errors, unit, int)
     row["area"] = number(figures, "area", errors, unit)
     for corner in CORNERS:
-        for side in ("setup", "hold"):
+        for side in CHECKS:
             slack = number(figures, f"{side} {corner}", errors, unit)
             row[f"{side} {corner}"] = slack
             if slack is not None and slack < 0:
                 errors.append(f"{unit}: {side} slack {slack} ps at {corner}")
+
+    # Reset pins left without a check
+    reset_pins = number(figures, "reset_pins", errors, unit, int)
+    if reset_pins == 0:
+        errors.append(f"{unit}: the reset reaches no set or clear pin")
+    for corner in CORNERS:
+        for side in ("recovery", "removal"):
+            timed = number(figures, f"{side}_pins {corner}", errors, unit, int)
+            if None not in (reset_pins, timed) and timed != reset_pins:
+                errors.append(f"{unit}: {reset_pins - timed} of {reset_pins} reset pins "
+                              f"without a {side} check at {corner}")
 
     nets = number(figures, "nets", errors, unit, int)
     routed = number(figures, "routed", errors, unit, int)
@@ -114,10 +128,10 @@ def main():
         if row is not None:
             rows.append(row)
 
-    columns = ("unit", "synth cells", "cells", "area", "setup WC", "hold WC", "setup BC", "hold BC",
-               "drc", "nets", "seconds", "proof")
-    headers = ("unit", "synth cells", "layout cells", "area um2", "setup WC ps", "hold WC ps", "setup BC ps",
-               "hold BC ps", "DRC", "routed nets", "seconds", "proof")
+    slacks = tuple(f"{side} {corner}" for corner in CORNERS for side in CHECKS)
+    columns = ("unit", "synth cells", "cells", "area") + slacks + ("drc", "nets", "seconds", "proof")
+    headers = (("unit", "synth cells", "layout cells", "area um2") + tuple(f"{slack} ps" for slack in slacks)
+               + ("DRC", "routed nets", "seconds", "proof"))
     table = [headers]
     for row in rows:
         table.append(tuple("?" if row[key] is None else

@@ -50,5 +50,8 @@ PNR_UTILIZATION_tsy_router = 12
 export SETUP_SLACK_MARGIN = 0
 export HOLD_SLACK_MARGIN  = 10
 
+# Reset release timed from clock tree synthesis on
+export PRE_CTS_TCL := $(abspath $(dir $(lastword $(MAKEFILE_LIST))))/reset_timing.tcl
+
 # Per-corner slack and route figures for the project's check
 export POST_FINAL_REPORT_TCL := $(abspath $(dir $(lastword $(MAKEFILE_LIST))))/corner_report.tcl

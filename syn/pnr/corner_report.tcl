@@ -14,6 +14,48 @@ foreach corner $::env(CORNERS) {
 }
 
 # -----------------------------------------------------------------------------
+# Reset release: recovery and removal slack at each corner, in ps
+# -----------------------------------------------------------------------------
+# Every set or clear pin that the reset port reaches is counted, and so is
+# every such pin with a timed check at each corner, so a pin that an exception
+# still cuts shows as a count short of the pins.
+set async_pins {}
+foreach pin [all_registers -async_pins] {
+  dict set async_pins [get_full_name $pin] 1
+}
+set reset_pins 0
+foreach pin [get_fanout -from [get_ports rst_ni] -endpoints_only] {
+  if {[dict exists $async_pins [get_full_name $pin]]} {
+    incr reset_pins
+  }
+}
+puts $report "reset_pins $reset_pins"
+
+foreach corner $::env(CORNERS) {
+  foreach {check delay} {recovery max removal min} {
+    set ends [find_timing_paths -from [get_ports rst_ni] -path_group asynchronous \
+      -path_delay $delay -corner $corner -sort_by_slack \
+      -group_path_count [expr {$reset_pins + 1}] -endpoint_path_count 1]
+    set timed {}
+    set worst {}
+    foreach end $ends {
+      if {[$end check_role] ne $check} {
+        continue
+      }
+      dict set timed [get_full_name [get_property $end endpoint]] 1
+      set slack [get_property $end slack]
+      if {$worst eq {} || $slack < $worst} {
+        set worst $slack
+      }
+    }
+    puts $report "${check}_pins $corner [dict size $timed]"
+    if {$worst ne {}} {
+      puts $report "$check $corner [format %.1f $worst]"
+    }
+  }
+}
+
+# -----------------------------------------------------------------------------
 # Signal nets: with two or more pins, and how many of those carry wire
 # -----------------------------------------------------------------------------
 set block [ord::get_db_block]
