@@ -38,11 +38,11 @@ export PLACE_DENSITY     ?= 0.60
 
 # The units have wide flit ports (over 2,000 pins on a small block), so pins
 # take every track of two layers each way. The router's die is set by its
-# 29,587 ports, not by its cells.
+# 31,516 ports, not by its cells.
 export PLACE_PINS_ARGS    = -min_distance 1 -min_distance_in_tracks
 export IO_PLACER_H        = M4 M6
 export IO_PLACER_V        = M5 M7
-PNR_UTILIZATION_tsy_router = 12
+PNR_UTILIZATION_tsy_router = 11
 
 # -----------------------------------------------------------------------------
 # Timing repair
