@@ -75,7 +75,7 @@ The figures below come from `make test` on the RTL of this repository. The perfo
 
 ## Synthesis
 
-`make synth` synthesizes each unit alone and then the whole `tsy_scb` at full size (both token arrays at 32K lines) for ASAP7 at 450 MHz (2,222 ps) at the slow corner, from one set of constraints in `syn/`. Arrays over 4,096 bits go to the PDK's SRAM and register-file macros through the synthesis versions of the RAM wrappers in `syn/ram`. Timing is judged by the layout estimate of synthesis, taken as the lower of two figures: the worst path by module (`report_estimate`), and the timing of the whole, which also follows paths across the borders of the kept modules that synthesis builds apart (the flit packer and the receive buffer in the whole top). `syn/check_timing.py` fails a top on either. Runs before cf8823e were judged by the first figure alone. Areas include the macros. Section 3.9 of `doc/microarchitecture.rst` gives the budgets.
+`make synth` synthesizes each unit alone and then the whole `tsy_scb` at full size (both token arrays at 32K lines) for ASAP7 at 450 MHz (2,222 ps) at the slow corner, from one set of constraints in `syn/`. Arrays over 4,096 bits go to the PDK's SRAM and register-file macros through the synthesis versions of the RAM wrappers in `syn/ram`. Timing is judged by the layout estimate of synthesis, taken as the lower of two figures: the worst path by module (`report_estimate`), and the timing of the whole, which also follows paths across the borders of the kept modules that synthesis builds apart (the flit packer and the receive buffer in the whole top). `syn/check_timing.py` fails a top on either. Runs before cf8823e were judged by the first figure alone. Areas include the macros. Section 3.9 of `doc/microarchitecture.rst` gives the budgets. Synthesis does not time the reset, because the reset net has no buffers before placement, and the layout times its release (section Place and route).
 
 The results are listed below with the commit of the tree each was measured on.
 
@@ -137,19 +137,21 @@ The macro models follow the pins of the Liberty files and assume that read data 
 
 ## Place and route
 
-`make pnr` takes each unit of `PNR_UNITS` in the Makefile, one after another, from synthesis through the stock OpenROAD flow on ASAP7 to a routed layout, and then proves the routed netlist equal to the unit's RTL. The whole instance has about 1.6 million cells at full size, far past the 40,000 cells that one layout run is meant to carry, so it is laid out unit by unit. The token cache and the home filter are cut to 4K lines by their `LINES` parameter (`PNR_PARAMETERS_tsy_tcache` and `PNR_PARAMETERS_tsy_hfilter` in the Makefile, given to synthesis as top parameters). Every unit uses one set of layout settings (`syn/pnr/config.mk`) and the synthesis constraints (`syn/tsy_scb.sdc`, with separate minimum and maximum delays on every port), at 450 MHz and at the slow (WC) and fast (BC) corners. `syn/pnr/check_pnr.py` prints a table per unit and fails on a missing report or figure, an unrouted net, a wiring fault, a DRC violation of the router, a negative setup or hold slack at either corner, or a proof that did not end in equality. The tools behind each step are described in `tools/README.rst`.
+`make pnr` takes each unit of `PNR_UNITS` in the Makefile, one after another, from synthesis through the stock OpenROAD flow on ASAP7 to a routed layout, and then proves the routed netlist equal to the unit's RTL. The whole instance has about 1.6 million cells at full size, far past the 40,000 cells that one layout run is meant to carry, so it is laid out unit by unit. The token cache and the home filter are cut to 4K lines by their `LINES` parameter (`PNR_PARAMETERS_tsy_tcache` and `PNR_PARAMETERS_tsy_hfilter` in the Makefile, given to synthesis as top parameters). Every unit uses one set of layout settings (`syn/pnr/config.mk`) and the synthesis constraints (`syn/tsy_scb.sdc`, with separate minimum and maximum delays on every port), at 450 MHz and at the slow (WC) and fast (BC) corners. `syn/pnr/check_pnr.py` prints a table per unit and fails on a missing report or figure, an unrouted net, a wiring fault, a DRC violation of the router, a negative setup, hold, recovery or removal slack at either corner, a set or clear pin reached by `rst_ni` without a recovery and a removal check at each corner, or a proof that did not end in equality. The tools behind each step are described in `tools/README.rst`.
 
-The units below were laid out with `make pnr PNR_UNITS='...'` and four cores on a shared machine (the flit packer with two, `NUM_CORES=2`), and are listed with the commit of the tree each was run on. Layout cells count the port buffers and repair cells and leave out fillers and taps. Seconds are wall-clock time for synthesis, layout and proof together.
+The constraints cut every path from `rst_ni`, because its net has no buffers in synthesis or before global placement, where the resizer buffers it. `syn/pnr/reset_timing.tcl` takes the cut back before clock tree synthesis, so the later repair steps and the corner report time the release of the reset as recovery and removal against `clk_i`, with the delays of every other input port (667 ps late, 111 ps early). The setup and hold columns take every check, so they include recovery and removal. A unit laid out alone times the reset from its own port, and the net from the instance's `rst_ni` to the units is not timed, because the whole instance is not laid out.
 
-| Unit | Top module | Synthesis cells | Layout cells | Area (um²) | Setup WC (ps) | Hold WC (ps) | Setup BC (ps) | Hold BC (ps) | DRC | Routed nets | Proof | Seconds | Tree |
-|---|---|---|---|---|---|---|---|---|---|---|---|---|---|
-| CXS port | `tsy_cxs_port` | 4,595 | 7,190 | 960 | 678 | 45 | 760 | 26 | 0 | 8,351 of 8,351 | equal | 80 | 7852aa6 |
-| Control | `tsy_ctrl` | 4,516 | 5,581 | 906 | 270 | 17 | 558 | 27 | 0 | 6,197 of 6,197 | equal | 96 | 7852aa6 |
-| Persistent table | `tsy_ptable` | 30,611 | 34,185 | 4,312 | 318 | 30 | 654 | 36 | 0 | 34,632 of 34,632 | equal | 233 | 7852aa6 |
-| Router | `tsy_router` | 33,932 | 76,587 | 8,105 | 58 | 41 | 451 | 33 | 0 | 89,717 of 89,717 | equal | 927 | 7852aa6 |
-| Flit packer | `tsy_flit_packer` | 62,327 | 77,644 | 10,605 | 128 | 35 | 492 | 33 | 0 | 79,760 of 79,760 | not proved (exit 2) | 2,955 | c59ae47 |
+The units below were laid out with `make pnr PNR_UNITS='...'` on a shared machine, the first four with three cores (`NUM_CORES=3`) and the flit packer with two, and are listed with the commit of the tree each was run on. The flit packer was laid out before the reset was timed. Layout cells count the port buffers and repair cells and leave out fillers and taps. Seconds are wall-clock time for synthesis, layout and proof together.
 
-The router has 29,587 ports, so its die is sized for its pins (12% utilization against 45% for the other units), and its port buffers more than double its cell count. Its proof took 337 s of the 927.
+| Unit | Top module | Synthesis cells | Layout cells | Area (um²) | Setup WC (ps) | Hold WC (ps) | Recovery WC (ps) | Removal WC (ps) | Setup BC (ps) | Hold BC (ps) | Recovery BC (ps) | Removal BC (ps) | DRC | Routed nets | Proof | Seconds | Tree |
+|---|---|---|---|---|---|---|---|---|---|---|---|---|---|---|---|---|---|
+| CXS port | `tsy_cxs_port` | 4,612 | 7,194 | 964 | 681 | 47 | 1,207 | 70 | 764 | 28 | 1,374 | 77 | 0 | 8,357 of 8,357 | equal | 66 | 61bbb31 |
+| Control | `tsy_ctrl` | 4,554 | 5,642 | 917 | 269 | 17 | 1,025 | 80 | 562 | 29 | 1,292 | 83 | 0 | 6,306 of 6,306 | equal | 79 | 61bbb31 |
+| Persistent table | `tsy_ptable` | 38,688 | 45,002 | 5,540 | 334 | 28 | 1,292 | 34 | 681 | 35 | 1,406 | 56 | 0 | 45,590 of 45,590 | equal | 181 | 61bbb31 |
+| Router | `tsy_router` | 35,014 | 77,931 | 8,479 | 86 | 62 | 974 | 95 | 462 | 25 | 1,257 | 68 | 0 | 91,066 of 91,066 | equal | 577 | 61bbb31 |
+| Flit packer | `tsy_flit_packer` | 62,327 | 77,644 | 10,605 | 128 | 35 | not timed | not timed | 492 | 33 | not timed | not timed | 0 | 79,760 of 79,760 | not proved (exit 2) | 2,955 | c59ae47 |
+
+The router has 31,516 ports, so its die is sized for its pins (11% utilization against 45% for the other units), and its port buffers more than double its cell count. Its proof took 214 s of the 577.
 
 The flit packer met timing, routing and DRC at both corners, but its proof ended with exit 2 (no answer) after 1,205 s, with 789 registers of the reference left without a partner, so the packer has not passed `make pnr`. The other units of `PNR_UNITS` (receive buffer, mesh interface, token arrival, request engine, home filter and token cache at 4K lines, request tracker and link agent) have not been laid out, because each takes tens of minutes on a shared machine. A plain `make pnr` runs all of them.
 
