@@ -156,7 +156,7 @@ module tsy_trk_home_entry
   logic yield_d, yield_q;
   logic yielded_d, yielded_q;
 
-  // Persistent request answered its snoop
+  // Persistent request has no snoop left to serve
   logic served_d, served_q;
 
   // Home filter eviction: the entry recalls the line, and still wants it
@@ -234,8 +234,11 @@ module tsy_trk_home_entry
   assign has_work = snoop_d || token_work_d || persist_work;
 
   // A finished recall winds its request up while it still holds the way,
-  // so that the next recall can start during its home write
-  assign finish = served_q && ((state_q == HS_UNBOUND) || (recall_q && !recall_open_q));
+  // so that the next recall can start during its home write. A request
+  // without a slot is withdrawn at once, because it has nothing at the
+  // table to deactivate.
+  assign finish = served_q && ((state_q == HS_UNBOUND) || (recall_q && !recall_open_q)
+                               || !slot_fixed);
 
   // ===========================================================================
   // Next state
@@ -363,6 +366,7 @@ module tsy_trk_home_entry
         // the sink is written under the way, which is released after it.
         if (recall_open_q && satisfied && !filter_wp_q) begin
           recall_open_d = 1'b0;
+          need_d        = NEED_NONE;
           served_d      = 1'b1;
         end
 
@@ -376,6 +380,7 @@ module tsy_trk_home_entry
           end else if (satisfied) begin
             answer_d = 1'b1;
             snoop_d  = 1'b0;
+            need_d   = NEED_NONE;
             served_d = served_q || escalated;
             if (need_q == NEED_UNIQUE) begin
               answer_kind_d = ANS_UNIQUE;
@@ -564,6 +569,7 @@ module tsy_trk_home_entry
           // persistent before a yield winds its request up then.
           if (recall_open_q && hf_rsp_fields_i.write_pending) begin
             recall_open_d = 1'b0;
+            need_d        = NEED_NONE;
             served_d      = 1'b1;
           end else if (recall_open_q && (hf_rsp_fields_i.tokens != TOKEN_W'(NUM_TOKENS))) begin
             escalate = !escalated;
@@ -586,6 +592,7 @@ module tsy_trk_home_entry
             snoop_d       = 1'b0;
             answer_d      = 1'b1;
             answer_kind_d = ANS_POISON;
+            need_d        = NEED_NONE;
           end
           held_tokens_d  = '0;
           held_owner_d   = 1'b0;
@@ -604,6 +611,7 @@ module tsy_trk_home_entry
       // Its persistent request, if any, is wound up.
       if (recall_open_q && !(hf_rsp_status_i inside {TRS_ALLOCATED, TRS_ACQUIRED})) begin
         recall_open_d = 1'b0;
+        need_d        = NEED_NONE;
         served_d      = 1'b1;
       end
     end
@@ -634,6 +642,13 @@ module tsy_trk_home_entry
     end
     if (lookup_start) begin
       lookup_bound_d = (state_q != HS_UNBOUND);
+    end
+
+    // A persistent request with nothing left to serve is wound up. The need
+    // is cleared only by an answer other than a retry or by the end of a
+    // recall, so a retried snoop keeps the request for the snoop sent again.
+    if ((escalated || escalate) && (need_d == NEED_NONE)) begin
+      served_d = 1'b1;
     end
 
     // A recall that is over hands the recall entry on and goes on as an
@@ -830,5 +845,6 @@ module tsy_trk_home_entry
                  !lookup_busy && !escalated, clk_i, rst_ni)
   `TSY_ASSERT_IF(a_no_bcast_persistent, bcast_valid_o, !slot_fixed, clk_i, rst_ni)
   `TSY_ASSERT(a_attempts_limit, 32'(attempts_q) <= ATTEMPTS_PERSIST, clk_i, rst_ni)
+  `TSY_ASSERT_IF(a_persist_serves, escalated && !served_q, need_q != NEED_NONE, clk_i, rst_ni)
 
 endmodule
