@@ -865,7 +865,7 @@ many lines recalled as the set has ways. The warm-up of 4,000 cycles is
 kept, because ``full_retry`` sent no broadcast on seed 3 after a warm-up of
 2,000. Each run prints its cycles of warm-up, traffic, drain and
 read-back. In Verilator ``recall_all`` keeps 25,000 cycles, because the arm
-of ``tsy_trk_home_entry.sv`` line 588 (an answer other than a granted way,
+of ``tsy_trk_home_entry.sv`` line 601 (an answer other than a granted way,
 a busy way or poison to an entry with no snoop waiting) was reached only
 between 15,000 and 25,000 cycles of seed 1, and no other unit test reaches
 it.
@@ -1665,6 +1665,23 @@ and a model of the recall entry.
        same bank with way 0 unbound, while a recall of another bank holds
        the recall slot. The second allocation in the first set must name
        another victim than the first, whose recall runs (DR-25).
+   * - ``trk_home_rebind_read``, ``trk_home_rebind_write``
+     - 1, 2
+     - A shared snoop is answered from the filter, a token from socket 1
+       lands while the entry releases the line, and socket 5's persistent
+       read or write takes the owner token before the entry binds the line
+       again. The entry must send no broadcast and no ``OP_PACT``, and the
+       home path must be idle once socket 5's request ends, after it stored
+       in the write case. Both fail on the tree before the change, where
+       the entry collects for the answered snoop and its request stays
+       active.
+   * - ``trk_home_recall_given_up``
+     - 1, 2
+     - A recall meets a way held by the check port, with a token from
+       socket 1 in its entry. Once the way comes free the entry must
+       release it within 2,000 cycles, with no broadcast and no
+       ``OP_PACT``. The test fails on the tree before the change, where the
+       entry holds the way and collects for the given-up recall.
    * - ``link_plane_peer_fault``
      - 1-3
      - A header fault on one direction of a link. The far end records 0x06

@@ -1852,6 +1852,208 @@ module tb_trk_home;
     end
   endtask
 
+  // ===========================================================================
+  // Directed home snoop cases
+  // ===========================================================================
+
+  function automatic int entry_of(int l);
+    for (int e = 0; e < TRK_SNOOP_RSV; e++) begin
+      if (u_dut.entry_busy[e] && u_dut.entry_addr[e] == line_addr[l]) begin
+        return e;
+      end
+    end
+    return -1;
+  endfunction
+
+  // Engine entry 0 forwards line l to socket s, as for its active request
+  task automatic engine_forward(int l, int s);
+    while (engine_req_busy) @(posedge clk);
+    engines[0].state   = ENG_ACQUIRE;
+    engines[0].line    = l;
+    engines[0].forward = 1'b1;
+    engines[0].dest    = s;
+    engines[0].shared  = !pt_write[l][s];
+    engine_req_busy    = 1'b1;
+    engine_req <= '{
+        op: TOP_ACQUIRE,
+        addr: line_addr[l],
+        id: 8'(0),
+        agent: '{kind: AGK_ENGINE, index: 8'(0)},
+        fields: '0
+    };
+  endtask
+
+  // A shared snoop answered from the filter, a token that lands while its
+  // entry releases the line, and another socket's persistent request whose
+  // engine entry takes the owner token before the entry binds the line
+  // again. The entry then holds a token but no snoop, so it must release
+  // without a broadcast or an activation of its own.
+  task automatic rebind_after_answer(bit other_write);
+    tsy_hf_rsp_t                           rsp;
+    tsy_hf_fields_t                        fields;
+    tsy_trk_home_pkg::tsy_trk_home_state_e last;
+    int                                    l;
+    int                                    o;
+    int                                    row;
+    int                                    waited;
+    bit                                    rebound;
+    l          = 0;
+    o          = 5;
+    traffic_on = 1'b0;
+
+    // Six tokens and the owner token home, one token each at sockets 1 and 7
+    port_op(TOP_ACQUIRE, l, '0, rsp);
+    check(rsp.status == TRS_ALLOCATED, $sformatf("line %0d: acquire %s", l, rsp.status.name()));
+    fields        = '0;
+    fields.tokens = TOKEN_W'(NUM_TOKENS - 2);
+    fields.owner  = 1'b1;
+    port_op(TOP_RELEASE, l, fields, rsp);
+    check(rsp.status == TRS_OK, $sformatf("line %0d: release %s", l, rsp.status.name()));
+    remote_tokens[l][1] = 1;
+    remote_tokens[l][7] = 1;
+
+    // Shared snoop, answered at once
+    snoop_state[l]    = SNP_QUEUED;
+    snoop_unique[l]   = 1'b0;
+    request_pacts[l]  = 0;
+    request_bcasts[l] = 0;
+    request_start[l]  = cycle;
+    snoop_queue.push_back(l);
+    count_snoops++;
+    row    = -1;
+    waited = 0;
+    while (!(row >= 0 && entry_state[row] == tsy_trk_home_pkg::HS_RELEASE) && waited < 500) begin
+      @(posedge clk);
+      waited++;
+      row = entry_of(l);
+    end
+    check(row >= 0 && entry_state[row] == tsy_trk_home_pkg::HS_RELEASE, $sformatf(
+          "line %0d: no entry released the line after the snoop", l));
+    if (row < 0) begin
+      return;
+    end
+
+    // Socket 1's token heads home, and socket o activates a request
+    send_home(l, 1, 1, 1'b0, 1'b0, 8'(TRK_HOME_BASE), CLS_WB);
+    count_other++;
+    pt_valid[l][o]  = 1'b1;
+    pt_write[l][o]  = other_write;
+    pt_marked[l][o] = 1'b0;
+    pt_until[l][o]  = cycle + 4000;
+    if (other_write) begin
+      // Socket 7 passes its token on to the active write
+      remote_tokens[l][7] = 0;
+      remote_tokens[l][o] = 1;
+    end
+    while (entry_state[row] == tsy_trk_home_pkg::HS_RELEASE) @(posedge clk);
+    engine_forward(l, o);
+
+    // The token binds the entry again after the release, and the engine
+    // entry holds the line by then
+    rebound = 1'b0;
+    last    = entry_state[row];
+    waited  = 0;
+    while (engines[0].state != ENG_IDLE && waited < 1000) begin
+      @(posedge clk);
+      waited++;
+      if (last == tsy_trk_home_pkg::HS_REL_WAIT && entry_state[row] == tsy_trk_home_pkg::HS_ACQUIRE
+          && u_dut.entry_addr[row] == line_addr[l]) begin
+        rebound = 1'b1;
+      end
+      last = entry_state[row];
+    end
+    check(rebound, $sformatf("line %0d: the token did not bind the entry again", l));
+    check(count_engine_take == 1 && remote_owner[l][o], $sformatf(
+          "line %0d: socket %0d did not get the owner token ahead of the entry", l, o));
+    check(count_shared == 1 && count_retry == 0, $sformatf(
+          "line %0d: %0d shared answers and %0d retries to the one snoop", l, count_shared,
+          count_retry));
+
+    // Engines forward to the active request from here on, so a write
+    // collects every token and stores. The request ends 100 cycles after it
+    // has done so, or after a read holds the owner token, as its local
+    // requests are served.
+    traffic_on = 1'b1;
+    waited     = 0;
+    while ((pt_valid[l][o] || !idle) && waited < 6000) begin
+      @(posedge clk);
+      waited++;
+      if ((other_write ? remote_dirty[l] : remote_owner[l][o]) && pt_until[l][o] > cycle + 100)
+          begin
+        pt_until[l][o] = cycle + 100;
+      end
+    end
+    check(count_bcast == 0 && count_pact == 0, $sformatf(
+          "line %0d: %0d broadcasts and %0d activations with no snoop of the line open", l,
+          count_bcast, count_pact));
+    check(!pt_valid[l][o] && idle, $sformatf(
+          "line %0d: home path still busy after the other request ended", l));
+    if (other_write) begin
+      check(remote_dirty[l], $sformatf("line %0d: socket %0d never stored", l, o));
+    end
+  endtask
+
+  // A recall given up because another agent holds the way, with a token
+  // that reached the recall entry before the acquire answer. The entry then
+  // binds the way for that token alone, with no snoop and no recall to
+  // serve, so it must release at once.
+  task automatic recall_given_up();
+    tsy_hf_rsp_t rsp;
+    int          l;
+    int          row;
+    int          waited;
+    bit          kept;
+    l          = 0;
+    traffic_on = 1'b0;
+
+    // Socket 1 holds every token, and the check port holds the way
+    park(l, 1'b0, 1, -1);
+    port_op(TOP_ACQUIRE, l, '0, rsp);
+    check(rsp.status == TRS_ACQUIRED, $sformatf("line %0d: hold %s", l, rsp.status.name()));
+
+    // The line is named as a victim, and one token heads home
+    poke_line = l;
+    row       = -1;
+    waited    = 0;
+    while (row < 0 && waited < 100) begin
+      @(posedge clk);
+      waited++;
+      row = entry_of(l);
+    end
+    check(row >= 0 && u_dut.entry_recall[row], $sformatf("line %0d: no recall started", l));
+    if (row < 0) begin
+      return;
+    end
+    send_home(l, 1, 1, 1'b0, 1'b0, 8'(TRK_HOME_BASE), CLS_WB);
+
+    // The recall is given up and the entry keeps the token
+    waited = 0;
+    while (count_recall_bound == 0 && waited < 200) begin
+      @(posedge clk);
+      waited++;
+    end
+    repeat (4) @(posedge clk);
+    kept = u_dut.entry_busy[row] && (u_dut.entry_addr[row] == line_addr[l])
+           && (flights.size() == 0) && !tokens_hold;
+    check(count_recall_bound == 1 && kept, $sformatf(
+          "line %0d: recall not given up with the token in its entry", l));
+
+    // The way comes free, and the entry must bind it, release and go
+    repeat (50) @(posedge clk);
+    port_op(TOP_RELEASE, l, '0, rsp);
+    check(rsp.status == TRS_OK, $sformatf("line %0d: hold release %s", l, rsp.status.name()));
+    waited = 0;
+    while (!idle && waited < 2000) begin
+      @(posedge clk);
+      waited++;
+    end
+    check(idle, $sformatf("line %0d: home path still busy %0d cycles after the way came free", l,
+          waited));
+    check(count_bcast == 0 && count_pact == 0, $sformatf(
+          "line %0d: %0d broadcasts and %0d activations with no snoop or recall open", l,
+          count_bcast, count_pact));
+  endtask
+
   function automatic bit drained();
     if (snoops_out != 0 || snoop_queue.size() != 0) return 1'b0;
     for (int l = 0; l < num_lines; l++) begin
@@ -2044,6 +2246,17 @@ module tb_trk_home;
         ready_pct      = 100;
         req_timeout    = 40;
       end
+      "rebind_read", "rebind_write", "recall_given_up": begin
+        // Directed case with no traffic
+        num_lines        = 4;
+        engine_pct       = 0;
+        snoop_pct        = 0;
+        evict_pct        = 0;
+        traffic_cycles   = 0;
+        traffic_limit    = 0;
+        ready_pct        = 100;
+        flight_delay_max = 2;
+      end
       "full_retry": begin
         // Tokens go out first, then every entry is filled as in
         // fill_with_retries
@@ -2204,6 +2417,12 @@ module tb_trk_home;
     if (test_name == "recall_rename") begin
       recall_rename();
     end
+    if (test_name inside {"rebind_read", "rebind_write"}) begin
+      rebind_after_answer(test_name == "rebind_write");
+    end
+    if (test_name == "recall_given_up") begin
+      recall_given_up();
+    end
     traffic_start = cycle;
     repeat (traffic_cycles) @(posedge clk);
     while (!goals_reached() && (cycle - traffic_start < traffic_limit)) @(posedge clk);
@@ -2229,9 +2448,11 @@ module tb_trk_home;
              idle
              ));
         for (int e = 0; e < TRK_SNOOP_RSV; e++) begin
-          $display("  entry %0d state %s recall %0d persist %s line %0d", e,
-                   entry_state[e].name(), u_dut.entry_recall[e], entry_phase[e].name(),
-                   line_of(u_dut.entry_addr[e]));
+          if (u_dut.entry_busy[e]) begin
+            $display("  entry %0d state %s recall %0d persist %s line %0d", e,
+                     entry_state[e].name(), u_dut.entry_recall[e], entry_phase[e].name(),
+                     line_of(u_dut.entry_addr[e]));
+          end
         end
         for (int l = 0; l < num_lines; l++) begin
           if (snoop_state[l] != SNP_IDLE) begin
@@ -2335,8 +2556,11 @@ module tb_trk_home;
       check(count_yield_taken > 0, "no yield was taken");
       check(count_marked > 0, "no marked check waited");
     end
-    if (test_name != "recall_rename") begin
+    if (!(test_name inside {"recall_rename", "recall_given_up"})) begin
       check(count_shared + count_unique + count_data > 0, "no snoop was granted");
+    end
+    if (!(test_name inside {"recall_rename", "rebind_read", "rebind_write",
+                            "recall_given_up"})) begin
       check(count_bcast > 0, "no broadcast was sent");
     end
     if (test_name == "recall_queue") begin
