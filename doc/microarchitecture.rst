@@ -1500,7 +1500,12 @@ behind that snoop.
 An entry with no snoop pending releases its tokens to the filter as soon as
 it holds what the last snoop asked for and no write is in flight. The snoop
 sent again is then answered from the filter at once. An entry that still
-lacks tokens keeps collecting, and the snoop sent again binds to it.
+lacks tokens keeps collecting, and the snoop sent again binds to it. Only a
+retried snoop is remembered this way. Any other answer clears what the snoop
+asked for, and the end of a recall clears its need for all eight tokens.
+Tokens that bind the entry again after that, such as tokens that land during
+the release, are added to the way and released without a broadcast or an
+escalation.
 Releasing early keeps entries free. The writes every token
 held, the owner token and the write-pending flag found at the acquire.
 Tokens that arrive while the release is in flight are kept, and the entry
@@ -1631,7 +1636,10 @@ sent again binds and is answered, then releases to the filter and
 deactivates, so a retried home snoop always finds its persistent request.
 A snoop that binds after such a request has served an earlier snoop, and
 while the request already has its slot, is served by it as well, so the
-entry does not deactivate before that snoop is answered.
+entry does not deactivate before that snoop is answered. An escalated home
+entry with no snoop left to serve counts as served. A request that has no
+slot yet is then withdrawn at once, so no ``OP_PACT`` follows the answer,
+and a request with a slot is deactivated after the release.
 
 While another socket's request is active, an entry that holds the way and
 still collects gives the line up when the engine sends a yield, and sets a
