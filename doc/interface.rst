@@ -1058,7 +1058,10 @@ and the request engine from waiting on each other.
    lacks tokens while another socket's persistent request becomes active
    or while a request-engine entry of the line waits for the local home.
 4. The tracker of a retried home snoop keeps its attempt count, tokens and
-   persistent slot, and the snoop sent again binds to it.
+   persistent slot, and the snoop sent again binds to it. A tracker whose
+   snoop gets any other answer keeps nothing for it. Tokens that reach it
+   later go to the home filter with no broadcast and no ``OP_PACT``, and a
+   persistent request that it still holds is deactivated.
 5. Dirty data that reaches the home socket with the owner token is always
    written to the local home with ``MREQ_WRITE_LINE``, whichever agent
    takes the tokens, and the line is write-pending until
