@@ -1801,10 +1801,14 @@ cluster and does not snoop it again while the token cache still names it
 responsible (``engine_failed_snoop``).
 
 For a remote line, the dirty flag sent with the owner token is the token
-cache's flag or-ed with that of the snoop data. For a local line it is the
-flag of the read data. Poison is sent only with data. An entry that held the
-way pulses ``done`` after its release answer, whether it answered, dropped
-or was cancelled. An entry that never bound the way does not pulse.
+cache's flag or-ed with that of the snoop data. A read that leaves the owner
+token in the socket writes that or-ed flag back to the token cache with its
+release, because the copy left in ``MST_SO`` has handed its flag over with
+the data and may later be written back clean (``engine_snoop_dirty``). For
+a local line the flag sent is that of the read data. Poison is sent only
+with data. An entry that held the way pulses ``done`` after its release
+answer, whether it answered, dropped or was cancelled. An entry that never
+bound the way does not pulse.
 
 A transient entry of a local line does not wait for its release answer. It
 pulses ``done`` and is free as soon as the home filter port has taken the

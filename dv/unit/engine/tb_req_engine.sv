@@ -58,6 +58,7 @@ module tb_req_engine;
     line_t                   data;
     int                      sent_tokens;
     int                      sent_owner;
+    bit                      sent_dirty;
     int                      answers;
     int                      reads;
     logic [3:0]              last_read;
@@ -791,8 +792,12 @@ module tb_req_engine;
             item.done.has_data = 1'b1;
             item.done.dirty    = lines[addr].cluster_dirty;
             item.done.data     = lines[addr].data;
+            // The copy left in MST_SO is clean from now on, and the token
+            // cache keeps the flag with the owner token
             if (request.opcode == MSNP_SHARED) begin
-              item.done.states[c] = MST_SO;
+              item.done.states[c]       = MST_SO;
+              lines[addr].dirty         = lines[addr].dirty || lines[addr].cluster_dirty;
+              lines[addr].cluster_dirty = 1'b0;
             end
           end
         end else if (request.opcode == MSNP_SHARED) begin
@@ -931,6 +936,7 @@ module tb_req_engine;
       expect_dirty = lines[addr].local_line ? lines[addr].mem_dirty
                    : (lines[addr].dirty || lines[addr].cluster_dirty);
       check(pkt.hdr.dirty == expect_dirty, $sformatf("dirty flag of line %h", addr));
+      lines[addr].sent_dirty = pkt.hdr.dirty;
     end
     lines[addr].sent_tokens += int'(pkt.hdr.tokens);
     lines[addr].sent_owner += int'(pkt.hdr.owner);
@@ -1117,6 +1123,13 @@ module tb_req_engine;
                 addr,
                 tc_answer.fields.presence,
                 lines[addr].presence
+                ));
+          check(tc_answer.fields.dirty == (tc_answer.fields.owner && lines[addr].dirty), $sformatf(
+                "dirty flag of line %h: %0d with owner token %0d, model %0d",
+                addr,
+                tc_answer.fields.dirty,
+                tc_answer.fields.owner,
+                lines[addr].dirty
                 ));
         end else begin
           check(lines[addr].presence == '0 || !lines[addr].present, $sformatf(
@@ -1844,6 +1857,74 @@ module tb_req_engine;
     line_count = index;
   endtask
 
+  // A read of a remote line snoops the responsible copy, which is left in
+  // MST_SO and hands over its dirty flag with the data. The token cache
+  // keeps the owner token, and the line stays dirty when either the cache or
+  // the copy had it dirty. A later write or persistent read of another
+  // socket then takes the owner token with that flag.
+  task automatic test_snoop_dirty();
+    tsy_tc_rsp_t    answer;
+    tsy_tc_fields_t fields;
+    addr_t          addr;
+    int             index;
+    int             tokens;
+    bit             cache_dirty;
+    bit             copy_dirty;
+    bit             expect_dirty;
+    bit             forward;
+    index = 0;
+    for (int round = 0; round < 3; round++) begin
+      for (int flags = 0; flags < 8; flags++) begin
+        tokens       = (round == 0) ? 2 : (round == 1) ? 5 : NUM_TOKENS;
+        cache_dirty  = flags[0];
+        copy_dirty   = flags[1];
+        forward      = flags[2];
+        expect_dirty = cache_dirty || copy_dirty;
+        addr         = make_addr(1'b0, 5000 + index++);
+        setup_line(addr, 1'b0, tokens, 1'b1, 1'b0, 1'b1, 1'b0, 1'b1);
+        tc_op(TOP_ACQUIRE, addr, tracker_agent(TRACKER), '0, answer);
+        fields       = answer.fields;
+        fields.dirty = cache_dirty;
+        tc_op(TOP_RELEASE, addr, tracker_agent(TRACKER), fields, answer);
+        lines[addr].dirty         = cache_dirty;
+        lines[addr].cluster_dirty = copy_dirty;
+
+        // One token with the data, the owner token stays
+        send_request(addr, 1'b0);
+        wait_idle();
+        check(lines[addr].answers == 1 && lines[addr].sent_tokens == 1
+                && lines[addr].sent_owner == 0, $sformatf(
+              "line %h tokens %0d: read answered %0d times with %0d tokens owner %0d",
+              addr, tokens, lines[addr].answers, lines[addr].sent_tokens,
+              lines[addr].sent_owner));
+        tc_op(TOP_LOOKUP, addr, '0, '0, answer);
+        check(answer.status == TRS_OK && answer.fields.owner
+                && (int'(answer.fields.tokens) == tokens - 1), $sformatf(
+              "line %h tokens %0d: %s with %0d tokens owner %0d after the read",
+              addr, tokens, answer.status.name(), answer.fields.tokens, answer.fields.owner));
+        check(answer.fields.dirty == expect_dirty, $sformatf(
+              "line %h cache dirty %0d copy dirty %0d: kept dirty %0d after the read",
+              addr, cache_dirty, copy_dirty, answer.fields.dirty));
+
+        // The owner token leaves with the flag
+        if (forward) begin
+          send_action(addr, 1'b1, REQUESTER, index % PT_ENTRIES, 1'b0);
+          wait_idle();
+          send_action(addr, 1'b0, REQUESTER, index % PT_ENTRIES, 1'b0);
+        end else begin
+          send_request(addr, 1'b1);
+        end
+        wait_idle();
+        check(lines[addr].answers == 2 && lines[addr].sent_owner == 1, $sformatf(
+              "line %h forward %0d: owner token not sent", addr, forward));
+        check(lines[addr].sent_dirty == expect_dirty, $sformatf(
+              "line %h cache dirty %0d copy dirty %0d forward %0d: owner token sent with dirty %0d",
+              addr, cache_dirty, copy_dirty, forward, lines[addr].sent_dirty));
+      end
+    end
+    line_count = index;
+  endtask
+
   // ===========================================================================
   // Full home filter sets
   // ===========================================================================
@@ -2556,6 +2637,9 @@ module tb_req_engine;
       end
       "failed_snoop": begin
         test_failed_snoop();
+      end
+      "snoop_dirty": begin
+        test_snoop_dirty();
       end
       "set_wait": begin
         test_set_wait();

@@ -331,10 +331,12 @@ module tsy_req_engine_answers
     snooped_o.success = !snoop_plan.with_data || snoop_done_i.has_data;
     snooped_o.dirty   = snoop_fields.dirty || snoop_done_i.dirty;
     snooped_o.poison  = snoop_done_i.poison;
+    // A copy left in MST_SO hands its dirty flag over with the data, so the
+    // flag stays here with the owner token
     if (snooped_o.success) begin
       keep.tokens = snoop_fields.tokens - snoop_plan.tokens;
       keep.owner  = snoop_fields.owner && !snoop_plan.owner;
-      keep.dirty  = snoop_fields.dirty && keep.owner;
+      keep.dirty  = snooped_o.dirty && keep.owner;
     end else begin
       keep.presence[snoop_fields.responsible] = snoop_fields.presence[snoop_fields.responsible];
       keep.resp_valid                         = snoop_fields.resp_valid;
