@@ -741,7 +741,10 @@ Request                     From, to      Answers
 The bridge uses ``MSNP_CLEAN_INV`` when a line leaves the socket (eviction,
 recall, a last token sent away) and ``MSNP_UNIQUE`` when another requester
 takes it. Clusters treat the two alike. Snoop answers carry the state left
-in the cluster in ``state`` and, with data, the dirty flag in ``dirty``.
+in the cluster in ``state`` and, with data, the dirty flag in ``dirty``. A
+copy left in ``MST_SO`` after an answer with ``dirty`` set may treat the
+line as clean, because the bridge keeps the line dirty while the socket
+holds the owner token.
 
 A read of a remote line is granted ``MST_SO`` or ``MST_UC``/``MST_UD`` when
 the socket holds the owner token and no cluster holds a copy with
