@@ -400,7 +400,7 @@
   endfunction
 
   always @(negedge clk) begin
-    if (mesh_agents_on) begin
+    if (mesh_agents_on && test_name == "evict") begin
       serve_mesh();
       serve_links();
     end

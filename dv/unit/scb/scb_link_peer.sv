@@ -153,6 +153,7 @@ module scb_link_peer
   function automatic void arrived(tsy_pkt_t pkt);
     take_returns(pkt.hdr.crd);
     if (pkt.hdr.cls == CLS_LINK) begin
+      scb_peer_pkg::link_from_bridge[PORT].push_back(pkt.hdr);
       if (pkt.hdr.opcode == OP_LC_UP) begin
         load_credits(tsy_crd_init_t'(pkt.hdr.addr));
         scb_peer_pkg::classes_up[PORT] = 1'b1;
@@ -167,6 +168,7 @@ module scb_link_peer
     if (!rst_ni) begin
       parser.clear();
       owed.clear();
+      scb_peer_pkg::link_from_bridge[PORT].delete();
       granted = 0;
       scb_peer_pkg::classes_up[PORT] = 1'b0;
       ack_q   <= 1'b0;

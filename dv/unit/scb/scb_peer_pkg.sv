@@ -11,6 +11,9 @@ package scb_peer_pkg;
   tsy_pkt_t to_bridge   [NUM_PORTS][$];
   tsy_pkt_t from_bridge [NUM_PORTS][$];
 
+  // Link-control headers of the bridge, which the peers consume
+  tsy_hdr_t link_from_bridge [NUM_PORTS][$];
+
   // The bridge's OP_LC_UP has arrived on the port, so its class credits are
   // known
   bit       classes_up  [NUM_PORTS];

@@ -2,24 +2,26 @@
 // tb_scb_smoke.sv : one full-size bridge with link peers
 // =============================================================================
 
-module tb_scb_smoke;
-
+// Full-size tag arrays unless a wrapper asks for less. A netlist has no
+// parameters, so a gate-level run defines the size it was synthesized at.
+module tb_scb_smoke
   import tsy_pkg::*;
+#(
+`ifdef SCB_NETLIST_LINES
+  parameter int unsigned TC_LINES_TB = `SCB_NETLIST_LINES,
+  parameter int unsigned HF_LINES_TB = `SCB_NETLIST_LINES
+`else
+  parameter int unsigned TC_LINES_TB = TC_LINES,
+  parameter int unsigned HF_LINES_TB = HF_LINES
+`endif
+);
+
   import tb_ctrl_pkg::hdr;
 
   // ===========================================================================
   // Settings
   // ===========================================================================
 
-  // Full-size tag arrays, the one top-level run at that size. A netlist has
-  // no parameters, so a gate-level run defines the size it was synthesized at.
-`ifdef SCB_NETLIST_LINES
-  localparam int unsigned TC_LINES_TB = `SCB_NETLIST_LINES;
-  localparam int unsigned HF_LINES_TB = `SCB_NETLIST_LINES;
-`else
-  localparam int unsigned TC_LINES_TB = TC_LINES;
-  localparam int unsigned HF_LINES_TB = HF_LINES;
-`endif
   localparam int unsigned RESET_CYCLES = 8;
   localparam int unsigned SETTLE_CYCLES = 40;
   localparam int unsigned MESH_CREDITS = 15;
@@ -464,7 +466,9 @@ module tb_scb_smoke;
     snp_credit_returns  = 0;
     dat_credit_returns  = 0;
     tx_crd_on           = 1'b0;
-    socket_id           = SOCKET_W'($urandom_range(0, NUM_SOCKETS - 1));
+    if (!$value$plusargs("socket=%d", socket_id)) begin
+      socket_id = SOCKET_W'($urandom_range(0, NUM_SOCKETS - 1));
+    end
     plane_id            = PLANE_W'($urandom_range(0, 3));
 
     // Mesh and APB inputs idle
