@@ -439,6 +439,7 @@ module tb_scb_smoke
   endtask
 
   `include "scb_evict.svh"
+  `include "scb_pins.svh"
 
   // ===========================================================================
   // Sequence
@@ -598,6 +599,8 @@ module tb_scb_smoke
 
     if (test_name == "evict") begin
       run_evict();
+    end else if (test_name.substr(0, 4) == "pins_") begin
+      run_pins();
     end
 
     if (errors == 0 && checks > 0 && tb_ctrl_pkg::header_missing == 0) begin

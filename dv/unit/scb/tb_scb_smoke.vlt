@@ -8,6 +8,7 @@
 coverage_off -file "dv/unit/scb/tb_scb_smoke.sv"
 coverage_off -file "dv/unit/scb/scb_link_peer.sv"
 coverage_off -file "dv/unit/scb/scb_evict.svh"
+coverage_off -file "dv/unit/scb/scb_pins.svh"
 
 // The register header lookup is built as a function of its own and reads
 // its package's table, which the simulator accepts under this warning

@@ -1,0 +1,1386 @@
+// =============================================================================
+// scb_pins.svh : directed protocol cases with scripted sockets
+// =============================================================================
+
+  // ===========================================================================
+  // Settings
+  // ===========================================================================
+
+  localparam int unsigned PINS_SOCKET   = 2;
+  localparam int unsigned PINS_LOW      = 'h1c3;
+  localparam int unsigned REMOTE_HOME   = 6;
+  localparam int unsigned HOP_CYCLES    = 6;
+  localparam int unsigned SERVE_CYCLES  = 12;
+  localparam int unsigned RETRY_CYCLES  = 20;
+  localparam int unsigned SHORT_TIMEOUT = 8;
+  localparam int unsigned RACE_CYCLES   = 45;
+  localparam int unsigned QUEUE_AT      = 117;
+  localparam int unsigned LOWER_DONE_AT = 228;
+  localparam int unsigned STEP_LIMIT    = 2000;
+  localparam int unsigned DEACT_LIMIT   = 300;
+  localparam int unsigned CASE_LIMIT    = 8000;
+  localparam int unsigned CREDIT_LIMIT  = 400;
+  localparam int unsigned LINK_STEP     = 100;
+  localparam int          NO_SOCKET     = -1;
+  localparam int          NO_ENTRY      = -1;
+
+  // ===========================================================================
+  // The seven other sockets
+  // ===========================================================================
+
+  // Tokens held per socket. The bridge's count includes tokens on their way
+  // to it, and owner_at names the bridge while the owner token is there or
+  // on its way.
+  int unsigned            held        [NUM_SOCKETS][logic [LINE_ADDR_W-1:0]];
+  bit                     waiting     [NUM_SOCKETS][logic [LINE_ADDR_W-1:0]];
+  int unsigned            bridge_held [logic [LINE_ADDR_W-1:0]];
+  int unsigned            owner_at    [logic [LINE_ADDR_W-1:0]];
+  logic                   owner_dirty [logic [LINE_ADDR_W-1:0]];
+  logic [LINE_W-1:0]      owner_line  [logic [LINE_ADDR_W-1:0]];
+  logic [LINE_W-1:0]      latest      [logic [LINE_ADDR_W-1:0]];
+  logic [LINE_W-1:0]      home_memory [logic [LINE_ADDR_W-1:0]];
+  int unsigned            owner_sent  [logic [LINE_ADDR_W-1:0]];
+  logic [LINE_ADDR_W-1:0] lines       [$];
+  bit                     pins_on;
+  bit                     ignore_transient;
+  int unsigned            give_delay = HOP_CYCLES;
+
+  // Persistent tables, one view for the seven. The bridge's entries are set
+  // when its messages reach the peers.
+  bit                     pt_valid  [NUM_SOCKETS][PT_ENTRIES];
+  bit                     pt_marked [NUM_SOCKETS][PT_ENTRIES];
+  bit                     pt_write  [NUM_SOCKETS][PT_ENTRIES];
+  int unsigned            pt_set_at [NUM_SOCKETS][PT_ENTRIES];
+  logic [LINE_ADDR_W-1:0] pt_addr   [NUM_SOCKETS][PT_ENTRIES];
+
+  // A socket whose persistent write reaches the other tables just before the
+  // bridge's own activation of race_line
+  logic [LINE_ADDR_W-1:0] race_line;
+  int                     race_socket;
+  int unsigned            race_delay;
+
+  // Packets for the bridge, held until due
+  typedef struct packed {
+    logic [31:0]       due;
+    logic [PORT_W-1:0] port;
+    tsy_pkt_t          pkt;
+  } pins_out_t;
+
+  pins_out_t   outbox        [$];
+
+  // Packets of the bridge, broadcasts once
+  tsy_pkt_t    bridge_out    [$];
+  int unsigned bridge_out_at [$];
+
+  int unsigned case_start;
+  int unsigned case_deadline;
+
+  function automatic string short_line(logic [LINE_W-1:0] data);
+    return $sformatf("%h..", data[63:0]);
+  endfunction
+
+  function automatic logic [LINE_W-1:0] store_value();
+    logic [LINE_W-1:0] data;
+    for (int w = 0; w < LINE_W / 32; w++) begin
+      data[32*w+:32] = $urandom;
+    end
+    return data;
+  endfunction
+
+  function automatic void track_line(logic [LINE_ADDR_W-1:0] addr);
+    lines.push_back(addr);
+    for (int s = 0; s < NUM_SOCKETS; s++) begin
+      held[s][addr]    = 0;
+      waiting[s][addr] = 0;
+    end
+    for (int c = 0; c < NUM_CLUSTERS; c++) begin
+      copy_state[c][addr] = MST_I;
+    end
+    bridge_held[addr] = 0;
+    owner_dirty[addr] = 1'b0;
+    owner_sent[addr]  = 0;
+  endfunction
+
+  // All eight tokens at a modelled home
+  function automatic void track_remote(logic [LINE_ADDR_W-1:0] addr);
+    track_line(addr);
+    held[home_of(addr)][addr] = NUM_TOKENS;
+    owner_at[addr]            = home_of(addr);
+    home_memory[addr]         = memory_value(addr);
+    owner_line[addr]          = home_memory[addr];
+    latest[addr]              = home_memory[addr];
+  endfunction
+
+  // All eight tokens at the bridge, the home
+  function automatic void track_local(logic [LINE_ADDR_W-1:0] addr);
+    track_line(addr);
+    bridge_held[addr] = NUM_TOKENS;
+    owner_at[addr]    = socket_id;
+    latest[addr]      = line_value(addr);
+    owner_line[addr]  = latest[addr];
+  endfunction
+
+  // ===========================================================================
+  // Persistent tables
+  // ===========================================================================
+
+  function automatic int active_socket(logic [LINE_ADDR_W-1:0] addr);
+    for (int s = 0; s < NUM_SOCKETS; s++) begin
+      for (int e = 0; e < PT_ENTRIES; e++) begin
+        if (pt_valid[s][e] && pt_addr[s][e] == addr) begin
+          return s;
+        end
+      end
+    end
+    return NO_SOCKET;
+  endfunction
+
+  function automatic int table_entry(int unsigned socket, logic [LINE_ADDR_W-1:0] addr);
+    for (int e = 0; e < PT_ENTRIES; e++) begin
+      if (pt_valid[socket][e] && pt_addr[socket][e] == addr) begin
+        return e;
+      end
+    end
+    return NO_ENTRY;
+  endfunction
+
+  function automatic bit active_write(logic [LINE_ADDR_W-1:0] addr);
+    int socket;
+    socket = active_socket(addr);
+    return socket != NO_SOCKET && pt_write[socket][table_entry(socket, addr)];
+  endfunction
+
+  function automatic bit any_marked(logic [LINE_ADDR_W-1:0] addr);
+    for (int s = 0; s < NUM_SOCKETS; s++) begin
+      for (int e = 0; e < PT_ENTRIES; e++) begin
+        if (pt_valid[s][e] && pt_marked[s][e] && pt_addr[s][e] == addr) begin
+          return 1'b1;
+        end
+      end
+    end
+    return 1'b0;
+  endfunction
+
+  function automatic void table_set(int unsigned socket, int unsigned slot, logic [LINE_ADDR_W-1:0] addr,
+                                    bit write);
+    checks++;
+    if (slot >= PT_ENTRIES || pt_valid[socket][slot] || table_entry(socket, addr) != NO_ENTRY) begin
+      fail($sformatf("OP_PACT of %h from socket %0d in slot %0d, which is taken or holds the line", addr, socket,
+                     slot));
+      return;
+    end
+    pt_valid[socket][slot]  = 1'b1;
+    pt_marked[socket][slot] = 1'b0;
+    pt_write[socket][slot]  = write;
+    pt_addr[socket][slot]   = addr;
+    pt_set_at[socket][slot] = cycle;
+  endfunction
+
+  function automatic void table_clear(int unsigned socket, int unsigned slot, logic [LINE_ADDR_W-1:0] addr);
+    checks++;
+    if (slot >= PT_ENTRIES || !pt_valid[socket][slot] || pt_addr[socket][slot] != addr) begin
+      fail($sformatf("OP_PDEACT of %h from socket %0d in slot %0d, which holds no entry of the line", addr, socket,
+                     slot));
+      return;
+    end
+    pt_valid[socket][slot] = 1'b0;
+    for (int s = 0; s < NUM_SOCKETS; s++) begin
+      for (int e = 0; e < PT_ENTRIES; e++) begin
+        if (pt_valid[s][e] && pt_addr[s][e] == addr) begin
+          pt_marked[s][e] = 1'b1;
+        end
+      end
+    end
+  endfunction
+
+  // ===========================================================================
+  // Packets of the modelled sockets
+  // ===========================================================================
+
+  // Port on which a broadcast from `source` reaches the bridge: the last
+  // dimension of its order in which the two sockets differ
+  function automatic int unsigned broadcast_port(int unsigned source, tsy_hdr_t hdr);
+    int unsigned diff;
+    int unsigned dim;
+    int unsigned port;
+    diff = source ^ int'(socket_id);
+    port = 0;
+    for (int step = 0; step < NUM_PORTS; step++) begin
+      dim = hdr.cls == CLS_REQ ? (int'(hdr.lane) + step) % NUM_PORTS : step;
+      if (diff[dim]) begin
+        port = dim;
+      end
+    end
+    return port;
+  endfunction
+
+  // Port on which a unicast of the bridge leaves: the lowest differing bit
+  function automatic int unsigned departure_port(int unsigned target);
+    int unsigned diff;
+    diff = target ^ int'(socket_id);
+    for (int d = 0; d < NUM_PORTS; d++) begin
+      if (diff[d]) begin
+        return d;
+      end
+    end
+    return 0;
+  endfunction
+
+  function automatic void post(int unsigned port, tsy_pkt_t pkt, int unsigned delay);
+    pins_out_t item;
+    item.due  = cycle + delay;
+    item.port = PORT_W'(port);
+    item.pkt  = pkt;
+    outbox.push_back(item);
+  endfunction
+
+  function automatic tsy_pkt_t broadcast_packet(int unsigned src, tsy_cls_e cls, tsy_op_e opcode,
+                                                logic [LINE_ADDR_W-1:0] addr);
+    tsy_pkt_t pkt;
+    pkt            = '0;
+    pkt.hdr.cls    = cls;
+    pkt.hdr.lane   = cls == CLS_REQ ? lane_of(addr) : '0;
+    pkt.hdr.opcode = opcode;
+    pkt.hdr.src    = SOCKET_W'(src);
+    pkt.hdr.bcast  = 1'b1;
+    pkt.hdr.addr   = addr;
+    return pkt;
+  endfunction
+
+  // Tokens leave a modelled socket. Only the owner's holder sends the line.
+  function automatic void give(int unsigned from, int unsigned to, tsy_cls_e cls, logic [LINE_ADDR_W-1:0] addr,
+                               int unsigned tokens, bit owner, bit with_data, logic [TAG_W-1:0] tag);
+    tsy_pkt_t pkt;
+    checks++;
+    if (held[from][addr] < tokens || tokens == 0 || (owner && owner_at[addr] != from)) begin
+      fail($sformatf("script: socket %0d gives %0d tokens of %h and holds %0d", from, tokens, addr,
+                     held[from][addr]));
+      return;
+    end
+    held[from][addr] -= tokens;
+    if (owner) begin
+      owner_at[addr] = to;
+    end
+    if (to != int'(socket_id)) begin
+      held[to][addr] += tokens;
+      return;
+    end
+    pkt              = '0;
+    pkt.hdr.cls      = cls;
+    pkt.hdr.opcode   = OP_TOKENS;
+    pkt.hdr.src      = SOCKET_W'(from);
+    pkt.hdr.dst      = socket_id;
+    pkt.hdr.tag      = tag;
+    pkt.hdr.addr     = addr;
+    pkt.hdr.tokens   = TOKEN_W'(tokens);
+    pkt.hdr.owner    = owner;
+    pkt.hdr.dirty    = owner && owner_dirty[addr];
+    pkt.hdr.has_data = with_data;
+    if (with_data) begin
+      pkt.data = owner_line[addr];
+    end
+    bridge_held[addr] += tokens;
+    if (owner) begin
+      owner_sent[addr] = cycle;
+    end
+    post(arrival_port(from), pkt, give_delay);
+  endfunction
+
+  // The destination of an answer is fixed at hand-over: another socket's
+  // active persistent request takes it
+  function automatic void answer(int unsigned from, int unsigned requester, logic [LINE_ADDR_W-1:0] addr,
+                                 int unsigned tokens, bit owner, bit with_data, logic [TAG_W-1:0] tag);
+    int active;
+    active = active_socket(addr);
+    give(from, active != NO_SOCKET && active != int'(from) ? active : requester, CLS_RSP, addr, tokens, owner,
+         with_data, tag);
+  endfunction
+
+  // Holders answer a transient request by rules 1 and 2, and ignore it while
+  // a persistent request is active or their own request is open
+  function automatic void transient(int unsigned requester, logic [LINE_ADDR_W-1:0] addr, bit exclusive,
+                                    logic [TAG_W-1:0] tag);
+    if (active_socket(addr) != NO_SOCKET) begin
+      return;
+    end
+    for (int s = 0; s < NUM_SOCKETS; s++) begin
+      if (s == int'(socket_id) || s == int'(requester) || held[s][addr] == 0 || waiting[s][addr]) begin
+        continue;
+      end
+      if (exclusive) begin
+        answer(s, requester, addr, held[s][addr], owner_at[addr] == s, owner_at[addr] == s, tag);
+      end else if (owner_at[addr] == s) begin
+        answer(s, requester, addr, 1, held[s][addr] == 1, 1'b1, tag);
+      end
+    end
+  endfunction
+
+  // Rule 7: holders give tokens to another socket's active persistent request
+  function automatic void settle(logic [LINE_ADDR_W-1:0] addr);
+    int active;
+    bit write;
+    active = active_socket(addr);
+    if (active == NO_SOCKET) begin
+      return;
+    end
+    write = active_write(addr);
+    for (int s = 0; s < NUM_SOCKETS; s++) begin
+      if (s == int'(socket_id) || s == active || held[s][addr] == 0) begin
+        continue;
+      end
+      if (write) begin
+        give(s, active, CLS_RSP, addr, held[s][addr], owner_at[addr] == s, owner_at[addr] == s, '0);
+      end else if (owner_at[addr] == s) begin
+        give(s, active, CLS_RSP, addr, 1, 1'b1, 1'b1, '0);
+      end
+    end
+  endfunction
+
+  function automatic void model_request(int unsigned socket, logic [LINE_ADDR_W-1:0] addr, bit exclusive,
+                                        logic [TAG_W-1:0] tag);
+    tsy_pkt_t pkt;
+    pkt         = broadcast_packet(socket, CLS_REQ, exclusive ? OP_GETM : OP_GETS, addr);
+    pkt.hdr.tag = tag;
+    waiting[socket][addr] = 1'b1;
+    post(broadcast_port(socket, pkt.hdr), pkt, HOP_CYCLES);
+    transient(socket, addr, exclusive, tag);
+  endfunction
+
+  function automatic void model_persist(int unsigned socket, logic [LINE_ADDR_W-1:0] addr, bit activate,
+                                        bit write, int unsigned slot, int unsigned delay);
+    tsy_pkt_t pkt;
+    pkt           = broadcast_packet(socket, CLS_PER, activate ? OP_PACT : OP_PDEACT, addr);
+    pkt.hdr.pslot = PSLOT_W'(slot);
+    pkt.hdr.pwrite = activate && write;
+    if (activate) begin
+      checks++;
+      if (any_marked(addr)) begin
+        fail($sformatf("script: socket %0d would activate %h under a marked entry", socket, addr));
+      end
+      table_set(socket, slot, addr, write);
+    end else begin
+      table_clear(socket, slot, addr);
+    end
+    post(broadcast_port(socket, pkt.hdr), pkt, delay);
+    $display("cycle %0d (case %0d): socket %0d %s of %h, slot %0d, %s, reaches the bridge in %0d cycles", cycle,
+             cycle - case_start, socket, pkt.hdr.opcode.name(), addr, slot, write ? "write" : "read", delay);
+  endfunction
+
+  // A modelled socket writes the line it holds with all eight tokens
+  function automatic void model_store(int unsigned socket, logic [LINE_ADDR_W-1:0] addr);
+    checks++;
+    if (held[socket][addr] != NUM_TOKENS || owner_at[addr] != socket) begin
+      fail($sformatf("script: socket %0d stores to %h with %0d tokens", socket, addr, held[socket][addr]));
+    end
+    latest[addr]      = store_value();
+    owner_line[addr]  = latest[addr];
+    owner_dirty[addr] = 1'b1;
+  endfunction
+
+  // ===========================================================================
+  // Packets of the bridge
+  // ===========================================================================
+
+  function automatic void check_header(tsy_hdr_t hdr, int unsigned port);
+    string what;
+    what = $sformatf("%s %s of %h", hdr.cls.name(), hdr.opcode.name(), hdr.addr);
+    case (hdr.opcode)
+      OP_GETS, OP_GETM: begin
+        expect_eq({what, ": class"}, hdr.cls, CLS_REQ);
+        expect_eq({what, ": lane"}, hdr.lane, lane_of(hdr.addr));
+        expect_eq({what, ": bcast and dst"}, {hdr.bcast, hdr.dst}, {1'b1, SOCKET_W'(0)});
+      end
+      OP_PACT, OP_PDEACT: begin
+        expect_eq({what, ": class"}, hdr.cls, CLS_PER);
+        expect_eq({what, ": bcast and dst"}, {hdr.bcast, hdr.dst}, {1'b1, SOCKET_W'(0)});
+        expect_eq({what, ": pslot in range"}, hdr.pslot < PT_ENTRIES, 1);
+      end
+      OP_TOKENS: begin
+        expect_eq({what, ": class"}, hdr.cls inside {CLS_RSP, CLS_WB}, 1);
+        expect_eq({what, ": bcast"}, hdr.bcast, 1'b0);
+        expect_eq({what, ": tokens 1 to 8"}, hdr.tokens >= 1 && hdr.tokens <= NUM_TOKENS, 1);
+        expect_eq({what, ": owner only with data"}, hdr.owner && !hdr.has_data, 0);
+        expect_eq({what, ": dirty only with owner"}, hdr.dirty && !hdr.owner, 0);
+        checks++;
+        if (hdr.dst == socket_id || port != departure_port(hdr.dst)) begin
+          fail($sformatf("%s: to socket %0d on port %0d", what, hdr.dst, port));
+        end
+      end
+      default: fail({what, ": opcode not sent by a bridge"});
+    endcase
+  endfunction
+
+  function automatic void bridge_tokens(tsy_pkt_t pkt);
+    tsy_hdr_t               hdr;
+    logic [LINE_ADDR_W-1:0] addr;
+    int unsigned            target;
+    int unsigned            home;
+    hdr    = pkt.hdr;
+    addr   = hdr.addr;
+    target = hdr.dst;
+    home   = home_of(addr);
+    checks++;
+    if (!bridge_held.exists(addr)) begin
+      fail($sformatf("tokens of %h, a line of no case", addr));
+      return;
+    end
+    if (bridge_held[addr] < hdr.tokens) begin
+      fail($sformatf("%h: the bridge sends %0d tokens and holds %0d", addr, hdr.tokens, bridge_held[addr]));
+      return;
+    end
+    bridge_held[addr] -= hdr.tokens;
+    if (hdr.owner) begin
+      checks++;
+      if (owner_at[addr] != socket_id) begin
+        fail($sformatf("%h: owner token sent by the bridge while socket %0d holds it", addr, owner_at[addr]));
+      end
+      owner_at[addr]    = target;
+      owner_dirty[addr] = hdr.dirty;
+      owner_line[addr]  = pkt.data;
+    end
+    if (hdr.has_data) begin
+      checks++;
+      if (pkt.data != latest[addr]) begin
+        fail($sformatf("%h: line to socket %0d is %s, the latest store is %s", addr, target,
+                       short_line(pkt.data), short_line(latest[addr])));
+      end
+    end
+    held[target][addr] += hdr.tokens;
+
+    // The home takes dirty data into memory and answers from memory after
+    if (target == home && hdr.owner) begin
+      if (hdr.dirty) begin
+        home_memory[addr] = pkt.data;
+      end
+      owner_line[addr]  = home_memory[addr];
+      owner_dirty[addr] = 1'b0;
+    end
+
+    // Rule 5: tokens that no request of the socket wants go home
+    if (hdr.cls == CLS_WB) begin
+      expect_eq($sformatf("%h: writeback destination", addr), target, home);
+    end else if (target != home && !waiting[target][addr] && table_entry(target, addr) == NO_ENTRY) begin
+      give(target, home, CLS_WB, addr, held[target][addr], owner_at[addr] == target, owner_at[addr] == target,
+           '0);
+    end
+  endfunction
+
+  // Broadcasts are taken from port 0. Copies of the modelled sockets'
+  // broadcasts that the bridge forwards are left alone.
+  function automatic void serve_bridge_links();
+    tsy_pkt_t pkt;
+    tsy_hdr_t hdr;
+    for (int d = 0; d < NUM_PORTS; d++) begin
+      while (scb_peer_pkg::from_bridge[d].size() != 0) begin
+        pkt           = scb_peer_pkg::from_bridge[d].pop_front();
+        hdr           = pkt.hdr;
+        last_activity = cycle;
+        if (hdr.src != socket_id) begin
+          checks++;
+          if (!hdr.bcast) begin
+            fail($sformatf("unicast from socket %0d to %0d through the bridge, which none sent", hdr.src,
+                           hdr.dst));
+          end
+          continue;
+        end
+        if (hdr.bcast && d != 0) begin
+          continue;
+        end
+        check_header(hdr, d);
+        bridge_out.push_back(pkt);
+        bridge_out_at.push_back(cycle);
+        if (hdr.cls != CLS_REQ) begin
+          $display("cycle %0d (case %0d): bridge %s of %h to %0d, slot %0d pwrite %0d, tokens %0d owner %0d dirty %0d",
+                   cycle, cycle - case_start, hdr.opcode.name(), hdr.addr, hdr.bcast ? -1 : int'(hdr.dst), hdr.pslot,
+                   hdr.pwrite, hdr.tokens, hdr.owner, hdr.dirty);
+        end
+        case (hdr.opcode)
+          OP_GETS, OP_GETM: begin
+            if (!ignore_transient && bridge_held.exists(hdr.addr)) begin
+              transient(socket_id, hdr.addr, hdr.opcode == OP_GETM, hdr.tag);
+            end
+          end
+          OP_PACT: begin
+            if (race_socket != NO_SOCKET && hdr.addr == race_line) begin
+              model_persist(race_socket, race_line, 1'b1, 1'b1, 0, race_delay);
+              race_socket = NO_SOCKET;
+            end
+            table_set(socket_id, hdr.pslot, hdr.addr, hdr.pwrite);
+          end
+          OP_PDEACT: table_clear(socket_id, hdr.pslot, hdr.addr);
+          OP_TOKENS: bridge_tokens(pkt);
+          default: ;
+        endcase
+      end
+    end
+  endfunction
+
+  // ===========================================================================
+  // Clusters and the local home
+  // ===========================================================================
+
+  logic [LINE_W-1:0]   cluster_line  [NUM_CLUSTERS][logic [LINE_ADDR_W-1:0]];
+  bit                  cluster_dirty [NUM_CLUSTERS][logic [LINE_ADDR_W-1:0]];
+  tsy_mreq_t           open_req      [$];
+  int unsigned         grant_order   [$];
+  tsy_mstate_e         granted       [NUM_CLUSTERS];
+  bit                  granted_comp  [NUM_CLUSTERS];
+  int unsigned         granted_at    [NUM_CLUSTERS];
+  logic [TXN_ID_W-1:0] next_txn;
+
+  tsy_msnp_t           mesh_snp_out  [$];
+  tsy_mreq_t           home_queue    [$];
+  logic [LINE_ADDR_W-1:0] write_addr [logic [TXN_ID_W-1:0]];
+  tsy_mdat_t           write_early   [logic [TXN_ID_W-1:0]];
+  tsy_msnp_t           snoop_open    [logic [LINE_ADDR_W-1:0]];
+  tsy_msnp_t           snoop_again   [logic [LINE_ADDR_W-1:0]];
+  int unsigned         snoop_again_at[logic [LINE_ADDR_W-1:0]];
+  int unsigned         snoop_done    [logic [LINE_ADDR_W-1:0]];
+  int unsigned         snoop_retries;
+  logic [TXN_ID_W-1:0] snoop_txn;
+
+  always @(negedge clk) begin
+    if (pins_on) begin
+      mesh_rx_snp_valid = 1'b0;
+      if (mesh_snp_out.size() != 0 && rx_held[2] != 0) begin
+        mesh_rx_snp_valid = 1'b1;
+        mesh_rx_snp_flit  = mesh_snp_out.pop_front();
+        rx_held[2]--;
+        last_activity = cycle;
+      end
+    end
+  end
+
+  function automatic void cluster_send(int unsigned cluster, tsy_mreq_op_e opcode, logic [LINE_ADDR_W-1:0] addr);
+    tsy_mreq_t req;
+    req        = '0;
+    req.src    = NODE_ID_W'(cluster);
+    req.tgt    = BRIDGE_NODE;
+    req.txn    = next_txn;
+    req.opcode = opcode;
+    req.addr   = addr;
+    next_txn++;
+    mesh_req_out.push_back(req);
+    if (opcode inside {MREQ_WRITE_BACK, MREQ_EVICT}) begin
+      copy_state[cluster][addr] = MST_I;
+    end
+    open_req.push_back(req);
+  endfunction
+
+  function automatic bit is_open(int unsigned cluster);
+    foreach (open_req[i]) begin
+      if (open_req[i].src == NODE_ID_W'(cluster)) begin
+        return 1'b1;
+      end
+    end
+    return 1'b0;
+  endfunction
+
+  function automatic void cluster_store(int unsigned cluster, logic [LINE_ADDR_W-1:0] addr);
+    checks++;
+    if (!(copy_state[cluster][addr] inside {MST_UC, MST_UD})) begin
+      fail($sformatf("script: cluster %0d stores to %h in state %0d", cluster, addr, copy_state[cluster][addr]));
+    end
+    latest[addr]                 = store_value();
+    cluster_line[cluster][addr]  = latest[addr];
+    cluster_dirty[cluster][addr] = 1'b1;
+    copy_state[cluster][addr]    = MST_UD;
+  endfunction
+
+  // An answer to a cluster request: data or MRSP_COMP
+  function automatic void cluster_answer(int unsigned cluster, logic [TXN_ID_W-1:0] txn, bit with_data,
+                                         tsy_mstate_e state, logic [LINE_W-1:0] data);
+    tsy_mreq_t req;
+    int        found;
+    string     what;
+    found = NO_ENTRY;
+    foreach (open_req[i]) begin
+      if (open_req[i].src == NODE_ID_W'(cluster) && open_req[i].txn == txn) begin
+        found = i;
+        break;
+      end
+    end
+    checks++;
+    if (found == NO_ENTRY) begin
+      fail($sformatf("answer to cluster %0d txn %0d, which has no request open", cluster, txn));
+      return;
+    end
+    req  = open_req[found];
+    what = $sformatf("cluster %0d %s of %h", cluster, req.opcode.name(), req.addr);
+    for (int i = 0; i < found; i++) begin
+      checks++;
+      if (open_req[i].addr == req.addr) begin
+        fail($sformatf("%s answered before cluster %0d, which asked earlier", what, open_req[i].src));
+      end
+    end
+    open_req.delete(found);
+    grant_order.push_back(cluster);
+    granted[cluster]      = state;
+    granted_comp[cluster] = !with_data;
+    granted_at[cluster]   = cycle;
+    $display("cycle %0d (case %0d): %s answered, %s%s", cycle, cycle - case_start, what, state.name(),
+             with_data ? " with data" : "");
+
+    case (req.opcode)
+      MREQ_READ_SHARED: expect_eq({what, ": state"}, state inside {MST_SC, MST_SO}, 1);
+      MREQ_READ_UNIQUE, MREQ_CLEAN_UNIQUE: expect_eq({what, ": state"}, state inside {MST_UC, MST_UD}, 1);
+      default: begin
+        expect_eq({what, ": answered without data"}, with_data, 0);
+        return;
+      end
+    endcase
+    if (with_data) begin
+      checks++;
+      if (data != latest[req.addr]) begin
+        fail($sformatf("%s: line %s, the latest store is %s", what, short_line(data), short_line(latest[req.addr])));
+      end
+      cluster_line[cluster][req.addr] = data;
+    end
+    cluster_dirty[cluster][req.addr] = state == MST_UD;
+    copy_state[cluster][req.addr]    = state;
+    mesh_rsp_out.push_back(mesh_rsp(cluster, BRIDGE_NODE, txn, MRSP_COMP_ACK, MST_I));
+  endfunction
+
+  function automatic void cluster_snoop(tsy_msnp_t snp);
+    tsy_mstate_e state;
+    tsy_mdat_t   dat;
+    expect_eq($sformatf("snoop of %h: source", snp.addr), snp.src, BRIDGE_NODE);
+    expect_eq($sformatf("snoop of %h: cluster snoop opcode", snp.addr),
+              snp.opcode inside {MSNP_SHARED, MSNP_UNIQUE, MSNP_CLEAN_INV}, 1);
+    checks++;
+    if (snp.tgt >= NUM_CLUSTERS || !copy_state[snp.tgt].exists(snp.addr)) begin
+      fail($sformatf("snoop of %h sent to node %0d", snp.addr, snp.tgt));
+      return;
+    end
+    state = copy_state[snp.tgt][snp.addr];
+    if (state inside {MST_SO, MST_UC, MST_UD}) begin
+      dat        = '0;
+      dat.src    = NODE_ID_W'(snp.tgt);
+      dat.tgt    = BRIDGE_NODE;
+      dat.txn    = snp.txn;
+      dat.opcode = MDAT_SNP_RESP_DATA;
+      dat.state  = snp.opcode == MSNP_SHARED ? MST_SO : MST_I;
+      dat.dirty  = cluster_dirty[snp.tgt][snp.addr];
+      dat.data   = cluster_line[snp.tgt][snp.addr];
+      mesh_dat_out.push_back(dat);
+      state = dat.state;
+    end else begin
+      state = snp.opcode == MSNP_SHARED ? state : MST_I;
+      mesh_rsp_out.push_back(mesh_rsp(snp.tgt, BRIDGE_NODE, snp.txn, MRSP_SNP_RESP, state));
+    end
+    copy_state[snp.tgt][snp.addr] = state;
+    if (state == MST_I) begin
+      cluster_dirty[snp.tgt][snp.addr] = 1'b0;
+    end
+  endfunction
+
+  function automatic void home_snoop(tsy_msnp_op_e opcode, logic [LINE_ADDR_W-1:0] addr);
+    tsy_msnp_t snp;
+    snp        = '0;
+    snp.src    = HOME_NODE;
+    snp.tgt    = BRIDGE_NODE;
+    snp.txn    = snoop_txn;
+    snp.opcode = opcode;
+    snp.addr   = addr;
+    snoop_txn++;
+    snoop_open[addr] = snp;
+    mesh_snp_out.push_back(snp);
+  endfunction
+
+  function automatic void write_done(logic [TXN_ID_W-1:0] txn, tsy_mdat_t dat);
+    memory[write_addr[txn]] = dat.data;
+    write_addr.delete(txn);
+    mesh_rsp_out.push_back(mesh_rsp(HOME_NODE, BRIDGE_NODE, txn, MRSP_WRITE_ACK, MST_I));
+  endfunction
+
+  // The local home serves the bridge's reads and writes, one line at a time,
+  // so a request of a line under a home snoop waits for its answer
+  function automatic void home_request(tsy_mreq_t req);
+    tsy_mdat_t dat;
+    expect_eq($sformatf("bridge request %0d for %h: target", req.opcode, req.addr), req.tgt, HOME_NODE);
+    expect_eq($sformatf("bridge request %0d for %h: a local line", req.opcode, req.addr), home_of(req.addr),
+              socket_id);
+    if (snoop_open.exists(req.addr)) begin
+      home_queue.push_back(req);
+      return;
+    end
+    case (req.opcode)
+      MREQ_READ_SHARED, MREQ_READ_UNIQUE: begin
+        dat        = '0;
+        dat.src    = HOME_NODE;
+        dat.tgt    = BRIDGE_NODE;
+        dat.txn    = req.txn;
+        dat.opcode = MDAT_COMP_DATA;
+        dat.state  = req.opcode == MREQ_READ_SHARED ? MST_SC : MST_UC;
+        dat.data   = line_value(req.addr);
+        mesh_dat_out.push_back(dat);
+      end
+      MREQ_WRITE_LINE: begin
+        write_addr[req.txn] = req.addr;
+        if (write_early.exists(req.txn)) begin
+          write_done(req.txn, write_early[req.txn]);
+          write_early.delete(req.txn);
+        end
+      end
+      default: fail($sformatf("bridge request opcode %0d for %h at the local home", req.opcode, req.addr));
+    endcase
+  endfunction
+
+  function automatic void home_release(logic [LINE_ADDR_W-1:0] addr);
+    tsy_mreq_t waiting_req [$];
+    snoop_open.delete(addr);
+    waiting_req = home_queue;
+    home_queue.delete();
+    foreach (waiting_req[i]) begin
+      home_request(waiting_req[i]);
+    end
+  endfunction
+
+  // Answers to the local home's snoop follow the table of the bridge's
+  // answers. A retry releases the line, and the snoop is sent again.
+  function automatic void snoop_answer(logic [TXN_ID_W-1:0] txn, bit with_data, tsy_mrsp_op_e opcode,
+                                       tsy_mstate_e state, logic dirty, logic [LINE_W-1:0] data);
+    logic [LINE_ADDR_W-1:0] addr;
+    tsy_msnp_t              snp;
+    bit                     found;
+    found = 0;
+    foreach (snoop_open[a]) begin
+      if (snoop_open[a].txn == txn) begin
+        addr  = a;
+        found = 1;
+      end
+    end
+    checks++;
+    if (!found) begin
+      fail($sformatf("snoop answer txn %0d with no home snoop open", txn));
+      return;
+    end
+    snp = snoop_open[addr];
+    expect_eq($sformatf("home snoop of %h: dirty", addr), dirty, 1'b0);
+    if (with_data) begin
+      expect_eq($sformatf("home snoop of %h: data answer state", addr), {snp.opcode, state},
+                {MSNP_HOME_SHARED, MST_SC});
+      expect_eq($sformatf("home snoop of %h: data is memory", addr), data == line_value(addr), 1);
+    end else if (opcode == MRSP_RETRY) begin
+      expect_eq($sformatf("home snoop of %h: retry state", addr), state, MST_I);
+      snoop_retries++;
+      home_release(addr);
+      snoop_again[addr]    = snp;
+      snoop_again_at[addr] = cycle + RETRY_CYCLES;
+      $display("cycle %0d (case %0d): home snoop of %h retried", cycle, cycle - case_start, addr);
+      return;
+    end else begin
+      expect_eq($sformatf("home snoop of %h: answer", addr), opcode, MRSP_SNP_RESP);
+      checks++;
+      if (!(state == MST_UC || (state == MST_SC && snp.opcode == MSNP_HOME_SHARED))) begin
+        fail($sformatf("home snoop of %h: state %0d", addr, state));
+      end
+    end
+    $display("cycle %0d (case %0d): home snoop of %h answered, %s%s", cycle, cycle - case_start, addr,
+             state.name(), with_data ? " with data" : "");
+    snoop_done[addr] = cycle;
+    home_release(addr);
+  endfunction
+
+  function automatic void serve_pins_mesh();
+    tsy_msnp_t snp;
+    tsy_mreq_t req;
+    tsy_mdat_t dat;
+    tsy_mrsp_t rsp;
+    logic [LINE_ADDR_W-1:0] due [$];
+    foreach (snoop_again_at[a]) begin
+      if (snoop_again_at[a] <= cycle) begin
+        due.push_back(a);
+      end
+    end
+    foreach (due[i]) begin
+      home_snoop(snoop_again[due[i]].opcode, due[i]);
+      snoop_again.delete(due[i]);
+      snoop_again_at.delete(due[i]);
+    end
+    while (snp_seen.size() != 0) begin
+      cluster_snoop(snp_seen.pop_front());
+    end
+    while (req_seen.size() != 0) begin
+      home_request(req_seen.pop_front());
+    end
+    while (dat_seen.size() != 0) begin
+      dat = dat_seen.pop_front();
+      if (dat.tgt < NUM_CLUSTERS && dat.opcode == MDAT_COMP_DATA) begin
+        cluster_answer(dat.tgt, dat.txn, 1'b1, dat.state, dat.data);
+      end else if (dat.tgt == HOME_NODE && dat.opcode == MDAT_SNP_RESP_DATA) begin
+        snoop_answer(dat.txn, 1'b1, MRSP_SNP_RESP, dat.state, dat.dirty, dat.data);
+      end else if (dat.tgt == HOME_NODE && dat.opcode == MDAT_WRITE_DATA) begin
+        if (write_addr.exists(dat.txn)) begin
+          write_done(dat.txn, dat);
+        end else begin
+          write_early[dat.txn] = dat;
+        end
+      end else begin
+        fail($sformatf("data flit opcode %0d to node %0d", dat.opcode, dat.tgt));
+      end
+    end
+    while (rsp_seen.size() != 0) begin
+      rsp = rsp_seen.pop_front();
+      if (rsp.tgt < NUM_CLUSTERS && rsp.opcode == MRSP_COMP) begin
+        cluster_answer(rsp.tgt, rsp.txn, 1'b0, rsp.state, '0);
+      end else if (rsp.tgt == HOME_NODE && rsp.opcode inside {MRSP_SNP_RESP, MRSP_RETRY}) begin
+        snoop_answer(rsp.txn, 1'b0, rsp.opcode, rsp.state, rsp.dirty, '0);
+      end else if (!(rsp.tgt == HOME_NODE && rsp.opcode == MRSP_COMP_ACK)) begin
+        fail($sformatf("response opcode %0d to node %0d txn %0d", rsp.opcode, rsp.tgt, rsp.txn));
+      end
+    end
+  endfunction
+
+  // ===========================================================================
+  // Service and watchdog
+  // ===========================================================================
+
+  always @(negedge clk) begin
+    if (pins_on) begin
+      while (outbox.size() != 0 && outbox[0].due <= cycle) begin
+        scb_peer_pkg::to_bridge[outbox[0].port].push_back(outbox[0].pkt);
+        last_activity = cycle;
+        void'(outbox.pop_front());
+      end
+      serve_pins_mesh();
+      serve_bridge_links();
+      foreach (lines[i]) begin
+        settle(lines[i]);
+      end
+      while (scb_peer_pkg::problems.size() != 0) begin
+        fail(scb_peer_pkg::problems.pop_front());
+      end
+    end
+  end
+
+  always @(posedge clk) begin
+    if (pins_on && cycle > case_deadline) begin
+      fail($sformatf("watchdog: case not done %0d cycles after its first event", cycle - case_start));
+      $display("TEST FAILED watchdog errors=%0d checks=%0d", errors, checks);
+      $finish;
+    end
+  end
+
+  // Once a home snoop of watch_line has its answer, an activation of the
+  // bridge for the line ends within DEACT_LIMIT of its owner token
+  logic [LINE_ADDR_W-1:0] watch_line;
+  bit                     watch_on;
+
+  always @(posedge clk) begin
+    int          entry;
+    int unsigned since;
+    if (pins_on && watch_on && snoop_done.exists(watch_line)) begin
+      entry = table_entry(socket_id, watch_line);
+      if (entry != NO_ENTRY && pt_set_at[socket_id][entry] > snoop_done[watch_line]) begin
+        since = owner_sent[watch_line] > pt_set_at[socket_id][entry] ? owner_sent[watch_line] :
+                                                                        pt_set_at[socket_id][entry];
+        if (cycle - since > DEACT_LIMIT) begin
+          fail($sformatf({"OP_PACT of %h (slot %0d) at case cycle %0d, after the home snoop's answer at %0d: ",
+                          "no OP_PDEACT %0d cycles after it had the owner token"}, watch_line, entry,
+                         pt_set_at[socket_id][entry] - case_start, snoop_done[watch_line] - case_start,
+                         DEACT_LIMIT));
+          watch_on = 0;
+        end
+      end
+    end
+  end
+
+  // ===========================================================================
+  // Steps
+  // ===========================================================================
+
+  task automatic start_case(string what, int unsigned limit);
+    case_start    = cycle;
+    case_deadline = cycle + limit;
+    $display("cycle %0d: case start, %s", cycle, what);
+  endtask
+
+  task automatic wait_answered(int unsigned cluster, string what);
+    int unsigned start;
+    start = cycle;
+    while (is_open(cluster) && cycle - start < STEP_LIMIT) begin
+      @(posedge clk);
+    end
+    checks++;
+    if (is_open(cluster)) begin
+      fail($sformatf("%s: cluster %0d not answered within %0d cycles", what, cluster, STEP_LIMIT));
+    end
+  endtask
+
+  // Index of the first packet of the bridge from `from` on that matches
+  function automatic int find_out(int unsigned from, tsy_op_e opcode, logic [LINE_ADDR_W-1:0] addr, int dst);
+    for (int i = from; i < bridge_out.size(); i++) begin
+      if (bridge_out[i].hdr.opcode == opcode && bridge_out[i].hdr.addr == addr &&
+          (dst == NO_SOCKET || int'(bridge_out[i].hdr.dst) == dst)) begin
+        return i;
+      end
+    end
+    return NO_ENTRY;
+  endfunction
+
+  task automatic cluster_write_back(int unsigned cluster, logic [LINE_ADDR_W-1:0] addr);
+    tsy_mdat_t dat;
+    dat        = '0;
+    dat.src    = NODE_ID_W'(cluster);
+    dat.tgt    = BRIDGE_NODE;
+    dat.txn    = next_txn;
+    dat.opcode = MDAT_WRITE_DATA;
+    dat.state  = MST_I;
+    dat.dirty  = cluster_dirty[cluster][addr];
+    dat.data   = cluster_line[cluster][addr];
+    cluster_send(cluster, MREQ_WRITE_BACK, addr);
+    while (mesh_req_out.size() != 0) begin
+      @(posedge clk);
+    end
+    @(posedge clk);
+    mesh_dat_out.push_back(dat);
+  endtask
+
+  // Tokens held everywhere add up to eight, with one owner token
+  task automatic check_tokens(logic [LINE_ADDR_W-1:0] addr);
+    int unsigned total;
+    total = bridge_held[addr];
+    for (int s = 0; s < NUM_SOCKETS; s++) begin
+      total += s == int'(socket_id) ? 0 : held[s][addr];
+    end
+    expect_eq($sformatf("%h: tokens in the plane", addr), total, NUM_TOKENS);
+    checks++;
+    if (owner_at[addr] != socket_id && held[owner_at[addr]][addr] == 0) begin
+      fail($sformatf("%h: owner token at socket %0d, which holds no token", addr, owner_at[addr]));
+    end
+  endtask
+
+  // No entry of the bridge stays valid for the line
+  task automatic check_released(logic [LINE_ADDR_W-1:0] addr, string what);
+    int entry;
+    entry = table_entry(socket_id, addr);
+    checks++;
+    if (entry != NO_ENTRY) begin
+      fail($sformatf("%s: the bridge's persistent %s of %h (slot %0d) is still active", what,
+                     pt_write[socket_id][entry] ? "write" : "read", addr, entry));
+    end
+  endtask
+
+  // ===========================================================================
+  // Cases
+  // ===========================================================================
+
+  // A cluster's dirty copy is read by another socket, then made unique again
+  // with MREQ_CLEAN_UNIQUE and written back
+  task automatic case_clean_unique();
+    logic [LINE_ADDR_W-1:0] addr;
+    logic [LINE_W-1:0]      stored;
+    int unsigned            reader;
+    int unsigned            writer;
+    int unsigned            later;
+    int unsigned            start;
+    int                     index;
+    tsy_pkt_t               pkt;
+
+    addr   = set_line(REMOTE_HOME, PINS_LOW, 'h11);
+    reader = int'(socket_id) ^ 7;
+    writer = 7;
+    later  = 9;
+    track_remote(addr);
+    start_case($sformatf("clean unique of %h after a remote read", addr), CASE_LIMIT);
+
+    // Unique copy and a store
+    cluster_send(writer, MREQ_READ_UNIQUE, addr);
+    wait_answered(writer, "MREQ_READ_UNIQUE");
+    cluster_store(writer, addr);
+    stored = latest[addr];
+
+    // Another socket reads: the bridge snoops the writer and sends one token
+    // with the line
+    model_request(reader, addr, 1'b0, 8'h21);
+    start = cycle;
+    while (held[reader][addr] == 0 && cycle - start < STEP_LIMIT) begin
+      @(posedge clk);
+    end
+    index = find_out(0, OP_TOKENS, addr, reader);
+    checks++;
+    if (index == NO_ENTRY) begin
+      fail($sformatf("OP_GETS of %h from socket %0d not answered within %0d cycles", addr, reader, STEP_LIMIT));
+    end else begin
+      pkt = bridge_out[index];
+      expect_eq($sformatf("answer to socket %0d's OP_GETS of %h: tokens, owner, dirty, data", reader, addr),
+                {pkt.hdr.tokens, pkt.hdr.owner, pkt.hdr.dirty, pkt.hdr.has_data}, {TOKEN_W'(1), 3'b001});
+    end
+    waiting[reader][addr] = 1'b0;
+    expect_eq($sformatf("cluster %0d state after the snoop of %h", writer, addr), copy_state[writer][addr],
+              MST_SO);
+
+    // The writer makes its copy unique again
+    cluster_send(writer, MREQ_CLEAN_UNIQUE, addr);
+    wait_answered(writer, "MREQ_CLEAN_UNIQUE");
+    expect_eq($sformatf("MREQ_CLEAN_UNIQUE of %h with the copy present: answered by MRSP_COMP", addr),
+              granted_comp[writer], 1);
+    expect_eq($sformatf("MREQ_CLEAN_UNIQUE of %h over the dirty copy: granted state (4 is MST_UD)", addr),
+              granted[writer], MST_UD);
+
+    // Write-back: every token goes home with the stored line and dirty set
+    cluster_write_back(writer, addr);
+    wait_answered(writer, "MREQ_WRITE_BACK");
+    start = cycle;
+    while (held[REMOTE_HOME][addr] != NUM_TOKENS && cycle - start < STEP_LIMIT) begin
+      @(posedge clk);
+    end
+    index = find_out(0, OP_TOKENS, addr, REMOTE_HOME);
+    checks++;
+    if (index == NO_ENTRY) begin
+      fail($sformatf("write-back of %h: no tokens sent home within %0d cycles", addr, STEP_LIMIT));
+    end else begin
+      pkt = bridge_out[index];
+      $display("cycle %0d (case %0d): tokens of %h home: %0d, owner %0d, dirty %0d, line %s", bridge_out_at[index],
+               bridge_out_at[index] - case_start, addr, pkt.hdr.tokens, pkt.hdr.owner, pkt.hdr.dirty,
+               short_line(pkt.data));
+      expect_eq($sformatf("write-back of %h: class", addr), pkt.hdr.cls, CLS_WB);
+      expect_eq($sformatf("write-back of %h: tokens, owner, data", addr),
+                {pkt.hdr.tokens, pkt.hdr.owner, pkt.hdr.has_data}, {TOKEN_W'(NUM_TOKENS), 2'b11});
+      expect_eq($sformatf("write-back of %h: dirty", addr), pkt.hdr.dirty, 1'b1);
+      expect_eq($sformatf("write-back of %h: the stored line", addr), pkt.data == stored, 1);
+    end
+
+    // A later read sees the store
+    cluster_send(later, MREQ_READ_SHARED, addr);
+    wait_answered(later, "MREQ_READ_SHARED after the write-back");
+    wait_quiet("clean unique");
+    check_tokens(addr);
+  endtask
+
+  // A modelled socket reads and keeps one token
+  task automatic model_read(int unsigned socket, logic [LINE_ADDR_W-1:0] addr, logic [TAG_W-1:0] tag);
+    int unsigned start;
+    model_request(socket, addr, 1'b0, tag);
+    start = cycle;
+    while (held[socket][addr] == 0 && cycle - start < STEP_LIMIT) begin
+      @(posedge clk);
+    end
+    expect_eq($sformatf("%h: tokens of socket %0d after its OP_GETS", addr, socket), held[socket][addr], 1);
+    waiting[socket][addr] = 1'b0;
+  endtask
+
+  // A home snoop, a token coming home and another socket's persistent read
+  // meet on a local line
+  task automatic case_snoop_pact(bit write);
+    logic [LINE_ADDR_W-1:0] addr;
+    int unsigned            first;
+    int unsigned            second;
+    int unsigned            persist;
+    int unsigned            start;
+    bit                     served;
+
+    addr    = set_line(socket_id, PINS_LOW, write ? 'h23 : 'h22);
+    first   = 0;
+    second  = 7;
+    persist = 5;
+    track_local(addr);
+
+    // Two sockets read the line and hold one token each
+    model_read(first, addr, 8'h31);
+    model_read(second, addr, 8'h32);
+    wait_quiet("reads before the home snoop");
+    if (held[first][addr] != 1 || held[second][addr] != 1) begin
+      return;
+    end
+
+    start_case($sformatf("home snoop of %h, token home, persistent %s of socket %0d", addr,
+                         write ? "write" : "read", persist), CASE_LIMIT);
+    watch_line = addr;
+    watch_on   = 1;
+    home_snoop(MSNP_HOME_SHARED, addr);
+    @(posedge clk);
+    give(first, socket_id, CLS_WB, addr, 1, 1'b0, 1'b0, '0);
+    outbox[outbox.size() - 1].due = cycle;
+    repeat (3) @(posedge clk);
+    model_persist(persist, addr, 1'b1, write, 0, 0);
+
+    // The persistent request is served, stores when it writes, and ends
+    start = cycle;
+    while (!(owner_at[addr] == persist && (!write || held[persist][addr] == NUM_TOKENS)) &&
+           cycle - start < STEP_LIMIT) begin
+      @(posedge clk);
+    end
+    served = owner_at[addr] == persist && (!write || held[persist][addr] == NUM_TOKENS);
+    checks++;
+    if (!served) begin
+      fail($sformatf("socket %0d's persistent %s of %h holds %0d tokens, owner %0d, after %0d cycles", persist,
+                     write ? "write" : "read", addr, held[persist][addr], owner_at[addr] == persist, STEP_LIMIT));
+    end
+    repeat (SERVE_CYCLES) @(posedge clk);
+    if (served && write) begin
+      model_store(persist, addr);
+    end
+    model_persist(persist, addr, 1'b0, write, 0, 0);
+
+    // A writer takes its line home as it leaves
+    if (served && write) begin
+      repeat (SERVE_CYCLES) @(posedge clk);
+      give(persist, socket_id, CLS_WB, addr, held[persist][addr], 1'b1, 1'b1, '0);
+    end
+
+    start = cycle;
+    while (!snoop_done.exists(addr) && cycle - start < STEP_LIMIT) begin
+      @(posedge clk);
+    end
+    checks++;
+    if (!snoop_done.exists(addr)) begin
+      fail($sformatf("home snoop of %h not answered within %0d cycles", addr, STEP_LIMIT));
+    end
+    wait_quiet("home snoop and persistent request");
+
+    start = cycle;
+    while (table_entry(socket_id, addr) != NO_ENTRY && watch_on && cycle - start < STEP_LIMIT) begin
+      @(posedge clk);
+    end
+    check_released(addr, "after the home snoop");
+
+    // Another socket's persistent write completes, so the line is not held
+    start = cycle;
+    while (any_marked(addr) && cycle - start < STEP_LIMIT) begin
+      @(posedge clk);
+    end
+    checks++;
+    if (any_marked(addr)) begin
+      fail($sformatf("socket %0d cannot activate %h under a marked entry for %0d cycles", second, addr,
+                     STEP_LIMIT));
+    end else begin
+      model_persist(second, addr, 1'b1, 1'b1, 0, 0);
+      start = cycle;
+      while (held[second][addr] != NUM_TOKENS && cycle - start < STEP_LIMIT) begin
+        @(posedge clk);
+      end
+      checks++;
+      if (held[second][addr] != NUM_TOKENS) begin
+        fail($sformatf("socket %0d's persistent write of %h holds %0d of 8 tokens after %0d cycles", second, addr,
+                       held[second][addr], STEP_LIMIT));
+      end
+      model_persist(second, addr, 1'b0, 1'b1, 0, 0);
+    end
+    wait_quiet("persistent write after the home snoop");
+    check_tokens(addr);
+  endtask
+
+  // Requests queued on a line while another socket's persistent write is
+  // ahead of the bridge's persistent read
+  task automatic case_queue_wake();
+    logic [LINE_ADDR_W-1:0] addr;
+    int unsigned            lower;
+    int unsigned            order [$];
+    int unsigned            start;
+    int unsigned            last;
+
+    addr  = set_line(REMOTE_HOME, PINS_LOW, 'h33);
+    lower = 0;
+    track_remote(addr);
+    apb_write(12'(hdr("REQ_TIMEOUT_OFFSET")), SHORT_TIMEOUT);
+    ignore_transient = 1'b1;
+    race_line        = addr;
+    race_socket      = lower;
+    race_delay       = RACE_CYCLES;
+    give_delay       = 2 * HOP_CYCLES;
+    start_case($sformatf("requests queued behind socket %0d's persistent write of %h", lower, addr), CASE_LIMIT);
+
+    cluster_send(0, MREQ_READ_SHARED, addr);
+    while (race_socket != NO_SOCKET && cycle - case_start < STEP_LIMIT) begin
+      @(posedge clk);
+    end
+    checks++;
+    if (race_socket != NO_SOCKET) begin
+      fail($sformatf("no OP_PACT of %h from the bridge within %0d cycles", addr, STEP_LIMIT));
+    end
+    while (cycle - case_start < QUEUE_AT) begin
+      @(posedge clk);
+    end
+    cluster_send(14, MREQ_READ_UNIQUE, addr);
+    cluster_send(4, MREQ_READ_UNIQUE, addr);
+    cluster_send(3, MREQ_READ_SHARED, addr);
+    order = '{0, 14, 4, 3};
+
+    // The lower socket writes and deactivates, and gives the owner token to
+    // the bridge's read
+    while (cycle - case_start < LOWER_DONE_AT) begin
+      @(posedge clk);
+    end
+    checks++;
+    if (held[lower][addr] != NUM_TOKENS) begin
+      fail($sformatf("socket %0d's persistent write of %h holds %0d tokens", lower, addr, held[lower][addr]));
+      return;
+    end
+    model_store(lower, addr);
+    model_persist(lower, addr, 1'b0, 1'b1, 0, HOP_CYCLES);
+
+    start = cycle;
+    while (open_req.size() != 0 && cycle - start < CASE_LIMIT / 2) begin
+      @(posedge clk);
+    end
+    checks++;
+    if (open_req.size() != 0) begin
+      foreach (open_req[i]) begin
+        fail($sformatf("cluster %0d %s of %h not answered %0d cycles after the lower socket's OP_PDEACT",
+                       open_req[i].src, open_req[i].opcode.name(), addr, cycle - start));
+      end
+    end
+    expect_eq($sformatf("%h: requests answered", addr), grant_order.size(), order.size());
+    foreach (grant_order[i]) begin
+      if (i < order.size()) begin
+        expect_eq($sformatf("%h: cluster answered in place %0d", addr, i), grant_order[i], order[i]);
+      end
+    end
+
+    // The bridge's last request of the line ends once its queue is served
+    start = cycle;
+    while (table_entry(socket_id, addr) != NO_ENTRY && cycle - start < DEACT_LIMIT) begin
+      @(posedge clk);
+    end
+    check_released(addr, "after the queued requests");
+    last = 0;
+    foreach (bridge_out[i]) begin
+      if (bridge_out[i].hdr.opcode == OP_PDEACT && bridge_out[i].hdr.addr == addr) begin
+        last = bridge_out_at[i];
+      end
+    end
+    foreach (grant_order[i]) begin
+      checks++;
+      if (granted_at[grant_order[i]] > last) begin
+        fail($sformatf("%h: cluster %0d answered at case cycle %0d, after the bridge's last OP_PDEACT at %0d", addr,
+                       grant_order[i], granted_at[grant_order[i]] - case_start, last - case_start));
+      end
+    end
+    wait_quiet("queued requests");
+    check_tokens(addr);
+    apb_write(12'(hdr("REQ_TIMEOUT_OFFSET")), TIMEOUT_RST);
+  endtask
+
+  // A unique request that goes persistent, then OP_PDEACT, whose pwrite is
+  // not used and so zero
+  task automatic case_pdeact_pwrite();
+    logic [LINE_ADDR_W-1:0] addr;
+    int                     pact;
+    int                     pdeact;
+    int unsigned            start;
+    tsy_hdr_t               header;
+    string                  what;
+
+    addr = set_line(REMOTE_HOME, PINS_LOW, 'h44);
+    track_remote(addr);
+    apb_write(12'(hdr("REQ_TIMEOUT_OFFSET")), SHORT_TIMEOUT);
+    ignore_transient = 1'b1;
+    start_case($sformatf("persistent write of %h and its OP_PDEACT", addr), CASE_LIMIT);
+
+    cluster_send(9, MREQ_READ_UNIQUE, addr);
+    wait_answered(9, "MREQ_READ_UNIQUE with transient requests ignored");
+    start = cycle;
+    while (find_out(0, OP_PDEACT, addr, NO_SOCKET) == NO_ENTRY && cycle - start < DEACT_LIMIT) begin
+      @(posedge clk);
+    end
+
+    pact   = find_out(0, OP_PACT, addr, NO_SOCKET);
+    pdeact = find_out(0, OP_PDEACT, addr, NO_SOCKET);
+    checks++;
+    if (pact == NO_ENTRY || pdeact == NO_ENTRY) begin
+      fail($sformatf("%h: OP_PACT %s and OP_PDEACT %s", addr, pact == NO_ENTRY ? "missing" : "seen",
+                     pdeact == NO_ENTRY ? "missing" : "seen"));
+    end else begin
+      header = bridge_out[pact].hdr;
+      what = $sformatf("OP_PACT of %h", addr);
+      expect_eq({what, ": pwrite"}, header.pwrite, 1'b1);
+      expect_eq({what, ": a slot of a miss"}, header.pslot < PT_SLOTS, 1);
+      expect_eq({what, ": unused fields"}, {header.rsvd, header.poison, header.dirty, header.owner,
+                                            header.tokens, header.tag, header.has_data, header.lane}, '0);
+      header = bridge_out[pdeact].hdr;
+      what = $sformatf("OP_PDEACT of %h at case cycle %0d", addr, bridge_out_at[pdeact] - case_start);
+      expect_eq({what, ": pslot of its OP_PACT"}, header.pslot, bridge_out[pact].hdr.pslot);
+      expect_eq({what, ": pwrite"}, header.pwrite, 1'b0);
+      expect_eq({what, ": other unused fields"}, {header.rsvd, header.poison, header.dirty, header.owner,
+                                                  header.tokens, header.tag, header.has_data, header.lane}, '0);
+    end
+    check_released(addr, "after the grant");
+    wait_quiet("persistent write");
+    check_tokens(addr);
+    apb_write(12'(hdr("REQ_TIMEOUT_OFFSET")), TIMEOUT_RST);
+  endtask
+
+  // src and dst of link-up and credit packets on every port
+  task automatic case_link_dst();
+    tsy_hdr_t               hdr;
+    tsy_pkt_t               pkt;
+    logic [LINE_ADDR_W-1:0] addr;
+    int unsigned            neighbor;
+    int unsigned            ups;
+    int unsigned            credits;
+    int unsigned            start;
+
+    start_case("link-control packets", CASE_LIMIT);
+    for (int d = 0; d < NUM_PORTS; d++) begin
+      neighbor = int'(socket_id) ^ (1 << d);
+      ups      = 0;
+      credits  = 0;
+
+      // A read from the neighbor that the bridge does not answer leaves it
+      // owing credits on that port alone
+      addr = set_line(int'(socket_id) ^ 3, PINS_LOW, 'h50 + d);
+      pkt  = broadcast_packet(neighbor, CLS_REQ, OP_GETS, addr);
+      scb_peer_pkg::to_bridge[broadcast_port(neighbor, pkt.hdr)].push_back(pkt);
+      start = cycle;
+      do begin
+        while (scb_peer_pkg::link_from_bridge[d].size() != 0) begin
+          hdr = scb_peer_pkg::link_from_bridge[d].pop_front();
+          ups += hdr.opcode == OP_LC_UP;
+          credits += hdr.opcode == OP_LC_CREDIT;
+          expect_eq($sformatf("port %0d: %s: src", d, hdr.opcode.name()), hdr.src, socket_id);
+          expect_eq($sformatf("port %0d: %s: dst, the neighbor", d, hdr.opcode.name()), hdr.dst, neighbor);
+        end
+        @(posedge clk);
+      end while (credits == 0 && cycle - start < CREDIT_LIMIT);
+      expect_eq($sformatf("port %0d: OP_LC_UP at link-up", d), ups, 1);
+      expect_eq($sformatf("port %0d: OP_LC_CREDIT for the neighbor's read", d), credits > 0, 1);
+      $display("cycle %0d: port %0d, %0d link-up and %0d credit packets", cycle, d, ups, credits);
+      repeat (LINK_STEP) @(posedge clk);
+    end
+    for (int d = 0; d < NUM_PORTS; d++) begin
+      scb_peer_pkg::link_from_bridge[d].delete();
+    end
+  endtask
+
+  task automatic run_pins();
+    for (int s = 0; s < NUM_SOCKETS; s++) begin
+      for (int e = 0; e < PT_ENTRIES; e++) begin
+        pt_valid[s][e]  = 1'b0;
+        pt_marked[s][e] = 1'b0;
+        pt_write[s][e]  = 1'b0;
+        pt_addr[s][e]   = '0;
+      end
+    end
+    race_socket      = NO_SOCKET;
+    ignore_transient = 1'b0;
+    next_txn         = '0;
+    snoop_txn        = 8'h70;
+    snoop_retries    = 0;
+    last_activity    = cycle;
+
+    // The smoke checks sent a request and a home snoop on credits that the
+    // agents have also counted
+    rx_held[0]--;
+    rx_held[2]--;
+    expect_eq("socket of the cases", socket_id, PINS_SOCKET);
+    mesh_agents_on = 1;
+    pins_on        = 1;
+    case_start     = cycle;
+    case_deadline  = cycle + CASE_LIMIT;
+    bring_up();
+
+    case (test_name)
+      "pins_clean_unique":  case_clean_unique();
+      "pins_snoop_pact":    case_snoop_pact(1'b0);
+      "pins_snoop_pact_wr": case_snoop_pact(1'b1);
+      "pins_queue_wake":    case_queue_wake();
+      "pins_pdeact_pwrite": case_pdeact_pwrite();
+      "pins_link_dst":      case_link_dst();
+      default:              fail($sformatf("no case %s", test_name));
+    endcase
+    expect_eq("cluster requests left open", open_req.size(), 0);
+    pins_on        = 0;
+    mesh_agents_on = 0;
+  endtask

@@ -1,0 +1,2 @@
+-f dv/unit/scb/tb_scb_smoke.f
+dv/unit/scb/tb_scb_pins.sv
