@@ -1716,8 +1716,8 @@ passed on that tree, as did ``scb_small``, ``scb_writeback_crossing``,
 completed remote reads a cycle per instance (lowest socket 0.244) against
 0.45. The other plane tests have not been run on this tree.
 
-3.6 One bridge at full size
----------------------------
+3.6 One bridge
+--------------
 
 ``tb_scb_smoke`` builds one bridge with both tag arrays at 32K lines. A link
 peer (``dv/unit/scb/scb_link_peer.sv``) stands on each of its three ports
@@ -1761,6 +1761,105 @@ processor time in the four-state simulator and 41 s in Verilator, about
 1,848. The set of a line at full size is taken from
 the bank and set hash of the tag arrays (low bits of the line address, with
 bits 14 to 11 clear), so every line of a test shares one set.
+
+``tb_scb_pins`` runs the same testbench with both tag arrays at 4,096 lines
+and the bridge at socket 2 (``+socket=2``), and scripts directed protocol
+cases at its pins. The test models the seven other sockets. Each holds a
+token count per line, the home of a remote line starts with all eight, and
+one view of the persistent tables is kept for all seven, updated when a
+modelled socket sends a message and when a message of the bridge reaches
+the peers. The modelled sockets answer transient requests by rules 1 and 2
+of section I5.2 unless the case ignores them, give tokens to the active
+persistent request by rule 7, send tokens that no request of theirs wants
+home, and fix the destination of an answer when it is handed over. A home
+that receives the owner token takes dirty data into memory and answers from
+memory after that. The clusters answer snoops at once from their state,
+acknowledge every grant and keep the state granted. The local home serves
+the bridge's reads and writes one line at a time, holds them behind its own
+home snoop of the line, and sends a retried snoop again after 20 cycles.
+
+Every packet of the bridge is checked for its class, routing and token
+fields, every line it sends against the latest store, and every cluster
+answer against the order in which the requests of its line arrived. At the
+end of a case the tokens of each line must add up to eight. Each case has
+a watchdog of 8,000 cycles from its first event, and each step a bound of
+2,000 cycles. The cases are listed below.
+
+.. list-table:: Directed cases at the pins of one bridge
+   :header-rows: 1
+   :widths: 22 39 39
+
+   * - Test
+     - Stimulus
+     - Checks
+   * - ``scb_pins_clean_unique``
+     - Cluster 7 reads a remote line unique and stores to it. Socket 5 sends
+       ``OP_GETS``, and cluster 7 answers the bridge's snoop with its dirty
+       line. Cluster 7 then sends ``MREQ_CLEAN_UNIQUE``, writes the line
+       back, and cluster 9 reads it.
+     - Socket 5 gets one token without the owner token and the stored line.
+       The clean-unique request is answered by ``MRSP_COMP`` in ``MST_UD``.
+       The write-back sends all eight tokens home with the owner token,
+       ``dirty`` and the stored line, and cluster 9 reads the stored line.
+   * - ``scb_pins_snoop_pact``, ``scb_pins_snoop_pact_wr``
+     - The bridge is the home. Sockets 0 and 7 read the line. Then the
+       local home sends ``MSNP_HOME_SHARED``, socket 0's token comes home a
+       cycle later, and socket 5 activates a persistent read (or a write,
+       which stores and takes the line home) three cycles after that.
+       Socket 7 then activates a persistent write.
+     - The snoop gets an answer of section I5.4. An ``OP_PACT`` of the
+       bridge for the line after that answer is followed by ``OP_PDEACT``
+       within 300 cycles of the owner token reaching the bridge, and no
+       entry of the bridge stays valid. Socket 7 collects all eight tokens.
+   * - ``scb_pins_queue_wake``
+     - Transient requests are ignored and ``REQ_TIMEOUT`` is 8. Cluster 0
+       reads a remote line, and socket 0's persistent write reaches the
+       other tables just before the bridge's persistent read. Clusters 14
+       and 4 then read unique and cluster 3 reads. Socket 0 stores,
+       deactivates, and its owner token follows six cycles later.
+     - The four requests are answered in arrival order with the line that
+       socket 0 stored, and the bridge's last ``OP_PDEACT`` of the line
+       follows the last answer, leaving no entry of the bridge valid.
+   * - ``scb_pins_pdeact_pwrite``
+     - Transient requests are ignored. Cluster 9 reads a remote line
+       unique, so the bridge sends a persistent write.
+     - ``OP_PACT`` has ``pwrite`` set, ``OP_PDEACT`` carries the slot of
+       the ``OP_PACT``, and both have every field they do not use at zero,
+       ``pwrite`` of ``OP_PDEACT`` included.
+   * - ``scb_pins_link_dst``
+     - The neighbor on each port in turn sends a read that the bridge does
+       not answer, so the bridge owes credits on that port alone.
+     - Every ``OP_LC_UP`` and ``OP_LC_CREDIT`` has ``src`` 2 and ``dst``
+       the neighbor on its port. Each port sends one ``OP_LC_UP`` and an
+       ``OP_LC_CREDIT`` within 400 cycles.
+
+Socket 2's neighbor on port 1 is socket 0, so a ``dst`` of zero passes
+there and is caught on ports 0 and 2.
+
+On this revision all six cases fail with seed 1 in both simulators, each
+on the rule it was written for. Verilator stops at the first failure and
+the four-state simulator runs on, and each run takes under 10 s of
+processor time in either. The first failures are listed below, with
+cycles counted from the first event of the case.
+
+==========================  =====  ==========================================
+Test                        Cycle  First failure
+==========================  =====  ==========================================
+``scb_pins_clean_unique``   167    ``MREQ_CLEAN_UNIQUE`` granted ``MST_UC``.
+                                   The write-back then goes home with
+                                   ``dirty`` clear, and cluster 9 reads the
+                                   line from before the store.
+``scb_pins_snoop_pact``     378    ``OP_PACT`` (read) at cycle 77, after the
+                                   snoop's answer at 18, never deactivated.
+                                   Socket 7's write stays at one token.
+``scb_pins_snoop_pact_wr``  378    As above, and the bridge's read takes the
+                                   owner token from socket 5's write.
+``scb_pins_queue_wake``     353    Cluster 3 answered before clusters 14
+                                   and 4. Cluster 4 is never answered.
+``scb_pins_pdeact_pwrite``  119    ``OP_PDEACT`` with ``pwrite`` set.
+``scb_pins_link_dst``       0      ``OP_LC_UP`` and ``OP_LC_CREDIT`` with
+                                   ``dst`` 0 on ports 0 and 2.
+==========================  =====  ==========================================
 
 ============================================================================
 4 Tests
