@@ -75,6 +75,13 @@
   int unsigned case_start;
   int unsigned case_deadline;
 
+  function automatic string access(bit write);
+    if (write) begin
+      return "write";
+    end
+    return "read";
+  endfunction
+
   function automatic string short_line(logic [LINE_W-1:0] data);
     return $sformatf("%h..", data[63:0]);
   endfunction
@@ -363,7 +370,7 @@
     end
     post(broadcast_port(socket, pkt.hdr), pkt, delay);
     $display("cycle %0d (case %0d): socket %0d %s of %h, slot %0d, %s, reaches the bridge in %0d cycles", cycle,
-             cycle - case_start, socket, pkt.hdr.opcode.name(), addr, slot, write ? "write" : "read", delay);
+             cycle - case_start, socket, pkt.hdr.opcode.name(), addr, slot, access(write), delay);
   endfunction
 
   // A modelled socket writes the line it holds with all eight tokens
@@ -958,7 +965,7 @@
     checks++;
     if (entry != NO_ENTRY) begin
       fail($sformatf("%s: the bridge's persistent %s of %h (slot %0d) is still active", what,
-                     pt_write[socket_id][entry] ? "write" : "read", addr, entry));
+                     access(pt_write[socket_id][entry]), addr, entry));
     end
   endtask
 
@@ -1086,7 +1093,7 @@
     end
 
     start_case($sformatf("home snoop of %h, token home, persistent %s of socket %0d", addr,
-                         write ? "write" : "read", persist), CASE_LIMIT);
+                         access(write), persist), CASE_LIMIT);
     watch_line = addr;
     watch_on   = 1;
     home_snoop(MSNP_HOME_SHARED, addr);
@@ -1106,7 +1113,7 @@
     checks++;
     if (!served) begin
       fail($sformatf("socket %0d's persistent %s of %h holds %0d tokens, owner %0d, after %0d cycles", persist,
-                     write ? "write" : "read", addr, held[persist][addr], owner_at[addr] == persist, STEP_LIMIT));
+                     access(write), addr, held[persist][addr], owner_at[addr] == persist, STEP_LIMIT));
     end
     repeat (SERVE_CYCLES) @(posedge clk);
     if (served && write) begin
