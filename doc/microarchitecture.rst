@@ -1225,7 +1225,9 @@ A waiter joins the chain of a head that still holds the line (collecting,
 granting, waiting for the acknowledge or about to release) when the lines
 match. The head keeps the chain's tail. When the head's release is answered,
 its first waiter takes over the tail and acquires again. A waiter that meets
-another head on that acquire appends its whole chain to it.
+another head on that acquire appends its whole chain to it. The head's own
+tail is reset to itself at that release, because a write that yielded can
+bind the line again and start a new chain.
 
 An entry collects tokens while it is in the active phase and its grant has
 not been decided. A read has what it needs with the owner token, or with one

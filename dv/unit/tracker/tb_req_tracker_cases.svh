@@ -857,6 +857,119 @@
     table_clear(line);
   endtask
 
+  // Polls the way until the entry holds the line
+  task automatic wait_holder(line_t line, int entry, string what); /*verilator no_inline_task*/
+    tsy_tc_rsp_t way;
+    int          waited = 0;
+    tc_lookup(line, way);
+    while (!(way.status == TRS_OK && way.agent.kind == AGK_TRACKER
+             && int'(way.agent.index) == entry) && waited < WAIT_LIMIT) begin
+      repeat (8) @(posedge clk);
+      waited += 8;
+      tc_lookup(line, way);
+    end
+    check(waited < WAIT_LIMIT, what);
+  endtask
+
+  // A unique blocked behind the own read reservation yields and wakes the
+  // read queued behind it. It binds the line again once the read has ended,
+  // and a request that then queues behind it must be woken by its release.
+  task automatic test_rebind_chain(); /*verilator no_inline_task*/
+    line_t             line = set_line(41, 100);
+    line_t             other = set_line(41, 102);
+    tsy_pkt_t          first;
+    tsy_pkt_t          again;
+    pt_update_t        update;
+    pt_update_t        second;
+    tsy_mesh_snp_req_t request;
+    tsy_mesh_cdat_t    grant;
+    tsy_tc_rsp_t       way;
+    int                reader;
+
+    req_timeout = 16'(SHORT_TIMEOUT);
+
+    // Cluster 0's read escalates, then yields to socket 5's write
+    send_req(0, 110, MREQ_READ_SHARED, line);
+    wait_bcast(first);
+    reader = int'(first.hdr.tag);
+    wait_bcast(again);
+    wait_update(update);
+    check(!update.deactivate && !update.write && update.addr == line, "read activates a read");
+    pt_active[line] = '{1'b1, 3'd5, 3'd2, 1'b1};
+    send_yield(reader, line);
+    wait_done(reader);
+
+    // A unique binds, and a read rides behind it. The request between them
+    // spaces their acquires so that the read joins the unique's chain.
+    send_req(14, 111, MREQ_READ_UNIQUE, line);
+    send_req(9, 112, MREQ_READ_SHARED, other);
+    send_req(3, 113, MREQ_READ_SHARED, line);
+    wait_done(reader + 1);
+    serve_read(other, 9, 112, 25);
+    wait_holder(line, reader + 3, "the unique passed the line to the read");
+
+    // Socket 5 ends and the own read is active
+    pt_active[line] = '{1'b1, SOCKET, update.slot, 1'b0};
+    send_tokens(reader + 3, line, 1, 1'b1, 1'b1, 1'b1, pattern(26));
+    wait_data(grant);
+    check(grant.cluster == 4'd3 && grant.txn == 8'd113 && grant.state == MST_SO && grant.dirty
+          && grant.data == pattern(26), "riding read granted SO with the dirty line");
+    send_ack(3, 113);
+    wait_done(reader + 3);
+
+    wait_snoop(request);
+    check(request.opcode == MSNP_SHARED && request.presence == 16'h0008,
+          "owner of the read snoops the responsible copy");
+    send_snoop_done(request, 1'b1, 1'b1, pattern(26));
+    wait_data(grant);
+    check(grant.cluster == 4'd0 && grant.txn == 8'd110 && grant.state == MST_SC
+          && grant.data == pattern(26), "owner of the read granted SC");
+    send_ack(0, 110);
+    wait_done(reader);
+    wait_update(second);
+    check(second.deactivate && second.slot == update.slot, "read deactivates its slot");
+
+    // The unique escalates with a write and binds the line again as a head.
+    // A second unique queues behind it.
+    wait_update(update);
+    check(!update.deactivate && update.write && update.addr == line, "the unique activates a write");
+    wait_holder(line, reader + 1, "the unique holds the line again");
+    send_req(4, 114, MREQ_READ_UNIQUE, line);
+    repeat (POLL) @(posedge clk);
+
+    send_tokens(reader + 1, line, 7, 1'b0, 1'b0, 1'b0, '0);
+    wait_snoop(request);
+    check(request.opcode == MSNP_UNIQUE && request.presence == 16'h0009,
+          "first unique snoops both readers");
+    send_snoop_done(request, 1'b1, 1'b1, pattern(26));
+    wait_data(grant);
+    check(grant.cluster == 4'd14 && grant.txn == 8'd111 && grant.state == MST_UD
+          && grant.data == pattern(26), "first unique granted UD");
+    send_ack(14, 111);
+    wait_done(reader + 1);
+
+    wait_snoop(request);
+    check(request.opcode == MSNP_UNIQUE && request.presence == 16'h4000,
+          "second unique snoops the first");
+    send_snoop_done(request, 1'b1, 1'b1, pattern(27));
+    wait_data(grant);
+    check(grant.cluster == 4'd4 && grant.txn == 8'd114 && grant.state == MST_UD
+          && grant.data == pattern(27), "second unique granted UD after the first");
+    send_ack(4, 114);
+    wait_done(int'(request.id));
+    wait_update(second);
+    check(second.deactivate && second.slot == update.slot,
+          "the write deactivates after the second unique");
+    tc_lookup(line, way);
+    check(way.fields.tokens == 4'd8 && way.fields.owner && way.fields.dirty
+          && way.fields.presence == 16'h0010 && way.fields.responsible == 4'd4,
+          "the second unique holds every token");
+    bcast_q.delete();
+    bcast_time_q.delete();
+    req_timeout = 16'd1000;
+    table_clear(line);
+  endtask
+
   // ===========================================================================
   // Capacity evictions
   // ===========================================================================

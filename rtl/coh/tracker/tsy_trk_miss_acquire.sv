@@ -261,9 +261,14 @@ module tsy_trk_miss_acquire
     end
   end
 
+  // A head that hands its chain on and stays alive (a blocked write that
+  // yielded) can bind the line again, so its tail goes back to itself
   always_ff @(posedge clk_i) begin
     if (alloc_i) begin
       tail_q[alloc_entry_i] <= alloc_entry_i;
+    end
+    if (r2_hand_on) begin
+      tail_q[r2_entry_q] <= r2_entry_q;
     end
     if (r2_hand_on && has_next_q[r2_entry_q]) begin
       tail_q[hand_next] <= tail_q[r2_entry_q];
