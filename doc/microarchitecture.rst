@@ -1664,7 +1664,12 @@ ignored. The outcomes are listed below.
 
 The release answer pulses ``done``, and a yielded entry keeps its chain. It
 then looks the line up every 32 cycles, escalates if it has not, and
-acquires again once no other socket's entry is active. A home-path entry
+acquires again once no other socket's entry is active. A yielded write that
+finds itself blocked behind a read reservation while unbound stays unbound
+until the reservation ends, unless it still has waiters. It then acquires
+once the lookup shows no other socket's entry, yields at once as a blocked
+write and so passes the line to its waiters, because the reservation's
+owner can be among them. A home-path entry
 answers every snoop that binds to it meanwhile with ``MRSP_RETRY``.
 
 3.6 Request engine

@@ -855,6 +855,7 @@ module tb_req_tracker;
       "yield_last":        test_yield_last();
       "write_behind_read": test_write_behind_read();
       "rebind_chain":      test_rebind_chain();
+      "park_owner":        test_park_owner();
       "evict_copies":      test_evict_copies();
       "evict_persist_write": test_evict_persist(1'b1);
       "evict_persist_read": test_evict_persist(1'b0);

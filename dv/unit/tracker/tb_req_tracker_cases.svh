@@ -857,6 +857,20 @@
     table_clear(line);
   endtask
 
+  // Cycles until the next answer on the miss port that binds the line to
+  // the entry
+  task automatic wait_bound(int entry); /*verilator no_inline_task*/
+    int waited = 0;
+    while (!(tc_rsp_valid[TC_PORT_MISS] && int'(tc_rsp[TC_PORT_MISS].id) == entry
+             && tc_rsp[TC_PORT_MISS].status inside {TRS_ACQUIRED, TRS_ALLOCATED,
+                                                    TRS_ALLOC_VICTIM, TRS_ALLOC_OVER})
+           && waited < WAIT_LIMIT) begin
+      @(posedge clk);
+      waited++;
+    end
+    check(waited < WAIT_LIMIT, $sformatf("entry %0d binds its line", entry));
+  endtask
+
   // Polls the way until the entry holds the line
   task automatic wait_holder(line_t line, int entry, string what); /*verilator no_inline_task*/
     tsy_tc_rsp_t way;
@@ -964,6 +978,99 @@
     check(way.fields.tokens == 4'd8 && way.fields.owner && way.fields.dirty
           && way.fields.presence == 16'h0010 && way.fields.responsible == 4'd4,
           "the second unique holds every token");
+    bcast_q.delete();
+    bcast_time_q.delete();
+    req_timeout = 16'd1000;
+    table_clear(line);
+  endtask
+
+  // A unique that yields to another socket while not yet blocked keeps its
+  // waiters, and the read behind it then takes the free read reservation.
+  // When the unique finds itself blocked while unbound, it must pass the
+  // line on to that owner.
+  task automatic test_park_owner(); /*verilator no_inline_task*/
+    line_t             line = remote_line(27);
+    tsy_pkt_t          first;
+    tsy_pkt_t          again;
+    pt_update_t        update;
+    pt_update_t        second;
+    tsy_mesh_snp_req_t request;
+    tsy_mesh_cdat_t    grant;
+    tsy_tc_rsp_t       way;
+    int                head;
+
+    req_timeout = 16'(SHORT_TIMEOUT);
+
+    // Cluster 15's read binds, cluster 8's unique queues behind it, and the
+    // read escalates
+    send_req(15, 120, MREQ_READ_SHARED, line);
+    wait_bcast(first);
+    head = int'(first.hdr.tag);
+    send_req(8, 121, MREQ_READ_UNIQUE, line);
+    wait_bcast(again);
+    check(again.hdr.tag == first.hdr.tag, "only the head broadcasts");
+    wait_update(update);
+    check(!update.deactivate && !update.write && update.addr == line, "head activates a read");
+
+    // Cluster 10's read rides on it, queued behind the unique
+    send_req(10, 122, MREQ_READ_SHARED, line);
+    repeat (4 * POLL) @(posedge clk);
+    send_tokens(head, line, 1, 1'b1, 1'b0, 1'b1, pattern(28));
+    wait_data(grant);
+    check(grant.cluster == 4'd15 && grant.state == MST_SO && grant.data == pattern(28),
+          "head granted SO");
+
+    // Socket 5's write is next in the table. The unique ends the served
+    // chain, so the read deactivates.
+    pt_active[line] = '{1'b1, 3'd5, 3'd2, 1'b1};
+    send_ack(15, 120);
+
+    // The unique yields to socket 5 as soon as it binds, before its own check
+    // finds the read that cluster 10's entry takes meanwhile
+    wait_bound(head + 1);
+    repeat (3) @(posedge clk);
+    send_yield(head + 1, line);
+    wait_done(head);
+    wait_update(second);
+    check(second.deactivate && second.slot == update.slot, "head deactivates its read");
+    wait_done(head + 1);
+    wait_update(update);
+    check(!update.deactivate && !update.write && update.addr == line,
+          "the queued read activates a read of its own");
+
+    // Socket 5 ends and the own read is active
+    repeat (4 * POLL) @(posedge clk);
+    pt_active[line] = '{1'b1, SOCKET, update.slot, 1'b0};
+    wait_done(head + 1);
+    wait_snoop(request);
+    check(request.opcode == MSNP_SHARED && request.presence == 16'h8000,
+          "owner of the read snoops the responsible copy");
+    wait_holder(line, head + 2, "the owner of the read holds the line");
+    send_snoop_done(request, 1'b1, 1'b0, pattern(28));
+    wait_data(grant);
+    check(grant.cluster == 4'd10 && grant.txn == 8'd122 && grant.state == MST_SC
+          && grant.data == pattern(28), "owner of the read granted SC");
+    send_ack(10, 122);
+    wait_done(head + 2);
+    wait_update(second);
+    check(second.deactivate && second.slot == update.slot, "the read deactivates");
+
+    // The unique escalates with its own write once the read has ended
+    wait_update(update);
+    check(!update.deactivate && update.write && update.addr == line, "the unique activates a write");
+    wait_holder(line, head + 1, "the unique holds the line");
+    send_tokens(head + 1, line, 7, 1'b0, 1'b0, 1'b0, '0);
+    wait_snoop(request);
+    check(request.opcode == MSNP_UNIQUE && request.presence == 16'h8400,
+          "the unique snoops both readers");
+    send_snoop_done(request, 1'b1, 1'b0, pattern(28));
+    wait_data(grant);
+    check(grant.cluster == 4'd8 && grant.txn == 8'd121 && grant.state == MST_UC
+          && grant.data == pattern(28), "the unique granted UC");
+    send_ack(8, 121);
+    wait_done(head + 1);
+    wait_update(second);
+    check(second.deactivate && second.slot == update.slot, "the write deactivates");
     bcast_q.delete();
     bcast_time_q.delete();
     req_timeout = 16'd1000;

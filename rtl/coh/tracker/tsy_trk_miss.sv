@@ -149,6 +149,7 @@ module tsy_trk_miss
   logic               [        N-1:0]                   acq_vec;
   logic               [        N-1:0]                   rel_done_vec;
   logic               [        N-1:0]                   wake_vec;
+  logic               [        N-1:0]                   has_next_q;
   logic               [        N-1:0]                   bcast_take;
   logic               [        N-1:0]                   token_vec;
   logic               [        N-1:0]                   snoop_take;
@@ -234,6 +235,7 @@ module tsy_trk_miss
         .acq_evict_i          (acq_evict),
         .rel_done_i           (rel_done_vec[e]),
         .wake_i               (wake_vec[e]),
+        .waiters_i            (has_next_q[e]),
         .evict_wake_i         (evict_wake_vec[e]),
         .acq_slot_busy_i      (acq_slot_busy),
         .evict_freed_i        (evict_freed),
@@ -368,7 +370,6 @@ module tsy_trk_miss
   // ===========================================================================
 
   logic [          N-1:0][IDX_W-1:0] next_q;
-  logic [          N-1:0]            has_next_q;
   logic [          N-1:0][IDX_W-1:0] tail_q;
   logic                              hand_on;
   logic [      IDX_W-1:0]            hand_entry;

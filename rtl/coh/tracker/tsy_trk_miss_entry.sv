@@ -32,6 +32,7 @@ module tsy_trk_miss_entry
     input logic                           acq_evict_i,
     input logic                           rel_done_i,
     input logic                           wake_i,
+    input logic                           waiters_i,
     input logic                           evict_wake_i,
     input logic                           acq_slot_busy_i,
     input logic                           evict_freed_i,
@@ -717,9 +718,12 @@ module tsy_trk_miss_entry
       end
 
       // Unbound while another socket's request is active; acquire again once
-      // the line has no active entry or the own socket's is active
+      // the line has no active entry or the own socket's is active. A write
+      // blocked behind a read reservation waits for it to end, but one that
+      // still has waiters binds the line to yield it to them, because the
+      // reservation's owner can be among them.
       MPH_PARKED: begin
-        if (lookup_valid_i && !lookup_i.other && !blocked_q) begin
+        if (lookup_valid_i && !lookup_i.other && (!blocked_q || waiters_i)) begin
           phase_d = MPH_ACQ_REQ;
         end else if (lookup_valid_i) begin
           timer_d = TIMEOUT_W'(POLL_WAIT);
