@@ -1762,6 +1762,55 @@ processor time in the four-state simulator and 41 s in Verilator, about
 the bank and set hash of the tag arrays (low bits of the line address, with
 bits 14 to 11 clear), so every line of a test shares one set.
 
+3.7 Chains of the miss path under persistent requests
+-----------------------------------------------------
+
+The tracker tests below cover local requests queued on a line while its
+own reservation or another socket's persistent request is active. The
+directed tests build the two hangs that random plane traffic found, and
+the random test repeats that traffic at the unit's pins.
+
+.. list-table:: Miss-path chain tests
+   :header-rows: 1
+   :widths: 28 10 62
+
+   * - Test
+     - Seeds
+     - Checks
+   * - ``tracker_rebind_chain``
+     - 1, 2
+     - A unique blocked behind the own read reservation yields and wakes
+       the read queued behind it. Once the read has ended, the unique
+       escalates with a write and binds the line again, and a second unique
+       queues behind it. Both uniques must be granted ``MST_UD`` in turn
+       under one activate, and the second must end with every token.
+   * - ``tracker_park_owner``
+     - 1, 2
+     - A read reservation ends with a unique next in its chain. The unique
+       yields to another socket as soon as it binds, and the read behind it
+       takes a new read reservation before the unique's marked check finds
+       it blocked. The read must be served under its own activate, and the
+       unique must then escalate with a write and be granted.
+   * - ``tracker_random_queue_1``, ``_2``, ``_3``
+     - 1, 2
+     - Way limit 1, 2 or 3. Ten clusters send 240 reads, read-uniques,
+       write-backs and evicts to four lines of one set. Other sockets
+       answer half the broadcasts, activate persistent requests of their
+       own for 100 to 600 cycles and yield every entry that holds the line
+       meanwhile. While the own request of a line is active they send the
+       bound entry every token they hold. Every request must complete
+       within 8,000 cycles. Every grant carries the latest version of the
+       line, a unique grant finds no other copy, at most one copy answers a
+       snoop with data, and tokens that leave carry the latest line. At the
+       end the way and the other sockets hold eight tokens of each line with
+       one owner token between them, and no reservation is left.
+
+Both directed tests fail on the tree before their fixes in both
+simulators, each one only without its own fix. On that tree the random
+test left two to seven requests open in seven of nine runs in the
+four-state simulator (seeds 1 to 3 of each way limit). With the fixes its
+longest request took 2,514 cycles in twelve such runs.
+
 ============================================================================
 4 Tests
 ============================================================================

@@ -874,6 +874,7 @@ module tb_req_tracker;
       "evict_wake":        test_evict_wake();
       "fill_wait_freed_way": test_fill_wait_freed_way();
       "fill_wake_in_flight": test_fill_wake_in_flight();
+      "random_queue":      test_random_queue();
       "all": begin
         test_read_miss();
         test_write_miss();

@@ -1972,3 +1972,418 @@
     done_q.delete();
     way_limit = TC_WAY_LIMIT_W'(TC_WAY_LIMIT_RST);
   endtask
+
+  // ===========================================================================
+  // Random queueing under persistent requests
+  // ===========================================================================
+
+  // Ten clusters queue reads, read-uniques, write-backs and evicts on four
+  // lines of one set. Other sockets answer half the broadcasts, activate
+  // their own persistent requests on the lines and yield the tracker's
+  // entries meanwhile, and forward every token they hold to the own
+  // persistent request while it is active. The tokens outside the socket
+  // are one pool a line, and every write of a cluster makes a new version.
+  // The bound is the longest wait that the plane's contention test allows.
+  localparam int unsigned RqLines = 4;
+  localparam int unsigned RqClusters = 10;
+  localparam int unsigned RqRequests = 240;
+  localparam int unsigned RqBound = 8000;
+
+  // Cluster copy and open request of each cluster and line
+  typedef enum int {
+    RQ_NONE,
+    RQ_READ,
+    RQ_UNIQUE,
+    RQ_WRITE_BACK,
+    RQ_EVICT
+  } rq_open_e;
+
+  tsy_mstate_e rq_state    [RqClusters][RqLines];
+  bit          rq_dirty    [RqClusters][RqLines];
+  int          rq_version  [RqClusters][RqLines];
+  rq_open_e    rq_open     [RqClusters][RqLines];
+  int          rq_txn      [RqClusters][RqLines];
+  int          rq_issued   [RqClusters][RqLines];
+
+  // Latest version of each line, and the tokens outside the socket
+  int          rq_latest   [RqLines];
+  int          rq_out      [RqLines];
+  bit          rq_out_owner[RqLines];
+
+  // Other sockets' active requests and the own reservations
+  bit          rq_other    [RqLines];
+  int          rq_other_end[RqLines];
+  bit          rq_own      [RqLines];
+  logic [PSLOT_W-1:0] rq_own_slot[RqLines];
+  bit          rq_own_write[RqLines];
+
+  int          rq_completed;
+  int          rq_longest;
+  int          rq_yields;
+
+  function automatic line_t rq_line(int k);
+    return set_line(42, 200 + 2 * k);
+  endfunction
+
+  function automatic int rq_index(line_t line);
+    for (int k = 0; k < RqLines; k++) begin
+      if (rq_line(k) == line) return k;
+    end
+    return -1;
+  endfunction
+
+  function automatic logic [LINE_W-1:0] rq_value(int k, int version);
+    return pattern(1000 + 100 * k + version);
+  endfunction
+
+  function automatic bit rq_holds(tsy_mstate_e state);
+    return state inside {MST_SO, MST_UC, MST_UD};
+  endfunction
+
+  function automatic void rq_complete(int c, int k);
+    int took = cycle - rq_issued[c][k];
+    check(took < int'(RqBound), $sformatf("cluster %0d request of line %0d took %0d cycles, bound %0d",
+                                          c, k, took, RqBound));
+    if (took > rq_longest) rq_longest = took;
+    rq_open[c][k] = RQ_NONE;
+    rq_completed++;
+  endfunction
+
+  // Tokens that leave the socket join the pool of their line
+  function automatic void rq_take_home(tsy_pkt_t pkt);
+    int k = rq_index(pkt.hdr.addr);
+    check(k >= 0, "tokens leave for a line of the test");
+    if (k < 0) return;
+    if (pkt.hdr.has_data) begin
+      check(pkt.data == rq_value(k, rq_latest[k]), "tokens leave with the latest line");
+    end
+    if (pkt.hdr.owner) begin
+      check(!rq_out_owner[k] && pkt.hdr.has_data, "the owner token leaves once, with the line");
+      rq_out_owner[k] = 1'b1;
+    end
+    rq_out[k] += int'(pkt.hdr.tokens);
+    check(rq_out[k] <= int'(NUM_TOKENS), "no more than eight tokens of a line");
+  endfunction
+
+  // Send every token outside to an entry of the socket
+  task automatic rq_forward(int k, int entry, int most); /*verilator no_inline_task*/
+    int  count = (rq_out[k] < most) ? rq_out[k] : most;
+    bit  owner = rq_out_owner[k] && (count != 0);
+    if (count == 0) return;
+    rq_out[k] -= count;
+    rq_out_owner[k] = rq_out_owner[k] && !owner;
+    send_tokens(entry, rq_line(k), count, owner, 1'b0, owner, rq_value(k, rq_latest[k]));
+  endtask
+
+  task automatic rq_issue(); /*verilator no_inline_task*/
+    int txn = 0;
+    int issued = 0;
+    while (issued < int'(RqRequests)) begin
+      int c = $urandom_range(0, RqClusters - 1);
+      int k = $urandom_range(0, RqLines - 1);
+      int pick = $urandom_range(0, 99);
+      if (rq_open[c][k] == RQ_NONE) begin
+        txn = (txn + 1) % 256;
+        rq_txn[c][k] = txn;
+        rq_issued[c][k] = cycle;
+        unique case (rq_state[c][k])
+          MST_I: begin
+            rq_open[c][k] = (pick < 50) ? RQ_READ : RQ_UNIQUE;
+            send_req(c, txn, (pick < 50) ? MREQ_READ_SHARED : MREQ_READ_UNIQUE, rq_line(k));
+          end
+          MST_SC: begin
+            rq_open[c][k] = (pick < 50) ? RQ_EVICT : RQ_UNIQUE;
+            if (pick < 50) rq_state[c][k] = MST_I;
+            send_req(c, txn, (pick < 50) ? MREQ_EVICT : MREQ_READ_UNIQUE, rq_line(k));
+          end
+          default: begin
+            // The copy leaves at once and answers snoops as gone
+            rq_open[c][k]  = RQ_WRITE_BACK;
+            rq_state[c][k] = MST_I;
+            send_req(c, txn, MREQ_WRITE_BACK, rq_line(k));
+            repeat ($urandom_range(0, 8)) @(posedge clk);
+            send_write_data(c, txn, rq_dirty[c][k], rq_value(k, rq_version[c][k]));
+          end
+        endcase
+        issued++;
+      end
+      repeat ($urandom_range(0, 8)) @(posedge clk);
+    end
+  endtask
+
+  task automatic rq_grants(ref bit stop); /*verilator no_inline_task*/
+    while (!stop) begin
+      if (data_q.size() != 0) begin
+        tsy_mesh_cdat_t grant = data_q.pop_front();
+        int             c = int'(grant.cluster);
+        int             k = -1;
+        for (int j = 0; j < RqLines; j++) begin
+          if ((c < int'(RqClusters)) && (rq_open[c][j] inside {RQ_READ, RQ_UNIQUE})
+              && (rq_txn[c][j] == int'(grant.txn))) k = j;
+        end
+        check(k >= 0, "grant answers an open read");
+        if (k >= 0) begin
+          check(grant.data == rq_value(k, rq_latest[k]) && !grant.poison,
+                "grant carries the latest line");
+          for (int o = 0; o < RqClusters; o++) begin
+            if (o != c) begin
+              if (rq_open[c][k] == RQ_UNIQUE) begin
+                check(rq_state[o][k] == MST_I, "a unique grant finds no other copy");
+              end else if (grant.state == MST_SO) begin
+                check(!rq_holds(rq_state[o][k]), "an SO grant finds no other responsible copy");
+              end
+            end
+          end
+          if (rq_open[c][k] == RQ_UNIQUE) begin
+            check(grant.state inside {MST_UC, MST_UD}, "read unique granted UC or UD");
+            rq_state[c][k] = grant.state;
+            rq_dirty[c][k] = grant.dirty;
+            rq_version[c][k] = rq_latest[k];
+            // Half the unique copies are written
+            if ($urandom_range(0, 1) == 1) begin
+              rq_latest[k]++;
+              rq_version[c][k] = rq_latest[k];
+              rq_state[c][k] = MST_UD;
+              rq_dirty[c][k] = 1'b1;
+            end
+          end else begin
+            check(grant.state inside {MST_SC, MST_SO}, "read granted SC or SO");
+            rq_state[c][k] = grant.state;
+            rq_dirty[c][k] = grant.dirty;
+            rq_version[c][k] = rq_latest[k];
+          end
+          rq_complete(c, k);
+        end
+        repeat ($urandom_range(0, 10)) @(posedge clk);
+        send_ack(int'(grant.cluster), int'(grant.txn));
+      end else begin
+        @(posedge clk);
+      end
+    end
+  endtask
+
+  task automatic rq_responses(ref bit stop); /*verilator no_inline_task*/
+    while (!stop) begin
+      if (rsp_q.size() != 0) begin
+        tsy_mesh_crsp_t answer = rsp_q.pop_front();
+        int             c = int'(answer.cluster);
+        int             k = -1;
+        for (int j = 0; j < RqLines; j++) begin
+          if ((c < int'(RqClusters)) && (rq_open[c][j] inside {RQ_WRITE_BACK, RQ_EVICT})
+              && (rq_txn[c][j] == int'(answer.txn))) k = j;
+        end
+        check(k >= 0 && answer.opcode == MRSP_COMP, "a write-back or evict is completed");
+        if (k >= 0) rq_complete(c, k);
+      end else begin
+        @(posedge clk);
+      end
+    end
+  endtask
+
+  task automatic rq_snoops(ref bit stop); /*verilator no_inline_task*/
+    while (!stop) begin
+      if (snoop_q.size() != 0) begin
+        tsy_mesh_snp_req_t request = snoop_q.pop_front();
+        int                k = rq_index(request.addr);
+        int                sources = 0;
+        int                version = 0;
+        bit                dirty = 1'b0;
+        check(k >= 0, "snoop of a line of the test");
+        repeat (SNOOP_DELAY + $urandom_range(0, 20)) @(posedge clk);
+        if (k >= 0) begin
+          for (int c = 0; c < RqClusters; c++) begin
+            if (request.presence[c]) begin
+              if (rq_holds(rq_state[c][k])) begin
+                sources++;
+                version = rq_version[c][k];
+                dirty = rq_dirty[c][k] || (rq_state[c][k] == MST_UD);
+              end
+              if (request.opcode == MSNP_SHARED) begin
+                if (rq_holds(rq_state[c][k])) rq_state[c][k] = MST_SO;
+              end else begin
+                rq_state[c][k] = MST_I;
+              end
+            end
+          end
+        end
+        check(sources <= 1, "one responsible copy answers a snoop");
+        send_snoop_done(request, sources != 0, dirty, (k >= 0) ? rq_value(k, version) : '0);
+      end else begin
+        @(posedge clk);
+      end
+    end
+  endtask
+
+  // Other sockets: broadcasts, their own persistent requests, and the
+  // tokens for the own persistent request
+  task automatic rq_remote(ref bit stop); /*verilator no_inline_task*/
+    tsy_pkt_t    asked[$];
+    int          due[$];
+    tsy_tc_rsp_t way;
+    int          k = 0;
+    int          tick = 0;
+    while (!stop) begin
+      while (bcast_q.size() != 0) begin
+        tsy_pkt_t pkt = bcast_q.pop_front();
+        void'(bcast_time_q.pop_front());
+        if ($urandom_range(0, 1) == 1) begin
+          asked.push_back(pkt);
+          due.push_back(cycle + $urandom_range(0, 40));
+        end
+      end
+      if (asked.size() != 0 && due[0] <= cycle) begin
+        tsy_pkt_t pkt = asked.pop_front();
+        int       j = rq_index(pkt.hdr.addr);
+        void'(due.pop_front());
+        check(j >= 0, "broadcast of a line of the test");
+        if (j >= 0) begin
+          if (pkt.hdr.opcode == OP_GETM) begin
+            rq_forward(j, int'(pkt.hdr.tag), NUM_TOKENS);
+          end else if (rq_out_owner[j]) begin
+            rq_forward(j, int'(pkt.hdr.tag), 1);
+          end
+        end
+      end
+
+      tick++;
+      if (tick % 16 == 0) begin
+        line_t line = rq_line(k);
+        if (rq_other[k] && cycle >= rq_other_end[k]) begin
+          rq_other[k] = 1'b0;
+          if (rq_own[k]) begin
+            pt_active[line] = '{1'b1, SOCKET, rq_own_slot[k], rq_own_write[k]};
+          end else begin
+            pt_active.delete(line);
+          end
+        end else if (!pt_read(line).active && $urandom_range(0, 2) == 0) begin
+          rq_other[k]     = 1'b1;
+          rq_other_end[k] = cycle + $urandom_range(100, 600);
+          pt_active[line] = '{1'b1, 3'($urandom_range(1, 7)), 3'($urandom_range(0, 7)),
+                              1'($urandom_range(0, 1))};
+        end
+        tc_lookup(line, way);
+        if (way.status == TRS_OK && way.agent.kind == AGK_TRACKER
+            && 32'(way.agent.index) < TRK_MISS_ENTRIES) begin
+          if (rq_other[k]) begin
+            send_yield(int'(way.agent.index), line);
+            rq_yields++;
+          end else if (pt_read(line).active && pt_read(line).socket == SOCKET) begin
+            rq_forward(k, int'(way.agent.index), NUM_TOKENS);
+          end
+        end
+        k = (k + 1) % RqLines;
+      end
+      @(posedge clk);
+    end
+  endtask
+
+  task automatic rq_table(ref bit stop); /*verilator no_inline_task*/
+    while (!stop) begin
+      while (update_q.size() != 0) begin
+        pt_update_t update = update_q.pop_front();
+        int         k = rq_index(update.addr);
+        if (!update.deactivate) begin
+          check(k >= 0 && !rq_own[k], "one own activate a line at a time");
+          if (k >= 0) begin
+            rq_own[k]      = 1'b1;
+            rq_own_slot[k] = update.slot;
+            rq_own_write[k] = update.write;
+          end
+        end else begin
+          k = -1;
+          for (int j = 0; j < RqLines; j++) begin
+            if (rq_own[j] && rq_own_slot[j] == update.slot) k = j;
+          end
+          check(k >= 0, "a deactivate names an own slot");
+          if (k >= 0) rq_own[k] = 1'b0;
+        end
+      end
+      while (home_q.size() != 0) rq_take_home(home_q.pop_front());
+      while (peer_q.size() != 0) rq_take_home(peer_q.pop_front());
+      kick_q.delete();
+      @(posedge clk);
+    end
+  endtask
+
+  task automatic test_random_queue(); /*verilator no_inline_task*/
+    bit          stop = 1'b0;
+    int          open;
+    int          waited;
+    tsy_tc_rsp_t way;
+
+    req_timeout = 16'(SHORT_TIMEOUT);
+    rq_completed = 0;
+    rq_longest = 0;
+    rq_yields = 0;
+    for (int k = 0; k < RqLines; k++) begin
+      rq_latest[k]    = 0;
+      rq_out[k]       = NUM_TOKENS;
+      rq_out_owner[k] = 1'b1;
+      rq_other[k]     = 1'b0;
+      rq_own[k]       = 1'b0;
+      for (int c = 0; c < RqClusters; c++) begin
+        rq_state[c][k] = MST_I;
+        rq_open[c][k]  = RQ_NONE;
+        rq_dirty[c][k] = 1'b0;
+      end
+    end
+    $display("random queue: way limit %0d", way_limit);
+
+    fork
+      rq_grants(stop);
+      rq_responses(stop);
+      rq_snoops(stop);
+      rq_remote(stop);
+      rq_table(stop);
+      begin
+        rq_issue();
+        waited = 0;
+        open = int'(RqRequests);
+        while (open != 0 && waited < 4 * int'(RqBound)) begin
+          open = int'(RqRequests) - rq_completed;
+          @(posedge clk);
+          waited++;
+        end
+        check(open == 0, $sformatf("%0d requests still open", open));
+        // Other sockets end, so the last reservations and evictions drain
+        for (int k = 0; k < RqLines; k++) rq_other_end[k] = cycle;
+        waited = 0;
+        while (!idle && waited < WAIT_LIMIT) begin
+          @(posedge clk);
+          waited++;
+        end
+        repeat (100) @(posedge clk);
+        stop = 1'b1;
+      end
+    join
+
+    while (home_q.size() != 0) rq_take_home(home_q.pop_front());
+    while (peer_q.size() != 0) rq_take_home(peer_q.pop_front());
+    check(update_q.size() == 0 && rsp_q.size() == 0 && data_q.size() == 0,
+          "every answer checked");
+    $display("random queue: %0d requests, longest %0d cycles, %0d escalations, %0d yields",
+             rq_completed, rq_longest, escalations, rq_yields);
+
+    // Every token is in the way or outside, with one owner token
+    for (int k = 0; k < RqLines; k++) begin
+      int held = 0;
+      bit owner = 1'b0;
+      tc_lookup(rq_line(k), way);
+      if (way.status == TRS_OK) begin
+        held   = int'(way.fields.tokens);
+        owner  = way.fields.owner;
+        check(way.agent.kind == AGK_NONE, "no way left bound");
+      end
+      check(held + rq_out[k] == int'(NUM_TOKENS),
+            $sformatf("line %0d has %0d tokens in the way and %0d outside", k, held, rq_out[k]));
+      check(owner != rq_out_owner[k], $sformatf("line %0d has one owner token", k));
+      check(!rq_own[k], "every own reservation deactivated");
+      pt_active.delete(rq_line(k));
+    end
+    bcast_q.delete();
+    bcast_time_q.delete();
+    done_q.delete();
+    lookup_q.delete();
+    query_q.delete();
+    req_timeout = 16'd1000;
+  endtask
