@@ -1807,9 +1807,10 @@ the random test repeats that traffic at the unit's pins.
 
 Both directed tests fail on the tree before their fixes in both
 simulators, each one only without its own fix. On that tree the random
-test left two to seven requests open in seven of nine runs in the
-four-state simulator (seeds 1 to 3 of each way limit). With the fixes its
-longest request took 2,514 cycles in twelve such runs.
+test left two to seven requests open in eight of its nine runs (seeds 1
+and 2 in the four-state simulator and seed 1 in Verilator, each way
+limit). With the fixes every ``tracker_*`` run passed in both simulators,
+and the longest request of the random test took 2,514 cycles.
 
 ============================================================================
 4 Tests
