@@ -1225,7 +1225,9 @@ A waiter joins the chain of a head that still holds the line (collecting,
 granting, waiting for the acknowledge or about to release) when the lines
 match. The head keeps the chain's tail. When the head's release is answered,
 its first waiter takes over the tail and acquires again. A waiter that meets
-another head on that acquire appends its whole chain to it.
+another head on that acquire appends its whole chain to it. The head's own
+tail is reset to itself at that release, because a write that yielded can
+bind the line again and start a new chain.
 
 An entry collects tokens while it is in the active phase and its grant has
 not been decided. A read has what it needs with the owner token, or with one
@@ -1670,7 +1672,12 @@ ignored. The outcomes are listed below.
 
 The release answer pulses ``done``, and a yielded entry keeps its chain. It
 then looks the line up every 32 cycles, escalates if it has not, and
-acquires again once no other socket's entry is active. A home-path entry
+acquires again once no other socket's entry is active. A yielded write that
+finds itself blocked behind a read reservation while unbound stays unbound
+until the reservation ends, unless it still has waiters. It then acquires
+once the lookup shows no other socket's entry, yields at once as a blocked
+write and so passes the line to its waiters, because the reservation's
+owner can be among them. A home-path entry
 answers every snoop that binds to it meanwhile with ``MRSP_RETRY``.
 
 3.6 Request engine

@@ -854,6 +854,8 @@ module tb_req_tracker;
       "slots":             test_slots();
       "yield_last":        test_yield_last();
       "write_behind_read": test_write_behind_read();
+      "rebind_chain":      test_rebind_chain();
+      "park_owner":        test_park_owner();
       "evict_copies":      test_evict_copies();
       "evict_persist_write": test_evict_persist(1'b1);
       "evict_persist_read": test_evict_persist(1'b0);
@@ -872,6 +874,7 @@ module tb_req_tracker;
       "evict_wake":        test_evict_wake();
       "fill_wait_freed_way": test_fill_wait_freed_way();
       "fill_wake_in_flight": test_fill_wake_in_flight();
+      "random_queue":      test_random_queue();
       "all": begin
         test_read_miss();
         test_write_miss();

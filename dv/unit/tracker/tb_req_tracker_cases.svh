@@ -857,6 +857,226 @@
     table_clear(line);
   endtask
 
+  // Cycles until the next answer on the miss port that binds the line to
+  // the entry
+  task automatic wait_bound(int entry); /*verilator no_inline_task*/
+    int waited = 0;
+    while (!(tc_rsp_valid[TC_PORT_MISS] && int'(tc_rsp[TC_PORT_MISS].id) == entry
+             && tc_rsp[TC_PORT_MISS].status inside {TRS_ACQUIRED, TRS_ALLOCATED,
+                                                    TRS_ALLOC_VICTIM, TRS_ALLOC_OVER})
+           && waited < WAIT_LIMIT) begin
+      @(posedge clk);
+      waited++;
+    end
+    check(waited < WAIT_LIMIT, $sformatf("entry %0d binds its line", entry));
+  endtask
+
+  // Polls the way until the entry holds the line
+  task automatic wait_holder(line_t line, int entry, string what); /*verilator no_inline_task*/
+    tsy_tc_rsp_t way;
+    int          waited = 0;
+    tc_lookup(line, way);
+    while (!(way.status == TRS_OK && way.agent.kind == AGK_TRACKER
+             && int'(way.agent.index) == entry) && waited < WAIT_LIMIT) begin
+      repeat (8) @(posedge clk);
+      waited += 8;
+      tc_lookup(line, way);
+    end
+    check(waited < WAIT_LIMIT, what);
+  endtask
+
+  // A unique blocked behind the own read reservation yields and wakes the
+  // read queued behind it. It binds the line again once the read has ended,
+  // and a request that then queues behind it must be woken by its release.
+  task automatic test_rebind_chain(); /*verilator no_inline_task*/
+    line_t             line = set_line(41, 100);
+    line_t             other = set_line(41, 102);
+    tsy_pkt_t          first;
+    tsy_pkt_t          again;
+    pt_update_t        update;
+    pt_update_t        second;
+    tsy_mesh_snp_req_t request;
+    tsy_mesh_cdat_t    grant;
+    tsy_tc_rsp_t       way;
+    int                reader;
+
+    req_timeout = 16'(SHORT_TIMEOUT);
+
+    // Cluster 0's read escalates, then yields to socket 5's write
+    send_req(0, 110, MREQ_READ_SHARED, line);
+    wait_bcast(first);
+    reader = int'(first.hdr.tag);
+    wait_bcast(again);
+    wait_update(update);
+    check(!update.deactivate && !update.write && update.addr == line, "read activates a read");
+    pt_active[line] = '{1'b1, 3'd5, 3'd2, 1'b1};
+    send_yield(reader, line);
+    wait_done(reader);
+
+    // A unique binds, and a read rides behind it. The request between them
+    // spaces their acquires so that the read joins the unique's chain.
+    send_req(14, 111, MREQ_READ_UNIQUE, line);
+    send_req(9, 112, MREQ_READ_SHARED, other);
+    send_req(3, 113, MREQ_READ_SHARED, line);
+    wait_done(reader + 1);
+    serve_read(other, 9, 112, 25);
+    wait_holder(line, reader + 3, "the unique passed the line to the read");
+
+    // Socket 5 ends and the own read is active
+    pt_active[line] = '{1'b1, SOCKET, update.slot, 1'b0};
+    send_tokens(reader + 3, line, 1, 1'b1, 1'b1, 1'b1, pattern(26));
+    wait_data(grant);
+    check(grant.cluster == 4'd3 && grant.txn == 8'd113 && grant.state == MST_SO && grant.dirty
+          && grant.data == pattern(26), "riding read granted SO with the dirty line");
+    send_ack(3, 113);
+    wait_done(reader + 3);
+
+    wait_snoop(request);
+    check(request.opcode == MSNP_SHARED && request.presence == 16'h0008,
+          "owner of the read snoops the responsible copy");
+    send_snoop_done(request, 1'b1, 1'b1, pattern(26));
+    wait_data(grant);
+    check(grant.cluster == 4'd0 && grant.txn == 8'd110 && grant.state == MST_SC
+          && grant.data == pattern(26), "owner of the read granted SC");
+    send_ack(0, 110);
+    wait_done(reader);
+    wait_update(second);
+    check(second.deactivate && second.slot == update.slot, "read deactivates its slot");
+
+    // The unique escalates with a write and binds the line again as a head.
+    // A second unique queues behind it.
+    wait_update(update);
+    check(!update.deactivate && update.write && update.addr == line, "the unique activates a write");
+    wait_holder(line, reader + 1, "the unique holds the line again");
+    send_req(4, 114, MREQ_READ_UNIQUE, line);
+    repeat (POLL) @(posedge clk);
+
+    send_tokens(reader + 1, line, 7, 1'b0, 1'b0, 1'b0, '0);
+    wait_snoop(request);
+    check(request.opcode == MSNP_UNIQUE && request.presence == 16'h0009,
+          "first unique snoops both readers");
+    send_snoop_done(request, 1'b1, 1'b1, pattern(26));
+    wait_data(grant);
+    check(grant.cluster == 4'd14 && grant.txn == 8'd111 && grant.state == MST_UD
+          && grant.data == pattern(26), "first unique granted UD");
+    send_ack(14, 111);
+    wait_done(reader + 1);
+
+    wait_snoop(request);
+    check(request.opcode == MSNP_UNIQUE && request.presence == 16'h4000,
+          "second unique snoops the first");
+    send_snoop_done(request, 1'b1, 1'b1, pattern(27));
+    wait_data(grant);
+    check(grant.cluster == 4'd4 && grant.txn == 8'd114 && grant.state == MST_UD
+          && grant.data == pattern(27), "second unique granted UD after the first");
+    send_ack(4, 114);
+    wait_done(int'(request.id));
+    wait_update(second);
+    check(second.deactivate && second.slot == update.slot,
+          "the write deactivates after the second unique");
+    tc_lookup(line, way);
+    check(way.fields.tokens == 4'd8 && way.fields.owner && way.fields.dirty
+          && way.fields.presence == 16'h0010 && way.fields.responsible == 4'd4,
+          "the second unique holds every token");
+    bcast_q.delete();
+    bcast_time_q.delete();
+    req_timeout = 16'd1000;
+    table_clear(line);
+  endtask
+
+  // A unique that yields to another socket while not yet blocked keeps its
+  // waiters, and the read behind it then takes the free read reservation.
+  // When the unique finds itself blocked while unbound, it must pass the
+  // line on to that owner.
+  task automatic test_park_owner(); /*verilator no_inline_task*/
+    line_t             line = remote_line(27);
+    tsy_pkt_t          first;
+    tsy_pkt_t          again;
+    pt_update_t        update;
+    pt_update_t        second;
+    tsy_mesh_snp_req_t request;
+    tsy_mesh_cdat_t    grant;
+    tsy_tc_rsp_t       way;
+    int                head;
+
+    req_timeout = 16'(SHORT_TIMEOUT);
+
+    // Cluster 15's read binds, cluster 8's unique queues behind it, and the
+    // read escalates
+    send_req(15, 120, MREQ_READ_SHARED, line);
+    wait_bcast(first);
+    head = int'(first.hdr.tag);
+    send_req(8, 121, MREQ_READ_UNIQUE, line);
+    wait_bcast(again);
+    check(again.hdr.tag == first.hdr.tag, "only the head broadcasts");
+    wait_update(update);
+    check(!update.deactivate && !update.write && update.addr == line, "head activates a read");
+
+    // Cluster 10's read rides on it, queued behind the unique
+    send_req(10, 122, MREQ_READ_SHARED, line);
+    repeat (4 * POLL) @(posedge clk);
+    send_tokens(head, line, 1, 1'b1, 1'b0, 1'b1, pattern(28));
+    wait_data(grant);
+    check(grant.cluster == 4'd15 && grant.state == MST_SO && grant.data == pattern(28),
+          "head granted SO");
+
+    // Socket 5's write is next in the table. The unique ends the served
+    // chain, so the read deactivates.
+    pt_active[line] = '{1'b1, 3'd5, 3'd2, 1'b1};
+    send_ack(15, 120);
+
+    // The unique yields to socket 5 as soon as it binds, before its own check
+    // finds the read that cluster 10's entry takes meanwhile
+    wait_bound(head + 1);
+    repeat (3) @(posedge clk);
+    send_yield(head + 1, line);
+    wait_done(head);
+    wait_update(second);
+    check(second.deactivate && second.slot == update.slot, "head deactivates its read");
+    wait_done(head + 1);
+    wait_update(update);
+    check(!update.deactivate && !update.write && update.addr == line,
+          "the queued read activates a read of its own");
+
+    // Socket 5 ends and the own read is active
+    repeat (4 * POLL) @(posedge clk);
+    pt_active[line] = '{1'b1, SOCKET, update.slot, 1'b0};
+    wait_done(head + 1);
+    wait_snoop(request);
+    check(request.opcode == MSNP_SHARED && request.presence == 16'h8000,
+          "owner of the read snoops the responsible copy");
+    wait_holder(line, head + 2, "the owner of the read holds the line");
+    send_snoop_done(request, 1'b1, 1'b0, pattern(28));
+    wait_data(grant);
+    check(grant.cluster == 4'd10 && grant.txn == 8'd122 && grant.state == MST_SC
+          && grant.data == pattern(28), "owner of the read granted SC");
+    send_ack(10, 122);
+    wait_done(head + 2);
+    wait_update(second);
+    check(second.deactivate && second.slot == update.slot, "the read deactivates");
+
+    // The unique escalates with its own write once the read has ended
+    wait_update(update);
+    check(!update.deactivate && update.write && update.addr == line, "the unique activates a write");
+    wait_holder(line, head + 1, "the unique holds the line");
+    send_tokens(head + 1, line, 7, 1'b0, 1'b0, 1'b0, '0);
+    wait_snoop(request);
+    check(request.opcode == MSNP_UNIQUE && request.presence == 16'h8400,
+          "the unique snoops both readers");
+    send_snoop_done(request, 1'b1, 1'b0, pattern(28));
+    wait_data(grant);
+    check(grant.cluster == 4'd8 && grant.txn == 8'd121 && grant.state == MST_UC
+          && grant.data == pattern(28), "the unique granted UC");
+    send_ack(8, 121);
+    wait_done(head + 1);
+    wait_update(second);
+    check(second.deactivate && second.slot == update.slot, "the write deactivates");
+    bcast_q.delete();
+    bcast_time_q.delete();
+    req_timeout = 16'd1000;
+    table_clear(line);
+  endtask
+
   // ===========================================================================
   // Capacity evictions
   // ===========================================================================
@@ -1751,4 +1971,419 @@
     check(present == 2 && homed == Reads - 2, "two lines stay and the others were evicted");
     done_q.delete();
     way_limit = TC_WAY_LIMIT_W'(TC_WAY_LIMIT_RST);
+  endtask
+
+  // ===========================================================================
+  // Random queueing under persistent requests
+  // ===========================================================================
+
+  // Ten clusters queue reads, read-uniques, write-backs and evicts on four
+  // lines of one set. Other sockets answer half the broadcasts, activate
+  // their own persistent requests on the lines and yield the tracker's
+  // entries meanwhile, and forward every token they hold to the own
+  // persistent request while it is active. The tokens outside the socket
+  // are one pool a line, and every write of a cluster makes a new version.
+  // The bound is the longest wait that the plane's contention test allows.
+  localparam int unsigned RqLines = 4;
+  localparam int unsigned RqClusters = 10;
+  localparam int unsigned RqRequests = 240;
+  localparam int unsigned RqBound = 8000;
+
+  // Cluster copy and open request of each cluster and line
+  typedef enum int {
+    RQ_NONE,
+    RQ_READ,
+    RQ_UNIQUE,
+    RQ_WRITE_BACK,
+    RQ_EVICT
+  } rq_open_e;
+
+  tsy_mstate_e rq_state    [RqClusters][RqLines];
+  bit          rq_dirty    [RqClusters][RqLines];
+  int          rq_version  [RqClusters][RqLines];
+  rq_open_e    rq_open     [RqClusters][RqLines];
+  int          rq_txn      [RqClusters][RqLines];
+  int          rq_issued   [RqClusters][RqLines];
+
+  // Latest version of each line, and the tokens outside the socket
+  int          rq_latest   [RqLines];
+  int          rq_out      [RqLines];
+  bit          rq_out_owner[RqLines];
+
+  // Other sockets' active requests and the own reservations
+  bit          rq_other    [RqLines];
+  int          rq_other_end[RqLines];
+  bit          rq_own      [RqLines];
+  logic [PSLOT_W-1:0] rq_own_slot[RqLines];
+  bit          rq_own_write[RqLines];
+
+  int          rq_completed;
+  int          rq_longest;
+  int          rq_yields;
+
+  function automatic line_t rq_line(int k);
+    return set_line(42, 200 + 2 * k);
+  endfunction
+
+  function automatic int rq_index(line_t line);
+    for (int k = 0; k < RqLines; k++) begin
+      if (rq_line(k) == line) return k;
+    end
+    return -1;
+  endfunction
+
+  function automatic logic [LINE_W-1:0] rq_value(int k, int version);
+    return pattern(1000 + 100 * k + version);
+  endfunction
+
+  function automatic bit rq_holds(tsy_mstate_e state);
+    return state inside {MST_SO, MST_UC, MST_UD};
+  endfunction
+
+  function automatic void rq_complete(int c, int k);
+    int took = cycle - rq_issued[c][k];
+    check(took < int'(RqBound), $sformatf("cluster %0d request of line %0d took %0d cycles, bound %0d",
+                                          c, k, took, RqBound));
+    if (took > rq_longest) rq_longest = took;
+    rq_open[c][k] = RQ_NONE;
+    rq_completed++;
+  endfunction
+
+  // Tokens that leave the socket join the pool of their line
+  function automatic void rq_take_home(tsy_pkt_t pkt);
+    int k = rq_index(pkt.hdr.addr);
+    check(k >= 0, "tokens leave for a line of the test");
+    if (k < 0) return;
+    if (pkt.hdr.has_data) begin
+      check(pkt.data == rq_value(k, rq_latest[k]), "tokens leave with the latest line");
+    end
+    if (pkt.hdr.owner) begin
+      check(!rq_out_owner[k] && pkt.hdr.has_data, "the owner token leaves once, with the line");
+      rq_out_owner[k] = 1'b1;
+    end
+    rq_out[k] += int'(pkt.hdr.tokens);
+    check(rq_out[k] <= int'(NUM_TOKENS), "no more than eight tokens of a line");
+  endfunction
+
+  // Send every token outside to an entry of the socket
+  task automatic rq_forward(int k, int entry, int most); /*verilator no_inline_task*/
+    int  count = (rq_out[k] < most) ? rq_out[k] : most;
+    bit  owner = rq_out_owner[k] && (count != 0);
+    if (count == 0) return;
+    rq_out[k] -= count;
+    rq_out_owner[k] = rq_out_owner[k] && !owner;
+    send_tokens(entry, rq_line(k), count, owner, 1'b0, owner, rq_value(k, rq_latest[k]));
+  endtask
+
+  task automatic rq_issue(); /*verilator no_inline_task*/
+    int txn = 0;
+    int issued = 0;
+    while (issued < int'(RqRequests)) begin
+      int c = $urandom_range(0, RqClusters - 1);
+      int k = $urandom_range(0, RqLines - 1);
+      int pick = $urandom_range(0, 99);
+      if (rq_open[c][k] == RQ_NONE) begin
+        txn = (txn + 1) % 256;
+        rq_txn[c][k] = txn;
+        rq_issued[c][k] = cycle;
+        unique case (rq_state[c][k])
+          MST_I: begin
+            rq_open[c][k] = (pick < 50) ? RQ_READ : RQ_UNIQUE;
+            send_req(c, txn, (pick < 50) ? MREQ_READ_SHARED : MREQ_READ_UNIQUE, rq_line(k));
+          end
+          MST_SC: begin
+            rq_open[c][k] = (pick < 50) ? RQ_EVICT : RQ_UNIQUE;
+            if (pick < 50) rq_state[c][k] = MST_I;
+            send_req(c, txn, (pick < 50) ? MREQ_EVICT : MREQ_READ_UNIQUE, rq_line(k));
+          end
+          default: begin
+            // The copy leaves at once and answers snoops as gone
+            rq_open[c][k]  = RQ_WRITE_BACK;
+            rq_state[c][k] = MST_I;
+            send_req(c, txn, MREQ_WRITE_BACK, rq_line(k));
+            repeat ($urandom_range(0, 8)) @(posedge clk);
+            send_write_data(c, txn, rq_dirty[c][k], rq_value(k, rq_version[c][k]));
+          end
+        endcase
+        issued++;
+      end
+      repeat ($urandom_range(0, 8)) @(posedge clk);
+    end
+  endtask
+
+  task automatic rq_grants(ref bit stop); /*verilator no_inline_task*/
+    while (!stop) begin
+      if (data_q.size() != 0) begin
+        tsy_mesh_cdat_t grant = data_q.pop_front();
+        int             c = int'(grant.cluster);
+        int             k = -1;
+        for (int j = 0; j < RqLines; j++) begin
+          if ((c < int'(RqClusters)) && (rq_open[c][j] inside {RQ_READ, RQ_UNIQUE})
+              && (rq_txn[c][j] == int'(grant.txn))) k = j;
+        end
+        check(k >= 0, "grant answers an open read");
+        if (k >= 0) begin
+          check(grant.data == rq_value(k, rq_latest[k]) && !grant.poison,
+                "grant carries the latest line");
+          for (int o = 0; o < RqClusters; o++) begin
+            if (o != c) begin
+              if (rq_open[c][k] == RQ_UNIQUE) begin
+                check(rq_state[o][k] == MST_I, "a unique grant finds no other copy");
+              end else if (grant.state == MST_SO) begin
+                check(!rq_holds(rq_state[o][k]), "an SO grant finds no other responsible copy");
+              end
+            end
+          end
+          if (rq_open[c][k] == RQ_UNIQUE) begin
+            check(grant.state inside {MST_UC, MST_UD}, "read unique granted UC or UD");
+            rq_state[c][k] = grant.state;
+            rq_dirty[c][k] = grant.dirty;
+            rq_version[c][k] = rq_latest[k];
+            // Half the unique copies are written
+            if ($urandom_range(0, 1) == 1) begin
+              rq_latest[k]++;
+              rq_version[c][k] = rq_latest[k];
+              rq_state[c][k] = MST_UD;
+              rq_dirty[c][k] = 1'b1;
+            end
+          end else begin
+            check(grant.state inside {MST_SC, MST_SO}, "read granted SC or SO");
+            rq_state[c][k] = grant.state;
+            rq_dirty[c][k] = grant.dirty;
+            rq_version[c][k] = rq_latest[k];
+          end
+          rq_complete(c, k);
+        end
+        repeat ($urandom_range(0, 10)) @(posedge clk);
+        send_ack(int'(grant.cluster), int'(grant.txn));
+      end else begin
+        @(posedge clk);
+      end
+    end
+  endtask
+
+  task automatic rq_responses(ref bit stop); /*verilator no_inline_task*/
+    while (!stop) begin
+      if (rsp_q.size() != 0) begin
+        tsy_mesh_crsp_t answer = rsp_q.pop_front();
+        int             c = int'(answer.cluster);
+        int             k = -1;
+        for (int j = 0; j < RqLines; j++) begin
+          if ((c < int'(RqClusters)) && (rq_open[c][j] inside {RQ_WRITE_BACK, RQ_EVICT})
+              && (rq_txn[c][j] == int'(answer.txn))) k = j;
+        end
+        check(k >= 0 && answer.opcode == MRSP_COMP, "a write-back or evict is completed");
+        if (k >= 0) rq_complete(c, k);
+      end else begin
+        @(posedge clk);
+      end
+    end
+  endtask
+
+  task automatic rq_snoops(ref bit stop); /*verilator no_inline_task*/
+    while (!stop) begin
+      if (snoop_q.size() != 0) begin
+        tsy_mesh_snp_req_t request = snoop_q.pop_front();
+        int                k = rq_index(request.addr);
+        int                sources = 0;
+        int                version = 0;
+        bit                dirty = 1'b0;
+        check(k >= 0, "snoop of a line of the test");
+        repeat (SNOOP_DELAY + $urandom_range(0, 20)) @(posedge clk);
+        if (k >= 0) begin
+          for (int c = 0; c < RqClusters; c++) begin
+            if (request.presence[c]) begin
+              if (rq_holds(rq_state[c][k])) begin
+                sources++;
+                version = rq_version[c][k];
+                dirty = rq_dirty[c][k] || (rq_state[c][k] == MST_UD);
+              end
+              if (request.opcode == MSNP_SHARED) begin
+                if (rq_holds(rq_state[c][k])) rq_state[c][k] = MST_SO;
+              end else begin
+                rq_state[c][k] = MST_I;
+              end
+            end
+          end
+        end
+        check(sources <= 1, "one responsible copy answers a snoop");
+        send_snoop_done(request, sources != 0, dirty, (k >= 0) ? rq_value(k, version) : '0);
+      end else begin
+        @(posedge clk);
+      end
+    end
+  endtask
+
+  // Other sockets: broadcasts, their own persistent requests, and the
+  // tokens for the own persistent request
+  task automatic rq_remote(ref bit stop); /*verilator no_inline_task*/
+    tsy_pkt_t    asked[$];
+    int          due[$];
+    tsy_tc_rsp_t way;
+    int          k = 0;
+    int          tick = 0;
+    while (!stop) begin
+      while (bcast_q.size() != 0) begin
+        tsy_pkt_t pkt = bcast_q.pop_front();
+        void'(bcast_time_q.pop_front());
+        if ($urandom_range(0, 1) == 1) begin
+          asked.push_back(pkt);
+          due.push_back(cycle + $urandom_range(0, 40));
+        end
+      end
+      if (asked.size() != 0 && due[0] <= cycle) begin
+        tsy_pkt_t pkt = asked.pop_front();
+        int       j = rq_index(pkt.hdr.addr);
+        void'(due.pop_front());
+        check(j >= 0, "broadcast of a line of the test");
+        if (j >= 0) begin
+          if (pkt.hdr.opcode == OP_GETM) begin
+            rq_forward(j, int'(pkt.hdr.tag), NUM_TOKENS);
+          end else if (rq_out_owner[j]) begin
+            rq_forward(j, int'(pkt.hdr.tag), 1);
+          end
+        end
+      end
+
+      tick++;
+      if (tick % 16 == 0) begin
+        line_t line = rq_line(k);
+        if (rq_other[k] && cycle >= rq_other_end[k]) begin
+          rq_other[k] = 1'b0;
+          if (rq_own[k]) begin
+            pt_active[line] = '{1'b1, SOCKET, rq_own_slot[k], rq_own_write[k]};
+          end else begin
+            pt_active.delete(line);
+          end
+        end else if (!pt_read(line).active && $urandom_range(0, 2) == 0) begin
+          rq_other[k]     = 1'b1;
+          rq_other_end[k] = cycle + $urandom_range(100, 600);
+          pt_active[line] = '{1'b1, 3'($urandom_range(1, 7)), 3'($urandom_range(0, 7)),
+                              1'($urandom_range(0, 1))};
+        end
+        tc_lookup(line, way);
+        if (way.status == TRS_OK && way.agent.kind == AGK_TRACKER
+            && 32'(way.agent.index) < TRK_MISS_ENTRIES) begin
+          if (rq_other[k]) begin
+            send_yield(int'(way.agent.index), line);
+            rq_yields++;
+          end else if (pt_read(line).active && pt_read(line).socket == SOCKET) begin
+            rq_forward(k, int'(way.agent.index), NUM_TOKENS);
+          end
+        end
+        k = (k + 1) % RqLines;
+      end
+      @(posedge clk);
+    end
+  endtask
+
+  task automatic rq_table(ref bit stop); /*verilator no_inline_task*/
+    while (!stop) begin
+      while (update_q.size() != 0) begin
+        pt_update_t update = update_q.pop_front();
+        int         k = rq_index(update.addr);
+        if (!update.deactivate) begin
+          check(k >= 0 && !rq_own[k], "one own activate a line at a time");
+          if (k >= 0) begin
+            rq_own[k]      = 1'b1;
+            rq_own_slot[k] = update.slot;
+            rq_own_write[k] = update.write;
+          end
+        end else begin
+          k = -1;
+          for (int j = 0; j < RqLines; j++) begin
+            if (rq_own[j] && rq_own_slot[j] == update.slot) k = j;
+          end
+          check(k >= 0, "a deactivate names an own slot");
+          if (k >= 0) rq_own[k] = 1'b0;
+        end
+      end
+      while (home_q.size() != 0) rq_take_home(home_q.pop_front());
+      while (peer_q.size() != 0) rq_take_home(peer_q.pop_front());
+      kick_q.delete();
+      @(posedge clk);
+    end
+  endtask
+
+  task automatic test_random_queue(); /*verilator no_inline_task*/
+    bit          stop = 1'b0;
+    int          open;
+    int          waited;
+    tsy_tc_rsp_t way;
+
+    req_timeout = 16'(SHORT_TIMEOUT);
+    rq_completed = 0;
+    rq_longest = 0;
+    rq_yields = 0;
+    for (int k = 0; k < RqLines; k++) begin
+      rq_latest[k]    = 0;
+      rq_out[k]       = NUM_TOKENS;
+      rq_out_owner[k] = 1'b1;
+      rq_other[k]     = 1'b0;
+      rq_own[k]       = 1'b0;
+      for (int c = 0; c < RqClusters; c++) begin
+        rq_state[c][k] = MST_I;
+        rq_open[c][k]  = RQ_NONE;
+        rq_dirty[c][k] = 1'b0;
+      end
+    end
+    $display("random queue: way limit %0d", way_limit);
+
+    fork
+      rq_grants(stop);
+      rq_responses(stop);
+      rq_snoops(stop);
+      rq_remote(stop);
+      rq_table(stop);
+      begin
+        rq_issue();
+        waited = 0;
+        open = int'(RqRequests);
+        while (open != 0 && waited < 4 * int'(RqBound)) begin
+          open = int'(RqRequests) - rq_completed;
+          @(posedge clk);
+          waited++;
+        end
+        check(open == 0, $sformatf("%0d requests still open", open));
+        // Other sockets end, so the last reservations and evictions drain
+        for (int k = 0; k < RqLines; k++) rq_other_end[k] = cycle;
+        waited = 0;
+        while (!idle && waited < WAIT_LIMIT) begin
+          @(posedge clk);
+          waited++;
+        end
+        repeat (100) @(posedge clk);
+        stop = 1'b1;
+      end
+    join
+
+    while (home_q.size() != 0) rq_take_home(home_q.pop_front());
+    while (peer_q.size() != 0) rq_take_home(peer_q.pop_front());
+    check(update_q.size() == 0 && rsp_q.size() == 0 && data_q.size() == 0,
+          "every answer checked");
+    $display("random queue: %0d requests, longest %0d cycles, %0d escalations, %0d yields",
+             rq_completed, rq_longest, escalations, rq_yields);
+
+    // Every token is in the way or outside, with one owner token
+    for (int k = 0; k < RqLines; k++) begin
+      int held = 0;
+      bit owner = 1'b0;
+      tc_lookup(rq_line(k), way);
+      if (way.status == TRS_OK) begin
+        held   = int'(way.fields.tokens);
+        owner  = way.fields.owner;
+        check(way.agent.kind == AGK_NONE, "no way left bound");
+      end
+      check(held + rq_out[k] == int'(NUM_TOKENS),
+            $sformatf("line %0d has %0d tokens in the way and %0d outside", k, held, rq_out[k]));
+      check(owner != rq_out_owner[k], $sformatf("line %0d has one owner token", k));
+      check(!rq_own[k], "every own reservation deactivated");
+      pt_active.delete(rq_line(k));
+    end
+    bcast_q.delete();
+    bcast_time_q.delete();
+    done_q.delete();
+    lookup_q.delete();
+    query_q.delete();
+    req_timeout = 16'd1000;
   endtask
