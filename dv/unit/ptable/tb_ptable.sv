@@ -151,6 +151,7 @@ module tb_ptable;
   lookup_expect_t     expected_queries  [          $];
   tsy_ptable_action_t seen_actions      [          $];
   resend_seen_t       seen_resends      [          $];
+  tsy_hdr_t           seen_injects      [          $];
 
   // Every message gets a number, and each line keeps its active entry after
   // every message that named it, so a re-send can be matched to the table
@@ -189,6 +190,7 @@ module tb_ptable;
     expected_queries.delete();
     seen_actions.delete();
     seen_resends.delete();
+    seen_injects.delete();
     history.delete();
     applied           = 0;
     matched_seq       = 0;
@@ -245,7 +247,7 @@ module tb_ptable;
     packet.hdr.bcast  = 1'b1;
     packet.hdr.addr   = addr;
     packet.hdr.pslot  = PSLOT_W'(k);
-    packet.hdr.pwrite = write;
+    packet.hdr.pwrite = write && !deactivate;
     return packet;
   endfunction
 
@@ -446,6 +448,9 @@ module tb_ptable;
     end
 
     if (inject_valid && inject_ready) begin
+      if (test_name == "broadcast_fields") begin
+        seen_injects.push_back(inject_pkt.hdr);
+      end
       if (expected_injects.size() == 0) begin
         $error("cycle %0d: unexpected broadcast %p", cycle, inject_pkt.hdr);
         errors++;
@@ -1241,6 +1246,75 @@ module tb_ptable;
     end
   endtask
 
+  // Own broadcasts carry the fields of their opcode and zeros elsewhere
+  task automatic expect_broadcast(bit deactivate, int k, bit write, line_t addr);
+    tsy_hdr_t want;
+    int       waited;
+    waited = 0;
+    while (seen_injects.size() == 0 && waited < DRAIN_LIMIT) begin
+      step();
+      waited++;
+    end
+    want        = '0;
+    want.cls    = CLS_PER;
+    want.opcode = deactivate ? OP_PDEACT : OP_PACT;
+    want.src    = socket_id;
+    want.bcast  = 1'b1;
+    want.addr   = addr;
+    want.pslot  = PSLOT_W'(k);
+    if (!deactivate) begin
+      want.pwrite = write;
+    end
+    if (seen_injects.size() == 0) begin
+      $error("cycle %0d: no broadcast for line %h", cycle, addr);
+      errors++;
+    end else if (seen_injects[0] !== want) begin
+      $error("cycle %0d: broadcast %p, expected %p", cycle, seen_injects[0], want);
+      errors++;
+      void'(seen_injects.pop_front());
+    end else begin
+      void'(seen_injects.pop_front());
+    end
+    checks++;
+  endtask
+
+  task automatic run_broadcast_fields();
+    line_t line_a;
+    line_t line_b;
+    line_a    = line_t'({$urandom, $urandom});
+    line_b    = line_a ^ line_t'(2);
+    socket_id = 3'($urandom_range(0, NUM_SOCKETS - 1));
+    step();
+
+    // Persistent write and read of the own misses
+    send_miss(1'b0, 1, 1'b1, line_a);
+    expect_broadcast(1'b0, 1, 1'b1, line_a);
+    take_action(line_a, 1'b1, int'(socket_id), 1, 1'b1);
+    send_miss(1'b1, 1, 1'b0, '0);
+    expect_broadcast(1'b1, 1, 1'b0, line_a);
+    take_action(line_a, 1'b0, 0, 0, 1'b0);
+    send_miss(1'b0, 3, 1'b0, line_b);
+    expect_broadcast(1'b0, 3, 1'b0, line_b);
+    take_action(line_b, 1'b1, int'(socket_id), 3, 1'b0);
+    send_miss(1'b1, 3, 1'b1, '0);
+    expect_broadcast(1'b1, 3, 1'b0, line_b);
+    take_action(line_b, 1'b0, 0, 0, 1'b0);
+
+    // The recall entry is always a write
+    send_recall(1'b0, line_b);
+    expect_broadcast(1'b0, PT_RECALL_SLOT, 1'b1, line_b);
+    take_action(line_b, 1'b1, int'(socket_id), PT_RECALL_SLOT, 1'b1);
+    send_recall(1'b1, '0);
+    expect_broadcast(1'b1, PT_RECALL_SLOT, 1'b0, line_b);
+    take_action(line_b, 1'b0, 0, 0, 1'b0);
+    expect_no_action(10);
+    if (seen_injects.size() != 0) begin
+      $error("cycle %0d: %0d broadcasts more than the test sent", cycle, seen_injects.size());
+      errors++;
+    end
+    checks++;
+  endtask
+
   // Re-sends take the lines whose active entry another socket holds in turn,
   // by socket and slot, and skip lines that the own socket holds
   task automatic run_resend();
@@ -1391,6 +1465,7 @@ module tb_ptable;
         "full_table":    run_full_table();
         "sink_rate":     run_sink_rate();
         "resend":        run_resend();
+        "broadcast_fields": run_broadcast_fields();
         default: begin
           $error("unknown test %s", test_name);
           errors++;

@@ -438,7 +438,8 @@ module tb_ptable_props
   assign inject_matches = (own_count_q != '0)
                           && (inject_pkt_o.hdr.opcode == (own_head.deactivate ? OP_PDEACT : OP_PACT))
                           && (inject_pkt_o.hdr.pslot == own_head.slot)
-                          && (inject_pkt_o.hdr.pwrite == own_head.write)
+                          && (inject_pkt_o.hdr.pwrite
+                              == (own_head.write && !own_head.deactivate))
                           && (inject_pkt_o.hdr.addr == own_head.addr)
                           && (inject_pkt_o.hdr.src == socket_id_i) && inject_pkt_o.hdr.bcast
                           && (inject_pkt_o.hdr.cls == CLS_PER);

@@ -511,10 +511,11 @@ module tsy_ptable
 
   assign inject_push = s1_valid_q && s1_q.broadcast;
 
+  // OP_PDEACT leaves pwrite zero
   always_comb begin
     inject_new.deactivate = s1_q.deactivate;
     inject_new.slot       = s1_q.slot;
-    inject_new.write      = s1_q.write;
+    inject_new.write      = s1_q.write && !s1_q.deactivate;
     inject_new.addr       = s1_q.addr;
   end
 
