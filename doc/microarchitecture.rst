@@ -135,6 +135,8 @@ credits and builds flits.
 Port                        Dir  Type                     Meaning
 ==========================  ===  =======================  ===================
 ``socket_id_i``             in   [2:0]                    Own socket
+``peer_id_i``               in   [2:0]                    Neighbor on the
+                                                          port
 ``link_en_i``               in   logic                    Low clears peer
                                                           credits
 ``lc_up_req_i``             in   logic                    Send one
@@ -1091,7 +1093,17 @@ Response and writeback lines are held in a line store of six entries of
 pipeline stages and a four-flit output queue. The schedule stage picks up
 to two starts whose packets are complete and whose credits are held, by the
 priority of section I-3.4, and the build stage places the chunks, fills
-``bank`` and ``crd`` and forms CXSCNTL. The starvation count counts starts
+``bank`` and ``crd`` and forms CXSCNTL. A link-control packet carries the
+own socket in ``src`` and ``peer_id_i`` in ``dst``, which the link agent sets
+to ``socket_id_i ^ (1 << p)`` on port ``p``.
+
+The idle count of ``OP_LC_CREDIT`` runs while credits are owed and no class
+packet starts, and a credit packet does not end it. Once the count has
+reached ``CRD_IDLE``, the owed credits leave back to back, up to three a
+field in each packet. The flag that lets a credit packet start is
+registered, so the owed sum and the limit compare stay off the start path.
+It drops after a credit packet that takes every credit owed, which keeps
+empty credit packets off the link. The starvation count counts starts
 of the persistent, response and writeback classes while a request head holds
 its credits. A low link enable drops the flits in the pipeline and the
 output queue and every packet in the staging queues, with their credit

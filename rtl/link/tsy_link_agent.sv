@@ -329,6 +329,7 @@ module tsy_link_agent
         .clk_i            (clk_i),
         .rst_ni           (rst_ni),
         .socket_id_i      (socket_id_i),
+        .peer_id_i        (socket_id_i ^ SOCKET_W'(1 << p)),
         .link_en_i        (port_up[p]),
         .lc_up_req_i      (lc_up_req),
         .link_up_i        (link_up_q),

@@ -9,6 +9,7 @@ module fv_flit_packer
 
     // Control, free
     input logic [SOCKET_W-1:0] socket_id_i,
+    input logic [SOCKET_W-1:0] peer_id_i,
     input logic                link_en_i,
     input logic                lc_up_req_i,
     input logic                link_up_i,
@@ -105,6 +106,7 @@ module fv_flit_packer
       .clk_i            (clk_i),
       .rst_ni           (rst_n),
       .socket_id_i      (socket_id_i),
+      .peer_id_i        (peer_id_i),
       .link_en_i        (link_en_i),
       .lc_up_req_i      (lc_up_req_i),
       .link_up_i        (link_up_i),

@@ -191,6 +191,12 @@ module cxs_monitor
         if (parser.role_hdr[i]) begin
           if (parser.owner[i].cls == CLS_LINK) begin
             link_control[link_i]++;
+            if (parser.owner[i].src != SOCKET_W'(link_source(link_i))
+                || parser.owner[i].dst != SOCKET_W'(link_sink(link_i))) begin
+              fail($sformatf("link %0d->%0d: link-control packet with src %0d dst %0d",
+                             link_source(link_i), link_sink(link_i), parser.owner[i].src,
+                             parser.owner[i].dst));
+            end
           end else if (parser.owner[i].cls < NUM_CLS) begin
             link_class[link_i][parser.owner[i].cls]++;
           end

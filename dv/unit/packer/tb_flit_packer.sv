@@ -19,6 +19,7 @@ module tb_flit_packer;
   logic                         clk;
   logic                         rst_n;
   logic          [SOCKET_W-1:0] socket_id;
+  logic          [SOCKET_W-1:0] peer_id;
   logic                         link_en;
   logic                         lc_up_req;
   logic                         link_up;
@@ -46,6 +47,7 @@ module tb_flit_packer;
       .clk_i            (clk),
       .rst_ni           (rst_n),
       .socket_id_i      (socket_id),
+      .peer_id_i        (peer_id),
       .link_en_i        (link_en),
       .lc_up_req_i      (lc_up_req),
       .link_up_i        (link_up),
@@ -393,6 +395,13 @@ module tb_flit_packer;
     for (int f = 0; f < FIELDS; f++) rtn_owed = cnt_set(rtn_owed, f, owed[f]);
   endtask
 
+  // Cycles at which the credits of one field became owed, oldest first
+  int unsigned owed_since [$];
+  bit          track_age;
+  int unsigned track_field;
+  int unsigned age_limit;
+  int unsigned age_max;
+
   task automatic check_taken();
     for (int f = 0; f < FIELDS; f++) begin
       int unsigned amount;
@@ -403,6 +412,18 @@ module tb_flit_packer;
       end
       owed[f] -= amount;
       taken_total[f] += amount;
+      if (track_age && f == track_field) begin
+        repeat (amount) begin
+          int unsigned age;
+          age = cycle - owed_since.pop_front();
+          if (age > age_max) age_max = age;
+          if (age > age_limit) begin
+            fail($sformatf("field %0d: credit returned %0d cycles after it was owed, limit %0d",
+                           f, age, age_limit));
+          end
+        end
+      end
+      if (amount != 0) last_take_cycle = cycle;
     end
   endtask
 
@@ -410,6 +431,7 @@ module tb_flit_packer;
   // Link-control expectations
   // ===========================================================================
 
+  int unsigned last_take_cycle;
   int unsigned lc_up_expected;
   int unsigned lc_up_seen;
   int unsigned lc_up_hold;
@@ -424,6 +446,7 @@ module tb_flit_packer;
     clean     = '0;
     clean.cls = CLS_LINK;
     clean.src = socket_id;
+    clean.dst = peer_id;
     if (hdr.opcode == OP_LC_UP) begin
       lc_up_seen++;
       lc_up_wait = 1'b0;
@@ -990,8 +1013,146 @@ module tb_flit_packer;
   endtask
 
   // ===========================================================================
+  // Credit returns with no class traffic
+  // ===========================================================================
+
+  function automatic int unsigned owed_sum();
+    int unsigned total;
+    total = 0;
+    for (int f = 0; f < FIELDS; f++) total += owed[f];
+    return total;
+  endfunction
+
+  // Credits of 45 packets with lines, freed at once. After the idle wait the
+  // credit packets follow back to back, three credits a field each.
+  task automatic credit_burst(int unsigned idle_limit);
+    int unsigned packets;
+    int unsigned wait_cycles;
+    int unsigned first_cycle;
+    int unsigned credit_packets;
+    int unsigned waited;
+    packets     = 45;
+    wait_cycles = (idle_limit == 0) ? 1 : idle_limit;
+    crd_idle    = 8'(idle_limit);
+    repeat (4) step();
+
+    owed[CQ_RSP] += packets;
+    owed[NUM_CQ] += (packets + 1) / 2;
+    owed[NUM_CQ+1] += packets / 2;
+    owed[NUM_CQ+RXB_HDR_BANKS+DQ_RSP] += packets;
+    first_cycle     = cycle + 1;
+    credit_packets  = lc_credit_seen;
+    last_take_cycle = 0;
+    waited          = 0;
+    while (owed_sum() != 0 && waited < DRAIN_LIMIT) begin
+      step();
+      waited++;
+      if (last_take_cycle != 0 && last_take_cycle < first_cycle + wait_cycles) begin
+        fail($sformatf("credits returned %0d cycles after they were owed, idle limit %0d",
+                       last_take_cycle - first_cycle, idle_limit));
+      end
+    end
+    if (owed_sum() != 0) fail($sformatf("%0d credits never returned", owed_sum()));
+    if (last_take_cycle > first_cycle + wait_cycles + (packets + 2) / 3 + 1) begin
+      fail($sformatf("last of %0d credits returned %0d cycles after they were owed, idle limit %0d",
+                     packets, last_take_cycle - first_cycle, idle_limit));
+    end
+    repeat (10) step();
+    $display("burst at idle limit %0d: returned in %0d cycles by %0d credit packets", idle_limit,
+             last_take_cycle - first_cycle + 1, lc_credit_seen - credit_packets);
+    checks++;
+  endtask
+
+  // Write-backs with lines leave the own buffer one every other cycle, and
+  // nothing goes back. A credit waits the idle limit, then at most one credit
+  // packet for every six cycles that it has waited, and two cycles of latency.
+  task automatic credit_stream(int unsigned idle_limit, int unsigned cycles);
+    int unsigned wait_cycles;
+    int unsigned bank;
+    int unsigned waited;
+    wait_cycles = (idle_limit == 0) ? 1 : idle_limit;
+    crd_idle    = 8'(idle_limit);
+    repeat (4) step();
+
+    track_field = CQ_WB;
+    age_limit   = wait_cycles + wait_cycles / 4 + 4;
+    age_max     = 0;
+    track_age   = 1'b1;
+    bank        = 0;
+    for (int unsigned n = 0; n < cycles; n++) begin
+      step();
+      if (n % 2 == 0) begin
+        owed[CQ_WB]++;
+        owed_since.push_back(cycle + 1);
+        owed[NUM_CQ+bank]++;
+        owed[NUM_CQ+RXB_HDR_BANKS+DQ_WB]++;
+        bank = 1 - bank;
+      end
+    end
+    waited = 0;
+    while (owed_sum() != 0 && waited < DRAIN_LIMIT) begin
+      step();
+      waited++;
+    end
+    if (owed_sum() != 0) fail($sformatf("%0d credits never returned", owed_sum()));
+    track_age = 1'b0;
+    owed_since.delete();
+    $display("stream at idle limit %0d: oldest credit returned after %0d cycles (limit %0d)",
+             idle_limit, age_max, age_limit);
+    checks++;
+  endtask
+
+  // ===========================================================================
+  // Link-control headers on every port of every socket
+  // ===========================================================================
+
+  task automatic link_ids_round(int unsigned socket, int unsigned port);
+    int unsigned up_before;
+    int unsigned credit_before;
+    int unsigned waited;
+
+    // The identities are straps, changed only while the link is disabled
+    link_en = 1'b0;
+    repeat (4) begin
+      step();
+      peer_clear();
+      owed_clear();
+      unpack_clear();
+    end
+    socket_id   = SOCKET_W'(socket);
+    peer_id     = SOCKET_W'(socket ^ (1 << port));
+    link_en     = 1'b1;
+    init_delay  = 2;
+    lc_up_delay = 2;
+
+    up_before = lc_up_seen;
+    waited    = 0;
+    while (lc_up_seen == up_before && waited < DRAIN_LIMIT) begin
+      step();
+      waited++;
+    end
+    if (lc_up_seen == up_before) fail($sformatf("socket %0d port %0d: no link-up packet", socket,
+                                                port));
+
+    // Owed only now, so that the link-up packet does not carry them
+    credit_before = lc_credit_seen;
+    owed[CQ_PER] += 2;
+    waited = 0;
+    while (lc_credit_seen == credit_before && waited < DRAIN_LIMIT) begin
+      step();
+      waited++;
+    end
+    if (lc_credit_seen == credit_before) begin
+      fail($sformatf("socket %0d port %0d: no credit packet", socket, port));
+    end
+    checks++;
+  endtask
+
+  // ===========================================================================
   // Main
   // ===========================================================================
+
+  int unsigned idle_limits[4] = '{32, 64, 1, 0};
 
   task automatic draw_knobs();
     for (int q = 0; q < NUM_CQ; q++) offer_pct[q] = $urandom_range(5, 60);
@@ -1033,6 +1194,11 @@ module tb_flit_packer;
     all_queues = !$test$plusargs("data_queues");
     hold_ready = 1'b0;
     hold_banks = $test$plusargs("hold_banks");
+    track_age  = 1'b0;
+    track_field = 0;
+    age_limit  = 0;
+    age_max    = 0;
+    last_take_cycle = 0;
     void'($urandom(seed));
 
     checks          = 0;
@@ -1058,6 +1224,7 @@ module tb_flit_packer;
     draw_knobs();
 
     socket_id       = SOCKET_W'($urandom);
+    peer_id         = socket_id ^ SOCKET_W'(1 << $urandom_range(0, NUM_PORTS - 1));
     link_en         = 1'b1;
     link_up         = 1'b1;
     lc_up_req       = 1'b0;
@@ -1100,6 +1267,31 @@ module tb_flit_packer;
         if (efficiency < 56.0) fail($sformatf("packing efficiency %0.2f below 56", efficiency));
         checks++;
       end
+    end else if (mode == "credits") begin
+      traffic_on = 1'b0;
+      owing      = 1'b0;
+      ready_pct  = 100;
+      repeat (200) step();
+
+      // No further link-up packet, which would carry credits before the idle wait
+      lc_up_delay = 32'hffff_ffff;
+      foreach (idle_limits[i]) begin
+        credit_burst(idle_limits[i]);
+        credit_stream(idle_limits[i], 600);
+      end
+      drain();
+    end else if (mode == "link_ids") begin
+      traffic_on = 1'b0;
+      owing      = 1'b0;
+      ready_pct  = 100;
+      crd_idle   = 8'd4;
+      repeat (50) step();
+      for (int unsigned socket = 0; socket < NUM_SOCKETS; socket++) begin
+        for (int unsigned port = 0; port < NUM_PORTS; port++) begin
+          link_ids_round(socket, port);
+        end
+      end
+      drain();
     end else if (mode == "open") begin
       // No credit packets, whose idle check counts from the end of a packet
       traffic_on = 1'b0;

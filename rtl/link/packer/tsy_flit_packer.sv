@@ -12,6 +12,7 @@ module tsy_flit_packer
     input logic rst_ni,
 
     input logic [SOCKET_W-1:0] socket_id_i,
+    input logic [SOCKET_W-1:0] peer_id_i,
     input logic                link_en_i,
     input logic                lc_up_req_i,
     input logic                link_up_i,
@@ -182,6 +183,7 @@ module tsy_flit_packer
       .clk_i           (clk_i),
       .rst_ni          (rst_ni),
       .socket_id_i     (socket_id_i),
+      .peer_id_i       (peer_id_i),
       .link_en_i       (link_en_i),
       .enable_i        (active_q && !flushing),
       .space_i         (space),

@@ -12,6 +12,7 @@ module tsy_flit_packer_sched
     input logic rst_ni,
 
     input logic [SOCKET_W-1:0] socket_id_i,
+    input logic [SOCKET_W-1:0] peer_id_i,
     input logic                link_en_i,
     input logic                enable_i,
     input logic                space_i,
@@ -93,10 +94,12 @@ module tsy_flit_packer_sched
     own_init.hdr_rsv[CQ_WB] = 4'(RXB_HDR_RSV_WB);
   end
 
-  // A credit packet waits for at least one idle cycle. Owed credits only
-  // leave with a start, which clears the idle count, so a nonzero count
-  // implies credits are owed, and the owed sum and the idle limit stay off
-  // the start path.
+  // A credit packet waits for at least one idle cycle. The idle count runs
+  // while credits are owed and no class packet starts, and credit packets do
+  // not end it, so the owed credits then leave back to back. The ready flag
+  // drops after a credit packet that takes all that is owed, so it is set
+  // only while credits are owed, and the owed sum and the idle limit stay
+  // off the start path.
   assign owed_any  = (rtn_owed_i != '0);
   assign lc_credit = lc_ready_q;
 
@@ -104,6 +107,7 @@ module tsy_flit_packer_sched
     lc_hdr        = '0;
     lc_hdr.cls    = CLS_LINK;
     lc_hdr.src    = socket_id_i;
+    lc_hdr.dst    = peer_id_i;
     lc_hdr.opcode = lc_up_pend_q ? OP_LC_UP : OP_LC_CREDIT;
     if (lc_up_pend_q) begin
       lc_hdr.addr = LINE_ADDR_W'(own_init);
@@ -282,8 +286,18 @@ module tsy_flit_packer_sched
   crd_fields_t owed;
   rtn_fields_t first_rtn, second_rtn;
   crd_fields_t taken;
+  logic        first_takes_all;
 
   assign owed = crd_fields_t'(rtn_owed_i);
+
+  always_comb begin
+    first_takes_all = 1'b1;
+    for (int unsigned f = 0; f < FIELDS; f++) begin
+      if (owed[f] > CRD_CNT_W'(CRD_RTN_MAX)) begin
+        first_takes_all = 1'b0;
+      end
+    end
+  end
 
   always_comb begin
     for (int unsigned f = 0; f < FIELDS; f++) begin
@@ -377,6 +391,10 @@ module tsy_flit_packer_sched
   logic low_waiting;
   logic low_started;
   logic [1:0] high_starts;
+  logic class_start;
+  logic idle_run;
+  logic lc_ready_d;
+  logic [IDLE_W-1:0] idle_next;
 
   assign low_waiting = ((head0_valid[GROUP-1:0] & credit1[GROUP-1:0]) != '0);
   assign low_started = (slot1_class && !slot1_high) || (slot2_valid && !slot2_high);
@@ -392,12 +410,12 @@ module tsy_flit_packer_sched
       lc_up_pend_d = 1'b0;
     end
 
-    idle_d = idle_q;
-    if (!link_en_i || !owed_any || (go && slot1_valid)) begin
-      idle_d = '0;
-    end else if (idle_q != '1) begin
-      idle_d = idle_q + 1'b1;
-    end
+    // Idle count and credit packet ready
+    class_start = go && (slot1_class || slot2_valid);
+    idle_run    = link_en_i && owed_any && !class_start;
+    idle_next   = (idle_q != '1) ? idle_q + 1'b1 : idle_q;
+    idle_d      = idle_run ? idle_next : '0;
+    lc_ready_d  = idle_run && (idle_next >= crd_idle_i) && !(go && slot1_lc && first_takes_all);
 
     wait_d = wait_q;
     if (!link_en_i || (go && low_started)) begin
@@ -421,7 +439,7 @@ module tsy_flit_packer_sched
       lc_up_seen_q <= lc_up_req_i && link_en_i;
       lc_up_pend_q <= lc_up_pend_d;
       idle_q       <= idle_d;
-      lc_ready_q   <= (idle_d != '0) && (idle_d >= crd_idle_i);
+      lc_ready_q   <= lc_ready_d;
       wait_q       <= wait_d;
     end
   end
@@ -431,7 +449,7 @@ module tsy_flit_packer_sched
   // ===========================================================================
 
   `TSY_ASSERT(a_carry_range, carry_q <= FULL, clk_i, rst_ni)
-  `TSY_ASSERT_IF(a_idle_owes, link_en_i && (idle_q != '0), owed_any, clk_i, rst_ni)
+  `TSY_ASSERT_IF(a_ready_owes, link_en_i && lc_ready_q, owed_any, clk_i, rst_ni)
   `TSY_ASSERT(a_one_line_start, !(slot1_line && slot2_valid), clk_i, rst_ni)
   `TSY_ASSERT_IF(a_banks_differ, go && slot1_class && slot2_valid, bank1 != bank2, clk_i, rst_ni)
   `TSY_ASSERT_IF(a_second_after_first, slot2_valid, slot1_valid, clk_i, rst_ni)
