@@ -201,6 +201,31 @@ module tsy_mesh_snoop
   end
 
   // ===========================================================================
+  // Answers
+  // ===========================================================================
+
+  // An answer counts only from a cluster that its slot still waits on. Any
+  // other, such as the answer to a snoop sent before a reset, is dropped here
+  // once the mesh interface has returned its credit.
+  logic [SNOOP_SLOTS-1:0] answer_hit;
+  logic [SNOOP_SLOTS-1:0] answer_data_hit;
+  logic                   line_write;
+
+  always_comb begin
+    for (int s = 0; s < SNOOP_SLOTS; s++) begin
+      answer_hit[s] = answer_valid_i && (answer_slot_i == SNOOP_SLOT_W'(s)) && busy_q[s]
+                    && pending_q[s][answer_cluster_i];
+      answer_data_hit[s] = answer_data_valid_i && (answer_data_slot_i == SNOOP_SLOT_W'(s))
+                         && busy_q[s] && pending_q[s][answer_data_cluster_i];
+    end
+  end
+
+  // A line that does not count is written only into a slot without data,
+  // whose line is never read, which keeps the pending compare off the RAM
+  // enable
+  assign line_write = answer_data_valid_i && !has_data_q[answer_data_slot_i];
+
+  // ===========================================================================
   // Completion pick and line read
   // ===========================================================================
 
@@ -255,7 +280,7 @@ module tsy_mesh_snoop
   ) u_line_ram (
       .clk_i       (clk_i),
       .rst_ni      (rst_ni),
-      .write_en_i  (answer_data_valid_i),
+      .write_en_i  (line_write),
       .write_addr_i(answer_data_slot_i),
       .write_data_i(answer_data_line_i),
       .read_en_i   (pick),
@@ -366,11 +391,11 @@ module tsy_mesh_snoop
         dirty_q[s]    <= 1'b0;
         poison_q[s]   <= 1'b0;
       end else begin
-        if (answer_valid_i && (answer_slot_i == SNOOP_SLOT_W'(s))) begin
+        if (answer_hit[s]) begin
           pending_q[s][answer_cluster_i] <= 1'b0;
           states_q[s][answer_cluster_i]  <= answer_state_i;
         end
-        if (answer_data_valid_i && (answer_data_slot_i == SNOOP_SLOT_W'(s))) begin
+        if (answer_data_hit[s]) begin
           pending_q[s][answer_data_cluster_i] <= 1'b0;
           states_q[s][answer_data_cluster_i]  <= answer_data_state_i;
           has_data_q[s]                       <= 1'b1;
@@ -393,24 +418,26 @@ module tsy_mesh_snoop
   `TSY_ASSERT(a_issue_count, 32'(issue_count) <= 32'($countones(busy_q)), clk_i, rst_ni)
   `TSY_ASSERT_IF(a_issue_head_busy, issue_head_valid, busy_q[issue_head] && (remaining != '0),
                  clk_i, rst_ni)
-  `TSY_ASSERT_IF(a_answer_expected, answer_valid_i,
-                 busy_q[answer_slot_i] && pending_q[answer_slot_i][answer_cluster_i], clk_i, rst_ni)
-  `TSY_ASSERT_IF(
-      a_answer_data_expected, answer_data_valid_i,
-      busy_q[answer_data_slot_i] && pending_q[answer_data_slot_i][answer_data_cluster_i] && !has_data_q[answer_data_slot_i],
-      clk_i, rst_ni)
-  `TSY_ASSERT_IF(
-      a_answers_differ, answer_valid_i && answer_data_valid_i,
-      (answer_slot_i != answer_data_slot_i) || (answer_cluster_i != answer_data_cluster_i), clk_i,
-      rst_ni)
-  `TSY_ASSERT_IF(a_answer_was_sent, answer_valid_i, presence_q[answer_slot_i][answer_cluster_i],
-                 clk_i, rst_ni)
+  logic pending_stray;
+
+  always_comb begin
+    pending_stray = 1'b0;
+    for (int s = 0; s < SNOOP_SLOTS; s++) begin
+      pending_stray |= busy_q[s] && ((pending_q[s] & ~presence_q[s]) != '0);
+    end
+  end
+
+  `TSY_ASSERT(a_pending_present, !pending_stray, clk_i, rst_ni)
+  `TSY_ASSERT(a_answer_one_slot, $onehot0(answer_hit), clk_i, rst_ni)
+  `TSY_ASSERT_IF(a_answer_data_once, answer_data_hit != '0, !has_data_q[answer_data_slot_i], clk_i,
+                 rst_ni)
+  `TSY_ASSERT_IF(a_answers_differ, (answer_hit & answer_data_hit) != '0,
+                 answer_cluster_i != answer_data_cluster_i, clk_i, rst_ni)
   `TSY_ASSERT_IF(a_done_tracker_room, done_push[REQ_TRACKER], done_push_ready[REQ_TRACKER], clk_i,
                  rst_ni)
   `TSY_ASSERT_IF(a_done_engine_room, done_push[REQ_ENGINE], done_push_ready[REQ_ENGINE], clk_i,
                  rst_ni)
-  `TSY_ASSERT_IF(a_pick_idle_slot, pick,
-                 !(answer_data_valid_i && (answer_data_slot_i == pick_slot)), clk_i, rst_ni)
+  `TSY_ASSERT_IF(a_pick_idle_slot, pick, !answer_data_hit[pick_slot], clk_i, rst_ni)
   `TSY_ASSERT(a_tracker_request_held,
               tracker_snoop_valid_i && !tracker_snoop_ready_o |=> tracker_snoop_valid_i && $stable
               (tracker_snoop_i), clk_i, rst_ni)

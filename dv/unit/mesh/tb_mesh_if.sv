@@ -298,6 +298,12 @@ module tb_mesh_if;
   int unsigned data_completions;
   int unsigned refusals;
 
+  // Snoop answers that match no snoop of the bridge
+  item_t       stray_q            [NUM_CH] [$];
+  int unsigned stray_rate;
+  int unsigned strays_sent;
+  int unsigned strays_busy;
+
   bit          slow;
   int unsigned checks;
   int unsigned errors;
@@ -589,6 +595,116 @@ module tb_mesh_if;
     end
   endfunction
 
+  // An answer from a cluster to a snoop transaction of the bridge
+  function automatic item_t stray_flit(int ch, int txn, int cluster);
+    tsy_mrsp_t rsp;
+    tsy_mdat_t dat;
+    if (ch == CH_RSP) begin
+      rsp        = '0;
+      rsp.src    = NODE_ID_W'(cluster);
+      rsp.tgt    = bridge_node;
+      rsp.txn    = TXN_ID_W'(txn);
+      rsp.opcode = MRSP_SNP_RESP;
+      rsp.state  = random_state();
+      rsp.dirty  = 1'($urandom());
+      return ITEM_BITS'(rsp);
+    end
+    dat        = '0;
+    dat.src    = NODE_ID_W'(cluster);
+    dat.tgt    = bridge_node;
+    dat.txn    = TXN_ID_W'(txn);
+    dat.opcode = MDAT_SNP_RESP_DATA;
+    dat.state  = random_state();
+    dat.dirty  = 1'($urandom());
+    dat.poison = 1'($urandom());
+    dat.data   = random_line();
+    return ITEM_BITS'(dat);
+  endfunction
+
+  // A stray answer for a snoop still in the bridge, from a cluster it did not
+  // snoop. Some present cluster has not yet been sent its answer, so the slot
+  // is still taken when the stray arrives.
+  function automatic bit busy_stray(int ch, output item_t flit);
+    int candidates[$];
+    int pick;
+    int cluster;
+    for (int r = 0; r < 2; r++) begin
+      for (int i = 0; i < 256; i++) begin
+        if (snoops[r][i].live && snoops[r][i].txn >= 0 && snoops[r][i].presence != '1
+            && (snoops[r][i].presence & ~snoops[r][i].answered) != '0) begin
+          candidates.push_back(r * 256 + i);
+        end
+      end
+    end
+    if (candidates.size() == 0) begin
+      return 1'b0;
+    end
+    pick = candidates[$urandom_range(0, candidates.size() - 1)];
+    do begin
+      cluster = $urandom_range(0, NUM_CLUSTERS - 1);
+    end while (snoops[pick/256][pick%256].presence[cluster]);
+    flit = stray_flit(ch, snoops[pick/256][pick%256].txn, cluster);
+    return 1'b1;
+  endfunction
+
+  // Strays go on a channel left free by the mesh agents in this cycle
+  task automatic drive_stray(int ch); /*verilator no_inline_task*/
+    item_t flit;
+    bit    busy;
+    if (in_reset || rx_valid[ch] || mesh_held[ch] == 0) begin
+      return;
+    end
+    busy = 1'b0;
+    if (stray_q[ch].size() != 0) begin
+      flit = stray_q[ch].pop_front();
+    end else if ($urandom_range(1, 100) <= stray_rate && busy_stray(ch, flit)) begin
+      busy = 1'b1;
+    end else begin
+      return;
+    end
+    mesh_held[ch]--;
+    rx_valid[ch] = 1'b1;
+    if (ch == CH_RSP) begin
+      rx_rsp_flit = tsy_mrsp_t'(flit[RSP_BITS-1:0]);
+    end else begin
+      rx_dat_flit = tsy_mdat_t'(flit[DAT_BITS-1:0]);
+    end
+    strays_sent++;
+    strays_busy += busy;
+  endtask
+
+  // With no snoop in the bridge, answers to every snoop transaction
+  task automatic idle_strays(); /*verilator no_inline_task*/
+    int unsigned waited;
+    int unsigned sent_before;
+    snoop_rate = 0;
+    waited     = 0;
+    while ((snoops_live != 0 || snoop_valid != '0) && waited < DRAIN_LIMIT) begin
+      step();
+      waited++;
+    end
+    checks++;
+    if (snoops_live != 0 || snoop_valid != '0) begin
+      fail($sformatf("%0d snoops still live before the stray answers", snoops_live));
+    end
+    sent_before = strays_sent;
+    for (int txn = TXN_SNOOP_FIRST; txn <= TXN_SNOOP_LAST; txn++) begin
+      stray_q[CH_DAT].push_back(stray_flit(CH_DAT, txn, $urandom_range(0, NUM_CLUSTERS - 1)));
+      stray_q[CH_RSP].push_back(stray_flit(CH_RSP, txn, $urandom_range(0, NUM_CLUSTERS - 1)));
+    end
+    waited = 0;
+    while ((stray_q[CH_DAT].size() + stray_q[CH_RSP].size() != 0) && waited < DRAIN_LIMIT) begin
+      step();
+      waited++;
+    end
+    repeat (40) step();
+    checks++;
+    if (strays_sent - sent_before != 2 * (TXN_SNOOP_LAST - TXN_SNOOP_FIRST + 1)) begin
+      fail($sformatf("%0d stray answers sent of %0d", strays_sent - sent_before,
+                     2 * (TXN_SNOOP_LAST - TXN_SNOOP_FIRST + 1)));
+    end
+  endtask
+
   // ===========================================================================
   // Internal requesters
   // ===========================================================================
@@ -817,6 +933,7 @@ module tb_mesh_if;
     for (int ch = 0; ch < NUM_CH; ch++) begin
       send_q[ch].delete();
       answer_q[ch].delete();
+      stray_q[ch].delete();
       mesh_held[ch]   = 0;
       bridge_held[ch] = 0;
     end
@@ -1247,6 +1364,8 @@ module tb_mesh_if;
     for (int ch = 0; ch < NUM_CH; ch++) begin
       drive_channel(ch);
     end
+    drive_stray(CH_RSP);
+    drive_stray(CH_DAT);
 
     // Items taken at the edge leave, and requesters keep theirs through a reset
     src_valid   = src_valid & ~src_taken;
@@ -1388,6 +1507,9 @@ module tb_mesh_if;
     engine_completions = 0;
     data_completions   = 0;
     refusals           = 0;
+    stray_rate         = 0;
+    strays_sent        = 0;
+    strays_busy        = 0;
     idle_cycles        = 0;
     requests_paused    = 1'b0;
     quiesce_age        = 0;
@@ -1431,6 +1553,24 @@ module tb_mesh_if;
     run_phase(phase_cycles, 20, 20);
     drain_requests();
     join_ack = 1'b1;
+
+    // Answers that match no snoop: none in the bridge, then strays beside
+    // the answers of live snoops
+    if (test == "unmatched") begin
+      run_phase(phase_cycles / 2, 20, 20);
+      idle_strays();
+      run_phase(phase_cycles, 20, 20);
+      stray_rate = 30;
+      for (int p = 0; p < 3; p++) begin
+        run_phase(phase_cycles, 0, 5);
+      end
+      stray_rate = 0;
+      checks++;
+      if (strays_busy == 0) begin
+        fail("no stray answer reached a snoop slot in use");
+      end
+      $display("stray answers %0d, %0d of them to a snoop slot in use", strays_sent, strays_busy);
+    end
 
     // Random traffic with backpressure
     for (int p = 0; p < 3; p++) begin
