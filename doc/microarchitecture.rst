@@ -125,6 +125,14 @@ Port                        Dir  Type                     Meaning
                                                           released
 ==========================  ===  =======================  ===================
 
+A CXSVALIDCHK error in a cycle without CXSVALID may be a lost flit. The
+receiver passes it on as an empty flit, with CXSCNTL zero and
+``rx_flit_cntl_perr_o`` set, so the receive buffer takes the link down as
+for the same error in a flit cycle and in order with the flits before it.
+The empty flit takes the sixteenth landing slot, above the 15 CXS credits,
+and is passed on only while that slot is free. A second one in that time
+finds the link already on its way down.
+
 2.2 Flit packer
 ---------------
 
@@ -1022,7 +1030,8 @@ copy, so a packet costs one header read however many copies leave. The
 header reads since reset are counted in ``hdr_read_count_q``, a register
 that exists only in simulation, for the testbenches' probes.
 
-A fatal parity error drops the flit's packets and any straddling packet,
+A fatal parity error, the empty flit of a CXSVALIDCHK error included, drops
+the flit's packets and any straddling packet,
 and every later flit until the link enable falls, and raises
 ``link_down_req_o`` until then. The buffer's link enable is low while the
 port is absent (section 3.4). It clears the credits owed and holds them at

@@ -68,6 +68,8 @@ module tsy_cxs_rx
   logic                       timeout_error;
   logic                       credit_error;
   logic                       deliver;
+  logic                       lost_flit;
+  logic                       land_room_d, land_room_q;
   logic                       credit_back;
 
   // Synchronized REQ and its check bit
@@ -200,8 +202,17 @@ module tsy_cxs_rx
   assign deliver = in_valid_q && !force_stop_i && !credit_error;
   assign credit_back = in_crdrtn_q && !force_stop_i && !credit_error;
 
+  // A VALID check error without VALID may be a flit lost with its credit.
+  // It is handed on as an empty flit with a control error, so the receive
+  // buffer takes the link down as for the same error in a flit, in order
+  // with the flits before it. The empty flit takes the landing slot above the
+  // credit count, and one that finds no room follows another that is still
+  // on its way.
+  assign lost_flit = !in_valid_q && validchk_error && !force_stop_i && land_room_q;
+
   // Landing slots in use plus credits out must stay below the landing credit count
   assign credit_free = (SUM_W'(landed_q) + SUM_W'(outstanding_q)) < SUM_W'(CXS_MAX_CREDIT);
+  assign land_room_d = (SUM_W'(landed_d) + SUM_W'(outstanding_d)) < SUM_W'(RXB_LAND_FLITS);
 
   // ===========================================================================
   // Activation state machine
@@ -279,7 +290,7 @@ module tsy_cxs_rx
   // The landing count follows the buffer itself, which drains whatever the link does
   always_comb begin
     landed_d = landed_q;
-    if (deliver) begin
+    if (deliver || lost_flit) begin
       landed_d = landed_d + 1'b1;
     end
     if (slot_free_i && (landed_q != '0)) begin
@@ -296,6 +307,7 @@ module tsy_cxs_rx
       grant_q       <= 1'b0;
       ack_q         <= 1'b0;
       deact_hint_q  <= 1'b0;
+      land_room_q   <= 1'b1;
     end else begin
       state_q       <= stop ? CXS_STOP : state_d;
       outstanding_q <= outstanding_d;
@@ -304,6 +316,7 @@ module tsy_cxs_rx
       grant_q       <= grant_d;
       ack_q         <= ack_d;
       deact_hint_q  <= deact_hint_i && !force_stop_i;
+      land_room_q   <= land_room_d;
     end
   end
 
@@ -336,11 +349,11 @@ module tsy_cxs_rx
   assign ctrl_parity_o      = ctrl_parity_q;
   assign cntl_parity_o      = cntl_parity_q;
 
-  assign flit_valid_o       = deliver;
+  assign flit_valid_o       = deliver || lost_flit;
   assign flit_data_o        = in_data_q;
-  assign flit_cntl_o        = in_cntl_q;
+  assign flit_cntl_o        = lost_flit ? '0 : in_cntl_q;
   assign flit_chunk_perr_o  = chunk_error;
-  assign flit_cntl_perr_o   = in_valid_q && (cntl_error || validchk_error);
+  assign flit_cntl_perr_o   = (in_valid_q && (cntl_error || validchk_error)) || lost_flit;
 
   assign cxs_crdgnt_o       = grant_q;
   assign cxs_crdgntchk_o    = ~grant_q;
@@ -386,13 +399,20 @@ module tsy_cxs_rx
     end
   endfunction
 
+  // The empty flit of a lost VALID needs a landing slot above the credit count
+  if (RXB_LAND_FLITS <= CXS_MAX_CREDIT) begin : g_landing_size
+    $error("RXB_LAND_FLITS must exceed CXS_MAX_CREDIT");
+  end
+
   // Grants
   `TSY_ASSERT(a_rx_grant_with_ack, cxs_crdgnt_o |-> cxs_activeack_o, clk_i, rst_ni)
   `TSY_ASSERT(a_rx_no_grant_req_low, cxs_crdgnt_o |-> $past(req_sync), clk_i, rst_ni)
   `TSY_ASSERT(
       a_rx_landing_bound,
-      (LAND_W + 1)'(landed_q) + (LAND_W + 1)'(outstanding_q) <= (LAND_W + 1)'(CXS_MAX_CREDIT),
+      (LAND_W + 1)'(landed_q) + (LAND_W + 1)'(outstanding_q) <= (LAND_W + 1)'(RXB_LAND_FLITS),
       clk_i, rst_ni)
+  `TSY_ASSERT(a_rx_room_matches, land_room_q == ((SUM_W'(landed_q) + SUM_W'(outstanding_q))
+                                               < SUM_W'(RXB_LAND_FLITS)), clk_i, rst_ni)
   `TSY_ASSERT(a_rx_slot_free_known, slot_free_i |-> (landed_q != '0), clk_i, rst_ni)
 
   // ACK falls only with every credit back, unless the link is forced down

@@ -175,10 +175,16 @@ module link_model
     return 1'b0;
   endfunction
 
-  // A sent flit is parsed, and the armed fault applied to the first that suits
+  // A sent flit is parsed, and the armed fault applied to the first that
+  // suits. A VALIDCHK fault takes the first cycle without a flit.
   task automatic take_flit(inout forward_t flit);
     if (fault_i == FAULT_NONE) begin
       fault_done = 1'b0;
+    end
+    if (fault_i == FAULT_VALID && !fault_done && tx_valid_i === 1'b0) begin
+      flit.validchk = ~flit.validchk;
+      fault_done    = 1'b1;
+      fault_count_o <= fault_count_o + 1;
     end
     if (tx_valid_i === 1'b1) begin
       parser.feed(tx_data_i, tsy_cxs_cntl_t'(tx_cntl_i));

@@ -23,6 +23,7 @@ package link_plane_pkg;
   localparam int unsigned FAULT_HDR  = 2;
   localparam int unsigned FAULT_CNTL = 3;
   localparam int unsigned FAULT_END  = 4;
+  localparam int unsigned FAULT_VALID = 5;
 
   int unsigned     error_count;
   int unsigned     check_count;

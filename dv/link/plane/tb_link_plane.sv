@@ -851,8 +851,18 @@ module tb_link_plane;
     check_stats = 1'b1;
   endtask
 
-  // Link taken down by a header or control fault, then brought up by software
-  task automatic fault_link_down(input int unsigned kind); /*verilator no_inline_task*/
+  function automatic string fault_name(input int unsigned kind);
+    case (kind)
+      FAULT_HDR:   return "header";
+      FAULT_CNTL:  return "control";
+      FAULT_VALID: return "VALIDCHK";
+      default:     return "other";
+    endcase
+  endfunction
+
+  // Link taken down by a header, control or VALIDCHK fault, then brought up
+  // by software. An idle link carries no packet when the fault is armed.
+  task automatic fault_link_down(input int unsigned kind, input bit busy = 1'b1); /*verilator no_inline_task*/
     int unsigned k;
     int unsigned r;
     int unsigned sink;
@@ -868,19 +878,21 @@ module tb_link_plane;
     err_allow[sink][port]               = '1;
     err_allow[link_source(k)][port]     = '1;
 
-    for (int s = 0; s < socket_count; s++) begin
-      queue_random(s, 150, 50);
-    end
-    step(rand_range(20, 200));
+    if (busy) begin
+      for (int s = 0; s < socket_count; s++) begin
+        queue_random(s, 150, 50);
+      end
+      step(rand_range(20, 200));
 
-    // Packets for the link are queued just before the fault is armed, so
-    // that the link still carries some when it is
-    queue_hop(k, 40, 50);
+      // Packets for the link are queued just before the fault is armed, so
+      // that the link still carries some when it is
+      queue_hop(k, 40, 50);
+    end
     cntl_before = err_cntl_hits[sink][port];
     request_fault(k, kind, 5000, done);
     hold_all(1'b1);
     if (!done) begin
-      fail($sformatf("link %0d: %s fault found no flit to apply to", k, kind == FAULT_HDR ? "header" : "control"));
+      fail($sformatf("link %0d: %s fault found no flit to apply to", k, fault_name(kind)));
       hold_all(1'b0);
       return;
     end
@@ -896,16 +908,17 @@ module tb_link_plane;
     end
     if (link_down[sink][port] !== 1'b1) begin
       fail($sformatf("socket %0d port %0d: link not down %0d cycles after a %s fault",
-                     sink, port, waited, kind == FAULT_HDR ? "header" : "control"));
+                     sink, port, waited, fault_name(kind)));
     end else if (kind == FAULT_HDR && !err_seen[sink][port].hdr_parity) begin
       fail($sformatf("socket %0d port %0d: header fault not recorded as hdr_parity", sink, port));
-    end else if (kind == FAULT_CNTL && !err_seen[sink][port].cntl_parity) begin
-      fail($sformatf("socket %0d port %0d: control fault not recorded as cntl_parity", sink, port));
+    end else if (kind != FAULT_HDR && !err_seen[sink][port].cntl_parity) begin
+      fail($sformatf("socket %0d port %0d: %s fault not recorded as cntl_parity", sink, port,
+                     fault_name(kind)));
     end else begin
       passed_check();
     end
     $display("cycle %0d: link %0d->%0d down after a %s fault, %0d deliveries at risk",
-             cycle, link_source(k), sink, kind == FAULT_HDR ? "header" : "control", excused);
+             cycle, link_source(k), sink, fault_name(kind), excused);
 
     // The link is down at both ends before software touches the enables
     waited = 0;
@@ -924,8 +937,8 @@ module tb_link_plane;
     end
     step(100);
 
-    // One corrupted flit is one error, whichever units see it
-    if (kind == FAULT_CNTL) begin
+    // One corrupted flit or VALIDCHK is one error, whichever units see it
+    if (kind != FAULT_HDR) begin
       if (err_cntl_hits[sink][port] - cntl_before != 1) begin
         fail($sformatf("socket %0d port %0d: one control fault reported %0d times", sink, port,
                        err_cntl_hits[sink][port] - cntl_before));
@@ -1037,6 +1050,26 @@ module tb_link_plane;
     end
     drain(40000, "after link faults");
     $display("link faults: %0d deliveries excused", excused_report);
+  endtask
+
+  // VALIDCHK flipped in a cycle without a flit, first on a quiet plane, then
+  // on a link that carries packets
+  task automatic test_valid_fault(); /*verilator no_inline_task*/
+    set_latency(1, 6);
+    bring_up('1);
+    set_inject(100);
+    step(200);
+    fault_link_down(FAULT_VALID, 1'b0);
+    for (int s = 0; s < socket_count; s++) begin
+      queue_random(s, 100, 50);
+    end
+    drain(40000, "after an idle VALIDCHK fault");
+    fault_link_down(FAULT_VALID, 1'b1);
+    for (int s = 0; s < socket_count; s++) begin
+      queue_random(s, 100, 50);
+    end
+    drain(40000, "after a VALIDCHK fault");
+    $display("VALIDCHK faults: %0d deliveries excused", excused_report);
   endtask
 
   // A link faulted at one end and left down while the others carry traffic.
@@ -1462,6 +1495,7 @@ module tb_link_plane;
       "reset":      test_reset();
       "reserved":   test_reserved();
       "peer_fault": test_peer_fault();
+      "valid_fault": test_valid_fault();
       "disabled":   test_disabled();
       default:    fail($sformatf("unknown test %s", test_name));
     endcase

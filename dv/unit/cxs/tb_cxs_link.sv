@@ -295,11 +295,25 @@ module tb_cxs_link;
     assign rx_reqchk[R] = reqchk_out[d];
   end
 
-  // A VALIDCHK fault waits for a cycle without a flit, then disarms
+  // A VALIDCHK fault waits for a cycle without a flit, then disarms. The
+  // receiver hands it on as an empty flit with a control error.
+  int unsigned markers_flipped[2];
+  int unsigned markers_seen   [2];
+
   always @(posedge clk) begin
     for (int d = 0; d < 2; d++) begin
-      if (flip_validchk[d] && !rx_valid[1-d]) flip_validchk[d] <= 1'b0;
+      if (flip_validchk[d] && !rx_valid[1-d]) begin
+        flip_validchk[d] <= 1'b0;
+        if (link_en[1-d] && !halt[1-d]) markers_flipped[1-d] <= markers_flipped[1-d] + 1;
+      end
     end
+  end
+
+  wire [1:0] dlv_marker;
+
+  for (genvar s = 0; s < 2; s++) begin : g_marker
+    assign dlv_marker[s] = dlv_valid[s] && dlv_cntl_perr[s] && (dlv_cntl[s] == '0)
+                         && (dlv_chunk_perr[s] == '0) && (markers_flipped[s] != markers_seen[s]);
   end
 
   // Synchronizer jitter: a new REQ latency, and a skew of up to one cycle for REQCHK
@@ -411,24 +425,36 @@ module tb_cxs_link;
     end
   end
 
-  // Landing buffers: drain at a random rate, never hold more than the credit count
+  // Landing buffers: drain at a random rate, never hold more flits than the
+  // credit count, and an empty flit only in the slot above it
   for (genvar s = 0; s < 2; s++) begin : g_landing
+    bit kinds[$];
+
     always @(posedge clk or negedge rst_n[s]) begin
       if (!rst_n[s]) begin
         landing[s]   <= 0;
         slot_free[s] <= 1'b0;
         ack_last[s]  <= 1'b0;
+        kinds.delete();
       end else begin
         int unsigned next;
+        int unsigned empty;
         next = landing[s] + (dlv_valid[s] ? 1 : 0);
+        if (dlv_valid[s]) kinds.push_back(dlv_marker[s]);
         // A slot pulse seen at this edge releases one flit
-        if (slot_free[s]) next--;
+        if (slot_free[s]) begin
+          next--;
+          void'(kinds.pop_front());
+        end
         slot_free[s] <= 1'b0;
         if (next != 0 && $urandom_range(0, 99) < drain_rate) begin
           slot_free[s] <= 1'b1;
         end
-        if (next > CXS_MAX_CREDIT)
-          fail($sformatf("side %0d landing buffer holds %0d flits", s, next));
+        empty = 0;
+        foreach (kinds[i]) empty += kinds[i];
+        if (next - empty > CXS_MAX_CREDIT || next > CXS_MAX_CREDIT + 1)
+          fail($sformatf("side %0d landing buffer holds %0d flits, %0d of them empty", s, next,
+                         empty));
         if (rx_ack[s] && !ack_last[s] && landing[s] != 0) begin
           fail($sformatf("side %0d raised ACK with %0d flits in the landing buffer", s, landing[s]
                ));
@@ -448,6 +474,9 @@ module tb_cxs_link;
         if (D == 0) expect_q0.delete();
         else expect_q1.delete();
         fault_map[D].delete();
+      end else if (rst_n[s] && dlv_marker[s]) begin
+        markers_seen[s] <= markers_seen[s] + 1;
+        checks++;
       end else if (rst_n[s] && dlv_valid[s]) begin
         flit_t       want;
         fault_t      fault;
@@ -866,8 +895,10 @@ module tb_cxs_link;
   task automatic run_parity();
     int unsigned want_ctrl[2];
     int unsigned want_cntl[2];
-    want_ctrl = '{0, 0};
-    want_cntl = '{0, 0};
+    int unsigned want_marker[2];
+    want_ctrl   = '{0, 0};
+    want_cntl   = '{0, 0};
+    want_marker = '{markers_seen[0], markers_seen[1]};
     err_allowed[0] <= '{ctrl_parity: 1'b1, cntl_parity: 1'b1, default: 1'b0};
     err_allowed[1] <= '{ctrl_parity: 1'b1, cntl_parity: 1'b1, default: 1'b0};
     step();
@@ -913,6 +944,7 @@ module tb_cxs_link;
           step();
           while (flip_validchk[d]) step();
           want_cntl[1-d]++;
+          want_marker[1-d]++;
         end
         4: begin
           // GRANTCHK, ACKCHK or both in one cycle, each its own event
@@ -951,6 +983,14 @@ module tb_cxs_link;
              s,
              err_count[s][ERR_CTRL_PARITY],
              want_ctrl[s]
+             ));
+      end
+      if (markers_seen[s] != want_marker[s] || markers_flipped[s] != markers_seen[s]) begin
+        fail($sformatf(
+             "side %0d empty flits for VALIDCHK errors: %0d seen, %0d expected",
+             s,
+             markers_seen[s],
+             want_marker[s]
              ));
       end
       if (err_count[s][ERR_CNTL_PARITY] != want_cntl[s]) begin
@@ -1052,6 +1092,8 @@ module tb_cxs_link;
     cycle  = 0;
     seq    = '{0, 0};
     delivered = '{0, 0};
+    markers_flipped = '{0, 0};
+    markers_seen    = '{0, 0};
     // A real falling edge on reset, whatever the random start state
     rst_n[0] = 1'b1;
     rst_n[1] = 1'b1;
