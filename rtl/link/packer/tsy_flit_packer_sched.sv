@@ -410,12 +410,14 @@ module tsy_flit_packer_sched
       lc_up_pend_d = 1'b0;
     end
 
-    // Idle count and credit packet ready
-    class_start = go && (slot1_class || slot2_valid);
+    // Idle count and credit packet ready. Both starts imply a first start,
+    // so enable and space stand in for go and keep these loads off its net.
+    class_start = enable_i && space_i && (slot1_class || slot2_valid);
     idle_run    = link_en_i && owed_any && !class_start;
     idle_next   = (idle_q != '1) ? idle_q + 1'b1 : idle_q;
     idle_d      = idle_run ? idle_next : '0;
-    lc_ready_d  = idle_run && (idle_next >= crd_idle_i) && !(go && slot1_lc && first_takes_all);
+    lc_ready_d  = idle_run && (idle_next >= crd_idle_i)
+               && !(enable_i && space_i && slot1_lc && first_takes_all);
 
     wait_d = wait_q;
     if (!link_en_i || (go && low_started)) begin
