@@ -1175,7 +1175,8 @@ superseded.
    * - ``cxs_timeout``, ``cxs_parity``, ``cxs_reset``
      - 1-3
      - DEACTIVATE timeout and neighbor reset (DR-12), parity (DR-14), two
-       control check errors counted in one cycle
+       control check errors counted in one cycle, an empty flit with the
+       control error for each VALIDCHK error without a flit
      - Pass
      - Not run
    * - ``packer_random``, ``packer_banks``, ``packer_ecc``,
@@ -1184,6 +1185,14 @@ superseded.
      - Flit packing, bank choice (R2-3), packing efficiency
      - Pass
      - Not run
+   * - ``packer_credits``, ``packer_link_ids``
+     - 1-2
+     - Credit returns of a 45-packet burst and of a one-way stream of
+       write-backs at ``CRD_IDLE`` 32, 64, 1 and 0, where the credit
+       packets after the idle wait follow back to back. ``src`` and ``dst``
+       of both link-control packets on every port of every socket
+     - Pass
+     - Pass
    * - ``rxbuf_dual``, ``rxbuf_stall``
      - 1-3
      - Two starts per flit (DR-02), single starts with stalled outputs (R2-3)
@@ -1211,7 +1220,15 @@ superseded.
        ``link_plane_reset``
      - 1-3
      - Eight link agents in a cube, faults (DR-15), reset (DR-12), and in
-       smoke and random one header read per received packet (DR-18)
+       smoke and random one header read per received packet (DR-18). Every
+       link-control packet names its sender and the neighbor
+     - Pass
+     - Pass
+   * - ``link_plane_valid_fault``
+     - 1-2
+     - CXSRXVALIDCHK flipped in a cycle without a flit, on a quiet plane and
+       on a busy link. The sink records code 0x01 once, both ends drop
+       ``LINK_ACK``, ``LINK_DOWN`` is set, and the link comes up again
      - Pass
      - Pass
    * - ``link_plane_perf``, ``link_plane_reserved``
@@ -1230,6 +1247,14 @@ superseded.
      - Mesh interface unit
      - Pass
      - Not run
+   * - ``mesh_unmatched``
+     - 1-2
+     - Snoop answers on both channels that match no snoop, to every snoop
+       transaction with no snoop in the bridge and from unsnooped clusters
+       beside the answers of live snoops. No assertion fires, every credit
+       comes back, nothing is delivered, and the completions are unchanged
+     - Pass
+     - Pass
    * - ``ptable_random``, ``ptable_random_stall``, ``ptable_two_requests``,
        ``ptable_marking_order``, ``ptable_read_write``, ``ptable_recall``,
        ``ptable_full_table``, ``ptable_sink_rate``
@@ -1237,6 +1262,12 @@ superseded.
      - Persistent table, recall entry (DR-04), four slots (R2-6)
      - Pass
      - Not run
+   * - ``ptable_broadcast_fields``
+     - 1-2
+     - Every field of the own ``OP_PACT`` and ``OP_PDEACT`` of reads, writes
+       and the recall entry, with ``pwrite`` zero in each deactivate
+     - Pass
+     - Pass
    * - ``tcache_*``, ``hfilter_*`` (23 tests)
      - 1 to 3 each
      - Token cache and home filter banks, pipeline cases (M-5, M-6), port
