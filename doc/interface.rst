@@ -300,8 +300,9 @@ of zero ends DEACTIVATE in its first cycle with the error, and no value
 disables the time-out. A port forced to STOP stays there with REQ and ACK
 low until software clears ``LINK_EN``.
 
-A header or control parity error in a received flit (codes 0x01 and 0x03)
-takes the port down as well. The port then behaves as if ``LINK_EN`` were
+A header or control parity error in a received flit, or a CXSRXVALIDCHK
+error in any cycle out of reset (codes 0x01 and 0x03), takes the port down
+as well. The port then behaves as if ``LINK_EN`` were
 clear, so ``LINK_ACK`` falls at once and ``LINK_DOWN`` is set, until
 software clears ``LINK_EN``. Every flit received after the error is
 discarded.
@@ -500,7 +501,9 @@ one, in which no packet other than an ``OP_LC_CREDIT`` was scheduled to
 start on that port. A ``CRD_IDLE`` of 0 therefore acts as 1. An
 ``OP_LC_CREDIT`` does not end the idle count, so once owed credits have
 waited ``CRD_IDLE`` idle cycles, further ``OP_LC_CREDIT`` packets follow
-without a new wait while credits are still owed. The cycles are counted
+without a new wait while credits are still owed, each with up to
+``CRD_RTN_MAX`` credits a field. The count starts again once no credit is
+owed. The cycles are counted
 where flits are scheduled, so cycles in which built flits wait for a CXS
 credit count as idle.
 
