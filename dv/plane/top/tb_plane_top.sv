@@ -62,6 +62,7 @@ module tb_plane_top #(
   longint unsigned bound;
   longint unsigned table_lag;
   bit              directed;
+  bit              early_traffic;
   bit              reset_checks;
   longint unsigned phase_start [3];
 
@@ -295,6 +296,7 @@ module tb_plane_top #(
       test_name = "remote_read";
     end
     void'($value$plusargs("trace=%h", trace_addr));
+    early_traffic = $test$plusargs("early_traffic");
     rng_seed(seed);
     link_plane_pkg::rng_seed(seed);
 
@@ -1031,6 +1033,20 @@ module tb_plane_top #(
     end
   endtask
 
+  // Link-up and join follow the credit check, or with +early_traffic run
+  // beside it, so that traffic starts MESH_CREDITS + 4 cycles sooner
+  task start_plane(); /*verilator no_inline_task*/
+    if (early_traffic) begin
+      fork
+        check_mesh_credits();
+        bring_up_plane();
+      join
+    end else begin
+      check_mesh_credits();
+      bring_up_plane();
+    end
+  endtask
+
   // ===========================================================================
   // Persistent requests
   // ===========================================================================
@@ -1463,13 +1479,10 @@ module tb_plane_top #(
           wait fork;
         end
       join
-    end else begin
-      check_mesh_credits();
-    end
-
-    bring_up_plane();
-    if (test_name == "link_up") begin
+      bring_up_plane();
       check_link_status_up();
+    end else begin
+      start_plane();
     end
 
     // Mid-traffic reset: stop every agent, reset the plane, start again
@@ -1490,8 +1503,7 @@ module tb_plane_top #(
       end
       line_history.delete();
       release_reset(1'b1);
-      check_mesh_credits();
-      bring_up_plane();
+      start_plane();
     end
 
     phase_start[0] = cycle;
