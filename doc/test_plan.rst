@@ -2025,6 +2025,11 @@ two figures of section I5.5 that the README lists.
        sockets 1, 3, 5 and 7, two stores each, 40-cycle hops
      - Prints the longest wait against the target of at most 8,000 cycles
        and fails above it
+   * - ``scb_contention_early``
+     - As ``scb_contention``, with the link-up and join run beside the mesh
+       credit check (``+early_traffic``), so that the traffic starts 19
+       cycles sooner after reset
+     - As ``scb_contention``, and the mesh credit check
    * - ``scb_escalation``
      - 4 clusters a socket, 10 operations each on 224 remote lines, 30%
        stores, 40-cycle hops
