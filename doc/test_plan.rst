@@ -1948,9 +1948,17 @@ the random test repeats that traffic at the unit's pins.
        bound entry every token they hold. Every request must complete
        within 8,000 cycles. Every grant carries the latest version of the
        line, a unique grant finds no other copy, at most one copy answers a
-       snoop with data, and tokens that leave carry the latest line. At the
-       end the way and the other sockets hold eight tokens of each line with
-       one owner token between them, and no reservation is left.
+       snoop with data, and tokens that leave carry the latest line. Reads
+       and read uniques of a line must be answered in the order they
+       arrived. At the end the way and the other sockets hold eight tokens
+       of each line with one owner token between them, and no reservation
+       is left.
+   * - ``tracker_queue_order``
+     - 1, 2
+     - A read escalates and yields to another socket's persistent write.
+       While it is unbound, two read uniques and a read of the line arrive
+       in that order. Once the other socket ends and sends its tokens to
+       the own read, the four clusters must be answered in arrival order.
 
 Both directed tests fail on the tree before their fixes in both
 simulators, each one only without its own fix. On that tree the random

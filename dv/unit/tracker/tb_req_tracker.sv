@@ -875,6 +875,7 @@ module tb_req_tracker;
       "fill_wait_freed_way": test_fill_wait_freed_way();
       "fill_wake_in_flight": test_fill_wake_in_flight();
       "random_queue":      test_random_queue();
+      "queue_order":       test_queue_order();
       "all": begin
         test_read_miss();
         test_write_miss();

@@ -2021,6 +2021,14 @@
   int          rq_longest;
   int          rq_yields;
 
+  // Clusters with an open read or read unique of each line, in arrival order
+  int          rq_arrival  [RqLines][$];
+  int          rq_answered [$];
+
+  // Other sockets' requests are started by the case alone, and broadcasts
+  // go unanswered
+  bit          rq_fixed    = 1'b0;
+
   function automatic line_t rq_line(int k);
     return set_line(42, 200 + 2 * k);
   endfunction
@@ -2089,11 +2097,13 @@
         unique case (rq_state[c][k])
           MST_I: begin
             rq_open[c][k] = (pick < 50) ? RQ_READ : RQ_UNIQUE;
+            rq_arrival[k].push_back(c);
             send_req(c, txn, (pick < 50) ? MREQ_READ_SHARED : MREQ_READ_UNIQUE, rq_line(k));
           end
           MST_SC: begin
             rq_open[c][k] = (pick < 50) ? RQ_EVICT : RQ_UNIQUE;
             if (pick < 50) rq_state[c][k] = MST_I;
+            else rq_arrival[k].push_back(c);
             send_req(c, txn, (pick < 50) ? MREQ_EVICT : MREQ_READ_UNIQUE, rq_line(k));
           end
           default: begin
@@ -2123,6 +2133,17 @@
         end
         check(k >= 0, "grant answers an open read");
         if (k >= 0) begin
+          // Requests of a line are answered in the order they arrived
+          check(rq_arrival[k].size() != 0 && rq_arrival[k][0] == c,
+                $sformatf("cluster %0d answered on line %0d in arrival order (first open: cluster %0d)",
+                          c, k, (rq_arrival[k].size() != 0) ? rq_arrival[k][0] : -1));
+          foreach (rq_arrival[k][i]) begin
+            if (rq_arrival[k][i] == c) begin
+              rq_arrival[k].delete(i);
+              break;
+            end
+          end
+          rq_answered.push_back(c);
           check(grant.data == rq_value(k, rq_latest[k]) && !grant.poison,
                 "grant carries the latest line");
           for (int o = 0; o < RqClusters; o++) begin
@@ -2226,7 +2247,7 @@
       while (bcast_q.size() != 0) begin
         tsy_pkt_t pkt = bcast_q.pop_front();
         void'(bcast_time_q.pop_front());
-        if ($urandom_range(0, 1) == 1) begin
+        if (!rq_fixed && $urandom_range(0, 1) == 1) begin
           asked.push_back(pkt);
           due.push_back(cycle + $urandom_range(0, 40));
         end
@@ -2255,7 +2276,7 @@
           end else begin
             pt_active.delete(line);
           end
-        end else if (!pt_read(line).active && $urandom_range(0, 2) == 0) begin
+        end else if (!rq_fixed && !pt_read(line).active && $urandom_range(0, 2) == 0) begin
           rq_other[k]     = 1'b1;
           rq_other_end[k] = cycle + $urandom_range(100, 600);
           pt_active[line] = '{1'b1, 3'($urandom_range(1, 7)), 3'($urandom_range(0, 7)),
@@ -2305,6 +2326,35 @@
     end
   endtask
 
+  function automatic void rq_reset();
+    rq_completed = 0;
+    rq_longest = 0;
+    rq_yields = 0;
+    rq_answered.delete();
+    for (int k = 0; k < RqLines; k++) begin
+      rq_latest[k]    = 0;
+      rq_out[k]       = NUM_TOKENS;
+      rq_out_owner[k] = 1'b1;
+      rq_other[k]     = 1'b0;
+      rq_own[k]       = 1'b0;
+      rq_arrival[k].delete();
+      for (int c = 0; c < RqClusters; c++) begin
+        rq_state[c][k] = MST_I;
+        rq_open[c][k]  = RQ_NONE;
+        rq_dirty[c][k] = 1'b0;
+      end
+    end
+  endfunction
+
+  // One read or read unique of a cluster without a copy
+  task automatic rq_send(int c, int k, int txn, bit unique_kind); /*verilator no_inline_task*/
+    rq_txn[c][k]    = txn;
+    rq_issued[c][k] = cycle;
+    rq_open[c][k]   = unique_kind ? RQ_UNIQUE : RQ_READ;
+    rq_arrival[k].push_back(c);
+    send_req(c, txn, unique_kind ? MREQ_READ_UNIQUE : MREQ_READ_SHARED, rq_line(k));
+  endtask
+
   task automatic test_random_queue(); /*verilator no_inline_task*/
     bit          stop = 1'b0;
     int          open;
@@ -2312,21 +2362,7 @@
     tsy_tc_rsp_t way;
 
     req_timeout = 16'(SHORT_TIMEOUT);
-    rq_completed = 0;
-    rq_longest = 0;
-    rq_yields = 0;
-    for (int k = 0; k < RqLines; k++) begin
-      rq_latest[k]    = 0;
-      rq_out[k]       = NUM_TOKENS;
-      rq_out_owner[k] = 1'b1;
-      rq_other[k]     = 1'b0;
-      rq_own[k]       = 1'b0;
-      for (int c = 0; c < RqClusters; c++) begin
-        rq_state[c][k] = MST_I;
-        rq_open[c][k]  = RQ_NONE;
-        rq_dirty[c][k] = 1'b0;
-      end
-    end
+    rq_reset();
     $display("random queue: way limit %0d", way_limit);
 
     fork
@@ -2387,3 +2423,78 @@
     query_q.delete();
     req_timeout = 16'd1000;
   endtask
+
+  // A read escalates and yields to another socket's write. Two read uniques
+  // and a read then queue on the line while the read is unbound, and all
+  // four must be answered in the order they arrived once the other socket
+  // has ended.
+  task automatic test_queue_order(); /*verilator no_inline_task*/
+    bit          stop = 1'b0;
+    int          waited;
+    int          order[$] = '{0, 9, 4, 3};
+    line_t       line = rq_line(0);
+
+    req_timeout = 16'(SHORT_TIMEOUT);
+    rq_reset();
+    rq_fixed = 1'b1;
+
+    fork
+      rq_grants(stop);
+      rq_responses(stop);
+      rq_snoops(stop);
+      rq_remote(stop);
+      rq_table(stop);
+      begin
+        // The read escalates, then socket 5's write becomes active
+        rq_send(0, 0, 1, 1'b0);
+        waited = 0;
+        while (!rq_own[0] && waited < WAIT_LIMIT) begin
+          @(posedge clk);
+          waited++;
+        end
+        check(rq_own[0] && !rq_own_write[0], "the read activates a read");
+        rq_other[0]     = 1'b1;
+        rq_other_end[0] = cycle + 600;
+        pt_active[line] = '{1'b1, 3'd5, 3'd2, 1'b1};
+
+        // The others queue while the read is unbound
+        repeat (8 * POLL) @(posedge clk);
+        rq_send(9, 0, 2, 1'b1);
+        rq_send(4, 0, 3, 1'b1);
+        rq_send(3, 0, 4, 1'b0);
+
+        waited = 0;
+        while (rq_completed != order.size() && waited < 4 * int'(RqBound)) begin
+          @(posedge clk);
+          waited++;
+        end
+        check(rq_completed == order.size(), $sformatf("%0d of %0d requests answered", rq_completed,
+                                                      order.size()));
+        foreach (order[i]) begin
+          check(i < rq_answered.size() && rq_answered[i] == order[i],
+                $sformatf("answer %0d goes to cluster %0d (seen %0d)", i, order[i],
+                          (i < rq_answered.size()) ? rq_answered[i] : -1));
+        end
+        waited = 0;
+        while (!idle && waited < WAIT_LIMIT) begin
+          @(posedge clk);
+          waited++;
+        end
+        repeat (100) @(posedge clk);
+        stop = 1'b1;
+      end
+    join
+
+    while (home_q.size() != 0) rq_take_home(home_q.pop_front());
+    while (peer_q.size() != 0) rq_take_home(peer_q.pop_front());
+    check(!rq_own[0], "the own reservation deactivated");
+    rq_fixed = 1'b0;
+    pt_active.delete(line);
+    bcast_q.delete();
+    bcast_time_q.delete();
+    done_q.delete();
+    lookup_q.delete();
+    query_q.delete();
+    req_timeout = 16'd1000;
+  endtask
+
