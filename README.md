@@ -227,6 +227,7 @@ Each line is an open item with its reason. Tests listed in `dv/known_issues.list
 - Nine of the thirteen units have not been through `make pnr`, among them the home filter and token cache at 4K lines. No unit's layout is checked beyond the router's own DRC, and the proof of a routed netlist is made with free registers (`tools/README.rst`).
 - CI's run time rests on an idle machine. A clean-clone `.ci/run` of the tree of this change on the otherwise idle eight-core machine took 680 s of wall-clock time and 81 processor-minutes (`make test` 561 s), within the 30 minutes and 100 processor-minutes that CI allows, and the tree before it took 852 s and 97 processor-minutes. With other work on the machine, the same `make test` once took 1,577 s and about 170 processor-minutes, so the processor time grows with the load. A two-core machine has not been run.
 - A remote fill that meets a full home filter set is answered only after its request escalates at the second timeout (2,185 and 2,361 cycles with the default `REQ_TIMEOUT` in the old `scb_hf_recall`), because the retry after the recall does not take the freed way (measured before recalls ran several at once). Before that change a recall that yielded to another socket's persistent request held the home's other recalls back (14 fills waited 2,700 to 4,600 cycles behind one stalled cluster in an earlier form of `scb_hf_recall_persist`). The fill latencies have not been measured with several recalls at once. `scb_hf_recall` runs at the default `REQ_TIMEOUT`, where its 4 fills escalated and waited up to 2,347 cycles (Verilator, seed 1), and the other recall tests at 250 cycles.
+- The miss path does not keep the arrival order of a line's requests once an entry of the line has to wait unbound (section 6 and rule 5.3 of `doc/interface.rst`). The chain of waiters is formed by whichever entry binds the line first. An entry that retries on its own timer, or a parked entry that acquires again at its next poll, can bind ahead of older entries of its line, which then queue behind it. A read also rides on the own read reservation while an older read unique of the line waits blocked, and a blocked write hands its waiters on ahead of itself. `scb_pins_queue_wake`, `tracker_queue_order` and the arrival order check of `tracker_random_queue_*` fail for this reason and are listed in `dv/known_issues.list`. `tracker_park_owner` expects a read to be served ahead of a unique that arrived before it.
 - The plane drain ends once the reference model has settled and no pin has been active for 48 cycles. The margin rests on the longest silence seen inside a bridge in six instrumented four-state runs (22 cycles), not on a proof.
 - Starting the plane's traffic during the mesh credit check of the bring-up (19 cycles earlier) made the Verilator run of `scb_contention` fail the check that tokens answer only the active persistent request. The change was not kept, and the case, of the same kind as `scb_persist_read_write`, has not been analysed.
 - The plane's bridge library is built by Verilator without coverage, so the coverage figures come from the unit testbenches, and the plane runs add only the reference model's cover points.
