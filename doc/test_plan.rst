@@ -1868,6 +1868,9 @@ a watchdog of 8,000 cycles from its first event, and each step a bound of
      - The four requests are answered in arrival order with the line that
        socket 0 stored, and the bridge's last ``OP_PDEACT`` of the line
        follows the last answer, leaving no entry of the bridge valid.
+   * - ``scb_pins_queue_done``
+     - As ``scb_pins_queue_wake``, with ``+any_order``.
+     - As ``scb_pins_queue_wake``, except the order of the answers.
    * - ``scb_pins_pdeact_pwrite``
      - Transient requests are ignored. Cluster 9 reads a remote line
        unique, so the bridge sends a persistent write.
@@ -1884,11 +1887,15 @@ a watchdog of 8,000 cycles from its first event, and each step a bound of
 Socket 2's neighbor on port 1 is socket 0, so a ``dst`` of zero passes
 there and is caught on ports 0 and 2.
 
-On this revision all six cases fail with seed 1 in both simulators, each
-on the rule it was written for. Verilator stops at the first failure and
-the four-state simulator runs on, and each run takes under 10 s of
-processor time in either. The first failures are listed below, with
-cycles counted from the first event of the case.
+On the tree before the fixes of these defects all six cases failed with
+seed 1 in both simulators, each on the rule it was written for. Verilator
+stops at the first failure and the four-state simulator runs on, and each
+run takes under 10 s of processor time in either. The first failures are
+listed below, with cycles counted from the first event of the case. With
+the fixes every case passes in both simulators except
+``scb_pins_queue_wake``, which still fails on the order of its answers
+(cluster 3 before clusters 14 and 4, cycle 353) and is a listed known
+issue. ``scb_pins_queue_done`` passes.
 
 ==========================  =====  ==========================================
 Test                        Cycle  First failure
@@ -1948,11 +1955,14 @@ the random test repeats that traffic at the unit's pins.
        bound entry every token they hold. Every request must complete
        within 8,000 cycles. Every grant carries the latest version of the
        line, a unique grant finds no other copy, at most one copy answers a
-       snoop with data, and tokens that leave carry the latest line. Reads
-       and read uniques of a line must be answered in the order they
-       arrived. At the end the way and the other sockets hold eight tokens
-       of each line with one owner token between them, and no reservation
-       is left.
+       snoop with data, and tokens that leave carry the latest line. At the
+       end the way and the other sockets hold eight tokens of each line with
+       one owner token between them, and no reservation is left.
+   * - ``tracker_random_order``
+     - 1, 2
+     - As ``tracker_random_queue_1``, and with ``+check_order`` reads and
+       read uniques of a line must also be answered in the order they
+       arrived.
    * - ``tracker_queue_order``
      - 1, 2
      - A read escalates and yields to another socket's persistent write.
@@ -1964,8 +1974,11 @@ Both directed tests fail on the tree before their fixes in both
 simulators, each one only without its own fix. On that tree the random
 test left two to seven requests open in eight of its nine runs (seeds 1
 and 2 in the four-state simulator and seed 1 in Verilator, each way
-limit). With the fixes every ``tracker_*`` run passed in both simulators,
-and the longest request of the random test took 2,514 cycles.
+limit). With the fixes every ``tracker_*`` run passes in both simulators,
+and the longest request of the random test took 2,514 cycles, except the
+two order checks. ``tracker_queue_order`` and ``tracker_random_order`` fail
+in both simulators, because a later read of a line can be answered ahead of
+earlier read uniques, and both are listed known issues.
 
 ============================================================================
 4 Tests

@@ -530,6 +530,10 @@
   bit                  cluster_dirty [NUM_CLUSTERS][logic [LINE_ADDR_W-1:0]];
   tsy_mreq_t           open_req      [$];
   int unsigned         grant_order   [$];
+
+  // Answers of a line must come in arrival order, unless +any_order leaves
+  // only the completion checks
+  bit                  check_order;
   tsy_mstate_e         granted       [NUM_CLUSTERS];
   bit                  granted_comp  [NUM_CLUSTERS];
   int unsigned         granted_at    [NUM_CLUSTERS];
@@ -616,7 +620,7 @@
     what = $sformatf("cluster %0d %s of %h", cluster, req.opcode.name(), req.addr);
     for (int i = 0; i < found; i++) begin
       checks++;
-      if (open_req[i].addr == req.addr) begin
+      if (check_order && (open_req[i].addr == req.addr)) begin
         fail($sformatf("%s answered before cluster %0d, which asked earlier", what, open_req[i].src));
       end
     end
@@ -1231,7 +1235,7 @@
     end
     expect_eq($sformatf("%h: requests answered", addr), grant_order.size(), order.size());
     foreach (grant_order[i]) begin
-      if (i < order.size()) begin
+      if (check_order && (i < order.size())) begin
         expect_eq($sformatf("%h: cluster answered in place %0d", addr, i), grant_order[i], order[i]);
       end
     end
@@ -1362,6 +1366,7 @@
     end
     race_socket      = NO_SOCKET;
     ignore_transient = 1'b0;
+    check_order      = !$test$plusargs("any_order");
     next_txn         = '0;
     snoop_txn        = 8'h70;
     snoop_retries    = 0;

@@ -109,6 +109,10 @@ module tb_req_tracker;
   logic [1:0] trk_req_valid, trk_req_ready;
   logic [TC_NUM_REQ-1:0] tc_in_valid;
   logic [TC_WAY_LIMIT_W-1:0] way_limit;
+
+  // The random queue test checks the arrival order of answers per line only
+  // with +check_order, so that its completion checks also run on their own
+  bit                        check_order;
   logic hold_copies;
 
   logic                   tc_post_valid;
@@ -509,6 +513,7 @@ module tb_req_tracker;
     tc_req[TB_PORT]       = '0;
     hold_copies           = 1'b0;
     if (!$value$plusargs("way_limit=%d", way_limit)) way_limit = TC_WAY_LIMIT_W'(TC_WAY_LIMIT_RST);
+    check_order = $test$plusargs("check_order");
   end
 
   task automatic send_req(int cluster, int txn, tsy_mreq_op_e opcode, line_t addr); /*verilator no_inline_task*/

@@ -2134,7 +2134,7 @@
         check(k >= 0, "grant answers an open read");
         if (k >= 0) begin
           // Requests of a line are answered in the order they arrived
-          check(rq_arrival[k].size() != 0 && rq_arrival[k][0] == c,
+          check(!check_order || (rq_arrival[k].size() != 0 && rq_arrival[k][0] == c),
                 $sformatf("cluster %0d answered on line %0d in arrival order (first open: cluster %0d)",
                           c, k, (rq_arrival[k].size() != 0) ? rq_arrival[k][0] : -1));
           foreach (rq_arrival[k][i]) begin
