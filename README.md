@@ -141,19 +141,19 @@ The macro models follow the pins of the Liberty files and assume that read data 
 
 The constraints cut every path from `rst_ni`, because its net has no buffers in synthesis or before global placement, where the resizer buffers it. `syn/pnr/reset_timing.tcl` takes the cut back before clock tree synthesis, so the later repair steps and the corner report time the release of the reset as recovery and removal against `clk_i`, with the delays of every other input port (667 ps late, 111 ps early). The setup and hold columns take every check, so they include recovery and removal. A unit laid out alone times the reset from its own port, and the net from the instance's `rst_ni` to the units is not timed, because the whole instance is not laid out.
 
-The units below were laid out with `make pnr PNR_UNITS='...'` on a shared machine, the first four with three cores (`NUM_CORES=3`) and the flit packer with two, and are listed with the commit of the tree each was run on. The flit packer was laid out before the reset was timed. Layout cells count the port buffers and repair cells and leave out fillers and taps. Seconds are wall-clock time for synthesis, layout and proof together.
+The units below were laid out with `make pnr PNR_UNITS='...'` and three cores (`NUM_CORES=3`) on a shared machine, and are listed with the commit of the tree each was run on. Layout cells count the port buffers and repair cells and leave out fillers and taps. Seconds are wall-clock time for synthesis, layout and proof together.
 
 | Unit | Top module | Synthesis cells | Layout cells | Area (um²) | Setup WC (ps) | Hold WC (ps) | Recovery WC (ps) | Removal WC (ps) | Setup BC (ps) | Hold BC (ps) | Recovery BC (ps) | Removal BC (ps) | DRC | Routed nets | Proof | Seconds | Tree |
 |---|---|---|---|---|---|---|---|---|---|---|---|---|---|---|---|---|---|
-| CXS port | `tsy_cxs_port` | 4,612 | 7,194 | 964 | 681 | 47 | 1,207 | 70 | 764 | 28 | 1,374 | 77 | 0 | 8,357 of 8,357 | equal | 66 | 61bbb31 |
+| CXS port | `tsy_cxs_port` | 4,631 | 7,186 | 965 | 611 | 46 | 1,334 | 66 | 726 | 31 | 1,425 | 74 | 0 | 8,348 of 8,348 | equal | 54 | f694897 |
 | Control | `tsy_ctrl` | 4,554 | 5,642 | 917 | 269 | 17 | 1,025 | 80 | 562 | 29 | 1,292 | 83 | 0 | 6,306 of 6,306 | equal | 79 | 61bbb31 |
-| Persistent table | `tsy_ptable` | 38,688 | 45,002 | 5,540 | 334 | 28 | 1,292 | 34 | 681 | 35 | 1,406 | 56 | 0 | 45,590 of 45,590 | equal | 181 | 61bbb31 |
+| Persistent table | `tsy_ptable` | 38,690 | 45,475 | 5,570 | 373 | 27 | 1,306 | 27 | 682 | 35 | 1,422 | 49 | 0 | 46,063 of 46,063 | equal | 148 | f694897 |
 | Router | `tsy_router` | 35,014 | 77,931 | 8,479 | 86 | 62 | 974 | 95 | 462 | 25 | 1,257 | 68 | 0 | 91,066 of 91,066 | equal | 577 | 61bbb31 |
-| Flit packer | `tsy_flit_packer` | 62,327 | 77,644 | 10,605 | 128 | 35 | not timed | not timed | 492 | 33 | not timed | not timed | 0 | 79,760 of 79,760 | not proved (exit 2) | 2,955 | c59ae47 |
+| Flit packer | `tsy_flit_packer` | 62,443 | 77,626 | 10,591 | 116 | 33 | 1,318 | 61 | 484 | 33 | 1,443 | 63 | 0 | 79,732 of 79,732 | not proved (exit 2) | 961 | f694897 |
 
 The router has 31,516 ports, so its die is sized for its pins (11% utilization against 45% for the other units), and its port buffers more than double its cell count. Its proof took 214 s of the 577.
 
-The flit packer met timing, routing and DRC at both corners, but its proof ended with exit 2 (no answer) after 1,205 s, with 789 registers of the reference left without a partner, so the packer has not passed `make pnr`. The other units of `PNR_UNITS` (receive buffer, mesh interface, token arrival, request engine, home filter and token cache at 4K lines, request tracker and link agent) have not been laid out, because each takes tens of minutes on a shared machine. A plain `make pnr` runs all of them.
+The flit packer met timing, routing and DRC at both corners, but its proof ended with exit 2 (no answer) at f694897, with 790 registers of the reference left without a partner, as it did at c59ae47 (789), so the packer has not passed `make pnr`. The mesh interface was laid out twice at f694897 and did not route cleanly. At the 45% utilization of the other units the router left 686 DRC violations (170 shorts, 260 metal spacing and 256 end-of-line and cut rules), all within an area of about 30 by 70 um, and at 30% it left 894, spread over the die, so the flow stopped at its final report on the shorts. The other units of `PNR_UNITS` (receive buffer, token arrival, request engine, home filter and token cache at 4K lines, request tracker and link agent) have not been laid out. A plain `make pnr` runs all of them.
 
 `make gate` synthesizes two netlists and runs one test on each in the four-state simulator with the PDK's cell models, every flop starting at X. The CXS port runs `cxs_traffic` (seed 1) in `tb_cxs_link`. The whole `tsy_scb` is synthesized with both token arrays at 4,096 lines (`GATE_LINES` in the Makefile, the size that the layout takes) and runs `scb_smoke` (seed 1) in `tb_scb_smoke`, to which the define `SCB_NETLIST_LINES` gives the same size, because a netlist has no parameters. The RAM macros run on the models of `syn/ramcheck`. A check bound to each top (`syn/pnr/cxs_port_known.sv` and `syn/pnr/scb_known.sv`) fails the run if any control output is unknown on a clock edge after the first one out of reset. Valids, credits, CXS control pins and their check bits, link states, error outputs, the interrupt and the APB ready and error are checked, and flits, CXS data and control words and APB read data are not. A netlist is made again only when the RTL, the synthesis RAM wrappers or the constraints change. At 4,096 lines the tag banks keep their arrays in flops, and the whole top needs more than the default 6 GiB of synthesis memory, so its run is given 14 GiB.
 
@@ -224,10 +224,10 @@ Each line is an open item with its reason. Tests listed in `dv/known_issues.list
 - The receive buffer's header reads are not visible at the top, so the throughput report gives packets per link instead. Forwarding entries waiting on full filter sets, the time from an eviction's post to its tokens leaving, and the polls of the request engine and the tracker's home path are printed as not measured, because no signal of this tree gives them.
 - The request engine misses 450 MHz on the timer's slack (-373 ps from `kick_i` into the entries' states at c869f45, and -483 ps from `action_i` at 9eb88e5), while the layout estimate by which timing is judged gives +36.8 ps at c869f45 (`tools/run_synth tsy_req_engine`, 155 s with two threads), on a path from an entry's state to the pick of the mesh requests. Its area grew from 21,278 um² at 6e8d99c to 32,804 um² at c869f45, and the trees between were not synthesized, so the growth is not split among the changes. The router met with 2 ps to spare at 9eb88e5. The link agent alone misses by 22 ps at d3f514f on a path inside a receive buffer, from a header bank's free list into the queue metadata, and by 2.7 ps on the receive buffer's head output by module (section Synthesis). The other units whose sources changed since their rows, and the whole instance, have not been synthesized on this tree. The whole instance missed by 141 ps at cf8823e on a path inside the engine and has not been synthesized since (section Synthesis).
 - `make synth` is not part of CI because the whole top alone takes about 41 minutes and 5 GB. The macro Liberty files exist at the typical corner only and no derate is applied at the slow and fast corners. `make ramcheck` rests on macro models whose read behaviour the Liberty files do not state.
-- Nine of the thirteen units have not been through `make pnr`, among them the home filter and token cache at 4K lines. No unit's layout is checked beyond the router's own DRC, and the proof of a routed netlist is made with free registers (`tools/README.rst`).
+- Eight of the thirteen units have not been laid out (receive buffer, token arrival, request engine, home filter and token cache at 4K lines, request tracker and link agent), although the request engine and the tracker changed in this tree. The mesh interface's layout leaves router DRC violations after two attempts (best 686, at 45% utilization), and the flit packer's routed netlist has not been proved equal to its RTL after two attempts (exit 2), so neither has passed `make pnr` (section Place and route). A unit laid out alone times the reset from its own port, so the release of `rst_ni` across the whole instance is not timed. No unit's layout is checked beyond the router's own DRC, and the proof of a routed netlist is made with free registers (`tools/README.rst`).
 - CI's run time rests on an idle machine. A clean-clone `.ci/run` of the tree of this change on the otherwise idle eight-core machine took 680 s of wall-clock time and 81 processor-minutes (`make test` 561 s), within the 30 minutes and 100 processor-minutes that CI allows, and the tree before it took 852 s and 97 processor-minutes. With other work on the machine, the same `make test` once took 1,577 s and about 170 processor-minutes, so the processor time grows with the load. A two-core machine has not been run.
 - A remote fill that meets a full home filter set is answered only after its request escalates at the second timeout (2,185 and 2,361 cycles with the default `REQ_TIMEOUT` in the old `scb_hf_recall`), because the retry after the recall does not take the freed way (measured before recalls ran several at once). Before that change a recall that yielded to another socket's persistent request held the home's other recalls back (14 fills waited 2,700 to 4,600 cycles behind one stalled cluster in an earlier form of `scb_hf_recall_persist`). The fill latencies have not been measured with several recalls at once. `scb_hf_recall` runs at the default `REQ_TIMEOUT`, where its 4 fills escalated and waited up to 2,347 cycles (Verilator, seed 1), and the other recall tests at 250 cycles.
-- The miss path does not keep the arrival order of a line's requests once an entry of the line has to wait unbound (section 6 and rule 5.3 of `doc/interface.rst`). The chain of waiters is formed by whichever entry binds the line first. An entry that retries on its own timer, or a parked entry that acquires again at its next poll, can bind ahead of older entries of its line, which then queue behind it. A read also rides on the own read reservation while an older read unique of the line waits blocked, and a blocked write hands its waiters on ahead of itself. `scb_pins_queue_wake`, `tracker_queue_order` and the arrival order check of `tracker_random_queue_*` fail for this reason and are listed in `dv/known_issues.list`. `tracker_park_owner` expects a read to be served ahead of a unique that arrived before it.
+- The miss path does not keep the arrival order of a line's requests once an entry of the line has to wait unbound (section 6 and rule 5.3 of `doc/interface.rst`). The chain of waiters is formed by whichever entry binds the line first. An entry that retries on its own timer, or a parked entry that acquires again at its next poll, can bind ahead of older entries of its line, which then queue behind it. A read also rides on the own read reservation while an older read unique of the line waits blocked, and a blocked write hands its waiters on ahead of itself. `scb_pins_queue_wake`, `tracker_queue_order` and `tracker_random_order` fail for this reason and are listed in `dv/known_issues.list`. `scb_pins_queue_done` and `tracker_random_queue_*` run the same traffic without the order check, so their completion checks still run in CI. Every request of these tests completes. `tracker_park_owner` expects a read to be served ahead of a unique that arrived before it.
 - The plane drain ends once the reference model has settled and no pin has been active for 48 cycles. The margin rests on the longest silence seen inside a bridge in six instrumented four-state runs (22 cycles), not on a proof.
 - The plane's bridge library is built by Verilator without coverage, so the coverage figures come from the unit testbenches, and the plane runs add only the reference model's cover points.
 - Several modules of the tracker exceed the house limit of about 600 lines of logic: `tsy_trk_miss_entry.sv` (about 930 lines with comments and declarations), `tsy_trk_miss.sv` (890), `tsy_trk_home_entry.sv` (830), `tsy_trk_miss_copies.sv` (830) and `tsy_trk_miss_evict.sv` (810). The request engine and the tag bank were split, and `tsy_trk_miss.sv` lost its allocation to a module of its own.
@@ -249,3 +249,7 @@ Each line is an open item with its reason. Tests listed in `dv/known_issues.list
 - The two Murphi bank pipeline models (`dv/model/tsy_pipe.m` and `tsy_hfpipe.m`) repeat much of each other's text, because the model checker reads one file per model.
 - Mutant M10 is waived, because it flips a value that is never read and its equivalence proof does not finish in 600 s.
 - `tsy_tcache` and `tsy_hfilter` list the shared bank pipeline in both file lists, so a build that takes both must name those files once.
+- The plane's cluster model keeps its own dirty flag through an `MST_UC` grant, so its write-back of such a line is still dirty, and no plane test can show a grant that drops a dirty line to clean. `scb_pins_clean_unique` and `engine_snoop_dirty` cover that case at one bridge and at the engine.
+- A home entry whose escalated snoop is answered with poison is wound up by the same rule as other answers, but no directed test reaches that case, because `tb_trk_home` has no fenced home filter set.
+- A miss entry whose acquire answer comes one cycle after the bind answer of its line's head retries on its 32-cycle timer instead of joining the chain. It costs time only.
+- The specification does not define the `dirty` field of a cluster's `MDAT_WRITE_DATA` (section 4.2), does not say how a persistent read that holds only the owner token serves a queued `MREQ_READ_UNIQUE` (section 5.3), and gives no bound for the `OP_PDEACT` of a home snoop's persistent request once it has what it needs. The pin-level tests take the dirty flag from the state the cluster was granted and allow 300 cycles for that `OP_PDEACT`.
