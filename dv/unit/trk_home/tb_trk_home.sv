@@ -562,6 +562,17 @@ module tb_trk_home;
     return value;
   endfunction
 
+  // Local home snoop of a line, queued for sending
+  function automatic void queue_snoop(int l, bit want_unique);
+    snoop_state[l]    = SNP_QUEUED;
+    snoop_unique[l]   = want_unique;
+    request_pacts[l]  = 0;
+    request_bcasts[l] = 0;
+    request_start[l]  = cycle;
+    snoop_queue.push_back(l);
+    count_snoops++;
+  endfunction
+
   function automatic int remote_total(int l);
     int total;
     total = 0;
@@ -1512,13 +1523,7 @@ module tb_trk_home;
       int l;
       l = $urandom_range(0, num_lines - 1);
       if (snoop_state[l] == SNP_IDLE) begin
-        snoop_state[l]    = SNP_QUEUED;
-        snoop_unique[l]   = $urandom_range(0, 1);
-        request_pacts[l]  = 0;
-        request_bcasts[l] = 0;
-        request_start[l]  = cycle;
-        snoop_queue.push_back(l);
-        count_snoops++;
+        queue_snoop(l, $urandom_range(0, 1));
       end
     end
     for (int l = 0; l < num_lines; l++) begin
@@ -1616,13 +1621,7 @@ module tb_trk_home;
       pt_write[l][o]    = 1'b1;
       pt_marked[l][o]   = 1'b0;
       pt_until[l][o]    = cycle + 6000;
-      snoop_state[l]    = SNP_QUEUED;
-      snoop_unique[l]   = 1'b1;
-      request_pacts[l]  = 0;
-      request_bcasts[l] = 0;
-      request_start[l]  = cycle;
-      snoop_queue.push_back(l);
-      count_snoops++;
+      queue_snoop(l, 1'b1);
     end
     // Snoops leave the last entry to tokens, so the last snoop can be
     // retried without an entry
@@ -1650,13 +1649,7 @@ module tb_trk_home;
         new_l = l;
       end
     end
-    snoop_state[new_l]    = SNP_QUEUED;
-    snoop_unique[new_l]   = $urandom_range(0, 1);
-    request_pacts[new_l]  = 0;
-    request_bcasts[new_l] = 0;
-    request_start[new_l]  = cycle;
-    snoop_queue.push_back(new_l);
-    count_snoops++;
+    queue_snoop(new_l, $urandom_range(0, 1));
     waited = 0;
     while (snoop_state[new_l] inside {SNP_QUEUED, SNP_SENT} && waited < REFUSE_LIMIT) begin
       @(posedge clk);
@@ -1758,13 +1751,7 @@ module tb_trk_home;
           "%0d recall entries instead of four", $countones(u_dut.entry_recall)));
 
     // A unique snoop that nobody answers escalates
-    snoop_state[esc_l]    = SNP_QUEUED;
-    snoop_unique[esc_l]   = 1'b1;
-    request_pacts[esc_l]  = 0;
-    request_bcasts[esc_l] = 0;
-    request_start[esc_l]  = cycle;
-    snoop_queue.push_back(esc_l);
-    count_snoops++;
+    queue_snoop(esc_l, 1'b1);
     row    = -1;
     waited = 0;
     while (row < 0 && waited < 20 * int'(req_timeout)) begin
@@ -1913,13 +1900,7 @@ module tb_trk_home;
     remote_tokens[l][7] = 1;
 
     // Shared snoop, answered at once
-    snoop_state[l]    = SNP_QUEUED;
-    snoop_unique[l]   = 1'b0;
-    request_pacts[l]  = 0;
-    request_bcasts[l] = 0;
-    request_start[l]  = cycle;
-    snoop_queue.push_back(l);
-    count_snoops++;
+    queue_snoop(l, 1'b0);
     row    = -1;
     waited = 0;
     while (!(row >= 0 && entry_state[row] == tsy_trk_home_pkg::HS_RELEASE) && waited < 500) begin
