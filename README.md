@@ -157,14 +157,14 @@ The flit packer met timing, routing and DRC at both corners, but its proof ended
 
 `make gate` synthesizes two netlists and runs one test on each in the four-state simulator with the PDK's cell models, every flop starting at X. The CXS port runs `cxs_traffic` (seed 1) in `tb_cxs_link`. The whole `tsy_scb` is synthesized with both token arrays at 4,096 lines (`GATE_LINES` in the Makefile, the size that the layout takes) and runs `scb_smoke` (seed 1) in `tb_scb_smoke`, to which the define `SCB_NETLIST_LINES` gives the same size, because a netlist has no parameters. The RAM macros run on the models of `syn/ramcheck`. A check bound to each top (`syn/pnr/cxs_port_known.sv` and `syn/pnr/scb_known.sv`) fails the run if any control output is unknown on a clock edge after the first one out of reset. Valids, credits, CXS control pins and their check bits, link states, error outputs, the interrupt and the APB ready and error are checked, and flits, CXS data and control words and APB read data are not. A netlist is made again only when the RTL, the synthesis RAM wrappers or the constraints change. At 4,096 lines the tag banks keep their arrays in flops, and the whole top needs more than the default 6 GiB of synthesis memory, so its run is given 14 GiB.
 
-The runs below were made with `make gate` on the RTL of c94503f, on an otherwise idle machine, with two synthesis threads and three simulator threads. Both passed.
+The runs below were made with `make gate SYNTH_THREADS=2` on the RTL of f694897, on a shared machine. Both passed.
 
 | Run | Cells | Registers | Synthesis (s) | Edges checked | Simulation (s) |
 |---|---|---|---|---|---|
-| CXS port, `cxs_traffic` | 4,612 | 1,269 | 1 | 6,253 in each of two ports | 2 |
-| Whole bridge, `scb_smoke` | 4,481,965 | 1,050,666 | 598 | 133 | 14 |
+| CXS port, `cxs_traffic` | 4,631 | 1,270 | 1 | 6,253 in each of two ports | 1 |
+| Whole bridge, `scb_smoke` | 4,487,411 | 1,050,726 | 608 | 133 | 16 |
 
-The smoke test is short at this size (the home snoop is answered 17 cycles after it is sent, against 151 at full size), so it covers reset, the mesh credit return, two APB reads, the refused request and the home snoop, and no link traffic. Tying off the reset pin of every flop of the bridge netlist made the check report unknown outputs and the run fail. Before this change the CXS port's check no longer elaborated, because the link error output had grown to 18 bits, and its control word had cut off both link states.
+The smoke test is short at this size (the home snoop is answered 17 cycles after it is sent, against 151 at full size), so it covers reset, the mesh credit return, two APB reads, the refused request and the home snoop, and no link traffic. Tying off the reset pin of every flop of the bridge netlist made the check report unknown outputs and the run fail.
 
 ## Use
 
