@@ -230,7 +230,7 @@ Each line is an open item with its reason. Tests listed in `dv/known_issues.list
 - The miss path does not keep the arrival order of a line's requests once an entry of the line has to wait unbound (section 6 and rule 5.3 of `doc/interface.rst`). The chain of waiters is formed by whichever entry binds the line first. An entry that retries on its own timer, or a parked entry that acquires again at its next poll, can bind ahead of older entries of its line, which then queue behind it. A read also rides on the own read reservation while an older read unique of the line waits blocked, and a blocked write hands its waiters on ahead of itself. `scb_pins_queue_wake`, `tracker_queue_order` and `tracker_random_order` fail for this reason and are listed in `dv/known_issues.list`. `scb_pins_queue_done` and `tracker_random_queue_*` run the same traffic without the order check, so their completion checks still run in CI. Every request of these tests completes. `tracker_park_owner` expects a read to be served ahead of a unique that arrived before it.
 - The plane drain ends once the reference model has settled and no pin has been active for 48 cycles. The margin rests on the longest silence seen inside a bridge in six instrumented four-state runs (22 cycles), not on a proof.
 - The plane's bridge library is built by Verilator without coverage, so the coverage figures come from the unit testbenches, and the plane runs add only the reference model's cover points.
-- Several modules of the tracker exceed the house limit of about 600 lines of logic: `tsy_trk_miss_entry.sv` (about 930 lines with comments and declarations), `tsy_trk_miss.sv` (890), `tsy_trk_home_entry.sv` (830), `tsy_trk_miss_copies.sv` (830) and `tsy_trk_miss_evict.sv` (810). The request engine and the tag bank were split, and `tsy_trk_miss.sv` lost its allocation to a module of its own.
+- Several modules of the tracker exceed the house limit of about 600 lines of logic: `tsy_trk_miss_entry.sv` (about 930 lines with comments and declarations), `tsy_trk_miss.sv` (890), `tsy_trk_home_entry.sv` (850), `tsy_trk_miss_copies.sv` (830) and `tsy_trk_miss_evict.sv` (810). The request engine and the tag bank were split, and `tsy_trk_miss.sv` lost its allocation to a module of its own.
 - The link peers of the full-size bridge test (`scb_evict`) send one packet a flit and never two starts in one flit, and the test drives one line at a time, so the full-size arrays see no contention.
 - The plane, error-path and link-plane testbenches take their CXS pin arrays and link models from `dv/plane/common/` (`plane_cxs_pins.svh`, `plane_link.svh`), and the two test peers keep their owed credits in `owed_credits` of `link_plane_pkg`. The CXS port connections of the bridges and link agents, the CXS monitor of the plane and link-plane testbenches, and the port lists of the absent peer (`dv/plane/errors/absent_peer.sv`) and the full-size bridge testbench's link peer (`dv/unit/scb/scb_link_peer.sv`) are still written twice, as a duplicate-lines check of the tree shows.
 - A transient request whose `REQ_TIMEOUT` is shorter than the loaded read latency is broadcast again while its tokens are on their way, and the home serves the read twice. The second token goes home from the requester.
