@@ -1810,9 +1810,9 @@ processor time in the four-state simulator and 41 s in Verilator, about
 the bank and set hash of the tag arrays (low bits of the line address, with
 bits 14 to 11 clear), so every line of a test shares one set.
 
-``tb_scb_pins`` runs the same testbench with both tag arrays at 4,096 lines
-and the bridge at socket 2 (``+socket=2``), and scripts directed protocol
-cases at its pins. The test models the seven other sockets. Each holds a
+The ``scb_pins_*`` tests run the same testbench at full size with the
+bridge at socket 2 (``+socket=2``), and script directed protocol cases at
+its pins. The test models the seven other sockets. Each holds a
 token count per line, the home of a remote line starts with all eight, and
 one view of the persistent tables is kept for all seven, updated when a
 modelled socket sends a message and when a message of the bridge reaches

@@ -1,2 +1,0 @@
--f dv/unit/scb/tb_scb_smoke.f
-dv/unit/scb/tb_scb_pins.sv
