@@ -457,14 +457,18 @@ processor time in either simulator and the whole set took 220
 processor-minutes on the CI machine:
 
 - A plane or error-path test runs its first seed alone.
-- Of the plane and error-path tests, the sixteen named in
+- Of the plane and error-path tests, the twelve named in
   ``FOURSTATE_PLANE_TESTS`` of ``dv/bin/run_tests`` also run in the
-  four-state simulator, and the others in Verilator alone. They cover every
-  path of the bridge once (remote read and write, local hit, write-back, home
-  snoop, reset under traffic, random start state, latency, recall, eviction
-  at 16 ways, two persistent requests, a failed snoop with owner data, and
-  four error-path tests). ``scb_latency`` and ``scb_local_hit``, whose
+  four-state simulator, and the others in Verilator alone. They are remote
+  read, local hit, write-back, home snoop, reset under traffic, random start
+  state, latency, a failed snoop with owner data, and four error-path tests,
+  one of which runs recalls. ``scb_latency`` and ``scb_local_hit``, whose
   four-state runs once found a lost wake-up of the tracker, are among them.
+  ``scb_remote_write``, ``scb_hf_recall``, ``scb_tc_evict_ways16`` and
+  ``scb_persist_two_sockets`` were taken out of the four-state selection to
+  keep CI within 100 processor-minutes once the pin-level and miss-path
+  tests were added (their four-state runs took 63 to 84 s each). They
+  still run in Verilator in CI, and in both simulators with ``ALL=1``.
 - The ideal-bridge tests (``plane_model_*``), which check the reference model
   and contain no RTL, run in the four-state simulator alone.
 

@@ -183,7 +183,7 @@ make model    # the Murphi protocol models (outside CI; needs the rumur package)
 make formal   # every proof task of dv/formal, each under a wall-clock limit, with a pass/fail summary
 ```
 
-CI runs `.ci/run`, which calls `make lint` beside `make test`, then `make coverage`, `make formal`, `make mutants` and `make elab`, with the parallelism taken from the core count, and prints its own wall-clock and processor time at the end. Every Verilator testbench is built once, with line, branch and cover point coverage, and all its seeds run on that build, so `make coverage` only merges and checks what the test runs wrote. The bridge wrapper of the plane tests and the link agent of the link plane are built once as Verilator libraries and linked into their testbenches. The first seed of every unit test runs in both simulators and further seeds in the one that runs them cheaper. A plane or error-path test runs its first seed alone, in Verilator, and sixteen of them also in the four-state simulator with shorter windows, and the ideal-bridge tests run in the four-state simulator alone. `make test ALL=1` runs every seed of every test in both simulators (section 1.6 of `doc/test_plan.rst`). A clean-clone run of `.ci/run` on the otherwise idle eight-core machine took 680 s of wall-clock time and 81 processor-minutes (known issues). The tools, their versions and their command lines are described in `tools/README.rst`.
+CI runs `.ci/run`, which calls `make lint` beside `make test`, then `make coverage`, `make formal`, `make mutants` and `make elab`, with the parallelism taken from the core count, and prints its own wall-clock and processor time at the end. Every Verilator testbench is built once, with line, branch and cover point coverage, and all its seeds run on that build, so `make coverage` only merges and checks what the test runs wrote. The bridge wrapper of the plane tests and the link agent of the link plane are built once as Verilator libraries and linked into their testbenches. The first seed of every unit test runs in both simulators and further seeds in the one that runs them cheaper. A plane or error-path test runs its first seed alone, in Verilator, and twelve of them also in the four-state simulator with shorter windows, and the ideal-bridge tests run in the four-state simulator alone. `make test ALL=1` runs every seed of every test in both simulators (section 1.6 of `doc/test_plan.rst`). A clean-clone run of `.ci/run` on the otherwise idle eight-core machine took 680 s of wall-clock time and 81 processor-minutes (known issues). The tools, their versions and their command lines are described in `tools/README.rst`.
 
 ## Layout
 
