@@ -2964,7 +2964,8 @@ M10    Router            ``reset_flip``    router           Waived, reset value
                                                             never read
 M11    Router            ``xor_or``        router           Killed
 M12    Persistent table  ``invert_if``     ptable_random    Killed
-M13    Persistent table  ``ternary_swap``  ptable_random    Killed
+M13    Persistent table  ``ternary_swap``  ptable_random    Waived, value never
+                                                            read
 M14    Mesh interface    ``invert_if``     mesh_random      Killed
 M15    Mesh interface    ``drop_not``      mesh_random      Killed
 M16    Mesh interface    ``bit_and_or``    mesh_random      Killed
@@ -2989,7 +2990,11 @@ parity tests named in the table, and M30 escapes the engine's random test
 and is caught by its table test. M02, M10, M20 and M22 flip the reset value
 of a register that is written before it is read, so no test can see them.
 M02, M20 and M22 are proved equivalent. The proof of M10 does not end
-within 600 s, so it is waived, and one waiver is left.
+within 600 s, so it is waived. M13 swaps the write flag that stage 1 loads
+for a deactivate or re-send. Since ``OP_PDEACT`` sends ``pwrite`` zero,
+nothing reads that flag, so M13 survives every persistent table test. Its
+proof from reset did not end within 600 s either, so it is waived, and no
+waiver is left.
 
 ============================================================================
 7 Error Paths

@@ -247,7 +247,7 @@ Each line is an open item with its reason. Tests listed in `dv/known_issues.list
 - The specification does not say which line of a full home filter set is named as the recall victim. `scb_hf_recall_persist` therefore holds a persistent write open on every line of the set, and it does not show which line a set with only some lines under persistent requests gives up. A full turn of the set did not force a line under a persistent request out in an earlier form of the test.
 - A stuck CXSACTIVEREQ check bit is counted once per run of mismatches, on its second cycle, while a stuck CRDGNT, ACTIVEACK or CRDRTN check bit is counted every cycle. A flit with a CXSCNTL parity error can still add up to two code 0x03 errors when its untrusted start bits point at chunks with bad byte parity (read of the code, no test). No unit test drives three or four code 0x02 errors, or two of code 0x06 or 0x07, in one cycle through a CXS port, and the proofs of the CXS port and receive buffer do not check the counts.
 - The two Murphi bank pipeline models (`dv/model/tsy_pipe.m` and `tsy_hfpipe.m`) repeat much of each other's text, because the model checker reads one file per model.
-- Mutant M10 is waived, because it flips a value that is never read and its equivalence proof does not finish in 600 s.
+- Mutants M10 and M13 are waived, because each flips a value that is never read and its equivalence proof does not finish in 600 s. M13's line in `tsy_ptable.sv` loads the write flag of a deactivate or re-send, which nothing has read since `OP_PDEACT` sends `pwrite` zero.
 - `tsy_tcache` and `tsy_hfilter` list the shared bank pipeline in both file lists, so a build that takes both must name those files once.
 - The plane's cluster model keeps its own dirty flag through an `MST_UC` grant, so its write-back of such a line is still dirty, and no plane test can show a grant that drops a dirty line to clean. `scb_pins_clean_unique` and `engine_snoop_dirty` cover that case at one bridge and at the engine.
 - A home entry whose escalated snoop is answered with poison is wound up by the same rule as other answers, but no directed test reaches that case, because `tb_trk_home` has no fenced home filter set.
