@@ -21,6 +21,10 @@
   localparam int unsigned CASE_LIMIT    = 8000;
   localparam int unsigned CREDIT_LIMIT  = 400;
   localparam int unsigned LINK_STEP     = 100;
+  localparam int unsigned QUEUE_GAP     = 2;
+  localparam int unsigned SLOW_TOKENS   = 150;
+  localparam int unsigned LATE_OWNER    = 60;
+  localparam int unsigned HOLD_CYCLES   = 300;
   localparam int          NO_SOCKET     = -1;
   localparam int          NO_ENTRY      = -1;
 
@@ -530,6 +534,22 @@
   bit                  cluster_dirty [NUM_CLUSTERS][logic [LINE_ADDR_W-1:0]];
   tsy_mreq_t           open_req      [$];
   int unsigned         grant_order   [$];
+  logic [LINE_ADDR_W-1:0] grant_addr [$];
+  int unsigned         grant_cycle   [$];
+
+  // Requests of a queue case in the order they reached the pins
+  int unsigned         queued_cluster [$];
+  logic [LINE_ADDR_W-1:0] queued_addr [$];
+  int unsigned         queued_at      [$];
+
+  // Grants checked against the grant rules, and clusters that store to
+  // their line as soon as it is granted unique
+  bit                  strict_grants;
+  bit                  store_on_grant [NUM_CLUSTERS];
+
+  // Acknowledgements that a case sends late
+  bit                  hold_ack       [NUM_CLUSTERS];
+  tsy_mrsp_t           held_ack       [$];
 
   // Answers of a line must come in arrival order, unless +any_order leaves
   // only the completion checks
@@ -598,6 +618,70 @@
     copy_state[cluster][addr]    = MST_UD;
   endfunction
 
+  // Tokens of the line that have reached the bridge, without those still in
+  // the outbox
+  function automatic int unsigned tokens_in(logic [LINE_ADDR_W-1:0] addr, output bit owner);
+    int unsigned tokens;
+    tokens = bridge_held[addr];
+    owner  = owner_at[addr] == socket_id;
+    foreach (outbox[i]) begin
+      if (outbox[i].pkt.hdr.opcode == OP_TOKENS && outbox[i].pkt.hdr.addr == addr &&
+          outbox[i].pkt.hdr.dst == socket_id) begin
+        tokens -= outbox[i].pkt.hdr.tokens;
+        owner &= !outbox[i].pkt.hdr.owner;
+      end
+    end
+    return tokens;
+  endfunction
+
+  // Grant rules of the transaction table. A remote line is dirty while its
+  // latest store has not reached its home.
+  function automatic void check_grant(int unsigned cluster, tsy_mreq_t req, bit with_data, tsy_mstate_e state);
+    string       what;
+    bit          responsible;
+    bit          others;
+    bit          owner;
+    bit          present;
+    bit          dirty;
+    int unsigned tokens;
+    what        = $sformatf("cluster %0d %s of %h", cluster, req.opcode.name(), req.addr);
+    responsible = 1'b0;
+    others      = 1'b0;
+    for (int c = 0; c < NUM_CLUSTERS; c++) begin
+      if (c != int'(cluster)) begin
+        responsible |= copy_state[c][req.addr] inside {MST_SO, MST_UC, MST_UD};
+        others      |= copy_state[c][req.addr] != MST_I;
+      end
+    end
+    tokens  = tokens_in(req.addr, owner);
+    present = copy_state[cluster][req.addr] != MST_I;
+    dirty   = latest[req.addr] != home_memory[req.addr];
+
+    case (req.opcode)
+      MREQ_READ_SHARED: begin
+        expect_eq({what, ": answered with data"}, with_data, 1);
+        expect_eq($sformatf("%s: state (owner token %0s, a copy with write-back responsibility %0s; 1 is MST_SC)",
+                            what, owner ? "here" : "away", responsible ? "held" : "absent"), state,
+                  owner && !responsible ? MST_SO : MST_SC);
+      end
+      MREQ_READ_UNIQUE, MREQ_CLEAN_UNIQUE: begin
+        if (req.opcode == MREQ_CLEAN_UNIQUE) begin
+          expect_eq($sformatf("%s: with data only when the copy is gone (copy %0s)", what,
+                              present ? "present" : "gone"), with_data, !present);
+          if (present) begin
+            expect_eq($sformatf("%s: state over a %s line (3 is MST_UC)", what, dirty ? "dirty" : "clean"), state,
+                      dirty ? MST_UD : MST_UC);
+          end
+        end else begin
+          expect_eq({what, ": answered with data"}, with_data, 1);
+        end
+        expect_eq({what, ": tokens at the bridge"}, tokens, NUM_TOKENS);
+        expect_eq({what, ": other clusters' copies invalid"}, others, 0);
+      end
+      default: ;
+    endcase
+  endfunction
+
   // An answer to a cluster request: data or MRSP_COMP
   function automatic void cluster_answer(int unsigned cluster, logic [TXN_ID_W-1:0] txn, bit with_data,
                                          tsy_mstate_e state, logic [LINE_W-1:0] data);
@@ -624,8 +708,13 @@
         fail($sformatf("%s answered before cluster %0d, which asked earlier", what, open_req[i].src));
       end
     end
+    if (strict_grants) begin
+      check_grant(cluster, req, with_data, state);
+    end
     open_req.delete(found);
     grant_order.push_back(cluster);
+    grant_addr.push_back(req.addr);
+    grant_cycle.push_back(cycle);
     granted[cluster]      = state;
     granted_comp[cluster] = !with_data;
     granted_at[cluster]   = cycle;
@@ -649,7 +738,17 @@
     end
     cluster_dirty[cluster][req.addr] = state == MST_UD;
     copy_state[cluster][req.addr]    = state;
-    mesh_rsp_out.push_back(mesh_rsp(cluster, BRIDGE_NODE, txn, MRSP_COMP_ACK, MST_I));
+    if (hold_ack[cluster]) begin
+      held_ack.push_back(mesh_rsp(cluster, BRIDGE_NODE, txn, MRSP_COMP_ACK, MST_I));
+    end else begin
+      mesh_rsp_out.push_back(mesh_rsp(cluster, BRIDGE_NODE, txn, MRSP_COMP_ACK, MST_I));
+    end
+    if (store_on_grant[cluster] && state inside {MST_UC, MST_UD}) begin
+      store_on_grant[cluster] = 1'b0;
+      cluster_store(cluster, req.addr);
+      $display("cycle %0d (case %0d): cluster %0d stores %s to %h", cycle, cycle - case_start, cluster,
+               short_line(latest[req.addr]), req.addr);
+    end
   endfunction
 
   function automatic void cluster_snoop(tsy_msnp_t snp);
@@ -971,6 +1070,133 @@
       fail($sformatf("%s: the bridge's persistent %s of %h (slot %0d) is still active", what,
                      access(pt_write[socket_id][entry]), addr, entry));
     end
+  endtask
+
+  task automatic start_queue();
+    queued_cluster.delete();
+    queued_addr.delete();
+    queued_at.delete();
+    grant_order.delete();
+    grant_addr.delete();
+    grant_cycle.delete();
+  endtask
+
+  // One request of a queue. Requests reach the request channel with
+  // QUEUE_GAP idle cycles between them, because the order of two requests
+  // that reach different inputs in one cycle is not defined.
+  task automatic queue_request(int unsigned cluster, tsy_mreq_op_e opcode, logic [LINE_ADDR_W-1:0] addr);
+    cluster_send(cluster, opcode, addr);
+    while (mesh_req_out.size() != 0) begin
+      @(posedge clk);
+    end
+    queued_cluster.push_back(cluster);
+    queued_addr.push_back(addr);
+    queued_at.push_back(cycle);
+    repeat (QUEUE_GAP + 1) @(posedge clk);
+  endtask
+
+  function automatic int unsigned open_on(logic [LINE_ADDR_W-1:0] addr);
+    int unsigned count;
+    count = 0;
+    foreach (open_req[i]) begin
+      count += open_req[i].addr == addr;
+    end
+    return count;
+  endfunction
+
+  // Every queued request of the line answered within `limit` cycles of
+  // `since`
+  task automatic wait_queue(logic [LINE_ADDR_W-1:0] addr, int unsigned since, int unsigned limit, string what);
+    while (open_on(addr) != 0 && cycle - since < limit) begin
+      @(posedge clk);
+    end
+    foreach (open_req[i]) begin
+      if (open_req[i].addr == addr) begin
+        fail($sformatf("cluster %0d %s of %h not answered within %0d cycles of %s", open_req[i].src,
+                       open_req[i].opcode.name(), addr, limit, what));
+      end
+    end
+  endtask
+
+  // Answers of the line in the order its requests arrived
+  task automatic check_queue(logic [LINE_ADDR_W-1:0] addr);
+    int unsigned expected [$];
+    int unsigned seen     [$];
+    int unsigned arrived  [$];
+    foreach (queued_addr[i]) begin
+      if (queued_addr[i] == addr) begin
+        expected.push_back(queued_cluster[i]);
+        arrived.push_back(queued_at[i]);
+      end
+    end
+    foreach (grant_addr[i]) begin
+      if (grant_addr[i] == addr) begin
+        seen.push_back(grant_order[i]);
+        $display("%h: cluster %0d answered at case cycle %0d", addr, grant_order[i], grant_cycle[i] - case_start);
+      end
+    end
+    expect_eq($sformatf("%h: requests of the queue answered", addr), seen.size(), expected.size());
+    foreach (expected[i]) begin
+      if (check_order && i < seen.size()) begin
+        expect_eq($sformatf("%h: cluster answered in place %0d (arrived at case cycle %0d)", addr, i,
+                            arrived[i] - case_start), seen[i], expected[i]);
+      end
+    end
+  endtask
+
+  // Every persistent request of the bridge for the line ends, the last
+  // OP_PDEACT after the last answer of the line
+  task automatic check_last_pdeact(logic [LINE_ADDR_W-1:0] addr);
+    int unsigned start;
+    int unsigned last;
+    bit          seen;
+    start = cycle;
+    while (table_entry(socket_id, addr) != NO_ENTRY && cycle - start < DEACT_LIMIT) begin
+      @(posedge clk);
+    end
+    check_released(addr, "after the queued requests");
+    seen = 1'b0;
+    last = 0;
+    foreach (bridge_out[i]) begin
+      if (bridge_out[i].hdr.opcode == OP_PDEACT && bridge_out[i].hdr.addr == addr) begin
+        seen = 1'b1;
+        last = bridge_out_at[i];
+      end
+    end
+    if (!seen) begin
+      return;
+    end
+    foreach (grant_addr[i]) begin
+      checks++;
+      if (grant_addr[i] == addr && grant_cycle[i] > last) begin
+        fail($sformatf("%h: cluster %0d answered at case cycle %0d, after the bridge's last OP_PDEACT at %0d", addr,
+                       grant_order[i], grant_cycle[i] - case_start, last - case_start));
+      end
+    end
+  endtask
+
+  // The bridge ends a case holding every token of the line, because the
+  // last grant of each queue after a unique one leaves the tokens in place
+  task automatic check_all_here(logic [LINE_ADDR_W-1:0] addr);
+    check_tokens(addr);
+    expect_eq($sformatf("%h: tokens at the bridge after the queue", addr), bridge_held[addr], NUM_TOKENS);
+    expect_eq($sformatf("%h: owner token at the bridge after the queue", addr), owner_at[addr], socket_id);
+  endtask
+
+  // Socket `socket` takes the line with a persistent write, and its
+  // OP_PACT reaches the bridge
+  task automatic take_line(int unsigned socket, logic [LINE_ADDR_W-1:0] addr);
+    int unsigned start;
+    model_persist(socket, addr, 1'b1, 1'b1, 0, HOP_CYCLES);
+    start = cycle;
+    while (held[socket][addr] != NUM_TOKENS && cycle - start < STEP_LIMIT) begin
+      @(posedge clk);
+    end
+    checks++;
+    if (held[socket][addr] != NUM_TOKENS) begin
+      fail($sformatf("socket %0d's persistent write of %h holds %0d tokens", socket, addr, held[socket][addr]));
+    end
+    repeat (2 * HOP_CYCLES) @(posedge clk);
   endtask
 
   // ===========================================================================
@@ -1355,6 +1581,235 @@
     end
   endtask
 
+  // Six requests on a remote line behind the bridge's own transient
+  // request, whose tokens come slowly from the home
+  task automatic case_queue_slow();
+    logic [LINE_ADDR_W-1:0] addr;
+    int unsigned            start;
+
+    addr = set_line(REMOTE_HOME, PINS_LOW, 'h61);
+    track_remote(addr);
+    strict_grants = 1'b1;
+    start_case($sformatf("requests queued on %h behind a transient request with slow tokens", addr), CASE_LIMIT);
+
+    // A shared copy for the first clean unique
+    cluster_send(5, MREQ_READ_SHARED, addr);
+    wait_answered(5, "MREQ_READ_SHARED before the queue");
+    wait_quiet("read before the queue");
+
+    // The queue
+    give_delay = SLOW_TOKENS;
+    start_queue();
+    store_on_grant[5] = 1'b1;
+    store_on_grant[8] = 1'b1;
+    start = cycle;
+    queue_request(5, MREQ_CLEAN_UNIQUE, addr);
+    queue_request(1, MREQ_READ_SHARED, addr);
+    queue_request(8, MREQ_READ_UNIQUE, addr);
+    queue_request(11, MREQ_READ_SHARED, addr);
+    queue_request(2, MREQ_CLEAN_UNIQUE, addr);
+    queue_request(14, MREQ_READ_SHARED, addr);
+    expect_eq($sformatf("%h: requests open before the home's tokens arrive", addr), open_on(addr), 6);
+
+    wait_queue(addr, start, STEP_LIMIT, "the first request");
+    check_queue(addr);
+    check_released(addr, "after the queue");
+    wait_quiet("queue behind slow tokens");
+    check_all_here(addr);
+    give_delay = HOP_CYCLES;
+  endtask
+
+  // A unique request, reads and a unique queued while socket 0's persistent
+  // write holds the line. The bridge escalates and is served once socket 0
+  // deactivates.
+  task automatic case_queue_escalate();
+    logic [LINE_ADDR_W-1:0] addr;
+    int unsigned            lower;
+    int unsigned            release_at;
+
+    addr  = set_line(REMOTE_HOME, PINS_LOW, 'h62);
+    lower = 0;
+    track_remote(addr);
+    apb_write(12'(hdr("REQ_TIMEOUT_OFFSET")), SHORT_TIMEOUT);
+    ignore_transient = 1'b1;
+    strict_grants    = 1'b1;
+    start_case($sformatf("requests queued on %h under socket %0d's persistent write", addr, lower), CASE_LIMIT);
+    take_line(lower, addr);
+
+    start_queue();
+    store_on_grant[9]  = 1'b1;
+    store_on_grant[10] = 1'b1;
+    queue_request(9, MREQ_READ_UNIQUE, addr);
+    queue_request(3, MREQ_READ_SHARED, addr);
+    queue_request(12, MREQ_READ_SHARED, addr);
+    queue_request(6, MREQ_READ_SHARED, addr);
+    queue_request(10, MREQ_READ_UNIQUE, addr);
+
+    // Socket 0 holds the line a while, stores and deactivates
+    repeat (HOLD_CYCLES) @(posedge clk);
+    expect_eq($sformatf("%h: requests open under socket %0d's write", addr, lower), open_on(addr), 5);
+    model_store(lower, addr);
+    model_persist(lower, addr, 1'b0, 1'b1, 0, HOP_CYCLES);
+    release_at = cycle;
+
+    wait_queue(addr, release_at, STEP_LIMIT, "socket 0's OP_PDEACT");
+    check_queue(addr);
+    check_last_pdeact(addr);
+    wait_quiet("queue after the escalation");
+    check_all_here(addr);
+    apb_write(12'(hdr("REQ_TIMEOUT_OFFSET")), TIMEOUT_RST);
+    ignore_transient = 1'b0;
+  endtask
+
+  // A read behind a read unique while the bridge's persistent read of the
+  // line waits for the owner token, or, with `served`, holds it and waits
+  // for the acknowledgement of its first read
+  task automatic case_read_behind_unique(bit served);
+    logic [LINE_ADDR_W-1:0] addr;
+    int unsigned            start;
+    int                     pact;
+    bit                     owner;
+
+    addr = set_line(REMOTE_HOME, PINS_LOW, served ? 'h67 : 'h63);
+    track_remote(addr);
+    apb_write(12'(hdr("REQ_TIMEOUT_OFFSET")), SHORT_TIMEOUT);
+    ignore_transient = 1'b1;
+    strict_grants    = 1'b1;
+    give_delay       = LATE_OWNER;
+    start_case($sformatf("read behind a read unique under the bridge's persistent read of %h", addr), CASE_LIMIT);
+
+    start_queue();
+    store_on_grant[7] = 1'b1;
+    queue_request(4, MREQ_READ_SHARED, addr);
+    start = cycle;
+    while (find_out(0, OP_PACT, addr, NO_SOCKET) == NO_ENTRY && cycle - start < STEP_LIMIT) begin
+      @(posedge clk);
+    end
+    pact = find_out(0, OP_PACT, addr, NO_SOCKET);
+    checks++;
+    if (pact == NO_ENTRY) begin
+      fail($sformatf("no OP_PACT of %h within %0d cycles of the read", addr, STEP_LIMIT));
+      return;
+    end
+    expect_eq($sformatf("OP_PACT of %h for cluster 4's read: pwrite", addr), bridge_out[pact].hdr.pwrite, 1'b0);
+
+    // Both requests reach the bridge before the owner token, or after the
+    // first read is answered and before its acknowledgement
+    if (served) begin
+      hold_ack[4] = 1'b1;
+      wait_answered(4, "MREQ_READ_SHARED under the bridge's persistent read");
+      queue_request(7, MREQ_READ_UNIQUE, addr);
+      queue_request(13, MREQ_READ_SHARED, addr);
+      expect_eq($sformatf("%h: the bridge's persistent read still active after the queue", addr),
+                table_entry(socket_id, addr) != NO_ENTRY, 1);
+      repeat (SERVE_CYCLES) @(posedge clk);
+      expect_eq($sformatf("%h: answers while cluster 4's acknowledgement is held", addr), open_on(addr), 2);
+      hold_ack[4] = 1'b0;
+      while (held_ack.size() != 0) begin
+        mesh_rsp_out.push_back(held_ack.pop_front());
+      end
+    end else begin
+      queue_request(7, MREQ_READ_UNIQUE, addr);
+      queue_request(13, MREQ_READ_SHARED, addr);
+      void'(tokens_in(addr, owner));
+      expect_eq($sformatf("%h: owner token still on its way after the queue", addr), owner, 0);
+    end
+
+    wait_queue(addr, bridge_out_at[pact], STEP_LIMIT, "the bridge's OP_PACT");
+    check_queue(addr);
+    check_last_pdeact(addr);
+    wait_quiet("read behind a read unique");
+    check_all_here(addr);
+    apb_write(12'(hdr("REQ_TIMEOUT_OFFSET")), TIMEOUT_RST);
+    ignore_transient = 1'b0;
+    give_delay       = HOP_CYCLES;
+  endtask
+
+  // Requests on a line the bridge holds with every token while cluster 4
+  // holds it dirty
+  task automatic case_queue_dirty();
+    logic [LINE_ADDR_W-1:0] addr;
+    int unsigned            start;
+    int unsigned            sent;
+
+    addr = set_line(REMOTE_HOME, PINS_LOW, 'h64);
+    track_remote(addr);
+    strict_grants = 1'b1;
+    start_case($sformatf("requests queued on %h held dirty by a cluster", addr), CASE_LIMIT);
+
+    // Cluster 4 takes the line unique and stores
+    store_on_grant[4] = 1'b1;
+    cluster_send(4, MREQ_READ_UNIQUE, addr);
+    wait_answered(4, "MREQ_READ_UNIQUE before the queue");
+    wait_quiet("unique read before the queue");
+    expect_eq($sformatf("%h: tokens at the bridge before the queue", addr), bridge_held[addr], NUM_TOKENS);
+    expect_eq($sformatf("%h: cluster 4 state before the queue (4 is MST_UD)", addr), copy_state[4][addr], MST_UD);
+
+    start_queue();
+    store_on_grant[1] = 1'b1;
+    sent  = bridge_out.size();
+    start = cycle;
+    queue_request(8, MREQ_READ_SHARED, addr);
+    queue_request(13, MREQ_READ_SHARED, addr);
+    queue_request(1, MREQ_READ_UNIQUE, addr);
+    queue_request(6, MREQ_READ_SHARED, addr);
+    queue_request(12, MREQ_READ_UNIQUE, addr);
+
+    wait_queue(addr, start, STEP_LIMIT, "the first request");
+    check_queue(addr);
+    wait_quiet("queue on a dirty line");
+    expect_eq($sformatf("%h: OP_TOKENS of the bridge during the queue", addr), find_out(sent, OP_TOKENS, addr,
+              NO_SOCKET), NO_ENTRY);
+    check_all_here(addr);
+  endtask
+
+  // Requests of two lines interleaved. The first is held by socket 0's
+  // persistent write while the second is served.
+  task automatic case_two_lines();
+    logic [LINE_ADDR_W-1:0] held_line;
+    logic [LINE_ADDR_W-1:0] free_line;
+    int unsigned            lower;
+    int unsigned            start;
+    int unsigned            release_at;
+
+    held_line = set_line(REMOTE_HOME, PINS_LOW, 'h65);
+    free_line = set_line(REMOTE_HOME, PINS_LOW, 'h66);
+    lower     = 0;
+    track_remote(held_line);
+    track_remote(free_line);
+    strict_grants = 1'b1;
+    start_case($sformatf("requests of %h and %h interleaved, %h held by socket %0d", held_line, free_line,
+                         held_line, lower), CASE_LIMIT);
+    take_line(lower, held_line);
+
+    start_queue();
+    store_on_grant[2] = 1'b1;
+    store_on_grant[3] = 1'b1;
+    start = cycle;
+    queue_request(0, MREQ_READ_SHARED, held_line);
+    queue_request(1, MREQ_READ_SHARED, free_line);
+    queue_request(2, MREQ_READ_UNIQUE, held_line);
+    queue_request(3, MREQ_READ_UNIQUE, free_line);
+    queue_request(4, MREQ_READ_SHARED, held_line);
+    queue_request(5, MREQ_READ_SHARED, free_line);
+
+    // The free line is served while the other is held
+    wait_queue(free_line, start, STEP_LIMIT, "the first request");
+    check_queue(free_line);
+    expect_eq($sformatf("%h: requests open under socket %0d's write", held_line, lower), open_on(held_line), 3);
+
+    model_store(lower, held_line);
+    model_persist(lower, held_line, 1'b0, 1'b1, 0, HOP_CYCLES);
+    release_at = cycle;
+    wait_queue(held_line, release_at, STEP_LIMIT, "socket 0's OP_PDEACT");
+    check_queue(held_line);
+    check_last_pdeact(held_line);
+    check_released(free_line, "after the queues");
+    wait_quiet("two interleaved queues");
+    check_all_here(held_line);
+    check_all_here(free_line);
+  endtask
+
   task automatic run_pins();
     for (int s = 0; s < NUM_SOCKETS; s++) begin
       for (int e = 0; e < PT_ENTRIES; e++) begin
@@ -1367,6 +1822,11 @@
     race_socket      = NO_SOCKET;
     ignore_transient = 1'b0;
     check_order      = !$test$plusargs("any_order");
+    strict_grants    = 1'b0;
+    foreach (store_on_grant[c]) begin
+      store_on_grant[c] = 1'b0;
+      hold_ack[c]       = 1'b0;
+    end
     next_txn         = '0;
     snoop_txn        = 8'h70;
     snoop_retries    = 0;
@@ -1390,6 +1850,12 @@
       "pins_queue_wake":    case_queue_wake();
       "pins_pdeact_pwrite": case_pdeact_pwrite();
       "pins_link_dst":      case_link_dst();
+      "pins_queue_slow":    case_queue_slow();
+      "pins_queue_escalate": case_queue_escalate();
+      "pins_read_behind_unique": case_read_behind_unique(1'b0);
+      "pins_read_behind_served": case_read_behind_unique(1'b1);
+      "pins_queue_dirty":   case_queue_dirty();
+      "pins_two_lines":     case_two_lines();
       default:              fail($sformatf("no case %s", test_name));
     endcase
     expect_eq("cluster requests left open", open_req.size(), 0);
