@@ -1887,6 +1887,48 @@ a watchdog of 8,000 cycles from its first event, and each step a bound of
      - Every ``OP_LC_UP`` and ``OP_LC_CREDIT`` has ``src`` 2 and ``dst``
        the neighbor on its port. Each port sends one ``OP_LC_UP`` and an
        ``OP_LC_CREDIT`` within 400 cycles.
+   * - ``scb_pins_queue_slow``
+     - Cluster 5 reads a remote line. With the home's tokens delayed by 150
+       cycles, clusters 5, 1, 8, 11, 2 and 14 then send a clean unique, a
+       read, a read unique, a read, a clean unique and a read. No other
+       socket has a persistent request.
+     - The queue checks below. Cluster 5's clean unique is answered by
+       ``MRSP_COMP`` and cluster 2's, whose copy is gone, with data.
+   * - ``scb_pins_queue_escalate``
+     - Transient requests are ignored and ``REQ_TIMEOUT`` is 8. Socket 0
+       takes a remote line with a persistent write. Clusters 9, 3, 12, 6 and
+       10 send a read unique, three reads and a read unique. Socket 0
+       stores and deactivates 300 cycles later.
+     - The queue checks, and the bridge's last ``OP_PDEACT`` of the line
+       follows the last answer, leaving no entry of the bridge valid.
+   * - ``scb_pins_read_behind_unique``
+     - Transient requests are ignored, ``REQ_TIMEOUT`` is 8 and tokens
+       reach the bridge 60 cycles after they are sent. Cluster 4 reads a
+       remote line. Once the bridge's ``OP_PACT`` is out, cluster 7 reads
+       unique and cluster 13 reads, both ahead of the owner token.
+     - The ``OP_PACT`` is a read. The queue checks, so cluster 13 is not
+       answered ahead of cluster 7, and the last ``OP_PDEACT`` follows the
+       last answer.
+   * - ``scb_pins_read_behind_served``
+     - As ``scb_pins_read_behind_unique``, but cluster 7 and cluster 13
+       send their requests once cluster 4 is answered, and cluster 4 holds
+       its ``MRSP_COMP_ACK`` for 12 cycles after them.
+     - As ``scb_pins_read_behind_unique``. The bridge's persistent read is
+       still active when both requests have arrived, and neither is
+       answered before the acknowledgement.
+   * - ``scb_pins_queue_dirty``
+     - Cluster 4 reads a remote line unique and stores to it. Clusters 8,
+       13, 1, 6 and 12 then send two reads, a read unique, a read and a read
+       unique.
+     - The queue checks. Cluster 8 gets cluster 4's store, and the bridge
+       sends no ``OP_TOKENS`` for the line.
+   * - ``scb_pins_two_lines``
+     - Socket 0 takes one remote line with a persistent write. Clusters 0
+       to 5 send a read, a read unique and a read to each of that line and
+       a second one, interleaved. Socket 0 stores and deactivates once the
+       second line's queue is answered.
+     - The queue checks per line. The second line's queue is answered while
+       the first is held, and then the first line's.
 
 Socket 2's neighbor on port 1 is socket 0, so a ``dst`` of zero passes
 there and is caught on ports 0 and 2.
@@ -1919,6 +1961,42 @@ Test                        Cycle  First failure
 ``scb_pins_link_dst``       0      ``OP_LC_UP`` and ``OP_LC_CREDIT`` with
                                    ``dst`` 0 on ports 0 and 2.
 ==========================  =====  ==========================================
+
+The six queue cases send their requests with two idle cycles between
+them on the request channel, and no other socket's request or persistent
+message of a queued line reaches the bridge while its requests are sent.
+The specification does not define the order of two requests that reach
+different inputs in one cycle, so no case depends on it. The queue checks
+are these:
+
+- Every request is answered within the step bound of 2,000 cycles. It is
+  counted from the first request of the line, from the bridge's
+  ``OP_PACT`` in the two ``scb_pins_read_behind_*`` cases, and from socket
+  0's ``OP_PDEACT`` on a line that socket 0 holds.
+- The answers of a line come in the order in which its requests reached the
+  pins, and no request of a line is answered while an earlier one is open.
+- A read gets ``MST_SO`` when the owner token has reached the bridge and no
+  cluster holds a copy with write-back responsibility, and ``MST_SC``
+  otherwise. A unique grant finds all eight tokens at the bridge and every
+  other copy invalid. A clean unique whose copy is still present is answered
+  by ``MRSP_COMP`` in ``MST_UD`` over a dirty line and ``MST_UC`` over a
+  clean one, and one whose copy is gone with data.
+- Every line sent is the latest store. The clusters that take the line
+  unique store to it at the grant, so later answers must carry their data.
+- At the end the eight tokens and the owner token of each line are at the
+  bridge.
+
+The six cases were run with seed 1 in both simulators, which gave the same
+answers at the same cycles. ``scb_pins_queue_slow``,
+``scb_pins_read_behind_unique``, ``scb_pins_read_behind_served`` and
+``scb_pins_queue_dirty`` pass.
+``scb_pins_queue_escalate`` and ``scb_pins_two_lines`` fail on the order of
+their answers and are listed known issues. In ``scb_pins_queue_escalate``
+cluster 12's read is answered first, at cycle 398 of the case, ahead of the
+read unique of cluster 9 and the read of cluster 3, and the last
+``OP_PDEACT`` leaves before cluster 6 is answered. In ``scb_pins_two_lines``
+cluster 4's read of the held line is answered at cycle 325, ahead of cluster
+2's read unique. The second line is served in order while the first is held.
 
 3.7 Chains of the miss path under persistent requests
 -----------------------------------------------------
