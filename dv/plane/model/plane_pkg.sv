@@ -289,6 +289,15 @@ package plane_pkg;
     longint unsigned        marked_at;
   } ptable_entry_t;
 
+  // A cluster request open at a bridge, in the order of its line's queue
+  typedef struct {
+    int unsigned     cluster;
+    int unsigned     txn;
+    int unsigned     opcode;
+    longint unsigned arrived;
+    bit              answered;
+  } order_entry_t;
+
   localparam int unsigned RECALL_MISS_SLOTS = 2;
 
   localparam int unsigned BCAST_PACT   = 0;
@@ -422,6 +431,16 @@ package plane_pkg;
     logic [LINE_ADDR_W-1:0] write_line [NUM_SOCKETS][256];
     bit              write_open    [NUM_SOCKETS][256];
 
+    // Arrival order of each line's cluster requests at a bridge's request
+    // pins (+check_order): the open requests by socket and line, and the
+    // line of each open request by socket, cluster and txn
+    bit              check_order;
+    order_entry_t    order_queue [logic [LINE_ADDR_W+2:0]][$];
+    logic [LINE_ADDR_W-1:0] order_line [int unsigned];
+    longint unsigned order_checked;
+    longint unsigned order_same_cycle;
+    longint unsigned order_refused;
+
     // Cover points, counted by name and sampled into the cover group by
     // their place in COVER_NAMES
     int unsigned     cover_count [string];
@@ -446,6 +465,10 @@ package plane_pkg;
       table_lag   = 100;
       check_lowest = 1;
       rsp_lag      = 100;
+      check_order      = 0;
+      order_checked    = 0;
+      order_same_cycle = 0;
+      order_refused    = 0;
       for (int s = 0; s < NUM_SOCKETS; s++) begin
         escalated[s]        = 0;
         recalled[s]         = 0;
@@ -1336,6 +1359,149 @@ package plane_pkg;
         check(waited <= wait_bound, SRC_REF,
               $sformatf("socket %0d cluster %0d waited %0d cycles", socket, cluster, waited));
       end
+    endfunction
+
+    // -------------------------------------------------------------------------
+    // Arrival order at the bridge's mesh pins
+    // -------------------------------------------------------------------------
+
+    function logic [LINE_ADDR_W+2:0] order_queue_of(int unsigned socket, logic [LINE_ADDR_W-1:0] addr);
+      return {3'(socket), addr};
+    endfunction
+
+    function int unsigned order_key(int unsigned socket, int unsigned cluster, int unsigned txn);
+      return (socket * NUM_CLUSTERS + cluster) * 256 + txn;
+    endfunction
+
+    function string request_name(int unsigned opcode);
+      case (opcode)
+        MREQ_READ_SHARED:  return "MREQ_READ_SHARED";
+        MREQ_READ_UNIQUE:  return "MREQ_READ_UNIQUE";
+        MREQ_CLEAN_UNIQUE: return "MREQ_CLEAN_UNIQUE";
+        default:           return $sformatf("opcode %0d", opcode);
+      endcase
+    endfunction
+
+    function string order_text(order_entry_t entry);
+      return $sformatf("cluster %0d txn %0d %s arrived at cycle %0d", entry.cluster, entry.txn,
+                       request_name(entry.opcode), entry.arrived);
+    endfunction
+
+    // Read and unique requests join their line's queue as the bridge samples
+    // them. Write-backs and evictions are answered at once and stay out.
+    function void order_arrival(int unsigned socket, tsy_mreq_t req);
+      order_entry_t entry;
+      int unsigned  key;
+      if (!check_order || req.src >= NUM_CLUSTERS ||
+          !(req.opcode inside {MREQ_READ_SHARED, MREQ_READ_UNIQUE, MREQ_CLEAN_UNIQUE})) begin
+        return;
+      end
+      key = order_key(socket, req.src, req.txn);
+      if (order_line.exists(key)) begin
+        fail(SRC_AGENT, $sformatf("line %h: socket %0d cluster %0d sends txn %0d while its request of line %h is open",
+                                  req.addr, socket, req.src, req.txn, order_line[key]));
+        order_close(socket, req.src, req.txn);
+      end
+      entry = '{cluster: req.src, txn: req.txn, opcode: req.opcode, arrived: cycle, answered: 0};
+      order_queue[order_queue_of(socket, req.addr)].push_back(entry);
+      order_line[key] = req.addr;
+    endfunction
+
+    // Answers leaving the bridge in one cycle, at most one a channel. An
+    // answer to a request is MRSP_COMP or MDAT_COMP_DATA with its txn, and
+    // no earlier request of the line may still be open. MRSP_RETRY and
+    // MRSP_ERROR refuse a request without serving it, so they only close it.
+    // Two requests of a line answered in the same cycle on the two channels
+    // have no order at the pins, and such pairs are counted, not checked.
+    function void order_answers(int unsigned socket, bit rsp_valid, tsy_mrsp_t rsp, bit dat_valid,
+                                tsy_mdat_t dat);
+      int unsigned            served [$];
+      logic [LINE_ADDR_W-1:0] addr;
+      logic [LINE_ADDR_W+2:0] queue_key;
+      int unsigned            key;
+      int                     at;
+      if (!check_order) begin
+        return;
+      end
+
+      // Requests answered in this cycle
+      if (rsp_valid && rsp.tgt < NUM_CLUSTERS && order_line.exists(order_key(socket, rsp.tgt, rsp.txn))) begin
+        key = order_key(socket, rsp.tgt, rsp.txn);
+        if (rsp.opcode inside {MRSP_RETRY, MRSP_ERROR}) begin
+          order_close(socket, rsp.tgt, rsp.txn);
+          order_refused++;
+        end else if (rsp.opcode == MRSP_COMP) begin
+          served.push_back(key);
+        end
+      end
+      key = order_key(socket, dat.tgt, dat.txn);
+      if (dat_valid && dat.tgt < NUM_CLUSTERS && dat.opcode == MDAT_COMP_DATA && order_line.exists(key) &&
+          !(served.size() != 0 && served[0] == key)) begin
+        served.push_back(key);
+      end
+      foreach (served[i]) begin
+        queue_key = order_queue_of(socket, order_line[served[i]]);
+        for (int j = 0; j < order_queue[queue_key].size(); j++) begin
+          if (order_key(socket, order_queue[queue_key][j].cluster, order_queue[queue_key][j].txn) == served[i]) begin
+            order_queue[queue_key][j].answered = 1;
+          end
+        end
+      end
+
+      // Every request ahead of an answered one is answered as well
+      foreach (served[i]) begin
+        addr      = order_line[served[i]];
+        queue_key = order_queue_of(socket, addr);
+        at        = -1;
+        for (int j = 0; j < order_queue[queue_key].size(); j++) begin
+          if (order_key(socket, order_queue[queue_key][j].cluster, order_queue[queue_key][j].txn) == served[i]) begin
+            at = j;
+          end
+        end
+        for (int j = 0; j < at; j++) begin
+          if (order_queue[queue_key][j].answered) begin
+            order_same_cycle++;
+          end
+        end
+        for (int j = 0; j < at; j++) begin
+          if (!order_queue[queue_key][j].answered) begin
+            fail(SRC_REF, $sformatf("line %h: socket %0d answers cluster %0d out of arrival order at cycle %0d: expected first %s, answered %s",
+                                    addr, socket, order_queue[queue_key][at].cluster, cycle,
+                                    order_text(order_queue[queue_key][j]), order_text(order_queue[queue_key][at])));
+            break;
+          end
+        end
+        check_count++;
+        order_checked++;
+      end
+      foreach (served[i]) begin
+        order_close(socket, served[i] / 256 % NUM_CLUSTERS, served[i] % 256);
+      end
+    endfunction
+
+    function void order_close(int unsigned socket, int unsigned cluster, int unsigned txn);
+      logic [LINE_ADDR_W+2:0] queue_key;
+      int unsigned            key;
+      key = order_key(socket, cluster, txn);
+      if (!order_line.exists(key)) begin
+        return;
+      end
+      queue_key = order_queue_of(socket, order_line[key]);
+      for (int j = 0; j < order_queue[queue_key].size(); j++) begin
+        if (order_queue[queue_key][j].cluster == cluster && order_queue[queue_key][j].txn == txn) begin
+          order_queue[queue_key].delete(j);
+          break;
+        end
+      end
+      if (order_queue[queue_key].size() == 0) begin
+        order_queue.delete(queue_key);
+      end
+      order_line.delete(key);
+    endfunction
+
+    // Requests still open, for the verdict
+    function int unsigned order_open();
+      return order_line.num();
     endfunction
 
     // -------------------------------------------------------------------------

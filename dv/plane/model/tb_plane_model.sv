@@ -73,6 +73,21 @@ module tb_plane_model;
   plane_cluster    clusters [NUM_SOCKETS][NUM_CLUSTERS];
   logic [LINE_ADDR_W-1:0] footprint [$];
 
+  // Answers and requests at the bridge ports, for the arrival order check
+  for (genvar s = 0; s < NUM_SOCKETS; s++) begin : g_order
+    always @(posedge clk) begin
+      if (rst_n === 1'b1 && ref_model != null) begin
+        ref_model.order_answers(s, g_socket[s].mesh_if.tx_valid[CH_RSP] === 1'b1,
+                                tsy_mrsp_t'(g_socket[s].mesh_if.tx_flit[CH_RSP][$bits(tsy_mrsp_t)-1:0]),
+                                g_socket[s].mesh_if.tx_valid[CH_DAT] === 1'b1,
+                                tsy_mdat_t'(g_socket[s].mesh_if.tx_flit[CH_DAT]));
+        if (g_socket[s].mesh_if.rx_valid[CH_REQ] === 1'b1) begin
+          ref_model.order_arrival(s, tsy_mreq_t'(g_socket[s].mesh_if.rx_flit[CH_REQ][$bits(tsy_mreq_t)-1:0]));
+        end
+      end
+    end
+  end
+
   function void configure();
     if (!$value$plusargs("seed=%d", seed)) begin
       seed = 1;
@@ -157,6 +172,7 @@ module tb_plane_model;
 
   function void build();
     ref_model = new();
+    ref_model.check_order = $test$plusargs("check_order");
     bridge    = new(ref_model);
     bridge.hop_latency = hop_latency;
     case (fault_name)
@@ -230,6 +246,11 @@ module tb_plane_model;
              test_name, seed, cycle, loads, stores, snoops, retries, bridge.packets,
              bridge.transactions, ref_model.longest_wait);
     ref_model.report_cover("tb_plane_model");
+    if (ref_model.check_order) begin
+      $display("order: %0d answers checked against arrival order, %0d earlier requests answered in the same cycle (not checked), %0d requests refused, %0d still open",
+               ref_model.order_checked, ref_model.order_same_cycle, ref_model.order_refused, ref_model.order_open());
+      check(ref_model.order_checked > 0, SRC_TB, "order: no answer of a cluster request was checked");
+    end
     if (expect_fault) begin
       $display("planted fault %s applied %0d times, seen %0d times by the reference model and %0d by the agents",
                fault_name, bridge.faults_applied, ref_detections, agent_detections);

@@ -168,6 +168,11 @@ module tb_plane_top #(
     // Mesh flits at the bridge pins
     always @(posedge clk) begin
       if (rst_n === 1'b1) begin
+        if (ref_model != null) begin
+          ref_model.order_answers(s, mesh_if.tx_valid[CH_RSP] === 1'b1,
+                                  tsy_mrsp_t'(mesh_if.tx_flit[CH_RSP][MRSP_W-1:0]),
+                                  mesh_if.tx_valid[CH_DAT] === 1'b1, tsy_mdat_t'(mesh_if.tx_flit[CH_DAT]));
+        end
         for (int ch = 0; ch < NUM_CH; ch++) begin
           if (mesh_if.rx_valid[ch] === 1'b1) begin
             mesh_event(s, ch, DIR_TO_BRIDGE, mesh_if.rx_flit[ch]);
@@ -443,6 +448,7 @@ module tb_plane_top #(
     ref_model.check_bound = 1;
     ref_model.wait_bound  = bound;
     ref_model.table_lag   = table_lag;
+    ref_model.check_order = $test$plusargs("check_order");
     for (int s = 0; s < NUM_SOCKETS; s++) begin
       meshes[s] = new(s, mesh_vif[s], ref_model);
       meshes[s].local_latency = local_latency;
@@ -1058,6 +1064,7 @@ module tb_plane_top #(
     if (req.src < NUM_CLUSTERS && !(req.opcode inside {MREQ_WRITE_BACK, MREQ_EVICT})) begin
       ref_model.request_entered(s, req.src, req.addr);
     end
+    ref_model.order_arrival(s, req);
   endfunction
 
   // Shorter timeouts, stalled clusters and slow homes that make requests
@@ -1303,6 +1310,16 @@ module tb_plane_top #(
   // Verdict
   // ===========================================================================
 
+  // A run that asked for the order check and checked no answer fails
+  function void report_order();
+    if (!ref_model.check_order) begin
+      return;
+    end
+    $display("order: %0d answers checked against arrival order, %0d earlier requests answered in the same cycle (not checked), %0d requests refused, %0d still open",
+             ref_model.order_checked, ref_model.order_same_cycle, ref_model.order_refused, ref_model.order_open());
+    check(ref_model.order_checked > 0, SRC_TB, "order: no answer of a cluster request was checked");
+  endfunction
+
   task automatic finish_test(string reason); /*verilator no_inline_task*/
     longint unsigned loads;
     longint unsigned stores;
@@ -1319,6 +1336,7 @@ module tb_plane_top #(
                ref_model.completed[s], ref_model.completed_bridge[s], ref_model.escalated[s]);
     end
     ref_model.report_cover("tb_plane_top");
+    report_order();
     if (error_count != 0) begin
       report_failure();
     end
