@@ -168,6 +168,11 @@ mesh fabrics and the clusters. Its calls are listed below.
      - Cluster, at the load
    * - ``store_performed(socket, cluster, addr, value)``
      - Cluster, at the store
+   * - ``order_arrival(socket, req)``,
+       ``order_answers(socket, ...)``
+     - Pin monitor of ``tb_plane_top`` and ``tb_plane_model``, at each
+       rising edge, with the request flit taken and the response and data
+       flits sent to the mesh
    * - ``drain_check()``
      - Test, at the end
    * - ``held_by(addr, socket)``
@@ -211,6 +216,9 @@ updated then. The checks are listed below.
    * - When enabled, a cluster request completes within 8,000 cycles, and so
        does an ``OP_PACT`` until its ``OP_PDEACT``
      - Bounded completion
+   * - With ``+check_order``, a cluster request of a line is answered only
+       after every earlier request of that line at the same bridge
+     - I5.3, I6 (two local requests on a line)
    * - A socket holds at most one persistent entry per line and activates no
        slot that is still valid
      - I5.3
@@ -285,6 +293,24 @@ snoops, and ``CNT_RECALLS`` counts every recall. A token cache eviction is count
 a socket that is not the home sends tokens on ``CLS_WB`` after its bridge
 sent ``MSNP_CLEAN_INV`` for the line and before it received tokens of the
 line again.
+
+The arrival order check follows the requests that the bridge serves as
+the home of a remote line and acknowledges, which are ``MREQ_READ_SHARED``,
+``MREQ_READ_UNIQUE`` and ``MREQ_CLEAN_UNIQUE`` from a cluster. Each joins
+the queue of its socket and line in the cycle its flit is taken at the
+bridge's request pins. Its answer is the ``MDAT_COMP_DATA`` or
+``MRSP_COMP`` that leaves the bridge with its cluster and ``txn``, and at
+that cycle no earlier request of the queue may still be open. A failure
+names the socket, line, cluster and cycle, the request expected first and
+the one answered. ``MRSP_RETRY`` and ``MRSP_ERROR`` refuse a request
+without serving it (section I4.4), so they close it unchecked. Write-backs
+and evictions are accepted at once and are not queued. The bridge has one
+request channel, so two requests never arrive in the same cycle. Two
+requests of a line can be answered in one cycle, one on the response and
+one on the data channel, and such a pair has no order at the pins. It is
+counted and not checked. A run with the check prints the answers checked,
+the pairs answered together, the requests refused and those still open,
+and fails when it checked no answer.
 
 1.3 Ideal bridge and planted faults
 -----------------------------------
@@ -439,6 +465,8 @@ Plusarg            Meaning
 ``+bound=N``       Longest wait of a cluster request (default 8,000)
 ``+link_layer``    CXS credit loop closed at each end of a hop
 ``+table_lag=N``   Cycles a persistent table may lag its pins (default 100)
+``+check_order``   Check that each line's cluster requests are answered in
+                   arrival order at the bridge (off by default)
 ``+recall_ops=N``  Random operations of each recall cluster after its loads
                    (``errors_recalls``, default 2)
 ``+memory=N``      Memory read latency of the home models in cycles
@@ -945,7 +973,7 @@ of the CI run.
 ============================================================================
 
 The testbench takes the readings below where the specification leaves a
-choice. The last three are open points that the specification should settle.
+choice. The last four are open points that the specification should settle.
 
 .. list-table:: Readings
    :header-rows: 1
@@ -1011,6 +1039,16 @@ choice. The last three are open points that the specification should settle.
        data. The testbench drops that data when the home had no owner
        token, and the reference model checks home data only while the home
        holds the owner token.
+   * - Arrival order of local requests (open)
+     - Section I6 and section I5.3 order the local requests of a line by
+       arrival but do not name them. The order check takes the cluster
+       requests that are acknowledged (reads, read uniques and clean
+       uniques), measures arrival at the request pins and the answer at the
+       transmit pins, and leaves out write-backs, evictions and requests
+       refused with ``MRSP_RETRY`` or ``MRSP_ERROR``. Two answers of one
+       line that leave in the same cycle on the response and data channels
+       are not ordered. The specification should say which requests the
+       order covers and whether an answer in the same cycle keeps it.
 
 ============================================================================
 3 Results Today
@@ -1984,6 +2022,68 @@ two order checks. ``tracker_queue_order`` and ``tracker_random_order`` fail
 in both simulators, because a later read of a line can be answered ahead of
 earlier read uniques, and both are listed known issues.
 
+3.8 Arrival order in the plane
+------------------------------
+
+The arrival order check of section 1.2 was run in Verilator on this tree.
+``scb_order`` was run by ``make test TESTS=^scb_order$ SIMS=verilator``,
+which stops at the first error. It and the other plane tests were then run
+from the same build with ``+check_order`` added to their Verilator
+plusargs and the error limit raised, so that each ran to its end.
+``plane_model_contention`` was run the same way in the four-state
+simulator, around the ideal bridge. No run saw two answers of one line in
+the same cycle or a refused request. The results are listed below.
+
+.. list-table:: Arrival order runs
+   :header-rows: 1
+   :widths: 26 8 10 14 42
+
+   * - Test
+     - Seed
+     - Order
+     - Answers out of order
+     - First failure
+   * - ``scb_order``
+     - 1
+     - Fails
+     - 56 of 115
+     - Cycle 1,008, socket 1, line ``2800000004ba``. Cluster 10's read
+       unique (arrived at cycle 224) is answered while cluster 9's
+       (arrived at 223) is open.
+   * - ``scb_contention``
+     - 1
+     - Fails
+     - 63 of 134
+     - Cycle 1,207, socket 5, line ``3800000004be``. Cluster 12's second
+       read unique (arrived at 828) is answered while cluster 13's
+       (arrived at 227) is open. Cluster 13 is answered at cycle 5,621.
+   * - ``scb_escalation``
+     - 1
+     - Holds
+     - 0 of 527
+     -
+   * - ``scb_small``
+     - 1, 2
+     - Holds
+     - 0 of 279, 0 of 294
+     -
+   * - ``scb_persist_two_sockets``
+     - 1
+     - Holds
+     - 0 of 32
+     -
+   * - ``plane_model_contention``
+     - 1
+     - Holds
+     - 0 of 674
+     -
+
+Every other check of these runs passed. The failures come from every
+socket of the contention workload, six to eight at each in ``scb_order``.
+``scb_order`` is a listed known issue. It stops at its first error today,
+after 25 s of processor time, and its full run took 5,695 cycles and
+139 s of processor time on the loaded machine.
+
 ============================================================================
 4 Tests
 ============================================================================
@@ -2252,6 +2352,11 @@ two figures of section I5.5 that the README lists.
        credit check (``+early_traffic``), so that the traffic starts 19
        cycles sooner after reset
      - As ``scb_contention``, and the mesh credit check
+   * - ``scb_order``
+     - As ``scb_contention`` with one store a writer, so that four clusters
+       of every socket contend for each line
+     - As ``scb_contention``, and the arrival order of each line's requests
+       at every bridge (``+check_order``)
    * - ``scb_escalation``
      - 4 clusters a socket, 10 operations each on 224 remote lines, 30%
        stores, 40-cycle hops
