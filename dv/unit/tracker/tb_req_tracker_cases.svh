@@ -813,10 +813,13 @@
     send_yield(0, line);
     wait_done(0);
 
-    // The write takes entry 1 and gives the way back without a yield
+    // The write takes entry 1 and waits unbound behind the read
     send_req(1, 101, MREQ_READ_UNIQUE, line);
-    wait_done(1);
-    check(update_q.size() == 0, "the write sends no activate of its own");
+    repeat (4 * POLL) @(posedge clk);
+    check(update_q.size() == 0 && done_q.size() == 0, "the write sends no activate of its own");
+    tc_lookup(line, way);
+    check(!(way.status == TRS_OK && way.agent.kind == AGK_TRACKER && way.agent.index == 8'd1),
+          "the write does not bind the line ahead of the read");
 
     // The own read becomes active: its owner takes the way and completes
     pt_active[line] = '{1'b1, SOCKET, update.slot, 1'b0};
@@ -885,9 +888,10 @@
     check(waited < WAIT_LIMIT, what);
   endtask
 
-  // A unique blocked behind the own read reservation yields and wakes the
-  // read queued behind it. It binds the line again once the read has ended,
-  // and a request that then queues behind it must be woken by its release.
+  // Requests queued behind a read reservation whose owner has yielded are
+  // served in arrival order. The unique behind the read cannot be served
+  // under it, so the read deactivates and the unique activates a write,
+  // which then serves the read and the unique queued behind it.
   task automatic test_rebind_chain(); /*verilator no_inline_task*/
     line_t             line = set_line(41, 100);
     line_t             other = set_line(41, 102);
@@ -913,48 +917,47 @@
     send_yield(reader, line);
     wait_done(reader);
 
-    // A unique binds, and a read rides behind it. The request between them
-    // spaces their acquires so that the read joins the unique's chain.
+    // A unique and a read queue behind the parked read, with a request of
+    // another line between them
     send_req(14, 111, MREQ_READ_UNIQUE, line);
     send_req(9, 112, MREQ_READ_SHARED, other);
     send_req(3, 113, MREQ_READ_SHARED, line);
-    wait_done(reader + 1);
     serve_read(other, 9, 112, 25);
-    wait_holder(line, reader + 3, "the unique passed the line to the read");
+    repeat (4 * POLL) @(posedge clk);
+    check(update_q.size() == 0, "the queued requests send no activate");
+    foreach (bcast_q[i]) begin
+      check(bcast_q[i].hdr.addr != line, "the queued requests send no broadcast");
+    end
+    tc_lookup(line, way);
+    check(!(way.status == TRS_OK && way.agent.kind == AGK_TRACKER
+            && (int'(way.agent.index) == reader + 1 || int'(way.agent.index) == reader + 3)),
+          "the queued requests do not bind the line");
 
-    // Socket 5 ends and the own read is active
+    // Socket 5 ends and the own read is active. The read is served first.
     pt_active[line] = '{1'b1, SOCKET, update.slot, 1'b0};
-    send_tokens(reader + 3, line, 1, 1'b1, 1'b1, 1'b1, pattern(26));
+    wait_holder(line, reader, "the read binds the line again");
+    send_tokens(reader, line, 1, 1'b1, 1'b1, 1'b1, pattern(26));
     wait_data(grant);
-    check(grant.cluster == 4'd3 && grant.txn == 8'd113 && grant.state == MST_SO && grant.dirty
-          && grant.data == pattern(26), "riding read granted SO with the dirty line");
-    send_ack(3, 113);
-    wait_done(reader + 3);
-
-    wait_snoop(request);
-    check(request.opcode == MSNP_SHARED && request.presence == 16'h0008,
-          "owner of the read snoops the responsible copy");
-    send_snoop_done(request, 1'b1, 1'b1, pattern(26));
-    wait_data(grant);
-    check(grant.cluster == 4'd0 && grant.txn == 8'd110 && grant.state == MST_SC
-          && grant.data == pattern(26), "owner of the read granted SC");
+    check(grant.cluster == 4'd0 && grant.txn == 8'd110 && grant.state == MST_SO && grant.dirty
+          && grant.data == pattern(26), "first read granted SO with the dirty line");
     send_ack(0, 110);
     wait_done(reader);
     wait_update(second);
-    check(second.deactivate && second.slot == update.slot, "read deactivates its slot");
+    check(second.deactivate && second.slot == update.slot,
+          "the read deactivates, because the unique behind it cannot be served under it");
 
-    // The unique escalates with a write and binds the line again as a head.
-    // A second unique queues behind it.
+    // The unique activates a write, and a second unique queues behind the read
     wait_update(update);
     check(!update.deactivate && update.write && update.addr == line, "the unique activates a write");
-    wait_holder(line, reader + 1, "the unique holds the line again");
+    pt_active[line] = '{1'b1, SOCKET, update.slot, 1'b1};
     send_req(4, 114, MREQ_READ_UNIQUE, line);
+    wait_holder(line, reader + 1, "the unique holds the line");
     repeat (POLL) @(posedge clk);
 
     send_tokens(reader + 1, line, 7, 1'b0, 1'b0, 1'b0, '0);
     wait_snoop(request);
-    check(request.opcode == MSNP_UNIQUE && request.presence == 16'h0009,
-          "first unique snoops both readers");
+    check(request.opcode == MSNP_UNIQUE && request.presence == 16'h0001,
+          "first unique snoops the first reader");
     send_snoop_done(request, 1'b1, 1'b1, pattern(26));
     wait_data(grant);
     check(grant.cluster == 4'd14 && grant.txn == 8'd111 && grant.state == MST_UD
@@ -962,18 +965,30 @@
     send_ack(14, 111);
     wait_done(reader + 1);
 
+    // The read queued behind it is served under the write
     wait_snoop(request);
-    check(request.opcode == MSNP_UNIQUE && request.presence == 16'h4000,
-          "second unique snoops the first");
+    check(request.opcode == MSNP_SHARED && request.presence == 16'h4000,
+          "the second read snoops the unique's copy");
+    send_snoop_done(request, 1'b1, 1'b1, pattern(27));
+    wait_data(grant);
+    check(grant.cluster == 4'd3 && grant.txn == 8'd113 && grant.state == MST_SC
+          && grant.data == pattern(27), "second read granted SC after the unique");
+    send_ack(3, 113);
+    wait_done(reader + 3);
+
+    wait_snoop(request);
+    check(request.opcode == MSNP_UNIQUE && request.presence == 16'h4008,
+          "second unique snoops both copies");
     send_snoop_done(request, 1'b1, 1'b1, pattern(27));
     wait_data(grant);
     check(grant.cluster == 4'd4 && grant.txn == 8'd114 && grant.state == MST_UD
-          && grant.data == pattern(27), "second unique granted UD after the first");
+          && grant.data == pattern(27), "second unique granted UD last");
     send_ack(4, 114);
     wait_done(int'(request.id));
     wait_update(second);
     check(second.deactivate && second.slot == update.slot,
           "the write deactivates after the second unique");
+    check(bcast_q.size() == 0, "no request of the line broadcast after it escalated");
     tc_lookup(line, way);
     check(way.fields.tokens == 4'd8 && way.fields.owner && way.fields.dirty
           && way.fields.presence == 16'h0010 && way.fields.responsible == 4'd4,
@@ -984,10 +999,10 @@
     table_clear(line);
   endtask
 
-  // A unique that yields to another socket while not yet blocked keeps its
-  // waiters, and the read behind it then takes the free read reservation.
-  // When the unique finds itself blocked while unbound, it must pass the
-  // line on to that owner.
+  // A read, a unique and a read of one line are answered in arrival order.
+  // The unique cannot be served under the first read's reservation. It
+  // yields to another socket as soon as it binds, and the read queued behind
+  // it waits unbound until the unique's own write has served it.
   task automatic test_park_owner(); /*verilator no_inline_task*/
     line_t             line = remote_line(27);
     tsy_pkt_t          first;
@@ -1012,7 +1027,7 @@
     wait_update(update);
     check(!update.deactivate && !update.write && update.addr == line, "head activates a read");
 
-    // Cluster 10's read rides on it, queued behind the unique
+    // Cluster 10's read queues behind the unique
     send_req(10, 122, MREQ_READ_SHARED, line);
     repeat (4 * POLL) @(posedge clk);
     send_tokens(head, line, 1, 1'b1, 1'b0, 1'b1, pattern(28));
@@ -1021,12 +1036,11 @@
           "head granted SO");
 
     // Socket 5's write is next in the table. The unique ends the served
-    // chain, so the read deactivates.
+    // queue, so the read deactivates.
     pt_active[line] = '{1'b1, 3'd5, 3'd2, 1'b1};
     send_ack(15, 120);
 
-    // The unique yields to socket 5 as soon as it binds, before its own check
-    // finds the read that cluster 10's entry takes meanwhile
+    // The unique yields to socket 5 as soon as it binds
     wait_bound(head + 1);
     repeat (3) @(posedge clk);
     send_yield(head + 1, line);
@@ -1034,43 +1048,40 @@
     wait_update(second);
     check(second.deactivate && second.slot == update.slot, "head deactivates its read");
     wait_done(head + 1);
-    wait_update(update);
-    check(!update.deactivate && !update.write && update.addr == line,
-          "the queued read activates a read of its own");
 
-    // Socket 5 ends and the own read is active
-    repeat (4 * POLL) @(posedge clk);
-    pt_active[line] = '{1'b1, SOCKET, update.slot, 1'b0};
-    wait_done(head + 1);
-    wait_snoop(request);
-    check(request.opcode == MSNP_SHARED && request.presence == 16'h8000,
-          "owner of the read snoops the responsible copy");
-    wait_holder(line, head + 2, "the owner of the read holds the line");
-    send_snoop_done(request, 1'b1, 1'b0, pattern(28));
-    wait_data(grant);
-    check(grant.cluster == 4'd10 && grant.txn == 8'd122 && grant.state == MST_SC
-          && grant.data == pattern(28), "owner of the read granted SC");
-    send_ack(10, 122);
-    wait_done(head + 2);
-    wait_update(second);
-    check(second.deactivate && second.slot == update.slot, "the read deactivates");
-
-    // The unique escalates with its own write once the read has ended
+    // The unique activates a write, and the read behind it asks for nothing
     wait_update(update);
     check(!update.deactivate && update.write && update.addr == line, "the unique activates a write");
+    repeat (4 * POLL) @(posedge clk);
+    check(update_q.size() == 0 && done_q.size() == 0, "the queued read waits unbound");
+
+    // Socket 5 ends and the own write is active
+    pt_active[line] = '{1'b1, SOCKET, update.slot, 1'b1};
     wait_holder(line, head + 1, "the unique holds the line");
     send_tokens(head + 1, line, 7, 1'b0, 1'b0, 1'b0, '0);
     wait_snoop(request);
-    check(request.opcode == MSNP_UNIQUE && request.presence == 16'h8400,
-          "the unique snoops both readers");
+    check(request.opcode == MSNP_UNIQUE && request.presence == 16'h8000,
+          "the unique snoops the first reader");
     send_snoop_done(request, 1'b1, 1'b0, pattern(28));
     wait_data(grant);
     check(grant.cluster == 4'd8 && grant.txn == 8'd121 && grant.state == MST_UC
-          && grant.data == pattern(28), "the unique granted UC");
+          && grant.data == pattern(28), "the unique granted UC second");
     send_ack(8, 121);
     wait_done(head + 1);
+
+    // The read is served under the unique's write
+    wait_snoop(request);
+    check(request.opcode == MSNP_SHARED && request.presence == 16'h0100,
+          "the read snoops the unique's copy");
+    send_snoop_done(request, 1'b1, 1'b0, pattern(28));
+    wait_data(grant);
+    check(grant.cluster == 4'd10 && grant.txn == 8'd122 && grant.state == MST_SC
+          && grant.data == pattern(28), "the read granted SC last");
+    send_ack(10, 122);
+    wait_done(head + 2);
     wait_update(second);
-    check(second.deactivate && second.slot == update.slot, "the write deactivates");
+    check(second.deactivate && second.slot == update.slot, "the write deactivates after the read");
+    check(bcast_q.size() == 0, "no broadcast after the head escalated");
     bcast_q.delete();
     bcast_time_q.delete();
     req_timeout = 16'd1000;

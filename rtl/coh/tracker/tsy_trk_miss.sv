@@ -148,6 +148,7 @@ module tsy_trk_miss
   logic               [        N-1:0]                   tag_take;
   logic               [        N-1:0]                   acq_vec;
   logic               [        N-1:0]                   rel_done_vec;
+  logic               [        N-1:0]                   head_vec;
   logic               [        N-1:0]                   wake_vec;
   logic               [        N-1:0]                   has_next_q;
   logic               [        N-1:0]                   bcast_take;
@@ -177,7 +178,6 @@ module tsy_trk_miss
   logic               [        N-1:0]                   want_grant;
   logic               [        N-1:0]                   busy;
   logic               [        N-1:0]                   accepting;
-  logic               [        N-1:0]                   linkable;
   logic               [        N-1:0]                   rel_wait;
   logic               [        N-1:0]                   yield_wait;
   logic               [        N-1:0]                   want_lookup;
@@ -234,8 +234,8 @@ module tsy_trk_miss
         .acq_engine_i         (acq_engine),
         .acq_evict_i          (acq_evict),
         .rel_done_i           (rel_done_vec[e]),
+        .head_i               (head_vec[e]),
         .wake_i               (wake_vec[e]),
-        .waiters_i            (has_next_q[e]),
         .evict_wake_i         (evict_wake_vec[e]),
         .acq_slot_busy_i      (acq_slot_busy),
         .evict_freed_i        (evict_freed),
@@ -283,7 +283,6 @@ module tsy_trk_miss
         .decide_o             (decide[e]),
         .busy_o               (busy[e]),
         .accepting_o          (accepting[e]),
-        .linkable_o           (linkable[e]),
         .rel_wait_o           (rel_wait[e]),
         .yield_wait_o         (yield_wait[e]),
         .addr_o               (addr[e]),
@@ -370,7 +369,9 @@ module tsy_trk_miss
   // ===========================================================================
 
   logic [          N-1:0][IDX_W-1:0] next_q;
-  logic [          N-1:0][IDX_W-1:0] tail_q;
+  logic                              link_valid;
+  logic [      IDX_W-1:0]            link_entry;
+  logic [LINE_ADDR_W-1:0]            link_addr;
   logic                              hand_on;
   logic [      IDX_W-1:0]            hand_entry;
   logic                              victim_valid;
@@ -386,10 +387,10 @@ module tsy_trk_miss
       .addr_i            (addr),
       .rel_wait_i        (rel_wait),
       .yield_wait_i      (yield_wait),
-      .linkable_i        (linkable),
       .tag_take_o        (tag_take),
       .alloc_i           (alloc),
       .alloc_entry_i     (alloc_entry),
+      .alloc_addr_i      (req_i.addr),
       .inherit_i         (inherit),
       .tc_req_valid_o    (tc_req_valid_o[0]),
       .tc_req_ready_i    (tc_req_ready_i[0]),
@@ -402,11 +403,14 @@ module tsy_trk_miss
       .acq_result_o      (acq_result),
       .acq_fields_o      (acq_fields),
       .acq_engine_o      (acq_engine),
+      .link_valid_o      (link_valid),
+      .link_entry_o      (link_entry),
+      .link_addr_o       (link_addr),
+      .head_vec_o        (head_vec),
       .wake_vec_o        (wake_vec),
       .inherit_vec_o     (inherit_vec),
       .next_o            (next_q),
       .has_next_o        (has_next_q),
-      .tail_o            (tail_q),
       .hand_on_o         (hand_on),
       .hand_entry_o      (hand_entry),
       .victim_valid_o    (victim_valid),
@@ -447,9 +451,11 @@ module tsy_trk_miss
       .want_kick_i          (want_kick),
       .kick_i               (kick_payload),
       .decide_i             (decide),
+      .link_valid_i         (link_valid),
+      .link_entry_i         (link_entry),
+      .link_addr_i          (link_addr),
       .has_next_i           (has_next_q),
       .next_i               (next_q),
-      .tail_i               (tail_q),
       .hand_on_i            (hand_on),
       .hand_entry_i         (hand_entry),
       .lookup_take_o        (lookup_take),

@@ -24,13 +24,13 @@ module tsy_trk_miss_acquire
     input  logic           [N-1:0][LINE_ADDR_W-1:0] addr_i,
     input  logic           [N-1:0]                  rel_wait_i,
     input  logic           [N-1:0]                  yield_wait_i,
-    input  logic           [N-1:0]                  linkable_i,
     output logic           [N-1:0]                  tag_take_o,
 
     // New entries and inherited reservations
-    input logic             alloc_i,
-    input logic [IDX_W-1:0] alloc_entry_i,
-    input logic             inherit_i,
+    input logic                   alloc_i,
+    input logic [      IDX_W-1:0] alloc_entry_i,
+    input logic [LINE_ADDR_W-1:0] alloc_addr_i,
+    input logic                   inherit_i,
 
     // Token cache port TC_PORT_MISS
     output logic        tc_req_valid_o,
@@ -47,14 +47,17 @@ module tsy_trk_miss_acquire
     output tsy_tc_fields_t                 acq_fields_o,
     output logic           [RQE_IDX_W-1:0] acq_engine_o,
 
-    // Chains of waiting entries
-    output logic [    N-1:0]            wake_vec_o,
-    output logic [    N-1:0]            inherit_vec_o,
-    output logic [    N-1:0][IDX_W-1:0] next_o,
-    output logic [    N-1:0]            has_next_o,
-    output logic [    N-1:0][IDX_W-1:0] tail_o,
-    output logic                        hand_on_o,
-    output logic [IDX_W-1:0]            hand_entry_o,
+    // Line queues in arrival order
+    output logic                              link_valid_o,
+    output logic [      IDX_W-1:0]            link_entry_o,
+    output logic [LINE_ADDR_W-1:0]            link_addr_o,
+    output logic [          N-1:0]            head_vec_o,
+    output logic [          N-1:0]            wake_vec_o,
+    output logic [          N-1:0]            inherit_vec_o,
+    output logic [          N-1:0][IDX_W-1:0] next_o,
+    output logic [          N-1:0]            has_next_o,
+    output logic                              hand_on_o,
+    output logic [      IDX_W-1:0]            hand_entry_o,
 
     // Victim named by the acquire of entry hand_entry_o. The entry waits for
     // the eviction only when its set was full.
@@ -129,10 +132,8 @@ module tsy_trk_miss_acquire
   logic                     r1_valid_q;
   tsy_tc_rsp_t              r1_q;
   logic         [IDX_W-1:0] r1_entry;
-  logic         [IDX_W-1:0] r1_head;
   logic                     r1_release;
   logic                     r1_yield;
-  logic                     r1_head_ok;
   tsy_trk_acq_e             r1_result;
   logic                     r1_victim;
 
@@ -151,21 +152,14 @@ module tsy_trk_miss_acquire
   end
 
   assign r1_entry = IDX_W'(r1_q.id);
-  assign r1_head = IDX_W'(r1_q.agent.index);
   assign r1_release = rel_wait_i[r1_entry];
   assign r1_yield = yield_wait_i[r1_entry];
-
-  // A waiter joins the chain of an entry that still holds the line
-  assign r1_head_ok = (r1_q.agent.kind == AGK_TRACKER) && (32'(r1_q.agent.index) < N)
-                      && linkable_i[r1_head] && (addr_i[r1_head] == r1_q.addr);
 
   always_comb begin
     unique case (r1_q.status)
       TRS_ACQUIRED, TRS_ALLOCATED, TRS_ALLOC_VICTIM, TRS_ALLOC_OVER: r1_result = ACQ_BOUND;
       TRS_BUSY: begin
-        if (r1_head_ok) begin
-          r1_result = ACQ_CHAIN;
-        end else if (r1_q.agent.kind == AGK_ENGINE) begin
+        if (r1_q.agent.kind == AGK_ENGINE) begin
           r1_result = ACQ_ENGINE;
         end else if (evict_agent(r1_q.agent)) begin
           r1_result = ACQ_EVICTING;
@@ -189,7 +183,6 @@ module tsy_trk_miss_acquire
   logic                             r2_release_q;
   logic                             r2_yield_q;
   logic           [      IDX_W-1:0] r2_entry_q;
-  logic           [      IDX_W-1:0] r2_head_q;
   tsy_trk_acq_e                     r2_result_q;
   tsy_tc_fields_t                   r2_fields_q;
   logic           [  RQE_IDX_W-1:0] r2_engine_q;
@@ -197,7 +190,6 @@ module tsy_trk_miss_acquire
   logic                             r2_post_q;
   logic           [EVICT_IDX_W-1:0] r2_slot_q;
   logic                             r2_hand_on;
-  logic                             r2_link;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -212,7 +204,6 @@ module tsy_trk_miss_acquire
       r2_release_q <= r1_release;
       r2_yield_q   <= r1_yield;
       r2_entry_q   <= r1_entry;
-      r2_head_q    <= r1_head;
       r2_result_q  <= r1_result;
       r2_fields_q  <= r1_victim ? '0 : r1_q.fields;
       r2_post_q    <= r1_victim;
@@ -228,63 +219,103 @@ module tsy_trk_miss_acquire
   assign acq_vec_o = (r2_valid_q && !r2_release_q) ? (N'(1) << r2_entry_q) : '0;
   assign rel_done_vec_o = (r2_valid_q && r2_release_q) ? (N'(1) << r2_entry_q) : '0;
 
-  // A finished or refused head hands the line to its first waiter. An entry
-  // that gave its line back to another socket keeps its waiters.
-  assign r2_hand_on   = r2_valid_q && ((r2_release_q && !r2_yield_q)
-                                       || (!r2_release_q && (r2_result_q == ACQ_REFUSE)));
-  assign r2_link = r2_valid_q && !r2_release_q && (r2_result_q == ACQ_CHAIN);
+  // A finished or refused head hands the line to the next entry of its
+  // queue. An entry that gave its line back to another socket stays the head.
+  assign r2_hand_on = r2_valid_q && ((r2_release_q && !r2_yield_q)
+                                     || (!r2_release_q && (r2_result_q == ACQ_REFUSE)));
 
-  logic [    N-1:0][IDX_W-1:0] next_q;
-  logic [    N-1:0]            has_next_q;
-  logic [    N-1:0][IDX_W-1:0] tail_q;
-  logic [IDX_W-1:0]            hand_next;
-  logic [IDX_W-1:0]            link_tail;
+  // ===========================================================================
+  // Line queues
+  // ===========================================================================
 
-  assign hand_next = next_q[r2_entry_q];
-  assign link_tail = tail_q[r2_head_q];
-  assign wake_vec_o = (r2_hand_on && has_next_q[r2_entry_q]) ? (N'(1) << hand_next) : '0;
+  // Every entry of a line waits behind the one that arrived before it, and
+  // only the first may acquire. A new entry is linked a cycle after it is
+  // taken, behind the last queued entry of its line, so the 192-way compare
+  // has a stage of its own. Links are made one a cycle in intake order, so a
+  // request taken in the cycle after one of the same line finds it.
+  logic [          N-1:0][IDX_W-1:0] next_q;
+  logic [          N-1:0]            has_next_q;
+  logic [          N-1:0]            queued_q;
+  logic [          N-1:0]            last_q;
+  logic [          N-1:0]            link_match;
+  logic [          N-1:0]            hand_vec;
+  logic [      IDX_W-1:0]            hand_next;
+  logic                              link_valid_q;
+  logic [      IDX_W-1:0]            link_entry_q;
+  logic [LINE_ADDR_W-1:0]            link_addr_q;
+  logic                              link_behind;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      link_valid_q <= 1'b0;
+    end else begin
+      link_valid_q <= alloc_i;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (alloc_i) begin
+      link_entry_q <= alloc_entry_i;
+      link_addr_q  <= alloc_addr_i;
+    end
+  end
+
+  // An entry that hands on in the link cycle has left its queue
+  assign hand_vec = r2_hand_on ? (N'(1) << r2_entry_q) : '0;
+
+  for (genvar e = 0; e < N; e++) begin : g_link
+    assign link_match[e] = link_valid_q && queued_q[e] && last_q[e] && !hand_vec[e]
+                           && (addr_i[e] == link_addr_q);
+  end
+
+  assign link_behind = (link_match != '0);
+  assign head_vec_o  = (link_valid_q && !link_behind) ? (N'(1) << link_entry_q) : '0;
+
+  assign hand_next     = next_q[r2_entry_q];
+  assign wake_vec_o    = (r2_hand_on && has_next_q[r2_entry_q]) ? (N'(1) << hand_next) : '0;
   assign inherit_vec_o = inherit_i ? wake_vec_o : '0;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       has_next_q <= '0;
+      queued_q   <= '0;
+      last_q     <= '0;
     end else begin
-      if (alloc_i) begin
-        has_next_q[alloc_entry_i] <= 1'b0;
+      for (int e = 0; e < N; e++) begin
+        if (link_match[e]) begin
+          has_next_q[e] <= 1'b1;
+          last_q[e]     <= 1'b0;
+        end
+        if (hand_vec[e]) begin
+          has_next_q[e] <= 1'b0;
+          queued_q[e]   <= 1'b0;
+          last_q[e]     <= 1'b0;
+        end
       end
-      if (r2_hand_on) begin
-        has_next_q[r2_entry_q] <= 1'b0;
-      end
-      if (r2_link) begin
-        has_next_q[link_tail] <= 1'b1;
+      if (link_valid_q) begin
+        queued_q[link_entry_q] <= 1'b1;
+        last_q[link_entry_q]   <= 1'b1;
       end
     end
   end
 
-  // A head that hands its chain on and stays alive (a blocked write that
-  // yielded) can bind the line again, so its tail goes back to itself
   always_ff @(posedge clk_i) begin
-    if (alloc_i) begin
-      tail_q[alloc_entry_i] <= alloc_entry_i;
-    end
-    if (r2_hand_on) begin
-      tail_q[r2_entry_q] <= r2_entry_q;
-    end
-    if (r2_hand_on && has_next_q[r2_entry_q]) begin
-      tail_q[hand_next] <= tail_q[r2_entry_q];
-    end
-    if (r2_link) begin
-      next_q[link_tail] <= r2_entry_q;
-      tail_q[r2_head_q] <= tail_q[r2_entry_q];
+    for (int e = 0; e < N; e++) begin
+      if (link_match[e]) begin
+        next_q[e] <= link_entry_q;
+      end
     end
   end
+
+  assign link_valid_o = link_valid_q;
+  assign link_entry_o = link_entry_q;
+  assign link_addr_o  = link_addr_q;
 
   assign done_valid_o = r2_valid_q && r2_release_q;
   assign done_entry_o = TRK_IDX_W'(r2_entry_q);
 
   assign next_o = next_q;
   assign has_next_o = has_next_q;
-  assign tail_o = tail_q;
   assign hand_on_o = r2_hand_on;
   assign hand_entry_o = r2_entry_q;
 
@@ -308,7 +339,17 @@ module tsy_trk_miss_acquire
   `TSY_ASSERT_IF(a_release_status, r1_valid_q && r1_release,
                  (r1_q.status == TRS_OK) || (r1_q.status == TRS_FREED), clk_i, rst_ni)
   `TSY_ASSERT_IF(a_inherit_wakes, inherit_i, wake_vec_o != '0, clk_i, rst_ni)
-  `TSY_COVER(c_chain_link, r2_link, clk_i, rst_ni)
+  `TSY_ASSERT_IF(a_one_last, link_valid_q, $onehot0(link_match), clk_i, rst_ni)
+  `TSY_ASSERT_IF(a_link_new, link_valid_q, !queued_q[link_entry_q], clk_i, rst_ni)
+  `TSY_ASSERT_IF(a_hand_queued, r2_hand_on, queued_q[r2_entry_q], clk_i, rst_ni)
+  // Only the first entry of a line binds it, so no acquire meets another
+  // miss entry
+  `TSY_ASSERT_IF(a_busy_not_miss, r1_valid_q && !r1_release && (r1_q.status == TRS_BUSY),
+                 !((r1_q.agent.kind == AGK_TRACKER) && (32'(r1_q.agent.index) < N)), clk_i,
+                 rst_ni)
+  `TSY_COVER(c_link_behind, link_valid_q && link_behind, clk_i, rst_ni)
+  `TSY_COVER(c_link_back_to_back, link_valid_q && alloc_i && (alloc_addr_i == link_addr_q), clk_i,
+             rst_ni)
   `TSY_COVER(c_chain_wake, wake_vec_o != '0, clk_i, rst_ni)
   `TSY_COVER(c_set_full, victim_valid_o && victim_wait_o, clk_i, rst_ni)
   `TSY_COVER(c_fill_victim, victim_valid_o && !victim_wait_o && !r2_release_q, clk_i, rst_ni)

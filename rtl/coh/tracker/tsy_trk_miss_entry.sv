@@ -31,8 +31,8 @@ module tsy_trk_miss_entry
     input logic           [RQE_IDX_W-1:0] acq_engine_i,
     input logic                           acq_evict_i,
     input logic                           rel_done_i,
+    input logic                           head_i,
     input logic                           wake_i,
-    input logic                           waiters_i,
     input logic                           evict_wake_i,
     input logic                           acq_slot_busy_i,
     input logic                           evict_freed_i,
@@ -92,7 +92,6 @@ module tsy_trk_miss_entry
     // Status
     output logic                   busy_o,
     output logic                   accepting_o,
-    output logic                   linkable_o,
     output logic                   rel_wait_o,
     output logic                   yield_wait_o,
     output logic [LINE_ADDR_W-1:0] addr_o,
@@ -162,8 +161,6 @@ module tsy_trk_miss_entry
   logic [RSV_IDX_W-1:0] rsv_d, rsv_q;
   logic [POLL_W-1:0] poll_d, poll_q;
   logic yield_pending_d, yield_pending_q;
-  logic blocked_d, blocked_q;
-  logic hand_on_d, hand_on_q;
 
   // ===========================================================================
   // Derived conditions
@@ -182,11 +179,11 @@ module tsy_trk_miss_entry
   logic transient;
   logic seeking;
   logic seeking_d, seeking_q;
+  logic asking_d, asking_q;
   logic yield_home;
   logic yield_stuck;
   logic yield_last;
   logic yield_now;
-  logic yield_want;
   logic rider_free;
 
   assign requester_bit = NUM_CLUSTERS'(1) << cluster_q;
@@ -232,14 +229,17 @@ module tsy_trk_miss_entry
                      && (phase_d != MPH_REFUSE);
   assign seeking = seeking_q;
 
+  // An entry queued behind an earlier one of its line leaves the marked
+  // check and the reservations to the first entry
+  assign asking_d = seeking_d && (phase_d != MPH_QUEUED);
+
   // A yield sends the owner token home when its data is only in the line
   // buffer. When that token is the last one, the copies still present are
   // invalidated first, so that none is left without a token.
   assign yield_home = owner_q && !resp_live;
   assign yield_last = yield_home && (tokens_q == TOKEN_W'(1)) && (presence_live != '0);
   assign yield_stuck = yield_home && !data_valid_q;
-  assign yield_want = yield_pending_q || blocked_q;
-  assign yield_now = yield_want && !event_now && (snoop_q == SNP_IDLE) && !tokens_ready
+  assign yield_now = yield_pending_q && !event_now && (snoop_q == SNP_IDLE) && !tokens_ready
                      && !yield_stuck;
 
   // ===========================================================================
@@ -284,8 +284,6 @@ module tsy_trk_miss_entry
     rsv_d           = rsv_q;
     poll_d          = poll_q;
     yield_pending_d = 1'b0;
-    blocked_d       = blocked_q;
-    hand_on_d       = hand_on_q;
     rider_free      = 1'b0;
 
     // -------------------------------------------------------------------------
@@ -333,15 +331,14 @@ module tsy_trk_miss_entry
       end
       ESC_WAIT: begin
         if (query_valid_i && seeking) begin
-          rsv_d     = query_i.rsv;
-          blocked_d = query_i.blocked;
+          rsv_d  = query_i.rsv;
+          poll_d = POLL_W'(POLL_WAIT);
           if (query_i.rider) begin
             esc_d = ESC_RIDER;
           end else if (query_i.owner && !query_i.marked) begin
             esc_d = ESC_OWNER;
           end else begin
-            esc_d  = ESC_MARKED;
-            poll_d = POLL_W'(POLL_WAIT);
+            esc_d = ESC_MARKED;
           end
         end
       end
@@ -353,27 +350,27 @@ module tsy_trk_miss_entry
         end
       end
       // The own request on the line has ended. The rider goes on as a
-      // transient request and looks the line up again at once.
+      // transient request and looks the line up again at once. A reservation
+      // can end while the answer that made the entry a rider is on its way,
+      // so the rider also asks again every POLL_WAIT cycles.
       ESC_RIDER: begin
         if (rsv_free_i[rsv_q]) begin
           esc_d         = ESC_NONE;
           lookup_want_d = 1'b1;
           rider_free    = 1'b1;
+        end else if (poll_q == '0) begin
+          esc_d = ESC_QUERY;
+        end else begin
+          poll_d = poll_q - 1'b1;
         end
       end
       default: begin
       end
     endcase
 
-    // A write behind a read reservation of the line waits for it to end
-    if (blocked_q && rsv_free_i[rsv_q]) begin
-      blocked_d = 1'b0;
-    end
-
     if (inherit_i) begin
-      esc_d     = ESC_OWNER;
-      rsv_d     = inherit_rsv_i;
-      blocked_d = 1'b0;
+      esc_d = ESC_OWNER;
+      rsv_d = inherit_rsv_i;
     end
 
     // -------------------------------------------------------------------------
@@ -383,7 +380,7 @@ module tsy_trk_miss_entry
     unique case (phase_q)
       MPH_FREE: begin
         if (alloc_i) begin
-          phase_d         = MPH_ACQ_REQ;
+          phase_d         = MPH_QUEUED;
           leave_mask_d    = '0;
           attempts_d      = '0;
           esc_d           = ESC_NONE;
@@ -392,8 +389,6 @@ module tsy_trk_miss_entry
           bcast_hold_d    = 1'b1;
           first_acquire_d = 1'b1;
           kick_d          = 1'b0;
-          blocked_d       = 1'b0;
-          hand_on_d       = 1'b0;
           fenced_d        = 1'b0;
         end
       end
@@ -444,9 +439,6 @@ module tsy_trk_miss_entry
               end else begin
                 bcast_pending_d = !acq_fields_i.owner;
               end
-            end
-            ACQ_CHAIN: begin
-              phase_d = MPH_CHAINED;
             end
             // A fenced set answers with a poisoned line of zeros, which
             // the cluster acknowledges like any other data
@@ -516,9 +508,15 @@ module tsy_trk_miss_entry
         end
       end
 
-      MPH_CHAINED: begin
-        if (wake_i) begin
+      // The lookup made at allocation is too old for an entry that waited
+      // behind another, so its bind looks the line up again
+      MPH_QUEUED: begin
+        if (head_i) begin
           phase_d = MPH_ACQ_REQ;
+        end
+        if (wake_i) begin
+          phase_d         = MPH_ACQ_REQ;
+          first_acquire_d = 1'b0;
         end
       end
 
@@ -573,13 +571,10 @@ module tsy_trk_miss_entry
           end
         end
 
-        // Yield: hand the collected tokens back to the way. A blocked write
-        // yields on its own and passes the line to its waiters, because the
-        // owner of the read reservation can be among them.
+        // Yield: hand the collected tokens back to the way
         yield_pending_d = yield_pending_q || yield_i;
         if (yield_now) begin
           yield_pending_d = 1'b0;
-          hand_on_d       = blocked_q;
           if (yield_home) begin
             phase_d = yield_last ? MPH_YIELD_SNOOP : MPH_YIELD_WB;
             if (yield_last) begin
@@ -711,19 +706,15 @@ module tsy_trk_miss_entry
 
       MPH_YIELD_WAIT: begin
         if (rel_done_i) begin
-          phase_d   = MPH_PARKED;
-          timer_d   = TIMEOUT_W'(POLL_WAIT);
-          hand_on_d = 1'b0;
+          phase_d = MPH_PARKED;
+          timer_d = TIMEOUT_W'(POLL_WAIT);
         end
       end
 
-      // Unbound while another socket's request is active; acquire again once
-      // the line has no active entry or the own socket's is active. A write
-      // blocked behind a read reservation waits for it to end, but one that
-      // still has waiters binds the line to yield it to them, because the
-      // reservation's owner can be among them.
+      // Unbound while another socket's request is active. The entries queued
+      // behind it wait unbound too.
       MPH_PARKED: begin
-        if (lookup_valid_i && !lookup_i.other && (!blocked_q || waiters_i)) begin
+        if (lookup_valid_i && !lookup_i.other) begin
           phase_d = MPH_ACQ_REQ;
         end else if (lookup_valid_i) begin
           timer_d = TIMEOUT_W'(POLL_WAIT);
@@ -742,7 +733,8 @@ module tsy_trk_miss_entry
 
   // Timed waits that stand in for an event this unit does not receive
   assign backstop_o = ((phase_q == MPH_RETRY) && !evict_wait_q && (timer_q == '0))
-                      || ((esc_q == ESC_MARKED) && (poll_q == '0) && !rsv_free_i[rsv_q])
+                      || (((esc_q == ESC_MARKED) || (esc_q == ESC_RIDER)) && (poll_q == '0)
+                          && !rsv_free_i[rsv_q])
                       || ((phase_q == MPH_PARKED) && !lookup_valid_i && (timer_q == '0)
                           && !lookup_want_q && !lookup_wait_q);
 
@@ -771,12 +763,11 @@ module tsy_trk_miss_entry
       bcast_hold_q    <= 1'b0;
       first_acquire_q <= 1'b0;
       seeking_q       <= 1'b0;
+      asking_q        <= 1'b0;
       kick_q          <= 1'b0;
       esc_q           <= ESC_NONE;
       poll_q          <= '0;
       yield_pending_q <= 1'b0;
-      blocked_q       <= 1'b0;
-      hand_on_q       <= 1'b0;
     end else begin
       phase_q         <= phase_d;
       bcast_pending_q <= bcast_pending_d;
@@ -797,12 +788,11 @@ module tsy_trk_miss_entry
       bcast_hold_q    <= bcast_hold_d;
       first_acquire_q <= first_acquire_d;
       seeking_q       <= seeking_d;
+      asking_q        <= asking_d;
       kick_q          <= kick_d;
       esc_q           <= esc_d;
       poll_q          <= poll_d;
       yield_pending_q <= yield_pending_d;
-      blocked_q       <= blocked_d;
-      hand_on_q       <= hand_on_d;
     end
   end
 
@@ -887,7 +877,7 @@ module tsy_trk_miss_entry
                         || (phase_q == MPH_YIELD_WB);
   assign grant_o = grant_q;
   assign want_lookup_o = lookup_want_q && !lookup_wait_q && seeking;
-  assign want_query_o = (esc_q == ESC_QUERY) && seeking;
+  assign want_query_o = (esc_q == ESC_QUERY) && asking_q;
   assign want_kick_o = kick_q && seeking;
   assign kick_o = kick_payload_q;
   assign decide_o = (phase_q == MPH_ACTIVE) && complete;
@@ -895,10 +885,8 @@ module tsy_trk_miss_entry
   // An entry is not taken again while a table answer is still on its way
   assign busy_o = (phase_q != MPH_FREE) || lookup_wait_q || query_wait_q;
   assign accepting_o = (phase_q == MPH_ACTIVE);
-  assign linkable_o  = (phase_q == MPH_ACTIVE) || (phase_q == MPH_GRANT)
-                       || (phase_q == MPH_ACK_WAIT) || (phase_q == MPH_REL_REQ);
   assign rel_wait_o = (phase_q == MPH_REL_WAIT) || (phase_q == MPH_YIELD_WAIT);
-  assign yield_wait_o = (phase_q == MPH_YIELD_WAIT) && !hand_on_q;
+  assign yield_wait_o = (phase_q == MPH_YIELD_WAIT);
   assign addr_o = addr_q;
   assign attempts_o = attempts_q;
 
@@ -914,7 +902,9 @@ module tsy_trk_miss_entry
   `TSY_ASSERT_IF(a_rel_waiting, rel_done_i,
                  (phase_q == MPH_REL_WAIT) || (phase_q == MPH_YIELD_WAIT), clk_i, rst_ni)
   `TSY_ASSERT_IF(a_snoop_done_expected, snoop_done_valid_i, snoop_q == SNP_BUSY, clk_i, rst_ni)
-  `TSY_ASSERT_IF(a_wake_chained, wake_i, phase_q == MPH_CHAINED, clk_i, rst_ni)
+  `TSY_ASSERT_IF(a_wake_queued, wake_i || head_i, phase_q == MPH_QUEUED, clk_i, rst_ni)
+  `TSY_ASSERT_IF(a_queued_asks_nothing, phase_q == MPH_QUEUED, !want_query_o && (esc_q != ESC_WAIT),
+                 clk_i, rst_ni)
   `TSY_ASSERT_IF(a_evict_wake_waiting, evict_wake_i, (phase_q == MPH_RETRY) && evict_wait_q, clk_i,
                  rst_ni)
   `TSY_ASSERT_IF(a_evict_wait_retry, evict_wait_q, phase_q == MPH_RETRY, clk_i, rst_ni)
@@ -927,6 +917,5 @@ module tsy_trk_miss_entry
   `TSY_ASSERT_IF(a_yield_home_token, phase_q == MPH_YIELD_REL && yield_home, tokens_q != '0, clk_i,
                  rst_ni)
   `TSY_ASSERT_IF(a_no_bcast_persistent, bcast_issue_i, transient, clk_i, rst_ni)
-  `TSY_ASSERT_IF(a_blocked_write, blocked_q, write_kind && !transient, clk_i, rst_ni)
 
 endmodule

@@ -39,12 +39,14 @@ module tsy_trk_miss_persist
     input tsy_trk_lookup_ev_t [N-1:0]                  kick_i,
     input logic               [N-1:0]                  decide_i,
 
-    // Chains of waiting entries
-    input logic [    N-1:0]            has_next_i,
-    input logic [    N-1:0][IDX_W-1:0] next_i,
-    input logic [    N-1:0][IDX_W-1:0] tail_i,
-    input logic                        hand_on_i,
-    input logic [IDX_W-1:0]            hand_entry_i,
+    // Line queues
+    input logic                              link_valid_i,
+    input logic [      IDX_W-1:0]            link_entry_i,
+    input logic [LINE_ADDR_W-1:0]            link_addr_i,
+    input logic [          N-1:0]            has_next_i,
+    input logic [          N-1:0][IDX_W-1:0] next_i,
+    input logic                              hand_on_i,
+    input logic [      IDX_W-1:0]            hand_entry_i,
 
     // Entry events
     output logic               [        N-1:0] lookup_take_o,
@@ -240,9 +242,12 @@ module tsy_trk_miss_persist
   logic [RSV_COUNT-1:0][PSLOT_W-1:0] rsv_slot_d, rsv_slot_q;
   logic [RSV_COUNT-1:0] rsv_finish_d, rsv_finish_q;
   logic [RSV_COUNT-1:0] rsv_captured_d, rsv_captured_q;
-  logic [RSV_COUNT-1:0] rsv_tail_valid_d, rsv_tail_valid_q;
-  logic [RSV_COUNT-1:0][IDX_W-1:0] rsv_tail_d, rsv_tail_q;
   logic [RSV_COUNT-1:0] rsv_free_d, rsv_free_q;
+
+  // Entries queued on a line after its reservation's owner had what it
+  // needed, which that reservation does not serve
+  logic [N-1:0] late_q;
+  logic [N-1:0][RSV_IDX_W-1:0] late_rsv_q;
 
   // ===========================================================================
   // Marked checks
@@ -283,9 +288,10 @@ module tsy_trk_miss_persist
   assign qr_sel_advance = qr_sel_valid && (!qr_out_valid_q || query_ready_i) && qr_push_ready;
   assign qr_sel_addr    = addr_i[qr_sel_idx];
 
-  // A line has one reservation at most. The first entry to ask takes a free
-  // one, and later entries of the line ride on it. A write cannot finish
-  // under a read reservation, so it is blocked instead of riding.
+  // A line has one reservation at most. The first entry of a line to ask
+  // takes a free one. An entry that asks while the reservation of its line
+  // is still being given back rides on it, unless it is a write and the
+  // reservation a read, which it waits out as a marked line.
   always_comb begin
     qr_hit      = '0;
     qr_free     = '0;
@@ -309,13 +315,11 @@ module tsy_trk_miss_persist
     qr_ev.marked  = 1'b0;
     qr_ev.owner   = 1'b0;
     qr_ev.rider   = 1'b0;
-    qr_ev.blocked = 1'b0;
     qr_ev.rsv     = qr_hit_idx;
     qr_alloc      = 1'b0;
     if (qr_hit != '0) begin
-      qr_ev.owner   = (rsv_owner_q[qr_hit_idx] == qr_sel_idx);
-      qr_ev.rider   = !qr_ev.owner && (rsv_write_q[qr_hit_idx] || !write_kind_i[qr_sel_idx]);
-      qr_ev.blocked = !qr_ev.owner && !qr_ev.rider;
+      qr_ev.owner = (rsv_owner_q[qr_hit_idx] == qr_sel_idx);
+      qr_ev.rider = !qr_ev.owner && (rsv_write_q[qr_hit_idx] || !write_kind_i[qr_sel_idx]);
     end else if (qr_free != '0) begin
       qr_ev.owner = 1'b1;
       qr_ev.rsv   = qr_free_idx;
@@ -454,9 +458,11 @@ module tsy_trk_miss_persist
 
   logic [IDX_W-1:0] hand_next;
   logic             hand_next_write;
+  logic             hand_next_late;
 
   assign hand_next       = next_i[hand_entry_i];
   assign hand_next_write = write_kind_i[hand_next];
+  assign hand_next_late  = late_q[hand_next];
 
   always_comb begin
     rsv_state_d      = rsv_state_q;
@@ -466,8 +472,6 @@ module tsy_trk_miss_persist
     rsv_slot_d       = rsv_slot_q;
     rsv_finish_d     = rsv_finish_q;
     rsv_captured_d   = rsv_captured_q;
-    rsv_tail_valid_d = rsv_tail_valid_q;
-    rsv_tail_d       = rsv_tail_q;
     rsv_free_d       = '0;
     inherit_o        = 1'b0;
     inherit_rsv_o    = '0;
@@ -510,16 +514,16 @@ module tsy_trk_miss_persist
       if (!rsv_captured_q[r] && decide_i[rsv_owner_q[r]]
           && ((rsv_state_q[r] == RSV_PACT) || (rsv_state_q[r] == RSV_PACT_OUT)
               || (rsv_state_q[r] == RSV_ACTIVE))) begin
-        rsv_captured_d[r]   = 1'b1;
-        rsv_tail_valid_d[r] = has_next_i[rsv_owner_q[r]];
-        rsv_tail_d[r]       = tail_i[rsv_owner_q[r]];
+        rsv_captured_d[r] = 1'b1;
       end
 
-      // The owner unbound for good: pass the slot on, or give it back. A
-      // write cannot finish under a read slot, so it ends the served chain.
+      // The owner unbound for good: pass the slot on to the next entry of the
+      // line, or give it back. A write cannot finish under a read slot, so it
+      // ends the served queue, and nothing behind it is served ahead of it.
       if (hand_on_i && (rsv_state_q[r] != RSV_FREE) && (rsv_owner_q[r] == hand_entry_i)) begin
-        if (rsv_captured_q[r] && rsv_tail_valid_q[r] && has_next_i[hand_entry_i]
-            && (hand_entry_i != rsv_tail_q[r]) && (rsv_write_q[r] || !hand_next_write)) begin
+        if (rsv_captured_q[r] && has_next_i[hand_entry_i]
+            && !(hand_next_late && (late_rsv_q[hand_next] == RSV_IDX_W'(r)))
+            && (rsv_write_q[r] || !hand_next_write)) begin
           rsv_owner_d[r] = hand_next;
           inherit_o      = 1'b1;
           inherit_rsv_o  = RSV_IDX_W'(r);
@@ -576,11 +580,48 @@ module tsy_trk_miss_persist
     rsv_owner_q      <= rsv_owner_d;
     rsv_write_q      <= rsv_write_d;
     rsv_slot_q       <= rsv_slot_d;
-    rsv_tail_valid_q <= rsv_tail_valid_d;
-    rsv_tail_q       <= rsv_tail_d;
   end
 
   assign rsv_free_o = rsv_free_q;
+
+  // An entry is late for a reservation whose owner has decided its grant when
+  // the entry is linked, until that reservation ends
+  logic [RSV_COUNT-1:0] link_late;
+  logic [RSV_IDX_W-1:0] link_late_rsv;
+
+  always_comb begin
+    link_late_rsv = '0;
+    for (int r = 0; r < RSV_COUNT; r++) begin
+      link_late[r] = (rsv_state_q[r] != RSV_FREE) && rsv_captured_q[r] && !rsv_free_d[r]
+                     && (rsv_addr_q[r] == link_addr_i);
+    end
+    for (int r = RSV_COUNT - 1; r >= 0; r--) begin
+      if (link_late[r]) begin
+        link_late_rsv = RSV_IDX_W'(r);
+      end
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      late_q <= '0;
+    end else begin
+      for (int e = 0; e < N; e++) begin
+        if (late_q[e] && rsv_free_d[late_rsv_q[e]]) begin
+          late_q[e] <= 1'b0;
+        end
+      end
+      if (link_valid_i) begin
+        late_q[link_entry_i] <= (link_late != '0);
+      end
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (link_valid_i) begin
+      late_rsv_q[link_entry_i] <= link_late_rsv;
+    end
+  end
 
   // ===========================================================================
   // Yields

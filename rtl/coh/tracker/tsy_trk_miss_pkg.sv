@@ -57,7 +57,7 @@ package tsy_trk_miss_pkg;
     MPH_ACQ_REQ     = 4'd1,
     MPH_ACQ_WAIT    = 4'd2,
     MPH_RETRY       = 4'd3,
-    MPH_CHAINED     = 4'd4,
+    MPH_QUEUED      = 4'd4,
     MPH_ACTIVE      = 4'd5,
     MPH_GRANT       = 4'd6,
     MPH_ACK_WAIT    = 4'd7,
@@ -102,7 +102,6 @@ package tsy_trk_miss_pkg;
   // Acquire outcome, decided from the tag response
   typedef enum logic [2:0] {
     ACQ_BOUND    = 3'd0,
-    ACQ_CHAIN    = 3'd1,
     ACQ_ENGINE   = 3'd2,
     ACQ_WAIT     = 3'd3,
     ACQ_REFUSE   = 3'd4,
@@ -198,7 +197,6 @@ package tsy_trk_miss_pkg;
     logic                 marked;
     logic                 owner;
     logic                 rider;
-    logic                 blocked;
     logic [RSV_IDX_W-1:0] rsv;
   } tsy_trk_query_ev_t;
 
