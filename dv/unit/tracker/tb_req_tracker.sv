@@ -881,6 +881,9 @@ module tb_req_tracker;
       "fill_wake_in_flight": test_fill_wake_in_flight();
       "random_queue":      test_random_queue();
       "queue_order":       test_queue_order();
+      "queue_burst":       test_queue_burst();
+      "queue_fenced":      test_queue_fenced();
+      "queue_retry":       test_queue_retry();
       "all": begin
         test_read_miss();
         test_write_miss();

@@ -2509,3 +2509,148 @@
     req_timeout = 16'd1000;
   endtask
 
+  // Requests of one line taken in consecutive cycles are linked one behind
+  // the other and answered in that order
+  task automatic test_queue_burst(); /*verilator no_inline_task*/
+    bit    stop = 1'b0;
+    int    waited;
+    int    order[$] = '{2, 5, 7, 1};
+    line_t line = rq_line(0);
+
+    req_timeout = 16'(SHORT_TIMEOUT);
+    rq_reset();
+    rq_fixed = 1'b1;
+
+    fork
+      rq_grants(stop);
+      rq_responses(stop);
+      rq_snoops(stop);
+      rq_remote(stop);
+      rq_table(stop);
+      begin
+        rq_send(2, 0, 1, 1'b0);
+        rq_send(5, 0, 2, 1'b1);
+        rq_send(7, 0, 3, 1'b0);
+        rq_send(1, 0, 4, 1'b1);
+
+        waited = 0;
+        while (rq_completed != order.size() && waited < 4 * int'(RqBound)) begin
+          @(posedge clk);
+          waited++;
+        end
+        check(rq_completed == order.size(), $sformatf("%0d of %0d requests answered", rq_completed,
+                                                      order.size()));
+        foreach (order[i]) begin
+          check(i < rq_answered.size() && rq_answered[i] == order[i],
+                $sformatf("answer %0d goes to cluster %0d (seen %0d)", i, order[i],
+                          (i < rq_answered.size()) ? rq_answered[i] : -1));
+        end
+        waited = 0;
+        while (!idle && waited < WAIT_LIMIT) begin
+          @(posedge clk);
+          waited++;
+        end
+        repeat (100) @(posedge clk);
+        stop = 1'b1;
+      end
+    join
+
+    while (home_q.size() != 0) rq_take_home(home_q.pop_front());
+    while (peer_q.size() != 0) rq_take_home(peer_q.pop_front());
+    check(!rq_own[0], "the own reservation deactivated");
+    rq_fixed = 1'b0;
+    pt_active.delete(line);
+    bcast_q.delete();
+    bcast_time_q.delete();
+    done_q.delete();
+    lookup_q.delete();
+    query_q.delete();
+    req_timeout = 16'd1000;
+  endtask
+
+  // Each request of a fenced set is refused in arrival order, the later
+  // ones only once the one ahead has been refused
+  task automatic test_queue_fenced(); /*verilator no_inline_task*/
+    line_t          line = set_line(50, 100);
+    tsy_mesh_cdat_t grant;
+    int             clusters[$] = '{6, 2, 9};
+    int             txns[$] = '{60, 61, 62};
+
+    fence(line);
+    send_req(6, 60, MREQ_READ_SHARED, line);
+    send_req(2, 61, MREQ_READ_UNIQUE, line);
+    send_req(9, 62, MREQ_READ_SHARED, line);
+    foreach (clusters[i]) begin
+      wait_data(grant);
+      check(int'(grant.cluster) == clusters[i] && int'(grant.txn) == txns[i] && grant.poison
+            && grant.data == '0, $sformatf("poisoned answer %0d goes to cluster %0d (seen %0d)", i,
+                                           clusters[i], grant.cluster));
+    end
+    foreach (clusters[i]) begin
+      send_ack(clusters[i], txns[i]);
+    end
+    wait_idle();
+    check(bcast_q.size() == 0 && rsp_q.size() == 0, "nothing broadcast, no error response");
+  endtask
+
+  // A head that retries on its own timer, its line bound to an agent whose
+  // end it does not see, keeps the requests that arrive behind it waiting
+  // in order. Their timers would run out at other times.
+  task automatic test_queue_retry(); /*verilator no_inline_task*/
+    line_t             line = remote_line(31);
+    tsy_tc_rsp_t       result;
+    tsy_pkt_t          pkt;
+    tsy_mesh_snp_req_t request;
+    tsy_mesh_cdat_t    grant;
+    int                head;
+
+    tc_op(TOP_ACQUIRE, line, '0, result);
+    check(result.status inside {TRS_ALLOCATED, TRS_ACQUIRED}, "the line is bound to an engine entry");
+    send_req(2, 70, MREQ_READ_SHARED, line);
+    repeat (20) @(posedge clk);
+    send_req(6, 71, MREQ_READ_UNIQUE, line);
+    repeat (21) @(posedge clk);
+    send_req(11, 72, MREQ_READ_SHARED, line);
+    repeat (150) @(posedge clk);
+    check(bcast_q.size() == 0, "nothing broadcast while the line is bound elsewhere");
+    tc_op(TOP_RELEASE, line, '0, result);
+
+    // First the read
+    wait_bcast(pkt);
+    head = int'(pkt.hdr.tag);
+    check(pkt.hdr.opcode == OP_GETS && pkt.hdr.addr == line, "the first read broadcasts first");
+    send_tokens(head, line, 1, 1'b1, 1'b0, 1'b1, pattern(31));
+    wait_data(grant);
+    check(grant.cluster == 4'd2 && grant.txn == 8'd70 && grant.state == MST_SO
+          && grant.data == pattern(31), "the first read is answered first");
+    send_ack(2, 70);
+    wait_done(head);
+
+    // Then the unique
+    wait_bcast(pkt);
+    check(pkt.hdr.opcode == OP_GETM && pkt.hdr.addr == line && int'(pkt.hdr.tag) == head + 1,
+          "the unique broadcasts second");
+    send_tokens(head + 1, line, 7, 1'b0, 1'b0, 1'b0, '0);
+    wait_snoop(request);
+    check(request.opcode == MSNP_UNIQUE && request.presence == 16'h0004,
+          "the unique snoops the read's copy");
+    send_snoop_done(request, 1'b1, 1'b0, pattern(31));
+    wait_data(grant);
+    check(grant.cluster == 4'd6 && grant.txn == 8'd71 && grant.state == MST_UC
+          && grant.data == pattern(31), "the unique is answered second");
+    send_ack(6, 71);
+    wait_done(head + 1);
+
+    // The last read is served from the unique's tokens
+    wait_snoop(request);
+    check(request.opcode == MSNP_SHARED && request.presence == 16'h0040,
+          "the last read snoops the unique's copy");
+    send_snoop_done(request, 1'b1, 1'b1, pattern(32));
+    wait_data(grant);
+    check(grant.cluster == 4'd11 && grant.txn == 8'd72 && grant.state == MST_SC
+          && grant.data == pattern(32), "the last read is answered last");
+    send_ack(11, 72);
+    wait_done(head + 2);
+    check(bcast_q.size() == 0, "the last read sends no broadcast");
+    table_clear(line);
+  endtask
