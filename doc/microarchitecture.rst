@@ -1200,7 +1200,7 @@ next cycle only if the entry still collects. Tokens that
 arrive for an entry that no longer collects, or for another line, are sent
 home on ``CLS_WB`` with their data through a two-entry queue. A tag-array
 response is registered and decoded in its first stage, and the entry and the
-chains of waiting entries are updated in the second.
+line queues are updated in the second.
 
 The answers to an entry's acquire are listed below.
 
@@ -1214,8 +1214,6 @@ Answer                                  Action
                                         broadcast. The victim of
                                         ``TRS_ALLOC_VICTIM`` is posted to an
                                         eviction slot.
-``TRS_BUSY``, a miss entry that still   Join that entry's chain.
-holds the line
 ``TRS_BUSY``, an engine entry           Acquire again on that entry's done
                                         pulse, or after ``RETRY_WAIT`` (32)
                                         cycles.
@@ -1238,17 +1236,30 @@ Any other ``TRS_BUSY``                  Acquire again after ``RETRY_WAIT``
 ``TRS_POISON``                          ``MDAT_COMP_DATA`` with poison and a
                                         line of zeros, then the acknowledge.
                                         The entry is freed without a
-                                        release, and its first waiter is
-                                        woken.
+                                        release, and the next entry of its
+                                        line is woken.
 ======================================  ======================================
 
-A waiter joins the chain of a head that still holds the line (collecting,
-granting, waiting for the acknowledge or about to release) when the lines
-match. The head keeps the chain's tail. When the head's release is answered,
-its first waiter takes over the tail and acquires again. A waiter that meets
-another head on that acquire appends its whole chain to it. The head's own
-tail is reset to itself at that release, because a write that yielded can
-bind the line again and start a new chain.
+The entries of one line form a queue in the order their requests arrived,
+and only the first entry of the queue acquires the line, escalates or owns a
+reservation. The others wait unbound. A request is linked in the cycle after
+it takes its entry, in a stage of its own, which keeps the compare of its
+line with the lines of all 192 entries out of the intake cycle. Every entry
+keeps a flag that marks the last queued entry of its line, so the compare
+finds one entry at most. The new entry is linked behind that entry and takes
+over the flag, or starts a queue of its own and acquires when no entry
+matches. Requests arrive one a cycle on the request channel and are linked
+one a cycle in that order, so a request taken in the cycle after one of the
+same line finds it (``tracker_queue_burst``).
+
+The first entry leaves the queue when its release is answered, or when its
+acquire is answered with ``TRS_POISON`` (``tracker_queue_fenced``). The next
+entry is then woken, and it looks its line up again once it binds, because
+the lookup made when its request arrived is old by then. An entry that
+leaves in the cycle of a link is not matched. An entry that waits on its
+timer, yields or parks stays first, and the entries behind it keep waiting
+(``tracker_queue_retry``, ``tracker_queue_order``). A ``TRS_BUSY`` answer
+therefore never names a miss entry.
 
 An entry collects tokens while it is in the active phase and its grant has
 not been decided. A read has what it needs with the owner token, or with one
@@ -1438,7 +1449,9 @@ Slot ``RETRY_WAIT``   A write-back slot waits as the        ``u_copies.backstop`
 Entry ``POLL_WAIT``   The persistent table sends no event   ``entry_backstop``
                       when another socket's entry ends
                       (marked wait, entry parked after a
-                      yield).
+                      yield), and a reservation can end
+                      before a rider of it learns that it
+                      rides.
 ====================  ====================================  ======================
 
 3.5.2 Home path
@@ -1628,10 +1641,10 @@ is allocated, after every acquire answer that binds the way, at every expiry
 of its timer, and every ``POLL_WAIT`` (32) cycles while it waits after a
 yield. One lookup per entry is in flight, and a broadcast waits for the
 latest answer when the request is new, after a timeout and after any bind
-but the first. Lookups and marked checks are picked round-robin over the
-entries of a path. An answer with an active entry of any socket makes a
-transient request escalate without another broadcast (rule 6 of section
-I-5.2).
+but the first of a request that did not wait in its line's queue. Lookups
+and marked checks are picked round-robin over the entries of a path. An
+answer with an active entry of any socket makes a transient request escalate
+without another broadcast (rule 6 of section I-5.2).
 
 An escalating entry asks the marked check and, while a marked entry of the
 line remains, asks again every 32 cycles. It then asks the unit top for a
@@ -1639,30 +1652,37 @@ slot, a write for a unique or clean-unique request or a unique home snoop,
 and a read otherwise, and ``escalation_o`` pulses once the activate is
 loaded. A request without a slot waits and holds no other entry. The miss
 path keeps four reservations, one per line, so a socket never sends two
-activates for one line. The first entry of a line to ask owns the
-reservation, and others that ask for the same line ride on it. A rider
-behaves as a persistent request but sends nothing to the table. A write
-never rides on a read reservation, because it could not collect all eight
-tokens under it. It waits as for a marked entry, gives back a way it holds
-at once (waking its chain, which may hold the read's owner), stays unbound
-until the reservation ends, and then escalates with its own write. A persistent
-entry sends no broadcast. Its timer keeps running only to look the line up
-again.
+activates for one line. Only the first entry of a line's queue asks the
+marked check, and it owns the reservation that it takes. A reservation whose
+last owner has left stays held until its deactivate is sent. An entry that
+asks for the same line meanwhile rides on it. A rider behaves as a
+persistent request but sends nothing to the table, and goes on as a
+transient request once the reservation ends. Because the reservation can end
+while the answer that made the entry a rider is on its way, a rider also
+asks the marked check again every 32 cycles. A write never rides on a read
+reservation, because it could not collect all eight tokens under it. It
+waits as for a marked entry until the reservation ends, and then escalates
+with its own write. A persistent entry sends no broadcast. Its timer keeps
+running only to look the line up again.
 
-When an entry that owns an active reservation decides its grant, the tail of
-its chain at that moment is recorded. At each release answer the first
-waiter inherits the reservation, up to the recorded tail, and the deactivate
-is sent after the release of the last request served. A waiter that needs
-all eight tokens does not inherit a read. A home-path entry that has
-escalated keeps the way and its tokens across retried snoops until the snoop
-sent again binds and is answered, then releases to the filter and
-deactivates, so a retried home snoop always finds its persistent request.
-A snoop that binds after such a request has served an earlier snoop, and
-while the request already has its slot, is served by it as well, so the
-entry does not deactivate before that snoop is answered. An escalated home
-entry with no snoop left to serve counts as served. A request that has no
-slot yet is then withdrawn at once, so no ``OP_PACT`` follows the answer,
-and a request with a slot is deactivated after the release.
+When an entry that owns an active reservation decides its grant, the entries
+then queued behind it on its line are the requests that the reservation
+serves. An entry linked after that cycle is marked late for the reservation
+until the reservation ends. At each release answer of the owner the next
+entry of the line inherits the reservation unless it is late, and the
+deactivate is sent after the release of the last request served. A write
+does not inherit a read reservation. The reservation then ends at the write,
+and the entries behind the write wait for it (``tracker_rebind_chain``,
+``tracker_park_owner``). A home-path entry that has escalated keeps the way
+and its tokens across retried snoops until the snoop sent again binds and is
+answered, then releases to the filter and deactivates, so a retried home
+snoop always finds its persistent request. A snoop that binds after such a
+request has served an earlier snoop, and while the request already has its
+slot, is served by it as well, so the entry does not deactivate before that
+snoop is answered. An escalated home entry with no snoop left to serve
+counts as served. A request that has no slot yet is then withdrawn at once,
+so no ``OP_PACT`` follows the answer, and a request with a slot is
+deactivated after the release.
 
 While another socket's request is active, an entry that holds the way and
 still collects gives the line up when the engine sends a yield, and sets a
@@ -1691,15 +1711,11 @@ ignored. The outcomes are listed below.
      - A pending snoop is answered with ``MRSP_RETRY``, a dirty write in flight
        is waited for, and the tokens are released to the filter.
 
-The release answer pulses ``done``, and a yielded entry keeps its chain. It
-then looks the line up every 32 cycles, escalates if it has not, and
-acquires again once no other socket's entry is active. A yielded write that
-finds itself blocked behind a read reservation while unbound stays unbound
-until the reservation ends, unless it still has waiters. It then acquires
-once the lookup shows no other socket's entry, yields at once as a blocked
-write and so passes the line to its waiters, because the reservation's
-owner can be among them. A home-path entry
-answers every snoop that binds to it meanwhile with ``MRSP_RETRY``.
+The release answer pulses ``done``, and a yielded entry stays first in its
+line's queue. It then looks the line up every 32 cycles, escalates if it
+has not, and acquires again once no other socket's entry is active. A
+home-path entry answers every snoop that binds to it meanwhile with
+``MRSP_RETRY``.
 
 3.6 Request engine
 ------------------
@@ -2122,7 +2138,7 @@ at the requester and at the home.
 =================================  ======  ================================
 Traversal                          Budget  Measured
 =================================  ======  ================================
-Mesh to link                       14      23 (requester), 13 (home)
+Mesh to link                       14      24 (requester), 13 (home)
 Link to link (pass-through)        10      11 (16-byte), 12 (80-byte)
 Link to mesh                       14      24 (requester), 20 (home)
 Limit for any traversal            24
@@ -2130,7 +2146,9 @@ Limit for any traversal            24
 
 The requester's traversals and the home's link to mesh exceed their
 budgets of 14 and the pass-through exceeds its budget by one cycle. All are
-within the limit of 24, which applies to a whole bridge traversal.
+within the limit of 24, which applies to a whole bridge traversal. The
+requester's mesh to link includes the cycle in which the tracker links a
+request into its line's queue (section 3.5.1).
 
 3.9 Timing
 ----------

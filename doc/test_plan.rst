@@ -1896,10 +1896,8 @@ seed 1 in both simulators, each on the rule it was written for. Verilator
 stops at the first failure and the four-state simulator runs on, and each
 run takes under 10 s of processor time in either. The first failures are
 listed below, with cycles counted from the first event of the case. With
-the fixes every case passes in both simulators except
-``scb_pins_queue_wake``, which still fails on the order of its answers
-(cluster 3 before clusters 14 and 4, cycle 353) and is a listed known
-issue. ``scb_pins_queue_done`` passes.
+the fixes, and with the line queues of the miss path for
+``scb_pins_queue_wake``, every case passes in both simulators.
 
 ==========================  =====  ==========================================
 Test                        Cycle  First failure
@@ -1920,15 +1918,16 @@ Test                        Cycle  First failure
                                    ``dst`` 0 on ports 0 and 2.
 ==========================  =====  ==========================================
 
-3.7 Chains of the miss path under persistent requests
------------------------------------------------------
+3.7 Line queues of the miss path
+--------------------------------
 
-The tracker tests below cover local requests queued on a line while its
-own reservation or another socket's persistent request is active. The
-directed tests build the two hangs that random plane traffic found, and
-the random test repeats that traffic at the unit's pins.
+The tracker tests below cover local requests queued on a line, most of
+them while its own reservation or another socket's persistent request is
+active. Every directed test expects the requests of a line to be answered
+in the order they arrived, and the random test repeats the traffic of the
+plane at the unit's pins.
 
-.. list-table:: Miss-path chain tests
+.. list-table:: Miss-path queue tests
    :header-rows: 1
    :widths: 28 10 62
 
@@ -1937,18 +1936,22 @@ the random test repeats that traffic at the unit's pins.
      - Checks
    * - ``tracker_rebind_chain``
      - 1, 2
-     - A unique blocked behind the own read reservation yields and wakes
-       the read queued behind it. Once the read has ended, the unique
-       escalates with a write and binds the line again, and a second unique
-       queues behind it. Both uniques must be granted ``MST_UD`` in turn
-       under one activate, and the second must end with every token.
+     - A read escalates and yields to another socket. A unique and a read of
+       the line queue behind it and must bind nothing and send nothing.
+       Once the read has been served under its activate, it must
+       deactivate, because the unique cannot be served under a read. The
+       unique activates a write, and a second unique queues behind the
+       read. The unique, the read and the second unique must then be
+       granted in that order under the one write, and the second unique
+       must end with every token.
    * - ``tracker_park_owner``
      - 1, 2
-     - A read reservation ends with a unique next in its chain. The unique
-       yields to another socket as soon as it binds, and the read behind it
-       takes a new read reservation before the unique's marked check finds
-       it blocked. The read must be served under its own activate, and the
-       unique must then escalate with a write and be granted.
+     - A read, a unique and a read of one line arrive in that order, and
+       the first read escalates. Its reservation ends at the unique, which
+       yields to another socket as soon as it binds. The read behind the
+       unique must stay unbound and send no activate. The unique must
+       activate a write and be granted, and the read must then be granted
+       under the same write.
    * - ``tracker_random_queue_1``, ``_2``, ``_3``
      - 1, 2
      - Way limit 1, 2 or 3. Ten clusters send 240 reads, read-uniques,
@@ -1973,16 +1976,29 @@ the random test repeats that traffic at the unit's pins.
        While it is unbound, two read uniques and a read of the line arrive
        in that order. Once the other socket ends and sends its tokens to
        the own read, the four clusters must be answered in arrival order.
+   * - ``tracker_queue_burst``
+     - 1, 2
+     - A read, a unique, a read and a unique of one line arrive in four
+       consecutive cycles and escalate. They must be answered in arrival
+       order.
+   * - ``tracker_queue_fenced``
+     - 1, 2
+     - A read, a unique and a read of a fenced set arrive in consecutive
+       cycles. Each must get its poisoned line of zeros in arrival order,
+       with nothing broadcast.
+   * - ``tracker_queue_retry``
+     - 1, 2
+     - The line is bound to an engine entry whose end the tracker does not
+       see. A read, a unique and a read arrive 20 cycles apart, so their
+       retry timers would run out at different times. Nothing may be
+       broadcast until the line is released. The first read must then be
+       answered first, the unique second and the last read last, from the
+       unique's tokens and without a broadcast.
 
-Both directed tests fail on the tree before their fixes in both
-simulators, each one only without its own fix. On that tree the random
-test left two to seven requests open in eight of its nine runs (seeds 1
-and 2 in the four-state simulator and seed 1 in Verilator, each way
-limit). With the fixes every ``tracker_*`` run passes in both simulators,
-and the longest request of the random test took 2,514 cycles, except the
-two order checks. ``tracker_queue_order`` and ``tracker_random_order`` fail
-in both simulators, because a later read of a line can be answered ahead of
-earlier read uniques, and both are listed known issues.
+Before the fixes of its two hangs, the random test left two to seven
+requests open in eight of its nine runs (seeds 1 and 2 in the four-state
+simulator and seed 1 in Verilator, each way limit). Every test of the table
+passes in both simulators.
 
 ============================================================================
 4 Tests

@@ -41,7 +41,7 @@ Tansy-SCB is a socket coherence bridge for eight-socket servers. One instance jo
 | Persistent-request table: 8 sockets by 4 slots plus a recall entry, eight lookup ports, periodic re-send of forwarding actions | RTL, unit tests and plane tests |
 | Mesh interface: four credited channels each way, snoop fan-out and collection, request checks, request credits withheld while quiesced | RTL and unit tests |
 | Socket token cache and home token filter: shared SECDED bank pipeline with bypass, single replay and fencing, 16 and 8 banks, a request queue per port and bank, a banked intake port | RTL and unit tests |
-| Request tracker: 192 local-miss entries with per-line chains, 16 home-snoop entries, write-back and evict slots, 32 background eviction slots, home filter recalls, escalation to persistent requests, yields | RTL, unit tests and plane tests |
+| Request tracker: 192 local-miss entries queued per line in arrival order, 16 home-snoop entries, write-back and evict slots, 32 background eviction slots, home filter recalls, escalation to persistent requests, yields | RTL, unit tests and plane tests |
 | Incoming request engine: intake of two sinks per lane through a queue per tag-array bank, with the persistent check, 96 entries, reads through the local home, cancel by home snoops, persistent forwarding | RTL, unit tests and plane tests |
 | Token arrival: rule 5 delivery with forwarding at the home, clean token returns in one home filter operation, writeback sink with 32 write buffers | RTL, unit tests and plane tests |
 | Control: APB4 register file, link-up and domain join, error records with five coherence sources, counters, interrupt; C header `include/tsy_scb_regs.h` | RTL and unit tests |
@@ -60,14 +60,14 @@ The figures below come from `make test` on the RTL of this repository. The perfo
 | The same, across a plane of eight link agents with 40-cycle hops and the link-layer mode | at least 56 of 64 | 56.64 | `link_plane_perf` (`make test`) |
 | Flits per cycle on one saturated link of that plane | at least 0.78 (budget) | 0.93 to 0.95 | `link_plane_perf` (`make test`) |
 | Pass-through latency, receive pins to transmit pins | about 10 cycles (aim) | 11 cycles (16-byte), 12 (80-byte) | `link_plane_perf` (`make test`) |
-| Unloaded cycles added per bridge traversal (requester mesh to link, home link to mesh, home mesh to link, requester link to mesh) | at most 24 | 23, 20, 13, 24 | `scb_latency` (`make test`) |
+| Unloaded cycles added per bridge traversal (requester mesh to link, home link to mesh, home mesh to link, requester link to mesh) | at most 24 | 24, 20, 13, 24 | `scb_latency` (`make test`) |
 | Local request delivery, three lanes loaded from every arrival port | at least 5 (budget 3.15 on six sinks) | 6.00 a cycle | `router_lanes` (`make test`) |
-| Completed remote reads per cycle per instance, one plane, 40-cycle hops, 80-cycle memory, clusters keeping their lines and token caches at the way limit | at least 0.45 | 0.313 (lowest instance 0.152), Verilator, not met | `scb_throughput` (`make test`) |
+| Completed remote reads per cycle per instance, one plane, 40-cycle hops, 80-cycle memory, clusters keeping their lines and token caches at the way limit | at least 0.45 | 0.307 (lowest instance 0.182), Verilator, not met | `scb_throughput` (`make test`) |
 | The same, each cluster loading and evicting its own lines | at least 0.45 | 0.406 (lowest instance 0.397), Verilator, not met | `scb_throughput_evict` (`make test`) |
 | Remote reads per cycle through one tracker, unit testbench | at least 0.45 | 0.560 | `tracker_throughput` (`make test`) |
 | Incoming requests taken per cycle by the engine intake, uniform lines on all six sinks, unit testbench | at least 3.5 | 6.00, every sink every cycle (four-state simulator), 5.82 (Verilator) | `engine_throughput` (`make test`) |
-| Longest wait, eight sockets writing four lines, four writers per socket per line | at most 8,000 cycles | 5,979 (Verilator), 5,477 (four-state simulator, half the stores, at 74bb5f0 and now in `make test ALL=1` only) | `scb_contention` (`make test`) |
-| Escalations under uniform random remote traffic | under 1% | 0.38% (2 of 527, Verilator), 0.63% (2 of 315, four-state simulator, at 74bb5f0 and now in `make test ALL=1` only) | `scb_escalation` (`make test`) |
+| Longest wait, eight sockets writing four lines, four writers per socket per line | at most 8,000 cycles | 5,525 (Verilator), 5,477 (four-state simulator, half the stores, at 74bb5f0 and now in `make test ALL=1` only) | `scb_contention` (`make test`) |
+| Escalations under uniform random remote traffic | under 1% | 0.00% (0 of 527, Verilator), 0.63% (2 of 315, four-state simulator, at 74bb5f0 and now in `make test ALL=1` only) | `scb_escalation` (`make test`) |
 | Token cache bank rate, every port and intake stream busy, 16 banks | at least 0.281 operations per cycle per bank (4.5 a cycle) | 0.849 | `tcache_throughput` (`make test`) |
 | Home filter bank rate, every port and intake stream busy, 8 banks | at least 0.169 operations per cycle per bank (1.35 a cycle) | 0.849 to 0.852 | `hfilter_throughput` (`make test`) |
 | Wall-clock time of the whole mutant table, eight jobs, in a CI run | | 96 s | `make mutants` |
@@ -227,7 +227,6 @@ Each line is an open item with its reason. Tests listed in `dv/known_issues.list
 - Eight of the thirteen units have not been laid out (receive buffer, token arrival, request engine, home filter and token cache at 4K lines, request tracker and link agent), although the request engine and the tracker changed in this tree. The mesh interface's layout leaves router DRC violations after two attempts (best 686, at 45% utilization), and the flit packer's routed netlist has not been proved equal to its RTL after two attempts (exit 2), so neither has passed `make pnr` (section Place and route). A unit laid out alone times the reset from its own port, so the release of `rst_ni` across the whole instance is not timed. No unit's layout is checked beyond the router's own DRC, and the proof of a routed netlist is made with free registers (`tools/README.rst`).
 - CI's run time rests on an idle machine. A clean-clone `.ci/run` at af69bff on the otherwise idle eight-core machine took 678 s of wall-clock time and 75 processor-minutes (`make test` 579 s), within the 30 minutes and 100 processor-minutes that CI allows. A run at ba0a60f, which also built a second copy of the full-size bridge testbench for the pin-level tests and ran four more plane tests in the four-state simulator, took 879 s and 107 processor-minutes, over the limit, so both were cut before af69bff. Those two cuts account for about 10 of the 32 processor-minutes between the runs, so the figure also varies from run to run by up to about 20 processor-minutes. With other work on the machine, the same `make test` once took 1,577 s and about 170 processor-minutes, so the processor time grows with the load. A two-core machine has not been run.
 - A remote fill that meets a full home filter set is answered only after its request escalates at the second timeout (2,185 and 2,361 cycles with the default `REQ_TIMEOUT` in the old `scb_hf_recall`), because the retry after the recall does not take the freed way (measured before recalls ran several at once). Before that change a recall that yielded to another socket's persistent request held the home's other recalls back (14 fills waited 2,700 to 4,600 cycles behind one stalled cluster in an earlier form of `scb_hf_recall_persist`). The fill latencies have not been measured with several recalls at once. `scb_hf_recall` runs at the default `REQ_TIMEOUT`, where its 4 fills escalated and waited up to 2,347 cycles (Verilator, seed 1), and the other recall tests at 250 cycles.
-- The miss path does not keep the arrival order of a line's requests once an entry of the line has to wait unbound (section 6 and rule 5.3 of `doc/interface.rst`). The chain of waiters is formed by whichever entry binds the line first. An entry that retries on its own timer, or a parked entry that acquires again at its next poll, can bind ahead of older entries of its line, which then queue behind it. A read also rides on the own read reservation while an older read unique of the line waits blocked, and a blocked write hands its waiters on ahead of itself. `scb_pins_queue_wake`, `tracker_queue_order` and `tracker_random_order` fail for this reason and are listed in `dv/known_issues.list`. `scb_pins_queue_done` and `tracker_random_queue_*` run the same traffic without the order check, so their completion checks still run in CI. Every request of these tests completes. `tracker_park_owner` expects a read to be served ahead of a unique that arrived before it.
 - The plane drain ends once the reference model has settled and no pin has been active for 48 cycles. The margin rests on the longest silence seen inside a bridge in six instrumented four-state runs (22 cycles), not on a proof.
 - The plane's bridge library is built by Verilator without coverage, so the coverage figures come from the unit testbenches, and the plane runs add only the reference model's cover points.
 - Several modules of the tracker exceed the house limit of about 600 lines of logic: `tsy_trk_miss_entry.sv` (about 930 lines with comments and declarations), `tsy_trk_miss.sv` (890), `tsy_trk_home_entry.sv` (850), `tsy_trk_miss_copies.sv` (830) and `tsy_trk_miss_evict.sv` (810). The request engine and the tag bank were split, and `tsy_trk_miss.sv` lost its allocation to a module of its own.
@@ -251,5 +250,4 @@ Each line is an open item with its reason. Tests listed in `dv/known_issues.list
 - `tsy_tcache` and `tsy_hfilter` list the shared bank pipeline in both file lists, so a build that takes both must name those files once.
 - The plane's cluster model keeps its own dirty flag through an `MST_UC` grant, so its write-back of such a line is still dirty, and no plane test can show a grant that drops a dirty line to clean. `scb_pins_clean_unique` and `engine_snoop_dirty` cover that case at one bridge and at the engine.
 - A home entry whose escalated snoop is answered with poison is wound up by the same rule as other answers, but no directed test reaches that case, because `tb_trk_home` has no fenced home filter set.
-- A miss entry whose acquire answer comes one cycle after the bind answer of its line's head retries on its 32-cycle timer instead of joining the chain. It costs time only.
 - The specification does not define the `dirty` field of a cluster's `MDAT_WRITE_DATA` (section 4.2), does not say how a persistent read that holds only the owner token serves a queued `MREQ_READ_UNIQUE` (section 5.3), and gives no bound for the `OP_PDEACT` of a home snoop's persistent request once it has what it needs. The pin-level tests take the dirty flag from the state the cluster was granted and allow 300 cycles for that `OP_PDEACT`.
