@@ -1997,8 +1997,14 @@ plane at the unit's pins.
 
 Before the fixes of its two hangs, the random test left two to seven
 requests open in eight of its nine runs (seeds 1 and 2 in the four-state
-simulator and seed 1 in Verilator, each way limit). Every test of the table
-passes in both simulators.
+simulator and seed 1 in Verilator, each way limit). On the tree before the
+line queues (63d502a, four-state simulator, seed 1), ``tracker_queue_burst``
+answered cluster 7 before cluster 5 (cycle 414), ``tracker_queue_retry``
+broadcast for a later request first (cycle 243), and
+``tracker_rebind_chain``, ``tracker_park_owner`` and
+``tracker_write_behind_read`` failed on the order they now expect.
+``tracker_queue_fenced`` passed there. Every test of the table passes in
+both simulators.
 
 ============================================================================
 4 Tests
