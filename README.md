@@ -90,13 +90,13 @@ The results are listed below with the commit of the tree each was measured on.
 | Token cache | `tsy_tcache` | 28 | 290,922 | 801,141 | 193d60b |
 | Home filter | `tsy_hfilter` | 2 | 124,012 | 255,989 | 193d60b |
 | Persistent table | `tsy_ptable` | 7 | 4,030 | 30,611 | 869a10f |
-| Request tracker | `tsy_req_tracker` | 5 | 80,414 | 460,152 | c0898d8 |
+| Request tracker | `tsy_req_tracker` | 22 | 83,080 | 481,551 | d8ce9e4 |
 | Request engine | `tsy_req_engine` | 37 (timer -373) | 32,804 | 234,778 | c869f45 |
 | Token arrival | `tsy_token_arrival` | 31 | 11,198 | 55,992 | 869a10f |
 | Control | `tsy_ctrl` | 5 | 830 | 4,554 | 4cc6c87 |
 | Whole instance | `tsy_scb` | -141 (by module -50) | 606,949 | 2,196,756 | cf8823e |
 
-Every unit but the link agent met 450 MHz alone on the tree of its row, the rows before cf8823e judged by the worst path by module alone. The link agent met with 9 ps at 869a10f and missed by 293 ps at 407a14c and 9eb88e5, from `link_up_i` through the packer's start decision into the receive buffer's credit counter. At 8960d0d the link agent registers `LINK_UP` before each packer, and the credit counter registers the credits that the packer takes and subtracts them a cycle later, so the start decision ends at that register. The path from `link_up_i` is gone, and the link agent now misses by 78 ps on the router's local delivery of the second request sink of each lane, from an injection FIFO's read pointer through the sink's pick and a select net of 108 loads to `dlv_req2_pkt_o`, which ends at an output port and carries the output delay of the unit alone. Both runs at 8960d0d used two threads (`tools/run_synth`, as `make synth` runs it) on a loaded machine, and took 1,383 s (link agent) and 299 s (receive buffer) of wall-clock time. The receive buffer's estimate fell from 51 ps to 1 ps, on a path from a header bank's free list into the queue metadata that the credit change does not touch, and its timer slack is -268 ps on the line store's read address. The home filter meets it by 2 ps, on its worst estimated path from a bank's response queue count to the merged response port. The timer's worst path of both tag arrays, with wide nets unbuffered, runs through the stage-4 bypass into the stage-5 set register, at -209 ps in the home filter and -384 ps in the token cache. The tracker's row was measured with its 32 background eviction slots and the grant pick from registered group candidates, in 369 s of wall-clock time with two threads (`tools/run_synth tsy_req_tracker`, as `make synth` runs it). The request tracker picks its 192 miss entries in twelve groups of 16 with a round-robin over the groups. Its worst estimated path runs from the home path's token queue to the done pulse. The timer, with wide nets unbuffered, reports -1,078 ps from the miss path's registered free-entry candidate back to itself and -458 ps from that candidate to an entry's leave mask, and none of its 200 worst paths, down to -247 ps, passes through the grant pick. Before the grant pick was changed, the same run gave an estimated slack of 11 ps, and the timer's worst path was the eviction slots' token output pick at -358 ps. No tracker path missed in the whole instance at 135207c, and the whole instance has not been synthesized with the 192 miss entries. No source of the request engine changed between 6e8d99c and 135207c. The home path's recalls, the tracker's response injection, the quiesce credit hold and the fenced-set change of token arrival came after these runs and have not been synthesized. The whole top took 2,195 s of wall-clock time with two threads on a loaded machine and at most 3.4 GB. The CXS port, the receive buffer and the control unit were synthesized again at 4cc6c87, after their link error fields became counts, with one thread each (`tools/run_synth`, as `make synth` runs it). The receive buffer took 397 s, and its timer slack, with wide nets unbuffered, was -253 ps. The whole instance and the link agent have not been synthesized with the counts.
+Every unit but the link agent met 450 MHz alone on the tree of its row, the rows before cf8823e judged by the worst path by module alone. The link agent met with 9 ps at 869a10f and missed by 293 ps at 407a14c and 9eb88e5, from `link_up_i` through the packer's start decision into the receive buffer's credit counter. At 8960d0d the link agent registers `LINK_UP` before each packer, and the credit counter registers the credits that the packer takes and subtracts them a cycle later, so the start decision ends at that register. The path from `link_up_i` is gone, and the link agent now misses by 78 ps on the router's local delivery of the second request sink of each lane, from an injection FIFO's read pointer through the sink's pick and a select net of 108 loads to `dlv_req2_pkt_o`, which ends at an output port and carries the output delay of the unit alone. Both runs at 8960d0d used two threads (`tools/run_synth`, as `make synth` runs it) on a loaded machine, and took 1,383 s (link agent) and 299 s (receive buffer) of wall-clock time. The receive buffer's estimate fell from 51 ps to 1 ps, on a path from a header bank's free list into the queue metadata that the credit change does not touch, and its timer slack is -268 ps on the line store's read address. The home filter meets it by 2 ps, on its worst estimated path from a bank's response queue count to the merged response port. The timer's worst path of both tag arrays, with wide nets unbuffered, runs through the stage-4 bypass into the stage-5 set register, at -209 ps in the home filter and -384 ps in the token cache. The tracker's row was measured after its miss entries were queued per line in arrival order (`tools/run_synth tsy_req_tracker`, as `make synth` runs it). The request tracker picks its 192 miss entries in twelve groups of 16 with a round-robin over the groups, and links a new entry behind the last entry of its line one cycle after intake, so the 192-way line compare has a stage of its own. The timer, with wide nets unbuffered, reports -1,515 ps on the miss path's search for a free entry at intake, a path that the line queues do not touch (-1,078 ps at c0898d8). No tracker path missed in the whole instance at 135207c, and the whole instance has not been synthesized with the 192 miss entries. No source of the request engine changed between 6e8d99c and 135207c. The home path's recalls, the tracker's response injection, the quiesce credit hold and the fenced-set change of token arrival came after these runs and have not been synthesized. The whole top took 2,195 s of wall-clock time with two threads on a loaded machine and at most 3.4 GB. The CXS port, the receive buffer and the control unit were synthesized again at 4cc6c87, after their link error fields became counts, with one thread each (`tools/run_synth`, as `make synth` runs it). The receive buffer took 397 s, and its timer slack, with wide nets unbuffered, was -253 ps. The whole instance and the link agent have not been synthesized with the counts.
 
 The misses are listed below. The timing of the whole names only its latest path, and the worst paths by module name at most four paths of each kind (from a port or a register, to a port or a register) in each module built apart, so a unit can miss on further paths that neither list shows.
 
