@@ -2021,17 +2021,17 @@ on that channel. The queue checks are these:
 - At the end the eight tokens and the owner token of each line are at the
   bridge.
 
-The six cases were run with seed 1 in both simulators, which gave the same
-answers at the same cycles. ``scb_pins_queue_slow``,
+The six cases were run with seed 1 in both simulators on the tree before
+the miss path queued its entries per line, which gave the same answers at
+the same cycles in both. ``scb_pins_queue_slow``,
 ``scb_pins_read_behind_unique``, ``scb_pins_read_behind_served`` and
-``scb_pins_queue_dirty`` pass.
-``scb_pins_queue_escalate`` and ``scb_pins_two_lines`` fail on the order of
-their answers and are listed known issues. In ``scb_pins_queue_escalate``
-cluster 12's read is answered first, at cycle 398 of the case, ahead of the
-read unique of cluster 9 and the read of cluster 3, and the last
-``OP_PDEACT`` leaves before cluster 6 is answered. In ``scb_pins_two_lines``
-cluster 4's read of the held line is answered at cycle 325, ahead of cluster
-2's read unique. The second line is served in order while the first is held.
+``scb_pins_queue_dirty`` passed there. ``scb_pins_queue_escalate`` failed
+on the order of its answers (cluster 12's read answered first, at cycle 398
+of the case, ahead of the read unique of cluster 9 and the read of cluster
+3, and the last ``OP_PDEACT`` sent before cluster 6 was answered), and so
+did ``scb_pins_two_lines`` (cluster 4's read of the held line answered at
+cycle 325, ahead of cluster 2's read unique). On the present tree all six
+pass in Verilator.
 
 3.7 Line queues of the miss path
 --------------------------------
@@ -2124,64 +2124,42 @@ both simulators.
 3.8 Arrival order in the plane
 ------------------------------
 
-The arrival order check of section 1.2 was run in Verilator on this tree.
-``scb_order`` was run by ``make test TESTS=^scb_order$ SIMS=verilator``,
-which stops at the first error. It and the other plane tests were then run
-from the same build with ``+check_order`` added to their Verilator
-plusargs and the error limit raised, so that each ran to its end.
-``plane_model_contention`` was run the same way in the four-state
-simulator, around the ideal bridge. No run saw two answers of one line in
-the same cycle or a refused request. The results are listed below.
+The arrival order check of section 1.2 runs in ``scb_order``,
+``scb_contention``, ``scb_contention_early``, ``scb_escalation`` and
+``scb_small`` (``+check_order`` in their lines of
+``dv/plane/top/tests.list``). The runs below were made in Verilator with
+seed 1, on the tree before the miss path queued its entries per line and on
+the present tree. ``plane_model_contention`` ran the same check around the
+ideal bridge in the four-state simulator, where it held for 674 answers. No
+run saw two answers of one line in the same cycle or a refused request.
 
 .. list-table:: Arrival order runs
    :header-rows: 1
-   :widths: 26 8 10 14 42
+   :widths: 24 38 38
 
    * - Test
-     - Seed
-     - Order
-     - Answers out of order
-     - First failure
+     - Before the line queues
+     - Present tree
    * - ``scb_order``
-     - 1
-     - Fails
-     - 56 of 115
-     - Cycle 1,008, socket 1, line ``2800000004ba``. Cluster 10's read
-       unique (arrived at cycle 224) is answered while cluster 9's
-       (arrived at 223) is open.
+     - Fails, 56 of 115 answers out of order. The first at cycle 1,008,
+       socket 1, line ``2800000004ba``, where cluster 10's read unique
+       (arrived at cycle 224) is answered while cluster 9's (arrived at 223)
+       is open.
+     - Holds, 116 answers
    * - ``scb_contention``
-     - 1
-     - Fails
-     - 63 of 134
-     - Cycle 1,207, socket 5, line ``3800000004be``. Cluster 12's second
-       read unique (arrived at 828) is answered while cluster 13's
-       (arrived at 227) is open. Cluster 13 is answered at cycle 5,621.
+     - Fails, 63 of 134. The first at cycle 1,207, socket 5, line
+       ``3800000004be``, where cluster 12's second read unique (arrived at
+       828) is answered while cluster 13's (arrived at 227) is open.
+     - Holds, 135 answers
    * - ``scb_escalation``
-     - 1
-     - Holds
-     - 0 of 527
-     -
+     - Holds, 527 answers
+     - Holds, 527 answers
    * - ``scb_small``
-     - 1, 2
+     - Holds, 279 answers
      - Holds
-     - 0 of 279, 0 of 294
-     -
    * - ``scb_persist_two_sockets``
-     - 1
-     - Holds
-     - 0 of 32
-     -
-   * - ``plane_model_contention``
-     - 1
-     - Holds
-     - 0 of 674
-     -
-
-Every other check of these runs passed. The failures come from every
-socket of the contention workload, six to eight at each in ``scb_order``.
-``scb_order`` is a listed known issue. It stops at its first error today,
-after 25 s of processor time, and its full run took 5,695 cycles and
-139 s of processor time on the loaded machine.
+     - Holds, 32 answers
+     - Not run with the check
 
 ============================================================================
 4 Tests

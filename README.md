@@ -208,8 +208,8 @@ CI runs `.ci/run`, which calls `make lint` beside `make test`, then `make covera
 
 Each line is an open item with its reason. Tests listed in `dv/known_issues.list` fail as expected and do not fail CI.
 
-- The throughput target is not met. `scb_throughput` runs the condition of the throughput budget (clusters keep the lines they read, and each socket's footprint is twice its token cache at the way limit, so every fill evicts). It measured 0.313 completed remote reads per cycle per instance, lowest instance 0.152, against 0.45 (Verilator, seed 1, 74bb5f0), up from 0.127 (lowest 0.085) at 93d3acf. Between the two trees the tracker's eviction lookups, which went one at a time and always to the lowest slot first, were pipelined and taken round-robin, eviction posts stopped being lost, and forwarding entries began to wait on full home filter sets. Evictions now take 27 to 29 cycles on average per socket from the first `MSNP_CLEAN_INV` to the tokens leaving, where they took from 32 to 882 cycles, and the home filter sets held 7.3 lines with tokens away on average (12.7 before, the budget assumes 8), with 3 of 2,048 sets at all 16 ways (372 before). The miss entries are still the limit. The readers held 188.9 of their 192 reads open, and a read waited 248 cycles on average from the cluster's request to its first broadcast and 431 cycles from its broadcast to its first tokens, against the 427 cycles in all that 192 entries allow at 0.45 reads a cycle. Of the 181 requests sent again in the window (3.6% of 5,087 reads), the report gave 101 to a broadcast that had not yet reached every other socket, 33 to the home's read of the line through the local home that was still open, 28 to tokens of the answer still on their way to the requester, 9 to a full home filter set, 1 to tokens on their way home and 3 to a request that reached every socket and got no answer. Six are unclassified: five had already received their tokens, and their clusters got the data within 20 cycles after the broadcast left again, and one is the retry event without a broadcast of the next item. 15 requests escalated (0.29%). These figures are from the Verilator run at 89fbeca (seed 1), which measured the same throughput, reads and retries as 74bb5f0. Nearly all retries were of sockets 5 and 0, whose reads took about 1,000 cycles from the first broadcast to the data, and the retry trace (`+retry_trace`) shows broadcasts sent again leaving the pins 7 to 497 cycles after their retry event. Counters added to the tracker of a copy of the same tree show where a read waits before its first broadcast. In cycles 8,000 to 9,000 of the window a read spent 1 to 13 cycles waiting for the tag port, 10 to 12 with its acquire in flight and about 1 in the persistent table lookup, and then waited with its broadcast ready in the tracker's output, which the router's request lane refused in 76 to 80% of cycles at sockets 4, 5 and 7 (about 400 cycles a read, and 0.152 to 0.230 reads a cycle), in 63 to 67% at sockets 0, 2 and 3 (65 to 101 cycles) and in under 1% at sockets 1 and 6 (0.440 and 0.494 reads a cycle). The tracker holds one broadcast at a time, so a lane that the router refuses also holds back the other two, and a request's timer starts when its broadcast is picked, so the wait also counts against `REQ_TIMEOUT`. The request lanes of the router and the packer's order of classes between the tracker and the pins are therefore the resource that limits the figure, and they have not been changed. Why copies of the broadcasts of sockets 0 and 5 stay more than `REQ_TIMEOUT` on their way to another socket has not been traced, and is likely the same refusal at the sockets that forward them. This was the second attempt at the figure, and its best value stays 0.313 (lowest instance 0.152). `scb_throughput_evict`, in which each cluster loads and evicts its own lines, measured 0.406 (lowest instance 0.397) on the same tree, with no request sent again. Its clusters held about 165 of their 192 reads open, so that workload is close to its own limit of outstanding reads. Both tests are listed in `dv/known_issues.list`.
-- In the Verilator run of `scb_throughput` at 89fbeca (seed 1), the tracker gives a retry event (`retry_o`, which `CNT_RETRIES` counts) without a broadcast at the pins when the tokens of a read come in as its timer expires. Socket 2 gave two events (cycles 7,553 and 7,557) and one broadcast, and its cluster got line 290008200504, asked for 1,044 cycles before, at cycle 7,561. Socket 7 gave an event at cycle 7,893 that no broadcast followed, and its cluster got line 120008701255 at cycle 7,896. `CNT_RETRIES` counts transient requests broadcast again (section 8.3 of `doc/interface.rst`), so the register counts one too many for each. The lines are inferred from the times at the pins, because the event carries no line. The report pairs events with broadcasts in order, so socket 2's lost broadcast shows as its last event (cycle 9,314), and the test fails that check. The four-state run at 93d3acf that saw a broadcast sent again with no retry event (line 090008600002 at cycle 1,811) has not been analysed.
+- The throughput target is not met. `scb_throughput` runs the condition of the throughput budget (clusters keep the lines they read, and each socket's footprint is twice its token cache at the way limit, so every fill evicts). It measured 0.313 completed remote reads per cycle per instance, lowest instance 0.152, against 0.45 (Verilator, seed 1, 74bb5f0), up from 0.127 (lowest 0.085) at 93d3acf. Between the two trees the tracker's eviction lookups, which went one at a time and always to the lowest slot first, were pipelined and taken round-robin, eviction posts stopped being lost, and forwarding entries began to wait on full home filter sets. Evictions now take 27 to 29 cycles on average per socket from the first `MSNP_CLEAN_INV` to the tokens leaving, where they took from 32 to 882 cycles, and the home filter sets held 7.3 lines with tokens away on average (12.7 before, the budget assumes 8), with 3 of 2,048 sets at all 16 ways (372 before). The miss entries are still the limit. The readers held 188.9 of their 192 reads open, and a read waited 248 cycles on average from the cluster's request to its first broadcast and 431 cycles from its broadcast to its first tokens, against the 427 cycles in all that 192 entries allow at 0.45 reads a cycle. Of the 181 requests sent again in the window (3.6% of 5,087 reads), the report gave 101 to a broadcast that had not yet reached every other socket, 33 to the home's read of the line through the local home that was still open, 28 to tokens of the answer still on their way to the requester, 9 to a full home filter set, 1 to tokens on their way home and 3 to a request that reached every socket and got no answer. Six are unclassified: five had already received their tokens, and their clusters got the data within 20 cycles after the broadcast left again, and one is the retry event without a broadcast of the next item. 15 requests escalated (0.29%). These figures are from the Verilator run at 89fbeca (seed 1), which measured the same throughput, reads and retries as 74bb5f0. Nearly all retries were of sockets 5 and 0, whose reads took about 1,000 cycles from the first broadcast to the data, and the retry trace (`+retry_trace`) shows broadcasts sent again leaving the pins 7 to 497 cycles after their retry event. Counters added to the tracker of a copy of the same tree show where a read waits before its first broadcast. In cycles 8,000 to 9,000 of the window a read spent 1 to 13 cycles waiting for the tag port, 10 to 12 with its acquire in flight and about 1 in the persistent table lookup, and then waited with its broadcast ready in the tracker's output, which the router's request lane refused in 76 to 80% of cycles at sockets 4, 5 and 7 (about 400 cycles a read, and 0.152 to 0.230 reads a cycle), in 63 to 67% at sockets 0, 2 and 3 (65 to 101 cycles) and in under 1% at sockets 1 and 6 (0.440 and 0.494 reads a cycle). The tracker holds one broadcast at a time, so a lane that the router refuses also holds back the other two, and a request's timer starts when its broadcast is picked, so the wait also counts against `REQ_TIMEOUT`. The request lanes of the router and the packer's order of classes between the tracker and the pins are therefore the resource that limits the figure, and they have not been changed. Why copies of the broadcasts of sockets 0 and 5 stay more than `REQ_TIMEOUT` on their way to another socket has not been traced, and is likely the same refusal at the sockets that forward them. This was the second attempt at the figure, and its best value stays 0.313 (lowest instance 0.152). After the miss entries were queued per line in arrival order, the same run measured 0.307 (lowest instance 0.182) with 162 requests sent again. `scb_throughput_evict`, in which each cluster loads and evicts its own lines, measured 0.406 (lowest instance 0.397) on the same tree, with no request sent again. Its clusters held about 165 of their 192 reads open, so that workload is close to its own limit of outstanding reads. Both tests are listed in `dv/known_issues.list`.
+- In the Verilator run of `scb_throughput` at 89fbeca (seed 1), the tracker gives a retry event (`retry_o`, which `CNT_RETRIES` counts) without a broadcast at the pins when the tokens of a read come in as its timer expires. Socket 2 gave two events (cycles 7,553 and 7,557) and one broadcast, and its cluster got line 290008200504, asked for 1,044 cycles before, at cycle 7,561. Socket 7 gave an event at cycle 7,893 that no broadcast followed, and its cluster got line 120008701255 at cycle 7,896. `CNT_RETRIES` counts transient requests broadcast again (section 8.3 of `doc/interface.rst`), so the register counts one too many for each. The lines are inferred from the times at the pins, because the event carries no line. The report pairs events with broadcasts in order, so socket 2's lost broadcast shows as its last event (cycle 9,314), and the test fails that check. The four-state run at 93d3acf that saw a broadcast sent again with no retry event (line 090008600002 at cycle 1,811) has not been analysed. The run on the tree with the line queues gave no retry event without a broadcast, which does not show that the cause is gone.
 - The four-state run of `scb_throughput` keeps its footprint in one set of every bank to save processor time, and its readers then hold only about 60 of 192 reads open, because the token caches have too few free lines in that footprint. Its figure is printed as a short run, and the README takes the figure of the Verilator run. With two sets and a footprint three times the cache at the way limit, a trial run held 165 reads open, still under the 170 that the report asks for, at 1,000 more cycles of warm-up, and its reads waited 450 cycles on average before their first broadcast. In that trial every socket reported exactly the same number of reads open, which has not been explained.
 - A forwarding entry that meets a full home filter set waits for the home filter's freed-way event of its bank and set, and its acquire keeps the events of its set while its answer is in flight (design review row M-10). When every way of the set is bound (row M-9), the entry acquires again on a release of the set by an engine entry or on any done pulse of the tracker's home path, but a way bound to the token arrival port is not seen, and the entry's backstop, after four polls of 256 cycles without an event, covers it. A forward waiting for a copy's write-back, or behind a port, still waits for the 256-cycle poll, because the engine does not see the copy slot's release. `tsy_scb.u_engine.poll_fire` pulses whenever either backstop fires. The persistent table's re-send every 128 cycles is kept as a backstop (`tsy_scb.u_ptable.resend_fire`), as is the home path's poll (`tsy_scb.u_tracker.u_home.poll_fire`).
 - A transient request whose home filter set is full learns it from the acquire that the intake makes for its new engine entry, so it holds that entry for the one operation before it is ignored, rather than holding none. A request of a set on which a forwarding entry waits is ignored at the intake.
