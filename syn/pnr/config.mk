@@ -25,8 +25,13 @@ export BC_LIB_FILES = $(BC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
 PNR_MACROS           = fakeram7_256x32 fakeregfile_128x64
 export ADDITIONAL_LEFS = $(foreach macro,$(PNR_MACROS),$(PLATFORM_DIR)/lef/$(macro).lef)
 export ADDITIONAL_LIBS = $(foreach macro,$(PNR_MACROS),$(PLATFORM_DIR)/lib/NLDM/$(macro).lib)
-export MACRO_PLACE_HALO = 2 2
+export MACRO_PLACE_HALO = $(or $(PNR_MACRO_HALO_$(PNR_UNIT)),2 2)
 export GDS_ALLOW_EMPTY  = fake.*
+
+# The request engine gets a wider halo, because with the small one its eight
+# data macros stood 3 to 6 um apart and the router left over 900 violations
+# at their pins.
+PNR_MACRO_HALO_tsy_req_engine = 6 6
 
 # -----------------------------------------------------------------------------
 # Floorplan and placement
