@@ -28,9 +28,8 @@ export ADDITIONAL_LIBS = $(foreach macro,$(PNR_MACROS),$(PLATFORM_DIR)/lib/NLDM/
 export MACRO_PLACE_HALO = $(or $(PNR_MACRO_HALO_$(PNR_UNIT)),2 2)
 export GDS_ALLOW_EMPTY  = fake.*
 
-# The request engine gets a wider halo, because with the small one its eight
-# data macros stood 3 to 6 um apart and the router left over 900 violations
-# at their pins.
+# Wider halo for the request engine, whose eight data macros stood 3 to 6 um
+# apart with the default one
 PNR_MACRO_HALO_tsy_req_engine = 6 6
 
 # -----------------------------------------------------------------------------

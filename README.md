@@ -152,6 +152,7 @@ The units below were laid out with `make pnr PNR_UNITS='...'` and three cores (`
 | Flit packer | `tsy_flit_packer` | 62,443 | 77,626 | 10,591 | 116 | 33 | 1,318 | 61 | 484 | 33 | 1,443 | 63 | 0 | 79,732 of 79,732 | not proved (exit 2) | 961 | f694897 |
 | Request engine | `tsy_req_engine` | 231,526 | 300,125 | 38,436 | – | – | – | – | – | – | – | – | 838 | 305,320 of 305,320 | not run | 1,201 | 4fe3559 |
 | Request tracker | `tsy_req_tracker` | 484,907 | – | – | – | – | – | – | – | – | – | – | – | – | not run | 2,865 | 4fe3559 |
+| Request tracker | `tsy_req_tracker` | 481,551 | – | – | – | – | – | – | – | – | – | – | – | – | not run | 4,165 | cc4deb2 |
 | Token arrival | `tsy_token_arrival` | 56,312 | 72,237 | 12,594 | – | – | – | – | – | – | – | – | 1,220 | 74,868 of 74,868 | not run | 264 | 4fe3559 |
 | Receive buffer | `tsy_rx_buffer` | 105,207 | 120,671 | 20,072 | – | – | – | – | – | – | – | – | 792 | 122,214 of 122,214 | not run | 502 | 4fe3559 |
 
@@ -159,7 +160,7 @@ The router has 31,516 ports, so its die is sized for its pins (11% utilization a
 
 The flit packer met timing, routing and DRC at both corners, but its proof ended with exit 2 (no answer) at f694897, with 790 registers of the reference left without a partner, as it did at c59ae47 (789), so the packer has not passed `make pnr`. The mesh interface was laid out twice at f694897 and did not route cleanly. At the 45% utilization of the other units the router left 686 DRC violations (170 shorts, 260 metal spacing and 256 end-of-line and cut rules), all within an area of about 30 by 70 um, and at 30% it left 894, spread over the die, so the flow stopped at its final report on the shorts. The request engine did not route cleanly in two attempts, so it has not passed `make pnr`. Its eight `fakeram7_256x32` macros are placed along the top edge of a die of 273 by 273 um. At 63d502a, with the 2 um macro halo of the other units, they stood 3 to 6 um apart, and the router left 930 violations, 840 of them at the pin edges of six macros and the rest in one crowded spot. At 4fe3559 the engine's halo is 6 um (`PNR_MACRO_HALO_tsy_req_engine` in `syn/pnr/config.mk`), the macros stand 5 um or more apart, and the router still left 838 violations, all at the pin edges of macros and all but four at those of two, 807 of them spacing, end-of-line and corner rules on M4 and 605 of them against a supply wire. In both runs every net carried wire, and the flow stopped at its final report, whose extraction refused the shorts (RCX-0577), so no corner figures were written and no proof was made. After global routing the second run estimated 30.9 ps of setup, 10.0 ps of hold, 524 ps of recovery and 41.7 ps of removal slack at the slow corner. The runs took 27 and 20 minutes and at most 4.7 GB.
 
-The request tracker was laid out once, at 4fe3559, and stopped in global routing (GRT-0232), so it has not passed `make pnr`. Its 72 macros leave about 2% of the die of 436 by 436 um over what detailed routing can fill, up to 145% near (26, 390) um, among the macros along the top edge. Its clock tree reaches 68,112 registers through 8 to 19 levels, with latencies of 404 to 734 ps, so the repair after clock tree synthesis inserted 120,607 hold buffers (707,960 cells with the taps) and still left -390 ps of setup slack at the slow corner, on `inject_rsp_o[316]`, and -1.2 ps of hold. The run took 2,865 s (205 s of synthesis) and at most 6.2 GB.
+The request tracker was laid out twice, at 4fe3559 and, with its miss entries queued per line, at cc4deb2, which holds the tracker RTL of this tree. Both runs stopped in global routing (GRT-0232), so the tracker has not passed `make pnr`. The first run is described here. Its 72 macros leave about 2% of the die of 436 by 436 um over what detailed routing can fill, up to 145% near (26, 390) um, among the macros along the top edge. Its clock tree reaches 68,112 registers through 8 to 19 levels, with latencies of 404 to 734 ps, so the repair after clock tree synthesis inserted 120,607 hold buffers (707,960 cells with the taps) and still left -390 ps of setup slack at the slow corner, on `inject_rsp_o[316]`, and -1.2 ps of hold. The run took 2,865 s (205 s of synthesis) and at most 6.2 GB. The run at cc4deb2, with the same settings, left 4% of the die over what detailed routing can fill, up to 148% near (15, 389) um, and its repair after clock tree synthesis inserted 119,171 hold buffers and left -275 ps of setup slack at the slow corner. It took 4,165 s (238 s of synthesis) and at most 7.0 GB, beside other layout runs.
 
 Token arrival was laid out once, at 4fe3559, in 264 s and at most 1.3 GB, and did not route cleanly, so it has not passed `make pnr`. The router left 1,220 violations, nearly all at the pin edges of three of its eleven macros, mostly spacing, end-of-line and short rules on M4, 826 of them against a supply wire, and the flow stopped at its final report on the shorts. Global routing estimated 232.9 ps of setup, 10.1 ps of hold, 858 ps of recovery and 80.9 ps of removal slack at the slow corner. The receive buffer was laid out once, at 4fe3559, in 502 s and at most 2.0 GB, and did not route cleanly either. The router left 792 violations, every one within 1.5 um of a side of one of its fifteen macros, 717 of them on M4 and 518 against a supply wire. Global routing estimated 155.5 ps of setup, 16.1 ps of hold, 975 ps of recovery and 58.6 ps of removal slack at the slow corner. In the request engine, token arrival and the receive buffer alike, the violations lie at the edges of macros. The home filter and token cache at 4K lines and the link agent have not been laid out. A plain `make pnr` runs every unit.
 
@@ -232,7 +233,7 @@ Each line is an open item with its reason. Tests listed in `dv/known_issues.list
 - The receive buffer's header reads are not visible at the top, so the throughput report gives packets per link instead. Forwarding entries waiting on full filter sets, the time from an eviction's post to its tokens leaving, and the polls of the request engine and the tracker's home path are printed as not measured, because no signal of this tree gives them.
 - The request engine misses 450 MHz on the timer's slack (-373 ps from `kick_i` into the entries' states at c869f45, and -483 ps from `action_i` at 9eb88e5), while the layout estimate by which timing is judged gives +36.8 ps at c869f45 (`tools/run_synth tsy_req_engine`, 155 s with two threads), on a path from an entry's state to the pick of the mesh requests. Its area grew from 21,278 um² at 6e8d99c to 32,804 um² at c869f45, and the trees between were not synthesized, so the growth is not split among the changes. The router met with 2 ps to spare at 9eb88e5. The link agent alone misses by 22 ps at d3f514f on a path inside a receive buffer, from a header bank's free list into the queue metadata, and by 2.7 ps on the receive buffer's head output by module (section Synthesis). The other units whose sources changed since their rows, and the whole instance, have not been synthesized on this tree. The whole instance missed by 141 ps at cf8823e on a path inside the engine and has not been synthesized since (section Synthesis).
 - `make synth` is not part of CI because the whole top alone takes about 41 minutes and 5 GB. The macro Liberty files exist at the typical corner only and no derate is applied at the slow and fast corners. `make ramcheck` rests on macro models whose read behaviour the Liberty files do not state.
-- Three of the thirteen units have not been laid out (home filter and token cache at 4K lines, and link agent). Six that were laid out have not passed `make pnr` (section Place and route). The mesh interface's layout leaves router DRC violations after two attempts (best 686, at 45% utilization), the request engine's after two attempts (best 838, with a 6 um macro halo), token arrival's after one (1,220) and the receive buffer's after one (792), all of the last three at the edges of macros. The request tracker stopped in global routing on congestion next to its macros after one attempt, with -390 ps of setup slack at the slow corner after clock tree synthesis. The flit packer's routed netlist has not been proved equal to its RTL after two attempts (exit 2). A unit laid out alone times the reset from its own port, so the release of `rst_ni` across the whole instance is not timed. No unit's layout is checked beyond the router's own DRC, and the proof of a routed netlist is made with free registers (`tools/README.rst`).
+- Three of the thirteen units have not been laid out (home filter and token cache at 4K lines, and link agent). Six that were laid out have not passed `make pnr` (section Place and route). The mesh interface's layout leaves router DRC violations after two attempts (best 686, at 45% utilization), the request engine's after two attempts (best 838, with a 6 um macro halo), token arrival's after one (1,220) and the receive buffer's after one (792), all of the last three at the edges of macros. The request tracker stopped in global routing on congestion next to its macros in two attempts, the second on the RTL of this tree, with -275 ps of setup slack at the slow corner after clock tree synthesis (best of the two). The flit packer's routed netlist has not been proved equal to its RTL after two attempts (exit 2). A unit laid out alone times the reset from its own port, so the release of `rst_ni` across the whole instance is not timed. No unit's layout is checked beyond the router's own DRC, and the proof of a routed netlist is made with free registers (`tools/README.rst`).
 - CI's run time rests on an idle machine. A clean-clone `.ci/run` at af69bff on the otherwise idle eight-core machine took 678 s of wall-clock time and 75 processor-minutes (`make test` 579 s), within the 30 minutes and 100 processor-minutes that CI allows. A run at ba0a60f, which also built a second copy of the full-size bridge testbench for the pin-level tests and ran four more plane tests in the four-state simulator, took 879 s and 107 processor-minutes, over the limit, so both were cut before af69bff. Those two cuts account for about 10 of the 32 processor-minutes between the runs, so the figure also varies from run to run by up to about 20 processor-minutes. With other work on the machine, the same `make test` once took 1,577 s and about 170 processor-minutes, so the processor time grows with the load. A two-core machine has not been run.
 - A remote fill that meets a full home filter set is answered only after its request escalates at the second timeout (2,185 and 2,361 cycles with the default `REQ_TIMEOUT` in the old `scb_hf_recall`), because the retry after the recall does not take the freed way (measured before recalls ran several at once). Before that change a recall that yielded to another socket's persistent request held the home's other recalls back (14 fills waited 2,700 to 4,600 cycles behind one stalled cluster in an earlier form of `scb_hf_recall_persist`). The fill latencies have not been measured with several recalls at once. `scb_hf_recall` runs at the default `REQ_TIMEOUT`, where its 4 fills escalated and waited up to 2,347 cycles (Verilator, seed 1), and the other recall tests at 250 cycles.
 - The plane drain ends once the reference model has settled and no pin has been active for 48 cycles. The margin rests on the longest silence seen inside a bridge in six instrumented four-state runs (22 cycles), not on a proof.
