@@ -234,7 +234,7 @@ Each line is an open item with its reason. Tests listed in `dv/known_issues.list
 - The request engine misses 450 MHz on the timer's slack (-373 ps from `kick_i` into the entries' states at c869f45, and -483 ps from `action_i` at 9eb88e5), while the layout estimate by which timing is judged gives +36.8 ps at c869f45 (`tools/run_synth tsy_req_engine`, 155 s with two threads), on a path from an entry's state to the pick of the mesh requests. Its area grew from 21,278 um² at 6e8d99c to 32,804 um² at c869f45, and the trees between were not synthesized, so the growth is not split among the changes. The router met with 2 ps to spare at 9eb88e5. The link agent alone misses by 22 ps at d3f514f on a path inside a receive buffer, from a header bank's free list into the queue metadata, and by 2.7 ps on the receive buffer's head output by module (section Synthesis). The other units whose sources changed since their rows, and the whole instance, have not been synthesized on this tree. The whole instance missed by 141 ps at cf8823e on a path inside the engine and has not been synthesized since (section Synthesis).
 - `make synth` is not part of CI because the whole top alone takes about 41 minutes and 5 GB. The macro Liberty files exist at the typical corner only and no derate is applied at the slow and fast corners. `make ramcheck` rests on macro models whose read behaviour the Liberty files do not state.
 - Three of the thirteen units have not been laid out (home filter and token cache at 4K lines, and link agent). Six that were laid out have not passed `make pnr` (section Place and route). The mesh interface's layout leaves router DRC violations after two attempts (best 686, at 45% utilization), the request engine's after two attempts (best 838, with a 6 um macro halo), token arrival's after one (1,220) and the receive buffer's after one (792), all of the last three at the edges of macros. The request tracker stopped in global routing on congestion next to its macros in two attempts, the second on the RTL of this tree, with -275 ps of setup slack at the slow corner after clock tree synthesis (best of the two). The flit packer's routed netlist has not been proved equal to its RTL after two attempts (exit 2). A unit laid out alone times the reset from its own port, so the release of `rst_ni` across the whole instance is not timed. The gate-level run of the whole bridge was made at f694897, before the tracker's line queues, and has not been made on this tree. No unit's layout is checked beyond the router's own DRC, and the proof of a routed netlist is made with free registers (`tools/README.rst`).
-- CI's run time rests on an idle machine. A clean-clone `.ci/run` at af69bff on the otherwise idle eight-core machine took 678 s of wall-clock time and 75 processor-minutes (`make test` 579 s), within the 30 minutes and 100 processor-minutes that CI allows. A run at ba0a60f, which also built a second copy of the full-size bridge testbench for the pin-level tests and ran four more plane tests in the four-state simulator, took 879 s and 107 processor-minutes, over the limit, so both were cut before af69bff. Those two cuts account for about 10 of the 32 processor-minutes between the runs, so the figure also varies from run to run by up to about 20 processor-minutes. With other work on the machine, the same `make test` once took 1,577 s and about 170 processor-minutes, so the processor time grows with the load. A two-core machine has not been run.
+- CI's run time rests on an idle machine. A clean-clone `.ci/run` at af69bff on the otherwise idle eight-core machine took 678 s of wall-clock time and 75 processor-minutes (`make test` 579 s), within the 30 minutes and 100 processor-minutes that CI allows. A run at ba0a60f, which also built a second copy of the full-size bridge testbench for the pin-level tests and ran four more plane tests in the four-state simulator, took 879 s and 107 processor-minutes, over the limit, so both were cut before af69bff. Those two cuts account for about 10 of the 32 processor-minutes between the runs, so the figure also varies from run to run by up to about 20 processor-minutes. With other work on the machine, the same `make test` once took 1,577 s and about 170 processor-minutes, so the processor time grows with the load. A clean-clone run at 14136e9, which adds the arrival-order tests, passed (`make test` 689 passed, 0 failed, the two throughput misses failing as listed), but with two layout runs beside it on the machine it took 2,178 s and 190 processor-minutes, so the run time of this tree on an idle machine has not been measured. A two-core machine has not been run.
 - A remote fill that meets a full home filter set is answered only after its request escalates at the second timeout (2,185 and 2,361 cycles with the default `REQ_TIMEOUT` in the old `scb_hf_recall`), because the retry after the recall does not take the freed way (measured before recalls ran several at once). Before that change a recall that yielded to another socket's persistent request held the home's other recalls back (14 fills waited 2,700 to 4,600 cycles behind one stalled cluster in an earlier form of `scb_hf_recall_persist`). The fill latencies have not been measured with several recalls at once. `scb_hf_recall` runs at the default `REQ_TIMEOUT`, where its 4 fills escalated and waited up to 2,347 cycles (Verilator, seed 1), and the other recall tests at 250 cycles.
 - The plane drain ends once the reference model has settled and no pin has been active for 48 cycles. The margin rests on the longest silence seen inside a bridge in six instrumented four-state runs (22 cycles), not on a proof.
 - The plane's bridge library is built by Verilator without coverage, so the coverage figures come from the unit testbenches, and the plane runs add only the reference model's cover points.
