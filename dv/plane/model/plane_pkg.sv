@@ -293,7 +293,7 @@ package plane_pkg;
   typedef struct {
     int unsigned     cluster;
     int unsigned     txn;
-    int unsigned     opcode;
+    tsy_mreq_op_e    opcode;
     longint unsigned arrived;
     bit              answered;
   } order_entry_t;
@@ -1373,18 +1373,9 @@ package plane_pkg;
       return (socket * NUM_CLUSTERS + cluster) * 256 + txn;
     endfunction
 
-    function string request_name(int unsigned opcode);
-      case (opcode)
-        MREQ_READ_SHARED:  return "MREQ_READ_SHARED";
-        MREQ_READ_UNIQUE:  return "MREQ_READ_UNIQUE";
-        MREQ_CLEAN_UNIQUE: return "MREQ_CLEAN_UNIQUE";
-        default:           return $sformatf("opcode %0d", opcode);
-      endcase
-    endfunction
-
     function string order_text(order_entry_t entry);
       return $sformatf("cluster %0d txn %0d %s arrived at cycle %0d", entry.cluster, entry.txn,
-                       request_name(entry.opcode), entry.arrived);
+                       entry.opcode.name(), entry.arrived);
     endfunction
 
     // Read and unique requests join their line's queue as the bridge samples
