@@ -72,9 +72,11 @@ module tb_arrival;
     int                wbuf;
   } write_seen_t;
 
+  // A forced acknowledge is sent at once, held acknowledges or not
   typedef struct {
     int wbuf;
     int due;
+    bit forced;
   } ack_due_t;
 
   // ===========================================================================
@@ -312,6 +314,8 @@ module tb_arrival;
   int                 ack_min;
   int                 ack_max;
   bit                 hold_acks;
+  bit                 hold_requests;
+  int                 clears;
   int                 filter_ops;
   int                 filter_returns;
   int                 kick_ready_pct;
@@ -524,12 +528,15 @@ module tb_arrival;
       if (hw_done_valid) begin
         seen_done.push_back(int'(hw_done_entry));
       end
+      if (u_dut.clear_valid) begin
+        clears <= clears + 1;
+      end
       if (err.valid) begin
         seen_errors.push_back(err);
       end
 
       // Local home: request and data in either order, ack after a delay
-      freq_ready  <= ($urandom_range(0, 99) < ready_pct);
+      freq_ready  <= !hold_requests && ($urandom_range(0, 99) < ready_pct);
       fwdat_ready <= ($urandom_range(0, 99) < ready_pct);
       if (freq_valid && freq_ready) begin
         check(!req_seen[freq.wbuf], $sformatf("write buffer %0d requested twice", freq.wbuf));
@@ -551,8 +558,9 @@ module tb_arrival;
           write.wbuf   = w;
           check(data_of[w].dirty, $sformatf("write buffer %0d data not dirty", w));
           seen_writes.push_back(write);
-          due.wbuf = w;
-          due.due  = cycle + $urandom_range(ack_min, ack_max);
+          due.wbuf   = w;
+          due.due    = cycle + $urandom_range(ack_min, ack_max);
+          due.forced = 1'b0;
           acks_due.push_back(due);
           req_seen[w]  = 1'b0;
           data_seen[w] = 1'b0;
@@ -561,9 +569,9 @@ module tb_arrival;
       if (ack_valid && ack_ready) begin
         ack_valid <= 1'b0;
       end
-      if ((!ack_valid || ack_ready) && !hold_acks) begin
+      if (!ack_valid || ack_ready) begin
         for (int i = 0; i < acks_due.size(); i++) begin
-          if (acks_due[i].due <= cycle) begin
+          if ((acks_due[i].due <= cycle) && (!hold_acks || acks_due[i].forced)) begin
             ack_valid <= 1'b1;
             ack_wbuf  <= FILTER_WBUF_W'(acks_due[i].wbuf);
             acks_due.delete(i);
@@ -1488,6 +1496,123 @@ module tb_arrival;
     check(seen_tokens.size() == 0, "unexpected tracker delivery");
   endtask
 
+  // ===========================================================================
+  // Write acknowledges that match no waiting write buffer
+  // ===========================================================================
+
+  task automatic force_ack(int wbuf);
+    acks_due.push_back('{wbuf: wbuf, due: cycle, forced: 1'b1});
+  endtask
+
+  task automatic wait_forced_acks();
+    int waited;
+    waited = 0;
+    while ((acks_due.size() > 0 || ack_valid) && waited < WAIT_LIMIT) begin
+      @(posedge clk);
+      waited++;
+    end
+    check(acks_due.size() == 0 && !ack_valid, "forced acknowledges not taken");
+    repeat (20) @(posedge clk);
+  endtask
+
+  // The write of the first buffer seen, with its due acknowledge taken back
+  task automatic take_write(output int wbuf);
+    int waited;
+    waited = 0;
+    while (seen_writes.size() == 0 && waited < WAIT_LIMIT) begin
+      @(posedge clk);
+      waited++;
+    end
+    check(seen_writes.size() == 1 && acks_due.size() == 1, "write to the local home not seen");
+    wbuf = (seen_writes.size() > 0) ? seen_writes[0].wbuf : 0;
+    acks_due.delete();
+  endtask
+
+  task automatic run_stray_acks();
+    line_t           local_sink;
+    line_t           local_write;
+    line_t           local_early;
+    tsy_home_write_t write;
+    int              ops_before;
+    int              wbuf;
+    int              waited;
+
+    // Nothing open
+    ops_before = filter_ops;
+    force_ack(0);
+    force_ack(7);
+    force_ack(FILTER_WBUFS - 1);
+    wait_forced_acks();
+    check(idle && seen_done.size() == 0 && clears == 0 && filter_ops == ops_before
+          && seen_errors.size() == 0, "acknowledges to idle write buffers acted on");
+
+    // Sink write acknowledged twice: one write-pending clear
+    hold_acks  = 1'b1;
+    local_sink = random_line(1'b1);
+    hf_home_count(local_sink, 7, 1'b0, 1'b0, 4);
+    wb_queue.push_back(arrival_pkt(CLS_WB, local_sink, 1, 1'b1, 1'b1, random_data()));
+    take_write(wbuf);
+    force_ack(wbuf);
+    force_ack(wbuf);
+    wait_forced_acks();
+    wait_until_idle("sink write acknowledged twice");
+    check(clears == 1, $sformatf("%0d write-pending clears for one write", clears));
+    check(seen_done.size() == 0 && seen_errors.size() == 0, "sink write gave a done pulse or error");
+    hf_expect(local_sink, TRS_MISS, 0, 1'b0, 1'b0);
+    seen_writes.delete();
+
+    // Home-snoop write acknowledged twice: one done pulse
+    local_write = random_line(1'b1);
+    write.entry  = TRK_IDX_W'(TRK_HOME_BASE + 7);
+    write.addr   = local_write;
+    write.poison = 1'b0;
+    write.data   = random_data();
+    hw_queue.push_back(write);
+    take_write(wbuf);
+    force_ack(wbuf);
+    force_ack(wbuf);
+    wait_forced_acks();
+    wait_until_idle("home write acknowledged twice");
+    check(seen_done.size() == 1 && seen_done[0] == TRK_HOME_BASE + 7, $sformatf(
+          "%0d done pulses for one home write", seen_done.size()));
+    check(clears == 1, "home write cleared write-pending");
+    seen_writes.delete();
+    seen_done.delete();
+
+    // Acknowledge before the request has left: the buffer waits for the real one
+    hold_acks     = 1'b0;
+    hold_requests = 1'b1;
+    local_early   = random_line(1'b1);
+    write.entry   = TRK_IDX_W'(TRK_HOME_BASE + 9);
+    write.addr    = local_early;
+    write.data    = random_data();
+    hw_queue.push_back(write);
+    waited = 0;
+    wbuf   = -1;
+    while (wbuf < 0 && waited < WAIT_LIMIT) begin
+      @(posedge clk);
+      waited++;
+      foreach (data_seen[w]) begin
+        if (data_seen[w]) wbuf = w;
+      end
+    end
+    check(wbuf >= 0, "write data of the held request not seen");
+    if (wbuf < 0) return;
+    force_ack(wbuf);
+    wait_forced_acks();
+    check(seen_done.size() == 0 && !idle, "acknowledge before the request ended the write");
+    hold_requests = 1'b0;
+    wait_until_idle("early acknowledge");
+    check(seen_writes.size() == 1 && seen_done.size() == 1 && seen_done[0] == TRK_HOME_BASE + 9,
+          $sformatf("early acknowledge: %0d writes, %0d done pulses", seen_writes.size(),
+                    seen_done.size()));
+    hf_expect(local_write, TRS_MISS, 0, 1'b0, 1'b0);
+    hf_expect(local_early, TRS_MISS, 0, 1'b0, 1'b0);
+    seen_writes.delete();
+    seen_done.delete();
+    check(seen_errors.size() == 0 && clears == 1, "stray acknowledges recorded or cleared");
+  endtask
+
   // Remote packets at full rate through the token cache lookup
   task automatic run_throughput();
     int  packets;
@@ -1533,6 +1658,8 @@ module tb_arrival;
     first_accept   = -1;
     last_accept    = 0;
     hold_acks      = 1'b0;
+    hold_requests  = 1'b0;
+    clears         = 0;
     hold_kicks     = 1'b0;
     kick_ready_pct = 100;
     valid_pct      = 100;
@@ -1570,6 +1697,7 @@ module tb_arrival;
           end
           "throughput": run_throughput();
           "error_count": run_error_count();
+          "stray_acks": run_stray_acks();
           default: fail($sformatf("unknown test %s", test_name));
         endcase
       end

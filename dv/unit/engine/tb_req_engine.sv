@@ -85,8 +85,10 @@ module tb_req_engine;
     tsy_ptable_action_t action;
   } table_change_t;
 
+  // A stray item answers no open transaction and passes the holds
   typedef struct {
     int              time_due;
+    bit              stray;
     tsy_mesh_erdat_t data;
   } read_item_t;
 
@@ -97,6 +99,7 @@ module tb_req_engine;
 
   typedef struct {
     int                   time_due;
+    bit                   stray;
     logic [RQE_IDX_W-1:0] entry;
   } ack_item_t;
 
@@ -436,6 +439,10 @@ module tb_req_engine;
   int                              write_lines      [     addr_t];
   bit                              hold_reads;
   bit                              hold_inject;
+  bit                              hold_write_data;
+  bit                              hold_write_acks;
+  int                              home_acks;
+  int                              strays_taken;
   int                              ready_percent;
   int                              delay_max;
 
@@ -512,15 +519,17 @@ module tb_req_engine;
 
     mesh_req_ready     = chance(ready_percent);
     ack_ready          = chance(ready_percent);
-    write_data_ready   = chance(ready_percent);
+    write_data_ready   = chance(ready_percent) && !hold_write_data;
     snoop_ready        = chance(ready_percent);
     inject_ready       = chance(ready_percent) && !hold_inject;
 
-    read_data_valid    = (read_q.size() > 0) && (read_q[0].time_due <= cycle) && !hold_reads;
+    read_data_valid    = (read_q.size() > 0) && (read_q[0].time_due <= cycle)
+                         && (!hold_reads || read_q[0].stray);
     read_data          = (read_q.size() > 0) ? read_q[0].data : '0;
     snoop_done_valid   = (snoop_q.size() > 0) && (snoop_q[0].time_due <= cycle);
     snoop_done         = (snoop_q.size() > 0) ? snoop_q[0].done : '0;
-    write_ack_valid    = (write_ack_q.size() > 0) && (write_ack_q[0].time_due <= cycle);
+    write_ack_valid    = (write_ack_q.size() > 0) && (write_ack_q[0].time_due <= cycle)
+                         && (!hold_write_acks || write_ack_q[0].stray);
     write_ack          = (write_ack_q.size() > 0) ? write_ack_q[0].entry : '0;
     cancel_valid       = (cancel_q.size() > 0);
     cancel             = (cancel_q.size() > 0) ? cancel_q[0] : '0;
@@ -595,10 +604,15 @@ module tb_req_engine;
       home_request(mesh_req);
     end
     if (read_data_valid && read_data_ready) begin
-      read_answered[read_data.entry] = 1'b1;
+      if (read_q[0].stray) begin
+        strays_taken++;
+      end else begin
+        read_answered[read_data.entry] = 1'b1;
+      end
       void'(read_q.pop_front());
     end
     if (ack_valid && ack_ready) begin
+      home_acks++;
       check(read_open[ack] && read_answered[ack], $sformatf("ack of entry %0d without a read", ack
             ));
       read_open[ack] = 1'b0;
@@ -606,7 +620,10 @@ module tb_req_engine;
     if (write_data_valid && write_data_ready) begin
       home_write_data(write_data);
     end
-    if (write_ack_valid && write_ack_ready) void'(write_ack_q.pop_front());
+    if (write_ack_valid && write_ack_ready) begin
+      if (write_ack_q[0].stray) strays_taken++;
+      void'(write_ack_q.pop_front());
+    end
 
     // Clusters
     if (snoop_valid && snoop_ready) begin
@@ -746,6 +763,7 @@ module tb_req_engine;
     lines[request.addr].reads++;
     lines[request.addr].last_read = request.opcode;
     item.time_due                 = due_time();
+    item.stray                    = 1'b0;
     item.data                     = '0;
     item.data.entry               = request.entry;
     item.data.state               = (request.opcode == MREQ_READ_UNIQUE) ? MST_UC : MST_SC;
@@ -765,6 +783,7 @@ module tb_req_engine;
     write_lines[write_addr[entry]] = 1;
     lines[write_addr[entry]].mem_dirty = 1'b0;
     item.time_due = due_time();
+    item.stray    = 1'b0;
     item.entry    = data.entry;
     write_ack_q.push_back(item);
   endtask
@@ -2574,6 +2593,175 @@ module tb_req_engine;
     end
   endtask
 
+  // ===========================================================================
+  // Answers that match no open transaction
+  // ===========================================================================
+
+  // Put ahead of the held answers, so each reaches the engine at once
+  task automatic stray_read(int entry, line_t data);
+    read_item_t item;
+    item             = '{time_due: cycle, stray: 1'b1, data: '0};
+    item.data.entry  = RQE_IDX_W'(entry);
+    item.data.state  = MST_UC;
+    item.data.dirty  = 1'b1;
+    item.data.poison = 1'b1;
+    item.data.data   = data;
+    read_q.push_front(item);
+  endtask
+
+  task automatic stray_write_ack(int entry);
+    write_ack_q.push_front('{time_due: cycle, stray: 1'b1, entry: RQE_IDX_W'(entry)});
+  endtask
+
+  // Every stray answer must be taken, which returns its credit
+  task automatic wait_strays(int count);
+    int waited;
+    waited = 0;
+    while ((strays_taken < count) && (waited < ANSWER_WAIT)) begin
+      @(posedge clk);
+      waited++;
+    end
+    check(strays_taken == count, $sformatf("%0d of %0d stray answers taken", strays_taken, count));
+    repeat (5) @(posedge clk);
+  endtask
+
+  task automatic wait_state(int entry, tsy_rqe_state_e state);
+    int waited;
+    waited = 0;
+    while ((u_dut.state[entry] != state) && (waited < 2000)) begin
+      @(posedge clk);
+      waited++;
+    end
+    check(u_dut.state[entry] == state, $sformatf(
+          "entry %0d in %s, expected %s", entry, u_dut.state[entry].name(), state.name()));
+  endtask
+
+  function automatic int read_entry(addr_t addr);
+    for (int e = 0; e < RQE_ENTRIES; e++) begin
+      if (read_open[e] && (read_addr[e] == addr)) return e;
+    end
+    return -1;
+  endfunction
+
+  task automatic wait_read(addr_t addr, output int entry);
+    int waited;
+    waited = 0;
+    entry  = read_entry(addr);
+    while ((entry < 0) && (waited < 2000)) begin
+      @(posedge clk);
+      waited++;
+      entry = read_entry(addr);
+    end
+    check(entry >= 0, $sformatf("no read of line %h at the home", addr));
+  endtask
+
+  task automatic test_stray_answers();
+    int    probes  [4] = '{0, 1, 47, RQE_ENTRIES - 1};
+    addr_t addrs   [2];
+    int    entries [2];
+    addr_t addr;
+    int    entry;
+    int    pulses;
+    int    answered;
+    int    acks;
+    int    strays;
+
+    // Nothing open: write acknowledges and read data to idle entries
+    pulses   = done_pulses;
+    answered = answered_packets;
+    acks     = home_acks;
+    strays   = 0;
+    foreach (probes[i]) begin
+      stray_write_ack(probes[i]);
+      stray_read(probes[i], line_pattern(addr_t'(probes[i])));
+      strays += 2;
+    end
+    wait_strays(strays);
+    for (int e = 0; e < RQE_ENTRIES; e++) begin
+      check(u_dut.state[e] == RQE_FREE, $sformatf("idle entry %0d left free", e));
+    end
+    check(idle && (done_pulses == pulses) && (answered_packets == answered)
+          && (home_acks == acks) && (writes_seen == 0) && !write_data_valid && !mesh_req_valid,
+          "stray answers to idle entries acted on");
+
+    // Reads waiting at the home take no write acknowledge
+    hold_reads  = 1'b1;
+    hold_inject = 1'b1;
+    foreach (addrs[i]) begin
+      addrs[i] = make_addr(1'b1, 40 + i);
+      setup_line(addrs[i], 1'b1, 6, 1'b1, 1'b0, 1'b1, 1'b0, 1'b1);
+      send_request(addrs[i], 1'b0);
+    end
+    foreach (addrs[i]) begin
+      wait_read(addrs[i], entries[i]);
+      if (entries[i] < 0) return;
+      wait_state(entries[i], RQE_READ_WAIT);
+      stray_write_ack(entries[i]);
+      strays++;
+    end
+    wait_strays(strays);
+    foreach (entries[i]) begin
+      check(u_dut.state[entries[i]] == RQE_READ_WAIT, $sformatf(
+            "entry %0d waiting for its read took a write acknowledge", entries[i]));
+    end
+
+    // Both lines in the buffer, one of them loaded into the held response:
+    // neither line may change
+    hold_reads = 1'b0;
+    foreach (entries[i]) wait_state(entries[i], RQE_SEND_REQ);
+    foreach (entries[i]) begin
+      stray_read(entries[i], ~lines[addrs[i]].data);
+      stray_write_ack(entries[i]);
+      strays += 2;
+    end
+    wait_strays(strays);
+    foreach (entries[i]) begin
+      check(u_dut.state[entries[i]] == RQE_SEND_REQ && !u_dut.entry[entries[i]].poison,
+            $sformatf("entry %0d sending its line took a stray answer", entries[i]));
+    end
+    hold_inject = 1'b0;
+    wait_idle();
+    foreach (addrs[i]) begin
+      check(lines[addrs[i]].answers == 1, $sformatf(
+            "read of line %h: %0d answers", addrs[i], lines[addrs[i]].answers));
+    end
+
+    // A cancelled read of a dirty line writes it home: no acknowledge before
+    // the data has left, no read data while the acknowledge is awaited, and
+    // a second acknowledge is dropped
+    addr = make_addr(1'b1, 50);
+    setup_line(addr, 1'b1, 6, 1'b1, 1'b0, 1'b1, 1'b0, 1'b1);
+    lines[addr].mem_dirty = 1'b1;
+    hold_reads      = 1'b1;
+    hold_write_data = 1'b1;
+    hold_write_acks = 1'b1;
+    send_request(addr, 1'b1);
+    wait_read(addr, entry);
+    if (entry < 0) return;
+    cancel_q.push_back('{entry: RQE_IDX_W'(entry), addr: addr});
+    repeat (10) @(posedge clk);
+    hold_reads = 1'b0;
+    wait_state(entry, RQE_WDATA_REQ);
+    stray_write_ack(entry);
+    strays++;
+    wait_strays(strays);
+    check(u_dut.state[entry] == RQE_WDATA_REQ, "entry took an acknowledge before its write data");
+    hold_write_data = 1'b0;
+    wait_state(entry, RQE_WACK_WAIT);
+    stray_read(entry, ~lines[addr].data);
+    strays++;
+    wait_strays(strays);
+    check(u_dut.state[entry] == RQE_WACK_WAIT, "entry waiting for its acknowledge took read data");
+    hold_write_acks = 1'b0;
+    while (write_ack_q.size() > 0) @(posedge clk);
+    stray_write_ack(entry);
+    strays++;
+    wait_strays(strays);
+    wait_idle();
+    check(lines[addr].answers == 0 && writes_seen == 1, $sformatf(
+          "cancelled dirty read: %0d answers, %0d writes", lines[addr].answers, writes_seen));
+  endtask
+
   // Requests of a random test, which a plusarg can set
   function automatic int request_count(int standard);
     int count;
@@ -2595,6 +2783,8 @@ module tb_req_engine;
     delay_max     = 4;
     hold_reads    = 1'b0;
     hold_inject   = 1'b0;
+    hold_write_data = 1'b0;
+    hold_write_acks = 1'b0;
     hold_engine_answers = 1'b0;
     hold_intake   = 1'b0;
     repeat (5) @(posedge clk);
@@ -2640,6 +2830,9 @@ module tb_req_engine;
       end
       "snoop_dirty": begin
         test_snoop_dirty();
+      end
+      "stray_answers": begin
+        test_stray_answers();
       end
       "set_wait": begin
         test_set_wait();
