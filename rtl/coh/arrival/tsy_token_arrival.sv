@@ -412,6 +412,8 @@ module tsy_token_arrival
       .fill_valid_o            (fill_valid),
       .fill_ready_i            (fill_ready),
       .fill_o                  (fill),
+      .data_sent_valid_i       (filter_write_data_valid_o && filter_write_data_ready_i),
+      .data_sent_wbuf_i        (filter_write_data_o.wbuf),
       .filter_write_ack_valid_i(filter_write_ack_valid_i),
       .filter_write_ack_ready_o(filter_write_ack_ready_o),
       .filter_write_ack_i      (filter_write_ack_i),

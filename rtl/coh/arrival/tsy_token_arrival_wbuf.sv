@@ -30,6 +30,10 @@ module tsy_token_arrival_wbuf
     input  logic          fill_ready_i,
     output tsy_arr_fill_t fill_o,
 
+    // Write data that has left for the local home
+    input logic                     data_sent_valid_i,
+    input logic [FILTER_WBUF_W-1:0] data_sent_wbuf_i,
+
     input  logic                     filter_write_ack_valid_i,
     output logic                     filter_write_ack_ready_o,
     input  logic [FILTER_WBUF_W-1:0] filter_write_ack_i,
@@ -79,7 +83,11 @@ module tsy_token_arrival_wbuf
   logic                                                  free_any;
   logic [            FILTER_WBUF_W-1:0]                  free_idx;
 
+  logic [             FILTER_WBUFS-1:0]                  requested_d, requested_q;
+  logic [             FILTER_WBUFS-1:0]                  written_d, written_q;
+  logic                                                  request_sent;
   logic                                                  ack_fire;
+  logic                                                  ack_take;
 
   logic [      $clog2(ARR_SLOTS+1)-1:0]                  home_count;
   logic [      $clog2(ARR_SLOTS+1)-1:0]                  sink_count;
@@ -217,16 +225,38 @@ module tsy_token_arrival_wbuf
   // Buffer table
   // ===========================================================================
 
+  assign request_sent = filter_req_valid_o && filter_req_ready_i;
+
+  // A buffer waits for its ack once both its request and its data have left,
+  // and until the ack is taken. Any other ack is taken and dropped, because
+  // its buffer may be free, already acked or serving a newer write.
+  always_comb begin
+    requested_d = requested_q;
+    written_d   = written_q;
+    if (request_sent) begin
+      requested_d[filter_req_o.wbuf] = 1'b1;
+    end
+    if (data_sent_valid_i) begin
+      written_d[data_sent_wbuf_i] = 1'b1;
+    end
+    if (ack_take) begin
+      requested_d[filter_write_ack_i] = 1'b0;
+      written_d[filter_write_ack_i]   = 1'b0;
+    end
+  end
+
   assign filter_write_ack_ready_o = run_q;
   assign ack_fire                 = filter_write_ack_valid_i && filter_write_ack_ready_o;
+  assign ack_take                 = ack_fire && requested_q[filter_write_ack_i]
+                                    && written_q[filter_write_ack_i];
 
   // A home-snoop write ends at its ack, a sink write once write-pending is clear
-  assign clear_valid_o            = ack_fire && !home_q[filter_write_ack_i];
+  assign clear_valid_o            = ack_take && !home_q[filter_write_ack_i];
   assign clear_wbuf_o             = filter_write_ack_i;
 
   always_comb begin
     busy_d = busy_q;
-    if (ack_fire && home_q[filter_write_ack_i]) begin
+    if (ack_take && home_q[filter_write_ack_i]) begin
       busy_d[filter_write_ack_i] = 1'b0;
     end
     if (clear_done_valid_i) begin
@@ -240,10 +270,14 @@ module tsy_token_arrival_wbuf
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       busy_q       <= '0;
+      requested_q  <= '0;
+      written_q    <= '0;
       done_valid_q <= 1'b0;
     end else begin
       busy_q       <= busy_d;
-      done_valid_q <= ack_fire && home_q[filter_write_ack_i];
+      requested_q  <= requested_d;
+      written_q    <= written_d;
+      done_valid_q <= ack_take && home_q[filter_write_ack_i];
     end
   end
 
@@ -253,7 +287,7 @@ module tsy_token_arrival_wbuf
       entry_q[free_idx] <= chosen.entry;
       addr_q[free_idx]  <= meta_i[chosen.slot].addr;
     end
-    if (ack_fire) begin
+    if (ack_take) begin
       done_entry_q <= entry_q[filter_write_ack_i];
     end
   end
@@ -270,9 +304,12 @@ module tsy_token_arrival_wbuf
 
   `TSY_ASSERT_IF(a_home_room, home_valid_i, push_ready[SOURCE_HOME], clk_i, rst_ni)
   `TSY_ASSERT_IF(a_sink_room, sink_valid_i, push_ready[SOURCE_SINK], clk_i, rst_ni)
-  `TSY_ASSERT_IF(a_ack_busy, ack_fire, busy_q[filter_write_ack_i], clk_i, rst_ni)
+  `TSY_ASSERT(a_waiting_busy, ((requested_q | written_q) & ~busy_q) == '0, clk_i, rst_ni)
+  `TSY_ASSERT_IF(a_request_once, request_sent, !requested_q[filter_req_o.wbuf], clk_i, rst_ni)
+  `TSY_ASSERT_IF(a_data_once, data_sent_valid_i, !written_q[data_sent_wbuf_i], clk_i, rst_ni)
   `TSY_ASSERT_IF(a_clear_busy, clear_done_valid_i,
-                 busy_q[clear_done_wbuf_i] && !home_q[clear_done_wbuf_i], clk_i, rst_ni)
+                 busy_q[clear_done_wbuf_i] && !home_q[clear_done_wbuf_i]
+                 && !requested_q[clear_done_wbuf_i], clk_i, rst_ni)
   `TSY_ASSERT_IF(a_ack_known, filter_write_ack_valid_i, !$isunknown(filter_write_ack_i), clk_i,
                  rst_ni)
   `TSY_ASSERT(a_req_hold,
