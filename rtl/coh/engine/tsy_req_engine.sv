@@ -247,6 +247,7 @@ module tsy_req_engine
   logic             [LINE_ADDR_W-1:0] persist_addr;
   tsy_rqe_target_t                    update_target;
   logic             [RQE_ENTRIES-1:0] data_held;
+  logic                               write_ack_take;
   logic                               cancel_apply;
   logic             [  RQE_IDX_W-1:0] cancel_entry;
   logic             [  RQE_IDX_W-1:0] alloc_index;
@@ -300,7 +301,7 @@ module tsy_req_engine
       .acquire_answer_i     (acquire_answer),
       .snooped_i            (snooped),
       .read_i               (read_event),
-      .write_ack_valid_i    (write_ack_valid_i && write_ack_ready_o),
+      .write_ack_valid_i    (write_ack_take),
       .write_ack_index_i    (write_ack_i),
       .cancel_valid_i       (cancel_apply),
       .cancel_index_i       (cancel_entry),
@@ -508,7 +509,10 @@ module tsy_req_engine
       .mesh_req_valid_o  (mesh_req_valid_o),
       .mesh_req_ready_i  (mesh_req_ready_i),
       .mesh_req_o        (mesh_req_o),
+      .write_ack_valid_i (write_ack_valid_i),
       .write_ack_ready_o (write_ack_ready_o),
+      .write_ack_i       (write_ack_i),
+      .write_ack_take_o  (write_ack_take),
       .ack_valid_o       (ack_valid_o),
       .ack_ready_i       (ack_ready_i),
       .ack_o             (ack_o),

@@ -254,6 +254,7 @@ module tsy_req_engine_answers
   logic [1:0] sink_grant;
   logic       sink_index;
   logic       sink_valid;
+  logic       read_open;
 
   assign sink_request = {snoop_done_valid_i && run_i, read_data_valid_i && run_i};
 
@@ -272,13 +273,18 @@ module tsy_req_engine_answers
   assign read_data_ready_o  = sink_grant[0];
   assign snoop_done_ready_o = sink_grant[1];
 
-  assign buffer_write_o     = sink_valid;
+  // Read data for an entry that does not wait for it is taken and dropped,
+  // because the line buffer of that entry may hold a line still to be sent
+  assign read_open = (32'(read_data_i.entry) < RQE_ENTRIES)
+                     && (state_i[read_data_i.entry] == RQE_READ_WAIT);
+
+  assign buffer_write_o     = sink_valid && (sink_index || read_open);
   assign buffer_index_o     = sink_index ? snoop_done_i.id[RQE_IDX_W-1:0] : read_data_i.entry;
   assign buffer_data_o      = sink_index ? snoop_done_i.data : read_data_i.data;
 
   always_comb begin
     read_o        = '0;
-    read_o.valid  = sink_grant[0];
+    read_o.valid  = sink_grant[0] && read_open;
     read_o.index  = read_data_i.entry;
     read_o.dirty  = read_data_i.dirty;
     read_o.poison = read_data_i.poison;

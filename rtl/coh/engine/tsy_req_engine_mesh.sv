@@ -30,7 +30,10 @@ module tsy_req_engine_mesh
     input  logic           mesh_req_ready_i,
     output tsy_mesh_ereq_t mesh_req_o,
 
-    output logic write_ack_ready_o,
+    input  logic                 write_ack_valid_i,
+    output logic                 write_ack_ready_o,
+    input  logic [RQE_IDX_W-1:0] write_ack_i,
+    output logic                 write_ack_take_o,
 
     output logic                 ack_valid_o,
     input  logic                 ack_ready_i,
@@ -102,7 +105,10 @@ module tsy_req_engine_mesh
       .taken_o     (ack_taken_o)
   );
 
+  // An acknowledge goes to its entry only while that entry waits for it
   assign write_ack_ready_o = run_i;
+  assign write_ack_take_o  = write_ack_valid_i && run_i && (32'(write_ack_i) < RQE_ENTRIES)
+                             && (state_i[write_ack_i] == RQE_WACK_WAIT);
 
   // ===========================================================================
   // Cluster snoops of remote lines
