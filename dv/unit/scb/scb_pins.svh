@@ -25,8 +25,25 @@
   localparam int unsigned SLOW_TOKENS   = 150;
   localparam int unsigned LATE_OWNER    = 60;
   localparam int unsigned HOLD_CYCLES   = 300;
+  localparam int unsigned ACK_HOLD      = 600;
+  localparam int unsigned GETM_DELAY    = 14;
+  localparam int unsigned SERVE_CLUSTER = 3;
+  localparam int unsigned SERVE_SOCKET  = 5;
   localparam int          NO_SOCKET     = -1;
   localparam int          NO_ENTRY      = -1;
+  localparam int          NO_TXN        = -1;
+
+  // Transaction numbers of the bridge at the mesh
+  localparam int unsigned ENTRY_TXN_LAST   = 95;
+  localparam int unsigned BUFFER_TXN_FIRST = 96;
+  localparam int unsigned BUFFER_TXN_LAST  = 127;
+  localparam int unsigned SLOT_TXN_FIRST   = 128;
+  localparam int unsigned SLOT_TXN_LAST    = 159;
+
+  // Stale acknowledgement of the stale cases
+  localparam int          STALE_NONE    = 0;
+  localparam int          STALE_OTHER   = 1;
+  localparam int          STALE_OWN     = 2;
 
   // ===========================================================================
   // The seven other sockets
@@ -551,6 +568,30 @@
   bit                  hold_ack       [NUM_CLUSTERS];
   tsy_mrsp_t           held_ack       [$];
 
+  // Transactions each cluster has started since reset
+  bit                  txn_used       [NUM_CLUSTERS][logic [TXN_ID_W-1:0]];
+
+  // Clean-unique grants whose MRSP_COMP_ACK has not reached the pins. No
+  // snoop of the line may go to that cluster until it has.
+  bit                  ack_owed       [NUM_CLUSTERS];
+  logic [LINE_ADDR_W-1:0] ack_line    [NUM_CLUSTERS];
+  logic [TXN_ID_W-1:0] ack_txn        [NUM_CLUSTERS];
+  int unsigned         acked_at       [NUM_CLUSTERS];
+
+  // Cluster snoops of the bridge as they left the pins
+  tsy_msnp_t           snoop_log      [$];
+  int unsigned         snoop_log_at   [$];
+
+  // Reads of the local home and cluster snoop answers that a case holds back
+  bit                  hold_reads;
+  tsy_mdat_t           held_reads     [$];
+  bit                  hold_snoops;
+
+  // Flits of the bridge on the four transmit channels, and the interrupt
+  // pin watched while a case expects no error
+  int unsigned         bridge_flits;
+  bit                  irq_watch;
+
   // Answers of a line must come in arrival order, unless +any_order leaves
   // only the completion checks
   bit                  check_order;
@@ -582,15 +623,20 @@
     end
   end
 
-  function automatic void cluster_send(int unsigned cluster, tsy_mreq_op_e opcode, logic [LINE_ADDR_W-1:0] addr);
+  // A request on the next txn, or on `txn` when one is given
+  function automatic void cluster_send(int unsigned cluster, tsy_mreq_op_e opcode, logic [LINE_ADDR_W-1:0] addr,
+                                       int txn = NO_TXN);
     tsy_mreq_t req;
     req        = '0;
     req.src    = NODE_ID_W'(cluster);
     req.tgt    = BRIDGE_NODE;
-    req.txn    = next_txn;
+    req.txn    = txn == NO_TXN ? next_txn : TXN_ID_W'(txn);
     req.opcode = opcode;
     req.addr   = addr;
-    next_txn++;
+    if (txn == NO_TXN) begin
+      next_txn++;
+    end
+    txn_used[cluster][req.txn] = 1'b1;
     mesh_req_out.push_back(req);
     if (opcode inside {MREQ_WRITE_BACK, MREQ_EVICT}) begin
       copy_state[cluster][addr] = MST_I;
@@ -738,6 +784,11 @@
     end
     cluster_dirty[cluster][req.addr] = state == MST_UD;
     copy_state[cluster][req.addr]    = state;
+    if (req.opcode == MREQ_CLEAN_UNIQUE) begin
+      ack_owed[cluster] = 1'b1;
+      ack_line[cluster] = req.addr;
+      ack_txn[cluster]  = txn;
+    end
     if (hold_ack[cluster]) begin
       held_ack.push_back(mesh_rsp(cluster, BRIDGE_NODE, txn, MRSP_COMP_ACK, MST_I));
     end else begin
@@ -823,7 +874,11 @@
         dat.opcode = MDAT_COMP_DATA;
         dat.state  = req.opcode == MREQ_READ_SHARED ? MST_SC : MST_UC;
         dat.data   = line_value(req.addr);
-        mesh_dat_out.push_back(dat);
+        if (hold_reads) begin
+          held_reads.push_back(dat);
+        end else begin
+          mesh_dat_out.push_back(dat);
+        end
       end
       MREQ_WRITE_LINE: begin
         write_addr[req.txn] = req.addr;
@@ -908,7 +963,7 @@
       snoop_again.delete(due[i]);
       snoop_again_at.delete(due[i]);
     end
-    while (snp_seen.size() != 0) begin
+    while (snp_seen.size() != 0 && !hold_snoops) begin
       cluster_snoop(snp_seen.pop_front());
     end
     while (req_seen.size() != 0) begin
@@ -969,6 +1024,38 @@
       fail($sformatf("watchdog: case not done %0d cycles after its first event", cycle - case_start));
       $display("TEST FAILED watchdog errors=%0d checks=%0d", errors, checks);
       $finish;
+    end
+  end
+
+  // Snoops of a line held under an unacknowledged clean unique, the
+  // bridge's flits and the interrupt pin
+  always @(posedge clk) begin
+    tsy_msnp_t snp;
+    tsy_mrsp_t rsp;
+    if (pins_on) begin
+      bridge_flits += (mesh_tx_req_valid === 1'b1) + (mesh_tx_rsp_valid === 1'b1) + (mesh_tx_snp_valid === 1'b1) +
+                      (mesh_tx_dat_valid === 1'b1);
+      if (mesh_tx_snp_valid === 1'b1) begin
+        snp = mesh_tx_snp_flit;
+        snoop_log.push_back(snp);
+        snoop_log_at.push_back(cycle);
+        if (snp.tgt < NUM_CLUSTERS && ack_owed[snp.tgt] && ack_line[snp.tgt] == snp.addr) begin
+          fail($sformatf("%s of %h to cluster %0d before its MRSP_COMP_ACK of the clean unique (txn %0d)",
+                         snp.opcode.name(), snp.addr, snp.tgt, ack_txn[snp.tgt]));
+        end
+      end
+      if (mesh_rx_rsp_valid === 1'b1) begin
+        rsp = mesh_rx_rsp_flit;
+        if (rsp.opcode == MRSP_COMP_ACK && rsp.src < NUM_CLUSTERS && ack_owed[rsp.src] &&
+            rsp.txn == ack_txn[rsp.src]) begin
+          ack_owed[rsp.src] = 1'b0;
+          acked_at[rsp.src] = cycle;
+        end
+      end
+      if (irq_watch && irq === 1'b1) begin
+        fail("irq_o raised while no error is expected");
+        irq_watch = 1'b0;
+      end
     end
   end
 
@@ -1197,6 +1284,184 @@
       fail($sformatf("socket %0d's persistent write of %h holds %0d tokens", socket, addr, held[socket][addr]));
     end
     repeat (2 * HOP_CYCLES) @(posedge clk);
+  endtask
+
+  // Acknowledgements held back by a case go out
+  function automatic void release_acks(int unsigned cluster);
+    hold_ack[cluster] = 1'b0;
+    while (held_ack.size() != 0) begin
+      mesh_rsp_out.push_back(held_ack.pop_front());
+    end
+  endfunction
+
+  // Error records as cleared by clear_errors, field by field
+  localparam int unsigned RECORD_WORDS = 5;
+  logic [31:0] records_cleared [2][RECORD_WORDS];
+
+  function automatic logic [11:0] record_word(int unsigned record, int unsigned word);
+    return 12'(hdr("ERR0_STATUS_OFFSET") + record * hdr("ERR_STRIDE") + 4 * word);
+  endfunction
+
+  // Error records unchanged since they were cleared, neither valid nor
+  // counting, and no interrupt source set
+  task automatic check_no_errors(string what);
+    logic [31:0] value;
+    for (int n = 0; n < 2; n++) begin
+      for (int w = 0; w < RECORD_WORDS; w++) begin
+        reg_read(record_word(n, w), value);
+        expect_eq($sformatf("%s: ERR%0d word 0x%0h (STATUS code 0x%0h)", what, n, record_word(n, w),
+                            w == 0 ? tb_ctrl_pkg::mget(value, hdr("ERR_STATUS_CODE_MASK")) : 0),
+                  value, records_cleared[n][w]);
+      end
+    end
+    reg_read(12'(hdr("IRQ_STATUS_OFFSET")), value);
+    expect_eq($sformatf("%s: IRQ_STATUS", what), value, 0);
+    expect_eq($sformatf("%s: irq_o", what), irq, 1'b0);
+  endtask
+
+  // The smoke checks leave an error recorded. Both records are cleared and
+  // their interrupts enabled, so that irq_o shows any later error.
+  task automatic clear_errors();
+    logic [31:0] value;
+    for (int n = 0; n < 2; n++) begin
+      apb_write(record_word(n, 0), hdr("ERR_STATUS_VALID_MASK") | hdr("ERR_STATUS_OVERFLOW_MASK"));
+      apb_write(12'(hdr("ERR0_COUNT_OFFSET") + n * hdr("ERR_STRIDE")), 0);
+      for (int w = 0; w < RECORD_WORDS; w++) begin
+        reg_read(record_word(n, w), records_cleared[n][w]);
+      end
+      value = records_cleared[n][0];
+      expect_eq($sformatf("ERR%0d_STATUS.VALID and OVERFLOW after the clear", n),
+                value & (hdr("ERR_STATUS_VALID_MASK") | hdr("ERR_STATUS_OVERFLOW_MASK")), 0);
+      expect_eq($sformatf("ERR%0d_COUNT after the clear", n), records_cleared[n][RECORD_WORDS - 1], 0);
+    end
+    apb_write(12'(hdr("IRQ_ENABLE_OFFSET")), hdr("IRQ_ENABLE_ERR0_MASK") | hdr("IRQ_ENABLE_ERR1_MASK"));
+    check_no_errors("error records cleared");
+    irq_watch = 1'b1;
+  endtask
+
+  // Every flit of the mesh agents sent, and every receive credit back with
+  // the mesh
+  task automatic check_credits_back(string what);
+    int unsigned start;
+    start = cycle;
+    while ((mesh_req_out.size() != 0 || mesh_rsp_out.size() != 0 || mesh_snp_out.size() != 0 ||
+            mesh_dat_out.size() != 0) && cycle - start < CREDIT_LIMIT) begin
+      @(posedge clk);
+    end
+    start = cycle;
+    while ((rx_held[0] != MESH_CREDITS || rx_held[1] != MESH_CREDITS || rx_held[2] != MESH_CREDITS ||
+            rx_held[3] != MESH_CREDITS) && cycle - start < CREDIT_LIMIT) begin
+      @(posedge clk);
+    end
+    expect_eq($sformatf("%s: request credits held by the mesh", what), rx_held[0], MESH_CREDITS);
+    expect_eq($sformatf("%s: response credits held by the mesh", what), rx_held[1], MESH_CREDITS);
+    expect_eq($sformatf("%s: snoop credits held by the mesh", what), rx_held[2], MESH_CREDITS);
+    expect_eq($sformatf("%s: data credits held by the mesh", what), rx_held[3], MESH_CREDITS);
+  endtask
+
+  typedef logic [TXN_ID_W-1:0] txn_list_t[$];
+
+  // First, last and a random txn of a range, leaving out `avoid`
+  function automatic txn_list_t pick_txns(int unsigned first, int unsigned last, int avoid);
+    txn_list_t   picked;
+    int unsigned value;
+    picked.push_back(TXN_ID_W'(int'(first) == avoid ? first + 1 : first));
+    picked.push_back(TXN_ID_W'(int'(last) == avoid ? last - 1 : last));
+    do begin
+      value = $urandom_range(last - 1, first + 1);
+    end while (int'(value) == avoid);
+    picked.push_back(TXN_ID_W'(value));
+    return picked;
+  endfunction
+
+  // The first txn from `from` on that the cluster has not used since reset
+  function automatic logic [TXN_ID_W-1:0] unused_txn(int unsigned cluster, logic [TXN_ID_W-1:0] from);
+    logic [TXN_ID_W-1:0] txn;
+    txn = from;
+    while (txn_used[cluster].exists(txn)) begin
+      txn++;
+    end
+    return txn;
+  endfunction
+
+  function automatic tsy_mdat_t mesh_dat(int unsigned src, logic [TXN_ID_W-1:0] txn, tsy_mdat_op_e opcode,
+                                        tsy_mstate_e state);
+    tsy_mdat_t dat;
+    dat        = '0;
+    dat.src    = NODE_ID_W'(src);
+    dat.tgt    = BRIDGE_NODE;
+    dat.txn    = txn;
+    dat.opcode = opcode;
+    dat.state  = state;
+    dat.data   = store_value();
+    return dat;
+  endfunction
+
+  // A flit that matches no transaction: its credit comes back, the bridge
+  // sends nothing for it and records no error
+  task automatic stray_check(string what);
+    int unsigned flits;
+    int unsigned packets;
+    flits   = bridge_flits;
+    packets = bridge_out.size();
+    check_credits_back(what);
+    wait_quiet(what);
+    expect_eq($sformatf("%s: mesh flits of the bridge", what), bridge_flits - flits, 0);
+    expect_eq($sformatf("%s: link packets of the bridge", what), bridge_out.size() - packets, 0);
+    check_no_errors(what);
+  endtask
+
+  // The bridge still works: a cluster reads a remote line unique, stores
+  // and writes it back, and another socket writes a local line and sends it
+  // home, where it is written through the local home
+  task automatic serve_check(logic [LINE_ADDR_W-1:0] remote, logic [LINE_ADDR_W-1:0] local_line, string what);
+    int unsigned start;
+    int unsigned home;
+    home = home_of(remote);
+
+    // Remote line
+    store_on_grant[SERVE_CLUSTER] = 1'b1;
+    cluster_send(SERVE_CLUSTER, MREQ_READ_UNIQUE, remote);
+    wait_answered(SERVE_CLUSTER, {what, ": MREQ_READ_UNIQUE of the remote line"});
+    expect_eq($sformatf("%s: cluster %0d state after its store (4 is MST_UD)", what, SERVE_CLUSTER),
+              copy_state[SERVE_CLUSTER][remote], MST_UD);
+    cluster_write_back(SERVE_CLUSTER, remote);
+    wait_answered(SERVE_CLUSTER, {what, ": MREQ_WRITE_BACK of the remote line"});
+    start = cycle;
+    while (held[home][remote] != NUM_TOKENS && cycle - start < STEP_LIMIT) begin
+      @(posedge clk);
+    end
+    expect_eq($sformatf("%s: tokens of %h back at socket %0d", what, remote, home), held[home][remote], NUM_TOKENS);
+    expect_eq($sformatf("%s: the store of %h in its home's memory", what, remote),
+              home_memory[remote] == latest[remote], 1);
+
+    // Local line
+    model_request(SERVE_SOCKET, local_line, 1'b1, 8'h51);
+    start = cycle;
+    while (held[SERVE_SOCKET][local_line] != NUM_TOKENS && cycle - start < STEP_LIMIT) begin
+      @(posedge clk);
+    end
+    waiting[SERVE_SOCKET][local_line] = 1'b0;
+    checks++;
+    if (held[SERVE_SOCKET][local_line] != NUM_TOKENS) begin
+      fail($sformatf("%s: socket %0d's OP_GETM of %h holds %0d tokens after %0d cycles", what, SERVE_SOCKET,
+                     local_line, held[SERVE_SOCKET][local_line], STEP_LIMIT));
+    end else begin
+      model_store(SERVE_SOCKET, local_line);
+      give(SERVE_SOCKET, socket_id, CLS_WB, local_line, NUM_TOKENS, 1'b1, 1'b1, '0);
+      start = cycle;
+      while (line_value(local_line) != latest[local_line] && cycle - start < STEP_LIMIT) begin
+        @(posedge clk);
+      end
+      expect_eq($sformatf("%s: socket %0d's store of %h written through the local home", what, SERVE_SOCKET,
+                          local_line), line_value(local_line) == latest[local_line], 1);
+    end
+    wait_quiet(what);
+    check_tokens(remote);
+    check_tokens(local_line);
+    expect_eq($sformatf("%s: tokens of %h at the bridge", what, local_line), bridge_held[local_line], NUM_TOKENS);
+    check_credits_back(what);
+    check_no_errors(what);
   endtask
 
   // ===========================================================================
@@ -1704,10 +1969,7 @@
                 table_entry(socket_id, addr) != NO_ENTRY, 1);
       repeat (SERVE_CYCLES) @(posedge clk);
       expect_eq($sformatf("%h: answers while cluster 4's acknowledgement is held", addr), open_on(addr), 2);
-      hold_ack[4] = 1'b0;
-      while (held_ack.size() != 0) begin
-        mesh_rsp_out.push_back(held_ack.pop_front());
-      end
+      release_acks(4);
     end else begin
       queue_request(7, MREQ_READ_UNIQUE, addr);
       queue_request(13, MREQ_READ_SHARED, addr);
@@ -1810,6 +2072,356 @@
     check_all_here(free_line);
   endtask
 
+  // A stale MRSP_COMP_ACK reaches the bridge while cluster 6 holds back the
+  // acknowledgement of its clean unique, and another socket's OP_GETM of
+  // the line waits behind it. `stale` names the sender of the stale flit:
+  // none, cluster 8 with the txn of its finished read of another line, or
+  // cluster 6 with the txn of its own finished read.
+  task automatic case_stale(int stale);
+    logic [LINE_ADDR_W-1:0] first_line;
+    logic [LINE_ADDR_W-1:0] line;
+    int unsigned            reader;
+    int unsigned            writer;
+    int unsigned            taker;
+    int unsigned            granted_cycle;
+    int unsigned            start;
+    int unsigned            snoops;
+    int unsigned            sent;
+    int                     index;
+    bit                     snooped;
+    tsy_mrsp_t              stale_ack;
+    tsy_pkt_t               pkt;
+
+    first_line = set_line(REMOTE_HOME, PINS_LOW, 'h71);
+    line       = set_line(REMOTE_HOME, PINS_LOW, 'h72);
+    reader     = 8;
+    writer     = 6;
+    taker      = 5;
+    track_remote(first_line);
+    track_remote(line);
+    clear_errors();
+    start_case($sformatf("clean unique of %h acknowledged late, %s", line,
+                         stale == STALE_NONE ? "no stale acknowledgement" :
+                         stale == STALE_OWN ? "stale acknowledgement of the writer" :
+                         "stale acknowledgement of another cluster"), CASE_LIMIT);
+
+    // Two reads, each granted and acknowledged
+    cluster_send(reader, MREQ_READ_SHARED, first_line, 2);
+    wait_answered(reader, "MREQ_READ_SHARED txn 2");
+    wait_quiet("first read");
+    cluster_send(writer, MREQ_READ_SHARED, line, 80);
+    wait_answered(writer, "MREQ_READ_SHARED txn 80");
+    wait_quiet("second read");
+    expect_eq($sformatf("cluster %0d state of %h after its read (1 is MST_SC)", writer, line),
+              copy_state[writer][line], MST_SC);
+
+    // The clean unique is answered and its acknowledgement held
+    hold_ack[writer]       = 1'b1;
+    store_on_grant[writer] = 1'b1;
+    cluster_send(writer, MREQ_CLEAN_UNIQUE, line, 100);
+    wait_answered(writer, "MREQ_CLEAN_UNIQUE txn 100");
+    granted_cycle = granted_at[writer];
+    expect_eq($sformatf("MREQ_CLEAN_UNIQUE of %h with the copy present: answered by MRSP_COMP", line),
+              granted_comp[writer], 1);
+    expect_eq($sformatf("MREQ_CLEAN_UNIQUE of %h over a clean line: granted state (3 is MST_UC)", line),
+              granted[writer], MST_UC);
+    sent   = bridge_out.size();
+    snoops = snoop_log.size();
+
+    if (stale != STALE_NONE) begin
+      stale_ack = stale == STALE_OWN ? mesh_rsp(writer, BRIDGE_NODE, 80, MRSP_COMP_ACK, MST_I) :
+                                       mesh_rsp(reader, BRIDGE_NODE, 2, MRSP_COMP_ACK, MST_I);
+      mesh_rsp_out.push_back(stale_ack);
+      $display("cycle %0d (case %0d): stale MRSP_COMP_ACK of cluster %0d txn %0d sent, %0d cycles after the grant",
+               cycle, cycle - case_start, stale_ack.src, stale_ack.txn, cycle - granted_cycle);
+    end
+
+    // Another socket asks for the line, and the grant is acknowledged
+    repeat (GETM_DELAY) @(posedge clk);
+    model_request(taker, line, 1'b1, 8'h41);
+    while (cycle - granted_cycle < ACK_HOLD) begin
+      @(posedge clk);
+    end
+    expect_eq($sformatf("%h: tokens of socket %0d while cluster %0d's acknowledgement is held", line, taker,
+                        writer), held[taker][line], 0);
+    release_acks(writer);
+    start = cycle;
+    while (ack_owed[writer] && cycle - start < STEP_LIMIT) begin
+      @(posedge clk);
+    end
+    $display("cycle %0d (case %0d): cluster %0d's MRSP_COMP_ACK txn 100 at the pins", acked_at[writer],
+             acked_at[writer] - case_start, writer);
+
+    // The OP_GETM is answered by rule 2 once the copy is invalidated
+    start = cycle;
+    while (held[taker][line] != NUM_TOKENS && cycle - start < STEP_LIMIT) begin
+      @(posedge clk);
+    end
+    waiting[taker][line] = 1'b0;
+    index = find_out(sent, OP_TOKENS, line, taker);
+    checks++;
+    if (index == NO_ENTRY) begin
+      fail($sformatf("socket %0d's OP_GETM of %h not answered within %0d cycles of the acknowledgement", taker,
+                     line, STEP_LIMIT));
+    end else begin
+      pkt = bridge_out[index];
+      $display("cycle %0d (case %0d): OP_TOKENS of %h to socket %0d", bridge_out_at[index],
+               bridge_out_at[index] - case_start, line, taker);
+      expect_eq($sformatf("answer to socket %0d's OP_GETM of %h: tokens, owner, data", taker, line),
+                {pkt.hdr.tokens, pkt.hdr.owner, pkt.hdr.has_data}, {TOKEN_W'(NUM_TOKENS), 2'b11});
+      expect_eq($sformatf("answer to socket %0d's OP_GETM of %h: dirty, after cluster %0d's store", taker, line,
+                          writer), pkt.hdr.dirty, 1'b1);
+    end
+    snooped = 1'b0;
+    for (int i = snoops; i < snoop_log.size(); i++) begin
+      if (snoop_log[i].addr == line && snoop_log[i].tgt == NODE_ID_W'(writer)) begin
+        snooped = 1'b1;
+        $display("cycle %0d (case %0d): %s of %h to cluster %0d", snoop_log_at[i], snoop_log_at[i] - case_start,
+                 snoop_log[i].opcode.name(), line, writer);
+        expect_eq($sformatf("snoop of %h to cluster %0d for another socket's OP_GETM (1 is MSNP_UNIQUE)", line,
+                            writer), snoop_log[i].opcode, MSNP_UNIQUE);
+        expect_eq($sformatf("snoop of %h to cluster %0d after its MRSP_COMP_ACK", line, writer),
+                  snoop_log_at[i] > acked_at[writer], 1);
+        break;
+      end
+    end
+    expect_eq($sformatf("cluster %0d snooped for %h", writer, line), snooped, 1);
+    expect_eq($sformatf("cluster %0d state of %h after the OP_GETM", writer, line), copy_state[writer][line], MST_I);
+    wait_quiet("stale acknowledgement");
+    check_tokens(first_line);
+    check_tokens(line);
+    check_credits_back("stale acknowledgement");
+    check_no_errors("stale acknowledgement");
+    irq_watch = 1'b0;
+  endtask
+
+  // One stray answer alone, then the checks and a round of normal work
+  task automatic stray_alone(tsy_mrsp_t rsp, tsy_mdat_t dat, bit with_data, logic [LINE_ADDR_W-1:0] remote,
+                             logic [LINE_ADDR_W-1:0] local_line);
+    string what;
+    if (with_data) begin
+      what = $sformatf("stray %s from node %0d txn %0d", dat.opcode.name(), dat.src, dat.txn);
+      mesh_dat_out.push_back(dat);
+    end else begin
+      what = $sformatf("stray %s from node %0d txn %0d", rsp.opcode.name(), rsp.src, rsp.txn);
+      mesh_rsp_out.push_back(rsp);
+    end
+    start_case(what, CASE_LIMIT);
+    stray_check(what);
+    serve_check(remote, local_line, {"after the ", what});
+  endtask
+
+  // Answers that match no transaction, with nothing outstanding
+  task automatic case_stray();
+    logic [LINE_ADDR_W-1:0] remote;
+    logic [LINE_ADDR_W-1:0] local_line;
+    txn_list_t              txns;
+    int unsigned            cluster;
+    tsy_mstate_e            state;
+
+    remote     = set_line(REMOTE_HOME, PINS_LOW, 'h73);
+    local_line = set_line(socket_id, PINS_LOW, 'h74);
+    track_remote(remote);
+    track_local(local_line);
+    clear_errors();
+    start_case("normal work before the stray answers", CASE_LIMIT);
+    serve_check(remote, local_line, "before the stray answers");
+
+    // Local home
+    txns = pick_txns(0, ENTRY_TXN_LAST, NO_TXN);
+    foreach (txns[i]) begin
+      stray_alone(mesh_rsp(HOME_NODE, BRIDGE_NODE, txns[i], MRSP_WRITE_ACK, MST_I), '0, 1'b0, remote, local_line);
+    end
+    txns = pick_txns(BUFFER_TXN_FIRST, BUFFER_TXN_LAST, NO_TXN);
+    foreach (txns[i]) begin
+      stray_alone(mesh_rsp(HOME_NODE, BRIDGE_NODE, txns[i], MRSP_WRITE_ACK, MST_I), '0, 1'b0, remote, local_line);
+    end
+    txns = pick_txns(0, ENTRY_TXN_LAST, NO_TXN);
+    foreach (txns[i]) begin
+      state = i % 2 ? MST_SC : MST_UC;
+      stray_alone('0, mesh_dat(HOME_NODE, txns[i], MDAT_COMP_DATA, state), 1'b1, remote, local_line);
+    end
+
+    // Clusters: acknowledgements of transactions never started
+    stray_alone(mesh_rsp(NUM_CLUSTERS - 1, BRIDGE_NODE, unused_txn(NUM_CLUSTERS - 1, '1), MRSP_COMP_ACK, MST_I),
+                '0, 1'b0, remote, local_line);
+    stray_alone(mesh_rsp(0, BRIDGE_NODE, unused_txn(0, '0), MRSP_COMP_ACK, MST_I), '0, 1'b0, remote, local_line);
+    cluster = $urandom_range(NUM_CLUSTERS - 1);
+    stray_alone(mesh_rsp(cluster, BRIDGE_NODE, unused_txn(cluster, TXN_ID_W'($urandom)), MRSP_COMP_ACK, MST_I),
+                '0, 1'b0, remote, local_line);
+
+    // Clusters: write data without a write-back, the serving cluster's
+    // included
+    stray_alone('0, mesh_dat(SERVE_CLUSTER, unused_txn(SERVE_CLUSTER, TXN_ID_W'($urandom)), MDAT_WRITE_DATA, MST_I),
+                1'b1, remote, local_line);
+    cluster = $urandom_range(NUM_CLUSTERS - 1);
+    stray_alone('0, mesh_dat(cluster, unused_txn(cluster, TXN_ID_W'($urandom)), MDAT_WRITE_DATA, MST_I), 1'b1,
+                remote, local_line);
+
+    // Clusters: snoop answers of every kind with no snoop open
+    txns = pick_txns(SLOT_TXN_FIRST, SLOT_TXN_LAST, NO_TXN);
+    foreach (txns[i]) begin
+      cluster = $urandom_range(NUM_CLUSTERS - 1);
+      stray_alone(mesh_rsp(cluster, BRIDGE_NODE, txns[i], MRSP_SNP_RESP, i % 2 ? MST_SC : MST_I), '0, 1'b0,
+                  remote, local_line);
+    end
+    cluster = $urandom_range(NUM_CLUSTERS - 1);
+    stray_alone('0, mesh_dat(cluster, TXN_ID_W'($urandom_range(SLOT_TXN_LAST, SLOT_TXN_FIRST)),
+                             MDAT_SNP_RESP_DATA, MST_I), 1'b1, remote, local_line);
+    irq_watch = 1'b0;
+  endtask
+
+  // Stray answers while a read through the local home and a cluster snoop
+  // are open. Their txns are seen at the pins, and each stray names another
+  // txn of the same range.
+  task automatic case_stray_open();
+    logic [LINE_ADDR_W-1:0] remote;
+    logic [LINE_ADDR_W-1:0] local_line;
+    txn_list_t              txns;
+    tsy_msnp_t              snp;
+    tsy_pkt_t               pkt;
+    int unsigned            start;
+    int unsigned            sent;
+    int unsigned            open_txn;
+    int unsigned            holder;
+    int unsigned            cluster;
+    int                     index;
+    string                  what;
+
+    remote     = set_line(REMOTE_HOME, PINS_LOW, 'h75);
+    local_line = set_line(socket_id, PINS_LOW, 'h76);
+    holder     = 4;
+    track_remote(remote);
+    track_local(local_line);
+    clear_errors();
+    start_case($sformatf("stray answers while socket %0d's read of %h is at the local home", SERVE_SOCKET,
+                         local_line), CASE_LIMIT);
+
+    // The local home holds the bridge's read
+    hold_reads = 1'b1;
+    sent       = bridge_out.size();
+    model_request(SERVE_SOCKET, local_line, 1'b0, 8'h61);
+    start = cycle;
+    while (held_reads.size() == 0 && cycle - start < STEP_LIMIT) begin
+      @(posedge clk);
+    end
+    checks++;
+    if (held_reads.size() == 0) begin
+      fail($sformatf("no read of %h at the local home within %0d cycles of socket %0d's OP_GETS", local_line,
+                     STEP_LIMIT, SERVE_SOCKET));
+      return;
+    end
+    open_txn = held_reads[0].txn;
+    $display("cycle %0d (case %0d): read of %h at the local home, txn %0d", cycle, cycle - case_start, local_line,
+             open_txn);
+    expect_eq($sformatf("txn of the bridge's read of %h, an entry number", local_line), open_txn <= ENTRY_TXN_LAST,
+              1);
+
+    txns = pick_txns(0, ENTRY_TXN_LAST, int'(open_txn));
+    foreach (txns[i]) begin
+      mesh_dat_out.push_back(mesh_dat(HOME_NODE, txns[i], MDAT_COMP_DATA, MST_SC));
+      mesh_rsp_out.push_back(mesh_rsp(HOME_NODE, BRIDGE_NODE, txns[(i + 1) % txns.size()], MRSP_WRITE_ACK, MST_I));
+      repeat (QUEUE_GAP + 1) @(posedge clk);
+    end
+    txns = pick_txns(BUFFER_TXN_FIRST, BUFFER_TXN_LAST, NO_TXN);
+    foreach (txns[i]) begin
+      mesh_rsp_out.push_back(mesh_rsp(HOME_NODE, BRIDGE_NODE, txns[i], MRSP_WRITE_ACK, MST_I));
+      repeat (QUEUE_GAP + 1) @(posedge clk);
+    end
+    check_credits_back("stray answers of the local home during its read");
+    repeat (QUIET_CYCLES) @(posedge clk);
+    expect_eq($sformatf("OP_TOKENS of %h before the local home's data", local_line),
+              find_out(sent, OP_TOKENS, local_line, NO_SOCKET), NO_ENTRY);
+
+    // The read's own data, and rule 1's answer with it
+    hold_reads = 1'b0;
+    while (held_reads.size() != 0) begin
+      mesh_dat_out.push_back(held_reads.pop_front());
+    end
+    start = cycle;
+    while (held[SERVE_SOCKET][local_line] == 0 && cycle - start < STEP_LIMIT) begin
+      @(posedge clk);
+    end
+    waiting[SERVE_SOCKET][local_line] = 1'b0;
+    index = find_out(sent, OP_TOKENS, local_line, SERVE_SOCKET);
+    checks++;
+    if (index == NO_ENTRY) begin
+      fail($sformatf("socket %0d's OP_GETS of %h not answered within %0d cycles of the local home's data",
+                     SERVE_SOCKET, local_line, STEP_LIMIT));
+    end else begin
+      pkt = bridge_out[index];
+      expect_eq($sformatf("answer to socket %0d's OP_GETS of %h: tokens, owner, data", SERVE_SOCKET, local_line),
+                {pkt.hdr.tokens, pkt.hdr.owner, pkt.hdr.has_data}, {TOKEN_W'(1), 2'b01});
+      give(SERVE_SOCKET, socket_id, CLS_WB, local_line, held[SERVE_SOCKET][local_line], 1'b0, 1'b0, '0);
+    end
+    wait_quiet("read through the local home");
+
+    // A cluster snoop held open by its cluster
+    start_case($sformatf("stray snoop answers while cluster %0d's snoop of %h is open", holder, remote), CASE_LIMIT);
+    store_on_grant[holder] = 1'b1;
+    cluster_send(holder, MREQ_READ_UNIQUE, remote);
+    wait_answered(holder, "MREQ_READ_UNIQUE before the snoop");
+    wait_quiet("unique read before the snoop");
+    hold_snoops = 1'b1;
+    sent        = bridge_out.size();
+    model_request(SERVE_SOCKET, remote, 1'b1, 8'h62);
+    start = cycle;
+    while (snp_seen.size() == 0 && cycle - start < STEP_LIMIT) begin
+      @(posedge clk);
+    end
+    checks++;
+    if (snp_seen.size() == 0) begin
+      fail($sformatf("no snoop of %h to cluster %0d within %0d cycles of socket %0d's OP_GETM", remote, holder,
+                     STEP_LIMIT, SERVE_SOCKET));
+      hold_snoops = 1'b0;
+      return;
+    end
+    snp = snp_seen[0];
+    $display("cycle %0d (case %0d): %s of %h to cluster %0d, txn %0d", cycle, cycle - case_start, snp.opcode.name(),
+             snp.addr, snp.tgt, snp.txn);
+    expect_eq($sformatf("txn of the snoop of %h, a snoop slot", remote),
+              snp.txn >= SLOT_TXN_FIRST && snp.txn <= SLOT_TXN_LAST, 1);
+    txns = pick_txns(SLOT_TXN_FIRST, SLOT_TXN_LAST, int'(snp.txn));
+    foreach (txns[i]) begin
+      cluster = i == 0 ? holder : $urandom_range(NUM_CLUSTERS - 1);
+      mesh_rsp_out.push_back(mesh_rsp(cluster, BRIDGE_NODE, txns[i], MRSP_SNP_RESP, MST_I));
+      mesh_dat_out.push_back(mesh_dat(cluster, txns[(i + 1) % txns.size()], MDAT_SNP_RESP_DATA, MST_I));
+      repeat (QUEUE_GAP + 1) @(posedge clk);
+    end
+    check_credits_back("stray snoop answers during a snoop");
+    repeat (QUIET_CYCLES) @(posedge clk);
+    expect_eq($sformatf("OP_TOKENS of %h before cluster %0d's answer", remote, holder),
+              find_out(sent, OP_TOKENS, remote, NO_SOCKET), NO_ENTRY);
+
+    // The cluster answers, and the OP_GETM gets its line and every token
+    hold_snoops = 1'b0;
+    start = cycle;
+    while (held[SERVE_SOCKET][remote] != NUM_TOKENS && cycle - start < STEP_LIMIT) begin
+      @(posedge clk);
+    end
+    waiting[SERVE_SOCKET][remote] = 1'b0;
+    index = find_out(sent, OP_TOKENS, remote, SERVE_SOCKET);
+    checks++;
+    if (index == NO_ENTRY) begin
+      fail($sformatf("socket %0d's OP_GETM of %h not answered within %0d cycles of cluster %0d's answer",
+                     SERVE_SOCKET, remote, STEP_LIMIT, holder));
+    end else begin
+      pkt = bridge_out[index];
+      expect_eq($sformatf("answer to socket %0d's OP_GETM of %h: tokens, owner, data", SERVE_SOCKET, remote),
+                {pkt.hdr.tokens, pkt.hdr.owner, pkt.hdr.has_data}, {TOKEN_W'(NUM_TOKENS), 2'b11});
+      give(SERVE_SOCKET, home_of(remote), CLS_WB, remote, NUM_TOKENS, 1'b1, 1'b1, '0);
+      home_memory[remote] = owner_line[remote];
+      owner_dirty[remote] = 1'b0;
+    end
+    wait_quiet("snoop answered");
+    check_tokens(remote);
+    check_tokens(local_line);
+    check_credits_back("stray answers with traffic open");
+    check_no_errors("stray answers with traffic open");
+    serve_check(remote, local_line, "after the stray answers with traffic open");
+    irq_watch = 1'b0;
+  endtask
+
   task automatic run_pins();
     for (int s = 0; s < NUM_SOCKETS; s++) begin
       for (int e = 0; e < PT_ENTRIES; e++) begin
@@ -1828,6 +2440,15 @@
       hold_ack[c]       = 1'b0;
     end
     next_txn         = '0;
+    hold_reads       = 1'b0;
+    hold_snoops      = 1'b0;
+    irq_watch        = 1'b0;
+    bridge_flits     = 0;
+    foreach (ack_owed[c]) begin
+      ack_owed[c] = 1'b0;
+      acked_at[c] = 0;
+    end
+    txn_used[CLUSTER][REQUEST_TXN] = 1'b1;
     snoop_txn        = 8'h70;
     snoop_retries    = 0;
     last_activity    = cycle;
@@ -1856,6 +2477,11 @@
       "pins_read_behind_served": case_read_behind_unique(1'b1);
       "pins_queue_dirty":   case_queue_dirty();
       "pins_two_lines":     case_two_lines();
+      "pins_stale":         case_stale(STALE_OTHER);
+      "pins_stale_own":     case_stale(STALE_OWN);
+      "pins_stale_control": case_stale(STALE_NONE);
+      "pins_stray":         case_stray();
+      "pins_stray_open":    case_stray_open();
       default:              fail($sformatf("no case %s", test_name));
     endcase
     expect_eq("cluster requests left open", open_req.size(), 0);
