@@ -1967,6 +1967,57 @@ a watchdog of 8,000 cycles from its first event, and each step a bound of
        second line's queue is answered.
      - The queue checks per line. The second line's queue is answered while
        the first is held, and then the first line's.
+   * - ``scb_pins_stale``
+     - Cluster 8 reads a remote line (txn 2) and cluster 6 reads a second
+       line of the same home (txn 80), each acknowledged. Cluster 6 then
+       sends ``MREQ_CLEAN_UNIQUE`` (txn 100) and holds its
+       ``MRSP_COMP_ACK`` for 600 cycles after the ``MRSP_COMP``. One to two
+       cycles after the ``MRSP_COMP`` cluster 8 sends ``MRSP_COMP_ACK``
+       txn 2 again, and socket 5's ``OP_GETM`` of the line reaches the
+       bridge about 20 cycles later.
+     - No snoop of the line goes to cluster 6 before its own
+       ``MRSP_COMP_ACK``, and socket 5 holds no token until then. After it,
+       cluster 6 gets ``MSNP_UNIQUE`` and socket 5 all eight tokens with
+       the owner token, ``dirty`` and cluster 6's store. The error records,
+       ``IRQ_STATUS`` and ``irq_o`` stay clear, and every receive credit
+       comes back.
+   * - ``scb_pins_stale_own``
+     - As ``scb_pins_stale``, but the stale ``MRSP_COMP_ACK`` is cluster
+       6's own, with the txn of its finished read (80).
+     - As ``scb_pins_stale``.
+   * - ``scb_pins_stale_control``
+     - As ``scb_pins_stale``, without the stale ``MRSP_COMP_ACK``.
+     - As ``scb_pins_stale``.
+   * - ``scb_pins_stray``
+     - With nothing outstanding, one answer at a time that matches no
+       transaction: ``MRSP_WRITE_ACK`` of the local home with txn 0, 95 and
+       a random one below 95, and with txn 96, 127 and a random one between,
+       ``MDAT_COMP_DATA`` of the local home with txn 0, 95 and a random one,
+       ``MRSP_COMP_ACK`` of clusters 15, 0 and a random cluster with a txn
+       that the cluster has not used since reset, ``MDAT_WRITE_DATA`` of
+       cluster 3 and of a random cluster without a write-back, and
+       ``MRSP_SNP_RESP`` with txn 128, 159 and a random slot and
+       ``MDAT_SNP_RESP_DATA`` with a random slot while no snoop is open.
+       Before the first answer and after each, cluster 3 reads a remote
+       line unique, stores and writes it back, and socket 5 takes a local
+       line with ``OP_GETM``, stores and sends it home.
+     - After each answer every receive credit comes back, the bridge sends
+       no flit and no packet, and the error records, ``IRQ_STATUS`` and
+       ``irq_o`` stay clear. The remote line's tokens go home with the
+       store and ``dirty``, and the local line's store is written through
+       the local home.
+   * - ``scb_pins_stray_open``
+     - Socket 5 reads a local line while the local home holds the bridge's
+       read, and ``MDAT_COMP_DATA`` and ``MRSP_WRITE_ACK`` come with three
+       other entry numbers and ``MRSP_WRITE_ACK`` with three write-buffer
+       numbers. Then socket 5's ``OP_GETM`` of a remote line that cluster 4
+       holds dirty makes the bridge snoop cluster 4, which holds its answer,
+       and ``MRSP_SNP_RESP`` and ``MDAT_SNP_RESP_DATA`` come with three
+       other snoop slots.
+     - No ``OP_TOKENS`` of either line leave before the real answer, each
+       answer then carries the home's data or cluster 4's store with the
+       tokens of rules 1 and 2, and the credit, error and service checks of
+       ``scb_pins_stray`` hold.
 
 Socket 2's neighbor on port 1 is socket 0, so a ``dst`` of zero passes
 there and is caught on ports 0 and 2.
