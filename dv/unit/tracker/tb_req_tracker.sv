@@ -884,6 +884,8 @@ module tb_req_tracker;
       "queue_burst":       test_queue_burst();
       "queue_fenced":      test_queue_fenced();
       "queue_retry":       test_queue_retry();
+      "stray_ack":         test_stray_ack();
+      "stale_ack":         test_stale_ack();
       "all": begin
         test_read_miss();
         test_write_miss();

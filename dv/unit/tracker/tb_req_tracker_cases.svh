@@ -2654,3 +2654,132 @@
     check(bcast_q.size() == 0, "the last read sends no broadcast");
     table_clear(line);
   endtask
+
+  // ===========================================================================
+  // Acknowledges that match no waiting entry
+  // ===========================================================================
+
+  // Acknowledges of pairs that no request used, each cluster with a spread of
+  // txn values
+  task automatic send_unused_acks(int skip_cluster, int skip_txn); /*verilator no_inline_task*/
+    int txns[4] = '{0, 37, 144, 255};
+    for (int c = 0; c < NUM_CLUSTERS; c++) begin
+      foreach (txns[t]) begin
+        if (c != skip_cluster || txns[t] != skip_txn) send_ack(c, txns[t]);
+      end
+    end
+  endtask
+
+  // Nothing answered and no entry unbound
+  task automatic expect_quiet(int cycles, string what); /*verilator no_inline_task*/
+    repeat (cycles) @(posedge clk);
+    check(done_q.size() == 0 && snoop_q.size() == 0, what);
+    check(data_q.size() == 0 && rsp_q.size() == 0 && bcast_q.size() == 0 && home_q.size() == 0,
+          "a stray acknowledge sends nothing");
+  endtask
+
+  // Acknowledges straight out of reset, then while a read waits for its own
+  task automatic test_stray_ack(); /*verilator no_inline_task*/
+    line_t          line = remote_line(50);
+    tsy_pkt_t       pkt;
+    tsy_mesh_cdat_t grant;
+    tsy_tc_rsp_t    way;
+    int             entry;
+
+    send_unused_acks(-1, -1);
+    expect_quiet(50, "acknowledges after reset unbind no entry");
+    check(idle, "tracker stays idle after acknowledges of unused pairs");
+
+    send_req(3, 5, MREQ_READ_SHARED, line);
+    wait_bcast(pkt);
+    entry = int'(pkt.hdr.tag);
+    send_tokens(entry, line, 1, 1'b0, 1'b0, 1'b1, pattern(50));
+    wait_data(grant);
+    check(grant.cluster == 4'd3 && grant.txn == 8'd5 && grant.state == MST_SC,
+          "read granted SC");
+
+    send_ack(3, 6);
+    send_ack(4, 5);
+    send_unused_acks(3, 5);
+    expect_quiet(100, "a read waits through acknowledges of other pairs");
+
+    send_ack(3, 5);
+    wait_done(entry);
+    tc_lookup(line, way);
+    check(way.status == TRS_OK && way.fields.tokens == 4'd1 && way.fields.presence == 16'h0008,
+          "own acknowledge releases the way");
+  endtask
+
+  // An acknowledge repeated after its request completed, while a later
+  // request of another cluster waits for its own acknowledge in the same
+  // entry. The line may not be snooped at that cluster before it.
+  task automatic test_stale_ack(); /*verilator no_inline_task*/
+    line_t             line_a = remote_line(51);
+    line_t             line_b = remote_line(52);
+    tsy_pkt_t          pkt;
+    tsy_mesh_cdat_t    grant;
+    tsy_mesh_crsp_t    answer;
+    tsy_mesh_snp_req_t request;
+    tsy_tc_rsp_t       way;
+    int                entry;
+
+    // Cluster 8 reads line A
+    send_req(8, 2, MREQ_READ_SHARED, line_a);
+    wait_bcast(pkt);
+    entry = int'(pkt.hdr.tag);
+    send_tokens(entry, line_a, 1, 1'b0, 1'b0, 1'b1, pattern(51));
+    wait_data(grant);
+    check(grant.cluster == 4'd8 && grant.txn == 8'd2, "first read answered");
+    send_ack(8, 2);
+    wait_done(entry);
+
+    // Cluster 6 reads line B from cluster 5, then makes it unique
+    tc_preset(line_b, fields(8, 1'b1, 1'b0, 16'h0020, 5, 1'b1));
+    send_req(6, 80, MREQ_READ_SHARED, line_b);
+    wait_snoop(request);
+    check(int'(request.id) == entry, "the second read takes the entry of the first");
+    check(request.opcode == MSNP_SHARED && request.presence == 16'h0020,
+          "read snoops the responsible cluster");
+    send_snoop_done(request, 1'b1, 1'b0, pattern(52));
+    wait_data(grant);
+    check(grant.cluster == 4'd6 && grant.txn == 8'd80 && grant.state == MST_SC,
+          "second read granted SC");
+    send_ack(6, 80);
+    wait_done(entry);
+
+    send_req(6, 100, MREQ_CLEAN_UNIQUE, line_b);
+    wait_snoop(request);
+    check(int'(request.id) == entry, "the clean unique takes the same entry");
+    check(request.opcode == MSNP_UNIQUE && request.presence == 16'h0020,
+          "clean unique invalidates cluster 5");
+    send_snoop_done(request, 1'b1, 1'b0, pattern(52));
+    wait_rsp(answer);
+    check(answer.cluster == 4'd6 && answer.txn == 8'd100 && answer.opcode == MRSP_COMP
+          && answer.state == MST_UC, "clean unique answered Comp UC");
+
+    // A read unique of cluster 9 waits behind it
+    send_req(9, 7, MREQ_READ_UNIQUE, line_b);
+
+    // Stale and foreign acknowledges
+    send_ack(8, 2);
+    send_ack(6, 80);
+    send_ack(6, 101);
+    send_ack(7, 100);
+    expect_quiet(200, "no snoop of cluster 6 and no release before its acknowledge");
+
+    send_ack(6, 100);
+    wait_done(entry);
+    wait_snoop(request);
+    check(request.opcode == MSNP_UNIQUE && request.presence == 16'h0040,
+          "the read unique snoops cluster 6 once it has acknowledged");
+    send_snoop_done(request, 1'b1, 1'b0, pattern(53));
+    wait_data(grant);
+    check(grant.cluster == 4'd9 && grant.txn == 8'd7 && grant.state == MST_UC
+          && grant.data == pattern(53), "read unique granted UC with cluster 6's line");
+    send_ack(9, 7);
+    wait_done(int'(request.id));
+    tc_lookup(line_b, way);
+    check(way.fields.tokens == 4'd8 && way.fields.presence == 16'h0200
+          && way.fields.resp_valid && way.fields.responsible == 4'd9,
+          "cluster 9 alone holds line B");
+  endtask
