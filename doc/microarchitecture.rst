@@ -1153,10 +1153,10 @@ it arrives. Two
 candidates are computed one cycle ahead from the entries' state alone, the
 lowest free entry and the lowest free entry other than the one on offer,
 so the incoming request drives only the choice between them. The line buffers of all entries
-are one 192 x 512 RAM. A second RAM of 4,096 x 8 is indexed by cluster and
-``txn``. It is written with the entry index when a request takes an entry,
-and read when ``MRSP_COMP_ACK`` arrives, which finds the entry in one cycle
-without a compare over the entries.
+are one 192 x 512 RAM. An arriving ``MRSP_COMP_ACK`` is registered and
+compared by every entry with the cluster and ``txn`` of its own request. Only
+an entry that waits for that acknowledge takes it, and any other acknowledge
+is dropped, such as one repeated after its request ended.
 
 Every resource that the entries share picks one entry a cycle
 (``tsy_trk_miss_pick``). The 192 entries form twelve groups of 16. Each

@@ -157,7 +157,6 @@ module tsy_trk_miss
   logic               [        N-1:0]                   snoop_done_vec;
   logic               [        N-1:0]                   leave_vec;
   logic               [        N-1:0]                   grant_take;
-  logic               [        N-1:0]                   ack_vec;
   logic               [        N-1:0]                   lookup_take;
   logic               [        N-1:0]                   lookup_vec;
   logic               [        N-1:0]                   query_take;
@@ -196,6 +195,8 @@ module tsy_trk_miss
   // Shared event payloads
   tsy_mesh_creq_t                                       alloc_req;
   tsy_trk_kind_e                                        alloc_kind;
+  logic                                                 ack_entry_valid;
+  tsy_mesh_cack_t                                       ack_entry;
   tsy_trk_acq_e                                         acq_result;
   tsy_tc_fields_t                                       acq_fields;
   logic               [RQE_IDX_W-1:0]                   acq_engine;
@@ -253,7 +254,9 @@ module tsy_trk_miss
         .leave_valid_i        (leave_vec[e]),
         .leave_i              (leave_ev),
         .grant_issue_i        (grant_take[e]),
-        .ack_i                (ack_vec[e]),
+        .ack_valid_i          (ack_entry_valid),
+        .ack_cluster_i        (ack_entry.cluster),
+        .ack_txn_i            (ack_entry.txn),
         .lookup_issue_i       (lookup_take[e]),
         .lookup_valid_i       (lookup_vec[e]),
         .lookup_i             (lookup_ev),
@@ -361,7 +364,8 @@ module tsy_trk_miss
       .ack_valid_i  (ack_valid_i),
       .ack_ready_o  (ack_ready_o),
       .ack_i        (ack_i),
-      .ack_vec_o    (ack_vec)
+      .ack_valid_o  (ack_entry_valid),
+      .ack_o        (ack_entry)
   );
 
   // ===========================================================================

@@ -55,8 +55,10 @@ module tsy_trk_miss_entry
     input tsy_trk_leave_ev_t leave_i,
 
     // Grant and completion
-    input logic grant_issue_i,
-    input logic ack_i,
+    input logic                 grant_issue_i,
+    input logic                 ack_valid_i,
+    input logic [CLUSTER_W-1:0] ack_cluster_i,
+    input logic [ TXN_ID_W-1:0] ack_txn_i,
 
     // Persistent table
     input logic                               lookup_issue_i,
@@ -185,6 +187,7 @@ module tsy_trk_miss_entry
   logic yield_last;
   logic yield_now;
   logic rider_free;
+  logic ack_own;
 
   assign requester_bit = NUM_CLUSTERS'(1) << cluster_q;
   assign responsible_bit = NUM_CLUSTERS'(1) << responsible_q;
@@ -196,6 +199,10 @@ module tsy_trk_miss_entry
   // A read needs a token and the data, or the owner token with a local copy
   assign tokens_ready = write_kind ? (tokens_q == TOKEN_W'(NUM_TOKENS))
                                    : (owner_q || ((tokens_q != '0) && data_valid_q));
+
+  // An acknowledge of another request, or one repeated after its request
+  // ended, must not complete this entry
+  assign ack_own = ack_valid_i && (ack_cluster_i == cluster_q) && (ack_txn_i == txn_q);
 
   // Local copies to snoop once the tokens are in
   always_comb begin
@@ -657,7 +664,7 @@ module tsy_trk_miss_entry
       end
 
       MPH_ACK_WAIT: begin
-        if (ack_i) begin
+        if (ack_own) begin
           phase_d = fenced_q ? MPH_FREE : MPH_REL_REQ;
         end
       end
@@ -917,5 +924,7 @@ module tsy_trk_miss_entry
   `TSY_ASSERT_IF(a_yield_home_token, phase_q == MPH_YIELD_REL && yield_home, tokens_q != '0, clk_i,
                  rst_ni)
   `TSY_ASSERT_IF(a_no_bcast_persistent, bcast_issue_i, transient, clk_i, rst_ni)
+  `TSY_ASSERT_IF(a_ack_wait_granted, phase_q == MPH_ACK_WAIT,
+                 (grant_q.cluster == cluster_q) && (grant_q.txn == txn_q), clk_i, rst_ni)
 
 endmodule

@@ -1,5 +1,5 @@
 // =============================================================================
-// tsy_trk_miss_intake.sv : miss entry allocation and acknowledge map
+// tsy_trk_miss_intake.sv : miss entry allocation and acknowledges
 // =============================================================================
 
 `include "tsy_assert.svh"
@@ -30,14 +30,13 @@ module tsy_trk_miss_intake
     output tsy_trk_kind_e             alloc_kind_o,
     output logic          [    N-1:0] alloc_vec_o,
 
-    // Acknowledges, steered to their entries
-    input  logic                   ack_valid_i,
-    output logic                   ack_ready_o,
-    input  tsy_mesh_cack_t         ack_i,
-    output logic           [N-1:0] ack_vec_o
+    // Acknowledges, registered for the entries to compare
+    input  logic           ack_valid_i,
+    output logic           ack_ready_o,
+    input  tsy_mesh_cack_t ack_i,
+    output logic           ack_valid_o,
+    output tsy_mesh_cack_t ack_o
 );
-
-  localparam int unsigned MAP_W = CLUSTER_W + TXN_ID_W;
 
   // Lowest set bit of an entry vector
   function automatic logic [IDX_W-1:0] lowest(logic [N-1:0] vec);
@@ -100,38 +99,33 @@ module tsy_trk_miss_intake
   end
 
   // ===========================================================================
-  // Acknowledge map
+  // Acknowledges
   // ===========================================================================
 
-  // Cluster and txn of every request name its entry
-  logic             ack_read_q;
-  logic [IDX_W-1:0] ack_entry;
-
-  tsy_ram_1r1w #(
-      .WIDTH(IDX_W),
-      .DEPTH(1 << MAP_W)
-  ) u_ack_map (
-      .clk_i       (clk_i),
-      .rst_ni      (rst_ni),
-      .write_en_i  (alloc),
-      .write_addr_i({req_i.cluster, req_i.txn}),
-      .write_data_i(free_idx_q),
-      .read_en_i   (ack_valid_i),
-      .read_addr_i ({ack_i.cluster, ack_i.txn}),
-      .read_data_o (ack_entry)
-  );
+  // Registered here because it fans out to every entry, each of which
+  // compares it with its own cluster and txn. An acknowledge that no waiting
+  // entry takes is dropped.
+  logic           ack_valid_q;
+  tsy_mesh_cack_t ack_q;
 
   assign ack_ready_o = 1'b1;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      ack_read_q <= 1'b0;
+      ack_valid_q <= 1'b0;
     end else begin
-      ack_read_q <= ack_valid_i;
+      ack_valid_q <= ack_valid_i;
     end
   end
 
-  assign ack_vec_o = ack_read_q ? (N'(1) << ack_entry) : '0;
+  always_ff @(posedge clk_i) begin
+    if (ack_valid_i) begin
+      ack_q <= ack_i;
+    end
+  end
+
+  assign ack_valid_o = ack_valid_q;
+  assign ack_o       = ack_q;
 
   // ===========================================================================
   // Assertions
@@ -139,6 +133,5 @@ module tsy_trk_miss_intake
 
   `TSY_ASSERT(a_req_in_hold, req_valid_i && !req_ready_o |=> req_valid_i && $stable(req_i), clk_i,
               rst_ni)
-  `TSY_ASSERT_IF(a_ack_expected, ack_read_q, 32'(ack_entry) < N, clk_i, rst_ni)
 
 endmodule
