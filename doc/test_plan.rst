@@ -2161,6 +2161,48 @@ run saw two answers of one line in the same cycle or a refused request.
      - Holds, 32 answers
      - Not run with the check
 
+3.9 Acknowledges that match no request
+--------------------------------------
+
+A ``MRSP_COMP_ACK`` is taken only by the miss entry that waits for the
+acknowledge of that cluster and ``txn`` (section 4.1 of the interface
+specification). The tracker tests below send acknowledges that no waiting
+entry matches.
+
+.. list-table:: Stray acknowledge tests
+   :header-rows: 1
+   :widths: 28 10 62
+
+   * - Test
+     - Seeds
+     - Case and expected result
+   * - ``tracker_stray_ack``
+     - 1, 2
+     - Straight out of reset, every cluster acknowledges four ``txn`` values
+       that no request used. Nothing is sent and the tracker stays idle. A
+       read is then granted, and acknowledges of pairs that differ from
+       the read's in the cluster or the ``txn`` arrive, the unused ones
+       included. For 100 cycles the read must not release its way, and its
+       own acknowledge must then release it.
+   * - ``tracker_stale_ack``
+     - 1, 2
+     - Cluster 8's read of one line completes. Cluster 6 then reads a
+       second line and makes it unique with ``MREQ_CLEAN_UNIQUE``, in the
+       same entry, and a read unique of cluster 9 queues behind it. While
+       cluster 6 holds its acknowledge, the acknowledges of cluster 8's and
+       cluster 6's finished requests and of two unused pairs arrive. For 200
+       cycles nothing may be sent and the entry must not release its way
+       (section 4.4 of the interface specification). After cluster 6's
+       acknowledge the read unique snoops cluster 6 and is granted
+       ``MST_UC``.
+
+Both tests fail on the tracker of commit a3a8562, whose entries took an
+acknowledge named by a map of cluster and ``txn`` without a check. There
+``a_ack_expected`` fired on words of the map that were never written, in
+both simulators, and in the four-state simulator ``tracker_stale_ack`` saw
+the entry released before cluster 6's acknowledge (cycle 340). Both pass in
+both simulators on the present tree.
+
 ============================================================================
 4 Tests
 ============================================================================
