@@ -929,12 +929,20 @@ socket holds at most one entry per line.
 - For each line the active entry is the valid entry of the lowest socket
   number.
 - ``OP_PDEACT`` clears the sender's entry and marks every other valid entry
-  for that line. The sender clears and marks in its own table at once.
+  for that line. The sender clears and marks in its own table at once. An
+  own ``OP_PDEACT`` marks the entries that the table holds when it is made,
+  at most 150 counted cycles before it leaves, so an ``OP_PACT`` that
+  arrives in that time may stay unmarked until the next ``OP_PDEACT`` of
+  the line. The cycles are counted as below with the credits of
+  ``CQ_PER``, and the bound assumes a ``REQ_STARVE`` of 16 or more. It is
+  250 cycles for 1 to 15, and a ``REQ_STARVE`` of zero gives none.
 - A socket does not send ``OP_PACT`` for a line while its own table holds a
   marked entry for that line. The rule applies when the request is made.
   An ``OP_PACT`` made before a mark of its line arrived may still leave
   within ``RSP_LAG`` counted cycles of the mark's arrival, counted as
-  below.
+  below. A request that waits for a free slot may leave later, within
+  ``RSP_LAG`` counted cycles of the socket's own ``OP_PDEACT`` that frees
+  the slot it takes.
 - A persistent request that has what it needs serves every local request
   queued on its line at that moment, in order, and sends ``OP_PDEACT`` once
   the last of them has been acknowledged. Local requests that join a line
