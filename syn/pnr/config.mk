@@ -32,6 +32,9 @@ export GDS_ALLOW_EMPTY  = fake.*
 # apart with the default one
 PNR_MACRO_HALO_tsy_req_engine = 6 6
 
+# Macro pins kept between M5 tracks
+export POST_MACRO_PLACE_TCL := $(abspath $(dir $(lastword $(MAKEFILE_LIST))))/macro_pin_tracks.tcl
+
 # -----------------------------------------------------------------------------
 # Floorplan and placement
 # -----------------------------------------------------------------------------
