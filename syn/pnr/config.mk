@@ -51,6 +51,9 @@ export IO_PLACER_H        = M4 M6
 export IO_PLACER_V        = M5 M7
 PNR_UTILIZATION_tsy_router = 11
 
+# The tracker's macros left global routing congested at 45%
+PNR_UTILIZATION_tsy_req_tracker = 35
+
 # -----------------------------------------------------------------------------
 # Timing repair
 # -----------------------------------------------------------------------------
