@@ -2212,15 +2212,21 @@ run saw two answers of one line in the same cycle or a refused request.
      - Holds, 32 answers
      - Not run with the check
 
-3.9 Acknowledges that match no request
---------------------------------------
+3.9 Answers that match no transaction
+-------------------------------------
 
-A ``MRSP_COMP_ACK`` is taken only by the miss entry that waits for the
-acknowledge of that cluster and ``txn`` (section 4.1 of the interface
-specification). The tracker tests below send acknowledges that no waiting
-entry matches.
+An answer of the mesh acts only on a transaction that is open and waits for
+it, and any other is discarded with its credit returned (section 4.1 of the
+interface specification). A miss entry takes ``MRSP_COMP_ACK`` only while
+it waits for the acknowledge of that cluster and ``txn``, a request engine
+entry takes read data only in its read wait and a write acknowledge only in
+its acknowledge wait, and a home filter write buffer takes a write
+acknowledge only after its request and data have left and before its
+acknowledge has come. The unit tests below send such answers, and the
+pin-level cases of section 3.6 (``scb_pins_stale``, ``scb_pins_stale_own``,
+``scb_pins_stray`` and ``scb_pins_stray_open``) send them to one bridge.
 
-.. list-table:: Stray acknowledge tests
+.. list-table:: Stray answer tests
    :header-rows: 1
    :widths: 28 10 62
 
@@ -2246,13 +2252,34 @@ entry matches.
        (section 4.4 of the interface specification). After cluster 6's
        acknowledge the read unique snoops cluster 6 and is granted
        ``MST_UC``.
+   * - ``engine_stray_answers``
+     - 1
+     - Write acknowledges and read data for idle entries (0, 1, 47 and 95),
+       for entries in their read wait, for entries that hold their line for
+       the data stage, for a cancelled dirty entry before its write data
+       leaves and in its acknowledge wait, and a second acknowledge after
+       the real one. Each is taken, no entry changes state, no done pulse,
+       acknowledge or write follows, and every response carries the home's
+       line.
+   * - ``arrival_stray_acks``
+     - 1, 2
+     - Write acknowledges for idle write buffers, a second acknowledge of a
+       sink write and of a home-snoop write, and one before the buffer's
+       request has left. Exactly one write-pending clear and one done pulse
+       with the right entry follow each write, no error is raised, and the
+       home filter ends in the expected state.
 
-Both tests fail on the tracker of commit a3a8562, whose entries took an
-acknowledge named by a map of cluster and ``txn`` without a check. There
-``a_ack_expected`` fired on words of the map that were never written, in
-both simulators, and in the four-state simulator ``tracker_stale_ack`` saw
-the entry released before cluster 6's acknowledge (cycle 340). Both pass in
-both simulators on the present tree.
+Run record: on the tree before these checks (the tests committed alone, at
+a3a8562 for the tracker and f7aa94a for the engine and token arrival) every
+test of the table and the four pin-level cases failed in both simulators.
+``a_ack_expected``, ``a_read_when_waiting``, ``a_write_ack_when_waiting``,
+``a_ack_busy`` and ``a_clear_busy`` fired, and in the four-state simulator
+a response carried stray data, a sink write was cleared twice, a home write
+gave two done pulses and ``tracker_stale_ack`` saw its entry released before
+cluster 6's acknowledge (cycle 340). At one bridge cluster 6 was snooped 51
+cycles after the stale acknowledge, while its own was still held. All of
+them pass in both simulators on the present tree, and
+``scb_pins_stale_control`` passes on both trees.
 
 ============================================================================
 4 Tests
