@@ -90,13 +90,13 @@ The results are listed below with the commit of the tree each was measured on.
 | Token cache | `tsy_tcache` | 28 | 290,922 | 801,141 | 193d60b |
 | Home filter | `tsy_hfilter` | 2 | 124,012 | 255,989 | 193d60b |
 | Persistent table | `tsy_ptable` | 7 | 4,030 | 30,611 | 869a10f |
-| Request tracker | `tsy_req_tracker` | 22 | 83,080 | 481,551 | d8ce9e4 |
-| Request engine | `tsy_req_engine` | 37 (timer -373) | 32,804 | 234,778 | c869f45 |
-| Token arrival | `tsy_token_arrival` | 31 | 11,198 | 55,992 | 869a10f |
+| Request tracker | `tsy_req_tracker` | 11 | 74,617 | 485,025 | b441c67 |
+| Request engine | `tsy_req_engine` | 53 (timer -378) | 32,853 | 235,097 | 6800e2b |
+| Token arrival | `tsy_token_arrival` | 71 | 11,303 | 56,755 | 6800e2b |
 | Control | `tsy_ctrl` | 5 | 830 | 4,554 | 4cc6c87 |
 | Whole instance | `tsy_scb` | -141 (by module -50) | 606,949 | 2,196,756 | cf8823e |
 
-Every unit but the link agent met 450 MHz alone on the tree of its row, the rows before cf8823e judged by the worst path by module alone. The link agent met with 9 ps at 869a10f and missed by 293 ps at 407a14c and 9eb88e5, from `link_up_i` through the packer's start decision into the receive buffer's credit counter. At 8960d0d the link agent registers `LINK_UP` before each packer, and the credit counter registers the credits that the packer takes and subtracts them a cycle later, so the start decision ends at that register. The path from `link_up_i` is gone, and the link agent now misses by 78 ps on the router's local delivery of the second request sink of each lane, from an injection FIFO's read pointer through the sink's pick and a select net of 108 loads to `dlv_req2_pkt_o`, which ends at an output port and carries the output delay of the unit alone. Both runs at 8960d0d used two threads (`tools/run_synth`, as `make synth` runs it) on a loaded machine, and took 1,383 s (link agent) and 299 s (receive buffer) of wall-clock time. The receive buffer's estimate fell from 51 ps to 1 ps, on a path from a header bank's free list into the queue metadata that the credit change does not touch, and its timer slack is -268 ps on the line store's read address. The home filter meets it by 2 ps, on its worst estimated path from a bank's response queue count to the merged response port. The timer's worst path of both tag arrays, with wide nets unbuffered, runs through the stage-4 bypass into the stage-5 set register, at -209 ps in the home filter and -384 ps in the token cache. The tracker's row was measured after its miss entries were queued per line in arrival order (`tools/run_synth tsy_req_tracker`, as `make synth` runs it). The request tracker picks its 192 miss entries in twelve groups of 16 with a round-robin over the groups, and links a new entry behind the last entry of its line one cycle after intake, so the 192-way line compare has a stage of its own. The timer, with wide nets unbuffered, reports -1,515 ps on the miss path's search for a free entry at intake, a path that the line queues do not touch (-1,078 ps at c0898d8). No tracker path missed in the whole instance at 135207c, and the whole instance has not been synthesized with the 192 miss entries. No source of the request engine changed between 6e8d99c and 135207c. The home path's recalls, the tracker's response injection, the quiesce credit hold and the fenced-set change of token arrival came after these runs and have not been synthesized. The whole top took 2,195 s of wall-clock time with two threads on a loaded machine and at most 3.4 GB. The CXS port, the receive buffer and the control unit were synthesized again at 4cc6c87, after their link error fields became counts, with one thread each (`tools/run_synth`, as `make synth` runs it). The receive buffer took 397 s, and its timer slack, with wide nets unbuffered, was -253 ps. The whole instance and the link agent have not been synthesized with the counts.
+Every unit but the link agent met 450 MHz alone on the tree of its row, the rows before cf8823e judged by the worst path by module alone. The link agent met with 9 ps at 869a10f and missed by 293 ps at 407a14c and 9eb88e5, from `link_up_i` through the packer's start decision into the receive buffer's credit counter. At 8960d0d the link agent registers `LINK_UP` before each packer, and the credit counter registers the credits that the packer takes and subtracts them a cycle later, so the start decision ends at that register. The path from `link_up_i` is gone, and the link agent now misses by 78 ps on the router's local delivery of the second request sink of each lane, from an injection FIFO's read pointer through the sink's pick and a select net of 108 loads to `dlv_req2_pkt_o`, which ends at an output port and carries the output delay of the unit alone. Both runs at 8960d0d used two threads (`tools/run_synth`, as `make synth` runs it) on a loaded machine, and took 1,383 s (link agent) and 299 s (receive buffer) of wall-clock time. The receive buffer's estimate fell from 51 ps to 1 ps, on a path from a header bank's free list into the queue metadata that the credit change does not touch, and its timer slack is -268 ps on the line store's read address. The home filter meets it by 2 ps, on its worst estimated path from a bank's response queue count to the merged response port. The timer's worst path of both tag arrays, with wide nets unbuffered, runs through the stage-4 bypass into the stage-5 set register, at -209 ps in the home filter and -384 ps in the token cache. The rows of the request tracker, the request engine and token arrival were measured on the RTL of this tree (`tools/run_synth`, as `make synth` runs it, two threads, 148 s, 67 s and 9 s). The request tracker picks its 192 miss entries in twelve groups of 16 with a round-robin over the groups, and links a new entry behind the last entry of its line one cycle after intake, so the 192-way line compare has a stage of its own. The timer, with wide nets unbuffered, reports -332 ps in the tracker, on its write-back slots' handoff register, and -378 ps in the engine, from `kick_i` into an entry's state. The whole instance has not been synthesized at full size with the 192 miss entries. The quiesce credit hold came after the runs of the other rows and has not been synthesized. The whole top took 2,195 s of wall-clock time with two threads on a loaded machine and at most 3.4 GB. The CXS port, the receive buffer and the control unit were synthesized again at 4cc6c87, after their link error fields became counts, with one thread each (`tools/run_synth`, as `make synth` runs it). The receive buffer took 397 s, and its timer slack, with wide nets unbuffered, was -253 ps. The whole instance and the link agent have not been synthesized with the counts.
 
 The misses are listed below. The timing of the whole names only its latest path, and the worst paths by module name at most four paths of each kind (from a port or a register, to a port or a register) in each module built apart, so a unit can miss on further paths that neither list shows.
 
@@ -166,12 +166,12 @@ Token arrival was laid out once, at 4fe3559, in 264 s and at most 1.3 GB, and di
 
 `make gate` synthesizes two netlists and runs one test on each in the four-state simulator with the PDK's cell models, every flop starting at X. The CXS port runs `cxs_traffic` (seed 1) in `tb_cxs_link`. The whole `tsy_scb` is synthesized with both token arrays at 4,096 lines (`GATE_LINES` in the Makefile, the size that the layout takes) and runs `scb_smoke` (seed 1) in `tb_scb_smoke`, to which the define `SCB_NETLIST_LINES` gives the same size, because a netlist has no parameters. The RAM macros run on the models of `syn/ramcheck`. A check bound to each top (`syn/pnr/cxs_port_known.sv` and `syn/pnr/scb_known.sv`) fails the run if any control output is unknown on a clock edge after the first one out of reset. Valids, credits, CXS control pins and their check bits, link states, error outputs, the interrupt and the APB ready and error are checked, and flits, CXS data and control words and APB read data are not. A netlist is made again only when the RTL, the synthesis RAM wrappers or the constraints change. At 4,096 lines the tag banks keep their arrays in flops, and the whole top needs more than the default 6 GiB of synthesis memory, so its run is given 14 GiB.
 
-The runs below were made with `make gate SYNTH_THREADS=2` on the RTL of f694897, on a shared machine. Both passed. The request tracker has changed since, and the whole bridge has not been run at gate level with its line queues.
+The runs below were made with `make gate SYNTH_THREADS=2` on the RTL of 6800e2b, on a shared machine. Both passed. The synthesis of the whole bridge at this size estimated -381 ps on a path from the tracker's home token queue into a request engine entry's state, so its netlist does not meet 450 MHz either, which the gate-level run, having no delays, does not test.
 
 | Run | Cells | Registers | Synthesis (s) | Edges checked | Simulation (s) |
 |---|---|---|---|---|---|
 | CXS port, `cxs_traffic` | 4,631 | 1,270 | 1 | 6,253 in each of two ports | 1 |
-| Whole bridge, `scb_smoke` | 4,487,411 | 1,050,726 | 608 | 133 | 16 |
+| Whole bridge, `scb_smoke` | 4,489,715 | 1,050,038 | 890 | 133 | 22 |
 
 The smoke test is short at this size (the home snoop is answered 17 cycles after it is sent, against 151 at full size), so it covers reset, the mesh credit return, two APB reads, the refused request and the home snoop, and no link traffic. Tying off the reset pin of every flop of the bridge netlist made the check report unknown outputs and the run fail.
 
@@ -231,7 +231,7 @@ Each line is an open item with its reason. Tests listed in `dv/known_issues.list
 - A victim that the token cache posts is dropped when it meets a post of the miss entries or of another bank in the same cycle, and its set is posted again only at its next operation. Until then the set holds more lines than the way limit. Between a fill's own victim post and the eviction's acquire, another operation of the set can post a second line, so the set may lose one line more than the limit asks. Neither case has been measured.
 - The tag bank's line-order checker (`dv/unit/tcache/tb_tag_bank_check.sv`) does not model an eviction slot's acquire, which can bind the set's next victim, and the token cache unit tests issue none. Those acquires are checked only through the tracker unit tests.
 - The receive buffer's header reads are not visible at the top, so the throughput report gives packets per link instead. Forwarding entries waiting on full filter sets, the time from an eviction's post to its tokens leaving, and the polls of the request engine and the tracker's home path are printed as not measured, because no signal of this tree gives them.
-- The request engine misses 450 MHz on the timer's slack (-373 ps from `kick_i` into the entries' states at c869f45, and -483 ps from `action_i` at 9eb88e5), while the layout estimate by which timing is judged gives +36.8 ps at c869f45 (`tools/run_synth tsy_req_engine`, 155 s with two threads), on a path from an entry's state to the pick of the mesh requests. Its area grew from 21,278 um² at 6e8d99c to 32,804 um² at c869f45, and the trees between were not synthesized, so the growth is not split among the changes. The router met with 2 ps to spare at 9eb88e5. The link agent alone misses by 22 ps at d3f514f on a path inside a receive buffer, from a header bank's free list into the queue metadata, and by 2.7 ps on the receive buffer's head output by module (section Synthesis). The other units whose sources changed since their rows, and the whole instance, have not been synthesized on this tree. The whole instance missed by 141 ps at cf8823e on a path inside the engine and has not been synthesized since (section Synthesis).
+- The request engine misses 450 MHz on the timer's slack (-378 ps from `kick_i` into the entries' states at 6800e2b), while the layout estimate by which timing is judged gives +53 ps (`tools/run_synth tsy_req_engine`, 67 s with two threads), on a path from the pick of the home filter requests into an entry's state. Its area grew from 21,278 um² at 6e8d99c to 32,853 um² at 6800e2b, and the trees between were synthesized only at c869f45 (32,804 um²), so the growth is not split among the changes. The router met with 2 ps to spare at 9eb88e5. The link agent alone misses by 22 ps at d3f514f on a path inside a receive buffer, from a header bank's free list into the queue metadata, and by 2.7 ps on the receive buffer's head output by module (section Synthesis). The other units whose sources changed since their rows, and the whole instance, have not been synthesized on this tree. The whole instance missed by 141 ps at cf8823e on a path inside the engine and has not been synthesized since (section Synthesis).
 - `make synth` is not part of CI because the whole top alone takes about 41 minutes and 5 GB. The macro Liberty files exist at the typical corner only and no derate is applied at the slow and fast corners. `make ramcheck` rests on macro models whose read behaviour the Liberty files do not state.
 - Three of the thirteen units have not been laid out (home filter and token cache at 4K lines, and link agent). Six that were laid out have not passed `make pnr` (section Place and route). The mesh interface's layout leaves router DRC violations after two attempts (best 686, at 45% utilization), the request engine's after two attempts (best 838, with a 6 um macro halo), token arrival's after one (1,220) and the receive buffer's after one (792), all of the last three at the edges of macros. The request tracker stopped in global routing on congestion next to its macros in two attempts, the second on the RTL of this tree, with -275 ps of setup slack at the slow corner after clock tree synthesis (best of the two). The flit packer's routed netlist has not been proved equal to its RTL after two attempts (exit 2). A unit laid out alone times the reset from its own port, so the release of `rst_ni` across the whole instance is not timed. The gate-level run of the whole bridge was made at f694897, before the tracker's line queues, and has not been made on this tree. No unit's layout is checked beyond the router's own DRC, and the proof of a routed netlist is made with free registers (`tools/README.rst`).
 - CI's run time rests on an idle machine. A clean-clone `.ci/run` at af69bff on the otherwise idle eight-core machine took 678 s of wall-clock time and 75 processor-minutes (`make test` 579 s), within the 30 minutes and 100 processor-minutes that CI allows. A run at ba0a60f, which also built a second copy of the full-size bridge testbench for the pin-level tests and ran four more plane tests in the four-state simulator, took 879 s and 107 processor-minutes, over the limit, so both were cut before af69bff. Those two cuts account for about 10 of the 32 processor-minutes between the runs, so the figure also varies from run to run by up to about 20 processor-minutes. With other work on the machine, the same `make test` once took 1,577 s and about 170 processor-minutes, so the processor time grows with the load. A clean-clone run at 14136e9, which adds the arrival-order tests, passed (`make test` 689 passed, 0 failed, the two throughput misses failing as listed), but with two layout runs beside it on the machine it took 2,178 s and 190 processor-minutes, so the run time of this tree on an idle machine has not been measured. A two-core machine has not been run.
