@@ -559,7 +559,8 @@ Within those limits, the first seed of every test runs in both simulators.
 Its further seeds run in one simulator only, the one that took less processor time for the test.
 The choice is made by test name in ``dv/bin/run_tests`` and is listed below.
 The plane rows were chosen on the further seeds of the CI run of commit
-32de24f. The unit rows were chosen again on the clean-clone CI run of commit
+32de24f, and the pin-level row of the bridge on the first seed of
+``scb_pins_stray`` in the clean-clone CI run of commit 63b541f. The unit rows were chosen again on the clean-clone CI run of commit
 691e60c, from the first seeds, which both simulators ran. Verilator is
 cheaper only for the token cache, the home filter and the link plane, whose
 four-state runs take 1 to 10 ms a cycle. The tracker and arrival testbenches
@@ -570,6 +571,7 @@ a half of it in the tag banks and their wide-word operations.
 Tests                              Further seeds   Processor time, Verilator
                                    in              against 4-state (s)
 =================================  ==============  ========================
+``scb_pins_*``                     4-state         153 against 26
 ``scb_*``                          Verilator       About 15 ms a cycle
                                                    against 20 ms and a
                                                    30 s build a run
