@@ -141,7 +141,9 @@ The macro models follow the pins of the Liberty files and assume that read data 
 
 The constraints cut every path from `rst_ni`, because its net has no buffers in synthesis or before global placement, where the resizer buffers it. `syn/pnr/reset_timing.tcl` takes the cut back before clock tree synthesis, so the later repair steps and the corner report time the release of the reset as recovery and removal against `clk_i`, with the delays of every other input port (667 ps late, 111 ps early). The setup and hold columns take every check, so they include recovery and removal. A unit laid out alone times the reset from its own port, and the net from the instance's `rst_ni` to the units is not timed, because the whole instance is not laid out.
 
-The units below were laid out with `make pnr PNR_UNITS='...'` and three cores (`NUM_CORES=3`) on a shared machine, and are listed with the commit of the tree each was run on. Layout cells count the port buffers and repair cells and leave out fillers and taps. Seconds are wall-clock time for synthesis, layout and proof together, and a dash marks a figure that the run did not write.
+The RAM macros have their signal pins on M4 at one side edge, 24 nm from the ends of their own M4 supply straps, and a via dropped from M5 into such a pin, or just behind it, breaks the spacing, end-of-line and corner rules against those straps. After macro placement `syn/pnr/macro_pin_tracks.tcl` therefore moves each macro sideways by at most half an M5 pitch, so that its edge pins lie midway between two M5 tracks, and blocks the M5 track just behind the pins over the macro's height. The request engine keeps a macro halo of 6 um (`PNR_MACRO_HALO_tsy_req_engine`) and the request tracker is placed at 35% utilization (`PNR_UTILIZATION_tsy_req_tracker`), against 2 um and 45% for the other units.
+
+The units below were laid out with `make pnr PNR_UNITS='...'` and two or three cores (`NUM_CORES`) on a shared machine, and are listed with the commit of the tree each was run on. Layout cells count the port buffers and repair cells and leave out fillers and taps. Seconds are wall-clock time for synthesis, layout and proof together, and a dash marks a figure that the run did not write.
 
 | Unit | Top module | Synthesis cells | Layout cells | Area (um²) | Setup WC (ps) | Hold WC (ps) | Recovery WC (ps) | Removal WC (ps) | Setup BC (ps) | Hold BC (ps) | Recovery BC (ps) | Removal BC (ps) | DRC | Routed nets | Proof | Seconds | Tree |
 |---|---|---|---|---|---|---|---|---|---|---|---|---|---|---|---|---|---|
@@ -150,19 +152,19 @@ The units below were laid out with `make pnr PNR_UNITS='...'` and three cores (`
 | Persistent table | `tsy_ptable` | 38,690 | 45,475 | 5,570 | 373 | 27 | 1,306 | 27 | 682 | 35 | 1,422 | 49 | 0 | 46,063 of 46,063 | equal | 148 | f694897 |
 | Router | `tsy_router` | 35,014 | 77,931 | 8,479 | 86 | 62 | 974 | 95 | 462 | 25 | 1,257 | 68 | 0 | 91,066 of 91,066 | equal | 577 | 61bbb31 |
 | Flit packer | `tsy_flit_packer` | 62,443 | 77,626 | 10,591 | 116 | 33 | 1,318 | 61 | 484 | 33 | 1,443 | 63 | 0 | 79,732 of 79,732 | not proved (exit 2) | 961 | f694897 |
-| Request engine | `tsy_req_engine` | 231,526 | 300,125 | 38,436 | – | – | – | – | – | – | – | – | 838 | 305,320 of 305,320 | not run | 1,201 | 4fe3559 |
-| Request tracker | `tsy_req_tracker` | 484,907 | – | – | – | – | – | – | – | – | – | – | – | – | not run | 2,865 | 4fe3559 |
-| Request tracker | `tsy_req_tracker` | 481,551 | – | – | – | – | – | – | – | – | – | – | – | – | not run | 4,165 | cc4deb2 |
-| Token arrival | `tsy_token_arrival` | 56,312 | 72,237 | 12,594 | – | – | – | – | – | – | – | – | 1,220 | 74,868 of 74,868 | not run | 264 | 4fe3559 |
-| Receive buffer | `tsy_rx_buffer` | 105,207 | 120,671 | 20,072 | – | – | – | – | – | – | – | – | 792 | 122,214 of 122,214 | not run | 502 | 4fe3559 |
+| Request engine | `tsy_req_engine` | 231,526 | 303,413 | 39,005 | 44.3 | 40.9 | 503.4 | 98.9 | 452.5 | 15.1 | 1,048.4 | 76.8 | 0 | 308,608 of 308,608 | not proved (exit 2) | 3,238 | c9bcdbf |
+| Request engine | `tsy_req_engine` | 235,097 | 314,376 | 39,524 | 17.2 | 19.5 | 760.8 | 115.7 | 456.7 | 15.5 | 1,187.9 | 82.2 | 0 | 319,573 of 319,573 | not proved (exit 2) | 4,481 | 63b541f |
+| Request tracker | `tsy_req_tracker` | 485,025 | – | – | – | – | – | – | – | – | – | – | 1,331 | not all | not run | 2,492 | 93bcff3 |
+| Token arrival | `tsy_token_arrival` | 56,755 | 72,310 | 12,610 | 263.1 | 30.9 | 769.7 | 158.4 | 602.9 | 20.0 | 1,151.5 | 110.1 | 0 | 74,943 of 74,943 | equal | 256 | 63b541f |
+| Receive buffer | `tsy_rx_buffer` | 105,207 | 120,714 | 20,060 | 146.2 | 50.6 | 510.1 | 78.4 | 916.3 | 15.0 | 1,050.5 | 69.7 | 0 | 122,257 of 122,257 | equal | 968 | 63b541f |
 
 The router has 31,516 ports, so its die is sized for its pins (11% utilization against 45% for the other units), and its port buffers more than double its cell count. Its proof took 214 s of the 577.
 
-The flit packer met timing, routing and DRC at both corners, but its proof ended with exit 2 (no answer) at f694897, with 790 registers of the reference left without a partner, as it did at c59ae47 (789), so the packer has not passed `make pnr`. The mesh interface was laid out twice at f694897 and did not route cleanly. At the 45% utilization of the other units the router left 686 DRC violations (170 shorts, 260 metal spacing and 256 end-of-line and cut rules), all within an area of about 30 by 70 um, and at 30% it left 894, spread over the die, so the flow stopped at its final report on the shorts. The request engine did not route cleanly in two attempts, so it has not passed `make pnr`. Its eight `fakeram7_256x32` macros are placed along the top edge of a die of 273 by 273 um. At 63d502a, with the 2 um macro halo of the other units, they stood 3 to 6 um apart, and the router left 930 violations, 840 of them at the pin edges of six macros and the rest in one crowded spot. At 4fe3559 the engine's halo is 6 um (`PNR_MACRO_HALO_tsy_req_engine` in `syn/pnr/config.mk`), the macros stand 5 um or more apart, and the router still left 838 violations, all at the pin edges of macros and all but four at those of two, 807 of them spacing, end-of-line and corner rules on M4 and 605 of them against a supply wire. In both runs every net carried wire, and the flow stopped at its final report, whose extraction refused the shorts (RCX-0577), so no corner figures were written and no proof was made. After global routing the second run estimated 30.9 ps of setup, 10.0 ps of hold, 524 ps of recovery and 41.7 ps of removal slack at the slow corner. The runs took 27 and 20 minutes and at most 4.7 GB.
+The flit packer met timing, routing and DRC at both corners, but its proof ended with exit 2 (no answer) at f694897, with 790 registers of the reference left without a partner, as it did at c59ae47 (789), so the packer has not passed `make pnr`. The mesh interface was laid out twice at f694897 and did not route cleanly. At the 45% utilization of the other units the router left 686 DRC violations (170 shorts, 260 metal spacing and 256 end-of-line and cut rules), all within an area of about 30 by 70 um, and at 30% it left 894, spread over the die, so the flow stopped at its final report on the shorts. The request engine routes with no router violation and meets setup and hold at both corners, but its proof has not ended in equality, so it has not passed `make pnr`. Its eight `fakeram7_256x32` macros stand along the top edge of the die with a 6 um halo. At c9bcdbf, before the engine's answer checks, the proof ended with exit 2 when its 1,800 s budget ran out, with 572 registers of the reference left without a partner, and at 63b541f, with the checks, it ended the same way, finding no relation between the registers of the two netlists within its budget. That run took 2,611 s of layout and 1,792 s of proof with two cores beside other runs, and at most 4.8 GB.
 
-The request tracker was laid out twice, at 4fe3559 and, with its miss entries queued per line, at cc4deb2, which holds the tracker RTL of this tree. Both runs stopped in global routing (GRT-0232), so the tracker has not passed `make pnr`. The first run is described here. Its 72 macros leave about 2% of the die of 436 by 436 um over what detailed routing can fill, up to 145% near (26, 390) um, among the macros along the top edge. Its clock tree reaches 68,112 registers through 8 to 19 levels, with latencies of 404 to 734 ps, so the repair after clock tree synthesis inserted 120,607 hold buffers (707,960 cells with the taps) and still left -390 ps of setup slack at the slow corner, on `inject_rsp_o[316]`, and -1.2 ps of hold. The run took 2,865 s (205 s of synthesis) and at most 6.2 GB. The run at cc4deb2, with the same settings, left 4% of the die over what detailed routing can fill, up to 148% near (15, 389) um, and its repair after clock tree synthesis inserted 119,171 hold buffers and left -275 ps of setup slack at the slow corner. It took 4,165 s (238 s of synthesis) and at most 7.0 GB, beside other layout runs.
+The request tracker has not passed `make pnr` in three attempts. The first two, at 45% utilization, stopped in global routing on congestion among the macros along the top edge of the die (GRT-0232), the second on the tracker's line queues with 72 macros, -275 ps of setup slack at the slow corner after clock tree synthesis and 4,165 s. The third, at 93bcff3 with the tracker RTL of this tree (40 macros, the acknowledge map gone) and 35% utilization, passed global routing with 3,931 tracks of overflow left near (32, 391) um, and detailed routing stopped after five rounds with 1,331 violations (408 dead ends, 305 shorts and 289 end-of-line keep-out among them), most over the line RAM macros of the grant stage, and unrouted nets. Its clock tree repair inserted 89,124 hold buffers and left -234 ps of setup slack at the slow corner, on a path from the collect stage's token register to `snoop_done_ready_o`, so the tracker misses 450 MHz in layout even where it routes. That run used the macro shift of the present script without the blocked track, took 2,492 s (190 s of synthesis) and at most 10.0 GB, beside other runs, and wrote no corner figures or proof.
 
-Token arrival was laid out once, at 4fe3559, in 264 s and at most 1.3 GB, and did not route cleanly, so it has not passed `make pnr`. The router left 1,220 violations, nearly all at the pin edges of three of its eleven macros, mostly spacing, end-of-line and short rules on M4, 826 of them against a supply wire, and the flow stopped at its final report on the shorts. Global routing estimated 232.9 ps of setup, 10.1 ps of hold, 858 ps of recovery and 80.9 ps of removal slack at the slow corner. The receive buffer was laid out once, at 4fe3559, in 502 s and at most 2.0 GB, and did not route cleanly either. The router left 792 violations, every one within 1.5 um of a side of one of its fifteen macros, 717 of them on M4 and 518 against a supply wire. Global routing estimated 155.5 ps of setup, 16.1 ps of hold, 975 ps of recovery and 58.6 ps of removal slack at the slow corner. In the request engine, token arrival and the receive buffer alike, the violations lie at the edges of macros. The home filter and token cache at 4K lines and the link agent have not been laid out. A plain `make pnr` runs every unit.
+Token arrival and the receive buffer pass `make pnr` on this tree, in 256 s and 968 s with two cores beside other runs, and at most 1.3 GB and 1.9 GB. The home filter and token cache at 4K lines and the link agent have not been laid out. A plain `make pnr` runs every unit.
 
 `make gate` synthesizes two netlists and runs one test on each in the four-state simulator with the PDK's cell models, every flop starting at X. The CXS port runs `cxs_traffic` (seed 1) in `tb_cxs_link`. The whole `tsy_scb` is synthesized with both token arrays at 4,096 lines (`GATE_LINES` in the Makefile, the size that the layout takes) and runs `scb_smoke` (seed 1) in `tb_scb_smoke`, to which the define `SCB_NETLIST_LINES` gives the same size, because a netlist has no parameters. The RAM macros run on the models of `syn/ramcheck`. A check bound to each top (`syn/pnr/cxs_port_known.sv` and `syn/pnr/scb_known.sv`) fails the run if any control output is unknown on a clock edge after the first one out of reset. Valids, credits, CXS control pins and their check bits, link states, error outputs, the interrupt and the APB ready and error are checked, and flits, CXS data and control words and APB read data are not. A netlist is made again only when the RTL, the synthesis RAM wrappers or the constraints change. At 4,096 lines the tag banks keep their arrays in flops, and the whole top needs more than the default 6 GiB of synthesis memory, so its run is given 14 GiB.
 
@@ -233,8 +235,8 @@ Each line is an open item with its reason. Tests listed in `dv/known_issues.list
 - The receive buffer's header reads are not visible at the top, so the throughput report gives packets per link instead. Forwarding entries waiting on full filter sets, the time from an eviction's post to its tokens leaving, and the polls of the request engine and the tracker's home path are printed as not measured, because no signal of this tree gives them.
 - The request engine misses 450 MHz on the timer's slack (-378 ps from `kick_i` into the entries' states at 6800e2b), while the layout estimate by which timing is judged gives +53 ps (`tools/run_synth tsy_req_engine`, 67 s with two threads), on a path from the pick of the home filter requests into an entry's state. Its area grew from 21,278 um² at 6e8d99c to 32,853 um² at 6800e2b, and the trees between were synthesized only at c869f45 (32,804 um²), so the growth is not split among the changes. The router met with 2 ps to spare at 9eb88e5. The link agent alone misses by 22 ps at d3f514f on a path inside a receive buffer, from a header bank's free list into the queue metadata, and by 2.7 ps on the receive buffer's head output by module (section Synthesis). The other units whose sources changed since their rows, and the whole instance, have not been synthesized on this tree. The whole instance missed by 141 ps at cf8823e on a path inside the engine and has not been synthesized since (section Synthesis).
 - `make synth` is not part of CI because the whole top alone takes about 41 minutes and 5 GB. The macro Liberty files exist at the typical corner only and no derate is applied at the slow and fast corners. `make ramcheck` rests on macro models whose read behaviour the Liberty files do not state.
-- Three of the thirteen units have not been laid out (home filter and token cache at 4K lines, and link agent). Six that were laid out have not passed `make pnr` (section Place and route). The mesh interface's layout leaves router DRC violations after two attempts (best 686, at 45% utilization), the request engine's after two attempts (best 838, with a 6 um macro halo), token arrival's after one (1,220) and the receive buffer's after one (792), all of the last three at the edges of macros. The request tracker stopped in global routing on congestion next to its macros in two attempts, the second on the RTL of this tree, with -275 ps of setup slack at the slow corner after clock tree synthesis (best of the two). The flit packer's routed netlist has not been proved equal to its RTL after two attempts (exit 2). A unit laid out alone times the reset from its own port, so the release of `rst_ni` across the whole instance is not timed. The gate-level run of the whole bridge was made at f694897, before the tracker's line queues, and has not been made on this tree. No unit's layout is checked beyond the router's own DRC, and the proof of a routed netlist is made with free registers (`tools/README.rst`).
-- CI's run time rests on an idle machine. A clean-clone `.ci/run` at af69bff on the otherwise idle eight-core machine took 678 s of wall-clock time and 75 processor-minutes (`make test` 579 s), within the 30 minutes and 100 processor-minutes that CI allows. A run at ba0a60f, which also built a second copy of the full-size bridge testbench for the pin-level tests and ran four more plane tests in the four-state simulator, took 879 s and 107 processor-minutes, over the limit, so both were cut before af69bff. Those two cuts account for about 10 of the 32 processor-minutes between the runs, so the figure also varies from run to run by up to about 20 processor-minutes. With other work on the machine, the same `make test` once took 1,577 s and about 170 processor-minutes, so the processor time grows with the load. A clean-clone run at 14136e9, which adds the arrival-order tests, passed (`make test` 689 passed, 0 failed, the two throughput misses failing as listed), but with two layout runs beside it on the machine it took 2,178 s and 190 processor-minutes, so the run time of this tree on an idle machine has not been measured. A two-core machine has not been run.
+- Three of the thirteen units have not been laid out (home filter and token cache at 4K lines, and link agent). Four that were laid out have not passed `make pnr` (section Place and route). The mesh interface's layout leaves router DRC violations after two attempts (best 686, at 45% utilization). The request tracker did not finish detailed routing in the third of three attempts (1,331 violations and unrouted nets over its line RAM macros), and missed setup by 234 ps at the slow corner after clock tree synthesis (best of the three, the first two having stopped in global routing). The routed netlists of the flit packer (two attempts) and the request engine (two runs, both routed cleanly) have not been proved equal to their RTL (exit 2, no answer). A unit laid out alone times the reset from its own port, so the release of `rst_ni` across the whole instance is not timed. No unit's layout is checked beyond the router's own DRC, and the proof of a routed netlist is made with free registers (`tools/README.rst`).
+- CI's run time rests on an idle machine. A clean-clone `.ci/run` at af69bff on the otherwise idle eight-core machine took 678 s of wall-clock time and 75 processor-minutes (`make test` 579 s), within the 30 minutes and 100 processor-minutes that CI allows. A run at ba0a60f, which also built a second copy of the full-size bridge testbench for the pin-level tests and ran four more plane tests in the four-state simulator, took 879 s and 107 processor-minutes, over the limit, so both were cut before af69bff. Those two cuts account for about 10 of the 32 processor-minutes between the runs, so the figure also varies from run to run by up to about 20 processor-minutes. With other work on the machine, the same `make test` once took 1,577 s and about 170 processor-minutes, so the processor time grows with the load. A clean-clone run at 63b541f, which adds the arrival-order and stray-answer tests, passed (`make test` 712 passed, 0 failed, the two throughput misses failing as listed), but with three layout runs beside it on the machine it took 2,021 s and 198 processor-minutes, so the run time of this tree on an idle machine has not been measured. The further seeds of `scb_pins_stray` then moved to the four-state simulator, which saves about 4 processor-minutes. A two-core machine has not been run.
 - A remote fill that meets a full home filter set is answered only after its request escalates at the second timeout (2,185 and 2,361 cycles with the default `REQ_TIMEOUT` in the old `scb_hf_recall`), because the retry after the recall does not take the freed way (measured before recalls ran several at once). Before that change a recall that yielded to another socket's persistent request held the home's other recalls back (14 fills waited 2,700 to 4,600 cycles behind one stalled cluster in an earlier form of `scb_hf_recall_persist`). The fill latencies have not been measured with several recalls at once. `scb_hf_recall` runs at the default `REQ_TIMEOUT`, where its 4 fills escalated and waited up to 2,347 cycles (Verilator, seed 1), and the other recall tests at 250 cycles.
 - The plane drain ends once the reference model has settled and no pin has been active for 48 cycles. The margin rests on the longest silence seen inside a bridge in six instrumented four-state runs (22 cycles), not on a proof.
 - The plane's bridge library is built by Verilator without coverage, so the coverage figures come from the unit testbenches, and the plane runs add only the reference model's cover points.
@@ -245,7 +247,7 @@ Each line is an open item with its reason. Tests listed in `dv/known_issues.list
 - A kick of token arrival or the tracker takes the target of the newest of the last eight table actions of its line, so a kick that waited while the request it names was deactivated serves the active request instead (`engine_action_busy` and `engine_late_activation` cover the table actions, and no test sends a stale kick). A kick whose line's last table action is older than the eight kept still names the request that was active when its tokens arrived, and its forwarding entry can then serve a deactivated request.
 - A table action that needs a new forwarding entry while four are already parked holds back the table's actions behind it until a forwarding entry is free, as every action did before the records were added. No test fills the four records.
 - Tokens of a cluster write-back under another socket's persistent request go home and are forwarded from there by rule 5. Only capacity evictions send them straight to the requester.
-- The plane reference model allows the bridge's table 100 cycles of lag behind the link pins in its marked-entry, rule 6 and active-request checks, and skips its check of the local home's data for reads that reach the home within 100 cycles of the owner token's return.
+- The plane reference model allows the bridge's table 100 cycles of lag behind the link pins in its marked-entry, rule 6 and active-request checks, and skips its check of the local home's data for reads that reach the home within 100 cycles of the owner token's return. Its marked-entry check counts from a mark's arrival, or from the own `OP_PDEACT` leaving the pins, in plain cycles, so it would flag the two later `OP_PACT`s that section 5.3 allows (after a wait for a free slot, and after an own `OP_PDEACT` that left up to 150 counted cycles after it was made). No plane run has met either case. The bound of 150 counted cycles (250 at a `REQ_STARVE` of 1 to 15, none at 0) was worked out from the queues and the packer's class scheduling in the RTL and has not been measured.
 - The two-state random start of the four-state simulator is wired into the runner, but no test line uses it, because `scb_random_init` stopped on an internal fault of the simulator with seed 3. On a heavily loaded machine the four-state simulator also reported internal faults in plane runs, restarted and reached the runner's 900 s limit.
 - The local home model does not keep the data of a snoop data answer for later reads, which the specification allows, so that path is not exercised.
 - Finite response and writeback credits are not covered by any protocol model, and the message models cover one line with two active sockets and a bystander, and three contending sockets only in the persistent-table model.
