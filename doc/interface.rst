@@ -930,19 +930,21 @@ socket holds at most one entry per line.
   number.
 - ``OP_PDEACT`` clears the sender's entry and marks every other valid entry
   for that line. The sender clears and marks in its own table at once. An
+  own ``OP_PACT`` or ``OP_PDEACT`` leaves at most 150 counted cycles after
+  the table makes it, counted as below with the credits of ``CQ_PER``, at a
+  ``REQ_STARVE`` of 16 or more (250 at 1 to 15, and no bound at zero). An
   own ``OP_PDEACT`` marks the entries that the table holds when it is made,
-  at most 150 counted cycles before it leaves, so an ``OP_PACT`` that
-  arrives in that time may stay unmarked until the next ``OP_PDEACT`` of
-  the line. The cycles are counted as below with the credits of
-  ``CQ_PER``, and the bound assumes a ``REQ_STARVE`` of 16 or more. It is
-  250 cycles for 1 to 15, and a ``REQ_STARVE`` of zero gives none.
+  so an ``OP_PACT`` that arrives before it leaves may stay unmarked until
+  the next ``OP_PDEACT`` of the line.
 - A socket does not send ``OP_PACT`` for a line while its own table holds a
-  marked entry for that line. The rule applies when the request is made.
-  An ``OP_PACT`` made before a mark of its line arrived may still leave
-  within ``RSP_LAG`` counted cycles of the mark's arrival, counted as
-  below. A request that waits for a free slot may leave later, within
-  ``RSP_LAG`` counted cycles of the socket's own ``OP_PDEACT`` that frees
-  the slot it takes.
+  marked entry for that line. The rule applies when the request is checked,
+  before it waits for a free slot and for the table to make its
+  ``OP_PACT``. The table makes a message only while it can pass changes
+  of the active requests on to the request engine, and the engine can hold
+  them back until local snoops end, so neither wait has a bound in counted
+  cycles. An ``OP_PACT`` checked before a mark of its line arrived may
+  therefore leave at any time after the mark, within the bound above of the
+  table making it.
 - A persistent request that has what it needs serves every local request
   queued on its line at that moment, in order, and sends ``OP_PDEACT`` once
   the last of them has been acknowledged. Local requests that join a line

@@ -1913,7 +1913,9 @@ four records (``RQE_PARKED``), and the parked actions take the next free
 forwarding entries ahead of new actions and kicks. A later action of a
 parked line replaces the parked one, or drops it when no other socket's
 request is active. ``action_ready_o`` is low only while all four records
-are taken and the action needs a new entry.
+are taken and the action needs a new entry. The persistent table then
+stops taking messages once its action queue is full, and the response bound
+of the specification is not kept until a forwarding entry is free.
 
 The engine keeps the last eight table actions (``RQE_HISTORY``) and counts
 them with a four-bit sequence. Each request in the intake keeps the count at

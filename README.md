@@ -245,9 +245,10 @@ Each line is an open item with its reason. Tests listed in `dv/known_issues.list
 - The plane, error-path and link-plane testbenches take their CXS pin arrays and link models from `dv/plane/common/` (`plane_cxs_pins.svh`, `plane_link.svh`), and the two test peers keep their owed credits in `owed_credits` of `link_plane_pkg`. The CXS port connections of the bridges and link agents, the CXS monitor of the plane and link-plane testbenches, and the port lists of the absent peer (`dv/plane/errors/absent_peer.sv`) and the full-size bridge testbench's link peer (`dv/unit/scb/scb_link_peer.sv`) are still written twice, as a duplicate-lines check of the tree shows.
 - A transient request whose `REQ_TIMEOUT` is shorter than the loaded read latency is broadcast again while its tokens are on their way, and the home serves the read twice. The second token goes home from the requester.
 - A kick of token arrival or the tracker takes the target of the newest of the last eight table actions of its line, so a kick that waited while the request it names was deactivated serves the active request instead (`engine_action_busy` and `engine_late_activation` cover the table actions, and no test sends a stale kick). A kick whose line's last table action is older than the eight kept still names the request that was active when its tokens arrived, and its forwarding entry can then serve a deactivated request.
-- A table action that needs a new forwarding entry while four are already parked holds back the table's actions behind it until a forwarding entry is free, as every action did before the records were added. No test fills the four records.
+- A table action that needs a new forwarding entry while four are already parked holds back the table's actions behind it until a forwarding entry is free, which can wait on local snoops. Once the table's queue of eight actions is full, the table takes no persistent message, received or its own, so in that time the bridge does not keep the response bound of section 5.3 (`RSP_LAG`), which counts from a message's arrival at the pins. Section 5.3 states the wait for an own `OP_PACT`. This was found by reading the RTL, and no test fills the four records.
+- The counted cycles of section 5.3 do not bound the bridge's own persistent messages when uncounted cycles come between them. When a port's shared header credits come back one at a time, a write-back can take each one in a counted cycle, and a response can take the uncounted cycle between, in which `CQ_PER` lacks a header credit, so the packer's class round-robin never reaches `CQ_PER`. This was found with a model of the packer's class scheduling, not by a test, and the same may hold for `CQ_RSP` and `RSP_LAG`, which was not checked.
 - Tokens of a cluster write-back under another socket's persistent request go home and are forwarded from there by rule 5. Only capacity evictions send them straight to the requester.
-- The plane reference model allows the bridge's table 100 cycles of lag behind the link pins in its marked-entry, rule 6 and active-request checks, and skips its check of the local home's data for reads that reach the home within 100 cycles of the owner token's return. Its marked-entry check counts from a mark's arrival, or from the own `OP_PDEACT` leaving the pins, in plain cycles, so it would flag the two later `OP_PACT`s that section 5.3 allows (after a wait for a free slot, and after an own `OP_PDEACT` that left up to 150 counted cycles after it was made). No plane run has met either case. The bound of 150 counted cycles (250 at a `REQ_STARVE` of 1 to 15, none at 0) was worked out from the queues and the packer's class scheduling in the RTL and has not been measured.
+- The plane reference model allows the bridge's table 100 cycles of lag behind the link pins in its marked-entry, rule 6 and active-request checks, and skips its check of the local home's data for reads that reach the home within 100 cycles of the owner token's return. Its marked-entry check counts from a mark's arrival, or from the own `OP_PDEACT` leaving the pins, in plain cycles, so it would flag two kinds of `OP_PACT` that section 5.3 allows: one checked before a mark arrived that leaves more than 100 cycles after the mark, and one sent while another socket's entry is unmarked in the bridge's table because that socket's `OP_PACT` arrived before the bridge's own `OP_PDEACT` of the line left. No plane run has met either case. The bound of 150 counted cycles on an own persistent message (250 at a `REQ_STARVE` of 1 to 15, none at 0) was worked out from the queue depths in the RTL and an exhaustive search of one port's class scheduling, which gave at most 117 and 195 counted cycles. It has not been measured by a test.
 - The two-state random start of the four-state simulator is wired into the runner, but no test line uses it, because `scb_random_init` stopped on an internal fault of the simulator with seed 3. On a heavily loaded machine the four-state simulator also reported internal faults in plane runs, restarted and reached the runner's 900 s limit.
 - The local home model does not keep the data of a snoop data answer for later reads, which the specification allows, so that path is not exercised.
 - Finite response and writeback credits are not covered by any protocol model, and the message models cover one line with two active sockets and a bystander, and three contending sockets only in the persistent-table model.
