@@ -305,8 +305,8 @@ owed credits are returned.
 2.6 Persistent table
 --------------------
 
-``tsy_ptable`` takes updates from three sources, in priority order, and
-answers lookups and queries. Its ports are listed below.
+``tsy_ptable`` takes updates from three sources in turn, and answers
+lookups and queries. Its ports are listed below.
 
 ===========================  ===  ===========================  ==============
 Port group                   Dir  Peer                         Content
@@ -2459,7 +2459,9 @@ queued on its line, then deactivates.
 ``tsy_ptable`` holds 40 entries (eight sockets by ``PT_ENTRIES``), each with
 valid, marked, write and a line address, and compares a line against all of
 them in one stage. Updates pass through one pipeline in order, one a cycle.
-Stage 0 picks a source, in the priority router, tracker slots, recall entry.
+Stage 0 picks the router, the tracker slots or the recall entry in
+round-robin order, and a periodic re-send enters only in a cycle that no
+source takes.
 Stage 1 compares the line and writes the table, and stage 2 finds the active
 entry before and after the update and forms the action. The operations are
 listed below.
