@@ -480,25 +480,109 @@ Plusarg            Meaning
 
 ``make test`` runs CI's selection of runs, and ``make test ALL=1`` runs
 every seed of every test in both simulators. The selection differs from the
-whole set in three ways, because a plane cycle costs 15 to 20 ms of
+whole set in four ways, because a plane cycle costs 15 to 20 ms of
 processor time in either simulator and the whole set took 220
 processor-minutes on the CI machine:
 
 - A plane or error-path test runs its first seed alone.
-- Of the plane and error-path tests, the twelve named in
+- Of the plane and error-path tests, the ten named in
   ``FOURSTATE_PLANE_TESTS`` of ``dv/bin/run_tests`` also run in the
-  four-state simulator, and the others in Verilator alone. They are remote
-  read, local hit, write-back, home snoop, reset under traffic, random start
-  state, latency, a failed snoop with owner data, and four error-path tests,
-  one of which runs recalls. ``scb_latency`` and ``scb_local_hit``, whose
-  four-state runs once found a lost wake-up of the tracker, are among them.
-  ``scb_remote_write``, ``scb_hf_recall``, ``scb_tc_evict_ways16`` and
-  ``scb_persist_two_sockets`` were taken out of the four-state selection to
-  keep CI within 100 processor-minutes once the pin-level and miss-path
-  tests were added (their four-state runs took 63 to 84 s each). They
-  still run in Verilator in CI, and in both simulators with ``ALL=1``.
+  four-state simulator, and the others in Verilator alone. They are local
+  hit, latency, write-back, home snoop, reset under traffic, a failed snoop
+  with owner data, and four error-path tests, one of which runs recalls.
+  ``scb_latency`` and ``scb_local_hit``, whose four-state runs once found a
+  lost wake-up of the tracker, are among them.
 - The ideal-bridge tests (``plane_model_*``), which check the reference model
   and contain no RTL, run in the four-state simulator alone.
+- A unit test whose further seeds run in the four-state simulator runs its
+  first seed there alone as well, unless the coverage figures need its
+  Verilator run.
+
+The plane tests taken out of the four-state selection are listed below with
+the processor time of their four-state runs and the reason. They still run
+in Verilator in CI, and in both simulators with ``ALL=1``.
+
+=============================  ===========  ==================================
+Test                           4-state (s)  Reason
+=============================  ===========  ==================================
+``scb_remote_write``,          63 to 84     Taken out to keep CI within 100
+``scb_hf_recall``,                          processor-minutes once the
+``scb_tc_evict_ways16``,                    pin-level and miss-path tests
+``scb_persist_two_sockets``                 were added
+``scb_remote_read``            45           Its one remote read is the
+                                            operation that ``scb_latency``
+                                            runs four times
+``scb_random_init``            152          Every four-state run starts from
+                                            random register contents, and its
+                                            traffic is that of ``scb_small``
+=============================  ===========  ==================================
+
+The times of ``scb_remote_read`` and ``scb_random_init`` are user plus
+system seconds of the clean-clone CI run of commit 25baf0f
+(``build/test/times.txt`` of ``make test``).
+
+The Verilator runs of the unit tests are the line, branch and cover point
+run of section 1.7, and CI keeps only those that the figures need. The
+tests named ``both`` in ``ONE_SIMULATOR_TESTS`` run their first seed in
+both simulators. The other tests of the arrival, CXS, packer, mesh,
+persistent table, register, engine, tracker, tracker home and pin-level
+families run in the four-state simulator alone, as do the tests of
+``tb_router``, ``tb_rxbuf``, ``tb_ctrl_linkup``, ``tb_fifo``,
+``tb_secded``, ``tb_scb_wb_merge`` and ``tb_tcache_full``, whose Verilator
+builds are then not made. The token cache, home filter, link plane and
+full-size bridge tests keep their Verilator runs, because their further
+seeds run in Verilator. A new test of a family that runs in the four-state
+simulator adds nothing to the coverage until it is named ``both``.
+
+The kept runs were chosen with the counting of ``dv/bin/coverage_summary``
+on the coverage files of the clean-clone CI run of commit 25baf0f. Runs were
+taken out, dearest first, while the lines, branches and cover properties
+hit stayed those of the whole run and every cover property kept two runs
+that hit it, or all of them where fewer did. On the results of the new
+selection alone the summary counted 5,972 of 6,046 lines (98.8%) and 2,254
+of 2,300 branches (98.0%), the same as for the whole run, with every cover
+point hit (``make coverage``). The queue went from 299 Verilator runs on 22
+builds to 170 on 15, with the four-state runs at 415
+(``make test LIST_ONLY=1``).
+
+The lines, branches and cover points that only one testbench's Verilator
+runs hit in that run are listed below, with the whole design's figures that
+the summary gave without that testbench and the processor time of its build
+and runs. A testbench with no loss is not built in CI.
+
+====================  ===========  =====  ========  ======  ======  ========
+Testbench             Build and    Lines  Branches  Cover   Lines   Branches
+                      runs (s)     lost   lost      points  left    left
+====================  ===========  =====  ========  ======  ======  ========
+``tb_scb_smoke``      1,046        11     13        0       98.6%   97.4%
+``tb_req_tracker``    645          102    58        1       97.1%   95.5%
+``tb_req_engine``     635          51     37        2       97.9%   96.4%
+``tb_link_plane``     353          2      2         0       98.7%   97.9%
+``tb_tcache``         269          4      2         0       98.7%   97.9%
+``tb_arrival``        231          19     12        1       98.5%   97.5%
+``tb_tcache_full``    177          0      0         0       98.8%   98.0%
+``tb_hfilter``        136          2      1         0       98.7%   98.0%
+``tb_trk_home``       135          71     40        1       97.6%   96.3%
+``tb_router``         79           0      0         0       98.8%   98.0%
+``tb_ptable``         77           0      2         2       98.8%   97.9%
+``tb_rxbuf``          43           0      0         0       98.8%   98.0%
+``tb_mesh_if``        41           1      1         4       98.8%   98.0%
+``tb_flit_packer``    39           0      1         0       98.8%   98.0%
+``tb_ctrl_regs``      34           17     12        0       98.5%   97.5%
+``tb_cxs_link``       31           3      3         1       98.7%   97.9%
+``tb_ctrl_linkup``    25           0      0         0       98.8%   98.0%
+``tb_secded``         10           0      0         0       98.8%   98.0%
+``tb_scb_wb_merge``   8            0      0         0       98.8%   98.0%
+``tb_fifo``           8            0      0         0       98.8%   98.0%
+====================  ===========  =====  ========  ======  ======  ========
+
+``tb_link_plane`` includes the build of its agent library. Without
+``tb_scb_smoke`` the summary also fails, because no run then places a
+coverage point in ``rtl/tsy_scb.sv``, which the plane library counts no
+line of. Of the families whose further seeds run in the four-state
+simulator, the pin-level tests alone lose 7 lines and 3 branches without
+Verilator, and the register tests 22 lines and 15 branches. The other
+families lose what their testbench loses above.
 
 Verilator builds each top once, with line, branch and cover point coverage
 (``--coverage-line --coverage-user``), and runs every seed of its tests from
@@ -555,7 +639,8 @@ receive buffer of one port, at the falling edge after the write, exactly
 once until the port is lowered again. The wrapper counts the receive-buffer
 flips on an output. The RTL has no test ports.
 
-Within those limits, the first seed of every test runs in both simulators.
+Within those limits, the first seed of every other test runs in both
+simulators.
 Its further seeds run in one simulator only, the one that took less processor time for the test.
 The choice is made by test name in ``dv/bin/run_tests`` and is listed below.
 The plane rows were chosen on the further seeds of the CI run of commit

@@ -194,7 +194,7 @@ make model    # the Murphi protocol models (outside CI; needs the rumur package)
 make formal   # every proof task of dv/formal, each under a wall-clock limit, with a pass/fail summary
 ```
 
-CI runs `.ci/run`, which calls `make lint` beside `make test`, then `make coverage`, `make formal`, `make mutants` and `make elab`, with the parallelism taken from the core count, and prints its own wall-clock and processor time at the end. Every Verilator testbench is built once, with line, branch and cover point coverage, and all its seeds run on that build, so `make coverage` only merges and checks what the test runs wrote. The bridge wrapper of the plane tests and the link agent of the link plane are built once as Verilator libraries and linked into their testbenches. The first seed of every unit test runs in both simulators and further seeds in the one that runs them cheaper. A plane or error-path test runs its first seed alone, in Verilator, and twelve of them also in the four-state simulator with shorter windows, and the ideal-bridge tests run in the four-state simulator alone. `make test ALL=1` runs every seed of every test in both simulators (section 1.6 of `doc/test_plan.rst`). A clean-clone run of `.ci/run` at af69bff on the otherwise idle eight-core machine took 678 s of wall-clock time and 75 processor-minutes (known issues). The tools, their versions and their command lines are described in `tools/README.rst`.
+CI runs `.ci/run`, which calls `make lint` beside `make test`, then `make coverage`, `make formal`, `make mutants` and `make elab`, with the parallelism taken from the core count, and prints its own wall-clock and processor time at the end. Every Verilator testbench is built once, with line, branch and cover point coverage, and all its seeds run on that build, so `make coverage` only merges and checks what the test runs wrote. The bridge wrapper of the plane tests and the link agent of the link plane are built once as Verilator libraries and linked into their testbenches. Further seeds of a unit test run in the simulator that runs them cheaper. The first seed runs in both simulators where that is Verilator or where the line, branch and cover point figures need its Verilator run, and otherwise in the four-state simulator alone, so seven unit testbenches are not built by Verilator in CI. On the coverage files of the clean-clone CI run of 25baf0f, the Verilator runs so kept hit the same 98.8% of lines, 98.0% of branches and every cover point as all of that run's (`make coverage`). A plane or error-path test runs its first seed alone, in Verilator, and ten of them also in the four-state simulator with shorter windows, and the ideal-bridge tests run in the four-state simulator alone. `make test ALL=1` runs every seed of every test in both simulators (section 1.6 of `doc/test_plan.rst`). A clean-clone run of `.ci/run` at af69bff on the otherwise idle eight-core machine took 678 s of wall-clock time and 75 processor-minutes (known issues). The tools, their versions and their command lines are described in `tools/README.rst`.
 
 ## Layout
 
@@ -236,7 +236,7 @@ Each line is an open item with its reason. Tests listed in `dv/known_issues.list
 - The request engine misses 450 MHz on the timer's slack (-378 ps from `kick_i` into the entries' states at 6800e2b), while the layout estimate by which timing is judged gives +53 ps (`tools/run_synth tsy_req_engine`, 67 s with two threads), on a path from the pick of the home filter requests into an entry's state. Its area grew from 21,278 um² at 6e8d99c to 32,853 um² at 6800e2b, and the trees between were synthesized only at c869f45 (32,804 um²), so the growth is not split among the changes. The router met with 2 ps to spare at 9eb88e5. The link agent alone misses by 22 ps at d3f514f on a path inside a receive buffer, from a header bank's free list into the queue metadata, and by 2.7 ps on the receive buffer's head output by module (section Synthesis). The other units whose sources changed since their rows, and the whole instance, have not been synthesized on this tree. The whole instance missed by 141 ps at cf8823e on a path inside the engine and has not been synthesized since (section Synthesis).
 - `make synth` is not part of CI because the whole top alone takes about 41 minutes and 5 GB. The macro Liberty files exist at the typical corner only and no derate is applied at the slow and fast corners. `make ramcheck` rests on macro models whose read behaviour the Liberty files do not state.
 - Three of the thirteen units have not been laid out (home filter and token cache at 4K lines, and link agent). Four that were laid out have not passed `make pnr` (section Place and route). The mesh interface's layout leaves router DRC violations after two attempts (best 686, at 45% utilization). The request tracker did not finish detailed routing in the third of three attempts (1,331 violations and unrouted nets over its line RAM macros), and missed setup by 234 ps at the slow corner after clock tree synthesis (best of the three, the first two having stopped in global routing). The routed netlists of the flit packer (two attempts) and the request engine (two runs, both routed cleanly) have not been proved equal to their RTL (exit 2, no answer). A unit laid out alone times the reset from its own port, so the release of `rst_ni` across the whole instance is not timed. No unit's layout is checked beyond the router's own DRC, and the proof of a routed netlist is made with free registers (`tools/README.rst`).
-- CI's run time rests on an idle machine. A clean-clone `.ci/run` at af69bff on the otherwise idle eight-core machine took 678 s of wall-clock time and 75 processor-minutes (`make test` 579 s), within the 30 minutes and 100 processor-minutes that CI allows. A run at ba0a60f, which also built a second copy of the full-size bridge testbench for the pin-level tests and ran four more plane tests in the four-state simulator, took 879 s and 107 processor-minutes, over the limit, so both were cut before af69bff. Those two cuts account for about 10 of the 32 processor-minutes between the runs, so the figure also varies from run to run by up to about 20 processor-minutes. With other work on the machine, the same `make test` once took 1,577 s and about 170 processor-minutes, so the processor time grows with the load. A clean-clone run at 63b541f, which adds the arrival-order and stray-answer tests, passed (`make test` 712 passed, 0 failed, the two throughput misses failing as listed), but with three layout runs beside it on the machine it took 2,021 s and 198 processor-minutes, A clean-clone run of the landed tree (b7aeb73) on the otherwise idle machine spent 1,469 s of wall-clock time and 179 processor-minutes in `make test` alone (the plane library build 889 s of processor time, `tb_scb_smoke` 616 s, `scb_throughput` 414 s), so CI on this tree is over the 100 processor-minutes that it is allowed, and its whole run is close to the 30 minutes. The cuts needed have not been made. A two-core machine has not been run.
+- CI's run time rests on an idle machine. A clean-clone `.ci/run` at af69bff on the otherwise idle eight-core machine took 678 s of wall-clock time and 75 processor-minutes (`make test` 579 s), within the 30 minutes and 100 processor-minutes that CI allows. A run at ba0a60f, which also built a second copy of the full-size bridge testbench for the pin-level tests and ran four more plane tests in the four-state simulator, took 879 s and 107 processor-minutes, over the limit, so both were cut before af69bff. Those two cuts account for about 10 of the 32 processor-minutes between the runs, so the figure also varies from run to run by up to about 20 processor-minutes. With other work on the machine, the same `make test` once took 1,577 s and about 170 processor-minutes, so the processor time grows with the load. A clean-clone run at 63b541f, which adds the arrival-order and stray-answer tests, passed (`make test` 712 passed, 0 failed, the two throughput misses failing as listed), but with three layout runs beside it on the machine it took 2,021 s and 198 processor-minutes, A clean-clone run of the landed tree (b7aeb73) on the otherwise idle machine spent 1,469 s of wall-clock time and 179 processor-minutes in `make test` alone (the plane library build 889 s of processor time, `tb_scb_smoke` 616 s, `scb_throughput` 414 s), so CI on this tree is over the 100 processor-minutes that it is allowed, and its whole run is close to the 30 minutes. CI's selection now leaves out 129 Verilator unit runs, seven Verilator builds and two four-state plane runs, which took 1,399 of the 10,443 processor-seconds of `make test` in the clean-clone run of 25baf0f (`build/test/times.txt`). The whole run has not been measured with the new selection, and the rest of the cut to 100 processor-minutes rests on shorter plane runs, cheaper testbench builds and a cheaper RTL. A two-core machine has not been run.
 - A remote fill that meets a full home filter set is answered only after its request escalates at the second timeout (2,185 and 2,361 cycles with the default `REQ_TIMEOUT` in the old `scb_hf_recall`), because the retry after the recall does not take the freed way (measured before recalls ran several at once). Before that change a recall that yielded to another socket's persistent request held the home's other recalls back (14 fills waited 2,700 to 4,600 cycles behind one stalled cluster in an earlier form of `scb_hf_recall_persist`). The fill latencies have not been measured with several recalls at once. `scb_hf_recall` runs at the default `REQ_TIMEOUT`, where its 4 fills escalated and waited up to 2,347 cycles (Verilator, seed 1), and the other recall tests at 250 cycles.
 - The plane drain ends once the reference model has settled and no pin has been active for 48 cycles. The margin rests on the longest silence seen inside a bridge in six instrumented four-state runs (22 cycles), not on a proof.
 - The plane's bridge library is built by Verilator without coverage, so the coverage figures come from the unit testbenches, and the plane runs add only the reference model's cover points.
