@@ -171,8 +171,10 @@ class plane_mesh;
   longint unsigned        local_due     [$];
   int unsigned            local_latency;
 
-  // Percent of cycles in which a credit return to the bridge is held back
+  // Percent of cycles in which a credit return to the bridge is held back,
+  // and the returns held back so far
   int unsigned            backpressure  [NUM_CH];
+  longint unsigned        credits_held;
 
   longint unsigned        flits_to_bridge;
   longint unsigned        flits_from_bridge;
@@ -186,6 +188,7 @@ class plane_mesh;
       cluster_inbox[c] = new();
     end
     local_latency = 3;
+    credits_held  = 0;
     for (int ch = 0; ch < NUM_CH; ch++) begin
       backpressure[ch] = 0;
     end
@@ -308,10 +311,14 @@ class plane_mesh;
           rx_credits[ch]--;
           flits_to_bridge++;
         end
-        if (tx_owed[ch] > 0 && !chance(backpressure[ch])) begin
-          vif.tx_crd[ch] = 1'b1;
-          tx_owed[ch]--;
-          tx_granted[ch]++;
+        if (tx_owed[ch] > 0) begin
+          if (!chance(backpressure[ch])) begin
+            vif.tx_crd[ch] = 1'b1;
+            tx_owed[ch]--;
+            tx_granted[ch]++;
+          end else begin
+            credits_held++;
+          end
         end
       end
     end

@@ -300,6 +300,7 @@ endtask
 function void plan_scenario();
   logic [LINE_ADDR_W-1:0] line;
   int unsigned            offset;
+  int unsigned            flag_writes;
   case (test_name)
     "remote_read": begin
       add_step(0, 1, 0, STEP_LOAD, make_addr(0, 100, 0));
@@ -364,15 +365,18 @@ function void plan_scenario();
       end
     end
 
-    // Readers spin on a flag that one socket writes
+    // Readers spin on a flag that one socket writes, five loads a store.
+    // +flag_writes sets the number of stores.
     "flag_spin": begin
+      flag_writes = 20;
+      void'($value$plusargs("flag_writes=%d", flag_writes));
       line = make_addr(6, 180, 0);
-      for (int k = 0; k < 20; k++) begin
+      for (int k = 0; k < int'(flag_writes); k++) begin
         add_step(k * 200, 4, 0, STEP_STORE, line);
       end
       for (int reader = 0; reader < NUM_SOCKETS; reader++) begin
         if (reader != 4 && reader != 7) begin
-          for (int k = 0; k < 100; k++) begin
+          for (int k = 0; k < int'(flag_writes) * 5; k++) begin
             add_step(k * 40, reader, 0, STEP_LOAD, line);
           end
         end

@@ -78,13 +78,21 @@
     join_none
   endtask
 
+  // +race_pairs takes fewer pairs, in whole groups from the first, so the
+  // offsets of the later groups are left out
   task run_engine_race();
     int unsigned in_data;
     int unsigned before_data;
+    int unsigned pairs;
+    pairs = RACE_PAIRS;
+    void'($value$plusargs("race_pairs=%d", pairs));
+    if (pairs < RACE_GROUP || pairs > RACE_PAIRS) begin
+      pairs = RACE_PAIRS;
+    end
     for (int s = 0; s < NUM_SOCKETS; s++) begin
       set_timeout(s, RACE_TIMEOUT);
     end
-    for (int g = 0; g < int'(RACE_PAIRS / RACE_GROUP); g++) begin
+    for (int g = 0; g < int'(pairs / RACE_GROUP); g++) begin
       fork
         begin
           for (int i = 0; i < int'(RACE_GROUP); i++) begin
@@ -97,7 +105,7 @@
     in_data     = ref_model.cover_count["cp_snoop_after_engine_data"];
     before_data = ref_model.cover_count["cp_engine_read_under_snoop"];
     $display("engine_cancel_race: %0d pairs, %0d home snoops after the entry's data, %0d entry reads under a home snoop, %0d escalations",
-             RACE_PAIRS, in_data, before_data, ref_model.escalations);
+             pairs / RACE_GROUP * RACE_GROUP, in_data, before_data, ref_model.escalations);
     expect_cover("cp_snoop_after_engine_data");
     expect_cover("cp_engine_read_under_snoop");
   endtask

@@ -48,6 +48,7 @@ module tb_plane_top #(
   int unsigned     seed;
   string           test_name;
   int unsigned     operations;
+  int unsigned     writers;
   int unsigned     clusters_used;
   int unsigned     lines_per_home;
   int unsigned     cache_lines;
@@ -306,6 +307,7 @@ module tb_plane_top #(
     link_plane_pkg::rng_seed(seed);
 
     operations     = 10;
+    writers        = NUM_CLUSTERS / CONTENDED_LINES;
     clusters_used  = 4;
     lines_per_home = 4;
     cache_lines    = 8;
@@ -397,6 +399,7 @@ module tb_plane_top #(
     end
 
     void'($value$plusargs("ops=%d", operations));
+    void'($value$plusargs("writers=%d", writers));
     void'($value$plusargs("clusters=%d", clusters_used));
     void'($value$plusargs("readers=%d", readers));
     void'($value$plusargs("window=%d", window));
@@ -886,6 +889,12 @@ module tb_plane_top #(
         check(ref_model.cover_count["cp_home_shared"] + ref_model.cover_count["cp_home_data"] > 0, SRC_TB,
               "home snoop: no shared answer");
       end
+
+      // DR-10: the readers escalate and read persistently
+      "flag_spin": begin
+        check(ref_model.escalations > 0, SRC_TB, "flag spin: no request escalated");
+        expect_cover("cp_persistent_read");
+      end
       default: ;
     endcase
   endtask
@@ -1233,10 +1242,11 @@ module tb_plane_top #(
   endtask
 
   // Every socket's clusters write the four lines, four writers a line
+  // unless +writers takes fewer
   task automatic writer(int unsigned s, int unsigned c);
     logic [LINE_ADDR_W-1:0] line;
     line = footprint[c / (NUM_CLUSTERS / CONTENDED_LINES)];
-    for (int n = 0; n < int'(operations); n++) begin
+    for (int n = 0; n < int'(operations) && c % (NUM_CLUSTERS / CONTENDED_LINES) < writers; n++) begin
       clusters[s][c].store(line);
       clusters[s][c].idle(rand_range(0, idle_max));
     end
@@ -1262,8 +1272,8 @@ module tb_plane_top #(
   endtask
 
   function void report_contention();
-    $display("contention: longest wait %0d cycles against the target of at most %0d, %0d escalations, 8 sockets x 4 writers a line on %0d lines, 40-cycle hops, 80-cycle memory (make test TESTS=^scb_contention$)",
-             ref_model.longest_wait, bound, ref_model.escalations, CONTENDED_LINES);
+    $display("contention: longest wait %0d cycles against the target of at most %0d, %0d escalations, 8 sockets x %0d writers a line on %0d lines, 40-cycle hops, 80-cycle memory (make test TESTS=^scb_contention$)",
+             ref_model.longest_wait, bound, ref_model.escalations, writers, CONTENDED_LINES);
     check(ref_model.longest_wait <= bound, SRC_TB,
           $sformatf("contention: longest wait %0d cycles, target %0d", ref_model.longest_wait, bound));
   endfunction
@@ -1433,7 +1443,38 @@ module tb_plane_top #(
     join
   endtask
 
+  // Credit returns to the bridges that the meshes held back during the
+  // test's traffic. The bring-up is left out, because every channel starts
+  // with all of its credits owed.
+  longint unsigned held_in_traffic;
+
+  function longint unsigned credits_held();
+    longint unsigned held;
+    held = 0;
+    for (int s = 0; s < NUM_SOCKETS; s++) begin
+      held += meshes[s].credits_held;
+    end
+    return held;
+  endfunction
+
+  // Random traffic crossed every bridge, and under backpressure the meshes
+  // held credits back from them
+  function void check_traffic();
+    if (!(test_name inside {"small", "random_init", "large", "backpressure", "reset"})) begin
+      return;
+    end
+    for (int s = 0; s < NUM_SOCKETS; s++) begin
+      check(ref_model.completed_bridge[s] > 0, SRC_TB,
+            $sformatf("%s: no cluster request of socket %0d completed through its bridge", test_name, s));
+    end
+    if (backpressure > 0) begin
+      $display("backpressure: %0d credit returns held back during the traffic", held_in_traffic);
+      check(held_in_traffic > 0, SRC_TB, "backpressure: no credit return was held back during the traffic");
+    end
+  endfunction
+
   task check_after_drain(); /*verilator no_inline_task*/
+    check_traffic();
     check_escalation_counters();
     check_recall_counters();
     check_memory();
@@ -1465,6 +1506,7 @@ module tb_plane_top #(
     end
     packets_on_links = 0;
     last_activity    = 0;
+    held_in_traffic  = 0;
 
     // The interface handles are taken in the generate loop at time zero.
     // Reset then falls, so that it is an edge even from a random start of 0.
@@ -1509,6 +1551,7 @@ module tb_plane_top #(
         run_traffic();
       join_none
       repeat (rand_range(300, 800)) @(posedge clk);
+      check(clusters_busy(), SRC_TB, "reset: the traffic ended before the reset");
       disable fork;
       $display("reset of the plane at cycle %0d", cycle);
       reset_plane();
@@ -1524,9 +1567,11 @@ module tb_plane_top #(
       start_plane();
     end
 
-    phase_start[0] = cycle;
+    phase_start[0]  = cycle;
+    held_in_traffic = credits_held();
     run_test_body();
-    phase_start[1] = cycle;
+    held_in_traffic = credits_held() - held_in_traffic;
+    phase_start[1]  = cycle;
     drain();
     phase_start[2] = cycle;
     check_after_drain();
