@@ -444,47 +444,57 @@ watchdog and ends with one verdict line and ``$finish``. One test is run with
 the ideal bridge with ``make test TESTS=^plane_model`` and all tests of the
 RTL plane with ``make test TESTS=^scb_``. The plusargs are listed below.
 
-=================  =========================================================
-Plusarg            Meaning
-=================  =========================================================
-``+test=NAME``     Traffic or scenario, section 4.1
-``+seed=N``        Random stream
-``+fault=NAME``    Planted fault of the ideal bridge, section 1.3
-``+expect_fault``  Pass only when the reference model reports the fault
-``+ops=N``         Operations per cluster in random traffic
-``+clusters=N``    Clusters per socket that issue traffic (1 to 16)
-``+watchdog=N``    Cycle limit (400,000 for ``tb_plane_model``, 15,000 to
-                   40,000 for ``tb_plane_top``)
-``+trace=ADDR``    Print every event of one line (hexadecimal line address)
-``+latency=N``     Link hop latency in cycles (``tb_plane_top``)
-``+readers=N``     Loads outstanding per cluster in ``scb_throughput``
-``+window=N``      Measured cycles of the throughput tests (default 2,000
-                   in ``scb_throughput``, 1,500 in ``scb_throughput_evict``)
-``+keep_sets=N``   Sets of every bank in the footprint of ``scb_throughput``
-``+sweep=0``       No final read-back of every line in the drain
-``+bound=N``       Longest wait of a cluster request (default 8,000)
-``+link_layer``    CXS credit loop closed at each end of a hop
-``+table_lag=N``   Cycles a persistent table may lag its pins (default 100)
-``+check_order``   Check that each line's cluster requests are answered in
-                   arrival order at the bridge (off by default)
-``+recall_ops=N``  Random operations of each recall cluster after its loads
-                   (``errors_recalls``, default 2)
-``+memory=N``      Memory read latency of the home models in cycles
-                   (``tb_plane_errors``, default 10)
-``+new_lines=N``   At most N lines requested once a home filter set is full
-                   (recall tests)
-=================  =========================================================
+==================  =========================================================
+Plusarg             Meaning
+==================  =========================================================
+``+test=NAME``      Traffic or scenario, section 4.1
+``+seed=N``         Random stream
+``+fault=NAME``     Planted fault of the ideal bridge, section 1.3
+``+expect_fault``   Pass only when the reference model reports the fault
+``+ops=N``          Operations per cluster in random traffic
+``+clusters=N``     Clusters per socket that issue traffic (1 to 16)
+``+watchdog=N``     Cycle limit (400,000 for ``tb_plane_model``, 15,000 to
+                    40,000 for ``tb_plane_top``)
+``+trace=ADDR``     Print every event of one line (hexadecimal line address)
+``+latency=N``      Link hop latency in cycles (``tb_plane_top``)
+``+readers=N``      Loads outstanding per cluster in ``scb_throughput``
+``+window=N``       Measured cycles of the throughput tests (default 2,000
+                    in ``scb_throughput``, 1,500 in ``scb_throughput_evict``)
+``+keep_sets=N``    Sets of every bank in the footprint of ``scb_throughput``
+``+sweep=0``        No final read-back of every line in the drain
+``+bound=N``        Longest wait of a cluster request (default 8,000)
+``+link_layer``     CXS credit loop closed at each end of a hop
+``+table_lag=N``    Cycles a persistent table may lag its pins (default 100)
+``+check_order``    Check that each line's cluster requests are answered in
+                    arrival order at the bridge (off by default)
+``+recall_ops=N``   Random operations of each recall cluster after its loads
+                    (``errors_recalls``, default 2)
+``+memory=N``       Memory read latency of the home models in cycles
+                    (``tb_plane_errors``, default 10)
+``+new_lines=N``    At most N lines requested once a home filter set is full
+                    (recall tests)
+``+flag_writes=N``  Stores of the writer in ``scb_flag_spin`` (default 20),
+                    with five loads of each reader a store
+``+writers=N``      Writers of each line at every socket in the contention
+                    tests (default 4)
+``+race_pairs=N``   Pairs of ``scb_engine_cancel_race``, in whole groups of 8
+                    from the first (default 32)
+==================  =========================================================
 
 1.6 Simulators and run time
 ---------------------------
 
 ``make test`` runs CI's selection of runs, and ``make test ALL=1`` runs
-every seed of every test in both simulators. The selection differs from the
-whole set in three ways, because a plane cycle costs 15 to 20 ms of
-processor time in either simulator and the whole set took 220
+every seed of every test in both simulators at full length. The selection
+differs from the whole set in four ways, because a plane cycle costs 15 to
+20 ms of processor time in either simulator and the whole set took 220
 processor-minutes on the CI machine:
 
 - A plane or error-path test runs its first seed alone.
+- Every plane and error-path test runs shorter, except the five that
+  measure a target of the requirements (``scb_throughput``,
+  ``scb_throughput_evict``, ``scb_contention``, ``scb_escalation`` and
+  ``scb_latency``). The CI lengths are listed below.
 - Of the plane and error-path tests, the twelve named in
   ``FOURSTATE_PLANE_TESTS`` of ``dv/bin/run_tests`` also run in the
   four-state simulator, and the others in Verilator alone. They are remote
@@ -601,7 +611,11 @@ run.
 
 A plusarg or option of a ``tests.list`` line that is prefixed with a
 simulator's name reaches that simulator only (``tools/README.rst``), and
-``dv/mutants/run_mutants.py`` honours the same prefix.
+``dv/mutants/run_mutants.py`` honours the same prefix. One prefixed
+``ci:`` (``ci:+sweep=0`` or ``ci:verilator:+ops=1``) is given by
+``dv/bin/run_tests`` in CI's selection only, ahead of the line's other
+plusargs so that it overrides one of the same name, and ``ALL=1`` leaves it
+out.
 
 The four-state runs of the plane and error-path tests are shorter than
 their Verilator runs. The four-state simulator is run to find unknown
@@ -628,8 +642,8 @@ Tests                         Four-state           Verilator
 ``scb_backpressure``          3 operations         10 operations
 ``scb_reset``                 2 operations,        6 operations,
                               seed 1               seeds 1 and 2
-``scb_random_init``           3 operations,        10 operations,
-                              seed 3               seeds 3 and 4
+``scb_random_init``           3 operations (1 in   10 operations,
+                              CI), seed 3          seeds 3 and 4
 ``scb_large``                 3 operations         10 operations
 ``scb_contention``            1 store a writer     2 stores a writer
 ``scb_throughput``            footprint in 1 set   footprint in every
@@ -652,6 +666,224 @@ share is checked against 1% over every request of the run, so a shorter
 run leaves fewer escalations to spare. Every directed test runs the same
 scenario in both, except that three recall tests request fewer new lines
 in the four-state simulator (section 4.1).
+
+The Verilator runs of CI are shortened as well, except those of the five
+tests that measure a target, which keep their full length in both
+simulators. Every shortened run leaves out the final read-back, and the
+longer tests repeat their scenario fewer times: fewer operations in the
+random tests, fewer new lines in the recall tests, and fewer stores,
+writers or race pairs in the flag, contention and engine race tests. The
+check named in the last column of the table below fails the run when the
+test's scenario did not occur. The error-path tests run one operation a
+phase in both simulators. A ``ci:`` plusarg precedes the ``fourstate:``
+ones, so the four-state run of ``scb_random_init`` in CI takes one
+operation a cluster as well. ``scb_reset``, ``scb_random_init``,
+``scb_remote_read`` and ``errors_recalls`` passed in the four-state
+simulator at their CI lengths (``make test SIMS=fourstate``).
+
+The lengths are listed below with the cycles and processor seconds of the
+first seed (seed 3 of ``scb_random_init``). The full lengths are those of
+the clean-clone CI run of commit 25baf0f, and the CI lengths were measured
+by ``make test SIMS=verilator JOBS=3`` on the shared machine at a load of 5
+to 11, so the cycles are the steadier measure. The 56 runs took 1,394 s
+against 2,669 s (82,104 cycles against 149,366). Scaled by each test's
+processor time a cycle in the CI run, they would take 1,466 s there, and
+with the 822 s of the five target runs the plane and error-path runs in
+Verilator would take about 2,290 s against 3,492 s. With the coverage
+files and logs of these runs in place of those of the same runs of the CI
+run, ``dv/bin/coverage_summary`` passed and every cover point of section 5
+was still hit. ``cp_engine_read_under_snoop`` was hit once in
+``scb_engine_cancel_race``, against 4 times at full length.
+
+.. list-table:: CI lengths in Verilator
+   :header-rows: 1
+   :widths: 24 24 14 12 26
+
+   * - Test
+     - CI plusargs
+     - Cycles, full and CI
+     - Processor s, full and CI
+     - Scenario shown by
+   * - ``scb_remote_read``
+     - ``+sweep=0``
+     - 814, 369
+     - 18, 6
+     - One token at socket 1 and seven at home
+   * - ``scb_link_up``
+     - ``+sweep=0``
+     - 925, 468
+     - 17, 8
+     - ``MRSP_ERROR`` and the ``ERR0`` record before the join, ``LINK_STATUS`` after it
+   * - ``scb_remote_write``
+     - ``+sweep=0``
+     - 2,051, 1,613
+     - 46, 28
+     - Every load the latest store
+   * - ``scb_local_hit``
+     - ``+sweep=0``
+     - 1,213, 823
+     - 26, 13
+     - One broadcast, eight tokens at socket 2
+   * - ``scb_writeback``
+     - ``+sweep=0``
+     - 1,381, 840
+     - 28, 13
+     - Every token home after the last copy leaves
+   * - ``scb_home_snoop``
+     - ``+sweep=0``
+     - 1,665, 1,215
+     - 34, 20
+     - ``cp_home_unique`` and a shared answer
+   * - ``scb_engine_vs_home``
+     - ``+sweep=0``
+     - 1,132, 730
+     - 28, 12
+     - Latest store on all 16 lines
+   * - ``scb_writeback_crossing``
+     - ``+sweep=0``
+     - 1,685, 1,006
+     - 35, 17
+     - Latest store in memory on all 16 lines
+   * - ``scb_flag_spin``
+     - ``+flag_writes=5 +sweep=0``
+     - 5,757, 2,586
+     - 123, 45
+     - An escalation and ``cp_persistent_read``
+   * - ``scb_small``
+     - ``+ops=1 +sweep=0``
+     - 7,237, 1,485
+     - 123, 26
+     - A request of every socket through its bridge, answers in arrival order
+   * - ``scb_backpressure``
+     - ``+ops=1 +sweep=0``
+     - 7,537, 1,474
+     - 128, 26
+     - A request of every socket through its bridge, credit returns held back
+   * - ``scb_reset``
+     - ``+ops=2 +sweep=0``
+     - 5,990, 3,342
+     - 105, 51
+     - Traffic running at the reset, a request of every socket after it
+   * - ``scb_random_init``
+     - ``+ops=1 +sweep=0``
+     - 7,188, 1,500
+     - 126, 29
+     - A request of every socket through its bridge
+   * - ``scb_large``
+     - ``+ops=2 +sweep=0``
+     - 9,417, 1,689
+     - 161, 26
+     - A request of every socket through its bridge
+   * - ``scb_persist_inflight``
+     - ``+sweep=0``
+     - 1,646, 1,153
+     - 39, 19
+     - An escalation, ``cp_tokens_to_persistent``
+   * - ``scb_persist_two_sockets``
+     - ``+sweep=0``
+     - 2,507, 2,100
+     - 43, 36
+     - Persistent writes of sockets 2 and 3, ``cp_persistent_two_active``
+   * - ``scb_persist_late_tokens``
+     - ``+sweep=0``
+     - 1,656, 1,077
+     - 44, 20
+     - ``cp_late_response``
+   * - ``scb_persist_read_write``
+     - ``+sweep=0``
+     - 2,054, 1,591
+     - 42, 32
+     - Persistent read of 5, persistent write of 6
+   * - ``scb_persist_deact_queued``
+     - ``+sweep=0``
+     - 2,014, 1,587
+     - 45, 37
+     - An escalation, ``cp_queued_at_deact``
+   * - ``scb_persist_dr09``
+     - ``+sweep=0``
+     - 2,134, 1,565
+     - 46, 34
+     - Persistent writes of 2 and 5, a retried home snoop
+   * - ``scb_persist_deferral``
+     - ``+sweep=0``
+     - 2,017, 1,599
+     - 57, 36
+     - Persistent writes of 1 and 6, ``cp_split_at_escalation``
+   * - ``scb_contention_early``
+     - ``+ops=1 +writers=1 +sweep=0``
+     - 7,544, 3,370
+     - 157, 72
+     - Bring-up of 199 cycles, the mesh credit check
+   * - ``scb_order``
+     - ``+writers=2 +sweep=0``
+     - 6,346, 4,158
+     - 105, 86
+     - Answers checked in arrival order
+   * - ``scb_tc_evict_ways1``
+     - ``+sweep=0``
+     - 2,928, 2,341
+     - 60, 53
+     - Evictions past the way limit, ``cp_tc_evict_owner``, the fill behind the slow victim
+   * - ``scb_tc_evict_ways8``
+     - ``+sweep=0``
+     - 2,399, 1,824
+     - 48, 36
+     - Evictions past the way limit, ``cp_tc_evict_owner``
+   * - ``scb_tc_evict_ways16``
+     - ``+sweep=0``
+     - 3,112, 2,663
+     - 100, 49
+     - Evictions past the way limit, ``cp_tc_evict_owner``
+   * - ``scb_tc_evict_persist``
+     - ``+sweep=0``
+     - 1,637, 1,222
+     - 30, 22
+     - Persistent write of socket 4, tokens to it on ``CLS_RSP``
+   * - ``scb_hf_recall``
+     - ``+new_lines=2 +sweep=0``
+     - 8,137, 3,408
+     - 152, 67
+     - A recall for each new line, ``cp_recall_dirty``
+   * - ``scb_hf_recall_full``
+     - ``+new_lines=8 +sweep=0``
+     - 2,565, 1,639
+     - 46, 32
+     - A recall for each new line
+   * - ``scb_hf_recall_persist``
+     - ``+sweep=0``
+     - 7,044, 4,818
+     - 135, 98
+     - ``cp_recall_under_persistent``
+   * - ``scb_hf_recall_race``
+     - ``+new_lines=4 +sweep=0``
+     - 3,268, 2,331
+     - 70, 47
+     - A recall for each new line, ``cp_recall_transient_race``
+   * - ``scb_hf_recall_writeback``
+     - ``+new_lines=8 +sweep=0``
+     - 4,486, 2,842
+     - 98, 62
+     - ``cp_recall_writeback``
+   * - ``scb_wb_sink``
+     - ``+sweep=0``
+     - 1,275, 834
+     - 24, 19
+     - All 28 writebacks and both crossing reads during the stall
+   * - ``scb_engine_cancel_race``
+     - ``+race_pairs=16 +sweep=0``
+     - 3,727, 1,464
+     - 80, 31
+     - ``cp_snoop_after_engine_data``, ``cp_engine_read_under_snoop``
+   * - ``scb_failed_snoop_owner``
+     - ``+sweep=0``
+     - 2,643, 1,876
+     - 42, 41
+     - A snoop that met a writeback
+   * - ``errors_*`` (21)
+     - ``+ops=1``, and ``+recall_ops=1`` in ``errors_recalls``
+     - 24,235, 17,502
+     - 208, 145
+     - The error records and counters of each test
 
 The four-state throughput runs keep all 192 readers of each socket and the
 500-cycle warm-up of ``scb_throughput_evict``. With its footprint in one set
@@ -2353,21 +2585,25 @@ below. Their results are in section 3.3.
        conservation and the drain check
    * - ``scb_flag_spin``
      - DR-10: socket 4 writes a flag homed at 6 while six sockets spin on it
-     - As above, escalations and the longest wait printed
+     - As above, an escalation and a persistent read
+       (``cp_persistent_read``), the longest wait printed
    * - ``scb_small``
      - 4 clusters a socket with 10 operations each, 32 lines, 30% stores,
        caches of 8 lines
-     - All reference-model and agent checks, drain
+     - All reference-model and agent checks, a request of every socket
+       completed through its bridge, drain
    * - ``scb_backpressure``
      - As ``scb_small`` with credit returns on every bridge transmit channel
        held back 60% of cycles and a slower mesh
-     - As above, mesh credit checks
+     - As above, mesh credit checks, credit returns held back during the
+       traffic
    * - ``scb_reset``
      - Traffic, then a reset of the whole plane at a random cycle; an APB
        read on every socket in the first cycle after reset; a fresh
        reference model and agents, link-up and traffic again
-     - Outputs low in reset, the access without a wait state, 15 credits
-       on every mesh receive channel, no check failure after the reset
+     - Traffic still running at the reset, outputs low in reset, the
+       access without a wait state, 15 credits on every mesh receive
+       channel, no check failure after the reset
    * - ``scb_random_init``
      - As ``scb_small`` on further seeds, from random register contents
        (every run of the simulator starts so)
