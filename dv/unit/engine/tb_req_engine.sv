@@ -453,19 +453,19 @@ module tb_req_engine;
   int                              watch_acquires;
   int                              most_set_waits;
 
-  function automatic void fail(string message);
+  function automatic void fail(string message); /*verilator no_inline_task*/
     errors++;
     $display("ERROR cycle %0d: %s", cycle, message);
   endfunction
 
-  function automatic void check(bit condition, string message);
+  function automatic void check(bit condition, string message); /*verilator no_inline_task*/
     checks++;
     if (!condition) begin
       fail(message);
     end
   endfunction
 
-  function automatic bit chance(int percent);
+  function automatic bit chance(int percent); /*verilator no_inline_task*/
     return ($urandom_range(99) < percent);
   endfunction
 
@@ -473,11 +473,11 @@ module tb_req_engine;
   localparam int unsigned TB_HF_BANK_W = tag_bank_w(HF_BANKS);
   localparam int unsigned TB_HF_SET_W = tag_set_w(LINES, HF_WAYS, HF_BANKS);
 
-  function automatic int hf_bank(addr_t addr);
+  function automatic int hf_bank(addr_t addr); /*verilator no_inline_task*/
     return int'(tag_bank(addr, TB_HF_BANK_W, TB_HF_SET_W));
   endfunction
 
-  function automatic tsy_tag_freed_t freed_event(addr_t addr);
+  function automatic tsy_tag_freed_t freed_event(addr_t addr); /*verilator no_inline_task*/
     tsy_tag_freed_t item;
     item.valid = 1'b1;
     item.bank  = TAG_BANK_W'(hf_bank(addr));
@@ -485,7 +485,7 @@ module tb_req_engine;
     return item;
   endfunction
 
-  function automatic int set_waits();
+  function automatic int set_waits(); /*verilator no_inline_task*/
     int count;
     count = 0;
     for (int e = 0; e < RQE_ENTRIES; e++) begin
@@ -494,7 +494,7 @@ module tb_req_engine;
     return count;
   endfunction
 
-  function automatic line_t line_pattern(addr_t addr);
+  function automatic line_t line_pattern(addr_t addr); /*verilator no_inline_task*/
     line_t value;
     for (int w = 0; w < LINE_W / 32; w++) begin
       value[w*32+:32] = 32'(addr) * 32'h9E37_79B9 + 32'(w);
@@ -506,7 +506,7 @@ module tb_req_engine;
   // One cycle process: drive at the falling edge, sample transfers after it
   // ===========================================================================
 
-  task automatic drive_inputs();
+  task automatic drive_inputs(); /*verilator no_inline_task*/
     for (int s = 0; s < RQE_SOURCES; s++) begin
       req_valid[s/LANE_SINKS][s%LANE_SINKS] = (source_q[s].size() > 0);
       req[s/LANE_SINKS][s%LANE_SINKS]       = (source_q[s].size() > 0) ? source_q[s][0] : '0;
@@ -575,7 +575,7 @@ module tb_req_engine;
 
   int last_due;
 
-  function automatic int due_time();
+  function automatic int due_time(); /*verilator no_inline_task*/
     int due;
     due = cycle + 1 + $urandom_range(delay_max);
     if (due < last_due) due = last_due;
@@ -583,7 +583,7 @@ module tb_req_engine;
     return due;
   endfunction
 
-  task automatic sample_transfers();
+  task automatic sample_transfers(); /*verilator no_inline_task*/
     // Requests
     for (int s = 0; s < RQE_SOURCES; s++) begin
       if (req_valid[s/LANE_SINKS][s%LANE_SINKS] && req_ready[s/LANE_SINKS][s%LANE_SINKS]) begin
@@ -743,7 +743,7 @@ module tb_req_engine;
   // Local home model
   // ===========================================================================
 
-  task automatic home_request(tsy_mesh_ereq_t request);
+  task automatic home_request(tsy_mesh_ereq_t request); /*verilator no_inline_task*/
     read_item_t item;
     int         entry;
     entry = int'(request.entry);
@@ -772,7 +772,7 @@ module tb_req_engine;
     read_q.push_back(item);
   endtask
 
-  task automatic home_write_data(tsy_mesh_ewdat_t data);
+  task automatic home_write_data(tsy_mesh_ewdat_t data); /*verilator no_inline_task*/
     ack_item_t item;
     int        entry;
     entry = int'(data.entry);
@@ -792,7 +792,7 @@ module tb_req_engine;
   // Cluster model of remote lines
   // ===========================================================================
 
-  task automatic cluster_snoop(tsy_mesh_snp_req_t request);
+  task automatic cluster_snoop(tsy_mesh_snp_req_t request); /*verilator no_inline_task*/
     snoop_item_t item;
     addr_t       addr;
     addr = request.addr;
@@ -841,7 +841,7 @@ module tb_req_engine;
   // Responses
   // ===========================================================================
 
-  function automatic int request_key(logic [SOCKET_W-1:0] src, logic [TAG_W-1:0] tag);
+  function automatic int request_key(logic [SOCKET_W-1:0] src, logic [TAG_W-1:0] tag); /*verilator no_inline_task*/
     return (int'(src) << TAG_W) | int'(tag);
   endfunction
 
@@ -851,7 +851,7 @@ module tb_req_engine;
   localparam int TABLE_LAG = 8;
   localparam int OWN_REQUESTER = -1;
 
-  function automatic int destination_of(tsy_ptable_action_t action);
+  function automatic int destination_of(tsy_ptable_action_t action); /*verilator no_inline_task*/
     if (action.active && (action.socket != SOCKET)) begin
       return forward_key(action.socket, int'(action.slot));
     end
@@ -859,7 +859,7 @@ module tb_req_engine;
   endfunction
 
   // Destinations that the table allowed at a hand-over
-  function automatic bit destination_allowed(addr_t addr, int destination, int handover);
+  function automatic bit destination_allowed(addr_t addr, int destination, int handover); /*verilator no_inline_task*/
     tsy_ptable_action_t state;
     table_change_t      change;
     bit                 allowed;
@@ -880,7 +880,7 @@ module tb_req_engine;
   endfunction
 
   // Open transient request of the line whose decided answer the packet can be
-  function automatic int redirect_source(tsy_pkt_t pkt);
+  function automatic int redirect_source(tsy_pkt_t pkt); /*verilator no_inline_task*/
     foreach (requests[key]) begin
       if (!requests[key].persistent && (requests[key].addr == pkt.hdr.addr)
           && (requests[key].answers == 0)
@@ -892,7 +892,7 @@ module tb_req_engine;
     return -1;
   endfunction
 
-  task automatic check_tokens(tsy_pkt_t pkt);
+  task automatic check_tokens(tsy_pkt_t pkt); /*verilator no_inline_task*/
     int    key;
     int    source;
     int    forward_answers;
@@ -967,7 +967,7 @@ module tb_req_engine;
   // ===========================================================================
 
   task automatic tc_op(tsy_tag_op_e op, addr_t addr, tsy_agent_t agent, tsy_tc_fields_t fields,
-                       output tsy_tc_rsp_t rsp);
+                       output tsy_tc_rsp_t rsp); /*verilator no_inline_task*/
     tsy_tc_req_t request;
     request        = '0;
     request.op     = op;
@@ -980,7 +980,7 @@ module tb_req_engine;
   endtask
 
   task automatic hf_op(tsy_tag_op_e op, addr_t addr, tsy_agent_t agent, tsy_hf_fields_t fields,
-                       output tsy_hf_rsp_t rsp);
+                       output tsy_hf_rsp_t rsp); /*verilator no_inline_task*/
     tsy_hf_req_t request;
     request        = '0;
     request.op     = op;
@@ -992,7 +992,7 @@ module tb_req_engine;
     rsp = tb_hf_rsp_q.pop_front();
   endtask
 
-  function automatic tsy_agent_t tracker_agent(int index);
+  function automatic tsy_agent_t tracker_agent(int index); /*verilator no_inline_task*/
     tsy_agent_t agent;
     agent.kind  = AGK_TRACKER;
     agent.index = AGENT_IDX_W'(index);
@@ -1000,7 +1000,7 @@ module tb_req_engine;
   endfunction
 
   // Line homed here when bits [8:6] name this socket
-  function automatic addr_t make_addr(bit local_line, int index);
+  function automatic addr_t make_addr(bit local_line, int index); /*verilator no_inline_task*/
     addr_t addr;
     logic [2:0] home;
     addr       = '0;
@@ -1013,7 +1013,7 @@ module tb_req_engine;
 
   // Random line state, written into its array
   task automatic setup_line(addr_t addr, bit local_line, int tokens, bit owner, bit write_pending,
-                            bit resp_valid, bit writing_back, bit present);
+                            bit resp_valid, bit writing_back, bit present); /*verilator no_inline_task*/
     line_model_t    model;
     tsy_tc_fields_t tc_fields;
     tsy_hf_fields_t hf_fields;
@@ -1067,7 +1067,7 @@ module tb_req_engine;
 
   // Sources and tags rotate, so a pair comes back only after every other.
   // Tags below PT_ENTRIES are left to the forwards, which use the slot.
-  task automatic send_request(addr_t addr, bit write);
+  task automatic send_request(addr_t addr, bit write); /*verilator no_inline_task*/
     tsy_hdr_t                header;
     int                      key;
     logic     [SOCKET_W-1:0] src;
@@ -1088,14 +1088,14 @@ module tb_req_engine;
     source_q[lane_of(addr) * LANE_SINKS + $urandom_range(LANE_SINKS - 1)].push_back(header);
   endtask
 
-  function automatic int backlog();
+  function automatic int backlog(); /*verilator no_inline_task*/
     int count;
     count = 0;
     for (int s = 0; s < RQE_SOURCES; s++) count += source_q[s].size();
     return count;
   endfunction
 
-  task automatic wait_idle();
+  task automatic wait_idle(); /*verilator no_inline_task*/
     int quiet;
     quiet = 0;
     while (quiet < 20) begin
@@ -1114,7 +1114,7 @@ module tb_req_engine;
   // Final state of every line against what was sent
   // ===========================================================================
 
-  task automatic check_lines();
+  task automatic check_lines(); /*verilator no_inline_task*/
     tsy_tc_rsp_t tc_answer;
     tsy_hf_rsp_t hf_answer;
     int          tokens;
@@ -1185,7 +1185,7 @@ module tb_req_engine;
     bit with_data;
   } outcome_t;
 
-  function automatic outcome_t expected(line_model_t line, bit write);
+  function automatic outcome_t expected(line_model_t line, bit write); /*verilator no_inline_task*/
     outcome_t outcome;
     bit       data_ok;
     outcome = '{default: 0};
@@ -1212,7 +1212,7 @@ module tb_req_engine;
   int line_count;
 
   // A local line with every token home and nothing pending has no way
-  function automatic bit held_in_array(bit local_line, int tokens, bit owner, bit write_pending);
+  function automatic bit held_in_array(bit local_line, int tokens, bit owner, bit write_pending); /*verilator no_inline_task*/
     if (local_line) begin
       return !(tokens == NUM_TOKENS && owner && !write_pending);
     end
@@ -1220,7 +1220,7 @@ module tb_req_engine;
   endfunction
 
   // Every row of the token tables, one request at a time
-  task automatic test_table();
+  task automatic test_table(); /*verilator no_inline_task*/
     addr_t    addr;
     outcome_t outcome;
     int       index;
@@ -1281,7 +1281,7 @@ module tb_req_engine;
   endtask
 
   // Remote requests behind a tracker, woken by its done pulse or timed out
-  task automatic test_defer();
+  task automatic test_defer(); /*verilator no_inline_task*/
     tsy_tc_rsp_t tc_answer;
     tsy_hf_rsp_t hf_answer;
     addr_t       remote_addr;
@@ -1321,7 +1321,7 @@ module tb_req_engine;
   endtask
 
   // A home snoop cancels an entry while its read waits at the home
-  task automatic test_cancel();
+  task automatic test_cancel(); /*verilator no_inline_task*/
     addr_t addr;
     int    entry;
     int    found;
@@ -1366,7 +1366,7 @@ module tb_req_engine;
   // Reads of local lines cost the home filter one acquire and one release
   // each, whether they take tokens or nothing, and an entry is free once its
   // release has entered the bank, without waiting for the answer
-  task automatic test_home_ops();
+  task automatic test_home_ops(); /*verilator no_inline_task*/
     addr_t addrs[$];
     addr_t addr;
     int    tokens;
@@ -1405,7 +1405,7 @@ module tb_req_engine;
   // the snoop's acquire finds the way busy until the entry releases, and
   // then reads the true home count. In the first round the response waits
   // in the data stage, in the second it has left.
-  task automatic test_handover();
+  task automatic test_handover(); /*verilator no_inline_task*/
     addr_t           addr;
     int              entry;
     int              found;
@@ -1469,7 +1469,7 @@ module tb_req_engine;
   endtask
 
   // Many requests on shared lines from every lane, with random stalls
-  task automatic test_random(int count);
+  task automatic test_random(int count); /*verilator no_inline_task*/
     addr_t addrs[$];
     addr_t addr;
     bit    local_line;
@@ -1503,7 +1503,7 @@ module tb_req_engine;
   // Requests for uniformly drawn lines on every sink, most of them remote
   // lines that this socket does not hold, then reads of held lines that
   // each take an entry
-  task automatic test_throughput();
+  task automatic test_throughput(); /*verilator no_inline_task*/
     addr_t addr;
     int    taken;
     int    start;
@@ -1572,7 +1572,7 @@ module tb_req_engine;
   localparam logic [SOCKET_W-1:0] REQUESTER = 3'd5;
 
   // Tokens a forwarding entry sends by the persistent rows of the token tables
-  function automatic outcome_t forward_expected(line_model_t line, bit write);
+  function automatic outcome_t forward_expected(line_model_t line, bit write); /*verilator no_inline_task*/
     outcome_t outcome;
     bit       data_ok;
     bit       others;
@@ -1593,7 +1593,7 @@ module tb_req_engine;
     return outcome;
   endfunction
 
-  function automatic int redirected_reads(addr_t addr);
+  function automatic int redirected_reads(addr_t addr); /*verilator no_inline_task*/
     int count;
     count = 0;
     foreach (requests[key]) begin
@@ -1605,14 +1605,14 @@ module tb_req_engine;
     return count;
   endfunction
 
-  function automatic int forward_key(logic [SOCKET_W-1:0] socket, int slot);
+  function automatic int forward_key(logic [SOCKET_W-1:0] socket, int slot); /*verilator no_inline_task*/
     return request_key(socket, TAG_W'(slot));
   endfunction
 
   // Action of the persistent table, and the answer it expects when another
   // socket's request is active
   task automatic send_action(addr_t addr, bit active, logic [SOCKET_W-1:0] socket, int slot,
-                             bit write);
+                             bit write); /*verilator no_inline_task*/
     tsy_ptable_action_t item;
     item.addr   = addr;
     item.active = active;
@@ -1631,7 +1631,7 @@ module tb_req_engine;
   endtask
 
   // Waits for the count of yields (or answers) to reach a value
-  task automatic wait_for(bit answers, int value, int limit, string what);
+  task automatic wait_for(bit answers, int value, int limit, string what); /*verilator no_inline_task*/
     int waited;
     waited = 0;
     while (((answers ? answered_packets : yields.size()) < value) && (waited < limit)) begin
@@ -1644,7 +1644,7 @@ module tb_req_engine;
 
   // Wakes that must come from a done pulse are started just after a poll of
   // the deferred entries, so the next poll is 256 cycles away
-  task automatic wait_after_poll();
+  task automatic wait_after_poll(); /*verilator no_inline_task*/
     do @(posedge clk); while (!u_dut.u_entries.poll);
     @(posedge clk);
   endtask
@@ -1652,7 +1652,7 @@ module tb_req_engine;
   // A held forward is watched past the request timeout and through two polls
   // of the deferred entries, each of which tries the line again, and then
   // for as long as an answer takes to leave after a wake
-  task automatic watch_hold();
+  task automatic watch_hold(); /*verilator no_inline_task*/
     int waited;
     int polls;
     waited = 0;
@@ -1667,7 +1667,7 @@ module tb_req_engine;
 
   // Every persistent row of the token tables, one action at a time, and
   // actions that need nothing
-  task automatic test_forward();
+  task automatic test_forward(); /*verilator no_inline_task*/
     addr_t    addr;
     outcome_t outcome;
     int       index;
@@ -1766,7 +1766,7 @@ module tb_req_engine;
   // data. The snoop returns none, and the write-back that follows applies
   // the rule for a leaving copy to what the token cache holds. The
   // expected outcome is taken from the cluster model alone.
-  task automatic test_failed_snoop();
+  task automatic test_failed_snoop(); /*verilator no_inline_task*/
     tsy_tc_rsp_t             answer;
     tsy_tc_fields_t          fields;
     tsy_tc_fields_t          after;
@@ -1881,7 +1881,7 @@ module tb_req_engine;
   // keeps the owner token, and the line stays dirty when either the cache or
   // the copy had it dirty. A later write or persistent read of another
   // socket then takes the owner token with that flag.
-  task automatic test_snoop_dirty();
+  task automatic test_snoop_dirty(); /*verilator no_inline_task*/
     tsy_tc_rsp_t    answer;
     tsy_tc_fields_t fields;
     addr_t          addr;
@@ -1949,7 +1949,7 @@ module tb_req_engine;
   // ===========================================================================
 
   // Local lines of one home filter set, told apart by their tag bits
-  function automatic addr_t set_addr(int index);
+  function automatic addr_t set_addr(int index); /*verilator no_inline_task*/
     addr_t addr;
     addr        = '0;
     addr[8:6]   = SOCKET;
@@ -1959,7 +1959,7 @@ module tb_req_engine;
     return addr;
   endfunction
 
-  function automatic int busy_forwards();
+  function automatic int busy_forwards(); /*verilator no_inline_task*/
     int count;
     count = 0;
     for (int e = 0; e < RQE_ENTRIES; e++) begin
@@ -1970,7 +1970,7 @@ module tb_req_engine;
 
   // Sixteen lines with tokens away fill the set, and the lines after them
   // have every token home
-  task automatic fill_set(int lines_after);
+  task automatic fill_set(int lines_after); /*verilator no_inline_task*/
     for (int k = 0; k < HF_WAYS; k++) begin
       setup_line(set_addr(k), 1'b1, 3, 1'b0, 1'b0, 1'b1, 1'b0, 1'b1);
     end
@@ -1980,7 +1980,7 @@ module tb_req_engine;
   endtask
 
   // All tokens of a filled line come home, which frees its way
-  task automatic return_tokens(int index);
+  task automatic return_tokens(int index); /*verilator no_inline_task*/
     tsy_hf_rsp_t    answer;
     tsy_hf_fields_t fields;
     addr_t          addr;
@@ -2003,7 +2003,7 @@ module tb_req_engine;
   // A transient request that finds its set full is ignored at once, and a
   // persistent write of another socket waits on the set without polling
   // until a way is freed, which goes to it and not to a newer read
-  task automatic test_set_wait();
+  task automatic test_set_wait(); /*verilator no_inline_task*/
     addr_t forward_line;
     addr_t read_line;
     int    start;
@@ -2050,7 +2050,7 @@ module tb_req_engine;
 
   // At most four forwarding entries wait on full sets. The fifth is freed
   // and comes back with the table's next send of its action.
-  task automatic test_set_wait_limit();
+  task automatic test_set_wait_limit(); /*verilator no_inline_task*/
     localparam int unsigned Forwards = RQE_SET_WAITS + 1;
     addr_t forward_line;
     int    served;
@@ -2102,7 +2102,7 @@ module tb_req_engine;
   // acquire can name no victim. The home entries then release with their
   // tokens still away, which frees no way, and the forward must acquire
   // again at once to name its victim rather than wait for the backstop.
-  task automatic test_forward_no_victim();
+  task automatic test_forward_no_victim(); /*verilator no_inline_task*/
     localparam int unsigned HomeEntry = TRK_ENTRIES - TRK_SNOOP_RSV;
     tsy_hf_rsp_t    answer;
     tsy_hf_fields_t fields;
@@ -2155,7 +2155,7 @@ module tb_req_engine;
   // A way of the set is freed while the forward's full answer waits in the
   // response queue. The freed-way event comes before the entry waits, and
   // the entry must still acquire again at once.
-  task automatic test_forward_wake_in_flight();
+  task automatic test_forward_wake_in_flight(); /*verilator no_inline_task*/
     addr_t forward_line;
     int    start;
     fill_set(1);
@@ -2190,7 +2190,7 @@ module tb_req_engine;
   // needs a new forwarding entry comes. The action behind it activates a
   // request on the line of a held read, and that read must be handed over to
   // the activated request.
-  task automatic test_action_busy();
+  task automatic test_action_busy(); /*verilator no_inline_task*/
     localparam logic [SOCKET_W-1:0] Blocked = 3'd6;
     localparam logic [SOCKET_W-1:0] Behind = 3'd4;
     addr_t first_line;
@@ -2239,7 +2239,7 @@ module tb_req_engine;
   // A transient write waits between its table lookup and its lookup in the
   // token cache while another socket's persistent read activates on its
   // line. The entry that it takes afterwards must not answer its requester.
-  task automatic test_late_activation();
+  task automatic test_late_activation(); /*verilator no_inline_task*/
     localparam logic [SOCKET_W-1:0] Reader = 3'd4;
     addr_t line;
     int    key;
@@ -2271,7 +2271,7 @@ module tb_req_engine;
   endtask
 
   // Write-pending cleared as token arrival would after the write ack
-  task automatic clear_write_pending(addr_t addr);
+  task automatic clear_write_pending(addr_t addr); /*verilator no_inline_task*/
     tsy_hf_rsp_t    answer;
     tsy_hf_fields_t fields;
     do begin
@@ -2285,7 +2285,7 @@ module tb_req_engine;
   endtask
 
   // A tracker that holds the line yields, and other agents are waited for
-  task automatic test_yield();
+  task automatic test_yield(); /*verilator no_inline_task*/
     tsy_tc_rsp_t tc_answer;
     tsy_hf_rsp_t hf_answer;
     tsy_agent_t  port_agent;
@@ -2421,7 +2421,7 @@ module tb_req_engine;
   endtask
 
   // Transient requests are ignored while a persistent request is active
-  task automatic test_rule3();
+  task automatic test_rule3(); /*verilator no_inline_task*/
     addr_t    addr;
     addr_t    addrs[$];
     outcome_t outcomes[addr_t];
@@ -2497,7 +2497,7 @@ module tb_req_engine;
   // its line changes, and it tries again at every poll. Once every other
   // entry is free, the persistent request of each such line ends, as the
   // table would end it, so the entry ends too.
-  task automatic end_held_forwards(outcome_t expected[addr_t]);
+  task automatic end_held_forwards(outcome_t expected[addr_t]); /*verilator no_inline_task*/
     int    quiet;
     bit    settled;
     bit    ended   [addr_t];
@@ -2524,7 +2524,7 @@ module tb_req_engine;
     end
   endtask
 
-  task automatic test_persist_random(int count);
+  task automatic test_persist_random(int count); /*verilator no_inline_task*/
     addr_t    addrs[$];
     addr_t    persisted[$];
     addr_t    addr;
@@ -2598,7 +2598,7 @@ module tb_req_engine;
   // ===========================================================================
 
   // Put ahead of the held answers, so each reaches the engine at once
-  task automatic stray_read(int entry, line_t data);
+  task automatic stray_read(int entry, line_t data); /*verilator no_inline_task*/
     read_item_t item;
     item             = '{time_due: cycle, stray: 1'b1, data: '0};
     item.data.entry  = RQE_IDX_W'(entry);
@@ -2609,12 +2609,12 @@ module tb_req_engine;
     read_q.push_front(item);
   endtask
 
-  task automatic stray_write_ack(int entry);
+  task automatic stray_write_ack(int entry); /*verilator no_inline_task*/
     write_ack_q.push_front('{time_due: cycle, stray: 1'b1, entry: RQE_IDX_W'(entry)});
   endtask
 
   // Every stray answer must be taken, which returns its credit
-  task automatic wait_strays(int count);
+  task automatic wait_strays(int count); /*verilator no_inline_task*/
     int waited;
     waited = 0;
     while ((strays_taken < count) && (waited < ANSWER_WAIT)) begin
@@ -2625,7 +2625,7 @@ module tb_req_engine;
     repeat (5) @(posedge clk);
   endtask
 
-  task automatic wait_state(int entry, tsy_rqe_state_e state);
+  task automatic wait_state(int entry, tsy_rqe_state_e state); /*verilator no_inline_task*/
     int waited;
     waited = 0;
     while ((u_dut.state[entry] != state) && (waited < 2000)) begin
@@ -2636,14 +2636,14 @@ module tb_req_engine;
           "entry %0d in %s, expected %s", entry, u_dut.state[entry].name(), state.name()));
   endtask
 
-  function automatic int read_entry(addr_t addr);
+  function automatic int read_entry(addr_t addr); /*verilator no_inline_task*/
     for (int e = 0; e < RQE_ENTRIES; e++) begin
       if (read_open[e] && (read_addr[e] == addr)) return e;
     end
     return -1;
   endfunction
 
-  task automatic wait_read(addr_t addr, output int entry);
+  task automatic wait_read(addr_t addr, output int entry); /*verilator no_inline_task*/
     int waited;
     waited = 0;
     entry  = read_entry(addr);
@@ -2655,7 +2655,7 @@ module tb_req_engine;
     check(entry >= 0, $sformatf("no read of line %h at the home", addr));
   endtask
 
-  task automatic test_stray_answers();
+  task automatic test_stray_answers(); /*verilator no_inline_task*/
     int    probes  [4] = '{0, 1, 47, RQE_ENTRIES - 1};
     addr_t addrs   [2];
     int    entries [2];
@@ -2763,7 +2763,7 @@ module tb_req_engine;
   endtask
 
   // Requests of a random test, which a plusarg can set
-  function automatic int request_count(int standard);
+  function automatic int request_count(int standard); /*verilator no_inline_task*/
     int count;
     return $value$plusargs("requests=%d", count) ? count : standard;
   endfunction
