@@ -802,13 +802,14 @@ module tb_tag_env
   task automatic check_contents(); /*verilator no_inline_task*/
     snap_request = !snap_request;
     #1;
-    for (int b = 0; b < BANKS; b++) begin
-      for (int s = 0; s < SETS; s++) begin
+    for (int b = 0; b < BANKS; b++) begin /*verilator unroll_disable*/
+      for (int s = 0; s < SETS; s++) begin /*verilator unroll_disable*/
         for (int w = 0; w < WAYS; w++) begin
           logic    [ WORD_W-1:0] word;
           logic    [ENTRY_W-1:0] entry;
           mentry_t               m;
           logic    [ENTRY_W-1:0] want;
+          /*verilator unroll_disable*/
           word  = snap[b][w][s];
           entry = word[ENTRY_W-1:0];
           m     = model[b][s][w];
