@@ -372,14 +372,14 @@ module tb_arrival;
     return home_of(addr, HOME_LSB);
   endfunction
 
-  function automatic line_t random_line(bit local_line);
+  function automatic line_t random_line(bit local_line); /*verilator no_inline_task*/
     line_t addr;
     addr = line_t'({$urandom, $urandom});
     addr[8:6] = local_line ? SOCKET : 3'(SOCKET + 3'($urandom_range(1, NUM_SOCKETS - 1)));
     return addr;
   endfunction
 
-  function automatic logic [LINE_W-1:0] random_data();
+  function automatic logic [LINE_W-1:0] random_data(); /*verilator no_inline_task*/
     logic [LINE_W-1:0] data;
     for (int i = 0; i < LINE_W / 32; i++) begin
       data[i*32+:32] = $urandom;
@@ -388,7 +388,7 @@ module tb_arrival;
   endfunction
 
   function automatic tsy_pkt_t arrival_pkt(tsy_cls_e cls, line_t addr, int count, bit owner,
-                                           bit dirty, logic [LINE_W-1:0] data);
+                                           bit dirty, logic [LINE_W-1:0] data); /*verilator no_inline_task*/
     logic [SOCKET_W-1:0] source;
     source = 3'(SOCKET + 3'($urandom_range(1, NUM_SOCKETS - 1)));
     return tokens_pkt(
@@ -617,12 +617,12 @@ module tb_arrival;
   assign lookup_result_valid = table_pipe[TABLE_LATENCY-1].valid;
   assign lookup_result       = table_pipe[TABLE_LATENCY-1].result;
 
-  function automatic void set_table(line_t addr, bit active, int socket, int slot, bit write);
+  function automatic void set_table(line_t addr, bit active, int socket, int slot, bit write); /*verilator no_inline_task*/
     table_of[addr] = '{active: active, socket: socket, slot: slot, write: write};
   endfunction
 
   // Kick that a line of the table model gives
-  function automatic bit kick_fits(tsy_ptable_action_t seen, line_t addr);
+  function automatic bit kick_fits(tsy_ptable_action_t seen, line_t addr); /*verilator no_inline_task*/
     tsy_ptable_action_t expected;
     expected = table_answer(addr);
     return seen === expected && expected.active && expected.socket != SOCKET;
@@ -666,7 +666,7 @@ module tb_arrival;
   // ===========================================================================
 
   task automatic tc_setup(tsy_tag_op_e op, line_t addr, tsy_agent_kind_e kind, int index,
-                          output tsy_tc_rsp_t answer);
+                          output tsy_tc_rsp_t answer); /*verilator no_inline_task*/
     tsy_tc_req_t req;
     int          waited;
     req             = '0;
@@ -689,7 +689,7 @@ module tb_arrival;
   endtask
 
   task automatic hf_setup(tsy_tag_op_e op, line_t addr, tsy_agent_kind_e kind, int index, int count,
-                          bit owner, output tsy_hf_rsp_t answer);
+                          bit owner, output tsy_hf_rsp_t answer); /*verilator no_inline_task*/
     tsy_hf_req_t req;
     int          waited;
     req                      = '0;
@@ -715,7 +715,7 @@ module tb_arrival;
   endtask
 
   // Line at home with count tokens and the owner flag, nobody bound
-  task automatic hf_home_count(line_t addr, int count, bit owner, bit keep_engine, int engine);
+  task automatic hf_home_count(line_t addr, int count, bit owner, bit keep_engine, int engine); /*verilator no_inline_task*/
     tsy_hf_rsp_t answer;
     hf_setup(TOP_ACQUIRE, addr, AGK_ENGINE, engine, 0, 1'b0, answer);
     check(answer.status == TRS_ALLOCATED, $sformatf(
@@ -728,7 +728,7 @@ module tb_arrival;
     check(answer.status == TRS_OK, $sformatf("setup count %h: %s", addr, answer.status.name()));
   endtask
 
-  task automatic hf_expect(line_t addr, tsy_tag_status_e status, int count, bit owner, bit pending);
+  task automatic hf_expect(line_t addr, tsy_tag_status_e status, int count, bit owner, bit pending); /*verilator no_inline_task*/
     tsy_hf_rsp_t answer;
     hf_setup(TOP_LOOKUP, addr, AGK_NONE, 0, 0, 1'b0, answer);
     if (status == TRS_MISS) begin
@@ -768,7 +768,7 @@ module tb_arrival;
     end
   end
 
-  task automatic hf_fence(line_t addr);
+  task automatic hf_fence(line_t addr); /*verilator no_inline_task*/
     localparam int unsigned SETS = TB_LINES / (HF_BANKS * HF_WAYS);
     localparam int unsigned BANK_BITS = $clog2(HF_BANKS);
     localparam int unsigned SET_BITS = $clog2(SETS);
@@ -777,7 +777,7 @@ module tb_arrival;
     while (fence_bank >= 0) @(posedge clk);
   endtask
 
-  task automatic wait_until_idle(string what);
+  task automatic wait_until_idle(string what); /*verilator no_inline_task*/
     int waited;
     waited = 0;
     repeat (4) @(posedge clk);
@@ -796,7 +796,7 @@ module tb_arrival;
   // Directed cases
   // ===========================================================================
 
-  task automatic run_directed();
+  task automatic run_directed(); /*verilator no_inline_task*/
     line_t                    remote_free;
     line_t                    remote_tracked;
     line_t                    local_tracked;
@@ -979,7 +979,7 @@ module tb_arrival;
   // ===========================================================================
 
   // Wait for a kick or for a number of cycles without one
-  task automatic expect_kick(line_t addr, int s, int k, bit write, string what);
+  task automatic expect_kick(line_t addr, int s, int k, bit write, string what); /*verilator no_inline_task*/
     int waited;
     waited = 0;
     while (seen_kicks.size() == 0 && waited < WAIT_LIMIT) begin
@@ -1006,12 +1006,12 @@ module tb_arrival;
     seen_kicks.delete();
   endtask
 
-  task automatic expect_no_kick(string what);
+  task automatic expect_no_kick(string what); /*verilator no_inline_task*/
     check(seen_kicks.size() == 0, $sformatf("%s: unexpected kick", what));
     seen_kicks.delete();
   endtask
 
-  task automatic run_persist();
+  task automatic run_persist(); /*verilator no_inline_task*/
     line_t                    local_other;
     line_t                    local_own;
     line_t                    local_none;
@@ -1142,7 +1142,7 @@ module tb_arrival;
   // Random traffic against a token count per line
   // ===========================================================================
 
-  task automatic random_setup(int count);
+  task automatic random_setup(int count); /*verilator no_inline_task*/
     tsy_tc_rsp_t tc_answer;
     tsy_hf_rsp_t hf_answer;
     for (int i = 0; i < count; i++) begin
@@ -1225,7 +1225,7 @@ module tb_arrival;
   endtask
 
   // Each line's tokens come back in one to three packets, shuffled
-  task automatic random_traffic(int writes);
+  task automatic random_traffic(int writes); /*verilator no_inline_task*/
     tsy_pkt_t        all   [$];
     tsy_home_write_t write;
     foreach (lines[i]) begin
@@ -1275,7 +1275,7 @@ module tb_arrival;
     end
   endtask
 
-  function automatic int line_index(line_t addr);
+  function automatic int line_index(line_t addr); /*verilator no_inline_task*/
     foreach (lines[i]) begin
       if (lines[i].addr == addr && lines[i].entry >= -1) begin
         return i;
@@ -1284,7 +1284,7 @@ module tb_arrival;
     return -1;
   endfunction
 
-  task automatic random_check(int writes);
+  task automatic random_check(int writes); /*verilator no_inline_task*/
     tsy_hf_rsp_t hf_answer;
     int          writes_expected;
 
@@ -1453,7 +1453,7 @@ module tb_arrival;
     end
   end
 
-  task automatic run_error_count();
+  task automatic run_error_count(); /*verilator no_inline_task*/
     int reported;
     int both;
     for (int round = 0; round < ERROR_ROUNDS; round++) begin
@@ -1500,11 +1500,11 @@ module tb_arrival;
   // Write acknowledges that match no waiting write buffer
   // ===========================================================================
 
-  task automatic force_ack(int wbuf);
+  task automatic force_ack(int wbuf); /*verilator no_inline_task*/
     acks_due.push_back('{wbuf: wbuf, due: cycle, forced: 1'b1});
   endtask
 
-  task automatic wait_forced_acks();
+  task automatic wait_forced_acks(); /*verilator no_inline_task*/
     int waited;
     waited = 0;
     while ((acks_due.size() > 0 || ack_valid) && waited < WAIT_LIMIT) begin
@@ -1516,7 +1516,7 @@ module tb_arrival;
   endtask
 
   // The write of the first buffer seen, with its due acknowledge taken back
-  task automatic take_write(output int wbuf);
+  task automatic take_write(output int wbuf); /*verilator no_inline_task*/
     int waited;
     waited = 0;
     while (seen_writes.size() == 0 && waited < WAIT_LIMIT) begin
@@ -1528,7 +1528,7 @@ module tb_arrival;
     acks_due.delete();
   endtask
 
-  task automatic run_stray_acks();
+  task automatic run_stray_acks(); /*verilator no_inline_task*/
     line_t           local_sink;
     line_t           local_write;
     line_t           local_early;
@@ -1614,7 +1614,7 @@ module tb_arrival;
   endtask
 
   // Remote packets at full rate through the token cache lookup
-  task automatic run_throughput();
+  task automatic run_throughput(); /*verilator no_inline_task*/
     int  packets;
     real rate;
     packets = 600;
