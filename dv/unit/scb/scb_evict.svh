@@ -22,7 +22,7 @@
   // Bits 14:11 stay clear, so every variant shares the token cache and home
   // filter set at full size. Bits 41:40 bring the plane hash back.
   function automatic logic [LINE_ADDR_W-1:0] set_line(int unsigned home, int unsigned low,
-                                                      int unsigned variant);
+                                                      int unsigned variant); /*verilator no_inline_task*/
     logic [LINE_ADDR_W-1:0] addr;
     addr = '0;
     addr[HOME_LSB-LINE_OFFSET_W+:SOCKET_W] = SOCKET_W'(home);
@@ -231,7 +231,7 @@
   endfunction
 
   // A cluster read of a remote line, answered with the home's data
-  task automatic cluster_read(int unsigned cluster, logic [LINE_ADDR_W-1:0] addr);
+  task automatic cluster_read(int unsigned cluster, logic [LINE_ADDR_W-1:0] addr); /*verilator no_inline_task*/
     tsy_mreq_t   req;
     tsy_mdat_t   grant;
     int unsigned waited;
@@ -385,7 +385,7 @@
   endfunction
 
   // A read from the requester socket, broadcast as it would arrive
-  function automatic void remote_read(logic [LINE_ADDR_W-1:0] addr, int unsigned tag);
+  function automatic void remote_read(logic [LINE_ADDR_W-1:0] addr, int unsigned tag); /*verilator no_inline_task*/
     tsy_pkt_t pkt;
     pkt            = '0;
     pkt.hdr.cls    = CLS_REQ;
@@ -410,7 +410,7 @@
   // Software
   // ===========================================================================
 
-  task automatic apb_write(input logic [11:0] addr, input logic [31:0] data);
+  task automatic apb_write(input logic [11:0] addr, input logic [31:0] data); /*verilator no_inline_task*/
     @(negedge clk);
     psel    = 1'b1;
     penable = 1'b0;
@@ -431,13 +431,13 @@
     pwrite  = 1'b0;
   endtask
 
-  task automatic reg_read(input logic [11:0] addr, output logic [31:0] data);
+  task automatic reg_read(input logic [11:0] addr, output logic [31:0] data); /*verilator no_inline_task*/
     logic error;
     apb_read(addr, data, error);
     expect_eq($sformatf("pslverr on the read of %h", addr), error, 1'b0);
   endtask
 
-  task automatic set_bits(input logic [11:0] addr, input logic [31:0] mask);
+  task automatic set_bits(input logic [11:0] addr, input logic [31:0] mask); /*verilator no_inline_task*/
     logic [31:0] value;
     reg_read(addr, value);
     apb_write(addr, value | mask);
@@ -445,7 +445,7 @@
 
   // Counters on, link enable and request on every port, link up once
   // acknowledged, then the domain join
-  task automatic bring_up();
+  task automatic bring_up(); /*verilator no_inline_task*/
     logic [31:0] status;
     int unsigned polls;
     bit          done [NUM_PORTS];
@@ -483,7 +483,7 @@
   endtask
 
   // No flit on the mesh or the links for QUIET_CYCLES
-  task automatic wait_quiet(string phase);
+  task automatic wait_quiet(string phase); /*verilator no_inline_task*/
     int unsigned start;
     start = cycle;
     while (cycle - last_activity < QUIET_CYCLES && cycle - start < QUIET_LIMIT) begin
@@ -497,7 +497,7 @@
   // Test
   // ===========================================================================
 
-  task automatic run_evict();
+  task automatic run_evict(); /*verilator no_inline_task*/
     logic [LINE_ADDR_W-1:0] tc_lines [$];
     logic [LINE_ADDR_W-1:0] hf_lines [$];
     logic [LINE_ADDR_W-1:0] extra;

@@ -115,7 +115,7 @@
     return data;
   endfunction
 
-  function automatic void track_line(logic [LINE_ADDR_W-1:0] addr);
+  function automatic void track_line(logic [LINE_ADDR_W-1:0] addr); /*verilator no_inline_task*/
     lines.push_back(addr);
     for (int s = 0; s < NUM_SOCKETS; s++) begin
       held[s][addr]    = 0;
@@ -130,7 +130,7 @@
   endfunction
 
   // All eight tokens at a modelled home
-  function automatic void track_remote(logic [LINE_ADDR_W-1:0] addr);
+  function automatic void track_remote(logic [LINE_ADDR_W-1:0] addr); /*verilator no_inline_task*/
     track_line(addr);
     held[home_of(addr)][addr] = NUM_TOKENS;
     owner_at[addr]            = home_of(addr);
@@ -140,7 +140,7 @@
   endfunction
 
   // All eight tokens at the bridge, the home
-  function automatic void track_local(logic [LINE_ADDR_W-1:0] addr);
+  function automatic void track_local(logic [LINE_ADDR_W-1:0] addr); /*verilator no_inline_task*/
     track_line(addr);
     bridge_held[addr] = NUM_TOKENS;
     owner_at[addr]    = socket_id;
@@ -365,7 +365,7 @@
   endfunction
 
   function automatic void model_request(int unsigned socket, logic [LINE_ADDR_W-1:0] addr, bit exclusive,
-                                        logic [TAG_W-1:0] tag);
+                                        logic [TAG_W-1:0] tag); /*verilator no_inline_task*/
     tsy_pkt_t pkt;
     pkt         = broadcast_packet(socket, CLS_REQ, exclusive ? OP_GETM : OP_GETS, addr);
     pkt.hdr.tag = tag;
@@ -395,7 +395,7 @@
   endfunction
 
   // A modelled socket writes the line it holds with all eight tokens
-  function automatic void model_store(int unsigned socket, logic [LINE_ADDR_W-1:0] addr);
+  function automatic void model_store(int unsigned socket, logic [LINE_ADDR_W-1:0] addr); /*verilator no_inline_task*/
     checks++;
     if (held[socket][addr] != NUM_TOKENS || owner_at[addr] != socket) begin
       fail($sformatf("script: socket %0d stores to %h with %0d tokens", socket, addr, held[socket][addr]));
@@ -625,7 +625,7 @@
 
   // A request on the next txn, or on `txn` when one is given
   function automatic void cluster_send(int unsigned cluster, tsy_mreq_op_e opcode, logic [LINE_ADDR_W-1:0] addr,
-                                       int txn = NO_TXN);
+                                       int txn = NO_TXN); /*verilator no_inline_task*/
     tsy_mreq_t req;
     req        = '0;
     req.src    = NODE_ID_W'(cluster);
@@ -644,7 +644,7 @@
     open_req.push_back(req);
   endfunction
 
-  function automatic bit is_open(int unsigned cluster);
+  function automatic bit is_open(int unsigned cluster); /*verilator no_inline_task*/
     foreach (open_req[i]) begin
       if (open_req[i].src == NODE_ID_W'(cluster)) begin
         return 1'b1;
@@ -1087,13 +1087,13 @@
   // Steps
   // ===========================================================================
 
-  task automatic start_case(string what, int unsigned limit);
+  task automatic start_case(string what, int unsigned limit); /*verilator no_inline_task*/
     case_start    = cycle;
     case_deadline = cycle + limit;
     $display("cycle %0d: case start, %s", cycle, what);
   endtask
 
-  task automatic wait_answered(int unsigned cluster, string what);
+  task automatic wait_answered(int unsigned cluster, string what); /*verilator no_inline_task*/
     int unsigned start;
     start = cycle;
     while (is_open(cluster) && cycle - start < STEP_LIMIT) begin
@@ -1106,7 +1106,7 @@
   endtask
 
   // Index of the first packet of the bridge from `from` on that matches
-  function automatic int find_out(int unsigned from, tsy_op_e opcode, logic [LINE_ADDR_W-1:0] addr, int dst);
+  function automatic int find_out(int unsigned from, tsy_op_e opcode, logic [LINE_ADDR_W-1:0] addr, int dst); /*verilator no_inline_task*/
     for (int i = from; i < bridge_out.size(); i++) begin
       if (bridge_out[i].hdr.opcode == opcode && bridge_out[i].hdr.addr == addr &&
           (dst == NO_SOCKET || int'(bridge_out[i].hdr.dst) == dst)) begin
@@ -1116,7 +1116,7 @@
     return NO_ENTRY;
   endfunction
 
-  task automatic cluster_write_back(int unsigned cluster, logic [LINE_ADDR_W-1:0] addr);
+  task automatic cluster_write_back(int unsigned cluster, logic [LINE_ADDR_W-1:0] addr); /*verilator no_inline_task*/
     tsy_mdat_t dat;
     dat        = '0;
     dat.src    = NODE_ID_W'(cluster);
@@ -1135,7 +1135,7 @@
   endtask
 
   // Tokens held everywhere add up to eight, with one owner token
-  task automatic check_tokens(logic [LINE_ADDR_W-1:0] addr);
+  task automatic check_tokens(logic [LINE_ADDR_W-1:0] addr); /*verilator no_inline_task*/
     int unsigned total;
     total = bridge_held[addr];
     for (int s = 0; s < NUM_SOCKETS; s++) begin
@@ -1149,7 +1149,7 @@
   endtask
 
   // No entry of the bridge stays valid for the line
-  task automatic check_released(logic [LINE_ADDR_W-1:0] addr, string what);
+  task automatic check_released(logic [LINE_ADDR_W-1:0] addr, string what); /*verilator no_inline_task*/
     int entry;
     entry = table_entry(socket_id, addr);
     checks++;
@@ -1159,7 +1159,7 @@
     end
   endtask
 
-  task automatic start_queue();
+  task automatic start_queue(); /*verilator no_inline_task*/
     queued_cluster.delete();
     queued_addr.delete();
     queued_at.delete();
@@ -1171,7 +1171,7 @@
   // One request of a queue. Requests reach the request channel with
   // QUEUE_GAP idle cycles between them, because the order of two requests
   // that reach different inputs in one cycle is not defined.
-  task automatic queue_request(int unsigned cluster, tsy_mreq_op_e opcode, logic [LINE_ADDR_W-1:0] addr);
+  task automatic queue_request(int unsigned cluster, tsy_mreq_op_e opcode, logic [LINE_ADDR_W-1:0] addr); /*verilator no_inline_task*/
     cluster_send(cluster, opcode, addr);
     while (mesh_req_out.size() != 0) begin
       @(posedge clk);
@@ -1182,7 +1182,7 @@
     repeat (QUEUE_GAP + 1) @(posedge clk);
   endtask
 
-  function automatic int unsigned open_on(logic [LINE_ADDR_W-1:0] addr);
+  function automatic int unsigned open_on(logic [LINE_ADDR_W-1:0] addr); /*verilator no_inline_task*/
     int unsigned count;
     count = 0;
     foreach (open_req[i]) begin
@@ -1193,7 +1193,7 @@
 
   // Every queued request of the line answered within `limit` cycles of
   // `since`
-  task automatic wait_queue(logic [LINE_ADDR_W-1:0] addr, int unsigned since, int unsigned limit, string what);
+  task automatic wait_queue(logic [LINE_ADDR_W-1:0] addr, int unsigned since, int unsigned limit, string what); /*verilator no_inline_task*/
     while (open_on(addr) != 0 && cycle - since < limit) begin
       @(posedge clk);
     end
@@ -1206,7 +1206,7 @@
   endtask
 
   // Answers of the line in the order its requests arrived
-  task automatic check_queue(logic [LINE_ADDR_W-1:0] addr);
+  task automatic check_queue(logic [LINE_ADDR_W-1:0] addr); /*verilator no_inline_task*/
     int unsigned expected [$];
     int unsigned seen     [$];
     int unsigned arrived  [$];
@@ -1233,7 +1233,7 @@
 
   // Every persistent request of the bridge for the line ends, the last
   // OP_PDEACT after the last answer of the line
-  task automatic check_last_pdeact(logic [LINE_ADDR_W-1:0] addr);
+  task automatic check_last_pdeact(logic [LINE_ADDR_W-1:0] addr); /*verilator no_inline_task*/
     int unsigned start;
     int unsigned last;
     bit          seen;
@@ -1264,7 +1264,7 @@
 
   // The bridge ends a case holding every token of the line, because the
   // last grant of each queue after a unique one leaves the tokens in place
-  task automatic check_all_here(logic [LINE_ADDR_W-1:0] addr);
+  task automatic check_all_here(logic [LINE_ADDR_W-1:0] addr); /*verilator no_inline_task*/
     check_tokens(addr);
     expect_eq($sformatf("%h: tokens at the bridge after the queue", addr), bridge_held[addr], NUM_TOKENS);
     expect_eq($sformatf("%h: owner token at the bridge after the queue", addr), owner_at[addr], socket_id);
@@ -1272,7 +1272,7 @@
 
   // Socket `socket` takes the line with a persistent write, and its
   // OP_PACT reaches the bridge
-  task automatic take_line(int unsigned socket, logic [LINE_ADDR_W-1:0] addr);
+  task automatic take_line(int unsigned socket, logic [LINE_ADDR_W-1:0] addr); /*verilator no_inline_task*/
     int unsigned start;
     model_persist(socket, addr, 1'b1, 1'b1, 0, HOP_CYCLES);
     start = cycle;
@@ -1287,7 +1287,7 @@
   endtask
 
   // Acknowledgements held back by a case go out
-  function automatic void release_acks(int unsigned cluster);
+  function automatic void release_acks(int unsigned cluster); /*verilator no_inline_task*/
     hold_ack[cluster] = 1'b0;
     while (held_ack.size() != 0) begin
       mesh_rsp_out.push_back(held_ack.pop_front());
@@ -1298,13 +1298,13 @@
   localparam int unsigned RECORD_WORDS = 5;
   logic [31:0] records_cleared [2][RECORD_WORDS];
 
-  function automatic logic [11:0] record_word(int unsigned record, int unsigned word);
+  function automatic logic [11:0] record_word(int unsigned record, int unsigned word); /*verilator no_inline_task*/
     return 12'(hdr("ERR0_STATUS_OFFSET") + record * hdr("ERR_STRIDE") + 4 * word);
   endfunction
 
   // Error records unchanged since they were cleared, neither valid nor
   // counting, and no interrupt source set
-  task automatic check_no_errors(string what);
+  task automatic check_no_errors(string what); /*verilator no_inline_task*/
     logic [31:0] value;
     for (int n = 0; n < 2; n++) begin
       for (int w = 0; w < RECORD_WORDS; w++) begin
@@ -1321,7 +1321,7 @@
 
   // The smoke checks leave an error recorded. Both records are cleared and
   // their interrupts enabled, so that irq_o shows any later error.
-  task automatic clear_errors();
+  task automatic clear_errors(); /*verilator no_inline_task*/
     logic [31:0] value;
     for (int n = 0; n < 2; n++) begin
       apb_write(record_word(n, 0), hdr("ERR_STATUS_VALID_MASK") | hdr("ERR_STATUS_OVERFLOW_MASK"));
@@ -1341,7 +1341,7 @@
 
   // Every flit of the mesh agents sent, and every receive credit back with
   // the mesh
-  task automatic check_credits_back(string what);
+  task automatic check_credits_back(string what); /*verilator no_inline_task*/
     int unsigned start;
     start = cycle;
     while ((mesh_req_out.size() != 0 || mesh_rsp_out.size() != 0 || mesh_snp_out.size() != 0 ||
@@ -1362,7 +1362,7 @@
   typedef logic [TXN_ID_W-1:0] txn_list_t[$];
 
   // First, last and a random txn of a range, leaving out `avoid`
-  function automatic txn_list_t pick_txns(int unsigned first, int unsigned last, int avoid);
+  function automatic txn_list_t pick_txns(int unsigned first, int unsigned last, int avoid); /*verilator no_inline_task*/
     txn_list_t   picked;
     int unsigned value;
     picked.push_back(TXN_ID_W'(int'(first) == avoid ? first + 1 : first));
@@ -1375,7 +1375,7 @@
   endfunction
 
   // The first txn from `from` on that the cluster has not used since reset
-  function automatic logic [TXN_ID_W-1:0] unused_txn(int unsigned cluster, logic [TXN_ID_W-1:0] from);
+  function automatic logic [TXN_ID_W-1:0] unused_txn(int unsigned cluster, logic [TXN_ID_W-1:0] from); /*verilator no_inline_task*/
     logic [TXN_ID_W-1:0] txn;
     txn = from;
     while (txn_used[cluster].exists(txn)) begin
@@ -1385,7 +1385,7 @@
   endfunction
 
   function automatic tsy_mdat_t mesh_dat(int unsigned src, logic [TXN_ID_W-1:0] txn, tsy_mdat_op_e opcode,
-                                        tsy_mstate_e state);
+                                        tsy_mstate_e state); /*verilator no_inline_task*/
     tsy_mdat_t dat;
     dat        = '0;
     dat.src    = NODE_ID_W'(src);
@@ -1399,7 +1399,7 @@
 
   // A flit that matches no transaction: its credit comes back, the bridge
   // sends nothing for it and records no error
-  task automatic stray_check(string what);
+  task automatic stray_check(string what); /*verilator no_inline_task*/
     int unsigned flits;
     int unsigned packets;
     flits   = bridge_flits;
@@ -1414,7 +1414,7 @@
   // The bridge still works: a cluster reads a remote line unique, stores
   // and writes it back, and another socket writes a local line and sends it
   // home, where it is written through the local home
-  task automatic serve_check(logic [LINE_ADDR_W-1:0] remote, logic [LINE_ADDR_W-1:0] local_line, string what);
+  task automatic serve_check(logic [LINE_ADDR_W-1:0] remote, logic [LINE_ADDR_W-1:0] local_line, string what); /*verilator no_inline_task*/
     int unsigned start;
     int unsigned home;
     home = home_of(remote);
@@ -1470,7 +1470,7 @@
 
   // A cluster's dirty copy is read by another socket, then made unique again
   // with MREQ_CLEAN_UNIQUE and written back
-  task automatic case_clean_unique();
+  task automatic case_clean_unique(); /*verilator no_inline_task*/
     logic [LINE_ADDR_W-1:0] addr;
     logic [LINE_W-1:0]      stored;
     int unsigned            reader;
@@ -1552,7 +1552,7 @@
   endtask
 
   // A modelled socket reads and keeps one token
-  task automatic model_read(int unsigned socket, logic [LINE_ADDR_W-1:0] addr, logic [TAG_W-1:0] tag);
+  task automatic model_read(int unsigned socket, logic [LINE_ADDR_W-1:0] addr, logic [TAG_W-1:0] tag); /*verilator no_inline_task*/
     int unsigned start;
     model_request(socket, addr, 1'b0, tag);
     start = cycle;
@@ -1565,7 +1565,7 @@
 
   // A home snoop, a token coming home and another socket's persistent read
   // meet on a local line
-  task automatic case_snoop_pact(bit write);
+  task automatic case_snoop_pact(bit write); /*verilator no_inline_task*/
     logic [LINE_ADDR_W-1:0] addr;
     int unsigned            first;
     int unsigned            second;
@@ -1666,7 +1666,7 @@
 
   // Requests queued on a line while another socket's persistent write is
   // ahead of the bridge's persistent read
-  task automatic case_queue_wake();
+  task automatic case_queue_wake(); /*verilator no_inline_task*/
     logic [LINE_ADDR_W-1:0] addr;
     int unsigned            lower;
     int unsigned            order [$];
@@ -1757,7 +1757,7 @@
 
   // A unique request that goes persistent, then OP_PDEACT, whose pwrite is
   // not used and so zero
-  task automatic case_pdeact_pwrite();
+  task automatic case_pdeact_pwrite(); /*verilator no_inline_task*/
     logic [LINE_ADDR_W-1:0] addr;
     int                     pact;
     int                     pdeact;
@@ -1805,7 +1805,7 @@
   endtask
 
   // src and dst of link-up and credit packets on every port
-  task automatic case_link_dst();
+  task automatic case_link_dst(); /*verilator no_inline_task*/
     tsy_hdr_t               hdr;
     tsy_pkt_t               pkt;
     logic [LINE_ADDR_W-1:0] addr;
@@ -1848,7 +1848,7 @@
 
   // Six requests on a remote line behind the bridge's own transient
   // request, whose tokens come slowly from the home
-  task automatic case_queue_slow();
+  task automatic case_queue_slow(); /*verilator no_inline_task*/
     logic [LINE_ADDR_W-1:0] addr;
     int unsigned            start;
 
@@ -1887,7 +1887,7 @@
   // A unique request, reads and a unique queued while socket 0's persistent
   // write holds the line. The bridge escalates and is served once socket 0
   // deactivates.
-  task automatic case_queue_escalate();
+  task automatic case_queue_escalate(); /*verilator no_inline_task*/
     logic [LINE_ADDR_W-1:0] addr;
     int unsigned            lower;
     int unsigned            release_at;
@@ -1929,7 +1929,7 @@
   // A read behind a read unique while the bridge's persistent read of the
   // line waits for the owner token, or, with `served`, holds it and waits
   // for the acknowledgement of its first read
-  task automatic case_read_behind_unique(bit served);
+  task automatic case_read_behind_unique(bit served); /*verilator no_inline_task*/
     logic [LINE_ADDR_W-1:0] addr;
     int unsigned            start;
     int                     pact;
@@ -1989,7 +1989,7 @@
 
   // Requests on a line the bridge holds with every token while cluster 4
   // holds it dirty
-  task automatic case_queue_dirty();
+  task automatic case_queue_dirty(); /*verilator no_inline_task*/
     logic [LINE_ADDR_W-1:0] addr;
     int unsigned            start;
     int unsigned            sent;
@@ -2027,7 +2027,7 @@
 
   // Requests of two lines interleaved. The first is held by socket 0's
   // persistent write while the second is served.
-  task automatic case_two_lines();
+  task automatic case_two_lines(); /*verilator no_inline_task*/
     logic [LINE_ADDR_W-1:0] held_line;
     logic [LINE_ADDR_W-1:0] free_line;
     int unsigned            lower;
@@ -2077,7 +2077,7 @@
   // the line waits behind it. `stale` names the sender of the stale flit:
   // none, cluster 8 with the txn of its finished read of another line, or
   // cluster 6 with the txn of its own finished read.
-  task automatic case_stale(int stale);
+  task automatic case_stale(int stale); /*verilator no_inline_task*/
     logic [LINE_ADDR_W-1:0] first_line;
     logic [LINE_ADDR_W-1:0] line;
     int unsigned            reader;
@@ -2197,7 +2197,7 @@
 
   // One stray answer alone, then the checks and a round of normal work
   task automatic stray_alone(tsy_mrsp_t rsp, tsy_mdat_t dat, bit with_data, logic [LINE_ADDR_W-1:0] remote,
-                             logic [LINE_ADDR_W-1:0] local_line);
+                             logic [LINE_ADDR_W-1:0] local_line); /*verilator no_inline_task*/
     string what;
     if (with_data) begin
       what = $sformatf("stray %s from node %0d txn %0d", dat.opcode.name(), dat.src, dat.txn);
@@ -2212,7 +2212,7 @@
   endtask
 
   // Answers that match no transaction, with nothing outstanding
-  task automatic case_stray();
+  task automatic case_stray(); /*verilator no_inline_task*/
     logic [LINE_ADDR_W-1:0] remote;
     logic [LINE_ADDR_W-1:0] local_line;
     txn_list_t              txns;
@@ -2274,7 +2274,7 @@
   // Stray answers while a read through the local home and a cluster snoop
   // are open. Their txns are seen at the pins, and each stray names another
   // txn of the same range.
-  task automatic case_stray_open();
+  task automatic case_stray_open(); /*verilator no_inline_task*/
     logic [LINE_ADDR_W-1:0] remote;
     logic [LINE_ADDR_W-1:0] local_line;
     txn_list_t              txns;
@@ -2422,7 +2422,7 @@
     irq_watch = 1'b0;
   endtask
 
-  task automatic run_pins();
+  task automatic run_pins(); /*verilator no_inline_task*/
     for (int s = 0; s < NUM_SOCKETS; s++) begin
       for (int e = 0; e < PT_ENTRIES; e++) begin
         pt_valid[s][e]  = 1'b0;

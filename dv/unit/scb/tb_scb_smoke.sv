@@ -255,12 +255,12 @@ module tb_scb_smoke
 
   always @(posedge clk) cycle++;
 
-  function automatic void fail(string what);
+  function automatic void fail(string what); /*verilator no_inline_task*/
     $error("cycle %0d: %s", cycle, what);
     errors++;
   endfunction
 
-  function automatic void expect_eq(string what, longint unsigned seen, longint unsigned expected);
+  function automatic void expect_eq(string what, longint unsigned seen, longint unsigned expected); /*verilator no_inline_task*/
     checks++;
     if (seen != expected) begin
       fail($sformatf("%s: seen 0x%0h, expected 0x%0h", what, seen, expected));
@@ -268,12 +268,12 @@ module tb_scb_smoke
   endfunction
 
   // Odd parity per byte of a check group
-  function automatic logic odd_parity(logic [7:0] bits);
+  function automatic logic odd_parity(logic [7:0] bits); /*verilator no_inline_task*/
     return ~^bits;
   endfunction
 
   // Every output known, and the check outputs odd parity of their signals
-  task automatic check_outputs(string when);
+  task automatic check_outputs(string when); /*verilator no_inline_task*/
     logic [CXS_DATACHK_W-1:0] data_chk;
     logic [CXS_CNTLCHK_W-1:0] cntl_chk;
     logic [             31:0] control_bits;
@@ -323,7 +323,7 @@ module tb_scb_smoke
   endtask
 
   // Every valid, credit and ready output low
-  task automatic check_quiet(string when);
+  task automatic check_quiet(string when); /*verilator no_inline_task*/
     expect_eq({when, ": mesh valid and credit outputs"}, {
               mesh_rx_req_crd,
               mesh_rx_rsp_crd,
@@ -419,7 +419,7 @@ module tb_scb_smoke
   // APB
   // ===========================================================================
 
-  task automatic apb_read(input logic [11:0] addr, output logic [31:0] data, output logic error);
+  task automatic apb_read(input logic [11:0] addr, output logic [31:0] data, output logic error); /*verilator no_inline_task*/
     @(negedge clk);
     psel    = 1'b1;
     penable = 1'b0;

@@ -10,6 +10,12 @@ coverage_off -file "dv/unit/scb/scb_link_peer.sv"
 coverage_off -file "dv/unit/scb/scb_evict.svh"
 coverage_off -file "dv/unit/scb/scb_pins.svh"
 
-// The register header lookup is built as a function of its own and reads
-// its package's table, which the simulator accepts under this warning
+// Tasks, fail, expect_eq and the functions that no always block calls are
+// marked no_inline_task. The other functions that always blocks call pass
+// data between the blocks of one clock edge and stay inline, because out of
+// line their reads and writes are hidden from Verilator's ordering of those
+// blocks, and the evict test then ran six cycles apart from the four-state
+// simulator. The marked routines and the register header lookup read the
+// testbench's variables or their package's table, which the simulator
+// accepts under this warning
 lint_off -rule IMPURE
