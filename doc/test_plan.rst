@@ -539,10 +539,11 @@ cycle took a third less processor time in Verilator. The four-state
 simulator ran no faster with them.
 
 Verilator expands every task and function at each of its calls. The test
-sequences of the plane, error-path, tracker, register, link bring-up, mesh
-interface and link plane testbenches are tasks that wait on the clock and
-call many other tasks, so expanded in place they made functions too large
-to compile in reasonable time. These tasks carry the ``no_inline_task``
+sequences of the plane, error-path, tracker, request engine, token arrival,
+bridge smoke, register, link bring-up, mesh interface and link plane
+testbenches are tasks that wait on the clock and call many other tasks, so
+expanded in place they made functions too large to compile in reasonable
+time. These tasks carry the ``no_inline_task``
 metacomment, which the four-state simulator reads as a comment, and are
 built as functions of their own. A task that forks a ``join_none`` process
 is left inline.
