@@ -495,13 +495,13 @@ processor-minutes on the CI machine:
   measure a target of the requirements (``scb_throughput``,
   ``scb_throughput_evict``, ``scb_contention``, ``scb_escalation`` and
   ``scb_latency``). The CI lengths are listed below.
-- Of the plane and error-path tests, the ten named in
+- Of the plane and error-path tests, the six named in
   ``FOURSTATE_PLANE_TESTS`` of ``dv/bin/run_tests`` also run in the
   four-state simulator, and the others in Verilator alone. They are local
-  hit, latency, write-back, home snoop, reset under traffic, a failed snoop
-  with owner data, and four error-path tests, one of which runs recalls.
-  ``scb_latency`` and ``scb_local_hit``, whose four-state runs once found a
-  lost wake-up of the tracker, are among them.
+  hit, latency, reset under traffic, and three error-path tests (a single
+  token cache error, quiesce, and recalls). ``scb_latency`` and
+  ``scb_local_hit``, whose four-state runs once found a lost wake-up of the
+  tracker, are among them.
 - The ideal-bridge tests (``plane_model_*``), which check the reference model
   and contain no RTL, run in the four-state simulator alone.
 - A unit test whose further seeds run in the four-state simulator runs its
@@ -525,11 +525,18 @@ Test                           4-state (s)  Reason
 ``scb_random_init``            152          Every four-state run starts from
                                             random register contents, and its
                                             traffic is that of ``scb_small``
+``scb_writeback``,             50 to 107    Taken out to keep CI within 100
+``scb_home_snoop``,                         processor-minutes once the
+``scb_failed_snoop_owner``,                 unit runs and plane lengths above
+``errors_counters``                         were cut, because a four-state
+                                            plane run cost two to four times
+                                            its Verilator run
 =============================  ===========  ==================================
 
 The times of ``scb_remote_read`` and ``scb_random_init`` are user plus
-system seconds of the clean-clone CI run of commit 25baf0f
-(``build/test/times.txt`` of ``make test``).
+system seconds of the clean-clone CI run of commit 25baf0f, and those of the
+last four of the clean-clone CI run of commit da48fbe, where the same tests
+took 12 to 29 s in Verilator (``build/test/times.txt`` of ``make test``).
 
 The Verilator runs of the unit tests are the line, branch and cover point
 run of section 1.7, and CI keeps only those that the figures need. The
