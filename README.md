@@ -71,7 +71,7 @@ The figures below come from `make test` on the RTL of this repository. The perfo
 | Token cache bank rate, every port and intake stream busy, 16 banks | at least 0.281 operations per cycle per bank (4.5 a cycle) | 0.849 | `tcache_throughput` (`make test`) |
 | Home filter bank rate, every port and intake stream busy, 8 banks | at least 0.169 operations per cycle per bank (1.35 a cycle) | 0.849 to 0.852 | `hfilter_throughput` (`make test`) |
 | Wall-clock time of the whole mutant table, eight jobs, in a CI run | | 96 s | `make mutants` |
-| Lines and branches hit by the Verilator runs of the unit testbenches, whole RTL | at least 90% | 98.0% of lines, 96.9% of branches | `make coverage` (in CI) |
+| Lines and branches hit by the Verilator runs of the unit testbenches, whole RTL | at least 90% | 98.8% of lines, 98.0% of branches | `make coverage` (in CI) |
 
 ## Synthesis
 
@@ -164,7 +164,9 @@ The flit packer met timing, routing and DRC at both corners, but its proof ended
 
 The request tracker has not passed `make pnr` in three attempts. The first two, at 45% utilization, stopped in global routing on congestion among the macros along the top edge of the die (GRT-0232), the second on the tracker's line queues with 72 macros, -275 ps of setup slack at the slow corner after clock tree synthesis and 4,165 s. The third, at 93bcff3 with the tracker RTL of this tree (40 macros, the acknowledge map gone) and 35% utilization, passed global routing with 3,931 tracks of overflow left near (32, 391) um, and detailed routing stopped after five rounds with 1,331 violations (408 dead ends, 305 shorts and 289 end-of-line keep-out among them), most over the line RAM macros of the grant stage, and unrouted nets. Its clock tree repair inserted 89,124 hold buffers and left -234 ps of setup slack at the slow corner, on a path from the collect stage's token register to `snoop_done_ready_o`, so the tracker misses 450 MHz in layout even where it routes. That run used the macro shift of the present script without the blocked track, took 2,492 s (190 s of synthesis) and at most 10.0 GB, beside other runs, and wrote no corner figures or proof.
 
-Token arrival and the receive buffer pass `make pnr` on this tree, in 256 s and 968 s with two cores beside other runs, and at most 1.3 GB and 1.9 GB. The home filter and token cache at 4K lines and the link agent have not been laid out. A plain `make pnr` runs every unit.
+Token arrival and the receive buffer passed `make pnr` at 63b541f, in 256 s and 968 s with two cores beside other runs, and at most 1.3 GB and 1.9 GB. The home filter and token cache at 4K lines and the link agent have not been laid out. A plain `make pnr` runs every unit.
+
+The SECDED decoder (`tsy_secded_dec`, in the receive buffer, the flit packer and the tag banks) was rewritten after these runs so that Verilator simulates it faster. `tools/run_rtl_eq` proved the new and the old module each equal to one netlist of the new module at every data width that the design and its testbenches use (20, 53, 56, 58, 59, 64, 74, 77, 79, 128 and 512 bits). The layouts, synthesis rows and gate-level runs above were not made again on the new decoder.
 
 `make gate` synthesizes two netlists and runs one test on each in the four-state simulator with the PDK's cell models, every flop starting at X. The CXS port runs `cxs_traffic` (seed 1) in `tb_cxs_link`. The whole `tsy_scb` is synthesized with both token arrays at 4,096 lines (`GATE_LINES` in the Makefile, the size that the layout takes) and runs `scb_smoke` (seed 1) in `tb_scb_smoke`, to which the define `SCB_NETLIST_LINES` gives the same size, because a netlist has no parameters. The RAM macros run on the models of `syn/ramcheck`. A check bound to each top (`syn/pnr/cxs_port_known.sv` and `syn/pnr/scb_known.sv`) fails the run if any control output is unknown on a clock edge after the first one out of reset. Valids, credits, CXS control pins and their check bits, link states, error outputs, the interrupt and the APB ready and error are checked, and flits, CXS data and control words and APB read data are not. A netlist is made again only when the RTL, the synthesis RAM wrappers or the constraints change. At 4,096 lines the tag banks keep their arrays in flops, and the whole top needs more than the default 6 GiB of synthesis memory, so its run is given 14 GiB.
 
@@ -194,7 +196,7 @@ make model    # the Murphi protocol models (outside CI; needs the rumur package)
 make formal   # every proof task of dv/formal, each under a wall-clock limit, with a pass/fail summary
 ```
 
-CI runs `.ci/run`, which calls `make lint` beside `make test`, then `make coverage`, `make formal`, `make mutants` and `make elab`, with the parallelism taken from the core count, and prints its own wall-clock and processor time at the end. Every Verilator testbench is built once, with line, branch and cover point coverage, and all its seeds run on that build, so `make coverage` only merges and checks what the test runs wrote. The bridge wrapper of the plane tests and the link agent of the link plane are built once as Verilator libraries and linked into their testbenches. Further seeds of a unit test run in the simulator that runs them cheaper. The first seed runs in both simulators where that is Verilator or where the line, branch and cover point figures need its Verilator run, and otherwise in the four-state simulator alone, so seven unit testbenches are not built by Verilator in CI. On the coverage files of the clean-clone CI run of 25baf0f, the Verilator runs so kept hit the same 98.8% of lines, 98.0% of branches and every cover point as all of that run's (`make coverage`). A plane or error-path test runs its first seed alone, in Verilator, and ten of them also in the four-state simulator with shorter windows, and the ideal-bridge tests run in the four-state simulator alone. `make test ALL=1` runs every seed of every test in both simulators (section 1.6 of `doc/test_plan.rst`). A clean-clone run of `.ci/run` at af69bff on the otherwise idle eight-core machine took 678 s of wall-clock time and 75 processor-minutes (known issues). The tools, their versions and their command lines are described in `tools/README.rst`.
+CI runs `.ci/run`, which calls `make lint` beside `make test`, then `make coverage`, `make formal`, `make mutants` and `make elab`, with the parallelism taken from the core count, and prints its own wall-clock and processor time at the end. Every Verilator testbench is built once, with line, branch and cover point coverage, and all its seeds run on that build, so `make coverage` only merges and checks what the test runs wrote. The bridge wrapper of the plane tests and the link agent of the link plane are built once as Verilator libraries and linked into their testbenches. Further seeds of a unit test run in the simulator that runs them cheaper. The first seed runs in both simulators where that is Verilator or where the line, branch and cover point figures need its Verilator run, and otherwise in the four-state simulator alone, so seven unit testbenches are not built by Verilator in CI. On the coverage files of the clean-clone CI run of 25baf0f, the Verilator runs so kept hit the same 98.8% of lines, 98.0% of branches and every cover point as all of that run's (`make coverage`). A plane or error-path test runs its first seed alone, in Verilator, and six of them also in the four-state simulator with shorter windows, and the ideal-bridge tests run in the four-state simulator alone. In CI every plane and error-path test but the five that measure a target runs at a shorter length, given by the `ci:` plusargs of its line in `tests.list`. `make test ALL=1` runs every seed of every test in both simulators at full length (section 1.6 of `doc/test_plan.rst`). A clean-clone run of `.ci/run` at 2d50112 on the otherwise idle eight-core machine took 1,145 s of wall-clock time and 120 processor-minutes (known issues). The tools, their versions and their command lines are described in `tools/README.rst`.
 
 ## Layout
 
@@ -236,7 +238,7 @@ Each line is an open item with its reason. Tests listed in `dv/known_issues.list
 - The request engine misses 450 MHz on the timer's slack (-378 ps from `kick_i` into the entries' states at 6800e2b), while the layout estimate by which timing is judged gives +53 ps (`tools/run_synth tsy_req_engine`, 67 s with two threads), on a path from the pick of the home filter requests into an entry's state. Its area grew from 21,278 um² at 6e8d99c to 32,853 um² at 6800e2b, and the trees between were synthesized only at c869f45 (32,804 um²), so the growth is not split among the changes. The router met with 2 ps to spare at 9eb88e5. The link agent alone misses by 22 ps at d3f514f on a path inside a receive buffer, from a header bank's free list into the queue metadata, and by 2.7 ps on the receive buffer's head output by module (section Synthesis). The other units whose sources changed since their rows, and the whole instance, have not been synthesized on this tree. The whole instance missed by 141 ps at cf8823e on a path inside the engine and has not been synthesized since (section Synthesis).
 - `make synth` is not part of CI because the whole top alone takes about 41 minutes and 5 GB. The macro Liberty files exist at the typical corner only and no derate is applied at the slow and fast corners. `make ramcheck` rests on macro models whose read behaviour the Liberty files do not state.
 - Three of the thirteen units have not been laid out (home filter and token cache at 4K lines, and link agent). Four that were laid out have not passed `make pnr` (section Place and route). The mesh interface's layout leaves router DRC violations after two attempts (best 686, at 45% utilization). The request tracker did not finish detailed routing in the third of three attempts (1,331 violations and unrouted nets over its line RAM macros), and missed setup by 234 ps at the slow corner after clock tree synthesis (best of the three, the first two having stopped in global routing). The routed netlists of the flit packer (two attempts) and the request engine (two runs, both routed cleanly) have not been proved equal to their RTL (exit 2, no answer). A unit laid out alone times the reset from its own port, so the release of `rst_ni` across the whole instance is not timed. No unit's layout is checked beyond the router's own DRC, and the proof of a routed netlist is made with free registers (`tools/README.rst`).
-- CI's run time rests on an idle machine. A clean-clone `.ci/run` at af69bff on the otherwise idle eight-core machine took 678 s of wall-clock time and 75 processor-minutes (`make test` 579 s), within the 30 minutes and 100 processor-minutes that CI allows. A run at ba0a60f, which also built a second copy of the full-size bridge testbench for the pin-level tests and ran four more plane tests in the four-state simulator, took 879 s and 107 processor-minutes, over the limit, so both were cut before af69bff. Those two cuts account for about 10 of the 32 processor-minutes between the runs, so the figure also varies from run to run by up to about 20 processor-minutes. With other work on the machine, the same `make test` once took 1,577 s and about 170 processor-minutes, so the processor time grows with the load. A clean-clone run at 63b541f, which adds the arrival-order and stray-answer tests, passed (`make test` 712 passed, 0 failed, the two throughput misses failing as listed), but with three layout runs beside it on the machine it took 2,021 s and 198 processor-minutes, A clean-clone run of the landed tree (b7aeb73) on the otherwise idle machine spent 1,469 s of wall-clock time and 179 processor-minutes in `make test` alone (the plane library build 889 s of processor time, `tb_scb_smoke` 616 s, `scb_throughput` 414 s), so CI on this tree is over the 100 processor-minutes that it is allowed, and its whole run is close to the 30 minutes. CI's selection now leaves out 129 Verilator unit runs, seven Verilator builds and two four-state plane runs, which took 1,399 of the 10,443 processor-seconds of `make test` in the clean-clone run of 25baf0f (`build/test/times.txt`). The whole run has not been measured with the new selection, and the rest of the cut to 100 processor-minutes rests on shorter plane runs, cheaper testbench builds and a cheaper RTL. A two-core machine has not been run.
+- CI takes more than the 100 processor-minutes that it is allowed. A clean-clone `.ci/run` at 2d50112 on the otherwise idle eight-core machine took 1,145 s of wall-clock time and 120 processor-minutes (6,354 processor-seconds in `make test`), against 1,625 s and 190 processor-minutes for the same run at 25baf0f. The cut came from running in Verilator only the unit tests that the coverage figures need (seven Verilator builds fewer), shorter CI lengths for the plane and error-path tests other than the five that measure a target, six plane tests instead of twelve in the four-state simulator, testbench tasks built out of line in Verilator, and a SECDED decoder that Verilator simulates at about a quarter less processor time a plane cycle. What is left is mostly the Verilator builds (3,218 processor-seconds, the plane library and the full-size bridge testbench the largest), the plane runs of the target tests (`scb_throughput` alone 273 s) and the four-state unit runs. A further cut would drop seeds or coverage runs that CI has now, and was not made. A clean-clone run with half as many runs at once (`JOBS=4`, stopped part way) spent more processor time on the same runs (`scb_throughput` 308 s, `scb_escalation` 132 s against 117 s) and saved 5 to 12% on most builds, so CI keeps one run per core. A two-core machine has not been run.
 - A remote fill that meets a full home filter set is answered only after its request escalates at the second timeout (2,185 and 2,361 cycles with the default `REQ_TIMEOUT` in the old `scb_hf_recall`), because the retry after the recall does not take the freed way (measured before recalls ran several at once). Before that change a recall that yielded to another socket's persistent request held the home's other recalls back (14 fills waited 2,700 to 4,600 cycles behind one stalled cluster in an earlier form of `scb_hf_recall_persist`). The fill latencies have not been measured with several recalls at once. `scb_hf_recall` runs at the default `REQ_TIMEOUT`, where its 4 fills escalated and waited up to 2,347 cycles (Verilator, seed 1), and the other recall tests at 250 cycles.
 - The plane drain ends once the reference model has settled and no pin has been active for 48 cycles. The margin rests on the longest silence seen inside a bridge in six instrumented four-state runs (22 cycles), not on a proof.
 - The plane's bridge library is built by Verilator without coverage, so the coverage figures come from the unit testbenches, and the plane runs add only the reference model's cover points.
@@ -250,6 +252,8 @@ Each line is an open item with its reason. Tests listed in `dv/known_issues.list
 - Tokens of a cluster write-back under another socket's persistent request go home and are forwarded from there by rule 5. Only capacity evictions send them straight to the requester.
 - The plane reference model allows the bridge's table 100 cycles of lag behind the link pins in its marked-entry, rule 6 and active-request checks, and skips its check of the local home's data for reads that reach the home within 100 cycles of the owner token's return. Its marked-entry check counts from a mark's arrival, or from the own `OP_PDEACT` leaving the pins, in plain cycles, so it would flag two kinds of `OP_PACT` that section 5.3 allows: one checked before a mark arrived that leaves more than 100 cycles after the mark, and one sent while another socket's entry is unmarked in the bridge's table because that socket's `OP_PACT` arrived before the bridge's own `OP_PDEACT` of the line left. No plane run has met either case. The bound of 150 counted cycles on an own persistent message (250 at a `REQ_STARVE` of 1 to 15, none at 0) was worked out from the queue depths in the RTL and an exhaustive search of one port's class scheduling, which gave at most 117 and 195 counted cycles. It has not been measured by a test.
 - The two-state random start of the four-state simulator is wired into the runner, but no test line uses it, because `scb_random_init` stopped on an internal fault of the simulator with seed 3. On a heavily loaded machine the four-state simulator also reported internal faults in plane runs, restarted and reached the runner's 900 s limit.
+- At their CI lengths the shortened plane tests leave out the final read-back of every line, and some scenarios are met only a few times: `scb_engine_cancel_race` hit its cover point of an engine read under a home snoop once at 16 race pairs against four times at 32 (Verilator, seed 1), and `scb_backpressure` checks that credit returns were held back, but no bridge ran out of credits at either length. `make test ALL=1` runs them at full length.
+- The agents of the full-size bridge testbench pass data between always blocks of one clock edge through queues and functions, so the order in which a simulator runs those blocks can change a run. Built out of line in Verilator, those functions hid their reads and writes from Verilator's ordering, and `scb_evict` then ran six cycles apart from the four-state simulator, so they stay inline. The race itself is not removed.
 - The local home model does not keep the data of a snoop data answer for later reads, which the specification allows, so that path is not exercised.
 - Finite response and writeback credits are not covered by any protocol model, and the message models cover one line with two active sockets and a bystander, and three contending sockets only in the persistent-table model.
 - The bank pipeline models found four ways in which a fill or a forwarding entry that waits on a full set is never woken (design review rows M-7 to M-10): a way freed by something other than an eviction slot, a forwarding entry that could name no victim, and a freed slot or way signalled while the full answer is still in the response queue. In the RTL the token cache signals every way that it frees, and a miss entry whose fill waits on its set acquires again on that event or on a slot end, keeps both events while its acquire is in flight, and still has its 32-cycle timer. A forwarding entry keeps the freed ways of its set while its acquire is in flight, and one that named no victim acquires again on a release that it can see (`engine_forward_wake_in_flight`, `engine_forward_no_victim`). Neither was checked against the model's traces. `tracker_fill_wait_freed_way` and `tracker_fill_wake_in_flight` pass, but the second frees the way one cycle after the bank's answer, so the record kept while an answer waits in the token cache's response queue is not exercised by any test.
