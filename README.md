@@ -238,7 +238,7 @@ Each line is an open item with its reason. Tests listed in `dv/known_issues.list
 - The request engine misses 450 MHz on the timer's slack (-378 ps from `kick_i` into the entries' states at 6800e2b), while the layout estimate by which timing is judged gives +53 ps (`tools/run_synth tsy_req_engine`, 67 s with two threads), on a path from the pick of the home filter requests into an entry's state. Its area grew from 21,278 um² at 6e8d99c to 32,853 um² at 6800e2b, and the trees between were synthesized only at c869f45 (32,804 um²), so the growth is not split among the changes. The router met with 2 ps to spare at 9eb88e5. The link agent alone misses by 22 ps at d3f514f on a path inside a receive buffer, from a header bank's free list into the queue metadata, and by 2.7 ps on the receive buffer's head output by module (section Synthesis). The other units whose sources changed since their rows, and the whole instance, have not been synthesized on this tree. The whole instance missed by 141 ps at cf8823e on a path inside the engine and has not been synthesized since (section Synthesis).
 - `make synth` is not part of CI because the whole top alone takes about 41 minutes and 5 GB. The macro Liberty files exist at the typical corner only and no derate is applied at the slow and fast corners. `make ramcheck` rests on macro models whose read behaviour the Liberty files do not state.
 - Three of the thirteen units have not been laid out (home filter and token cache at 4K lines, and link agent). Four that were laid out have not passed `make pnr` (section Place and route). The mesh interface's layout leaves router DRC violations after two attempts (best 686, at 45% utilization). The request tracker did not finish detailed routing in the third of three attempts (1,331 violations and unrouted nets over its line RAM macros), and missed setup by 234 ps at the slow corner after clock tree synthesis (best of the three, the first two having stopped in global routing). The routed netlists of the flit packer (two attempts) and the request engine (two runs, both routed cleanly) have not been proved equal to their RTL (exit 2, no answer). A unit laid out alone times the reset from its own port, so the release of `rst_ni` across the whole instance is not timed. No unit's layout is checked beyond the router's own DRC, and the proof of a routed netlist is made with free registers (`tools/README.rst`).
-- CI takes more than the 100 processor-minutes that it is allowed. A clean-clone `.ci/run` at 2d50112 on the otherwise idle eight-core machine took 1,145 s of wall-clock time and 120 processor-minutes (6,354 processor-seconds in `make test`), against 1,625 s and 190 processor-minutes for the same run at 25baf0f. The cut came from running in Verilator only the unit tests that the coverage figures need (seven Verilator builds fewer), shorter CI lengths for the plane and error-path tests other than the five that measure a target, six plane tests instead of twelve in the four-state simulator, testbench tasks built out of line in Verilator, and a SECDED decoder that Verilator simulates at about a quarter less processor time a plane cycle. What is left is mostly the Verilator builds (3,218 processor-seconds, the plane library and the full-size bridge testbench the largest), the plane runs of the target tests (`scb_throughput` alone 273 s) and the four-state unit runs. A further cut would drop seeds or coverage runs that CI has now, and was not made. A clean-clone run with half as many runs at once (`JOBS=4`, stopped part way) spent more processor time on the same runs (`scb_throughput` 308 s, `scb_escalation` 132 s against 117 s) and saved 5 to 12% on most builds, so CI keeps one run per core. A two-core machine has not been run.
+- CI takes more than the 100 processor-minutes that it is allowed. A clean-clone `.ci/run` at 2d50112 on the otherwise idle eight-core machine took 1,145 s of wall-clock time and 120 processor-minutes (6,354 processor-seconds in `make test`), against 1,625 s and 190 processor-minutes for the same run at 25baf0f. The cut came from running in Verilator only the unit tests that the coverage figures need (seven Verilator builds fewer), shorter CI lengths for the plane and error-path tests other than the five that measure a target, six plane tests instead of twelve in the four-state simulator, testbench tasks built out of line in Verilator, and a SECDED decoder that Verilator simulates at about a quarter less processor time a plane cycle. What is left is mostly the Verilator builds (3,218 processor-seconds, the plane library and the full-size bridge testbench the largest), the plane runs of the target tests (`scb_throughput` alone 273 s) and the four-state unit runs. A further cut would drop seeds or coverage runs that CI has now, and was not made. A clean-clone run with half as many runs at once (`JOBS=4`, stopped part way) spent more processor time on the same runs (`scb_throughput` 308 s, `scb_escalation` 132 s against 117 s) and from 7% more to 19% less on the builds, so CI keeps one run per core. A two-core machine has not been run.
 - A remote fill that meets a full home filter set is answered only after its request escalates at the second timeout (2,185 and 2,361 cycles with the default `REQ_TIMEOUT` in the old `scb_hf_recall`), because the retry after the recall does not take the freed way (measured before recalls ran several at once). Before that change a recall that yielded to another socket's persistent request held the home's other recalls back (14 fills waited 2,700 to 4,600 cycles behind one stalled cluster in an earlier form of `scb_hf_recall_persist`). The fill latencies have not been measured with several recalls at once. `scb_hf_recall` runs at the default `REQ_TIMEOUT`, where its 4 fills escalated and waited up to 2,347 cycles (Verilator, seed 1), and the other recall tests at 250 cycles.
 - The plane drain ends once the reference model has settled and no pin has been active for 48 cycles. The margin rests on the longest silence seen inside a bridge in six instrumented four-state runs (22 cycles), not on a proof.
 - The plane's bridge library is built by Verilator without coverage, so the coverage figures come from the unit testbenches, and the plane runs add only the reference model's cover points.
