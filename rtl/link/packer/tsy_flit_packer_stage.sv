@@ -198,7 +198,13 @@ module tsy_flit_packer_stage
       end
     end
 
-    // The head line is read every cycle, ahead of the scheduling decision
+    // The head line is read every cycle, ahead of the scheduling decision.
+    // The address is held inside the six slots, so that the read is defined
+    // in every state and the equivalence proof needs no bound on the pointer.
+    logic [LINE_PTR_W-1:0] read_addr;
+
+    assign read_addr = (read_ptr_q < LINE_PTR_W'(LINE_DEPTH)) ? read_ptr_q : '0;
+
     tsy_ram_1r1w #(
         .WIDTH(LINE_CODE_W),
         .DEPTH(LINE_DEPTH)
@@ -209,7 +215,7 @@ module tsy_flit_packer_stage
         .write_addr_i(write_ptr_q),
         .write_data_i(line_code),
         .read_en_i   (line_count_q != '0),
-        .read_addr_i (read_ptr_q),
+        .read_addr_i (read_addr),
         .read_data_o (line_code_o)
     );
 
