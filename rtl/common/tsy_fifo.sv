@@ -32,8 +32,15 @@ module tsy_fifo #(
 
   assign push_ready_o = (count_q != CNT_W'(DEPTH));
   assign pop_valid_o  = (count_q != '0);
-  assign pop_data_o   = storage_q[read_ptr_q];
   assign count_o      = count_q;
+
+  // A depth that is no power of two reads inside the array for every pointer
+  // value, so that the read is defined in every state for the equivalence proof
+  if ((DEPTH & (DEPTH - 1)) == 0) begin : g_read
+    assign pop_data_o = storage_q[read_ptr_q];
+  end else begin : g_read_held
+    assign pop_data_o = storage_q[(read_ptr_q < PTR_W'(DEPTH)) ? read_ptr_q : '0];
+  end
 
   assign push = push_valid_i && push_ready_o;
   assign pop  = pop_valid_o && pop_ready_i;
