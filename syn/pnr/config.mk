@@ -32,6 +32,12 @@ export GDS_ALLOW_EMPTY  = fake.*
 # apart with the default one
 PNR_MACRO_HALO_tsy_req_engine = 6 6
 
+# Receive buffer and link agent: each RAM macro's tie cells (one a write
+# mask pin) gathered within the default halo beside its pin edge, and two of
+# their nets met on the last free M5 track there, so the halo is widened
+PNR_MACRO_HALO_tsy_rx_buffer  = 6 6
+PNR_MACRO_HALO_tsy_link_agent = 6 6
+
 # Macro pins kept between M5 tracks
 export POST_MACRO_PLACE_TCL := $(abspath $(dir $(lastword $(MAKEFILE_LIST))))/macro_pin_tracks.tcl
 

@@ -57,6 +57,7 @@ module tsy_rx_buffer
   tsy_cxs_cntl_t                       land_cntl;
   logic          [CHUNKS_PER_FLIT-1:0] land_chunk_perr;
   logic                                land_cntl_perr;
+  logic                                land_valid_q;
 
   tsy_rxb_landing u_landing (
       .clk_i           (clk_i),
@@ -71,6 +72,7 @@ module tsy_rx_buffer
       .out_cntl_o      (land_cntl),
       .out_chunk_perr_o(land_chunk_perr),
       .out_cntl_perr_o (land_cntl_perr),
+      .out_valid_q_o   (land_valid_q),
       .slot_free_o     (rx_slot_free_o)
   );
 
@@ -117,10 +119,12 @@ module tsy_rx_buffer
 
   logic          [           BANKS-1:0]                    hdr_alloc;
   tsy_hdr_t      [           BANKS-1:0]                    hdr_alloc_data;
+  logic          [           BANKS-1:0][   HDR_CHK_W-1:0] hdr_alloc_check;
   logic          [           BANKS-1:0]                    hdr_avail;
   logic          [           BANKS-1:0][RXB_HDR_IDX_W-1:0] hdr_idx;
   logic                                                    line_alloc;
   logic          [          LINE_W-1:0]                    line_alloc_data;
+  logic          [      LINE_CHK_W-1:0]                    line_alloc_check;
   logic                                                    line_avail;
   logic          [  RXB_DATA_IDX_W-1:0]                    line_idx;
   logic          [            PAIR-1:0]                    push_valid;
@@ -144,6 +148,7 @@ module tsy_rx_buffer
       .kill_open_i      (ext_kill_open),
       .hdr_alloc_o      (hdr_alloc),
       .hdr_alloc_data_o (hdr_alloc_data),
+      .hdr_alloc_check_o(hdr_alloc_check),
       .hdr_avail_i      (hdr_avail),
       .hdr_idx_i        (hdr_idx),
       .line_alloc_o     (line_alloc),
@@ -193,6 +198,7 @@ module tsy_rx_buffer
         .rst_ni            (rst_ni),
         .alloc_i           (hdr_alloc[b]),
         .alloc_data_i      (hdr_alloc_data[b]),
+        .alloc_check_i     (hdr_alloc_check[b]),
         .alloc_avail_o     (hdr_avail[b]),
         .alloc_idx_o       (hdr_idx[b]),
         .free_mask_i       (hdr_free_mask[b]),
@@ -205,6 +211,13 @@ module tsy_rx_buffer
     );
   end
 
+  tsy_secded_enc #(
+      .DATA_W(LINE_W)
+  ) u_line_enc (
+      .data_i (line_alloc_data),
+      .check_o(line_alloc_check)
+  );
+
   tsy_rxb_slot_store #(
       .DATA_W(LINE_W),
       .SLOTS (RXB_DATA_SLOTS)
@@ -213,6 +226,7 @@ module tsy_rx_buffer
       .rst_ni            (rst_ni),
       .alloc_i           (line_alloc),
       .alloc_data_i      (line_alloc_data),
+      .alloc_check_i     (line_alloc_check),
       .alloc_avail_o     (line_avail),
       .alloc_idx_o       (line_idx),
       .free_mask_i       (line_free_mask),
@@ -315,7 +329,6 @@ module tsy_rx_buffer
       head_entry[b].meta        = read_meta_q[b];
       head_entry[b].meta.poison = read_meta_q[b].poison || (read_line[b] && line_uncorrected);
       head_entry[b].hdr         = hdr_read_data[b];
-      head_entry[b].line        = read_line[b] ? line_read_data : '0;
     end
   end
 
@@ -334,6 +347,7 @@ module tsy_rx_buffer
       .read_cq_i   (read_cq_q),
       .push_valid_i(head_push),
       .push_entry_i(head_entry),
+      .push_line_i (line_read_data),
       .space_o     (head_space),
       .pkt_valid_o (pkt_valid_o),
       .pkt_o       (pkt_o),
@@ -409,7 +423,7 @@ module tsy_rx_buffer
 
   // Every stored packet and every partial one holds a header slot, and a line
   // slot is only taken together with a header slot
-  assign rx_empty_o = !land_valid && !ext_busy && (hdr_all_free == '1);
+  assign rx_empty_o = !land_valid_q && !ext_busy && (hdr_all_free == '1);
 
   // ===========================================================================
   // Error pulses

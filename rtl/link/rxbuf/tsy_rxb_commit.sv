@@ -24,6 +24,7 @@ module tsy_rxb_commit
     // Header banks
     output logic     [RXB_HDR_BANKS-1:0]                    hdr_alloc_o,
     output tsy_hdr_t [RXB_HDR_BANKS-1:0]                    hdr_alloc_data_o,
+    output logic     [RXB_HDR_BANKS-1:0][      HDR_CHK_W-1:0] hdr_alloc_check_o,
     input  logic     [RXB_HDR_BANKS-1:0]                    hdr_avail_i,
     input  logic     [RXB_HDR_BANKS-1:0][RXB_HDR_IDX_W-1:0] hdr_idx_i,
 
@@ -68,9 +69,29 @@ module tsy_rxb_commit
   logic [PAIR-1:0][SLOT_W-1:0] start_slot;
   logic [PAIR-1:0]             start_ok;
 
+  // Each start's header is encoded before the bank picks it, so that the
+  // check bits of a bank's write do not wait for the choice of start
+  tsy_hdr_t [PAIR-1:0]                start_hdr;
+  logic     [PAIR-1:0][HDR_CHK_W-1:0] start_check;
+
+  for (genvar k = 0; k < PAIR; k++) begin : g_start_enc
+    always_comb begin
+      start_hdr[k]     = start_i[k].hdr;
+      start_hdr[k].crd = '0;
+    end
+
+    tsy_secded_enc #(
+        .DATA_W(HDR_W)
+    ) u_enc (
+        .data_i (start_hdr[k]),
+        .check_o(start_check[k])
+    );
+  end
+
   always_comb begin
-    hdr_alloc_o      = '0;
-    hdr_alloc_data_o = '0;
+    hdr_alloc_o       = '0;
+    hdr_alloc_data_o  = '0;
+    hdr_alloc_check_o = '0;
     for (int unsigned k = 0; k < PAIR; k++) begin
       stored[k]     = start_i[k].valid && (start_i[k].hdr.cls != CLS_LINK);
       start_bank[k] = start_i[k].hdr.bank;
@@ -78,8 +99,8 @@ module tsy_rxb_commit
       start_ok[k]   = stored[k] && hdr_avail_i[start_bank[k]];
       if (stored[k]) begin
         hdr_alloc_o[start_bank[k]]          = 1'b1;
-        hdr_alloc_data_o[start_bank[k]]     = start_i[k].hdr;
-        hdr_alloc_data_o[start_bank[k]].crd = '0;
+        hdr_alloc_data_o[start_bank[k]]  = start_hdr[k];
+        hdr_alloc_check_o[start_bank[k]] = start_check[k];
       end
     end
   end

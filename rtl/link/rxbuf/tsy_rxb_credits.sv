@@ -57,21 +57,53 @@ module tsy_rxb_credits
     end
   end
 
+  // Each counter adds the number of events that name it. The events are
+  // counted by an adder tree first, so that a counter takes one addition a
+  // cycle instead of a chain of OWE_EVENTS increments.
+  localparam int unsigned INC_W = $clog2(OWE_EVENTS + 1);
+  localparam int unsigned INC_LEAVES = 1 << $clog2(OWE_EVENTS);
+
+  function automatic logic [INC_W-1:0] count_hits(logic [OWE_EVENTS-1:0] hits);
+    logic [2*INC_LEAVES-1:1][INC_W-1:0] node;
+    for (int unsigned k = 0; k < INC_LEAVES; k++) begin
+      node[INC_LEAVES+k] = (k < OWE_EVENTS) ? INC_W'(hits[k]) : '0;
+    end
+    for (int n = int'(INC_LEAVES) - 1; n >= 1; n--) begin
+      node[n] = node[2*n] + node[2*n+1];
+    end
+    return node[1];
+  endfunction
+
+  logic [       NUM_CQ-1:0][OWE_EVENTS-1:0] hdr_hits;
+  logic [RXB_HDR_BANKS-1:0][OWE_EVENTS-1:0] bank_hits;
+  logic [       NUM_DQ-1:0][OWE_EVENTS-1:0] data_hits;
+
+  always_comb begin
+    for (int unsigned e = 0; e < OWE_EVENTS; e++) begin
+      for (int unsigned q = 0; q < NUM_CQ; q++) begin
+        hdr_hits[q][e] = owe_q[e].valid && (owe_q[e].cq == tsy_cq_e'(q));
+      end
+      for (int unsigned b = 0; b < RXB_HDR_BANKS; b++) begin
+        bank_hits[b][e] = owe_q[e].valid && (owe_q[e].bank == 1'(b));
+      end
+      for (int unsigned d = 0; d < NUM_DQ; d++) begin
+        data_hits[d][e] = owe_q[e].valid && owe_q[e].has_data
+            && (dq_of(owe_q[e].cq) == tsy_dq_e'(d));
+      end
+    end
+  end
+
   always_comb begin
     owed_d = owed;
 
-    for (int unsigned e = 0; e < OWE_EVENTS; e++) begin
-      if (owe_q[e].valid) begin
-        for (int unsigned q = 0; q < NUM_CQ; q++) begin
-          if (owe_q[e].cq == tsy_cq_e'(q)) begin
-            owed_d.hdr[q] += CRD_CNT_W'(1);
-          end
-        end
-        owed_d.bank[owe_q[e].bank] += CRD_CNT_W'(1);
-        if (owe_q[e].has_data) begin
-          owed_d.data[dq_of(owe_q[e].cq)] += CRD_CNT_W'(1);
-        end
-      end
+    for (int unsigned q = 0; q < NUM_CQ; q++) begin
+      owed_d.hdr[q] += CRD_CNT_W'(count_hits(hdr_hits[q]));
+    end
+    for (int unsigned b = 0; b < RXB_HDR_BANKS; b++) begin
+      owed_d.bank[b] += CRD_CNT_W'(count_hits(bank_hits[b]));
+    end
+    for (int unsigned d = 0; d < NUM_DQ; d++) begin
+      owed_d.data[d] += CRD_CNT_W'(count_hits(data_hits[d]));
     end
 
     // A disabled link owes nothing; the peer starts again from the link-up values

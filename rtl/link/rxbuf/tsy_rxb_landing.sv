@@ -22,6 +22,8 @@ module tsy_rxb_landing
     output logic          [CHUNKS_PER_FLIT-1:0] out_chunk_perr_o,
     output logic                                out_cntl_perr_o,
 
+    // The valid above, from a register of its own
+    output logic out_valid_q_o,
     output logic slot_free_o
 );
 
@@ -66,9 +68,26 @@ module tsy_rxb_landing
   assign out_cntl_o       = pop_entry.cntl;
   assign out_chunk_perr_o = pop_entry.chunk_perr;
   assign out_cntl_perr_o  = pop_entry.cntl_perr;
-  assign slot_free_o      = out_valid_o;
+
+  // The free slot reaches the CXS port from a register of its own, which
+  // holds the same value as the FIFO's valid: the count after this cycle's
+  // push and pop is nonzero. The valid itself fans out to the extractor, and
+  // the copy also serves the empty flag.
+  logic slot_free_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      slot_free_q <= 1'b0;
+    end else begin
+      slot_free_q <= (flit_valid_i && push_ready) || (count > COUNT_W'(1));
+    end
+  end
+
+  assign slot_free_o   = slot_free_q;
+  assign out_valid_q_o = slot_free_q;
 
   `TSY_ASSERT_IF(a_no_overflow, flit_valid_i, push_ready, clk_i, rst_ni)
   `TSY_ASSERT(a_drains, count <= COUNT_W'(1), clk_i, rst_ni)
+  `TSY_ASSERT(a_slot_free_valid, slot_free_q == out_valid_o, clk_i, rst_ni)
 
 endmodule

@@ -17,6 +17,10 @@ package tsy_rxb_pkg;
   localparam int unsigned UNREAD_W = $clog2(RXB_HDR_SLOTS + 1);
   localparam int unsigned CHUNK_IDX_W = $clog2(CHUNKS_PER_FLIT);
 
+  // SECDED check bits stored with a header and with a line
+  localparam int unsigned HDR_CHK_W = tsy_secded_pkg::check_bits(HDR_W);
+  localparam int unsigned LINE_CHK_W = tsy_secded_pkg::check_bits(LINE_W);
+
   // Credit events a cycle: pops, discards at the end of a packet, discards after a read
   localparam int unsigned OWE_POP = NUM_CQ;
   localparam int unsigned OWE_END = MAX_PKT_PER_FLIT;
@@ -64,12 +68,11 @@ package tsy_rxb_pkg;
     logic    has_data;
   } tsy_rxb_owe_t;
 
-  // Decoded packet waiting at the head of a credit queue
+  // Decoded packet waiting at the head of a credit queue, its line beside it
   typedef struct packed {
     logic [SLOT_W-1:0] slot;
     tsy_rxb_meta_t     meta;
     tsy_hdr_t          hdr;
-    logic [LINE_W-1:0] line;
   } tsy_rxb_head_t;
 
   // Data queue of a credit queue; only response and writeback carry lines

@@ -43,6 +43,10 @@ module tsy_rxb_queues
   logic [NUM_CQ-1:0][SLOT_W-1:0] tail_d, tail_q;
   logic [NUM_CQ-1:0][UNREAD_W-1:0] unread_d, unread_q;
 
+  // Metadata of each queue's read slot, kept beside the pointer so that the
+  // read issue does not wait for a look-up over all slots
+  tsy_rxb_meta_t [NUM_CQ-1:0] read_meta_d, read_meta_q;
+
   logic [NUM_CQ-1:0]             issue;
 
   // Link writes for the pushes
@@ -96,27 +100,35 @@ module tsy_rxb_queues
       logic              first_hit;
       logic              second_hit;
       logic [SLOT_W-1:0] first_slot;
+      tsy_rxb_meta_t     first_meta;
+      logic [SLOT_W-1:0] next_slot;
       logic [SLOT_W-1:0] last_slot;
       logic [       1:0] pushes;
 
       first_hit  = push_valid_i[0] && (push_cq_i[0] == tsy_cq_e'(q));
       second_hit = push_valid_i[1] && (push_cq_i[1] == tsy_cq_e'(q));
       first_slot = first_hit ? push_slot_i[0] : push_slot_i[1];
+      first_meta = first_hit ? push_meta_i[0] : push_meta_i[1];
+      next_slot  = next_q[read_q[q]];
       last_slot  = second_hit ? push_slot_i[1] : push_slot_i[0];
       pushes     = 2'(first_hit) + 2'(second_hit);
 
-      read_d[q]  = read_q[q];
-      tail_d[q]  = (pushes != '0) ? last_slot : tail_q[q];
+      read_d[q]      = read_q[q];
+      read_meta_d[q] = read_meta_q[q];
+      tail_d[q]      = (pushes != '0) ? last_slot : tail_q[q];
 
       // A list that empties, or was empty, restarts at the first push
       if (issue[q]) begin
         if (unread_q[q] > UNREAD_W'(1)) begin
-          read_d[q] = next_q[read_q[q]];
+          read_d[q]      = next_slot;
+          read_meta_d[q] = meta_q[next_slot];
         end else if (pushes != '0) begin
-          read_d[q] = first_slot;
+          read_d[q]      = first_slot;
+          read_meta_d[q] = first_meta;
         end
       end else if (unread_q[q] == '0 && pushes != '0) begin
-        read_d[q] = first_slot;
+        read_d[q]      = first_slot;
+        read_meta_d[q] = first_meta;
       end
 
       unread_d[q] = unread_q[q] - UNREAD_W'(issue[q]) + UNREAD_W'(pushes);
@@ -125,13 +137,15 @@ module tsy_rxb_queues
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      read_q   <= '0;
-      tail_q   <= '0;
-      unread_q <= '0;
+      read_q      <= '0;
+      read_meta_q <= '0;
+      tail_q      <= '0;
+      unread_q    <= '0;
     end else begin
-      read_q   <= read_d;
-      tail_q   <= tail_d;
-      unread_q <= unread_d;
+      read_q      <= read_d;
+      read_meta_q <= read_meta_d;
+      tail_q      <= tail_d;
+      unread_q    <= unread_d;
     end
   end
 
@@ -151,7 +165,7 @@ module tsy_rxb_queues
   always_comb begin
     for (int unsigned q = 0; q < NUM_CQ; q++) begin
       ready[q]      = (unread_q[q] != '0) && space_i[q];
-      wants_line[q] = ready[q] && meta_q[read_q[q]].has_data;
+      wants_line[q] = ready[q] && read_meta_q[q].has_data;
     end
 
     // Response and writeback take turns when both need the line port
@@ -189,12 +203,14 @@ module tsy_rxb_queues
       issue_valid_o[b] = bank_gnt_valid[b];
       issue_cq_o[b]    = tsy_cq_e'(bank_gnt_idx[b]);
       issue_slot_o[b]  = '0;
+      // The grant picks among the queues' read metadata, not among all slots
+      issue_meta_o[b]  = meta_q[0];
       for (int unsigned q = 0; q < NUM_CQ; q++) begin
         if (bank_gnt[b][q]) begin
           issue_slot_o[b] = read_q[q];
+          issue_meta_o[b] = read_meta_q[q];
         end
       end
-      issue_meta_o[b] = meta_q[issue_slot_o[b]];
     end
   end
 
@@ -224,6 +240,8 @@ module tsy_rxb_queues
 
   for (genvar q = 0; q < NUM_CQ; q++) begin : g_check
     `TSY_ASSERT(a_unread_bound, unread_q[q] <= UNREAD_W'(RXB_HDR_SLOTS), clk_i, rst_ni)
+    `TSY_ASSERT_IF(a_read_meta, unread_q[q] != '0, read_meta_q[q] == meta_q[read_q[q]], clk_i,
+                   rst_ni)
   end
 
 endmodule

@@ -13,9 +13,12 @@ module tsy_rxb_slot_store #(
     input logic clk_i,
     input logic rst_ni,
 
-    // Allocate the lowest free slot and write it
+    // Allocate the lowest free slot and write it, with the SECDED check
+    // bits of the data (tsy_secded_enc), which the caller encodes before it
+    // picks the data
     input  logic              alloc_i,
     input  logic [DATA_W-1:0] alloc_data_i,
+    input  logic [ CHK_W-1:0] alloc_check_i,
     output logic              alloc_avail_o,
     output logic [ IDX_W-1:0] alloc_idx_o,
 
@@ -37,19 +40,33 @@ module tsy_rxb_slot_store #(
 
   logic [SLOTS-1:0] free_d, free_q;
   logic [SLOTS-1:0] alloc_mask;
+  logic             alloc_write;
+
+  // The lowest free slot, found by a tree of halves: a node takes its lower
+  // half when that half has a free slot or neither has, so that a full store
+  // names slot 0. The depth grows with the log of the slot count, where a scan
+  // of the slots in turn grew with the count.
+  localparam int unsigned LEAVES = 1 << IDX_W;
+
+  logic [2*LEAVES-1:1]            node_any;
+  logic [2*LEAVES-1:1][IDX_W-1:0] node_idx;
 
   always_comb begin
-    alloc_idx_o = '0;
-    for (int i = SLOTS - 1; i >= 0; i--) begin
-      if (free_q[i]) begin
-        alloc_idx_o = IDX_W'(i);
-      end
+    for (int unsigned i = 0; i < LEAVES; i++) begin
+      node_any[LEAVES+i] = (i < SLOTS) ? free_q[i] : 1'b0;
+      node_idx[LEAVES+i] = IDX_W'(i);
     end
+    for (int n = int'(LEAVES) - 1; n >= 1; n--) begin
+      node_any[n] = node_any[2*n] || node_any[2*n+1];
+      node_idx[n] = (node_any[2*n] || !node_any[2*n+1]) ? node_idx[2*n] : node_idx[2*n+1];
+    end
+    alloc_idx_o = node_idx[1];
   end
 
   assign alloc_avail_o = (free_q != '0);
   assign all_free_o    = (free_q == '1);
-  assign alloc_mask    = (alloc_i && alloc_avail_o) ? (SLOTS'(1) << alloc_idx_o) : '0;
+  assign alloc_write   = alloc_i && alloc_avail_o;
+  assign alloc_mask    = alloc_write ? (SLOTS'(1) << alloc_idx_o) : '0;
   assign free_d        = (free_q & ~alloc_mask) | free_mask_i;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -64,15 +81,7 @@ module tsy_rxb_slot_store #(
   // Array
   // ===========================================================================
 
-  logic [       CHK_W-1:0] write_check;
   logic [DATA_W+CHK_W-1:0] read_word;
-
-  tsy_secded_enc #(
-      .DATA_W(DATA_W)
-  ) u_enc (
-      .data_i (alloc_data_i),
-      .check_o(write_check)
-  );
 
   tsy_ram_1r1w #(
       .WIDTH(DATA_W + CHK_W),
@@ -80,9 +89,9 @@ module tsy_rxb_slot_store #(
   ) u_ram (
       .clk_i       (clk_i),
       .rst_ni      (rst_ni),
-      .write_en_i  (alloc_mask != '0),
+      .write_en_i  (alloc_write),
       .write_addr_i(alloc_idx_o),
-      .write_data_i({write_check, alloc_data_i}),
+      .write_data_i({alloc_check_i, alloc_data_i}),
       .read_en_i   (read_en_i),
       .read_addr_i (read_idx_i),
       .read_data_o (read_word)
