@@ -48,6 +48,9 @@ module tsy_rxb_heads
     end
   end
 
+  localparam int unsigned BUF_DEPTH = HEAD_DEPTH - 1;
+  localparam int unsigned BUF_IDX_W = $clog2(BUF_DEPTH);
+
   for (genvar q = 0; q < NUM_CQ; q++) begin : g_queue
     localparam bit HAS_LINE = (q == CQ_RSP || q == CQ_WB);
 
@@ -58,12 +61,8 @@ module tsy_rxb_heads
     logic                           pop;
     logic          [HEAD_CNT_W-1:0] count_d, count_q;
     logic                           valid_q;
+    logic                           port_valid_q;
     logic          [           1:0] in_flight;
-
-    // Entry 0 is the head, so the router's ports come straight from flops.
-    // A pop moves every entry down by one.
-    tsy_rxb_head_t                  entry_q   [HEAD_DEPTH];
-    logic          [    LINE_W-1:0] head_line;
 
     // A queue is read on one bank at most, so the lane follows the read. A
     // read arrives whether or not its header decodes; only a push, which
@@ -96,75 +95,101 @@ module tsy_rxb_heads
       end
     end
 
+    // The router reads the valid from a register of its own
     always_ff @(posedge clk_i or negedge rst_ni) begin
       if (!rst_ni) begin
-        count_q <= '0;
-        valid_q <= 1'b0;
+        count_q      <= '0;
+        valid_q      <= 1'b0;
+        port_valid_q <= 1'b0;
       end else begin
-        count_q <= count_d;
-        valid_q <= (count_d != '0);
+        count_q      <= count_d;
+        valid_q      <= (count_d != '0);
+        port_valid_q <= (count_d != '0);
       end
     end
 
-    // Storage, not reset. An arriving read is written at the first entry
-    // past the count, so one that is not pushed lands outside the queue and
-    // the next read writes over it. The selects of each entry wait for the
-    // read's cycle and the router's pop, and not for the decoding, so the
-    // decoded data meets one and-or level before the flops.
-    // The router's pop comes late, so each select is worked out for both
-    // cases from registers and the router's pop only picks one. The case of
-    // a pop holds the case without one while the queue is empty, where the
-    // pop has no effect.
-    logic [HEAD_DEPTH-1:0][BANKS-1:0] write_lane;
-    logic [HEAD_DEPTH-1:0]            shift;
-    logic [HEAD_DEPTH-1:0]            hold;
+    // -------------------------------------------------------------------------
+    // Head register and the entries behind it
+    // -------------------------------------------------------------------------
 
-    for (genvar i = 0; i < HEAD_DEPTH; i++) begin : g_entry
-      localparam int unsigned NEXT = (i < HEAD_DEPTH - 1) ? i + 1 : i;
-      localparam bit LAST = (i == HEAD_DEPTH - 1);
+    // The head sits in a register, so the router's ports come straight from
+    // flops, and the entries behind it form a ring that the pop does not
+    // touch. An arriving read is written whether or not it is pushed: into
+    // the head when the queue holds nothing else, else at the ring's write
+    // slot, where a read that is not pushed is written over by the next.
+    tsy_rxb_head_t                 head_q;
+    tsy_rxb_head_t [BUF_DEPTH-1:0] ring_q;
+    logic [BUF_IDX_W-1:0]          ring_read_q, ring_write_q;
+    logic                          ring_take;
+    logic                          ring_write;
+    logic                          ring_push;
 
-      logic          write_stay;
-      logic          write_pop;
-      logic          shift_pop;
-      logic          hold_pop;
-      tsy_rxb_head_t entry_d;
+    assign ring_take  = pop && (count_q > HEAD_CNT_W'(1));
+    assign ring_write = arrive && (count_q != '0) && push_ready;
+    assign ring_push  = push && push_ready && (count_q != '0)
+                        && !(pop && (count_q == HEAD_CNT_W'(1)));
 
-      always_comb begin
-        write_stay = arrive && (count_q == HEAD_CNT_W'(i));
-        write_pop  = arrive && (count_q == HEAD_CNT_W'(i + 1));
-        shift_pop  = !write_pop && !LAST;
-        hold_pop   = !write_pop && LAST;
-        if (!valid_q) begin
-          write_pop = write_stay;
-          shift_pop = 1'b0;
-          hold_pop  = !write_stay;
+    always_ff @(posedge clk_i or negedge rst_ni) begin
+      if (!rst_ni) begin
+        ring_read_q  <= '0;
+        ring_write_q <= '0;
+      end else begin
+        if (ring_take) begin
+          ring_read_q <= (ring_read_q == BUF_IDX_W'(BUF_DEPTH - 1)) ? '0 : ring_read_q + 1'b1;
         end
-        for (int unsigned b = 0; b < BANKS; b++) begin
-          write_lane[i][b] = pkt_pop_i[q] ? (write_pop && lane[b]) : (write_stay && lane[b]);
+        if (ring_push) begin
+          ring_write_q <= (ring_write_q == BUF_IDX_W'(BUF_DEPTH - 1)) ? '0 : ring_write_q + 1'b1;
         end
-        shift[i] = pkt_pop_i[q] ? shift_pop : 1'b0;
-        hold[i]  = pkt_pop_i[q] ? hold_pop : !write_stay;
-      end
-
-      always_comb begin
-        entry_d = '0;
-        for (int unsigned b = 0; b < BANKS; b++) begin
-          entry_d |= push_head[b] & {$bits(tsy_rxb_head_t){write_lane[i][b]}};
-        end
-        entry_d |= entry_q[NEXT] & {$bits(tsy_rxb_head_t){shift[i]}};
-        entry_d |= entry_q[i] & {$bits(tsy_rxb_head_t){hold[i]}};
-      end
-
-      always_ff @(posedge clk_i) begin
-        entry_q[i] <= entry_d;
       end
     end
+
+    // The head's selects are worked out for both cases from registers, and
+    // the router's pop, which comes late, only picks one. With an empty
+    // queue both cases agree, as a pop has no effect there.
+    logic          head_push;
+    logic          head_ring;
+    logic          head_hold;
+    tsy_rxb_head_t ring_head;
+    tsy_rxb_head_t arrival;
+
+    always_comb begin
+      head_push = pkt_pop_i[q] ? (count_q <= HEAD_CNT_W'(1)) : (count_q == '0);
+      head_ring = pkt_pop_i[q] && (count_q > HEAD_CNT_W'(1));
+      head_hold = !pkt_pop_i[q] && (count_q != '0);
+    end
+
+    assign ring_head = ring_q[ring_read_q];
+
+    always_comb begin
+      arrival = '0;
+      for (int unsigned b = 0; b < BANKS; b++) begin
+        arrival |= push_head[b] & {$bits(tsy_rxb_head_t){lane[b]}};
+      end
+    end
+
+    // Storage, not reset
+    always_ff @(posedge clk_i) begin
+      head_q <= (arrival & {$bits(tsy_rxb_head_t){head_push}})
+                | (ring_head & {$bits(tsy_rxb_head_t){head_ring}})
+                | (head_q & {$bits(tsy_rxb_head_t){head_hold}});
+      if (ring_write) begin
+        ring_q[ring_write_q] <= arrival;
+      end
+    end
+
+    // -------------------------------------------------------------------------
+    // Lines of response and writeback heads
+    // -------------------------------------------------------------------------
+
+    logic [LINE_W-1:0] head_line;
 
     if (HAS_LINE) begin : g_line
-      logic [    LINE_W-1:0] line_q   [HEAD_DEPTH];
+      localparam int unsigned LINE_IDX_W = $clog2(HEAD_DEPTH);
+
       logic                  line_taken;
       logic [    LINE_W-1:0] push_line;
-      logic [HEAD_DEPTH-1:0] write;
+      logic [    LINE_W-1:0] line_q     [HEAD_DEPTH];
+      logic [LINE_IDX_W-1:0] line_read_q, line_write_q;
 
       // A line is taken with a header that has one; a header without one
       // writes zeros
@@ -177,37 +202,51 @@ module tsy_rxb_heads
 
       assign push_line = line_taken ? push_line_i : '0;
 
-      for (genvar i = 0; i < HEAD_DEPTH; i++) begin : g_entry
-        localparam int unsigned NEXT = (i < HEAD_DEPTH - 1) ? i + 1 : i;
-
-        assign write[i] = (write_lane[i] != '0);
-
-        always_ff @(posedge clk_i) begin
-          line_q[i] <= (push_line & {LINE_W{write[i]}})
-                       | (line_q[NEXT] & {LINE_W{shift[i]}})
-                       | (line_q[i] & {LINE_W{hold[i]}});
+      // The lines stay in a ring of their own, which the pop only moves
+      // past. The router forwards a line without looking at it, so its read
+      // select is early enough, and the pop does not reach the line flops.
+      always_ff @(posedge clk_i or negedge rst_ni) begin
+        if (!rst_ni) begin
+          line_read_q  <= '0;
+          line_write_q <= '0;
+        end else begin
+          if (pop) begin
+            line_read_q <= (line_read_q == LINE_IDX_W'(HEAD_DEPTH - 1)) ? '0 : line_read_q + 1'b1;
+          end
+          if (push && push_ready) begin
+            line_write_q <= (line_write_q == LINE_IDX_W'(HEAD_DEPTH - 1)) ? '0 : line_write_q + 1'b1;
+          end
         end
       end
 
-      assign head_line = line_q[0];
+      // Storage, not reset
+      always_ff @(posedge clk_i) begin
+        if (arrive && push_ready) begin
+          line_q[line_write_q] <= push_line;
+        end
+      end
+
+      assign head_line = line_q[line_read_q];
+
     end else begin : g_short
       assign head_line = '0;
     end
 
     always_comb begin
       pkt_o[q]      = '0;
-      pkt_o[q].hdr  = entry_q[0].hdr;
+      pkt_o[q].hdr  = head_q.hdr;
       pkt_o[q].data = head_line;
     end
 
-    assign pkt_valid_o[q] = valid_q;
+    assign pkt_valid_o[q] = port_valid_q;
     assign pop_valid_o[q] = pop;
-    assign pop_slot_o[q]  = entry_q[0].slot;
-    assign pop_meta_o[q]  = entry_q[0].meta;
+    assign pop_slot_o[q]  = head_q.slot;
+    assign pop_meta_o[q]  = head_q.meta;
 
     `TSY_ASSERT(a_count_in_range, count_q <= HEAD_CNT_W'(HEAD_DEPTH), clk_i, rst_ni)
-    `TSY_ASSERT(a_valid_count, valid_q == (count_q != '0), clk_i, rst_ni)
-    `TSY_ASSERT(a_head_known, valid_q |-> !$isunknown(entry_q[0]), clk_i, rst_ni)
+    `TSY_ASSERT(a_valid_count, valid_q == (count_q != '0) && port_valid_q == valid_q, clk_i,
+                rst_ni)
+    `TSY_ASSERT(a_head_known, valid_q |-> !$isunknown(head_q), clk_i, rst_ni)
     `TSY_ASSERT_IF(a_pop_valid, pkt_pop_i[q], pkt_valid_o[q], clk_i, rst_ni)
     `TSY_ASSERT_IF(a_no_overflow, arrive, push_ready, clk_i, rst_ni)
     `TSY_ASSERT_IF(a_push_arrives, push, arrive, clk_i, rst_ni)
