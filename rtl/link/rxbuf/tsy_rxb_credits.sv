@@ -20,7 +20,9 @@ module tsy_rxb_credits
 );
 
   tsy_crd_cnt_t owed_d, owed_q;
-  tsy_crd_cnt_t taken_q;
+  tsy_crd_cnt_t taken_in_q;
+  tsy_crd_cnt_t taken;
+  logic         taken_en_q;
   tsy_crd_cnt_t owed;
   tsy_rxb_owe_t [OWE_EVENTS-1:0] owe_q;
 
@@ -29,16 +31,28 @@ module tsy_rxb_credits
   // while the link is disabled owes nothing, as before.
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      owe_q   <= '0;
-      taken_q <= '0;
+      owe_q <= '0;
     end else if (!link_en_i) begin
-      owe_q   <= '0;
-      taken_q <= '0;
+      owe_q <= '0;
     end else begin
-      owe_q   <= owe_i;
-      taken_q <= taken_i;
+      owe_q <= owe_i;
     end
   end
+
+  // The packer's taken credits arrive late in the cycle, so they are
+  // registered as they come and the link enable of that cycle clears them
+  // after the register
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      taken_in_q <= '0;
+      taken_en_q <= 1'b0;
+    end else begin
+      taken_in_q <= taken_i;
+      taken_en_q <= link_en_i;
+    end
+  end
+
+  assign taken = taken_en_q ? taken_in_q : '0;
 
   // Credits taken by the packer are registered and subtracted from the count
   // a cycle later, and the output is the count net of them. The output then
@@ -47,13 +61,13 @@ module tsy_rxb_credits
   always_comb begin
     owed = owed_q;
     for (int unsigned q = 0; q < NUM_CQ; q++) begin
-      owed.hdr[q] -= taken_q.hdr[q];
+      owed.hdr[q] -= taken.hdr[q];
     end
     for (int unsigned b = 0; b < RXB_HDR_BANKS; b++) begin
-      owed.bank[b] -= taken_q.bank[b];
+      owed.bank[b] -= taken.bank[b];
     end
     for (int unsigned d = 0; d < NUM_DQ; d++) begin
-      owed.data[d] -= taken_q.data[d];
+      owed.data[d] -= taken.data[d];
     end
   end
 
@@ -127,17 +141,17 @@ module tsy_rxb_credits
   // ===========================================================================
 
   for (genvar q = 0; q < NUM_CQ; q++) begin : g_hdr
-    `TSY_ASSERT(a_hdr_net, taken_q.hdr[q] <= owed_q.hdr[q], clk_i, rst_ni)
+    `TSY_ASSERT(a_hdr_net, taken.hdr[q] <= owed_q.hdr[q], clk_i, rst_ni)
     `TSY_ASSERT(a_hdr_taken, taken_i.hdr[q] <= owed.hdr[q], clk_i, rst_ni)
     `TSY_ASSERT(a_hdr_bound, owed.hdr[q] <= CRD_CNT_W'(RXB_HDR_SLOTS), clk_i, rst_ni)
   end
   for (genvar b = 0; b < RXB_HDR_BANKS; b++) begin : g_bank
-    `TSY_ASSERT(a_bank_net, taken_q.bank[b] <= owed_q.bank[b], clk_i, rst_ni)
+    `TSY_ASSERT(a_bank_net, taken.bank[b] <= owed_q.bank[b], clk_i, rst_ni)
     `TSY_ASSERT(a_bank_taken, taken_i.bank[b] <= owed.bank[b], clk_i, rst_ni)
     `TSY_ASSERT(a_bank_bound, owed.bank[b] <= CRD_CNT_W'(RXB_HDR_PER_BANK), clk_i, rst_ni)
   end
   for (genvar d = 0; d < NUM_DQ; d++) begin : g_data
-    `TSY_ASSERT(a_data_net, taken_q.data[d] <= owed_q.data[d], clk_i, rst_ni)
+    `TSY_ASSERT(a_data_net, taken.data[d] <= owed_q.data[d], clk_i, rst_ni)
     `TSY_ASSERT(a_data_taken, taken_i.data[d] <= owed.data[d], clk_i, rst_ni)
     `TSY_ASSERT(a_data_bound, owed.data[d] <= CRD_CNT_W'(RXB_DATA_SLOTS), clk_i, rst_ni)
   end

@@ -61,7 +61,6 @@ module tsy_rxb_heads
     logic                           pop;
     logic          [HEAD_CNT_W-1:0] count_d, count_q;
     logic                           valid_q;
-    logic                           port_valid_q;
     logic          [           1:0] in_flight;
 
     // A queue is read on one bank at most, so the lane follows the read. A
@@ -95,16 +94,13 @@ module tsy_rxb_heads
       end
     end
 
-    // The router reads the valid from a register of its own
     always_ff @(posedge clk_i or negedge rst_ni) begin
       if (!rst_ni) begin
-        count_q      <= '0;
-        valid_q      <= 1'b0;
-        port_valid_q <= 1'b0;
+        count_q <= '0;
+        valid_q <= 1'b0;
       end else begin
-        count_q      <= count_d;
-        valid_q      <= (count_d != '0);
-        port_valid_q <= (count_d != '0);
+        count_q <= count_d;
+        valid_q <= (count_d != '0);
       end
     end
 
@@ -238,14 +234,13 @@ module tsy_rxb_heads
       pkt_o[q].data = head_line;
     end
 
-    assign pkt_valid_o[q] = port_valid_q;
+    assign pkt_valid_o[q] = valid_q;
     assign pop_valid_o[q] = pop;
     assign pop_slot_o[q]  = head_q.slot;
     assign pop_meta_o[q]  = head_q.meta;
 
     `TSY_ASSERT(a_count_in_range, count_q <= HEAD_CNT_W'(HEAD_DEPTH), clk_i, rst_ni)
-    `TSY_ASSERT(a_valid_count, valid_q == (count_q != '0) && port_valid_q == valid_q, clk_i,
-                rst_ni)
+    `TSY_ASSERT(a_valid_count, valid_q == (count_q != '0), clk_i, rst_ni)
     `TSY_ASSERT(a_head_known, valid_q |-> !$isunknown(head_q), clk_i, rst_ni)
     `TSY_ASSERT_IF(a_pop_valid, pkt_pop_i[q], pkt_valid_o[q], clk_i, rst_ni)
     `TSY_ASSERT_IF(a_no_overflow, arrive, push_ready, clk_i, rst_ni)
