@@ -184,7 +184,7 @@ module tsy_rxb_heads
 
       logic                  line_taken;
       logic [    LINE_W-1:0] push_line;
-      logic [    LINE_W-1:0] line_q     [HEAD_DEPTH];
+      logic [HEAD_DEPTH-1:0][LINE_W-1:0] line_q;
       logic [LINE_IDX_W-1:0] line_read_q, line_write_q;
 
       // A line is taken with a header that has one; a header without one
@@ -215,10 +215,12 @@ module tsy_rxb_heads
         end
       end
 
-      // Storage, not reset
+      // Storage, not reset, in flops
       always_ff @(posedge clk_i) begin
-        if (arrive && push_ready) begin
-          line_q[line_write_q] <= push_line;
+        for (int unsigned i = 0; i < HEAD_DEPTH; i++) begin
+          if (arrive && push_ready && (line_write_q == LINE_IDX_W'(i))) begin
+            line_q[i] <= push_line;
+          end
         end
       end
 
