@@ -154,7 +154,9 @@ module tsy_rxb_heads
       head_hold = !pkt_pop_i[q] && (count_q != '0);
     end
 
-    assign ring_head = ring_q[ring_read_q];
+    // Three entries on a two-bit index: the unused index reads entry 0, so
+    // that no read of the ring is undefined
+    assign ring_head = ring_q[(ring_read_q < BUF_IDX_W'(BUF_DEPTH)) ? ring_read_q : '0];
 
     always_comb begin
       arrival = '0;
