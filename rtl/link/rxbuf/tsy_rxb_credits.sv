@@ -21,7 +21,6 @@ module tsy_rxb_credits
 
   tsy_crd_cnt_t owed_d, owed_q;
   tsy_crd_cnt_t taken_in_q;
-  tsy_crd_cnt_t taken;
   logic         taken_en_q;
   tsy_crd_cnt_t owed;
   tsy_rxb_owe_t [OWE_EVENTS-1:0] owe_q;
@@ -40,34 +39,38 @@ module tsy_rxb_credits
   end
 
   // The packer's taken credits arrive late in the cycle, so they are
-  // registered as they come and the link enable of that cycle clears them
-  // after the register
+  // registered as they come. The count is held at zero after a cycle with
+  // the link disabled, so the net count is cleared at its output in the
+  // cycle after, where a cleared taken register used to give the same zero.
+  // The enable register resets to 1, which gives the same zero out of reset
+  // and keeps synthesis from joining it with the wide owe register of the
+  // same value.
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       taken_in_q <= '0;
-      taken_en_q <= 1'b0;
+      taken_en_q <= 1'b1;
     end else begin
       taken_in_q <= taken_i;
       taken_en_q <= link_en_i;
     end
   end
 
-  assign taken = taken_en_q ? taken_in_q : '0;
-
-  // Credits taken by the packer are registered and subtracted from the count
-  // a cycle later, and the output is the count net of them. The output then
-  // matches a counter that subtracts them at once, while the packer's start
-  // decision ends at the taken register instead of the counter adders.
+  // The output is the count net of the taken credits of the last cycle, and
+  // it matches a counter that subtracts them at once, while the packer's
+  // start decision ends at the taken register instead of the counter adders
   always_comb begin
     owed = owed_q;
     for (int unsigned q = 0; q < NUM_CQ; q++) begin
-      owed.hdr[q] -= taken.hdr[q];
+      owed.hdr[q] -= taken_in_q.hdr[q];
     end
     for (int unsigned b = 0; b < RXB_HDR_BANKS; b++) begin
-      owed.bank[b] -= taken.bank[b];
+      owed.bank[b] -= taken_in_q.bank[b];
     end
     for (int unsigned d = 0; d < NUM_DQ; d++) begin
-      owed.data[d] -= taken.data[d];
+      owed.data[d] -= taken_in_q.data[d];
+    end
+    if (!taken_en_q) begin
+      owed = '0;
     end
   end
 
@@ -140,18 +143,20 @@ module tsy_rxb_credits
   // Assertions
   // ===========================================================================
 
+  `TSY_ASSERT_IF(a_held_at_zero, !taken_en_q, owed_q == '0, clk_i, rst_ni)
+
   for (genvar q = 0; q < NUM_CQ; q++) begin : g_hdr
-    `TSY_ASSERT(a_hdr_net, taken.hdr[q] <= owed_q.hdr[q], clk_i, rst_ni)
+    `TSY_ASSERT_IF(a_hdr_net, taken_en_q, taken_in_q.hdr[q] <= owed_q.hdr[q], clk_i, rst_ni)
     `TSY_ASSERT(a_hdr_taken, taken_i.hdr[q] <= owed.hdr[q], clk_i, rst_ni)
     `TSY_ASSERT(a_hdr_bound, owed.hdr[q] <= CRD_CNT_W'(RXB_HDR_SLOTS), clk_i, rst_ni)
   end
   for (genvar b = 0; b < RXB_HDR_BANKS; b++) begin : g_bank
-    `TSY_ASSERT(a_bank_net, taken.bank[b] <= owed_q.bank[b], clk_i, rst_ni)
+    `TSY_ASSERT_IF(a_bank_net, taken_en_q, taken_in_q.bank[b] <= owed_q.bank[b], clk_i, rst_ni)
     `TSY_ASSERT(a_bank_taken, taken_i.bank[b] <= owed.bank[b], clk_i, rst_ni)
     `TSY_ASSERT(a_bank_bound, owed.bank[b] <= CRD_CNT_W'(RXB_HDR_PER_BANK), clk_i, rst_ni)
   end
   for (genvar d = 0; d < NUM_DQ; d++) begin : g_data
-    `TSY_ASSERT(a_data_net, taken.data[d] <= owed_q.data[d], clk_i, rst_ni)
+    `TSY_ASSERT_IF(a_data_net, taken_en_q, taken_in_q.data[d] <= owed_q.data[d], clk_i, rst_ni)
     `TSY_ASSERT(a_data_taken, taken_i.data[d] <= owed.data[d], clk_i, rst_ni)
     `TSY_ASSERT(a_data_bound, owed.data[d] <= CRD_CNT_W'(RXB_DATA_SLOTS), clk_i, rst_ni)
   end
