@@ -17,6 +17,7 @@ module tsy_req_engine_entry
 
     input logic [TIMEOUT_W-1:0] now_i,
     input logic                 poll_i,
+    // Wake of this entry's set wait slot, read in RQE_SET_WAIT only
     input logic                 set_wake_i,
     input logic [TIMEOUT_W-1:0] req_timeout_i,
 
@@ -414,7 +415,6 @@ module tsy_req_engine_entry
   `TSY_ASSERT_IF(a_alloc_free, alloc_i, state_q == RQE_FREE, clk_i, rst_ni)
   `TSY_ASSERT_IF(a_set_wait_forward, state_q == RQE_SET_WAIT,
                  entry_q.forward && entry_q.local_line && entry_q.active, clk_i, rst_ni)
-  `TSY_ASSERT_IF(a_set_wake_waiting, set_wake_i, state_q == RQE_SET_WAIT, clk_i, rst_ni)
   `TSY_ASSERT_IF(a_held_target, data_held_i && !data_taken_i,
                  ##1 (entry_q.src == $past(entry_q.src)) && (entry_q.tag == $past(entry_q.tag)),
                  clk_i, rst_ni)

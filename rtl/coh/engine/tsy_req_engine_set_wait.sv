@@ -66,6 +66,7 @@ module tsy_req_engine_set_wait
   logic [RQE_SET_WAITS-1:0]                      busy_q;
   logic [RQE_SET_WAITS-1:0]                      opened_d;
   logic [RQE_SET_WAITS-1:0]                      opened_q;
+  logic [RQE_SET_WAITS-1:0]                      woken_q;
 
   logic [RQE_SET_WAITS-1:0]                      waiting;
   logic [RQE_SET_WAITS-1:0]                      holding;
@@ -83,7 +84,9 @@ module tsy_req_engine_set_wait
   assign release_set  = TAG_SET_W'(release_addr_i[HF_BANK_W+:HF_SET_W]);
 
   // A set whose every way was bound named no victim. Any release there may
-  // leave a way that can be named, so the entry acquires again on it.
+  // leave a way that can be named, so the entry acquires again on it. The
+  // wake reaches the entry a cycle later, and the slot takes the entry as
+  // no longer waiting from then on.
   for (genvar s = 0; s < RQE_SET_WAITS; s++) begin : g_slot
     tsy_rqe_state_e slot_state;
     tsy_tag_freed_t event_of_bank;
@@ -93,7 +96,7 @@ module tsy_req_engine_set_wait
     assign event_of_bank = freed_i[bank_q[s][HF_BANK_W-1:0]];
     assign unused_event_bank = ^event_of_bank.bank;
 
-    assign waiting[s] = valid_q[s] && (slot_state == RQE_SET_WAIT);
+    assign waiting[s] = valid_q[s] && (slot_state == RQE_SET_WAIT) && !woken_q[s];
     assign holding[s] = valid_q[s] && ((slot_state == RQE_SET_WAIT) || (slot_state == RQE_ACQ_REQ)
                                        || (slot_state == RQE_ACQ_WAIT));
     assign freed_hit[s] = valid_q[s] && event_of_bank.valid && (event_of_bank.set == set_q[s]);
@@ -307,12 +310,14 @@ module tsy_req_engine_set_wait
       polls_q  <= '0;
       busy_q   <= '0;
       opened_q <= '0;
+      woken_q  <= '0;
     end else begin
       valid_q  <= valid_d;
       seen_q   <= seen_d;
       polls_q  <= polls_d;
       busy_q   <= busy_d;
       opened_q <= opened_d;
+      woken_q  <= wake;
     end
   end
 
@@ -327,13 +332,33 @@ module tsy_req_engine_set_wait
   // Outputs
   // ===========================================================================
 
+  // Registered, because the slot events, the entry select and the state
+  // check are too deep to lie before every entry's next state
+  logic [RQE_ENTRIES-1:0] wake_d;
+  logic [RQE_ENTRIES-1:0] wake_q;
+
+  always_comb begin
+    wake_d = '0;
+    for (int s = 0; s < RQE_SET_WAITS; s++) begin
+      wake_d[entry_q[s]] = wake_d[entry_q[s]] || wake[s];
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      wake_q <= '0;
+    end else begin
+      wake_q <= wake_d;
+    end
+  end
+
+  assign wake_o = wake_q;
+
   always_comb begin
     held_o     = '0;
-    wake_o     = '0;
     backstop_o = 1'b0;
     for (int s = 0; s < RQE_SET_WAITS; s++) begin
       held_o[entry_q[s]] = held_o[entry_q[s]] || valid_q[s];
-      wake_o[entry_q[s]] = wake_o[entry_q[s]] || wake[s];
       backstop_o         = backstop_o || (backstop[s] && !take[s] && !seen_q[s]);
       waited_o[s].valid  = valid_q[s];
       waited_o[s].bank   = bank_q[s];
@@ -369,6 +394,13 @@ module tsy_req_engine_set_wait
   end
 
   `TSY_ASSERT(a_waiting_holds_slot, !waiting_unheld, clk_i, rst_ni)
+
+  // A woken entry is still waiting, or was freed by an action in the cycle
+  // of its wake
+  for (genvar e = 0; e < RQE_ENTRIES; e++) begin : g_wake_check
+    `TSY_ASSERT_IF(a_wake_waiting, wake_o[e],
+                   (state_i[e] == RQE_SET_WAIT) || (state_i[e] == RQE_FREE), clk_i, rst_ni)
+  end
   `TSY_ASSERT_IF(a_claim_room, claim, room_o, clk_i, rst_ni)
   `TSY_ASSERT_IF(a_claim_forward, claim,
                  entry_i[hf_answer_i.index].forward && entry_i[hf_answer_i.index].local_line,
