@@ -232,6 +232,7 @@ module tsy_req_engine
   tsy_rqe_answer_t                    tc_answer;
   tsy_rqe_answer_t                    forward_answer;
   tsy_rqe_answer_t                    hf_answer;
+  logic                               hf_agent_done;
   tsy_rqe_answer_t                    acquire_answer;
   tsy_rqe_snooped_t                   snooped;
   tsy_rqe_read_t                      read_event;
@@ -298,6 +299,7 @@ module tsy_req_engine
       .tc_answer_i          (tc_answer),
       .forward_answer_i     (forward_answer),
       .hf_answer_i          (hf_answer),
+      .hf_agent_done_i      (hf_agent_done),
       .acquire_answer_i     (acquire_answer),
       .snooped_i            (snooped),
       .read_i               (read_event),
@@ -570,6 +572,23 @@ module tsy_req_engine
       .buffer_index_o     (buffer_write_index),
       .buffer_data_o      (buffer_write_data)
   );
+
+  // Done pulse of the agent that the applied home filter answer names
+  always_comb begin
+    hf_agent_done = 1'b0;
+    if (hf_answer.wait_agent.kind == AGK_TRACKER) begin
+      for (int lane = 0; lane < 2; lane++) begin
+        if (tracker_done_valid_i[lane]
+            && (tracker_done_entry_i[lane] == TRK_IDX_W'(hf_answer.wait_agent.index))) begin
+          hf_agent_done = 1'b1;
+        end
+      end
+    end
+    if ((hf_answer.wait_agent.kind == AGK_ENGINE) && done_valid_o
+        && (done_entry_o == RQE_IDX_W'(hf_answer.wait_agent.index))) begin
+      hf_agent_done = 1'b1;
+    end
+  end
 
   // ===========================================================================
   // Line buffer, data stage and cancels

@@ -165,24 +165,50 @@ module tsy_req_engine_answers
   // The fields found by the acquire are kept so that a cancel can restore
   // them. A quiet release was not waited for, and its entry may already
   // serve another request.
+  tsy_rqe_answer_t hf_answer_d;
+  tsy_rqe_answer_t hf_answer_q;
+  logic            hf_answer_valid_q;
+
   always_comb begin
-    hf_answer_o       = '0;
-    hf_answer_o.valid = hf_rsp_valid_q && !hf_quiet;
-    hf_answer_o.index = hf_index;
+    hf_answer_d       = '0;
+    hf_answer_d.valid = hf_rsp_valid_q && !hf_quiet;
+    hf_answer_d.index = hf_index;
     unique case (state_i[hf_index])
       RQE_ACQ_WAIT: begin
-        hf_answer_o                = decided_answer(hf_answer_o.valid, hf_index, hf_decision);
-        hf_answer_o.restore_tokens = hf_rsp_q.fields.tokens;
-        hf_answer_o.restore_owner  = hf_rsp_q.fields.owner;
-        hf_answer_o.no_victim      = (hf_rsp_q.status == TRS_SET_BUSY);
+        hf_answer_d                = decided_answer(hf_answer_d.valid, hf_index, hf_decision);
+        hf_answer_d.restore_tokens = hf_rsp_q.fields.tokens;
+        hf_answer_d.restore_owner  = hf_rsp_q.fields.owner;
+        hf_answer_d.no_victim      = (hf_rsp_q.status == TRS_SET_BUSY);
       end
       RQE_REL_WAIT: begin
-        hf_answer_o.next = RQE_DONE_REQ;
+        hf_answer_d.next = RQE_DONE_REQ;
       end
       default: begin
-        hf_answer_o.valid = 1'b0;
+        hf_answer_d.valid = 1'b0;
       end
     endcase
+  end
+
+  // Applied a cycle after the decision, because the entry selects, the
+  // decision and the set wait claim are too deep for one cycle. The entry
+  // keeps waiting until then, and the set waits count the claim in flight.
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      hf_answer_valid_q <= 1'b0;
+    end else begin
+      hf_answer_valid_q <= hf_answer_d.valid;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (hf_answer_d.valid) begin
+      hf_answer_q <= hf_answer_d;
+    end
+  end
+
+  always_comb begin
+    hf_answer_o       = hf_answer_q;
+    hf_answer_o.valid = hf_answer_valid_q;
   end
 
   // ===========================================================================

@@ -37,6 +37,8 @@ module tsy_req_engine_entry
     input tsy_rqe_answer_t                  tc_answer_i,
     input tsy_rqe_answer_t                  forward_answer_i,
     input tsy_rqe_answer_t                  hf_answer_i,
+    // The agent that a home filter answer names pulsed done this cycle
+    input logic                             hf_agent_done_i,
     input tsy_rqe_answer_t                  acquire_answer_i,
     input tsy_rqe_snooped_t                 snooped_i,
     input tsy_rqe_read_t                    read_i,
@@ -324,6 +326,13 @@ module tsy_req_engine_entry
       RQE_ACQ_WAIT, RQE_REL_WAIT: begin
         if (answer_hit) begin
           state_d = answer.next;
+        end
+        // A home filter answer is applied a cycle after its decision, so a
+        // done pulse of its agent in that cycle is taken as a deferred
+        // entry would take it
+        if (hf_hit && (answer.next == RQE_DEFER) && hf_agent_done_i && !expired
+            && !entry_q.blocked) begin
+          state_d = RQE_ACQ_REQ;
         end
         if (answer_hit && answer.load) begin
           entry_d.wait_agent     = answer.wait_agent;

@@ -18,7 +18,8 @@ module tsy_req_engine_set_wait
     input tsy_rqe_state_e [RQE_ENTRIES-1:0] state_i,
     input tsy_rqe_entry_t [RQE_ENTRIES-1:0] entry_i,
 
-    // Home filter answer that may send a forwarding entry to wait
+    // Home filter answer that may send a forwarding entry to wait, a cycle
+    // after its decision
     input tsy_rqe_answer_t hf_answer_i,
 
     // Ways freed by the home filter banks
@@ -225,7 +226,8 @@ module tsy_req_engine_set_wait
 
   assign free_slots = ~valid_q;
   assign claim_pick = free_slots & ~(free_slots - 1'b1);
-  assign room_o = (free_slots != '0);
+  // Room for the next decision, past the claim of the answer now applied
+  assign room_o = ((free_slots & ~(claim ? claim_pick : '0)) != '0);
 
   assign claim       = hf_answer_i.valid && hf_answer_i.load
                        && (hf_answer_i.next == RQE_SET_WAIT) && !held_o[hf_answer_i.index];
@@ -401,7 +403,7 @@ module tsy_req_engine_set_wait
     `TSY_ASSERT_IF(a_wake_waiting, wake_o[e],
                    (state_i[e] == RQE_SET_WAIT) || (state_i[e] == RQE_FREE), clk_i, rst_ni)
   end
-  `TSY_ASSERT_IF(a_claim_room, claim, room_o, clk_i, rst_ni)
+  `TSY_ASSERT_IF(a_claim_room, claim, free_slots != '0, clk_i, rst_ni)
   `TSY_ASSERT_IF(a_claim_forward, claim,
                  entry_i[hf_answer_i.index].forward && entry_i[hf_answer_i.index].local_line,
                  clk_i, rst_ni)
