@@ -78,11 +78,29 @@ module tsy_req_engine_set_wait
   logic [RQE_SET_WAITS-1:0]                      backstop;
   logic [RQE_SET_WAITS-1:0]                      wake;
 
-  logic [   TAG_BANK_W-1:0]                      release_bank;
-  logic [    TAG_SET_W-1:0]                      release_set;
+  // Releases and home done pulses are seen a cycle late, so that the home
+  // filter port's entry select and the tracker's done path end at a register
+  logic                                          release_valid_q;
+  logic [   TAG_BANK_W-1:0]                      release_bank_q;
+  logic [    TAG_SET_W-1:0]                      release_set_q;
+  logic                                          home_done_q;
 
-  assign release_bank = TAG_BANK_W'(tag_bank(release_addr_i, HF_BANK_W, HF_SET_W));
-  assign release_set  = TAG_SET_W'(release_addr_i[HF_BANK_W+:HF_SET_W]);
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      release_valid_q <= 1'b0;
+      home_done_q     <= 1'b0;
+    end else begin
+      release_valid_q <= release_valid_i;
+      home_done_q     <= home_done_i;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (release_valid_i) begin
+      release_bank_q <= TAG_BANK_W'(tag_bank(release_addr_i, HF_BANK_W, HF_SET_W));
+      release_set_q  <= TAG_SET_W'(release_addr_i[HF_BANK_W+:HF_SET_W]);
+    end
+  end
 
   // A set whose every way was bound named no victim. Any release there may
   // leave a way that can be named, so the entry acquires again on it. The
@@ -101,8 +119,9 @@ module tsy_req_engine_set_wait
     assign holding[s] = valid_q[s] && ((slot_state == RQE_SET_WAIT) || (slot_state == RQE_ACQ_REQ)
                                        || (slot_state == RQE_ACQ_WAIT));
     assign freed_hit[s] = valid_q[s] && event_of_bank.valid && (event_of_bank.set == set_q[s]);
-    assign open_hit[s] = valid_q[s] && (home_done_i || (release_valid_i
-                                        && (release_bank == bank_q[s]) && (release_set == set_q[s])));
+    assign open_hit[s] = valid_q[s] && (home_done_q || (release_valid_q
+                                        && (release_bank_q == bank_q[s])
+                                        && (release_set_q == set_q[s])));
     assign answer_hit[s] = valid_q[s] && hf_answer_i.valid && hf_answer_i.load
                            && (hf_answer_i.index == entry_q[s]);
     assign backstop[s] = waiting[s] && poll_i && (polls_q[s] == '1);
@@ -142,6 +161,7 @@ module tsy_req_engine_set_wait
   logic [RQE_SET_FLIGHTS-1:0]                 flight_freed_q;
   logic [RQE_SET_FLIGHTS-1:0]                 flight_opened_d;
   logic [RQE_SET_FLIGHTS-1:0]                 flight_opened_q;
+  logic [RQE_SET_FLIGHTS-1:0]                 flight_new_q;
 
   logic [RQE_SET_FLIGHTS-1:0]                 flight_freed_hit;
   logic [RQE_SET_FLIGHTS-1:0]                 flight_open_hit;
@@ -161,9 +181,10 @@ module tsy_req_engine_set_wait
 
     assign flight_freed_hit[f] = flight_valid_q[f] && event_of_bank.valid
                                  && (event_of_bank.set == flight_set_q[f]);
-    assign flight_open_hit[f] = flight_valid_q[f] && (home_done_i || (release_valid_i
-                                && (release_bank == flight_bank_q[f])
-                                && (release_set == flight_set_q[f])));
+    // An acquire taken in the cycle of a late seen event came after it
+    assign flight_open_hit[f] = flight_valid_q[f] && !flight_new_q[f] && (home_done_q
+                                || (release_valid_q && (release_bank_q == flight_bank_q[f])
+                                && (release_set_q == flight_set_q[f])));
     assign flight_answered[f] = flight_valid_q[f] && hf_answer_i.valid && hf_answer_i.load
                                 && (hf_answer_i.index == flight_entry_q[f]);
   end
@@ -198,8 +219,10 @@ module tsy_req_engine_set_wait
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       flight_valid_q <= '0;
+      flight_new_q   <= '0;
     end else begin
       flight_valid_q <= flight_valid_d;
+      flight_new_q   <= flight_start ? flight_pick : '0;
     end
   end
 
