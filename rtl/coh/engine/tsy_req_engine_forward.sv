@@ -268,8 +268,11 @@ module tsy_req_engine_forward
 
   // Actions that need nothing, and actions of a parked line, are consumed
   // at once
+  // A merge waits while a parked action takes its entry, so that the
+  // entries see one request a cycle
   assign action_ready_o = run_i && ((park_match != '0) || (waiting != '0) || !needs_entry
-                                    || ((park_valid_q == '0) && alloc_free_i) || park_room);
+                                    || ((park_valid_q == '0) && alloc_free_i) || park_room)
+                          && !(park_alloc && action_merge);
   assign action_fire = action_valid_i && action_ready_o;
 
   assign action_merge = (park_match == '0) && (waiting != '0);
@@ -348,7 +351,8 @@ module tsy_req_engine_forward
   assign kick_waiting = undecided_of(state_i, entry_i, kick_i.addr);
 
   assign kick_go = run_i && kick_valid_i && !action_valid_i;
-  assign kick_merge = kick_target.active && (park_kick_match == '0) && (kick_waiting != '0);
+  assign kick_merge = kick_target.active && (park_kick_match == '0) && (kick_waiting != '0)
+                      && !park_alloc;
   assign kick_alloc = kick_target.active && (park_kick_match == '0) && (kick_waiting == '0)
                       && !park_alloc && alloc_free_i;
 
