@@ -77,6 +77,32 @@ module tsy_req_engine_forward
   localparam int unsigned PARKED_W = $clog2(RQE_PARKED);
 
   // ===========================================================================
+  // Kick input register
+  // ===========================================================================
+
+  // Kicks come from token arrival and the tracker and reach every entry, so
+  // they pass a register first. The ready is the queue's room.
+  logic               kick_valid;
+  logic               kick_take;
+  tsy_ptable_action_t kick;
+  logic [1:0]         unused_kick_count;
+
+  tsy_fifo #(
+      .WIDTH($bits(tsy_ptable_action_t)),
+      .DEPTH(2)
+  ) u_kick (
+      .clk_i       (clk_i),
+      .rst_ni      (rst_ni),
+      .push_valid_i(kick_valid_i),
+      .push_ready_o(kick_ready_o),
+      .push_data_i (kick_i),
+      .pop_valid_o (kick_valid),
+      .pop_ready_i (kick_take),
+      .pop_data_o  (kick),
+      .count_o     (unused_kick_count)
+  );
+
+  // ===========================================================================
   // Recent table actions
   // ===========================================================================
 
@@ -209,7 +235,7 @@ module tsy_req_engine_forward
 
   for (genvar p = 0; p < RQE_PARKED; p++) begin : g_park
     assign park_match[p]      = park_valid_q[p] && (park_addr_q[p] == action_i.addr);
-    assign park_kick_match[p] = park_valid_q[p] && (park_addr_q[p] == kick_i.addr);
+    assign park_kick_match[p] = park_valid_q[p] && (park_addr_q[p] == kick.addr);
   end
 
   assign park_free = ~park_valid_q;
@@ -331,16 +357,16 @@ module tsy_req_engine_forward
   logic                                  kick_alloc;
 
   for (genvar h = 0; h < RQE_HISTORY; h++) begin : g_kick_recent
-    assign kick_recent[h] = recent_valid_q[h] && (recent_q[h].addr == kick_i.addr);
+    assign kick_recent[h] = recent_valid_q[h] && (recent_q[h].addr == kick.addr);
   end
 
   assign kick_newest = kick_recent & ~(kick_recent - 1'b1);
 
   always_comb begin
-    kick_target.active = kick_i.active && (kick_i.socket != socket_id_i);
-    kick_target.socket = kick_i.socket;
-    kick_target.slot   = kick_i.slot;
-    kick_target.write  = kick_i.write;
+    kick_target.active = kick.active && (kick.socket != socket_id_i);
+    kick_target.socket = kick.socket;
+    kick_target.slot   = kick.slot;
+    kick_target.write  = kick.write;
     for (int h = 0; h < RQE_HISTORY; h++) begin
       if (kick_newest[h]) begin
         kick_target = recent_q[h].target;
@@ -348,9 +374,9 @@ module tsy_req_engine_forward
     end
   end
 
-  assign kick_waiting = undecided_of(state_i, entry_i, kick_i.addr);
+  assign kick_waiting = undecided_of(state_i, entry_i, kick.addr);
 
-  assign kick_go = run_i && kick_valid_i && !action_valid_i;
+  assign kick_go = run_i && kick_valid && !action_valid_i;
   assign kick_merge = kick_target.active && (park_kick_match == '0) && (kick_waiting != '0)
                       && !park_alloc;
   assign kick_alloc = kick_target.active && (park_kick_match == '0) && (kick_waiting == '0)
@@ -358,7 +384,7 @@ module tsy_req_engine_forward
 
   // A kick of a parked line, or of a line with no remote request active,
   // needs nothing
-  assign kick_ready_o = kick_go && (!kick_target.active || (park_kick_match != '0) || kick_merge
+  assign kick_take = kick_go && (!kick_target.active || (park_kick_match != '0) || kick_merge
                                     || kick_alloc);
 
   // ===========================================================================
@@ -371,7 +397,7 @@ module tsy_req_engine_forward
     merge_target_o = target;
     if (action_fire && action_merge) begin
       merge_valid_o = 1'b1;
-    end else if (kick_ready_o && kick_merge) begin
+    end else if (kick_take && kick_merge) begin
       merge_valid_o  = 1'b1;
       merge_index_o  = reserve_index(kick_waiting);
       merge_target_o = kick_target;
@@ -392,9 +418,9 @@ module tsy_req_engine_forward
       alloc_target  = park_target_q[park_index];
     end else if (action_fire && action_alloc) begin
       alloc_valid_o = 1'b1;
-    end else if (kick_ready_o && kick_alloc) begin
+    end else if (kick_take && kick_alloc) begin
       alloc_valid_o = 1'b1;
-      alloc_addr    = kick_i.addr;
+      alloc_addr    = kick.addr;
       alloc_target  = kick_target;
     end
   end
@@ -428,7 +454,7 @@ module tsy_req_engine_forward
     end
   end
 
-  assign idle_o = (park_valid_q == '0);
+  assign idle_o = (park_valid_q == '0) && !kick_valid;
 
   // An allocation always needs another socket's request
   logic unused_alloc_active;
@@ -522,7 +548,7 @@ module tsy_req_engine_forward
   `TSY_ASSERT_IF(a_alloc_room, alloc_valid_o, alloc_free_i, clk_i, rst_ni)
   `TSY_COVER(c_action_parked, action_fire && action_park, clk_i, rst_ni)
   `TSY_COVER(c_kick_replaced,
-             kick_ready_o && (kick_newest != '0) && (kick_target.socket != kick_i.socket), clk_i,
+             kick_take && (kick_newest != '0) && (kick_target.socket != kick.socket), clk_i,
              rst_ni)
 
 endmodule
