@@ -107,12 +107,13 @@ module tsy_req_engine_intake
 
   localparam int unsigned ARRIVAL_W = $bits(arrival_t);
 
-  // Lookup answer kept until the entry decision: whether it is worth an
-  // entry for a read and for a write
+  // Lookup answer kept until the entry decision, with the request's header
+  // and whether it is worth an entry for a read and for a write
   typedef struct packed {
     logic [RQE_SOURCE_W-1:0] source;
     logic [RQE_SLOT_W-1:0]   slot;
     logic [LINE_ADDR_W-1:0]  addr;
+    tsy_rqe_slot_t           header;
     logic                    takes_read;
     logic                    takes_write;
   } answer_t;
@@ -168,6 +169,7 @@ module tsy_req_engine_intake
   logic          [RQE_SOURCES-1:0]                 head_valid;
   arrival_t      [RQE_SOURCES-1:0]                 head_entry;
   lookup_t       [RQE_SOURCES-1:0]                 head;
+  tsy_rqe_slot_t [RQE_SOURCES-1:0]                 head_header;
   logic          [RQE_SOURCES-1:0]                 steer;
   logic          [RQE_SOURCES-1:0][FIFO_CNT_W-1:0] unused_input_count;
 
@@ -240,6 +242,10 @@ module tsy_req_engine_intake
     );
 
     assign head[s] = head_entry[s].lookup;
+
+    // The header goes with a local request into its home filter queue, so
+    // that the slot select is off the path to the entries
+    assign head_header[s] = slot_q[s][head_entry[s].lookup.slot];
   end
 
   // ===========================================================================
@@ -258,6 +264,7 @@ module tsy_req_engine_intake
   logic    [      QUEUES-1:0]                   queue_valid;
   logic    [      QUEUES-1:0]                   queue_pop;
   lookup_t [      QUEUES-1:0]                   queue_head;
+  tsy_rqe_slot_t [  HF_BANKS-1:0]               queue_header;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -290,21 +297,55 @@ module tsy_req_engine_intake
       assign queue_push[q][s] = steer[s] && (target[s] == QUEUE_W'(q));
     end
 
-    tsy_req_engine_queue #(
-        .SOURCES(RQE_SOURCES),
-        .DEPTH  (RQE_BANK_DEPTH),
-        .WIDTH  (LOOKUP_W)
-    ) u_queue (
-        .clk_i      (clk_i),
-        .rst_ni     (rst_ni),
-        .push_i     (queue_push[q]),
-        .rank_i     (rank),
-        .data_i     (head),
-        .free_o     (queue_free[q]),
-        .pop_valid_o(queue_valid[q]),
-        .pop_ready_i(queue_pop[q]),
-        .pop_data_o (queue_head[q])
-    );
+    if (q < TC_BANKS) begin : g_tc
+      tsy_req_engine_queue #(
+          .SOURCES(RQE_SOURCES),
+          .DEPTH  (RQE_BANK_DEPTH),
+          .WIDTH  (LOOKUP_W)
+      ) u_queue (
+          .clk_i      (clk_i),
+          .rst_ni     (rst_ni),
+          .push_i     (queue_push[q]),
+          .rank_i     (rank),
+          .data_i     (head),
+          .free_o     (queue_free[q]),
+          .pop_valid_o(queue_valid[q]),
+          .pop_ready_i(queue_pop[q]),
+          .pop_data_o (queue_head[q])
+      );
+    end else begin : g_hf
+      typedef struct packed {
+        lookup_t       lookup;
+        tsy_rqe_slot_t header;
+      } queued_t;
+
+      queued_t [RQE_SOURCES-1:0] queued;
+      queued_t                   queued_head;
+
+      for (genvar s = 0; s < RQE_SOURCES; s++) begin : g_queued
+        assign queued[s].lookup = head[s];
+        assign queued[s].header = head_header[s];
+      end
+
+      tsy_req_engine_queue #(
+          .SOURCES(RQE_SOURCES),
+          .DEPTH  (RQE_BANK_DEPTH),
+          .WIDTH  ($bits(queued_t))
+      ) u_queue (
+          .clk_i      (clk_i),
+          .rst_ni     (rst_ni),
+          .push_i     (queue_push[q]),
+          .rank_i     (rank),
+          .data_i     (queued),
+          .free_o     (queue_free[q]),
+          .pop_valid_o(queue_valid[q]),
+          .pop_ready_i(queue_pop[q]),
+          .pop_data_o (queued_head)
+      );
+
+      assign queue_head[q]            = queued_head.lookup;
+      assign queue_header[q-TC_BANKS] = queued_head.header;
+    end
   end
 
   // ===========================================================================
@@ -363,7 +404,7 @@ module tsy_req_engine_intake
   logic          local_blocked;
 
   // Header of the local request
-  assign local_header = slot_q[local_merged.source][local_merged.slot];
+  assign local_header = queue_header[local_grant_index];
   assign local_checked = checked[local_merged.source][local_merged.slot];
   assign local_blocked = local_checked && blocked[local_merged.source][local_merged.slot];
   assign local_alloc_o.local_line = 1'b1;
@@ -506,6 +547,9 @@ module tsy_req_engine_intake
     assign answer_in[b].source = tc_ik_rsp_i[b].id[RQE_SLOT_W+:RQE_SOURCE_W];
     assign answer_in[b].slot = tc_ik_rsp_i[b].id[RQE_SLOT_W-1:0];
     assign answer_in[b].addr = tc_ik_rsp_i[b].addr;
+    // The header is read as the answer is queued, which keeps the slot
+    // select off the path from the queue head to the entries
+    assign answer_in[b].header = slot_q[answer_in[b].source][answer_in[b].slot];
     assign answer_in[b].takes_read = tc_lookup_takes(
         tc_ik_rsp_i[b].status,
         tc_ik_rsp_i[b].agent.kind,
@@ -544,7 +588,7 @@ module tsy_req_engine_intake
   for (genvar b = 0; b < TC_BANKS; b++) begin : g_answer
     logic write;
 
-    assign write = slot_q[answer[b].source][answer[b].slot].write;
+    assign write = answer[b].header.write;
     assign answer_takes[b] = !blocked[answer[b].source][answer[b].slot]
                              && (write ? answer[b].takes_write : answer[b].takes_read);
     assign answer_checked[b] = answer_valid[b] && checked[answer[b].source][answer[b].slot];
@@ -581,7 +625,7 @@ module tsy_req_engine_intake
 
   assign alloc_valid_o = alloc_grant_valid && alloc_free_i;
   assign alloc_answer = answer[alloc_grant_index];
-  assign alloc_header = slot_q[alloc_answer.source][alloc_answer.slot];
+  assign alloc_header = alloc_answer.header;
 
   assign alloc_seq_o = alloc_header.seq;
 
@@ -638,6 +682,8 @@ module tsy_req_engine_intake
   for (genvar b = 0; b < TC_BANKS; b++) begin : g_assert_tc
     `TSY_ASSERT_IF(a_tc_answer_slot_busy, answer_valid[b],
                    slot_busy_q[answer[b].source][answer[b].slot], clk_i, rst_ni)
+    `TSY_ASSERT_IF(a_tc_answer_header, answer_valid[b],
+                   answer[b].header == slot_q[answer[b].source][answer[b].slot], clk_i, rst_ni)
     `TSY_ASSERT_IF(a_tc_req_stable, tc_ik_req_valid_o[b] && !tc_ik_req_ready_i[b],
                    ##1 tc_ik_req_valid_o[b] && $stable(tc_ik_req_o[b]), clk_i, rst_ni)
     `TSY_ASSERT_IF(a_tc_req_bank, tc_ik_req_valid_o[b], tc_bank_of(tc_ik_req_o[b].addr
@@ -653,6 +699,8 @@ module tsy_req_engine_intake
   end
   `TSY_ASSERT_IF(a_local_slot_busy, local_taken,
                  slot_busy_q[local_merged.source][local_merged.slot], clk_i, rst_ni)
+  `TSY_ASSERT_IF(a_local_header, local_taken,
+                 local_header == slot_q[local_merged.source][local_merged.slot], clk_i, rst_ni)
   `TSY_ASSERT_IF(a_local_line, local_taken, home_of(local_merged.addr, home_lsb_i) == socket_id_i,
                  clk_i, rst_ni)
   for (genvar b = 0; b < TC_BANKS; b++) begin : g_assert_clear
