@@ -249,6 +249,7 @@ module tsy_req_engine
   tsy_rqe_target_t                    update_target;
   logic             [RQE_ENTRIES-1:0] data_held;
   logic                               write_ack_take;
+  logic             [  RQE_IDX_W-1:0] write_ack_index;
   logic                               cancel_apply;
   logic             [  RQE_IDX_W-1:0] cancel_entry;
   logic             [  RQE_IDX_W-1:0] alloc_index;
@@ -304,7 +305,7 @@ module tsy_req_engine
       .snooped_i            (snooped),
       .read_i               (read_event),
       .write_ack_valid_i    (write_ack_take),
-      .write_ack_index_i    (write_ack_i),
+      .write_ack_index_i    (write_ack_index),
       .cancel_valid_i       (cancel_apply),
       .cancel_index_i       (cancel_entry),
       .tracker_done_valid_i (tracker_done_valid_i),
@@ -515,6 +516,7 @@ module tsy_req_engine
       .write_ack_ready_o (write_ack_ready_o),
       .write_ack_i       (write_ack_i),
       .write_ack_take_o  (write_ack_take),
+      .write_ack_index_o (write_ack_index),
       .ack_valid_o       (ack_valid_o),
       .ack_ready_i       (ack_ready_i),
       .ack_o             (ack_o),

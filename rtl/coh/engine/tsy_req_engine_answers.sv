@@ -300,20 +300,31 @@ module tsy_req_engine_answers
   assign snoop_done_ready_o = sink_grant[1];
 
   // Read data for an entry that does not wait for it is taken and dropped,
-  // because the line buffer of that entry may hold a line still to be sent
+  // because the line buffer of that entry may hold a line still to be sent.
+  // The read and snoop answers reach the entries a cycle after the line is
+  // written, so the mesh interface's queues end at a register, and an entry
+  // whose answer is on its way no longer waits.
+  tsy_rqe_read_t    read_d;
+  tsy_rqe_read_t    read_q;
+  logic             read_valid_q;
+  tsy_rqe_snooped_t snooped_d;
+  tsy_rqe_snooped_t snooped_q;
+  logic             snooped_valid_q;
+
   assign read_open = (32'(read_data_i.entry) < RQE_ENTRIES)
-                     && (state_i[read_data_i.entry] == RQE_READ_WAIT);
+                     && (state_i[read_data_i.entry] == RQE_READ_WAIT)
+                     && !(read_valid_q && (read_q.index == read_data_i.entry));
 
   assign buffer_write_o     = sink_valid && (sink_index || read_open);
   assign buffer_index_o     = sink_index ? snoop_done_i.id[RQE_IDX_W-1:0] : read_data_i.entry;
   assign buffer_data_o      = sink_index ? snoop_done_i.data : read_data_i.data;
 
   always_comb begin
-    read_o        = '0;
-    read_o.valid  = sink_grant[0] && read_open;
-    read_o.index  = read_data_i.entry;
-    read_o.dirty  = read_data_i.dirty;
-    read_o.poison = read_data_i.poison;
+    read_d        = '0;
+    read_d.valid  = sink_grant[0] && read_open;
+    read_d.index  = read_data_i.entry;
+    read_d.dirty  = read_data_i.dirty;
+    read_d.poison = read_data_i.poison;
   end
 
   // ===========================================================================
@@ -357,23 +368,53 @@ module tsy_req_engine_answers
     keep.presence     = snoop_fields.presence & ~snoop_invalidated;
     keep.resp_valid   = snoop_fields.resp_valid && responsible_kept;
 
-    snooped_o         = '0;
-    snooped_o.valid   = sink_grant[1];
-    snooped_o.index   = snoop_index;
-    snooped_o.success = !snoop_plan.with_data || snoop_done_i.has_data;
-    snooped_o.dirty   = snoop_fields.dirty || snoop_done_i.dirty;
-    snooped_o.poison  = snoop_done_i.poison;
+    snooped_d         = '0;
+    snooped_d.valid   = sink_grant[1];
+    snooped_d.index   = snoop_index;
+    snooped_d.success = !snoop_plan.with_data || snoop_done_i.has_data;
+    snooped_d.dirty   = snoop_fields.dirty || snoop_done_i.dirty;
+    snooped_d.poison  = snoop_done_i.poison;
     // A copy left in MST_SO hands its dirty flag over with the data, so the
     // flag stays here with the owner token
-    if (snooped_o.success) begin
+    if (snooped_d.success) begin
       keep.tokens = snoop_fields.tokens - snoop_plan.tokens;
       keep.owner  = snoop_fields.owner && !snoop_plan.owner;
-      keep.dirty  = snooped_o.dirty && keep.owner;
+      keep.dirty  = snooped_d.dirty && keep.owner;
     end else begin
       keep.presence[snoop_fields.responsible] = snoop_fields.presence[snoop_fields.responsible];
       keep.resp_valid                         = snoop_fields.resp_valid;
     end
-    snooped_o.keep = keep;
+    snooped_d.keep = keep;
+  end
+
+  // ===========================================================================
+  // Answer registers
+  // ===========================================================================
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      read_valid_q    <= 1'b0;
+      snooped_valid_q <= 1'b0;
+    end else begin
+      read_valid_q    <= read_d.valid;
+      snooped_valid_q <= snooped_d.valid;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (read_d.valid) begin
+      read_q <= read_d;
+    end
+    if (snooped_d.valid) begin
+      snooped_q <= snooped_d;
+    end
+  end
+
+  always_comb begin
+    read_o          = read_q;
+    read_o.valid    = read_valid_q;
+    snooped_o       = snooped_q;
+    snooped_o.valid = snooped_valid_q;
   end
 
   // ===========================================================================

@@ -34,6 +34,7 @@ module tsy_req_engine_mesh
     output logic                 write_ack_ready_o,
     input  logic [RQE_IDX_W-1:0] write_ack_i,
     output logic                 write_ack_take_o,
+    output logic [RQE_IDX_W-1:0] write_ack_index_o,
 
     output logic                 ack_valid_o,
     input  logic                 ack_ready_i,
@@ -105,10 +106,34 @@ module tsy_req_engine_mesh
       .taken_o     (ack_taken_o)
   );
 
-  // An acknowledge goes to its entry only while that entry waits for it
+  // An acknowledge goes to its entry only while that entry waits for it. It
+  // reaches the entry a cycle later, so the mesh interface's queue ends at a
+  // register, and an entry whose acknowledge is on its way no longer waits.
+  logic                 write_ack_take;
+  logic                 write_ack_take_q;
+  logic [RQE_IDX_W-1:0] write_ack_index_q;
+
   assign write_ack_ready_o = run_i;
-  assign write_ack_take_o  = write_ack_valid_i && run_i && (32'(write_ack_i) < RQE_ENTRIES)
-                             && (state_i[write_ack_i] == RQE_WACK_WAIT);
+  assign write_ack_take    = write_ack_valid_i && run_i && (32'(write_ack_i) < RQE_ENTRIES)
+                             && (state_i[write_ack_i] == RQE_WACK_WAIT)
+                             && !(write_ack_take_q && (write_ack_index_q == write_ack_i));
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      write_ack_take_q <= 1'b0;
+    end else begin
+      write_ack_take_q <= write_ack_take;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (write_ack_take) begin
+      write_ack_index_q <= write_ack_i;
+    end
+  end
+
+  assign write_ack_take_o  = write_ack_take_q;
+  assign write_ack_index_o = write_ack_index_q;
 
   // ===========================================================================
   // Cluster snoops of remote lines
