@@ -258,8 +258,9 @@ module tsy_req_engine
   logic                               forward_idle;
 
   logic             [RQE_ENTRIES-1:0] set_wake;
-  logic             [RQE_ENTRIES-1:0] set_held;
   logic                               set_room;
+  logic                               set_answer_held;
+  logic             [  RQE_IDX_W-1:0] hf_answer_index;
   logic                               set_backstop;
   logic                               poll;
   logic                               defer_poll;
@@ -364,7 +365,8 @@ module tsy_req_engine
       .home_done_i    (tracker_done_valid_i[1]),
       .poll_i         (poll),
       .room_o         (set_room),
-      .held_o         (set_held),
+      .answer_index_i (hf_answer_index),
+      .answer_held_o  (set_answer_held),
       .wake_o         (set_wake),
       .waited_o       (set_waited),
       .backstop_o     (set_backstop)
@@ -544,7 +546,8 @@ module tsy_req_engine
       .state_i            (state),
       .entry_i            (entry),
       .set_room_i         (set_room),
-      .set_held_i         (set_held),
+      .set_answer_held_i  (set_answer_held),
+      .hf_answer_index_o  (hf_answer_index),
       .waited_i           (set_waited),
       .tc_rsp_valid_i     (tc_rsp_valid_i[RQE_TC_ENGINE]),
       .tc_rsp_ready_o     (tc_rsp_ready_o[RQE_TC_ENGINE]),

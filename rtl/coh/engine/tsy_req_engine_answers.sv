@@ -21,10 +21,12 @@ module tsy_req_engine_answers
     input tsy_rqe_state_e [RQE_ENTRIES-1:0] state_i,
     input tsy_rqe_entry_t [RQE_ENTRIES-1:0] entry_i,
 
-    // Home filter sets that forwarding entries wait on
-    input logic                                  set_room_i,
-    input logic              [  RQE_ENTRIES-1:0] set_held_i,
-    input tsy_rqe_set_wait_t [RQE_SET_WAITS-1:0] waited_i,
+    // Home filter sets that forwarding entries wait on, and whether one
+    // holds the entry of the home filter answer now applied
+    input  logic                                  set_room_i,
+    input  logic                                  set_answer_held_i,
+    output logic              [    RQE_IDX_W-1:0] hf_answer_index_o,
+    input  tsy_rqe_set_wait_t [RQE_SET_WAITS-1:0] waited_i,
 
     // Entry ports of the tag arrays
     input  logic        tc_rsp_valid_i,
@@ -145,11 +147,6 @@ module tsy_req_engine_answers
         entry_i[hf_index].active,
         entry_i[hf_index].write
       );
-      // With four entries already waiting the entry is freed, and the
-      // persistent table's next re-send of the action tries again
-      if ((hf_decision.next == RQE_SET_WAIT) && !set_room_i && !set_held_i[hf_index]) begin
-        hf_decision.next = RQE_FREE;
-      end
     end else begin
       hf_decision = local_decide(
         hf_rsp_q.status,
@@ -191,7 +188,7 @@ module tsy_req_engine_answers
 
   // Applied a cycle after the decision, because the entry selects, the
   // decision and the set wait claim are too deep for one cycle. The entry
-  // keeps waiting until then, and the set waits count the claim in flight.
+  // keeps waiting until then.
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       hf_answer_valid_q <= 1'b0;
@@ -206,9 +203,17 @@ module tsy_req_engine_answers
     end
   end
 
+  assign hf_answer_index_o = hf_answer_q.index;
+
+  // With four entries already waiting the entry is freed, and the
+  // persistent table's next re-send of the action tries again. The set waits
+  // are looked at as the answer is applied.
   always_comb begin
     hf_answer_o       = hf_answer_q;
     hf_answer_o.valid = hf_answer_valid_q;
+    if ((hf_answer_q.next == RQE_SET_WAIT) && !set_room_i && !set_answer_held_i) begin
+      hf_answer_o.next = RQE_FREE;
+    end
   end
 
   // ===========================================================================

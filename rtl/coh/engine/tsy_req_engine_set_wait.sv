@@ -37,8 +37,12 @@ module tsy_req_engine_set_wait
 
     input logic poll_i,
 
+    // Entry of the home filter answer now applied, and whether a slot
+    // holds it
+    input  logic              [    RQE_IDX_W-1:0] answer_index_i,
+    output logic                                  answer_held_o,
+
     output logic                                  room_o,
-    output logic              [  RQE_ENTRIES-1:0] held_o,
     output logic              [  RQE_ENTRIES-1:0] wake_o,
     output tsy_rqe_set_wait_t [RQE_SET_WAITS-1:0] waited_o,
     output logic                                  backstop_o
@@ -55,6 +59,8 @@ module tsy_req_engine_set_wait
   logic [RQE_SET_WAITS-1:0]                      valid_q;
   logic [RQE_SET_WAITS-1:0][      RQE_IDX_W-1:0] entry_d;
   logic [RQE_SET_WAITS-1:0][      RQE_IDX_W-1:0] entry_q;
+  logic [RQE_SET_WAITS-1:0][    RQE_ENTRIES-1:0] mask_d;
+  logic [RQE_SET_WAITS-1:0][    RQE_ENTRIES-1:0] mask_q;
   logic [RQE_SET_WAITS-1:0][     TAG_BANK_W-1:0] bank_d;
   logic [RQE_SET_WAITS-1:0][     TAG_BANK_W-1:0] bank_q;
   logic [RQE_SET_WAITS-1:0][      TAG_SET_W-1:0] set_d;
@@ -68,6 +74,7 @@ module tsy_req_engine_set_wait
   logic [RQE_SET_WAITS-1:0]                      opened_d;
   logic [RQE_SET_WAITS-1:0]                      opened_q;
   logic [RQE_SET_WAITS-1:0]                      woken_q;
+  logic [  RQE_ENTRIES-1:0]                      held;
 
   logic [RQE_SET_WAITS-1:0]                      waiting;
   logic [RQE_SET_WAITS-1:0]                      holding;
@@ -106,18 +113,26 @@ module tsy_req_engine_set_wait
   // leave a way that can be named, so the entry acquires again on it. The
   // wake reaches the entry a cycle later, and the slot takes the entry as
   // no longer waiting from then on.
+  // Each slot also keeps its entry as a one-hot mask, so that its state and
+  // the entry outputs are gathered and spread without a wide select net
+  logic [RQE_ENTRIES-1:0] in_set_wait;
+  logic [RQE_ENTRIES-1:0] in_hold;
+
+  for (genvar e = 0; e < RQE_ENTRIES; e++) begin : g_entry_state
+    assign in_set_wait[e] = (state_i[e] == RQE_SET_WAIT);
+    assign in_hold[e]     = (state_i[e] == RQE_SET_WAIT) || (state_i[e] == RQE_ACQ_REQ)
+                            || (state_i[e] == RQE_ACQ_WAIT);
+  end
+
   for (genvar s = 0; s < RQE_SET_WAITS; s++) begin : g_slot
-    tsy_rqe_state_e slot_state;
     tsy_tag_freed_t event_of_bank;
     logic           unused_event_bank;
 
-    assign slot_state = state_i[entry_q[s]];
     assign event_of_bank = freed_i[bank_q[s][HF_BANK_W-1:0]];
     assign unused_event_bank = ^event_of_bank.bank;
 
-    assign waiting[s] = valid_q[s] && (slot_state == RQE_SET_WAIT) && !woken_q[s];
-    assign holding[s] = valid_q[s] && ((slot_state == RQE_SET_WAIT) || (slot_state == RQE_ACQ_REQ)
-                                       || (slot_state == RQE_ACQ_WAIT));
+    assign waiting[s] = valid_q[s] && ((mask_q[s] & in_set_wait) != '0) && !woken_q[s];
+    assign holding[s] = valid_q[s] && ((mask_q[s] & in_hold) != '0);
     assign freed_hit[s] = valid_q[s] && event_of_bank.valid && (event_of_bank.set == set_q[s]);
     assign open_hit[s] = valid_q[s] && (home_done_q || (release_valid_q
                                         && (release_bank_q == bank_q[s])
@@ -169,6 +184,7 @@ module tsy_req_engine_set_wait
   logic [RQE_SET_FLIGHTS-1:0]                 flight_free;
   logic [RQE_SET_FLIGHTS-1:0]                 flight_pick;
   logic                                       flight_start;
+  logic                                       issue_held;
   logic [     TAG_BANK_W-1:0]                 issue_bank;
   logic [      TAG_SET_W-1:0]                 issue_set;
 
@@ -195,7 +211,14 @@ module tsy_req_engine_set_wait
   // An entry that holds a slot records its events there
   assign flight_free  = ~flight_valid_q;
   assign flight_pick  = flight_free & ~(flight_free - 1'b1);
-  assign flight_start = issue_valid_i && !held_o[issue_index_i];
+  always_comb begin
+    issue_held = 1'b0;
+    for (int s = 0; s < RQE_SET_WAITS; s++) begin
+      issue_held = issue_held || (valid_q[s] && (entry_q[s] == issue_index_i));
+    end
+  end
+
+  assign flight_start = issue_valid_i && !issue_held;
 
   always_comb begin
     flight_valid_d  = flight_valid_q & ~flight_answered;
@@ -249,11 +272,17 @@ module tsy_req_engine_set_wait
 
   assign free_slots = ~valid_q;
   assign claim_pick = free_slots & ~(free_slots - 1'b1);
-  // Room for the next decision, past the claim of the answer now applied
-  assign room_o = ((free_slots & ~(claim ? claim_pick : '0)) != '0);
+  assign room_o = (free_slots != '0);
+
+  always_comb begin
+    answer_held_o = 1'b0;
+    for (int s = 0; s < RQE_SET_WAITS; s++) begin
+      answer_held_o = answer_held_o || (valid_q[s] && (entry_q[s] == answer_index_i));
+    end
+  end
 
   assign claim       = hf_answer_i.valid && hf_answer_i.load
-                       && (hf_answer_i.next == RQE_SET_WAIT) && !held_o[hf_answer_i.index];
+                       && (hf_answer_i.next == RQE_SET_WAIT) && !answer_held_o;
   assign claim_addr = entry_i[hf_answer_i.index].addr;
   assign claim_bank = TAG_BANK_W'(tag_bank(claim_addr, HF_BANK_W, HF_SET_W));
   assign claim_set = TAG_SET_W'(claim_addr[HF_BANK_W+:HF_SET_W]);
@@ -285,6 +314,7 @@ module tsy_req_engine_set_wait
   always_comb begin
     valid_d = valid_q & holding;
     entry_d = entry_q;
+    mask_d = mask_q;
     bank_d = bank_q;
     set_d = set_q;
     seen_d = seen_q;
@@ -317,6 +347,7 @@ module tsy_req_engine_set_wait
       if (claim && claim_pick[s]) begin
         valid_d[s] = 1'b1;
         entry_d[s] = hf_answer_i.index;
+        mask_d[s] = RQE_ENTRIES'(1) << hf_answer_i.index;
         bank_d[s] = claim_bank;
         set_d[s] = claim_set;
         seen_d[s]   = (claim_event.valid && (claim_event.set == claim_set)) || claim_freed
@@ -349,6 +380,7 @@ module tsy_req_engine_set_wait
   // Qualified by the valid bits
   always_ff @(posedge clk_i) begin
     entry_q <= entry_d;
+    mask_q  <= mask_d;
     bank_q  <= bank_d;
     set_q   <= set_d;
   end
@@ -365,7 +397,7 @@ module tsy_req_engine_set_wait
   always_comb begin
     wake_d = '0;
     for (int s = 0; s < RQE_SET_WAITS; s++) begin
-      wake_d[entry_q[s]] = wake_d[entry_q[s]] || wake[s];
+      wake_d = wake_d | (wake[s] ? mask_q[s] : '0);
     end
   end
 
@@ -380,10 +412,10 @@ module tsy_req_engine_set_wait
   assign wake_o = wake_q;
 
   always_comb begin
-    held_o     = '0;
+    held       = '0;
     backstop_o = 1'b0;
     for (int s = 0; s < RQE_SET_WAITS; s++) begin
-      held_o[entry_q[s]] = held_o[entry_q[s]] || valid_q[s];
+      held = held | (valid_q[s] ? mask_q[s] : '0);
       backstop_o         = backstop_o || (backstop[s] && !take[s] && !seen_q[s]);
       waited_o[s].valid  = valid_q[s];
       waited_o[s].bank   = bank_q[s];
@@ -412,7 +444,7 @@ module tsy_req_engine_set_wait
   always_comb begin
     waiting_unheld = 1'b0;
     for (int e = 0; e < RQE_ENTRIES; e++) begin
-      if ((state_i[e] == RQE_SET_WAIT) && !held_o[e]) begin
+      if ((state_i[e] == RQE_SET_WAIT) && !held[e]) begin
         waiting_unheld = 1'b1;
       end
     end
@@ -426,7 +458,17 @@ module tsy_req_engine_set_wait
     `TSY_ASSERT_IF(a_wake_waiting, wake_o[e],
                    (state_i[e] == RQE_SET_WAIT) || (state_i[e] == RQE_FREE), clk_i, rst_ni)
   end
-  `TSY_ASSERT_IF(a_claim_room, claim, free_slots != '0, clk_i, rst_ni)
+  `TSY_ASSERT_IF(a_claim_room, claim, room_o, clk_i, rst_ni)
+  `TSY_ASSERT_IF(a_answer_held, hf_answer_i.valid, answer_held_o == held[answer_index_i], clk_i,
+                 rst_ni)
+  `TSY_ASSERT_IF(a_issue_held, issue_valid_i, issue_held == held[issue_index_i], clk_i, rst_ni)
+
+  for (genvar s = 0; s < RQE_SET_WAITS; s++) begin : g_mask_check
+    `TSY_ASSERT_IF(a_slot_mask, valid_q[s], mask_q[s] == (RQE_ENTRIES'(1) << entry_q[s]), clk_i,
+                   rst_ni)
+  end
+  `TSY_ASSERT_IF(a_answer_index, hf_answer_i.valid, answer_index_i == hf_answer_i.index, clk_i,
+                 rst_ni)
   `TSY_ASSERT_IF(a_claim_forward, claim,
                  entry_i[hf_answer_i.index].forward && entry_i[hf_answer_i.index].local_line,
                  clk_i, rst_ni)
