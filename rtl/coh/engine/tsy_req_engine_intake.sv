@@ -397,14 +397,21 @@ module tsy_req_engine_intake
       .gnt_valid_o(local_taken)
   );
 
-  assign local_merged = queue_head[TC_BANKS+int'(local_grant_index)];
+  // Selected by the one-hot grant, which is shallower than the index
+  always_comb begin
+    local_merged = '0;
+    local_header = '0;
+    for (int b = 0; b < HF_BANKS; b++) begin
+      local_merged |= local_grant[b] ? queue_head[TC_BANKS+b] : '0;
+      local_header |= local_grant[b] ? queue_header[b] : '0;
+    end
+  end
 
   tsy_rqe_slot_t local_header;
   logic          local_checked;
   logic          local_blocked;
 
   // Header of the local request
-  assign local_header = queue_header[local_grant_index];
   assign local_checked = checked[local_merged.source][local_merged.slot];
   assign local_blocked = local_checked && blocked[local_merged.source][local_merged.slot];
   assign local_alloc_o.local_line = 1'b1;
@@ -439,7 +446,7 @@ module tsy_req_engine_intake
   // With no transient entry free, with a persistent request active for the
   // line, or with its set held for a forward, the request is ignored
   assign local_alloc_valid_o = local_taken && local_free_i && !local_blocked
-                               && !head_waited[local_grant_index];
+                               && ((head_waited & local_grant) == '0);
 
   assign acquire_new.entry = local_index_i;
   assign acquire_new.addr = local_merged.addr;
@@ -624,7 +631,12 @@ module tsy_req_engine_intake
   assign answer_pop = answer_checked & (~answer_takes | alloc_grant | {TC_BANKS{!alloc_free_i}});
 
   assign alloc_valid_o = alloc_grant_valid && alloc_free_i;
-  assign alloc_answer = answer[alloc_grant_index];
+  always_comb begin
+    alloc_answer = '0;
+    for (int b = 0; b < TC_BANKS; b++) begin
+      alloc_answer |= alloc_grant[b] ? answer[b] : '0;
+    end
+  end
   assign alloc_header = alloc_answer.header;
 
   assign alloc_seq_o = alloc_header.seq;
@@ -662,6 +674,7 @@ module tsy_req_engine_intake
   logic unused_counts;
 
   assign unused_counts = ^{unused_input_count, unused_answer_count, unused_acquire_count,
+                           local_grant_index, alloc_grant_index,
                            alloc_answer.takes_read,
                            alloc_answer.takes_write};
 
