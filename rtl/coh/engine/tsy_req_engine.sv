@@ -383,12 +383,14 @@ module tsy_req_engine
 
   assign unused_poll_fire = poll_fire;
 
-  // Only the data stage reads along with its pick
-  logic [1:0]                unused_load;
-  logic [1:0][RQE_IDX_W-1:0] unused_load_index;
-  logic                      unused_loads;
+  // Only the data stage reads along with its pick, and only its pick's
+  // one-hot hold is read
+  logic [1:0]                  unused_load;
+  logic [1:0][  RQE_IDX_W-1:0] unused_load_index;
+  logic [1:0][RQE_ENTRIES-1:0] unused_held;
+  logic                        unused_loads;
 
-  assign unused_loads = ^{unused_load, unused_load_index};
+  assign unused_loads = ^{unused_load, unused_load_index, unused_held};
 
   // Requests of every entry, one vector per stream
   logic [RQE_ENTRIES-1:0] tc_request;
@@ -429,6 +431,7 @@ module tsy_req_engine
       .valid_o     (tc_valid),
       .ready_i     (tc_req_ready_i[RQE_TC_ENGINE]),
       .index_o     (tc_index),
+      .held_o      (unused_held[0]),
       .load_o      (unused_load[0]),
       .load_index_o(unused_load_index[0]),
       .taken_o     (tc_taken)
@@ -461,6 +464,7 @@ module tsy_req_engine
       .valid_o     (hf_valid),
       .ready_i     (hf_req_ready_i[RQE_HF_ENGINE]),
       .index_o     (hf_index),
+      .held_o      (unused_held[1]),
       .load_o      (unused_load[1]),
       .load_index_o(unused_load_index[1]),
       .taken_o     (hf_taken)

@@ -71,6 +71,7 @@ module tsy_req_engine_data
       .valid_o     (data_valid),
       .ready_i     (data_ready),
       .index_o     (data_index),
+      .held_o      (data_held_o),
       .load_o      (data_load),
       .load_index_o(data_load_index),
       .taken_o     (data_taken_o)
@@ -92,12 +93,14 @@ module tsy_req_engine_data
       .read_data_o (buffer_read_data)
   );
 
-  always_comb begin
-    data_held_o             = '0;
-    data_held_o[data_index] = data_valid;
+  // The stream is chosen by the held entry's state, gathered by its mask
+  logic [RQE_ENTRIES-1:0] in_write_data;
+
+  for (genvar e = 0; e < RQE_ENTRIES; e++) begin : g_write_data
+    assign in_write_data[e] = (state_i[e] == RQE_WDATA_REQ);
   end
 
-  assign data_write         = (state_i[data_index] == RQE_WDATA_REQ);
+  assign data_write         = ((data_held_o & in_write_data) != '0);
   assign data_ready         = data_write ? write_data_ready_i : inject_rsp_ready_i;
   assign inject_rsp_valid_o = data_valid && !data_write;
   assign write_data_valid_o = data_valid && data_write;

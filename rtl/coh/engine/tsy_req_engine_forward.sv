@@ -471,6 +471,7 @@ module tsy_req_engine_forward
   logic [  RQE_IDX_W-1:0]                yield_index;
   logic [            1:0]                unused_load;
   logic [            1:0][RQE_IDX_W-1:0] unused_load_index;
+  logic [            1:0][RQE_ENTRIES-1:0] unused_held;
 
   for (genvar e = 0; e < RQE_ENTRIES; e++) begin : g_request
     assign tc_request[e] = ((state_i[e] == RQE_ACQ_REQ) || (state_i[e] == RQE_REL_REQ))
@@ -487,6 +488,7 @@ module tsy_req_engine_forward
       .valid_o     (tc_req_valid_o),
       .ready_i     (tc_req_ready_i),
       .index_o     (tc_index),
+      .held_o      (unused_held[0]),
       .load_o      (unused_load[0]),
       .load_index_o(unused_load_index[0]),
       .taken_o     (tc_taken_o)
@@ -517,6 +519,7 @@ module tsy_req_engine_forward
       .valid_o     (yield_valid_o),
       .ready_i     (yield_ready_i),
       .index_o     (yield_index),
+      .held_o      (unused_held[1]),
       .load_o      (unused_load[1]),
       .load_index_o(unused_load_index[1]),
       .taken_o     (yield_taken_o)
@@ -527,7 +530,7 @@ module tsy_req_engine_forward
 
   logic unused_loads;
 
-  assign unused_loads = ^{unused_load, unused_load_index};
+  assign unused_loads = ^{unused_load, unused_load_index, unused_held};
 
   // ===========================================================================
   // Checks

@@ -48,12 +48,14 @@ module tsy_req_engine_mesh
     output logic [RQE_IDX_W-1:0] done_entry_o
 );
 
-  // Only the data stage reads along with its pick
-  logic [3:0]                unused_load;
-  logic [3:0][RQE_IDX_W-1:0] unused_load_index;
-  logic                      unused_loads;
+  // Only the data stage reads along with its pick, and only its pick's
+  // one-hot hold is read
+  logic [3:0]                  unused_load;
+  logic [3:0][  RQE_IDX_W-1:0] unused_load_index;
+  logic [3:0][RQE_ENTRIES-1:0] unused_held;
+  logic                        unused_loads;
 
-  assign unused_loads = ^{unused_load, unused_load_index};
+  assign unused_loads = ^{unused_load, unused_load_index, unused_held};
 
   // ===========================================================================
   // Reads and writes to the local home
@@ -71,6 +73,7 @@ module tsy_req_engine_mesh
       .valid_o     (mesh_req_valid),
       .ready_i     (mesh_req_ready_i),
       .index_o     (mesh_req_index),
+      .held_o      (unused_held[0]),
       .load_o      (unused_load[0]),
       .load_index_o(unused_load_index[0]),
       .taken_o     (mesh_req_taken_o)
@@ -101,6 +104,7 @@ module tsy_req_engine_mesh
       .valid_o     (ack_valid_o),
       .ready_i     (ack_ready_i),
       .index_o     (ack_o),
+      .held_o      (unused_held[1]),
       .load_o      (unused_load[1]),
       .load_index_o(unused_load_index[1]),
       .taken_o     (ack_taken_o)
@@ -151,6 +155,7 @@ module tsy_req_engine_mesh
       .valid_o     (snoop_valid),
       .ready_i     (snoop_ready_i),
       .index_o     (snoop_index),
+      .held_o      (unused_held[2]),
       .load_o      (unused_load[2]),
       .load_index_o(unused_load_index[2]),
       .taken_o     (snoop_taken_o)
@@ -185,6 +190,7 @@ module tsy_req_engine_mesh
       .valid_o     (done_valid_o),
       .ready_i     (1'b1),
       .index_o     (done_entry_o),
+      .held_o      (unused_held[3]),
       .load_o      (unused_load[3]),
       .load_index_o(unused_load_index[3]),
       .taken_o     (done_taken_o)

@@ -17,6 +17,8 @@ module tsy_req_engine_pick #(
     output logic             valid_o,
     input  logic             ready_i,
     output logic [IDX_W-1:0] index_o,
+    // The same entry as a one-hot mask, zero while nothing is held
+    output logic [    N-1:0] held_o,
 
     // Entry loaded this cycle, for a read issued alongside
     output logic             load_o,
@@ -30,16 +32,16 @@ module tsy_req_engine_pick #(
   logic [IDX_W-1:0] hold_index_q;
   logic [    N-1:0] hold_mask;
   logic [    N-1:0] candidates;
-  logic [    N-1:0] unused_grant;
+  logic [    N-1:0] grant;
+  logic [    N-1:0] hold_onehot_q;
   logic [IDX_W-1:0] grant_index;
   logic             grant_valid;
   logic             free_slot;
 
-  // The held entry still requests until its state moves on
-  always_comb begin
-    hold_mask = '0;
-    hold_mask[hold_index_q] = hold_valid_q;
-  end
+  // The held entry still requests until its state moves on. The hold is
+  // also kept one-hot, so that no decode of the index lies on the paths
+  // into the entries.
+  assign hold_mask = hold_valid_q ? hold_onehot_q : '0;
 
   assign candidates = request_i & ~hold_mask;
   assign free_slot  = !hold_valid_q || ready_i;
@@ -51,7 +53,7 @@ module tsy_req_engine_pick #(
       .rst_ni     (rst_ni),
       .req_i      (candidates),
       .advance_i  (free_slot),
-      .gnt_o      (unused_grant),
+      .gnt_o      (grant),
       .gnt_idx_o  (grant_index),
       .gnt_valid_o(grant_valid)
   );
@@ -61,23 +63,25 @@ module tsy_req_engine_pick #(
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      hold_valid_q <= 1'b0;
-      hold_index_q <= '0;
+      hold_valid_q  <= 1'b0;
+      hold_index_q  <= '0;
+      hold_onehot_q <= '0;
     end else if (free_slot) begin
-      hold_valid_q <= grant_valid;
-      hold_index_q <= grant_index;
+      hold_valid_q  <= grant_valid;
+      hold_index_q  <= grant_index;
+      hold_onehot_q <= grant;
     end
   end
 
   assign valid_o = hold_valid_q;
   assign index_o = hold_index_q;
 
-  always_comb begin
-    taken_o = '0;
-    taken_o[hold_index_q] = hold_valid_q && ready_i;
-  end
+  assign held_o  = hold_mask;
+  assign taken_o = ready_i ? hold_mask : '0;
 
   `TSY_ASSERT_IF(a_held_still_requests, hold_valid_q, request_i[hold_index_q], clk_i, rst_ni)
   `TSY_ASSERT_IF(a_index_in_range, hold_valid_q, 32'(hold_index_q) < N, clk_i, rst_ni)
+  `TSY_ASSERT_IF(a_onehot_index, hold_valid_q, hold_onehot_q == (N'(1) << hold_index_q), clk_i,
+                 rst_ni)
 
 endmodule
