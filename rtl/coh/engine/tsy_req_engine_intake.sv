@@ -397,6 +397,10 @@ module tsy_req_engine_intake
       .gnt_valid_o(local_taken)
   );
 
+  tsy_rqe_slot_t local_header;
+  logic          local_checked;
+  logic          local_blocked;
+
   // Selected by the one-hot grant, which is shallower than the index
   always_comb begin
     local_merged = '0;
@@ -406,10 +410,6 @@ module tsy_req_engine_intake
       local_header |= local_grant[b] ? queue_header[b] : '0;
     end
   end
-
-  tsy_rqe_slot_t local_header;
-  logic          local_checked;
-  logic          local_blocked;
 
   // Header of the local request
   assign local_checked = checked[local_merged.source][local_merged.slot];
