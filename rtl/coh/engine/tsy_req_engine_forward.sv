@@ -77,11 +77,31 @@ module tsy_req_engine_forward
   localparam int unsigned PARKED_W = $clog2(RQE_PARKED);
 
   // ===========================================================================
-  // Kick input register
+  // Action and kick input registers
   // ===========================================================================
 
-  // Kicks come from token arrival and the tracker and reach every entry, so
-  // they pass a register first. The ready is the queue's room.
+  // Table actions and kicks come from other units and reach every entry, so
+  // they pass a register first. Each ready is its queue's room.
+  logic               action_valid;
+  logic               action_take;
+  tsy_ptable_action_t action;
+  logic [1:0]         unused_action_count;
+
+  tsy_fifo #(
+      .WIDTH($bits(tsy_ptable_action_t)),
+      .DEPTH(2)
+  ) u_action (
+      .clk_i       (clk_i),
+      .rst_ni      (rst_ni),
+      .push_valid_i(action_valid_i),
+      .push_ready_o(action_ready_o),
+      .push_data_i (action_i),
+      .pop_valid_o (action_valid),
+      .pop_ready_i (action_take),
+      .pop_data_o  (action),
+      .count_o     (unused_action_count)
+  );
+
   logic               kick_valid;
   logic               kick_take;
   tsy_ptable_action_t kick;
@@ -123,12 +143,12 @@ module tsy_req_engine_forward
   tsy_rqe_target_t                   target;
   logic                              action_fire;
 
-  assign needs_entry   = action_i.active && (action_i.socket != socket_id_i);
+  assign needs_entry   = action.active && (action.socket != socket_id_i);
 
   assign target.active = needs_entry;
-  assign target.socket = action_i.socket;
-  assign target.slot   = action_i.slot;
-  assign target.write  = action_i.write;
+  assign target.socket = action.socket;
+  assign target.slot   = action.slot;
+  assign target.write  = action.write;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -142,7 +162,7 @@ module tsy_req_engine_forward
 
   always_ff @(posedge clk_i) begin
     if (action_fire) begin
-      recent_q <= {recent_q[RQE_HISTORY-2:0], recent_t'{action_i.active, action_i.addr, target}};
+      recent_q <= {recent_q[RQE_HISTORY-2:0], recent_t'{action.active, action.addr, target}};
     end
   end
 
@@ -234,7 +254,7 @@ module tsy_req_engine_forward
   logic                                              park_alloc;
 
   for (genvar p = 0; p < RQE_PARKED; p++) begin : g_park
-    assign park_match[p]      = park_valid_q[p] && (park_addr_q[p] == action_i.addr);
+    assign park_match[p]      = park_valid_q[p] && (park_addr_q[p] == action.addr);
     assign park_kick_match[p] = park_valid_q[p] && (park_addr_q[p] == kick.addr);
   end
 
@@ -252,7 +272,7 @@ module tsy_req_engine_forward
 
   // A parked action that a new action of its line is replacing waits a cycle
   assign park_alloc = (park_valid_q != '0) && alloc_free_i && run_i
-                      && !(action_valid_i && park_match[park_index]);
+                      && !(action_valid && park_match[park_index]);
 
   // ===========================================================================
   // Table actions
@@ -290,16 +310,16 @@ module tsy_req_engine_forward
   logic                       action_alloc;
   logic                       action_park;
 
-  assign waiting = undecided_of(state_i, entry_i, action_i.addr);
+  assign waiting = undecided_of(state_i, entry_i, action.addr);
 
   // Actions that need nothing, and actions of a parked line, are consumed
   // at once
   // A merge waits while a parked action takes its entry, so that the
   // entries see one request a cycle
-  assign action_ready_o = run_i && ((park_match != '0) || (waiting != '0) || !needs_entry
+  assign action_take = run_i && ((park_match != '0) || (waiting != '0) || !needs_entry
                                     || ((park_valid_q == '0) && alloc_free_i) || park_room)
                           && !(park_alloc && action_merge);
-  assign action_fire = action_valid_i && action_ready_o;
+  assign action_fire = action_valid && action_take;
 
   assign action_merge = (park_match == '0) && (waiting != '0);
   assign action_alloc   = (park_match == '0) && (waiting == '0) && needs_entry
@@ -320,7 +340,7 @@ module tsy_req_engine_forward
       end
       if (action_fire && action_park && park_slot[p]) begin
         park_valid_d[p]  = 1'b1;
-        park_addr_d[p]   = action_i.addr;
+        park_addr_d[p]   = action.addr;
         park_target_d[p] = target;
       end
     end
@@ -376,7 +396,7 @@ module tsy_req_engine_forward
 
   assign kick_waiting = undecided_of(state_i, entry_i, kick.addr);
 
-  assign kick_go = run_i && kick_valid && !action_valid_i;
+  assign kick_go = run_i && kick_valid && !action_valid;
   assign kick_merge = kick_target.active && (park_kick_match == '0) && (kick_waiting != '0)
                       && !park_alloc;
   assign kick_alloc = kick_target.active && (park_kick_match == '0) && (kick_waiting == '0)
@@ -410,7 +430,7 @@ module tsy_req_engine_forward
 
   always_comb begin
     alloc_valid_o = 1'b0;
-    alloc_addr    = action_i.addr;
+    alloc_addr    = action.addr;
     alloc_target  = target;
     if (park_alloc) begin
       alloc_valid_o = 1'b1;
@@ -442,19 +462,19 @@ module tsy_req_engine_forward
       persist_valid_o <= 1'b0;
       update_valid_o  <= 1'b0;
     end else begin
-      persist_valid_o <= action_fire && action_i.active;
+      persist_valid_o <= action_fire && action.active;
       update_valid_o  <= action_fire;
     end
   end
 
   always_ff @(posedge clk_i) begin
-    if (action_valid_i) begin
-      persist_addr_o  <= action_i.addr;
+    if (action_valid) begin
+      persist_addr_o  <= action.addr;
       update_target_o <= target;
     end
   end
 
-  assign idle_o = (park_valid_q == '0) && !kick_valid;
+  assign idle_o = (park_valid_q == '0) && !kick_valid && !action_valid;
 
   // An allocation always needs another socket's request
   logic unused_alloc_active;
@@ -545,6 +565,7 @@ module tsy_req_engine_forward
   `TSY_ASSERT_IF(a_yield_tracker, yield_valid_o,
                  entry_i[yield_index].wait_agent.kind == AGK_TRACKER, clk_i, rst_ni)
   `TSY_ASSERT_KNOWN(a_ready_known, action_ready_o, clk_i, rst_ni)
+  `TSY_ASSERT_KNOWN(a_take_known, action_take, clk_i, rst_ni)
   `TSY_ASSERT_IF(a_kick_stable, kick_valid_i && !kick_ready_o, ##1 kick_valid_i && $stable(kick_i),
                  clk_i, rst_ni)
   `TSY_ASSERT_IF(a_one_request, alloc_valid_o, !merge_valid_o, clk_i, rst_ni)
