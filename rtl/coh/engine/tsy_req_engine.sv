@@ -232,6 +232,7 @@ module tsy_req_engine
   tsy_rqe_answer_t                    tc_answer;
   tsy_rqe_answer_t                    forward_answer;
   tsy_rqe_answer_t                    hf_answer;
+  logic                               hf_agent_done;
   tsy_rqe_answer_t                    acquire_answer;
   tsy_rqe_snooped_t                   snooped;
   tsy_rqe_read_t                      read_event;
@@ -248,6 +249,7 @@ module tsy_req_engine
   tsy_rqe_target_t                    update_target;
   logic             [RQE_ENTRIES-1:0] data_held;
   logic                               write_ack_take;
+  logic             [  RQE_IDX_W-1:0] write_ack_index;
   logic                               cancel_apply;
   logic             [  RQE_IDX_W-1:0] cancel_entry;
   logic             [  RQE_IDX_W-1:0] alloc_index;
@@ -256,8 +258,9 @@ module tsy_req_engine
   logic                               forward_idle;
 
   logic             [RQE_ENTRIES-1:0] set_wake;
-  logic             [RQE_ENTRIES-1:0] set_held;
   logic                               set_room;
+  logic                               set_answer_held;
+  logic             [  RQE_IDX_W-1:0] hf_answer_index;
   logic                               set_backstop;
   logic                               poll;
   logic                               defer_poll;
@@ -298,11 +301,12 @@ module tsy_req_engine
       .tc_answer_i          (tc_answer),
       .forward_answer_i     (forward_answer),
       .hf_answer_i          (hf_answer),
+      .hf_agent_done_i      (hf_agent_done),
       .acquire_answer_i     (acquire_answer),
       .snooped_i            (snooped),
       .read_i               (read_event),
       .write_ack_valid_i    (write_ack_take),
-      .write_ack_index_i    (write_ack_i),
+      .write_ack_index_i    (write_ack_index),
       .cancel_valid_i       (cancel_apply),
       .cancel_index_i       (cancel_entry),
       .tracker_done_valid_i (tracker_done_valid_i),
@@ -361,7 +365,8 @@ module tsy_req_engine
       .home_done_i    (tracker_done_valid_i[1]),
       .poll_i         (poll),
       .room_o         (set_room),
-      .held_o         (set_held),
+      .answer_index_i (hf_answer_index),
+      .answer_held_o  (set_answer_held),
       .wake_o         (set_wake),
       .waited_o       (set_waited),
       .backstop_o     (set_backstop)
@@ -378,12 +383,14 @@ module tsy_req_engine
 
   assign unused_poll_fire = poll_fire;
 
-  // Only the data stage reads along with its pick
-  logic [1:0]                unused_load;
-  logic [1:0][RQE_IDX_W-1:0] unused_load_index;
-  logic                      unused_loads;
+  // Only the data stage reads along with its pick, and only its pick's
+  // one-hot hold is read
+  logic [1:0]                  unused_load;
+  logic [1:0][  RQE_IDX_W-1:0] unused_load_index;
+  logic [1:0][RQE_ENTRIES-1:0] unused_held;
+  logic                        unused_loads;
 
-  assign unused_loads = ^{unused_load, unused_load_index};
+  assign unused_loads = ^{unused_load, unused_load_index, unused_held};
 
   // Requests of every entry, one vector per stream
   logic [RQE_ENTRIES-1:0] tc_request;
@@ -424,6 +431,7 @@ module tsy_req_engine
       .valid_o     (tc_valid),
       .ready_i     (tc_req_ready_i[RQE_TC_ENGINE]),
       .index_o     (tc_index),
+      .held_o      (unused_held[0]),
       .load_o      (unused_load[0]),
       .load_index_o(unused_load_index[0]),
       .taken_o     (tc_taken)
@@ -456,6 +464,7 @@ module tsy_req_engine
       .valid_o     (hf_valid),
       .ready_i     (hf_req_ready_i[RQE_HF_ENGINE]),
       .index_o     (hf_index),
+      .held_o      (unused_held[1]),
       .load_o      (unused_load[1]),
       .load_index_o(unused_load_index[1]),
       .taken_o     (hf_taken)
@@ -513,6 +522,7 @@ module tsy_req_engine
       .write_ack_ready_o (write_ack_ready_o),
       .write_ack_i       (write_ack_i),
       .write_ack_take_o  (write_ack_take),
+      .write_ack_index_o (write_ack_index),
       .ack_valid_o       (ack_valid_o),
       .ack_ready_i       (ack_ready_i),
       .ack_o             (ack_o),
@@ -540,7 +550,8 @@ module tsy_req_engine
       .state_i            (state),
       .entry_i            (entry),
       .set_room_i         (set_room),
-      .set_held_i         (set_held),
+      .set_answer_held_i  (set_answer_held),
+      .hf_answer_index_o  (hf_answer_index),
       .waited_i           (set_waited),
       .tc_rsp_valid_i     (tc_rsp_valid_i[RQE_TC_ENGINE]),
       .tc_rsp_ready_o     (tc_rsp_ready_o[RQE_TC_ENGINE]),
@@ -570,6 +581,23 @@ module tsy_req_engine
       .buffer_index_o     (buffer_write_index),
       .buffer_data_o      (buffer_write_data)
   );
+
+  // Done pulse of the agent that the applied home filter answer names
+  always_comb begin
+    hf_agent_done = 1'b0;
+    if (hf_answer.wait_agent.kind == AGK_TRACKER) begin
+      for (int lane = 0; lane < 2; lane++) begin
+        if (tracker_done_valid_i[lane]
+            && (tracker_done_entry_i[lane] == TRK_IDX_W'(hf_answer.wait_agent.index))) begin
+          hf_agent_done = 1'b1;
+        end
+      end
+    end
+    if ((hf_answer.wait_agent.kind == AGK_ENGINE) && done_valid_o
+        && (done_entry_o == RQE_IDX_W'(hf_answer.wait_agent.index))) begin
+      hf_agent_done = 1'b1;
+    end
+  end
 
   // ===========================================================================
   // Line buffer, data stage and cancels

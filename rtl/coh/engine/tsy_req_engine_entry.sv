@@ -17,6 +17,7 @@ module tsy_req_engine_entry
 
     input logic [TIMEOUT_W-1:0] now_i,
     input logic                 poll_i,
+    // Wake of this entry's set wait slot, read in RQE_SET_WAIT only
     input logic                 set_wake_i,
     input logic [TIMEOUT_W-1:0] req_timeout_i,
 
@@ -36,6 +37,8 @@ module tsy_req_engine_entry
     input tsy_rqe_answer_t                  tc_answer_i,
     input tsy_rqe_answer_t                  forward_answer_i,
     input tsy_rqe_answer_t                  hf_answer_i,
+    // The agent that a home filter answer names pulsed done this cycle
+    input logic                             hf_agent_done_i,
     input tsy_rqe_answer_t                  acquire_answer_i,
     input tsy_rqe_snooped_t                 snooped_i,
     input tsy_rqe_read_t                    read_i,
@@ -324,6 +327,13 @@ module tsy_req_engine_entry
         if (answer_hit) begin
           state_d = answer.next;
         end
+        // A home filter answer is applied a cycle after its decision, so a
+        // done pulse of its agent in that cycle is taken as a deferred
+        // entry would take it
+        if (hf_hit && (answer.next == RQE_DEFER) && hf_agent_done_i && !expired
+            && !entry_q.blocked) begin
+          state_d = RQE_ACQ_REQ;
+        end
         if (answer_hit && answer.load) begin
           entry_d.wait_agent     = answer.wait_agent;
           entry_d.again          = answer.again;
@@ -414,7 +424,6 @@ module tsy_req_engine_entry
   `TSY_ASSERT_IF(a_alloc_free, alloc_i, state_q == RQE_FREE, clk_i, rst_ni)
   `TSY_ASSERT_IF(a_set_wait_forward, state_q == RQE_SET_WAIT,
                  entry_q.forward && entry_q.local_line && entry_q.active, clk_i, rst_ni)
-  `TSY_ASSERT_IF(a_set_wake_waiting, set_wake_i, state_q == RQE_SET_WAIT, clk_i, rst_ni)
   `TSY_ASSERT_IF(a_held_target, data_held_i && !data_taken_i,
                  ##1 (entry_q.src == $past(entry_q.src)) && (entry_q.tag == $past(entry_q.tag)),
                  clk_i, rst_ni)

@@ -77,6 +77,52 @@ module tsy_req_engine_forward
   localparam int unsigned PARKED_W = $clog2(RQE_PARKED);
 
   // ===========================================================================
+  // Action and kick input registers
+  // ===========================================================================
+
+  // Table actions and kicks come from other units and reach every entry, so
+  // they pass a register first. Each ready is its queue's room.
+  logic               action_valid;
+  logic               action_take;
+  tsy_ptable_action_t action;
+  logic [1:0]         unused_action_count;
+
+  tsy_fifo #(
+      .WIDTH($bits(tsy_ptable_action_t)),
+      .DEPTH(2)
+  ) u_action (
+      .clk_i       (clk_i),
+      .rst_ni      (rst_ni),
+      .push_valid_i(action_valid_i),
+      .push_ready_o(action_ready_o),
+      .push_data_i (action_i),
+      .pop_valid_o (action_valid),
+      .pop_ready_i (action_take),
+      .pop_data_o  (action),
+      .count_o     (unused_action_count)
+  );
+
+  logic               kick_valid;
+  logic               kick_take;
+  tsy_ptable_action_t kick;
+  logic [1:0]         unused_kick_count;
+
+  tsy_fifo #(
+      .WIDTH($bits(tsy_ptable_action_t)),
+      .DEPTH(2)
+  ) u_kick (
+      .clk_i       (clk_i),
+      .rst_ni      (rst_ni),
+      .push_valid_i(kick_valid_i),
+      .push_ready_o(kick_ready_o),
+      .push_data_i (kick_i),
+      .pop_valid_o (kick_valid),
+      .pop_ready_i (kick_take),
+      .pop_data_o  (kick),
+      .count_o     (unused_kick_count)
+  );
+
+  // ===========================================================================
   // Recent table actions
   // ===========================================================================
 
@@ -97,12 +143,12 @@ module tsy_req_engine_forward
   tsy_rqe_target_t                   target;
   logic                              action_fire;
 
-  assign needs_entry   = action_i.active && (action_i.socket != socket_id_i);
+  assign needs_entry   = action.active && (action.socket != socket_id_i);
 
   assign target.active = needs_entry;
-  assign target.socket = action_i.socket;
-  assign target.slot   = action_i.slot;
-  assign target.write  = action_i.write;
+  assign target.socket = action.socket;
+  assign target.slot   = action.slot;
+  assign target.write  = action.write;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -116,7 +162,7 @@ module tsy_req_engine_forward
 
   always_ff @(posedge clk_i) begin
     if (action_fire) begin
-      recent_q <= {recent_q[RQE_HISTORY-2:0], recent_t'{action_i.active, action_i.addr, target}};
+      recent_q <= {recent_q[RQE_HISTORY-2:0], recent_t'{action.active, action.addr, target}};
     end
   end
 
@@ -208,8 +254,8 @@ module tsy_req_engine_forward
   logic                                              park_alloc;
 
   for (genvar p = 0; p < RQE_PARKED; p++) begin : g_park
-    assign park_match[p]      = park_valid_q[p] && (park_addr_q[p] == action_i.addr);
-    assign park_kick_match[p] = park_valid_q[p] && (park_addr_q[p] == kick_i.addr);
+    assign park_match[p]      = park_valid_q[p] && (park_addr_q[p] == action.addr);
+    assign park_kick_match[p] = park_valid_q[p] && (park_addr_q[p] == kick.addr);
   end
 
   assign park_free = ~park_valid_q;
@@ -226,7 +272,7 @@ module tsy_req_engine_forward
 
   // A parked action that a new action of its line is replacing waits a cycle
   assign park_alloc = (park_valid_q != '0) && alloc_free_i && run_i
-                      && !(action_valid_i && park_match[park_index]);
+                      && !(action_valid && park_match[park_index]);
 
   // ===========================================================================
   // Table actions
@@ -264,13 +310,16 @@ module tsy_req_engine_forward
   logic                       action_alloc;
   logic                       action_park;
 
-  assign waiting = undecided_of(state_i, entry_i, action_i.addr);
+  assign waiting = undecided_of(state_i, entry_i, action.addr);
 
   // Actions that need nothing, and actions of a parked line, are consumed
   // at once
-  assign action_ready_o = run_i && ((park_match != '0) || (waiting != '0) || !needs_entry
-                                    || ((park_valid_q == '0) && alloc_free_i) || park_room);
-  assign action_fire = action_valid_i && action_ready_o;
+  // A merge waits while a parked action takes its entry, so that the
+  // entries see one request a cycle
+  assign action_take = run_i && ((park_match != '0) || (waiting != '0) || !needs_entry
+                                    || ((park_valid_q == '0) && alloc_free_i) || park_room)
+                          && !(park_alloc && action_merge);
+  assign action_fire = action_valid && action_take;
 
   assign action_merge = (park_match == '0) && (waiting != '0);
   assign action_alloc   = (park_match == '0) && (waiting == '0) && needs_entry
@@ -291,7 +340,7 @@ module tsy_req_engine_forward
       end
       if (action_fire && action_park && park_slot[p]) begin
         park_valid_d[p]  = 1'b1;
-        park_addr_d[p]   = action_i.addr;
+        park_addr_d[p]   = action.addr;
         park_target_d[p] = target;
       end
     end
@@ -328,16 +377,16 @@ module tsy_req_engine_forward
   logic                                  kick_alloc;
 
   for (genvar h = 0; h < RQE_HISTORY; h++) begin : g_kick_recent
-    assign kick_recent[h] = recent_valid_q[h] && (recent_q[h].addr == kick_i.addr);
+    assign kick_recent[h] = recent_valid_q[h] && (recent_q[h].addr == kick.addr);
   end
 
   assign kick_newest = kick_recent & ~(kick_recent - 1'b1);
 
   always_comb begin
-    kick_target.active = kick_i.active && (kick_i.socket != socket_id_i);
-    kick_target.socket = kick_i.socket;
-    kick_target.slot   = kick_i.slot;
-    kick_target.write  = kick_i.write;
+    kick_target.active = kick.active && (kick.socket != socket_id_i);
+    kick_target.socket = kick.socket;
+    kick_target.slot   = kick.slot;
+    kick_target.write  = kick.write;
     for (int h = 0; h < RQE_HISTORY; h++) begin
       if (kick_newest[h]) begin
         kick_target = recent_q[h].target;
@@ -345,16 +394,17 @@ module tsy_req_engine_forward
     end
   end
 
-  assign kick_waiting = undecided_of(state_i, entry_i, kick_i.addr);
+  assign kick_waiting = undecided_of(state_i, entry_i, kick.addr);
 
-  assign kick_go = run_i && kick_valid_i && !action_valid_i;
-  assign kick_merge = kick_target.active && (park_kick_match == '0) && (kick_waiting != '0);
+  assign kick_go = run_i && kick_valid && !action_valid;
+  assign kick_merge = kick_target.active && (park_kick_match == '0) && (kick_waiting != '0)
+                      && !park_alloc;
   assign kick_alloc = kick_target.active && (park_kick_match == '0) && (kick_waiting == '0)
                       && !park_alloc && alloc_free_i;
 
   // A kick of a parked line, or of a line with no remote request active,
   // needs nothing
-  assign kick_ready_o = kick_go && (!kick_target.active || (park_kick_match != '0) || kick_merge
+  assign kick_take = kick_go && (!kick_target.active || (park_kick_match != '0) || kick_merge
                                     || kick_alloc);
 
   // ===========================================================================
@@ -367,7 +417,7 @@ module tsy_req_engine_forward
     merge_target_o = target;
     if (action_fire && action_merge) begin
       merge_valid_o = 1'b1;
-    end else if (kick_ready_o && kick_merge) begin
+    end else if (kick_take && kick_merge) begin
       merge_valid_o  = 1'b1;
       merge_index_o  = reserve_index(kick_waiting);
       merge_target_o = kick_target;
@@ -380,7 +430,7 @@ module tsy_req_engine_forward
 
   always_comb begin
     alloc_valid_o = 1'b0;
-    alloc_addr    = action_i.addr;
+    alloc_addr    = action.addr;
     alloc_target  = target;
     if (park_alloc) begin
       alloc_valid_o = 1'b1;
@@ -388,9 +438,9 @@ module tsy_req_engine_forward
       alloc_target  = park_target_q[park_index];
     end else if (action_fire && action_alloc) begin
       alloc_valid_o = 1'b1;
-    end else if (kick_ready_o && kick_alloc) begin
+    end else if (kick_take && kick_alloc) begin
       alloc_valid_o = 1'b1;
-      alloc_addr    = kick_i.addr;
+      alloc_addr    = kick.addr;
       alloc_target  = kick_target;
     end
   end
@@ -412,19 +462,19 @@ module tsy_req_engine_forward
       persist_valid_o <= 1'b0;
       update_valid_o  <= 1'b0;
     end else begin
-      persist_valid_o <= action_fire && action_i.active;
+      persist_valid_o <= action_fire && action.active;
       update_valid_o  <= action_fire;
     end
   end
 
   always_ff @(posedge clk_i) begin
-    if (action_valid_i) begin
-      persist_addr_o  <= action_i.addr;
+    if (action_valid) begin
+      persist_addr_o  <= action.addr;
       update_target_o <= target;
     end
   end
 
-  assign idle_o = (park_valid_q == '0);
+  assign idle_o = (park_valid_q == '0) && !kick_valid && !action_valid;
 
   // An allocation always needs another socket's request
   logic unused_alloc_active;
@@ -441,6 +491,7 @@ module tsy_req_engine_forward
   logic [  RQE_IDX_W-1:0]                yield_index;
   logic [            1:0]                unused_load;
   logic [            1:0][RQE_IDX_W-1:0] unused_load_index;
+  logic [            1:0][RQE_ENTRIES-1:0] unused_held;
 
   for (genvar e = 0; e < RQE_ENTRIES; e++) begin : g_request
     assign tc_request[e] = ((state_i[e] == RQE_ACQ_REQ) || (state_i[e] == RQE_REL_REQ))
@@ -457,6 +508,7 @@ module tsy_req_engine_forward
       .valid_o     (tc_req_valid_o),
       .ready_i     (tc_req_ready_i),
       .index_o     (tc_index),
+      .held_o      (unused_held[0]),
       .load_o      (unused_load[0]),
       .load_index_o(unused_load_index[0]),
       .taken_o     (tc_taken_o)
@@ -487,6 +539,7 @@ module tsy_req_engine_forward
       .valid_o     (yield_valid_o),
       .ready_i     (yield_ready_i),
       .index_o     (yield_index),
+      .held_o      (unused_held[1]),
       .load_o      (unused_load[1]),
       .load_index_o(unused_load_index[1]),
       .taken_o     (yield_taken_o)
@@ -497,7 +550,7 @@ module tsy_req_engine_forward
 
   logic unused_loads;
 
-  assign unused_loads = ^{unused_load, unused_load_index};
+  assign unused_loads = ^{unused_load, unused_load_index, unused_held};
 
   // ===========================================================================
   // Checks
@@ -512,13 +565,14 @@ module tsy_req_engine_forward
   `TSY_ASSERT_IF(a_yield_tracker, yield_valid_o,
                  entry_i[yield_index].wait_agent.kind == AGK_TRACKER, clk_i, rst_ni)
   `TSY_ASSERT_KNOWN(a_ready_known, action_ready_o, clk_i, rst_ni)
+  `TSY_ASSERT_KNOWN(a_take_known, action_take, clk_i, rst_ni)
   `TSY_ASSERT_IF(a_kick_stable, kick_valid_i && !kick_ready_o, ##1 kick_valid_i && $stable(kick_i),
                  clk_i, rst_ni)
   `TSY_ASSERT_IF(a_one_request, alloc_valid_o, !merge_valid_o, clk_i, rst_ni)
   `TSY_ASSERT_IF(a_alloc_room, alloc_valid_o, alloc_free_i, clk_i, rst_ni)
   `TSY_COVER(c_action_parked, action_fire && action_park, clk_i, rst_ni)
   `TSY_COVER(c_kick_replaced,
-             kick_ready_o && (kick_newest != '0) && (kick_target.socket != kick_i.socket), clk_i,
+             kick_take && (kick_newest != '0) && (kick_target.socket != kick.socket), clk_i,
              rst_ni)
 
 endmodule
