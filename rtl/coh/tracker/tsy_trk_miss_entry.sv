@@ -755,6 +755,7 @@ module tsy_trk_miss_entry
       bcast_pending_q <= 1'b0;
       bcast_retry_q   <= 1'b0;
       snoop_q         <= SNP_IDLE;
+      snoop_opcode_q  <= MSNP_SHARED;
       engine_wait_q   <= 1'b0;
       evict_wait_q    <= 1'b0;
       slot_wait_q     <= 1'b0;
@@ -780,6 +781,7 @@ module tsy_trk_miss_entry
       bcast_pending_q <= bcast_pending_d;
       bcast_retry_q   <= bcast_retry_d;
       snoop_q         <= snoop_d;
+      snoop_opcode_q  <= snoop_opcode_d;
       engine_wait_q   <= engine_wait_d;
       evict_wait_q    <= evict_wait_d;
       slot_wait_q     <= slot_wait_d;
@@ -821,7 +823,6 @@ module tsy_trk_miss_entry
     resp_valid_q   <= resp_valid_d;
     leave_mask_q   <= leave_mask_d;
     engine_q       <= engine_d;
-    snoop_opcode_q <= snoop_opcode_d;
     snoop_mask_q   <= snoop_mask_d;
     grant_q        <= grant_d;
     kick_payload_q <= kick_payload_d;
