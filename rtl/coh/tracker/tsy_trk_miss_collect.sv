@@ -161,6 +161,10 @@ module tsy_trk_miss_collect
 
   logic               sd_valid_q;
   tsy_mesh_snp_done_t sd_q;
+  logic               sd_spare_valid_q;
+  tsy_mesh_snp_done_t sd_spare_q;
+  logic               sd_take;
+  logic               sd_load;
   logic               sd_entry;
   logic               sd_copy;
   logic               sd_evict;
@@ -172,21 +176,32 @@ module tsy_trk_miss_collect
   assign sd_evict = (32'(sd_q.id) >= EVICT_SNOOP_BASE);
   assign sd_advance = sd_valid_q && !(sd_entry && sd_q.has_data && tk_write);
   assign sd_write = sd_advance && sd_entry && sd_q.has_data;
-  assign snoop_done_ready_o = !sd_valid_q || sd_advance;
+
+  // A spare register takes a completion while the head waits on a line write
+  // of the tokens stage. The ready to the mesh then comes from that register
+  // alone, and not through the tokens stage's select over every entry.
+  assign snoop_done_ready_o = !sd_spare_valid_q;
+  assign sd_take = snoop_done_valid_i && snoop_done_ready_o;
+  assign sd_load = !sd_valid_q || sd_advance;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      sd_valid_q <= 1'b0;
-    end else if (snoop_done_valid_i && snoop_done_ready_o) begin
-      sd_valid_q <= 1'b1;
-    end else if (sd_advance) begin
-      sd_valid_q <= 1'b0;
+      sd_valid_q       <= 1'b0;
+      sd_spare_valid_q <= 1'b0;
+    end else if (sd_load) begin
+      sd_valid_q       <= sd_spare_valid_q || sd_take;
+      sd_spare_valid_q <= 1'b0;
+    end else if (sd_take) begin
+      sd_spare_valid_q <= 1'b1;
     end
   end
 
   always_ff @(posedge clk_i) begin
-    if (snoop_done_valid_i && snoop_done_ready_o) begin
-      sd_q <= snoop_done_i;
+    if (sd_load && (sd_spare_valid_q || sd_take)) begin
+      sd_q <= sd_spare_valid_q ? sd_spare_q : snoop_done_i;
+    end
+    if (sd_take && !sd_load) begin
+      sd_spare_q <= snoop_done_i;
     end
   end
 
