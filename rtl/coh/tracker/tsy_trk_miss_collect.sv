@@ -74,6 +74,11 @@ module tsy_trk_miss_collect
   logic                        tk_valid_q;
   tsy_trk_tokens_t             tk_q;
   logic                        tk_match_q;
+  logic                        tk_spare_valid_q;
+  tsy_trk_tokens_t             tk_spare_q;
+  tsy_trk_tokens_t             tk_in;
+  logic                        tk_take;
+  logic                        tk_load;
   logic                        tk_accept;
   logic                        tk_advance;
   logic                        tk_write;
@@ -85,25 +90,36 @@ module tsy_trk_miss_collect
   tsy_pkt_t                    home_pkt;
   logic            [      1:0] home_count;
 
-  assign tk_in_entry    = IDX_W'(tokens_i.entry);
+  // A spare register takes tokens while the head waits, so that the ready
+  // comes from a register and not through the accept below, which selects
+  // over every entry
+  assign tokens_ready_o = !tk_spare_valid_q;
+  assign tk_take        = tokens_valid_i && tokens_ready_o;
+  assign tk_load        = !tk_valid_q || tk_advance;
+  assign tk_in          = tk_spare_valid_q ? tk_spare_q : tokens_i;
+  assign tk_in_entry    = IDX_W'(tk_in.entry);
   assign tk_entry       = IDX_W'(tk_q.entry);
-  assign tokens_ready_o = !tk_valid_q || tk_advance;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      tk_valid_q <= 1'b0;
-    end else if (tokens_valid_i && tokens_ready_o) begin
-      tk_valid_q <= 1'b1;
-    end else if (tk_advance) begin
-      tk_valid_q <= 1'b0;
+      tk_valid_q       <= 1'b0;
+      tk_spare_valid_q <= 1'b0;
+    end else if (tk_load) begin
+      tk_valid_q       <= tk_spare_valid_q || tk_take;
+      tk_spare_valid_q <= 1'b0;
+    end else if (tk_take) begin
+      tk_spare_valid_q <= 1'b1;
     end
   end
 
-  // Line compare on intake
+  // Line compare as the tokens enter the head
   always_ff @(posedge clk_i) begin
-    if (tokens_valid_i && tokens_ready_o) begin
-      tk_q       <= tokens_i;
-      tk_match_q <= (32'(tokens_i.entry) < N) && (addr_i[tk_in_entry] == tokens_i.pkt.hdr.addr);
+    if (tk_load && (tk_spare_valid_q || tk_take)) begin
+      tk_q       <= tk_in;
+      tk_match_q <= (32'(tk_in.entry) < N) && (addr_i[tk_in_entry] == tk_in.pkt.hdr.addr);
+    end
+    if (tk_take && !tk_load) begin
+      tk_spare_q <= tokens_i;
     end
   end
 
