@@ -58,23 +58,30 @@ module tsy_trk_miss_grant
   // Line buffers
   // ===========================================================================
 
+  localparam int unsigned LINE_COLUMN_W = 64;
+  localparam int unsigned LINE_COLUMNS = LINE_W / LINE_COLUMN_W;
+
   logic              line_read;
   logic [ IDX_W-1:0] line_read_entry;
   logic [LINE_W-1:0] line_read_data;
 
-  tsy_ram_1r1w #(
-      .WIDTH(LINE_W),
-      .DEPTH(N)
-  ) u_line_ram (
-      .clk_i       (clk_i),
-      .rst_ni      (rst_ni),
-      .write_en_i  (line_write_i),
-      .write_addr_i(line_write_entry_i),
-      .write_data_i(line_write_data_i),
-      .read_en_i   (line_read),
-      .read_addr_i (line_read_entry),
-      .read_data_o (line_read_data)
-  );
+  // One RAM a 64-bit column, so that the bank select of each column stays
+  // beside its own macros instead of one select driving all 512 bits
+  for (genvar c = 0; c < LINE_COLUMNS; c++) begin : g_line_column
+    tsy_ram_1r1w #(
+        .WIDTH(LINE_COLUMN_W),
+        .DEPTH(N)
+    ) u_line_ram (
+        .clk_i       (clk_i),
+        .rst_ni      (rst_ni),
+        .write_en_i  (line_write_i),
+        .write_addr_i(line_write_entry_i),
+        .write_data_i(line_write_data_i[c*LINE_COLUMN_W+:LINE_COLUMN_W]),
+        .read_en_i   (line_read),
+        .read_addr_i (line_read_entry),
+        .read_data_o (line_read_data[c*LINE_COLUMN_W+:LINE_COLUMN_W])
+    );
+  end
 
   // ===========================================================================
   // Pick and output register
