@@ -458,48 +458,53 @@ module tsy_trk_miss_evict
     end
   end
 
-  always_ff @(posedge clk_i) begin
-    if (send_pick) begin
-      send_slot_q <= send_slot;
-      send_peer_q <= ((send_grant & send_to_peer) != '0);
-    end
-  end
-
-  // The line goes with the owner token, whichever way that token goes
-  logic     [   SOCKET_W-1:0] out_dst;
-  logic     [      TAG_W-1:0] out_tag;
-  logic     [    TOKEN_W-1:0] out_tokens;
-  logic                       out_owner;
-  logic     [LINE_ADDR_W-1:0] out_addr;
+  // The line goes with the owner token, whichever way that token goes. The
+  // header is taken from the picked slot with the pick, so that the packet
+  // leaves from registers and the line RAM.
+  logic                       pick_peer;
+  logic     [   SOCKET_W-1:0] out_dst_q;
+  logic     [      TAG_W-1:0] out_tag_q;
+  logic     [    TOKEN_W-1:0] out_tokens_q;
+  logic                       out_owner_q;
+  logic                       out_dirty_q;
+  logic                       out_poison_q;
+  logic     [LINE_ADDR_W-1:0] out_addr_q;
   tsy_pkt_t                   out_pkt;
 
-  assign out_addr = addr_q[send_slot_q];
+  assign pick_peer = ((send_grant & send_to_peer) != '0);
 
-  always_comb begin
-    if (send_peer_q) begin
-      out_dst    = peer_q[send_slot_q].socket;
-      out_tag    = TAG_W'(peer_q[send_slot_q].slot);
-      out_tokens = peer_tokens_q[send_slot_q];
-      out_owner  = peer_owner_q[send_slot_q];
-    end else begin
-      out_dst    = home_of(out_addr, home_lsb_i);
-      out_tag    = '0;
-      out_tokens = home_tokens_q[send_slot_q];
-      out_owner  = home_owner_q[send_slot_q];
+  always_ff @(posedge clk_i) begin
+    if (send_pick) begin
+      send_slot_q  <= send_slot;
+      send_peer_q  <= pick_peer;
+      out_addr_q   <= addr_q[send_slot];
+      out_dirty_q  <= fields_q[send_slot].dirty || data_dirty_q[send_slot];
+      out_poison_q <= data_poison_q[send_slot];
+      if (pick_peer) begin
+        out_dst_q    <= peer_q[send_slot].socket;
+        out_tag_q    <= TAG_W'(peer_q[send_slot].slot);
+        out_tokens_q <= peer_tokens_q[send_slot];
+        out_owner_q  <= peer_owner_q[send_slot];
+      end else begin
+        out_dst_q    <= home_of(addr_q[send_slot], home_lsb_i);
+        out_tag_q    <= '0;
+        out_tokens_q <= home_tokens_q[send_slot];
+        out_owner_q  <= home_owner_q[send_slot];
+      end
     end
   end
 
   assign out_pkt = tokens_pkt(
       send_peer_q ? CLS_RSP : CLS_WB,
       socket_id_i,
-      out_dst,
-      out_tag,
-      out_addr,
-      out_tokens,
-      out_owner,
-      out_owner && (fields_q[send_slot_q].dirty || data_dirty_q[send_slot_q]),
-      out_owner && data_poison_q[send_slot_q],
-      out_owner,
+      out_dst_q,
+      out_tag_q,
+      out_addr_q,
+      out_tokens_q,
+      out_owner_q,
+      out_owner_q && out_dirty_q,
+      out_owner_q && out_poison_q,
+      out_owner_q,
       ram_read_data
   );
 
