@@ -51,8 +51,17 @@ export IO_PLACER_H        = M4 M6
 export IO_PLACER_V        = M5 M7
 PNR_UTILIZATION_tsy_router = 11
 
+# -----------------------------------------------------------------------------
+# tsy_req_tracker
+# -----------------------------------------------------------------------------
 # The tracker's macros left global routing congested at 45%
 PNR_UTILIZATION_tsy_req_tracker = 35
+
+# Its 40 line RAM macros stand in rows along the top and bottom edges, each
+# with a channel for its pins
+ifeq ($(PNR_UNIT),tsy_req_tracker)
+export MACRO_PLACEMENT_TCL := $(abspath $(dir $(lastword $(MAKEFILE_LIST))))/tracker_macros.tcl
+endif
 
 # -----------------------------------------------------------------------------
 # Timing repair
