@@ -63,6 +63,14 @@ ifeq ($(PNR_UNIT),tsy_req_tracker)
 export MACRO_PLACEMENT_TCL := $(abspath $(dir $(lastword $(MAKEFILE_LIST))))/tracker_macros.tcl
 endif
 
+# The tree builder skewed the tracker's 67,000 registers by up to 333 ps,
+# which made setup and hold worse before repair than a balanced tree (WC
+# setup -595 against -425 ps, WC hold -543 against -381 ps), so its skew is
+# bounded.
+ifeq ($(PNR_UNIT),tsy_req_tracker)
+export CTS_ARGS = -sink_clustering_enable -repair_clock_nets -max_skew 40
+endif
+
 # -----------------------------------------------------------------------------
 # Timing repair
 # -----------------------------------------------------------------------------
