@@ -176,6 +176,7 @@ module tsy_trk_miss
   logic               [        N-1:0]                   want_snoop;
   logic               [        N-1:0]                   want_grant;
   logic               [        N-1:0]                   busy;
+  logic               [        N-1:0]                   busy_next;
   logic               [        N-1:0]                   accepting;
   logic               [        N-1:0]                   rel_wait;
   logic               [        N-1:0]                   yield_wait;
@@ -285,6 +286,7 @@ module tsy_trk_miss
         .kick_o               (kick_payload[e]),
         .decide_o             (decide[e]),
         .busy_o               (busy[e]),
+        .busy_next_o          (busy_next[e]),
         .accepting_o          (accepting[e]),
         .rel_wait_o           (rel_wait[e]),
         .yield_wait_o         (yield_wait[e]),
@@ -875,7 +877,27 @@ module tsy_trk_miss
   // Quiesce
   // ===========================================================================
 
-  assign idle_o = (busy == '0) && copies_idle && evict_idle && persist_idle && !collect_busy
+  // The entries' busy flags are gathered by pick group into registers from
+  // their next state, so the registers equal the flags of the same cycle and
+  // the idle output no longer waits on a reduction across every entry.
+  localparam int unsigned BUSY_GROUPS = (N + PICK_GROUP - 1) / PICK_GROUP;
+
+  logic [BUSY_GROUPS*PICK_GROUP-1:0] busy_next_all;
+  logic [         BUSY_GROUPS-1:0] busy_group_q;
+
+  assign busy_next_all = (BUSY_GROUPS * PICK_GROUP)'(busy_next);
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      busy_group_q <= '0;
+    end else begin
+      for (int unsigned g = 0; g < BUSY_GROUPS; g++) begin
+        busy_group_q[g] <= (busy_next_all[g*PICK_GROUP+:PICK_GROUP] != '0);
+      end
+    end
+  end
+
+  assign idle_o = (busy_group_q == '0) && copies_idle && evict_idle && persist_idle && !collect_busy
                   && !inject_wb_valid_o && !inject_rsp_valid_o
                   && !inject_req_valid_o && !rsp_valid_o && !data_valid_o && !snoop_valid_o
                   && (tc_req_valid_o == '0);
@@ -896,5 +918,6 @@ module tsy_trk_miss
               inject_req_valid_o && !inject_req_ready_i |=> inject_req_valid_o && $stable
               (inject_req_o), clk_i, rst_ni)
   `TSY_COVER(c_retry, retry_o, clk_i, rst_ni)
+  `TSY_ASSERT(a_busy_groups, (busy_group_q == '0) == (busy == '0), clk_i, rst_ni)
 
 endmodule

@@ -91,8 +91,9 @@ module tsy_trk_miss_entry
     output tsy_trk_lookup_ev_t                    kick_o,
     output logic                                  decide_o,
 
-    // Status
+    // Status, and busy as it will be in the next cycle
     output logic                   busy_o,
+    output logic                   busy_next_o,
     output logic                   accepting_o,
     output logic                   rel_wait_o,
     output logic                   yield_wait_o,
@@ -892,6 +893,7 @@ module tsy_trk_miss_entry
 
   // An entry is not taken again while a table answer is still on its way
   assign busy_o = (phase_q != MPH_FREE) || lookup_wait_q || query_wait_q;
+  assign busy_next_o = (phase_d != MPH_FREE) || lookup_wait_d || query_wait_d;
   assign accepting_o = (phase_q == MPH_ACTIVE);
   assign rel_wait_o = (phase_q == MPH_REL_WAIT) || (phase_q == MPH_YIELD_WAIT);
   assign yield_wait_o = (phase_q == MPH_YIELD_WAIT);
