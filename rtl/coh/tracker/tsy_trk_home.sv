@@ -585,10 +585,14 @@ module tsy_trk_home
   // filter can still land after the release answer. The done pulse is held
   // back HOME_DONE_DELAY cycles and dropped when such tokens land, so that a
   // waiting engine entry does not take the way before the entry binds it
-  // again.
+  // again. It then leaves from a register one cycle later, because the
+  // token queue's entry match is too deep to follow the clock tree's delay
+  // into an output port.
   logic [HOME_DONE_DELAY-1:0]                 done_valid_q;
   logic [HOME_DONE_DELAY-1:0][HOME_IDX_W-1:0] done_row_q;
   logic [HOME_DONE_DELAY-1:0]                 done_keep;
+  logic                                       done_out_valid_q;
+  logic [     HOME_IDX_W-1:0]                 done_out_row_q;
   logic                                       retry_q;
   logic                                       idle_q;
   logic                                       idle_d;
@@ -598,24 +602,28 @@ module tsy_trk_home
   end
 
   assign idle_d = (entry_busy == '0) && (snoop_count == '0) && (tokens_count == '0) && out_idle
-                  && table_idle && (done_valid_q == '0);
+                  && table_idle && (done_valid_q == '0) && !done_out_valid_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      done_valid_q <= '0;
-      done_row_q   <= '0;
-      retry_q      <= 1'b0;
-      idle_q       <= 1'b0;
+      done_valid_q     <= '0;
+      done_row_q       <= '0;
+      done_out_valid_q <= 1'b0;
+      done_out_row_q   <= '0;
+      retry_q          <= 1'b0;
+      idle_q           <= 1'b0;
     end else begin
-      done_valid_q <= {done_keep[HOME_DONE_DELAY-2:0], (entry_released != '0)};
-      done_row_q   <= {done_row_q[HOME_DONE_DELAY-2:0], rsp_row};
-      retry_q      <= resend;
-      idle_q       <= idle_d;
+      done_valid_q     <= {done_keep[HOME_DONE_DELAY-2:0], (entry_released != '0)};
+      done_row_q       <= {done_row_q[HOME_DONE_DELAY-2:0], rsp_row};
+      done_out_valid_q <= done_keep[HOME_DONE_DELAY-1];
+      done_out_row_q   <= done_row_q[HOME_DONE_DELAY-1];
+      retry_q          <= resend;
+      idle_q           <= idle_d;
     end
   end
 
-  assign done_valid_o = done_keep[HOME_DONE_DELAY-1];
-  assign done_entry_o = TRK_IDX_W'(TRK_HOME_BASE) + TRK_IDX_W'(done_row_q[HOME_DONE_DELAY-1]);
+  assign done_valid_o = done_out_valid_q;
+  assign done_entry_o = TRK_IDX_W'(TRK_HOME_BASE) + TRK_IDX_W'(done_out_row_q);
   assign retry_o      = retry_q;
 
   // Entries that were taken for a recall, until they are taken again
