@@ -193,6 +193,20 @@ module tsy_trk_miss
   logic               [        N-1:0][ LINE_ADDR_W-1:0] addr;
   logic               [        N-1:0][   ATTEMPT_W-1:0] attempts;
 
+  localparam int unsigned PAD_N = 2 ** IDX_W;
+
+  // Reads at an index past the last entry give zero, so that no index value
+  // leaves the result unknown
+  logic         [PAD_N-1:0]                   bcast_write_pad;
+  tsy_msnp_op_e [PAD_N-1:0]                   snoop_opcode_pad;
+  logic         [PAD_N-1:0][NUM_CLUSTERS-1:0] snoop_presence_pad;
+  logic         [PAD_N-1:0][ LINE_ADDR_W-1:0] addr_pad;
+
+  assign bcast_write_pad    = PAD_N'(bcast_write);
+  assign snoop_opcode_pad   = (PAD_N * $bits(tsy_msnp_op_e))'(snoop_opcode);
+  assign snoop_presence_pad = (PAD_N * NUM_CLUSTERS)'(snoop_presence);
+  assign addr_pad           = (PAD_N * LINE_ADDR_W)'(addr);
+
   // Shared event payloads
   tsy_mesh_creq_t                                       alloc_req;
   tsy_trk_kind_e                                        alloc_kind;
@@ -613,7 +627,7 @@ module tsy_trk_miss
 
   always_ff @(posedge clk_i) begin
     if (bcast_sel_advance) begin
-      bcast_out_q <= request_pkt(bcast_write[bcast_sel_idx], socket_id_i, TAG_W'(bcast_sel_idx),
+      bcast_out_q <= request_pkt(bcast_write_pad[bcast_sel_idx], socket_id_i, TAG_W'(bcast_sel_idx),
                                  addr[bcast_sel_idx]);
     end
   end
@@ -651,9 +665,9 @@ module tsy_trk_miss
 
   always_comb begin
     snoop_entry.id       = AGENT_IDX_W'(snoop_sel_idx);
-    snoop_entry.opcode   = snoop_opcode[snoop_sel_idx];
-    snoop_entry.presence = snoop_presence[snoop_sel_idx];
-    snoop_entry.addr     = addr[snoop_sel_idx];
+    snoop_entry.opcode   = snoop_opcode_pad[snoop_sel_idx];
+    snoop_entry.presence = snoop_presence_pad[snoop_sel_idx];
+    snoop_entry.addr     = addr_pad[snoop_sel_idx];
   end
 
   assign snoop_in_valid = {evict_snoop_valid, copy_snoop_valid, snoop_sel_valid};

@@ -74,6 +74,20 @@ module tsy_trk_miss_acquire
     output logic [TRK_IDX_W-1:0] done_entry_o
 );
 
+  localparam int unsigned PAD_N = 2 ** IDX_W;
+
+  // Reads at an index past the last entry give zero, so that no index value
+  // leaves the result unknown
+  logic           [PAD_N-1:0][LINE_ADDR_W-1:0] addr_pad;
+  tsy_tc_fields_t [PAD_N-1:0]                  release_fields_pad;
+  logic           [PAD_N-1:0]                  rel_wait_pad;
+  logic           [PAD_N-1:0]                  yield_wait_pad;
+
+  assign addr_pad           = (PAD_N * LINE_ADDR_W)'(addr_i);
+  assign release_fields_pad = (PAD_N * $bits(tsy_tc_fields_t))'(release_fields_i);
+  assign rel_wait_pad       = PAD_N'(rel_wait_i);
+  assign yield_wait_pad     = PAD_N'(yield_wait_i);
+
 
   logic                    tag_sel_valid;
   logic        [IDX_W-1:0] tag_sel_idx;
@@ -116,11 +130,11 @@ module tsy_trk_miss_acquire
   always_ff @(posedge clk_i) begin
     if (tag_sel_advance) begin
       tag_out_q.op          <= tag_sel_release_q ? TOP_RELEASE : TOP_FILL;
-      tag_out_q.addr        <= addr_i[tag_sel_idx];
+      tag_out_q.addr        <= addr_pad[tag_sel_idx];
       tag_out_q.id          <= TAG_ID_W'(tag_sel_idx);
       tag_out_q.agent.kind  <= AGK_TRACKER;
       tag_out_q.agent.index <= AGENT_IDX_W'(tag_sel_idx);
-      tag_out_q.fields      <= tag_sel_release_q ? release_fields_i[tag_sel_idx] : '0;
+      tag_out_q.fields      <= tag_sel_release_q ? release_fields_pad[tag_sel_idx] : '0;
     end
   end
 
@@ -152,8 +166,8 @@ module tsy_trk_miss_acquire
   end
 
   assign r1_entry = IDX_W'(r1_q.id);
-  assign r1_release = rel_wait_i[r1_entry];
-  assign r1_yield = yield_wait_i[r1_entry];
+  assign r1_release = rel_wait_pad[r1_entry];
+  assign r1_yield = yield_wait_pad[r1_entry];
 
   always_comb begin
     unique case (r1_q.status)
@@ -235,6 +249,11 @@ module tsy_trk_miss_acquire
   // request taken in the cycle after one of the same line finds it.
   logic [          N-1:0][IDX_W-1:0] next_q;
   logic [          N-1:0]            has_next_q;
+  logic [      PAD_N-1:0][IDX_W-1:0] next_pad;
+  logic [      PAD_N-1:0]            has_next_pad;
+
+  assign next_pad     = (PAD_N * IDX_W)'(next_q);
+  assign has_next_pad = PAD_N'(has_next_q);
   logic [          N-1:0]            queued_q;
   logic [          N-1:0]            last_q;
   logic [          N-1:0]            link_match;
@@ -271,8 +290,8 @@ module tsy_trk_miss_acquire
   assign link_behind = (link_match != '0);
   assign head_vec_o  = (link_valid_q && !link_behind) ? (N'(1) << link_entry_q) : '0;
 
-  assign hand_next     = next_q[r2_entry_q];
-  assign wake_vec_o    = (r2_hand_on && has_next_q[r2_entry_q]) ? (N'(1) << hand_next) : '0;
+  assign hand_next     = next_pad[r2_entry_q];
+  assign wake_vec_o    = (r2_hand_on && has_next_pad[r2_entry_q]) ? (N'(1) << hand_next) : '0;
   assign inherit_vec_o = inherit_i ? wake_vec_o : '0;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin

@@ -66,6 +66,15 @@ module tsy_trk_miss_collect
 );
 
   localparam int unsigned PKT_W = $bits(tsy_pkt_t);
+  localparam int unsigned PAD_N = 2 ** IDX_W;
+
+  // Reads at an index past the last entry give zero, so that no index value
+  // leaves the result unknown
+  logic [PAD_N-1:0][LINE_ADDR_W-1:0] addr_pad;
+  logic [PAD_N-1:0]                  accepting_pad;
+
+  assign addr_pad      = (PAD_N * LINE_ADDR_W)'(addr_i);
+  assign accepting_pad = PAD_N'(accepting_i);
 
   // ===========================================================================
   // Tokens
@@ -116,7 +125,7 @@ module tsy_trk_miss_collect
   always_ff @(posedge clk_i) begin
     if (tk_load && (tk_spare_valid_q || tk_take)) begin
       tk_q       <= tk_in;
-      tk_match_q <= (32'(tk_in.entry) < N) && (addr_i[tk_in_entry] == tk_in.pkt.hdr.addr);
+      tk_match_q <= (32'(tk_in.entry) < N) && (addr_pad[tk_in_entry] == tk_in.pkt.hdr.addr);
     end
     if (tk_take && !tk_load) begin
       tk_spare_q <= tokens_i;
@@ -126,7 +135,7 @@ module tsy_trk_miss_collect
   // The line address decides. Tokens that find no collecting entry go home.
   // The compare is a cycle old here, so accepting_i is checked again in case
   // the entry stopped collecting in between.
-  assign tk_accept = tk_valid_q && tk_match_q && accepting_i[tk_entry];
+  assign tk_accept = tk_valid_q && tk_match_q && accepting_pad[tk_entry];
   assign home_push = tk_valid_q && !tk_accept;
   assign tk_advance = tk_accept || (home_push && home_push_ready);
   assign tk_write = tk_accept && tk_q.pkt.hdr.has_data;
@@ -252,11 +261,11 @@ module tsy_trk_miss_collect
 
   always_ff @(posedge clk_i) begin
     if (handoff_valid_i && !ho_checked_q) begin
-      ho_match_q <= (addr_i[handoff_i.entry] == handoff_i.addr);
+      ho_match_q <= (addr_pad[handoff_i.entry] == handoff_i.addr);
     end
   end
 
-  assign handoff_accept_o = ho_match_q && accepting_i[handoff_i.entry];
+  assign handoff_accept_o = ho_match_q && accepting_pad[handoff_i.entry];
   assign ho_write         = handoff_accept_o && handoff_i.leave.has_data;
   assign handoff_ready_o  = ho_checked_q && !(ho_write && (tk_write || sd_write));
   assign leave_vec_o      = (handoff_ready_o && handoff_accept_o) ? (N'(1) << handoff_i.entry) : '0;

@@ -28,6 +28,14 @@ module tsy_trk_miss_merge #(
   logic             out_valid_q;
   logic [WIDTH-1:0] out_data_q;
 
+  localparam int unsigned PAD_N = 2 ** IDX_W;
+
+  // A grant index past the last input reads zero, so that no index value
+  // leaves the result unknown
+  logic [PAD_N-1:0][WIDTH-1:0] in_data_pad;
+
+  assign in_data_pad = (PAD_N * WIDTH)'(in_data_i);
+
   assign take = grant_valid && (!out_valid_q || out_ready_i);
 
   tsy_rr_arb #(
@@ -56,7 +64,7 @@ module tsy_trk_miss_merge #(
 
   always_ff @(posedge clk_i) begin
     if (take) begin
-      out_data_q <= in_data_i[grant_idx];
+      out_data_q <= in_data_pad[grant_idx];
     end
   end
 

@@ -108,6 +108,24 @@ module tsy_trk_miss_persist
   // Order mark of an eviction lookup, one past the last entry
   localparam logic [IDX_W-1:0] EVICT_MARK = IDX_W'(N);
 
+  localparam int unsigned PAD_N = 2 ** IDX_W;
+
+  // Reads at an index past the last entry give zero, so that no index value
+  // leaves the result unknown
+  logic               [PAD_N-1:0][LINE_ADDR_W-1:0] addr_pad;
+  logic               [PAD_N-1:0]                  write_kind_pad;
+  tsy_trk_lookup_ev_t [PAD_N-1:0]                  kick_pad;
+  logic               [PAD_N-1:0]                  decide_pad;
+  logic               [PAD_N-1:0]                  has_next_pad;
+  logic               [PAD_N-1:0][      IDX_W-1:0] next_pad;
+
+  assign addr_pad       = (PAD_N * LINE_ADDR_W)'(addr_i);
+  assign write_kind_pad = PAD_N'(write_kind_i);
+  assign kick_pad       = (PAD_N * $bits(tsy_trk_lookup_ev_t))'(kick_i);
+  assign decide_pad     = PAD_N'(decide_i);
+  assign has_next_pad   = PAD_N'(has_next_i);
+  assign next_pad       = (PAD_N * IDX_W)'(next_i);
+
   logic run_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -184,7 +202,7 @@ module tsy_trk_miss_persist
     end else if (evict_lookup_take_o) begin
       lk_out_addr_q <= evict_lookup_addr_i;
     end else if (lk_sel_advance) begin
-      lk_out_addr_q <= addr_i[lk_sel_idx];
+      lk_out_addr_q <= addr_pad[lk_sel_idx];
     end
   end
 
@@ -248,6 +266,11 @@ module tsy_trk_miss_persist
   // needed, which that reservation does not serve
   logic [N-1:0] late_q;
   logic [N-1:0][RSV_IDX_W-1:0] late_rsv_q;
+  logic [PAD_N-1:0] late_pad;
+  logic [PAD_N-1:0][RSV_IDX_W-1:0] late_rsv_pad;
+
+  assign late_pad     = PAD_N'(late_q);
+  assign late_rsv_pad = (PAD_N * RSV_IDX_W)'(late_rsv_q);
 
   // ===========================================================================
   // Marked checks
@@ -286,7 +309,7 @@ module tsy_trk_miss_persist
   );
 
   assign qr_sel_advance = qr_sel_valid && (!qr_out_valid_q || query_ready_i) && qr_push_ready;
-  assign qr_sel_addr    = addr_i[qr_sel_idx];
+  assign qr_sel_addr    = addr_pad[qr_sel_idx];
 
   // A line has one reservation at most. The first entry of a line to ask
   // takes a free one. An entry that asks while the reservation of its line
@@ -319,7 +342,7 @@ module tsy_trk_miss_persist
     qr_alloc      = 1'b0;
     if (qr_hit != '0) begin
       qr_ev.owner = (rsv_owner_q[qr_hit_idx] == qr_sel_idx);
-      qr_ev.rider = !qr_ev.owner && (rsv_write_q[qr_hit_idx] || !write_kind_i[qr_sel_idx]);
+      qr_ev.rider = !qr_ev.owner && (rsv_write_q[qr_hit_idx] || !write_kind_pad[qr_sel_idx]);
     end else if (qr_free != '0) begin
       qr_ev.owner = 1'b1;
       qr_ev.rsv   = qr_free_idx;
@@ -460,9 +483,9 @@ module tsy_trk_miss_persist
   logic             hand_next_write;
   logic             hand_next_late;
 
-  assign hand_next       = next_i[hand_entry_i];
-  assign hand_next_write = write_kind_i[hand_next];
-  assign hand_next_late  = late_q[hand_next];
+  assign hand_next       = next_pad[hand_entry_i];
+  assign hand_next_write = write_kind_pad[hand_next];
+  assign hand_next_late  = late_pad[hand_next];
 
   always_comb begin
     rsv_state_d      = rsv_state_q;
@@ -482,7 +505,7 @@ module tsy_trk_miss_persist
         rsv_state_d[r]    = RSV_HELD;
         rsv_addr_d[r]     = qr_sel_addr;
         rsv_owner_d[r]    = qr_sel_idx;
-        rsv_write_d[r]    = write_kind_i[qr_sel_idx];
+        rsv_write_d[r]    = write_kind_pad[qr_sel_idx];
         rsv_finish_d[r]   = 1'b0;
         rsv_captured_d[r] = 1'b0;
       end
@@ -511,7 +534,7 @@ module tsy_trk_miss_persist
 
       // The local requests queued when the owner has what it needs are served
       // under the same slot
-      if (!rsv_captured_q[r] && decide_i[rsv_owner_q[r]]
+      if (!rsv_captured_q[r] && decide_pad[rsv_owner_q[r]]
           && ((rsv_state_q[r] == RSV_PACT) || (rsv_state_q[r] == RSV_PACT_OUT)
               || (rsv_state_q[r] == RSV_ACTIVE))) begin
         rsv_captured_d[r] = 1'b1;
@@ -521,8 +544,8 @@ module tsy_trk_miss_persist
       // line, or give it back. A write cannot finish under a read slot, so it
       // ends the served queue, and nothing behind it is served ahead of it.
       if (hand_on_i && (rsv_state_q[r] != RSV_FREE) && (rsv_owner_q[r] == hand_entry_i)) begin
-        if (rsv_captured_q[r] && has_next_i[hand_entry_i]
-            && !(hand_next_late && (late_rsv_q[hand_next] == RSV_IDX_W'(r)))
+        if (rsv_captured_q[r] && has_next_pad[hand_entry_i]
+            && !(hand_next_late && (late_rsv_pad[hand_next] == RSV_IDX_W'(r)))
             && (rsv_write_q[r] || !hand_next_write)) begin
           rsv_owner_d[r] = hand_next;
           inherit_o      = 1'b1;
@@ -650,7 +673,7 @@ module tsy_trk_miss_persist
   end
 
   // A yield for another line is stale and ignored
-  assign yd_match    = yd_valid_q && (32'(yd_entry_q) < N) && (addr_i[yd_entry_q] == yd_addr_q);
+  assign yd_match    = yd_valid_q && (32'(yd_entry_q) < N) && (addr_pad[yd_entry_q] == yd_addr_q);
   assign yield_vec_o = yd_match ? (N'(1) << yd_entry_q) : '0;
 
   // ===========================================================================
@@ -689,11 +712,11 @@ module tsy_trk_miss_persist
 
   always_ff @(posedge clk_i) begin
     if (kk_sel_advance) begin
-      kk_out_q.addr   <= addr_i[kk_sel_idx];
+      kk_out_q.addr   <= addr_pad[kk_sel_idx];
       kk_out_q.active <= 1'b1;
-      kk_out_q.socket <= kick_i[kk_sel_idx].socket;
-      kk_out_q.slot   <= kick_i[kk_sel_idx].slot;
-      kk_out_q.write  <= kick_i[kk_sel_idx].write;
+      kk_out_q.socket <= kick_pad[kk_sel_idx].socket;
+      kk_out_q.slot   <= kick_pad[kk_sel_idx].slot;
+      kk_out_q.write  <= kick_pad[kk_sel_idx].write;
     end
   end
 
