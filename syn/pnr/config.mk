@@ -57,8 +57,25 @@ export IO_PLACER_H        = M4 M6
 export IO_PLACER_V        = M5 M7
 PNR_UTILIZATION_tsy_router = 11
 
+# -----------------------------------------------------------------------------
+# tsy_req_tracker
+# -----------------------------------------------------------------------------
 # The tracker's macros left global routing congested at 45%
 PNR_UTILIZATION_tsy_req_tracker = 35
+
+# Its 40 line RAM macros stand in rows along the top and bottom edges, each
+# with a channel for its pins
+ifeq ($(PNR_UNIT),tsy_req_tracker)
+export MACRO_PLACEMENT_TCL := $(abspath $(dir $(lastword $(MAKEFILE_LIST))))/tracker_macros.tcl
+endif
+
+# The tree builder skewed the tracker's 67,000 registers by up to 333 ps,
+# which made setup and hold worse before repair than a balanced tree (WC
+# setup -595 against -425 ps, WC hold -543 against -381 ps), so its skew is
+# bounded.
+ifeq ($(PNR_UNIT),tsy_req_tracker)
+export CTS_ARGS = -sink_clustering_enable -repair_clock_nets -max_skew 40
+endif
 
 # -----------------------------------------------------------------------------
 # Timing repair

@@ -176,6 +176,7 @@ module tsy_trk_miss
   logic               [        N-1:0]                   want_snoop;
   logic               [        N-1:0]                   want_grant;
   logic               [        N-1:0]                   busy;
+  logic               [        N-1:0]                   busy_next;
   logic               [        N-1:0]                   accepting;
   logic               [        N-1:0]                   rel_wait;
   logic               [        N-1:0]                   yield_wait;
@@ -191,6 +192,20 @@ module tsy_trk_miss
   tsy_trk_grant_t     [        N-1:0]                   grant;
   logic               [        N-1:0][ LINE_ADDR_W-1:0] addr;
   logic               [        N-1:0][   ATTEMPT_W-1:0] attempts;
+
+  localparam int unsigned PAD_N = 2 ** IDX_W;
+
+  // Reads at an index past the last entry give zero, so that no index value
+  // leaves the result unknown
+  logic         [PAD_N-1:0]                   bcast_write_pad;
+  tsy_msnp_op_e [PAD_N-1:0]                   snoop_opcode_pad;
+  logic         [PAD_N-1:0][NUM_CLUSTERS-1:0] snoop_presence_pad;
+  logic         [PAD_N-1:0][ LINE_ADDR_W-1:0] addr_pad;
+
+  assign bcast_write_pad    = PAD_N'(bcast_write);
+  assign snoop_opcode_pad   = (PAD_N * $bits(tsy_msnp_op_e))'(snoop_opcode);
+  assign snoop_presence_pad = (PAD_N * NUM_CLUSTERS)'(snoop_presence);
+  assign addr_pad           = (PAD_N * LINE_ADDR_W)'(addr);
 
   // Shared event payloads
   tsy_mesh_creq_t                                       alloc_req;
@@ -285,6 +300,7 @@ module tsy_trk_miss
         .kick_o               (kick_payload[e]),
         .decide_o             (decide[e]),
         .busy_o               (busy[e]),
+        .busy_next_o          (busy_next[e]),
         .accepting_o          (accepting[e]),
         .rel_wait_o           (rel_wait[e]),
         .yield_wait_o         (yield_wait[e]),
@@ -611,7 +627,7 @@ module tsy_trk_miss
 
   always_ff @(posedge clk_i) begin
     if (bcast_sel_advance) begin
-      bcast_out_q <= request_pkt(bcast_write[bcast_sel_idx], socket_id_i, TAG_W'(bcast_sel_idx),
+      bcast_out_q <= request_pkt(bcast_write_pad[bcast_sel_idx], socket_id_i, TAG_W'(bcast_sel_idx),
                                  addr[bcast_sel_idx]);
     end
   end
@@ -649,9 +665,9 @@ module tsy_trk_miss
 
   always_comb begin
     snoop_entry.id       = AGENT_IDX_W'(snoop_sel_idx);
-    snoop_entry.opcode   = snoop_opcode[snoop_sel_idx];
-    snoop_entry.presence = snoop_presence[snoop_sel_idx];
-    snoop_entry.addr     = addr[snoop_sel_idx];
+    snoop_entry.opcode   = snoop_opcode_pad[snoop_sel_idx];
+    snoop_entry.presence = snoop_presence_pad[snoop_sel_idx];
+    snoop_entry.addr     = addr_pad[snoop_sel_idx];
   end
 
   assign snoop_in_valid = {evict_snoop_valid, copy_snoop_valid, snoop_sel_valid};
@@ -875,7 +891,27 @@ module tsy_trk_miss
   // Quiesce
   // ===========================================================================
 
-  assign idle_o = (busy == '0) && copies_idle && evict_idle && persist_idle && !collect_busy
+  // The entries' busy flags are gathered by pick group into registers from
+  // their next state, so the registers equal the flags of the same cycle and
+  // the idle output no longer waits on a reduction across every entry.
+  localparam int unsigned BUSY_GROUPS = (N + PICK_GROUP - 1) / PICK_GROUP;
+
+  logic [BUSY_GROUPS*PICK_GROUP-1:0] busy_next_all;
+  logic [         BUSY_GROUPS-1:0] busy_group_q;
+
+  assign busy_next_all = (BUSY_GROUPS * PICK_GROUP)'(busy_next);
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      busy_group_q <= '0;
+    end else begin
+      for (int unsigned g = 0; g < BUSY_GROUPS; g++) begin
+        busy_group_q[g] <= (busy_next_all[g*PICK_GROUP+:PICK_GROUP] != '0);
+      end
+    end
+  end
+
+  assign idle_o = (busy_group_q == '0) && copies_idle && evict_idle && persist_idle && !collect_busy
                   && !inject_wb_valid_o && !inject_rsp_valid_o
                   && !inject_req_valid_o && !rsp_valid_o && !data_valid_o && !snoop_valid_o
                   && (tc_req_valid_o == '0);
@@ -896,5 +932,6 @@ module tsy_trk_miss
               inject_req_valid_o && !inject_req_ready_i |=> inject_req_valid_o && $stable
               (inject_req_o), clk_i, rst_ni)
   `TSY_COVER(c_retry, retry_o, clk_i, rst_ni)
+  `TSY_ASSERT(a_busy_groups, (busy_group_q == '0) == (busy == '0), clk_i, rst_ni)
 
 endmodule

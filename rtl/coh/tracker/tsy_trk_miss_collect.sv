@@ -66,6 +66,15 @@ module tsy_trk_miss_collect
 );
 
   localparam int unsigned PKT_W = $bits(tsy_pkt_t);
+  localparam int unsigned PAD_N = 2 ** IDX_W;
+
+  // Reads at an index past the last entry give zero, so that no index value
+  // leaves the result unknown
+  logic [PAD_N-1:0][LINE_ADDR_W-1:0] addr_pad;
+  logic [PAD_N-1:0]                  accepting_pad;
+
+  assign addr_pad      = (PAD_N * LINE_ADDR_W)'(addr_i);
+  assign accepting_pad = PAD_N'(accepting_i);
 
   // ===========================================================================
   // Tokens
@@ -74,6 +83,11 @@ module tsy_trk_miss_collect
   logic                        tk_valid_q;
   tsy_trk_tokens_t             tk_q;
   logic                        tk_match_q;
+  logic                        tk_spare_valid_q;
+  tsy_trk_tokens_t             tk_spare_q;
+  tsy_trk_tokens_t             tk_in;
+  logic                        tk_take;
+  logic                        tk_load;
   logic                        tk_accept;
   logic                        tk_advance;
   logic                        tk_write;
@@ -85,32 +99,43 @@ module tsy_trk_miss_collect
   tsy_pkt_t                    home_pkt;
   logic            [      1:0] home_count;
 
-  assign tk_in_entry    = IDX_W'(tokens_i.entry);
+  // A spare register takes tokens while the head waits, so that the ready
+  // comes from a register and not through the accept below, which selects
+  // over every entry
+  assign tokens_ready_o = !tk_spare_valid_q;
+  assign tk_take        = tokens_valid_i && tokens_ready_o;
+  assign tk_load        = !tk_valid_q || tk_advance;
+  assign tk_in          = tk_spare_valid_q ? tk_spare_q : tokens_i;
+  assign tk_in_entry    = IDX_W'(tk_in.entry);
   assign tk_entry       = IDX_W'(tk_q.entry);
-  assign tokens_ready_o = !tk_valid_q || tk_advance;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      tk_valid_q <= 1'b0;
-    end else if (tokens_valid_i && tokens_ready_o) begin
-      tk_valid_q <= 1'b1;
-    end else if (tk_advance) begin
-      tk_valid_q <= 1'b0;
+      tk_valid_q       <= 1'b0;
+      tk_spare_valid_q <= 1'b0;
+    end else if (tk_load) begin
+      tk_valid_q       <= tk_spare_valid_q || tk_take;
+      tk_spare_valid_q <= 1'b0;
+    end else if (tk_take) begin
+      tk_spare_valid_q <= 1'b1;
     end
   end
 
-  // Line compare on intake
+  // Line compare as the tokens enter the head
   always_ff @(posedge clk_i) begin
-    if (tokens_valid_i && tokens_ready_o) begin
-      tk_q       <= tokens_i;
-      tk_match_q <= (32'(tokens_i.entry) < N) && (addr_i[tk_in_entry] == tokens_i.pkt.hdr.addr);
+    if (tk_load && (tk_spare_valid_q || tk_take)) begin
+      tk_q       <= tk_in;
+      tk_match_q <= (32'(tk_in.entry) < N) && (addr_pad[tk_in_entry] == tk_in.pkt.hdr.addr);
+    end
+    if (tk_take && !tk_load) begin
+      tk_spare_q <= tokens_i;
     end
   end
 
   // The line address decides. Tokens that find no collecting entry go home.
   // The compare is a cycle old here, so accepting_i is checked again in case
   // the entry stopped collecting in between.
-  assign tk_accept = tk_valid_q && tk_match_q && accepting_i[tk_entry];
+  assign tk_accept = tk_valid_q && tk_match_q && accepting_pad[tk_entry];
   assign home_push = tk_valid_q && !tk_accept;
   assign tk_advance = tk_accept || (home_push && home_push_ready);
   assign tk_write = tk_accept && tk_q.pkt.hdr.has_data;
@@ -161,6 +186,10 @@ module tsy_trk_miss_collect
 
   logic               sd_valid_q;
   tsy_mesh_snp_done_t sd_q;
+  logic               sd_spare_valid_q;
+  tsy_mesh_snp_done_t sd_spare_q;
+  logic               sd_take;
+  logic               sd_load;
   logic               sd_entry;
   logic               sd_copy;
   logic               sd_evict;
@@ -172,21 +201,32 @@ module tsy_trk_miss_collect
   assign sd_evict = (32'(sd_q.id) >= EVICT_SNOOP_BASE);
   assign sd_advance = sd_valid_q && !(sd_entry && sd_q.has_data && tk_write);
   assign sd_write = sd_advance && sd_entry && sd_q.has_data;
-  assign snoop_done_ready_o = !sd_valid_q || sd_advance;
+
+  // A spare register takes a completion while the head waits on a line write
+  // of the tokens stage. The ready to the mesh then comes from that register
+  // alone, and not through the tokens stage's select over every entry.
+  assign snoop_done_ready_o = !sd_spare_valid_q;
+  assign sd_take = snoop_done_valid_i && snoop_done_ready_o;
+  assign sd_load = !sd_valid_q || sd_advance;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      sd_valid_q <= 1'b0;
-    end else if (snoop_done_valid_i && snoop_done_ready_o) begin
-      sd_valid_q <= 1'b1;
-    end else if (sd_advance) begin
-      sd_valid_q <= 1'b0;
+      sd_valid_q       <= 1'b0;
+      sd_spare_valid_q <= 1'b0;
+    end else if (sd_load) begin
+      sd_valid_q       <= sd_spare_valid_q || sd_take;
+      sd_spare_valid_q <= 1'b0;
+    end else if (sd_take) begin
+      sd_spare_valid_q <= 1'b1;
     end
   end
 
   always_ff @(posedge clk_i) begin
-    if (snoop_done_valid_i && snoop_done_ready_o) begin
-      sd_q <= snoop_done_i;
+    if (sd_load && (sd_spare_valid_q || sd_take)) begin
+      sd_q <= sd_spare_valid_q ? sd_spare_q : snoop_done_i;
+    end
+    if (sd_take && !sd_load) begin
+      sd_spare_q <= snoop_done_i;
     end
   end
 
@@ -221,11 +261,11 @@ module tsy_trk_miss_collect
 
   always_ff @(posedge clk_i) begin
     if (handoff_valid_i && !ho_checked_q) begin
-      ho_match_q <= (addr_i[handoff_i.entry] == handoff_i.addr);
+      ho_match_q <= (addr_pad[handoff_i.entry] == handoff_i.addr);
     end
   end
 
-  assign handoff_accept_o = ho_match_q && accepting_i[handoff_i.entry];
+  assign handoff_accept_o = ho_match_q && accepting_pad[handoff_i.entry];
   assign ho_write         = handoff_accept_o && handoff_i.leave.has_data;
   assign handoff_ready_o  = ho_checked_q && !(ho_write && (tk_write || sd_write));
   assign leave_vec_o      = (handoff_ready_o && handoff_accept_o) ? (N'(1) << handoff_i.entry) : '0;

@@ -91,8 +91,9 @@ module tsy_trk_miss_entry
     output tsy_trk_lookup_ev_t                    kick_o,
     output logic                                  decide_o,
 
-    // Status
+    // Status, and busy as it will be in the next cycle
     output logic                   busy_o,
+    output logic                   busy_next_o,
     output logic                   accepting_o,
     output logic                   rel_wait_o,
     output logic                   yield_wait_o,
@@ -755,6 +756,7 @@ module tsy_trk_miss_entry
       bcast_pending_q <= 1'b0;
       bcast_retry_q   <= 1'b0;
       snoop_q         <= SNP_IDLE;
+      snoop_opcode_q  <= MSNP_SHARED;
       engine_wait_q   <= 1'b0;
       evict_wait_q    <= 1'b0;
       slot_wait_q     <= 1'b0;
@@ -780,6 +782,7 @@ module tsy_trk_miss_entry
       bcast_pending_q <= bcast_pending_d;
       bcast_retry_q   <= bcast_retry_d;
       snoop_q         <= snoop_d;
+      snoop_opcode_q  <= snoop_opcode_d;
       engine_wait_q   <= engine_wait_d;
       evict_wait_q    <= evict_wait_d;
       slot_wait_q     <= slot_wait_d;
@@ -821,7 +824,6 @@ module tsy_trk_miss_entry
     resp_valid_q   <= resp_valid_d;
     leave_mask_q   <= leave_mask_d;
     engine_q       <= engine_d;
-    snoop_opcode_q <= snoop_opcode_d;
     snoop_mask_q   <= snoop_mask_d;
     grant_q        <= grant_d;
     kick_payload_q <= kick_payload_d;
@@ -891,6 +893,7 @@ module tsy_trk_miss_entry
 
   // An entry is not taken again while a table answer is still on its way
   assign busy_o = (phase_q != MPH_FREE) || lookup_wait_q || query_wait_q;
+  assign busy_next_o = (phase_d != MPH_FREE) || lookup_wait_d || query_wait_d;
   assign accepting_o = (phase_q == MPH_ACTIVE);
   assign rel_wait_o = (phase_q == MPH_REL_WAIT) || (phase_q == MPH_YIELD_WAIT);
   assign yield_wait_o = (phase_q == MPH_YIELD_WAIT);
