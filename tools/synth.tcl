@@ -20,6 +20,7 @@ set cell_libs {
   asap7sc7p5t_SIMPLE_RVT_SS_nldm_211120.lib.gz
 }
 set macro_libs {
+  fakeram_32x46.lib
   fakeram7_128x64.lib
   fakeram7_256x32.lib
   fakeregfile_128x64.lib
