@@ -23,19 +23,24 @@ module tsy_ram_1rw #(
   // Macro tiling
   // ===========================================================================
 
-  // Arrays of up to 128 words take the 128 x 64 macro, which a 128-set tag
-  // bank fills, and deeper ones the 256 x 32 macro
+  // Arrays of up to 32 words over 1,024 bits take the 32 x 46 macro, which
+  // holds one way of a tag bank at 4K lines. Larger arrays over 4,096 bits take the
+  // 128 x 64 macro up to 128 words, which a 128-set tag bank fills, and the
+  // 256 x 32 macro beyond.
   localparam int unsigned FLOP_LIMIT_BITS = 4096;
+  localparam int unsigned SMALL_LIMIT_BITS = 1024;
+  localparam bit SMALL = (DEPTH <= 32);
   localparam bit SHALLOW = (DEPTH <= 128);
-  localparam int unsigned MACRO_DEPTH = SHALLOW ? 128 : 256;
-  localparam int unsigned MACRO_WIDTH = SHALLOW ? 64 : 32;
-  localparam int unsigned MACRO_ADDR_W = SHALLOW ? 7 : 8;
+  localparam bit FLOPS = (WIDTH * DEPTH <= (SMALL ? SMALL_LIMIT_BITS : FLOP_LIMIT_BITS));
+  localparam int unsigned MACRO_DEPTH = SMALL ? 32 : SHALLOW ? 128 : 256;
+  localparam int unsigned MACRO_WIDTH = SMALL ? 46 : SHALLOW ? 64 : 32;
+  localparam int unsigned MACRO_ADDR_W = $clog2(MACRO_DEPTH);
   localparam int unsigned BANKS = (DEPTH + MACRO_DEPTH - 1) / MACRO_DEPTH;
   localparam int unsigned COLUMNS = (WIDTH + MACRO_WIDTH - 1) / MACRO_WIDTH;
   localparam int unsigned BANK_W = (BANKS > 1) ? $clog2(BANKS) : 1;
   localparam int unsigned PADDED_W = COLUMNS * MACRO_WIDTH;
 
-  if (WIDTH * DEPTH <= FLOP_LIMIT_BITS) begin : g_flops
+  if (FLOPS) begin : g_flops
 
     logic [WIDTH-1:0] memory_q[DEPTH];
     logic [WIDTH-1:0] read_data_q;
@@ -79,7 +84,16 @@ module tsy_ram_1rw #(
       assign chip_enable = enable_i && (bank == BANK_W'(b));
 
       for (genvar c = 0; c < COLUMNS; c++) begin : g_column
-        if (SHALLOW) begin : g_shallow
+        if (SMALL) begin : g_small
+          fakeram_32x46 u_macro (
+              .clk    (clk_i),
+              .ce_in  (chip_enable),
+              .we_in  (write_i),
+              .addr_in(macro_addr),
+              .wd_in  (padded_write_data[c*MACRO_WIDTH+:MACRO_WIDTH]),
+              .rd_out (bank_read_data[b][c*MACRO_WIDTH+:MACRO_WIDTH])
+          );
+        end else if (SHALLOW) begin : g_shallow
           fakeram7_128x64 u_macro (
               .clk    (clk_i),
               .ce_in  (chip_enable),

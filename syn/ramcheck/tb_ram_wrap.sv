@@ -6,8 +6,8 @@
 // wrappers with the macro models, and prints one read signature a shape.
 module tb_ram_wrap;
 
-  localparam int unsigned CASES       = 10;
-  localparam int unsigned FIRST_1R1W  = 5;
+  localparam int unsigned CASES       = 13;
+  localparam int unsigned FIRST_1R1W  = 8;
   localparam int unsigned LEAST_READS = 1000;
   localparam int unsigned WATCHDOG    = 40000;
 
@@ -111,10 +111,10 @@ module tb_ram_wrap;
   assign width[4]     = 32;
   assign depth[4]     = 256;
 
-  // Two-port shapes: flops, one bank of columns, line-wide part banks, narrow deep, one macro
-  tb_ram_1r1w_case #(
-      .WIDTH  (20),
-      .DEPTH  (100),
+  // Single-port shapes of 32 words or fewer: one small macro, two columns, a part bank
+  tb_ram_1rw_case #(
+      .WIDTH  (40),
+      .DEPTH  (32),
       .CASE_ID(5)
   ) u_case5 (
       .clk_i      (clk),
@@ -123,15 +123,15 @@ module tb_ram_wrap;
       .done_o     (done[5]),
       .checks_o   (checks[5]),
       .errors_o   (errors[5]),
-      .same_word_o(same_word[5]),
       .signature_o(signature[5])
   );
-  assign width[5] = 20;
-  assign depth[5] = 100;
+  assign same_word[5] = 0;
+  assign width[5]     = 40;
+  assign depth[5]     = 32;
 
-  tb_ram_1r1w_case #(
-      .WIDTH  (130),
-      .DEPTH  (96),
+  tb_ram_1rw_case #(
+      .WIDTH  (63),
+      .DEPTH  (32),
       .CASE_ID(6)
   ) u_case6 (
       .clk_i      (clk),
@@ -140,15 +140,15 @@ module tb_ram_wrap;
       .done_o     (done[6]),
       .checks_o   (checks[6]),
       .errors_o   (errors[6]),
-      .same_word_o(same_word[6]),
       .signature_o(signature[6])
   );
-  assign width[6] = 130;
-  assign depth[6] = 96;
+  assign same_word[6] = 0;
+  assign width[6]     = 63;
+  assign depth[6]     = 32;
 
-  tb_ram_1r1w_case #(
-      .WIDTH  (512),
-      .DEPTH  (192),
+  tb_ram_1rw_case #(
+      .WIDTH  (85),
+      .DEPTH  (16),
       .CASE_ID(7)
   ) u_case7 (
       .clk_i      (clk),
@@ -157,15 +157,16 @@ module tb_ram_wrap;
       .done_o     (done[7]),
       .checks_o   (checks[7]),
       .errors_o   (errors[7]),
-      .same_word_o(same_word[7]),
       .signature_o(signature[7])
   );
-  assign width[7] = 512;
-  assign depth[7] = 192;
+  assign same_word[7] = 0;
+  assign width[7]     = 85;
+  assign depth[7]     = 16;
 
+  // Two-port shapes: flops, one bank of columns, line-wide part banks, narrow deep, one macro
   tb_ram_1r1w_case #(
-      .WIDTH  (9),
-      .DEPTH  (1024),
+      .WIDTH  (20),
+      .DEPTH  (100),
       .CASE_ID(8)
   ) u_case8 (
       .clk_i      (clk),
@@ -177,12 +178,12 @@ module tb_ram_wrap;
       .same_word_o(same_word[8]),
       .signature_o(signature[8])
   );
-  assign width[8] = 9;
-  assign depth[8] = 1024;
+  assign width[8] = 20;
+  assign depth[8] = 100;
 
   tb_ram_1r1w_case #(
-      .WIDTH  (64),
-      .DEPTH  (128),
+      .WIDTH  (130),
+      .DEPTH  (96),
       .CASE_ID(9)
   ) u_case9 (
       .clk_i      (clk),
@@ -194,8 +195,59 @@ module tb_ram_wrap;
       .same_word_o(same_word[9]),
       .signature_o(signature[9])
   );
-  assign width[9] = 64;
-  assign depth[9] = 128;
+  assign width[9] = 130;
+  assign depth[9] = 96;
+
+  tb_ram_1r1w_case #(
+      .WIDTH  (512),
+      .DEPTH  (192),
+      .CASE_ID(10)
+  ) u_case10 (
+      .clk_i      (clk),
+      .rst_ni     (rst_n),
+      .seed_i     (seed),
+      .done_o     (done[10]),
+      .checks_o   (checks[10]),
+      .errors_o   (errors[10]),
+      .same_word_o(same_word[10]),
+      .signature_o(signature[10])
+  );
+  assign width[10] = 512;
+  assign depth[10] = 192;
+
+  tb_ram_1r1w_case #(
+      .WIDTH  (9),
+      .DEPTH  (1024),
+      .CASE_ID(11)
+  ) u_case11 (
+      .clk_i      (clk),
+      .rst_ni     (rst_n),
+      .seed_i     (seed),
+      .done_o     (done[11]),
+      .checks_o   (checks[11]),
+      .errors_o   (errors[11]),
+      .same_word_o(same_word[11]),
+      .signature_o(signature[11])
+  );
+  assign width[11] = 9;
+  assign depth[11] = 1024;
+
+  tb_ram_1r1w_case #(
+      .WIDTH  (64),
+      .DEPTH  (128),
+      .CASE_ID(12)
+  ) u_case12 (
+      .clk_i      (clk),
+      .rst_ni     (rst_n),
+      .seed_i     (seed),
+      .done_o     (done[12]),
+      .checks_o   (checks[12]),
+      .errors_o   (errors[12]),
+      .same_word_o(same_word[12]),
+      .signature_o(signature[12])
+  );
+  assign width[12] = 64;
+  assign depth[12] = 128;
 
   initial begin
     int unsigned total_checks;

@@ -1,6 +1,7 @@
 +incdir+rtl/common
 syn/ram/tsy_ram_1r1w.sv
 syn/ram/tsy_ram_1rw.sv
+syn/ramcheck/fakeram_32x46.sv
 syn/ramcheck/fakeram7_128x64.sv
 syn/ramcheck/fakeram7_256x32.sv
 syn/ramcheck/fakeregfile_128x64.sv
