@@ -22,7 +22,7 @@ export BC_LIB_FILES = $(BC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
 # Macros behind the synthesis RAM wrappers
 # -----------------------------------------------------------------------------
 # The macros have Liberty at one corner only, so both corners read that file.
-PNR_MACROS           = fakeram7_256x32 fakeregfile_128x64
+PNR_MACROS           = fakeram_32x46 fakeram7_256x32 fakeregfile_128x64
 export ADDITIONAL_LEFS = $(foreach macro,$(PNR_MACROS),$(PLATFORM_DIR)/lef/$(macro).lef)
 export ADDITIONAL_LIBS = $(foreach macro,$(PNR_MACROS),$(PLATFORM_DIR)/lib/NLDM/$(macro).lib)
 export MACRO_PLACE_HALO = $(or $(PNR_MACRO_HALO_$(PNR_UNIT)),2 2)
