@@ -184,7 +184,6 @@ module tsy_link_agent
     logic link_en;
     logic present;
     logic port_up_q;
-    logic link_up_q;
     logic tx_active_req;
     logic both_run;
     logic lc_up_req;
@@ -213,7 +212,8 @@ module tsy_link_agent
 
     // The router and the packer see the presence a cycle late, which keeps the
     // control register off the packer's credit return path. Copies taken in
-    // that cycle are discarded with the rest of the staging.
+    // that cycle are discarded with the rest of the staging. The packer takes
+    // the presence before the register and holds a copy of its own.
     assign port_up[p]    = port_up_q;
     assign both_run      = (tx_state_o[p] == CXS_RUN) && (rx_state_o[p] == CXS_RUN);
     assign lc_up_req     = link_req_i[p] && both_run;
@@ -239,12 +239,10 @@ module tsy_link_agent
         fault_q     <= 1'b0;
         link_down_q <= 1'b1;
         port_up_q   <= 1'b0;
-        link_up_q   <= 1'b0;
       end else begin
         fault_q     <= fault_d;
         link_down_q <= link_down_d;
         port_up_q   <= present;
-        link_up_q   <= link_up_i[p];
       end
     end
 
@@ -322,17 +320,17 @@ module tsy_link_agent
     // Flit packer
     // ---------------------------------------------------------------------------
 
-    // LINK_UP reaches the packer a cycle late (link_up_q) for the same reason.
-    // Class traffic waits for it and software clears it only on a quiesced
-    // link, so the extra cycle does not change what the port sends.
+    // The packer registers LINK_UP as well, so class credits follow it a cycle
+    // late. Class traffic waits for it and software clears it only on a
+    // quiesced link, so the extra cycle does not change what the port sends.
     tsy_flit_packer u_packer (
         .clk_i            (clk_i),
         .rst_ni           (rst_ni),
         .socket_id_i      (socket_id_i),
         .peer_id_i        (socket_id_i ^ SOCKET_W'(1 << p)),
-        .link_en_i        (port_up[p]),
+        .link_en_next_i   (present),
         .lc_up_req_i      (lc_up_req),
-        .link_up_i        (link_up_q),
+        .link_up_next_i   (link_up_i[p]),
         .crd_idle_i       (crd_idle_q),
         .req_starve_i     (req_starve_i),
         .pkt_valid_i      (tx_valid[p]),

@@ -10,9 +10,9 @@ module fv_flit_packer
     // Control, free
     input logic [SOCKET_W-1:0] socket_id_i,
     input logic [SOCKET_W-1:0] peer_id_i,
-    input logic                link_en_i,
+    input logic                link_en_next_i,
     input logic                lc_up_req_i,
-    input logic                link_up_i,
+    input logic                link_up_next_i,
     input logic [         7:0] crd_idle_i,
     input logic [         7:0] req_starve_i,
 
@@ -42,6 +42,13 @@ module fv_flit_packer
   end
 
   assign rst_n = started_q;
+
+  // The packer registers its link enable, and the router and checks follow that copy
+  logic link_en_q = 1'b0;
+
+  always_ff @(posedge clk_i) begin
+    link_en_q <= rst_n && link_en_next_i;
+  end
 
   // ===========================================================================
   // Router
@@ -82,7 +89,7 @@ module fv_flit_packer
       if (!rst_n) begin
         hold_q[q] <= 1'b0;
       end else begin
-        hold_q[q] <= link_en_i && pkt_valid[q] && !pkt_ready[q];
+        hold_q[q] <= link_en_q && pkt_valid[q] && !pkt_ready[q];
       end
       held_q[q] <= pkt[q];
     end
@@ -107,9 +114,9 @@ module fv_flit_packer
       .rst_ni           (rst_n),
       .socket_id_i      (socket_id_i),
       .peer_id_i        (peer_id_i),
-      .link_en_i        (link_en_i),
+      .link_en_next_i   (link_en_next_i),
       .lc_up_req_i      (lc_up_req_i),
-      .link_up_i        (link_up_i),
+      .link_up_next_i   (link_up_next_i),
       .crd_idle_i       (crd_idle_i),
       .req_starve_i     (req_starve_i),
       .pkt_valid_i      (pkt_valid),
@@ -139,7 +146,7 @@ module fv_flit_packer
   tb_flit_packer_check u_check (
       .clk_i            (clk_i),
       .rst_ni           (rst_n),
-      .link_en_i        (link_en_i),
+      .link_en_i        (link_en_q),
       .peer_crd_valid_i (peer_crd_valid_i),
       .peer_crd_i       (peer_crd_i),
       .peer_init_valid_i(peer_init_valid_i),

@@ -20,8 +20,10 @@ module tb_flit_packer;
   logic                         rst_n;
   logic          [SOCKET_W-1:0] socket_id;
   logic          [SOCKET_W-1:0] peer_id;
+  logic                         link_en_next;
   logic                         link_en;
   logic                         lc_up_req;
+  logic                         link_up_next;
   logic                         link_up;
   logic          [         7:0] crd_idle;
   logic          [         7:0] req_starve;
@@ -48,9 +50,9 @@ module tb_flit_packer;
       .rst_ni           (rst_n),
       .socket_id_i      (socket_id),
       .peer_id_i        (peer_id),
-      .link_en_i        (link_en),
+      .link_en_next_i   (link_en_next),
       .lc_up_req_i      (lc_up_req),
-      .link_up_i        (link_up),
+      .link_up_next_i   (link_up_next),
       .crd_idle_i       (crd_idle),
       .req_starve_i     (req_starve),
       .pkt_valid_i      (pkt_valid),
@@ -74,6 +76,18 @@ module tb_flit_packer;
 
   initial clk = 1'b0;
   always #5 clk = ~clk;
+
+  // The packer registers its link enable and LINK_UP from their next values,
+  // so the models follow these copies of what it sees
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      link_en <= 1'b0;
+      link_up <= 1'b0;
+    end else begin
+      link_en <= link_en_next;
+      link_up <= link_up_next;
+    end
+  end
 
   // ===========================================================================
   // Run settings
@@ -860,7 +874,9 @@ module tb_flit_packer;
 
   task automatic link_drop();
     // Every staged packet is discarded, so none of them may be sent after the link returns
-    link_en = 1'b0;
+    link_en_next = 1'b0;
+    // Packets taken until the packer sees the drop are discarded with the rest
+    step();
     for (int q = 0; q < NUM_CQ; q++) expected[q].delete();
     repeat ($urandom_range(
         2, 20
@@ -870,16 +886,16 @@ module tb_flit_packer;
       owed_clear();
       unpack_clear();
     end
-    link_en     = 1'b1;
-    port_wait   = $urandom_range(0, 30);
-    init_delay  = $urandom_range(0, 40);
-    lc_up_delay = $urandom_range(0, 20);
+    link_en_next = 1'b1;
+    port_wait    = $urandom_range(0, 30);
+    init_delay   = $urandom_range(0, 40);
+    lc_up_delay  = $urandom_range(0, 20);
   endtask
 
   task automatic link_up_gap();
-    link_up = 1'b0;
+    link_up_next = 1'b0;
     repeat ($urandom_range(20, 200)) step();
-    link_up = 1'b1;
+    link_up_next = 1'b1;
   endtask
 
   // Lines with bit errors: link_up low keeps them staged while the RAM is hit
@@ -898,7 +914,7 @@ module tb_flit_packer;
       for (int q = 0; q < NUM_CQ; q++) left += expected[q].size() + pkt_valid[q];
     end while (left != 0 && waited < DRAIN_LIMIT);
 
-    link_up = 1'b0;
+    link_up_next = 1'b0;
     repeat (10) step();
     poison_next[CQ_RSP] = double;
     lines = $urandom_range(1, 5);
@@ -912,8 +928,8 @@ module tb_flit_packer;
     corrupt_lines(double);
     poison_next[CQ_RSP] = 1'b0;
     repeat (3) step();
-    link_up    = 1'b1;
-    traffic_on = 1'b1;
+    link_up_next = 1'b1;
+    traffic_on   = 1'b1;
   endtask
 
   // Stop new work and wait for every staged packet and owed credit to leave
@@ -1112,18 +1128,18 @@ module tb_flit_packer;
     int unsigned waited;
 
     // The identities are straps, changed only while the link is disabled
-    link_en = 1'b0;
+    link_en_next = 1'b0;
     repeat (4) begin
       step();
       peer_clear();
       owed_clear();
       unpack_clear();
     end
-    socket_id   = SOCKET_W'(socket);
-    peer_id     = SOCKET_W'(socket ^ (1 << port));
-    link_en     = 1'b1;
-    init_delay  = 2;
-    lc_up_delay = 2;
+    socket_id    = SOCKET_W'(socket);
+    peer_id      = SOCKET_W'(socket ^ (1 << port));
+    link_en_next = 1'b1;
+    init_delay   = 2;
+    lc_up_delay  = 2;
 
     up_before = lc_up_seen;
     waited    = 0;
@@ -1225,8 +1241,8 @@ module tb_flit_packer;
 
     socket_id       = SOCKET_W'($urandom);
     peer_id         = socket_id ^ SOCKET_W'(1 << $urandom_range(0, NUM_PORTS - 1));
-    link_en         = 1'b1;
-    link_up         = 1'b1;
+    link_en_next    = 1'b1;
+    link_up_next    = 1'b1;
     lc_up_req       = 1'b0;
     pkt_valid       = '0;
     pkt             = '0;

@@ -333,5 +333,5 @@ module tb_flit_packer_check
 endmodule
 
 `ifndef FORMAL
-bind tsy_flit_packer tb_flit_packer_check u_flit_packer_check (.*);
+bind tsy_flit_packer tb_flit_packer_check u_flit_packer_check (.link_en_i(link_en_q), .*);
 `endif

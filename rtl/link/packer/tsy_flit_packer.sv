@@ -13,9 +13,9 @@ module tsy_flit_packer
 
     input logic [SOCKET_W-1:0] socket_id_i,
     input logic [SOCKET_W-1:0] peer_id_i,
-    input logic                link_en_i,
+    input logic                link_en_next_i,
     input logic                lc_up_req_i,
-    input logic                link_up_i,
+    input logic                link_up_next_i,
     input logic [         7:0] crd_idle_i,
     input logic [         7:0] req_starve_i,
 
@@ -54,6 +54,19 @@ module tsy_flit_packer
   // Reset and flush
   // ===========================================================================
 
+  // The link enable is registered here from its next value, so that the
+  // scheduler and the credit counts start from local flops instead of a wide
+  // net from the link agent.
+  logic link_en_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      link_en_q <= 1'b0;
+    end else begin
+      link_en_q <= link_en_next_i;
+    end
+  end
+
   // Ready and scheduling stay off in reset and in the first cycle after it
   logic active_q;
   logic flush_q;
@@ -61,7 +74,7 @@ module tsy_flit_packer
   logic out_empty;
   logic flit_valid;
 
-  assign flushing = flush_q || !link_en_i;
+  assign flushing = flush_q || !link_en_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -69,7 +82,7 @@ module tsy_flit_packer
       flush_q  <= 1'b0;
     end else begin
       active_q <= 1'b1;
-      if (!link_en_i) begin
+      if (!link_en_q) begin
         flush_q <= 1'b1;
       end else if (out_empty && !flit_valid) begin
         flush_q <= 1'b0;
@@ -109,8 +122,8 @@ module tsy_flit_packer
     ) u_stage (
         .clk_i       (clk_i),
         .rst_ni      (rst_ni),
-        .flush_i     (!link_en_i),
-        .push_valid_i(pkt_valid_i[q] && active_q && link_en_i),
+        .flush_i     (!link_en_q),
+        .push_valid_i(pkt_valid_i[q] && active_q && link_en_q),
         .push_ready_o(stage_ready[q]),
         .push_pkt_i  (pkt_i[q]),
         .head_valid_o(head_valid[q]),
@@ -123,7 +136,7 @@ module tsy_flit_packer
   end
 
   // Staged packets are discarded while the link enable is low, and nothing is taken
-  assign pkt_ready_o = stage_ready & {NUM_CQ{active_q && link_en_i}};
+  assign pkt_ready_o = stage_ready & {NUM_CQ{active_q && link_en_q}};
 
   // Only the response and writeback queues hold lines
   assign unused_line_code = ^line_code[CQ_PER:CQ_REQ0];
@@ -148,8 +161,9 @@ module tsy_flit_packer
   tsy_flit_packer_credits u_credits (
       .clk_i           (clk_i),
       .rst_ni          (rst_ni),
-      .link_en_i       (link_en_i),
-      .link_up_i       (link_up_i),
+      .link_en_i       (link_en_q),
+      .link_en_next_i  (link_en_next_i),
+      .link_up_next_i  (link_up_next_i),
       .init_valid_i    (peer_init_valid_i),
       .init_i          (peer_init_i),
       .return_valid_i  (peer_crd_valid_i),
@@ -184,7 +198,7 @@ module tsy_flit_packer
       .rst_ni          (rst_ni),
       .socket_id_i     (socket_id_i),
       .peer_id_i       (peer_id_i),
-      .link_en_i       (link_en_i),
+      .link_en_i       (link_en_q),
       .enable_i        (active_q && !flushing),
       .space_i         (space),
       .lc_up_req_i     (lc_up_req_i),
@@ -301,7 +315,7 @@ module tsy_flit_packer
 
   `TSY_ASSERT_IF(a_out_push_room, out_push, out_ready, clk_i, rst_ni)
   `TSY_ASSERT_IF(a_tx_hold, tx_flit_valid_o && !tx_flit_ready_i,
-                 ##1 (!link_en_i || (tx_flit_valid_o && $stable(tx_flit_data_o) && $stable
+                 ##1 (!link_en_q || (tx_flit_valid_o && $stable(tx_flit_data_o) && $stable
                  (tx_flit_cntl_o))), clk_i, rst_ni)
   `TSY_ASSERT_IF(a_cntl_start_fill, tx_flit_valid_o, tx_flit_cntl_o.start != 2'b10, clk_i, rst_ni)
   `TSY_ASSERT_IF(a_cntl_end_fill, tx_flit_valid_o, tx_flit_cntl_o.end_ != 2'b10, clk_i, rst_ni)
@@ -322,7 +336,7 @@ module tsy_flit_packer
   for (genvar q = 0; q < NUM_CQ; q++) begin : gen_push_check
     `TSY_ASSERT(
         a_push_stable,
-        pkt_valid_i[q] && !pkt_ready_o[q] |=> !link_en_i || (pkt_valid_i[q] && $stable(pkt_i[q])),
+        pkt_valid_i[q] && !pkt_ready_o[q] |=> !link_en_q || (pkt_valid_i[q] && $stable(pkt_i[q])),
         clk_i, rst_ni)
   end
 

@@ -11,7 +11,8 @@ module tsy_flit_packer_credits
     input logic rst_ni,
 
     input logic link_en_i,
-    input logic link_up_i,
+    input logic link_en_next_i,
+    input logic link_up_next_i,
 
     // Initial values from the peer link-up packet, and returns
     input logic          init_valid_i,
@@ -209,7 +210,22 @@ module tsy_flit_packer_credits
   // Availability
   // ===========================================================================
 
-  assign usable_o         = link_en_i && link_up_i && init_seen_q && !init_valid_i;
+  // Usable is registered from the next enable and LINK_UP, which leaves only
+  // the peer's link-up packet of this cycle in front of the scheduler
+  logic init_seen_d;
+  logic usable_q;
+
+  assign init_seen_d = link_en_i && (init_seen_q || init_valid_i);
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      usable_q <= 1'b0;
+    end else begin
+      usable_q <= link_en_next_i && link_up_next_i && init_seen_d;
+    end
+  end
+
+  assign usable_o         = usable_q && !init_valid_i;
   assign hdr_shared_one_o = (hdr_shared_now != '0);
   assign hdr_shared_two_o = (hdr_shared_now > CRD_CNT_W'(1));
   assign bank_prefer_o    = (bank_q[1] > bank_q[0]);
