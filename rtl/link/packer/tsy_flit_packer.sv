@@ -199,6 +199,7 @@ module tsy_flit_packer
       .socket_id_i     (socket_id_i),
       .peer_id_i       (peer_id_i),
       .link_en_i       (link_en_q),
+      .init_valid_i    (peer_init_valid_i),
       .enable_i        (active_q && !flushing),
       .space_i         (space),
       .lc_up_req_i     (lc_up_req_i),

@@ -210,8 +210,8 @@ module tsy_flit_packer_credits
   // Availability
   // ===========================================================================
 
-  // Usable is registered from the next enable and LINK_UP, which leaves only
-  // the peer's link-up packet of this cycle in front of the scheduler
+  // Usable is registered from the next enable, LINK_UP and link-up state. The
+  // scheduler keeps class packets out of the cycle of a link-up packet itself.
   logic init_seen_d;
   logic usable_q;
 
@@ -225,7 +225,7 @@ module tsy_flit_packer_credits
     end
   end
 
-  assign usable_o         = usable_q && !init_valid_i;
+  assign usable_o         = usable_q;
   assign hdr_shared_one_o = (hdr_shared_now != '0);
   assign hdr_shared_two_o = (hdr_shared_now > CRD_CNT_W'(1));
   assign bank_prefer_o    = (bank_q[1] > bank_q[0]);
@@ -260,8 +260,8 @@ module tsy_flit_packer_credits
     end
   end
 
-  `TSY_ASSERT_IF(a_take_usable, (hdr_take_total != '0) || (data_take_i != '0), usable_o, clk_i,
-                 rst_ni)
+  `TSY_ASSERT_IF(a_take_usable, (hdr_take_total != '0) || (data_take_i != '0),
+                 usable_o && !init_valid_i, clk_i, rst_ni)
   `TSY_ASSERT(a_take_two_at_most, hdr_take_total <= SUM_W'(MAX_PKT_PER_FLIT), clk_i, rst_ni)
   `TSY_ASSERT(a_hdr_shared_no_wrap, hdr_shared_sum < SUM_W'(1 << CRD_CNT_W), clk_i, rst_ni)
   `TSY_ASSERT(a_data_shared_no_wrap, data_shared_sum < SUM_W'(1 << CRD_CNT_W), clk_i, rst_ni)

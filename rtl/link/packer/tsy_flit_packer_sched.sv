@@ -14,6 +14,7 @@ module tsy_flit_packer_sched
     input logic [SOCKET_W-1:0] socket_id_i,
     input logic [SOCKET_W-1:0] peer_id_i,
     input logic                link_en_i,
+    input logic                init_valid_i,
     input logic                enable_i,
     input logic                space_i,
     input logic                lc_up_req_i,
@@ -139,7 +140,7 @@ module tsy_flit_packer_sched
     end
   end
 
-  assign crd_stall_o = enable_i && ((head0_valid & ~credit1) != '0);
+  assign crd_stall_o = enable_i && ((head0_valid & ~(credit1 & {NUM_CQ{!init_valid_i}})) != '0);
 
   logic [GROUP-1:0] high_grant1, low_grant1;
   logic [1:0] unused_high_index1, unused_low_index1;
@@ -181,6 +182,14 @@ module tsy_flit_packer_sched
   always_comb begin
     slot1_high   = high_any1 && !(starving && low_any1);
     win1         = slot1_high ? {high_grant1, {GROUP{1'b0}}} : {{GROUP{1'b0}}, low_grant1};
+
+    // The peer's link-up packet reloads the class credits, so no class packet
+    // starts in its cycle. The winners are cleared instead of the requests,
+    // which keeps this late input off the credit checks and the arbiters.
+    if (init_valid_i) begin
+      win1 = '0;
+    end
+
     slot1_class  = (win1 != '0);
     slot1_lc     = slot1_open && (lc_up_pend_q || (!slot1_class && lc_credit));
     slot1_valid  = slot1_class || slot1_lc;
@@ -267,6 +276,9 @@ module tsy_flit_packer_sched
   always_comb begin
     slot2_high  = high_any2 && !(starving && low_any2);
     win2        = slot2_high ? {high_grant2, {GROUP{1'b0}}} : {{GROUP{1'b0}}, low_grant2};
+    if (init_valid_i) begin
+      win2 = '0;
+    end
     slot2_valid = (win2 != '0);
 
     slot2_entry = '0;
