@@ -57,6 +57,10 @@ export IO_PLACER_H        = M4 M6
 export IO_PLACER_V        = M5 M7
 PNR_UTILIZATION_tsy_router = 11
 
+# The token cache's 512 small macros left about 11,000 tracks of global
+# routing overflow at 45% utilization, so its die is sized for 30%
+PNR_UTILIZATION_tsy_tcache = 30
+
 # -----------------------------------------------------------------------------
 # tsy_req_tracker
 # -----------------------------------------------------------------------------
