@@ -340,13 +340,16 @@ module tsy_req_engine
   // Home filter port operations that the waits watch
   logic                 hf_valid;
   logic [RQE_IDX_W-1:0] hf_index;
+  logic [RQE_IDX_W-1:0] hf_read;
   logic                 hf_issue;
   logic                 hf_release;
 
+  assign hf_read = entry_held(hf_index);
+
   assign hf_issue = hf_req_valid_o[RQE_HF_ENGINE] && hf_req_ready_i[RQE_HF_ENGINE]
-                    && (state[hf_index] == RQE_ACQ_REQ) && entry[hf_index].forward;
+                    && (state[hf_read] == RQE_ACQ_REQ) && entry[hf_read].forward;
   assign hf_release = hf_req_valid_o[RQE_HF_ENGINE] && hf_req_ready_i[RQE_HF_ENGINE]
-                      && (state[hf_index] == RQE_REL_REQ);
+                      && (state[hf_read] == RQE_REL_REQ);
 
   tsy_req_engine_set_wait #(
       .HF_LINES_INST(HF_LINES_INST)
@@ -421,6 +424,7 @@ module tsy_req_engine
 
   logic                 tc_valid;
   logic [RQE_IDX_W-1:0] tc_index;
+  logic [RQE_IDX_W-1:0] tc_read;
 
   tsy_req_engine_pick #(
       .N(RQE_ENTRIES)
@@ -438,16 +442,17 @@ module tsy_req_engine
   );
 
   assign tc_req_valid_o[RQE_TC_ENGINE] = tc_valid;
+  assign tc_read = entry_held(tc_index);
 
   always_comb begin
     tc_req_o[RQE_TC_ENGINE] = '0;
-    tc_req_o[RQE_TC_ENGINE].op = (state[tc_index] == RQE_ACQ_REQ) ? TOP_ACQUIRE : TOP_RELEASE;
-    tc_req_o[RQE_TC_ENGINE].addr = tc_valid ? entry[tc_index].addr : '0;
+    tc_req_o[RQE_TC_ENGINE].op = (state[tc_read] == RQE_ACQ_REQ) ? TOP_ACQUIRE : TOP_RELEASE;
+    tc_req_o[RQE_TC_ENGINE].addr = tc_valid ? entry[tc_read].addr : '0;
     tc_req_o[RQE_TC_ENGINE].id = TAG_ID_W'(tc_index);
     tc_req_o[RQE_TC_ENGINE].agent.kind = AGK_ENGINE;
     tc_req_o[RQE_TC_ENGINE].agent.index = AGENT_IDX_W'(tc_index);
-    if (state[tc_index] == RQE_REL_REQ) begin
-      tc_req_o[RQE_TC_ENGINE].fields = entry[tc_index].keep;
+    if (state[tc_read] == RQE_REL_REQ) begin
+      tc_req_o[RQE_TC_ENGINE].fields = entry[tc_read].keep;
     end
   end
 
@@ -475,21 +480,21 @@ module tsy_req_engine
   // A cancelled entry gives back the tokens it took
   always_comb begin
     hf_req_o[RQE_HF_ENGINE]             = '0;
-    hf_req_o[RQE_HF_ENGINE].addr        = hf_valid ? entry[hf_index].addr : '0;
+    hf_req_o[RQE_HF_ENGINE].addr        = hf_valid ? entry[hf_read].addr : '0;
     hf_req_o[RQE_HF_ENGINE].id          = TAG_ID_W'(hf_index);
     hf_req_o[RQE_HF_ENGINE].agent.kind  = AGK_ENGINE;
     hf_req_o[RQE_HF_ENGINE].agent.index = AGENT_IDX_W'(hf_index);
-    unique case (state[hf_index])
+    unique case (state[hf_read])
       RQE_REL_REQ: begin
         hf_req_o[RQE_HF_ENGINE].op = TOP_RELEASE;
-        hf_req_o[RQE_HF_ENGINE].id[RQE_QUIET_BIT] = !entry[hf_index].forward;
-        hf_req_o[RQE_HF_ENGINE].fields.tokens        = entry[hf_index].cancelled
-                                                       ? entry[hf_index].restore_tokens
-                                                       : entry[hf_index].keep.tokens;
-        hf_req_o[RQE_HF_ENGINE].fields.owner         = entry[hf_index].cancelled
-                                                       ? entry[hf_index].restore_owner
-                                                       : entry[hf_index].keep.owner;
-        hf_req_o[RQE_HF_ENGINE].fields.write_pending = entry[hf_index].keep.dirty;
+        hf_req_o[RQE_HF_ENGINE].id[RQE_QUIET_BIT] = !entry[hf_read].forward;
+        hf_req_o[RQE_HF_ENGINE].fields.tokens        = entry[hf_read].cancelled
+                                                       ? entry[hf_read].restore_tokens
+                                                       : entry[hf_read].keep.tokens;
+        hf_req_o[RQE_HF_ENGINE].fields.owner         = entry[hf_read].cancelled
+                                                       ? entry[hf_read].restore_owner
+                                                       : entry[hf_read].keep.owner;
+        hf_req_o[RQE_HF_ENGINE].fields.write_pending = entry[hf_read].keep.dirty;
       end
       default: begin
         hf_req_o[RQE_HF_ENGINE].op = TOP_ACQUIRE;

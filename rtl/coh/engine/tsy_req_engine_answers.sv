@@ -132,29 +132,31 @@ module tsy_req_engine_answers
   end
 
   logic              [RQE_IDX_W-1:0] hf_index;
+  logic              [RQE_IDX_W-1:0] hf_read;
   logic                              hf_quiet;
   tsy_rqe_decision_t                 hf_decision;
 
   assign hf_index = hf_rsp_q.id[RQE_IDX_W-1:0];
   assign hf_quiet = hf_rsp_q.id[RQE_QUIET_BIT];
+  assign hf_read  = entry_held(hf_index);
 
   always_comb begin
-    if (entry_i[hf_index].forward) begin
+    if (entry_i[hf_read].forward) begin
       hf_decision = hf_forward(
         hf_rsp_q.status,
         hf_rsp_q.agent,
         hf_rsp_q.fields,
-        entry_i[hf_index].active,
-        entry_i[hf_index].write
+        entry_i[hf_read].active,
+        entry_i[hf_read].write
       );
     end else begin
       hf_decision = local_decide(
         hf_rsp_q.status,
         hf_rsp_q.agent,
         hf_rsp_q.fields,
-        entry_i[hf_index].write,
-        entry_i[hf_index].cancelled,
-        entry_i[hf_index].blocked
+        entry_i[hf_read].write,
+        entry_i[hf_read].cancelled,
+        entry_i[hf_read].blocked
       );
     end
   end
@@ -170,7 +172,7 @@ module tsy_req_engine_answers
     hf_answer_d       = '0;
     hf_answer_d.valid = hf_rsp_valid_q && !hf_quiet;
     hf_answer_d.index = hf_index;
-    unique case (state_i[hf_index])
+    unique case (state_i[hf_read])
       RQE_ACQ_WAIT: begin
         hf_answer_d                = decided_answer(hf_answer_d.valid, hf_index, hf_decision);
         hf_answer_d.restore_tokens = hf_rsp_q.fields.tokens;
@@ -240,12 +242,14 @@ module tsy_req_engine_answers
   end
 
   logic              [ RQE_IDX_W-1:0] acquire_index;
+  logic              [ RQE_IDX_W-1:0] acquire_read;
   tsy_rqe_decision_t                  acquire_decision;
   logic              [TAG_BANK_W-1:0] acquire_bank;
   logic              [ TAG_SET_W-1:0] acquire_set;
   logic                               acquire_waited;
 
   assign acquire_index = acquire_rsp_q.id[RQE_IDX_W-1:0];
+  assign acquire_read  = entry_held(acquire_index);
   assign acquire_bank  = TAG_BANK_W'(tag_bank(acquire_rsp_q.addr, HF_BANK_W, HF_SET_W));
   assign acquire_set   = TAG_SET_W'(acquire_rsp_q.addr[HF_BANK_W+:HF_SET_W]);
 
@@ -266,9 +270,9 @@ module tsy_req_engine_answers
       acquire_rsp_q.status,
       acquire_rsp_q.agent,
       acquire_rsp_q.fields,
-      entry_i[acquire_index].write,
-      entry_i[acquire_index].cancelled,
-      entry_i[acquire_index].blocked || acquire_waited
+      entry_i[acquire_read].write,
+      entry_i[acquire_read].cancelled,
+      entry_i[acquire_read].blocked || acquire_waited
   );
 
   always_comb begin
@@ -317,7 +321,7 @@ module tsy_req_engine_answers
   logic             snooped_valid_q;
 
   assign read_open = (32'(read_data_i.entry) < RQE_ENTRIES)
-                     && (state_i[read_data_i.entry] == RQE_READ_WAIT)
+                     && (state_i[entry_held(read_data_i.entry)] == RQE_READ_WAIT)
                      && !(read_valid_q && (read_q.index == read_data_i.entry));
 
   assign buffer_write_o     = sink_valid && (sink_index || read_open);
@@ -337,6 +341,7 @@ module tsy_req_engine_answers
   // ===========================================================================
 
   logic           [   RQE_IDX_W-1:0] snoop_index;
+  logic           [   RQE_IDX_W-1:0] snoop_read;
   tsy_rqe_plan_t                     snoop_plan;
   tsy_tc_fields_t                    snoop_fields;
   logic           [NUM_CLUSTERS-1:0] snoop_targeted;
@@ -345,8 +350,9 @@ module tsy_req_engine_answers
   logic                              responsible_kept;
 
   assign snoop_index = snoop_done_i.id[RQE_IDX_W-1:0];
-  assign snoop_plan = entry_i[snoop_index].plan;
-  assign snoop_fields = entry_i[snoop_index].keep;
+  assign snoop_read = entry_held(snoop_index);
+  assign snoop_plan = entry_i[snoop_read].plan;
+  assign snoop_fields = entry_i[snoop_read].keep;
   assign snoop_targeted = snoop_targets(
       snoop_fields.presence,
       snoop_fields.responsible,
@@ -449,7 +455,7 @@ module tsy_req_engine_answers
   // A full set answers with the victim's line
   logic acquire_line_ok;
   assign acquire_line_ok = (acquire_rsp_q.status == TRS_SET_FULL)
-                           || (acquire_rsp_q.addr == entry_i[acquire_index].addr);
+                           || (acquire_rsp_q.addr == entry_i[acquire_read].addr);
 
   `TSY_ASSERT_IF(a_acquire_line, acquire_rsp_valid_q,
                  entry_i[acquire_index].local_line && acquire_line_ok, clk_i, rst_ni)

@@ -58,6 +58,7 @@ module tsy_req_engine_data
   logic                            data_valid;
   logic                            data_ready;
   logic            [RQE_IDX_W-1:0] data_index;
+  logic            [RQE_IDX_W-1:0] data_read;
   logic                            data_load;
   logic            [RQE_IDX_W-1:0] data_load_index;
   logic                            data_write;
@@ -76,6 +77,8 @@ module tsy_req_engine_data
       .load_index_o(data_load_index),
       .taken_o     (data_taken_o)
   );
+
+  assign data_read = entry_held(data_index);
 
   // The read is issued as an entry is loaded, and the buffer output holds
   // until the next load, so the line stays valid while the stream waits.
@@ -109,14 +112,14 @@ module tsy_req_engine_data
     inject_rsp_o = tokens_pkt(
       CLS_RSP,
       socket_id_i,
-      entry_i[data_index].src,
-      entry_i[data_index].tag,
-      entry_i[data_index].addr,
-      entry_i[data_index].plan.tokens,
-      entry_i[data_index].plan.owner,
-      entry_i[data_index].plan.owner && entry_i[data_index].dirty,
-      entry_i[data_index].plan.with_data && entry_i[data_index].poison,
-      entry_i[data_index].plan.with_data,
+      entry_i[data_read].src,
+      entry_i[data_read].tag,
+      entry_i[data_read].addr,
+      entry_i[data_read].plan.tokens,
+      entry_i[data_read].plan.owner,
+      entry_i[data_read].plan.owner && entry_i[data_read].dirty,
+      entry_i[data_read].plan.with_data && entry_i[data_read].poison,
+      entry_i[data_read].plan.with_data,
       buffer_read_data
     );
   end
@@ -124,8 +127,8 @@ module tsy_req_engine_data
   always_comb begin
     write_data_o        = '0;
     write_data_o.entry  = data_index;
-    write_data_o.dirty  = entry_i[data_index].dirty;
-    write_data_o.poison = entry_i[data_index].poison;
+    write_data_o.dirty  = entry_i[data_read].dirty;
+    write_data_o.poison = entry_i[data_read].poison;
     write_data_o.data   = buffer_read_data;
   end
 
@@ -133,9 +136,10 @@ module tsy_req_engine_data
   // Cancels from home-snoop trackers
   // ===========================================================================
 
-  tsy_rqe_state_e cancel_state;
-  logic           cancel_open;
-  logic           cancel_sending;
+  logic           [RQE_IDX_W-1:0] cancel_read;
+  tsy_rqe_state_e                 cancel_state;
+  logic                           cancel_open;
+  logic                           cancel_sending;
 
   assign cancel_ready_o = run_i;
 
@@ -153,7 +157,8 @@ module tsy_req_engine_data
     end
   end
 
-  assign cancel_state = state_i[cancel_q.entry];
+  assign cancel_read  = entry_held(cancel_q.entry);
+  assign cancel_state = state_i[cancel_read];
 
   // Tokens held in the data stage count as sent
   assign cancel_sending = (data_valid && (data_index == cancel_q.entry))
@@ -175,9 +180,9 @@ module tsy_req_engine_data
 
   // Forwarding entries serve another socket's persistent request, and the
   // home snoop is retried instead
-  assign cancel_apply_o = cancel_valid_q && cancel_open && entry_i[cancel_q.entry].local_line
-                        && !entry_i[cancel_q.entry].forward
-                        && (entry_i[cancel_q.entry].addr == cancel_q.addr)
+  assign cancel_apply_o = cancel_valid_q && cancel_open && entry_i[cancel_read].local_line
+                        && !entry_i[cancel_read].forward
+                        && (entry_i[cancel_read].addr == cancel_q.addr)
                         && (32'(cancel_q.entry) < RQE_ENTRIES);
 
   assign cancel_entry_o = cancel_q.entry;

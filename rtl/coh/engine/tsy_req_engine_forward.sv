@@ -488,7 +488,9 @@ module tsy_req_engine_forward
   logic [RQE_ENTRIES-1:0]                tc_request;
   logic [RQE_ENTRIES-1:0]                yield_request;
   logic [  RQE_IDX_W-1:0]                tc_index;
+  logic [  RQE_IDX_W-1:0]                tc_read;
   logic [  RQE_IDX_W-1:0]                yield_index;
+  logic [  RQE_IDX_W-1:0]                yield_read;
   logic [            1:0]                unused_load;
   logic [            1:0][RQE_IDX_W-1:0] unused_load_index;
   logic [            1:0][RQE_ENTRIES-1:0] unused_held;
@@ -514,15 +516,17 @@ module tsy_req_engine_forward
       .taken_o     (tc_taken_o)
   );
 
+  assign tc_read = entry_held(tc_index);
+
   always_comb begin
     tc_req_o             = '0;
-    tc_req_o.op          = (state_i[tc_index] == RQE_ACQ_REQ) ? TOP_ACQUIRE : TOP_RELEASE;
-    tc_req_o.addr        = tc_req_valid_o ? entry_i[tc_index].addr : '0;
+    tc_req_o.op          = (state_i[tc_read] == RQE_ACQ_REQ) ? TOP_ACQUIRE : TOP_RELEASE;
+    tc_req_o.addr        = tc_req_valid_o ? entry_i[tc_read].addr : '0;
     tc_req_o.id          = TAG_ID_W'(tc_index);
     tc_req_o.agent.kind  = AGK_ENGINE;
     tc_req_o.agent.index = AGENT_IDX_W'(tc_index);
-    if (state_i[tc_index] == RQE_REL_REQ) begin
-      tc_req_o.fields = entry_i[tc_index].keep;
+    if (state_i[tc_read] == RQE_REL_REQ) begin
+      tc_req_o.fields = entry_i[tc_read].keep;
     end
   end
 
@@ -545,8 +549,9 @@ module tsy_req_engine_forward
       .taken_o     (yield_taken_o)
   );
 
-  assign yield_o.entry = TRK_IDX_W'(entry_i[yield_index].wait_agent.index);
-  assign yield_o.addr  = yield_valid_o ? entry_i[yield_index].addr : '0;
+  assign yield_read    = entry_held(yield_index);
+  assign yield_o.entry = TRK_IDX_W'(entry_i[yield_read].wait_agent.index);
+  assign yield_o.addr  = yield_valid_o ? entry_i[yield_read].addr : '0;
 
   logic unused_loads;
 

@@ -289,7 +289,10 @@ module tsy_req_engine_intake
       end
     end
 
-    assign steer[s] = run_i && head_valid[s] && (QUEUE_CNT_W'(rank[s]) < queue_free[target[s]]);
+    logic [QUEUE_W-1:0] target_queue;
+
+    assign target_queue = (32'(target[s]) < QUEUES) ? target[s] : '0;
+    assign steer[s] = run_i && head_valid[s] && (QUEUE_CNT_W'(rank[s]) < queue_free[target_queue]);
   end
 
   for (genvar q = 0; q < QUEUES; q++) begin : g_queue
@@ -397,9 +400,10 @@ module tsy_req_engine_intake
       .gnt_valid_o(local_taken)
   );
 
-  tsy_rqe_slot_t local_header;
-  logic          local_checked;
-  logic          local_blocked;
+  tsy_rqe_slot_t                    local_header;
+  logic          [RQE_SOURCE_W-1:0] local_source;
+  logic                             local_checked;
+  logic                             local_blocked;
 
   // Selected by the one-hot grant, which is shallower than the index
   always_comb begin
@@ -412,8 +416,9 @@ module tsy_req_engine_intake
   end
 
   // Header of the local request
-  assign local_checked = checked[local_merged.source][local_merged.slot];
-  assign local_blocked = local_checked && blocked[local_merged.source][local_merged.slot];
+  assign local_source = source_held(local_merged.source);
+  assign local_checked = checked[local_source][local_merged.slot];
+  assign local_blocked = local_checked && blocked[local_source][local_merged.slot];
   assign local_alloc_o.local_line = 1'b1;
   assign local_alloc_o.forward = 1'b0;
   assign local_alloc_o.checked = local_checked;
@@ -556,7 +561,7 @@ module tsy_req_engine_intake
     assign answer_in[b].addr = tc_ik_rsp_i[b].addr;
     // The header is read as the answer is queued, which keeps the slot
     // select off the path from the queue head to the entries
-    assign answer_in[b].header = slot_q[answer_in[b].source][answer_in[b].slot];
+    assign answer_in[b].header = slot_q[source_held(answer_in[b].source)][answer_in[b].slot];
     assign answer_in[b].takes_read = tc_lookup_takes(
         tc_ik_rsp_i[b].status,
         tc_ik_rsp_i[b].agent.kind,
@@ -593,12 +598,14 @@ module tsy_req_engine_intake
   logic [TC_BANKS-1:0] answer_checked;
 
   for (genvar b = 0; b < TC_BANKS; b++) begin : g_answer
-    logic write;
+    logic                    write;
+    logic [RQE_SOURCE_W-1:0] source;
 
     assign write = answer[b].header.write;
-    assign answer_takes[b] = !blocked[answer[b].source][answer[b].slot]
+    assign source = source_held(answer[b].source);
+    assign answer_takes[b] = !blocked[source][answer[b].slot]
                              && (write ? answer[b].takes_write : answer[b].takes_read);
-    assign answer_checked[b] = answer_valid[b] && checked[answer[b].source][answer[b].slot];
+    assign answer_checked[b] = answer_valid[b] && checked[source][answer[b].slot];
   end
 
   // ===========================================================================

@@ -63,6 +63,7 @@ module tsy_req_engine_mesh
 
   logic                 mesh_req_valid;
   logic [RQE_IDX_W-1:0] mesh_req_index;
+  logic [RQE_IDX_W-1:0] mesh_req_read;
 
   tsy_req_engine_pick #(
       .N(RQE_ENTRIES)
@@ -80,14 +81,15 @@ module tsy_req_engine_mesh
   );
 
   assign mesh_req_valid_o = mesh_req_valid;
+  assign mesh_req_read    = entry_held(mesh_req_index);
 
   always_comb begin
     mesh_req_o       = '0;
     mesh_req_o.entry = mesh_req_index;
-    mesh_req_o.addr  = entry_i[mesh_req_index].addr;
-    if (state_i[mesh_req_index] == RQE_WLINE_REQ) begin
+    mesh_req_o.addr  = entry_i[mesh_req_read].addr;
+    if (state_i[mesh_req_read] == RQE_WLINE_REQ) begin
       mesh_req_o.opcode = MREQ_WRITE_LINE;
-    end else if (entry_i[mesh_req_index].plan.unique_access) begin
+    end else if (entry_i[mesh_req_read].plan.unique_access) begin
       mesh_req_o.opcode = MREQ_READ_UNIQUE;
     end else begin
       mesh_req_o.opcode = MREQ_READ_SHARED;
@@ -119,7 +121,7 @@ module tsy_req_engine_mesh
 
   assign write_ack_ready_o = run_i;
   assign write_ack_take    = write_ack_valid_i && run_i && (32'(write_ack_i) < RQE_ENTRIES)
-                             && (state_i[write_ack_i] == RQE_WACK_WAIT)
+                             && (state_i[entry_held(write_ack_i)] == RQE_WACK_WAIT)
                              && !(write_ack_take_q && (write_ack_index_q == write_ack_i));
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -145,6 +147,7 @@ module tsy_req_engine_mesh
 
   logic                 snoop_valid;
   logic [RQE_IDX_W-1:0] snoop_index;
+  logic [RQE_IDX_W-1:0] snoop_read;
 
   tsy_req_engine_pick #(
       .N(RQE_ENTRIES)
@@ -162,19 +165,20 @@ module tsy_req_engine_mesh
   );
 
   assign snoop_valid_o = snoop_valid;
+  assign snoop_read    = entry_held(snoop_index);
 
   always_comb begin
     snoop_o = '0;
     snoop_o.id = AGENT_IDX_W'(snoop_index);
-    snoop_o.opcode = (entry_i[snoop_index].plan.unique_access || entry_i[snoop_index].plan.invalidate)
+    snoop_o.opcode = (entry_i[snoop_read].plan.unique_access || entry_i[snoop_read].plan.invalidate)
                    ? MSNP_UNIQUE : MSNP_SHARED;
     snoop_o.presence = snoop_targets(
-      entry_i[snoop_index].keep.presence,
-      entry_i[snoop_index].keep.responsible,
-      entry_i[snoop_index].keep.resp_valid,
-      entry_i[snoop_index].plan.unique_access
+      entry_i[snoop_read].keep.presence,
+      entry_i[snoop_read].keep.responsible,
+      entry_i[snoop_read].keep.resp_valid,
+      entry_i[snoop_read].plan.unique_access
     );
-    snoop_o.addr = entry_i[snoop_index].addr;
+    snoop_o.addr = entry_i[snoop_read].addr;
   end
 
   // ===========================================================================

@@ -60,6 +60,21 @@ package tsy_req_engine_pkg;
   localparam int unsigned RQE_HF_ENGINE = 0;
 
   // ===========================================================================
+  // Indexes held inside their arrays
+  // ===========================================================================
+
+  // A read past the end of an array is x in simulation. These selects read
+  // entry 0 there instead, so that every read is defined for the equivalence
+  // proof, and leave an index inside the array as it is.
+  function automatic logic [RQE_IDX_W-1:0] entry_held(logic [RQE_IDX_W-1:0] index);
+    return (32'(index) < RQE_ENTRIES) ? index : '0;
+  endfunction
+
+  function automatic logic [RQE_SOURCE_W-1:0] source_held(logic [RQE_SOURCE_W-1:0] source);
+    return (32'(source) < RQE_SOURCES) ? source : '0;
+  endfunction
+
+  // ===========================================================================
   // Entry states
   // ===========================================================================
 

@@ -283,7 +283,7 @@ module tsy_req_engine_set_wait
 
   assign claim       = hf_answer_i.valid && hf_answer_i.load
                        && (hf_answer_i.next == RQE_SET_WAIT) && !answer_held_o;
-  assign claim_addr = entry_i[hf_answer_i.index].addr;
+  assign claim_addr = entry_i[entry_held(hf_answer_i.index)].addr;
   assign claim_bank = TAG_BANK_W'(tag_bank(claim_addr, HF_BANK_W, HF_SET_W));
   assign claim_set = TAG_SET_W'(claim_addr[HF_BANK_W+:HF_SET_W]);
   assign claim_event = freed_i[claim_bank[HF_BANK_W-1:0]];

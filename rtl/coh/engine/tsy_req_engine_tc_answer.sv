@@ -29,6 +29,7 @@ module tsy_req_engine_tc_answer
   logic                              rsp_valid_q;
   tsy_tc_rsp_t                       rsp_q;
   logic              [RQE_IDX_W-1:0] index;
+  logic              [RQE_IDX_W-1:0] read_index;
   logic                              active;
   logic                              write;
   logic                              blocked;
@@ -53,16 +54,17 @@ module tsy_req_engine_tc_answer
     end
   end
 
-  assign index   = rsp_q.id[RQE_IDX_W-1:0];
-  assign active  = entry_i[index].active;
-  assign write   = entry_i[index].write;
-  assign blocked = entry_i[index].blocked;
+  assign index      = rsp_q.id[RQE_IDX_W-1:0];
+  assign read_index = entry_held(index);
+  assign active     = entry_i[read_index].active;
+  assign write      = entry_i[read_index].write;
+  assign blocked    = entry_i[read_index].blocked;
 
   // A forwarding entry whose snoop found the responsible copy leaving does
   // not snoop that copy again. Its write-back takes the owner token home,
   // and the entry waits without a snoop until then.
-  assign leaving = entry_i[index].leaving
-                   && (rsp_q.fields.responsible == entry_i[index].leaving_cluster);
+  assign leaving = entry_i[read_index].leaving
+                   && (rsp_q.fields.responsible == entry_i[read_index].leaving_cluster);
 
   always_comb begin
     fields_usable            = rsp_q.fields;
@@ -93,7 +95,7 @@ module tsy_req_engine_tc_answer
     answer_o.valid = rsp_valid_q;
     answer_o.index = index;
     answer_o.next  = RQE_DONE_REQ;
-    if (state_i[index] == RQE_ACQ_WAIT) begin
+    if (state_i[read_index] == RQE_ACQ_WAIT) begin
       answer_o = decided_answer(rsp_valid_q, index, decision);
     end
   end
