@@ -186,11 +186,13 @@ module tsy_req_engine_entries
     end
 
     always_comb begin
-      unique case (1'b1)
-        local_hit:   alloc_data = local_alloc_i;
-        forward_hit: alloc_data = forward_alloc_i;
-        default:     alloc_data = alloc_i;
-      endcase
+      if (local_hit) begin
+        alloc_data = local_alloc_i;
+      end else if (forward_hit) begin
+        alloc_data = forward_alloc_i;
+      end else begin
+        alloc_data = alloc_i;
+      end
     end
 
     tsy_req_engine_entry u_entry (

@@ -114,13 +114,18 @@ module tsy_req_engine_entry
   assign write_ack_hit = write_ack_valid_i && (write_ack_index_i == index_i);
   assign cancel_hit    = cancel_valid_i && (cancel_index_i == index_i);
 
+  // Two answers never name one entry in a cycle. The order below still
+  // decides such a cycle, so that the select is defined for the proof.
   always_comb begin
-    unique case (1'b1)
-      acquire_hit: answer = acquire_answer_i;
-      hf_hit:      answer = hf_answer_i;
-      forward_hit: answer = forward_answer_i;
-      default:     answer = tc_answer_i;
-    endcase
+    if (acquire_hit) begin
+      answer = acquire_answer_i;
+    end else if (hf_hit) begin
+      answer = hf_answer_i;
+    end else if (forward_hit) begin
+      answer = forward_answer_i;
+    end else begin
+      answer = tc_answer_i;
+    end
   end
 
   always_comb begin
