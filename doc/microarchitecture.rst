@@ -145,13 +145,15 @@ Port                        Dir  Type                     Meaning
 ``socket_id_i``             in   [2:0]                    Own socket
 ``peer_id_i``               in   [2:0]                    Neighbor on the
                                                           port
-``link_en_i``               in   logic                    Low clears peer
-                                                          credits
+``link_en_next_i``          in   logic                    Next cycle's link
+                                                          enable, low clears
+                                                          peer credits
 ``lc_up_req_i``             in   logic                    Send one
                                                           ``OP_LC_UP`` per
                                                           rise
-``link_up_i``               in   logic                    Class credits
-                                                          usable
+``link_up_next_i``          in   logic                    Next cycle's
+                                                          ``LINK_UP``, class
+                                                          credits usable
 ``crd_idle_i``              in   [7:0]                    Idle cycles before
                                                           ``OP_LC_CREDIT``
 ``req_starve_i``            in   [7:0]                    Grants before a
@@ -2192,17 +2194,20 @@ time the reset. ``make pnr`` fails a unit on a negative recovery or
 removal slack at either corner, and on any set or clear pin reached by
 ``rst_ni`` that has no such check.
 
-Arrays over 4,096 bits are placed in PDK macros by the synthesis versions
-of the two RAM wrappers in ``syn/ram``. A single-port array of up to 128
-words (a token cache way) is tiled from ``fakeram7_128x64``, a deeper one
-from ``fakeram7_256x32``, and a two-port array from ``fakeregfile_128x64``,
-in columns of the macro width and banks of the macro depth, with a registered
-bank select on the read data. Smaller arrays and every ``tsy_fifo`` stay
-in flops. The landing buffer (16 by 535 bits) and the mesh data queue
-(7,602 bits) are flop FIFOs by design. The macro Liberty files exist at
-the typical corner only, and synthesis and both layout corners take those
-figures without a derate. ``make ramcheck`` runs the macro versions of the
-wrappers on macro models of the project's own against the behavioural ones.
+Arrays are placed in PDK macros by the synthesis versions of the two RAM
+wrappers in ``syn/ram``. A single-port array of up to 32 words and over
+1,024 bits (a tag bank way at 4K lines) is tiled from ``fakeram_32x46``,
+one of up to 128 words and over 4,096 bits (a token cache way at full size)
+from ``fakeram7_128x64``, a deeper one over 4,096 bits from
+``fakeram7_256x32``, and a two-port array over 4,096 bits from
+``fakeregfile_128x64``, in columns of the macro width and banks of the macro
+depth, with a registered bank select on the read data. Smaller arrays and
+every ``tsy_fifo`` stay in flops. The landing buffer (16 by 535 bits) and
+the mesh data queue (7,602 bits) are flop FIFOs by design. The macro Liberty
+files exist at the typical corner only, and synthesis and both layout
+corners take those figures without a derate. ``make ramcheck`` runs the
+macro versions of the wrappers on macro models of the project's own against
+the behavioural ones.
 
 Timing is judged by the layout estimate of synthesis. It counts the clock
 tree, the port buffers, placed wires and the buffering of wide nets.
@@ -2211,60 +2216,8 @@ The timer slack of the netlist, which takes an ideal clock and wires by
 fan-out, reads far worse where one gate drives many macro pins and is not
 used to judge timing.
 
-The results of ``make synth`` are listed below with the commit of the tree
-each was measured on. Areas include the macros.
-
-================  =====================  ==========  ==========  =========  =======
-Unit              Top module             Slack (ps)  Area (um²)  Cells      Tree
-================  =====================  ==========  ==========  =========  =======
-CXS port          ``tsy_cxs_port``       588         764         4,588      869a10f
-Flit packer       ``tsy_flit_packer``    17          9,360       62,348     135207c
-Receive buffer    ``tsy_rx_buffer``      9           18,739      104,832    135207c
-Router            ``tsy_router``         5           4,781       33,804     869a10f
-Link agent        ``tsy_link_agent``     9           90,493      540,793    869a10f
-Mesh interface    ``tsy_mesh_if``        59          12,684      72,109     869a10f
-Token cache       ``tsy_tcache``         1           180,292     338,373    869a10f
-Home filter       ``tsy_hfilter``        9           104,138     115,258    869a10f
-Persistent table  ``tsy_ptable``         7           4,030       30,611     869a10f
-Request tracker   ``tsy_req_tracker``    3           68,692      388,090    135207c
-Request engine    ``tsy_req_engine``     15          21,278      145,717    6e8d99c
-Token arrival     ``tsy_token_arrival``  31          11,198      55,992     869a10f
-Control           ``tsy_ctrl``           28          814         4,487      869a10f
-Whole instance    ``tsy_scb``            -96         485,537     1,647,334  135207c
-================  =====================  ==========  ==========  =========  =======
-
-No source of the request engine changed between 6e8d99c and 135207c. Every
-unit meets 450 MHz alone. The tracker's worst path runs from the home path's
-token queue to ``done_valid_o[1]``, and no pick is among its 15 worst paths.
-The recalls of the home path, the tracker's response injection, the quiesce
-hold of the mesh interface and the fenced-set change of token arrival came
-after these runs and have not been synthesized.
-
-The whole instance misses on the paths listed below. No tracker path misses
-there, and the APB read meets by 124 ps.
-
-=============================================  ==========  ===================
-Path                                           Slack (ps)  Cause
-=============================================  ==========  ===================
-``u_ctrl/link_ctl_q`` to a packer's            -96 to -88  The link enable
-``link_en_i`` (ports 1, 0, 2)                              reaches the
-                                                           packer's schedule
-                                                           and credit returns
-                                                           in one cycle
-``u_ctrl/link_cfg_q`` to a packer's            -77         The idle threshold
-``crd_idle_i``                                             is compared in the
-                                                           same cycle
-Receive buffer ``u_credits.owed_q`` to         -24         Owed count, packer
-``rtn_owed_o``                                             clamp and returned
-                                                           count in one cycle
-                                                           across two units
-                                                           (+9 alone)
-=============================================  ==========  ===================
-
-The first two came with the packer's logic for absent ports. The link agent
-has since given the packers their link enable and idle threshold from flops
-(commit c221d31), which has not been synthesized. Only the last path is
-listed in ``syn/known_misses.txt``.
+The results of ``make synth`` and ``make pnr``, with the paths that still
+miss, are listed in the README.
 
 ============================================================================
 4 Credit Loops
