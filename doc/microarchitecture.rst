@@ -2142,7 +2142,7 @@ at the requester and at the home.
 =================================  ======  ================================
 Traversal                          Budget  Measured
 =================================  ======  ================================
-Mesh to link                       14      24 (requester), 13 (home)
+Mesh to link                       14      24 (requester), 14 (home)
 Link to link (pass-through)        10      11 (16-byte), 12 (80-byte)
 Link to mesh                       14      24 (requester), 20 (home)
 Limit for any traversal            24

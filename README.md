@@ -60,7 +60,7 @@ The figures below come from `make test` on the RTL of this repository. The perfo
 | The same, across a plane of eight link agents with 40-cycle hops and the link-layer mode | at least 56 of 64 | 56.64 | `link_plane_perf` (`make test`) |
 | Flits per cycle on one saturated link of that plane | at least 0.78 (budget) | 0.93 to 0.95 | `link_plane_perf` (`make test`) |
 | Pass-through latency, receive pins to transmit pins | about 10 cycles (aim) | 11 cycles (16-byte), 12 (80-byte) | `link_plane_perf` (`make test`) |
-| Unloaded cycles added per bridge traversal (requester mesh to link, home link to mesh, home mesh to link, requester link to mesh) | at most 24 | 24, 20, 13, 24 | `scb_latency` (`make test`) |
+| Unloaded cycles added per bridge traversal (requester mesh to link, home link to mesh, home mesh to link, requester link to mesh) | at most 24 | 24, 20, 14, 24 | `scb_latency` (`make test`) |
 | Local request delivery, three lanes loaded from every arrival port | at least 5 (budget 3.15 on six sinks) | 6.00 a cycle | `router_lanes` (`make test`) |
 | Completed remote reads per cycle per instance, one plane, 40-cycle hops, 80-cycle memory, clusters keeping their lines and token caches at the way limit | at least 0.45 | 0.307 (lowest instance 0.182), Verilator, not met | `scb_throughput` (`make test`) |
 | The same, each cluster loading and evicting its own lines | at least 0.45 | 0.406 (lowest instance 0.397), Verilator, not met | `scb_throughput_evict` (`make test`) |
