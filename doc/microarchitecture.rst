@@ -1021,9 +1021,9 @@ Queue    Queues are linked lists over the 256 header slots, kept in flops,
          with two pushes a cycle. Each header bank has one read a cycle,
          shared by the queues in round-robin, and the response and
          writeback queues share the one line read port.
-Head     Up to four decoded packets per queue are prefetched into
-         registers for the router, and a pop frees the slots and owes the
-         credits.
+Head     Up to four decoded packets per queue are prefetched for the
+         router, the first in a head register and the others in a ring of
+         three behind it. A pop frees the slots and owes the credits.
 =======  ===================================================================
 
 Each header is read from its bank once, when its queue issues it, and the
@@ -1031,6 +1031,17 @@ decoded packet waits in the head registers until the router has taken every
 copy, so a packet costs one header read however many copies leave. The
 header reads since reset are counted in ``hdr_read_count_q``, a register
 that exists only in simulation, for the testbenches' probes.
+
+The router reads the header from the head register, so its ports start at
+flops. The next header is selected from the ring and from the arriving read
+for both outcomes of the pop, and the router's pop, which comes late in the
+cycle, only chooses between them. The ring has three entries on a two-bit
+index, and the unused index reads entry 0. The lines of the response and
+writeback queues are kept apart from the headers, in a four-entry ring of
+flops in which each entry has its own write enable. A pop only moves the
+ring's read pointer and reaches no line flop. The router forwards a line
+without decoding it, so the line is read through the ring's select. A line
+is written as zeros when its header carries no data.
 
 A fatal parity error, the empty flit of a CXSVALIDCHK error included, drops
 the flit's packets and any straddling packet,
@@ -1041,10 +1052,14 @@ zero, clears ``peer_up_o``, and drops and frees a packet half received.
 Stored packets stay and may be popped.
 
 The credit counter registers the credits that the packer takes
-(``rtn_taken_i``) and subtracts them one cycle later. ``rtn_owed_o`` is the
-count net of that register, so it equals the count of a counter that
-subtracted them at once. The packer's start decision then ends at the
-register and does not run through the counter's adders.
+(``rtn_taken_i``) as they come and subtracts them one cycle later.
+``rtn_owed_o`` is the count net of that register, so it equals the count of
+a counter that subtracted them at once. The packer's start decision then
+ends at the register and does not run through the counter's adders. The
+link enable is registered beside the taken credits and does not clear them.
+In the cycle after a cycle with the enable low, the count is zero and the
+output is forced to zero as well. The enable register resets to 1, which
+gives the same zero out of reset.
 
 3.4 Router and packer
 ---------------------
