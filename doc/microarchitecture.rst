@@ -1073,13 +1073,17 @@ receive error or halted by a link error (the CXS port's ``halt_o``) is
 treated as absent. Its copies are dropped as if accepted, so no head waits
 on it, and its packer discards what it had staged. The link agent forms the
 presence from ``LINK_EN``, the fault flag and ``halt_o``. The receive buffer
-takes it directly as its link enable, and the router and the packer take it
-from a flop one cycle later, so that ``LINK_CTL`` does not reach the packer's
-credit returns in the same cycle. A copy that the packer takes in that cycle
-is discarded with the rest of its staging. ``LINK_CFG.CRD_IDLE`` and
-``LINK_CTL.LINK_UP`` are registered in the link agent for the same reason.
-Class traffic waits for ``LINK_UP`` and software clears it only on a
-quiesced link, so its extra cycle does not change what a port sends. Every packer queue takes copies of its credit
+takes it directly as its link enable. The router and the packer see it one
+cycle later, so that ``LINK_CTL`` does not reach the packer's credit returns
+in the same cycle. The router takes it from a flop in the link agent, and the
+packer takes the value ahead of that flop (``link_en_next_i``) and registers
+it itself, so that its start decision, credit counts and taken credits start
+from local flops. A copy that the packer takes in that cycle is discarded
+with the rest of its staging. ``LINK_CFG.CRD_IDLE`` is registered in the link
+agent for the same reason, and the packer registers ``LINK_CTL.LINK_UP`` from
+``link_up_next_i``. Class traffic waits for ``LINK_UP`` and software clears
+it only on a quiesced link, so its extra cycle does not change what a port
+sends. Every packer queue takes copies of its credit
 queue from the three arrival ports and local injection, and a copy on offer
 stays until it is accepted, so no credit queue waits on another. ``bcast``
 decides broadcast for every class. Requests follow the tree of their lane
@@ -1115,11 +1119,20 @@ first cycle after it.
 The packer keeps, per credit queue, a four-entry header queue and a
 two-entry head window, so two starts of one flit may come from one queue.
 Response and writeback lines are held in a line store of six entries of
-576 bits, each line as eight 72/64 SECDED words. The packer has two
+576 bits, each line as eight 72/64 SECDED words. The store is read every
+cycle at the head's slot, ahead of the schedule, and a read pointer past the
+sixth slot reads slot 0. The packer has two
 pipeline stages and a four-flit output queue. The schedule stage picks up
 to two starts whose packets are complete and whose credits are held, by the
 priority of section I-3.4, and the build stage places the chunks, fills
-``bank`` and ``crd`` and forms CXSCNTL. A link-control packet carries the
+``bank`` and ``crd`` and forms CXSCNTL. The flag that makes the class credits
+usable is registered from the next link enable, the next ``LINK_UP`` and the
+next link-up state, so the only late input left in front of the schedule
+stage is the peer's ``OP_LC_UP`` of that cycle (``peer_init_valid_i``). That
+packet reloads the class credits, so no class packet starts in its cycle.
+The schedule stage clears both winners in that cycle and leaves the requests
+as they are, which keeps the packet's valid off the credit checks and the
+arbiters. With no winner, the arbiters do not move. A link-control packet carries the
 own socket in ``src`` and ``peer_id_i`` in ``dst``, which the link agent sets
 to ``socket_id_i ^ (1 << p)`` on port ``p``.
 
