@@ -1183,7 +1183,8 @@ it arrives. Two
 candidates are computed one cycle ahead from the entries' state alone, the
 lowest free entry and the lowest free entry other than the one on offer,
 so the incoming request drives only the choice between them. The line buffers of all entries
-are one 192 x 512 RAM. An arriving ``MRSP_COMP_ACK`` is registered and
+are one 192 x 512 RAM, built as eight columns of 64 bits, each a RAM of its
+own with its bank select beside its macros. An arriving ``MRSP_COMP_ACK`` is registered and
 compared by every entry with the cluster and ``txn`` of its own request. Only
 an entry that waits for that acknowledge takes it, and any other acknowledge
 is dropped, such as one repeated after its request ended.
@@ -1223,10 +1224,22 @@ Line buffer write port    One write a cycle, with tokens first, then snoop
                           data, then data handed over by a write-back slot.
 ========================  ====================================================
 
+The entries' busy flags are gathered by pick group. Each entry also gives
+its flag for the next cycle, and one register a group holds the OR of these,
+so the twelve registers equal the entries' flags of the same cycle and
+``idle_o`` needs no reduction over all 192 entries. Entry indices are eight
+bits wide, and every select over the entries reads zero at an index past the
+last entry, as a three-way merge does at its unused fourth index.
+
 Tokens from token arrival, snoop completions and write-backs handed over by
-a slot pass through a collect stage. Tokens are registered together with
-the compare of their line against the entry's line, and are applied in the
-next cycle only if the entry still collects. Tokens that
+a slot pass through a collect stage. The tokens and the snoop completions
+each enter a head register, with a spare register behind it that takes an
+arrival while the head waits. Each ready is the spare register's empty flag,
+so it does not depend on the head's accept, which selects over all 192
+entries. Tokens are registered in the head together with the compare of
+their line against the entry's line, and are applied in the next cycle only
+if the entry still collects. A snoop completion reaches the entries one
+cycle after intake, or later while the tokens stage writes a line. Tokens that
 arrive for an entry that no longer collects, or for another line, are sent
 home on ``CLS_WB`` with their data through a two-entry queue. A tag-array
 response is registered and decoded in its first stage, and the entry and the
@@ -1443,7 +1456,10 @@ Read, no owner token                    Every token home
 ======================================  ======================================
 
 Packets to a requester carry its ``pslot`` as tag, and the tracker's
-``inject_rsp`` merges with the engine's at the top. When the way holds the
+``inject_rsp`` merges with the engine's at the top. The header of a packet
+is taken from the slot when the slot is picked for the send stage, so the
+packet leaves from registers and the line RAM. The slot's fields do not
+change while it waits in the send stage. When the way holds the
 owner token but the snoop answer brings no data, the responsible copy's
 write-back is on its way. The slot then sends nothing, releases the way with
 every token and the responsible copy as the only present copy, and ends at
@@ -1572,15 +1588,21 @@ asked for, and the end of a recall clears its need for all eight tokens.
 Tokens that bind the entry again after that, such as tokens that land during
 the release, are added to the way and released without a broadcast or an
 escalation.
-Releasing early keeps entries free. The writes every token
+Releasing early keeps entries free. The release writes every token
 held, the owner token and the write-pending flag found at the acquire.
 Tokens that arrive while the release is in flight are kept, and the entry
 acquires the way again after the release answer. An entry that cannot bind
 the way keeps its tokens and acquires again after ``HOME_BACKOFF`` cycles,
 and on ``TRS_POISON`` it drops them, because the fenced set cannot take them
 and the filter has already reported the error. An entry taken for tokens
-alone acquires the way, adds the tokens, writes dirty data and releases. An
-entry pulses ``done`` one cycle after its release answer.
+alone acquires the way, adds the tokens, writes dirty data and releases.
+
+An entry pulses ``done`` nine cycles after its release answer. Tokens that
+token arrival handed over before the release reached the filter can still
+land after the answer, so the pulse is held back ``HOME_DONE_DELAY`` (8)
+cycles and dropped when such tokens land on the entry. A waiting engine
+entry then never takes the way before the home entry binds it again. The
+pulse leaves from a register one cycle after its last check.
 
 The home path watches every home filter response port (``hf_watch_*``).
 A ``TRS_SET_FULL`` names a victim, whichever agent met the full set. The
