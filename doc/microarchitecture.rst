@@ -750,7 +750,7 @@ other ports are listed below.
    * - ``idle_o``
      - out
      - Control
-     - No entry busy
+     - No entry busy, no action or kick queued
 
 ``tsy_token_arrival`` applies rule 5 of section I-5.2 and is the writeback
 sink of the home filter. Its ports are listed below.
@@ -1797,14 +1797,19 @@ or a port, or when it holds what the request asks for (tokens for
 drops the request. Answers that take an entry compete for one allocation a
 cycle, round-robin over the banks, and get the lowest free entry below 88.
 Answers that drop the request are consumed at once, so no bank waits on
-another.
+another. The request's header is read from its slot as the answer is
+queued and travels with it, so no select over the slots lies on the path to
+the entries.
 
 The bank queue of a request is decoded as it enters the input register, so
 the steering logic starts from flops. A local line is not looked up, which
 keeps the home's link-to-mesh traversal within its budget. The heads of the
 home filter queues pass a round-robin over the banks whose two-entry acquire
 queue has room, and one of them a cycle takes the highest free entry below
-88 at once, in the same cycle as a remote allocation. The entry's
+88 at once, in the same cycle as a remote allocation. A local request takes
+its header from its slot as it enters its home filter queue. Both
+allocations take their request by the arbiter's one-hot grant in an AND-OR
+select. The entry's
 ``TOP_ACQUIRE`` then waits in its bank's acquire queue for the bank's intake
 stream. The room comes from the queue count, so the array's ready does not
 reach the allocation. The acquire answers of the banks are
@@ -1826,7 +1831,9 @@ busy.
 
 Every stream out of the entries has a round-robin pick over the 96 entries
 and a one-entry hold register, so each stream moves one entry a cycle. The
-streams are listed below.
+hold keeps the arbiter's one-hot grant beside the index, and the paths back
+into the entries and the pick use the one-hot form. The streams are listed
+below.
 
 ==========================  ==================================================
 Stream                      Use
@@ -1846,10 +1853,22 @@ The line buffers are one 96 x 512 RAM. The data stage reads it as it loads
 an entry, and the output holds until the next load, which keeps the line
 valid while the stream waits. Read data and snoop data share the write port
 through a round-robin arbiter. Each may stall a cycle, but neither stops.
+The line is written as it arrives, and the entry's read, snoop and write
+acknowledge events are registered and applied a cycle later. An entry whose
+event is on its way no longer counts as waiting, so a stray answer for it
+in that cycle is dropped.
+
+Every read of the entries, the six request sources or the 24 bank queues at
+an encoded index keeps an index inside the array and reads element 0
+otherwise.
 
 A remote entry issues its own ``TOP_ACQUIRE`` and decides again on the
 answer, also after a lookup that showed a tracker. Deferral is decided on
 the acquire answer, which narrows the race with the tracker's done pulse.
+The decision on a home filter answer is registered and applied to the entry
+in the next cycle, and the entry keeps waiting until then. A done pulse of
+the agent that a deferring answer names, in the cycle the answer is
+applied, wakes the entry as it wakes a deferred entry.
 With the way bound, the entry applies the tables of section 5. A local
 line is read through the local home as soon as the acquire answer has
 decided, ``MRSP_COMP_ACK`` is sent, and the tokens are injected. The tokens
@@ -1957,17 +1976,24 @@ and write flag. An accepted action also drops every transient entry of its
 line that still waits for the way, because its request would now be ignored,
 and redirects the answers of the entries past their acquire.
 
-Every action is applied to the entries in the cycle after it is offered,
-whether or not a forwarding entry is free, so that the response bound of the
-specification holds while every entry is busy. An action that needs a new
-entry while none is free, or while earlier ones wait, is parked in one of
-four records (``RQE_PARKED``), and the parked actions take the next free
-forwarding entries ahead of new actions and kicks. A later action of a
-parked line replaces the parked one, or drops it when no other socket's
-request is active. ``action_ready_o`` is low only while all four records
-are taken and the action needs a new entry. The persistent table then
-stops taking messages once its action queue is full, and the response bound
-of the specification is not kept until a forwarding entry is free.
+Table actions and kicks each enter a two-entry queue, and each ready
+(``action_ready_o``, ``kick_ready_o``) is the room of its queue, so neither
+ready depends on the action or kick offered. The action at the head of its
+queue is taken whether or not a forwarding entry is free, and is applied to
+the entries in the next cycle, two cycles after it was offered to an empty
+queue. The response bound of the specification therefore holds while every
+entry is busy. An action that needs a new entry while none is free, or
+while earlier ones wait, is parked in one of four records
+(``RQE_PARKED``), and the parked actions take the next free forwarding
+entries ahead of new actions and kicks. A merge of an action or a kick into
+a waiting entry waits a cycle while a parked action takes its entry, so the
+entries see one request a cycle. A later action of a parked line replaces
+the parked one, or drops it when no other socket's request is active. The
+head action waits only while all four records are taken and it needs a new
+entry, and the queue then fills. The persistent table stops taking messages
+once its own action queue is full, and the response bound of the
+specification is not kept until a forwarding entry is free. A queued action
+or kick holds ``idle_o`` low.
 
 The engine keeps the last eight table actions (``RQE_HISTORY``) and counts
 them with a four-bit sequence. Each request in the intake keeps the count at
@@ -1984,7 +2010,7 @@ other socket's request, or whose line is parked, is consumed with nothing
 done. A kick is never applied to other entries. It is merged into an
 undecided reserved forwarding entry of its line, or takes a new forwarding
 entry when one is free and no parked action or table action takes it in that
-cycle, and waits otherwise. A kick is held while a table action is offered,
+cycle, and waits otherwise. A kick waits while a table action is queued,
 so it always meets the history of that action. A forwarding entry acquires the line on token
 cache port 7 or home filter port 3, is never cancelled and never times out.
 The outcomes of its acquire are listed below.
@@ -2031,15 +2057,24 @@ most four of the eight forwarding entries wait at once and a forwarding
 entry is always left for token cache lines. An entry that finds all four
 slots taken is freed and comes back with the persistent table's next send
 of its action. A slot is held from the set-full answer until the entry's
-next acquire answer is not set-full.
+next acquire answer is not set-full. The check for a free slot, and the
+claim of one, are made as the registered answer is applied, by comparing
+the answer's entry with the entries of the four slots. The room reported
+to the answers is what is left past the claim of the answer being applied,
+so two answers in a row never claim the last slot twice. Each slot keeps
+its entry both as an index and as a one-hot mask, which gathers the entry's
+state and spreads the hold and wake bits without a select over the
+entries.
 
 The home filter reports every way that it frees on ``hf_freed_i``, one event
 for each bank a cycle with the bank and the set. Each slot compares the
 event of its own bank with its set, and the lowest slot of that set wakes
-its entry, which acquires again. The other entries of the set keep waiting
-for the ways that their own victims free. An event that arrives while the
-entry acquires again is kept in the slot and wakes it as soon as it waits
-again.
+its entry, which acquires again. The wake is registered for each entry, so
+the entry leaves ``RQE_SET_WAIT`` one cycle after the slot wakes it, and the
+slot counts its entry as no longer waiting from the cycle after the wake. The other
+entries of the set keep waiting for the ways that their own victims free.
+An event that arrives while the entry acquires again is kept in the slot
+and wakes it as soon as it waits again.
 
 The answer of a forwarding acquire can wait in the home filter's response
 queue while ways of its set are freed. Every forwarding acquire of a local
@@ -2057,7 +2092,10 @@ names no victim. The slot then marks the wait as busy, and a busy wait also
 wakes on a release that may open a way to a victim: a release of the same
 set taken on the entries' home filter port, or any done pulse of the
 tracker's home path (``tracker_done_valid_i[1]``), whose line the engine does
-not see. The acquire that follows names the victim that the agents left.
+not see. Both events are registered, and the slots and flight records see
+them a cycle late. A flight record started in the cycle in which such an
+event is seen ignores it, because its acquire came after the event. The
+acquire that follows names the victim that the agents left.
 Ways bound to the token arrival port are not seen in this way, and their
 release is covered by the backstop below.
 
