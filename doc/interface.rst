@@ -1393,7 +1393,8 @@ is clamped to that range.
 1. ``QUIESCE_REQ`` is set.
 2. No request-tracker entry is busy, which covers local misses, home snoops,
    recalls, write-backs, evicts and capacity evictions.
-3. No request-engine entry is busy and its intake holds no request.
+3. No request-engine entry is busy, its intake holds no request, and no
+   table action or kick waits in the engine.
 4. Token arrival holds no packet and no write buffer is busy.
 5. The persistent table has no message in its update pipeline or waiting to
    enter it, and no queued action or broadcast.
