@@ -1865,8 +1865,8 @@ otherwise.
 A remote entry issues its own ``TOP_ACQUIRE`` and decides again on the
 answer, also after a lookup that showed a tracker. Deferral is decided on
 the acquire answer, which narrows the race with the tracker's done pulse.
-The decision on a home filter answer is registered and applied to the entry
-in the next cycle, and the entry keeps waiting until then. A done pulse of
+The decision on an answer of home filter port 3 is registered and applied
+to the entry in the next cycle, and the entry keeps waiting until then. A done pulse of
 the agent that a deferring answer names, in the cycle the answer is
 applied, wakes the entry as it wakes a deferred entry.
 With the way bound, the entry applies the tables of section 5. A local
