@@ -1988,12 +1988,12 @@ while earlier ones wait, is parked in one of four records
 entries ahead of new actions and kicks. A merge of an action or a kick into
 a waiting entry waits a cycle while a parked action takes its entry, so the
 entries see one request a cycle. A later action of a parked line replaces
-the parked one, or drops it when no other socket's request is active. The
-head action waits only while all four records are taken and it needs a new
-entry, and the queue then fills. The persistent table stops taking messages
-once its own action queue is full, and the response bound of the
-specification is not kept until a forwarding entry is free. A queued action
-or kick holds ``idle_o`` low.
+the parked one, or drops it when no other socket's request is active.
+Otherwise the head action waits only while all four records are taken and
+it needs a new entry, and the queue then fills. The persistent table stops
+taking messages once its own action queue is full, and the response bound
+of the specification is not kept until a forwarding entry is free. A queued
+action or kick holds ``idle_o`` low.
 
 The engine keeps the last eight table actions (``RQE_HISTORY``) and counts
 them with a four-bit sequence. Each request in the intake keeps the count at
