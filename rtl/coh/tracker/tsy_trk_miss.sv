@@ -628,7 +628,7 @@ module tsy_trk_miss
   always_ff @(posedge clk_i) begin
     if (bcast_sel_advance) begin
       bcast_out_q <= request_pkt(bcast_write_pad[bcast_sel_idx], socket_id_i, TAG_W'(bcast_sel_idx),
-                                 addr[bcast_sel_idx]);
+                                 addr_pad[bcast_sel_idx]);
     end
   end
 
