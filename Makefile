@@ -147,8 +147,8 @@ GATE_CXS_NET  = $(GATE_DIR)/tsy_cxs_port/netlist.v
 GATE_SCB_NET  = $(GATE_DIR)/tsy_scb/netlist.v
 GATE_SCB_ARGS = TC_LINES_INST=$(GATE_LINES) HF_LINES_INST=$(GATE_LINES)
 
-# At 4,096 lines the tag banks keep their arrays in flops, and the whole top
-# runs out of the default 6 GiB of synthesis memory.
+# The whole top at 4,096 lines ran out of the default 6 GiB of synthesis
+# memory while its tag arrays were flops, and has not been measured since.
 GATE_SCB_MEMORY_KB = 14680064
 
 $(GATE_CXS_NET): $(GATE_SOURCES) | $(BUILD)

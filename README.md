@@ -168,9 +168,9 @@ Token arrival and the receive buffer passed `make pnr` at 63b541f, in 256 s and 
 
 The SECDED decoder (`tsy_secded_dec`, in the receive buffer, the flit packer and the tag banks) was rewritten after these runs so that Verilator simulates it faster. `tools/run_rtl_eq` proved the new and the old module each equal to one netlist of the new module at every data width that the design and its testbenches use (20, 53, 56, 58, 59, 64, 74, 77, 79, 128 and 512 bits). The layouts, synthesis rows and gate-level runs above were not made again on the new decoder.
 
-`make gate` synthesizes two netlists and runs one test on each in the four-state simulator with the PDK's cell models, every flop starting at X. The CXS port runs `cxs_traffic` (seed 1) in `tb_cxs_link`. The whole `tsy_scb` is synthesized with both token arrays at 4,096 lines (`GATE_LINES` in the Makefile, the size that the layout takes) and runs `scb_smoke` (seed 1) in `tb_scb_smoke`, to which the define `SCB_NETLIST_LINES` gives the same size, because a netlist has no parameters. The RAM macros run on the models of `syn/ramcheck`. A check bound to each top (`syn/pnr/cxs_port_known.sv` and `syn/pnr/scb_known.sv`) fails the run if any control output is unknown on a clock edge after the first one out of reset. Valids, credits, CXS control pins and their check bits, link states, error outputs, the interrupt and the APB ready and error are checked, and flits, CXS data and control words and APB read data are not. A netlist is made again only when the RTL, the synthesis RAM wrappers or the constraints change. At 4,096 lines the tag banks keep their arrays in flops, and the whole top needs more than the default 6 GiB of synthesis memory, so its run is given 14 GiB.
+`make gate` synthesizes two netlists and runs one test on each in the four-state simulator with the PDK's cell models, every flop starting at X. The CXS port runs `cxs_traffic` (seed 1) in `tb_cxs_link`. The whole `tsy_scb` is synthesized with both token arrays at 4,096 lines (`GATE_LINES` in the Makefile, the size that the layout takes) and runs `scb_smoke` (seed 1) in `tb_scb_smoke`, to which the define `SCB_NETLIST_LINES` gives the same size, because a netlist has no parameters. The RAM macros run on the models of `syn/ramcheck`. A check bound to each top (`syn/pnr/cxs_port_known.sv` and `syn/pnr/scb_known.sv`) fails the run if any control output is unknown on a clock edge after the first one out of reset. Valids, credits, CXS control pins and their check bits, link states, error outputs, the interrupt and the APB ready and error are checked, and flits, CXS data and control words and APB read data are not. A netlist is made again only when the RTL, the synthesis RAM wrappers or the constraints change. At 4,096 lines each tag bank way is placed in two `fakeram_32x46` macros, and the whole top's run is given 14 GiB of synthesis memory.
 
-The runs below were made with `make gate SYNTH_THREADS=2` on the RTL of 6800e2b, on a shared machine. Both passed. The synthesis of the whole bridge at this size estimated -381 ps on a path from the tracker's home token queue into a request engine entry's state, so its netlist does not meet 450 MHz either, which the gate-level run, having no delays, does not test.
+The runs below were made with `make gate SYNTH_THREADS=2` on the RTL of 6800e2b, on a shared machine, when the tag banks at 4,096 lines still kept their arrays in flops. Both passed. Neither has been made again on this tree. The synthesis of the whole bridge at this size estimated -381 ps on a path from the tracker's home token queue into a request engine entry's state, so its netlist does not meet 450 MHz either, which the gate-level run, having no delays, does not test.
 
 | Run | Cells | Registers | Synthesis (s) | Edges checked | Simulation (s) |
 |---|---|---|---|---|---|
@@ -186,7 +186,7 @@ make lint     # Verilator -Wall and slang on each shipped build
 make test     # CI's selection of runs in both simulators, with a pass/fail summary
 make test ALL=1  # every seed of every test in both simulators
 make elab     # the synthesis reader's check for latches, loops, undriven and multiply driven nets
-make synth    # every unit and the full top at 450 MHz, slow corner (outside CI, the top alone about 41 minutes)
+make synth    # every unit and the full top at 450 MHz, slow corner (outside CI, the top alone about 24 minutes)
 make ramcheck # the synthesis RAM wrappers on macro models against the behavioural ones (outside CI)
 make pnr      # each unit placed, routed at both corners and proved equal to its RTL (outside CI)
 make gate     # the CXS port's and the whole bridge's netlists in a test each, started from X (outside CI)
