@@ -102,11 +102,10 @@ The findings of the first review are listed below.
        corrected error. Token-cache and filter entries name the line's
        agent in place of a CAM (microarchitecture, section 3).
      - ``make synth`` at full size and 450 MHz: every unit meets alone, the
-       tag arrays with 1 and 9 ps of estimated slack and the request tracker
-       with 3 ps since its picks work in groups of 16. The whole instance
-       misses by 96 ps on the link enable into the packers, which now comes
-       from a flop but has not been synthesized again, and no tracker path
-       misses there. Open.
+       token cache with 40 ps of estimated slack, the home filter with 5 ps
+       and the request tracker with 12 ps since its picks work in groups of
+       16. The whole instance misses by 35 ps on a request engine path, and
+       no tag array or tracker path misses there (README). Open.
    * - DR-07
      - The local home locks a line for a local ReadUnique and snoops the
        bridge, while a request-engine entry for the same line waits for its
