@@ -56,117 +56,112 @@ The figures below come from `make test` on the RTL of this repository. The perfo
 
 | Figure | Target | Measured | Test |
 |---|---|---|---|
-| Packet bytes per valid flit, 1:1 stream of 16- and 80-byte packets | at least 56 of 64 | 58.05 to 58.44 | `packer_efficiency` (`make test`) |
-| The same, across a plane of eight link agents with 40-cycle hops and the link-layer mode | at least 56 of 64 | 56.64 | `link_plane_perf` (`make test`) |
-| Flits per cycle on one saturated link of that plane | at least 0.78 (budget) | 0.93 to 0.95 | `link_plane_perf` (`make test`) |
+| Packet bytes per valid flit, 1:1 stream of 16- and 80-byte packets | at least 56 of 64 | 58.12 to 58.28 | `packer_efficiency` (`make test`) |
+| The same, across a plane of eight link agents with 40-cycle hops and the link-layer mode | at least 56 of 64 | 57.14 to 57.49 | `link_plane_perf` (`make test`) |
+| Flits per cycle on one saturated link of that plane | at least 0.78 (budget) | 0.97 to 0.98 | `link_plane_perf` (`make test`) |
 | Pass-through latency, receive pins to transmit pins | about 10 cycles (aim) | 11 cycles (16-byte), 12 (80-byte) | `link_plane_perf` (`make test`) |
 | Unloaded cycles added per bridge traversal (requester mesh to link, home link to mesh, home mesh to link, requester link to mesh) | at most 24 | 24, 20, 14, 24 | `scb_latency` (`make test`) |
 | Local request delivery, three lanes loaded from every arrival port | at least 5 (budget 3.15 on six sinks) | 6.00 a cycle | `router_lanes` (`make test`) |
-| Completed remote reads per cycle per instance, one plane, 40-cycle hops, 80-cycle memory, clusters keeping their lines and token caches at the way limit | at least 0.45 | 0.307 (lowest instance 0.182), Verilator, not met | `scb_throughput` (`make test`) |
-| The same, each cluster loading and evicting its own lines | at least 0.45 | 0.406 (lowest instance 0.397), Verilator, not met | `scb_throughput_evict` (`make test`) |
-| Remote reads per cycle through one tracker, unit testbench | at least 0.45 | 0.560 | `tracker_throughput` (`make test`) |
-| Incoming requests taken per cycle by the engine intake, uniform lines on all six sinks, unit testbench | at least 3.5 | 6.00, every sink every cycle (four-state simulator), 5.82 (Verilator) | `engine_throughput` (`make test`) |
-| Longest wait, eight sockets writing four lines, four writers per socket per line | at most 8,000 cycles | 5,525 (Verilator), 5,477 (four-state simulator, half the stores, at 74bb5f0 and now in `make test ALL=1` only) | `scb_contention` (`make test`) |
-| Escalations under uniform random remote traffic | under 1% | 0.00% (0 of 527, Verilator), 0.63% (2 of 315, four-state simulator, at 74bb5f0 and now in `make test ALL=1` only) | `scb_escalation` (`make test`) |
+| Completed remote reads per cycle per instance, one plane, 40-cycle hops, 80-cycle memory, clusters keeping their lines and token caches at the way limit | at least 0.45 | 0.340 (lowest instance 0.194), Verilator, not met | `scb_throughput` (`make test`) |
+| The same, each cluster loading and evicting its own lines | at least 0.45 | 0.406 (lowest instance 0.384), Verilator, not met | `scb_throughput_evict` (`make test`) |
+| Remote reads per cycle through one tracker, unit testbench | at least 0.45 | 0.561 | `tracker_throughput` (`make test`) |
+| Incoming requests taken per cycle by the engine intake, uniform lines on all six sinks, unit testbench | at least 3.5 | 6.00, every sink every cycle (four-state simulator), 5.82 (Verilator, at an earlier tree, now in `make test ALL=1` only) | `engine_throughput` (`make test`) |
+| Longest wait, eight sockets writing four lines, four writers per socket per line | at most 8,000 cycles | 5,727 (Verilator), 5,477 (four-state simulator, half the stores, at 74bb5f0 and now in `make test ALL=1` only) | `scb_contention` (`make test`) |
+| Escalations under uniform random remote traffic | under 1% | 0.19% (1 of 532, Verilator), 0.63% (2 of 315, four-state simulator, at 74bb5f0 and now in `make test ALL=1` only) | `scb_escalation` (`make test`) |
 | Token cache bank rate, every port and intake stream busy, 16 banks | at least 0.281 operations per cycle per bank (4.5 a cycle) | 0.849 | `tcache_throughput` (`make test`) |
 | Home filter bank rate, every port and intake stream busy, 8 banks | at least 0.169 operations per cycle per bank (1.35 a cycle) | 0.849 to 0.852 | `hfilter_throughput` (`make test`) |
 | Wall-clock time of the whole mutant table, eight jobs, in a CI run | | 96 s | `make mutants` |
-| Lines and branches hit by the Verilator runs of the unit testbenches, whole RTL | at least 90% | 98.8% of lines, 98.0% of branches | `make coverage` (in CI) |
+| Lines and branches hit by the Verilator runs of the unit testbenches, whole RTL | at least 90% | 98.6% of lines, 97.6% of branches | `make coverage` (in CI) |
 
 ## Synthesis
 
-`make synth` synthesizes each unit alone and then the whole `tsy_scb` at full size (both token arrays at 32K lines) for ASAP7 at 450 MHz (2,222 ps) at the slow corner, from one set of constraints in `syn/`. Arrays over 4,096 bits go to the PDK's SRAM and register-file macros through the synthesis versions of the RAM wrappers in `syn/ram`. Timing is judged by the layout estimate of synthesis, taken as the lower of two figures: the worst path by module (`report_estimate`), and the timing of the whole, which also follows paths across the borders of the kept modules that synthesis builds apart (the flit packer and the receive buffer in the whole top). `syn/check_timing.py` fails a top on either. Runs before cf8823e were judged by the first figure alone. Areas include the macros. Section 3.9 of `doc/microarchitecture.rst` gives the budgets. Synthesis does not time the reset, because the reset net has no buffers before placement, and the layout times its release (section Place and route).
+`make synth` synthesizes each unit alone and then the whole `tsy_scb` at full size (both token arrays at 32K lines) for ASAP7 at 450 MHz (2,222 ps) at the slow corner, from one set of constraints in `syn/`. The synthesis versions of the RAM wrappers in `syn/ram` place arrays in the PDK's SRAM and register-file macros (section 3.9 of `doc/microarchitecture.rst`). Timing is judged by the layout estimate of synthesis, taken as the lower of two figures: the worst path by module (`report_estimate`), and the timing of the whole, which also follows paths across the borders of the kept modules that synthesis builds apart. `syn/check_timing.py` fails a top on either figure unless the path is listed in `syn/known_misses.txt`, which lists none. Areas include the macros. Synthesis does not time the reset, because the reset net has no buffers before placement, and the layout times its release (section Place and route).
 
-The results are listed below with the commit of the tree each was measured on.
+The results below are from one run of `make synth` on e14f314 for the units and e438136 for the whole top, whose tracker differs from e14f314 in one select that reads an address at a held index (two threads, beside layout runs on the same eight-core machine). The timer column gives the slack of the synthesized netlist with an ideal clock and wires by fan-out, which reads far worse where one gate drives many macro pins and is not used to judge timing.
 
-| Unit | Top module | Slack (ps) | Area (um²) | Cells | Tree |
-|---|---|---|---|---|---|
-| CXS port | `tsy_cxs_port` | 524 | 766 | 4,612 | 4cc6c87 |
-| Flit packer | `tsy_flit_packer` | 2 | 9,386 | 62,327 | 407a14c |
-| Receive buffer | `tsy_rx_buffer` | 1 | 18,807 | 105,207 | 8960d0d |
-| Router | `tsy_router` | 5 | 4,781 | 33,804 | 869a10f |
-| Link agent | `tsy_link_agent` | -22 (by module -2.7) | 90,680 | 541,000 | d3f514f |
-| Mesh interface | `tsy_mesh_if` | 59 | 12,684 | 72,109 | 869a10f |
-| Token cache | `tsy_tcache` | 28 | 290,922 | 801,141 | 193d60b |
-| Home filter | `tsy_hfilter` | 2 | 124,012 | 255,989 | 193d60b |
-| Persistent table | `tsy_ptable` | 7 | 4,030 | 30,611 | 869a10f |
-| Request tracker | `tsy_req_tracker` | 11 | 74,617 | 485,025 | b441c67 |
-| Request engine | `tsy_req_engine` | 53 (timer -378) | 32,853 | 235,097 | 6800e2b |
-| Token arrival | `tsy_token_arrival` | 71 | 11,303 | 56,755 | 6800e2b |
-| Control | `tsy_ctrl` | 5 | 830 | 4,554 | 4cc6c87 |
-| Whole instance | `tsy_scb` | -141 (by module -50) | 606,949 | 2,196,756 | cf8823e |
+| Unit | Top module | Slack (ps) | Timer (ps) | Area (um²) | Cells | Macros | Seconds |
+|---|---|---|---|---|---|---|---|
+| CXS port | `tsy_cxs_port` | 502 | 574 | 769 | 4,631 | 0 | 1 |
+| Flit packer | `tsy_flit_packer` | 68 | 30 | 9,466 | 62,866 | 0 | 13 |
+| Receive buffer | `tsy_rx_buffer` | 52 | 191 | 19,386 | 106,786 | 15 | 27 |
+| Router | `tsy_router` | 1 | -71 | 5,156 | 35,014 | 0 | 13 |
+| Link agent | `tsy_link_agent` | 5 | -57 | 92,463 | 550,404 | 45 | 95 |
+| Mesh interface | `tsy_mesh_if` | 11 | -76 | 12,763 | 72,768 | 8 | 18 |
+| Token cache | `tsy_tcache` | 40 | -254 | 294,255 | 824,552 | 512 | 195 |
+| Home filter | `tsy_hfilter` | 5 | -377 | 124,914 | 262,014 | 256 | 57 |
+| Persistent table | `tsy_ptable` | 65 | -87 | 5,063 | 38,690 | 0 | 7 |
+| Request tracker | `tsy_req_tracker` | 12 | -423 | 74,976 | 485,378 | 40 | 135 |
+| Request engine | `tsy_req_engine` | 43 | -415 | 34,973 | 243,318 | 8 | 69 |
+| Token arrival | `tsy_token_arrival` | 71 | 26 | 11,303 | 56,755 | 11 | 11 |
+| Control | `tsy_ctrl` | 5 | 105 | 830 | 4,554 | 0 | 1 |
+| Whole instance | `tsy_scb` | -35 (by module -30) | -362 | 622,019 | 2,349,566 | 1,730 | 476 |
 
-Every unit but the link agent met 450 MHz alone on the tree of its row, the rows before cf8823e judged by the worst path by module alone. The link agent met with 9 ps at 869a10f and missed by 293 ps at 407a14c and 9eb88e5, from `link_up_i` through the packer's start decision into the receive buffer's credit counter. At 8960d0d the link agent registers `LINK_UP` before each packer, and the credit counter registers the credits that the packer takes and subtracts them a cycle later, so the start decision ends at that register. The path from `link_up_i` is gone, and the link agent now misses by 78 ps on the router's local delivery of the second request sink of each lane, from an injection FIFO's read pointer through the sink's pick and a select net of 108 loads to `dlv_req2_pkt_o`, which ends at an output port and carries the output delay of the unit alone. Both runs at 8960d0d used two threads (`tools/run_synth`, as `make synth` runs it) on a loaded machine, and took 1,383 s (link agent) and 299 s (receive buffer) of wall-clock time. The receive buffer's estimate fell from 51 ps to 1 ps, on a path from a header bank's free list into the queue metadata that the credit change does not touch, and its timer slack is -268 ps on the line store's read address. The home filter meets it by 2 ps, on its worst estimated path from a bank's response queue count to the merged response port. The timer's worst path of both tag arrays, with wide nets unbuffered, runs through the stage-4 bypass into the stage-5 set register, at -209 ps in the home filter and -384 ps in the token cache. The rows of the request tracker, the request engine and token arrival were measured on the RTL of this tree (`tools/run_synth`, as `make synth` runs it, two threads, 148 s, 67 s and 9 s). The request tracker picks its 192 miss entries in twelve groups of 16 with a round-robin over the groups, and links a new entry behind the last entry of its line one cycle after intake, so the 192-way line compare has a stage of its own. The timer, with wide nets unbuffered, reports -332 ps in the tracker, on its write-back slots' handoff register, and -378 ps in the engine, from `kick_i` into an entry's state. The whole instance has not been synthesized at full size with the 192 miss entries. The quiesce credit hold came after the runs of the other rows and has not been synthesized. The whole top took 2,195 s of wall-clock time with two threads on a loaded machine and at most 3.4 GB. The CXS port, the receive buffer and the control unit were synthesized again at 4cc6c87, after their link error fields became counts, with one thread each (`tools/run_synth`, as `make synth` runs it). The receive buffer took 397 s, and its timer slack, with wide nets unbuffered, was -253 ps. The whole instance and the link agent have not been synthesized with the counts.
+Every unit meets 450 MHz alone. The whole instance misses, on the paths below. The timing of the whole names only its latest path, and the worst paths by module name at most four paths of each kind (from a port or a register, to a port or a register) in each module built apart, so further paths can miss that neither list shows. The whole top peaked at about 4.9 GB, and a run beside layouts that filled the machine's memory ended with "out of memory" under the 6 GiB cap of `tools/run_synth`.
 
-The misses are listed below. The timing of the whole names only its latest path, and the worst paths by module name at most four paths of each kind (from a port or a register, to a port or a register) in each module built apart, so a unit can miss on further paths that neither list shows.
+| Start | End | Slack (ps) | Figure |
+|---|---|---|---|
+| request engine entry state `u_entries.g_entry[9].u_entry.state_q[2]` | the forwarding stage's yield pick `u_forward.u_yield_pick.hold_index_q[0]` | -35 | whole |
+| receive buffer head register `u_heads.g_queue[*].valid_q`, `head_q` | `pkt_valid_o`, `pkt_o` to the router | -30 to -27 | by module |
+| receive buffer `rtn_owed_o` | flit packer `rtn_owed_i` | -6 | by module |
 
-| Top | Tree | Start | End | Slack (ps) | Figure |
-|---|---|---|---|---|---|
-| `tsy_scb` | cf8823e | `u_engine/u_intake.g_tc_answer[12].u_fifo.read_ptr_q` | `u_engine/u_entries.g_entry[30].u_entry.state_q[3]` | -141 | whole |
-| `tsy_scb` | cf8823e | `u_link_agent/g_port[0].port_up_q` (ports 0, 1, 2) | `u_link_agent/g_port[0].u_packer/link_en_i` | -50, -23, -22 | by module |
-| `tsy_scb` | cf8823e | `u_link_agent/crd_idle_q[3]` | `u_link_agent/g_port[0].u_packer/crd_idle_i[3]` | -21 | by module |
-| `tsy_scb` | cf8823e | receive buffer `u_credits.owed_q[18]` | `rtn_owed_o[18]` (met alone) | -22 | by module |
-| `tsy_link_agent` | d3f514f | `g_port[2].u_rx_buffer.g_bank[0].u_store.free_q[122]` | `g_port[2].u_rx_buffer.u_queues.meta_q[189][7]` | -22 | whole |
-| `tsy_link_agent` | d3f514f | receive buffer `u_heads.g_queue[3].g_short.u_fifo.read_ptr_q[0]` | receive buffer `pkt_o[1935]` | -2.7 | by module |
-
-The link agent at d3f514f was synthesized with two threads on a shared machine (`tools/run_synth tsy_link_agent`, as `make synth` runs it). The three paths that missed at 8960d0d (-78 ps to `dlv_req2_pkt_o`, -21 ps into a line store free list and -18 ps from `port_up_q` into the packer's `data_shared_q`) are not among its worst paths. The router's injection queues now keep their head in a register of its own with the copy mask formed at staging, and the packer subtracts the header and data credits that it takes one cycle later. Both misses that remain lie inside the receive buffer, which the link agent change did not touch. Two runs of the same logic gave -19 ps and +1.3 ps on the receive buffer's head output, so that figure moves by about 20 ps between runs. A registered offer for the second request sink of each lane was tried and dropped, because `router_lanes` then measured 4.50 requests a cycle against 5.
-
-The timer of the whole top, with ideal clocks and wide nets unbuffered, reads -749 ps at cf8823e, and all of its 200 worst endpoints are request engine entry states reached from the mesh interface's response queue (`u_mesh_if/u_rx_rsp.u_queue.read_ptr_q[0]`), through a net of 36 loads that layout buffers. It is not used to judge timing.
-
-The link paths of cf8823e all lead, through the packer's ready to the router and the router's pop of a receive buffer head, into the receive buffer's credit counter, or through the packer's start decision into the same counter. At 407a14c the packer sends a link-control credit packet on a registered decision, after at least one idle cycle, so neither the owed sum nor the idle limit is on its start path, and the receive buffer counts released slots a cycle after their release. In the link agent alone the packer's ready then has 169 ps to spare, and none of these paths is among the worst. At 8960d0d the receive buffer's `rtn_owed_o` is the count net of the taken register, so the path from `owed_q` to that port now holds a subtractor, and the adders of the count after the packer's decision are gone. In the link agent alone at 8960d0d no path to `rtn_owed_o` is among the receive buffer's worst (the least of those to a port has 8.6 ps). The receive buffer's line in `syn/known_misses.txt` stays until a whole-top run shows it met. The link agent's misses are not listed there, so `make synth` fails on them.
+Both receive buffer paths leave a flop or a port of the receive buffer and end at the border of the next unit, which synthesis builds apart, so the budget of the border decides them. In the receive buffer alone and in the link agent alone they meet.
 
 ### Macro timing at each corner
 
-The kit's Liberty files for `fakeram7_128x64`, `fakeram7_256x32` and `fakeregfile_128x64` exist at the typical corner only (TT, 0.7 V, 25 C). Synthesis reads them beside the slow-corner cells, and the layout reads the same files at both its corners (`syn/pnr/config.mk`). Every macro arc (218 ps from clock to read data, 50 ps of setup) is therefore timed at its typical value at the slow and at the fast corner, and no derate is applied. The kit's flop `DFFHQNx1_ASAP7_75t_R` takes 1.41 to 1.58 times its typical clock-to-output delay at the slow corner and 0.67 to 0.73 times at the fast corner. By that ratio a path out of a macro can lose up to about 130 ps at the slow corner and a path into one about 30 ps, which none of the slacks above include. At the fast corner the typical figures are pessimistic for setup and optimistic for hold by up to about 70 ps on paths out of a macro. No macro path has been timed under such a derate.
+The kit's Liberty files for `fakeram_32x46`, `fakeram7_128x64`, `fakeram7_256x32` and `fakeregfile_128x64` exist at the typical corner only (TT, 0.7 V, 25 C). Synthesis reads them beside the slow-corner cells, and the layout reads the same files at both its corners (`syn/pnr/config.mk`). Every macro arc (218 ps from clock to read data, 50 ps of setup) is therefore timed at its typical value at the slow and at the fast corner, and no derate is applied. The kit's flop `DFFHQNx1_ASAP7_75t_R` takes 1.41 to 1.58 times its typical clock-to-output delay at the slow corner and 0.67 to 0.73 times at the fast corner. By that ratio a path out of a macro can lose up to about 130 ps at the slow corner and a path into one about 30 ps, which none of the slacks below include. At the fast corner the typical figures are pessimistic for setup and optimistic for hold by up to about 70 ps on paths out of a macro. No macro path has been timed under such a derate.
 
 ### RAM wrapper check
 
-`make ramcheck` checks the synthesis versions of the RAM wrappers (`syn/ram`) against the behavioural ones (`rtl/common/tsy_ram_*.sv`). One testbench, `syn/ramcheck/tb_ram_wrap.sv`, drives ten wrapper shapes, listed in the table below, each filled and then given 4,000 cycles of random reads and writes, with addresses drawn towards the ends of the macro banks. Every read is checked against a model of the testbench, including a read of the word written at the same edge (old word) and read data held between reads. The testbench runs on the behavioural wrappers and on the synthesis wrappers with simulation models of the three macros written for this check (`syn/ramcheck/fakeram7_128x64.sv`, `fakeram7_256x32.sv`, `fakeregfile_128x64.sv`), in both simulators, and `syn/ramcheck/check_ramcheck.py` fails unless every run passes and both builds give the same read signature for each shape.
+`make ramcheck` checks the synthesis versions of the RAM wrappers (`syn/ram`) against the behavioural ones (`rtl/common/tsy_ram_*.sv`). One testbench, `syn/ramcheck/tb_ram_wrap.sv`, drives thirteen wrapper shapes, listed in the table below, each filled and then given 4,000 cycles of random reads and writes, with addresses drawn towards the ends of the macro banks. Every read is checked against a model of the testbench, including a read of the word written at the same edge (old word) and read data held between reads. The testbench runs on the behavioural wrappers and on the synthesis wrappers with simulation models of the four macros written for this check (`syn/ramcheck/fakeram_32x46.sv`, `fakeram7_128x64.sv`, `fakeram7_256x32.sv`, `fakeregfile_128x64.sv`), in both simulators, and `syn/ramcheck/check_ramcheck.py` fails unless every run passes and both builds give the same read signature for each shape.
 
 The shapes are chosen to reach each tiling case of the synthesis wrappers.
 
 | Wrapper | Shapes (width x depth) | Tiling in the synthesis version |
 |---|---|---|
 | `tsy_ram_1rw` | 40 x 64 | flops |
+| `tsy_ram_1rw` | 40 x 32, 63 x 32, 85 x 16 | one, two, or two part-filled `fakeram_32x46` columns |
 | `tsy_ram_1rw` | 100 x 128, 64 x 96 | one bank of `fakeram7_128x64`, two columns or a part bank |
 | `tsy_ram_1rw` | 70 x 600, 32 x 256 | three banks of three `fakeram7_256x32` columns, or one macro |
 | `tsy_ram_1r1w` | 20 x 100 | flops |
 | `tsy_ram_1r1w` | 130 x 96, 512 x 192, 9 x 1024, 64 x 128 | `fakeregfile_128x64` in one to eight banks and one to eight columns |
 
-The macro models follow the pins of the Liberty files and assume that read data change only on a read and that a read of a word being written at the same edge returns the old word. The Liberty files state neither, and the kit's own Verilog models differ (their read data become unknown after a cycle without a read), so the check rests on that reading of the macros. It passed at 884f8b7 with seeds 1 and 2 in both simulators, in 80 s of wall-clock time. A copy of the two-port synthesis wrapper whose bank select was taken from the unregistered read address failed it in both ways (model and signature).
+The macro models follow the pins of the Liberty files and assume that read data change only on a read and that a read of a word being written at the same edge returns the old word. The Liberty files state neither, and the kit's own Verilog models differ (their read data become unknown after a cycle without a read), so the check rests on that reading of the macros. It passed at 8113d8e with all thirteen shapes, seeds 1 and 2 in both simulators, in 50 s of wall-clock time. A copy of the two-port synthesis wrapper whose bank select was taken from the unregistered read address failed it in both ways (model and signature), and a copy of the `fakeram_32x46` model that dropped one data bit failed it with 3,916 errors.
 
 ## Place and route
 
-`make pnr` takes each unit of `PNR_UNITS` in the Makefile, one after another, from synthesis through the stock OpenROAD flow on ASAP7 to a routed layout, and then proves the routed netlist equal to the unit's RTL. The whole instance has about 1.6 million cells at full size, far past the 40,000 cells that one layout run is meant to carry, so it is laid out unit by unit. The token cache and the home filter are cut to 4K lines by their `LINES` parameter (`PNR_PARAMETERS_tsy_tcache` and `PNR_PARAMETERS_tsy_hfilter` in the Makefile, given to synthesis as top parameters). Every unit uses one set of layout settings (`syn/pnr/config.mk`) and the synthesis constraints (`syn/tsy_scb.sdc`, with separate minimum and maximum delays on every port), at 450 MHz and at the slow (WC) and fast (BC) corners. `syn/pnr/check_pnr.py` prints a table per unit and fails on a missing report or figure, an unrouted net, a wiring fault, a DRC violation of the router, a negative setup, hold, recovery or removal slack at either corner, a set or clear pin reached by `rst_ni` without a recovery and a removal check at each corner, or a proof that did not end in equality. The tools behind each step are described in `tools/README.rst`.
+`make pnr` takes each unit of `PNR_UNITS` in the Makefile, one after another, from synthesis through the stock OpenROAD flow on ASAP7 to a routed layout, and then proves the routed netlist equal to the unit's RTL. The whole instance has about 2.3 million cells at full size, far past the 40,000 cells that one layout run is meant to carry, so it is laid out unit by unit, and every unit of the instance is laid out whole. The token cache and the home filter are cut to 4K lines by their `LINES` parameter (`PNR_PARAMETERS_tsy_tcache` and `PNR_PARAMETERS_tsy_hfilter` in the Makefile, given to synthesis as top parameters). At that size a tag bank way holds 16 (token cache) or 32 (home filter) sets and is placed in two `fakeram_32x46` macros. Every unit uses one set of layout settings (`syn/pnr/config.mk`) and the synthesis constraints (`syn/tsy_scb.sdc`, with separate minimum and maximum delays on every port), at 450 MHz and at the slow (WC) and fast (BC) corners. `syn/pnr/check_pnr.py` prints a table per unit and fails on a missing report or figure, an unrouted net, a wiring fault, a DRC violation of the router, a negative setup, hold, recovery or removal slack at either corner, a set or clear pin reached by `rst_ni` without a recovery and a removal check at each corner, or a proof that did not end in equality. The proof starts both netlists from one clock of reset and keeps every x of the RTL free, so the RTL reads every array at an index held inside it. The tools behind each step are described in `tools/README.rst`.
 
 The constraints cut every path from `rst_ni`, because its net has no buffers in synthesis or before global placement, where the resizer buffers it. `syn/pnr/reset_timing.tcl` takes the cut back before clock tree synthesis, so the later repair steps and the corner report time the release of the reset as recovery and removal against `clk_i`, with the delays of every other input port (667 ps late, 111 ps early). The setup and hold columns take every check, so they include recovery and removal. A unit laid out alone times the reset from its own port, and the net from the instance's `rst_ni` to the units is not timed, because the whole instance is not laid out.
 
-The RAM macros have their signal pins on M4 at one side edge, 24 nm from the ends of their own M4 supply straps, and a via dropped from M5 into such a pin, or just behind it, breaks the spacing, end-of-line and corner rules against those straps. After macro placement `syn/pnr/macro_pin_tracks.tcl` therefore moves each macro sideways by at most half an M5 pitch, so that its edge pins lie midway between two M5 tracks, and blocks the M5 track just behind the pins over the macro's height. The request engine keeps a macro halo of 6 um (`PNR_MACRO_HALO_tsy_req_engine`) and the request tracker is placed at 35% utilization (`PNR_UTILIZATION_tsy_req_tracker`), against 2 um and 45% for the other units.
+The RAM macros have their signal pins on M4 at one side edge, 24 nm from the ends of their own M4 supply straps, and a via dropped from M5 into such a pin, or just behind it, breaks the spacing, end-of-line and corner rules against those straps. After macro placement `syn/pnr/macro_pin_tracks.tcl` therefore moves each macro sideways by at most half an M5 pitch, so that its edge pins lie midway between two M5 tracks, and blocks the M5 track just behind the pins over the macro's height. Units whose macros or pins need more room have settings of their own in `syn/pnr/config.mk`, listed below. Every other unit is placed at 45% utilization with a macro halo of 2 um.
 
-The units below were laid out with `make pnr PNR_UNITS='...'` and two or three cores (`NUM_CORES`) on a shared machine, and are listed with the commit of the tree each was run on. Layout cells count the port buffers and repair cells and leave out fillers and taps. Seconds are wall-clock time for synthesis, layout and proof together, and a dash marks a figure that the run did not write.
+| Unit | Setting | Reason |
+|---|---|---|
+| Router | 11% utilization | 31,516 ports set the die |
+| Request engine | 6 um macro halo | its eight data macros stood 3 to 6 um apart |
+| Receive buffer, link agent | 6 um macro halo | two tie nets of a macro's write mask pins met on the last free M5 track beside its pins |
+| Request tracker | 35% utilization, macros in rows along the top and bottom edges with a pin channel each (`syn/pnr/tracker_macros.tcl`), clock tree skew bounded to 40 ps | the line RAM macros congested global routing, and an unbounded tree skewed its 67,000 registers by up to 333 ps |
+| Token cache | 30% utilization | its 512 small macros left about 11,000 tracks of global routing overflow at 45% (no run at 30% has reached global routing) |
 
-| Unit | Top module | Synthesis cells | Layout cells | Area (um²) | Setup WC (ps) | Hold WC (ps) | Recovery WC (ps) | Removal WC (ps) | Setup BC (ps) | Hold BC (ps) | Recovery BC (ps) | Removal BC (ps) | DRC | Routed nets | Proof | Seconds | Tree |
-|---|---|---|---|---|---|---|---|---|---|---|---|---|---|---|---|---|---|
-| CXS port | `tsy_cxs_port` | 4,631 | 7,186 | 965 | 611 | 46 | 1,334 | 66 | 726 | 31 | 1,425 | 74 | 0 | 8,348 of 8,348 | equal | 54 | f694897 |
-| Control | `tsy_ctrl` | 4,554 | 5,642 | 917 | 269 | 17 | 1,025 | 80 | 562 | 29 | 1,292 | 83 | 0 | 6,306 of 6,306 | equal | 79 | 61bbb31 |
-| Persistent table | `tsy_ptable` | 38,690 | 45,475 | 5,570 | 373 | 27 | 1,306 | 27 | 682 | 35 | 1,422 | 49 | 0 | 46,063 of 46,063 | equal | 148 | f694897 |
-| Router | `tsy_router` | 35,014 | 77,931 | 8,479 | 86 | 62 | 974 | 95 | 462 | 25 | 1,257 | 68 | 0 | 91,066 of 91,066 | equal | 577 | 61bbb31 |
-| Flit packer | `tsy_flit_packer` | 62,443 | 77,626 | 10,591 | 116 | 33 | 1,318 | 61 | 484 | 33 | 1,443 | 63 | 0 | 79,732 of 79,732 | not proved (exit 2) | 961 | f694897 |
-| Request engine | `tsy_req_engine` | 231,526 | 303,413 | 39,005 | 44.3 | 40.9 | 503.4 | 98.9 | 452.5 | 15.1 | 1,048.4 | 76.8 | 0 | 308,608 of 308,608 | not proved (exit 2) | 3,238 | c9bcdbf |
-| Request engine | `tsy_req_engine` | 235,097 | 314,376 | 39,524 | 17.2 | 19.5 | 760.8 | 115.7 | 456.7 | 15.5 | 1,187.9 | 82.2 | 0 | 319,573 of 319,573 | not proved (exit 2) | 4,481 | 63b541f |
-| Request tracker | `tsy_req_tracker` | 485,025 | – | – | – | – | – | – | – | – | – | – | 1,331 | not all | not run | 2,492 | 93bcff3 |
-| Token arrival | `tsy_token_arrival` | 56,755 | 72,310 | 12,610 | 263.1 | 30.9 | 769.7 | 158.4 | 602.9 | 20.0 | 1,151.5 | 110.1 | 0 | 74,943 of 74,943 | equal | 256 | 63b541f |
-| Receive buffer | `tsy_rx_buffer` | 105,207 | 120,714 | 20,060 | 146.2 | 50.6 | 510.1 | 78.4 | 916.3 | 15.0 | 1,050.5 | 69.7 | 0 | 122,257 of 122,257 | equal | 968 | 63b541f |
+The units below were laid out on the RTL of this tree with `make pnr PNR_UNITS='...'` and two or three cores (`NUM_CORES`), several runs at once on the eight-core machine, and are listed with the commit of the tree each was run on. Between those commits and this tree no source of the unit changed, except where a note says so. A plain `make pnr` runs every unit one after another and has not been run as one command. Layout cells count the port buffers and repair cells and leave out fillers and taps. Seconds are wall-clock time for synthesis, layout and proof together, and memory is the peak of the layout steps.
 
-The router has 31,516 ports, so its die is sized for its pins (11% utilization against 45% for the other units), and its port buffers more than double its cell count. Its proof took 214 s of the 577.
+| Unit | Top module | Synthesis cells | Layout cells | Area (um²) | Setup WC (ps) | Hold WC (ps) | Recovery WC (ps) | Removal WC (ps) | Setup BC (ps) | Hold BC (ps) | Recovery BC (ps) | Removal BC (ps) | DRC | Routed nets | Proof | Seconds | Memory (GB) | Tree |
+|---|---|---|---|---|---|---|---|---|---|---|---|---|---|---|---|---|---|---|
+| CXS port | `tsy_cxs_port` | 4,631 | 7,186 | 965 | 610.8 | 45.8 | 1,334.2 | 66.4 | 726.3 | 31.1 | 1,425.0 | 74.1 | 0 | 8,348 of 8,348 | equal | 57 | 0.4 | 62779d1 |
+| Control | `tsy_ctrl` | 4,554 | 5,642 | 917 | 268.8 | 16.9 | 1,024.9 | 80.1 | 562.4 | 28.8 | 1,292.2 | 83.3 | 0 | 6,306 of 6,306 | equal | 66 | 0.4 | 62779d1 |
+| Persistent table | `tsy_ptable` | 38,690 | 45,475 | 5,570 | 373.3 | 26.7 | 1,305.8 | 26.7 | 682.3 | 35.0 | 1,421.6 | 49.3 | 0 | 46,063 of 46,063 | equal | 154 | 0.9 | 62779d1 |
+| Router | `tsy_router` | 35,014 | 77,931 | 8,479 | 86.3 | 61.7 | 973.6 | 95.1 | 461.8 | 25.4 | 1,257.4 | 68.0 | 0 | 91,066 of 91,066 | equal | 1,046 | 1.4 | 62779d1 |
+| Flit packer | `tsy_flit_packer` | 62,866 | 78,653 | 10,710 | 81.2 | 43.7 | 1,186.1 | 77.0 | 468.0 | 30.5 | 1,376.4 | 62.9 | 0 | 80,748 of 80,748 | equal | 305 | 1.2 | 2760521 |
+| Receive buffer | `tsy_rx_buffer` | 106,786 | 120,774 | 20,614 | 521.3 | 44.2 | 862.0 | 65.9 | 1,023.3 | 9.7 | 1,224.1 | 58.7 | 0 | 122,371 of 122,371 | equal | 534 | 2.1 | 62779d1 |
+| Mesh interface | `tsy_mesh_if` | 72,768 | 90,658 | 14,318 | 247.9 | 57.2 | 888.8 | 108.3 | 547.4 | 10.5 | 1,234.2 | 80.6 | 0 | 94,311 of 94,311 | equal | 484 | 1.5 | 2760521 |
+| Token arrival | `tsy_token_arrival` | 56,755 | 72,310 | 12,610 | 263.1 | 30.9 | 769.7 | 158.4 | 602.9 | 20.0 | 1,151.5 | 110.1 | 0 | 74,943 of 74,943 | equal | 952 | 1.3 | 62779d1 |
+| Home filter, 4K lines | `tsy_hfilter` | 268,519 | 318,893 | 59,407 | 102.8 | 40.1 | 714.1 | 160.8 | 494.4 | 11.2 | 1,151.3 | 97.9 | 0 | 327,742 of 327,742 | equal | 1,550 | 5.1 | 62779d1 |
+| Request engine | `tsy_req_engine` | 243,318 | 309,179 | 40,898 | 81.5 | 42.5 | 303.1 | 127.1 | 518.7 | 17.7 | 976.1 | 86.1 | 0 | 314,373 of 314,373 | equal | 2,966 | 4.7 | e14f314 |
+| Request tracker | `tsy_req_tracker` | 485,378 | 614,725 | 85,837 | 134.7 | 66.2 | 167.6 | 198.9 | 509.4 | 22.0 | 894.2 | 103.5 | 0 | 620,292 of 620,292 | no answer (exit 2) | 5,142 | 9.2 | 62779d1 (one select changed since) |
+| Token cache, 4K lines | `tsy_tcache` | 856,550 | – | – | – | – | – | – | – | – | – | – | – | – | not run | – | 7.6 | 2760521 (stopped in clock tree synthesis) |
+| Link agent | `tsy_link_agent` | 550,404 | – | – | – | – | – | – | – | – | – | – | – | – | not run | – | – | not laid out on this tree |
 
-The flit packer met timing, routing and DRC at both corners, but its proof ended with exit 2 (no answer) at f694897, with 790 registers of the reference left without a partner, as it did at c59ae47 (789), so the packer has not passed `make pnr`. The mesh interface was laid out twice at f694897 and did not route cleanly. At the 45% utilization of the other units the router left 686 DRC violations (170 shorts, 260 metal spacing and 256 end-of-line and cut rules), all within an area of about 30 by 70 um, and at 30% it left 894, spread over the die, so the flow stopped at its final report on the shorts. The request engine routes with no router violation and meets setup and hold at both corners, but its proof has not ended in equality, so it has not passed `make pnr`. Its eight `fakeram7_256x32` macros stand along the top edge of the die with a 6 um halo. At c9bcdbf, before the engine's answer checks, the proof ended with exit 2 when its 1,800 s budget ran out, with 572 registers of the reference left without a partner, and at 63b541f, with the checks, it ended the same way, finding no relation between the registers of the two netlists within its budget. That run took 2,611 s of layout and 1,792 s of proof with two cores beside other runs, and at most 4.8 GB.
-
-The request tracker has not passed `make pnr` in three attempts. The first two, at 45% utilization, stopped in global routing on congestion among the macros along the top edge of the die (GRT-0232), the second on the tracker's line queues with 72 macros, -275 ps of setup slack at the slow corner after clock tree synthesis and 4,165 s. The third, at 93bcff3 with the tracker RTL of this tree (40 macros, the acknowledge map gone) and 35% utilization, passed global routing with 3,931 tracks of overflow left near (32, 391) um, and detailed routing stopped after five rounds with 1,331 violations (408 dead ends, 305 shorts and 289 end-of-line keep-out among them), most over the line RAM macros of the grant stage, and unrouted nets. Its clock tree repair inserted 89,124 hold buffers and left -234 ps of setup slack at the slow corner, on a path from the collect stage's token register to `snoop_done_ready_o`, so the tracker misses 450 MHz in layout even where it routes. That run used the macro shift of the present script without the blocked track, took 2,492 s (190 s of synthesis) and at most 10.0 GB, beside other runs, and wrote no corner figures or proof.
-
-Token arrival and the receive buffer passed `make pnr` at 63b541f, in 256 s and 968 s with two cores beside other runs, and at most 1.3 GB and 1.9 GB. The home filter and token cache at 4K lines and the link agent have not been laid out. A plain `make pnr` runs every unit.
-
-The SECDED decoder (`tsy_secded_dec`, in the receive buffer, the flit packer and the tag banks) was rewritten after these runs so that Verilator simulates it faster. `tools/run_rtl_eq` proved the new and the old module each equal to one netlist of the new module at every data width that the design and its testbenches use (20, 53, 56, 58, 59, 64, 74, 77, 79, 128 and 512 bits). The layouts, synthesis rows and gate-level runs above were not made again on the new decoder.
+Ten of the thirteen units pass. The request tracker routes and meets timing but its proof gave no answer, the token cache at 4K lines has not been laid out to the end, and the link agent has not been laid out on this tree (known issues). The proofs of the larger units took most of their time: 1,490 s of the request engine's 2,966 s with three cores. The request engine's proof starts from its reset and needs every array read held inside the array, as described in `tools/README.rst`.
 
 `make gate` synthesizes two netlists and runs one test on each in the four-state simulator with the PDK's cell models, every flop starting at X. The CXS port runs `cxs_traffic` (seed 1) in `tb_cxs_link`. The whole `tsy_scb` is synthesized with both token arrays at 4,096 lines (`GATE_LINES` in the Makefile, the size that the layout takes) and runs `scb_smoke` (seed 1) in `tb_scb_smoke`, to which the define `SCB_NETLIST_LINES` gives the same size, because a netlist has no parameters. The RAM macros run on the models of `syn/ramcheck`. A check bound to each top (`syn/pnr/cxs_port_known.sv` and `syn/pnr/scb_known.sv`) fails the run if any control output is unknown on a clock edge after the first one out of reset. Valids, credits, CXS control pins and their check bits, link states, error outputs, the interrupt and the APB ready and error are checked, and flits, CXS data and control words and APB read data are not. A netlist is made again only when the RTL, the synthesis RAM wrappers or the constraints change. At 4,096 lines each tag bank way is placed in two `fakeram_32x46` macros, and the whole top's run is given 14 GiB of synthesis memory.
 
@@ -186,7 +181,7 @@ make lint     # Verilator -Wall and slang on each shipped build
 make test     # CI's selection of runs in both simulators, with a pass/fail summary
 make test ALL=1  # every seed of every test in both simulators
 make elab     # the synthesis reader's check for latches, loops, undriven and multiply driven nets
-make synth    # every unit and the full top at 450 MHz, slow corner (outside CI, the top alone about 24 minutes)
+make synth    # every unit and the full top at 450 MHz, slow corner (outside CI, the top alone 8 to 24 minutes)
 make ramcheck # the synthesis RAM wrappers on macro models against the behavioural ones (outside CI)
 make pnr      # each unit placed, routed at both corners and proved equal to its RTL (outside CI)
 make gate     # the CXS port's and the whole bridge's netlists in a test each, started from X (outside CI)
@@ -196,7 +191,7 @@ make model    # the Murphi protocol models (outside CI; needs the rumur package)
 make formal   # every proof task of dv/formal, each under a wall-clock limit, with a pass/fail summary
 ```
 
-CI runs `.ci/run`, which calls `make lint` beside `make test`, then `make coverage`, `make formal`, `make mutants` and `make elab`, with the parallelism taken from the core count, and prints its own wall-clock and processor time at the end. Every Verilator testbench is built once, with line, branch and cover point coverage, and all its seeds run on that build, so `make coverage` only merges and checks what the test runs wrote. The bridge wrapper of the plane tests and the link agent of the link plane are built once as Verilator libraries and linked into their testbenches. Further seeds of a unit test run in the simulator that runs them cheaper. The first seed runs in both simulators where that is Verilator or where the line, branch and cover point figures need its Verilator run, and otherwise in the four-state simulator alone, so seven unit testbenches are not built by Verilator in CI. On the coverage files of the clean-clone CI run of 25baf0f, the Verilator runs so kept hit the same 98.8% of lines, 98.0% of branches and every cover point as all of that run's (`make coverage`). A plane or error-path test runs its first seed alone, in Verilator, and six of them also in the four-state simulator with shorter windows, and the ideal-bridge tests run in the four-state simulator alone. In CI every plane and error-path test but the five that measure a target runs at a shorter length, given by the `ci:` plusargs of its line in `tests.list`. `make test ALL=1` runs every seed of every test in both simulators at full length (section 1.6 of `doc/test_plan.rst`). A clean-clone run of `.ci/run` at 2d50112 on the otherwise idle eight-core machine took 1,145 s of wall-clock time and 120 processor-minutes (known issues). The tools, their versions and their command lines are described in `tools/README.rst`.
+CI runs `.ci/run`, which calls `make lint` beside `make test`, then `make coverage`, `make formal`, `make mutants` and `make elab`, with the parallelism taken from the core count, and prints its own wall-clock and processor time at the end. Every Verilator testbench is built once, with line, branch and cover point coverage, and all its seeds run on that build, so `make coverage` only merges and checks what the test runs wrote. The bridge wrapper of the plane tests and the link agent of the link plane are built once as Verilator libraries and linked into their testbenches. Further seeds of a unit test run in the simulator that runs them cheaper. The first seed runs in both simulators where that is Verilator or where the line, branch and cover point figures need its Verilator run, and otherwise in the four-state simulator alone, so seven unit testbenches are not built by Verilator in CI. On the coverage files of the clean-clone CI run of 25baf0f, the Verilator runs so kept hit the same 98.8% of lines, 98.0% of branches and every cover point as all of that run's (`make coverage`). A plane or error-path test runs its first seed alone, in Verilator, and six of them also in the four-state simulator with shorter windows, and the ideal-bridge tests run in the four-state simulator alone. In CI every plane and error-path test but the five that measure a target runs at a shorter length, given by the `ci:` plusargs of its line in `tests.list`. `make test ALL=1` runs every seed of every test in both simulators at full length (section 1.6 of `doc/test_plan.rst`). A clean-clone run of `.ci/run` at 1a7aca6 on the eight-core machine took 1,088 s of wall-clock time and 92 processor-minutes (known issues). The tools, their versions and their command lines are described in `tools/README.rst`.
 
 ## Layout
 
@@ -221,7 +216,7 @@ CI runs `.ci/run`, which calls `make lint` beside `make test`, then `make covera
 
 Each line is an open item with its reason. Tests listed in `dv/known_issues.list` fail as expected and do not fail CI.
 
-- The throughput target is not met. `scb_throughput` runs the condition of the throughput budget (clusters keep the lines they read, and each socket's footprint is twice its token cache at the way limit, so every fill evicts). It measured 0.313 completed remote reads per cycle per instance, lowest instance 0.152, against 0.45 (Verilator, seed 1, 74bb5f0), up from 0.127 (lowest 0.085) at 93d3acf. Between the two trees the tracker's eviction lookups, which went one at a time and always to the lowest slot first, were pipelined and taken round-robin, eviction posts stopped being lost, and forwarding entries began to wait on full home filter sets. Evictions now take 27 to 29 cycles on average per socket from the first `MSNP_CLEAN_INV` to the tokens leaving, where they took from 32 to 882 cycles, and the home filter sets held 7.3 lines with tokens away on average (12.7 before, the budget assumes 8), with 3 of 2,048 sets at all 16 ways (372 before). The miss entries are still the limit. The readers held 188.9 of their 192 reads open, and a read waited 248 cycles on average from the cluster's request to its first broadcast and 431 cycles from its broadcast to its first tokens, against the 427 cycles in all that 192 entries allow at 0.45 reads a cycle. Of the 181 requests sent again in the window (3.6% of 5,087 reads), the report gave 101 to a broadcast that had not yet reached every other socket, 33 to the home's read of the line through the local home that was still open, 28 to tokens of the answer still on their way to the requester, 9 to a full home filter set, 1 to tokens on their way home and 3 to a request that reached every socket and got no answer. Six are unclassified: five had already received their tokens, and their clusters got the data within 20 cycles after the broadcast left again, and one is the retry event without a broadcast of the next item. 15 requests escalated (0.29%). These figures are from the Verilator run at 89fbeca (seed 1), which measured the same throughput, reads and retries as 74bb5f0. Nearly all retries were of sockets 5 and 0, whose reads took about 1,000 cycles from the first broadcast to the data, and the retry trace (`+retry_trace`) shows broadcasts sent again leaving the pins 7 to 497 cycles after their retry event. Counters added to the tracker of a copy of the same tree show where a read waits before its first broadcast. In cycles 8,000 to 9,000 of the window a read spent 1 to 13 cycles waiting for the tag port, 10 to 12 with its acquire in flight and about 1 in the persistent table lookup, and then waited with its broadcast ready in the tracker's output, which the router's request lane refused in 76 to 80% of cycles at sockets 4, 5 and 7 (about 400 cycles a read, and 0.152 to 0.230 reads a cycle), in 63 to 67% at sockets 0, 2 and 3 (65 to 101 cycles) and in under 1% at sockets 1 and 6 (0.440 and 0.494 reads a cycle). The tracker holds one broadcast at a time, so a lane that the router refuses also holds back the other two, and a request's timer starts when its broadcast is picked, so the wait also counts against `REQ_TIMEOUT`. The request lanes of the router and the packer's order of classes between the tracker and the pins are therefore the resource that limits the figure, and they have not been changed. Why copies of the broadcasts of sockets 0 and 5 stay more than `REQ_TIMEOUT` on their way to another socket has not been traced, and is likely the same refusal at the sockets that forward them. This was the second attempt at the figure, and its best value stays 0.313 (lowest instance 0.152). After the miss entries were queued per line in arrival order, the same run measured 0.307 (lowest instance 0.182) with 162 requests sent again. `scb_throughput_evict`, in which each cluster loads and evicts its own lines, measured 0.406 (lowest instance 0.397) on the same tree, with no request sent again. Its clusters held about 165 of their 192 reads open, so that workload is close to its own limit of outstanding reads. Both tests are listed in `dv/known_issues.list`.
+- The throughput target is not met. `scb_throughput` runs the condition of the throughput budget (clusters keep the lines they read, and each socket's footprint is twice its token cache at the way limit, so every fill evicts). It measured 0.313 completed remote reads per cycle per instance, lowest instance 0.152, against 0.45 (Verilator, seed 1, 74bb5f0), up from 0.127 (lowest 0.085) at 93d3acf. Between the two trees the tracker's eviction lookups, which went one at a time and always to the lowest slot first, were pipelined and taken round-robin, eviction posts stopped being lost, and forwarding entries began to wait on full home filter sets. Evictions now take 27 to 29 cycles on average per socket from the first `MSNP_CLEAN_INV` to the tokens leaving, where they took from 32 to 882 cycles, and the home filter sets held 7.3 lines with tokens away on average (12.7 before, the budget assumes 8), with 3 of 2,048 sets at all 16 ways (372 before). The miss entries are still the limit. The readers held 188.9 of their 192 reads open, and a read waited 248 cycles on average from the cluster's request to its first broadcast and 431 cycles from its broadcast to its first tokens, against the 427 cycles in all that 192 entries allow at 0.45 reads a cycle. Of the 181 requests sent again in the window (3.6% of 5,087 reads), the report gave 101 to a broadcast that had not yet reached every other socket, 33 to the home's read of the line through the local home that was still open, 28 to tokens of the answer still on their way to the requester, 9 to a full home filter set, 1 to tokens on their way home and 3 to a request that reached every socket and got no answer. Six are unclassified: five had already received their tokens, and their clusters got the data within 20 cycles after the broadcast left again, and one is the retry event without a broadcast of the next item. 15 requests escalated (0.29%). These figures are from the Verilator run at 89fbeca (seed 1), which measured the same throughput, reads and retries as 74bb5f0. Nearly all retries were of sockets 5 and 0, whose reads took about 1,000 cycles from the first broadcast to the data, and the retry trace (`+retry_trace`) shows broadcasts sent again leaving the pins 7 to 497 cycles after their retry event. Counters added to the tracker of a copy of the same tree show where a read waits before its first broadcast. In cycles 8,000 to 9,000 of the window a read spent 1 to 13 cycles waiting for the tag port, 10 to 12 with its acquire in flight and about 1 in the persistent table lookup, and then waited with its broadcast ready in the tracker's output, which the router's request lane refused in 76 to 80% of cycles at sockets 4, 5 and 7 (about 400 cycles a read, and 0.152 to 0.230 reads a cycle), in 63 to 67% at sockets 0, 2 and 3 (65 to 101 cycles) and in under 1% at sockets 1 and 6 (0.440 and 0.494 reads a cycle). The tracker holds one broadcast at a time, so a lane that the router refuses also holds back the other two, and a request's timer starts when its broadcast is picked, so the wait also counts against `REQ_TIMEOUT`. The request lanes of the router and the packer's order of classes between the tracker and the pins are therefore the resource that limits the figure, and they have not been changed. Why copies of the broadcasts of sockets 0 and 5 stay more than `REQ_TIMEOUT` on their way to another socket has not been traced, and is likely the same refusal at the sockets that forward them. This was the second attempt at the figure, and its best value stays 0.313 (lowest instance 0.152). After the miss entries were queued per line in arrival order, the same run measured 0.307 (lowest instance 0.182) with 162 requests sent again. `scb_throughput_evict`, in which each cluster loads and evicts its own lines, measured 0.406 (lowest instance 0.397) on the same tree, with no request sent again. Its clusters held about 165 of their 192 reads open, so that workload is close to its own limit of outstanding reads. On the tree of the latest synthesis and layout runs (1a7aca6) the two tests measured 0.340 (lowest instance 0.194) and 0.406 (lowest instance 0.384) in a CI run. Both tests are listed in `dv/known_issues.list`.
 - In the Verilator run of `scb_throughput` at 89fbeca (seed 1), the tracker gives a retry event (`retry_o`, which `CNT_RETRIES` counts) without a broadcast at the pins when the tokens of a read come in as its timer expires. Socket 2 gave two events (cycles 7,553 and 7,557) and one broadcast, and its cluster got line 290008200504, asked for 1,044 cycles before, at cycle 7,561. Socket 7 gave an event at cycle 7,893 that no broadcast followed, and its cluster got line 120008701255 at cycle 7,896. `CNT_RETRIES` counts transient requests broadcast again (section 8.3 of `doc/interface.rst`), so the register counts one too many for each. The lines are inferred from the times at the pins, because the event carries no line. The report pairs events with broadcasts in order, so socket 2's lost broadcast shows as its last event (cycle 9,314), and the test fails that check. The four-state run at 93d3acf that saw a broadcast sent again with no retry event (line 090008600002 at cycle 1,811) has not been analysed. The run on the tree with the line queues gave no retry event without a broadcast, which does not show that the cause is gone.
 - The four-state run of `scb_throughput` keeps its footprint in one set of every bank to save processor time, and its readers then hold only about 60 of 192 reads open, because the token caches have too few free lines in that footprint. Its figure is printed as a short run, and the README takes the figure of the Verilator run. With two sets and a footprint three times the cache at the way limit, a trial run held 165 reads open, still under the 170 that the report asks for, at 1,000 more cycles of warm-up, and its reads waited 450 cycles on average before their first broadcast. In that trial every socket reported exactly the same number of reads open, which has not been explained.
 - A forwarding entry that meets a full home filter set waits for the home filter's freed-way event of its bank and set, and its acquire keeps the events of its set while its answer is in flight (design review row M-10). When every way of the set is bound (row M-9), the entry acquires again on a release of the set by an engine entry or on any done pulse of the tracker's home path, but a way bound to the token arrival port is not seen, and the entry's backstop, after four polls of 256 cycles without an event, covers it. A forward waiting for a copy's write-back, or behind a port, still waits for the 256-cycle poll, because the engine does not see the copy slot's release. `tsy_scb.u_engine.poll_fire` pulses whenever either backstop fires. The persistent table's re-send every 128 cycles is kept as a backstop (`tsy_scb.u_ptable.resend_fire`), as is the home path's poll (`tsy_scb.u_tracker.u_home.poll_fire`).
@@ -235,10 +230,10 @@ Each line is an open item with its reason. Tests listed in `dv/known_issues.list
 - A victim that the token cache posts is dropped when it meets a post of the miss entries or of another bank in the same cycle, and its set is posted again only at its next operation. Until then the set holds more lines than the way limit. Between a fill's own victim post and the eviction's acquire, another operation of the set can post a second line, so the set may lose one line more than the limit asks. Neither case has been measured.
 - The tag bank's line-order checker (`dv/unit/tcache/tb_tag_bank_check.sv`) does not model an eviction slot's acquire, which can bind the set's next victim, and the token cache unit tests issue none. Those acquires are checked only through the tracker unit tests.
 - The receive buffer's header reads are not visible at the top, so the throughput report gives packets per link instead. Forwarding entries waiting on full filter sets, the time from an eviction's post to its tokens leaving, and the polls of the request engine and the tracker's home path are printed as not measured, because no signal of this tree gives them.
-- The request engine misses 450 MHz on the timer's slack (-378 ps from `kick_i` into the entries' states at 6800e2b), while the layout estimate by which timing is judged gives +53 ps (`tools/run_synth tsy_req_engine`, 67 s with two threads), on a path from the pick of the home filter requests into an entry's state. Its area grew from 21,278 um² at 6e8d99c to 32,853 um² at 6800e2b, and the trees between were synthesized only at c869f45 (32,804 um²), so the growth is not split among the changes. The router met with 2 ps to spare at 9eb88e5. The link agent alone misses by 22 ps at d3f514f on a path inside a receive buffer, from a header bank's free list into the queue metadata, and by 2.7 ps on the receive buffer's head output by module (section Synthesis). The other units whose sources changed since their rows, and the whole instance, have not been synthesized on this tree. The whole instance missed by 141 ps at cf8823e on a path inside the engine and has not been synthesized since (section Synthesis).
-- `make synth` is not part of CI because the whole top alone takes about 41 minutes and 5 GB. The macro Liberty files exist at the typical corner only and no derate is applied at the slow and fast corners. `make ramcheck` rests on macro models whose read behaviour the Liberty files do not state.
-- Three of the thirteen units have not been laid out (home filter and token cache at 4K lines, and link agent). Four that were laid out have not passed `make pnr` (section Place and route). The mesh interface's layout leaves router DRC violations after two attempts (best 686, at 45% utilization). The request tracker did not finish detailed routing in the third of three attempts (1,331 violations and unrouted nets over its line RAM macros), and missed setup by 234 ps at the slow corner after clock tree synthesis (best of the three, the first two having stopped in global routing). The routed netlists of the flit packer (two attempts) and the request engine (two runs, both routed cleanly) have not been proved equal to their RTL (exit 2, no answer). A unit laid out alone times the reset from its own port, so the release of `rst_ni` across the whole instance is not timed. No unit's layout is checked beyond the router's own DRC, and the proof of a routed netlist is made with free registers (`tools/README.rst`).
-- CI takes more than the 100 processor-minutes that it is allowed. A clean-clone `.ci/run` at 2d50112 on the otherwise idle eight-core machine took 1,145 s of wall-clock time and 120 processor-minutes (6,354 processor-seconds in `make test`), against 1,625 s and 190 processor-minutes for the same run at 25baf0f. The cut came from running in Verilator only the unit tests that the coverage figures need (seven Verilator builds fewer), shorter CI lengths for the plane and error-path tests other than the five that measure a target, six plane tests instead of twelve in the four-state simulator, testbench tasks built out of line in Verilator, and a SECDED decoder that Verilator simulates at about a quarter less processor time a plane cycle. What is left is mostly the Verilator builds (3,218 processor-seconds, the plane library and the full-size bridge testbench the largest), the plane runs of the target tests (`scb_throughput` alone 273 s) and the four-state unit runs. A further cut would drop seeds or coverage runs that CI has now, and was not made. A clean-clone run with half as many runs at once (`JOBS=4`, stopped part way) spent more processor time on the same runs (`scb_throughput` 308 s, `scb_escalation` 132 s against 117 s) and from 7% more to 19% less on the builds, so CI keeps one run per core. A two-core machine has not been run.
+- `make synth` fails on the whole instance. The whole `tsy_scb` at full size misses 450 MHz by 35 ps on the timing of the whole, from a request engine entry's state into the forwarding stage's yield pick, and by 30 ps by module on the receive buffer's head outputs to the router, which meet in the receive buffer and the link agent alone (e438136, from -425 ps at ed63bef). Every unit meets alone (section Synthesis). `make synth` is not part of CI, because the whole top alone takes 8 to 24 minutes (476 s and 1,436 s in two runs beside other work) and 5 GB with two threads.
+- `make pnr` fails. Ten of the thirteen units pass on the RTL of this tree (section Place and route). The request tracker routes with no violation and meets setup, hold, recovery and removal at both corners (setup +134.7 ps at WC), but the proof of its routed netlist ended without an answer when its 1,800 s budget ran out (3,147 registers of the reference without a partner). A read of the broadcast's line address past the 192 entries, x in the reference, was mended after that run, and the tracker has not been laid out again. With that read mended, the tracker's synthesized netlist of this tree (485,031 cells, `PNR_STOP=synth` of `tools/run_pnr`) was proved equal to the RTL in 1,182 s with two threads, so the x read was the likely cause, but no layout and proof of the routed netlist of this tree has been run. The token cache at 4K lines has not been laid out to the end in two attempts: at 45% utilization global routing still had about 11,000 tracks of overflow after 30 extra rounds when the run was stopped by a full disk, and at 30% clock tree synthesis was ended by the machine running out of memory (7.8 GB peak in that step, beside other runs), with -932 ps of setup slack at the slow corner before repair on paths to `rsp_o`. The link agent has not been laid out on this tree. Its synthesized netlist, before the packer took its link enable and `LINK_UP` as next-cycle values, was proved equal to the RTL in 668 s (two threads, 10.4 GB), and its last layout, at ed63bef, routed every net with 3 router DRC violations of the kind that the receive buffer's 6 um halo removed.
+- A unit laid out alone times the reset from its own port, so the release of `rst_ni` across the whole instance is not timed. No unit's layout is checked beyond the router's own DRC, and the proof of a routed netlist is made with free registers (`tools/README.rst`). The macro Liberty files exist at the typical corner only and no derate is applied at the slow and fast corners. `make ramcheck` rests on macro models whose read behaviour the Liberty files do not state. `make gate` has not been run since its netlists were made at 6800e2b.
+- CI runs close to its limit of 100 processor-minutes. A clean-clone `.ci/run` at 1a7aca6 on the eight-core machine took 1,088 s of wall-clock time and 92 processor-minutes, beside a two-thread proof run for its first ten minutes, and one at 2d50112 on the otherwise idle machine took 1,145 s and 120 processor-minutes. The two trees differ in the RTL and not in the test selection, and the cause of the difference has not been measured. Most of the time goes to the Verilator builds (the plane library and the full-size bridge testbench the largest), the plane runs of the target tests and the four-state unit runs. A clean-clone run with half as many runs at once (`JOBS=4`, stopped part way) spent more processor time on the same runs, so CI keeps one run per core. A two-core machine has not been run.
 - A remote fill that meets a full home filter set is answered only after its request escalates at the second timeout (2,185 and 2,361 cycles with the default `REQ_TIMEOUT` in the old `scb_hf_recall`), because the retry after the recall does not take the freed way (measured before recalls ran several at once). Before that change a recall that yielded to another socket's persistent request held the home's other recalls back (14 fills waited 2,700 to 4,600 cycles behind one stalled cluster in an earlier form of `scb_hf_recall_persist`). The fill latencies have not been measured with several recalls at once. `scb_hf_recall` runs at the default `REQ_TIMEOUT`, where its 4 fills escalated and waited up to 2,347 cycles (Verilator, seed 1), and the other recall tests at 250 cycles.
 - The plane drain ends once the reference model has settled and no pin has been active for 48 cycles. The margin rests on the longest silence seen inside a bridge in six instrumented four-state runs (22 cycles), not on a proof.
 - The plane's bridge library is built by Verilator without coverage, so the coverage figures come from the unit testbenches, and the plane runs add only the reference model's cover points.
