@@ -191,7 +191,7 @@ make model    # the Murphi protocol models (outside CI; needs the rumur package)
 make formal   # every proof task of dv/formal, each under a wall-clock limit, with a pass/fail summary
 ```
 
-CI runs `.ci/run`, which calls `make lint` beside `make test`, then `make coverage`, `make formal`, `make mutants` and `make elab`, with the parallelism taken from the core count, and prints its own wall-clock and processor time at the end. Every Verilator testbench is built once, with line, branch and cover point coverage, and all its seeds run on that build, so `make coverage` only merges and checks what the test runs wrote. The bridge wrapper of the plane tests and the link agent of the link plane are built once as Verilator libraries and linked into their testbenches. Further seeds of a unit test run in the simulator that runs them cheaper. The first seed runs in both simulators where that is Verilator or where the line, branch and cover point figures need its Verilator run, and otherwise in the four-state simulator alone, so seven unit testbenches are not built by Verilator in CI. On the coverage files of the clean-clone CI run of 25baf0f, the Verilator runs so kept hit the same 98.8% of lines, 98.0% of branches and every cover point as all of that run's (`make coverage`). A plane or error-path test runs its first seed alone, in Verilator, and six of them also in the four-state simulator with shorter windows, and the ideal-bridge tests run in the four-state simulator alone. In CI every plane and error-path test but the five that measure a target runs at a shorter length, given by the `ci:` plusargs of its line in `tests.list`. `make test ALL=1` runs every seed of every test in both simulators at full length (section 1.6 of `doc/test_plan.rst`). A clean-clone run of `.ci/run` at 1a7aca6 on the eight-core machine took 1,088 s of wall-clock time and 92 processor-minutes (known issues). The tools, their versions and their command lines are described in `tools/README.rst`.
+CI runs `.ci/run`, which calls `make lint` beside `make test`, then `make coverage`, `make formal`, `make mutants` and `make elab`, with the parallelism taken from the core count, and prints its own wall-clock and processor time at the end. Every Verilator testbench is built once, with line, branch and cover point coverage, and all its seeds run on that build, so `make coverage` only merges and checks what the test runs wrote. The bridge wrapper of the plane tests and the link agent of the link plane are built once as Verilator libraries and linked into their testbenches. Further seeds of a unit test run in the simulator that runs them cheaper. The first seed runs in both simulators where that is Verilator or where the line, branch and cover point figures need its Verilator run, and otherwise in the four-state simulator alone, so seven unit testbenches are not built by Verilator in CI. On the coverage files of the clean-clone CI run of 25baf0f, the Verilator runs so kept hit the same 98.8% of lines, 98.0% of branches and every cover point as all of that run's (`make coverage`). A plane or error-path test runs its first seed alone, in Verilator, and six of them also in the four-state simulator with shorter windows, and the ideal-bridge tests run in the four-state simulator alone. In CI every plane and error-path test but the five that measure a target runs at a shorter length, given by the `ci:` plusargs of its line in `tests.list`. `make test ALL=1` runs every seed of every test in both simulators at full length (section 1.6 of `doc/test_plan.rst`). A clean-clone run of `.ci/run` at 22efb65 on the otherwise idle eight-core machine took 920 s of wall-clock time and 100.6 processor-minutes (known issues). The tools, their versions and their command lines are described in `tools/README.rst`.
 
 ## Layout
 
@@ -233,7 +233,7 @@ Each line is an open item with its reason. Tests listed in `dv/known_issues.list
 - `make synth` fails on the whole instance. The whole `tsy_scb` at full size misses 450 MHz by 35 ps on the timing of the whole, from a request engine entry's state into the forwarding stage's yield pick, and by 30 ps by module on the receive buffer's head outputs to the router, which meet in the receive buffer and the link agent alone (e438136, from -425 ps at ed63bef). Every unit meets alone (section Synthesis). `make synth` is not part of CI, because the whole top alone takes 8 to 24 minutes (476 s and 1,436 s in two runs beside other work) and 5 GB with two threads.
 - `make pnr` fails. Ten of the thirteen units pass on the RTL of this tree (section Place and route). The request tracker routes with no violation and meets setup, hold, recovery and removal at both corners (setup +134.7 ps at WC), but the proof of its routed netlist ended without an answer when its 1,800 s budget ran out (3,147 registers of the reference without a partner). A read of the broadcast's line address past the 192 entries, x in the reference, was mended after that run, and the tracker has not been laid out again. With that read mended, the tracker's synthesized netlist of this tree (485,031 cells, `PNR_STOP=synth` of `tools/run_pnr`) was proved equal to the RTL in 1,182 s with two threads, so the x read was the likely cause, but no layout and proof of the routed netlist of this tree has been run. The token cache at 4K lines has not been laid out to the end in two attempts: at 45% utilization global routing still had about 11,000 tracks of overflow after 30 extra rounds when the run was stopped by a full disk, and at 30% clock tree synthesis was ended by the machine running out of memory (7.8 GB peak in that step, beside other runs), with -932 ps of setup slack at the slow corner before repair on paths to `rsp_o`. The link agent has not been laid out on this tree. Its synthesized netlist, before the packer took its link enable and `LINK_UP` as next-cycle values, was proved equal to the RTL in 668 s (two threads, 10.4 GB), and its last layout, at ed63bef, routed every net with 3 router DRC violations of the kind that the receive buffer's 6 um halo removed.
 - A unit laid out alone times the reset from its own port, so the release of `rst_ni` across the whole instance is not timed. No unit's layout is checked beyond the router's own DRC, and the proof of a routed netlist is made with free registers (`tools/README.rst`). The macro Liberty files exist at the typical corner only and no derate is applied at the slow and fast corners. `make ramcheck` rests on macro models whose read behaviour the Liberty files do not state. `make gate` has not been run since its netlists were made at 6800e2b.
-- CI runs close to its limit of 100 processor-minutes. A clean-clone `.ci/run` at 1a7aca6 on the eight-core machine took 1,088 s of wall-clock time and 92 processor-minutes, beside a two-thread proof run for its first ten minutes, and one at 2d50112 on the otherwise idle machine took 1,145 s and 120 processor-minutes. The two trees differ in the RTL and not in the test selection, and the cause of the difference has not been measured. Most of the time goes to the Verilator builds (the plane library and the full-size bridge testbench the largest), the plane runs of the target tests and the four-state unit runs. A clean-clone run with half as many runs at once (`JOBS=4`, stopped part way) spent more processor time on the same runs, so CI keeps one run per core. A two-core machine has not been run.
+- CI runs at its limit of 100 processor-minutes. A clean-clone `.ci/run` at 22efb65 on the otherwise idle eight-core machine took 920 s of wall-clock time and 6,036 processor-seconds (100.6 processor-minutes), just over the limit, and one at 1a7aca6, the same RTL, took 1,088 s and 92 processor-minutes beside a two-thread proof run for its first ten minutes. One at 2d50112 took 1,145 s and 120 processor-minutes on the idle machine. The cause of the spread has not been measured. Most of the time goes to the Verilator builds (the plane library and the full-size bridge testbench the largest), the plane runs of the target tests and the four-state unit runs. A clean-clone run with half as many runs at once (`JOBS=4`, stopped part way) spent more processor time on the same runs, so CI keeps one run per core. A two-core machine has not been run.
 - A remote fill that meets a full home filter set is answered only after its request escalates at the second timeout (2,185 and 2,361 cycles with the default `REQ_TIMEOUT` in the old `scb_hf_recall`), because the retry after the recall does not take the freed way (measured before recalls ran several at once). Before that change a recall that yielded to another socket's persistent request held the home's other recalls back (14 fills waited 2,700 to 4,600 cycles behind one stalled cluster in an earlier form of `scb_hf_recall_persist`). The fill latencies have not been measured with several recalls at once. `scb_hf_recall` runs at the default `REQ_TIMEOUT`, where its 4 fills escalated and waited up to 2,347 cycles (Verilator, seed 1), and the other recall tests at 250 cycles.
 - The plane drain ends once the reference model has settled and no pin has been active for 48 cycles. The margin rests on the longest silence seen inside a bridge in six instrumented four-state runs (22 cycles), not on a proof.
 - The plane's bridge library is built by Verilator without coverage, so the coverage figures come from the unit testbenches, and the plane runs add only the reference model's cover points.
